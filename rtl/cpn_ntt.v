@@ -1,0 +1,927 @@
+// Capuchin-NTT engine top level.
+module cpn_ntt (
+    input wire clk,
+    input wire rst_n,
+
+    // AXI4-Lite register port
+    input  wire        s_axil_awvalid,
+    output wire        s_axil_awready,
+    input  wire [11:0] s_axil_awaddr,
+    input  wire [ 2:0] s_axil_awprot,
+    input  wire        s_axil_wvalid,
+    output wire        s_axil_wready,
+    input  wire [31:0] s_axil_wdata,
+    input  wire [ 3:0] s_axil_wstrb,
+    output wire        s_axil_bvalid,
+    input  wire        s_axil_bready,
+    output wire [ 1:0] s_axil_bresp,
+    input  wire        s_axil_arvalid,
+    output wire        s_axil_arready,
+    input  wire [11:0] s_axil_araddr,
+    input  wire [ 2:0] s_axil_arprot,
+    output wire        s_axil_rvalid,
+    input  wire        s_axil_rready,
+    output wire [31:0] s_axil_rdata,
+    output wire [ 1:0] s_axil_rresp,
+
+    // AXI4 manager, port 0
+    output wire         m0_awvalid,
+    input  wire         m0_awready,
+    output wire [  3:0] m0_awid,
+    output wire [ 47:0] m0_awaddr,
+    output wire [  7:0] m0_awlen,
+    output wire [  2:0] m0_awsize,
+    output wire [  1:0] m0_awburst,
+    output wire         m0_wvalid,
+    input  wire         m0_wready,
+    output wire [511:0] m0_wdata,
+    output wire [ 63:0] m0_wstrb,
+    output wire         m0_wlast,
+    input  wire         m0_bvalid,
+    output wire         m0_bready,
+    input  wire [  3:0] m0_bid,
+    input  wire [  1:0] m0_bresp,
+    output wire         m0_arvalid,
+    input  wire         m0_arready,
+    output wire [  3:0] m0_arid,
+    output wire [ 47:0] m0_araddr,
+    output wire [  7:0] m0_arlen,
+    output wire [  2:0] m0_arsize,
+    output wire [  1:0] m0_arburst,
+    input  wire         m0_rvalid,
+    output wire         m0_rready,
+    input  wire [  3:0] m0_rid,
+    input  wire [511:0] m0_rdata,
+    input  wire [  1:0] m0_rresp,
+    input  wire         m0_rlast,
+
+    // AXI4 manager, port 1
+    output wire         m1_awvalid,
+    input  wire         m1_awready,
+    output wire [  3:0] m1_awid,
+    output wire [ 47:0] m1_awaddr,
+    output wire [  7:0] m1_awlen,
+    output wire [  2:0] m1_awsize,
+    output wire [  1:0] m1_awburst,
+    output wire         m1_wvalid,
+    input  wire         m1_wready,
+    output wire [511:0] m1_wdata,
+    output wire [ 63:0] m1_wstrb,
+    output wire         m1_wlast,
+    input  wire         m1_bvalid,
+    output wire         m1_bready,
+    input  wire [  3:0] m1_bid,
+    input  wire [  1:0] m1_bresp,
+    output wire         m1_arvalid,
+    input  wire         m1_arready,
+    output wire [  3:0] m1_arid,
+    output wire [ 47:0] m1_araddr,
+    output wire [  7:0] m1_arlen,
+    output wire [  2:0] m1_arsize,
+    output wire [  1:0] m1_arburst,
+    input  wire         m1_rvalid,
+    output wire         m1_rready,
+    input  wire [  3:0] m1_rid,
+    input  wire [511:0] m1_rdata,
+    input  wire [  1:0] m1_rresp,
+    input  wire         m1_rlast,
+
+    // interrupts
+    output wire irq_done,
+    output wire irq_error
+);
+
+  `include "cpn_defs.vh"
+
+  localparam integer LANES = CPN_LANES;
+  localparam integer WORD_W = CPN_WORD_W;
+  localparam integer LOG_TILE = CPN_LOG_TILE;
+  localparam integer CW = LOG_TILE - 1;
+
+  // CONTROL
+  wire ctrl_abort;
+  wire eng_halt;
+  wire eng_clear;
+  wire [3:0] retry_limit;
+  wire seq_busy;
+  wire rd_idle;
+  wire wr_idle;
+  wire eng_idle = ~seq_busy & rd_idle & wr_idle;
+
+  // DESCRIPTOR FETCH AND COMPLETION
+  wire df_req_valid;
+  wire df_req_ready;
+  wire [47:0] df_req_addr;
+  wire df_rsp_valid;
+  wire df_rsp_last;
+  wire df_rsp_err;
+  wire [511:0] df_rsp_data;
+  wire cw_req_valid;
+  wire cw_req_ready;
+  wire [47:0] cw_req_addr;
+  wire [511:0] cw_req_data;
+  wire cw_rsp_valid;
+  wire cw_rsp_err;
+
+  // JOB HANDOFF
+  wire job_valid;
+  wire job_ready;
+  wire [1023:0] job_desc;
+  wire [31:0] job_index;
+  wire [255:0] job_p;
+  wire [256:0] job_mu;
+  wire [8:0] job_k;
+  wire end_valid;
+  wire end_ready;
+  wire [7:0] end_status;
+  wire [15:0] end_flags;
+  wire [31:0] end_retries;
+  wire [31:0] end_corrected;
+  wire [31:0] end_fail_tile;
+
+  // JOB GEOMETRY
+  wire cfg_valid;
+  wire cfg_dir;
+  wire cfg_coset;
+  wire cfg_order;
+  wire [4:0] cfg_log_n;
+  wire [31:0] cfg_batch;
+  wire [47:0] cfg_src;
+  wire [47:0] cfg_scr;
+  wire [47:0] cfg_dst;
+  wire [47:0] cfg_twd;
+  wire [47:0] cfg_cst;
+  wire [WORD_W-1:0] cfg_ninv;
+  wire [WORD_W-1:0] cfg_p;
+  wire [WORD_W:0] cfg_mu;
+  wire [8:0] cfg_k;
+  wire [15:0] cfg_tag;
+  wire [31:0] cfg_index;
+
+  // READ ENGINE
+  wire rd_cmd_valid;
+  wire rd_cmd_ready;
+  wire [1:0] rd_cmd_kind;
+  wire [15:0] rd_cmd_tile;
+  wire [3:0] rd_cmd_chunk;
+  wire rd_cmd_half;
+  wire [1:0] rd_cmd_slot;
+  wire rd_done_valid;
+  wire [1:0] rd_done_kind;
+  wire [15:0] rd_done_tile;
+  wire [3:0] rd_done_chunk;
+  wire [1:0] rd_done_slot;
+  wire rd_done_err;
+  wire sw_valid;
+  wire sw_ready;
+  wire sw_half;
+  wire [CW-1:0] sw_word;
+  wire [4:0] sw_step;
+  wire [15:0] sw_wmask;
+  wire [32*WORD_W-1:0] sw_data;
+  wire fm_req;
+  wire fm_grant;
+  wire [47:0] fm_tag;
+  wire [LANES-1:0] fm_lane_en;
+  wire [LANES*WORD_W-1:0] fill_a;
+  wire [LANES*WORD_W-1:0] fill_b;
+  wire tw_valid;
+  wire tw_ready;
+  wire [13:0] tw_entry;
+  wire tw_poison;
+  wire [2*WORD_W-1:0] tw_data;
+  wire fct_valid;
+  wire fct_ready;
+  wire [2*WORD_W-1:0] fct_data;
+  wire [1:0] rd_tap_valid;
+  wire [3:0] rd_tap_kind;
+  wire [3:0] rd_tap_slot;
+  wire [1023:0] rd_tap_data;
+
+  // WRITE ENGINE
+  wire wr_cmd_valid;
+  wire wr_cmd_ready;
+  wire [15:0] wr_cmd_tile;
+  wire [3:0] wr_cmd_chunk;
+  wire wr_cmd_half;
+  wire [1:0] wr_cmd_slot;
+  wire wr_cmd_multiply;
+  wire wr_done_valid;
+  wire [15:0] wr_done_tile;
+  wire [3:0] wr_done_chunk;
+  wire [1:0] wr_done_slot;
+  wire wr_done_err;
+  wire sr_valid;
+  wire sr_ready;
+  wire sr_half;
+  wire [CW-1:0] sr_word;
+  wire [3:0] sr_shift;
+  wire [4:0] sr_step;
+  wire [15:0] sr_tag;
+  wire sr_rvalid;
+  wire [15:0] sr_rtag;
+  wire [64*WORD_W-1:0] sr_data;
+  wire dm_req;
+  wire dm_grant;
+  wire [47:0] dm_tag;
+  wire [LANES-1:0] dm_lane_en;
+  wire [LANES*WORD_W-1:0] drain_a;
+  wire [LANES*WORD_W-1:0] drain_b;
+  wire wr_tap_valid;
+  wire [1:0] wr_tap_slot;
+  wire [31:0] wr_tap_emask;
+  wire [31:0] wr_tap_first;
+  wire [32*WORD_W-1:0] wr_tap_data;
+
+  // ADDRESS GENERATOR
+  wire ag_cmd_valid;
+  wire ag_cmd_ready;
+  wire ag_cmd_half;
+  wire [3:0] ag_cmd_stage;
+  wire [4:0] ag_cmd_log_n;
+  wire [LOG_TILE:0] ag_cmd_count;
+  wire [1:0] ag_cmd_slot;
+  wire ag_hold;
+  wire ag_done;
+  wire cr_valid;
+  wire cr_half;
+  wire [CW-1:0] cr_word;
+  wire [3:0] cr_shift;
+  wire [2:0] cr_span;
+  wire [4:0] cr_step;
+  wire [31:0] cr_mask;
+  wire tr_valid;
+  wire [LANES*14-1:0] tr_entry;
+  wire ag_pe_valid;
+  wire [LANES-1:0] ag_pe_lane_en;
+  wire [47:0] ag_pe_tag;
+
+  // BUFFERS AND LANES
+  wire cr_rvalid;
+  wire cr_rsecond;
+  wire [LANES*WORD_W-1:0] cr_u;
+  wire [LANES*WORD_W-1:0] cr_v;
+  wire tr_rvalid;
+  wire [LANES*WORD_W-1:0] tr_w;
+  wire cb_tap_valid;
+  wire cb_tap_half;
+  wire [CW-1:0] cb_tap_word;
+  wire [15:0] cb_tap_wmask;
+  wire [32*WORD_W-1:0] cb_tap_data;
+  wire cb_ecc_corr;
+  wire cb_ecc_corr_half;
+  wire cb_ecc_uncorr;
+  wire cb_ecc_uncorr_half;
+  wire tb_ecc_corr;
+  wire tb_ecc_uncorr;
+  wire pe_issue_valid;
+  wire [1:0] pe_issue_src;
+  wire pe_issue_op;
+  wire [LANES-1:0] pe_issue_lane_en;
+  wire [47:0] pe_issue_tag;
+  wire pe_out_valid;
+  wire [LANES-1:0] pe_out_lane_en;
+  wire [47:0] pe_out_tag;
+  wire [LANES*WORD_W-1:0] pe_out_x;
+  wire [LANES*WORD_W-1:0] pe_out_y;
+  wire [LANES-1:0] pe_err_residue;
+  wire [LANES-1:0] pe_err_range;
+
+  // CHECKS AND ROLLBACK
+  wire chk_open_valid;
+  wire [1:0] chk_open_slot;
+  wire chk_open_half;
+  wire chk_close_valid;
+  wire [1:0] chk_close_slot;
+  wire res_valid;
+  wire [1:0] res_slot;
+  wire res_pass;
+  wire [15:0] res_flags;
+  wire sw_err_valid;
+  wire [15:0] sw_err_flags;
+  wire chk_corr_inc;
+  wire rb_job_start;
+  wire rb_tile_valid;
+  wire [1:0] rb_tile_slot;
+  wire [31:0] rb_tile_index;
+  wire [3:0] rb_tile_pass;
+  wire rb_commit_valid;
+  wire [1:0] rb_commit_slot;
+  wire rb_replay_valid;
+  wire [1:0] rb_replay_slot;
+  wire rb_fail_valid;
+  wire [7:0] rb_fail_status;
+  wire [15:0] rb_fail_flags;
+  wire [31:0] rb_fail_tile;
+  wire [31:0] rb_retries;
+  wire er_valid;
+  wire [127:0] er_record;
+  wire rb_retry_inc;
+  wire ls_mismatch;
+  wire ls_clear;
+
+  // REGISTERS
+  cpn_reg u_reg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_awvalid(s_axil_awvalid),
+      .s_awready(s_axil_awready),
+      .s_awaddr(s_axil_awaddr),
+      .s_awprot(s_axil_awprot),
+      .s_wvalid(s_axil_wvalid),
+      .s_wready(s_axil_wready),
+      .s_wdata(s_axil_wdata),
+      .s_wstrb(s_axil_wstrb),
+      .s_bvalid(s_axil_bvalid),
+      .s_bready(s_axil_bready),
+      .s_bresp(s_axil_bresp),
+      .s_arvalid(s_axil_arvalid),
+      .s_arready(s_axil_arready),
+      .s_araddr(s_axil_araddr),
+      .s_arprot(s_axil_arprot),
+      .s_rvalid(s_axil_rvalid),
+      .s_rready(s_axil_rready),
+      .s_rdata(s_axil_rdata),
+      .s_rresp(s_axil_rresp),
+      .irq_done(irq_done),
+      .irq_error(irq_error),
+      .ctrl_abort(ctrl_abort),
+      .eng_halt(eng_halt),
+      .eng_clear(eng_clear),
+      .eng_idle(eng_idle),
+      .retry_limit(retry_limit),
+      .df_req_valid(df_req_valid),
+      .df_req_ready(df_req_ready),
+      .df_req_addr(df_req_addr),
+      .df_rsp_valid(df_rsp_valid),
+      .df_rsp_last(df_rsp_last),
+      .df_rsp_err(df_rsp_err),
+      .df_rsp_data(df_rsp_data),
+      .job_valid(job_valid),
+      .job_ready(job_ready),
+      .job_desc(job_desc),
+      .job_index(job_index),
+      .job_p(job_p),
+      .job_mu(job_mu),
+      .job_k(job_k),
+      .end_valid(end_valid),
+      .end_ready(end_ready),
+      .end_status(end_status),
+      .end_flags(end_flags),
+      .end_retries(end_retries),
+      .end_corrected(end_corrected),
+      .end_fail_tile(end_fail_tile),
+      .cw_req_valid(cw_req_valid),
+      .cw_req_ready(cw_req_ready),
+      .cw_req_addr(cw_req_addr),
+      .cw_req_data(cw_req_data),
+      .cw_rsp_valid(cw_rsp_valid),
+      .cw_rsp_err(cw_rsp_err),
+      .er_valid(er_valid),
+      .er_record(er_record),
+      .cnt_corrected(chk_corr_inc),
+      .cnt_retry(rb_retry_inc)
+  );
+
+  // SEQUENCER
+  cpn_seq #(
+      .LANES(LANES),
+      .WORD_W(WORD_W),
+      .LOG_TILE(LOG_TILE)
+  ) u_seq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctrl_abort(ctrl_abort),
+      .eng_halt(eng_halt),
+      .eng_clear(eng_clear),
+      .busy(seq_busy),
+      .job_valid(job_valid),
+      .job_ready(job_ready),
+      .job_desc(job_desc),
+      .job_index(job_index),
+      .job_p(job_p),
+      .job_mu(job_mu),
+      .job_k(job_k),
+      .end_valid(end_valid),
+      .end_ready(end_ready),
+      .end_status(end_status),
+      .end_flags(end_flags),
+      .end_retries(end_retries),
+      .end_corrected(end_corrected),
+      .end_fail_tile(end_fail_tile),
+      .cfg_valid(cfg_valid),
+      .cfg_dir(cfg_dir),
+      .cfg_coset(cfg_coset),
+      .cfg_order(cfg_order),
+      .cfg_log_n(cfg_log_n),
+      .cfg_batch(cfg_batch),
+      .cfg_src(cfg_src),
+      .cfg_scr(cfg_scr),
+      .cfg_dst(cfg_dst),
+      .cfg_twd(cfg_twd),
+      .cfg_cst(cfg_cst),
+      .cfg_ninv(cfg_ninv),
+      .cfg_p(cfg_p),
+      .cfg_mu(cfg_mu),
+      .cfg_k(cfg_k),
+      .cfg_tag(cfg_tag),
+      .cfg_index(cfg_index),
+      .rd_cmd_valid(rd_cmd_valid),
+      .rd_cmd_ready(rd_cmd_ready),
+      .rd_cmd_kind(rd_cmd_kind),
+      .rd_cmd_tile(rd_cmd_tile),
+      .rd_cmd_chunk(rd_cmd_chunk),
+      .rd_cmd_half(rd_cmd_half),
+      .rd_cmd_slot(rd_cmd_slot),
+      .rd_done_valid(rd_done_valid),
+      .rd_done_kind(rd_done_kind),
+      .rd_done_tile(rd_done_tile),
+      .rd_done_chunk(rd_done_chunk),
+      .rd_done_slot(rd_done_slot),
+      .rd_done_err(rd_done_err),
+      .rd_idle(rd_idle),
+      .wr_cmd_valid(wr_cmd_valid),
+      .wr_cmd_ready(wr_cmd_ready),
+      .wr_cmd_tile(wr_cmd_tile),
+      .wr_cmd_chunk(wr_cmd_chunk),
+      .wr_cmd_half(wr_cmd_half),
+      .wr_cmd_slot(wr_cmd_slot),
+      .wr_cmd_multiply(wr_cmd_multiply),
+      .wr_done_valid(wr_done_valid),
+      .wr_done_tile(wr_done_tile),
+      .wr_done_chunk(wr_done_chunk),
+      .wr_done_slot(wr_done_slot),
+      .wr_done_err(wr_done_err),
+      .wr_idle(wr_idle),
+      .ag_cmd_valid(ag_cmd_valid),
+      .ag_cmd_ready(ag_cmd_ready),
+      .ag_cmd_half(ag_cmd_half),
+      .ag_cmd_stage(ag_cmd_stage),
+      .ag_cmd_log_n(ag_cmd_log_n),
+      .ag_cmd_count(ag_cmd_count),
+      .ag_cmd_slot(ag_cmd_slot),
+      .ag_hold(ag_hold),
+      .ag_done(ag_done),
+      .ag_pe_valid(ag_pe_valid),
+      .ag_pe_lane_en(ag_pe_lane_en),
+      .ag_pe_tag(ag_pe_tag),
+      .fm_req(fm_req),
+      .fm_grant(fm_grant),
+      .fm_tag(fm_tag),
+      .fm_lane_en(fm_lane_en),
+      .dm_req(dm_req),
+      .dm_grant(dm_grant),
+      .dm_tag(dm_tag),
+      .dm_lane_en(dm_lane_en),
+      .pe_issue_valid(pe_issue_valid),
+      .pe_issue_src(pe_issue_src),
+      .pe_issue_op(pe_issue_op),
+      .pe_issue_lane_en(pe_issue_lane_en),
+      .pe_issue_tag(pe_issue_tag),
+      .pe_out_valid(pe_out_valid),
+      .pe_out_tag(pe_out_tag),
+      .chk_open_valid(chk_open_valid),
+      .chk_open_slot(chk_open_slot),
+      .chk_open_half(chk_open_half),
+      .chk_close_valid(chk_close_valid),
+      .chk_close_slot(chk_close_slot),
+      .rb_job_start(rb_job_start),
+      .rb_tile_valid(rb_tile_valid),
+      .rb_tile_slot(rb_tile_slot),
+      .rb_tile_index(rb_tile_index),
+      .rb_tile_pass(rb_tile_pass),
+      .rb_commit_valid(rb_commit_valid),
+      .rb_commit_slot(rb_commit_slot),
+      .rb_replay_valid(rb_replay_valid),
+      .rb_replay_slot(rb_replay_slot),
+      .rb_fail_valid(rb_fail_valid),
+      .rb_fail_status(rb_fail_status),
+      .rb_fail_flags(rb_fail_flags),
+      .rb_fail_tile(rb_fail_tile),
+      .rb_retries(rb_retries),
+      .chk_corr_inc(chk_corr_inc),
+      .ls_mismatch(ls_mismatch)
+  );
+
+  // ADDRESS GENERATORS
+  cpn_agen #(
+      .LANES(LANES),
+      .LOG_TILE(LOG_TILE)
+  ) u_agen (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cmd_valid(ag_cmd_valid),
+      .cmd_ready(ag_cmd_ready),
+      .cmd_half(ag_cmd_half),
+      .cmd_stage(ag_cmd_stage),
+      .cmd_log_n(ag_cmd_log_n),
+      .cmd_count(ag_cmd_count),
+      .cmd_slot(ag_cmd_slot),
+      .hold(ag_hold),
+      .done(ag_done),
+      .cr_valid(cr_valid),
+      .cr_half(cr_half),
+      .cr_word(cr_word),
+      .cr_shift(cr_shift),
+      .cr_span(cr_span),
+      .cr_step(cr_step),
+      .cr_mask(cr_mask),
+      .tr_valid(tr_valid),
+      .tr_entry(tr_entry),
+      .pe_valid(ag_pe_valid),
+      .pe_lane_en(ag_pe_lane_en),
+      .pe_tag(ag_pe_tag)
+  );
+
+  // READ ENGINE
+  cpn_rd #(
+      .WORD_W(WORD_W),
+      .LOG_TILE(LOG_TILE)
+  ) u_rd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_valid(cfg_valid),
+      .cfg_log_n(cfg_log_n),
+      .cfg_batch(cfg_batch),
+      .cfg_dir(cfg_dir),
+      .cfg_coset(cfg_coset),
+      .cfg_src(cfg_src),
+      .cfg_twd(cfg_twd),
+      .cfg_cst(cfg_cst),
+      .cfg_ninv(cfg_ninv),
+      .cmd_valid(rd_cmd_valid),
+      .cmd_ready(rd_cmd_ready),
+      .cmd_kind(rd_cmd_kind),
+      .cmd_tile(rd_cmd_tile),
+      .cmd_chunk(rd_cmd_chunk),
+      .cmd_half(rd_cmd_half),
+      .cmd_slot(rd_cmd_slot),
+      .done_valid(rd_done_valid),
+      .done_kind(rd_done_kind),
+      .done_tile(rd_done_tile),
+      .done_chunk(rd_done_chunk),
+      .done_slot(rd_done_slot),
+      .done_err(rd_done_err),
+      .df_req_valid(df_req_valid),
+      .df_req_ready(df_req_ready),
+      .df_req_addr(df_req_addr),
+      .df_rsp_valid(df_rsp_valid),
+      .df_rsp_last(df_rsp_last),
+      .df_rsp_err(df_rsp_err),
+      .df_rsp_data(df_rsp_data),
+      .sw_valid(sw_valid),
+      .sw_ready(sw_ready),
+      .sw_half(sw_half),
+      .sw_word(sw_word),
+      .sw_step(sw_step),
+      .sw_wmask(sw_wmask),
+      .sw_data(sw_data),
+      .fm_req(fm_req),
+      .fm_grant(fm_grant),
+      .fm_tag(fm_tag),
+      .fm_lane_en(fm_lane_en),
+      .fill_a(fill_a),
+      .fill_b(fill_b),
+      .tw_valid(tw_valid),
+      .tw_ready(tw_ready),
+      .tw_entry(tw_entry),
+      .tw_poison(tw_poison),
+      .tw_data(tw_data),
+      .fct_valid(fct_valid),
+      .fct_ready(fct_ready),
+      .fct_data(fct_data),
+      .tap_valid(rd_tap_valid),
+      .tap_kind(rd_tap_kind),
+      .tap_slot(rd_tap_slot),
+      .tap_data(rd_tap_data),
+      .idle(rd_idle),
+      .m0_arvalid(m0_arvalid),
+      .m0_arready(m0_arready),
+      .m0_arid(m0_arid),
+      .m0_araddr(m0_araddr),
+      .m0_arlen(m0_arlen),
+      .m0_arsize(m0_arsize),
+      .m0_arburst(m0_arburst),
+      .m0_rvalid(m0_rvalid),
+      .m0_rready(m0_rready),
+      .m0_rid(m0_rid),
+      .m0_rdata(m0_rdata),
+      .m0_rresp(m0_rresp),
+      .m0_rlast(m0_rlast),
+      .m1_arvalid(m1_arvalid),
+      .m1_arready(m1_arready),
+      .m1_arid(m1_arid),
+      .m1_araddr(m1_araddr),
+      .m1_arlen(m1_arlen),
+      .m1_arsize(m1_arsize),
+      .m1_arburst(m1_arburst),
+      .m1_rvalid(m1_rvalid),
+      .m1_rready(m1_rready),
+      .m1_rid(m1_rid),
+      .m1_rdata(m1_rdata),
+      .m1_rresp(m1_rresp),
+      .m1_rlast(m1_rlast)
+  );
+
+  // WRITE ENGINE
+  cpn_wr #(
+      .WORD_W(WORD_W),
+      .LOG_TILE(LOG_TILE)
+  ) u_wr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_valid(cfg_valid),
+      .cfg_log_n(cfg_log_n),
+      .cfg_batch(cfg_batch),
+      .cfg_dir(cfg_dir),
+      .cfg_coset(cfg_coset),
+      .cfg_order(cfg_order),
+      .cfg_dst(cfg_dst),
+      .cmd_valid(wr_cmd_valid),
+      .cmd_ready(wr_cmd_ready),
+      .cmd_tile(wr_cmd_tile),
+      .cmd_chunk(wr_cmd_chunk),
+      .cmd_half(wr_cmd_half),
+      .cmd_slot(wr_cmd_slot),
+      .cmd_multiply(wr_cmd_multiply),
+      .done_valid(wr_done_valid),
+      .done_tile(wr_done_tile),
+      .done_chunk(wr_done_chunk),
+      .done_slot(wr_done_slot),
+      .done_err(wr_done_err),
+      .sr_valid(sr_valid),
+      .sr_ready(sr_ready),
+      .sr_half(sr_half),
+      .sr_word(sr_word),
+      .sr_shift(sr_shift),
+      .sr_step(sr_step),
+      .sr_tag(sr_tag),
+      .sr_rvalid(sr_rvalid),
+      .sr_rtag(sr_rtag),
+      .sr_data(sr_data),
+      .dm_req(dm_req),
+      .dm_grant(dm_grant),
+      .dm_tag(dm_tag),
+      .dm_lane_en(dm_lane_en),
+      .drain_a(drain_a),
+      .drain_b(drain_b),
+      .pe_valid(pe_out_valid),
+      .pe_tag(pe_out_tag),
+      .pe_x(pe_out_x),
+      .fct_valid(fct_valid),
+      .fct_ready(fct_ready),
+      .fct_data(fct_data),
+      .cw_req_valid(cw_req_valid),
+      .cw_req_ready(cw_req_ready),
+      .cw_req_addr(cw_req_addr),
+      .cw_req_data(cw_req_data),
+      .cw_rsp_valid(cw_rsp_valid),
+      .cw_rsp_err(cw_rsp_err),
+      .tap_valid(wr_tap_valid),
+      .tap_slot(wr_tap_slot),
+      .tap_emask(wr_tap_emask),
+      .tap_first(wr_tap_first),
+      .tap_data(wr_tap_data),
+      .idle(wr_idle),
+      .m0_awvalid(m0_awvalid),
+      .m0_awready(m0_awready),
+      .m0_awid(m0_awid),
+      .m0_awaddr(m0_awaddr),
+      .m0_awlen(m0_awlen),
+      .m0_awsize(m0_awsize),
+      .m0_awburst(m0_awburst),
+      .m0_wvalid(m0_wvalid),
+      .m0_wready(m0_wready),
+      .m0_wdata(m0_wdata),
+      .m0_wstrb(m0_wstrb),
+      .m0_wlast(m0_wlast),
+      .m0_bvalid(m0_bvalid),
+      .m0_bready(m0_bready),
+      .m0_bid(m0_bid),
+      .m0_bresp(m0_bresp),
+      .m1_awvalid(m1_awvalid),
+      .m1_awready(m1_awready),
+      .m1_awid(m1_awid),
+      .m1_awaddr(m1_awaddr),
+      .m1_awlen(m1_awlen),
+      .m1_awsize(m1_awsize),
+      .m1_awburst(m1_awburst),
+      .m1_wvalid(m1_wvalid),
+      .m1_wready(m1_wready),
+      .m1_wdata(m1_wdata),
+      .m1_wstrb(m1_wstrb),
+      .m1_wlast(m1_wlast),
+      .m1_bvalid(m1_bvalid),
+      .m1_bready(m1_bready),
+      .m1_bid(m1_bid),
+      .m1_bresp(m1_bresp)
+  );
+
+  // COEFFICIENT BUFFER
+  cpn_cbuf #(
+      .LANES(LANES),
+      .WORD_W(WORD_W),
+      .LOG_TILE(LOG_TILE)
+  ) u_cbuf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cr_valid(cr_valid),
+      .cr_half(cr_half),
+      .cr_word(cr_word),
+      .cr_shift(cr_shift),
+      .cr_span(cr_span),
+      .cr_step(cr_step),
+      .cr_mask(cr_mask),
+      .cr_rvalid(cr_rvalid),
+      .cr_rsecond(cr_rsecond),
+      .cr_u(cr_u),
+      .cr_v(cr_v),
+      .pe_valid(pe_out_valid),
+      .pe_tag(pe_out_tag),
+      .pe_lane_en(pe_out_lane_en),
+      .pe_x(pe_out_x),
+      .pe_y(pe_out_y),
+      .sw_valid(sw_valid),
+      .sw_ready(sw_ready),
+      .sw_half(sw_half),
+      .sw_word(sw_word),
+      .sw_step(sw_step),
+      .sw_wmask(sw_wmask),
+      .sw_data(sw_data),
+      .sr_valid(sr_valid),
+      .sr_ready(sr_ready),
+      .sr_half(sr_half),
+      .sr_word(sr_word),
+      .sr_shift(sr_shift),
+      .sr_step(sr_step),
+      .sr_tag(sr_tag),
+      .sr_rvalid(sr_rvalid),
+      .sr_rtag(sr_rtag),
+      .sr_data(sr_data),
+      .tap_fill_valid(cb_tap_valid),
+      .tap_fill_half(cb_tap_half),
+      .tap_fill_word(cb_tap_word),
+      .tap_fill_wmask(cb_tap_wmask),
+      .tap_fill_data(cb_tap_data),
+      .ecc_corr(cb_ecc_corr),
+      .ecc_corr_half(cb_ecc_corr_half),
+      .ecc_uncorr(cb_ecc_uncorr),
+      .ecc_uncorr_half(cb_ecc_uncorr_half)
+  );
+
+  // TWIDDLE BUFFER
+  cpn_tbuf #(
+      .LANES(LANES),
+      .WORD_W(WORD_W)
+  ) u_tbuf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tw_valid(tw_valid),
+      .tw_ready(tw_ready),
+      .tw_entry(tw_entry),
+      .tw_poison(tw_poison),
+      .tw_data(tw_data),
+      .tr_valid(tr_valid),
+      .tr_entry(tr_entry),
+      .tr_rvalid(tr_rvalid),
+      .tr_w(tr_w),
+      .ecc_corr(tb_ecc_corr),
+      .ecc_uncorr(tb_ecc_uncorr)
+  );
+
+  // BUTTERFLY LANES
+  cpn_pe #(
+      .LANES (LANES),
+      .WORD_W(WORD_W)
+  ) u_pe (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctx_p(cfg_p),
+      .ctx_mu(cfg_mu),
+      .ctx_k(cfg_k),
+      .issue_valid(pe_issue_valid),
+      .issue_src(pe_issue_src),
+      .issue_op(pe_issue_op),
+      .issue_lane_en(pe_issue_lane_en),
+      .issue_tag(pe_issue_tag),
+      .cmp_u(cr_u),
+      .cmp_v(cr_v),
+      .cmp_w(tr_w),
+      .fill_a(fill_a),
+      .fill_b(fill_b),
+      .drain_a(drain_a),
+      .drain_b(drain_b),
+      .out_valid(pe_out_valid),
+      .out_lane_en(pe_out_lane_en),
+      .out_tag(pe_out_tag),
+      .out_x(pe_out_x),
+      .out_y(pe_out_y),
+      .out_err_residue(pe_err_residue),
+      .out_err_range(pe_err_range)
+  );
+
+  // TILE CHECKS
+  cpn_chk #(
+      .WORD_W  (WORD_W),
+      .LOG_TILE(LOG_TILE)
+  ) u_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_valid(cfg_valid),
+      .cfg_log_n(cfg_log_n),
+      .cfg_p(cfg_p),
+      .open_valid(chk_open_valid),
+      .open_slot(chk_open_slot),
+      .open_half(chk_open_half),
+      .close_valid(chk_close_valid),
+      .close_slot(chk_close_slot),
+      .tap_fill_valid(cb_tap_valid),
+      .tap_fill_half(cb_tap_half),
+      .tap_fill_word(cb_tap_word),
+      .tap_fill_wmask(cb_tap_wmask),
+      .tap_fill_data(cb_tap_data),
+      .tap_drain_valid(wr_tap_valid),
+      .tap_drain_slot(wr_tap_slot),
+      .tap_drain_emask(wr_tap_emask),
+      .tap_drain_first(wr_tap_first),
+      .tap_drain_data(wr_tap_data),
+      .tap_beat_valid(rd_tap_valid),
+      .tap_beat_kind(rd_tap_kind),
+      .tap_beat_slot(rd_tap_slot),
+      .tap_beat_data(rd_tap_data),
+      .pe_valid(pe_out_valid),
+      .pe_tag(pe_out_tag),
+      .pe_err_residue(pe_err_residue),
+      .pe_err_range(pe_err_range),
+      .cb_ecc_corr(cb_ecc_corr),
+      .cb_ecc_corr_half(cb_ecc_corr_half),
+      .cb_ecc_uncorr(cb_ecc_uncorr),
+      .cb_ecc_uncorr_half(cb_ecc_uncorr_half),
+      .tb_ecc_corr(tb_ecc_corr),
+      .tb_ecc_uncorr(tb_ecc_uncorr),
+      .ls_mismatch(ls_mismatch),
+      .rd_done_valid(rd_done_valid),
+      .rd_done_slot(rd_done_slot),
+      .rd_done_err(rd_done_err),
+      .wr_done_valid(wr_done_valid),
+      .wr_done_slot(wr_done_slot),
+      .wr_done_err(wr_done_err),
+      .res_valid(res_valid),
+      .res_slot(res_slot),
+      .res_pass(res_pass),
+      .res_flags(res_flags),
+      .sw_err_valid(sw_err_valid),
+      .sw_err_flags(sw_err_flags),
+      .corr_inc(chk_corr_inc)
+  );
+
+  // ROLLBACK
+  cpn_rb u_rb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .retry_limit(retry_limit),
+      .job_start(rb_job_start),
+      .job_tag(cfg_tag),
+      .job_index(cfg_index),
+      .tile_valid(rb_tile_valid),
+      .tile_slot(rb_tile_slot),
+      .tile_index(rb_tile_index),
+      .tile_pass(rb_tile_pass),
+      .res_valid(res_valid),
+      .res_slot(res_slot),
+      .res_pass(res_pass),
+      .res_flags(res_flags),
+      .sw_err_valid(sw_err_valid),
+      .sw_err_flags(sw_err_flags),
+      .commit_valid(rb_commit_valid),
+      .commit_slot(rb_commit_slot),
+      .replay_valid(rb_replay_valid),
+      .replay_slot(rb_replay_slot),
+      .fail_valid(rb_fail_valid),
+      .fail_status(rb_fail_status),
+      .fail_flags(rb_fail_flags),
+      .fail_tile(rb_fail_tile),
+      .retries(rb_retries),
+      .er_valid(er_valid),
+      .er_record(er_record),
+      .retry_inc(rb_retry_inc)
+  );
+
+  // LOCKSTEP SHADOW
+  localparam integer LS_IN_W = 1 + 1 + 1 + 1 + 1 + 2 + 1;
+  localparam integer LS_OUT_W = 1 + 1 + 1 + 4 + 1 + 1;
+  assign ls_clear = eng_clear;
+
+  cpn_ls #(
+      .IN_W (LS_IN_W),
+      .OUT_W(LS_OUT_W)
+  ) u_ls (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pri_in({job_valid, rd_cmd_ready, wr_cmd_ready, ag_cmd_ready, rd_done_valid, rd_done_kind, wr_done_valid}),
+      .pri_out({rd_cmd_valid, wr_cmd_valid, ag_cmd_valid, ag_cmd_stage, cr_valid, tr_valid}),
+      .clear(ls_clear),
+      .mismatch(ls_mismatch)
+  );
+
+endmodule
