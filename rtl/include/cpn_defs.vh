@@ -90,6 +90,7 @@ localparam [7:0] CPN_ST_BAD_TABLE = 8'd3;  // twiddle or coset factor not below 
 localparam [7:0] CPN_ST_RETRY_LIMIT = 8'd4;
 localparam [7:0] CPN_ST_ABORTED = 8'd5;
 localparam [7:0] CPN_ST_FETCH_ERROR = 8'd6;  // descriptor read not OKAY
+localparam [7:0] CPN_ST_CONST_ERROR = 8'd7;  // held p, mu, k or N^-1 failed its check
 
 // ERROR FLAG BITS, COMPLETION RECORD AND ERROR RECORD
 localparam integer CPN_ERRF_W = 16;

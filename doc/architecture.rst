@@ -1,0 +1,252 @@
+Capuchin-NTT microarchitecture
+==============================
+
+The engine is built around one on-chip transform of 2^14 points. Sixteen
+butterfly lanes work out of a coefficient buffer (cbuf) with two halves, so
+that one tile computes while the other half drains the previous tile and fills
+the next one. A single twiddle buffer (tbuf) feeds all lanes. Transforms larger
+than 2^14 points go through memory with Bailey's decomposition, and every tile
+of every pass is checked before it is committed. The whole engine runs on one
+clock, 533 MHz in ASAP7.
+
+The method follows the RENTT paper (Sections 3 and 4: the twiddle table of
+Algorithm 1, its access schedule in Algorithm 2 and the intra-tile transpose of
+Equations 3 to 6). Its FPGA sizing does not apply here.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Unit
+     - Contents
+   * - ``cpn_reg``
+     - AXI4-Lite registers, four field contexts, descriptor fetch and validation, completion records, error record FIFO, counters, interrupts, soft reset sequencing
+   * - ``cpn_seq``
+     - Job decode, tile sequencing over the two cbuf halves, chunk scoreboard, twiddle table loading, RAW guard, PE issue arbitration, abort
+   * - ``cpn_agen``
+     - Coefficient address generator, twiddle address generator, transpose scheduler
+   * - ``cpn_rd``
+     - Read bursts on both ports, reassembly into cbuf and tbuf, fill-path multiply requests, descriptor fetch, response-error capture
+   * - ``cpn_wr``
+     - Drain bursts on both ports with placement, B tracking per chunk, reissue of failed bursts, drain-path multiply, completion record writes
+   * - ``cpn_cbuf``
+     - Two halves of 32 SECDED banks, XOR bank mapping, lane routing network
+   * - ``cpn_tbuf``
+     - 16 SECDED banks holding the twiddle table in bit-reversed order
+   * - ``cpn_pe``
+     - 16 lanes of butterfly or multiply with Karatsuba and Barrett, residue and range checks
+   * - ``cpn_chk``
+     - Tile sum identities, input and table range checks, collection of error flags per tile
+   * - ``cpn_ls``
+     - Shadow copy of the sequencer and address generators, two cycles behind, compared every cycle
+   * - ``cpn_rb``
+     - Tile window, in-order commit gated on checks, replay and retry counting, job failure
+
+Units take the lane count, the tile size and the word width as parameters so
+that proofs can run at 4 lanes and 2^6-point tiles. Only 16 lanes, 2^14-point
+tiles and 256-bit words are built for the chip.
+
+Jobs and tiles
+--------------
+
+``cpn_reg`` fetches a descriptor, validates it and hands it to ``cpn_seq``
+together with a copy of its field context. ``cpn_seq`` holds the job's
+geometry and constants for the other units.
+
+A job of at most 2^14 points per row runs on chip. Its rows are packed into
+tiles of 2^14 positions, and each tile is filled, computed and drained. The
+network is radix-2 Cooley-Tukey with natural input, in place, which leaves each
+row's results in bit-reversed positions. A tile whose rows have 2^L points runs
+the last L of the 14 tile stages, and every stage touches every live position
+of the tile. Short rows are therefore interleaved across the whole tile without
+extra control, which keeps the lanes busy at N of 2^10 and below.
+
+Larger jobs use these passes, each reading one area and writing another, so
+that every pass is out of place:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 24 24 42
+
+   * - Pass
+     - Reads
+     - Writes
+     - Work
+   * - T0
+     - source, natural
+     - scratch layout
+     - 128 x 128 transpose, coset or N^-1 multiply on the way in
+   * - S1
+     - T0 output
+     - tiled
+     - row NTTs of n2 points
+   * - S2
+     - S1 output
+     - tiled, transposed
+     - multiply by the Step 2 factors and transpose each tile
+   * - S3
+     - S2 output
+     - tiled, or the destination when bit-reversed
+     - row NTTs of n1 points, inverse coset multiply on drain when it writes the destination
+   * - T3
+     - S3 output, natural destination only
+     - destination
+     - transpose back to natural order, inverse coset multiply after the transpose
+
+When log2 N is odd the matrix has twice as many rows as columns, and S2 masks
+the tile columns beyond n2.
+
+Coefficient buffer
+------------------
+
+Each half has 32 banks of 256 words of 576 bits. A word holds two positions
+with their SECDED codes. Word w sits in bank ``w[4:0] ^ w[9:5] ^ w[12:10]`` at
+address ``w[12:5]``. Any five consecutive bits of w then map one to one onto
+the banks, so every power-of-two stride is conflict-free.
+
+A double-cycle reads 32 words (64 positions) in one cycle and writes the
+results of an earlier double-cycle in the next, so single-port banks sustain
+16 butterflies a cycle. The 64 positions vary in position bit 0 and five
+consecutive word bits that include the stage's span bit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Tile stages
+     - Position bits of a double-cycle
+   * - 0 to 4
+     - 0 and 9 to 13
+   * - 5
+     - 0 and 8 to 12
+   * - 6 and 7
+     - 0 and s-4 to s
+   * - 8 to 13
+     - 0 to 5
+
+These sets keep stages 0 to 5 inside fill chunks and stages 8 to 13 inside
+drain chunks, which is what lets the first and last tile of a job stream.
+Between the banks and the lanes sits an XOR network of five 2:1 mux levels
+followed by a stage-controlled rotation, so that both words of every butterfly
+pair reach a fixed lane pair in every stage. Write-back applies the inverse.
+
+Fill and drain access 16 or 32 words at a time. Fill and drain of one 2^14
+tile take 4,096 cycles each at 128 bytes a cycle, so they share a half chunk by
+chunk: a fill chunk is written once every overlapping drain chunk of the
+previous tile in that half has been answered OKAY.
+
+Twiddle buffer
+--------------
+
+tbuf has 16 banks of 1,024 words of 288 bits. Table entry e sits in bank
+``e mod 16`` at address ``e / 16``. Stages with a span of 16 or more read one
+entry and broadcast it, smaller spans read 16 consecutive entries, and stages
+0 to 4 read the few entries below 16 that a double-cycle spans (RENTT paper,
+Algorithm 2). The table loads in entry order, entries 0 to 255 first, and a
+stage only starts once the entries it needs are present. The same banks stage
+transpose tiles in the decomposed passes.
+
+SECDED with a position tag
+--------------------------
+
+Every 64 bits in cbuf and tbuf carry an 8-bit SECDED code that also covers a
+tag that is not stored: the word's position and the step that wrote it (fill,
+stage number, staging, transpose, table load). The reader decodes with the tag
+it expects. Tag bits enter each code through even-weight columns, at most 7 per
+code, so a word from the wrong address or an older step is reported
+uncorrectable and is never miscorrected. This catches routing, addressing and
+stale-data faults that the sum identities cannot see.
+
+Butterfly lanes
+---------------
+
+Each lane computes ``(u + w v, u - w v)`` or a plain product, with a fixed
+latency and one issue a cycle. The multiplier is Karatsuba over 16 x 16
+partial-product tiles followed by Barrett reduction with the context's p, mu
+and k. No carry chain longer than 32 bits sits in one stage, and a 16 x 16
+multiply stands alone in its stage.
+
+Every multiply exposes its quotient q, and ``a b = q p + r`` is checked on
+residues mod 2^32 - 1, as is every modular add and subtract. Operand residues
+are taken at the lane's input ports before any register, so that a fault in
+any lane register shows. Every result is also checked to be below p. Results
+carry a tag that tells cbuf, the fill path or the drain path where they go.
+
+Checks and rollback
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Mechanism
+     - Covers
+     - On error
+   * - SECDED with position and step tag
+     - RAM bit flips, wrong or stale words, routing
+     - 1 bit corrected and counted, else the tile is flagged
+   * - Residue mod 2^32 - 1 and range check
+     - Multiplier, adders, lane registers
+     - Tile flagged
+   * - Tile sum identities
+     - Lost, duplicated or corrupted values on fill and drain
+     - Tile flagged
+   * - Position-weighted residue checksum
+     - Transpose and placement
+     - Tile flagged
+   * - Lockstep compare
+     - Sequencer and address state
+     - Quiesce, restore, replay
+   * - Check bits on held constants
+     - p, mu, k and N^-1 of the running job
+     - Job fails with CONST_ERROR
+   * - RRESP not OKAY
+     - Read data, twiddle table
+     - Tile flagged, table poisoned and reloaded
+   * - BRESP not OKAY
+     - Writes
+     - Burst written again from the buffer
+   * - Input or twiddle not below p, bad descriptor
+     - Software errors
+     - Job fails, no retry
+
+The sum check of an n-point forward sub-transform uses two identities: output 0
+equals the sum of the inputs, and the sum of the outputs equals n times input
+0, mod p. ``cpn_chk`` sums both over the rows of a tile. The inputs are the
+values written into cbuf after any fill multiply, and the outputs those read
+by the drain before any drain multiply. The inverse network satisfies the same
+identities. Note that these identities do not depend on the twiddles, which is
+why twiddle delivery relies on the tagged SECDED and the lockstep instead.
+
+``cpn_rb`` keeps a window of up to four tiles. Tiles issue and commit in order.
+A tile commits once its checks have passed, its flags are clear and every B
+response of its drain was OKAY. A flagged tile is refilled from the pass's
+source, recomputed and redrained, while the other tiles go on, up to the
+programmable retry limit. The detailed commit, replay, quiesce and resync rules
+are in the tile commit protocol notes.
+
+``cpn_ls`` runs a second copy of the sequencer and address generators two
+cycles behind the primary and compares them every cycle. Every AR and AW waits
+in a short skid buffer until the shadow has produced the same request, so a
+wrong address never reaches the fabric.
+
+Timing budget
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Item
+     - Plan
+   * - Clock, ASAP7 slow corner
+     - At most a 32-bit carry per stage, a 16 x 16 multiply alone in its stage
+   * - 2^14-point tile
+     - 14 stages x 512 cycles = 7,168 cycles
+   * - Batch of eight 2^14 tiles
+     - 57,344 cycles of compute, plus streamed first fill and last drain
+   * - RAMs
+     - cbuf 64 banks of 256 x 576, tbuf 16 banks of 1,024 x 288, single-port macros

@@ -1,0 +1,762 @@
+Capuchin-NTT interface specification
+====================================
+
+Capuchin-NTT computes number theoretic transforms of 2^5 to 2^28 points over a
+prime field chosen at run time, with a modulus below 2^256. Software describes
+each transform in a 128-byte descriptor in a ring in memory, and the engine
+answers each descriptor with a 64-byte completion record in a second ring. The
+engine reads and writes memory through two AXI4 managers and is configured
+through an AXI4-Lite subordinate. This page gives everything that can be seen
+at those ports. The numbers here are the ones verification uses, and each is
+given once.
+
+We write ``N = 2^L`` for the transform size, ``p`` for the modulus and ``k``
+for the bit length of ``p``. Memory addresses are byte addresses, and all
+multi-byte values in memory and registers are little-endian.
+
+Ports
+-----
+
+The engine has one clock and one reset. Every port is synchronous to ``clk``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - Port
+     - Dir
+     - Width
+     - Use
+   * - ``clk``
+     - in
+     - 1
+     - Engine clock, 533 MHz in the reference flow
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous reset, active low, released synchronously by the integrator
+   * - ``s_axil_aw*``, ``s_axil_w*``, ``s_axil_b*``, ``s_axil_ar*``, ``s_axil_r*``
+     - 
+     - 
+     - AXI4-Lite subordinate: 12-bit ``awaddr``/``araddr``, 3-bit ``awprot``/``arprot`` (ignored), 32-bit ``wdata``/``rdata``, 4-bit ``wstrb``, 2-bit ``bresp``/``rresp``
+   * - ``m0_*``, ``m1_*``
+     - 
+     - 
+     - Two AXI4 managers, each with ``aw``, ``w``, ``b``, ``ar`` and ``r`` channels
+   * - ``mX_awid``, ``mX_arid``, ``mX_bid``, ``mX_rid``
+     - 
+     - 4
+     - Transaction ID
+   * - ``mX_awaddr``, ``mX_araddr``
+     - out
+     - 48
+     - Burst start address, always a multiple of 64
+   * - ``mX_awlen``, ``mX_arlen``
+     - out
+     - 8
+     - Beats minus one, at most 63 (4 KB)
+   * - ``mX_awsize``, ``mX_arsize``
+     - out
+     - 3
+     - Always 6 (64 bytes a beat)
+   * - ``mX_awburst``, ``mX_arburst``
+     - out
+     - 2
+     - Always INCR
+   * - ``mX_wdata``, ``mX_rdata``
+     - 
+     - 512
+     - Beat data
+   * - ``mX_wstrb``
+     - out
+     - 64
+     - Always all ones
+   * - ``mX_wlast``, ``mX_rlast``
+     - 
+     - 1
+     - Last beat of a burst
+   * - ``mX_bresp``, ``mX_rresp``
+     - in
+     - 2
+     - OKAY, EXOKAY (taken as OKAY), SLVERR or DECERR
+   * - ``irq_done``
+     - out
+     - 1
+     - Level, ``IRQ_STATUS.DONE & IRQ_ENABLE.DONE``
+   * - ``irq_error``
+     - out
+     - 1
+     - Level, ``IRQ_STATUS.ERROR & IRQ_ENABLE.ERROR``
+
+The managers have no lock, cache, protection, QoS, region or user signals. The
+fabric should treat their requests as normal, non-secure, non-modifiable data
+accesses.
+
+AXI4 manager behaviour
+~~~~~~~~~~~~~~~~~~~~~~
+
+- Both managers reach the same memory. The engine may send any burst on either
+  port, and nothing is ordered between the two ports.
+- Each port has at most 16 read bursts and 16 write bursts outstanding, and
+  uses IDs 0 to 15. An ID is not reused on a port and direction until its
+  earlier burst has been answered, so responses may come back in any order
+  across IDs and read data of different IDs may interleave.
+- A burst never crosses a 4 KB boundary. Fills and drains of on-chip jobs use
+  1 KB bursts. Descriptor fetches are two beats and completion records one
+  beat.
+- W beats are sent in AW order on each port. The engine may send a W beat
+  before its AW has been accepted.
+- Every burst is answered exactly once. The engine takes every R beat and
+  every B response that belongs to a burst it issued, including after an
+  abort, a failed job or a soft reset request.
+- An R beat or B response with an ID that has nothing outstanding is a fabric
+  error. The engine's behaviour is then undefined.
+
+Clock, reset and soft reset
+---------------------------
+
+``rst_n`` resets the whole engine, registers included. It may only be asserted
+together with the reset of the connected fabric and memory, because the engine
+forgets its outstanding bursts. While ``rst_n`` is low, every ready and valid
+output is low, so no port accepts or offers a transfer. From the first rising
+edge of ``clk`` after ``rst_n`` is released, the AXI4-Lite port accepts
+requests and answers them normally.
+
+A soft reset (``CTRL.SOFT_RESET``) clears the engine without disturbing the
+fabric. It proceeds as follows:
+
+1. ``STATUS.RESETTING`` is set. The engine fetches no further descriptor and
+   issues no further burst. A running job stops and writes no completion
+   record.
+2. Every accepted burst is finished: owed W beats are sent, and every R beat
+   and B response is taken and discarded.
+3. When nothing is outstanding, the engine state is cleared in one cycle and
+   ``STATUS.RESETTING`` returns to 0.
+
+The clear sets the ring pointers (``DRING_HEAD``, ``DRING_TAIL``, ``CRING_HEAD``,
+``CRING_TAIL``) to 0 and the completion phase to 1, clears the counters, the
+error record FIFO, ``STATUS.ERR_OVERFLOW``, ``IRQ_STATUS`` and the cached
+twiddle table. It keeps ``CTRL.ENABLE``, ``RETRY_LIMIT``, ``IRQ_ENABLE``, the
+ring bases and sizes and the four field contexts. The AXI4-Lite port keeps
+answering during a soft reset. Writes to the four ring pointers while
+``STATUS.RESETTING`` is 1 are ignored, and every other write takes effect.
+
+Abort (``CTRL.ABORT``) stops the running job. The engine issues no further
+burst for it, finishes every accepted burst as above, writes the job's
+completion record with status ABORTED and goes on with the next descriptor.
+The destination contents of an aborted job are undefined. An abort while no
+job runs has no effect.
+
+Registers
+---------
+
+Registers are 32 bits wide at 4-byte aligned offsets. Partial writes (``wstrb``
+not all ones) write only the enabled bytes. Reads and writes of offsets not
+listed here answer OKAY, reads return 0 and writes are ignored. ``awprot`` and
+``arprot`` are ignored. The engine accepts one write and one read at a time
+and takes AW and W in either order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 12 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Contents
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x43504E01
+     - Block identifier and version
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - 0
+     - Bit 0 ``ENABLE``: fetch descriptors. Bit 1 ``ABORT`` and bit 2 ``SOFT_RESET``: write 1 to request, read as 0
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - 0
+     - Bit 0 ``BUSY`` (a job runs), bit 1 ``RESETTING``, bit 2 ``ERR_PENDING`` (FIFO not empty), bit 3 ``ERR_OVERFLOW`` (sticky until soft reset), bit 4 ``CRING_FULL``, bit 5 ``FETCH_STOPPED`` (``ENABLE`` is 0 and no job runs)
+   * - 0x00C
+     - ``RETRY_LIMIT``
+     - RW
+     - 3
+     - Bits 3:0, replays allowed per tile
+   * - 0x010
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - Bit 0 ``DONE``, bit 1 ``ERROR``
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - Bit 0 ``DONE``, bit 1 ``ERROR``
+   * - 0x020
+     - ``DRING_BASE_LO``
+     - RW
+     - 0
+     - Descriptor ring base bits 31:6, bits 5:0 read as 0
+   * - 0x024
+     - ``DRING_BASE_HI``
+     - RW
+     - 0
+     - Descriptor ring base bits 47:32 in bits 15:0
+   * - 0x028
+     - ``DRING_LOG_SIZE``
+     - RW
+     - 1
+     - Bits 4:0, ring of 2^s descriptors, s from 1 to 16 (other values read back clamped)
+   * - 0x02C
+     - ``DRING_TAIL``
+     - RW
+     - 0
+     - Doorbell: index of the next free descriptor slot
+   * - 0x030
+     - ``DRING_HEAD``
+     - RO
+     - 0
+     - Index of the next descriptor the engine fetches
+   * - 0x040
+     - ``CRING_BASE_LO``
+     - RW
+     - 0
+     - Completion ring base bits 31:6, bits 5:0 read as 0
+   * - 0x044
+     - ``CRING_BASE_HI``
+     - RW
+     - 0
+     - Completion ring base bits 47:32 in bits 15:0
+   * - 0x048
+     - ``CRING_LOG_SIZE``
+     - RW
+     - 1
+     - Bits 4:0, ring of 2^s records, s from 1 to 16
+   * - 0x04C
+     - ``CRING_HEAD``
+     - RW
+     - 0
+     - Index of the next record software will consume
+   * - 0x050
+     - ``CRING_TAIL``
+     - RO
+     - 0
+     - Index of the next record the engine writes
+   * - 0x060
+     - ``JOBS_OK``
+     - RO
+     - 0
+     - Jobs ended with status OK (wraps)
+   * - 0x064
+     - ``JOBS_FAILED``
+     - RO
+     - 0
+     - Jobs ended with any other status (wraps)
+   * - 0x068
+     - ``ECC_CORRECTED``
+     - RO
+     - 0
+     - Corrected single-bit errors (wraps)
+   * - 0x06C
+     - ``TILE_RETRIES``
+     - RO
+     - 0
+     - Tile replays (wraps)
+   * - 0x070
+     - ``BUSY_CYCLES_LO``
+     - RO
+     - 0
+     - Cycles with ``STATUS.BUSY`` set, bits 31:0
+   * - 0x074
+     - ``BUSY_CYCLES_HI``
+     - RO
+     - 0
+     - Bits 63:32
+   * - 0x080
+     - ``ERR_LEVEL``
+     - RO
+     - 0
+     - Records in the error FIFO, 0 to 16
+   * - 0x084 to 0x090
+     - ``ERR_W0`` to ``ERR_W3``
+     - RO
+     - 0
+     - Oldest error record, bits 31:0 to 127:96, 0 when the FIFO is empty
+   * - 0x094
+     - ``ERR_POP``
+     - WO
+     - 
+     - Any write removes the oldest record
+   * - 0x100 + 0x80 c
+     - ``CTX_P`` of context c
+     - RW
+     - 0
+     - Eight words, p bits 31:0 first
+   * - 0x120 + 0x80 c
+     - ``CTX_MU``
+     - RW
+     - 0
+     - Nine words, mu bits 31:0 first, bit 256 in bit 0 of the ninth
+   * - 0x144 + 0x80 c
+     - ``CTX_K``
+     - RO
+     - 0
+     - Bits 8:0, bit length of p, derived by the engine
+   * - 0x148 + 0x80 c
+     - ``CTX_VALID``
+     - RW
+     - 0
+     - Bit 0, set by software after loading p and mu, cleared by any write to ``CTX_P`` or ``CTX_MU``
+
+``CTX_K`` follows a write of ``CTX_P`` within 8 cycles. Software never needs
+to wait for it, because a descriptor that uses the context is validated long
+after that.
+
+Field contexts
+~~~~~~~~~~~~~~
+
+Four contexts (0 to 3) each hold a modulus. Software loads ``p`` (odd,
+``3 <= p < 2^256``) and ``mu = floor(4^k / p)``, which has ``k + 1`` bits, and
+then sets ``CTX_VALID``. The engine derives ``k`` and does not check that
+``p`` is prime or that ``mu`` is right. Every context word is stored with a
+check bit. A job copies its context when its descriptor is validated, and a
+later write to the context does not affect that job. Because any write to
+``CTX_P`` or ``CTX_MU`` clears ``CTX_VALID``, a job never sees half of a
+rewrite: it sees the old values, the new ones, or an invalid context.
+
+Descriptor ring
+---------------
+
+The descriptor ring holds 2^s slots of 128 bytes at ``DRING_BASE``. The ring is
+empty when ``DRING_HEAD == DRING_TAIL``, so it holds at most 2^s - 1 pending
+descriptors. Software writes descriptors into free slots and then writes
+``DRING_TAIL``. While ``CTRL.ENABLE`` is 1, the engine fetches the descriptor
+at ``DRING_HEAD``, advances ``DRING_HEAD`` and runs it. Jobs run one at a time,
+in ring order. The engine does not write the descriptor ring. A tail written
+while the engine is busy is taken at its next fetch, and clearing
+``CTRL.ENABLE`` lets the running job finish and stops further fetches.
+
+Descriptor format
+~~~~~~~~~~~~~~~~~
+
+Bit numbers count from bit 0 of byte 0 of the descriptor.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 68
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - ``DIR``
+     - 0 forward, 1 inverse
+   * - 1
+     - ``COSET``
+     - Multiply by the coset table (on the input when forward, on the output when inverse)
+   * - 2
+     - ``ORDER``
+     - 0 natural output, 1 bit-reversed output
+   * - 3
+     - ``KEEP``
+     - The twiddle table has not changed since the previous job, so a cached copy may be used
+   * - 5:4
+     - ``CTX``
+     - Field context
+   * - 12:8
+     - ``LOG_N``
+     - L, from 5 to 28
+   * - 31:16
+     - ``TAG``
+     - Copied into the completion record and error records
+   * - 63:32
+     - ``BATCH``
+     - Number of rows, at least 1, exactly 1 when L > 14
+   * - 127:64
+     - ``SRC``
+     - Source vector base
+   * - 191:128
+     - ``SCRATCH``
+     - Scratch base, N elements, used only when L > 14
+   * - 255:192
+     - ``DST``
+     - Destination base
+   * - 319:256
+     - ``TWIDDLE``
+     - Twiddle table base
+   * - 383:320
+     - ``COSET_BASE``
+     - Coset table base, used only when ``COSET`` is 1
+   * - 767:512
+     - ``N_INV``
+     - N^-1 mod p, used only when ``DIR`` is 1
+   * - 7:6, 15:13, 511:384, 1023:768
+     - reserved
+     - Written as zero, ignored
+
+A descriptor is invalid, and ends with status BAD_DESC, when any of these
+holds:
+
+- ``LOG_N`` is below 5 or above 28;
+- ``BATCH`` is 0, or ``BATCH`` is not 1 when ``LOG_N`` is above 14, or
+  ``BATCH x N`` exceeds 2^28;
+- an address it uses has a bit set in 63:48 or in 5:0;
+- the context's ``CTX_VALID`` is 0;
+- ``DIR`` is 1 and ``N_INV`` is not below p.
+
+An invalid descriptor reads and writes no memory other than its completion
+record. If either beat of the descriptor fetch returns an error response, the
+job ends with status FETCH_ERROR and a completion record whose tag is 0.
+
+Completion ring and record
+--------------------------
+
+The completion ring holds 2^s slots of 64 bytes at ``CRING_BASE``. For every
+descriptor the engine writes one record at ``CRING_TAIL`` and then advances
+``CRING_TAIL``. The ring is full when advancing ``CRING_TAIL`` would make it
+equal to ``CRING_HEAD``. The engine then waits, with ``STATUS.CRING_FULL`` set,
+until software advances ``CRING_HEAD``. Records are written in descriptor
+order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 68
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 15:0
+     - ``TAG``
+     - The descriptor's tag
+   * - 23:16
+     - ``STATUS``
+     - See the status table
+   * - 24
+     - ``PHASE``
+     - 1 on the first pass through the ring, toggled every time ``CRING_TAIL`` wraps to 0
+   * - 63:32
+     - ``INDEX``
+     - Descriptor ring index of the job
+   * - 95:64
+     - ``RETRIES``
+     - Tile replays in this job
+   * - 127:96
+     - ``CORRECTED``
+     - Single-bit errors corrected in this job
+   * - 191:128
+     - ``CYCLES``
+     - Cycles from the job's validation to the record write
+   * - 207:192
+     - ``FLAGS``
+     - Error kinds seen in this job, one bit each (see the flag table)
+   * - 255:224
+     - ``FAIL_TILE``
+     - Tile index of the failure, 0 for OK
+   * - other
+     - reserved
+     - 0
+
+.. list-table:: Completion status
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - OK
+     - The destination holds the exact result
+   * - 1
+     - BAD_DESC
+     - The descriptor is invalid; no data was read or written
+   * - 2
+     - BAD_INPUT
+     - A source element or coset factor is not below p
+   * - 3
+     - BAD_TABLE
+     - A twiddle entry is not below p
+   * - 4
+     - RETRY_LIMIT
+     - A tile failed its checks more than ``RETRY_LIMIT`` times
+   * - 5
+     - ABORTED
+     - Stopped by ``CTRL.ABORT``
+   * - 6
+     - FETCH_ERROR
+     - The descriptor read returned an error response
+   * - 7
+     - CONST_ERROR
+     - The job's copy of p, mu, k or N^-1 failed its check
+
+Only status OK says anything about the destination. After any other status the
+destination and scratch contents are undefined, but the engine has written no
+memory outside the job's destination, its scratch and the completion record.
+
+.. list-table:: Error flags (record ``FLAGS`` and error record ``KIND``)
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - Bit
+     - Name
+     - Cause
+   * - 0
+     - ECC_CORR
+     - A single-bit error in a buffer was corrected
+   * - 1
+     - ECC_UNCORR
+     - A buffer word failed its SECDED check, or was stale or misplaced
+   * - 2
+     - RESIDUE
+     - A lane result failed its residue check
+   * - 3
+     - RANGE
+     - A lane result was not below p
+   * - 4
+     - NTT_CHECK
+     - A tile failed the sum identities
+   * - 5
+     - XPOSE_CHECK
+     - A transpose tile failed its checksum
+   * - 6
+     - LOCKSTEP
+     - The shadow sequencer disagreed with the primary
+   * - 7
+     - RRESP
+     - A read returned SLVERR or DECERR
+   * - 8
+     - BRESP
+     - A write returned SLVERR or DECERR
+   * - 9
+     - INPUT
+     - A source element or coset factor was not below p
+   * - 10
+     - TABLE
+     - A twiddle entry was not below p
+   * - 11
+     - CONST
+     - The job's held constants failed their check
+   * - 12
+     - DESC
+     - The descriptor was invalid or could not be fetched
+
+Error record FIFO
+~~~~~~~~~~~~~~~~~
+
+The engine pushes an error record for every flagged tile, whether it is then
+replayed or fails the job, and one final record for every job that ends with a
+status other than OK or ABORTED. The FIFO holds 16 records. A record that
+finds the FIFO full is dropped and sets ``STATUS.ERR_OVERFLOW``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 68
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 15:0
+     - ``TAG``
+     - The job's tag
+   * - 19:16
+     - ``KIND``
+     - Lowest flag bit number that caused the record
+   * - 23:20
+     - ``PASS``
+     - 0 on-chip job, 1 T0, 2 S1, 3 S2, 4 S3, 5 T3
+   * - 31:24
+     - ``RETRY``
+     - Replays of this tile so far
+   * - 63:32
+     - ``TILE``
+     - Tile index within the pass
+   * - 95:64
+     - ``INDEX``
+     - Descriptor ring index
+   * - 96
+     - ``FINAL``
+     - The record ends the job
+   * - 127:97
+     - reserved
+     - 0
+
+Interrupts
+~~~~~~~~~~
+
+``IRQ_STATUS.DONE`` is set when a completion record has been written (its B
+response was OKAY). ``IRQ_STATUS.ERROR`` is set when a record with a status
+other than OK is written, when an error record is pushed, and when a
+completion record write itself fails. A completion record write that fails is
+not retried, and ``CRING_TAIL`` still advances.
+
+Transforms
+----------
+
+A job of ``BATCH`` rows transforms each row of N elements independently. Row
+r, element i of the source is at ``SRC + 32 (r N + i)``, and likewise for the
+destination. Elements are 256-bit values, below p. With ``w`` the primitive
+N-th root of unity that the twiddle table was built from:
+
+- forward: ``y_j = sum_i x_i w^(i j) mod p``;
+- inverse: ``y_j = N_INV sum_i x_i w^(i j) mod p``, where software builds the
+  table from the inverse root, so that this is the inverse transform;
+- forward coset: ``x_i`` is replaced by ``c_i x_i`` before the transform;
+- inverse coset: ``y_j`` is replaced by ``c_j y_j`` after the transform and
+  the ``N_INV`` scaling;
+- natural output writes ``y_j`` to destination element j; bit-reversed output
+  writes ``y_bitrev(j)`` to destination element j, with the bit reversal taken
+  over L bits.
+
+Every output is below p. The source, twiddle and coset tables are only read.
+The destination must not overlap the source, the tables or the scratch area,
+and the engine does not check it.
+
+Twiddle table
+~~~~~~~~~~~~~
+
+Let ``n = min(N, 2^14)`` for an on-chip job, and ``n = n1`` for a decomposed
+job (below). The table at ``TWIDDLE`` holds ``n / 2`` entries of 32 bytes,
+entry e at ``TWIDDLE + 32 e``, with ``entry e = w_n^bitrev(e)``, where ``w_n``
+is the root of order n (``w_n = w^(N/n)``) and the bit reversal is taken over
+``log2(n) - 1`` bits. This is the bit-reversed layout of the RENTT paper
+(Section 3.2, Algorithm 1). The first ``n' / 2`` entries of the table for n are
+the table for any smaller ``n'``. A decomposed job also reads the Step 2
+factors at ``TWIDDLE + 256 KB`` (below).
+
+Every twiddle entry the engine reads must be below p, or the job ends with
+BAD_TABLE. The engine reads the table for every job unless ``KEEP`` is set and
+the cached copy came from the same base, context and direction, covers n, and
+is intact. When software changes a table in memory, it must clear ``KEEP`` in
+the next descriptor that uses that base.
+
+Coset table
+~~~~~~~~~~~
+
+The coset table holds N factors, factor i at ``COSET_BASE + 32 i``, each below
+p (a factor not below p ends the job with BAD_INPUT). Every row of a batch uses
+the same factors. For a forward coset job factor i multiplies source element i,
+and for an inverse coset job factor j multiplies destination element j, in
+the destination's order.
+
+Decomposed jobs
+~~~~~~~~~~~~~~~
+
+A job with L above 14 has ``BATCH = 1`` and runs Bailey's decomposition through
+memory with ``n1 = 2^ceil(L/2)`` and ``n2 = 2^floor(L/2)``. Its intermediate
+matrices live in the scratch and destination areas in a tiled layout of
+128 x 128-element tiles of 512 KB, tiles in row-major order and elements
+row-major inside a tile. The Step 2 factors ``w_N^(j1 k2)`` sit at
+``TWIDDLE + 256 KB`` in the tiled layout of the n1 x n2 matrix. Between passes
+the contents of the scratch area are undefined to software, and the
+destination holds its final contents only when the record says OK.
+
+Errors and outcomes
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Event
+     - Outcome
+   * - Invalid descriptor
+     - BAD_DESC record, no data traffic, next descriptor
+   * - Descriptor fetch error response
+     - FETCH_ERROR record with tag 0, ``DRING_HEAD`` advances, next descriptor
+   * - Source element or coset factor not below p
+     - BAD_INPUT record, no retry
+   * - Twiddle entry not below p
+     - BAD_TABLE record, no retry
+   * - Single-bit error in a buffer word
+     - Corrected and counted, job continues
+   * - Two-bit error, stale or misplaced buffer word
+     - Tile replayed
+   * - Residue, range or sum check failure in a tile
+     - Tile replayed
+   * - RRESP SLVERR or DECERR on data
+     - Tile replayed
+   * - RRESP SLVERR or DECERR on the twiddle table
+     - Table reloaded, and every tile that used the failed entries replayed
+   * - BRESP SLVERR or DECERR
+     - The burst is written again from the buffer
+   * - Lockstep mismatch
+     - Bursts stopped and finished, shadow and primary restored, affected tiles replayed
+   * - Held constant check failure
+     - CONST_ERROR record, no retry
+   * - A tile replayed more than ``RETRY_LIMIT`` times
+     - RETRY_LIMIT record and a final error record, next descriptor
+   * - ``CTRL.ABORT``
+     - ABORTED record, next descriptor
+   * - ``CTRL.SOFT_RESET``
+     - No record for the running job, engine cleared as described above
+   * - ``rst_n``
+     - Everything cleared, fabric reset with it
+
+A job never ends with status OK unless its destination holds the exact
+result. One detected error may add at most two tile times plus 500 cycles to a
+job, where a tile time is 7,168 cycles.
+
+Retried writes and replays can write a destination element more than once.
+Every write of an element carries either its final value or a value that a
+later write of the same element replaces before the record is written.
+
+Ordering
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Requests that meet
+     - Outcome
+   * - Completion record against the job's data writes
+     - The record is issued only after every data write of the job has been answered OKAY
+   * - Completion record against ``irq_done``
+     - ``IRQ_STATUS.DONE`` is set after the record's B response
+   * - Two completion records
+     - Written one at a time, in descriptor order
+   * - Context write while a job that uses it runs
+     - The job keeps its copy. A later job sees the new values once ``CTX_VALID`` is set again
+   * - Context write while a descriptor that uses it is pending
+     - The job uses the context as of its validation, which happens after its fetch. If ``CTX_VALID`` is 0 then, the job ends with BAD_DESC
+   * - ``DRING_TAIL`` write while busy
+     - Taken at the next fetch, no effect on the running job
+   * - ``CTRL.ENABLE`` cleared while busy
+     - The running job finishes; no further fetch
+   * - ``CTRL.ABORT`` and the job's last write in the same cycle
+     - Order free: the record says OK or ABORTED, and OK only with exact data
+   * - ``ERR_POP`` and a push in the same cycle
+     - Both take effect; a push to a full FIFO is dropped before the pop frees a place
+   * - ``IRQ_STATUS`` write-1-to-clear and a new event in the same cycle
+     - The bit stays set
+   * - Reads and writes on the two AXI4 ports
+     - No order between ports; the engine never relies on one
+   * - AXI4-Lite access in the first cycle after a reset ends
+     - Accepted and answered normally
+   * - AXI4-Lite access while ``rst_n`` is low
+     - Not accepted (ready low)
+
+Performance
+-----------
+
+These are the customer's targets. The README lists what was measured and by
+which make target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Target
+   * - Clock
+     - 533 MHz in ASAP7 at the slow corner, AXI ports included
+   * - One 2^14-point tile
+     - 7,168 cycles of array time
+   * - Eight 2^14-point forward NTTs, one descriptor with ``BATCH`` 8, 200-cycle memory latency, up to 10 % backpressure
+     - At most 63,078 cycles
+   * - Step 2 of a 2^16-point job
+     - At least 85 % of the two ports' read bandwidth (128 bytes a cycle)
+   * - One detected error
+     - At most 2 x 7,168 + 500 cycles added
