@@ -1,4 +1,4 @@
-// Coefficient and twiddle address generators and the transpose scheduler.
+// Coefficient and twiddle address generators for the on-chip network.
 module cpn_agen #(
     parameter integer LANES    = 16,
     parameter integer LOG_TILE = 14
@@ -7,15 +7,26 @@ module cpn_agen #(
     input wire rst_n,
 
     // one stage over one tile, from cpn_seq
-    input  wire              cmd_valid,
-    output wire              cmd_ready,
-    input  wire              cmd_half,
-    input  wire [       3:0] cmd_stage,  // tile stage, span 2^(LOG_TILE-1-stage)
-    input  wire [       4:0] cmd_log_n,  // row length
-    input  wire [LOG_TILE:0] cmd_count,  // live positions
-    input  wire [       1:0] cmd_slot,
-    input  wire              hold,       // issue no read this cycle
-    output wire              done,       // last double-cycle of the stage issued
+    input  wire                cmd_valid,
+    output wire                cmd_ready,
+    input  wire                cmd_half,
+    input  wire [         3:0] cmd_stage,     // tile stage, span 2^(LOG_TILE-1-stage)
+    input  wire [         4:0] cmd_log_n,     // row length
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The live count is a whole number of rows, so bit 0 is always zero.
+    input  wire [  LOG_TILE:0] cmd_count,     // live positions
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [         1:0] cmd_slot,
+    input  wire [LOG_TILE-2:0] cmd_fix_mask,  // word bits held at cmd_fix_word
+    input  wire [LOG_TILE-2:0] cmd_fix_word,
+    input  wire                hold,          // issue no read this cycle
+    input  wire                flush,         // drop the stage in progress
+    output wire                done,          // last double-cycle of the stage issued
+    output wire [         1:0] wb_busy,       // write-backs in flight, per half
+
+    // compute write-backs leaving the lanes
+    input wire        wb_valid,
+    input wire [47:0] wb_tag,
 
     // compute read, to cpn_cbuf
     output wire                cr_valid,
@@ -35,5 +46,335 @@ module cpn_agen #(
     output wire [LANES-1:0] pe_lane_en,
     output wire [     47:0] pe_tag
 );
+
+  /* verilator lint_off UNUSEDPARAM */
+  // The shared include defines constants for every unit.
+  `include "cpn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer CW = LOG_TILE - 1;
+  localparam integer ENTRY_W = 14;
+  localparam integer DEPTH = CPN_CB_RD_LAT;
+  localparam integer TW_OFF = CPN_CB_RD_LAT - CPN_TB_RD_LAT;
+  localparam [0:0] READ_PHASE = 1'b0;  // reads on even cycles after reset
+
+  // Double-cycle record carried down the issue pipeline.
+  localparam integer R_MASK = 0;
+  localparam integer R_WORD = 32;
+  localparam integer R_SPAN = R_WORD + CW;
+  localparam integer R_SHIFT = R_SPAN + 3;
+  localparam integer R_LOGN = R_SHIFT + 4;
+  localparam integer R_STAGE = R_LOGN + 5;
+  localparam integer R_SLOT = R_STAGE + 4;
+  localparam integer R_HALF = R_SLOT + 2;
+  localparam integer R_VALID = R_HALF + 1;
+  localparam integer REC_W = R_VALID + 1;
+
+  // STAGE GEOMETRY
+  // Lowest varying word bit of the double-cycles of a stage.
+  function [3:0] stage_shift;
+    input [3:0] stage;
+    begin
+      case (stage)
+        4'd0, 4'd1, 4'd2, 4'd3, 4'd4: stage_shift = 4'd8;
+        4'd5: stage_shift = 4'd7;
+        4'd6: stage_shift = 4'd2;
+        4'd7: stage_shift = 4'd1;
+        default: stage_shift = 4'd0;
+      endcase
+    end
+  endfunction
+
+  // Position of the span bit in the 6-bit local index.
+  function [2:0] stage_span;
+    input [3:0] stage;
+    begin
+      case (stage)
+        4'd0, 4'd1, 4'd2, 4'd3, 4'd4: stage_span = 3'd5 - stage[2:0];
+        4'd5: stage_span = 3'd1;
+        4'd6, 4'd7: stage_span = 3'd5;
+        default: stage_span = 3'd5 - stage[2:0];
+      endcase
+    end
+  endfunction
+
+  // Local index of the u operand of butterfly b: a zero enters at the span bit.
+  function [5:0] local_index;
+    input [4:0] bfly;
+    input [2:0] span;
+    reg [5:0] wide;
+    reg [5:0] low_mask;
+    begin
+      wide        = {1'b0, bfly};
+      low_mask    = (6'd1 << span) - 6'd1;
+      local_index = ((wide & ~low_mask) << 1) | (wide & low_mask);
+    end
+  endfunction
+
+  // Word k of the u operand of butterfly b.
+  function [4:0] local_word;
+    input [4:0] bfly;
+    input [2:0] span;
+    reg [4:0] low_mask;
+    begin
+      low_mask   = (5'd1 << span) - 5'd1;
+      local_word = (span == 3'd0) ? bfly[4:0] : ((bfly & ~low_mask) | ((bfly & low_mask) >> 1));
+    end
+  endfunction
+
+  // Twiddle entry of butterfly b: (x mod 2^L) >> (s + 1), s + 1 = LOG_TILE - stage.
+  function [ENTRY_W-1:0] entry_of;
+    input [CW-1:0] word;
+    input [3:0] shift;
+    input [2:0] span;
+    input [3:0] stage;
+    input [4:0] log_n;
+    input [4:0] bfly;
+    reg [5:0] index;
+    reg [LOG_TILE-1:0] pos;
+    reg [LOG_TILE-1:0] row_mask;
+    begin
+      index = local_index(bfly, span);
+      pos      = {word, 1'b0} | {{(LOG_TILE - 1) {1'b0}}, index[0]} |
+          ({{(LOG_TILE - 5) {1'b0}}, index[5:1]} << (shift + 4'd1));
+      row_mask = ~({LOG_TILE{1'b1}} << log_n);
+      entry_of = (pos & row_mask) >> (LOG_TILE[4:0] - {1'b0, stage});
+    end
+  endfunction
+
+  // PHASE
+  reg phase;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase <= 1'b0;
+    end else begin
+      phase <= ~phase;
+    end
+  end
+
+  // CURRENT DOUBLE-CYCLE
+  reg              cur_active;
+  reg              cur_half;
+  reg     [   1:0] cur_slot;
+  reg     [   3:0] cur_stage;
+  reg     [   4:0] cur_log_n;
+  reg     [   3:0] cur_shift;
+  reg     [   2:0] cur_span;
+  reg     [   4:0] cur_step;
+  reg     [  CW:0] cur_live;  // live words, count / 2
+  reg     [CW-1:0] cur_fix_mask;
+  reg     [CW-1:0] cur_fix_word;
+  reg     [CW-1:0] cur_word;
+
+  wire    [CW-1:0] cur_window = {{(CW - 5) {1'b0}}, 5'b11111} << cur_shift;
+  wire    [CW-1:0] cur_free = ~(cur_window | cur_fix_mask);
+
+  // Next base word: increment across the free bits only.
+  wire    [  CW:0] word_sum = {1'b0, cur_word | ~cur_free} + {{CW{1'b0}}, 1'b1};
+  wire    [CW-1:0] next_word = (word_sum[CW-1:0] & cur_free) | (cur_fix_word & cur_fix_mask);
+  wire             last = word_sum[CW] | ({1'b0, next_word} >= cur_live);
+
+  // Live words of this double-cycle: k is live when w0 + k 2^shift < count / 2.
+  wire    [  CW:0] live_room = cur_live - {1'b0, cur_word} - {{CW{1'b0}}, 1'b1};
+  wire    [  CW:0] live_top = live_room >> cur_shift;
+  reg     [  31:0] cur_mask;
+  integer          k;
+  always @(*) begin
+    for (k = 0; k < 32; k = k + 1) begin
+      cur_mask[k] = (live_top[CW:5] != {(CW - 4) {1'b0}}) || (k[4:0] <= live_top[4:0]);
+    end
+  end
+
+  // ISSUE
+  wire raw_hazard;
+  wire raw_full;
+  wire issue = cur_active & (phase == READ_PHASE) & ~hold & ~flush & ~raw_hazard & ~raw_full;
+  wire take = cmd_ready & cmd_valid;
+
+  assign cmd_ready = ~flush & (~cur_active | (issue & last));
+  assign done      = issue & last;
+
+  wire [3:0] cmd_shift = stage_shift(cmd_stage);
+  wire [CW-1:0] cmd_window = {{(CW - 5) {1'b0}}, 5'b11111} << cmd_shift;
+  wire first_stage = ({1'b0, cmd_stage} == (LOG_TILE[4:0] - cmd_log_n));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_active   <= 1'b0;
+      cur_half     <= 1'b0;
+      cur_slot     <= 2'd0;
+      cur_stage    <= 4'd0;
+      cur_log_n    <= 5'd0;
+      cur_shift    <= 4'd0;
+      cur_span     <= 3'd0;
+      cur_step     <= 5'd0;
+      cur_live     <= {(CW + 1) {1'b0}};
+      cur_fix_mask <= {CW{1'b0}};
+      cur_fix_word <= {CW{1'b0}};
+      cur_word     <= {CW{1'b0}};
+    end else if (flush) begin
+      cur_active <= 1'b0;
+    end else if (take) begin
+      cur_active   <= 1'b1;
+      cur_half     <= cmd_half;
+      cur_slot     <= cmd_slot;
+      cur_stage    <= cmd_stage;
+      cur_log_n    <= cmd_log_n;
+      cur_shift    <= cmd_shift;
+      cur_span     <= stage_span(cmd_stage);
+      cur_step     <= first_stage ? CPN_STEP_FILL : {1'b0, cmd_stage - 4'd1};
+      cur_live     <= cmd_count[LOG_TILE:1];
+      cur_fix_mask <= cmd_fix_mask & ~cmd_window;
+      cur_fix_word <= cmd_fix_word & cmd_fix_mask & ~cmd_window;
+      cur_word     <= cmd_fix_word & cmd_fix_mask & ~cmd_window;
+    end else if (issue) begin
+      cur_active <= ~last;
+      cur_word   <= next_word;
+    end
+  end
+
+  assign cr_valid = issue;
+  assign cr_half  = cur_half;
+  assign cr_word  = cur_word;
+  assign cr_shift = cur_shift;
+  assign cr_span  = cur_span;
+  assign cr_step  = cur_step;
+  assign cr_mask  = cur_mask;
+
+  // RAW GUARD
+  wire wb_retire = wb_valid & (wb_tag[CPN_PT_DEST_LSB+:2] == CPN_DEST_CBUF) & wb_tag[CPN_PT_SECOND];
+
+  cpn_agen_raw #(
+      .CW(CW),
+      .LOG_SIZE(5),
+      .MARGIN(CPN_CB_WB_LAT - 1)
+  ) u_raw (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(issue),
+      .push_half(cur_half),
+      .push_word(cur_word),
+      .push_window(cur_window),
+      .retire(wb_retire),
+      .probe_half(cur_half),
+      .probe_word(cur_word),
+      .probe_window(cur_window),
+      .hazard(raw_hazard),
+      .full(raw_full),
+      .busy(wb_busy)
+  );
+
+  // ISSUE PIPELINE
+  wire [REC_W-1:0] rec_issue = {
+    issue, cur_half, cur_slot, cur_stage, cur_log_n, cur_shift, cur_span, cur_word, cur_mask
+  };
+  reg [REC_W-1:0] rec_pipe[1:DEPTH];
+  wire [REC_W-1:0] rec_tap[0:DEPTH];
+
+  assign rec_tap[0] = rec_issue;
+  genvar g;
+  generate
+    for (g = 1; g <= DEPTH; g = g + 1) begin : g_tap
+      assign rec_tap[g] = rec_pipe[g];
+    end
+  endgenerate
+
+  integer d;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (d = 1; d <= DEPTH; d = d + 1) begin
+        rec_pipe[d] <= {REC_W{1'b0}};
+      end
+    end else begin
+      rec_pipe[1] <= rec_issue;
+      for (d = 2; d <= DEPTH; d = d + 1) begin
+        rec_pipe[d] <= rec_pipe[d-1];
+      end
+    end
+  end
+
+  // TWIDDLE READ
+  // The first lane cycle reads at TW_OFF after the coefficient read and the
+  // second one cycle later, so a record is never in both taps.
+  wire [REC_W-1:0] tw_first = rec_tap[TW_OFF-1];
+  wire [REC_W-1:0] tw_second = rec_tap[TW_OFF];
+  wire tw_use_second = ~tw_first[R_VALID];
+  wire [CW-1:0] tw_word = tw_use_second ? tw_second[R_WORD+:CW] : tw_first[R_WORD+:CW];
+  wire [3:0] tw_shift = tw_use_second ? tw_second[R_SHIFT+:4] : tw_first[R_SHIFT+:4];
+  wire [2:0] tw_span = tw_use_second ? tw_second[R_SPAN+:3] : tw_first[R_SPAN+:3];
+  wire [3:0] tw_stage = tw_use_second ? tw_second[R_STAGE+:4] : tw_first[R_STAGE+:4];
+  wire [4:0] tw_log_n = tw_use_second ? tw_second[R_LOGN+:5] : tw_first[R_LOGN+:5];
+
+  reg tr_valid_q;
+  reg [LANES*ENTRY_W-1:0] tr_entry_q;
+  reg [LANES*ENTRY_W-1:0] tr_entry_next;
+  integer l;
+  always @(*) begin
+    for (l = 0; l < LANES; l = l + 1) begin
+      tr_entry_next[l*ENTRY_W+:ENTRY_W] =
+          entry_of(tw_word, tw_shift, tw_span, tw_stage, tw_log_n, {tw_use_second, l[3:0]});
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tr_valid_q <= 1'b0;
+      tr_entry_q <= {LANES * ENTRY_W{1'b0}};
+    end else begin
+      tr_valid_q <= tw_first[R_VALID] | tw_second[R_VALID];
+      if (tw_first[R_VALID] | tw_second[R_VALID]) begin
+        tr_entry_q <= tr_entry_next;
+      end
+    end
+  end
+
+  assign tr_valid = tr_valid_q;
+  assign tr_entry = tr_entry_q;
+
+  // COMPUTE ISSUE
+  wire [REC_W-1:0] pe_first = rec_tap[DEPTH-1];
+  wire [REC_W-1:0] pe_second = rec_tap[DEPTH];
+  wire pe_use_second = ~pe_first[R_VALID];
+  wire [REC_W-1:0] pe_rec = pe_use_second ? pe_second : pe_first;
+
+  wire [31:0] pe_mask = pe_rec[R_MASK+:32];
+  reg [LANES-1:0] lane_en_next;
+  reg [4:0] lane_word;
+  always @(*) begin
+    lane_word = 5'd0;
+    for (l = 0; l < LANES; l = l + 1) begin
+      lane_word       = local_word({pe_use_second, l[3:0]}, pe_rec[R_SPAN+:3]);
+      lane_en_next[l] = pe_mask[lane_word];
+    end
+  end
+
+  reg             pe_valid_q;
+  reg [LANES-1:0] pe_lane_en_q;
+  reg [     47:0] pe_tag_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pe_valid_q   <= 1'b0;
+      pe_lane_en_q <= {LANES{1'b0}};
+      pe_tag_q     <= 48'd0;
+    end else begin
+      pe_valid_q <= pe_first[R_VALID] | pe_second[R_VALID];
+      if (pe_first[R_VALID] | pe_second[R_VALID]) begin
+        pe_lane_en_q                          <= lane_en_next;
+        pe_tag_q                              <= 48'd0;
+        pe_tag_q[CPN_PT_DEST_LSB+:2]          <= CPN_DEST_CBUF;
+        pe_tag_q[CPN_PT_SECOND]               <= pe_use_second;
+        pe_tag_q[CPN_PT_HALF]                 <= pe_rec[R_HALF];
+        pe_tag_q[CPN_PT_WORD_LSB+:CW]         <= pe_rec[R_WORD+:CW];
+        pe_tag_q[CPN_PT_SHIFT_LSB+:4]         <= pe_rec[R_SHIFT+:4];
+        pe_tag_q[CPN_PT_SPAN_LSB+:3]          <= pe_rec[R_SPAN+:3];
+        pe_tag_q[CPN_PT_STEP_LSB+:CPN_STEP_W] <= {1'b0, pe_rec[R_STAGE+:4]};
+        pe_tag_q[CPN_PT_SLOT_LSB+:2]          <= pe_rec[R_SLOT+:2];
+      end
+    end
+  end
+
+  assign pe_valid   = pe_valid_q;
+  assign pe_lane_en = pe_lane_en_q;
+  assign pe_tag     = pe_tag_q;
 
 endmodule

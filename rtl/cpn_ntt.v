@@ -242,6 +242,10 @@ module cpn_ntt (
   wire [LOG_TILE:0] ag_cmd_count;
   wire [1:0] ag_cmd_slot;
   wire ag_hold;
+  wire ag_flush;
+  wire [CW-1:0] ag_cmd_fix_mask;
+  wire [CW-1:0] ag_cmd_fix_word;
+  wire [1:0] ag_wb_busy;
   wire ag_done;
   wire cr_valid;
   wire cr_half;
@@ -460,8 +464,12 @@ module cpn_ntt (
       .ag_cmd_log_n(ag_cmd_log_n),
       .ag_cmd_count(ag_cmd_count),
       .ag_cmd_slot(ag_cmd_slot),
+      .ag_cmd_fix_mask(ag_cmd_fix_mask),
+      .ag_cmd_fix_word(ag_cmd_fix_word),
       .ag_hold(ag_hold),
+      .ag_flush(ag_flush),
       .ag_done(ag_done),
+      .ag_wb_busy(ag_wb_busy),
       .ag_pe_valid(ag_pe_valid),
       .ag_pe_lane_en(ag_pe_lane_en),
       .ag_pe_tag(ag_pe_tag),
@@ -500,6 +508,7 @@ module cpn_ntt (
       .rb_fail_tile(rb_fail_tile),
       .rb_retries(rb_retries),
       .chk_corr_inc(chk_corr_inc),
+      .tb_ecc_uncorr(tb_ecc_uncorr),
       .ls_mismatch(ls_mismatch)
   );
 
@@ -517,8 +526,14 @@ module cpn_ntt (
       .cmd_log_n(ag_cmd_log_n),
       .cmd_count(ag_cmd_count),
       .cmd_slot(ag_cmd_slot),
+      .cmd_fix_mask(ag_cmd_fix_mask),
+      .cmd_fix_word(ag_cmd_fix_word),
       .hold(ag_hold),
+      .flush(ag_flush),
       .done(ag_done),
+      .wb_busy(ag_wb_busy),
+      .wb_valid(pe_out_valid),
+      .wb_tag(pe_out_tag),
       .cr_valid(cr_valid),
       .cr_half(cr_half),
       .cr_word(cr_word),

@@ -8,9 +8,9 @@ module cpn_seq #(
     input wire rst_n,
 
     // control, from cpn_reg
-    input wire ctrl_abort,
-    input wire eng_halt,
-    input wire eng_clear,
+    input  wire ctrl_abort,
+    input  wire eng_halt,
+    input  wire eng_clear,
     output wire busy,
 
     // job, from cpn_reg
@@ -62,7 +62,10 @@ module cpn_seq #(
     input  wire [ 1:0] rd_done_kind,
     input  wire [15:0] rd_done_tile,
     input  wire [ 3:0] rd_done_chunk,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The tile number already names the half and slot of a fill chunk.
     input  wire [ 1:0] rd_done_slot,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire        rd_done_err,
     input  wire        rd_idle,
 
@@ -78,19 +81,26 @@ module cpn_seq #(
     input  wire [15:0] wr_done_tile,
     input  wire [ 3:0] wr_done_chunk,
     input  wire [ 1:0] wr_done_slot,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // A write error is judged by cpn_chk and cpn_rb; the chunk still counts as answered.
     input  wire        wr_done_err,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire        wr_idle,
 
     // stages, to cpn_agen
-    output wire              ag_cmd_valid,
-    input  wire              ag_cmd_ready,
-    output wire              ag_cmd_half,
-    output wire [       3:0] ag_cmd_stage,
-    output wire [       4:0] ag_cmd_log_n,
-    output wire [LOG_TILE:0] ag_cmd_count,
-    output wire [       1:0] ag_cmd_slot,
-    output wire              ag_hold,
-    input  wire              ag_done,
+    output wire                ag_cmd_valid,
+    input  wire                ag_cmd_ready,
+    output wire                ag_cmd_half,
+    output wire [         3:0] ag_cmd_stage,
+    output wire [         4:0] ag_cmd_log_n,
+    output wire [  LOG_TILE:0] ag_cmd_count,
+    output wire [         1:0] ag_cmd_slot,
+    output wire [LOG_TILE-2:0] ag_cmd_fix_mask,
+    output wire [LOG_TILE-2:0] ag_cmd_fix_word,
+    output wire                ag_hold,
+    output wire                ag_flush,
+    input  wire                ag_done,
+    input  wire [         1:0] ag_wb_busy,
 
     // PE issue arbitration
     input  wire             ag_pe_valid,
@@ -109,22 +119,28 @@ module cpn_seq #(
     output wire             pe_issue_op,
     output wire [LANES-1:0] pe_issue_lane_en,
     output wire [     47:0] pe_issue_tag,
-    input  wire             pe_out_valid,  // write-backs leaving the pipeline
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Write-backs are tracked by cpn_agen, which owns the read-after-write guard.
+    input  wire             pe_out_valid,
     input  wire [     47:0] pe_out_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // tile window, to cpn_chk and cpn_rb
-    output wire       chk_open_valid,
-    output wire [1:0] chk_open_slot,
-    output wire       chk_open_half,
-    output wire       chk_close_valid,
-    output wire [1:0] chk_close_slot,
+    output wire        chk_open_valid,
+    output wire [ 1:0] chk_open_slot,
+    output wire        chk_open_half,
+    output wire        chk_close_valid,
+    output wire [ 1:0] chk_close_slot,
     output wire        rb_job_start,
     output wire        rb_tile_valid,
     output wire [ 1:0] rb_tile_slot,
     output wire [31:0] rb_tile_index,
     output wire [ 3:0] rb_tile_pass,
     input  wire        rb_commit_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Commits come in tile order, so the slot is not needed to count them.
     input  wire [ 1:0] rb_commit_slot,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire        rb_replay_valid,
     input  wire [ 1:0] rb_replay_slot,
     input  wire        rb_fail_valid,
@@ -133,7 +149,373 @@ module cpn_seq #(
     input  wire [31:0] rb_fail_tile,
     input  wire [31:0] rb_retries,
     input  wire        chk_corr_inc,
+    input  wire        tb_ecc_uncorr,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Lockstep recovery is driven through cpn_rb's replay and fail outputs.
     input  wire        ls_mismatch
+    /* verilator lint_on UNUSEDSIGNAL */
 );
+
+  /* verilator lint_off UNUSEDPARAM */
+  // The shared include defines constants for every unit.
+  `include "cpn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // JOB STATES
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_RUN = 3'd1;
+  localparam [2:0] ST_STOP = 3'd2;  // quiesce, then end or halt
+  localparam [2:0] ST_REWIND = 3'd3;  // quiesce, then replay
+  localparam [2:0] ST_END = 3'd4;
+  localparam [2:0] ST_HALTED = 3'd5;
+
+  reg [2:0] state;
+  reg stop_halt;  // the stop ends silently
+  reg [7:0] stop_status;
+  reg [15:0] stop_flags;
+  reg [31:0] stop_tile;
+  reg [31:0] replay_tile;
+
+  // JOB REGISTERS
+  reg job_dir;
+  reg job_coset;
+  reg job_order;
+  reg [4:0] job_log_n;
+  reg [15:0] job_tag;
+  reg [31:0] job_batch;
+  reg [47:0] job_src;
+  reg [47:0] job_scr;
+  reg [47:0] job_dst;
+  reg [47:0] job_twd;
+  reg [47:0] job_cst;
+  reg [WORD_W-1:0] job_ninv;
+  reg [WORD_W-1:0] job_p_q;
+  reg [WORD_W:0] job_mu_q;
+  reg [8:0] job_k_q;
+  reg [31:0] job_index_q;
+  reg [31:0] corrected;
+
+  // TABLE CACHE
+  reg table_valid;
+  reg table_loading;
+  reg [47:0] table_base;
+  reg [1:0] table_ctx;
+  reg table_dir;
+  reg [4:0] table_log_n;
+
+  wire [47:0] desc_twd = job_desc[CPN_D_TWD_LSB+:48];
+  wire [1:0] desc_ctx = job_desc[CPN_D_CTX_LSB+:CPN_D_CTX_W];
+  wire [4:0] desc_log_n = job_desc[CPN_D_LOGN_LSB+:CPN_D_LOGN_W];
+  wire desc_keep = job_desc[CPN_D_KEEP] & table_valid & (table_base == desc_twd) &
+      (table_ctx == desc_ctx) & (table_dir == job_desc[CPN_D_DIR]) & (table_log_n >= desc_log_n);
+
+  // TILE SCHEDULER
+  wire tile_clear = eng_clear | (state == ST_END) & end_ready;
+  wire take_job = (state == ST_IDLE) & ~eng_halt & ~eng_clear & job_valid;
+  reg tile_start;
+  reg tile_rewind;
+  wire tile_run = (state == ST_RUN);
+  wire finished;
+  wire quiet;
+  wire table_ok;
+  wire table_err;
+  wire [31:0] oldest_tile;
+
+  cpn_seq_tile #(
+      .LOG_TILE(LOG_TILE)
+  ) u_tile (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(tile_clear),
+      .start(tile_start),
+      .log_n(job_log_n),
+      .batch(job_batch),
+      .drain_mul(job_dir & job_coset),
+      .table_load(table_loading),
+      .run(tile_run),
+      .rewind(tile_rewind),
+      .rewind_tile(replay_tile),
+      .finished(finished),
+      .quiet(quiet),
+      .table_ok(table_ok),
+      .table_err(table_err),
+      .oldest_tile(oldest_tile),
+      .rd_cmd_valid(rd_cmd_valid),
+      .rd_cmd_ready(rd_cmd_ready),
+      .rd_cmd_kind(rd_cmd_kind),
+      .rd_cmd_tile(rd_cmd_tile),
+      .rd_cmd_chunk(rd_cmd_chunk),
+      .rd_cmd_half(rd_cmd_half),
+      .rd_cmd_slot(rd_cmd_slot),
+      .rd_done_valid(rd_done_valid),
+      .rd_done_kind(rd_done_kind),
+      .rd_done_tile(rd_done_tile),
+      .rd_done_chunk(rd_done_chunk),
+      .rd_done_err(rd_done_err),
+      .wr_cmd_valid(wr_cmd_valid),
+      .wr_cmd_ready(wr_cmd_ready),
+      .wr_cmd_tile(wr_cmd_tile),
+      .wr_cmd_chunk(wr_cmd_chunk),
+      .wr_cmd_half(wr_cmd_half),
+      .wr_cmd_slot(wr_cmd_slot),
+      .wr_done_valid(wr_done_valid),
+      .wr_done_tile(wr_done_tile),
+      .wr_done_chunk(wr_done_chunk),
+      .wr_done_slot(wr_done_slot),
+      .ag_cmd_valid(ag_cmd_valid),
+      .ag_cmd_ready(ag_cmd_ready),
+      .ag_cmd_half(ag_cmd_half),
+      .ag_cmd_stage(ag_cmd_stage),
+      .ag_cmd_count(ag_cmd_count),
+      .ag_cmd_slot(ag_cmd_slot),
+      .ag_done(ag_done),
+      .ag_wb_busy(ag_wb_busy),
+      .chk_open_valid(chk_open_valid),
+      .chk_open_slot(chk_open_slot),
+      .chk_open_half(chk_open_half),
+      .chk_close_valid(chk_close_valid),
+      .chk_close_slot(chk_close_slot),
+      .rb_tile_valid(rb_tile_valid),
+      .rb_tile_slot(rb_tile_slot),
+      .rb_tile_index(rb_tile_index),
+      .rb_commit_valid(rb_commit_valid)
+  );
+
+  // LANE ARBITER
+  cpn_seq_arb #(
+      .LANES(LANES)
+  ) u_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(eng_clear),
+      .ag_pe_valid(ag_pe_valid),
+      .ag_pe_lane_en(ag_pe_lane_en),
+      .ag_pe_tag(ag_pe_tag),
+      .fm_req(fm_req),
+      .fm_grant(fm_grant),
+      .fm_tag(fm_tag),
+      .fm_lane_en(fm_lane_en),
+      .dm_req(dm_req),
+      .dm_grant(dm_grant),
+      .dm_tag(dm_tag),
+      .dm_lane_en(dm_lane_en),
+      .pe_issue_valid(pe_issue_valid),
+      .pe_issue_src(pe_issue_src),
+      .pe_issue_op(pe_issue_op),
+      .pe_issue_lane_en(pe_issue_lane_en),
+      .pe_issue_tag(pe_issue_tag),
+      .ag_hold(ag_hold)
+  );
+
+  // JOB CONTROL
+  wire drained = quiet & rd_idle & wr_idle;
+  wire stopping = (state == ST_STOP) | (state == ST_REWIND);
+  wire [1:0] replay_offset = rb_replay_slot - oldest_tile[1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state         <= ST_IDLE;
+      stop_halt     <= 1'b0;
+      stop_status   <= CPN_ST_OK;
+      stop_flags    <= 16'd0;
+      stop_tile     <= 32'd0;
+      replay_tile   <= 32'd0;
+      tile_start    <= 1'b0;
+      tile_rewind   <= 1'b0;
+      job_dir       <= 1'b0;
+      job_coset     <= 1'b0;
+      job_order     <= 1'b0;
+      job_log_n     <= 5'd0;
+      job_tag       <= 16'd0;
+      job_batch     <= 32'd0;
+      job_src       <= 48'd0;
+      job_scr       <= 48'd0;
+      job_dst       <= 48'd0;
+      job_twd       <= 48'd0;
+      job_cst       <= 48'd0;
+      job_ninv      <= {WORD_W{1'b0}};
+      job_p_q       <= {WORD_W{1'b0}};
+      job_mu_q      <= {(WORD_W + 1) {1'b0}};
+      job_k_q       <= 9'd0;
+      job_index_q   <= 32'd0;
+      corrected     <= 32'd0;
+      table_valid   <= 1'b0;
+      table_loading <= 1'b0;
+      table_base    <= 48'd0;
+      table_ctx     <= 2'd0;
+      table_dir     <= 1'b0;
+      table_log_n   <= 5'd0;
+    end else if (eng_clear) begin
+      state         <= ST_IDLE;
+      stop_halt     <= 1'b0;
+      tile_start    <= 1'b0;
+      tile_rewind   <= 1'b0;
+      corrected     <= 32'd0;
+      table_valid   <= 1'b0;
+      table_loading <= 1'b0;
+    end else begin
+      tile_start  <= 1'b0;
+      tile_rewind <= 1'b0;
+
+      if (chk_corr_inc && state != ST_IDLE) begin
+        corrected <= corrected + 32'd1;
+      end
+
+      // table validity
+      if (state == ST_RUN && table_loading && table_ok && !tile_start && !tile_rewind) begin
+        table_loading <= 1'b0;
+        table_valid   <= 1'b1;
+      end
+      if (stopping) begin
+        table_loading <= 1'b0;
+      end
+      if (table_err || tb_ecc_uncorr) begin
+        table_loading <= table_loading & ~table_err;
+        table_valid   <= 1'b0;
+      end
+
+      case (state)
+        ST_IDLE: begin
+          if (take_job) begin
+            state       <= ST_RUN;
+            tile_start  <= 1'b1;
+            job_dir     <= job_desc[CPN_D_DIR];
+            job_coset   <= job_desc[CPN_D_COSET];
+            job_order   <= job_desc[CPN_D_ORDER];
+            job_log_n   <= desc_log_n;
+            job_tag     <= job_desc[CPN_D_TAG_LSB+:CPN_D_TAG_W];
+            job_batch   <= job_desc[CPN_D_BATCH_LSB+:CPN_D_BATCH_W];
+            job_src     <= job_desc[CPN_D_SRC_LSB+:48];
+            job_scr     <= job_desc[CPN_D_SCR_LSB+:48];
+            job_dst     <= job_desc[CPN_D_DST_LSB+:48];
+            job_twd     <= desc_twd;
+            job_cst     <= job_desc[CPN_D_CST_LSB+:48];
+            job_ninv    <= job_desc[CPN_D_NINV_LSB+:WORD_W];
+            job_p_q     <= job_p;
+            job_mu_q    <= job_mu;
+            job_k_q     <= job_k;
+            job_index_q <= job_index;
+            corrected   <= 32'd0;
+            stop_halt   <= 1'b0;
+            stop_status <= CPN_ST_OK;
+            stop_flags  <= 16'd0;
+            stop_tile   <= 32'd0;
+            if (!desc_keep) begin
+              table_loading <= 1'b1;
+              table_valid   <= 1'b0;
+              table_base    <= desc_twd;
+              table_ctx     <= desc_ctx;
+              table_dir     <= job_desc[CPN_D_DIR];
+              table_log_n   <= desc_log_n;
+            end
+          end
+        end
+
+        ST_RUN: begin
+          if (eng_halt) begin
+            state     <= ST_STOP;
+            stop_halt <= 1'b1;
+          end else if (rb_fail_valid) begin
+            state       <= ST_STOP;
+            stop_status <= rb_fail_status;
+            stop_flags  <= rb_fail_flags;
+            stop_tile   <= rb_fail_tile;
+          end else if (ctrl_abort) begin
+            state       <= ST_STOP;
+            stop_status <= CPN_ST_ABORTED;
+          end else if (rb_replay_valid) begin
+            state       <= ST_REWIND;
+            replay_tile <= oldest_tile + {30'd0, replay_offset};
+          end else if (finished && drained) begin
+            state <= ST_END;
+          end
+        end
+
+        ST_REWIND: begin
+          if (eng_halt) begin
+            state     <= ST_STOP;
+            stop_halt <= 1'b1;
+          end else if (rb_fail_valid) begin
+            state       <= ST_STOP;
+            stop_status <= rb_fail_status;
+            stop_flags  <= rb_fail_flags;
+            stop_tile   <= rb_fail_tile;
+          end else if (ctrl_abort) begin
+            state       <= ST_STOP;
+            stop_status <= CPN_ST_ABORTED;
+          end else if (drained) begin
+            state       <= ST_RUN;
+            tile_rewind <= 1'b1;
+            if (!table_valid) begin
+              table_loading <= 1'b1;
+            end
+          end
+        end
+
+        ST_STOP: begin
+          if (eng_halt) begin
+            stop_halt <= 1'b1;
+          end
+          if (drained) begin
+            state <= (stop_halt | eng_halt) ? ST_HALTED : ST_END;
+          end
+        end
+
+        ST_END: begin
+          if (end_ready) begin
+            state <= ST_IDLE;
+          end
+        end
+
+        ST_HALTED: begin
+          state <= ST_HALTED;
+        end
+
+        default: begin
+          state <= ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // OUTPUTS
+  assign busy = (state != ST_IDLE) & (state != ST_HALTED);
+  assign job_ready = (state == ST_IDLE) & ~eng_halt & ~eng_clear;
+
+  assign end_valid = (state == ST_END);
+  assign end_status = stop_status;
+  assign end_flags = (stop_status != CPN_ST_OK) ? stop_flags :
+      ((corrected != 32'd0) ? (16'd1 << CPN_EF_ECC_CORR) : 16'd0);
+  assign end_retries = rb_retries;
+  assign end_corrected = corrected;
+  assign end_fail_tile = stop_tile;
+
+  assign cfg_valid = (state != ST_IDLE) & (state != ST_HALTED);
+  assign cfg_dir = job_dir;
+  assign cfg_coset = job_coset;
+  assign cfg_order = job_order;
+  assign cfg_log_n = job_log_n;
+  assign cfg_batch = job_batch;
+  assign cfg_src = job_src;
+  assign cfg_scr = job_scr;
+  assign cfg_dst = job_dst;
+  assign cfg_twd = job_twd;
+  assign cfg_cst = job_cst;
+  assign cfg_ninv = job_ninv;
+  assign cfg_p = job_p_q;
+  assign cfg_mu = job_mu_q;
+  assign cfg_k = job_k_q;
+  assign cfg_tag = job_tag;
+  assign cfg_index = job_index_q;
+
+  assign wr_cmd_multiply = job_dir & job_coset;
+
+  assign ag_cmd_log_n = job_log_n;
+  assign ag_cmd_fix_mask = {(LOG_TILE - 1) {1'b0}};
+  assign ag_cmd_fix_word = {(LOG_TILE - 1) {1'b0}};
+  assign ag_flush = stopping;
+
+  assign rb_job_start = tile_start;
+  assign rb_tile_pass = CPN_PASS_NTT;
 
 endmodule

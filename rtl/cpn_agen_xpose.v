@@ -1,0 +1,90 @@
+// Conflict-free intra-tile transpose schedule (RENTT paper, Section 4.2, Equations 3 to 6).
+module cpn_agen_xpose #(
+    parameter integer LOG_LANES = 4,
+    parameter integer LOG_SIDE  = 7   // tile of 2^LOG_SIDE x 2^LOG_SIDE elements
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input  wire start,  // begin a tile
+    output wire busy,
+
+    // one move of LANES elements a cycle
+    output wire                                             valid,
+    input  wire                                             ready,
+    output wire                                             last,
+    output wire [             (1<<LOG_LANES)*LOG_LANES-1:0] src_bank,
+    output wire [(1<<LOG_LANES)*(2*LOG_SIDE-LOG_LANES)-1:0] src_addr,
+    output wire [             (1<<LOG_LANES)*LOG_LANES-1:0] dst_bank,
+    output wire [(1<<LOG_LANES)*(2*LOG_SIDE-LOG_LANES)-1:0] dst_addr
+);
+
+  localparam integer LANES = 1 << LOG_LANES;
+  localparam integer LOG_RUN = LOG_SIDE - LOG_LANES;  // k/2 - t
+  localparam integer ADDR_W = 2 * LOG_SIDE - LOG_LANES;  // k - t
+
+  // LOOP COUNTERS, ORDER (b, a, c)
+  reg                  running;
+  reg  [  LOG_RUN-1:0] count_b;
+  reg  [  LOG_RUN-1:0] count_a;
+  reg  [LOG_LANES-1:0] count_c;
+
+  wire                 end_c = &count_c;
+  wire                 end_a = &count_a;
+  wire                 end_b = &count_b;
+  wire                 move = running & ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running <= 1'b0;
+      count_b <= {LOG_RUN{1'b0}};
+      count_a <= {LOG_RUN{1'b0}};
+      count_c <= {LOG_LANES{1'b0}};
+    end else if (start & ~running) begin
+      running <= 1'b1;
+      count_b <= {LOG_RUN{1'b0}};
+      count_a <= {LOG_RUN{1'b0}};
+      count_c <= {LOG_LANES{1'b0}};
+    end else if (move) begin
+      count_c <= count_c + 1'b1;
+      if (end_c) begin
+        count_a <= count_a + 1'b1;
+        if (end_a) begin
+          count_b <= count_b + 1'b1;
+          if (end_b) begin
+            running <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // ADDRESSES
+  // Lane tau reads bank tau, so reads never collide. Its row
+  // s = (b T + c + tau) mod 2^LOG_SIDE gives the write bank (c + tau) mod T.
+  reg     [LANES*LOG_LANES-1:0] src_bank_c;
+  reg     [   LANES*ADDR_W-1:0] src_addr_c;
+  reg     [LANES*LOG_LANES-1:0] dst_bank_c;
+  reg     [   LANES*ADDR_W-1:0] dst_addr_c;
+  reg     [       LOG_SIDE-1:0] row;
+  integer                       lane;
+  always @(*) begin
+    row = {LOG_SIDE{1'b0}};
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      row = {count_b, {LOG_LANES{1'b0}}} + {{LOG_RUN{1'b0}}, count_c} + lane[LOG_SIDE-1:0];
+      src_bank_c[lane*LOG_LANES+:LOG_LANES] = lane[LOG_LANES-1:0];
+      src_addr_c[lane*ADDR_W+:ADDR_W] = {row, count_a};
+      dst_bank_c[lane*LOG_LANES+:LOG_LANES] = count_c + lane[LOG_LANES-1:0];
+      dst_addr_c[lane*ADDR_W+:ADDR_W] = {count_a, lane[LOG_LANES-1:0], row[LOG_SIDE-1:LOG_LANES]};
+    end
+  end
+
+  assign busy     = running;
+  assign valid    = running;
+  assign last     = running & end_a & end_b & end_c;
+  assign src_bank = src_bank_c;
+  assign src_addr = src_addr_c;
+  assign dst_bank = dst_bank_c;
+  assign dst_addr = dst_addr_c;
+
+endmodule

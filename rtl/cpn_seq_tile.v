@@ -1,0 +1,628 @@
+// On-chip job tiles: fill, compute and drain over two buffer halves.
+module cpn_seq_tile #(
+    parameter integer LOG_TILE = 14
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // job, from the job control
+    input  wire        clear,        // drop all tile state
+    input  wire        start,        // job geometry valid, begin at tile 0
+    input  wire [ 4:0] log_n,
+    input  wire [31:0] batch,
+    input  wire        drain_mul,    // inverse coset factors on the drain
+    input  wire        table_load,   // load the twiddle table for this job
+    input  wire        run,          // new commands allowed
+    input  wire        rewind,       // restart at rewind_tile, state quiet
+    input  wire [31:0] rewind_tile,
+    output wire        finished,     // every tile committed
+    output wire        quiet,        // no command waiting and no write-back in flight
+    output wire        table_ok,     // every table chunk present without error
+    output wire        table_err,    // a table chunk had an error response
+    output wire [31:0] oldest_tile,  // first tile not committed
+
+    // read commands, to cpn_rd
+    output wire        rd_cmd_valid,
+    input  wire        rd_cmd_ready,
+    output wire [ 1:0] rd_cmd_kind,
+    output wire [15:0] rd_cmd_tile,
+    output wire [ 3:0] rd_cmd_chunk,
+    output wire        rd_cmd_half,
+    output wire [ 1:0] rd_cmd_slot,
+    input  wire        rd_done_valid,
+    input  wire [ 1:0] rd_done_kind,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Bit 0 of a tile number names its half, the rest is for cpn_rd and cpn_wr.
+    input  wire [15:0] rd_done_tile,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [ 3:0] rd_done_chunk,
+    input  wire        rd_done_err,
+
+    // drain commands, to cpn_wr
+    output wire        wr_cmd_valid,
+    input  wire        wr_cmd_ready,
+    output wire [15:0] wr_cmd_tile,
+    output wire [ 3:0] wr_cmd_chunk,
+    output wire        wr_cmd_half,
+    output wire [ 1:0] wr_cmd_slot,
+    input  wire        wr_done_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Bit 0 of a tile number names its half, the rest is for cpn_rd and cpn_wr.
+    input  wire [15:0] wr_done_tile,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [ 3:0] wr_done_chunk,
+    input  wire [ 1:0] wr_done_slot,
+
+    // stages, to cpn_agen
+    output wire              ag_cmd_valid,
+    input  wire              ag_cmd_ready,
+    output wire              ag_cmd_half,
+    output wire [       3:0] ag_cmd_stage,
+    output wire [LOG_TILE:0] ag_cmd_count,
+    output wire [       1:0] ag_cmd_slot,
+    input  wire              ag_done,
+    input  wire [       1:0] ag_wb_busy,
+
+    // tile window
+    output wire        chk_open_valid,
+    output wire [ 1:0] chk_open_slot,
+    output wire        chk_open_half,
+    output wire        chk_close_valid,
+    output wire [ 1:0] chk_close_slot,
+    output wire        rb_tile_valid,
+    output wire [ 1:0] rb_tile_slot,
+    output wire [31:0] rb_tile_index,
+    input  wire        rb_commit_valid
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  // The shared include defines constants for every unit.
+  `include "cpn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam [1:0] KIND_FILL = 2'd0;
+  localparam [1:0] KIND_TABLE = 2'd1;
+  localparam [1:0] KIND_FACTOR = 2'd2;
+  localparam integer SETTLE = CPN_PE_LAT + 8;  // fill products still in the lanes
+  localparam [LOG_TILE:0] FULL = 1 << LOG_TILE;
+
+  // GEOMETRY
+  // Chunks of a tile: 8 of 2,048 positions for rows of 2^11 and more,
+  // 16 of 1,024 consecutive positions for shorter rows.
+  function [4:0] live_chunks;
+    input [LOG_TILE:0] count;
+    input [4:0] log_len;
+    begin
+      if (log_len >= 5'd11) begin
+        live_chunks = {1'b0, count[LOG_TILE:11]};
+      end else begin
+        live_chunks = count[LOG_TILE:10] + {4'd0, (count[9:0] != 10'd0)};
+      end
+    end
+  endfunction
+
+  // Drain chunks that share a position with fill chunk c.
+  function [15:0] overlap_mask;
+    input [3:0] chunk;
+    input [4:0] log_len;
+    begin
+      case (log_len)
+        5'd14:   overlap_mask = (16'h0011) << chunk[2:1];
+        5'd12:   overlap_mask = (16'h0003) << {chunk[2:1], 1'b0};
+        default: overlap_mask = 16'h0001 << chunk;
+      endcase
+    end
+  endfunction
+
+  // Drain order: bits 8 to 6 as 0, 4, 1, 5, 2, 6, 3, 7 for whole 2^14 rows.
+  function [3:0] drain_chunk;
+    input [3:0] index;
+    input [4:0] log_len;
+    begin
+      if (log_len == 5'd14) begin
+        drain_chunk = {1'b0, index[0], index[2:1]};
+      end else begin
+        drain_chunk = index;
+      end
+    end
+  endfunction
+
+  function [15:0] chunk_set;
+    input [4:0] chunks;
+    begin
+      chunk_set = ~(16'hFFFF << chunks);
+    end
+  endfunction
+
+  // Table chunks: entries 0 to 255, then [2^(7+c), 2^(8+c)) up to n/2.
+  function [2:0] table_chunks;
+    input [4:0] log_len;
+    begin
+      table_chunks = (log_len <= 5'd9) ? 3'd1 : log_len[2:0];
+    end
+  endfunction
+
+  // JOB GEOMETRY
+  reg  [       4:0] job_log_n;
+  reg  [LOG_TILE:0] job_batch;  // low bits give the rows of the last tile
+  reg  [      31:0] tile_total;
+  reg               job_drain_mul;
+  reg  [       2:0] table_total;
+
+  wire [       3:0] row_shift = LOG_TILE[3:0] - log_n[3:0];  // log2 rows a tile
+  wire [      32:0] batch_round = {1'b0, batch} + ({33'd1} << row_shift) - 33'd1;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // A tile holds at least one row, so the rounded tile count fits 32 bits.
+  wire [      32:0] tile_round = batch_round >> row_shift;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // TILE COUNTERS
+  reg  [      31:0] fill_tile;
+  reg  [      31:0] comp_tile;
+  reg  [      31:0] drain_tile;
+  reg  [      31:0] commit_tile;
+  reg  [      31:0] comp_started;
+
+  // Live positions of tile t.
+  function [LOG_TILE:0] tile_count;
+    input [31:0] tile;
+    reg [LOG_TILE:0] rows_left;
+    begin
+      rows_left = job_batch - (tile[LOG_TILE:0] << (LOG_TILE[4:0] - job_log_n));
+      if (tile == tile_total - 32'd1) begin
+        tile_count = rows_left[LOG_TILE:0] << job_log_n;
+      end else begin
+        tile_count = FULL;
+      end
+    end
+  endfunction
+
+  // TABLE LOAD
+  reg        table_active;
+  reg  [2:0] table_next;  // next chunk to request
+  reg  [5:0] table_present;
+  reg        table_bad;
+  reg        first_fill_sent;
+  wire [2:0] table_prefix;  // chunks present from chunk 0 on
+
+  assign table_prefix = table_present[0] ? (table_present[1] ? (table_present[2] ?
+      (table_present[3] ? (table_present[4] ? (table_present[5] ? 3'd6 : 3'd5) : 3'd4) : 3'd3) :
+      3'd2) : 3'd1) : 3'd0;
+
+  // HALF SCOREBOARDS
+  reg [15:0] drain_wait[0:1];  // drain chunks of the owner not yet answered
+  reg [1:0] drain_owner[0:1];
+  reg [15:0] present[0:1];  // fill chunks present
+  reg [15:0] settling[0:1];  // fill chunks waiting for their products
+  reg [5:0] settle_count;
+  reg [1:0] last_issued;  // last stage of the half's tile issued
+  wire [1:0] computed = last_issued & ~ag_wb_busy;
+
+  // FILL
+  reg fill_active;
+  reg [3:0] fill_chunk;
+  reg [4:0] fill_chunks;
+  wire [0:0] fill_half = fill_tile[0];
+  wire fill_begin = run & ~fill_active & (fill_tile < tile_total) &
+      (fill_tile < comp_started + 32'd2) & (fill_tile < commit_tile + 32'd4);
+  wire fill_clear = ((drain_wait[fill_half] & overlap_mask(fill_chunk, job_log_n)) == 16'd0);
+  wire fill_want = run & fill_active & fill_clear;
+
+  // COMPUTE
+  reg comp_active;
+  reg [3:0] comp_stage;
+  wire [0:0] comp_half = comp_tile[0];
+  reg [LOG_TILE:0] comp_count;
+  wire [4:0] comp_chunks = live_chunks(tile_count(comp_tile), job_log_n);
+  wire comp_begin = run & ~comp_active & (comp_tile < fill_tile) & ~last_issued[comp_half] &
+      ((present[comp_half] & chunk_set(
+      comp_chunks
+  )) == chunk_set(
+      comp_chunks
+  )) & (~fill_active | (fill_tile != comp_tile));
+
+  // Stage r needs table entries below 2^(r - LOG_TILE + L).
+  wire [4:0] entry_log = {1'b0, comp_stage} + job_log_n - LOG_TILE[4:0];
+  wire [2:0] table_need = (entry_log <= 5'd8) ? 3'd1 : entry_log[2:0] + 3'd1;
+  wire stage_ready = ~table_active | (table_prefix >= table_need);
+
+  // DRAIN
+  reg drain_active;
+  reg [3:0] drain_index;
+  reg [4:0] drain_chunks;
+  reg factor_sent;
+  reg write_sent;
+  wire [0:0] drain_half = drain_tile[0];
+  wire drain_begin = run & ~drain_active & (drain_tile < comp_tile) & computed[drain_half];
+  reg [4:0] drain_left[0:3];
+
+  // READ COMMAND
+  reg rd_valid_q;
+  reg [1:0] rd_kind_q;
+  reg [15:0] rd_tile_q;
+  reg [3:0] rd_chunk_q;
+  reg rd_half_q;
+  reg [1:0] rd_slot_q;
+  wire rd_free = ~rd_valid_q | rd_cmd_ready;
+
+  wire table_first = table_active & (table_next == 3'd0) & (table_next < table_total);
+  wire factor_want = drain_active & job_drain_mul & ~factor_sent;
+  wire table_rest = table_active & (table_next != 3'd0) & (table_next < table_total) &
+      first_fill_sent;
+  wire pick_table = run & (table_first | (~factor_want & table_rest));
+  wire pick_factor = run & ~table_first & factor_want;
+  wire pick_fill = run & ~table_first & ~factor_want & ~table_rest & fill_want;
+  wire rd_load = rd_free & (pick_table | pick_factor | pick_fill);
+
+  // WRITE COMMAND
+  reg wr_valid_q;
+  reg [15:0] wr_tile_q;
+  reg [3:0] wr_chunk_q;
+  reg wr_half_q;
+  reg [1:0] wr_slot_q;
+  wire wr_free = ~wr_valid_q | wr_cmd_ready;
+  wire write_want = run & drain_active & ~write_sent;
+  wire wr_load = wr_free & write_want;
+
+  // STAGE COMMAND
+  reg ag_valid_q;
+  reg ag_half_q;
+  reg [3:0] ag_stage_q;
+  reg [LOG_TILE:0] ag_count_q;
+  reg [1:0] ag_slot_q;
+  wire ag_free = ~ag_valid_q | ag_cmd_ready;
+  wire ag_load = ag_free & run & comp_active & stage_ready;
+  reg ag_rec_last;  // command in cpn_agen is the last stage of its tile
+  reg ag_rec_half;
+
+  // WINDOW EVENTS
+  reg open_q;
+  reg [1:0] open_slot_q;
+  reg open_half_q;
+  reg [31:0] open_index_q;
+  reg close_q;
+  reg [1:0] close_slot_q;
+
+  wire [3:0] cur_drain_chunk = drain_chunk(drain_index, job_log_n);
+  wire drain_step = drain_active & (factor_sent | ~job_drain_mul | (pick_factor & rd_free)) &
+      (write_sent | wr_load);
+  wire done_fill = rd_done_valid & (rd_done_kind == KIND_FILL);
+  wire done_table = rd_done_valid & (rd_done_kind == KIND_TABLE);
+  wire [0:0] wr_done_half = wr_done_tile[0];
+  wire [0:0] rd_done_half = rd_done_tile[0];
+
+  integer h;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_log_n       <= 5'd0;
+      job_batch       <= {(LOG_TILE + 1) {1'b0}};
+      tile_total      <= 32'd0;
+      job_drain_mul   <= 1'b0;
+      table_total     <= 3'd0;
+      fill_tile       <= 32'd0;
+      comp_tile       <= 32'd0;
+      drain_tile      <= 32'd0;
+      commit_tile     <= 32'd0;
+      comp_started    <= 32'd0;
+      table_active    <= 1'b0;
+      table_next      <= 3'd0;
+      table_present   <= 6'd0;
+      table_bad       <= 1'b0;
+      first_fill_sent <= 1'b0;
+      settle_count    <= 6'd0;
+      last_issued     <= 2'b00;
+      fill_active     <= 1'b0;
+      fill_chunk      <= 4'd0;
+      fill_chunks     <= 5'd0;
+      comp_active     <= 1'b0;
+      comp_stage      <= 4'd0;
+      comp_count      <= {(LOG_TILE + 1) {1'b0}};
+      drain_active    <= 1'b0;
+      drain_index     <= 4'd0;
+      drain_chunks    <= 5'd0;
+      factor_sent     <= 1'b0;
+      write_sent      <= 1'b0;
+      rd_valid_q      <= 1'b0;
+      rd_kind_q       <= 2'd0;
+      rd_tile_q       <= 16'd0;
+      rd_chunk_q      <= 4'd0;
+      rd_half_q       <= 1'b0;
+      rd_slot_q       <= 2'd0;
+      wr_valid_q      <= 1'b0;
+      wr_tile_q       <= 16'd0;
+      wr_chunk_q      <= 4'd0;
+      wr_half_q       <= 1'b0;
+      wr_slot_q       <= 2'd0;
+      ag_valid_q      <= 1'b0;
+      ag_half_q       <= 1'b0;
+      ag_stage_q      <= 4'd0;
+      ag_count_q      <= {(LOG_TILE + 1) {1'b0}};
+      ag_slot_q       <= 2'd0;
+      ag_rec_last     <= 1'b0;
+      ag_rec_half     <= 1'b0;
+      open_q          <= 1'b0;
+      open_slot_q     <= 2'd0;
+      open_half_q     <= 1'b0;
+      open_index_q    <= 32'd0;
+      close_q         <= 1'b0;
+      close_slot_q    <= 2'd0;
+      for (h = 0; h < 2; h = h + 1) begin
+        drain_wait[h]  <= 16'd0;
+        drain_owner[h] <= 2'd0;
+        present[h]     <= 16'd0;
+        settling[h]    <= 16'd0;
+      end
+      for (h = 0; h < 4; h = h + 1) begin
+        drain_left[h] <= 5'd0;
+      end
+    end else if (clear) begin
+      tile_total      <= 32'd0;
+      fill_tile       <= 32'd0;
+      comp_tile       <= 32'd0;
+      drain_tile      <= 32'd0;
+      commit_tile     <= 32'd0;
+      comp_started    <= 32'd0;
+      table_active    <= 1'b0;
+      table_next      <= 3'd0;
+      table_present   <= 6'd0;
+      table_bad       <= 1'b0;
+      first_fill_sent <= 1'b0;
+      settle_count    <= 6'd0;
+      last_issued     <= 2'b00;
+      fill_active     <= 1'b0;
+      comp_active     <= 1'b0;
+      drain_active    <= 1'b0;
+      factor_sent     <= 1'b0;
+      write_sent      <= 1'b0;
+      rd_valid_q      <= 1'b0;
+      wr_valid_q      <= 1'b0;
+      ag_valid_q      <= 1'b0;
+      ag_rec_last     <= 1'b0;
+      open_q          <= 1'b0;
+      close_q         <= 1'b0;
+      for (h = 0; h < 2; h = h + 1) begin
+        drain_wait[h] <= 16'd0;
+        present[h]    <= 16'd0;
+        settling[h]   <= 16'd0;
+      end
+      for (h = 0; h < 4; h = h + 1) begin
+        drain_left[h] <= 5'd0;
+      end
+    end else begin
+      open_q  <= 1'b0;
+      close_q <= 1'b0;
+
+      // job start
+      if (start) begin
+        job_log_n       <= log_n;
+        job_batch       <= batch[LOG_TILE:0];
+        tile_total      <= tile_round[31:0];
+        job_drain_mul   <= drain_mul;
+        table_total     <= table_chunks(log_n);
+        table_active    <= table_load;
+        table_next      <= 3'd0;
+        table_present   <= 6'd0;
+        table_bad       <= 1'b0;
+        first_fill_sent <= 1'b0;
+        fill_tile       <= 32'd0;
+        comp_tile       <= 32'd0;
+        drain_tile      <= 32'd0;
+        commit_tile     <= 32'd0;
+        comp_started    <= 32'd0;
+      end
+
+      // restart after a replay, with every burst answered
+      if (rewind) begin
+        fill_tile     <= rewind_tile;
+        comp_tile     <= rewind_tile;
+        drain_tile    <= rewind_tile;
+        comp_started  <= rewind_tile;
+        fill_active   <= 1'b0;
+        comp_active   <= 1'b0;
+        drain_active  <= 1'b0;
+        factor_sent   <= 1'b0;
+        write_sent    <= 1'b0;
+        last_issued   <= 2'b00;
+        settle_count  <= 6'd0;
+        table_active  <= table_load;
+        table_next    <= 3'd0;
+        table_present <= 6'd0;
+        table_bad     <= 1'b0;
+        ag_valid_q    <= 1'b0;
+        ag_rec_last   <= 1'b0;
+        for (h = 0; h < 2; h = h + 1) begin
+          drain_wait[h] <= 16'd0;
+          present[h]    <= 16'd0;
+          settling[h]   <= 16'd0;
+        end
+      end
+
+      // fill begins: the tile enters the window
+      if (fill_begin && !rewind) begin
+        fill_active  <= 1'b1;
+        fill_chunk   <= 4'd0;
+        fill_chunks  <= live_chunks(tile_count(fill_tile), job_log_n);
+        open_q       <= 1'b1;
+        open_slot_q  <= fill_tile[1:0];
+        open_half_q  <= fill_tile[0];
+        open_index_q <= fill_tile;
+      end
+
+      // read command
+      if (rd_cmd_ready) begin
+        rd_valid_q <= 1'b0;
+      end
+      if (rd_load && !rewind) begin
+        rd_valid_q <= 1'b1;
+        if (pick_table) begin
+          rd_kind_q  <= KIND_TABLE;
+          rd_tile_q  <= 16'd0;
+          rd_chunk_q <= {1'b0, table_next};
+          rd_half_q  <= 1'b0;
+          rd_slot_q  <= 2'd0;
+          table_next <= table_next + 3'd1;
+        end else if (pick_factor) begin
+          rd_kind_q   <= KIND_FACTOR;
+          rd_tile_q   <= drain_tile[15:0];
+          rd_chunk_q  <= cur_drain_chunk;
+          rd_half_q   <= drain_tile[0];
+          rd_slot_q   <= drain_tile[1:0];
+          factor_sent <= 1'b1;
+        end else begin
+          rd_kind_q  <= KIND_FILL;
+          rd_tile_q  <= fill_tile[15:0];
+          rd_chunk_q <= fill_chunk;
+          rd_half_q  <= fill_tile[0];
+          rd_slot_q  <= fill_tile[1:0];
+          fill_chunk <= fill_chunk + 4'd1;
+          if ({1'b0, fill_chunk} + 5'd1 == fill_chunks) begin
+            fill_active     <= 1'b0;
+            fill_tile       <= fill_tile + 32'd1;
+            first_fill_sent <= 1'b1;
+          end
+        end
+      end
+
+      // table chunks arrive
+      if (done_table) begin
+        table_present[rd_done_chunk[2:0]] <= 1'b1;
+        if (rd_done_err) table_bad <= 1'b1;
+      end
+      if (table_active && table_prefix == table_total && !done_table) begin
+        table_active <= 1'b0;
+      end
+
+      // fill chunks arrive and settle once their products have left the lanes
+      if (done_fill) begin
+        settling[rd_done_half] <= settling[rd_done_half] | (16'd1 << rd_done_chunk);
+        settle_count           <= SETTLE[5:0];
+      end else if (settle_count != 6'd0) begin
+        settle_count <= settle_count - 6'd1;
+      end else begin
+        for (h = 0; h < 2; h = h + 1) begin
+          present[h]  <= present[h] | settling[h];
+          settling[h] <= 16'd0;
+        end
+      end
+
+      // compute begins: the half now holds data to drain
+      if (comp_begin && !rewind) begin
+        comp_active            <= 1'b1;
+        comp_stage             <= LOG_TILE[3:0] - job_log_n[3:0];
+        comp_count             <= tile_count(comp_tile);
+        comp_started           <= comp_tile + 32'd1;
+        drain_wait[comp_half]  <= chunk_set(comp_chunks);
+        drain_owner[comp_half] <= comp_tile[1:0];
+        present[comp_half]     <= 16'd0;
+      end
+
+      // stage commands
+      if (ag_cmd_ready) begin
+        ag_valid_q <= 1'b0;
+      end
+      if (ag_load && !rewind) begin
+        ag_valid_q <= 1'b1;
+        ag_half_q  <= comp_half;
+        ag_stage_q <= comp_stage;
+        ag_count_q <= comp_count;
+        ag_slot_q  <= comp_tile[1:0];
+        comp_stage <= comp_stage + 4'd1;
+        if (comp_stage == LOG_TILE[3:0] - 4'd1) begin
+          comp_active <= 1'b0;
+          comp_tile   <= comp_tile + 32'd1;
+        end
+      end
+      if (ag_done && ag_rec_last) begin
+        last_issued[ag_rec_half] <= 1'b1;
+      end
+      if (ag_valid_q && ag_cmd_ready) begin
+        ag_rec_last <= (ag_stage_q == LOG_TILE[3:0] - 4'd1);
+        ag_rec_half <= ag_half_q;
+      end
+
+      // drain
+      if (drain_begin && !rewind) begin
+        drain_active                <= 1'b1;
+        drain_index                 <= 4'd0;
+        drain_chunks                <= live_chunks(tile_count(drain_tile), job_log_n);
+        drain_left[drain_tile[1:0]] <= live_chunks(tile_count(drain_tile), job_log_n);
+        factor_sent                 <= 1'b0;
+        write_sent                  <= 1'b0;
+      end
+      if (wr_cmd_ready) begin
+        wr_valid_q <= 1'b0;
+      end
+      if (wr_load && !rewind) begin
+        wr_valid_q <= 1'b1;
+        wr_tile_q  <= drain_tile[15:0];
+        wr_chunk_q <= cur_drain_chunk;
+        wr_half_q  <= drain_tile[0];
+        wr_slot_q  <= drain_tile[1:0];
+        write_sent <= 1'b1;
+      end
+      if (drain_step && !rewind) begin
+        factor_sent <= 1'b0;
+        write_sent  <= 1'b0;
+        drain_index <= drain_index + 4'd1;
+        if ({1'b0, drain_index} + 5'd1 == drain_chunks) begin
+          drain_active            <= 1'b0;
+          drain_tile              <= drain_tile + 32'd1;
+          last_issued[drain_half] <= 1'b0;
+        end
+      end
+
+      // drain chunks answered
+      if (wr_done_valid) begin
+        if (drain_owner[wr_done_half] == wr_done_slot) begin
+          drain_wait[wr_done_half] <= drain_wait[wr_done_half] & ~(16'd1 << wr_done_chunk);
+        end
+        drain_left[wr_done_slot] <= drain_left[wr_done_slot] - 5'd1;
+        if (drain_left[wr_done_slot] == 5'd1) begin
+          close_q      <= 1'b1;
+          close_slot_q <= wr_done_slot;
+        end
+      end
+
+      // commits arrive in tile order
+      if (rb_commit_valid) begin
+        commit_tile <= commit_tile + 32'd1;
+      end
+    end
+  end
+
+  // OUTPUTS
+  assign finished        = (tile_total != 32'd0) & (commit_tile == tile_total);
+  assign quiet           = ~rd_valid_q & ~wr_valid_q & (ag_wb_busy == 2'b00);
+  assign table_ok        = ~table_active & ~table_bad;
+  assign table_err       = table_bad;
+  assign oldest_tile     = commit_tile;
+
+  assign rd_cmd_valid    = rd_valid_q;
+  assign rd_cmd_kind     = rd_kind_q;
+  assign rd_cmd_tile     = rd_tile_q;
+  assign rd_cmd_chunk    = rd_chunk_q;
+  assign rd_cmd_half     = rd_half_q;
+  assign rd_cmd_slot     = rd_slot_q;
+
+  assign wr_cmd_valid    = wr_valid_q;
+  assign wr_cmd_tile     = wr_tile_q;
+  assign wr_cmd_chunk    = wr_chunk_q;
+  assign wr_cmd_half     = wr_half_q;
+  assign wr_cmd_slot     = wr_slot_q;
+
+  assign ag_cmd_valid    = ag_valid_q;
+  assign ag_cmd_half     = ag_half_q;
+  assign ag_cmd_stage    = ag_stage_q;
+  assign ag_cmd_count    = ag_count_q;
+  assign ag_cmd_slot     = ag_slot_q;
+
+  assign chk_open_valid  = open_q;
+  assign chk_open_slot   = open_slot_q;
+  assign chk_open_half   = open_half_q;
+  assign rb_tile_valid   = open_q;
+  assign rb_tile_slot    = open_slot_q;
+  assign rb_tile_index   = open_index_q;
+  assign chk_close_valid = close_q;
+  assign chk_close_slot  = close_slot_q;
+
+endmodule
