@@ -1,0 +1,25 @@
+# SIMULATION
+# The runner fills in {files}, {top}, {seed}, {cache} and {dut}. Every seed
+# of one testbench reuses the compiled design kept in {cache}.
+SIM_BUILD = poppy sim --lint-only -f {files} --top {top}
+SIM_RUN = poppy sim -f {files} --top {top} --seed {seed} --cache {cache} --threads 1
+SIM_RANDOM_STATE = --two-state=random:{seed} --two-state-module {dut}
+SIM_VERSION = poppy --version
+
+# ELABORATION LINT
+ELAB_LINT = gatesyn lint --rules chip --no-latches
+ELAB_TRUSTED = --ours
+ELAB_BLACKBOX = --blackbox
+
+# SYNTHESIS
+SYN = gatesyn
+SYN_SCRIPT = tools/synth.sh
+SYN_VERSION = gatesyn --version
+
+# PLACE AND ROUTE
+PNR = laypnr
+PNR_VERSION = laypnr -version
+
+# EQUIVALENCE
+EQUIV = eqcheck
+EQUIV_VERSION = eqcheck --version
