@@ -1,0 +1,170 @@
+include tools/tools.mk
+
+SHELL := /bin/bash
+PYTHON ?= python3
+JOBS ?= $(shell nproc)
+TEST_TIMEOUT ?= 900
+TESTS ?=
+FLOW_HOME ?= /opt/orfs/flow
+export FLOW_HOME
+
+BUILD := build
+TOP := cpn_ntt
+RTL_LIST := rtl/cpn_ntt.f
+SVA_LIST := rtl/cpn_ntt_sva.f
+# Units are linted on their own as well until the top level is complete. Each
+# one brings the modules below it.
+LINT_UNITS ?= cpn_reg cpn_seq cpn_agen cpn_rd cpn_wr cpn_cbuf cpn_tbuf cpn_pe cpn_chk cpn_ls cpn_rb
+
+# RAM MACROS
+# Macros are found by name in the RTL. Lint reads the platform's model of each
+# as a library file without judging it, elaboration reads it as a black box,
+# and synthesis reads the macro's slow-corner Liberty last.
+MACROS := $(sort $(shell grep -ohE '\bfake(ram7?|regfile)_[0-9]+x[0-9]+\b' rtl/*.v 2>/dev/null))
+MACRO_MODELS := $(wildcard $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/,$(addsuffix .v,$(MACROS))))
+MACRO_LIBS := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/,$(addsuffix .lib,$(MACROS)))
+ELAB_MACRO_OPTS := $(foreach model,$(MACRO_MODELS),$(ELAB_TRUSTED) $(model)) \
+	$(foreach macro,$(MACROS),$(ELAB_BLACKBOX) $(macro))
+LINT_MACRO_OPTS := $(foreach model,$(MACRO_MODELS),-v $(model))
+
+# OPEN TOOLS
+VERILATOR_LINT := verilator --lint-only -Wall --quiet +1364-2005ext+v +1800-2017ext+sv \
+	rtl/lint_waivers.vlt $(LINT_MACRO_OPTS)
+SLANG_LINT := slang -q -Wextra -Werror --map-keyword-version '1364-2005+.../*.v,.../*.vh' \
+	-f rtl/lint_slang.f $(LINT_MACRO_OPTS) \
+	--suppress-warnings '$(FLOW_HOME)/platforms/asap7/verilog/*'
+VERIBLE_FORMAT := verible-verilog-format
+FORMAT_FILES = $(wildcard rtl/*.v rtl/include/*.vh rtl/sva/*.sv)
+
+.PHONY: ci lint lint-steps lint-filelists lint-verilator-top lint-slang-top \
+	lint-verilator-sva lint-slang-sva test elab model \
+	synth synth-lane format format-check mutants clean
+
+# CI
+ci:
+	@status=0; \
+	for target in lint test elab; do \
+	    start=$$(date +%s); \
+	    $(MAKE) --no-print-directory $$target || { status=1; echo "make $$target FAILED"; }; \
+	    echo "make $$target took $$(( $$(date +%s) - start )) s"; \
+	done; \
+	exit $$status
+
+# LINT
+lint:
+	@$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target lint-steps
+
+lint-steps: lint-filelists lint-verilator-top lint-slang-top lint-verilator-sva lint-slang-sva \
+	$(foreach unit,$(LINT_UNITS),lint-verilator-unit-$(unit) lint-slang-unit-$(unit))
+
+lint-filelists:
+	@status=0; \
+	for list in $(RTL_LIST) $(SVA_LIST); do \
+	    [ -f $$list ] || { echo "$$list is missing"; status=1; continue; }; \
+	    while read -r word path; do \
+	        case $$word in ''|//*|\#*|+*) continue ;; -f|-F) ;; *) path=$$word ;; esac; \
+	        [ -f "$$path" ] || { echo "$$list: $$path does not exist"; status=1; }; \
+	    done < $$list; \
+	done; \
+	for file in rtl/cpn_*.v; do \
+	    grep -qxF "$$file" $(RTL_LIST) 2>/dev/null || { echo "$(RTL_LIST) lacks $$file"; status=1; }; \
+	done; \
+	for file in $(wildcard rtl/sva/*.sv); do \
+	    grep -qxF "$$file" $(SVA_LIST) 2>/dev/null || { echo "$(SVA_LIST) lacks $$file"; status=1; }; \
+	done; \
+	[ $$status -eq 0 ] && echo "lint: file lists complete"; \
+	exit $$status
+
+lint-verilator-top:
+	@echo "lint: $(TOP) (Verilator)"
+	@$(VERILATOR_LINT) -f $(RTL_LIST) --top-module $(TOP)
+
+lint-slang-top:
+	@echo "lint: $(TOP) (slang)"
+	@$(SLANG_LINT) -f $(RTL_LIST) --top $(TOP)
+
+lint-verilator-sva:
+	@echo "lint: $(TOP) with checkers (Verilator)"
+	@$(VERILATOR_LINT) rtl/lint_waivers_sva.vlt -f $(SVA_LIST) --top-module $(TOP)
+
+lint-slang-sva:
+	@echo "lint: $(TOP) with checkers (slang)"
+	@$(SLANG_LINT) -f $(SVA_LIST) --top $(TOP)
+
+lint-verilator-unit-%:
+	@echo "lint: $* (Verilator)"
+	@$(VERILATOR_LINT) +incdir+rtl/include -y rtl rtl/$*.v --top-module $*
+
+lint-slang-unit-%:
+	@echo "lint: $* (slang)"
+	@$(SLANG_LINT) +incdir+rtl/include -y rtl rtl/$*.v --top $*
+
+# SIMULATION
+test:
+	@$(PYTHON) dv/run_tests.py --sim-build '$(SIM_BUILD)' --sim-run '$(SIM_RUN)' \
+	    --random-state '$(SIM_RANDOM_STATE)' --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+	    --out $(BUILD)/test --json $(BUILD)/test/results.json $(TESTS)
+
+mutants:
+	@$(PYTHON) scripts/mutants.py --table dv/mutants/table.md --out $(BUILD)/mutants \
+	    --jobs $(JOBS) --timeout $(TEST_TIMEOUT) -- --sim-build '$(SIM_BUILD)' \
+	    --sim-run '$(SIM_RUN)' --random-state '$(SIM_RANDOM_STATE)'
+
+# ELABORATION
+elab:
+	@mkdir -p $(BUILD)/elab
+	@echo "elab: $(TOP) from $(RTL_LIST)"
+	@$(ELAB_LINT) --top $(TOP) $(ELAB_MACRO_OPTS) -f $(RTL_LIST) 2>&1 | tee $(BUILD)/elab/lint.log; \
+	status=$${PIPESTATUS[0]}; \
+	[ $$status -eq 0 ] && echo "elab: no latch, loop, undriven or multiply driven net"; \
+	exit $$status
+
+# MODELS
+# A model that runs past five minutes must be cut down, so the run is stopped there.
+MODEL_TIMEOUT ?= 300
+
+model:
+	@models="$(wildcard model/*.m)"; \
+	[ -n "$$models" ] || { echo "model: no model/*.m found"; exit 1; }; \
+	mkdir -p $(BUILD)/model; status=0; \
+	for source in $$models; do \
+	    name=$$(basename $$source .m); \
+	    log=$(BUILD)/model/$$name.log; \
+	    echo "model: $$name"; \
+	    result=0; \
+	    rumur --output $(BUILD)/model/$$name.c $$source > $$log 2>&1 && \
+	    gcc -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread >> $$log 2>&1 && \
+	    timeout $(MODEL_TIMEOUT) $(BUILD)/model/$$name >> $$log 2>&1 || result=$$?; \
+	    if [ $$result -eq 0 ]; then \
+	        grep -A2 'State Space Explored' $$log | tail -n 1; \
+	    elif [ $$result -eq 124 ]; then \
+	        status=1; echo "model $$name FAILED: stopped after $(MODEL_TIMEOUT) s, see $$log"; \
+	    else \
+	        status=1; grep -iE 'error|failed|deadlock' $$log | head -n 5; \
+	        echo "model $$name FAILED, see $$log"; \
+	    fi; \
+	done; \
+	exit $$status
+
+# SYNTHESIS
+synth-lane:
+	@$(SYN_SCRIPT) cpn_pe_lane $(RTL_LIST) syn/cpn_pe_lane.sdc $(BUILD)/synth/cpn_pe_lane \
+	    -G WORD_W=256 $(foreach lib,$(MACRO_LIBS),--lib $(lib))
+
+synth:
+	@$(SYN_SCRIPT) $(TOP) $(RTL_LIST) syn/$(TOP).sdc $(BUILD)/synth/$(TOP) \
+	    $(foreach lib,$(MACRO_LIBS),--lib $(lib))
+
+# FORMAT
+format:
+	$(VERIBLE_FORMAT) --inplace $(FORMAT_FILES)
+
+format-check:
+	@status=0; \
+	for file in $(FORMAT_FILES); do \
+	    $(VERIBLE_FORMAT) --verify $$file > /dev/null || status=1; \
+	done; \
+	exit $$status
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,354 @@
+#!/usr/bin/env python3
+
+import argparse
+import concurrent.futures
+import json
+import os
+import re
+import shlex
+import signal
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+PASS_LINE = re.compile(r"^\s*PASS\b")
+FAIL_LINE = re.compile(r"\b(FAIL|FAILED|ERROR|Error)\b")
+TOP_DUT = "cpn_ntt"
+
+
+class Test:
+    def __init__(self, kind, name, seed, files, top, plusargs, dut, prepare):
+        self.kind = kind
+        self.name = name
+        self.seed = seed
+        self.files = files
+        self.top = top
+        self.plusargs = plusargs
+        self.dut = dut
+        self.prepare = prepare
+        self.status = None
+        self.reason = ""
+        self.seconds = 0.0
+        self.log = None
+        self.known = None
+
+    @property
+    def label(self):
+        return f"{self.kind} {self.name} seed {self.seed}"
+
+    @property
+    def group(self):
+        return (self.files, self.top)
+
+
+def read_lines(path):
+    lines = []
+    for raw in path.read_text().splitlines():
+        line = raw.split("#", 1)[0].strip()
+        if line:
+            lines.append(line)
+    return lines
+
+
+def module_declared(root, name):
+    pattern = re.compile(rf"^\s*module\s+{re.escape(name)}\b", re.M)
+    for path in sorted((root / "rtl").glob("**/*.v")):
+        if pattern.search(path.read_text(errors="replace")):
+            return True
+    return False
+
+
+def discover(root):
+    tests = []
+    problems = []
+
+    # UNIT TESTS
+    unit_root = root / "dv" / "unit"
+    for unit in sorted(p for p in unit_root.glob("*") if p.is_dir()):
+        name = unit.name
+        seeds = ["1"]
+        if (unit / "seeds").exists():
+            seeds = read_lines(unit / "seeds") or seeds
+        plusargs = []
+        if (unit / "plusargs").exists():
+            plusargs = shlex.split(" ".join(read_lines(unit / "plusargs")))
+        dut = name if name.startswith("cpn_") else f"cpn_{name}"
+        if (unit / "dut").exists():
+            dut = " ".join(read_lines(unit / "dut"))
+        prepare = unit / "prepare.py"
+        for seed in seeds:
+            if not seed.isdigit():
+                problems.append(f"{unit / 'seeds'}: bad seed '{seed}'")
+                continue
+            tests.append(Test("unit", name, seed, f"dv/unit/{name}/files.f",
+                              f"tb_{name}", plusargs, dut,
+                              prepare if prepare.exists() else None))
+
+    # TOP-LEVEL TESTS
+    test_list = root / "dv" / "tests" / "list.txt"
+    prepare = root / "dv" / "tb" / "prepare.py"
+    if test_list.exists():
+        for line in read_lines(test_list):
+            words = shlex.split(line)
+            if len(words) < 2 or not words[1].isdigit():
+                problems.append(f"{test_list}: bad line '{line}'")
+                continue
+            tests.append(Test("top", words[0], words[1], "dv/tb/files.f", "tb",
+                              [f"+TEST={words[0]}"] + words[2:], TOP_DUT,
+                              prepare if prepare.exists() else None))
+    return tests, problems
+
+
+def read_known(root):
+    known = {}
+    path = root / "dv" / "tests" / "known_issues.txt"
+    if path.exists():
+        for line in read_lines(path):
+            name, _, reason = line.partition(" ")
+            known[name] = reason.strip()
+    return known
+
+
+def select(tests, filters, problems):
+    if not filters:
+        return tests
+    chosen = []
+    for item in filters:
+        name, _, seed = item.partition(":")
+        matches = [test for test in tests if test.name == name and seed in ("", test.seed)]
+        if not matches:
+            problems.append(f"no test matches {item}")
+        chosen += [test for test in matches if test not in chosen]
+    return chosen
+
+
+def fill(template, **values):
+    return shlex.split(template.format(**values))
+
+
+def judge_log(text):
+    lines = text.splitlines()
+    bad = [line for line in lines if FAIL_LINE.search(line)]
+    if bad:
+        return f"log reports: {bad[0].strip()[:120]}"
+    if not any(PASS_LINE.match(line) for line in lines):
+        return "no PASS line in the log"
+    return None
+
+
+def run_logged(command, cwd, log, timeout):
+    """Returns the exit code, or None after a time-out."""
+    with open(log, "w") as handle:
+        handle.write("command: " + shlex.join(command) + "\n")
+        handle.flush()
+        process = subprocess.Popen(command, cwd=cwd, stdout=handle,
+                                   stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL,
+                                   start_new_session=True)
+        try:
+            return process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
+
+
+class Runner:
+    def __init__(self, args, root):
+        self.args = args
+        self.root = root
+        self.out = Path(args.out).resolve()
+        self.cache = (self.out / "cache").resolve()
+        self.built = {}
+        self.prepared = {}
+
+    def log_path(self, test):
+        path = self.out / test.kind / test.name / f"seed{test.seed}.log"
+        path.parent.mkdir(parents=True, exist_ok=True)
+        return path
+
+    def build(self, test):
+        """Compile check once per file list and top, so a broken build is named as such."""
+        key = test.group
+        if key in self.built:
+            return self.built[key]
+        if not (self.root / test.files).exists():
+            result = f"missing file list {test.files}"
+        else:
+            command = fill(self.args.sim_build, files=test.files, top=test.top)
+            log = self.out / "build" / f"{test.top}-{test.files.replace('/', '_')}.log"
+            log.parent.mkdir(parents=True, exist_ok=True)
+            code = run_logged(command, self.root, log, self.args.timeout)
+            result = None
+            if code is None:
+                result = f"compile timed out, see {log}"
+            elif code != 0:
+                result = f"compile error, see {log}"
+        self.built[key] = result
+        return result
+
+    def prepare(self, test):
+        if test.prepare is None:
+            return None
+        key = str(test.prepare)
+        if key not in self.prepared:
+            log = self.out / "build" / f"prepare-{test.kind}-{test.name}.log"
+            log.parent.mkdir(parents=True, exist_ok=True)
+            code = run_logged([sys.executable, str(test.prepare)], self.root, log,
+                              self.args.timeout)
+            self.prepared[key] = None if code == 0 else f"prepare.py failed, see {log}"
+        return self.prepared[key]
+
+    def run(self, test):
+        start = time.monotonic()
+        test.log = self.log_path(test)
+        test.status, test.reason = self.execute(test)
+        test.seconds = time.monotonic() - start
+        return test
+
+    def execute(self, test):
+        problem = self.build(test)
+        if problem:
+            return ("build", problem)
+        problem = self.prepare(test)
+        if problem:
+            return ("fail", problem)
+
+        command = fill(self.args.sim_run, files=test.files, top=test.top,
+                       seed=test.seed, cache=self.cache)
+        if self.args.random_state and test.dut != "none":
+            if not module_declared(self.root, test.dut):
+                return ("fail", f"random start state: no module {test.dut} in rtl/, "
+                                f"name the design module in dv/unit/{test.name}/dut")
+            command += fill(self.args.random_state, seed=test.seed, dut=test.dut)
+        command += test.plusargs
+
+        returncode = run_logged(command, self.root, test.log, self.args.timeout)
+        if returncode is None:
+            return ("timeout", f"killed after {self.args.timeout:g} s")
+        text = test.log.read_text(errors="replace").split("\n", 1)[-1]
+        if returncode != 0:
+            return ("fail", f"simulator exit {returncode}")
+        problem = judge_log(text)
+        if problem:
+            return ("fail", problem)
+        return ("pass", "")
+
+
+def run_all(runner, tests, jobs):
+    """Run the first seed of each testbench ahead of its other seeds to fill the cache."""
+    groups = {}
+    for test in tests:
+        groups.setdefault(test.group, []).append(test)
+    waiting = {key: members[1:] for key, members in groups.items()}
+    finished = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        pending = {pool.submit(runner.run, members[0]): key
+                   for key, members in groups.items()}
+        while pending:
+            done, _ = concurrent.futures.wait(
+                pending, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                key = pending.pop(future)
+                test = future.result()
+                finished.append(test)
+                report(test, runner.root)
+                for other in waiting.pop(key, []):
+                    pending[pool.submit(runner.run, other)] = None
+    return finished
+
+
+def report(test, root):
+    try:
+        log = test.log.relative_to(root.resolve())
+    except ValueError:
+        log = test.log
+    words = {"pass": "PASS", "fail": "FAIL", "build": "BUILD ERROR",
+             "timeout": "TIME-OUT"}
+    status = words[test.status]
+    if test.known is not None:
+        status = "known issue now passes" if test.status == "pass" else "known issue (fails)"
+    line = f"{status:<24} {test.label:<40} {test.seconds:7.1f} s"
+    if test.status == "build":
+        line += f"  {test.reason}"
+    elif test.status != "pass":
+        line += f"  {test.reason}  {log}"
+    print(line, flush=True)
+
+
+def main():
+    parser = argparse.ArgumentParser(
+        description="Runs dv/unit/NAME/ (files.f, top tb_NAME, seeds, plusargs, dut, "
+        "prepare.py) and the lines of dv/tests/list.txt (name seed plusargs) on "
+        "dv/tb/files.f with top tb and +TEST=name.")
+    parser.add_argument("filters", nargs="*", help="NAME or NAME:SEED")
+    parser.add_argument("--sim-build", required=True, help="compile check template")
+    parser.add_argument("--sim-run", required=True, help="simulation template")
+    parser.add_argument("--random-state", default="", help="random start state template")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--timeout", type=float, default=900.0, help="seconds a test")
+    parser.add_argument("--root", default=".", help="tree to test")
+    parser.add_argument("--out", default="build/test", help="log folder")
+    parser.add_argument("--json", help="write the results here")
+    parser.add_argument("--list", action="store_true", help="list the tests without running them")
+    args = parser.parse_args()
+
+    root = Path(args.root).resolve()
+    tests, problems = discover(root)
+    tests = select(tests, args.filters, problems)
+    known = read_known(root)
+    for test in tests:
+        for key in (test.name, f"{test.name}:{test.seed}"):
+            if key in known:
+                test.known = known[key]
+    if args.list:
+        for test in tests:
+            known = f"  (known issue: {test.known})" if test.known is not None else ""
+            print(f"{test.label:<40} {test.files} {test.top} {shlex.join(test.plusargs)}{known}")
+        for problem in problems:
+            print(f"problem: {problem}")
+        return 1 if problems else 0
+    for problem in problems:
+        print(f"FAIL                     {problem}")
+    if not tests:
+        print("no tests found" + (f" for {' '.join(args.filters)}" if args.filters else ""))
+        print("0 passed, 1 failed")
+        return 1
+
+    runner = Runner(args, root)
+    finished = run_all(runner, tests, max(1, args.jobs))
+    finished.sort(key=lambda test: (test.kind, test.name, int(test.seed)))
+
+    regular = [test for test in finished if test.known is None]
+    known_tests = [test for test in finished if test.known is not None]
+    passed = sum(test.status == "pass" for test in regular)
+    failed = len(regular) - passed + len(problems)
+
+    if args.json:
+        Path(args.json).parent.mkdir(parents=True, exist_ok=True)
+        Path(args.json).write_text(json.dumps([
+            {"kind": test.kind, "name": test.name, "seed": test.seed,
+             "status": test.status, "reason": test.reason, "log": str(test.log),
+             "seconds": round(test.seconds, 1), "known": test.known}
+            for test in finished], indent=1) + "\n")
+
+    print()
+    for problem in problems:
+        print(f"failed: {problem}")
+    for test in finished:
+        if test.status != "pass" and test.known is None:
+            print(f"failed: {test.label}: {test.reason}")
+    used = {test.name for test in known_tests} | {f"{t.name}:{t.seed}" for t in known_tests}
+    for name in sorted(set(known) - used):
+        if not args.filters:
+            print(f"known issue {name} matches no test")
+    now_pass = sum(test.status == "pass" for test in known_tests)
+    print(f"known issues: {len(known_tests)} ({len(known_tests) - now_pass} fail, "
+          f"{now_pass} now pass)")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,187 @@
+#!/usr/bin/env python3
+
+import argparse
+import concurrent.futures
+import json
+import re
+import shutil
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+SURVIVAL_ALLOWED = ("waived", "equivalent")
+MAX_WAIVED = 2
+
+
+class Mutant:
+    def __init__(self, cells):
+        self.id, self.unit, self.file, line, old, new, self.test, self.status = cells
+        self.line = int(line)
+        self.old = unquote(old)
+        self.new = unquote(new)
+        self.result = None
+        self.detail = ""
+        self.seconds = 0.0
+
+    @property
+    def allowed_to_survive(self):
+        return self.status.startswith(SURVIVAL_ALLOWED)
+
+
+def unquote(text):
+    text = text.strip()
+    if len(text) >= 2 and text[0] == text[-1] == "`":
+        text = text[1:-1]
+    return text.replace("\\|", "|")
+
+
+def read_table(path):
+    rows = []
+    for line in path.read_text().splitlines():
+        cells = [cell.strip() for cell in re.split(r"(?<!\\)\|", line)[1:-1]]
+        if len(cells) == 8 and re.fullmatch(r"M\d+", cells[0]):
+            rows.append(Mutant(cells))
+    return rows
+
+
+def copy_tree(root, destination):
+    if destination.exists():
+        shutil.rmtree(destination)
+
+    def skip(folder, names):
+        if Path(folder).resolve() == root.resolve():
+            return [name for name in names if name in ("build", ".git")]
+        return []
+
+    shutil.copytree(root, destination, ignore=skip, symlinks=True)
+
+
+def run_test(tree, test, args, runner_args):
+    """Runs one test in a tree; returns pass, fail, build, timeout or missing."""
+    out = tree / "build" / "test"
+    results = tree / "build" / "results.json"
+    command = [sys.executable, str(Path(__file__).resolve().parent.parent / "dv" / "run_tests.py"),
+               "--root", str(tree), "--out", str(out), "--json", str(results),
+               "--jobs", "1", "--timeout", str(args.timeout)] + runner_args + [test]
+    log = tree / "build" / "mutant.log"
+    log.parent.mkdir(parents=True, exist_ok=True)
+    results.unlink(missing_ok=True)
+    with open(log, "w") as handle:
+        subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT,
+                       stdin=subprocess.DEVNULL)
+    if not results.exists():
+        return "missing", f"no such test, see {log}"
+    outcomes = json.loads(results.read_text())
+    statuses = {outcome["status"] for outcome in outcomes}
+    for status in ("fail", "timeout", "build"):
+        if status in statuses:
+            reason = next(o["reason"] for o in outcomes if o["status"] == status)
+            return status, reason
+    return "pass", ""
+
+
+def apply(mutant, tree):
+    path = tree / mutant.file
+    if not path.exists():
+        return f"{mutant.file} is gone"
+    lines = path.read_text().split("\n")
+    if mutant.line > len(lines) or mutant.old not in lines[mutant.line - 1]:
+        return f"line {mutant.line} no longer holds the old text"
+    lines[mutant.line - 1] = lines[mutant.line - 1].replace(mutant.old, mutant.new, 1)
+    path.write_text("\n".join(lines))
+    return None
+
+
+def run_mutant(mutant, root, out, baseline, args, runner_args):
+    start = time.monotonic()
+    base_status, base_reason = baseline[mutant.test]
+    if base_status != "pass":
+        mutant.result, mutant.detail = "no kill", f"test fails without the mutant: {base_reason}"
+    else:
+        tree = out / mutant.id
+        copy_tree(root, tree)
+        problem = apply(mutant, tree)
+        if problem:
+            mutant.result, mutant.detail = "stale", problem
+        else:
+            status, reason = run_test(tree, mutant.test, args, runner_args)
+            if status == "fail":
+                mutant.result, mutant.detail = "killed", reason
+            elif status == "pass":
+                mutant.result = "survived"
+            elif status == "build":
+                mutant.result, mutant.detail = "no kill", f"does not build: {reason}"
+            elif status == "timeout":
+                mutant.result, mutant.detail = "no kill", f"time-out: {reason}"
+            else:
+                mutant.result, mutant.detail = "no kill", reason
+    mutant.seconds = time.monotonic() - start
+    return mutant
+
+
+def main():
+    parser = argparse.ArgumentParser(
+        description="Runs the active rows of the mutant table, each on its own copy of the tree. "
+        "Options after -- go to dv/run_tests.py.")
+    parser.add_argument("--table", default="dv/mutants/table.md")
+    parser.add_argument("--out", default="build/mutants")
+    parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("--timeout", type=float, default=900.0)
+    parser.add_argument("--root", default=".")
+    parser.add_argument("runner_args", nargs=argparse.REMAINDER)
+    args = parser.parse_args()
+    runner_args = [word for word in args.runner_args if word != "--"]
+
+    root = Path(args.root).resolve()
+    out = Path(args.out).resolve()
+    table = root / args.table
+    if not table.exists():
+        print(f"{args.table} is missing")
+        return 1
+    rows = read_table(table)
+    active = [row for row in rows if row.status != "pending"]
+    print(f"{len(rows)} mutants in the table, {len(active)} active")
+    if not active:
+        print("no active mutants to run")
+        return 1
+
+    # BASELINE
+    # Each test must pass on the unchanged tree, or no kill would mean anything.
+    base_tree = out / "baseline"
+    copy_tree(root, base_tree)
+    baseline = {}
+    for test in sorted({row.test for row in active}):
+        baseline[test] = run_test(base_tree, test, args, runner_args)
+        print(f"baseline {test}: {baseline[test][0]} {baseline[test][1]}".rstrip(), flush=True)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(run_mutant, row, root, out, baseline, args, runner_args)
+                   for row in active]
+        for future in concurrent.futures.as_completed(futures):
+            mutant = future.result()
+            print(f"{mutant.id}: {mutant.result} ({mutant.seconds:.0f} s)", flush=True)
+
+    # REPORT
+    print()
+    print("| id | unit | file | line | test | status | result |")
+    print("|---|---|---|---|---|---|---|")
+    for mutant in active:
+        result = mutant.result + (f" ({mutant.detail})" if mutant.detail else "")
+        print(f"| {mutant.id} | {mutant.unit} | {mutant.file} | {mutant.line} | {mutant.test} "
+              f"| {mutant.status} | {result} |")
+    killed = sum(mutant.result == "killed" for mutant in active)
+    bad = [mutant for mutant in active
+           if mutant.result != "killed" and not mutant.allowed_to_survive]
+    waived = sum(mutant.status.startswith("waived") for mutant in rows)
+    print()
+    print(f"{killed} killed, {len(active) - killed} not killed, "
+          f"{len(bad)} not killed and not waived, {len(rows) - len(active)} pending")
+    if waived > MAX_WAIVED:
+        print(f"{waived} rows are waived, at most {MAX_WAIVED} may be")
+        return 1
+    return 1 if bad else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
