@@ -1,0 +1,373 @@
+Tile commit and replay protocol
+===============================
+
+cpn_rb holds the tiles of the current pass that have been issued and not yet
+committed. Tiles issue in order, may finish out of order and commit in order.
+A tile commits when its check has passed, no flag is set against it and every
+B response of its drain bursts was OKAY. A tile that fails any of these is
+thrown away and recomputed from the pass's source, which every pass leaves
+intact because passes are out of place. The rules below fix what happens when
+requests, responses, flags, mismatches and resets meet. Each rule is written
+so that a testbench or a bound checker can test it, and the two Murphi models
+in ``model/`` check them at small sizes (``make model``).
+
+Tile window and buffer ownership
+--------------------------------
+
+A tile owns buffer space from its first fill burst until it commits, and the
+space passes to the next tile of the same cbuf half chunk by chunk.
+
+* Tile t uses cbuf half t mod 2 for the whole pass, replays included.
+* Each chunk of a half has exactly one owner. In an NTT pass a chunk passes
+  from tile t to tile t + 2 when the drain chunks of tile t that overlap it
+  have all their B responses OKAY (see "Chunk handoff inside a half"). In a
+  transpose pass the whole half passes at the commit of tile t.
+* R data is written only into a chunk that the burst's tile owns, and a drain
+  burst, first issue or reissue, reads only a chunk (or tbuf) that its tile
+  owns.
+* tbuf is granted only to the oldest uncommitted tile of a transpose pass and
+  is held until that tile commits, through any repeat of its transpose.
+  Younger tiles may stage into the other cbuf half meanwhile.
+
+Commit gating
+-------------
+
+* Tile t commits only when tiles 0 to t - 1 of the pass have committed.
+* Its drain sums have given a pass verdict, its flags are clear and every
+  drain burst has been answered OKAY. A burst that was answered SLVERR or
+  DECERR and then reissued counts only by the response to its reissue.
+* B responses, drain verdicts, commits and replay decisions reach cpn_rb only
+  after the lockstep latency (two cycles). A mismatch is therefore always seen
+  before any of them can act on the work of a diverged primary.
+* The completion record is issued only after every data burst of the job has
+  been answered. An OK record needs every tile committed and every data write
+  answered OKAY. No request of the job is outstanding when the record is
+  issued, and the next descriptor starts only after the record's own B.
+
+Replay of a flagged tile
+------------------------
+
+A flag stops the tile at once: it issues no further fill or drain bursts and
+no further compute on the PE array.
+
+* When the tile's retry counter is below the limit it is incremented and the
+  tile replays. Otherwise the job fails (see "Job failure and abort").
+* The replay starts only when every read and write burst of the tile's
+  earlier attempt has been answered and none of the tile's results is still
+  in the PE pipeline. R data that arrives for a flagged tile is discarded.
+  This keeps a late write of the old attempt from landing on top of the new
+  one, in memory or in the buffer.
+* A replaying tile takes back every chunk of its half that has passed to a
+  younger tile. That younger tile is squashed: it stops issuing at once, and
+  when none of its bursts is outstanding and none of its results is in the
+  pipeline it returns to the unissued state with its chunks. A squash does not
+  count against the younger tile's retry counter. Without this rule a replay
+  deadlocks, because the younger tile can't commit before the older one.
+* An NTT tile always replays from the fill. A transpose tile restages when
+  the flag came from the staging stream or from a cbuf read, and repeats only
+  the transpose and the drain when the flag came from tbuf or later (the
+  transpose checksum on the drain).
+* A BRESP that is not OKAY reissues that burst from the buffer and counts
+  once against the tile's retry counter, so a persistent write error fails
+  the job instead of looping.
+
+Chunk handoff inside a half
+---------------------------
+
+The scoreboard of each half keeps, per tile, the state of every fill chunk
+(empty, requested, present), the progress of each stage group per chunk and
+the state of every drain chunk (not read, answered, OKAY, to reissue).
+
+* A fill AR for chunk f of tile t + 2 is issued only when both drain chunks of
+  tile t that overlap f (bits 7 and 6 equal) have all their B responses OKAY.
+  Gating the AR rather than the write means R data never waits for space.
+* Drain chunks leave in the order 0, 4, 1, 5, 2, 6, 3, 7 of bits 8 to 6, so
+  fill chunks free two at a time.
+* A fill chunk is marked present when the last of its bursts has been
+  written. Stages 0 to 5 read a chunk only once it is present.
+* A stage reads a position only after the previous stage's write of that
+  position has left the pipeline (the RAW guard). This also holds across the
+  stage groups, from stage 5 to 6 and from stage 7 to 8.
+* A drain chunk of the last tile of a job is read once stages 8 to 13 have
+  written it back. Other tiles drain after their whole compute.
+* The drain sums give their verdict with the last drain read of the tile,
+  within a fixed latency that is shorter than any B response.
+
+Lockstep mismatch, quiesce and resync
+-------------------------------------
+
+While the primary is diverged, every AR and AW is held at the release gate.
+W beats of bursts already accepted keep flowing, and they may carry wrong or
+reordered data.
+
+* On a mismatch cpn_seq stops issuing. The quiesce sends every owed W beat,
+  still from the diverged primary, and takes every R and B.
+* Every write burst that sent a W beat at or after the diverging cycle, and
+  every burst with beats still owed at the mismatch, is marked for resend.
+  It is reissued from the buffer after the resync even if it was answered
+  OKAY, and that response does not free its chunk.
+* The drain sums of a tile with resent bursts are restored to their value at
+  the start of its first resent burst, and the resent bursts add their
+  contribution again. cpn_chk keeps the sums at every drain burst boundary
+  younger than the lockstep latency for this.
+* When nothing is outstanding, both copies are restored from the checkpoint
+  (job, pass, commit pointer and window). Slot and ID state, the per-chunk B
+  tracking and the W sequencer are outside the resync.
+* Tiles whose fill or compute was under way replay from the fill without a
+  retry charge. A draining tile keeps its buffer and check result and reissues
+  its unanswered and resent bursts. A twiddle table load that was under way
+  restarts from its first entry.
+* Each resync counts against a per-job counter with the retry limit. Past the
+  limit the job fails.
+* An abort, a job failure or an engine reset requested during a quiesce takes
+  effect after the resync, so that the completion record is written by
+  restored control.
+
+Job failure and abort
+---------------------
+
+A job fails when a tile is flagged with its retry counter at the limit, when
+the resync counter or the table error counter passes the limit, or for a
+software error (an input or twiddle not below p, a bad descriptor), which is
+never retried. An abort is written by software at any time.
+
+* cpn_seq stops issuing. Every accepted burst is completed: owed W beats are
+  sent and every R and B is taken. B errors in this state are not reissued.
+* When the outstanding counts of both ports reach zero, the completion record
+  is written with the failed or aborted status, an error record is pushed and
+  the next descriptor runs.
+* A BRESP error on the completion record reissues it up to the retry limit.
+  After that the error interrupt is raised and the ring stops.
+
+Reset of outstanding traffic
+----------------------------
+
+* An engine reset (the soft reset bit) is a request. It stops issuing and
+  completes every accepted burst as above, with the AXI tracking logic
+  (slots, W sequencer, outstanding counters) outside that reset. Only then is
+  the engine's control state reset. No completion record is written for the
+  interrupted job.
+* The asynchronous reset pin rst_n may only be asserted together with the
+  fabric's reset, so that no response of the old traffic can reach the
+  engine afterwards.
+* A response on an ID with no outstanding burst is a protocol error. It is
+  counted and flagged by the bound checker, and never taken as a response of
+  the current job.
+
+Twiddle table validity and poisoned beats
+-----------------------------------------
+
+* The table is reloaded for every descriptor unless the descriptor's
+  table-unchanged bit is set. The bit is honoured only when the table is
+  valid for the same base, context, direction and a size it covers.
+* Validity is cleared by any transpose pass, a context write, a table load
+  error and an uncorrectable tbuf error.
+* A table beat answered with RRESP not OKAY is written into tbuf with a
+  deliberately uncorrectable code and is not marked present. Every tile that
+  reads such an entry is flagged, and a stage that needs it holds until the
+  reload has written it again.
+* A table error starts the reload at once. Each error counts against a
+  per-job table error counter with the retry limit.
+
+Field registers (p, mu, k and N^-1) are protected by their own check bits and
+are outside this protocol.
+
+What the models check
+---------------------
+
+Both models are run by ``make model``, which compiles the verifier with
+``-O2 -mcx16`` and fails unless it completes with no error. A ``cover`` that
+is never reached is an error too, so every case listed below is known to be
+explored. The figures were measured on an 8-core machine shared with other
+jobs, so the times vary by a factor of two.
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - size
+     - states
+     - rules fired
+     - time
+   * - tile_commit
+     - 3 tiles in 2 halves, 2 fill and 2 drain bursts per tile, 2 read and 2
+       write IDs, 2 W beats per burst, retry limit 1, 2 disturbances per job
+     - 2,775,557
+     - 8,834,548
+     - 40 to 150 s
+   * - buffer_half
+     - 1 half, 2 tiles, 8 cells in 4 fill and 4 drain chunks, 3 stage groups,
+       pipeline of 2, 2 fill and 2 drain bursts in flight, 1 flag and 1 write
+       error per job
+     - 871,940
+     - 3,032,419
+     - 25 to 30 s
+
+tile_commit.m holds the messages of the protocol, with the engine's view of
+its IDs kept apart from the fabric's so that a stray response shows. A job
+is an NTT pass or a transpose pass, chosen at its start. Per job it may inject
+any two of: RRESP errors on fill and table bursts, a compute or late check
+fault, a corrupted staged word, BRESP errors, a divergence of the primary, an
+abort, an engine reset and the reset pin. It checks:
+
+* ownership: fill data lands only in an owned chunk, drains read only owned
+  chunks or tbuf, and tbuf is held by the oldest uncommitted tile;
+* data: no tile commits a flagged or wrong result, a committed tile's memory
+  is correct, an OK record needs every tile committed and every word correct,
+  and the memory is still correct at the end of the job;
+* order: commits in order, the record after every data burst was answered,
+  exactly one response per request, and no response on an idle ID;
+* retries: a retry counter never exceeds the faults that struck its tile, so
+  a job fails only when more faults struck than the limit allows;
+* deadlock, with every disturbance that is still in the budget dropped at any
+  point so that no stuck state can hide behind a pending fault.
+
+buffer_half.m is one cbuf half cycle by cycle. Every clock gives the banks to
+exactly one access: a result leaving the pipeline, a fill write, a drain read
+or reissue, or a compute read. The arbiter may pick any ready access, which
+covers the priority of fill and drain over compute. Each cell carries the
+tile, attempt and step that last wrote it, in the way the tagged SECDED does.
+It checks that no drain data is overwritten before its B response was OKAY,
+that no stage or drain reads a position its previous step has not written,
+that no result of an abandoned attempt lands in the buffer, commit order and
+deadlock.
+
+Neither model has a liveness property. With the fault budget at zero every
+rule moves a tile forward or frees an ID, so a cycle of states must pass
+through the end of the job, and the deadlock check covers every stuck state.
+
+What the models leave out
+-------------------------
+
+* One pass of one job. Pass boundaries, the descriptor fetch, table caching
+  across descriptors and the field registers are not modelled.
+* One port, one burst per ID at a time, and one burst per chunk. Same-ID
+  ordering and chunks that complete over many bursts are not exercised.
+* Detection of injected data faults is taken as given, except for the two
+  paths the checks cannot see (wrong twiddles and W beats of a diverged
+  primary). The fault injector measures detection.
+* A diverged primary is modelled as holding AR and AW and sending wrong W
+  data. R data that a diverged primary writes to a wrong position is left to
+  the position tag of the SECDED code. Divergence is injected only while the
+  job runs, not while it stops or writes its record.
+* buffer_half has one stage per stage group, so the RAW guard is checked only
+  across groups, and rows shorter than 2^14 with their row chunks are not
+  modelled. Fill-path multiplies are taken to write directly, not through the
+  PE pipeline, and the other half's use of the array is left to the arbiter's
+  free choice.
+* tile_commit with more than two disturbances per job, and buffer_half with
+  two flags per job, run past five minutes and were cut to these sizes.
+
+Decisions
+---------
+
+We had to settle the following while writing the models. Each is a rule
+above.
+
+* Chunks pass from a tile to the next tile of its half only, never to any
+  free taker, and a replaying tile squashes the younger tile to get them back.
+* tbuf goes only to the oldest uncommitted transpose tile. Granting it to the
+  first staged tile deadlocks when an older tile restages.
+* The drain verdict comes with the last drain read, before any B response can
+  free the last chunk.
+* B responses, verdicts, commits and replay decisions wait for the lockstep
+  latency.
+* Bursts with W beats at or after the diverging cycle are resent, whatever
+  their response, and the drain sums are restored at a burst boundary.
+* A table load under way at a mismatch restarts, because its beats may have
+  been placed by the diverged primary.
+* Resyncs, table errors and BRESP errors all count against the retry limit,
+  so no persistent fault can loop forever.
+* A replay waits for the old attempt's bursts to be answered and its results
+  to leave the pipeline. It does not try to cancel them.
+* A fill AR is gated, not the R write, so the read path never holds data.
+* Abort, failure and engine reset requested during a quiesce take effect
+  after the resync.
+* A failing completion record is retried up to the retry limit, then the ring
+  stops with the error interrupt. This is not modelled.
+
+Cases for simulation
+--------------------
+
+Each case names the model rule whose removal produced it. Every test runs with
+a cycle watchdog and checks the destination against the reference model and
+that every AXI request had exactly one response.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - setup
+     - injection
+     - expected outcome
+   * - diverged W order (REISSUE_DIVERGED)
+     - Transpose pass at N = 2^16, drain of tile 0 under way with a burst
+       accepted and W beats owed.
+     - Force the primary's W beat order to diverge after the burst's first
+       beat. The memory answers OKAY.
+     - The burst and every later burst with beats from the diverging cycle
+       are reissued from the buffer, the drain sums are recomputed, the job
+       ends OK and exact.
+   * - early B after divergence (B_AFTER_LOCKSTEP)
+     - NTT batch of three 2^14 tiles, memory with one-cycle B latency on one
+       ID.
+     - Diverge the primary in the cycle of a burst's last W beat.
+     - The OKAY does not free the chunk, the burst is resent after the
+       resync, the destination is exact.
+   * - engine reset under traffic (RESET_DRAINS)
+     - Any job with table, fill and drain bursts outstanding on both ports.
+     - Write the soft reset bit, then start a job in the first cycle after
+       the reset ends.
+     - Reset completes only after the outstanding counts reach zero, no
+       response arrives on an idle ID, the next job is exact.
+   * - SLVERR on a table beat (TABLE_POISON)
+     - Decomposed forward job with an invalid table.
+     - SLVERR on one beat of a table burst before any tile reaches the stage
+       that reads it.
+     - The entry is not marked present, the stage holds until the reload,
+       a backdoor read of the entry before the reload is uncorrectable, the
+       job ends OK and exact with one table error counted.
+   * - corrupted staged word (RESTAGE_ON_CBUF)
+     - Transpose pass, tile 1 staged while tile 0 drains.
+     - Two-bit flip in a staged cbuf word of tile 1.
+     - Tile 1 restages once, its retry counter is 1, the job ends OK.
+   * - redrain racing the original (REDRAIN_AFTER_ORIGINAL)
+     - NTT tile whose drain sums fail at the end of its drain.
+     - Hold the B of its last drain burst for 2,000 cycles.
+     - The replay's drain of that burst is issued only after the held B, the
+       destination is exact.
+   * - replay after the chunk handoff (REPLAY_PREEMPTS)
+     - Batch of three 2^14 tiles, tile 2 filling chunks freed by tile 0.
+     - Force a drain sum fault on tile 0.
+     - Tile 2 is squashed and refilled later with retry counter 0, no
+       watchdog expiry, the job ends OK.
+   * - tbuf order (TBUF_OLDEST_ONLY)
+     - Transpose pass, tiles 0 and 1 staging.
+     - SLVERR on a staging burst of tile 0 after tile 1 has staged.
+     - Tile 1 waits for tbuf until tile 0 commits, no watchdog expiry.
+   * - fill before B OKAY (GATE_ON_OKAY)
+     - Batch of four 2^14 tiles, B responses of drain chunks 0 and 4 held.
+     - SLVERR on one of the held B responses.
+     - No fill AR for chunks 0 and 1 of the next tile before both are OKAY,
+       the reissued burst carries the original data, the job is exact.
+   * - RAW across stage groups (RAW_GUARD)
+     - First tile of a job with fill chunks arriving out of order, and a job
+       of N = 2^10 (stages shorter than the pipeline).
+     - None.
+     - The bound checker sees no read of a position before the previous
+       stage's write of it left the pipeline, results exact.
+   * - replay with results in the pipeline (REPLAY_WAITS_PIPELINE)
+     - 2^14 tile in stage 2.
+     - Force one butterfly output so that the residue check flags the tile.
+     - The refill starts after the tile's last result left the pipeline, no
+       tag error follows, the job ends OK with one retry.
+   * - retry exhaustion under traffic
+     - Batch of three 2^14 tiles, retry limit 1.
+     - Two faults on tile 1, the second while tile 0 drains.
+     - The job fails, every burst is answered, the record carries the
+       failure, the next descriptor is exact.
+   * - abort during a quiesce
+     - Any job in its drain.
+     - Lockstep mismatch, then abort before the quiesce ends.
+     - The resync runs, then the record is written as aborted and the next
+       job is exact.

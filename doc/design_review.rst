@@ -1,0 +1,135 @@
+Design review
+=============
+
+The architecture was reviewed before any design work by reviewers who had no
+part in it and were given only the requirements and the plan. They worked
+concrete cases through it step by step, recomputed its budgets and reported
+only faults they could show with a failing case. The plan was fixed for every
+finding, and a second review of the fixed plan added the last six rows. Where
+a test does not exist yet the row says "planned" with the name it will have.
+"make model" rows name the model and the rule whose removal reproduces the
+case (see the tile commit and replay protocol, "Cases for simulation").
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - failing case
+     - severity
+     - fix or reason for none
+     - test or run
+   * - The tile identities hold for any twiddles and miss permutations, so a
+       wrong tbuf entry or a routing fault ends a job OK with wrong data.
+     - high
+     - Every SECDED code also covers a tag of position and writing step that
+       the reader checks. The identities are no longer claimed to cover
+       twiddles.
+     - planned: test_fault_tag_routing
+   * - An upset burst address sends an S2 write into S1 output not yet read,
+       two cycles before the lockstep sees it.
+     - high
+     - Every AR and AW waits at its port until the shadow has produced the
+       same request.
+     - planned: test_lockstep_address_gate, lockstep proof
+   * - A lockstep resync lets a reissued write overtake its original on
+       another ID and forgets an accepted AW with beats owed.
+     - high
+     - Stop issuing, finish every accepted burst, then restore from the
+       checkpoint. Slot and ID state stay outside the resync.
+     - make model: tile_commit, planned: test_lockstep_mid_drain
+   * - Table validity is never cleared, so a table hit by SLVERR, a transpose,
+       a context rewrite or a reused base is used again.
+     - high
+     - Validity is cleared by transposes, context writes, table load errors
+       and uncorrectable tbuf errors. A replay flagged from the table reloads
+       it.
+     - planned: test_table_validity
+   * - With chunks fixed on bits 8 to 5, rows of 2^10 span every chunk and
+       rows of 2^11 to 2^13 drain in 256 B bursts.
+     - medium
+     - Rows of 2^10 or fewer use chunks of 1,024 consecutive positions, longer
+       rows use 1,024-position chunks inside each row.
+     - planned: test_short_rows_chunks
+   * - T3 multiplies the inverse coset factors before the transpose and pairs
+       them with the wrong elements.
+     - high
+     - T3 multiplies on the tbuf drain with factors in destination order. S3
+       multiplies only when it writes the destination.
+     - planned: test_inverse_coset_t3
+   * - The XOR bank-to-lane network pairs butterfly operands correctly in one
+       stage of five.
+     - high
+     - A stage-controlled rotation of the lane index follows the XOR network,
+       with its inverse on write-back.
+     - planned: test_pe_lane_pairing, conflict-free proof
+   * - Double-cycles of the edge stages cross chunks, so chunk-by-chunk
+       compute reads unfilled positions or misses the batch budget.
+     - high
+     - Bit sets per stage group keep stages 0 to 5 and 8 to 13 chunk-local.
+     - make model: buffer_half, planned: test_edge_stage_chunks
+   * - The twiddle table load was missing from the batch budget and starves
+       the first fill or stages 0 to 4.
+     - high
+     - Entries 0 to 255 load first, then the fill, then the rest during tile
+       0's middle stages.
+     - planned: test_batch8_cycles
+   * - Draining during the late stages costs compute cycles, and a lockstep
+       flag on a draining tile costs about 14,500 cycles.
+     - medium
+     - Tiles drain after compute except the last. A draining tile keeps its
+       buffer and check result and reissues only unanswered bursts.
+     - planned: test_batch8_cycles, test_lockstep_drain_cost
+   * - A transpose tile replay rereads 1 MB and overruns the rollback limit.
+     - medium
+     - The staged cbuf half is kept until commit, and a clean staging repeats
+       only the transpose and drain.
+     - planned: test_transpose_fault_cost
+   * - A lockstep mismatch in S2 replays both the draining and the staging
+       tile.
+     - medium
+     - Only the staging tile replays. The draining tile reissues its
+       unanswered bursts.
+     - planned: test_s2_mismatch_cost
+   * - Lockstep recovery keeps W data that the diverged primary sent out of
+       order and that was answered OKAY.
+     - high
+     - Every burst with W beats from the diverging cycle on is resent from
+       the buffer whatever its response, its chunk is not freed, and the drain
+       sums are recomputed.
+     - make model: tile_commit (REISSUE_DIVERGED), planned:
+       test_lockstep_w_order
+   * - A bit flip in the held N^-1, p or mu register corrupts a whole job that
+       completes OK.
+     - high
+     - N^-1, p, mu and k are stored with check bits (residue mod 2^32 - 1),
+       checked when loaded and continuously while a job runs. An error fails
+       the job or replays it.
+     - planned: test_field_register_flip
+   * - A reset with AXI traffic outstanding lets old responses into the next
+       job.
+     - high
+     - An engine reset first completes every accepted burst, with the AXI
+       tracking logic outside that reset. The reset pin is asserted only
+       with the fabric's reset.
+     - make model: tile_commit (RESET_DRAINS), planned:
+       test_reset_under_traffic
+   * - A cached twiddle table is reused after software rewrote it at the same
+       base.
+     - high
+     - The table is reloaded for every descriptor unless the descriptor's
+       table-unchanged bit is set.
+     - planned: test_table_rewrite_same_base
+   * - A read error on a table burst flags one tile while other tiles use the
+       bad entries.
+     - high
+     - Beats with an error response are written with an uncorrectable code,
+       so every reader is flagged, and stages that need them hold until the
+       reload.
+     - make model: tile_commit (TABLE_POISON), planned: test_table_slverr
+   * - A transpose replay rereads a corrupted staged word until the retry
+       limit fails the job.
+     - medium
+     - A flag from a cbuf read or from staging restages the tile. Only faults
+       in tbuf or later repeat just the transpose and drain.
+     - make model: tile_commit (RESTAGE_ON_CBUF), planned:
+       test_transpose_cbuf_flip
