@@ -22,20 +22,20 @@ module cpn_wr #(
     input  wire [ 3:0] cmd_chunk,
     input  wire        cmd_half,
     input  wire [ 1:0] cmd_slot,
-    input  wire        cmd_multiply,  // inverse coset factors on this drain
+    input  wire        cmd_multiply, // inverse coset factors on this drain
 
     // chunk answered, to cpn_seq and cpn_rb
     output wire        done_valid,
     output wire [15:0] done_tile,
     output wire [ 3:0] done_chunk,
     output wire [ 1:0] done_slot,
-    output wire        done_err,      // a B response stayed not OKAY
+    output wire        done_err,    // a B response stayed not OKAY
 
     // gathers from cpn_cbuf
     output wire                 sr_valid,
     input  wire                 sr_ready,
     output wire                 sr_half,
-    output wire [LOG_TILE-2:0]  sr_word,
+    output wire [ LOG_TILE-2:0] sr_word,
     output wire [          3:0] sr_shift,
     output wire [          4:0] sr_step,
     output wire [         15:0] sr_tag,
@@ -68,10 +68,10 @@ module cpn_wr #(
     output wire         cw_rsp_err,
 
     // outputs as drained, before any drain multiply, to cpn_chk
-    output wire                tap_valid,
-    output wire [         1:0] tap_slot,
-    output wire [        31:0] tap_emask,  // live elements
-    output wire [        31:0] tap_first,  // elements that are output 0 of a row
+    output wire                 tap_valid,
+    output wire [          1:0] tap_slot,
+    output wire [         31:0] tap_emask,  // live elements
+    output wire [         31:0] tap_first,  // elements that are output 0 of a row
     output wire [32*WORD_W-1:0] tap_data,
 
     // no write burst outstanding
@@ -113,5 +113,820 @@ module cpn_wr #(
     input  wire [  3:0] m1_bid,
     input  wire [  1:0] m1_bresp
 );
+
+
+  // The shared include declares far more than this unit uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cpn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer SLOTS = CPN_AXI_SLOTS;
+  localparam integer BUFS = 4;
+  localparam integer ROW_W = 32 * WORD_W;
+  localparam integer HALF_W = 16 * WORD_W;
+  localparam integer BEAT_W = 2 * WORD_W;
+  localparam integer CW = LOG_TILE - 1;
+  localparam integer WQ_DEPTH = 16;
+  localparam [4:0] DRAIN_STEP = CPN_STEP_STAGE0 + 5'd13;  // last stage of every row size
+  localparam [1:0] RETRY_MAX = 2'd3;
+
+  // buffer states
+  localparam [2:0] BS_FREE = 3'd0;
+  localparam [2:0] BS_GATHER = 3'd1;  // gather issued to cbuf
+  localparam [2:0] BS_GATHERED = 3'd2;
+  localparam [2:0] BS_PE = 3'd3;  // in the drain multiply
+  localparam [2:0] BS_READY = 3'd4;
+  localparam [2:0] BS_SEND = 3'd5;  // W beats under way
+
+  // Geometry the write engine does not need: direction and coset come as cmd_multiply.
+  wire unused_cfg = cfg_valid | cfg_dir | cfg_coset | (|sr_rtag[15:2]);
+
+  integer i;
+
+  function automatic [3:0] lowest_set;
+    input [SLOTS-1:0] map;
+    integer k;
+    begin
+      lowest_set = 4'd0;
+      for (k = SLOTS - 1; k >= 0; k = k - 1) if (map[k]) lowest_set = k[3:0];
+    end
+  endfunction
+
+  function automatic [4:0] lowest_set32;
+    input [2*SLOTS-1:0] map;
+    integer k;
+    begin
+      lowest_set32 = 5'd0;
+      for (k = 2 * SLOTS - 1; k >= 0; k = k - 1) if (map[k]) lowest_set32 = k[4:0];
+    end
+  endfunction
+
+  // CHUNK TABLE
+  reg  [ 3:0] ck_valid;
+  reg  [15:0] ck_tile                          [0:3];
+  reg  [ 3:0] ck_chunk                         [0:3];
+  reg  [ 1:0] ck_slot                          [0:3];
+  reg  [ 7:0] ck_issued                        [0:3];
+  reg  [ 7:0] ck_answered                      [0:3];
+  reg  [ 3:0] ck_gen_done;
+  reg  [ 3:0] ck_err;
+  reg  [ 1:0] ck_head;
+  reg  [ 1:0] ck_tail;
+
+  wire        ag_cmd_ready;
+  wire        ck_room = ~ck_valid[ck_tail];
+  wire        cmd_take = cmd_valid & cmd_ready;
+
+  assign cmd_ready = ag_cmd_ready & ck_room;
+
+  // BURST GENERATION
+  wire          ag_req_valid;
+  wire          ag_req_ready;
+  wire          ag_req_live;
+  wire          ag_req_last;
+  wire [   1:0] ag_req_id;
+  wire [   1:0] ag_req_slot;
+  wire          ag_req_half;
+  wire          ag_req_multiply;
+  wire          ag_req_first;
+  wire [  47:0] ag_req_addr;
+  wire [  47:0] ag_req_addr_next;
+  wire          ag_req_split;
+  wire [   4:0] ag_req_beats;
+  wire [CW-1:0] ag_req_word;
+  wire [   3:0] ag_req_shift;
+  wire [   1:0] ag_req_mode;
+  wire          ag_req_select;
+  wire          ag_busy;
+
+  cpn_wr_addr #(
+      .LOG_TILE(LOG_TILE)
+  ) u_addr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_log_n(cfg_log_n),
+      .cfg_batch(cfg_batch),
+      .cfg_order(cfg_order),
+      .cfg_dst(cfg_dst),
+      .cmd_valid(cmd_valid & ck_room),
+      .cmd_ready(ag_cmd_ready),
+      .cmd_tile(cmd_tile),
+      .cmd_chunk(cmd_chunk),
+      .cmd_half(cmd_half),
+      .cmd_slot(cmd_slot),
+      .cmd_multiply(cmd_multiply),
+      .cmd_id(ck_tail),
+      .req_valid(ag_req_valid),
+      .req_ready(ag_req_ready),
+      .req_live(ag_req_live),
+      .req_last(ag_req_last),
+      .req_id(ag_req_id),
+      .req_slot(ag_req_slot),
+      .req_half(ag_req_half),
+      .req_multiply(ag_req_multiply),
+      .req_first(ag_req_first),
+      .req_addr(ag_req_addr),
+      .req_addr_next(ag_req_addr_next),
+      .req_split(ag_req_split),
+      .req_beats(ag_req_beats),
+      .req_word(ag_req_word),
+      .req_shift(ag_req_shift),
+      .req_mode(ag_req_mode),
+      .req_select(ag_req_select),
+      .busy(ag_busy)
+  );
+
+  // SLOT CONTEXT, INDEXED BY {PORT, SLOT}
+  // A slot keeps what a reissue needs until its B response is OKAY or the retries run out.
+  reg [SLOTS-1:0] free_map[0:1];
+  reg [2*SLOTS-1:0] reissue_map;
+  reg [2*SLOTS-1:0] sc_record;
+  reg [2*SLOTS-1:0] sc_multiply;
+  reg [1:0] sc_retry[0:2*SLOTS-1];
+  reg [1:0] sc_id[0:2*SLOTS-1];
+  reg [47:0] sc_addr[0:2*SLOTS-1];
+  reg [3:0] sc_offset[0:2*SLOTS-1];
+  reg [4:0] sc_beats[0:2*SLOTS-1];
+  reg [CW-1:0] sc_word[0:2*SLOTS-1];
+  reg [3:0] sc_shift[0:2*SLOTS-1];
+  reg [1:0] sc_mode[0:2*SLOTS-1];
+  reg sc_select[0:2*SLOTS-1];
+  reg sc_half[0:2*SLOTS-1];
+
+  // BUFFERS
+  reg [2:0] b_state[0:BUFS-1];
+  reg [ROW_W-1:0] b_data[0:BUFS-1];
+  reg [BUFS-1:0] b_reissue;
+  reg [BUFS-1:0] b_port;
+  reg [BUFS-1:0] b_split;
+  reg [BUFS-1:0] b_multiply;
+  reg [BUFS-1:0] b_first;
+  reg [BUFS-1:0] b_select;
+  reg [1:0] b_mode[0:BUFS-1];
+  reg [1:0] b_wslot[0:BUFS-1];
+  reg [3:0] b_slot0[0:BUFS-1];
+  reg [3:0] b_slot1[0:BUFS-1];
+  reg [47:0] b_addr0[0:BUFS-1];
+  reg [47:0] b_addr1[0:BUFS-1];
+  reg [3:0] b_offset0[0:BUFS-1];
+  reg [4:0] b_beats0[0:BUFS-1];
+  reg [1:0] alloc_ptr;
+  reg [1:0] proc_ptr;
+  reg [1:0] send_ptr;
+  reg send_step;
+  reg prefer;
+
+  // GATHER ISSUE
+  // Reissues go first. A new burst takes its slots here, so a buffer never waits for a slot
+  // and a reissue always finds a buffer in the end.
+  reg sr_valid_q;
+  reg [CW-1:0] sr_word_q;
+  reg [3:0] sr_shift_q;
+  reg sr_half_q;
+  reg [1:0] sr_buf_q;
+
+  wire [SLOTS-1:0] free_second0 = free_map[0] & (free_map[0] - 1'b1);
+  wire [SLOTS-1:0] free_second1 = free_map[1] & (free_map[1] - 1'b1);
+  wire [ 1:0] port_has = ag_req_split ? {|free_second1, |free_second0} :
+      {|free_map[1], |free_map[0]};
+  wire new_port = prefer ? port_has[1] : ~port_has[0];
+  wire [SLOTS-1:0] new_map = new_port ? free_map[1] : free_map[0];
+  wire [3:0] new_slot0 = lowest_set(new_map);
+  wire [3:0] new_slot1 = lowest_set(new_map & ~({{(SLOTS - 1) {1'b0}}, 1'b1} << new_slot0));
+  wire [4:0] new_index0 = {new_port, new_slot0};
+  wire [4:0] new_index1 = {new_port, new_slot1};
+  wire [4:0] re_index = lowest_set32(reissue_map);
+
+  wire gather_room = (b_state[alloc_ptr] == BS_FREE) & (~sr_valid_q | sr_ready);
+  wire take_reissue = gather_room & (|reissue_map);
+  wire take_new = gather_room & ~(|reissue_map) & ag_req_valid & ag_req_live & (|port_has);
+  wire req_consumed = ag_req_valid & ag_req_ready;
+
+  assign ag_req_ready = ~ag_req_live | take_new;
+
+  assign sr_valid = sr_valid_q;
+  assign sr_half = sr_half_q;
+  assign sr_word = sr_word_q;
+  assign sr_shift = sr_shift_q;
+  assign sr_step = DRAIN_STEP;
+  assign sr_tag = {14'd0, sr_buf_q};
+
+  // GATHER RETURN
+  wire [ROW_W-1:0] gather_burst;
+  wire [1:0] rtag_buf = sr_rtag[1:0];
+
+  cpn_wr_sel #(
+      .WORD_W(WORD_W)
+  ) u_sel (
+      .mode  (b_mode[rtag_buf]),
+      .select(b_select[rtag_buf]),
+      .gather(sr_data),
+      .burst (gather_burst)
+  );
+
+  reg             g_valid;
+  reg [      1:0] g_buf;
+  reg [ROW_W-1:0] g_data;
+  reg             tap_valid_q;
+  reg [      1:0] tap_slot_q;
+  reg             tap_first_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      g_valid <= 1'b0;
+      g_buf <= 2'd0;
+      tap_valid_q <= 1'b0;
+      tap_slot_q <= 2'd0;
+      tap_first_q <= 1'b0;
+    end else begin
+      g_valid <= sr_rvalid;
+      g_buf <= rtag_buf;
+      tap_valid_q <= sr_rvalid & ~b_reissue[rtag_buf];
+      tap_slot_q <= b_wslot[rtag_buf];
+      tap_first_q <= b_first[rtag_buf];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sr_rvalid) g_data <= gather_burst;
+  end
+
+  assign tap_valid = tap_valid_q;
+  assign tap_slot  = tap_slot_q;
+  assign tap_emask = 32'hFFFF_FFFF;
+  assign tap_first = {31'd0, tap_first_q};
+  assign tap_data  = g_data;
+
+  // DRAIN MULTIPLY
+  reg  [ROW_W-1:0] fct_q;
+  reg  [      4:0] fct_count;
+  reg              dm_second;
+  wire             proc_gathered = b_state[proc_ptr] == BS_GATHERED;
+  wire             dm_take = dm_req & dm_grant;
+  wire             pe_drain = pe_valid & (pe_tag[CPN_PT_DEST_LSB+:2] == CPN_DEST_DRAIN);
+  wire [      1:0] pe_buf = pe_tag[CPN_PT_AUX_LSB+:2];
+  wire             pe_second = pe_tag[CPN_PT_SECOND];
+
+  assign fct_ready = fct_count != 5'd16;
+  assign dm_req = proc_gathered & b_multiply[proc_ptr] & (fct_count == 5'd16);
+  assign dm_lane_en = 16'hFFFF;
+  assign drain_a = dm_second ? b_data[proc_ptr][ROW_W-1:HALF_W] : b_data[proc_ptr][HALF_W-1:0];
+  assign drain_b = dm_second ? fct_q[ROW_W-1:HALF_W] : fct_q[HALF_W-1:0];
+
+  reg [CPN_PT_W-1:0] tag;
+  always @(*) begin
+    tag = {CPN_PT_W{1'b0}};
+    tag[CPN_PT_DEST_LSB+:2] = CPN_DEST_DRAIN;
+    tag[CPN_PT_SECOND] = dm_second;
+    tag[CPN_PT_SLOT_LSB+:2] = b_wslot[proc_ptr];
+    tag[CPN_PT_AUX_LSB+:2] = proc_ptr;
+  end
+  assign dm_tag = tag;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fct_count <= 5'd0;
+      dm_second <= 1'b0;
+    end else begin
+      if (fct_valid && fct_ready) fct_count <= fct_count + 5'd1;
+      if (dm_take) begin
+        dm_second <= ~dm_second;
+        if (dm_second) fct_count <= 5'd0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < 16; i = i + 1)
+    if (fct_valid && fct_ready && fct_count[3:0] == i[3:0]) fct_q[i*BEAT_W+:BEAT_W] <= fct_data;
+  end
+
+  // SEND: AW REGISTERS AND W QUEUES
+  reg [1:0] aw_valid;
+  reg [3:0] aw_id[0:1];
+  reg [47:0] aw_addr[0:1];
+  reg [7:0] aw_len[0:1];
+  wire [1:0] aw_ready = {m1_awready, m0_awready};
+  wire [1:0] aw_free = ~aw_valid | aw_ready;
+
+  reg wq_record[0:2*WQ_DEPTH-1];
+  reg wq_last[0:2*WQ_DEPTH-1];
+  reg [1:0] wq_buf[0:2*WQ_DEPTH-1];
+  reg [3:0] wq_first[0:2*WQ_DEPTH-1];
+  reg [3:0] wq_end[0:2*WQ_DEPTH-1];
+  reg [3:0] wq_wp[0:1];
+  reg [3:0] wq_rp[0:1];
+  reg [4:0] wq_count[0:1];
+  reg [1:0] wq_push;
+  reg wq_push_record;
+  reg wq_push_last;
+  reg [1:0] wq_push_buf;
+  reg [3:0] wq_push_first;
+  reg [3:0] wq_push_end;
+  reg [1:0] aw_load;
+  reg [3:0] aw_load_id;
+  reg [47:0] aw_load_addr;
+  reg [7:0] aw_load_len;
+
+  wire send_port = b_port[send_ptr];
+  wire send_ready = (b_state[send_ptr] == BS_READY) & aw_free[send_port];
+  wire [4:0] beats1 = 5'd16 - b_beats0[send_ptr];
+  wire send_end = send_ready & (send_step | ~b_split[send_ptr]);
+
+  // COMPLETION RECORD
+  // The record goes out only once no data write of the job is left anywhere in the engine.
+  reg record_busy;
+  reg [BEAT_W-1:0] record_data;
+  wire        quiet = (&free_map[0]) & (&free_map[1]) & ~(|reissue_map) & ~ag_busy &
+      ~(|ck_valid) & ~sr_valid_q & ~g_valid & (b_state[0] == BS_FREE) &
+      (b_state[1] == BS_FREE) & (b_state[2] == BS_FREE) & (b_state[3] == BS_FREE);
+  wire record_port = ~aw_free[0];
+  wire [3:0] record_slot = lowest_set(free_map[record_port]);
+
+  assign cw_req_ready = ~record_busy & quiet & (|aw_free);
+  wire record_take = cw_req_valid & cw_req_ready;
+
+  always @(*) begin
+    aw_load = 2'b00;
+    aw_load_id = b_slot0[send_ptr];
+    aw_load_addr = b_addr0[send_ptr];
+    aw_load_len = {3'd0, b_beats0[send_ptr] - 5'd1};
+    wq_push = 2'b00;
+    wq_push_record = 1'b0;
+    wq_push_last = ~b_split[send_ptr];
+    wq_push_buf = send_ptr;
+    wq_push_first = b_offset0[send_ptr];
+    wq_push_end = b_offset0[send_ptr] + b_beats0[send_ptr][3:0] - 4'd1;
+    if (send_ready) begin
+      aw_load[send_port] = 1'b1;
+      wq_push[send_port] = 1'b1;
+      if (send_step) begin
+        aw_load_id = b_slot1[send_ptr];
+        aw_load_addr = b_addr1[send_ptr];
+        aw_load_len = {3'd0, beats1 - 5'd1};
+        wq_push_last = 1'b1;
+        wq_push_first = b_beats0[send_ptr][3:0];
+        wq_push_end = 4'd15;
+      end
+    end else if (record_take) begin
+      aw_load[record_port] = 1'b1;
+      wq_push[record_port] = 1'b1;
+      aw_load_id = record_slot;
+      aw_load_addr = cw_req_addr;
+      aw_load_len = 8'd0;
+      wq_push_record = 1'b1;
+      wq_push_last = 1'b0;
+      wq_push_first = 4'd0;
+      wq_push_end = 4'd0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_valid <= 2'b00;
+      for (i = 0; i < 2; i = i + 1) begin
+        aw_id[i]   <= 4'd0;
+        aw_addr[i] <= 48'd0;
+        aw_len[i]  <= 8'd0;
+      end
+    end else begin
+      for (i = 0; i < 2; i = i + 1) begin
+        if (aw_load[i]) begin
+          aw_valid[i] <= 1'b1;
+          aw_id[i] <= aw_load_id;
+          aw_addr[i] <= aw_load_addr;
+          aw_len[i] <= aw_load_len;
+        end else if (aw_ready[i]) begin
+          aw_valid[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign m0_awvalid = aw_valid[0];
+  assign m0_awid = aw_id[0];
+  assign m0_awaddr = aw_addr[0];
+  assign m0_awlen = aw_len[0];
+  assign m0_awsize = CPN_AXI_SIZE_64B;
+  assign m0_awburst = CPN_AXI_BURST_INCR;
+  assign m1_awvalid = aw_valid[1];
+  assign m1_awid = aw_id[1];
+  assign m1_awaddr = aw_addr[1];
+  assign m1_awlen = aw_len[1];
+  assign m1_awsize = CPN_AXI_SIZE_64B;
+  assign m1_awburst = CPN_AXI_BURST_INCR;
+
+  // W STREAMS
+  // A burst's beats start only after its AW has been accepted.
+  reg  [       4:0] aw_credit                        [0:1];
+  reg  [       1:0] w_active;
+  reg  [       1:0] w_record;
+  reg  [       1:0] w_lastbuf;
+  reg  [       1:0] w_cbuf                           [0:1];
+  reg  [       3:0] w_beat                           [0:1];
+  reg  [       3:0] w_end                            [0:1];
+  reg  [       1:0] w_valid_q;
+  reg  [       1:0] w_last_q;
+  reg  [BEAT_W-1:0] w_data_q                         [0:1];
+  wire [       1:0] w_ready = {m1_wready, m0_wready};
+
+  reg  [       1:0] cur_ok;
+  reg  [       1:0] cur_start;
+  reg  [       1:0] cur_load;
+  reg  [       1:0] cur_record;
+  reg  [       1:0] cur_lastbuf;
+  reg  [       1:0] cur_buf                          [0:1];
+  reg  [       3:0] cur_beat                         [0:1];
+  reg  [       3:0] cur_end                          [0:1];
+  reg  [       4:0] wq_head                          [0:1];
+  reg  [       1:0] w_free_buf;
+  reg  [       1:0] w_free_index                     [0:1];
+
+  always @(*) begin
+    for (i = 0; i < 2; i = i + 1) begin
+      wq_head[i] = {i[0], wq_rp[i]};
+      cur_start[i] = ~w_active[i] & (wq_count[i] != 5'd0) & (aw_credit[i] != 5'd0);
+      cur_ok[i] = w_active[i] | cur_start[i];
+      cur_record[i] = w_active[i] ? w_record[i] : wq_record[wq_head[i]];
+      cur_lastbuf[i] = w_active[i] ? w_lastbuf[i] : wq_last[wq_head[i]];
+      cur_buf[i] = w_active[i] ? w_cbuf[i] : wq_buf[wq_head[i]];
+      cur_beat[i] = w_active[i] ? w_beat[i] : wq_first[wq_head[i]];
+      cur_end[i] = w_active[i] ? w_end[i] : wq_end[wq_head[i]];
+      cur_load[i] = cur_ok[i] & (~w_valid_q[i] | w_ready[i]);
+      w_free_buf[i] = cur_load[i] & (cur_beat[i] == cur_end[i]) & cur_lastbuf[i];
+      w_free_index[i] = cur_buf[i];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_active  <= 2'b00;
+      w_record  <= 2'b00;
+      w_lastbuf <= 2'b00;
+      w_valid_q <= 2'b00;
+      w_last_q  <= 2'b00;
+      for (i = 0; i < 2; i = i + 1) begin
+        aw_credit[i] <= 5'd0;
+        w_cbuf[i] <= 2'd0;
+        w_beat[i] <= 4'd0;
+        w_end[i] <= 4'd0;
+        wq_wp[i] <= 4'd0;
+        wq_rp[i] <= 4'd0;
+        wq_count[i] <= 5'd0;
+      end
+    end else begin
+      for (i = 0; i < 2; i = i + 1) begin
+        aw_credit[i] <= aw_credit[i] + {4'd0, aw_valid[i] & aw_ready[i]} -
+            {4'd0, cur_load[i] & cur_start[i]};
+        if (wq_push[i]) wq_wp[i] <= wq_wp[i] + 4'd1;
+        if (cur_load[i] && cur_start[i]) wq_rp[i] <= wq_rp[i] + 4'd1;
+        wq_count[i] <= wq_count[i] + {4'd0, wq_push[i]} - {4'd0, cur_load[i] & cur_start[i]};
+        if (cur_load[i]) begin
+          w_valid_q[i] <= 1'b1;
+          w_last_q[i] <= cur_beat[i] == cur_end[i];
+          w_active[i] <= cur_beat[i] != cur_end[i];
+          w_record[i] <= cur_record[i];
+          w_lastbuf[i] <= cur_lastbuf[i];
+          w_cbuf[i] <= cur_buf[i];
+          w_beat[i] <= cur_beat[i] + 4'd1;
+          w_end[i] <= cur_end[i];
+        end else if (w_ready[i]) begin
+          w_valid_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < 2; i = i + 1) begin
+      if (wq_push[i]) begin
+        wq_record[{i[0], wq_wp[i]}] <= wq_push_record;
+        wq_last[{i[0], wq_wp[i]}] <= wq_push_last;
+        wq_buf[{i[0], wq_wp[i]}] <= wq_push_buf;
+        wq_first[{i[0], wq_wp[i]}] <= wq_push_first;
+        wq_end[{i[0], wq_wp[i]}] <= wq_push_end;
+      end
+      if (cur_load[i])
+        w_data_q[i] <= cur_record[i] ? record_data : b_data[cur_buf[i]][cur_beat[i]*BEAT_W+:BEAT_W];
+    end
+  end
+
+  assign m0_wvalid = w_valid_q[0];
+  assign m0_wdata  = w_data_q[0];
+  assign m0_wstrb  = {CPN_AXI_STRB_W{1'b1}};
+  assign m0_wlast  = w_last_q[0];
+  assign m1_wvalid = w_valid_q[1];
+  assign m1_wdata  = w_data_q[1];
+  assign m1_wstrb  = {CPN_AXI_STRB_W{1'b1}};
+  assign m1_wlast  = w_last_q[1];
+
+  // B CHANNEL INPUT REGISTERS
+  reg [1:0] bready_q;
+  reg [1:0] b_valid;
+  reg [3:0] b_id     [0:1];
+  reg [1:0] b_resp   [0:1];
+
+  assign m0_bready = bready_q[0];
+  assign m1_bready = bready_q[1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bready_q <= 2'b00;
+      b_valid  <= 2'b00;
+      for (i = 0; i < 2; i = i + 1) begin
+        b_id[i]   <= 4'd0;
+        b_resp[i] <= CPN_RESP_OKAY;
+      end
+    end else begin
+      bready_q  <= 2'b11;
+      b_valid   <= {m1_bvalid & bready_q[1], m0_bvalid & bready_q[0]};
+      b_id[0]   <= m0_bid;
+      b_id[1]   <= m1_bid;
+      b_resp[0] <= m0_bresp;
+      b_resp[1] <= m1_bresp;
+    end
+  end
+
+  // B RESPONSES
+  reg [4:0] b_index  [0:1];
+  reg [1:0] b_ok;
+  reg [1:0] b_record;
+  reg [1:0] b_answer;
+  reg [1:0] b_fail;
+  reg [1:0] b_retry;
+
+  always @(*) begin
+    for (i = 0; i < 2; i = i + 1) begin
+      b_index[i] = {i[0], b_id[i]};
+      b_ok[i] = b_resp[i] == CPN_RESP_OKAY;
+      b_record[i] = b_valid[i] & sc_record[b_index[i]];
+      b_fail[i] = b_valid[i] & ~sc_record[b_index[i]] & ~b_ok[i] &
+          (sc_multiply[b_index[i]] | (sc_retry[b_index[i]] == RETRY_MAX));
+      b_answer[i] = b_valid[i] & ~sc_record[b_index[i]] & (b_ok[i] | b_fail[i]);
+      b_retry[i] = b_valid[i] & ~sc_record[b_index[i]] & ~b_ok[i] & ~b_fail[i];
+    end
+  end
+
+  reg cw_rsp_valid_q;
+  reg cw_rsp_err_q;
+  assign cw_rsp_valid = cw_rsp_valid_q;
+  assign cw_rsp_err   = cw_rsp_err_q;
+
+  // ENGINE STATE
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_map[0] <= {SLOTS{1'b1}};
+      free_map[1] <= {SLOTS{1'b1}};
+      reissue_map <= {2 * SLOTS{1'b0}};
+      sc_record   <= {2 * SLOTS{1'b0}};
+      sc_multiply <= {2 * SLOTS{1'b0}};
+      for (i = 0; i < 2 * SLOTS; i = i + 1) begin
+        sc_retry[i] <= 2'd0;
+        sc_id[i] <= 2'd0;
+        sc_addr[i] <= 48'd0;
+        sc_offset[i] <= 4'd0;
+        sc_beats[i] <= 5'd16;
+        sc_word[i] <= {CW{1'b0}};
+        sc_shift[i] <= 4'd0;
+        sc_mode[i] <= 2'd0;
+        sc_select[i] <= 1'b0;
+        sc_half[i] <= 1'b0;
+      end
+      for (i = 0; i < BUFS; i = i + 1) begin
+        b_state[i] <= BS_FREE;
+        b_mode[i] <= 2'd0;
+        b_wslot[i] <= 2'd0;
+        b_slot0[i] <= 4'd0;
+        b_slot1[i] <= 4'd0;
+        b_addr0[i] <= 48'd0;
+        b_addr1[i] <= 48'd0;
+        b_offset0[i] <= 4'd0;
+        b_beats0[i] <= 5'd16;
+      end
+      b_reissue <= {BUFS{1'b0}};
+      b_port <= {BUFS{1'b0}};
+      b_split <= {BUFS{1'b0}};
+      b_multiply <= {BUFS{1'b0}};
+      b_first <= {BUFS{1'b0}};
+      b_select <= {BUFS{1'b0}};
+      alloc_ptr <= 2'd0;
+      proc_ptr <= 2'd0;
+      send_ptr <= 2'd0;
+      send_step <= 1'b0;
+      prefer <= 1'b0;
+      sr_valid_q <= 1'b0;
+      sr_word_q <= {CW{1'b0}};
+      sr_shift_q <= 4'd0;
+      sr_half_q <= 1'b0;
+      sr_buf_q <= 2'd0;
+      record_busy <= 1'b0;
+      cw_rsp_valid_q <= 1'b0;
+      cw_rsp_err_q <= 1'b0;
+    end else begin
+      // gather issue
+      if (sr_valid_q && sr_ready) sr_valid_q <= 1'b0;
+      if (take_reissue) begin
+        sr_valid_q <= 1'b1;
+        sr_word_q <= sc_word[re_index];
+        sr_shift_q <= sc_shift[re_index];
+        sr_half_q <= sc_half[re_index];
+        sr_buf_q <= alloc_ptr;
+        reissue_map[re_index] <= 1'b0;
+        b_state[alloc_ptr] <= BS_GATHER;
+        b_reissue[alloc_ptr] <= 1'b1;
+        b_port[alloc_ptr] <= re_index[4];
+        b_split[alloc_ptr] <= 1'b0;
+        b_multiply[alloc_ptr] <= 1'b0;
+        b_first[alloc_ptr] <= 1'b0;
+        b_select[alloc_ptr] <= sc_select[re_index];
+        b_mode[alloc_ptr] <= sc_mode[re_index];
+        b_slot0[alloc_ptr] <= re_index[3:0];
+        b_addr0[alloc_ptr] <= sc_addr[re_index];
+        b_offset0[alloc_ptr] <= sc_offset[re_index];
+        b_beats0[alloc_ptr] <= sc_beats[re_index];
+        alloc_ptr <= alloc_ptr + 2'd1;
+      end else if (take_new) begin
+        sr_valid_q <= 1'b1;
+        sr_word_q <= ag_req_word;
+        sr_shift_q <= ag_req_shift;
+        sr_half_q <= ag_req_half;
+        sr_buf_q <= alloc_ptr;
+        prefer <= ~new_port;
+        b_state[alloc_ptr] <= BS_GATHER;
+        b_reissue[alloc_ptr] <= 1'b0;
+        b_port[alloc_ptr] <= new_port;
+        b_split[alloc_ptr] <= ag_req_split;
+        b_multiply[alloc_ptr] <= ag_req_multiply;
+        b_first[alloc_ptr] <= ag_req_first;
+        b_select[alloc_ptr] <= ag_req_select;
+        b_mode[alloc_ptr] <= ag_req_mode;
+        b_wslot[alloc_ptr] <= ag_req_slot;
+        b_slot0[alloc_ptr] <= new_slot0;
+        b_slot1[alloc_ptr] <= new_slot1;
+        b_addr0[alloc_ptr] <= ag_req_addr;
+        b_addr1[alloc_ptr] <= ag_req_addr_next;
+        b_offset0[alloc_ptr] <= 4'd0;
+        b_beats0[alloc_ptr] <= ag_req_beats;
+        alloc_ptr <= alloc_ptr + 2'd1;
+
+        free_map[new_port][new_slot0] <= 1'b0;
+        sc_record[new_index0] <= 1'b0;
+        sc_multiply[new_index0] <= ag_req_multiply;
+        sc_retry[new_index0] <= 2'd0;
+        sc_id[new_index0] <= ag_req_id;
+        sc_addr[new_index0] <= ag_req_addr;
+        sc_offset[new_index0] <= 4'd0;
+        sc_beats[new_index0] <= ag_req_beats;
+        sc_word[new_index0] <= ag_req_word;
+        sc_shift[new_index0] <= ag_req_shift;
+        sc_mode[new_index0] <= ag_req_mode;
+        sc_select[new_index0] <= ag_req_select;
+        sc_half[new_index0] <= ag_req_half;
+        if (ag_req_split) begin
+          free_map[new_port][new_slot1] <= 1'b0;
+          sc_record[new_index1] <= 1'b0;
+          sc_multiply[new_index1] <= ag_req_multiply;
+          sc_retry[new_index1] <= 2'd0;
+          sc_id[new_index1] <= ag_req_id;
+          sc_addr[new_index1] <= ag_req_addr_next;
+          sc_offset[new_index1] <= ag_req_beats[3:0];
+          sc_beats[new_index1] <= 5'd16 - ag_req_beats;
+          sc_word[new_index1] <= ag_req_word;
+          sc_shift[new_index1] <= ag_req_shift;
+          sc_mode[new_index1] <= ag_req_mode;
+          sc_select[new_index1] <= ag_req_select;
+          sc_half[new_index1] <= ag_req_half;
+        end
+      end
+
+      // gather return, multiply and send
+      if (g_valid) b_state[g_buf] <= BS_GATHERED;
+      if (proc_gathered && !b_multiply[proc_ptr]) begin
+        b_state[proc_ptr] <= BS_READY;
+        proc_ptr <= proc_ptr + 2'd1;
+      end else if (dm_take && dm_second) begin
+        b_state[proc_ptr] <= BS_PE;
+        proc_ptr <= proc_ptr + 2'd1;
+      end
+      if (pe_drain && pe_second) b_state[pe_buf] <= BS_READY;
+      if (send_ready) begin
+        send_step <= ~send_end;
+        if (send_end) begin
+          b_state[send_ptr] <= BS_SEND;
+          send_ptr <= send_ptr + 2'd1;
+        end
+      end
+      for (i = 0; i < 2; i = i + 1) if (w_free_buf[i]) b_state[w_free_index[i]] <= BS_FREE;
+
+      // completion record
+      if (record_take) begin
+        record_busy <= 1'b1;
+        free_map[record_port][record_slot] <= 1'b0;
+        sc_record[{record_port, record_slot}] <= 1'b1;
+      end
+
+      // B responses
+      cw_rsp_valid_q <= |b_record;
+      cw_rsp_err_q   <= b_record[1] ? ~b_ok[1] : ~b_ok[0];
+      if (|b_record) record_busy <= 1'b0;
+      for (i = 0; i < 2; i = i + 1) begin
+        if (b_record[i] || b_answer[i]) free_map[i][b_id[i]] <= 1'b1;
+        if (b_retry[i]) begin
+          sc_retry[b_index[i]] <= sc_retry[b_index[i]] + 2'd1;
+          reissue_map[b_index[i]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (record_take) record_data <= cw_req_data;
+    if (g_valid) b_data[g_buf] <= g_data;
+    if (pe_drain && !pe_second) b_data[pe_buf][HALF_W-1:0] <= pe_x;
+    if (pe_drain && pe_second) b_data[pe_buf][ROW_W-1:HALF_W] <= pe_x;
+  end
+
+  // CHUNK ACCOUNTING
+  reg done_q;
+  reg [15:0] done_tile_q;
+  reg [3:0] done_chunk_q;
+  reg [1:0] done_slot_q;
+  reg done_err_q;
+  reg [1:0] answer_add[0:3];
+  reg [3:0] fail_hit;
+  wire       head_done = ck_valid[ck_head] & ck_gen_done[ck_head] &
+      (ck_issued[ck_head] == ck_answered[ck_head]);
+
+  always @(*) begin
+    for (i = 0; i < 4; i = i + 1) begin
+      answer_add[i] = {1'b0, b_answer[0] & (sc_id[b_index[0]] == i[1:0])} +
+          {1'b0, b_answer[1] & (sc_id[b_index[1]] == i[1:0])};
+      fail_hit[i] = (b_fail[0] & (sc_id[b_index[0]] == i[1:0])) |
+          (b_fail[1] & (sc_id[b_index[1]] == i[1:0]));
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ck_valid <= 4'd0;
+      ck_gen_done <= 4'd0;
+      ck_err <= 4'd0;
+      ck_head <= 2'd0;
+      ck_tail <= 2'd0;
+      done_q <= 1'b0;
+      done_tile_q <= 16'd0;
+      done_chunk_q <= 4'd0;
+      done_slot_q <= 2'd0;
+      done_err_q <= 1'b0;
+      for (i = 0; i < 4; i = i + 1) begin
+        ck_tile[i] <= 16'd0;
+        ck_chunk[i] <= 4'd0;
+        ck_slot[i] <= 2'd0;
+        ck_issued[i] <= 8'd0;
+        ck_answered[i] <= 8'd0;
+      end
+    end else begin
+      for (i = 0; i < 4; i = i + 1) begin
+        ck_answered[i] <= ck_answered[i] + {6'd0, answer_add[i]};
+        if (fail_hit[i]) ck_err[i] <= 1'b1;
+      end
+      if (req_consumed) begin
+        if (ag_req_live)
+          ck_issued[ag_req_id] <= ck_issued[ag_req_id] + (ag_req_split ? 8'd2 : 8'd1);
+        if (ag_req_last) ck_gen_done[ag_req_id] <= 1'b1;
+      end
+      if (cmd_take) begin
+        ck_valid[ck_tail] <= 1'b1;
+        ck_tile[ck_tail] <= cmd_tile;
+        ck_chunk[ck_tail] <= cmd_chunk;
+        ck_slot[ck_tail] <= cmd_slot;
+        ck_issued[ck_tail] <= 8'd0;
+        ck_answered[ck_tail] <= 8'd0;
+        ck_gen_done[ck_tail] <= 1'b0;
+        ck_err[ck_tail] <= 1'b0;
+        ck_tail <= ck_tail + 2'd1;
+      end
+
+      done_q <= head_done;
+      if (head_done) begin
+        ck_valid[ck_head] <= 1'b0;
+        ck_head <= ck_head + 2'd1;
+        done_tile_q <= ck_tile[ck_head];
+        done_chunk_q <= ck_chunk[ck_head];
+        done_slot_q <= ck_slot[ck_head];
+        done_err_q <= ck_err[ck_head];
+      end
+    end
+  end
+
+  assign done_valid = done_q;
+  assign done_tile = done_tile_q;
+  assign done_chunk = done_chunk_q;
+  assign done_slot = done_slot_q;
+  assign done_err = done_err_q;
+
+  // IDLE
+  assign idle = quiet & ~record_busy & ~(|aw_valid) & ~(|w_valid_q) & ~(|w_active) &
+      (wq_count[0] == 5'd0) & (wq_count[1] == 5'd0) & ~(|b_valid);
 
 endmodule

@@ -1,0 +1,936 @@
+module tb_axi;
+
+  import tb_axi_pkg::*;
+
+  `include "cpn_defs.vh"
+
+  localparam int W = 256;
+  localparam int TILE = 16384;
+  localparam longint WATCHDOG = 3_000_000;
+
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  longint cycle = 0;
+
+  always #1 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // JOB GEOMETRY
+  logic            cfg_valid = 1'b1;
+  logic [     4:0] cfg_log_n = 5'd5;
+  logic [    31:0] cfg_batch = 32'd1;
+  logic            cfg_dir = 1'b0;
+  logic            cfg_coset = 1'b0;
+  logic            cfg_order = 1'b0;
+  logic [    47:0] cfg_src = '0;
+  logic [    47:0] cfg_twd = '0;
+  logic [    47:0] cfg_cst = '0;
+  logic [    47:0] cfg_dst = '0;
+  logic [   W-1:0] cfg_ninv = '0;
+
+  // READ ENGINE PORTS
+  logic            rd_cmd_valid = 1'b0;
+  wire             rd_cmd_ready;
+  logic [     1:0] rd_cmd_kind = '0;
+  logic [    15:0] rd_cmd_tile = '0;
+  logic [     3:0] rd_cmd_chunk = '0;
+  logic            rd_cmd_half = 1'b0;
+  logic [     1:0] rd_cmd_slot = '0;
+  wire             rd_done_valid;
+  wire  [     1:0] rd_done_kind;
+  wire  [    15:0] rd_done_tile;
+  wire  [     3:0] rd_done_chunk;
+  wire  [     1:0] rd_done_slot;
+  wire             rd_done_err;
+  logic            df_req_valid = 1'b0;
+  wire             df_req_ready;
+  logic [    47:0] df_req_addr = '0;
+  wire             df_rsp_valid;
+  wire             df_rsp_last;
+  wire             df_rsp_err;
+  wire  [   511:0] df_rsp_data;
+  wire             sw_valid;
+  logic            sw_ready;
+  wire             sw_half;
+  wire  [    12:0] sw_word;
+  wire  [     4:0] sw_step;
+  wire  [    15:0] sw_wmask;
+  wire  [32*W-1:0] sw_data;
+  wire             fm_req;
+  wire             fm_grant;
+  wire  [    47:0] fm_tag;
+  wire  [    15:0] fm_lane_en;
+  wire  [16*W-1:0] fill_a;
+  wire  [16*W-1:0] fill_b;
+  wire             tw_valid;
+  logic            tw_ready;
+  wire  [    13:0] tw_entry;
+  wire             tw_poison;
+  wire  [ 2*W-1:0] tw_data;
+  wire             fct_valid;
+  wire             fct_ready;
+  wire  [ 2*W-1:0] fct_data;
+  wire  [     1:0] rd_tap_valid;
+  wire  [     3:0] rd_tap_kind;
+  wire  [     3:0] rd_tap_slot;
+  wire  [  1023:0] rd_tap_data;
+  wire             rd_idle;
+
+  // WRITE ENGINE PORTS
+  logic            wr_cmd_valid = 1'b0;
+  wire             wr_cmd_ready;
+  logic [    15:0] wr_cmd_tile = '0;
+  logic [     3:0] wr_cmd_chunk = '0;
+  logic            wr_cmd_half = 1'b0;
+  logic [     1:0] wr_cmd_slot = '0;
+  logic            wr_cmd_multiply = 1'b0;
+  wire             wr_done_valid;
+  wire  [    15:0] wr_done_tile;
+  wire  [     3:0] wr_done_chunk;
+  wire  [     1:0] wr_done_slot;
+  wire             wr_done_err;
+  wire             sr_valid;
+  logic            sr_ready;
+  wire             sr_half;
+  wire  [    12:0] sr_word;
+  wire  [     3:0] sr_shift;
+  wire  [     4:0] sr_step;
+  wire  [    15:0] sr_tag;
+  logic            sr_rvalid;
+  logic [    15:0] sr_rtag;
+  logic [64*W-1:0] sr_data;
+  wire             dm_req;
+  wire             dm_grant;
+  wire  [    47:0] dm_tag;
+  wire  [    15:0] dm_lane_en;
+  wire  [16*W-1:0] drain_a;
+  wire  [16*W-1:0] drain_b;
+  logic            pe_valid;
+  logic [    47:0] pe_tag;
+  logic [16*W-1:0] pe_x;
+  logic            cw_req_valid = 1'b0;
+  wire             cw_req_ready;
+  logic [    47:0] cw_req_addr = '0;
+  logic [   511:0] cw_req_data = '0;
+  wire             cw_rsp_valid;
+  wire             cw_rsp_err;
+  wire             wr_tap_valid;
+  wire  [     1:0] wr_tap_slot;
+  wire  [    31:0] wr_tap_emask;
+  wire  [    31:0] wr_tap_first;
+  wire  [32*W-1:0] wr_tap_data;
+  wire             wr_idle;
+
+  // AXI PORTS
+  wire m0_arvalid, m0_arready, m0_rvalid, m0_rready, m0_rlast;
+  wire [3:0] m0_arid, m0_rid;
+  wire [47:0] m0_araddr;
+  wire [ 7:0] m0_arlen;
+  wire [ 2:0] m0_arsize;
+  wire [1:0] m0_arburst, m0_rresp;
+  wire [511:0] m0_rdata;
+  wire m1_arvalid, m1_arready, m1_rvalid, m1_rready, m1_rlast;
+  wire [3:0] m1_arid, m1_rid;
+  wire [47:0] m1_araddr;
+  wire [ 7:0] m1_arlen;
+  wire [ 2:0] m1_arsize;
+  wire [1:0] m1_arburst, m1_rresp;
+  wire [511:0] m1_rdata;
+  wire m0_awvalid, m0_awready, m0_wvalid, m0_wready, m0_wlast, m0_bvalid, m0_bready;
+  wire [3:0] m0_awid, m0_bid;
+  wire [47:0] m0_awaddr;
+  wire [ 7:0] m0_awlen;
+  wire [ 2:0] m0_awsize;
+  wire [1:0] m0_awburst, m0_bresp;
+  wire [511:0] m0_wdata;
+  wire [ 63:0] m0_wstrb;
+  wire m1_awvalid, m1_awready, m1_wvalid, m1_wready, m1_wlast, m1_bvalid, m1_bready;
+  wire [3:0] m1_awid, m1_bid;
+  wire [47:0] m1_awaddr;
+  wire [ 7:0] m1_awlen;
+  wire [ 2:0] m1_awsize;
+  wire [1:0] m1_awburst, m1_bresp;
+  wire [511:0] m1_wdata;
+  wire [ 63:0] m1_wstrb;
+  wire mem0_empty, mem1_empty;
+
+  // DESIGN
+  cpn_rd #(
+      .WORD_W  (W),
+      .LOG_TILE(14)
+  ) u_rd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_valid(cfg_valid),
+      .cfg_log_n(cfg_log_n),
+      .cfg_batch(cfg_batch),
+      .cfg_dir(cfg_dir),
+      .cfg_coset(cfg_coset),
+      .cfg_src(cfg_src),
+      .cfg_twd(cfg_twd),
+      .cfg_cst(cfg_cst),
+      .cfg_ninv(cfg_ninv),
+      .cmd_valid(rd_cmd_valid),
+      .cmd_ready(rd_cmd_ready),
+      .cmd_kind(rd_cmd_kind),
+      .cmd_tile(rd_cmd_tile),
+      .cmd_chunk(rd_cmd_chunk),
+      .cmd_half(rd_cmd_half),
+      .cmd_slot(rd_cmd_slot),
+      .done_valid(rd_done_valid),
+      .done_kind(rd_done_kind),
+      .done_tile(rd_done_tile),
+      .done_chunk(rd_done_chunk),
+      .done_slot(rd_done_slot),
+      .done_err(rd_done_err),
+      .df_req_valid(df_req_valid),
+      .df_req_ready(df_req_ready),
+      .df_req_addr(df_req_addr),
+      .df_rsp_valid(df_rsp_valid),
+      .df_rsp_last(df_rsp_last),
+      .df_rsp_err(df_rsp_err),
+      .df_rsp_data(df_rsp_data),
+      .sw_valid(sw_valid),
+      .sw_ready(sw_ready),
+      .sw_half(sw_half),
+      .sw_word(sw_word),
+      .sw_step(sw_step),
+      .sw_wmask(sw_wmask),
+      .sw_data(sw_data),
+      .fm_req(fm_req),
+      .fm_grant(fm_grant),
+      .fm_tag(fm_tag),
+      .fm_lane_en(fm_lane_en),
+      .fill_a(fill_a),
+      .fill_b(fill_b),
+      .tw_valid(tw_valid),
+      .tw_ready(tw_ready),
+      .tw_entry(tw_entry),
+      .tw_poison(tw_poison),
+      .tw_data(tw_data),
+      .fct_valid(fct_valid),
+      .fct_ready(fct_ready),
+      .fct_data(fct_data),
+      .tap_valid(rd_tap_valid),
+      .tap_kind(rd_tap_kind),
+      .tap_slot(rd_tap_slot),
+      .tap_data(rd_tap_data),
+      .idle(rd_idle),
+      .m0_arvalid(m0_arvalid),
+      .m0_arready(m0_arready),
+      .m0_arid(m0_arid),
+      .m0_araddr(m0_araddr),
+      .m0_arlen(m0_arlen),
+      .m0_arsize(m0_arsize),
+      .m0_arburst(m0_arburst),
+      .m0_rvalid(m0_rvalid),
+      .m0_rready(m0_rready),
+      .m0_rid(m0_rid),
+      .m0_rdata(m0_rdata),
+      .m0_rresp(m0_rresp),
+      .m0_rlast(m0_rlast),
+      .m1_arvalid(m1_arvalid),
+      .m1_arready(m1_arready),
+      .m1_arid(m1_arid),
+      .m1_araddr(m1_araddr),
+      .m1_arlen(m1_arlen),
+      .m1_arsize(m1_arsize),
+      .m1_arburst(m1_arburst),
+      .m1_rvalid(m1_rvalid),
+      .m1_rready(m1_rready),
+      .m1_rid(m1_rid),
+      .m1_rdata(m1_rdata),
+      .m1_rresp(m1_rresp),
+      .m1_rlast(m1_rlast)
+  );
+
+  cpn_wr #(
+      .WORD_W  (W),
+      .LOG_TILE(14)
+  ) u_wr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_valid(cfg_valid),
+      .cfg_log_n(cfg_log_n),
+      .cfg_batch(cfg_batch),
+      .cfg_dir(cfg_dir),
+      .cfg_coset(cfg_coset),
+      .cfg_order(cfg_order),
+      .cfg_dst(cfg_dst),
+      .cmd_valid(wr_cmd_valid),
+      .cmd_ready(wr_cmd_ready),
+      .cmd_tile(wr_cmd_tile),
+      .cmd_chunk(wr_cmd_chunk),
+      .cmd_half(wr_cmd_half),
+      .cmd_slot(wr_cmd_slot),
+      .cmd_multiply(wr_cmd_multiply),
+      .done_valid(wr_done_valid),
+      .done_tile(wr_done_tile),
+      .done_chunk(wr_done_chunk),
+      .done_slot(wr_done_slot),
+      .done_err(wr_done_err),
+      .sr_valid(sr_valid),
+      .sr_ready(sr_ready),
+      .sr_half(sr_half),
+      .sr_word(sr_word),
+      .sr_shift(sr_shift),
+      .sr_step(sr_step),
+      .sr_tag(sr_tag),
+      .sr_rvalid(sr_rvalid),
+      .sr_rtag(sr_rtag),
+      .sr_data(sr_data),
+      .dm_req(dm_req),
+      .dm_grant(dm_grant),
+      .dm_tag(dm_tag),
+      .dm_lane_en(dm_lane_en),
+      .drain_a(drain_a),
+      .drain_b(drain_b),
+      .pe_valid(pe_valid),
+      .pe_tag(pe_tag),
+      .pe_x(pe_x),
+      .fct_valid(fct_valid),
+      .fct_ready(fct_ready),
+      .fct_data(fct_data),
+      .cw_req_valid(cw_req_valid),
+      .cw_req_ready(cw_req_ready),
+      .cw_req_addr(cw_req_addr),
+      .cw_req_data(cw_req_data),
+      .cw_rsp_valid(cw_rsp_valid),
+      .cw_rsp_err(cw_rsp_err),
+      .tap_valid(wr_tap_valid),
+      .tap_slot(wr_tap_slot),
+      .tap_emask(wr_tap_emask),
+      .tap_first(wr_tap_first),
+      .tap_data(wr_tap_data),
+      .idle(wr_idle),
+      .m0_awvalid(m0_awvalid),
+      .m0_awready(m0_awready),
+      .m0_awid(m0_awid),
+      .m0_awaddr(m0_awaddr),
+      .m0_awlen(m0_awlen),
+      .m0_awsize(m0_awsize),
+      .m0_awburst(m0_awburst),
+      .m0_wvalid(m0_wvalid),
+      .m0_wready(m0_wready),
+      .m0_wdata(m0_wdata),
+      .m0_wstrb(m0_wstrb),
+      .m0_wlast(m0_wlast),
+      .m0_bvalid(m0_bvalid),
+      .m0_bready(m0_bready),
+      .m0_bid(m0_bid),
+      .m0_bresp(m0_bresp),
+      .m1_awvalid(m1_awvalid),
+      .m1_awready(m1_awready),
+      .m1_awid(m1_awid),
+      .m1_awaddr(m1_awaddr),
+      .m1_awlen(m1_awlen),
+      .m1_awsize(m1_awsize),
+      .m1_awburst(m1_awburst),
+      .m1_wvalid(m1_wvalid),
+      .m1_wready(m1_wready),
+      .m1_wdata(m1_wdata),
+      .m1_wstrb(m1_wstrb),
+      .m1_wlast(m1_wlast),
+      .m1_bvalid(m1_bvalid),
+      .m1_bready(m1_bready),
+      .m1_bid(m1_bid),
+      .m1_bresp(m1_bresp)
+  );
+
+  // MEMORY
+  tb_axi_mem #(
+      .PORT(0)
+  ) u_mem0 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .arvalid(m0_arvalid),
+      .arready(m0_arready),
+      .arid(m0_arid),
+      .araddr(m0_araddr),
+      .arlen(m0_arlen),
+      .rvalid(m0_rvalid),
+      .rready(m0_rready),
+      .rid(m0_rid),
+      .rdata(m0_rdata),
+      .rresp(m0_rresp),
+      .rlast(m0_rlast),
+      .awvalid(m0_awvalid),
+      .awready(m0_awready),
+      .awid(m0_awid),
+      .awaddr(m0_awaddr),
+      .awlen(m0_awlen),
+      .wvalid(m0_wvalid),
+      .wready(m0_wready),
+      .wdata(m0_wdata),
+      .wlast(m0_wlast),
+      .bvalid(m0_bvalid),
+      .bready(m0_bready),
+      .bid(m0_bid),
+      .bresp(m0_bresp),
+      .empty(mem0_empty)
+  );
+
+  tb_axi_mem #(
+      .PORT(1)
+  ) u_mem1 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .arvalid(m1_arvalid),
+      .arready(m1_arready),
+      .arid(m1_arid),
+      .araddr(m1_araddr),
+      .arlen(m1_arlen),
+      .rvalid(m1_rvalid),
+      .rready(m1_rready),
+      .rid(m1_rid),
+      .rdata(m1_rdata),
+      .rresp(m1_rresp),
+      .rlast(m1_rlast),
+      .awvalid(m1_awvalid),
+      .awready(m1_awready),
+      .awid(m1_awid),
+      .awaddr(m1_awaddr),
+      .awlen(m1_awlen),
+      .wvalid(m1_wvalid),
+      .wready(m1_wready),
+      .wdata(m1_wdata),
+      .wlast(m1_wlast),
+      .bvalid(m1_bvalid),
+      .bready(m1_bready),
+      .bid(m1_bid),
+      .bresp(m1_bresp),
+      .empty(mem1_empty)
+  );
+
+  // GEOMETRY HELPERS
+  function automatic int n_points();
+    return 1 << cfg_log_n;
+  endfunction
+
+  function automatic int live_count(int tile);
+    longint total = longint'(cfg_batch) << cfg_log_n;
+    longint left = total - longint'(tile) * TILE;
+    if (left <= 0) return 0;
+    return (left > TILE) ? TILE : int'(left);
+  endfunction
+
+  function automatic int bitrev(int value, int bits);
+    int result = 0;
+    for (int k = 0; k < bits; k++) if (value & (1 << k)) result |= 1 << (bits - 1 - k);
+    return result;
+  endfunction
+
+  // Expected tile position of output o under the configured order.
+  function automatic int drain_position(int o);
+    int n = n_points();
+    if (cfg_order) return o;
+    return (o / n) * n + bitrev(o % n, int'(cfg_log_n));
+  endfunction
+
+  // COEFFICIENT BUFFER MODEL
+  bit [W-1:0] cbuf[2][TILE];
+  int fill_tile[2];
+  int fill_count[2][TILE];
+  bit fill_bad[2][8];
+
+  always @(posedge clk) begin
+    if (!rst_n) sw_ready <= 1'b0;
+    else sw_ready <= ($urandom_range(99) < 85);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && sw_valid && sw_ready) begin
+      automatic int h = sw_half;
+      if (sw_step != CPN_STEP_FILL || sw_wmask != 16'hFFFF || sw_word[3:0] != 0)
+        fail($sformatf("stream write fields: step %0d mask %h word %0d", sw_step, sw_wmask, sw_word
+             ));
+      if (cfg_dir || cfg_coset) fail($sformatf("stream write in a multiply mode"));
+      for (int i = 0; i < 32; i++) begin
+        automatic int p = 2 * sw_word + i;
+        automatic
+        bit [W-1:0]
+        expect_value = element(
+            cfg_src + 32 * (longint'(fill_tile[h]) * TILE + p)
+        );
+        automatic bit [W-1:0] got = sw_data[i*W+:W];
+        if (got != expect_value) begin
+          if (got != ~expect_value)
+            fail($sformatf("fill half %0d position %0d: wrong element", h, p));
+          fill_bad[h][(p>>5)&7] = 1;
+        end
+        fill_count[h][p]++;
+      end
+    end
+  end
+
+  // STREAM READS
+  typedef struct {
+    longint t;
+    bit [15:0] tag;
+    bit [12:0] word;
+    bit [3:0] shift;
+    bit half;
+  } gather_t;
+  gather_t gq[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sr_ready  <= 1'b0;
+      sr_rvalid <= 1'b0;
+      sr_rtag   <= '0;
+    end else begin
+      sr_ready <= ($urandom_range(99) < 80);
+      if (sr_valid && sr_ready) begin
+        if (sr_step != 5'd13) fail($sformatf("gather step %0d", sr_step));
+        if (((sr_word >> sr_shift) & 13'h1F) != 0)
+          fail($sformatf("gather base has varying bits set"));
+        gq.push_back('{cycle + CPN_CB_SR_LAT - 1, sr_tag, sr_word, sr_shift, sr_half});
+      end
+      sr_rvalid <= 1'b0;
+      if (gq.size() != 0 && gq[0].t <= cycle) begin
+        sr_rvalid <= 1'b1;
+        sr_rtag   <= gq[0].tag;
+        for (int k = 0; k < 32; k++)
+        for (int e = 0; e < 2; e++)
+        sr_data[(2*k+e)*W+:W] <= cbuf[gq[0].half][2*(gq[0].word|(k<<gq[0].shift))+e];
+        void'(gq.pop_front());
+      end
+    end
+  end
+
+  // TWIDDLE BUFFER MODEL
+  int tw_seen  [8192];
+  bit table_bad[ 256];
+
+  always @(posedge clk) begin
+    if (!rst_n) tw_ready <= 1'b0;
+    else tw_ready <= ($urandom_range(99) < 85);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && tw_valid && tw_ready) begin
+      automatic bit [2*W-1:0] expect_value;
+      if (tw_entry[0]) fail($sformatf("odd table entry %0d", tw_entry));
+      expect_value = {element(cfg_twd + 32 * (tw_entry + 1)), element(cfg_twd + 32 * tw_entry)};
+      if (tw_poison) begin
+        if (tw_data != ~expect_value)
+          fail($sformatf("poisoned table beat %0d not the one sent", tw_entry));
+        table_bad[tw_entry>>5] = 1;
+      end else if (tw_data != expect_value) begin
+        fail($sformatf("table entry %0d wrong", tw_entry));
+      end
+      tw_seen[tw_entry]++;
+    end
+  end
+
+  // LANES
+  typedef struct {
+    longint t;
+    bit [47:0] tag;
+    bit [16*W-1:0] x;
+  } product_t;
+  product_t pq[$];
+  logic pe_enable;
+  logic pe_pick_drain;
+
+  assign fm_grant = fm_req & pe_enable & (~dm_req | ~pe_pick_drain);
+  assign dm_grant = dm_req & pe_enable & (~fm_req | pe_pick_drain);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pe_enable <= 1'b0;
+      pe_pick_drain <= 1'b0;
+      pe_valid <= 1'b0;
+      pe_tag <= '0;
+    end else begin
+      pe_enable <= ($urandom_range(99) < 75);
+      pe_pick_drain <= $urandom_range(1);
+      if (dm_req && dm_grant) begin
+        automatic bit [16*W-1:0] sum;
+        if (dm_tag[1:0] != CPN_DEST_DRAIN || dm_lane_en != 16'hFFFF)
+          fail($sformatf("drain multiply tag"));
+        for (int j = 0; j < 16; j++) sum[j*W+:W] = drain_a[j*W+:W] + drain_b[j*W+:W];
+        pq.push_back('{cycle + CPN_PE_LAT - 1, dm_tag, sum});
+      end else if (fm_req && fm_grant) begin
+        check_fill_multiply();
+        pq.push_back('{cycle + CPN_PE_LAT - 1, fm_tag, ~fill_a});
+      end
+      pe_valid <= 1'b0;
+      if (pq.size() != 0 && pq[0].t <= cycle) begin
+        pe_valid <= 1'b1;
+        pe_tag <= pq[0].tag;
+        pe_x <= pq[0].x;
+        void'(pq.pop_front());
+      end
+    end
+  end
+
+  task automatic check_fill_multiply();
+    int h = fm_tag[CPN_PT_HALF];
+    int second = fm_tag[CPN_PT_SECOND];
+    int word = fm_tag[CPN_PT_WORD_LSB+:13];
+    if (fm_tag[1:0] != CPN_DEST_FILL || fm_tag[CPN_PT_STEP_LSB+:5] != CPN_STEP_FILL ||
+        fm_tag[CPN_PT_SLOT_LSB+:2] != h[1:0] || fm_lane_en != 16'hFFFF || word[3:0] != 0)
+      fail($sformatf("fill multiply tag %h", fm_tag));
+    if (!cfg_dir && !cfg_coset) fail($sformatf("fill multiply in a plain job"));
+    for (int j = 0; j < 16; j++) begin
+      int p = 2 * word + 16 * second + j;
+      bit [W-1:0] expect_a = element(cfg_src + 32 * (longint'(fill_tile[h]) * TILE + p));
+      bit [W-1:0] expect_b = cfg_dir ? cfg_ninv : element(cfg_cst + 32 * (p % n_points()));
+      if (fill_a[j*W+:W] != expect_a) begin
+        if (fill_a[j*W+:W] != ~expect_a)
+          fail($sformatf("fill multiply position %0d: wrong element", p));
+        fill_bad[h][(p>>5)&7] = 1;
+      end
+      if (fill_b[j*W+:W] != expect_b) begin
+        if (cfg_dir || fill_b[j*W+:W] != ~expect_b)
+          fail($sformatf("fill multiply position %0d: wrong factor", p));
+        fill_bad[h][(p>>5)&7] = 1;
+      end
+      fill_count[h][p]++;
+    end
+  endtask
+
+  // DRAIN FACTORS AND TAPS
+  bit [2*W-1:0] fct_expect[$];
+  int taps_expect[$];  // first output of each burst, in gather order
+  int tap_tile;
+  int tap_half;
+
+  always @(posedge clk) begin
+    if (rst_n && fct_valid && fct_ready) begin
+      if (fct_expect.size() == 0) fail($sformatf("drain factor beat not expected"));
+      else if (fct_data != fct_expect.pop_front()) fail($sformatf("drain factor beat wrong"));
+    end
+    if (rst_n && wr_tap_valid) begin
+      if (taps_expect.size() == 0) begin
+        fail($sformatf("drain tap not expected"));
+      end else begin
+        automatic int o0 = taps_expect.pop_front();
+        if (wr_tap_slot != tap_half[1:0] || wr_tap_emask != '1 ||
+            wr_tap_first != {31'd0, (o0 % n_points()) == 0})
+          fail($sformatf("drain tap fields at output %0d", o0));
+        for (int t = 0; t < 32; t++)
+        if (wr_tap_data[t*W+:W] != cbuf[tap_half][drain_position(o0+t)])
+          fail($sformatf("drain tap output %0d wrong", o0 + t));
+      end
+    end
+  end
+
+  // DESCRIPTOR FETCH CHECK
+  longint unsigned df_expect[$];
+  int df_beat = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && df_rsp_valid) begin
+      if (df_expect.size() == 0) begin
+        fail($sformatf("descriptor beat not expected"));
+      end else begin
+        automatic bit [511:0] line = read_line((df_expect[0] >> 6) + df_beat);
+        if (df_rsp_data != (df_rsp_err ? ~line : line))
+          fail($sformatf(
+               "descriptor beat %0d wrong at %h: %h", df_beat, df_expect[0], df_rsp_data[63:0]));
+        if (df_rsp_last != (df_beat == 1)) fail($sformatf("descriptor last on beat %0d", df_beat));
+        df_beat = df_rsp_last ? 0 : df_beat + 1;
+        if (df_rsp_last) void'(df_expect.pop_front());
+      end
+    end
+  end
+
+  // DONE COLLECTION
+  typedef struct {
+    int kind;
+    int tile;
+    int chunk;
+    int slot;
+    bit err;
+  } done_t;
+  done_t rd_dones[$];
+  done_t wr_dones[$];
+  int cw_responses = 0;
+  bit cw_last_err;
+  int rd_err_dones = 0;
+  int wr_err_dones = 0;
+  int reissues = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && rd_done_valid && rd_done_err) rd_err_dones++;
+    if (rst_n && wr_done_valid && wr_done_err) wr_err_dones++;
+    if (rst_n && rd_done_valid)
+      rd_dones.push_back('{rd_done_kind, rd_done_tile, rd_done_chunk, rd_done_slot, rd_done_err});
+    if (rst_n && wr_done_valid)
+      wr_dones.push_back('{0, wr_done_tile, wr_done_chunk, wr_done_slot, wr_done_err});
+    if (rst_n && cw_rsp_valid) begin
+      cw_responses++;
+      cw_last_err = cw_rsp_err;
+    end
+  end
+
+  // COMMAND DRIVERS
+  task automatic rd_command(int kind, int tile, int chunk, int half);
+    @(negedge clk);
+    rd_cmd_valid = 1'b1;
+    rd_cmd_kind  = kind[1:0];
+    rd_cmd_tile  = tile[15:0];
+    rd_cmd_chunk = chunk[3:0];
+    rd_cmd_half  = half[0];
+    rd_cmd_slot  = half[1:0];
+    do @(posedge clk); while (!rd_cmd_ready);
+    rd_cmd_valid <= 1'b0;
+  endtask
+
+  task automatic wr_command(int tile, int chunk, int half, bit multiply);
+    @(negedge clk);
+    wr_cmd_valid = 1'b1;
+    wr_cmd_tile = tile[15:0];
+    wr_cmd_chunk = chunk[3:0];
+    wr_cmd_half = half[0];
+    wr_cmd_slot = half[1:0];
+    wr_cmd_multiply = multiply;
+    do @(posedge clk); while (!wr_cmd_ready);
+    wr_cmd_valid <= 1'b0;
+  endtask
+
+  task automatic wait_rd_dones(int count);
+    while (rd_dones.size() < count) @(posedge clk);
+  endtask
+
+  task automatic wait_wr_dones(int count);
+    while (wr_dones.size() < count) @(posedge clk);
+  endtask
+
+  // PHASES
+  task automatic phase_table();
+    int n = (cfg_log_n > 14) ? TILE : n_points();
+    int chunks = (n / 2 + 31) / 32 + 1;
+    if (chunks > 12) chunks = 12;
+    foreach (tw_seen[e]) tw_seen[e] = 0;
+    foreach (table_bad[c]) table_bad[c] = 0;
+    for (int c = 0; c < chunks; c++) rd_command(1, c >> 4, c & 15, 0);
+    wait_rd_dones(chunks);
+    for (int c = 0; c < chunks; c++) begin
+      done_t d = rd_dones.pop_front();
+      if (d.kind != 1 || d.tile * 16 + d.chunk != c) fail($sformatf("table done out of order"));
+      if (d.err != table_bad[c]) fail($sformatf("table chunk %0d error flag %0d", c, d.err));
+    end
+    for (int e = 0; e < chunks * 32; e += 2)
+      if (tw_seen[e] != ((e < n / 2) ? 1 : 0))
+        fail($sformatf("table entry %0d written %0d times", e, tw_seen[e]));
+    $display("table: %0d chunks for %0d entries", chunks, n / 2);
+  endtask
+
+  task automatic phase_descriptor(int count);
+    for (int k = 0; k < count; k++) begin
+      longint unsigned addr = 48'h5000_0000 + 64 * $urandom_range(4095);
+      if (k == 0) addr = 48'h5000_0FC0;  // crosses a 4 KB line
+      df_expect.push_back(addr);
+      @(negedge clk);
+      df_req_valid = 1'b1;
+      df_req_addr  = addr;
+      do @(posedge clk); while (!df_req_ready);
+      df_req_valid <= 1'b0;
+    end
+    while (df_expect.size() != 0) @(posedge clk);
+  endtask
+
+  task automatic phase_fill(int tile);
+    int h = tile & 1;
+    int live = live_count(tile);
+    fill_tile[h] = tile;
+    for (int p = 0; p < TILE; p++) fill_count[h][p] = 0;
+    for (int c = 0; c < 8; c++) fill_bad[h][c] = 0;
+    for (int c = 0; c < 8; c++) rd_command(0, tile, c, h);
+    wait_rd_dones(8);
+    for (int c = 0; c < 8; c++) begin
+      done_t d = rd_dones.pop_front();
+      if (d.kind != 0 || d.tile != tile || d.chunk != c || d.slot != h)
+        fail($sformatf("fill done fields: kind %0d tile %0d chunk %0d", d.kind, d.tile, d.chunk));
+      if (d.err != fill_bad[h][c]) fail($sformatf("fill chunk %0d error flag %0d", c, d.err));
+    end
+    for (int p = 0; p < TILE; p++)
+      if (fill_count[h][p] != ((p < live) ? 1 : 0))
+        fail($sformatf("tile %0d position %0d filled %0d times", tile, p, fill_count[h][p]));
+    $display("fill: tile %0d, %0d live positions, dir %0d coset %0d", tile, live, cfg_dir,
+             cfg_coset);
+  endtask
+
+  function automatic bit [W-1:0] drained(int tile, int o, bit multiply);
+    bit [W-1:0] value = cbuf[tile&1][drain_position(o)];
+    if (multiply) value = value + element(cfg_cst + 32 * (o % n_points()));
+    return value;
+  endfunction
+
+  task automatic phase_drain(int tile, int first_chunk, int last_chunk, bit multiply,
+                             int err_limit);
+    int h = tile & 1;
+    int live = live_count(tile);
+    int n = n_points();
+    int count = last_chunk - first_chunk + 1;
+    b_err_count.delete();
+    tap_tile = tile;
+    tap_half = h;
+    for (int p = 0; p < TILE; p++) cbuf[h][p] = {mix(p), mix(p + 1), mix(cycle), mix(tile)};
+    for (int c = first_chunk; c <= last_chunk; c++)
+      for (int b = 0; b < 64; b++) begin
+        int o0 = c * 2048 + b * 32;
+        if (o0 < live) begin
+          taps_expect.push_back(o0);
+          if (multiply)
+            for (int k = 0; k < 16; k++)
+            fct_expect.push_back({
+                                 element(cfg_cst + 32 * ((o0 + 2 * k + 1) % n)),
+                                 element(cfg_cst + 32 * ((o0 + 2 * k) % n))
+                                 });
+        end
+      end
+    fork
+      for (int c = first_chunk; c <= last_chunk; c++) wr_command(tile, c, h, multiply);
+      if (multiply) for (int c = first_chunk; c <= last_chunk; c++) rd_command(2, tile, c, h);
+    join
+    wait_wr_dones(count);
+    if (multiply) wait_rd_dones(count);
+    for (int c = first_chunk; c <= last_chunk; c++) begin
+      done_t d = wr_dones.pop_front();
+      bit expect_err = 0;
+      if (d.tile != tile || d.chunk != c || d.slot != h) fail($sformatf("drain done fields"));
+      for (int b = 0; b < 64; b++) begin
+        int o0 = c * 2048 + b * 32;
+        longint unsigned addr = cfg_dst + 32 * (longint'(tile) * TILE + o0);
+        longint unsigned next = ((addr >> 12) + 1) << 12;
+        if (o0 < live) begin
+          if (b_err_count.exists(addr) && b_err_count[addr] >= err_limit) expect_err = 1;
+          if (next < addr + 1024 && b_err_count.exists(next) && b_err_count[next] >= err_limit)
+            expect_err = 1;
+        end
+      end
+      if (d.err != expect_err) fail($sformatf("drain chunk %0d error flag %0d", c, d.err));
+      if (multiply) begin
+        done_t f = rd_dones.pop_front();
+        if (f.kind != 2 || f.chunk != c || f.err) fail($sformatf("drain factor chunk %0d done", c));
+      end
+      if (!d.err)
+        for (int o = c * 2048; o < c * 2048 + 2048 && o < live; o++)
+        if (element(cfg_dst + 32 * (longint'(tile) * TILE + o)) != drained(tile, o, multiply))
+          fail($sformatf("destination output %0d of tile %0d wrong", o, tile));
+    end
+    if (taps_expect.size() != 0 || fct_expect.size() != 0)
+      fail($sformatf("drain taps or factors left over"));
+    $display("drain: tile %0d chunks %0d..%0d, order %0d multiply %0d", tile, first_chunk,
+             last_chunk, cfg_order, multiply);
+  endtask
+
+  task automatic phase_record(bit expect_err);
+    bit [511:0] data = {16{$urandom}};
+    int responses = cw_responses;
+    record_addr = 48'h6000_0000 + 64 * $urandom_range(1000);
+    @(negedge clk);
+    cw_req_valid = 1'b1;
+    cw_req_addr  = record_addr;
+    cw_req_data  = data;
+    do @(posedge clk); while (!cw_req_ready);
+    cw_req_valid <= 1'b0;
+    while (cw_responses == responses) @(posedge clk);
+    if (cw_last_err != expect_err) fail($sformatf("record response error %0d", cw_last_err));
+    if (!expect_err && read_line(record_addr >> 6) != data) fail($sformatf("record not in memory"));
+  endtask
+
+  // JOB
+  task automatic run_job(int log_n);
+    int tiles;
+    int rows;
+    cfg_log_n = 5'(log_n);
+    rows = TILE >> cfg_log_n;
+    tiles = $urandom_range(2, 1);
+    cfg_batch = (tiles == 1) ? $urandom_range(rows, 1) : rows + $urandom_range(rows, 1);
+    tiles = (live_count(1) > 0) ? 2 : 1;
+    cfg_src = 48'h0001_FFF0_0000 + 64 * $urandom_range(63);
+    cfg_twd = 48'h0000_2000_0000 + 64 * $urandom_range(63);
+    cfg_cst = 48'h0000_3000_0000 + 64 * $urandom_range(63);
+    cfg_dst = 48'h7FFF_0000_0000 + 64 * $urandom_range(63);
+    cfg_ninv = {mix(1), mix(2), mix(3), mix(log_n)};
+    cfg_order = $urandom_range(1);
+    $display("job: log n %0d, batch %0d, %0d tiles, order %0d", cfg_log_n, cfg_batch, tiles,
+             cfg_order);
+
+    // reads with response errors
+    r_err_pct = 2;
+    phase_table();
+    fork
+      phase_descriptor(4);
+      phase_fill(0);
+    join
+    if (tiles > 1) phase_fill(1);
+    cfg_dir = 1'b1;
+    phase_fill(0);
+    cfg_dir   = 1'b0;
+    cfg_coset = 1'b1;
+    phase_fill(tiles - 1);
+    cfg_coset = 1'b0;
+    r_err_pct = 0;
+
+    // drains with write errors, reissued
+    b_err_pct = 3;
+    for (int t = 0; t < tiles; t++) phase_drain(t, 0, 7, 1'b0, 4);
+    phase_drain(0, 0, 7, 1'b1, 1);
+    cfg_order = ~cfg_order;
+    phase_drain(tiles - 1, 0, 3, 1'b0, 4);
+
+    // retries run out
+    b_err_pct = 100;
+    phase_drain(0, 0, 0, 1'b0, 4);
+    phase_record(1'b1);
+    b_err_pct = 0;
+
+    // record right behind a drain
+    fork
+      phase_drain(0, 1, 2, 1'b0, 4);
+      begin
+        repeat (20) @(posedge clk);
+        phase_record(1'b0);
+      end
+    join
+  endtask
+
+  // TEST
+  // Two jobs a run, the second with the mirrored row size, so every seed covers long and
+  // short rows.
+  initial begin
+    int log_n;
+    fork
+      begin
+        repeat (WATCHDOG) @(posedge clk);
+        fail($sformatf("watchdog: no end after %0d cycles", WATCHDOG));
+        $finish;
+      end
+    join_none
+
+    log_n = $urandom_range(14, 5);
+    repeat (10) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(posedge clk);
+    run_job(log_n);
+    run_job(19 - log_n);
+
+    // quiet end
+    while (!(rd_idle && wr_idle && mem0_empty && mem1_empty)) @(posedge clk);
+    repeat (20) @(posedge clk);
+    if (!rd_idle || !wr_idle) fail($sformatf("engines not idle"));
+    for (int p = 0; p < 2; p++) begin
+      if (ar_count[p] != r_last_count[p])
+        fail($sformatf("port %0d: %0d reads, %0d answered", p, ar_count[p], r_last_count[p]));
+      if (aw_count[p] != b_count[p])
+        fail($sformatf("port %0d: %0d writes, %0d answered", p, aw_count[p], b_count[p]));
+      if (ar_count[p] == 0 || aw_count[p] == 0) fail($sformatf("port %0d carried no traffic", p));
+    end
+    if (rd_dones.size() != 0 || wr_dones.size() != 0) fail($sformatf("unexpected done reports"));
+    $display("reads %0d + %0d, writes %0d + %0d, interleaved beats %0d, out-of-order picks %0d",
+             ar_count[0], ar_count[1], aw_count[0], aw_count[1], r_interleaved, out_of_order);
+    foreach (b_err_count[a]) reissues += b_err_count[a];
+    $display("read chunks with errors %0d, drain chunks with errors %0d", rd_err_dones,
+             wr_err_dones);
+    $display("cycles %0d", cycle);
+    if (errors == 0) $display("PASS");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,372 @@
+// Read block generation: chunk commands and descriptor fetches to addressed 1 KB blocks.
+module cpn_rd_addr #(
+    parameter integer LOG_TILE = 14
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // job geometry
+    input wire [ 4:0] cfg_log_n,
+    input wire [31:0] cfg_batch,
+    input wire        cfg_dir,
+    input wire        cfg_coset,
+    input wire [47:0] cfg_src,
+    input wire [47:0] cfg_twd,
+    input wire [47:0] cfg_cst,
+
+    // chunk command
+    input  wire        cmd_valid,
+    output wire        cmd_ready,
+    input  wire [ 1:0] cmd_kind,
+    input  wire [15:0] cmd_tile,
+    input  wire [ 3:0] cmd_chunk,
+    input  wire        cmd_half,
+    input  wire [ 1:0] cmd_slot,
+    input  wire [ 1:0] cmd_id,
+
+    // descriptor fetch, taken only while no command waits
+    input  wire        df_valid,
+    output wire        df_ready,
+    input  wire [47:0] df_addr,
+
+    // block requests
+    output reg                 req_valid,
+    input  wire                req_ready,
+    output reg                 req_live,        // zero: nothing to read, bookkeeping only
+    output reg                 req_last,        // last block of the chunk
+    output reg  [         1:0] req_kind,        // command kind, or 3 for a descriptor
+    output reg  [         1:0] req_mult,        // fill multiply: none, N^-1, coset
+    output reg  [        47:0] req_addr,
+    output reg  [        47:0] req_addr_next,   // start of the following 4 KB page
+    output reg  [        47:0] req_faddr,       // coset factors of a fill block
+    output reg  [        47:0] req_faddr_next,
+    output reg  [         4:0] req_beats,
+    output reg                 req_half,
+    output reg  [LOG_TILE-6:0] req_word,        // 16-word block of the cbuf half
+    output reg  [        13:0] req_entry,       // first table entry
+    output reg  [         1:0] req_slot,
+    output reg  [         1:0] req_id,
+
+    output wire busy
+);
+
+  localparam [1:0] KIND_FILL = 2'd0;
+  localparam [1:0] KIND_TABLE = 2'd1;
+  localparam [1:0] KIND_FCT = 2'd2;
+  localparam [1:0] KIND_DF = 2'd3;
+  localparam [1:0] MULT_NONE = 2'd0;
+  localparam [1:0] MULT_NINV = 2'd1;
+  localparam [1:0] MULT_COSET = 2'd2;
+
+  // CHUNK SHAPES
+  // Fill chunk c, block b: 32 positions from b * 256 + c * 32.
+  function automatic [13:0] fill_position;
+    input [2:0] chunk;
+    input [5:0] block;
+    begin
+      fill_position = {block, chunk, 5'd0};
+    end
+  endfunction
+
+  // Drain chunk c, block b: 32 tile outputs from c * 2048 + b * 32 (mirrors cpn_wr_addr).
+  function automatic [13:0] drain_output;
+    input [2:0] chunk;
+    input [5:0] block;
+    begin
+      drain_output = {chunk, block, 5'd0};
+    end
+  endfunction
+
+  // COMMAND STATE
+  reg         active;
+  reg  [ 1:0] kind_q;
+  reg  [15:0] tile_q;
+  reg  [ 3:0] chunk_q;
+  reg         half_q;
+  reg  [ 1:0] slot_q;
+  reg  [ 1:0] id_q;
+  reg  [47:0] dfa_q;
+  reg  [ 5:0] block_q;
+  reg  [ 5:0] block_last_q;
+  reg  [ 3:0] log_q;  // log2 of min(N, tile)
+  reg  [13:0] nmask_q;
+  reg         total_big_q;  // job has 2^30 elements or more
+  reg  [29:0] total_q;
+
+  wire        advance;
+  reg         s1_valid;
+  wire        idle_front = ~active & ~s1_valid;
+  wire        take_cmd = cmd_valid & idle_front;
+  wire        take_df = df_valid & ~cmd_valid & idle_front;
+
+  // Stage 1 reads the command registers, so a new command waits until it has left.
+  assign cmd_ready = idle_front;
+  assign df_ready  = ~cmd_valid & idle_front;
+
+  // Element count of the job, batch << log_n, split at bit 30 for the compare.
+  wire [ 3:0] log_clamped = (cfg_log_n > 5'd14) ? 4'd14 : cfg_log_n[3:0];
+  wire [45:0] total_full = {14'd0, cfg_batch} << log_clamped;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active       <= 1'b0;
+      kind_q       <= KIND_FILL;
+      tile_q       <= 16'd0;
+      chunk_q      <= 4'd0;
+      half_q       <= 1'b0;
+      slot_q       <= 2'd0;
+      id_q         <= 2'd0;
+      dfa_q        <= 48'd0;
+      block_q      <= 6'd0;
+      block_last_q <= 6'd0;
+      log_q        <= 4'd5;
+      nmask_q      <= 14'd0;
+      total_big_q  <= 1'b0;
+      total_q      <= 30'd0;
+    end else if (take_cmd | take_df) begin
+      active       <= 1'b1;
+      kind_q       <= take_cmd ? cmd_kind : KIND_DF;
+      tile_q       <= cmd_tile;
+      chunk_q      <= cmd_chunk;
+      half_q       <= cmd_half;
+      slot_q       <= cmd_slot;
+      id_q         <= cmd_id;
+      dfa_q        <= df_addr;
+      block_q      <= 6'd0;
+      block_last_q <= (take_cmd && (cmd_kind == KIND_FILL || cmd_kind == KIND_FCT)) ? 6'd63 : 6'd0;
+      log_q        <= log_clamped;
+      nmask_q      <= ~(14'h3FFF << log_clamped);
+      total_big_q  <= |total_full[45:30];
+      total_q      <= total_full[29:0];
+    end else if (active && advance) begin
+      block_q <= block_q + 6'd1;
+      if (block_q == block_last_q) active <= 1'b0;
+    end
+  end
+
+  // STAGE 1: POSITIONS AND LIVE CHECK
+  reg [1:0] s1_kind;
+  reg [5:0] s1_block;
+  reg s1_last;
+  reg s1_half;
+  reg [1:0] s1_slot;
+  reg [1:0] s1_id;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+      s1_kind  <= KIND_FILL;
+      s1_block <= 6'd0;
+      s1_last  <= 1'b0;
+      s1_half  <= 1'b0;
+      s1_slot  <= 2'd0;
+      s1_id    <= 2'd0;
+    end else if (advance) begin
+      s1_valid <= active;
+      s1_kind  <= kind_q;
+      s1_block <= block_q;
+      s1_last  <= (block_q == block_last_q) & (kind_q != KIND_DF);
+      s1_half  <= half_q;
+      s1_slot  <= slot_q;
+      s1_id    <= id_q;
+    end
+  end
+
+  wire [13:0] s1_pos = (s1_kind == KIND_FCT) ? drain_output(
+      chunk_q[2:0], s1_block
+  ) : fill_position(
+      chunk_q[2:0], s1_block
+  );
+  wire [29:0] s1_element = {tile_q, s1_pos};
+  wire s1_element_live = total_big_q | (s1_element < total_q);
+
+  // Table chunks are numbered by tile and chunk together, 32 entries each.
+  wire [7:0] s1_table_chunk = {tile_q[3:0], chunk_q};
+  wire [12:0] s1_entry = {s1_table_chunk, 5'd0};
+  wire s1_table_live = ({s1_entry, 1'b0} >> log_q) == 14'd0;
+
+  reg s1_live;
+  reg [47:0] s1_base;
+  reg [34:0] s1_offset;
+  always @(*) begin
+    case (s1_kind)
+      KIND_FILL: begin
+        s1_live   = s1_element_live;
+        s1_base   = cfg_src;
+        s1_offset = {s1_element, 5'd0};
+      end
+      KIND_TABLE: begin
+        s1_live   = s1_table_live;
+        s1_base   = cfg_twd;
+        s1_offset = {17'd0, s1_table_chunk, 10'd0};
+      end
+      KIND_FCT: begin
+        s1_live   = s1_element_live;
+        s1_base   = cfg_cst;
+        s1_offset = {16'd0, s1_pos & nmask_q, 5'd0};
+      end
+      default: begin
+        s1_live   = 1'b1;
+        s1_base   = dfa_q;
+        s1_offset = 35'd0;
+      end
+    endcase
+  end
+
+  // STAGE 2: LOW ADDRESS HALVES
+  reg s2_valid;
+  reg s2_half;
+  reg [1:0] s2_slot;
+  reg [1:0] s2_id;
+  reg s2_live;
+  reg s2_last;
+  reg [1:0] s2_kind;
+  reg [47:0] s2_base;
+  reg [34:0] s2_offset;
+  reg [18:0] s2_foffset;
+  reg [LOG_TILE-6:0] s2_word;
+  reg [13:0] s2_entry;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid   <= 1'b0;
+      s2_half <= 1'b0;
+      s2_slot <= 2'd0;
+      s2_id <= 2'd0;
+      s2_live    <= 1'b0;
+      s2_last    <= 1'b0;
+      s2_kind    <= KIND_FILL;
+      s2_base    <= 48'd0;
+      s2_offset  <= 35'd0;
+      s2_foffset <= 19'd0;
+      s2_word    <= {(LOG_TILE - 5) {1'b0}};
+      s2_entry   <= 14'd0;
+    end else if (advance) begin
+      s2_valid   <= s1_valid;
+      s2_half <= s1_half;
+      s2_slot <= s1_slot;
+      s2_id <= s1_id;
+      s2_live    <= s1_live;
+      s2_last    <= s1_last;
+      s2_kind    <= s1_kind;
+      s2_base    <= s1_base;
+      s2_offset  <= s1_offset;
+      s2_foffset <= {s1_pos & nmask_q, 5'd0};
+      s2_word    <= s1_pos[13:5];
+      s2_entry   <= {1'b0, s1_entry};
+    end
+  end
+
+  wire [32:0] s2_low = {1'b0, s2_base[31:0]} + {1'b0, s2_offset[31:0]};
+  wire [32:0] s2_flow = {1'b0, cfg_cst[31:0]} + {14'd0, s2_foffset};
+
+  // STAGE 3: HIGH HALVES AND NEXT PAGE
+  reg s3_valid;
+  reg s3_half;
+  reg [1:0] s3_slot;
+  reg [1:0] s3_id;
+  reg s3_live;
+  reg s3_last;
+  reg [1:0] s3_kind;
+  reg [32:0] s3_low;
+  reg [32:0] s3_flow;
+  reg [15:0] s3_high;
+  reg [2:0] s3_offset_high;
+  reg [LOG_TILE-6:0] s3_word;
+  reg [13:0] s3_entry;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_valid       <= 1'b0;
+      s3_half        <= 1'b0;
+      s3_slot        <= 2'd0;
+      s3_id          <= 2'd0;
+      s3_live        <= 1'b0;
+      s3_last        <= 1'b0;
+      s3_kind        <= KIND_FILL;
+      s3_low         <= 33'd0;
+      s3_flow        <= 33'd0;
+      s3_high        <= 16'd0;
+      s3_offset_high <= 3'd0;
+      s3_word        <= {(LOG_TILE - 5) {1'b0}};
+      s3_entry       <= 14'd0;
+    end else if (advance) begin
+      s3_valid       <= s2_valid;
+      s3_half        <= s2_half;
+      s3_slot        <= s2_slot;
+      s3_id          <= s2_id;
+      s3_live        <= s2_live;
+      s3_last        <= s2_last;
+      s3_kind        <= s2_kind;
+      s3_low         <= s2_low;
+      s3_flow        <= s2_flow;
+      s3_high        <= s2_base[47:32];
+      s3_offset_high <= s2_offset[34:32];
+      s3_word        <= s2_word;
+      s3_entry       <= s2_entry;
+    end
+  end
+
+  wire [15:0] s3_addr_high = s3_high + {13'd0, s3_offset_high} + {15'd0, s3_low[32]};
+  wire [15:0] s3_addr_high_next = s3_addr_high + {15'd0, &s3_low[31:12]};
+  wire [19:0] s3_page_next = s3_low[31:12] + 20'd1;
+  wire [15:0] s3_faddr_high = cfg_cst[47:32] + {15'd0, s3_flow[32]};
+  wire [15:0] s3_faddr_high_next = s3_faddr_high + {15'd0, &s3_flow[31:12]};
+  wire [19:0] s3_fpage_next = s3_flow[31:12] + 20'd1;
+
+  reg  [ 4:0] s3_beats;
+  reg  [ 1:0] s3_mult;
+  always @(*) begin
+    case (s3_kind)
+      KIND_TABLE: s3_beats = (log_q == 4'd5) ? 5'd8 : 5'd16;
+      KIND_DF: s3_beats = 5'd2;
+      default: s3_beats = 5'd16;
+    endcase
+    if (s3_kind != KIND_FILL) s3_mult = MULT_NONE;
+    else if (cfg_dir) s3_mult = MULT_NINV;
+    else if (cfg_coset) s3_mult = MULT_COSET;
+    else s3_mult = MULT_NONE;
+  end
+
+  // OUTPUT REGISTER
+  assign advance = ~req_valid | req_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_valid      <= 1'b0;
+      req_live       <= 1'b0;
+      req_last       <= 1'b0;
+      req_kind       <= KIND_FILL;
+      req_mult       <= MULT_NONE;
+      req_addr       <= 48'd0;
+      req_addr_next  <= 48'd0;
+      req_faddr      <= 48'd0;
+      req_faddr_next <= 48'd0;
+      req_beats      <= 5'd0;
+      req_half       <= 1'b0;
+      req_word       <= {(LOG_TILE - 5) {1'b0}};
+      req_entry      <= 14'd0;
+      req_slot       <= 2'd0;
+      req_id         <= 2'd0;
+    end else if (advance) begin
+      req_valid      <= s3_valid;
+      req_live       <= s3_live;
+      req_last       <= s3_last;
+      req_kind       <= s3_kind;
+      req_mult       <= s3_mult;
+      req_addr       <= {s3_addr_high, s3_low[31:0]};
+      req_addr_next  <= {s3_addr_high_next, s3_page_next, 12'd0};
+      req_faddr      <= {s3_faddr_high, s3_flow[31:0]};
+      req_faddr_next <= {s3_faddr_high_next, s3_fpage_next, 12'd0};
+      req_beats      <= s3_beats;
+      req_half       <= s3_half;
+      req_word       <= s3_word;
+      req_entry      <= s3_entry;
+      req_slot       <= s3_slot;
+      req_id         <= s3_id;
+    end
+  end
+
+  assign busy = active | s1_valid | s2_valid | s3_valid | req_valid;
+
+endmodule

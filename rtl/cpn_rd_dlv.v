@@ -1,0 +1,260 @@
+// Read delivery: landed rows to cbuf, the fill multiply, tbuf, cpn_wr and cpn_reg.
+module cpn_rd_dlv #(
+    parameter integer WORD_W   = 256,
+    parameter integer LOG_TILE = 14
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [WORD_W-1:0] cfg_ninv,
+
+    // fill row, or the coset factor row that goes just ahead of it
+    input  wire                 fl_valid,
+    output wire                 fl_ready,
+    input  wire                 fl_factor,
+    input  wire [          1:0] fl_mult,
+    input  wire                 fl_half,
+    input  wire [ LOG_TILE-6:0] fl_word,
+    input  wire [          1:0] fl_slot,
+    input  wire [          1:0] fl_id,
+    input  wire                 fl_err,
+    input  wire [32*WORD_W-1:0] fl_data,
+
+    // table, drain factor or descriptor row, sent beat by beat
+    input  wire                 bl_valid,
+    output wire                 bl_ready,
+    input  wire [          1:0] bl_kind,
+    input  wire [         13:0] bl_entry,
+    input  wire [          4:0] bl_beats,
+    input  wire [         15:0] bl_err,
+    input  wire [          1:0] bl_id,
+    input  wire [32*WORD_W-1:0] bl_data,
+
+    // stream write into cpn_cbuf
+    output wire                 sw_valid,
+    input  wire                 sw_ready,
+    output wire                 sw_half,
+    output wire [ LOG_TILE-2:0] sw_word,
+    output wire [          4:0] sw_step,
+    output wire [         15:0] sw_wmask,
+    output wire [32*WORD_W-1:0] sw_data,
+
+    // fill multiply
+    output wire                 fm_req,
+    input  wire                 fm_grant,
+    output wire [         47:0] fm_tag,
+    output wire [         15:0] fm_lane_en,
+    output wire [16*WORD_W-1:0] fill_a,
+    output wire [16*WORD_W-1:0] fill_b,
+
+    // table beats
+    output wire                tw_valid,
+    input  wire                tw_ready,
+    output wire [        13:0] tw_entry,
+    output wire                tw_poison,
+    output wire [2*WORD_W-1:0] tw_data,
+
+    // drain factors
+    output wire                fct_valid,
+    input  wire                fct_ready,
+    output wire [2*WORD_W-1:0] fct_data,
+
+    // descriptor beats
+    output wire                df_rsp_valid,
+    output wire                df_rsp_last,
+    output wire                df_rsp_err,
+    output wire [2*WORD_W-1:0] df_rsp_data,
+
+    // rows handed over
+    output reg       fill_done,
+    output reg [1:0] fill_done_id,
+    output reg       fill_done_err,
+    output reg       beat_done,
+    output reg [1:0] beat_done_kind,
+    output reg [1:0] beat_done_id,
+    output reg       beat_done_err,
+
+    output wire busy
+);
+
+  // The shared include declares far more than this unit uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cpn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer ROW_W = 32 * WORD_W;
+  localparam integer HALF_W = 16 * WORD_W;
+  localparam integer BEAT_W = 2 * WORD_W;
+  localparam [1:0] KIND_TABLE = 2'd1;
+  localparam [1:0] KIND_FCT = 2'd2;
+  localparam [1:0] KIND_DF = 2'd3;
+  localparam [1:0] MULT_NONE = 2'd0;
+  localparam [1:0] MULT_COSET = 2'd2;
+
+  // FILL STAGE
+  reg                 fs_valid;
+  reg                 fs_second;
+  reg  [         1:0] fs_mult;
+  reg                 fs_half;
+  reg  [LOG_TILE-6:0] fs_word;
+  reg  [         1:0] fs_slot;
+  reg  [         1:0] fs_id;
+  reg                 fs_err;
+  reg                 fs_factor_err;
+  reg  [   ROW_W-1:0] fs_data;
+  reg  [   ROW_W-1:0] fs_factor;
+
+  wire                fill_take = fl_valid & fl_ready;
+  wire                sw_take = sw_valid & sw_ready;
+  wire                fm_take = fm_req & fm_grant;
+  wire                fill_end = sw_take | (fm_take & fs_second);
+
+  assign fl_ready = ~fs_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fs_valid      <= 1'b0;
+      fs_second     <= 1'b0;
+      fs_mult       <= MULT_NONE;
+      fs_half       <= 1'b0;
+      fs_word       <= {(LOG_TILE - 5) {1'b0}};
+      fs_slot       <= 2'd0;
+      fs_id         <= 2'd0;
+      fs_err        <= 1'b0;
+      fs_factor_err <= 1'b0;
+      fill_done     <= 1'b0;
+      fill_done_id  <= 2'd0;
+      fill_done_err <= 1'b0;
+    end else begin
+      fill_done <= fill_end;
+      if (fill_end) begin
+        fill_done_id  <= fs_id;
+        fill_done_err <= fs_err;
+      end
+
+      if (fill_take && fl_factor) begin
+        fs_factor_err <= fl_err;
+      end else if (fill_take) begin
+        fs_valid  <= 1'b1;
+        fs_second <= 1'b0;
+        fs_mult   <= fl_mult;
+        fs_half   <= fl_half;
+        fs_word   <= fl_word;
+        fs_slot   <= fl_slot;
+        fs_id     <= fl_id;
+        fs_err    <= fl_err | ((fl_mult == MULT_COSET) & fs_factor_err);
+      end else if (fill_end) begin
+        fs_valid <= 1'b0;
+      end else if (fm_take) begin
+        fs_second <= 1'b1;
+      end
+    end
+  end
+
+  // The second multiply takes the upper 16 elements, shifted down after the first grant.
+  always @(posedge clk) begin
+    if (fill_take && fl_factor) fs_factor <= fl_data;
+    else if (fm_take && !fs_second) fs_factor <= {{HALF_W{1'b0}}, fs_factor[ROW_W-1:HALF_W]};
+    if (fill_take && !fl_factor) fs_data <= fl_data;
+    else if (fm_take && !fs_second) fs_data <= {{HALF_W{1'b0}}, fs_data[ROW_W-1:HALF_W]};
+  end
+
+  assign sw_valid = fs_valid & (fs_mult == MULT_NONE);
+  assign sw_half = fs_half;
+  assign sw_word = {fs_word, 4'd0};
+  assign sw_step = CPN_STEP_FILL;
+  assign sw_wmask = 16'hFFFF;
+  assign sw_data = fs_data;
+
+  assign fm_req = fs_valid & (fs_mult != MULT_NONE);
+  assign fm_lane_en = 16'hFFFF;
+  assign fill_a = fs_data[HALF_W-1:0];
+  assign fill_b = (fs_mult == MULT_COSET) ? fs_factor[HALF_W-1:0] : {16{cfg_ninv}};
+
+  reg [CPN_PT_W-1:0] tag;
+  always @(*) begin
+    tag = {CPN_PT_W{1'b0}};
+    tag[CPN_PT_DEST_LSB+:2] = CPN_DEST_FILL;
+    tag[CPN_PT_SECOND] = fs_second;
+    tag[CPN_PT_HALF] = fs_half;
+    tag[CPN_PT_WORD_LSB+:13] = {fs_word, 4'd0};
+    tag[CPN_PT_STEP_LSB+:5] = CPN_STEP_FILL;
+    tag[CPN_PT_SLOT_LSB+:2] = fs_slot;
+  end
+  assign fm_tag = tag;
+
+  // BEAT STAGE
+  reg              bs_valid;
+  reg  [      1:0] bs_kind;
+  reg  [     13:0] bs_entry;
+  reg  [      4:0] bs_left;
+  reg  [     15:0] bs_err;
+  reg              bs_err_any;
+  reg  [      1:0] bs_id;
+  reg  [ROW_W-1:0] bs_data;
+
+  wire             beat_take = (tw_valid & tw_ready) | (fct_valid & fct_ready) | df_rsp_valid;
+  wire             beat_end = beat_take & (bs_left == 5'd1);
+
+  assign bl_ready = ~bs_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bs_valid       <= 1'b0;
+      bs_kind        <= KIND_TABLE;
+      bs_entry       <= 14'd0;
+      bs_left        <= 5'd0;
+      bs_err         <= 16'd0;
+      bs_err_any     <= 1'b0;
+      bs_id          <= 2'd0;
+      beat_done      <= 1'b0;
+      beat_done_kind <= KIND_TABLE;
+      beat_done_id   <= 2'd0;
+      beat_done_err  <= 1'b0;
+    end else begin
+      beat_done <= beat_end;
+      if (beat_end) begin
+        beat_done_kind <= bs_kind;
+        beat_done_id   <= bs_id;
+        beat_done_err  <= bs_err_any | bs_err[0];
+      end
+
+      if (bl_valid && bl_ready) begin
+        bs_valid   <= 1'b1;
+        bs_kind    <= bl_kind;
+        bs_entry   <= bl_entry;
+        bs_left    <= bl_beats;
+        bs_err     <= bl_err;
+        bs_err_any <= 1'b0;
+        bs_id      <= bl_id;
+      end else if (beat_take) begin
+        bs_entry   <= bs_entry + 14'd2;
+        bs_left    <= bs_left - 5'd1;
+        bs_err     <= {1'b0, bs_err[15:1]};
+        bs_err_any <= bs_err_any | bs_err[0];
+        if (beat_end) bs_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (bl_valid && bl_ready) bs_data <= bl_data;
+    else if (beat_take) bs_data <= {{BEAT_W{1'b0}}, bs_data[ROW_W-1:BEAT_W]};
+  end
+
+  assign tw_valid = bs_valid & (bs_kind == KIND_TABLE);
+  assign tw_entry = bs_entry;
+  assign tw_poison = bs_err[0];
+  assign tw_data = bs_data[BEAT_W-1:0];
+
+  assign fct_valid = bs_valid & (bs_kind == KIND_FCT);
+  assign fct_data = bs_data[BEAT_W-1:0];
+
+  assign df_rsp_valid = bs_valid & (bs_kind == KIND_DF);
+  assign df_rsp_last = bs_left == 5'd1;
+  assign df_rsp_err = bs_err[0];
+  assign df_rsp_data = bs_data[BEAT_W-1:0];
+
+  assign busy = fs_valid | bs_valid;
+
+endmodule

@@ -1,0 +1,300 @@
+// Drain burst generation: chunk commands to placed 1 KB bursts and their cbuf gathers.
+module cpn_wr_addr #(
+    parameter integer LOG_TILE = 14
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // job geometry
+    input wire [ 4:0] cfg_log_n,
+    input wire [31:0] cfg_batch,
+    input wire        cfg_order,
+    input wire [47:0] cfg_dst,
+
+    // chunk command
+    input  wire        cmd_valid,
+    output wire        cmd_ready,
+    input  wire [15:0] cmd_tile,
+    input  wire [ 3:0] cmd_chunk,
+    input  wire        cmd_half,
+    input  wire [ 1:0] cmd_slot,
+    input  wire        cmd_multiply,
+    input  wire [ 1:0] cmd_id,
+
+    // burst requests
+    output reg                 req_valid,
+    input  wire                req_ready,
+    output reg                 req_live,       // zero: nothing to write, bookkeeping only
+    output reg                 req_last,       // last burst of the chunk
+    output reg  [         1:0] req_id,
+    output reg  [         1:0] req_slot,
+    output reg                 req_half,
+    output reg                 req_multiply,
+    output reg                 req_first,      // element 0 is output 0 of a row
+    output reg  [        47:0] req_addr,
+    output reg  [        47:0] req_addr_next,  // start of the following 4 KB page
+    output reg                 req_split,      // the burst crosses into the next page
+    output reg  [         4:0] req_beats,      // beats of the first segment
+    output reg  [LOG_TILE-2:0] req_word,       // gather base word
+    output reg  [         3:0] req_shift,      // gather word bit
+    output reg  [         1:0] req_mode,       // element order in the gather
+    output reg                 req_select,     // gather half or element bit
+
+    output wire busy
+);
+
+  localparam [1:0] SEL_LINEAR = 2'd0;  // output t at local index {select, t}
+  localparam [1:0] SEL_REVERSED = 2'd1;  // {select, bitrev5(t)}
+  localparam [1:0] SEL_SPREAD = 2'd2;  // {bitrev5(t), select}
+
+  // CHUNK SHAPE
+  // Drain chunk c, burst b: 32 tile outputs from c * 2048 + b * 32.
+  function automatic [13:0] drain_output;
+    input [2:0] chunk;
+    input [5:0] block;
+    begin
+      drain_output = {chunk, block, 5'd0};
+    end
+  endfunction
+
+  function automatic [13:0] bitrev14;
+    input [13:0] value;
+    integer k;
+    begin
+      for (k = 0; k < 14; k = k + 1) bitrev14[k] = value[13-k];
+    end
+  endfunction
+
+  // COMMAND STATE
+  reg         active;
+  reg         s1_valid;
+  reg  [15:0] tile_q;
+  reg  [ 2:0] chunk_q;
+  reg         half_q;
+  reg  [ 1:0] slot_q;
+  reg         multiply_q;
+  reg  [ 1:0] id_q;
+  reg  [ 5:0] block_q;
+  reg  [ 3:0] log_q;
+  reg  [13:0] nmask_q;
+  reg         total_big_q;
+  reg  [29:0] total_q;
+
+  wire        advance;
+  wire        unused_chunk = cmd_chunk[3];
+  wire        take_cmd = cmd_valid & ~active & ~s1_valid;
+
+  // Stage 1 reads the command registers, so a new command waits until it has left.
+  assign cmd_ready = ~active & ~s1_valid;
+
+  wire [ 3:0] log_clamped = (cfg_log_n > 5'd14) ? 4'd14 : cfg_log_n[3:0];
+  wire [45:0] total_full = {14'd0, cfg_batch} << log_clamped;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active      <= 1'b0;
+      tile_q      <= 16'd0;
+      chunk_q     <= 3'd0;
+      half_q      <= 1'b0;
+      slot_q      <= 2'd0;
+      multiply_q  <= 1'b0;
+      id_q        <= 2'd0;
+      block_q     <= 6'd0;
+      log_q       <= 4'd5;
+      nmask_q     <= 14'd0;
+      total_big_q <= 1'b0;
+      total_q     <= 30'd0;
+    end else if (take_cmd) begin
+      active      <= 1'b1;
+      tile_q      <= cmd_tile;
+      chunk_q     <= cmd_chunk[2:0];
+      half_q      <= cmd_half;
+      slot_q      <= cmd_slot;
+      multiply_q  <= cmd_multiply;
+      id_q        <= cmd_id;
+      block_q     <= 6'd0;
+      log_q       <= log_clamped;
+      nmask_q     <= ~(14'h3FFF << log_clamped);
+      total_big_q <= |total_full[45:30];
+      total_q     <= total_full[29:0];
+    end else if (active && advance) begin
+      block_q <= block_q + 6'd1;
+      if (block_q == 6'd63) active <= 1'b0;
+    end
+  end
+
+  // STAGE 1: OUTPUT INDEX, LIVE CHECK AND GATHER
+  reg [5:0] s1_block;
+  reg [5:0] s1_context;  // id, slot, half, multiply
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid   <= 1'b0;
+      s1_block   <= 6'd0;
+      s1_context <= 6'd0;
+    end else if (advance) begin
+      s1_valid   <= active;
+      s1_block   <= block_q;
+      s1_context <= {id_q, slot_q, half_q, multiply_q};
+    end
+  end
+
+  wire [13:0] s1_output = drain_output(chunk_q, s1_block);
+  wire [29:0] s1_element = {tile_q, s1_output};
+  wire s1_live = total_big_q | (s1_element < total_q);
+  wire [13:0] s1_column = s1_output & nmask_q;
+  wire s1_first = s1_column == 14'd0;
+
+  // Natural order: output j of a row sits at position bitrev(j), so the 32 outputs of a
+  // burst spread over five position bits below the row's top bit, one element a word.
+  wire [13:0] s1_position = (s1_output & ~nmask_q) | (bitrev14(s1_column) >> (4'd14 - log_q));
+
+  reg [LOG_TILE-2:0] s1_word;
+  reg [3:0] s1_shift;
+  reg [1:0] s1_mode;
+  reg s1_select;
+  always @(*) begin
+    if (cfg_order || log_q == 4'd5) begin
+      s1_word   = {s1_output[13:6], 5'd0};
+      s1_shift  = 4'd0;
+      s1_mode   = cfg_order ? SEL_LINEAR : SEL_REVERSED;
+      s1_select = s1_output[5];
+    end else begin
+      s1_word   = s1_position[13:1];
+      s1_shift  = log_q - 4'd6;
+      s1_mode   = SEL_SPREAD;
+      s1_select = s1_position[0];
+    end
+  end
+
+  // STAGE 2: LOW ADDRESS HALF
+  reg s2_valid;
+  reg [5:0] s2_context;
+  reg s2_live;
+  reg s2_last;
+  reg s2_first;
+  reg [34:0] s2_offset;
+  reg [LOG_TILE-2:0] s2_word;
+  reg [3:0] s2_shift;
+  reg [1:0] s2_mode;
+  reg s2_select;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid <= 1'b0;
+      s2_context <= 6'd0;
+      s2_live <= 1'b0;
+      s2_last <= 1'b0;
+      s2_first <= 1'b0;
+      s2_offset <= 35'd0;
+      s2_word <= {(LOG_TILE - 1) {1'b0}};
+      s2_shift <= 4'd0;
+      s2_mode <= SEL_LINEAR;
+      s2_select <= 1'b0;
+    end else if (advance) begin
+      s2_valid <= s1_valid;
+      s2_context <= s1_context;
+      s2_live <= s1_live;
+      s2_last <= s1_block == 6'd63;
+      s2_first <= s1_first;
+      s2_offset <= {s1_element, 5'd0};
+      s2_word <= s1_word;
+      s2_shift <= s1_shift;
+      s2_mode <= s1_mode;
+      s2_select <= s1_select;
+    end
+  end
+
+  wire [32:0] s2_low = {1'b0, cfg_dst[31:0]} + {1'b0, s2_offset[31:0]};
+
+  // STAGE 3: HIGH HALF, NEXT PAGE AND SPLIT
+  reg s3_valid;
+  reg [5:0] s3_context;
+  reg s3_live;
+  reg s3_last;
+  reg s3_first;
+  reg [32:0] s3_low;
+  reg [2:0] s3_offset_high;
+  reg [LOG_TILE-2:0] s3_word;
+  reg [3:0] s3_shift;
+  reg [1:0] s3_mode;
+  reg s3_select;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_valid       <= 1'b0;
+      s3_context     <= 6'd0;
+      s3_live        <= 1'b0;
+      s3_last        <= 1'b0;
+      s3_first       <= 1'b0;
+      s3_low         <= 33'd0;
+      s3_offset_high <= 3'd0;
+      s3_word        <= {(LOG_TILE - 1) {1'b0}};
+      s3_shift       <= 4'd0;
+      s3_mode        <= SEL_LINEAR;
+      s3_select      <= 1'b0;
+    end else if (advance) begin
+      s3_valid       <= s2_valid;
+      s3_context     <= s2_context;
+      s3_live        <= s2_live;
+      s3_last        <= s2_last;
+      s3_first       <= s2_first;
+      s3_low         <= s2_low;
+      s3_offset_high <= s2_offset[34:32];
+      s3_word        <= s2_word;
+      s3_shift       <= s2_shift;
+      s3_mode        <= s2_mode;
+      s3_select      <= s2_select;
+    end
+  end
+
+  wire [15:0] s3_high = cfg_dst[47:32] + {13'd0, s3_offset_high} + {15'd0, s3_low[32]};
+  wire [15:0] s3_high_next = s3_high + {15'd0, &s3_low[31:12]};
+  wire [19:0] s3_page_next = s3_low[31:12] + 20'd1;
+  wire [ 6:0] s3_page_beats = 7'd64 - {1'b0, s3_low[11:6]};
+  wire        s3_split = s3_page_beats < 7'd16;
+
+  // OUTPUT REGISTER
+  assign advance = ~req_valid | req_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_valid     <= 1'b0;
+      req_live      <= 1'b0;
+      req_last      <= 1'b0;
+      req_id        <= 2'd0;
+      req_slot      <= 2'd0;
+      req_half      <= 1'b0;
+      req_multiply  <= 1'b0;
+      req_first     <= 1'b0;
+      req_addr      <= 48'd0;
+      req_addr_next <= 48'd0;
+      req_split     <= 1'b0;
+      req_beats     <= 5'd16;
+      req_word      <= {(LOG_TILE - 1) {1'b0}};
+      req_shift     <= 4'd0;
+      req_mode      <= SEL_LINEAR;
+      req_select    <= 1'b0;
+    end else if (advance) begin
+      req_valid     <= s3_valid;
+      req_live      <= s3_live;
+      req_last      <= s3_last;
+      req_id        <= s3_context[5:4];
+      req_slot      <= s3_context[3:2];
+      req_half      <= s3_context[1];
+      req_multiply  <= s3_context[0];
+      req_first     <= s3_first;
+      req_addr      <= {s3_high, s3_low[31:0]};
+      req_addr_next <= {s3_high_next, s3_page_next, 12'd0};
+      req_split     <= s3_split;
+      req_beats     <= s3_split ? s3_page_beats[4:0] : 5'd16;
+      req_word      <= s3_word;
+      req_shift     <= s3_shift;
+      req_mode      <= s3_mode;
+      req_select    <= s3_select;
+    end
+  end
+
+  assign busy = active | s1_valid | s2_valid | s3_valid | req_valid;
+
+endmodule
