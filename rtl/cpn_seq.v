@@ -119,11 +119,8 @@ module cpn_seq #(
     output wire             pe_issue_op,
     output wire [LANES-1:0] pe_issue_lane_en,
     output wire [     47:0] pe_issue_tag,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Write-backs are tracked by cpn_agen, which owns the read-after-write guard.
     input  wire             pe_out_valid,
     input  wire [     47:0] pe_out_tag,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // tile window, to cpn_chk and cpn_rb
     output wire        chk_open_valid,
@@ -220,6 +217,8 @@ module cpn_seq #(
   wire table_ok;
   wire table_err;
   wire [31:0] oldest_tile;
+  wire stream_hold;
+  wire arb_hold;
 
   cpn_seq_tile #(
       .LOG_TILE(LOG_TILE)
@@ -270,6 +269,11 @@ module cpn_seq #(
       .ag_cmd_slot(ag_cmd_slot),
       .ag_done(ag_done),
       .ag_wb_busy(ag_wb_busy),
+      .ag_cmd_fix_mask(ag_cmd_fix_mask),
+      .ag_cmd_fix_word(ag_cmd_fix_word),
+      .stream_hold(stream_hold),
+      .pe_out_valid(pe_out_valid),
+      .pe_out_tag(pe_out_tag),
       .chk_open_valid(chk_open_valid),
       .chk_open_slot(chk_open_slot),
       .chk_open_half(chk_open_half),
@@ -304,7 +308,7 @@ module cpn_seq #(
       .pe_issue_op(pe_issue_op),
       .pe_issue_lane_en(pe_issue_lane_en),
       .pe_issue_tag(pe_issue_tag),
-      .ag_hold(ag_hold)
+      .ag_hold(arb_hold)
   );
 
   // JOB CONTROL
@@ -511,8 +515,7 @@ module cpn_seq #(
   assign wr_cmd_multiply = job_dir & job_coset;
 
   assign ag_cmd_log_n = job_log_n;
-  assign ag_cmd_fix_mask = {(LOG_TILE - 1) {1'b0}};
-  assign ag_cmd_fix_word = {(LOG_TILE - 1) {1'b0}};
+  assign ag_hold = arb_hold | stream_hold;
   assign ag_flush = stopping;
 
   assign rb_job_start = tile_start;

@@ -54,14 +54,21 @@ module cpn_seq_tile #(
     input  wire [ 1:0] wr_done_slot,
 
     // stages, to cpn_agen
-    output wire              ag_cmd_valid,
-    input  wire              ag_cmd_ready,
-    output wire              ag_cmd_half,
-    output wire [       3:0] ag_cmd_stage,
-    output wire [LOG_TILE:0] ag_cmd_count,
-    output wire [       1:0] ag_cmd_slot,
-    input  wire              ag_done,
-    input  wire [       1:0] ag_wb_busy,
+    output wire                ag_cmd_valid,
+    input  wire                ag_cmd_ready,
+    output wire                ag_cmd_half,
+    output wire [         3:0] ag_cmd_stage,
+    output wire [  LOG_TILE:0] ag_cmd_count,
+    output wire [         1:0] ag_cmd_slot,
+    output wire [LOG_TILE-2:0] ag_cmd_fix_mask,
+    output wire [LOG_TILE-2:0] ag_cmd_fix_word,
+    input  wire                ag_done,
+    input  wire [         1:0] ag_wb_busy,
+    output wire                stream_hold,
+
+    // compute results leaving the lanes
+    input wire        pe_out_valid,
+    input wire [47:0] pe_out_tag,
 
     // tile window
     output wire        chk_open_valid,
@@ -148,6 +155,7 @@ module cpn_seq_tile #(
   reg  [      31:0] tile_total;
   reg               job_drain_mul;
   reg  [       2:0] table_total;
+  reg               job_stream;  // whole 2^14 rows: edge stages on chunks
 
   wire [       3:0] row_shift = LOG_TILE[3:0] - log_n[3:0];  // log2 rows a tile
   wire [      32:0] batch_round = {1'b0, batch} + ({33'd1} << row_shift) - 33'd1;
@@ -209,22 +217,24 @@ module cpn_seq_tile #(
   wire fill_want = run & fill_active & fill_clear;
 
   // COMPUTE
-  reg comp_active;
-  reg [3:0] comp_stage;
+  // A whole-row tile may begin once its fill has begun, and then runs
+  // stages 0 to 5 on each fill chunk as it settles.
+  wire comp_active;
   wire [0:0] comp_half = comp_tile[0];
-  reg [LOG_TILE:0] comp_count;
-  wire [4:0] comp_chunks = live_chunks(tile_count(comp_tile), job_log_n);
-  wire comp_begin = run & ~comp_active & (comp_tile < fill_tile) & ~last_issued[comp_half] &
-      ((present[comp_half] & chunk_set(
-      comp_chunks
-  )) == chunk_set(
-      comp_chunks
-  )) & (~fill_active | (fill_tile != comp_tile));
-
-  // Stage r needs table entries below 2^(r - LOG_TILE + L).
-  wire [4:0] entry_log = {1'b0, comp_stage} + job_log_n - LOG_TILE[4:0];
-  wire [2:0] table_need = (entry_log <= 5'd8) ? 3'd1 : entry_log[2:0] + 3'd1;
-  wire stage_ready = ~table_active | (table_prefix >= table_need);
+  wire [LOG_TILE:0] comp_count = tile_count(comp_tile);
+  wire [15:0] comp_live = chunk_set(live_chunks(comp_count, job_log_n));
+  wire comp_all_present = ((present[comp_half] & comp_live) == comp_live);
+  wire comp_arrived = (((present[comp_half] | settling[comp_half]) & comp_live) == comp_live);
+  wire comp_filling = fill_active & (fill_tile == comp_tile);
+  wire comp_fill_ok = job_stream ? ((comp_tile < fill_tile) | comp_filling) :
+      ((comp_tile < fill_tile) & comp_all_present & ~comp_filling);
+  wire comp_begin = run & ~comp_active & ~last_issued[comp_half] & comp_fill_ok;
+  wire comp_last = (comp_tile == tile_total - 32'd1);
+  wire comp_consume;
+  wire comp_finish;
+  wire final_done;
+  wire final_half;
+  wire [3:0] drain_ready;
 
   // DRAIN
   reg drain_active;
@@ -233,7 +243,14 @@ module cpn_seq_tile #(
   reg factor_sent;
   reg write_sent;
   wire [0:0] drain_half = drain_tile[0];
-  wire drain_begin = run & ~drain_active & (drain_tile < comp_tile) & computed[drain_half];
+  // The last whole-row tile drains each chunk once its stage 13 has landed.
+  wire drain_stream = job_stream & (drain_tile == tile_total - 32'd1);
+  wire drain_begin = run & ~drain_active & (((drain_tile < comp_tile) &
+      (computed[drain_half] | drain_stream)) | (drain_stream & (drain_tile == comp_tile) &
+      comp_active));
+  wire drain_go = ~drain_stream | (drain_index < drain_ready);
+  wire drain_streaming = drain_active & drain_stream & ~last_issued[drain_half] &
+      ((drain_index != 4'd0) | write_sent);
   reg [4:0] drain_left[0:3];
 
   // READ COMMAND
@@ -246,13 +263,14 @@ module cpn_seq_tile #(
   wire rd_free = ~rd_valid_q | rd_cmd_ready;
 
   wire table_first = table_active & (table_next == 3'd0) & (table_next < table_total);
-  wire factor_want = drain_active & job_drain_mul & ~factor_sent;
+  wire factor_want = drain_active & drain_go & job_drain_mul & ~factor_sent;
   wire table_rest = table_active & (table_next != 3'd0) & (table_next < table_total) &
       first_fill_sent;
   wire pick_table = run & (table_first | (~factor_want & table_rest));
   wire pick_factor = run & ~table_first & factor_want;
   wire pick_fill = run & ~table_first & ~factor_want & ~table_rest & fill_want;
   wire rd_load = rd_free & (pick_table | pick_factor | pick_fill);
+  wire fill_last = rd_load & pick_fill & ({1'b0, fill_chunk} + 5'd1 == fill_chunks);
 
   // WRITE COMMAND
   reg wr_valid_q;
@@ -261,19 +279,10 @@ module cpn_seq_tile #(
   reg wr_half_q;
   reg [1:0] wr_slot_q;
   wire wr_free = ~wr_valid_q | wr_cmd_ready;
-  wire write_want = run & drain_active & ~write_sent;
+  // The factor read of a drain chunk must be taken before its write command.
+  wire factor_taken = factor_sent & ~(rd_valid_q & (rd_kind_q == KIND_FACTOR));
+  wire write_want = run & drain_active & drain_go & ~write_sent & (factor_taken | ~job_drain_mul);
   wire wr_load = wr_free & write_want;
-
-  // STAGE COMMAND
-  reg ag_valid_q;
-  reg ag_half_q;
-  reg [3:0] ag_stage_q;
-  reg [LOG_TILE:0] ag_count_q;
-  reg [1:0] ag_slot_q;
-  wire ag_free = ~ag_valid_q | ag_cmd_ready;
-  wire ag_load = ag_free & run & comp_active & stage_ready;
-  reg ag_rec_last;  // command in cpn_agen is the last stage of its tile
-  reg ag_rec_half;
 
   // WINDOW EVENTS
   reg open_q;
@@ -299,6 +308,7 @@ module cpn_seq_tile #(
       tile_total      <= 32'd0;
       job_drain_mul   <= 1'b0;
       table_total     <= 3'd0;
+      job_stream      <= 1'b0;
       fill_tile       <= 32'd0;
       comp_tile       <= 32'd0;
       drain_tile      <= 32'd0;
@@ -314,9 +324,6 @@ module cpn_seq_tile #(
       fill_active     <= 1'b0;
       fill_chunk      <= 4'd0;
       fill_chunks     <= 5'd0;
-      comp_active     <= 1'b0;
-      comp_stage      <= 4'd0;
-      comp_count      <= {(LOG_TILE + 1) {1'b0}};
       drain_active    <= 1'b0;
       drain_index     <= 4'd0;
       drain_chunks    <= 5'd0;
@@ -333,13 +340,6 @@ module cpn_seq_tile #(
       wr_chunk_q      <= 4'd0;
       wr_half_q       <= 1'b0;
       wr_slot_q       <= 2'd0;
-      ag_valid_q      <= 1'b0;
-      ag_half_q       <= 1'b0;
-      ag_stage_q      <= 4'd0;
-      ag_count_q      <= {(LOG_TILE + 1) {1'b0}};
-      ag_slot_q       <= 2'd0;
-      ag_rec_last     <= 1'b0;
-      ag_rec_half     <= 1'b0;
       open_q          <= 1'b0;
       open_slot_q     <= 2'd0;
       open_half_q     <= 1'b0;
@@ -370,14 +370,11 @@ module cpn_seq_tile #(
       settle_count    <= 6'd0;
       last_issued     <= 2'b00;
       fill_active     <= 1'b0;
-      comp_active     <= 1'b0;
       drain_active    <= 1'b0;
       factor_sent     <= 1'b0;
       write_sent      <= 1'b0;
       rd_valid_q      <= 1'b0;
       wr_valid_q      <= 1'b0;
-      ag_valid_q      <= 1'b0;
-      ag_rec_last     <= 1'b0;
       open_q          <= 1'b0;
       close_q         <= 1'b0;
       for (h = 0; h < 2; h = h + 1) begin
@@ -399,6 +396,7 @@ module cpn_seq_tile #(
         tile_total      <= tile_round[31:0];
         job_drain_mul   <= drain_mul;
         table_total     <= table_chunks(log_n);
+        job_stream      <= (log_n == LOG_TILE[4:0]);
         table_active    <= table_load;
         table_next      <= 3'd0;
         table_present   <= 6'd0;
@@ -418,7 +416,6 @@ module cpn_seq_tile #(
         drain_tile    <= rewind_tile;
         comp_started  <= rewind_tile;
         fill_active   <= 1'b0;
-        comp_active   <= 1'b0;
         drain_active  <= 1'b0;
         factor_sent   <= 1'b0;
         write_sent    <= 1'b0;
@@ -428,8 +425,6 @@ module cpn_seq_tile #(
         table_next    <= 3'd0;
         table_present <= 6'd0;
         table_bad     <= 1'b0;
-        ag_valid_q    <= 1'b0;
-        ag_rec_last   <= 1'b0;
         for (h = 0; h < 2; h = h + 1) begin
           drain_wait[h] <= 16'd0;
           present[h]    <= 16'd0;
@@ -475,7 +470,7 @@ module cpn_seq_tile #(
           rd_half_q  <= fill_tile[0];
           rd_slot_q  <= fill_tile[1:0];
           fill_chunk <= fill_chunk + 4'd1;
-          if ({1'b0, fill_chunk} + 5'd1 == fill_chunks) begin
+          if (fill_last) begin
             fill_active     <= 1'b0;
             fill_tile       <= fill_tile + 32'd1;
             first_fill_sent <= 1'b1;
@@ -505,39 +500,18 @@ module cpn_seq_tile #(
         end
       end
 
-      // compute begins: the half now holds data to drain
+      // compute begins, and its settled chunks are consumed once no stage needs them
       if (comp_begin && !rewind) begin
-        comp_active            <= 1'b1;
-        comp_stage             <= LOG_TILE[3:0] - job_log_n[3:0];
-        comp_count             <= tile_count(comp_tile);
-        comp_started           <= comp_tile + 32'd1;
-        drain_wait[comp_half]  <= chunk_set(comp_chunks);
-        drain_owner[comp_half] <= comp_tile[1:0];
-        present[comp_half]     <= 16'd0;
+        comp_started <= comp_tile + 32'd1;
       end
-
-      // stage commands
-      if (ag_cmd_ready) begin
-        ag_valid_q <= 1'b0;
+      if (comp_consume && !rewind) begin
+        present[comp_half] <= 16'd0;
       end
-      if (ag_load && !rewind) begin
-        ag_valid_q <= 1'b1;
-        ag_half_q  <= comp_half;
-        ag_stage_q <= comp_stage;
-        ag_count_q <= comp_count;
-        ag_slot_q  <= comp_tile[1:0];
-        comp_stage <= comp_stage + 4'd1;
-        if (comp_stage == LOG_TILE[3:0] - 4'd1) begin
-          comp_active <= 1'b0;
-          comp_tile   <= comp_tile + 32'd1;
-        end
+      if (comp_finish && !rewind) begin
+        comp_tile <= comp_tile + 32'd1;
       end
-      if (ag_done && ag_rec_last) begin
-        last_issued[ag_rec_half] <= 1'b1;
-      end
-      if (ag_valid_q && ag_cmd_ready) begin
-        ag_rec_last <= (ag_stage_q == LOG_TILE[3:0] - 4'd1);
-        ag_rec_half <= ag_half_q;
+      if (final_done) begin
+        last_issued[final_half] <= 1'b1;
       end
 
       // drain
@@ -583,12 +557,59 @@ module cpn_seq_tile #(
         end
       end
 
+      // With every fill chunk sent, the half waits on the drains of its new tile.
+      if (fill_last && !rewind) begin
+        drain_wait[fill_half]  <= chunk_set(fill_chunks);
+        drain_owner[fill_half] <= fill_tile[1:0];
+      end
+
       // commits arrive in tile order
       if (rb_commit_valid) begin
         commit_tile <= commit_tile + 32'd1;
       end
     end
   end
+
+  // STAGE WALK
+  cpn_seq_stage #(
+      .LOG_TILE(LOG_TILE)
+  ) u_stage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear | rewind),
+      .tile_begin(comp_begin & ~rewind),
+      .fill_chunked(job_stream),
+      .drain_chunked(job_stream & comp_last),
+      .tile_half(comp_half),
+      .tile_slot(comp_tile[1:0]),
+      .tile_count(comp_count),
+      .log_n(job_log_n),
+      .run(run),
+      .chunk_present(present[comp_half][7:0]),
+      .chunk_all(comp_all_present),
+      .table_active(table_active),
+      .table_prefix(table_prefix),
+      .fill_streaming(~comp_arrived),
+      .drain_streaming(drain_streaming),
+      .active(comp_active),
+      .consume(comp_consume),
+      .finish(comp_finish),
+      .final_done(final_done),
+      .final_half(final_half),
+      .drain_ready(drain_ready),
+      .hold(stream_hold),
+      .ag_cmd_valid(ag_cmd_valid),
+      .ag_cmd_ready(ag_cmd_ready),
+      .ag_cmd_half(ag_cmd_half),
+      .ag_cmd_stage(ag_cmd_stage),
+      .ag_cmd_count(ag_cmd_count),
+      .ag_cmd_slot(ag_cmd_slot),
+      .ag_cmd_fix_mask(ag_cmd_fix_mask),
+      .ag_cmd_fix_word(ag_cmd_fix_word),
+      .ag_done(ag_done),
+      .pe_out_valid(pe_out_valid),
+      .pe_out_tag(pe_out_tag)
+  );
 
   // OUTPUTS
   assign finished        = (tile_total != 32'd0) & (commit_tile == tile_total);
@@ -609,12 +630,6 @@ module cpn_seq_tile #(
   assign wr_cmd_chunk    = wr_chunk_q;
   assign wr_cmd_half     = wr_half_q;
   assign wr_cmd_slot     = wr_slot_q;
-
-  assign ag_cmd_valid    = ag_valid_q;
-  assign ag_cmd_half     = ag_half_q;
-  assign ag_cmd_stage    = ag_stage_q;
-  assign ag_cmd_count    = ag_count_q;
-  assign ag_cmd_slot     = ag_slot_q;
 
   assign chk_open_valid  = open_q;
   assign chk_open_slot   = open_slot_q;

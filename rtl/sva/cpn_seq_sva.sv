@@ -1,4 +1,4 @@
-// Sequencer checker: handshakes, fill-after-drain, table gating and lane issue.
+// Sequencer checker: handshakes, chunk order, fill-after-drain, table gating and lane issue.
 module cpn_seq_sva #(
     parameter int LOG_TILE = 14
 ) (
@@ -6,8 +6,10 @@ module cpn_seq_sva #(
     input logic rst_n,
     input logic eng_clear,
 
-    input logic [4:0] cfg_log_n,
-    input logic       rb_job_start,
+    input logic [ 4:0] cfg_log_n,
+    input logic [31:0] cfg_batch,
+    input logic        rb_job_start,
+    input logic        rewind,
 
     input logic        rd_cmd_valid,
     input logic        rd_cmd_ready,
@@ -18,7 +20,8 @@ module cpn_seq_sva #(
     input logic [ 1:0] rd_cmd_slot,
     input logic        rd_done_valid,
     input logic [ 1:0] rd_done_kind,
-    input logic [ 2:0] rd_done_table,  // table chunk number
+    input logic        rd_done_half,
+    input logic [ 3:0] rd_done_chunk,
 
     input logic        wr_cmd_valid,
     input logic        wr_cmd_ready,
@@ -32,13 +35,15 @@ module cpn_seq_sva #(
     input logic        rd_idle,
     input logic        wr_idle,
 
-    input logic              ag_cmd_valid,
-    input logic              ag_cmd_ready,
-    input logic              ag_cmd_half,
-    input logic [       3:0] ag_cmd_stage,
-    input logic [LOG_TILE:0] ag_cmd_count,
-    input logic              ag_flush,
-    input logic [       1:0] ag_wb_busy,
+    input logic                ag_cmd_valid,
+    input logic                ag_cmd_ready,
+    input logic                ag_cmd_half,
+    input logic [         3:0] ag_cmd_stage,
+    input logic [  LOG_TILE:0] ag_cmd_count,
+    input logic [         1:0] ag_cmd_slot,
+    input logic [LOG_TILE-2:0] ag_cmd_fix_mask,
+    input logic [LOG_TILE-2:0] ag_cmd_fix_word,
+    input logic                ag_flush,
 
     input logic ag_pe_valid,
     input logic fm_req,
@@ -46,11 +51,18 @@ module cpn_seq_sva #(
     input logic dm_req,
     input logic dm_grant,
     input logic pe_issue_valid,
+    input logic pe_out_valid,
+    input logic [47:0] pe_out_tag,
 
     input logic end_valid,
     input logic end_ready,
     input logic [7:0] end_status
 );
+
+  /* verilator lint_off UNUSEDPARAM */
+  // The shared include defines constants for every unit.
+  `include "cpn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   // HANDSHAKES
   rd_cmd_hold :
@@ -70,8 +82,18 @@ module cpn_seq_sva #(
   assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
       ag_cmd_valid && !ag_cmd_ready && !ag_flush |=> (ag_cmd_valid &&
       $stable(
-      {ag_cmd_half, ag_cmd_stage, ag_cmd_count}
+      {ag_cmd_half, ag_cmd_stage, ag_cmd_count, ag_cmd_slot, ag_cmd_fix_mask, ag_cmd_fix_word}
   )) || ag_flush);
+  // A command pending at a stop must not start when a rewound job resumes.
+  logic flush_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) flush_q <= 1'b0;
+    else flush_q <= ag_flush;
+  end
+
+  no_command_across_flush :
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
+      flush_q && !ag_flush |-> !ag_cmd_valid);
   end_hold :
   assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
       end_valid && !end_ready |=> end_valid && $stable(
@@ -91,9 +113,185 @@ module cpn_seq_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       pe_issue_valid == (ag_pe_valid || fm_grant || dm_grant));
 
-  // DRAIN AFTER COMPUTE
-  drain_after_writeback :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_cmd_valid |-> !ag_wb_busy[wr_cmd_half]);
+  // CHUNK GEOMETRY
+  localparam int CW = LOG_TILE - 1;
+
+  // Chunk bits of a cbuf word (word w holds positions 2w and 2w + 1).
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Each row length reads only its own chunk bits of the word.
+  function automatic logic [3:0] fill_chunk_of(logic [CW-1:0] w, logic [4:0] log_n);
+    case (log_n)
+      5'd14:   return {1'b0, w[6:4]};
+      5'd13:   return {1'b0, w[12], w[6:5]};
+      5'd12:   return {1'b0, w[12:11], w[6]};
+      5'd11:   return {1'b0, w[12:10]};
+      default: return w[12:9];
+    endcase
+  endfunction
+
+  function automatic logic [3:0] drain_chunk_of(logic [CW-1:0] w, logic [4:0] log_n);
+    case (log_n)
+      5'd14:   return {1'b0, w[7:5]};
+      5'd13:   return {1'b0, w[12], w[6:5]};
+      5'd12:   return {1'b0, w[12:11], w[5]};
+      5'd11:   return {1'b0, w[12:10]};
+      default: return w[12:9];
+    endcase
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic int live_chunks(int count, logic [4:0] log_n);
+    return (log_n >= 5'd11) ? count / 2048 : (count + 1023) / 1024;
+  endfunction
+
+  // Live positions of tile t of the job.
+  function automatic int tile_count(logic [15:0] tile);
+    longint rows;
+    rows = longint'(cfg_batch) - (longint'(tile) << (LOG_TILE - int'(cfg_log_n)));
+    if (rows >= (longint'(1) << (LOG_TILE - int'(cfg_log_n)))) return 1 << LOG_TILE;
+    return int'(rows) << cfg_log_n;
+  endfunction
+
+  // Stage-13 double-cycles of a drain chunk, 64 positions each.
+  function automatic int final_cycles(logic [15:0] tile, logic [3:0] chunk);
+    int count;
+    int live;
+    count = tile_count(tile);
+    if (cfg_log_n >= 5'd11) return 32;
+    live = count - 1024 * int'(chunk);
+    if (live > 1024) live = 1024;
+    return (live + 63) / 64;
+  endfunction
+
+  logic [31:0] now;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) now <= '0;
+    else now <= now + 32'd1;
+  end
+
+  // NO STAGE ON AN UNFILLED CHUNK
+  // A first stage may only read fill chunks of its own tile that arrived and
+  // then settled for the lane latency.
+  logic        filled     [2][16];
+  logic [ 1:0] filled_slot[2][16];
+  logic [31:0] filled_at  [2][16];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int h = 0; h < 2; h++)
+      for (int c = 0; c < 16; c++) begin
+        filled[h][c]      <= 1'b0;
+        filled_slot[h][c] <= '0;
+        filled_at[h][c]   <= '0;
+      end
+    end else if (eng_clear || rb_job_start) begin
+      for (int h = 0; h < 2; h++) for (int c = 0; c < 16; c++) filled[h][c] <= 1'b0;
+    end else begin
+      if (rd_cmd_valid && rd_cmd_ready && rd_cmd_kind == 2'd0) begin
+        filled[rd_cmd_half][rd_cmd_chunk]      <= 1'b0;
+        filled_slot[rd_cmd_half][rd_cmd_chunk] <= rd_cmd_slot;
+      end
+      if (rd_done_valid && rd_done_kind == 2'd0) begin
+        filled[rd_done_half][rd_done_chunk]    <= 1'b1;
+        filled_at[rd_done_half][rd_done_chunk] <= now;
+      end
+    end
+  end
+
+  function automatic logic stage_on_filled(logic half, logic [1:0] slot, logic [LOG_TILE:0] count,
+                                           logic [CW-1:0] mask, logic [CW-1:0] word);
+    logic [3:0] chunk_mask;
+    logic [3:0] chunk_word;
+    chunk_mask = fill_chunk_of(mask, cfg_log_n);
+    chunk_word = fill_chunk_of(word, cfg_log_n);
+    for (int c = 0; c < live_chunks(int'(count), cfg_log_n); c++) begin
+      if ((4'(c) & chunk_mask) == (chunk_word & chunk_mask)) begin
+        if (!filled[half][c] || filled_slot[half][c] != slot) return 1'b0;
+        if (now - filled_at[half][c] < CPN_PE_LAT + 8) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  stage_after_fill :
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
+      ag_cmd_valid && ag_cmd_ready && 5'(ag_cmd_stage) == 5'(LOG_TILE) - cfg_log_n |->
+      stage_on_filled(
+      ag_cmd_half, ag_cmd_slot, ag_cmd_count, ag_cmd_fix_mask, ag_cmd_fix_word
+  ));
+
+  // NO DRAIN CHUNK BEFORE ITS STAGE 13
+  // Every stage-13 double-cycle of a drain chunk must have left the lanes
+  // before the chunk is handed to the write engine, and none may follow.
+  logic [ 5:0] final_seen  [2][16];
+  logic [31:0] final_at    [2][16];
+  logic [ 3:0] final_chunk;
+  logic        final_wb;
+  assign final_wb = pe_out_valid && pe_out_tag[CPN_PT_DEST_LSB+:2] == CPN_DEST_CBUF &&
+      pe_out_tag[CPN_PT_SECOND] && pe_out_tag[CPN_PT_STEP_LSB+:CPN_STEP_W] == 5'(LOG_TILE - 1);
+  assign final_chunk = drain_chunk_of(pe_out_tag[CPN_PT_WORD_LSB+:CW], cfg_log_n);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int h = 0; h < 2; h++)
+      for (int d = 0; d < 16; d++) begin
+        final_seen[h][d] <= '0;
+        final_at[h][d]   <= '0;
+      end
+    end else if (eng_clear || rb_job_start || rewind) begin
+      for (int h = 0; h < 2; h++) for (int d = 0; d < 16; d++) final_seen[h][d] <= '0;
+    end else begin
+      if (final_wb) begin
+        final_seen[pe_out_tag[CPN_PT_HALF]][final_chunk] <=
+            final_seen[pe_out_tag[CPN_PT_HALF]][final_chunk] + 6'd1;
+        final_at[pe_out_tag[CPN_PT_HALF]][final_chunk] <= now;
+      end
+      if (wr_cmd_valid && wr_cmd_ready) final_seen[wr_cmd_half][wr_cmd_chunk] <= '0;
+    end
+  end
+
+  drain_after_final :
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
+      wr_cmd_valid && wr_cmd_ready |->
+      int'(final_seen[wr_cmd_half][wr_cmd_chunk]) == final_cycles(
+      wr_cmd_tile, wr_cmd_chunk
+  ));
+  // The bank write trails the lane output by up to CPN_CB_WB_LAT cycles.
+  drain_after_landing :
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
+      wr_cmd_valid && wr_cmd_ready |->
+      now - final_at[wr_cmd_half][wr_cmd_chunk] >= CPN_CB_WB_LAT);
+  final_not_after_drain :
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
+      wr_cmd_valid && wr_cmd_ready |-> !(final_wb && pe_out_tag[CPN_PT_HALF] == wr_cmd_half &&
+      final_chunk == wr_cmd_chunk));
+
+  // DRAIN ORDER
+  // Whole 2^14 rows drain bits 8 to 6 as 0, 4, 1, 5, 2, 6, 3, 7.
+  logic [3:0] drain_prev;
+  logic       drain_any;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_prev <= '0;
+      drain_any  <= 1'b0;
+    end else if (eng_clear || rb_job_start || rewind) begin
+      drain_any <= 1'b0;
+    end else if (wr_cmd_valid && wr_cmd_ready) begin
+      drain_prev <= wr_cmd_chunk;
+      drain_any  <= 1'b1;
+    end
+  end
+
+  function automatic logic [3:0] drain_next(logic [3:0] chunk);
+    return (chunk == 4'd7) ? 4'd0 : ((chunk < 4'd4) ? chunk + 4'd4 : chunk - 4'd3);
+  endfunction
+
+  drain_order :
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
+      wr_cmd_valid && wr_cmd_ready && cfg_log_n == 5'(LOG_TILE) |->
+      wr_cmd_chunk == (drain_any ? drain_next(
+      drain_prev
+  ) : 4'd0));
 
   // FILL AFTER DRAIN
   // Last tile whose drain chunk d of half h was answered.
@@ -128,8 +326,9 @@ module cpn_seq_sva #(
     logic [15:0] mask;
     mask = overlap(chunk, log_n);
     if (tile < 16'd2) return 1'b1;
+    // After a replay the previous occupant of the half may be the tile itself.
     for (int d = 0; d < 16; d++) begin
-      if (mask[d] && !(answered_any[half][d] && answered[half][d] == tile - 16'd2)) return 1'b0;
+      if (mask[d] && !(answered_any[half][d] && answered[half][d] >= tile - 16'd2)) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -157,7 +356,7 @@ module cpn_seq_sva #(
         table_requested <= 1'b1;
         table_done      <= '0;
       end
-      if (rd_done_valid && rd_done_kind == 2'd1) table_done[rd_done_table] <= 1'b1;
+      if (rd_done_valid && rd_done_kind == 2'd1) table_done[rd_done_chunk[2:0]] <= 1'b1;
     end
   end
 
@@ -185,7 +384,9 @@ bind cpn_seq cpn_seq_sva #(
     .rst_n(rst_n),
     .eng_clear(eng_clear),
     .cfg_log_n(cfg_log_n),
+    .cfg_batch(cfg_batch),
     .rb_job_start(rb_job_start),
+    .rewind(tile_rewind),
     .rd_cmd_valid(rd_cmd_valid),
     .rd_cmd_ready(rd_cmd_ready),
     .rd_cmd_kind(rd_cmd_kind),
@@ -195,7 +396,8 @@ bind cpn_seq cpn_seq_sva #(
     .rd_cmd_slot(rd_cmd_slot),
     .rd_done_valid(rd_done_valid),
     .rd_done_kind(rd_done_kind),
-    .rd_done_table(rd_done_chunk[2:0]),
+    .rd_done_half(rd_done_tile[0]),
+    .rd_done_chunk(rd_done_chunk),
     .wr_cmd_valid(wr_cmd_valid),
     .wr_cmd_ready(wr_cmd_ready),
     .wr_cmd_tile(wr_cmd_tile),
@@ -212,14 +414,18 @@ bind cpn_seq cpn_seq_sva #(
     .ag_cmd_half(ag_cmd_half),
     .ag_cmd_stage(ag_cmd_stage),
     .ag_cmd_count(ag_cmd_count),
+    .ag_cmd_slot(ag_cmd_slot),
+    .ag_cmd_fix_mask(ag_cmd_fix_mask),
+    .ag_cmd_fix_word(ag_cmd_fix_word),
     .ag_flush(ag_flush),
-    .ag_wb_busy(ag_wb_busy),
     .ag_pe_valid(ag_pe_valid),
     .fm_req(fm_req),
     .fm_grant(fm_grant),
     .dm_req(dm_req),
     .dm_grant(dm_grant),
     .pe_issue_valid(pe_issue_valid),
+    .pe_out_valid(pe_out_valid),
+    .pe_out_tag(pe_out_tag),
     .end_valid(end_valid),
     .end_ready(end_ready),
     .end_status(end_status)
