@@ -41,4 +41,80 @@ module cpn_pe #(
     output wire [       LANES-1:0] out_err_range
 );
 
+  /* verilator lint_off UNUSEDPARAM */
+  // The shared include defines constants for every unit.
+  `include "cpn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // OPERAND SELECT
+  // An idle or disabled lane gets zero operands, so it computes a clean zero and never flags.
+  // A multiply clears the addend, which leaves (-a b) mod p on out_y. Source code 3 reads as compute.
+  wire                    pe_sel_fill = issue_src == CPN_SRC_FILL;
+  wire                    pe_sel_drain = issue_src == CPN_SRC_DRAIN;
+  wire                    pe_sel_compute = ~pe_sel_fill & ~pe_sel_drain;
+  wire                    pe_add_u = issue_op == CPN_OP_BFLY;
+
+  wire [LANES*WORD_W-1:0] pe_lane_x;
+  wire [LANES*WORD_W-1:0] pe_lane_y;
+  wire [       LANES-1:0] pe_lane_err_residue;
+  wire [       LANES-1:0] pe_lane_err_range;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      wire live = issue_valid & issue_lane_en[lane];
+      wire [WORD_W-1:0] op_u = {WORD_W{live & pe_add_u}} & cmp_u[lane*WORD_W+:WORD_W];
+      wire [WORD_W-1:0] op_v = ({WORD_W{live & pe_sel_compute}} & cmp_v[lane*WORD_W+:WORD_W]) |
+                               ({WORD_W{live & pe_sel_fill}} & fill_a[lane*WORD_W+:WORD_W]) |
+                               ({WORD_W{live & pe_sel_drain}} & drain_a[lane*WORD_W+:WORD_W]);
+      wire [WORD_W-1:0] op_w = ({WORD_W{live & pe_sel_compute}} & cmp_w[lane*WORD_W+:WORD_W]) |
+                               ({WORD_W{live & pe_sel_fill}} & fill_b[lane*WORD_W+:WORD_W]) |
+                               ({WORD_W{live & pe_sel_drain}} & drain_b[lane*WORD_W+:WORD_W]);
+
+      cpn_pe_lane #(
+          .WORD_W(WORD_W)
+      ) u_lane (
+          .clk             (clk),
+          .ctx_p           (ctx_p),
+          .ctx_mu          (ctx_mu),
+          .ctx_k           (ctx_k),
+          .lane_u          (op_u),
+          .lane_v          (op_v),
+          .lane_w          (op_w),
+          .lane_x          (pe_lane_x[lane*WORD_W+:WORD_W]),
+          .lane_y          (pe_lane_y[lane*WORD_W+:WORD_W]),
+          .lane_err_residue(pe_lane_err_residue[lane]),
+          .lane_err_range  (pe_lane_err_range[lane])
+      );
+    end
+  endgenerate
+
+  // ISSUE CONTROL, DELAYED WITH THE LANES
+  reg [CPN_PE_LAT-1:0] pe_valid_pipe;
+  reg [CPN_PE_LAT*LANES-1:0] pe_lane_en_pipe;
+  reg [CPN_PE_LAT*48-1:0] pe_tag_pipe;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pe_valid_pipe   <= {CPN_PE_LAT{1'b0}};
+      pe_lane_en_pipe <= {(CPN_PE_LAT * LANES) {1'b0}};
+    end else begin
+      pe_valid_pipe   <= {pe_valid_pipe[CPN_PE_LAT-2:0], issue_valid};
+      pe_lane_en_pipe <= {pe_lane_en_pipe[CPN_PE_LAT*LANES-LANES-1:0], issue_lane_en};
+    end
+  end
+
+  always @(posedge clk) pe_tag_pipe <= {pe_tag_pipe[CPN_PE_LAT*48-49:0], issue_tag};
+
+  // RESULTS
+  wire [LANES-1:0] pe_live_out = {LANES{out_valid}} & out_lane_en;
+
+  assign out_valid       = pe_valid_pipe[CPN_PE_LAT-1];
+  assign out_lane_en     = pe_lane_en_pipe[CPN_PE_LAT*LANES-1-:LANES];
+  assign out_tag         = pe_tag_pipe[CPN_PE_LAT*48-1-:48];
+  assign out_x           = pe_lane_x;
+  assign out_y           = pe_lane_y;
+  assign out_err_residue = pe_lane_err_residue & pe_live_out;
+  assign out_err_range   = pe_lane_err_range & pe_live_out;
+
 endmodule

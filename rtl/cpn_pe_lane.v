@@ -1,0 +1,523 @@
+// One butterfly lane with Karatsuba multiply, Barrett reduction and residue checks.
+module cpn_pe_lane #(
+    parameter integer WORD_W = 256,
+    parameter integer CSA_AB = 2,  // tree stages of v * w
+    parameter integer CSA_TM = 2,  // tree stages of t * mu
+    parameter integer CSA_QP = 2  // tree stages of q * p
+) (
+    input wire clk,
+
+    // field constants, static while results are pending
+    input wire [WORD_W-1:0] ctx_p,
+    input wire [  WORD_W:0] ctx_mu,
+    input wire [       8:0] ctx_k,
+
+    // operands, zero for an idle lane
+    input wire [WORD_W-1:0] lane_u,
+    input wire [WORD_W-1:0] lane_v,
+    input wire [WORD_W-1:0] lane_w,
+
+    // results, CPN_PE_LAT cycles later
+    output wire [WORD_W-1:0] lane_x,
+    output wire [WORD_W-1:0] lane_y,
+    output wire              lane_err_residue,
+    output wire              lane_err_range
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  // The shared include defines constants for every unit.
+  `include "cpn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer W = WORD_W;
+
+  // PIPELINE SCHEDULE, IN CYCLES FROM THE PORTS
+  localparam integer NATURAL_LAT = 24 + CSA_AB + CSA_TM + CSA_QP;
+  localparam integer PAD = CPN_PE_LAT - NATURAL_LAT;  // spare stages before the multiplier
+  localparam integer MUL_IN = 1 + PAD;
+  localparam integer X_AT = MUL_IN + 4 + CSA_AB;  // tiles, tree, adder
+  localparam integer Q_AT = X_AT + 8 + CSA_TM;  // follows cpn_barrett
+  localparam integer R_AT = X_AT + 14 + CSA_TM + CSA_QP;
+  localparam integer OUT_AT = R_AT + 5;  // add and subtract, range compare
+
+  // The missing module stops elaboration when the stages do not fit the shared latency.
+  generate
+    if (PAD < 0 || OUT_AT != CPN_PE_LAT || W % 32 != 0) begin : g_bad_schedule
+      cpn_pe_lane_schedule_error u_error ();
+    end
+  endgenerate
+
+  // FIELD CONSTANTS
+  reg  [W-1:0] lane_p;
+  reg  [  W:0] lane_mu;
+  reg  [  8:0] lane_k;
+  reg  [ 31:0] lane_rp_sum;
+  reg  [ 31:0] lane_rp_carry;
+  reg  [ 31:0] lane_rp;  // residue of p, taken from the port
+  wire [ 31:0] lane_rp_sum_c;
+  wire [ 31:0] lane_rp_carry_c;
+  wire [ 31:0] lane_rp_c;
+
+  cpn_residue #(
+      .WIDTH(W)
+  ) u_res_p (
+      .res_value(ctx_p),
+      .res_sum  (lane_rp_sum_c),
+      .res_carry(lane_rp_carry_c)
+  );
+
+  cpn_residue_add u_res_p_add (
+      .res_sum  (lane_rp_sum),
+      .res_carry(lane_rp_carry),
+      .res_value(lane_rp_c)
+  );
+
+  always @(posedge clk) begin
+    lane_p        <= ctx_p;
+    lane_mu       <= ctx_mu;
+    lane_k        <= ctx_k;
+    lane_rp_sum   <= lane_rp_sum_c;
+    lane_rp_carry <= lane_rp_carry_c;
+    lane_rp       <= lane_rp_c;
+  end
+
+  // INPUT REGISTERS AND OPERAND RESIDUES
+  // Residues are taken before the first register so that a fault in any lane register shows.
+  reg  [W-1:0] lane_u_s1;
+  reg  [W-1:0] lane_v_s1;
+  reg  [W-1:0] lane_w_s1;
+  reg  [ 63:0] lane_ru_pair_s1;
+  reg  [ 63:0] lane_rv_pair_s1;
+  reg  [ 63:0] lane_rw_pair_s1;
+  wire [ 63:0] lane_ru_pair_c;
+  wire [ 63:0] lane_rv_pair_c;
+  wire [ 63:0] lane_rw_pair_c;
+
+  cpn_residue #(
+      .WIDTH(W)
+  ) u_res_u (
+      .res_value(lane_u),
+      .res_sum  (lane_ru_pair_c[31:0]),
+      .res_carry(lane_ru_pair_c[63:32])
+  );
+
+  cpn_residue #(
+      .WIDTH(W)
+  ) u_res_v (
+      .res_value(lane_v),
+      .res_sum  (lane_rv_pair_c[31:0]),
+      .res_carry(lane_rv_pair_c[63:32])
+  );
+
+  cpn_residue #(
+      .WIDTH(W)
+  ) u_res_w (
+      .res_value(lane_w),
+      .res_sum  (lane_rw_pair_c[31:0]),
+      .res_carry(lane_rw_pair_c[63:32])
+  );
+
+  always @(posedge clk) begin
+    lane_u_s1       <= lane_u;
+    lane_v_s1       <= lane_v;
+    lane_w_s1       <= lane_w;
+    lane_ru_pair_s1 <= lane_ru_pair_c;
+    lane_rv_pair_s1 <= lane_rv_pair_c;
+    lane_rw_pair_s1 <= lane_rw_pair_c;
+  end
+
+  reg  [31:0] lane_ru_s2;
+  reg  [31:0] lane_rv_s2;
+  reg  [31:0] lane_rw_s2;
+  wire [31:0] lane_ru_c;
+  wire [31:0] lane_rv_c;
+  wire [31:0] lane_rw_c;
+
+  cpn_residue_add u_res_u_add (
+      .res_sum  (lane_ru_pair_s1[31:0]),
+      .res_carry(lane_ru_pair_s1[63:32]),
+      .res_value(lane_ru_c)
+  );
+
+  cpn_residue_add u_res_v_add (
+      .res_sum  (lane_rv_pair_s1[31:0]),
+      .res_carry(lane_rv_pair_s1[63:32]),
+      .res_value(lane_rv_c)
+  );
+
+  cpn_residue_add u_res_w_add (
+      .res_sum  (lane_rw_pair_s1[31:0]),
+      .res_carry(lane_rw_pair_s1[63:32]),
+      .res_value(lane_rw_c)
+  );
+
+  always @(posedge clk) begin
+    lane_ru_s2 <= lane_ru_c;
+    lane_rv_s2 <= lane_rv_c;
+    lane_rw_s2 <= lane_rw_c;
+  end
+
+  // RESIDUE OF V * W
+  wire [31:0] lane_rvw_sum_s4;
+  wire [31:0] lane_rvw_carry_s4;
+
+  cpn_residue_mul u_res_vw (
+      .clk         (clk),
+      .res_a       (lane_rv_s2),
+      .res_b       (lane_rw_s2),
+      .res_sum_s2  (lane_rvw_sum_s4),
+      .res_carry_s2(lane_rvw_carry_s4)
+  );
+
+  // MULTIPLY
+  wire [2*W-1:0] lane_vw_mul;
+
+  cpn_pe_delay #(
+      .WIDTH(2 * W),
+      .DEPTH(PAD)
+  ) u_pad (
+      .clk    (clk),
+      .dly_in ({lane_w_s1, lane_v_s1}),
+      .dly_out(lane_vw_mul)
+  );
+
+  wire [2*W-1:0] lane_prod_sum;
+  wire [2*W-1:0] lane_prod_carry;
+  wire [2*W-1:0] lane_prod;
+
+  cpn_mul_kara #(
+      .W         (W),
+      .OUT_W     (2 * W),
+      .ADDENDS   (1),
+      .CSA_STAGES(CSA_AB)
+  ) u_mul (
+      .clk       (clk),
+      .mul_a     (lane_vw_mul[W-1:0]),
+      .mul_b     (lane_vw_mul[2*W-1:W]),
+      .mul_addend({(2 * W) {1'b0}}),
+      .mul_sum   (lane_prod_sum),
+      .mul_carry (lane_prod_carry)
+  );
+
+  cpn_pe_cpa #(
+      .WIDTH(2 * W)
+  ) u_mul_add (
+      .clk       (clk),
+      .cpa_x     (lane_prod_sum),
+      .cpa_y     (lane_prod_carry),
+      .cpa_cin   (1'b0),
+      .cpa_sum_s2(lane_prod)
+  );
+
+  // REDUCTION
+  wire [W-1:0] lane_q;
+  wire [W-1:0] lane_m;
+  wire [  1:0] lane_corr;
+
+  cpn_barrett #(
+      .W     (W),
+      .K_W   (CPN_K_W),
+      .CSA_TM(CSA_TM),
+      .CSA_QP(CSA_QP)
+  ) u_barrett (
+      .clk     (clk),
+      .brt_mu  (lane_mu),
+      .brt_p   (lane_p),
+      .brt_k   (lane_k),
+      .brt_x   (lane_prod),
+      .brt_q   (lane_q),
+      .brt_r   (lane_m),
+      .brt_corr(lane_corr)
+  );
+
+  // RESIDUE OF Q * P
+  wire [31:0] lane_rq_sum_c;
+  wire [31:0] lane_rq_carry_c;
+  reg  [31:0] lane_rq_sum;
+  reg  [31:0] lane_rq_carry;
+  reg  [31:0] lane_rq;
+  wire [31:0] lane_rq_c;
+  wire [31:0] lane_rqp_sum;
+  wire [31:0] lane_rqp_carry;
+
+  cpn_residue #(
+      .WIDTH(W)
+  ) u_res_q (
+      .res_value(lane_q),
+      .res_sum  (lane_rq_sum_c),
+      .res_carry(lane_rq_carry_c)
+  );
+
+  cpn_residue_add u_res_q_add (
+      .res_sum  (lane_rq_sum),
+      .res_carry(lane_rq_carry),
+      .res_value(lane_rq_c)
+  );
+
+  always @(posedge clk) begin
+    lane_rq_sum   <= lane_rq_sum_c;
+    lane_rq_carry <= lane_rq_carry_c;
+    lane_rq       <= lane_rq_c;
+  end
+
+  cpn_residue_mul u_res_qp (
+      .clk         (clk),
+      .res_a       (lane_rq),
+      .res_b       (lane_rp),
+      .res_sum_s2  (lane_rqp_sum),
+      .res_carry_s2(lane_rqp_carry)
+  );
+
+  // MULTIPLY CHECK, V W = (Q + CORR) P + M
+  wire [31:0] lane_rm_sum_c;
+  wire [31:0] lane_rm_carry_c;
+  reg  [63:0] lane_rm_pair;  // one cycle after the remainder
+  reg  [ 1:0] lane_corr_d1;
+  wire [63:0] lane_rvw_check;
+  wire [63:0] lane_rqp_check;
+
+  cpn_residue #(
+      .WIDTH(W)
+  ) u_res_m (
+      .res_value(lane_m),
+      .res_sum  (lane_rm_sum_c),
+      .res_carry(lane_rm_carry_c)
+  );
+
+  always @(posedge clk) begin
+    lane_rm_pair <= {lane_rm_carry_c, lane_rm_sum_c};
+    lane_corr_d1 <= lane_corr;
+  end
+
+  cpn_pe_delay #(
+      .WIDTH(64),
+      .DEPTH(R_AT + 1 - 4)
+  ) u_delay_rvw (
+      .clk    (clk),
+      .dly_in ({lane_rvw_carry_s4, lane_rvw_sum_s4}),
+      .dly_out(lane_rvw_check)
+  );
+
+  cpn_pe_delay #(
+      .WIDTH(64),
+      .DEPTH(R_AT + 1 - (Q_AT + 4))
+  ) u_delay_rqp (
+      .clk    (clk),
+      .dly_in ({lane_rqp_carry, lane_rqp_sum}),
+      .dly_out(lane_rqp_check)
+  );
+
+  // negated corrections times p
+  // Doubling modulo 2^32 - 1 is a rotation by one bit.
+  wire [31:0] lane_rcp_neg = (lane_corr_d1 == 2'd1) ? ~lane_rp :
+                             (lane_corr_d1 == 2'd2) ? ~{lane_rp[30:0], lane_rp[31]} : 32'd0;
+  wire [31:0] lane_mul_chk_sum;
+  wire [31:0] lane_mul_chk_carry;
+  wire lane_mul_ok;
+  reg lane_mul_bad;
+
+  cpn_residue_csa #(
+      .WORDS(7)
+  ) u_mul_chk (
+      .res_words({lane_rvw_check, ~lane_rqp_check, lane_rcp_neg, ~lane_rm_pair}),
+      .res_sum  (lane_mul_chk_sum),
+      .res_carry(lane_mul_chk_carry)
+  );
+
+  cpn_residue_zero u_mul_zero (
+      .res_sum  (lane_mul_chk_sum),
+      .res_carry(lane_mul_chk_carry),
+      .res_zero (lane_mul_ok)
+  );
+
+  always @(posedge clk) lane_mul_bad <= ~lane_mul_ok;
+
+  wire lane_mul_bad_out;
+
+  cpn_pe_delay #(
+      .WIDTH(1),
+      .DEPTH(OUT_AT - (R_AT + 2))
+  ) u_delay_mul_bad (
+      .clk    (clk),
+      .dly_in (lane_mul_bad),
+      .dly_out(lane_mul_bad_out)
+  );
+
+  // ADD AND SUBTRACT
+  wire [W-1:0] lane_u_add;
+  wire [W-1:0] lane_x_s3;
+  wire [W-1:0] lane_y_s3;
+  wire         lane_cx_s3;
+  wire         lane_cy_s3;
+
+  cpn_pe_delay #(
+      .WIDTH(W),
+      .DEPTH(R_AT - 1)
+  ) u_delay_u (
+      .clk    (clk),
+      .dly_in (lane_u_s1),
+      .dly_out(lane_u_add)
+  );
+
+  cpn_pe_addsub #(
+      .W(W)
+  ) u_addsub (
+      .clk      (clk),
+      .add_p    (lane_p),
+      .add_u    (lane_u_add),
+      .add_m    (lane_m),
+      .add_x_s3 (lane_x_s3),
+      .add_y_s3 (lane_y_s3),
+      .add_cx_s3(lane_cx_s3),
+      .add_cy_s3(lane_cy_s3)
+  );
+
+  // EXPECTED RESIDUES OF X AND Y
+  wire [31:0] lane_ru_chk;
+  wire [63:0] lane_rm_chk;
+
+  cpn_pe_delay #(
+      .WIDTH(32),
+      .DEPTH(R_AT + 1)
+  ) u_delay_ru (
+      .clk    (clk),
+      .dly_in (lane_ru_s2),
+      .dly_out(lane_ru_chk)
+  );
+
+  cpn_pe_delay #(
+      .WIDTH(64),
+      .DEPTH(2)
+  ) u_delay_rm (
+      .clk    (clk),
+      .dly_in (lane_rm_pair),
+      .dly_out(lane_rm_chk)
+  );
+
+  wire [31:0] lane_ex_sum_c;
+  wire [31:0] lane_ex_carry_c;
+  wire [31:0] lane_ey_sum_c;
+  wire [31:0] lane_ey_carry_c;
+
+  // x = u + m - cx p
+  cpn_residue_csa #(
+      .WORDS(4)
+  ) u_ex (
+      .res_words({lane_ru_chk, lane_rm_chk, {32{lane_cx_s3}} & ~lane_rp}),
+      .res_sum  (lane_ex_sum_c),
+      .res_carry(lane_ex_carry_c)
+  );
+
+  // y = u - m + cy p
+  cpn_residue_csa #(
+      .WORDS(4)
+  ) u_ey (
+      .res_words({lane_ru_chk, ~lane_rm_chk, {32{lane_cy_s3}} & lane_rp}),
+      .res_sum  (lane_ey_sum_c),
+      .res_carry(lane_ey_carry_c)
+  );
+
+  reg  [127:0] lane_exy_pair;
+  reg  [ 31:0] lane_ex;
+  reg  [ 31:0] lane_ey;
+  wire [ 31:0] lane_ex_c;
+  wire [ 31:0] lane_ey_c;
+
+  always @(posedge clk)
+    lane_exy_pair <= {
+      lane_ey_carry_c, lane_ey_sum_c, lane_ex_carry_c, lane_ex_sum_c
+    };
+
+  // Resolved to one word each, to shorten the combinational check after the output registers.
+  cpn_residue_add u_ex_add (
+      .res_sum  (lane_exy_pair[31:0]),
+      .res_carry(lane_exy_pair[63:32]),
+      .res_value(lane_ex_c)
+  );
+
+  cpn_residue_add u_ey_add (
+      .res_sum  (lane_exy_pair[95:64]),
+      .res_carry(lane_exy_pair[127:96]),
+      .res_value(lane_ey_c)
+  );
+
+  always @(posedge clk) begin
+    lane_ex <= lane_ex_c;
+    lane_ey <= lane_ey_c;
+  end
+
+  // RANGE CHECK
+  wire lane_x_less;
+  wire lane_y_less;
+
+  cpn_pe_less #(
+      .W(W)
+  ) u_less_x (
+      .clk        (clk),
+      .cmp_a      (lane_x_s3),
+      .cmp_b      (lane_p),
+      .cmp_less_s2(lane_x_less)
+  );
+
+  cpn_pe_less #(
+      .W(W)
+  ) u_less_y (
+      .clk        (clk),
+      .cmp_a      (lane_y_s3),
+      .cmp_b      (lane_p),
+      .cmp_less_s2(lane_y_less)
+  );
+
+  assign lane_err_range = ~(lane_x_less & lane_y_less);
+
+  // RESULTS
+  cpn_pe_delay #(
+      .WIDTH(2 * W),
+      .DEPTH(2)
+  ) u_delay_xy (
+      .clk    (clk),
+      .dly_in ({lane_y_s3, lane_x_s3}),
+      .dly_out({lane_y, lane_x})
+  );
+
+  // ADD AND SUBTRACT CHECK ON THE OUTPUT REGISTERS
+  // The residues of x and y are taken after the last register, so this check is combinational.
+  // One tree takes the words of the result and the expected residue together.
+  wire [31:0] lane_x_chk_sum;
+  wire [31:0] lane_x_chk_carry;
+  wire [31:0] lane_y_chk_sum;
+  wire [31:0] lane_y_chk_carry;
+  wire        lane_x_ok;
+  wire        lane_y_ok;
+
+  cpn_residue_csa #(
+      .WORDS(W / 32 + 1)
+  ) u_x_chk (
+      .res_words({~lane_ex, lane_x}),
+      .res_sum  (lane_x_chk_sum),
+      .res_carry(lane_x_chk_carry)
+  );
+
+  cpn_residue_csa #(
+      .WORDS(W / 32 + 1)
+  ) u_y_chk (
+      .res_words({~lane_ey, lane_y}),
+      .res_sum  (lane_y_chk_sum),
+      .res_carry(lane_y_chk_carry)
+  );
+
+  cpn_residue_zero u_x_zero (
+      .res_sum  (lane_x_chk_sum),
+      .res_carry(lane_x_chk_carry),
+      .res_zero (lane_x_ok)
+  );
+
+  cpn_residue_zero u_y_zero (
+      .res_sum  (lane_y_chk_sum),
+      .res_carry(lane_y_chk_carry),
+      .res_zero (lane_y_ok)
+  );
+
+  assign lane_err_residue = lane_mul_bad_out | ~lane_x_ok | ~lane_y_ok;
+
+endmodule
