@@ -2,7 +2,7 @@
 set -euo pipefail
 
 if [ $# -lt 4 ]; then
-    echo "usage: $0 TOP FILELIST SDC OUTDIR [-G NAME=VALUE]... [--lib MACRO.lib]..." >&2
+    echo "usage: $0 TOP FILELIST SDC OUTDIR [-G NAME=VALUE]... [--effort LEVEL] [--lib MACRO.lib]..." >&2
     exit 2
 fi
 top=$1
@@ -44,6 +44,7 @@ macro_libs=()
 while [ $# -gt 0 ]; do
     case $1 in
         -G) args+=(-G "$2"); shift 2 ;;
+        --effort) args+=(--effort "$2"); shift 2 ;;
         --lib) macro_libs+=(--lib "$2"); shift 2 ;;
         *) echo "synthesis: unknown option $1" >&2; exit 2 ;;
     esac
