@@ -149,7 +149,7 @@ model:
 # SYNTHESIS
 synth-lane:
 	@$(SYN_SCRIPT) cpn_pe_lane $(RTL_LIST) syn/cpn_pe_lane.sdc $(BUILD)/synth/cpn_pe_lane \
-	    -G WORD_W=256 $(foreach lib,$(MACRO_LIBS),--lib $(lib))
+	    -G WORD_W=256 --effort high $(foreach lib,$(MACRO_LIBS),--lib $(lib))
 
 synth:
 	@$(SYN_SCRIPT) $(TOP) $(RTL_LIST) syn/$(TOP).sdc $(BUILD)/synth/$(TOP) \
