@@ -14,7 +14,7 @@ module cpn_cbuf #(
     input wire [         3:0] cr_shift,  // lowest of the five varying word bits
     input wire [         2:0] cr_span,   // span bit in the 6-bit local index
     input wire [         4:0] cr_step,   // expected writer step
-    input wire [        31:0] cr_mask,   // words that hold live positions
+    input wire [ 2*LANES-1:0] cr_mask,   // words that hold live positions
 
     // compute operands to cpn_pe, two cycles per double-cycle
     output wire                    cr_rvalid,
@@ -30,32 +30,32 @@ module cpn_cbuf #(
     input wire [LANES*WORD_W-1:0] pe_y,
 
     // stream write of one 1 KB burst, from cpn_rd
-    input  wire                     sw_valid,
-    output wire                     sw_ready,
-    input  wire                     sw_half,
-    input  wire [   LOG_TILE-2:0]   sw_word,   // aligned to 16 words
-    input  wire [            4:0]   sw_step,
-    input  wire [           15:0]   sw_wmask,
-    input  wire [32*WORD_W-1:0]     sw_data,
+    input  wire                      sw_valid,
+    output wire                      sw_ready,
+    input  wire                      sw_half,
+    input  wire [      LOG_TILE-2:0] sw_word,   // aligned to 16 words
+    input  wire [               4:0] sw_step,
+    input  wire [         LANES-1:0] sw_wmask,
+    input  wire [2*LANES*WORD_W-1:0] sw_data,
 
     // stream read of a 32-word gather, to cpn_wr
-    input  wire                  sr_valid,
-    output wire                  sr_ready,
-    input  wire                  sr_half,
-    input  wire [LOG_TILE-2:0]   sr_word,
-    input  wire [         3:0]   sr_shift,
-    input  wire [         4:0]   sr_step,
-    input  wire [        15:0]   sr_tag,
-    output wire                  sr_rvalid,
-    output wire [        15:0]   sr_rtag,
-    output wire [64*WORD_W-1:0]  sr_data,
+    input  wire                      sr_valid,
+    output wire                      sr_ready,
+    input  wire                      sr_half,
+    input  wire [      LOG_TILE-2:0] sr_word,
+    input  wire [               3:0] sr_shift,
+    input  wire [               4:0] sr_step,
+    input  wire [              15:0] sr_tag,
+    output wire                      sr_rvalid,
+    output wire [              15:0] sr_rtag,
+    output wire [4*LANES*WORD_W-1:0] sr_data,
 
     // fill tap to cpn_chk: elements as written, one burst at a time
-    output wire                tap_fill_valid,
-    output wire                tap_fill_half,
-    output wire [LOG_TILE-2:0] tap_fill_word,
-    output wire [        15:0] tap_fill_wmask,
-    output wire [32*WORD_W-1:0] tap_fill_data,
+    output reg                      tap_fill_valid,
+    output reg                      tap_fill_half,
+    output reg [      LOG_TILE-2:0] tap_fill_word,
+    output reg [         LANES-1:0] tap_fill_wmask,
+    output reg [2*LANES*WORD_W-1:0] tap_fill_data,
 
     // SECDED results
     output wire ecc_corr,
@@ -63,5 +63,229 @@ module cpn_cbuf #(
     output wire ecc_uncorr,
     output wire ecc_uncorr_half
 );
+
+  localparam integer BANKS = 2 * LANES;
+  localparam integer LOG_BANKS = $clog2(BANKS);
+  localparam integer WORD_BITS = LOG_TILE - 1;
+  localparam integer ADDR_W = WORD_BITS - LOG_BANKS;
+  localparam integer DEPTH = 1 << ADDR_W;
+  localparam integer ELEM_W = WORD_W + WORD_W / 8;
+  localparam integer CODE_W = 2 * ELEM_W;
+
+  // READ REQUEST
+  // A compute read always goes ahead and a gather takes a free cycle. Both
+  // share one read pipeline.
+  wire                              wb_valid;
+  wire                              wb_half;
+  wire                              sr_fire = sr_valid && sr_ready;
+  wire                              op_valid = cr_valid || sr_fire;
+  wire                              op_stream = !cr_valid;
+  wire                              op_half = cr_valid ? cr_half : sr_half;
+  wire [             WORD_BITS-1:0] op_base = cr_valid ? cr_word : sr_word;
+  wire [                       3:0] op_shift = cr_valid ? cr_shift : sr_shift;
+  wire [                       2:0] op_span = cr_valid ? cr_span : 3'd0;
+  wire [                       4:0] op_step = cr_valid ? cr_step : sr_step;
+  wire [                 BANKS-1:0] op_mask = cr_valid ? cr_mask : {BANKS{1'b1}};
+  wire [             LOG_BANKS-1:0] op_fold;
+  wire [                       2:0] op_rot;
+  wire [(LOG_BANKS<<LOG_BANKS)-1:0] op_index;
+  wire [          BANKS*ADDR_W-1:0] op_addr;
+  reg  [                 BANKS-1:0] op_bank_en;
+
+  cpn_cbuf_bank_addr #(
+      .LOG_BANKS(LOG_BANKS),
+      .WORD_BITS(WORD_BITS)
+  ) u_op_addr (
+      .base (op_base),
+      .shift(op_shift),
+      .fold (op_fold),
+      .rot  (op_rot),
+      .index(op_index),
+      .addr (op_addr)
+  );
+
+  integer i;
+
+  always @* begin
+    for (i = 0; i < BANKS; i = i + 1) op_bank_en[i] = op_mask[op_index[i*LOG_BANKS+:LOG_BANKS]];
+  end
+
+  // HALF ARBITRATION
+  // Write-backs cannot stall. One that meets a compute read on its half
+  // waits one cycle, which is always free because compute reads on a half
+  // are at least two cycles apart. Streams take what is left, and a stream
+  // write also waits while a fill product holds the fill tap.
+  wire wb_take = wb_valid && !(cr_valid && cr_half == wb_half);
+  wire wb_fill_tap;
+  reg  running;  // streams are refused in reset and in the cycle after it
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) running <= 1'b0;
+    else running <= 1'b1;
+  end
+
+  assign sr_ready = running && !cr_valid && !(wb_valid && wb_half == sr_half);
+  assign sw_ready = running && !(cr_valid && cr_half == sw_half) && !(wb_valid && wb_half == sw_half)
+      && !(sr_fire && sr_half == sw_half) && !wb_fill_tap;
+
+  wire                    sw_fire = sw_valid && sw_ready;
+
+  // STREAM WRITE
+  wire [       BANKS-1:0] sw_bank_en;
+  wire [BANKS*ADDR_W-1:0] sw_bank_addr;
+  wire [BANKS*CODE_W-1:0] sw_bank_data;
+
+  cpn_cbuf_sw #(
+      .LANES   (LANES),
+      .WORD_W  (WORD_W),
+      .LOG_TILE(LOG_TILE)
+  ) u_sw (
+      .sw_half  (sw_half),
+      .sw_word  (sw_word),
+      .sw_step  (sw_step),
+      .sw_wmask (sw_wmask),
+      .sw_data  (sw_data),
+      .bank_en  (sw_bank_en),
+      .bank_addr(sw_bank_addr),
+      .bank_data(sw_bank_data)
+  );
+
+  // WRITE-BACK
+  wire [         BANKS-1:0] wb_bank_en;
+  wire [  BANKS*ADDR_W-1:0] wb_bank_addr;
+  wire [  BANKS*CODE_W-1:0] wb_bank_data;
+  wire                      wb_fill_half;
+  wire [     WORD_BITS-1:0] wb_fill_word;
+  wire [         LANES-1:0] wb_fill_wmask;
+  wire [2*LANES*WORD_W-1:0] wb_fill_data;
+
+  cpn_cbuf_wb #(
+      .LANES   (LANES),
+      .WORD_W  (WORD_W),
+      .LOG_TILE(LOG_TILE)
+  ) u_wb (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .pe_valid    (pe_valid),
+      .pe_tag      (pe_tag),
+      .pe_lane_en  (pe_lane_en),
+      .pe_x        (pe_x),
+      .pe_y        (pe_y),
+      .wb_valid    (wb_valid),
+      .wb_half     (wb_half),
+      .wb_take     (wb_take),
+      .wb_bank_en  (wb_bank_en),
+      .wb_bank_addr(wb_bank_addr),
+      .wb_bank_data(wb_bank_data),
+      .fill_valid  (wb_fill_tap),
+      .fill_half   (wb_fill_half),
+      .fill_word   (wb_fill_word),
+      .fill_wmask  (wb_fill_wmask),
+      .fill_data   (wb_fill_data)
+  );
+
+  // FILL TAP
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tap_fill_valid <= 1'b0;
+    else tap_fill_valid <= sw_fire || wb_fill_tap;
+  end
+
+  always @(posedge clk) begin
+    if (sw_fire) begin
+      tap_fill_half  <= sw_half;
+      tap_fill_word  <= sw_word;
+      tap_fill_wmask <= sw_wmask;
+      tap_fill_data  <= sw_data;
+    end else if (wb_fill_tap) begin
+      tap_fill_half  <= wb_fill_half;
+      tap_fill_word  <= wb_fill_word;
+      tap_fill_wmask <= wb_fill_wmask;
+      tap_fill_data  <= wb_fill_data;
+    end
+  end
+
+  // BANK COMMANDS AND BANKS
+  wire [2*BANKS*CODE_W-1:0] bank_rdata;
+
+  genvar half;
+  genvar bank;
+  generate
+    for (half = 0; half < 2; half = half + 1) begin : g_half
+      wire read_here = op_valid && (op_half == half);
+      wire wb_here = wb_take && (wb_half == half);
+      wire sw_here = sw_fire && (sw_half == half);
+
+      for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+        reg              cmd_en;
+        reg              cmd_we;
+        reg [ADDR_W-1:0] cmd_addr;
+        reg [CODE_W-1:0] cmd_wdata;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            cmd_en <= 1'b0;
+            cmd_we <= 1'b0;
+          end else begin
+            cmd_en <= read_here ? op_bank_en[bank] : wb_here ? wb_bank_en[bank] :
+                sw_here && sw_bank_en[bank];
+            cmd_we <= !read_here && (wb_here || sw_here);
+          end
+        end
+
+        always @(posedge clk) begin
+          cmd_addr <= read_here ? op_addr[bank*ADDR_W+:ADDR_W] :
+              wb_here ? wb_bank_addr[bank*ADDR_W+:ADDR_W] : sw_bank_addr[bank*ADDR_W+:ADDR_W];
+          if (wb_here || sw_here)
+            cmd_wdata <= wb_here ? wb_bank_data[bank*CODE_W+:CODE_W] : sw_bank_data[bank*CODE_W+:CODE_W];
+        end
+
+        cpn_ram_sp #(
+            .DEPTH(DEPTH),
+            .WIDTH(CODE_W)
+        ) u_ram (
+            .clk  (clk),
+            .en   (cmd_en),
+            .we   (cmd_we),
+            .addr (cmd_addr),
+            .wdata(cmd_wdata),
+            .rdata(bank_rdata[(half*BANKS+bank)*CODE_W+:CODE_W])
+        );
+      end
+    end
+  endgenerate
+
+  // READ PIPELINE
+  cpn_cbuf_rd #(
+      .LANES   (LANES),
+      .WORD_W  (WORD_W),
+      .LOG_TILE(LOG_TILE)
+  ) u_rd (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .op_valid       (op_valid),
+      .op_stream      (op_stream),
+      .op_half        (op_half),
+      .op_base        (op_base),
+      .op_shift       (op_shift),
+      .op_span        (op_span),
+      .op_step        (op_step),
+      .op_mask        (op_mask),
+      .op_tag         (sr_tag),
+      .op_fold        (op_fold),
+      .op_rot         (op_rot),
+      .half0_rdata    (bank_rdata[0+:BANKS*CODE_W]),
+      .half1_rdata    (bank_rdata[BANKS*CODE_W+:BANKS*CODE_W]),
+      .cr_rvalid      (cr_rvalid),
+      .cr_rsecond     (cr_rsecond),
+      .cr_u           (cr_u),
+      .cr_v           (cr_v),
+      .sr_rvalid      (sr_rvalid),
+      .sr_rtag        (sr_rtag),
+      .sr_data        (sr_data),
+      .ecc_corr       (ecc_corr),
+      .ecc_corr_half  (ecc_corr_half),
+      .ecc_uncorr     (ecc_uncorr),
+      .ecc_uncorr_half(ecc_uncorr_half)
+  );
 
 endmodule

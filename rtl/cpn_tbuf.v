@@ -1,27 +1,211 @@
 // Twiddle buffer: 16 SECDED banks, entry e in bank e mod 16.
 module cpn_tbuf #(
-    parameter integer LANES  = 16,
-    parameter integer WORD_W = 256
+    parameter integer LANES    = 16,
+    parameter integer WORD_W   = 256,
+    parameter integer LOG_TILE = 14
 ) (
     input wire clk,
     input wire rst_n,
 
     // table load, one beat of two entries, from cpn_rd
-    input  wire                  tw_valid,
-    output wire                  tw_ready,
-    input  wire [          13:0] tw_entry,   // even entry index
-    input  wire                  tw_poison,  // beat had an error response
-    input  wire [2*WORD_W-1:0]   tw_data,
+    input  wire                tw_valid,
+    output wire                tw_ready,
+    input  wire [        13:0] tw_entry,   // even entry index
+    input  wire                tw_poison,  // beat had an error response
+    input  wire [2*WORD_W-1:0] tw_data,
 
     // twiddle read, one entry index a lane, from cpn_agen
     input  wire                    tr_valid,
-    input  wire [      LANES*14-1:0] tr_entry,
-    output wire                    tr_rvalid,
-    output wire [LANES*WORD_W-1:0] tr_w,
+    input  wire [    LANES*14-1:0] tr_entry,
+    output reg                     tr_rvalid,
+    output reg  [LANES*WORD_W-1:0] tr_w,
 
     // SECDED results
-    output wire ecc_corr,
-    output wire ecc_uncorr
+    output reg ecc_corr,
+    output reg ecc_uncorr
 );
+
+  /* verilator lint_off UNUSEDPARAM */
+  // The shared include defines constants for every unit.
+  `include "cpn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer LOG_BANKS = $clog2(LANES);
+  localparam integer ADDR_W = LOG_TILE - LOG_BANKS;
+  localparam integer DEPTH = 1 << ADDR_W;
+  localparam integer ELEM_W = WORD_W + WORD_W / 8;
+
+  // The poison pattern gives every code a weight-7 syndrome, which is no
+  // column, and stays uncorrectable with any one more bit error.
+  localparam [71:0] POISON = {8'h7F, 64'd0};
+
+  integer                    lane;
+  integer                    bank_index;
+
+  // READ BANK SELECTION
+  // Lanes that ask for one bank ask for the same entry, so the address is
+  // an OR over the lanes that hit the bank.
+  reg     [       LANES-1:0] read_en_s0;
+  reg     [LANES*ADDR_W-1:0] read_addr_s0;
+
+  always @* begin
+    read_en_s0   = {LANES{1'b0}};
+    read_addr_s0 = {(LANES * ADDR_W) {1'b0}};
+    for (bank_index = 0; bank_index < LANES; bank_index = bank_index + 1) begin
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        if (tr_entry[lane*14+:LOG_BANKS] == bank_index[LOG_BANKS-1:0]) begin
+          read_en_s0[bank_index] = read_en_s0[bank_index] | tr_valid;
+          read_addr_s0[bank_index*ADDR_W+:ADDR_W] = read_addr_s0[bank_index*ADDR_W+:ADDR_W] |
+              tr_entry[lane*14+LOG_BANKS+:ADDR_W];
+        end
+      end
+    end
+  end
+
+  // TABLE WRITE
+  wire [LOG_BANKS-1:0] write_bank = tw_entry[LOG_BANKS-1:0];
+  wire [LOG_BANKS-1:0] write_bank_odd = write_bank | {{(LOG_BANKS - 1) {1'b0}}, 1'b1};
+  wire                 tw_fire;
+  wire [   ELEM_W-1:0] even_code;
+  wire [   ELEM_W-1:0] odd_code;
+  wire [     4*72-1:0] poison_mask = tw_poison ? {4{POISON}} : {(4 * 72) {1'b0}};
+
+  reg                  running;  // table beats are refused in reset and in the cycle after it
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) running <= 1'b0;
+    else running <= 1'b1;
+  end
+
+  assign tw_ready = running && !(read_en_s0[write_bank] || read_en_s0[write_bank_odd]);
+  assign tw_fire  = tw_valid && tw_ready;
+
+  cpn_ecc_enc u_enc_even (
+      .data(tw_data[0+:WORD_W]),
+      .half(1'b0),
+      .pos (tw_entry),
+      .step(CPN_STEP_TABLE),
+      .code(even_code)
+  );
+
+  cpn_ecc_enc u_enc_odd (
+      .data(tw_data[WORD_W+:WORD_W]),
+      .half(1'b0),
+      .pos (tw_entry | 14'd1),
+      .step(CPN_STEP_TABLE),
+      .code(odd_code)
+  );
+
+  // BANKS
+  reg  [    LANES*14-1:0] entry_s1;
+  reg  [    LANES*14-1:0] entry_s2;
+  reg  [    LANES*14-1:0] entry_s3;
+  wire [LANES*ELEM_W-1:0] bank_rdata_s2;
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < LANES; bank = bank + 1) begin : g_bank
+      wire              write_here = tw_fire && (write_bank == bank || write_bank_odd == bank);
+      reg               cmd_en;
+      reg               cmd_we;
+      reg  [ADDR_W-1:0] cmd_addr;
+      reg  [ELEM_W-1:0] cmd_wdata;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          cmd_en <= 1'b0;
+          cmd_we <= 1'b0;
+        end else begin
+          cmd_en <= read_en_s0[bank] || write_here;
+          cmd_we <= write_here;
+        end
+      end
+
+      always @(posedge clk) begin
+        cmd_addr <= write_here ? tw_entry[LOG_BANKS+:ADDR_W] : read_addr_s0[bank*ADDR_W+:ADDR_W];
+        if (write_here) cmd_wdata <= ((bank % 2) == 1 ? odd_code : even_code) ^ poison_mask;
+      end
+
+      cpn_ram_sp #(
+          .DEPTH(DEPTH),
+          .WIDTH(ELEM_W)
+      ) u_ram (
+          .clk  (clk),
+          .en   (cmd_en),
+          .we   (cmd_we),
+          .addr (cmd_addr),
+          .wdata(cmd_wdata),
+          .rdata(bank_rdata_s2[bank*ELEM_W+:ELEM_W])
+      );
+    end
+  endgenerate
+
+  // LANE SELECTION
+  reg                    valid_s1;
+  reg                    valid_s2;
+  reg                    valid_s3;
+  reg                    valid_s4;
+  reg [LANES*ELEM_W-1:0] lane_code_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+      valid_s2 <= 1'b0;
+      valid_s3 <= 1'b0;
+      valid_s4 <= 1'b0;
+    end else begin
+      valid_s1 <= tr_valid;
+      valid_s2 <= valid_s1;
+      valid_s3 <= valid_s2;
+      valid_s4 <= valid_s3;
+    end
+  end
+
+  always @(posedge clk) begin
+    entry_s1 <= tr_entry;
+    entry_s2 <= entry_s1;
+    entry_s3 <= entry_s2;
+    for (lane = 0; lane < LANES; lane = lane + 1)
+    lane_code_s3[lane*ELEM_W+:ELEM_W] <= bank_rdata_s2[entry_s2[lane*14+:LOG_BANKS]*ELEM_W+:ELEM_W];
+  end
+
+  // SECDED DECODE
+  // Each lane checks its own entry index, so a wrong bank or address shows.
+  wire [LANES*WORD_W-1:0] lane_data_s4;
+  wire [       LANES-1:0] lane_corr_s4;
+  wire [       LANES-1:0] lane_uncorr_s4;
+
+  genvar lane_id;
+  generate
+    for (lane_id = 0; lane_id < LANES; lane_id = lane_id + 1) begin : g_dec
+      cpn_ecc_dec u_dec (
+          .clk   (clk),
+          .code  (lane_code_s3[lane_id*ELEM_W+:ELEM_W]),
+          .half  (1'b0),
+          .pos   (entry_s3[lane_id*14+:14]),
+          .step  (CPN_STEP_TABLE),
+          .data  (lane_data_s4[lane_id*WORD_W+:WORD_W]),
+          .corr  (lane_corr_s4[lane_id]),
+          .uncorr(lane_uncorr_s4[lane_id])
+      );
+    end
+  endgenerate
+
+  // OUTPUT
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tr_rvalid  <= 1'b0;
+      ecc_corr   <= 1'b0;
+      ecc_uncorr <= 1'b0;
+    end else begin
+      tr_rvalid  <= valid_s4;
+      ecc_corr   <= valid_s4 && |lane_corr_s4;
+      ecc_uncorr <= valid_s4 && |lane_uncorr_s4;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (valid_s4) tr_w <= lane_data_s4;
+  end
 
 endmodule
