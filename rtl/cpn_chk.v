@@ -7,7 +7,7 @@ module cpn_chk #(
     input wire rst_n,
 
     input wire              cfg_valid,
-    input wire [4:0]        cfg_log_n,
+    input wire [       4:0] cfg_log_n,
     input wire [WORD_W-1:0] cfg_p,
 
     // tile window events, from cpn_seq
@@ -34,12 +34,18 @@ module cpn_chk #(
     // beat tap, from cpn_rd
     input wire [   1:0] tap_beat_valid,
     input wire [   3:0] tap_beat_kind,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // a range violation fails the whole job, so the slot is not needed
     input wire [   3:0] tap_beat_slot,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire [1023:0] tap_beat_data,
 
     // flags
     input wire        pe_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only the tile slot field of the tag is needed here
     input wire [47:0] pe_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire [15:0] pe_err_residue,
     input wire [15:0] pe_err_range,
     input wire        cb_ecc_corr,
@@ -69,5 +75,417 @@ module cpn_chk #(
     // one corrected SECDED error
     output wire corr_inc
 );
+
+  /* verilator lint_off UNUSEDPARAM */
+  // The shared include defines constants for every unit.
+  `include "cpn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer SLOTS = 4;
+  localparam integer LIMBS = WORD_W / 16;
+  localparam integer ACC_W = 16 + LOG_TILE + 1;  // limb sum of one tile, with margin
+  localparam integer STEPS = LOG_TILE + 1;
+  localparam integer RED_W = 32 * ((WORD_W - 16 + ACC_W + 31) / 32);
+  localparam integer CLOSE_DELAY = 5;  // tap to accumulator, with margin
+  localparam integer SUMS = 4;
+  localparam [1:0] SUM_IN = 2'd0;
+  localparam [1:0] SUM_OUT0 = 2'd1;
+  localparam [1:0] SUM_OUT = 2'd2;
+  localparam [1:0] SUM_IN0 = 2'd3;
+  localparam [15:0] PASS_MASK = ~(16'd1 << CPN_EF_ECC_CORR);
+
+  // ROW LENGTH
+  wire [4:0] row_log = (cfg_log_n > LOG_TILE[4:0]) ? LOG_TILE[4:0] : cfg_log_n;
+  reg [LOG_TILE-1:0] row_mask;
+  integer rm;
+  always @* begin
+    for (rm = 0; rm < LOG_TILE; rm = rm + 1) row_mask[rm] = (rm < row_log);
+  end
+
+  // SLOT WINDOW
+  reg [SLOTS-1:0] open_q;
+  reg [SLOTS-1:0] half_q;
+  reg [1:0] owner_q[0:1];  // newest slot opened on each half
+  reg [1:0] owned_q;
+
+  // FILL TAP
+  // Input 0 of a row is the position whose offset in the row is zero.
+  reg [31:0] fill_mask;
+  reg [31:0] fill_first;
+  reg [LOG_TILE-1:0] position;
+  integer fe;
+  always @* begin
+    for (fe = 0; fe < 32; fe = fe + 1) begin
+      position = {tap_fill_word, 1'b0} + fe[LOG_TILE-1:0];
+      fill_mask[fe] = tap_fill_wmask[fe/2];
+      fill_first[fe] = tap_fill_wmask[fe/2] && ((position & row_mask) == {LOG_TILE{1'b0}});
+    end
+  end
+
+  wire fill_take = tap_fill_valid & owned_q[tap_fill_half];
+  wire fill_sum_valid;
+  wire [1:0] fill_sum_slot;
+  wire [LIMBS*21-1:0] fill_sum;
+  wire [WORD_W-1:0] fill_pick;
+
+  cpn_chk_tree #(
+      .WORD_W(WORD_W)
+  ) u_fill_tree (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(fill_take),
+      .in_slot(owner_q[tap_fill_half]),
+      .in_mask(fill_mask),
+      .in_pick(fill_first),
+      .in_data(tap_fill_data),
+      .out_valid(fill_sum_valid),
+      .out_slot(fill_sum_slot),
+      .out_sum(fill_sum),
+      .out_pick(fill_pick)
+  );
+
+  // DRAIN TAP
+  wire drain_sum_valid;
+  wire [1:0] drain_sum_slot;
+  wire [LIMBS*21-1:0] drain_sum;
+  wire [WORD_W-1:0] drain_pick;
+
+  cpn_chk_tree #(
+      .WORD_W(WORD_W)
+  ) u_drain_tree (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(tap_drain_valid),
+      .in_slot(tap_drain_slot),
+      .in_mask(tap_drain_emask),
+      .in_pick(tap_drain_first & tap_drain_emask),
+      .in_data(tap_drain_data),
+      .out_valid(drain_sum_valid),
+      .out_slot(drain_sum_slot),
+      .out_sum(drain_sum),
+      .out_pick(drain_pick)
+  );
+
+  // ACCUMULATORS
+  reg [LIMBS*ACC_W-1:0] acc_q[0:SLOTS*SUMS-1];  // slot * 4 + sum
+
+  function automatic [LIMBS*ACC_W-1:0] add_sum;
+    input [LIMBS*ACC_W-1:0] acc;
+    input [LIMBS*21-1:0] value;
+    integer k;
+    begin
+      for (k = 0; k < LIMBS; k = k + 1) begin
+        add_sum[ACC_W*k+:ACC_W] = acc[ACC_W*k+:ACC_W] + {{(ACC_W - 21) {1'b0}}, value[21*k+:21]};
+      end
+    end
+  endfunction
+
+  function automatic [LIMBS*ACC_W-1:0] add_pick;
+    input [LIMBS*ACC_W-1:0] acc;
+    input [WORD_W-1:0] value;
+    integer k;
+    begin
+      for (k = 0; k < LIMBS; k = k + 1) begin
+        add_pick[ACC_W*k+:ACC_W] = acc[ACC_W*k+:ACC_W] + {{(ACC_W - 16) {1'b0}}, value[16*k+:16]};
+      end
+    end
+  endfunction
+
+  integer s;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (s = 0; s < SLOTS * SUMS; s = s + 1) acc_q[s] <= {LIMBS * ACC_W{1'b0}};
+    end else begin
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        if (open_valid && open_slot == s[1:0]) begin
+          acc_q[{s[1:0], SUM_IN}]   <= {LIMBS * ACC_W{1'b0}};
+          acc_q[{s[1:0], SUM_IN0}]  <= {LIMBS * ACC_W{1'b0}};
+          acc_q[{s[1:0], SUM_OUT}]  <= {LIMBS * ACC_W{1'b0}};
+          acc_q[{s[1:0], SUM_OUT0}] <= {LIMBS * ACC_W{1'b0}};
+        end else begin
+          if (fill_sum_valid && fill_sum_slot == s[1:0]) begin
+            acc_q[{s[1:0], SUM_IN}]  <= add_sum(acc_q[{s[1:0], SUM_IN}], fill_sum);
+            acc_q[{s[1:0], SUM_IN0}] <= add_pick(acc_q[{s[1:0], SUM_IN0}], fill_pick);
+          end
+          if (drain_sum_valid && drain_sum_slot == s[1:0]) begin
+            acc_q[{s[1:0], SUM_OUT}]  <= add_sum(acc_q[{s[1:0], SUM_OUT}], drain_sum);
+            acc_q[{s[1:0], SUM_OUT0}] <= add_pick(acc_q[{s[1:0], SUM_OUT0}], drain_pick);
+          end
+        end
+      end
+    end
+  end
+
+  // FLAG EVENTS
+  reg [15:0] event_flags[0:SLOTS-1];
+  integer f;
+  always @* begin
+    for (f = 0; f < SLOTS; f = f + 1) begin
+      event_flags[f] = 16'd0;
+      if (pe_valid && pe_tag[CPN_PT_SLOT_LSB+:2] == f[1:0]) begin
+        event_flags[f][CPN_EF_RESIDUE] = |pe_err_residue;
+        event_flags[f][CPN_EF_RANGE]   = |pe_err_range;
+      end
+      if (cb_ecc_uncorr && half_q[f] == cb_ecc_uncorr_half)
+        event_flags[f][CPN_EF_ECC_UNCORR] = 1'b1;
+      if (cb_ecc_corr && half_q[f] == cb_ecc_corr_half) event_flags[f][CPN_EF_ECC_CORR] = 1'b1;
+      if (tb_ecc_uncorr) event_flags[f][CPN_EF_ECC_UNCORR] = 1'b1;
+      if (tb_ecc_corr) event_flags[f][CPN_EF_ECC_CORR] = 1'b1;
+      if (ls_mismatch) event_flags[f][CPN_EF_LOCKSTEP] = 1'b1;
+      if (rd_done_valid && rd_done_err && rd_done_slot == f[1:0])
+        event_flags[f][CPN_EF_RRESP] = 1'b1;
+      if (wr_done_valid && wr_done_err && wr_done_slot == f[1:0])
+        event_flags[f][CPN_EF_BRESP] = 1'b1;
+    end
+  end
+
+  // CLOSE QUEUE
+  // A close waits out the tap pipeline so that every beat before it is summed.
+  reg [CLOSE_DELAY-1:0] close_line_q;
+  reg [2*CLOSE_DELAY-1:0] close_slot_line_q;
+  reg [SLOTS-1:0] pending_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_line_q <= {CLOSE_DELAY{1'b0}};
+      close_slot_line_q <= {2 * CLOSE_DELAY{1'b0}};
+    end else begin
+      close_line_q <= {close_line_q[CLOSE_DELAY-2:0], close_valid};
+      close_slot_line_q <= {close_slot_line_q[2*CLOSE_DELAY-3:0], close_slot};
+    end
+  end
+
+  wire close_due = close_line_q[CLOSE_DELAY-1];
+  wire [1:0] close_due_slot = close_slot_line_q[2*CLOSE_DELAY-2+:2];
+
+  // REDUCTION SEQUENCE
+  localparam [1:0] E_IDLE = 2'd0;
+  localparam [1:0] E_START = 2'd1;
+  localparam [1:0] E_WAIT = 2'd2;
+  localparam [1:0] E_RESULT = 2'd3;
+
+  reg [1:0] engine_q;
+  reg [1:0] run_slot_q;
+  reg [1:0] run_sum_q;
+  reg [WORD_W-1:0] reduced_q[0:SUMS-1];
+  reg overflow_q;
+  wire red_done;
+  wire [WORD_W-1:0] red_result;
+  wire red_overflow;
+
+  reg [1:0] next_slot;
+  reg any_pending;
+  integer ps;
+  always @* begin
+    next_slot   = 2'd0;
+    any_pending = 1'b0;
+    for (ps = SLOTS - 1; ps >= 0; ps = ps - 1) begin
+      if (pending_q[ps]) begin
+        next_slot   = ps[1:0];
+        any_pending = 1'b1;
+      end
+    end
+  end
+
+  // sum = x + y, with x the low 16 bits and y the high bits of every limb
+  wire [LIMBS*ACC_W-1:0] run_acc = acc_q[{run_slot_q, run_sum_q}];
+  reg [RED_W-1:0] run_x;
+  reg [RED_W-1:0] run_y;
+  integer lb;
+  always @* begin
+    run_x = {RED_W{1'b0}};
+    run_y = {RED_W{1'b0}};
+    for (lb = 0; lb < LIMBS; lb = lb + 1) begin
+      run_x[16*lb+:16] = run_acc[ACC_W*lb+:16];
+      run_y[16*lb+16+:ACC_W-16] = run_acc[ACC_W*lb+16+:ACC_W-16];
+    end
+  end
+
+  cpn_chk_reduce #(
+      .WORD_W(WORD_W),
+      .STEPS (STEPS),
+      .RED_W (RED_W)
+  ) u_reduce (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(engine_q == E_START),
+      .start_x(run_x),
+      .start_y(run_y),
+      .p(cfg_p),
+      .doublings((run_sum_q == SUM_IN0) ? row_log : 5'd0),
+      .done(red_done),
+      .result(red_result),
+      .overflow(red_overflow)
+  );
+
+  wire identity_a = (reduced_q[SUM_OUT0] == reduced_q[SUM_IN]);
+  wire identity_b = (reduced_q[SUM_OUT] == reduced_q[SUM_IN0]);
+  wire ntt_fail = ~identity_a | ~identity_b | overflow_q;
+
+  // SLOT STATE AND RESULT
+  reg [15:0] flags_q[0:SLOTS-1];
+  reg res_valid_q;
+  reg [1:0] res_slot_q;
+  reg res_pass_q;
+  reg [15:0] res_flags_q;
+  wire [15:0] final_flags = flags_q[run_slot_q] | event_flags[run_slot_q] |
+      ({15'd0, ntt_fail} << CPN_EF_NTT_CHECK);
+
+  integer t;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= {SLOTS{1'b0}};
+      half_q <= {SLOTS{1'b0}};
+      owner_q[0] <= 2'd0;
+      owner_q[1] <= 2'd0;
+      owned_q <= 2'b00;
+      pending_q <= {SLOTS{1'b0}};
+      engine_q <= E_IDLE;
+      run_slot_q <= 2'd0;
+      run_sum_q <= 2'd0;
+      overflow_q <= 1'b0;
+      res_valid_q <= 1'b0;
+      res_slot_q <= 2'd0;
+      res_pass_q <= 1'b0;
+      res_flags_q <= 16'd0;
+      for (t = 0; t < SLOTS; t = t + 1) begin
+        flags_q[t]   <= 16'd0;
+        reduced_q[t] <= {WORD_W{1'b0}};
+      end
+    end else begin
+      res_valid_q <= 1'b0;
+
+      for (t = 0; t < SLOTS; t = t + 1) begin
+        if (open_valid && open_slot == t[1:0]) flags_q[t] <= event_flags[t];
+        else if (open_q[t]) flags_q[t] <= flags_q[t] | event_flags[t];
+      end
+
+      if (close_due) pending_q[close_due_slot] <= 1'b1;
+
+      case (engine_q)
+        E_IDLE: begin
+          if (any_pending) begin
+            run_slot_q <= next_slot;
+            run_sum_q  <= SUM_IN;
+            overflow_q <= 1'b0;
+            engine_q   <= E_START;
+          end
+        end
+
+        E_START: engine_q <= E_WAIT;
+
+        E_WAIT: begin
+          if (red_done) begin
+            reduced_q[run_sum_q] <= red_result;
+            overflow_q <= overflow_q | red_overflow;
+            run_sum_q <= run_sum_q + 2'd1;
+            engine_q <= (run_sum_q == SUM_IN0) ? E_RESULT : E_START;
+          end
+        end
+
+        E_RESULT: begin
+          res_valid_q <= 1'b1;
+          res_slot_q <= run_slot_q;
+          res_flags_q <= final_flags;
+          res_pass_q <= ~|(final_flags & PASS_MASK);
+          pending_q[run_slot_q] <= 1'b0;
+          open_q[run_slot_q] <= 1'b0;
+          if (owner_q[half_q[run_slot_q]] == run_slot_q) owned_q[half_q[run_slot_q]] <= 1'b0;
+          engine_q <= E_IDLE;
+        end
+
+        default: engine_q <= E_IDLE;
+      endcase
+
+      // an open on the same edge as a result wins for that slot
+      if (open_valid) begin
+        open_q[open_slot] <= 1'b1;
+        half_q[open_slot] <= open_half;
+        owner_q[open_half] <= open_slot;
+        owned_q[open_half] <= 1'b1;
+        pending_q[open_slot] <= 1'b0;
+      end
+    end
+  end
+
+  // INPUT RANGE
+  // Four elements per cycle are compared with p in 32-bit chunks, and the
+  // chunk results are combined in the next cycle. Source beats (kind 0) and
+  // coset factors (kind 2) are inputs, twiddle beats (kind 1) the table.
+  localparam integer CHUNKS = WORD_W / 32;
+  reg [4*CHUNKS-1:0] beat_lt_q;
+  reg [4*CHUNKS-1:0] beat_eq_q;
+  reg [3:0] beat_input_q;
+  reg [3:0] beat_table_q;
+
+  integer be;
+  integer bc;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_lt_q <= {4 * CHUNKS{1'b0}};
+      beat_eq_q <= {4 * CHUNKS{1'b0}};
+      beat_input_q <= 4'd0;
+      beat_table_q <= 4'd0;
+    end else begin
+      for (be = 0; be < 4; be = be + 1) begin
+        beat_input_q[be] <= cfg_valid && tap_beat_valid[be/2] &&
+            ((tap_beat_kind[2*(be/2)+:2] == 2'd0) || (tap_beat_kind[2*(be/2)+:2] == 2'd2));
+        beat_table_q[be] <= cfg_valid && tap_beat_valid[be/2] && (tap_beat_kind[2*(be/2)+:2] == 2'd1);
+        for (bc = 0; bc < CHUNKS; bc = bc + 1) begin
+          beat_lt_q[CHUNKS*be+bc] <= tap_beat_data[WORD_W*be+32*bc+:32] < cfg_p[32*bc+:32];
+          beat_eq_q[CHUNKS*be+bc] <= tap_beat_data[WORD_W*be+32*bc+:32] == cfg_p[32*bc+:32];
+        end
+      end
+    end
+  end
+
+  reg [3:0] below_p;
+  integer ve;
+  integer vc;
+  always @* begin
+    for (ve = 0; ve < 4; ve = ve + 1) begin
+      below_p[ve] = 1'b0;
+      for (vc = 0; vc < CHUNKS; vc = vc + 1) begin
+        if (!beat_eq_q[CHUNKS*ve+vc]) below_p[ve] = beat_lt_q[CHUNKS*ve+vc];
+      end
+    end
+  end
+
+  reg sw_err_valid_q;
+  reg [15:0] sw_err_flags_q;
+  wire bad_input = |(beat_input_q & ~below_p);
+  wire bad_table = |(beat_table_q & ~below_p);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sw_err_valid_q <= 1'b0;
+      sw_err_flags_q <= 16'd0;
+    end else begin
+      sw_err_valid_q <= bad_input | bad_table;
+      sw_err_flags_q <= ({15'd0, bad_input} << CPN_EF_INPUT) | ({15'd0, bad_table} << CPN_EF_TABLE);
+    end
+  end
+
+  // CORRECTED ERROR COUNT
+  // Both buffers can report in one cycle, so a small backlog spreads the pulses.
+  // The backlog saturates only after 255 double events in excess, which SECDED
+  // corrections never reach in practice.
+  reg  [7:0] corr_backlog_q;
+  wire [8:0] corr_total = {1'b0, corr_backlog_q} + {8'd0, cb_ecc_corr} + {8'd0, tb_ecc_corr};
+  wire [8:0] corr_left = corr_total - 9'd1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) corr_backlog_q <= 8'd0;
+    else if (corr_total != 9'd0) corr_backlog_q <= corr_left[8] ? 8'hFF : corr_left[7:0];
+  end
+
+  // OUTPUTS
+  assign res_valid = res_valid_q;
+  assign res_slot = res_slot_q;
+  assign res_pass = res_pass_q;
+  assign res_flags = res_flags_q;
+  assign sw_err_valid = sw_err_valid_q;
+  assign sw_err_flags = sw_err_flags_q;
+  assign corr_inc = (corr_total != 9'd0);
 
 endmodule

@@ -39,4 +39,176 @@ module cpn_rb (
     output wire         retry_inc
 );
 
+  /* verilator lint_off UNUSEDPARAM */
+  // The shared include defines constants for every unit.
+  `include "cpn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer SLOTS = 4;
+  localparam [15:0] FAIL_MASK = ~(16'd1 << CPN_EF_ECC_CORR);
+
+  // WINDOW STATE
+  reg [SLOTS-1:0] busy_q;  // issued, not committed
+  reg [SLOTS-1:0] passed_q;
+  reg [31:0] tile_q[0:SLOTS-1];
+  reg [3:0] pass_q[0:SLOTS-1];
+  reg [3:0] tries_q[0:SLOTS-1];  // replays so far
+  reg [1:0] order_q[0:SLOTS-1];  // slots in issue order
+  reg [1:0] head_q;
+  reg [1:0] tail_q;
+  reg failed_q;
+
+  wire [1:0] head_slot = order_q[head_q];
+  wire head_ready = busy_q[head_slot] & passed_q[head_slot] & ~failed_q;
+
+  // RESULT DECISION
+  wire res_take = res_valid & busy_q[res_slot] & ~passed_q[res_slot] & ~failed_q;
+  wire res_ok = res_take & res_pass & ~|(res_flags & FAIL_MASK);
+  wire res_bad = res_take & ~res_ok;
+  wire can_retry = (tries_q[res_slot] < retry_limit);
+  wire sw_take = sw_err_valid & ~failed_q;
+  wire do_replay = res_bad & can_retry & ~sw_take;
+  wire do_fail_retry = res_bad & ~can_retry & ~sw_take;
+
+  // lowest flag that fails the tile, for the record kind
+  reg [3:0] res_kind;
+  integer b;
+  always @* begin
+    res_kind = 4'd0;
+    for (b = CPN_ERRF_W - 1; b >= 0; b = b - 1) begin
+      if (res_flags[b] && FAIL_MASK[b]) res_kind = b[3:0];
+    end
+  end
+
+  wire sw_input = sw_err_flags[CPN_EF_INPUT];
+  wire [3:0] sw_kind = sw_input ? CPN_EF_INPUT[3:0] : CPN_EF_TABLE[3:0];
+  wire [7:0] sw_status = sw_input ? CPN_ST_BAD_INPUT : CPN_ST_BAD_TABLE;
+
+  // ERROR RECORD
+  reg [CPN_ER_W-1:0] record;
+  always @* begin
+    record = {CPN_ER_W{1'b0}};
+    record[CPN_E_TAG_LSB+:16] = job_tag;
+    record[CPN_E_INDEX_LSB+:32] = job_index;
+    if (sw_take) begin
+      record[CPN_E_KIND_LSB+:4] = sw_kind;
+      record[CPN_E_FINAL] = 1'b1;
+    end else begin
+      record[CPN_E_KIND_LSB+:4] = res_kind;
+      record[CPN_E_PASS_LSB+:4] = pass_q[res_slot];
+      record[CPN_E_RETRY_LSB+:8] = {4'd0, tries_q[res_slot]};
+      record[CPN_E_TILE_LSB+:32] = tile_q[res_slot];
+      record[CPN_E_FINAL] = do_fail_retry;
+    end
+  end
+
+  // OUTPUT REGISTERS
+  reg commit_valid_q;
+  reg [1:0] commit_slot_q;
+  reg replay_valid_q;
+  reg [1:0] replay_slot_q;
+  reg fail_valid_q;
+  reg [7:0] fail_status_q;
+  reg [15:0] fail_flags_q;
+  reg [31:0] fail_tile_q;
+  reg [31:0] retries_q;
+  reg er_valid_q;
+  reg [CPN_ER_W-1:0] er_record_q;
+  reg retry_inc_q;
+
+  integer s;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q   <= {SLOTS{1'b0}};
+      passed_q <= {SLOTS{1'b0}};
+      head_q   <= 2'd0;
+      tail_q   <= 2'd0;
+      failed_q <= 1'b0;
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        tile_q[s]  <= 32'd0;
+        pass_q[s]  <= 4'd0;
+        tries_q[s] <= 4'd0;
+        order_q[s] <= 2'd0;
+      end
+      commit_valid_q <= 1'b0;
+      commit_slot_q <= 2'd0;
+      replay_valid_q <= 1'b0;
+      replay_slot_q <= 2'd0;
+      fail_valid_q <= 1'b0;
+      fail_status_q <= CPN_ST_OK;
+      fail_flags_q <= 16'd0;
+      fail_tile_q <= 32'd0;
+      retries_q <= 32'd0;
+      er_valid_q <= 1'b0;
+      er_record_q <= {CPN_ER_W{1'b0}};
+      retry_inc_q <= 1'b0;
+    end else if (job_start) begin
+      busy_q <= {SLOTS{1'b0}};
+      passed_q <= {SLOTS{1'b0}};
+      head_q <= 2'd0;
+      tail_q <= 2'd0;
+      failed_q <= 1'b0;
+      retries_q <= 32'd0;
+      commit_valid_q <= 1'b0;
+      replay_valid_q <= 1'b0;
+      fail_valid_q <= 1'b0;
+      er_valid_q <= 1'b0;
+      retry_inc_q <= 1'b0;
+    end else begin
+      // commit the oldest tile once it has passed
+      commit_valid_q <= head_ready;
+      commit_slot_q  <= head_slot;
+      if (head_ready) begin
+        busy_q[head_slot] <= 1'b0;
+        passed_q[head_slot] <= 1'b0;
+        head_q <= head_q + 2'd1;
+      end
+
+      // issue
+      if (tile_valid) begin
+        busy_q[tile_slot] <= 1'b1;
+        passed_q[tile_slot] <= 1'b0;
+        tile_q[tile_slot] <= tile_index;
+        pass_q[tile_slot] <= tile_pass;
+        tries_q[tile_slot] <= 4'd0;
+        order_q[tail_q] <= tile_slot;
+        tail_q <= tail_q + 2'd1;
+      end
+
+      // results
+      if (res_ok) passed_q[res_slot] <= 1'b1;
+      if (do_replay) tries_q[res_slot] <= tries_q[res_slot] + 4'd1;
+      replay_valid_q <= do_replay;
+      replay_slot_q <= res_slot;
+      retry_inc_q <= do_replay;
+      if (do_replay) retries_q <= retries_q + 32'd1;
+
+      // job failure
+      fail_valid_q <= sw_take | do_fail_retry;
+      if (sw_take || do_fail_retry) begin
+        failed_q <= 1'b1;
+        fail_status_q <= sw_take ? sw_status : CPN_ST_RETRY_LIMIT;
+        fail_flags_q <= sw_take ? sw_err_flags : res_flags;
+        fail_tile_q <= sw_take ? 32'd0 : tile_q[res_slot];
+      end
+
+      er_valid_q <= sw_take | res_bad;
+      if (sw_take || res_bad) er_record_q <= record;
+    end
+  end
+
+  // OUTPUTS
+  assign commit_valid = commit_valid_q;
+  assign commit_slot = commit_slot_q;
+  assign replay_valid = replay_valid_q;
+  assign replay_slot = replay_slot_q;
+  assign fail_valid = fail_valid_q;
+  assign fail_status = fail_status_q;
+  assign fail_flags = fail_flags_q;
+  assign fail_tile = fail_tile_q;
+  assign retries = retries_q;
+  assign er_valid = er_valid_q;
+  assign er_record = er_record_q;
+  assign retry_inc = retry_inc_q;
+
 endmodule

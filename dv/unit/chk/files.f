@@ -1,0 +1,6 @@
++incdir+rtl/include
+rtl/cpn_chk_tree.v
+rtl/cpn_chk_reduce.v
+rtl/cpn_chk.v
+rtl/sva/cpn_chk_sva.sv
+dv/unit/chk/tb_chk.sv

@@ -1,0 +1,527 @@
+module tb_chk;
+
+  `include "cpn_defs.vh"
+
+  localparam int W = 256;
+  localparam int LOG_TILE = 14;
+  localparam int WATCHDOG = 2000000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  int errors = 0;
+  int cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(input string what);
+    errors++;
+    $error("tb_chk: %s (cycle %0d)", what, cycle);
+  endtask
+
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $error("tb_chk: watchdog expired");
+    $finish;
+  end
+
+  // DUT PORTS
+  logic cfg_valid = 0;
+  logic [4:0] cfg_log_n = 5;
+  logic [W-1:0] cfg_p = 0;
+  logic open_valid = 0, open_half = 0, close_valid = 0;
+  logic [1:0] open_slot = 0, close_slot = 0;
+  logic tap_fill_valid = 0, tap_fill_half = 0;
+  logic [LOG_TILE-2:0] tap_fill_word = 0;
+  logic [15:0] tap_fill_wmask = 0;
+  logic [32*W-1:0] tap_fill_data = '0;
+  logic tap_drain_valid = 0;
+  logic [1:0] tap_drain_slot = 0;
+  logic [31:0] tap_drain_emask = 0, tap_drain_first = 0;
+  logic [32*W-1:0] tap_drain_data = '0;
+  logic [1:0] tap_beat_valid = 0;
+  logic [3:0] tap_beat_kind = 0, tap_beat_slot = 0;
+  logic [1023:0] tap_beat_data = '0;
+  logic pe_valid = 0;
+  logic [47:0] pe_tag = 0;
+  logic [15:0] pe_err_residue = 0, pe_err_range = 0;
+  logic cb_ecc_corr = 0, cb_ecc_corr_half = 0, cb_ecc_uncorr = 0, cb_ecc_uncorr_half = 0;
+  logic tb_ecc_corr = 0, tb_ecc_uncorr = 0, ls_mismatch = 0;
+  logic rd_done_valid = 0, rd_done_err = 0, wr_done_valid = 0, wr_done_err = 0;
+  logic [1:0] rd_done_slot = 0, wr_done_slot = 0;
+  wire res_valid, res_pass, sw_err_valid, corr_inc;
+  wire [1:0] res_slot;
+  wire [15:0] res_flags, sw_err_flags;
+
+  cpn_chk #(
+      .WORD_W  (W),
+      .LOG_TILE(LOG_TILE)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_valid(cfg_valid),
+      .cfg_log_n(cfg_log_n),
+      .cfg_p(cfg_p),
+      .open_valid(open_valid),
+      .open_slot(open_slot),
+      .open_half(open_half),
+      .close_valid(close_valid),
+      .close_slot(close_slot),
+      .tap_fill_valid(tap_fill_valid),
+      .tap_fill_half(tap_fill_half),
+      .tap_fill_word(tap_fill_word),
+      .tap_fill_wmask(tap_fill_wmask),
+      .tap_fill_data(tap_fill_data),
+      .tap_drain_valid(tap_drain_valid),
+      .tap_drain_slot(tap_drain_slot),
+      .tap_drain_emask(tap_drain_emask),
+      .tap_drain_first(tap_drain_first),
+      .tap_drain_data(tap_drain_data),
+      .tap_beat_valid(tap_beat_valid),
+      .tap_beat_kind(tap_beat_kind),
+      .tap_beat_slot(tap_beat_slot),
+      .tap_beat_data(tap_beat_data),
+      .pe_valid(pe_valid),
+      .pe_tag(pe_tag),
+      .pe_err_residue(pe_err_residue),
+      .pe_err_range(pe_err_range),
+      .cb_ecc_corr(cb_ecc_corr),
+      .cb_ecc_corr_half(cb_ecc_corr_half),
+      .cb_ecc_uncorr(cb_ecc_uncorr),
+      .cb_ecc_uncorr_half(cb_ecc_uncorr_half),
+      .tb_ecc_corr(tb_ecc_corr),
+      .tb_ecc_uncorr(tb_ecc_uncorr),
+      .ls_mismatch(ls_mismatch),
+      .rd_done_valid(rd_done_valid),
+      .rd_done_slot(rd_done_slot),
+      .rd_done_err(rd_done_err),
+      .wr_done_valid(wr_done_valid),
+      .wr_done_slot(wr_done_slot),
+      .wr_done_err(wr_done_err),
+      .res_valid(res_valid),
+      .res_slot(res_slot),
+      .res_pass(res_pass),
+      .res_flags(res_flags),
+      .sw_err_valid(sw_err_valid),
+      .sw_err_flags(sw_err_flags),
+      .corr_inc(corr_inc)
+  );
+
+
+  task automatic wait_cycles(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // FIELD ARITHMETIC MODEL
+  function automatic logic [W-1:0] random_word();
+    logic [W-1:0] v;
+    for (int i = 0; i < W / 32; i++) v[32*i+:32] = $urandom;
+    return v;
+  endfunction
+
+  function automatic logic [W-1:0] random_below(input logic [W-1:0] p);
+    logic [W+31:0] v = {$urandom, random_word()};
+    return W'(v % {32'd0, p});
+  endfunction
+
+  function automatic logic [W-1:0] add_mod(input logic [W-1:0] a, input logic [W-1:0] b,
+                                           input logic [W-1:0] p);
+    logic [W:0] s = {1'b0, a} + {1'b0, b};
+    if (s >= {1'b0, p}) s = s - {1'b0, p};
+    return s[W-1:0];
+  endfunction
+
+  function automatic logic [W-1:0] sub_mod(input logic [W-1:0] a, input logic [W-1:0] b,
+                                           input logic [W-1:0] p);
+    return (a >= b) ? a - b : a + (p - b);
+  endfunction
+
+  function automatic logic [W-1:0] times_pow2(input logic [W-1:0] a, input int log_n,
+                                              input logic [W-1:0] p);
+    logic [W-1:0] r = a;
+    for (int i = 0; i < log_n; i++) r = add_mod(r, r, p);
+    return r;
+  endfunction
+
+  // PORT LOCKS
+  // Tiles run in parallel threads and share each tap and event port.
+  bit fill_busy = 0, drain_busy = 0, open_busy = 0, close_busy = 0, event_busy = 0;
+  bit half_filling[2] = '{0, 0};  // a half takes a new tile once the last fill is over
+
+  // RESULTS BY SLOT
+  logic [16:0] results[4][$];  // {pass, flags}
+  always @(posedge clk) begin
+    if (res_valid && rst_n) results[res_slot].push_back({res_pass, res_flags});
+  end
+
+  // Flag events for one open tile, one kind per requested flag bit.
+  task automatic inject_events(input logic [1:0] slot, input bit half, input logic [15:0] inject);
+    if (inject == 0) return;
+    while (event_busy) @(posedge clk);
+    event_busy = 1;
+    if (inject[CPN_EF_RESIDUE]) begin
+      pe_valid <= 1'b1;
+      pe_tag <= (48'($urandom) & ~(48'h3 << CPN_PT_SLOT_LSB)) | (48'(slot) << CPN_PT_SLOT_LSB);
+      pe_err_residue <= 16'd1 << $urandom_range(0, 15);
+      @(posedge clk);
+      pe_valid <= 1'b0;
+      pe_err_residue <= 16'd0;
+      @(posedge clk);
+    end
+    if (inject[CPN_EF_RANGE]) begin
+      pe_valid <= 1'b1;
+      pe_tag <= 48'(slot) << CPN_PT_SLOT_LSB;
+      pe_err_range <= 16'd1 << $urandom_range(0, 15);
+      @(posedge clk);
+      pe_valid <= 1'b0;
+      pe_err_range <= 16'd0;
+      @(posedge clk);
+    end
+    if (inject[CPN_EF_ECC_UNCORR]) begin
+      cb_ecc_uncorr <= 1'b1;
+      cb_ecc_uncorr_half <= half;
+      @(posedge clk);
+      cb_ecc_uncorr <= 1'b0;
+    end
+    if (inject[CPN_EF_ECC_CORR]) begin
+      cb_ecc_corr <= 1'b1;
+      cb_ecc_corr_half <= half;
+      @(posedge clk);
+      cb_ecc_corr <= 1'b0;
+    end
+    if (inject[CPN_EF_RRESP]) begin
+      rd_done_valid <= 1'b1;
+      rd_done_slot  <= slot;
+      rd_done_err   <= 1'b1;
+      @(posedge clk);
+      rd_done_valid <= 1'b0;
+      rd_done_err   <= 1'b0;
+      @(posedge clk);
+    end
+    if (inject[CPN_EF_BRESP]) begin
+      wr_done_valid <= 1'b1;
+      wr_done_slot  <= slot;
+      wr_done_err   <= 1'b1;
+      @(posedge clk);
+      wr_done_valid <= 1'b0;
+      wr_done_err   <= 1'b0;
+      @(posedge clk);
+    end
+    event_busy = 0;
+  endtask
+
+  // One tile on one slot and half: open, fill, drain, close and the result.
+  // corrupt: 0 none, 1 an input, 2 an output, 3 a lost fill beat, 4 a lost drain beat
+  task automatic run_tile(input logic [1:0] slot, input bit half, input int rows, input int corrupt,
+                          input bit near_p, input logic [15:0] inject);
+    int n = 1 << cfg_log_n;
+    int log_n = cfg_log_n;
+    int live = rows * n;
+    logic [W-1:0] p = cfg_p;
+    logic [W-1:0] x[] = new[live];
+    logic [W-1:0] y[] = new[live];
+    int beats = live / 32;
+    int order[$];
+    int victim;
+    logic [16:0] got;
+    bit expect_pass;
+    logic [15:0] expect_flags;
+
+    // inputs, and outputs that meet both identities row by row
+    for (int r = 0; r < rows; r++) begin
+      logic [W-1:0] row_sum = 0;
+      logic [W-1:0] out_sum = 0;
+      for (int i = 0; i < n; i++) begin
+        x[r*n+i] = near_p ? p - W'($urandom_range(1, 3)) : random_below(p);
+        row_sum  = add_mod(row_sum, x[r*n+i], p);
+      end
+      y[r*n]  = row_sum;
+      out_sum = row_sum;
+      for (int j = 1; j < n - 1; j++) begin
+        y[r*n+j] = near_p ? p - W'($urandom_range(1, 3)) : random_below(p);
+        out_sum  = add_mod(out_sum, y[r*n+j], p);
+      end
+      y[r*n+n-1] = sub_mod(times_pow2(x[r*n], log_n, p), out_sum, p);
+    end
+
+    victim = $urandom_range(0, live - 1);
+    if (corrupt == 1) x[victim] = add_mod(x[victim], 1, p);
+    if (corrupt == 2) y[victim] = add_mod(y[victim], W'($urandom_range(1, 1000)), p);
+
+    // open
+    while (open_busy || half_filling[half]) @(posedge clk);
+    open_busy = 1;
+    half_filling[half] = 1;
+    open_valid <= 1'b1;
+    open_slot  <= slot;
+    open_half  <= half;
+    @(posedge clk);
+    open_valid <= 1'b0;
+    @(posedge clk);
+    open_busy = 0;
+
+    // fill, bursts in random order, some split in two taps
+    // Each signal gets one assignment per time step, and the port is held for
+    // the whole fill.
+    for (int b = 0; b < beats; b++) order.push_back(b);
+    order.shuffle();
+    while (fill_busy) @(posedge clk);
+    fill_busy = 1;
+    foreach (order[k]) begin
+      int b = order[k];
+      logic [15:0] first_mask = 16'hFFFF;
+      if (corrupt == 3 && b == victim / 32) continue;
+      if ($urandom_range(0, 3) == 0) first_mask = 16'($urandom);
+      for (int part = 0; part < 2; part++) begin
+        logic [15:0] mask = part ? ~first_mask : first_mask;
+        if (mask == 0) continue;
+        tap_fill_valid <= 1'b1;
+        tap_fill_half  <= half;
+        tap_fill_word  <= 13'(16 * b);
+        tap_fill_wmask <= mask;
+        for (int e = 0; e < 32; e++) tap_fill_data[W*e+:W] <= mask[e/2] ? x[32*b+e] : random_word();
+        @(posedge clk);
+        if ($urandom_range(0, 2) == 0) begin
+          tap_fill_valid <= 1'b0;
+          @(posedge clk);
+        end
+      end
+    end
+    tap_fill_valid <= 1'b0;
+    @(posedge clk);
+    fill_busy = 0;
+
+    half_filling[half] = 0;
+
+    // flag events while the tile is open
+    inject_events(slot, half, inject);
+
+    // drain, outputs in row order with output 0 of each row marked
+    order.shuffle();
+    while (drain_busy) @(posedge clk);
+    drain_busy = 1;
+    foreach (order[k]) begin
+      int b = order[k];
+      logic [31:0] first_mask = 32'hFFFF_FFFF;
+      if (corrupt == 4 && b == victim / 32) continue;
+      if ($urandom_range(0, 3) == 0) first_mask = $urandom;
+      for (int part = 0; part < 2; part++) begin
+        logic [31:0] mask = part ? ~first_mask : first_mask;
+        logic [31:0] first = 0;
+        if (mask == 0) continue;
+        for (int e = 0; e < 32; e++) first[e] = ((32 * b + e) % n == 0);
+        tap_drain_valid <= 1'b1;
+        tap_drain_slot  <= slot;
+        tap_drain_emask <= mask;
+        tap_drain_first <= first & mask;
+        for (int e = 0; e < 32; e++) tap_drain_data[W*e+:W] <= mask[e] ? y[32*b+e] : random_word();
+        @(posedge clk);
+        if ($urandom_range(0, 2) == 0) begin
+          tap_drain_valid <= 1'b0;
+          @(posedge clk);
+        end
+      end
+    end
+    tap_drain_valid <= 1'b0;
+    @(posedge clk);
+    drain_busy = 0;
+
+    // close and result
+    while (close_busy) @(posedge clk);
+    close_busy = 1;
+    close_valid <= 1'b1;
+    close_slot  <= slot;
+    @(posedge clk);
+    close_valid <= 1'b0;
+    @(posedge clk);
+    close_busy = 0;
+    for (int t = 0; t < 4000 && results[slot].size() == 0; t++) @(posedge clk);
+    if (results[slot].size() == 0) begin
+      fail($sformatf("no result for slot %0d", slot));
+      return;
+    end
+    got = results[slot].pop_front();
+    expect_flags = inject | ((corrupt != 0) ? 16'd1 << CPN_EF_NTT_CHECK : 16'd0);
+    expect_pass = (expect_flags & ~(16'd1 << CPN_EF_ECC_CORR)) == 0;
+    if (got[16] != expect_pass || got[15:0] != expect_flags)
+      fail($sformatf(
+           "slot %0d log n %0d rows %0d corrupt %0d: pass %0b flags %04h, expected %0b %04h",
+           slot,
+           log_n,
+           rows,
+           corrupt,
+           got[16],
+           got[15:0],
+           expect_pass,
+           expect_flags
+           ));
+  endtask
+
+  task automatic set_field(input int bits, input int log_n);
+    logic [W-1:0] p = random_word();
+    if (bits < W) p = p & ((W'(1) << bits) - 1);
+    p[bits-1] = 1'b1;
+    p[0] = 1'b1;
+    cfg_p <= p;
+    cfg_log_n <= 5'(log_n);
+    cfg_valid <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  // RANGE CHECK OF READ BEATS
+  int sw_due_q[$];  // the cycle each beat's answer is due
+  logic [15:0] sw_flags_q[$];
+
+  task automatic range_beats(input int count);
+    for (int i = 0; i < count; i++) begin
+      logic [15:0] flags = 0;
+      for (int port = 0; port < 2; port++) begin
+        automatic bit valid = $urandom_range(0, 1);
+        automatic logic [1:0] kind = 2'($urandom_range(0, 3));
+        tap_beat_valid[port] <= valid;
+        tap_beat_kind[2*port+:2] <= kind;
+        tap_beat_slot[2*port+:2] <= 2'($urandom);
+        for (int e = 0; e < 2; e++) begin
+          logic [W-1:0] v;
+          case ($urandom_range(
+              0, 5
+          ))
+            0: v = cfg_p;
+            1: v = cfg_p - 1;
+            2: v = cfg_p + W'($urandom_range(1, 5));
+            3: v = ~W'(0);
+            default: v = random_below(cfg_p);
+          endcase
+          tap_beat_data[512*port+W*e+:W] <= v;
+          if (valid && v >= cfg_p && (kind == 0 || kind == 2)) flags[CPN_EF_INPUT] = 1'b1;
+          if (valid && v >= cfg_p && kind == 1) flags[CPN_EF_TABLE] = 1'b1;
+        end
+      end
+      sw_due_q.push_back(cycle + 3);
+      sw_flags_q.push_back(flags);
+      @(posedge clk);
+    end
+    tap_beat_valid <= 2'b00;
+  endtask
+
+  int sw_seen = 0;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      automatic logic [15:0] want = 0;
+      if (sw_due_q.size() != 0 && sw_due_q[0] == cycle) begin
+        void'(sw_due_q.pop_front());
+        want = sw_flags_q.pop_front();
+      end
+      if (sw_err_valid != (want != 0) || (sw_err_valid && sw_err_flags != want))
+        fail($sformatf("sw_err %0b flags %04h, expected %04h", sw_err_valid, sw_err_flags, want));
+      if (sw_err_valid) sw_seen++;
+    end
+  end
+
+  // CORRECTED ERROR COUNT
+  int corr_pulses = 0;
+  always @(posedge clk) if (corr_inc && rst_n) corr_pulses++;
+
+  task automatic corrected_burst(input int cycles, output int events);
+    events = 0;
+    for (int i = 0; i < cycles; i++) begin
+      automatic bit a = $urandom_range(0, 1);
+      automatic bit b = $urandom_range(0, 2) == 0;
+      cb_ecc_corr <= a;
+      tb_ecc_corr <= b;
+      events += a + b;
+      @(posedge clk);
+    end
+    cb_ecc_corr <= 1'b0;
+    tb_ecc_corr <= 1'b0;
+  endtask
+
+  // MAIN
+  initial begin
+    int events;
+    int pulses;
+    static
+    int
+    kinds[] = '{
+        CPN_EF_RESIDUE,
+        CPN_EF_RANGE,
+        CPN_EF_ECC_UNCORR,
+        CPN_EF_ECC_CORR,
+        CPN_EF_RRESP,
+        CPN_EF_BRESP
+    };
+    wait_cycles(3);
+    @(negedge clk);
+    rst_n = 1'b1;
+    wait_cycles(2);
+
+    // clean tiles over every row length, one slot at a time
+    for (int log_n = 5; log_n <= LOG_TILE; log_n++) begin
+      set_field($urandom_range(64, 256), log_n);
+      run_tile(2'($urandom), 1'($urandom), (log_n <= 10) ? (1 << (10 - log_n)) : 1, 0, 0, 0);
+    end
+
+    // corrupted inputs, outputs and lost beats
+    for (int i = 0; i < 12; i++) begin
+      set_field($urandom_range(64, 256), $urandom_range(5, 10));
+      run_tile(2'($urandom), 1'($urandom), $urandom_range(1, 4), 1 + i % 4, 0, 0);
+    end
+
+    // flags, a tile passes with a corrected error alone
+    foreach (kinds[k]) begin
+      set_field(256, 6);
+      run_tile(2'($urandom), 1'($urandom), 2, 0, 0, 16'd1 << kinds[k]);
+    end
+
+    // a lockstep mismatch flags every open slot
+    set_field(200, 7);
+    ls_mismatch <= 1'b1;
+    run_tile(2'd1, 1'b0, 1, 0, 0, 16'd1 << CPN_EF_LOCKSTEP);
+    ls_mismatch <= 1'b0;
+    @(posedge clk);
+
+    // full tiles with a modulus just under 2^256 and inputs near p
+    cfg_p <= ~W'(0) - W'(188);
+    cfg_log_n <= 5'd14;
+    @(posedge clk);
+    run_tile(2'd3, 1'b1, 1, 0, 1, 0);
+    cfg_log_n <= 5'd5;
+    @(posedge clk);
+    run_tile(2'd0, 1'b0, 512, 0, 1, 0);
+
+    // tiles in parallel on both halves, one filling while another drains
+    for (int round = 0; round < 6; round++) begin
+      set_field($urandom_range(64, 256), $urandom_range(5, 9));
+      fork
+        run_tile(2'd0, 1'b0, 2, (round == 2) ? 1 : 0, 0, 0);
+        begin
+          wait_cycles($urandom_range(0, 40));
+          run_tile(2'd1, 1'b1, 3, (round == 3) ? 2 : 0, 0, 0);
+        end
+        begin
+          wait_cycles($urandom_range(20, 80));
+          run_tile(2'd2, 1'b0, 1, 0, 0, 0);
+        end
+      join
+    end
+
+    // range checks of read beats
+    set_field(255, 8);
+    range_beats(400);
+    wait_cycles(5);
+    if (sw_seen == 0) fail("no range violation seen");
+
+    // corrected error pulses, two sources at once
+    pulses = corr_pulses;
+    corrected_burst(200, events);
+    wait_cycles(20);
+    if (corr_pulses - pulses != events)
+      fail($sformatf("%0d corrected pulses, expected %0d", corr_pulses - pulses, events));
+
+    wait_cycles(10);
+    if (errors == 0) $display("PASS");
+    else $error("tb_chk: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

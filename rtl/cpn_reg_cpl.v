@@ -1,0 +1,225 @@
+// Completion record writer and completion ring producer index.
+module cpn_reg_cpl (
+    input wire clk,
+    input wire rst_n,
+
+    input wire clear,
+    input wire halt,
+    input wire [47:0] ring_base,
+    input wire [15:0] ring_mask,
+    input wire [15:0] ring_head,  // software consumer index
+    output wire [15:0] ring_tail,
+    output wire ring_full,
+    output wire idle,
+    output wire quiet,  // no record write owed
+
+    // record to write
+    input wire        rec_load,
+    input wire [ 7:0] rec_status,
+    input wire [15:0] rec_flags,
+    input wire [15:0] rec_tag,
+    input wire [31:0] rec_index,
+    input wire [31:0] rec_retries,
+    input wire [31:0] rec_corrected,
+    input wire [63:0] rec_start,      // cycle stamp of the validation
+    input wire [63:0] now,
+    input wire [31:0] rec_fail_tile,
+
+    // completion record, through cpn_wr
+    output wire         cw_req_valid,
+    input  wire         cw_req_ready,
+    output wire [ 47:0] cw_req_addr,
+    output wire [511:0] cw_req_data,
+    input  wire         cw_rsp_valid,
+    input  wire         cw_rsp_err,
+
+    // outcome, one cycle
+    output wire done,     // record cycle over
+    output wire written,  // record is in memory
+    output wire job_ok,   // the job ended with status OK
+
+    // error record for a failed record write
+    output wire         er_valid,
+    input  wire         er_ready,
+    output wire [127:0] er_record
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  // The shared include defines constants for every unit.
+  `include "cpn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam [2:0] C_IDLE = 3'd0;
+  localparam [2:0] C_WAIT = 3'd1;
+  localparam [2:0] C_ADDR = 3'd2;
+  localparam [2:0] C_REQ = 3'd3;
+  localparam [2:0] C_RSP = 3'd4;
+  localparam [2:0] C_PUSH = 3'd5;
+
+  reg [2:0] state_q;
+  reg [15:0] tail_q;
+  reg phase_q;
+  reg [7:0] status_q;
+  reg [15:0] flags_q;
+  reg [15:0] tag_q;
+  reg [31:0] index_q;
+  reg [31:0] retries_q;
+  reg [31:0] corrected_q;
+  reg [63:0] start_q;
+  reg [31:0] cycles_low_q;
+  reg cycles_borrow_q;
+  reg [31:0] now_high_q;
+  reg [31:0] fail_tile_q;
+  reg [32:0] addr_low_q;
+  reg [47:0] addr_q;
+  reg [CPN_CPL_W-1:0] data_q;
+  reg done_q;
+  reg written_q;
+  reg job_ok_q;
+
+  wire [15:0] tail_next = (tail_q + 16'd1) & ring_mask;
+  wire full = (tail_next == (ring_head & ring_mask));
+
+  // RECORD IMAGE
+  // The cycle count is taken when the record is issued, in two 32-bit halves.
+  wire [31:0] cycles_high = now_high_q - start_q[63:32] - {31'd0, cycles_borrow_q};
+  reg [CPN_CPL_W-1:0] image;
+  always @* begin
+    image = {CPN_CPL_W{1'b0}};
+    image[CPN_C_TAG_LSB+:16] = tag_q;
+    image[CPN_C_STATUS_LSB+:CPN_C_STATUS_W] = status_q;
+    image[CPN_C_PHASE] = phase_q;
+    image[CPN_C_INDEX_LSB+:32] = index_q;
+    image[CPN_C_RETRIES_LSB+:32] = retries_q;
+    image[CPN_C_CORRECTED_LSB+:32] = corrected_q;
+    image[CPN_C_CYCLES_LSB+:64] = {cycles_high, cycles_low_q};
+    image[CPN_C_FLAGS_LSB+:CPN_ERRF_W] = flags_q;
+    image[CPN_C_FAIL_TILE_LSB+:32] = fail_tile_q;
+  end
+
+  // SEQUENCE
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= C_IDLE;
+      tail_q <= 16'd0;
+      phase_q <= 1'b1;
+      status_q <= 8'd0;
+      flags_q <= 16'd0;
+      tag_q <= 16'd0;
+      index_q <= 32'd0;
+      retries_q <= 32'd0;
+      corrected_q <= 32'd0;
+      start_q <= 64'd0;
+      cycles_low_q <= 32'd0;
+      cycles_borrow_q <= 1'b0;
+      now_high_q <= 32'd0;
+      fail_tile_q <= 32'd0;
+      addr_low_q <= 33'd0;
+      addr_q <= 48'd0;
+      data_q <= {CPN_CPL_W{1'b0}};
+      done_q <= 1'b0;
+      written_q <= 1'b0;
+      job_ok_q <= 1'b0;
+    end else if (clear) begin
+      state_q <= C_IDLE;
+      tail_q <= 16'd0;
+      phase_q <= 1'b1;
+      done_q <= 1'b0;
+      written_q <= 1'b0;
+      job_ok_q <= 1'b0;
+    end else begin
+      done_q <= 1'b0;
+      written_q <= 1'b0;
+      case (state_q)
+        C_IDLE: begin
+          if (rec_load) begin
+            status_q <= rec_status;
+            flags_q <= rec_flags;
+            tag_q <= rec_tag;
+            index_q <= rec_index;
+            retries_q <= rec_retries;
+            corrected_q <= rec_corrected;
+            start_q <= rec_start;
+            fail_tile_q <= rec_fail_tile;
+            state_q <= C_WAIT;
+          end
+        end
+
+        C_WAIT: begin
+          if (halt) begin
+            state_q <= C_IDLE;
+          end else if (!full) begin
+            addr_low_q <= {1'b0, ring_base[31:0]} + {11'd0, tail_q & ring_mask, 6'd0};
+            {cycles_borrow_q, cycles_low_q} <= {1'b0, now[31:0]} - {1'b0, start_q[31:0]};
+            now_high_q <= now[63:32];
+            state_q <= C_ADDR;
+          end
+        end
+
+        C_ADDR: begin
+          addr_q  <= {ring_base[47:32] + {15'd0, addr_low_q[32]}, addr_low_q[31:0]};
+          data_q  <= image;
+          state_q <= C_REQ;
+        end
+
+        C_REQ: begin
+          if (cw_req_ready) state_q <= C_RSP;
+        end
+
+        C_RSP: begin
+          if (cw_rsp_valid) begin
+            job_ok_q <= (status_q == CPN_ST_OK);
+            tail_q   <= tail_next;
+            if (tail_next == 16'd0) phase_q <= ~phase_q;
+            if (cw_rsp_err) begin
+              state_q <= C_PUSH;
+            end else begin
+              done_q <= 1'b1;
+              written_q <= 1'b1;
+              state_q <= C_IDLE;
+            end
+          end
+        end
+
+        C_PUSH: begin
+          if (er_ready) begin
+            done_q  <= 1'b1;
+            state_q <= C_IDLE;
+          end
+        end
+
+        default: state_q <= C_IDLE;
+      endcase
+    end
+  end
+
+  // ERROR RECORD
+  reg [CPN_ER_W-1:0] record;
+  always @* begin
+    record = {CPN_ER_W{1'b0}};
+    record[CPN_E_TAG_LSB+:16] = tag_q;
+    record[CPN_E_KIND_LSB+:4] = CPN_EF_BRESP[3:0];
+    record[CPN_E_PASS_LSB+:4] = CPN_PASS_NTT;
+    record[CPN_E_INDEX_LSB+:32] = index_q;
+    record[CPN_E_FINAL] = 1'b1;
+  end
+
+  // OUTPUTS
+  assign ring_tail = tail_q;
+  assign ring_full = full;
+  assign idle = (state_q == C_IDLE);
+  assign quiet = (state_q != C_REQ) && (state_q != C_RSP) && (state_q != C_PUSH);
+
+  assign cw_req_valid = (state_q == C_REQ);
+  assign cw_req_addr = addr_q;
+  assign cw_req_data = data_q;
+
+  assign done = done_q;
+  assign written = written_q;
+  assign job_ok = job_ok_q;
+
+  assign er_valid = (state_q == C_PUSH);
+  assign er_record = record;
+
+endmodule

@@ -1,0 +1,64 @@
+// Tap, window and result checks of cpn_chk.
+module cpn_chk_sva (
+    input logic clk,
+    input logic rst_n,
+
+    input logic        open_valid,
+    input logic [ 1:0] open_slot,
+    input logic        close_valid,
+    input logic [ 1:0] close_slot,
+    input logic        tap_fill_valid,
+    input logic        tap_drain_valid,
+    input logic [31:0] tap_drain_emask,
+    input logic [31:0] tap_drain_first,
+    input logic        res_valid,
+    input logic [ 1:0] res_slot,
+
+    input logic [31:0] fill_first,
+    input logic [ 3:0] open_q,
+    input logic [ 3:0] pending_q
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // TAPS
+  // The picked element is an OR of the marked ones, so more than one per beat
+  // would corrupt the row sums.
+  a_one_fill_first :
+  assert property (tap_fill_valid |-> $onehot0(fill_first));
+  a_one_drain_first :
+  assert property (tap_drain_valid |-> $onehot0(tap_drain_first & tap_drain_emask));
+
+  // WINDOW
+  a_open_free :
+  assert property (open_valid |-> !open_q[open_slot]);
+  a_close_open :
+  assert property (close_valid |-> open_q[close_slot]);
+
+  // RESULTS
+  a_result_closed :
+  assert property (res_valid |-> ($past(pending_q) & (4'b0001 << res_slot)) != 4'b0000);
+  a_result_once :
+  assert property (res_valid |=> !(res_valid && res_slot == $past(res_slot)));
+
+endmodule
+
+bind cpn_chk cpn_chk_sva u_chk_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .open_valid(open_valid),
+    .open_slot(open_slot),
+    .close_valid(close_valid),
+    .close_slot(close_slot),
+    .tap_fill_valid(tap_fill_valid),
+    .tap_drain_valid(tap_drain_valid),
+    .tap_drain_emask(tap_drain_emask),
+    .tap_drain_first(tap_drain_first),
+    .res_valid(res_valid),
+    .res_slot(res_slot),
+    .fill_first(fill_first),
+    .open_q(open_q),
+    .pending_q(pending_q)
+);

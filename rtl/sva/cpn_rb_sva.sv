@@ -1,0 +1,125 @@
+// Commit gating checks of cpn_rb against an independent window model.
+module cpn_rb_sva (
+    input logic clk,
+    input logic rst_n,
+
+    input logic        job_start,
+    input logic        tile_valid,
+    input logic [ 1:0] tile_slot,
+    input logic        res_valid,
+    input logic [ 1:0] res_slot,
+    input logic        res_pass,
+    input logic [15:0] res_flags,
+    input logic        sw_err_valid,
+    input logic        commit_valid,
+    input logic [ 1:0] commit_slot,
+    input logic        replay_valid,
+    input logic [ 1:0] replay_slot,
+    input logic        fail_valid,
+    input logic        er_valid,
+    input logic        retry_inc
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  // The shared include defines constants for every unit.
+  `include "cpn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // WINDOW MODEL
+  logic [1:0] order[4];
+  logic [1:0] head;
+  logic [2:0] count;
+  logic [3:0] issued;
+  logic [3:0] passed;
+  logic [3:0] owed;  // a failed result waits for its replay or failure
+  logic failed;
+
+  wire clean = res_pass && (res_flags & ~(16'd1 << CPN_EF_ECC_CORR)) == 16'd0;
+  wire taken = res_valid && issued[res_slot] && !passed[res_slot] && !failed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n || job_start) begin
+      head   <= 2'd0;
+      count  <= 3'd0;
+      issued <= 4'd0;
+      passed <= 4'd0;
+      owed   <= 4'd0;
+      failed <= 1'b0;
+    end else begin
+      if (tile_valid) begin
+        order[head+count[1:0]] <= tile_slot;
+        issued[tile_slot] <= 1'b1;
+        passed[tile_slot] <= 1'b0;
+      end
+      if (commit_valid) begin
+        head <= head + 2'd1;
+        issued[commit_slot] <= 1'b0;
+        passed[commit_slot] <= 1'b0;
+      end
+      count <= count + 3'(tile_valid) - 3'(commit_valid);
+      if (taken && clean) passed[res_slot] <= 1'b1;
+      if (replay_valid) owed[replay_slot] <= 1'b0;
+      if (taken && !clean) owed[res_slot] <= 1'b1;
+      if (fail_valid) begin
+        failed <= 1'b1;
+        owed   <= 4'd0;
+      end
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || job_start);
+
+  // COMMIT GATING
+  a_commit_in_order :
+  assert property (commit_valid |-> count != 3'd0 && commit_slot == order[head]);
+  a_commit_passed :
+  assert property (commit_valid |-> passed[commit_slot]);
+  a_no_commit_after_fail :
+  assert property (commit_valid |-> !failed);
+
+  // ONE DECISION PER RESULT
+  a_replay_owed :
+  assert property (replay_valid |-> owed[replay_slot]);
+  a_decision_made :
+  assert property (taken && !clean && !sw_err_valid |=> replay_valid || fail_valid);
+  a_fail_once :
+  assert property (fail_valid |-> !failed);
+
+  // ONE-EXPRESSION FORMS FOR THE PROOF
+  f_commit_in_order :
+  assert property (@(posedge clk) !rst_n || job_start || !commit_valid ||
+                   (count != 3'd0 && commit_slot == order[head]));
+  f_commit_passed :
+  assert property (@(posedge clk) !rst_n || job_start || !commit_valid || passed[commit_slot]);
+  f_no_commit_after_fail :
+  assert property (@(posedge clk) !rst_n || job_start || !commit_valid || !failed);
+
+  // EVENTS
+  a_retry_counted :
+  assert property (replay_valid |-> retry_inc && er_valid);
+  a_window_size :
+  assert property (count <= 3'd4);
+
+endmodule
+
+bind cpn_rb cpn_rb_sva u_rb_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .job_start(job_start),
+    .tile_valid(tile_valid),
+    .tile_slot(tile_slot),
+    .res_valid(res_valid),
+    .res_slot(res_slot),
+    .res_pass(res_pass),
+    .res_flags(res_flags),
+    .sw_err_valid(sw_err_valid),
+    .commit_valid(commit_valid),
+    .commit_slot(commit_slot),
+    .replay_valid(replay_valid),
+    .replay_slot(replay_slot),
+    .fail_valid(fail_valid),
+    .er_valid(er_valid),
+    .retry_inc(retry_inc)
+);
