@@ -91,7 +91,10 @@ module cpn_ntt (
     output wire irq_error
 );
 
+  // The shared constants are included whole and only a few are used here.
+  /* verilator lint_off UNUSEDPARAM */
   `include "cpn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer LANES = CPN_LANES;
   localparam integer WORD_W = CPN_WORD_W;
@@ -261,11 +264,15 @@ module cpn_ntt (
   wire [47:0] ag_pe_tag;
 
   // BUFFERS AND LANES
+  // Operand strobes are only read by the top-level checker, which ties them
+  // to the compute issue.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire cr_rvalid;
   wire cr_rsecond;
+  wire tr_rvalid;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [LANES*WORD_W-1:0] cr_u;
   wire [LANES*WORD_W-1:0] cr_v;
-  wire tr_rvalid;
   wire [LANES*WORD_W-1:0] tr_w;
   wire cb_tap_valid;
   wire cb_tap_half;
@@ -560,6 +567,7 @@ module cpn_ntt (
       .cfg_batch(cfg_batch),
       .cfg_dir(cfg_dir),
       .cfg_coset(cfg_coset),
+      .cfg_order(cfg_order),
       .cfg_src(cfg_src),
       .cfg_twd(cfg_twd),
       .cfg_cst(cfg_cst),
@@ -923,18 +931,174 @@ module cpn_ntt (
   );
 
   // LOCKSTEP SHADOW
-  localparam integer LS_IN_W = 1 + 1 + 1 + 1 + 1 + 2 + 1;
-  localparam integer LS_OUT_W = 1 + 1 + 1 + 4 + 1 + 1;
+  // The shadow replays the sequencer's and address generators' inputs two
+  // cycles late. Both concatenations follow the two units' port order, so a
+  // port change there must be repeated here.
+  localparam integer LS_IN_W = 2088;
+  localparam integer LS_OUT_W = 1807;
+  wire [LS_IN_W-1:0] ls_pri_in;
+  wire [LS_OUT_W-1:0] ls_pri_out;
+
   assign ls_clear = eng_clear;
+  assign ls_pri_in = {
+      ctrl_abort,
+      eng_halt,
+      eng_clear,
+      job_valid,
+      job_desc,
+      job_index,
+      job_p,
+      job_mu,
+      job_k,
+      end_ready,
+      rd_cmd_ready,
+      rd_done_valid,
+      rd_done_kind,
+      rd_done_tile,
+      rd_done_chunk,
+      rd_done_slot,
+      rd_done_err,
+      rd_idle,
+      wr_cmd_ready,
+      wr_done_valid,
+      wr_done_tile,
+      wr_done_chunk,
+      wr_done_slot,
+      wr_done_err,
+      wr_idle,
+      ag_cmd_ready,
+      ag_done,
+      ag_wb_busy,
+      ag_pe_valid,
+      ag_pe_lane_en,
+      ag_pe_tag,
+      fm_req,
+      fm_tag,
+      fm_lane_en,
+      dm_req,
+      dm_tag,
+      dm_lane_en,
+      pe_out_valid,
+      pe_out_tag,
+      rb_commit_valid,
+      rb_commit_slot,
+      rb_replay_valid,
+      rb_replay_slot,
+      rb_fail_valid,
+      rb_fail_status,
+      rb_fail_flags,
+      rb_fail_tile,
+      rb_retries,
+      chk_corr_inc,
+      tb_ecc_uncorr,
+      ls_mismatch,
+      ag_cmd_valid,
+      ag_cmd_half,
+      ag_cmd_stage,
+      ag_cmd_log_n,
+      ag_cmd_count,
+      ag_cmd_slot,
+      ag_cmd_fix_mask,
+      ag_cmd_fix_word,
+      ag_hold,
+      ag_flush,
+      pe_out_valid,
+      pe_out_tag
+  };
+  assign ls_pri_out = {
+      seq_busy,
+      job_ready,
+      end_valid,
+      end_status,
+      end_flags,
+      end_retries,
+      end_corrected,
+      end_fail_tile,
+      cfg_valid,
+      cfg_dir,
+      cfg_coset,
+      cfg_order,
+      cfg_log_n,
+      cfg_batch,
+      cfg_src,
+      cfg_scr,
+      cfg_dst,
+      cfg_twd,
+      cfg_cst,
+      cfg_ninv,
+      cfg_p,
+      cfg_mu,
+      cfg_k,
+      cfg_tag,
+      cfg_index,
+      rd_cmd_valid,
+      rd_cmd_kind,
+      rd_cmd_tile,
+      rd_cmd_chunk,
+      rd_cmd_half,
+      rd_cmd_slot,
+      wr_cmd_valid,
+      wr_cmd_tile,
+      wr_cmd_chunk,
+      wr_cmd_half,
+      wr_cmd_slot,
+      wr_cmd_multiply,
+      ag_cmd_valid,
+      ag_cmd_half,
+      ag_cmd_stage,
+      ag_cmd_log_n,
+      ag_cmd_count,
+      ag_cmd_slot,
+      ag_cmd_fix_mask,
+      ag_cmd_fix_word,
+      ag_hold,
+      ag_flush,
+      fm_grant,
+      dm_grant,
+      pe_issue_valid,
+      pe_issue_src,
+      pe_issue_op,
+      pe_issue_lane_en,
+      pe_issue_tag,
+      chk_open_valid,
+      chk_open_slot,
+      chk_open_half,
+      chk_close_valid,
+      chk_close_slot,
+      rb_job_start,
+      rb_tile_valid,
+      rb_tile_slot,
+      rb_tile_index,
+      rb_tile_pass,
+      ag_cmd_ready,
+      ag_done,
+      ag_wb_busy,
+      cr_valid,
+      cr_half,
+      cr_word,
+      cr_shift,
+      cr_span,
+      cr_step,
+      cr_mask,
+      tr_valid,
+      tr_entry,
+      ag_pe_valid,
+      ag_pe_lane_en,
+      ag_pe_tag
+  };
 
   cpn_ls #(
-      .IN_W (LS_IN_W),
+      .SHADOW(1),
+      .LANES(LANES),
+      .WORD_W(WORD_W),
+      .LOG_TILE(LOG_TILE),
+      .IN_W(LS_IN_W),
       .OUT_W(LS_OUT_W)
   ) u_ls (
       .clk(clk),
       .rst_n(rst_n),
-      .pri_in({job_valid, rd_cmd_ready, wr_cmd_ready, ag_cmd_ready, rd_done_valid, rd_done_kind, wr_done_valid}),
-      .pri_out({rd_cmd_valid, wr_cmd_valid, ag_cmd_valid, ag_cmd_stage, cr_valid, tr_valid}),
+      .pri_in(ls_pri_in),
+      .pri_out(ls_pri_out),
       .clear(ls_clear),
       .mismatch(ls_mismatch)
   );

@@ -12,6 +12,7 @@ module cpn_rd #(
     input wire [      31:0] cfg_batch,
     input wire              cfg_dir,
     input wire              cfg_coset,
+    input wire              cfg_order,
     input wire [      47:0] cfg_src,
     input wire [      47:0] cfg_twd,
     input wire [      47:0] cfg_cst,
@@ -129,53 +130,19 @@ module cpn_rd #(
   // row kinds
   localparam [2:0] RK_FILL = 3'd0;
   localparam [2:0] RK_TABLE = 3'd1;
-  localparam [2:0] RK_FCT = 3'd2;
   localparam [2:0] RK_DF = 3'd3;
   localparam [2:0] RK_FACTOR = 3'd4;  // coset factors of a fill row
   localparam [1:0] MULT_NONE = 2'd0;
   localparam [1:0] MULT_COSET = 2'd2;
 
-  // issue steps of one request: factor segments, then data segments
-  localparam [1:0] STEP_F0 = 2'd0;
-  localparam [1:0] STEP_F1 = 2'd1;
-  localparam [1:0] STEP_D0 = 2'd2;
-  localparam [1:0] STEP_D1 = 2'd3;
-
-  integer i;
-
-  function automatic [3:0] lowest_set;
-    input [SLOTS-1:0] map;
-    integer k;
-    begin
-      lowest_set = 4'd0;
-      for (k = SLOTS - 1; k >= 0; k = k - 1) if (map[k]) lowest_set = k[3:0];
-    end
-  endfunction
-
-  // Beats left in the 4 KB page from a 64-byte aligned address, 1 to 64.
-  function automatic [6:0] page_beats;
-    input [5:0] beat;
-    begin
-      page_beats = 7'd64 - {1'b0, beat};
-    end
-  endfunction
+  integer       i;
 
   // CHUNK TABLE
-  reg  [ 3:0] ck_valid;
-  reg  [ 1:0] ck_kind                          [0:3];
-  reg  [15:0] ck_tile                          [0:3];
-  reg  [ 3:0] ck_chunk                         [0:3];
-  reg  [ 1:0] ck_slot                          [0:3];
-  reg  [ 6:0] ck_issued                        [0:3];
-  reg  [ 6:0] ck_done                          [0:3];
-  reg  [ 3:0] ck_gen_done;
-  reg  [ 3:0] ck_err;
-  reg  [ 1:0] ck_head;
-  reg  [ 1:0] ck_tail;
-
-  wire        ag_cmd_ready;
-  wire        ck_room = ~ck_valid[ck_tail];
-  wire        cmd_take = cmd_valid & cmd_ready;
+  wire          ck_room;
+  wire    [1:0] ck_tail;
+  wire          ck_busy;
+  wire          cmd_take = cmd_valid & cmd_ready;
+  wire          ag_cmd_ready;
 
   assign cmd_ready = ag_cmd_ready & ck_room;
 
@@ -211,6 +178,7 @@ module cpn_rd #(
       .cfg_batch(cfg_batch),
       .cfg_dir(cfg_dir),
       .cfg_coset(cfg_coset),
+      .cfg_order(cfg_order),
       .cfg_src(cfg_src),
       .cfg_twd(cfg_twd),
       .cfg_cst(cfg_cst),
@@ -246,7 +214,7 @@ module cpn_rd #(
 
   // DISPATCH TO A PORT
   // Requests alternate between the ports, and go to the other one while the preferred is busy.
-  reg  [1:0] pi_valid;
+  wire [1:0] pi_valid;
   reg        prefer;
   wire       dispatch_port = prefer ? ~pi_valid[1] : pi_valid[0];
   wire       can_dispatch = ~pi_valid[0] | ~pi_valid[1];
@@ -256,147 +224,85 @@ module cpn_rd #(
 
   assign ag_req_ready = ~ag_req_live | can_dispatch;
 
-  // PORT ISSUERS
-  reg  [        2:0] pi_kind                             [0:1];
-  reg  [        1:0] pi_mult                             [0:1];
-  reg  [       47:0] pi_addr                             [0:1];
-  reg  [       47:0] pi_addr_next                        [0:1];
-  reg  [       47:0] pi_faddr                            [0:1];
-  reg  [       47:0] pi_faddr_next                       [0:1];
-  reg  [        4:0] pi_beats                            [0:1];
-  reg                pi_half                             [0:1];
-  reg  [WORD_BW-1:0] pi_word                             [0:1];
-  reg  [       13:0] pi_entry                            [0:1];
-  reg  [        1:0] pi_slot                             [0:1];
-  reg  [        1:0] pi_id                               [0:1];
-  reg  [        1:0] pi_step                             [0:1];
-  reg  [        3:0] pi_fhead                            [0:1];
-  reg  [        3:0] pi_dhead                            [0:1];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) prefer <= 1'b0;
+    else if (dispatch) prefer <= ~dispatch_port;
+  end
 
+  // PORT ISSUERS
   reg  [  SLOTS-1:0] free_map                            [0:1];
-  reg  [        1:0] ar_valid;
-  reg  [        3:0] ar_id                               [0:1];
-  reg  [       47:0] ar_addr                             [0:1];
-  reg  [        7:0] ar_len                              [0:1];
+  wire [        1:0] fire;
+  wire [        3:0] fire_slot                           [0:1];
+  wire [        3:0] seg_row                             [0:1];
+  wire [        3:0] seg_offset                          [0:1];
+  wire [        1:0] seg_head;
+  wire [        2:0] seg_kind                            [0:1];
+  wire [        1:0] seg_mult                            [0:1];
+  wire [        4:0] seg_row_beats                       [0:1];
+  wire [        3:0] seg_partner                         [0:1];
+  wire [        1:0] seg_half;
+  wire [WORD_BW-1:0] seg_word                            [0:1];
+  wire [       13:0] seg_entry                           [0:1];
+  wire [        1:0] seg_slot                            [0:1];
+  wire [        1:0] seg_id                              [0:1];
+  wire [        1:0] seg_link;
+  wire [        1:0] seg_df;
+  wire [        1:0] seg_fct;
+  wire [        1:0] ar_valid;
+  wire [        3:0] ar_id                               [0:1];
+  wire [       47:0] ar_addr                             [0:1];
+  wire [        7:0] ar_len                              [0:1];
   wire [        1:0] ar_ready = {m1_arready, m0_arready};
 
-  reg  [        1:0] fire;
-  reg  [        3:0] fire_slot                           [0:1];
-  reg  [       47:0] seg_addr                            [0:1];
-  reg  [        4:0] seg_beats                           [0:1];
-  reg  [        3:0] seg_offset                          [0:1];
-  reg                seg_head                            [0:1];
-  reg  [        3:0] seg_row                             [0:1];
-  reg  [        1:0] seg_next                            [0:1];
-  reg                seg_done                            [0:1];
-  reg  [        6:0] fbeats                              [0:1];
-  reg  [        6:0] dbeats                              [0:1];
-
-  always @(*) begin
-    for (i = 0; i < 2; i = i + 1) begin
-      fire[i] = pi_valid[i] & (|free_map[i]) & (~ar_valid[i] | ar_ready[i]);
-      fire_slot[i] = lowest_set(free_map[i]);
-      fbeats[i] = page_beats(pi_faddr[i][11:6]);
-      dbeats[i] = page_beats(pi_addr[i][11:6]);
-      seg_addr[i] = pi_addr[i];
-      seg_beats[i] = pi_beats[i];
-      seg_offset[i] = 4'd0;
-      seg_head[i] = 1'b1;
-      seg_row[i] = fire_slot[i];
-      seg_next[i] = STEP_D0;
-      seg_done[i] = 1'b1;
-      case (pi_step[i])
-        STEP_F0: begin
-          seg_addr[i]  = pi_faddr[i];
-          seg_beats[i] = (fbeats[i] < 7'd16) ? fbeats[i][4:0] : 5'd16;
-          seg_next[i]  = (fbeats[i] < 7'd16) ? STEP_F1 : STEP_D0;
-          seg_done[i]  = 1'b0;
-        end
-        STEP_F1: begin
-          seg_addr[i] = pi_faddr_next[i];
-          seg_beats[i] = 5'd16 - fbeats[i][4:0];
-          seg_offset[i] = fbeats[i][3:0];
-          seg_head[i] = 1'b0;
-          seg_row[i] = pi_fhead[i];
-          seg_next[i] = STEP_D0;
-          seg_done[i] = 1'b0;
-        end
-        STEP_D0: begin
-          if (dbeats[i] < {2'd0, pi_beats[i]}) begin
-            seg_beats[i] = dbeats[i][4:0];
-            seg_next[i]  = STEP_D1;
-            seg_done[i]  = 1'b0;
-          end
-        end
-        default: begin
-          seg_addr[i] = pi_addr_next[i];
-          seg_beats[i] = pi_beats[i] - dbeats[i][4:0];
-          seg_offset[i] = dbeats[i][3:0];
-          seg_head[i] = 1'b0;
-          seg_row[i] = pi_dhead[i];
-        end
-      endcase
+  genvar g;
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_port
+      cpn_rd_port #(
+          .SLOTS  (SLOTS),
+          .WORD_BW(WORD_BW)
+      ) u_port (
+          .clk(clk),
+          .rst_n(rst_n),
+          .load(dispatch & (dispatch_port == g)),
+          .load_kind(ag_req_kind),
+          .load_mult(ag_req_mult),
+          .load_addr(ag_req_addr),
+          .load_addr_next(ag_req_addr_next),
+          .load_faddr(ag_req_faddr),
+          .load_faddr_next(ag_req_faddr_next),
+          .load_beats(ag_req_beats),
+          .load_half(ag_req_half),
+          .load_word(ag_req_word),
+          .load_entry(ag_req_entry),
+          .load_slot(ag_req_slot),
+          .load_id(ag_req_id),
+          .pending(pi_valid[g]),
+          .free_map(free_map[g]),
+          .fire(fire[g]),
+          .fire_slot(fire_slot[g]),
+          .seg_row(seg_row[g]),
+          .seg_offset(seg_offset[g]),
+          .seg_head(seg_head[g]),
+          .seg_kind(seg_kind[g]),
+          .seg_mult(seg_mult[g]),
+          .seg_row_beats(seg_row_beats[g]),
+          .seg_partner(seg_partner[g]),
+          .seg_half(seg_half[g]),
+          .seg_word(seg_word[g]),
+          .seg_entry(seg_entry[g]),
+          .seg_slot(seg_slot[g]),
+          .seg_id(seg_id[g]),
+          .seg_link(seg_link[g]),
+          .seg_df(seg_df[g]),
+          .seg_fct(seg_fct[g]),
+          .arvalid(ar_valid[g]),
+          .arready(ar_ready[g]),
+          .arid(ar_id[g]),
+          .araddr(ar_addr[g]),
+          .arlen(ar_len[g])
+      );
     end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prefer   <= 1'b0;
-      pi_valid <= 2'b00;
-      ar_valid <= 2'b00;
-      for (i = 0; i < 2; i = i + 1) begin
-        pi_kind[i] <= RK_FILL;
-        pi_mult[i] <= MULT_NONE;
-        pi_addr[i] <= 48'd0;
-        pi_addr_next[i] <= 48'd0;
-        pi_faddr[i] <= 48'd0;
-        pi_faddr_next[i] <= 48'd0;
-        pi_beats[i] <= 5'd0;
-        pi_half[i] <= 1'b0;
-        pi_word[i] <= {WORD_BW{1'b0}};
-        pi_entry[i] <= 14'd0;
-        pi_slot[i] <= 2'd0;
-        pi_id[i] <= 2'd0;
-        pi_step[i] <= STEP_D0;
-        pi_fhead[i] <= 4'd0;
-        pi_dhead[i] <= 4'd0;
-        ar_id[i] <= 4'd0;
-        ar_addr[i] <= 48'd0;
-        ar_len[i] <= 8'd0;
-      end
-    end else begin
-      if (dispatch) prefer <= ~dispatch_port;
-      for (i = 0; i < 2; i = i + 1) begin
-        if (ar_valid[i] && ar_ready[i]) ar_valid[i] <= 1'b0;
-        if (fire[i]) begin
-          ar_valid[i] <= 1'b1;
-          ar_id[i] <= fire_slot[i];
-          ar_addr[i] <= seg_addr[i];
-          ar_len[i] <= {3'd0, seg_beats[i] - 5'd1};
-          pi_step[i] <= seg_next[i];
-          if (pi_step[i] == STEP_F0) pi_fhead[i] <= fire_slot[i];
-          if (pi_step[i] == STEP_D0) pi_dhead[i] <= fire_slot[i];
-          if (seg_done[i]) pi_valid[i] <= 1'b0;
-        end
-        if (dispatch && dispatch_port == i[0]) begin
-          pi_valid[i] <= 1'b1;
-          pi_kind[i] <= {1'b0, ag_req_kind};
-          pi_mult[i] <= ag_req_mult;
-          pi_addr[i] <= ag_req_addr;
-          pi_addr_next[i] <= ag_req_addr_next;
-          pi_faddr[i] <= ag_req_faddr;
-          pi_faddr_next[i] <= ag_req_faddr_next;
-          pi_beats[i] <= ag_req_beats;
-          pi_half[i] <= ag_req_half;
-          pi_word[i] <= ag_req_word;
-          pi_entry[i] <= ag_req_entry;
-          pi_slot[i] <= ag_req_slot;
-          pi_id[i] <= ag_req_id;
-          pi_step[i] <= (ag_req_mult == MULT_COSET) ? STEP_F0 : STEP_D0;
-        end
-      end
-    end
-  end
+  endgenerate
 
   assign m0_arvalid = ar_valid[0];
   assign m0_arid = ar_id[0];
@@ -502,84 +408,35 @@ module cpn_rd #(
     end
   end
 
-  // READY QUEUES, ROWS IN LANDING ORDER
-  reg [3:0] rf_mem  [0:2*SLOTS-1];
-  reg [3:0] rf_wp   [        0:1];
-  reg [3:0] rf_rp   [        0:1];
-  reg [4:0] rf_count[        0:1];
-  reg [1:0] rf_pop;
+  // ROW QUEUES
+  wire [3:0] rf_head                                         [0:1];
+  wire [4:0] rf_count                                        [0:1];
+  reg  [1:0] rf_pop;
+  wire [4:0] fct_index;
+  wire       fct_queued;
+  reg        fct_pop;
+  wire       fct_present = fct_queued & hd_landed[fct_index];
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (i = 0; i < 2; i = i + 1) begin
-        rf_wp[i] <= 4'd0;
-        rf_rp[i] <= 4'd0;
-        rf_count[i] <= 5'd0;
-      end
-    end else begin
-      for (i = 0; i < 2; i = i + 1) begin
-        if (rf_push[i]) rf_wp[i] <= rf_wp[i] + 4'd1;
-        if (rf_pop[i]) rf_rp[i] <= rf_rp[i] + 4'd1;
-        rf_count[i] <= rf_count[i] + {4'd0, rf_push[i]} - {4'd0, rf_pop[i]};
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    for (i = 0; i < 2; i = i + 1) if (rf_push[i]) rf_mem[{i[0], rf_wp[i]}] <= rf_push_row[i];
-  end
-
-  // DRAIN FACTOR ORDER
-  // Factor rows leave in request order: a queue of ports in dispatch order, and per port
-  // a queue of rows in issue order. The port queue also holds the two requests still in
-  // the issuers, so it is deeper than the 32 slots.
-  reg [63:0] fo_port;
-  reg [5:0] fo_wp;
-  reg [5:0] fo_rp;
-  reg [6:0] fo_count;
-  reg [3:0] fq_mem[0:2*SLOTS-1];
-  reg [3:0] fq_wp[0:1];
-  reg [3:0] fq_rp[0:1];
-  reg [4:0] fq_count[0:1];
-  reg [1:0] fq_push;
-  reg fct_pop;
-
-  wire fo_push = dispatch & (ag_req_kind == 2'd2);
-  wire fct_head_port = fo_port[fo_rp];
-  wire [4:0] fct_index = {fct_head_port, fq_mem[{fct_head_port, fq_rp[fct_head_port]}]};
-  wire fct_present = (fo_count != 7'd0) & (fq_count[fct_head_port] != 5'd0) & hd_landed[fct_index];
-
-  always @(*) begin
-    for (i = 0; i < 2; i = i + 1)
-    fq_push[i] = fire[i] & (pi_step[i] == STEP_D0) & (pi_kind[i] == RK_FCT);
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fo_wp <= 6'd0;
-      fo_rp <= 6'd0;
-      fo_count <= 7'd0;
-      for (i = 0; i < 2; i = i + 1) begin
-        fq_wp[i] <= 4'd0;
-        fq_rp[i] <= 4'd0;
-        fq_count[i] <= 5'd0;
-      end
-    end else begin
-      if (fo_push) fo_wp <= fo_wp + 6'd1;
-      if (fct_pop) fo_rp <= fo_rp + 6'd1;
-      fo_count <= fo_count + {6'd0, fo_push} - {6'd0, fct_pop};
-      for (i = 0; i < 2; i = i + 1) begin
-        if (fq_push[i]) fq_wp[i] <= fq_wp[i] + 4'd1;
-        if (fct_pop && fct_head_port == i[0]) fq_rp[i] <= fq_rp[i] + 4'd1;
-        fq_count[i] <= fq_count[i] + {4'd0, fq_push[i]} - {4'd0, fct_pop && fct_head_port == i[0]};
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (fo_push) fo_port[fo_wp] <= dispatch_port;
-    for (i = 0; i < 2; i = i + 1) if (fq_push[i]) fq_mem[{i[0], fq_wp[i]}] <= fire_slot[i];
-  end
+  cpn_rd_order u_order (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rf_push(rf_push),
+      .rf_push_row0(rf_push_row[0]),
+      .rf_push_row1(rf_push_row[1]),
+      .rf_pop(rf_pop),
+      .rf_head0(rf_head[0]),
+      .rf_head1(rf_head[1]),
+      .rf_count0(rf_count[0]),
+      .rf_count1(rf_count[1]),
+      .fo_push(dispatch & (ag_req_kind == 2'd2)),
+      .fo_port(dispatch_port),
+      .fq_push(fire & seg_fct),
+      .fq_row0(fire_slot[0]),
+      .fq_row1(fire_slot[1]),
+      .fct_pop(fct_pop),
+      .fct_index(fct_index),
+      .fct_queued(fct_queued)
+  );
 
   // LAUNCH INTO THE DELIVERY STAGES
   // One landing row is read a cycle. A coset fill reads its factor row, then its data row.
@@ -608,7 +465,7 @@ module cpn_rd #(
 
   always @(*) begin
     for (i = 0; i < 2; i = i + 1) begin
-      rf_index[i] = {i[0], rf_mem[{i[0], rf_rp[i]}]};
+      rf_index[i] = {i[0], rf_head[i]};
       rf_fill_ok[i] = (rf_count[i] != 5'd0) & (hd_kind[rf_index[i]] == RK_FILL) & fl_ready;
       rf_table_ok[i] = (rf_count[i] != 5'd0) & (hd_kind[rf_index[i]] == RK_TABLE) & bl_ready;
       rf_ok[i] = rf_fill_ok[i] | rf_table_ok[i];
@@ -726,25 +583,25 @@ module cpn_rd #(
           sc_offset[{i[0], fire_slot[i]}] <= seg_offset[i];
           sc_count[{i[0], fire_slot[i]}] <= 4'd0;
           if (seg_head[i]) begin
-            hd_kind[{i[0], fire_slot[i]}] <= (pi_step[i] == STEP_F0) ? RK_FACTOR : pi_kind[i];
-            hd_mult[{i[0], fire_slot[i]}] <= pi_mult[i];
-            hd_beats[{i[0], fire_slot[i]}] <= (pi_step[i] == STEP_F0) ? 5'd16 : pi_beats[i];
+            hd_kind[{i[0], fire_slot[i]}] <= seg_kind[i];
+            hd_mult[{i[0], fire_slot[i]}] <= seg_mult[i];
+            hd_beats[{i[0], fire_slot[i]}] <= seg_row_beats[i];
             hd_got[{i[0], fire_slot[i]}] <= 5'd0;
             hd_err[{i[0], fire_slot[i]}] <= 16'd0;
-            hd_partner[{i[0], fire_slot[i]}] <= pi_fhead[i];
+            hd_partner[{i[0], fire_slot[i]}] <= seg_partner[i];
             hd_linked[{i[0], fire_slot[i]}] <= 1'b0;
             hd_landed[{i[0], fire_slot[i]}] <= 1'b0;
-            hd_half[{i[0], fire_slot[i]}] <= pi_half[i];
-            hd_word[{i[0], fire_slot[i]}] <= pi_word[i];
-            hd_entry[{i[0], fire_slot[i]}] <= pi_entry[i];
-            hd_slot[{i[0], fire_slot[i]}] <= pi_slot[i];
-            hd_id[{i[0], fire_slot[i]}] <= pi_id[i];
+            hd_half[{i[0], fire_slot[i]}] <= seg_half[i];
+            hd_word[{i[0], fire_slot[i]}] <= seg_word[i];
+            hd_entry[{i[0], fire_slot[i]}] <= seg_entry[i];
+            hd_slot[{i[0], fire_slot[i]}] <= seg_slot[i];
+            hd_id[{i[0], fire_slot[i]}] <= seg_id[i];
           end
-          if (pi_step[i] == STEP_D0 && pi_mult[i] == MULT_COSET) begin
-            hd_partner[{i[0], pi_fhead[i]}] <= fire_slot[i];
-            hd_linked[{i[0], pi_fhead[i]}]  <= 1'b1;
+          if (seg_link[i]) begin
+            hd_partner[{i[0], seg_partner[i]}] <= fire_slot[i];
+            hd_linked[{i[0], seg_partner[i]}]  <= 1'b1;
           end
-          if (pi_step[i] == STEP_D0 && pi_kind[i] == RK_DF) begin
+          if (seg_df[i]) begin
             df_pending <= 1'b1;
             df_index   <= {i[0], fire_slot[i]};
           end
@@ -842,82 +699,36 @@ module cpn_rd #(
   );
 
   // CHUNK ACCOUNTING
-  reg done_q;
-  reg [1:0] done_kind_q;
-  reg [15:0] done_tile_q;
-  reg [3:0] done_chunk_q;
-  reg [1:0] done_slot_q;
-  reg done_err_q;
   wire beat_counts = beat_done & (beat_done_kind != 2'd3);
-  wire       head_done = ck_valid[ck_head] & ck_gen_done[ck_head] &
-      (ck_issued[ck_head] == ck_done[ck_head]);
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ck_valid <= 4'd0;
-      ck_gen_done <= 4'd0;
-      ck_err <= 4'd0;
-      ck_head <= 2'd0;
-      ck_tail <= 2'd0;
-      done_q <= 1'b0;
-      done_kind_q <= 2'd0;
-      done_tile_q <= 16'd0;
-      done_chunk_q <= 4'd0;
-      done_slot_q <= 2'd0;
-      done_err_q <= 1'b0;
-      for (i = 0; i < 4; i = i + 1) begin
-        ck_kind[i]   <= 2'd0;
-        ck_tile[i]   <= 16'd0;
-        ck_chunk[i]  <= 4'd0;
-        ck_slot[i]   <= 2'd0;
-        ck_issued[i] <= 7'd0;
-        ck_done[i]   <= 7'd0;
-      end
-    end else begin
-      if (cmd_take) begin
-        ck_valid[ck_tail] <= 1'b1;
-        ck_kind[ck_tail] <= cmd_kind;
-        ck_tile[ck_tail] <= cmd_tile;
-        ck_chunk[ck_tail] <= cmd_chunk;
-        ck_slot[ck_tail] <= cmd_slot;
-        ck_issued[ck_tail] <= 7'd0;
-        ck_done[ck_tail] <= 7'd0;
-        ck_gen_done[ck_tail] <= 1'b0;
-        ck_err[ck_tail] <= 1'b0;
-        ck_tail <= ck_tail + 2'd1;
-      end
-      if (req_counts) begin
-        if (ag_req_live) ck_issued[ag_req_id] <= ck_issued[ag_req_id] + 7'd1;
-        if (ag_req_last) ck_gen_done[ag_req_id] <= 1'b1;
-      end
-      if (fill_done) begin
-        ck_done[fill_done_id] <= ck_done[fill_done_id] + 7'd1;
-        if (fill_done_err) ck_err[fill_done_id] <= 1'b1;
-      end
-      if (beat_counts) begin
-        ck_done[beat_done_id] <= ck_done[beat_done_id] + 7'd1;
-        if (beat_done_err) ck_err[beat_done_id] <= 1'b1;
-      end
-
-      done_q <= head_done;
-      if (head_done) begin
-        ck_valid[ck_head] <= 1'b0;
-        ck_head <= ck_head + 2'd1;
-        done_kind_q <= ck_kind[ck_head];
-        done_tile_q <= ck_tile[ck_head];
-        done_chunk_q <= ck_chunk[ck_head];
-        done_slot_q <= ck_slot[ck_head];
-        done_err_q <= ck_err[ck_head];
-      end
-    end
-  end
-
-  assign done_valid = done_q;
-  assign done_kind  = done_kind_q;
-  assign done_tile  = done_tile_q;
-  assign done_chunk = done_chunk_q;
-  assign done_slot  = done_slot_q;
-  assign done_err   = done_err_q;
+  cpn_axi_chunk u_chunk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cmd_take(cmd_take),
+      .cmd_kind(cmd_kind),
+      .cmd_tile(cmd_tile),
+      .cmd_chunk(cmd_chunk),
+      .cmd_slot(cmd_slot),
+      .cmd_room(ck_room),
+      .cmd_id(ck_tail),
+      .issue_valid(req_counts),
+      .issue_id(ag_req_id),
+      .issue_count({1'b0, ag_req_live}),
+      .issue_last(ag_req_last),
+      .answer0_valid(fill_done),
+      .answer0_id(fill_done_id),
+      .answer0_err(fill_done_err),
+      .answer1_valid(beat_counts),
+      .answer1_id(beat_done_id),
+      .answer1_err(beat_done_err),
+      .done_valid(done_valid),
+      .done_kind(done_kind),
+      .done_tile(done_tile),
+      .done_chunk(done_chunk),
+      .done_slot(done_slot),
+      .done_err(done_err),
+      .busy(ck_busy)
+  );
 
   // BEAT TAP
   reg [1:0] tap_valid_q;
@@ -955,7 +766,7 @@ module cpn_rd #(
   assign tap_data = {tap_data_q[1], tap_data_q[0]};
 
   // IDLE
-  assign idle = (&free_map[0]) & (&free_map[1]) & ~ag_busy & ~(|pi_valid) & ~(|ck_valid) &
+  assign idle = (&free_map[0]) & (&free_map[1]) & ~ag_busy & ~(|pi_valid) & ~ck_busy &
       ~dlv_busy & ~pair_pending & ~df_busy & ~(|r_valid) & ~(|ar_valid);
 
 endmodule

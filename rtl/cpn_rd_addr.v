@@ -10,6 +10,7 @@ module cpn_rd_addr #(
     input wire [31:0] cfg_batch,
     input wire        cfg_dir,
     input wire        cfg_coset,
+    input wire        cfg_order,
     input wire [47:0] cfg_src,
     input wire [47:0] cfg_twd,
     input wire [47:0] cfg_cst,
@@ -59,21 +60,42 @@ module cpn_rd_addr #(
   localparam [1:0] MULT_COSET = 2'd2;
 
   // CHUNK SHAPES
-  // Fill chunk c, block b: 32 positions from b * 256 + c * 32.
+  // Block b of fill chunk c: the run of 32 positions that starts here.
   function automatic [13:0] fill_position;
-    input [2:0] chunk;
+    input [3:0] log_n;
+    input [3:0] chunk;
     input [5:0] block;
     begin
-      fill_position = {block, chunk, 5'd0};
+      case (log_n)
+        4'd14:   fill_position = {block, chunk[2:0], 5'd0};
+        4'd13:   fill_position = {chunk[2], block[5:1], chunk[1:0], block[0], 5'd0};
+        4'd12:   fill_position = {chunk[2:1], block[5:2], chunk[0], block[1:0], 5'd0};
+        4'd11:   fill_position = {chunk[2:0], block, 5'd0};
+        default: fill_position = {chunk, block[4:0], 5'd0};
+      endcase
     end
   endfunction
 
-  // Drain chunk c, block b: 32 tile outputs from c * 2048 + b * 32 (mirrors cpn_wr_addr).
+  // Block b of drain chunk c: the first of 32 consecutive tile outputs (same as cpn_wr_addr).
   function automatic [13:0] drain_output;
-    input [2:0] chunk;
+    input [3:0] log_n;
+    input reversed;
+    input [3:0] chunk;
     input [5:0] block;
     begin
-      drain_output = {chunk, block, 5'd0};
+      case (log_n)
+        4'd14:
+        drain_output = reversed ? {block[5:1], chunk[2:0], block[0], 5'd0} :
+            {block, chunk[0], chunk[1], chunk[2], 5'd0};
+        4'd13:
+        drain_output = reversed ? {chunk[2], block[5:1], chunk[1:0], block[0], 5'd0} :
+            {chunk[2], block, chunk[0], chunk[1], 5'd0};
+        4'd12:
+        drain_output = reversed ? {chunk[2:1], block[5:1], chunk[0], block[0], 5'd0} :
+            {chunk[2:1], block, chunk[0], 5'd0};
+        4'd11: drain_output = {chunk[2:0], block, 5'd0};
+        default: drain_output = {chunk, block[4:0], 5'd0};
+      endcase
     end
   endfunction
 
@@ -86,8 +108,10 @@ module cpn_rd_addr #(
   reg  [ 1:0] slot_q;
   reg  [ 1:0] id_q;
   reg  [47:0] dfa_q;
-  reg  [ 5:0] block_q;
-  reg  [ 5:0] block_last_q;
+  reg  [ 6:0] block_q;
+  reg  [ 6:0] block_last_q;
+  reg  [13:0] table_base_q;  // first entry of a table chunk
+  reg         table_present_q;
   reg  [ 3:0] log_q;  // log2 of min(N, tile)
   reg  [13:0] nmask_q;
   reg         total_big_q;  // job has 2^30 elements or more
@@ -104,49 +128,90 @@ module cpn_rd_addr #(
   assign df_ready  = ~cmd_valid & idle_front;
 
   // Element count of the job, batch << log_n, split at bit 30 for the compare.
-  wire [ 3:0] log_clamped = (cfg_log_n > 5'd14) ? 4'd14 : cfg_log_n[3:0];
+  wire [3:0] log_clamped = (cfg_log_n > 5'd14) ? 4'd14 : cfg_log_n[3:0];
   wire [45:0] total_full = {14'd0, cfg_batch} << log_clamped;
+
+  // Blocks of a command. Row chunks of 2^10 and shorter rows have 32 blocks, the others 64.
+  // Table chunk 0 holds up to 256 entries, chunk c >= 1 holds entries 2^(7+c) to 2^(8+c)-1.
+  wire cmd_short = log_clamped <= 4'd10;
+  wire        cmd_table_present = (cmd_chunk == 4'd0) |
+      ((cmd_chunk <= 4'd5) & ({1'b0, cmd_chunk} + 5'd9 <= {1'b0, log_clamped}));
+  reg [6:0] cmd_block_last;
+  reg [13:0] cmd_table_base;
+
+  always @(*) begin
+    cmd_table_base = 14'd0;
+    case (cmd_kind)
+      KIND_FILL, KIND_FCT: cmd_block_last = cmd_short ? 7'd31 : 7'd63;
+      KIND_TABLE: begin
+        if (cmd_chunk == 4'd0) begin
+          case (log_clamped)
+            4'd5, 4'd6: cmd_block_last = 7'd0;
+            4'd7: cmd_block_last = 7'd1;
+            4'd8: cmd_block_last = 7'd3;
+            default: cmd_block_last = 7'd7;
+          endcase
+        end else if (cmd_table_present) begin
+          case (cmd_chunk[2:0])
+            3'd1: cmd_block_last = 7'd7;
+            3'd2: cmd_block_last = 7'd15;
+            3'd3: cmd_block_last = 7'd31;
+            3'd4: cmd_block_last = 7'd63;
+            default: cmd_block_last = 7'd127;
+          endcase
+          cmd_table_base = 14'd128 << cmd_chunk[2:0];
+        end else begin
+          cmd_block_last = 7'd0;
+        end
+      end
+      default: cmd_block_last = 7'd0;
+    endcase
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active       <= 1'b0;
-      kind_q       <= KIND_FILL;
-      tile_q       <= 16'd0;
-      chunk_q      <= 4'd0;
-      half_q       <= 1'b0;
-      slot_q       <= 2'd0;
-      id_q         <= 2'd0;
-      dfa_q        <= 48'd0;
-      block_q      <= 6'd0;
-      block_last_q <= 6'd0;
-      log_q        <= 4'd5;
-      nmask_q      <= 14'd0;
-      total_big_q  <= 1'b0;
-      total_q      <= 30'd0;
+      active          <= 1'b0;
+      kind_q          <= KIND_FILL;
+      tile_q          <= 16'd0;
+      chunk_q         <= 4'd0;
+      half_q          <= 1'b0;
+      slot_q          <= 2'd0;
+      id_q            <= 2'd0;
+      dfa_q           <= 48'd0;
+      block_q         <= 7'd0;
+      block_last_q    <= 7'd0;
+      table_base_q    <= 14'd0;
+      table_present_q <= 1'b0;
+      log_q           <= 4'd5;
+      nmask_q         <= 14'd0;
+      total_big_q     <= 1'b0;
+      total_q         <= 30'd0;
     end else if (take_cmd | take_df) begin
-      active       <= 1'b1;
-      kind_q       <= take_cmd ? cmd_kind : KIND_DF;
-      tile_q       <= cmd_tile;
-      chunk_q      <= cmd_chunk;
-      half_q       <= cmd_half;
-      slot_q       <= cmd_slot;
-      id_q         <= cmd_id;
-      dfa_q        <= df_addr;
-      block_q      <= 6'd0;
-      block_last_q <= (take_cmd && (cmd_kind == KIND_FILL || cmd_kind == KIND_FCT)) ? 6'd63 : 6'd0;
-      log_q        <= log_clamped;
-      nmask_q      <= ~(14'h3FFF << log_clamped);
-      total_big_q  <= |total_full[45:30];
-      total_q      <= total_full[29:0];
+      active          <= 1'b1;
+      kind_q          <= take_cmd ? cmd_kind : KIND_DF;
+      tile_q          <= cmd_tile;
+      chunk_q         <= cmd_chunk;
+      half_q          <= cmd_half;
+      slot_q          <= cmd_slot;
+      id_q            <= cmd_id;
+      dfa_q           <= df_addr;
+      block_q         <= 7'd0;
+      block_last_q    <= take_cmd ? cmd_block_last : 7'd0;
+      table_base_q    <= cmd_table_base;
+      table_present_q <= cmd_table_present;
+      log_q           <= log_clamped;
+      nmask_q         <= ~(14'h3FFF << log_clamped);
+      total_big_q     <= |total_full[45:30];
+      total_q         <= total_full[29:0];
     end else if (active && advance) begin
-      block_q <= block_q + 6'd1;
+      block_q <= block_q + 7'd1;
       if (block_q == block_last_q) active <= 1'b0;
     end
   end
 
   // STAGE 1: POSITIONS AND LIVE CHECK
   reg [1:0] s1_kind;
-  reg [5:0] s1_block;
+  reg [6:0] s1_block;
   reg s1_last;
   reg s1_half;
   reg [1:0] s1_slot;
@@ -156,7 +221,7 @@ module cpn_rd_addr #(
     if (!rst_n) begin
       s1_valid <= 1'b0;
       s1_kind  <= KIND_FILL;
-      s1_block <= 6'd0;
+      s1_block <= 7'd0;
       s1_last  <= 1'b0;
       s1_half  <= 1'b0;
       s1_slot  <= 2'd0;
@@ -173,17 +238,16 @@ module cpn_rd_addr #(
   end
 
   wire [13:0] s1_pos = (s1_kind == KIND_FCT) ? drain_output(
-      chunk_q[2:0], s1_block
+      log_q, cfg_order, chunk_q, s1_block[5:0]
   ) : fill_position(
-      chunk_q[2:0], s1_block
+      log_q, chunk_q, s1_block[5:0]
   );
   wire [29:0] s1_element = {tile_q, s1_pos};
   wire s1_element_live = total_big_q | (s1_element < total_q);
 
-  // Table chunks are numbered by tile and chunk together, 32 entries each.
-  wire [7:0] s1_table_chunk = {tile_q[3:0], chunk_q};
-  wire [12:0] s1_entry = {s1_table_chunk, 5'd0};
-  wire s1_table_live = ({s1_entry, 1'b0} >> log_q) == 14'd0;
+  // The block bits sit below the base bit of a table chunk, so an OR places them.
+  wire [13:0] s1_entry = table_base_q | {2'd0, s1_block, 5'd0};
+  wire s1_table_live = table_present_q & (({s1_entry, 1'b0} >> log_q) == 15'd0);
 
   reg s1_live;
   reg [47:0] s1_base;
@@ -198,7 +262,7 @@ module cpn_rd_addr #(
       KIND_TABLE: begin
         s1_live   = s1_table_live;
         s1_base   = cfg_twd;
-        s1_offset = {17'd0, s1_table_chunk, 10'd0};
+        s1_offset = {16'd0, s1_entry, 5'd0};
       end
       KIND_FCT: begin
         s1_live   = s1_element_live;
@@ -253,7 +317,7 @@ module cpn_rd_addr #(
       s2_offset  <= s1_offset;
       s2_foffset <= {s1_pos & nmask_q, 5'd0};
       s2_word    <= s1_pos[13:5];
-      s2_entry   <= {1'b0, s1_entry};
+      s2_entry   <= s1_entry;
     end
   end
 

@@ -122,11 +122,11 @@ module cpn_wr #(
 
   localparam integer SLOTS = CPN_AXI_SLOTS;
   localparam integer BUFS = 4;
+  localparam integer STORE_BITS = 3;  // eight factor stores
   localparam integer ROW_W = 32 * WORD_W;
   localparam integer HALF_W = 16 * WORD_W;
   localparam integer BEAT_W = 2 * WORD_W;
   localparam integer CW = LOG_TILE - 1;
-  localparam integer WQ_DEPTH = 16;
   localparam [4:0] DRAIN_STEP = CPN_STEP_STAGE0 + 5'd13;  // last stage of every row size
   localparam [1:0] RETRY_MAX = 2'd3;
 
@@ -162,20 +162,11 @@ module cpn_wr #(
   endfunction
 
   // CHUNK TABLE
-  reg  [ 3:0] ck_valid;
-  reg  [15:0] ck_tile                          [0:3];
-  reg  [ 3:0] ck_chunk                         [0:3];
-  reg  [ 1:0] ck_slot                          [0:3];
-  reg  [ 7:0] ck_issued                        [0:3];
-  reg  [ 7:0] ck_answered                      [0:3];
-  reg  [ 3:0] ck_gen_done;
-  reg  [ 3:0] ck_err;
-  reg  [ 1:0] ck_head;
-  reg  [ 1:0] ck_tail;
-
-  wire        ag_cmd_ready;
-  wire        ck_room = ~ck_valid[ck_tail];
-  wire        cmd_take = cmd_valid & cmd_ready;
+  wire       ck_room;
+  wire [1:0] ck_tail;
+  wire       ck_busy;
+  wire       ag_cmd_ready;
+  wire       cmd_take = cmd_valid & cmd_ready;
 
   assign cmd_ready = ag_cmd_ready & ck_room;
 
@@ -238,43 +229,96 @@ module cpn_wr #(
 
   // SLOT CONTEXT, INDEXED BY {PORT, SLOT}
   // A slot keeps what a reissue needs until its B response is OKAY or the retries run out.
-  reg [SLOTS-1:0] free_map[0:1];
-  reg [2*SLOTS-1:0] reissue_map;
-  reg [2*SLOTS-1:0] sc_record;
-  reg [2*SLOTS-1:0] sc_multiply;
-  reg [1:0] sc_retry[0:2*SLOTS-1];
-  reg [1:0] sc_id[0:2*SLOTS-1];
-  reg [47:0] sc_addr[0:2*SLOTS-1];
-  reg [3:0] sc_offset[0:2*SLOTS-1];
-  reg [4:0] sc_beats[0:2*SLOTS-1];
-  reg [CW-1:0] sc_word[0:2*SLOTS-1];
-  reg [3:0] sc_shift[0:2*SLOTS-1];
-  reg [1:0] sc_mode[0:2*SLOTS-1];
-  reg sc_select[0:2*SLOTS-1];
-  reg sc_half[0:2*SLOTS-1];
+  reg [     SLOTS-1:0] free_map    [        0:1];
+  reg [   2*SLOTS-1:0] reissue_map;
+  reg [   2*SLOTS-1:0] sc_record;
+  reg [   2*SLOTS-1:0] sc_multiply;
+  reg [           1:0] sc_retry    [0:2*SLOTS-1];
+  reg [           1:0] sc_id       [0:2*SLOTS-1];
+  reg [          47:0] sc_addr     [0:2*SLOTS-1];
+  reg [           3:0] sc_offset   [0:2*SLOTS-1];
+  reg [           4:0] sc_beats    [0:2*SLOTS-1];
+  reg [        CW-1:0] sc_word     [0:2*SLOTS-1];
+  reg [           3:0] sc_shift    [0:2*SLOTS-1];
+  reg [           1:0] sc_mode     [0:2*SLOTS-1];
+  reg                  sc_select   [0:2*SLOTS-1];
+  reg                  sc_half     [0:2*SLOTS-1];
+  reg [STORE_BITS-1:0] sc_store    [0:2*SLOTS-1];  // factor store of a multiply burst
 
   // BUFFERS
-  reg [2:0] b_state[0:BUFS-1];
-  reg [ROW_W-1:0] b_data[0:BUFS-1];
-  reg [BUFS-1:0] b_reissue;
-  reg [BUFS-1:0] b_port;
-  reg [BUFS-1:0] b_split;
-  reg [BUFS-1:0] b_multiply;
-  reg [BUFS-1:0] b_first;
-  reg [BUFS-1:0] b_select;
-  reg [1:0] b_mode[0:BUFS-1];
-  reg [1:0] b_wslot[0:BUFS-1];
-  reg [3:0] b_slot0[0:BUFS-1];
-  reg [3:0] b_slot1[0:BUFS-1];
-  reg [47:0] b_addr0[0:BUFS-1];
-  reg [47:0] b_addr1[0:BUFS-1];
-  reg [3:0] b_offset0[0:BUFS-1];
-  reg [4:0] b_beats0[0:BUFS-1];
-  reg [1:0] alloc_ptr;
-  reg [1:0] proc_ptr;
-  reg [1:0] send_ptr;
-  reg send_step;
-  reg prefer;
+  reg [           2:0] b_state     [   0:BUFS-1];
+  reg [     ROW_W-1:0] b_data      [   0:BUFS-1];
+  reg [      BUFS-1:0] b_reissue;
+  reg [      BUFS-1:0] b_port;
+  reg [      BUFS-1:0] b_split;
+  reg [      BUFS-1:0] b_multiply;
+  reg [STORE_BITS-1:0] b_store     [   0:BUFS-1];
+  reg [      BUFS-1:0] b_first;
+  reg [      BUFS-1:0] b_select;
+  reg [           1:0] b_mode      [   0:BUFS-1];
+  reg [           1:0] b_wslot     [   0:BUFS-1];
+  reg [           3:0] b_slot0     [   0:BUFS-1];
+  reg [           3:0] b_slot1     [   0:BUFS-1];
+  reg [          47:0] b_addr0     [   0:BUFS-1];
+  reg [          47:0] b_addr1     [   0:BUFS-1];
+  reg [           3:0] b_offset0   [   0:BUFS-1];
+  reg [           4:0] b_beats0    [   0:BUFS-1];
+  reg [           1:0] alloc_ptr;
+  reg [           1:0] proc_ptr;
+  reg [           1:0] send_ptr;
+  reg                  prefer;
+
+  // B CHANNEL INPUT REGISTERS
+  reg [           1:0] bready_q;
+  reg [           1:0] b_valid;
+  reg [           3:0] b_id        [        0:1];
+  reg [           1:0] b_resp      [        0:1];
+
+  assign m0_bready = bready_q[0];
+  assign m1_bready = bready_q[1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bready_q <= 2'b00;
+      b_valid  <= 2'b00;
+      for (i = 0; i < 2; i = i + 1) begin
+        b_id[i]   <= 4'd0;
+        b_resp[i] <= CPN_RESP_OKAY;
+      end
+    end else begin
+      bready_q  <= 2'b11;
+      b_valid   <= {m1_bvalid & bready_q[1], m0_bvalid & bready_q[0]};
+      b_id[0]   <= m0_bid;
+      b_id[1]   <= m1_bid;
+      b_resp[0] <= m0_bresp;
+      b_resp[1] <= m1_bresp;
+    end
+  end
+
+  // B RESPONSES
+  reg [4:0] b_index  [0:1];
+  reg [1:0] b_ok;
+  reg [1:0] b_record;
+  reg [1:0] b_answer;
+  reg [1:0] b_fail;
+  reg [1:0] b_retry;
+
+  always @(*) begin
+    for (i = 0; i < 2; i = i + 1) begin
+      b_index[i] = {i[0], b_id[i]};
+      b_ok[i] = b_resp[i] == CPN_RESP_OKAY;
+      b_record[i] = b_valid[i] & sc_record[b_index[i]];
+      b_fail[i] = b_valid[i] & ~sc_record[b_index[i]] & ~b_ok[i] &
+          (sc_retry[b_index[i]] == RETRY_MAX);
+      b_answer[i] = b_valid[i] & ~sc_record[b_index[i]] & (b_ok[i] | b_fail[i]);
+      b_retry[i] = b_valid[i] & ~sc_record[b_index[i]] & ~b_ok[i] & ~b_fail[i];
+    end
+  end
+
+  reg cw_rsp_valid_q;
+  reg cw_rsp_err_q;
+  assign cw_rsp_valid = cw_rsp_valid_q;
+  assign cw_rsp_err   = cw_rsp_err_q;
 
   // GATHER ISSUE
   // Reissues go first. A new burst takes its slots here, so a buffer never waits for a slot
@@ -284,6 +328,8 @@ module cpn_wr #(
   reg [3:0] sr_shift_q;
   reg sr_half_q;
   reg [1:0] sr_buf_q;
+  wire st_alloc_ok;
+  wire [STORE_BITS-1:0] st_alloc_store;
 
   wire [SLOTS-1:0] free_second0 = free_map[0] & (free_map[0] - 1'b1);
   wire [SLOTS-1:0] free_second1 = free_map[1] & (free_map[1] - 1'b1);
@@ -299,7 +345,8 @@ module cpn_wr #(
 
   wire gather_room = (b_state[alloc_ptr] == BS_FREE) & (~sr_valid_q | sr_ready);
   wire take_reissue = gather_room & (|reissue_map);
-  wire take_new = gather_room & ~(|reissue_map) & ag_req_valid & ag_req_live & (|port_has);
+  wire take_new = gather_room & ~(|reissue_map) & ag_req_valid & ag_req_live & (|port_has) &
+      (~ag_req_multiply | st_alloc_ok);
   wire req_consumed = ag_req_valid & ag_req_ready;
 
   assign ag_req_ready = ~ag_req_live | take_new;
@@ -358,319 +405,128 @@ module cpn_wr #(
   assign tap_data  = g_data;
 
   // DRAIN MULTIPLY
-  reg  [ROW_W-1:0] fct_q;
-  reg  [      4:0] fct_count;
-  reg              dm_second;
-  wire             proc_gathered = b_state[proc_ptr] == BS_GATHERED;
-  wire             dm_take = dm_req & dm_grant;
-  wire             pe_drain = pe_valid & (pe_tag[CPN_PT_DEST_LSB+:2] == CPN_DEST_DRAIN);
-  wire [      1:0] pe_buf = pe_tag[CPN_PT_AUX_LSB+:2];
-  wire             pe_second = pe_tag[CPN_PT_SECOND];
+  wire       proc_gathered = b_state[proc_ptr] == BS_GATHERED;
+  wire       proc_done;
+  wire       st_busy;
+  wire       pe_drain = pe_valid & (pe_tag[CPN_PT_DEST_LSB+:2] == CPN_DEST_DRAIN);
+  wire [1:0] pe_buf = pe_tag[CPN_PT_AUX_LSB+:2];
+  wire       pe_second = pe_tag[CPN_PT_SECOND];
 
-  assign fct_ready = fct_count != 5'd16;
-  assign dm_req = proc_gathered & b_multiply[proc_ptr] & (fct_count == 5'd16);
-  assign dm_lane_en = 16'hFFFF;
-  assign drain_a = dm_second ? b_data[proc_ptr][ROW_W-1:HALF_W] : b_data[proc_ptr][HALF_W-1:0];
-  assign drain_b = dm_second ? fct_q[ROW_W-1:HALF_W] : fct_q[HALF_W-1:0];
+  cpn_wr_mul #(
+      .WORD_W(WORD_W),
+      .STORE_BITS(STORE_BITS)
+  ) u_mul (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fct_valid(fct_valid),
+      .fct_ready(fct_ready),
+      .fct_data(fct_data),
+      .proc_valid(proc_gathered & b_multiply[proc_ptr]),
+      .proc_reissue(b_reissue[proc_ptr]),
+      .proc_store(b_store[proc_ptr]),
+      .proc_buf(proc_ptr),
+      .proc_slot(b_wslot[proc_ptr]),
+      .proc_data(b_data[proc_ptr]),
+      .proc_done(proc_done),
+      .dm_req(dm_req),
+      .dm_grant(dm_grant),
+      .dm_tag(dm_tag),
+      .dm_lane_en(dm_lane_en),
+      .drain_a(drain_a),
+      .drain_b(drain_b),
+      .alloc_take(take_new & ag_req_multiply),
+      .alloc_split(ag_req_split),
+      .alloc_ok(st_alloc_ok),
+      .alloc_store(st_alloc_store),
+      .release0(b_answer[0] & sc_multiply[b_index[0]]),
+      .release_store0(sc_store[b_index[0]]),
+      .release1(b_answer[1] & sc_multiply[b_index[1]]),
+      .release_store1(sc_store[b_index[1]]),
+      .busy(st_busy)
+  );
 
-  reg [CPN_PT_W-1:0] tag;
-  always @(*) begin
-    tag = {CPN_PT_W{1'b0}};
-    tag[CPN_PT_DEST_LSB+:2] = CPN_DEST_DRAIN;
-    tag[CPN_PT_SECOND] = dm_second;
-    tag[CPN_PT_SLOT_LSB+:2] = b_wslot[proc_ptr];
-    tag[CPN_PT_AUX_LSB+:2] = proc_ptr;
-  end
-  assign dm_tag = tag;
+  // SEND
+  wire [1:0] aw_free;
+  wire       send_end;
+  wire [1:0] beat_buf    [0:1];
+  wire [3:0] beat_index  [0:1];
+  wire [1:0] w_free_buf;
+  wire [1:0] w_free_index[0:1];
+  wire       send_busy;
+  wire       record_take;
+  wire       record_port;
+  wire [3:0] record_slot;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fct_count <= 5'd0;
-      dm_second <= 1'b0;
-    end else begin
-      if (fct_valid && fct_ready) fct_count <= fct_count + 5'd1;
-      if (dm_take) begin
-        dm_second <= ~dm_second;
-        if (dm_second) fct_count <= 5'd0;
-      end
-    end
-  end
+  cpn_wr_send #(
+      .BEAT_W(BEAT_W)
+  ) u_send (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sd_valid(b_state[send_ptr] == BS_READY),
+      .sd_port(b_port[send_ptr]),
+      .sd_split(b_split[send_ptr]),
+      .sd_buf(send_ptr),
+      .sd_slot0(b_slot0[send_ptr]),
+      .sd_slot1(b_slot1[send_ptr]),
+      .sd_addr0(b_addr0[send_ptr]),
+      .sd_addr1(b_addr1[send_ptr]),
+      .sd_offset0(b_offset0[send_ptr]),
+      .sd_beats0(b_beats0[send_ptr]),
+      .sd_end(send_end),
+      .rec_take(record_take),
+      .rec_port(record_port),
+      .rec_slot(record_slot),
+      .rec_addr(cw_req_addr),
+      .rec_data(cw_req_data),
+      .aw_free(aw_free),
+      .beat_buf0(beat_buf[0]),
+      .beat_index0(beat_index[0]),
+      .beat_data0(b_data[beat_buf[0]][beat_index[0]*BEAT_W+:BEAT_W]),
+      .beat_buf1(beat_buf[1]),
+      .beat_index1(beat_index[1]),
+      .beat_data1(b_data[beat_buf[1]][beat_index[1]*BEAT_W+:BEAT_W]),
+      .free_valid(w_free_buf),
+      .free_buf0(w_free_index[0]),
+      .free_buf1(w_free_index[1]),
+      .busy(send_busy),
+      .m0_awvalid(m0_awvalid),
+      .m0_awready(m0_awready),
+      .m0_awid(m0_awid),
+      .m0_awaddr(m0_awaddr),
+      .m0_awlen(m0_awlen),
+      .m0_wvalid(m0_wvalid),
+      .m0_wready(m0_wready),
+      .m0_wdata(m0_wdata),
+      .m0_wlast(m0_wlast),
+      .m1_awvalid(m1_awvalid),
+      .m1_awready(m1_awready),
+      .m1_awid(m1_awid),
+      .m1_awaddr(m1_awaddr),
+      .m1_awlen(m1_awlen),
+      .m1_wvalid(m1_wvalid),
+      .m1_wready(m1_wready),
+      .m1_wdata(m1_wdata),
+      .m1_wlast(m1_wlast)
+  );
 
-  always @(posedge clk) begin
-    for (i = 0; i < 16; i = i + 1)
-    if (fct_valid && fct_ready && fct_count[3:0] == i[3:0]) fct_q[i*BEAT_W+:BEAT_W] <= fct_data;
-  end
-
-  // SEND: AW REGISTERS AND W QUEUES
-  reg [1:0] aw_valid;
-  reg [3:0] aw_id[0:1];
-  reg [47:0] aw_addr[0:1];
-  reg [7:0] aw_len[0:1];
-  wire [1:0] aw_ready = {m1_awready, m0_awready};
-  wire [1:0] aw_free = ~aw_valid | aw_ready;
-
-  reg wq_record[0:2*WQ_DEPTH-1];
-  reg wq_last[0:2*WQ_DEPTH-1];
-  reg [1:0] wq_buf[0:2*WQ_DEPTH-1];
-  reg [3:0] wq_first[0:2*WQ_DEPTH-1];
-  reg [3:0] wq_end[0:2*WQ_DEPTH-1];
-  reg [3:0] wq_wp[0:1];
-  reg [3:0] wq_rp[0:1];
-  reg [4:0] wq_count[0:1];
-  reg [1:0] wq_push;
-  reg wq_push_record;
-  reg wq_push_last;
-  reg [1:0] wq_push_buf;
-  reg [3:0] wq_push_first;
-  reg [3:0] wq_push_end;
-  reg [1:0] aw_load;
-  reg [3:0] aw_load_id;
-  reg [47:0] aw_load_addr;
-  reg [7:0] aw_load_len;
-
-  wire send_port = b_port[send_ptr];
-  wire send_ready = (b_state[send_ptr] == BS_READY) & aw_free[send_port];
-  wire [4:0] beats1 = 5'd16 - b_beats0[send_ptr];
-  wire send_end = send_ready & (send_step | ~b_split[send_ptr]);
+  assign m0_awsize  = CPN_AXI_SIZE_64B;
+  assign m0_awburst = CPN_AXI_BURST_INCR;
+  assign m0_wstrb   = {CPN_AXI_STRB_W{1'b1}};
+  assign m1_awsize  = CPN_AXI_SIZE_64B;
+  assign m1_awburst = CPN_AXI_BURST_INCR;
+  assign m1_wstrb   = {CPN_AXI_STRB_W{1'b1}};
 
   // COMPLETION RECORD
   // The record goes out only once no data write of the job is left anywhere in the engine.
   reg record_busy;
-  reg [BEAT_W-1:0] record_data;
-  wire        quiet = (&free_map[0]) & (&free_map[1]) & ~(|reissue_map) & ~ag_busy &
-      ~(|ck_valid) & ~sr_valid_q & ~g_valid & (b_state[0] == BS_FREE) &
+  wire        quiet = (&free_map[0]) & (&free_map[1]) & ~(|reissue_map) & ~ag_busy & ~st_busy &
+      ~ck_busy & ~sr_valid_q & ~g_valid & (b_state[0] == BS_FREE) &
       (b_state[1] == BS_FREE) & (b_state[2] == BS_FREE) & (b_state[3] == BS_FREE);
-  wire record_port = ~aw_free[0];
-  wire [3:0] record_slot = lowest_set(free_map[record_port]);
+  assign record_port  = ~aw_free[0];
+  assign record_slot  = lowest_set(free_map[record_port]);
 
   assign cw_req_ready = ~record_busy & quiet & (|aw_free);
-  wire record_take = cw_req_valid & cw_req_ready;
-
-  always @(*) begin
-    aw_load = 2'b00;
-    aw_load_id = b_slot0[send_ptr];
-    aw_load_addr = b_addr0[send_ptr];
-    aw_load_len = {3'd0, b_beats0[send_ptr] - 5'd1};
-    wq_push = 2'b00;
-    wq_push_record = 1'b0;
-    wq_push_last = ~b_split[send_ptr];
-    wq_push_buf = send_ptr;
-    wq_push_first = b_offset0[send_ptr];
-    wq_push_end = b_offset0[send_ptr] + b_beats0[send_ptr][3:0] - 4'd1;
-    if (send_ready) begin
-      aw_load[send_port] = 1'b1;
-      wq_push[send_port] = 1'b1;
-      if (send_step) begin
-        aw_load_id = b_slot1[send_ptr];
-        aw_load_addr = b_addr1[send_ptr];
-        aw_load_len = {3'd0, beats1 - 5'd1};
-        wq_push_last = 1'b1;
-        wq_push_first = b_beats0[send_ptr][3:0];
-        wq_push_end = 4'd15;
-      end
-    end else if (record_take) begin
-      aw_load[record_port] = 1'b1;
-      wq_push[record_port] = 1'b1;
-      aw_load_id = record_slot;
-      aw_load_addr = cw_req_addr;
-      aw_load_len = 8'd0;
-      wq_push_record = 1'b1;
-      wq_push_last = 1'b0;
-      wq_push_first = 4'd0;
-      wq_push_end = 4'd0;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      aw_valid <= 2'b00;
-      for (i = 0; i < 2; i = i + 1) begin
-        aw_id[i]   <= 4'd0;
-        aw_addr[i] <= 48'd0;
-        aw_len[i]  <= 8'd0;
-      end
-    end else begin
-      for (i = 0; i < 2; i = i + 1) begin
-        if (aw_load[i]) begin
-          aw_valid[i] <= 1'b1;
-          aw_id[i] <= aw_load_id;
-          aw_addr[i] <= aw_load_addr;
-          aw_len[i] <= aw_load_len;
-        end else if (aw_ready[i]) begin
-          aw_valid[i] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  assign m0_awvalid = aw_valid[0];
-  assign m0_awid = aw_id[0];
-  assign m0_awaddr = aw_addr[0];
-  assign m0_awlen = aw_len[0];
-  assign m0_awsize = CPN_AXI_SIZE_64B;
-  assign m0_awburst = CPN_AXI_BURST_INCR;
-  assign m1_awvalid = aw_valid[1];
-  assign m1_awid = aw_id[1];
-  assign m1_awaddr = aw_addr[1];
-  assign m1_awlen = aw_len[1];
-  assign m1_awsize = CPN_AXI_SIZE_64B;
-  assign m1_awburst = CPN_AXI_BURST_INCR;
-
-  // W STREAMS
-  // A burst's beats start only after its AW has been accepted.
-  reg  [       4:0] aw_credit                        [0:1];
-  reg  [       1:0] w_active;
-  reg  [       1:0] w_record;
-  reg  [       1:0] w_lastbuf;
-  reg  [       1:0] w_cbuf                           [0:1];
-  reg  [       3:0] w_beat                           [0:1];
-  reg  [       3:0] w_end                            [0:1];
-  reg  [       1:0] w_valid_q;
-  reg  [       1:0] w_last_q;
-  reg  [BEAT_W-1:0] w_data_q                         [0:1];
-  wire [       1:0] w_ready = {m1_wready, m0_wready};
-
-  reg  [       1:0] cur_ok;
-  reg  [       1:0] cur_start;
-  reg  [       1:0] cur_load;
-  reg  [       1:0] cur_record;
-  reg  [       1:0] cur_lastbuf;
-  reg  [       1:0] cur_buf                          [0:1];
-  reg  [       3:0] cur_beat                         [0:1];
-  reg  [       3:0] cur_end                          [0:1];
-  reg  [       4:0] wq_head                          [0:1];
-  reg  [       1:0] w_free_buf;
-  reg  [       1:0] w_free_index                     [0:1];
-
-  always @(*) begin
-    for (i = 0; i < 2; i = i + 1) begin
-      wq_head[i] = {i[0], wq_rp[i]};
-      cur_start[i] = ~w_active[i] & (wq_count[i] != 5'd0) & (aw_credit[i] != 5'd0);
-      cur_ok[i] = w_active[i] | cur_start[i];
-      cur_record[i] = w_active[i] ? w_record[i] : wq_record[wq_head[i]];
-      cur_lastbuf[i] = w_active[i] ? w_lastbuf[i] : wq_last[wq_head[i]];
-      cur_buf[i] = w_active[i] ? w_cbuf[i] : wq_buf[wq_head[i]];
-      cur_beat[i] = w_active[i] ? w_beat[i] : wq_first[wq_head[i]];
-      cur_end[i] = w_active[i] ? w_end[i] : wq_end[wq_head[i]];
-      cur_load[i] = cur_ok[i] & (~w_valid_q[i] | w_ready[i]);
-      w_free_buf[i] = cur_load[i] & (cur_beat[i] == cur_end[i]) & cur_lastbuf[i];
-      w_free_index[i] = cur_buf[i];
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      w_active  <= 2'b00;
-      w_record  <= 2'b00;
-      w_lastbuf <= 2'b00;
-      w_valid_q <= 2'b00;
-      w_last_q  <= 2'b00;
-      for (i = 0; i < 2; i = i + 1) begin
-        aw_credit[i] <= 5'd0;
-        w_cbuf[i] <= 2'd0;
-        w_beat[i] <= 4'd0;
-        w_end[i] <= 4'd0;
-        wq_wp[i] <= 4'd0;
-        wq_rp[i] <= 4'd0;
-        wq_count[i] <= 5'd0;
-      end
-    end else begin
-      for (i = 0; i < 2; i = i + 1) begin
-        aw_credit[i] <= aw_credit[i] + {4'd0, aw_valid[i] & aw_ready[i]} -
-            {4'd0, cur_load[i] & cur_start[i]};
-        if (wq_push[i]) wq_wp[i] <= wq_wp[i] + 4'd1;
-        if (cur_load[i] && cur_start[i]) wq_rp[i] <= wq_rp[i] + 4'd1;
-        wq_count[i] <= wq_count[i] + {4'd0, wq_push[i]} - {4'd0, cur_load[i] & cur_start[i]};
-        if (cur_load[i]) begin
-          w_valid_q[i] <= 1'b1;
-          w_last_q[i] <= cur_beat[i] == cur_end[i];
-          w_active[i] <= cur_beat[i] != cur_end[i];
-          w_record[i] <= cur_record[i];
-          w_lastbuf[i] <= cur_lastbuf[i];
-          w_cbuf[i] <= cur_buf[i];
-          w_beat[i] <= cur_beat[i] + 4'd1;
-          w_end[i] <= cur_end[i];
-        end else if (w_ready[i]) begin
-          w_valid_q[i] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    for (i = 0; i < 2; i = i + 1) begin
-      if (wq_push[i]) begin
-        wq_record[{i[0], wq_wp[i]}] <= wq_push_record;
-        wq_last[{i[0], wq_wp[i]}] <= wq_push_last;
-        wq_buf[{i[0], wq_wp[i]}] <= wq_push_buf;
-        wq_first[{i[0], wq_wp[i]}] <= wq_push_first;
-        wq_end[{i[0], wq_wp[i]}] <= wq_push_end;
-      end
-      if (cur_load[i])
-        w_data_q[i] <= cur_record[i] ? record_data : b_data[cur_buf[i]][cur_beat[i]*BEAT_W+:BEAT_W];
-    end
-  end
-
-  assign m0_wvalid = w_valid_q[0];
-  assign m0_wdata  = w_data_q[0];
-  assign m0_wstrb  = {CPN_AXI_STRB_W{1'b1}};
-  assign m0_wlast  = w_last_q[0];
-  assign m1_wvalid = w_valid_q[1];
-  assign m1_wdata  = w_data_q[1];
-  assign m1_wstrb  = {CPN_AXI_STRB_W{1'b1}};
-  assign m1_wlast  = w_last_q[1];
-
-  // B CHANNEL INPUT REGISTERS
-  reg [1:0] bready_q;
-  reg [1:0] b_valid;
-  reg [3:0] b_id     [0:1];
-  reg [1:0] b_resp   [0:1];
-
-  assign m0_bready = bready_q[0];
-  assign m1_bready = bready_q[1];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bready_q <= 2'b00;
-      b_valid  <= 2'b00;
-      for (i = 0; i < 2; i = i + 1) begin
-        b_id[i]   <= 4'd0;
-        b_resp[i] <= CPN_RESP_OKAY;
-      end
-    end else begin
-      bready_q  <= 2'b11;
-      b_valid   <= {m1_bvalid & bready_q[1], m0_bvalid & bready_q[0]};
-      b_id[0]   <= m0_bid;
-      b_id[1]   <= m1_bid;
-      b_resp[0] <= m0_bresp;
-      b_resp[1] <= m1_bresp;
-    end
-  end
-
-  // B RESPONSES
-  reg [4:0] b_index  [0:1];
-  reg [1:0] b_ok;
-  reg [1:0] b_record;
-  reg [1:0] b_answer;
-  reg [1:0] b_fail;
-  reg [1:0] b_retry;
-
-  always @(*) begin
-    for (i = 0; i < 2; i = i + 1) begin
-      b_index[i] = {i[0], b_id[i]};
-      b_ok[i] = b_resp[i] == CPN_RESP_OKAY;
-      b_record[i] = b_valid[i] & sc_record[b_index[i]];
-      b_fail[i] = b_valid[i] & ~sc_record[b_index[i]] & ~b_ok[i] &
-          (sc_multiply[b_index[i]] | (sc_retry[b_index[i]] == RETRY_MAX));
-      b_answer[i] = b_valid[i] & ~sc_record[b_index[i]] & (b_ok[i] | b_fail[i]);
-      b_retry[i] = b_valid[i] & ~sc_record[b_index[i]] & ~b_ok[i] & ~b_fail[i];
-    end
-  end
-
-  reg cw_rsp_valid_q;
-  reg cw_rsp_err_q;
-  assign cw_rsp_valid = cw_rsp_valid_q;
-  assign cw_rsp_err   = cw_rsp_err_q;
+  assign record_take  = cw_req_valid & cw_req_ready;
 
   // ENGINE STATE
   always @(posedge clk or negedge rst_n) begin
@@ -691,6 +547,7 @@ module cpn_wr #(
         sc_mode[i] <= 2'd0;
         sc_select[i] <= 1'b0;
         sc_half[i] <= 1'b0;
+        sc_store[i] <= {STORE_BITS{1'b0}};
       end
       for (i = 0; i < BUFS; i = i + 1) begin
         b_state[i] <= BS_FREE;
@@ -702,6 +559,7 @@ module cpn_wr #(
         b_addr1[i] <= 48'd0;
         b_offset0[i] <= 4'd0;
         b_beats0[i] <= 5'd16;
+        b_store[i] <= {STORE_BITS{1'b0}};
       end
       b_reissue <= {BUFS{1'b0}};
       b_port <= {BUFS{1'b0}};
@@ -712,7 +570,6 @@ module cpn_wr #(
       alloc_ptr <= 2'd0;
       proc_ptr <= 2'd0;
       send_ptr <= 2'd0;
-      send_step <= 1'b0;
       prefer <= 1'b0;
       sr_valid_q <= 1'b0;
       sr_word_q <= {CW{1'b0}};
@@ -736,7 +593,8 @@ module cpn_wr #(
         b_reissue[alloc_ptr] <= 1'b1;
         b_port[alloc_ptr] <= re_index[4];
         b_split[alloc_ptr] <= 1'b0;
-        b_multiply[alloc_ptr] <= 1'b0;
+        b_multiply[alloc_ptr] <= sc_multiply[re_index];
+        b_store[alloc_ptr] <= sc_store[re_index];
         b_first[alloc_ptr] <= 1'b0;
         b_select[alloc_ptr] <= sc_select[re_index];
         b_mode[alloc_ptr] <= sc_mode[re_index];
@@ -757,6 +615,7 @@ module cpn_wr #(
         b_port[alloc_ptr] <= new_port;
         b_split[alloc_ptr] <= ag_req_split;
         b_multiply[alloc_ptr] <= ag_req_multiply;
+        b_store[alloc_ptr] <= st_alloc_store;
         b_first[alloc_ptr] <= ag_req_first;
         b_select[alloc_ptr] <= ag_req_select;
         b_mode[alloc_ptr] <= ag_req_mode;
@@ -772,6 +631,7 @@ module cpn_wr #(
         free_map[new_port][new_slot0] <= 1'b0;
         sc_record[new_index0] <= 1'b0;
         sc_multiply[new_index0] <= ag_req_multiply;
+        sc_store[new_index0] <= st_alloc_store;
         sc_retry[new_index0] <= 2'd0;
         sc_id[new_index0] <= ag_req_id;
         sc_addr[new_index0] <= ag_req_addr;
@@ -786,6 +646,7 @@ module cpn_wr #(
           free_map[new_port][new_slot1] <= 1'b0;
           sc_record[new_index1] <= 1'b0;
           sc_multiply[new_index1] <= ag_req_multiply;
+          sc_store[new_index1] <= st_alloc_store;
           sc_retry[new_index1] <= 2'd0;
           sc_id[new_index1] <= ag_req_id;
           sc_addr[new_index1] <= ag_req_addr_next;
@@ -804,17 +665,14 @@ module cpn_wr #(
       if (proc_gathered && !b_multiply[proc_ptr]) begin
         b_state[proc_ptr] <= BS_READY;
         proc_ptr <= proc_ptr + 2'd1;
-      end else if (dm_take && dm_second) begin
+      end else if (proc_done) begin
         b_state[proc_ptr] <= BS_PE;
         proc_ptr <= proc_ptr + 2'd1;
       end
       if (pe_drain && pe_second) b_state[pe_buf] <= BS_READY;
-      if (send_ready) begin
-        send_step <= ~send_end;
-        if (send_end) begin
-          b_state[send_ptr] <= BS_SEND;
-          send_ptr <= send_ptr + 2'd1;
-        end
+      if (send_end) begin
+        b_state[send_ptr] <= BS_SEND;
+        send_ptr <= send_ptr + 2'd1;
       end
       for (i = 0; i < 2; i = i + 1) if (w_free_buf[i]) b_state[w_free_index[i]] <= BS_FREE;
 
@@ -840,93 +698,44 @@ module cpn_wr #(
   end
 
   always @(posedge clk) begin
-    if (record_take) record_data <= cw_req_data;
     if (g_valid) b_data[g_buf] <= g_data;
     if (pe_drain && !pe_second) b_data[pe_buf][HALF_W-1:0] <= pe_x;
     if (pe_drain && pe_second) b_data[pe_buf][ROW_W-1:HALF_W] <= pe_x;
   end
 
   // CHUNK ACCOUNTING
-  reg done_q;
-  reg [15:0] done_tile_q;
-  reg [3:0] done_chunk_q;
-  reg [1:0] done_slot_q;
-  reg done_err_q;
-  reg [1:0] answer_add[0:3];
-  reg [3:0] fail_hit;
-  wire       head_done = ck_valid[ck_head] & ck_gen_done[ck_head] &
-      (ck_issued[ck_head] == ck_answered[ck_head]);
+  wire [1:0] done_kind_unused;  // every write chunk is a drain
 
-  always @(*) begin
-    for (i = 0; i < 4; i = i + 1) begin
-      answer_add[i] = {1'b0, b_answer[0] & (sc_id[b_index[0]] == i[1:0])} +
-          {1'b0, b_answer[1] & (sc_id[b_index[1]] == i[1:0])};
-      fail_hit[i] = (b_fail[0] & (sc_id[b_index[0]] == i[1:0])) |
-          (b_fail[1] & (sc_id[b_index[1]] == i[1:0]));
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ck_valid <= 4'd0;
-      ck_gen_done <= 4'd0;
-      ck_err <= 4'd0;
-      ck_head <= 2'd0;
-      ck_tail <= 2'd0;
-      done_q <= 1'b0;
-      done_tile_q <= 16'd0;
-      done_chunk_q <= 4'd0;
-      done_slot_q <= 2'd0;
-      done_err_q <= 1'b0;
-      for (i = 0; i < 4; i = i + 1) begin
-        ck_tile[i] <= 16'd0;
-        ck_chunk[i] <= 4'd0;
-        ck_slot[i] <= 2'd0;
-        ck_issued[i] <= 8'd0;
-        ck_answered[i] <= 8'd0;
-      end
-    end else begin
-      for (i = 0; i < 4; i = i + 1) begin
-        ck_answered[i] <= ck_answered[i] + {6'd0, answer_add[i]};
-        if (fail_hit[i]) ck_err[i] <= 1'b1;
-      end
-      if (req_consumed) begin
-        if (ag_req_live)
-          ck_issued[ag_req_id] <= ck_issued[ag_req_id] + (ag_req_split ? 8'd2 : 8'd1);
-        if (ag_req_last) ck_gen_done[ag_req_id] <= 1'b1;
-      end
-      if (cmd_take) begin
-        ck_valid[ck_tail] <= 1'b1;
-        ck_tile[ck_tail] <= cmd_tile;
-        ck_chunk[ck_tail] <= cmd_chunk;
-        ck_slot[ck_tail] <= cmd_slot;
-        ck_issued[ck_tail] <= 8'd0;
-        ck_answered[ck_tail] <= 8'd0;
-        ck_gen_done[ck_tail] <= 1'b0;
-        ck_err[ck_tail] <= 1'b0;
-        ck_tail <= ck_tail + 2'd1;
-      end
-
-      done_q <= head_done;
-      if (head_done) begin
-        ck_valid[ck_head] <= 1'b0;
-        ck_head <= ck_head + 2'd1;
-        done_tile_q <= ck_tile[ck_head];
-        done_chunk_q <= ck_chunk[ck_head];
-        done_slot_q <= ck_slot[ck_head];
-        done_err_q <= ck_err[ck_head];
-      end
-    end
-  end
-
-  assign done_valid = done_q;
-  assign done_tile = done_tile_q;
-  assign done_chunk = done_chunk_q;
-  assign done_slot = done_slot_q;
-  assign done_err = done_err_q;
+  cpn_axi_chunk u_chunk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cmd_take(cmd_take),
+      .cmd_kind(2'd0),
+      .cmd_tile(cmd_tile),
+      .cmd_chunk(cmd_chunk),
+      .cmd_slot(cmd_slot),
+      .cmd_room(ck_room),
+      .cmd_id(ck_tail),
+      .issue_valid(req_consumed),
+      .issue_id(ag_req_id),
+      .issue_count(ag_req_live ? (ag_req_split ? 2'd2 : 2'd1) : 2'd0),
+      .issue_last(ag_req_last),
+      .answer0_valid(b_answer[0]),
+      .answer0_id(sc_id[b_index[0]]),
+      .answer0_err(b_fail[0]),
+      .answer1_valid(b_answer[1]),
+      .answer1_id(sc_id[b_index[1]]),
+      .answer1_err(b_fail[1]),
+      .done_valid(done_valid),
+      .done_kind(done_kind_unused),
+      .done_tile(done_tile),
+      .done_chunk(done_chunk),
+      .done_slot(done_slot),
+      .done_err(done_err),
+      .busy(ck_busy)
+  );
 
   // IDLE
-  assign idle = quiet & ~record_busy & ~(|aw_valid) & ~(|w_valid_q) & ~(|w_active) &
-      (wq_count[0] == 5'd0) & (wq_count[1] == 5'd0) & ~(|b_valid);
+  assign idle = quiet & ~record_busy & ~send_busy & ~(|b_valid);
 
 endmodule

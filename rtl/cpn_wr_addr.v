@@ -48,12 +48,26 @@ module cpn_wr_addr #(
   localparam [1:0] SEL_SPREAD = 2'd2;  // {bitrev5(t), select}
 
   // CHUNK SHAPE
-  // Drain chunk c, burst b: 32 tile outputs from c * 2048 + b * 32.
+  // Burst b of drain chunk c: the first of 32 consecutive tile outputs (same as cpn_rd_addr).
   function automatic [13:0] drain_output;
-    input [2:0] chunk;
+    input [3:0] log_n;
+    input reversed;
+    input [3:0] chunk;
     input [5:0] block;
     begin
-      drain_output = {chunk, block, 5'd0};
+      case (log_n)
+        4'd14:
+        drain_output = reversed ? {block[5:1], chunk[2:0], block[0], 5'd0} :
+            {block, chunk[0], chunk[1], chunk[2], 5'd0};
+        4'd13:
+        drain_output = reversed ? {chunk[2], block[5:1], chunk[1:0], block[0], 5'd0} :
+            {chunk[2], block, chunk[0], chunk[1], 5'd0};
+        4'd12:
+        drain_output = reversed ? {chunk[2:1], block[5:1], chunk[0], block[0], 5'd0} :
+            {chunk[2:1], block, chunk[0], 5'd0};
+        4'd11: drain_output = {chunk[2:0], block, 5'd0};
+        default: drain_output = {chunk, block[4:0], 5'd0};
+      endcase
     end
   endfunction
 
@@ -69,19 +83,19 @@ module cpn_wr_addr #(
   reg         active;
   reg         s1_valid;
   reg  [15:0] tile_q;
-  reg  [ 2:0] chunk_q;
+  reg  [ 3:0] chunk_q;
   reg         half_q;
   reg  [ 1:0] slot_q;
   reg         multiply_q;
   reg  [ 1:0] id_q;
   reg  [ 5:0] block_q;
+  reg  [ 5:0] block_last_q;  // 31 for rows of 2^10 and shorter
   reg  [ 3:0] log_q;
   reg  [13:0] nmask_q;
   reg         total_big_q;
   reg  [29:0] total_q;
 
   wire        advance;
-  wire        unused_chunk = cmd_chunk[3];
   wire        take_cmd = cmd_valid & ~active & ~s1_valid;
 
   // Stage 1 reads the command registers, so a new command waits until it has left.
@@ -92,54 +106,59 @@ module cpn_wr_addr #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active      <= 1'b0;
-      tile_q      <= 16'd0;
-      chunk_q     <= 3'd0;
-      half_q      <= 1'b0;
-      slot_q      <= 2'd0;
-      multiply_q  <= 1'b0;
-      id_q        <= 2'd0;
-      block_q     <= 6'd0;
-      log_q       <= 4'd5;
-      nmask_q     <= 14'd0;
-      total_big_q <= 1'b0;
-      total_q     <= 30'd0;
+      active       <= 1'b0;
+      tile_q       <= 16'd0;
+      chunk_q      <= 4'd0;
+      half_q       <= 1'b0;
+      slot_q       <= 2'd0;
+      multiply_q   <= 1'b0;
+      id_q         <= 2'd0;
+      block_q      <= 6'd0;
+      block_last_q <= 6'd63;
+      log_q        <= 4'd5;
+      nmask_q      <= 14'd0;
+      total_big_q  <= 1'b0;
+      total_q      <= 30'd0;
     end else if (take_cmd) begin
-      active      <= 1'b1;
-      tile_q      <= cmd_tile;
-      chunk_q     <= cmd_chunk[2:0];
-      half_q      <= cmd_half;
-      slot_q      <= cmd_slot;
-      multiply_q  <= cmd_multiply;
-      id_q        <= cmd_id;
-      block_q     <= 6'd0;
-      log_q       <= log_clamped;
-      nmask_q     <= ~(14'h3FFF << log_clamped);
-      total_big_q <= |total_full[45:30];
-      total_q     <= total_full[29:0];
+      active       <= 1'b1;
+      tile_q       <= cmd_tile;
+      chunk_q      <= cmd_chunk;
+      half_q       <= cmd_half;
+      slot_q       <= cmd_slot;
+      multiply_q   <= cmd_multiply;
+      id_q         <= cmd_id;
+      block_q      <= 6'd0;
+      block_last_q <= (log_clamped <= 4'd10) ? 6'd31 : 6'd63;
+      log_q        <= log_clamped;
+      nmask_q      <= ~(14'h3FFF << log_clamped);
+      total_big_q  <= |total_full[45:30];
+      total_q      <= total_full[29:0];
     end else if (active && advance) begin
       block_q <= block_q + 6'd1;
-      if (block_q == 6'd63) active <= 1'b0;
+      if (block_q == block_last_q) active <= 1'b0;
     end
   end
 
   // STAGE 1: OUTPUT INDEX, LIVE CHECK AND GATHER
   reg [5:0] s1_block;
+  reg s1_last;
   reg [5:0] s1_context;  // id, slot, half, multiply
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_valid   <= 1'b0;
       s1_block   <= 6'd0;
+      s1_last    <= 1'b0;
       s1_context <= 6'd0;
     end else if (advance) begin
       s1_valid   <= active;
       s1_block   <= block_q;
+      s1_last    <= block_q == block_last_q;
       s1_context <= {id_q, slot_q, half_q, multiply_q};
     end
   end
 
-  wire [13:0] s1_output = drain_output(chunk_q, s1_block);
+  wire [13:0] s1_output = drain_output(log_q, cfg_order, chunk_q, s1_block);
   wire [29:0] s1_element = {tile_q, s1_output};
   wire s1_live = total_big_q | (s1_element < total_q);
   wire [13:0] s1_column = s1_output & nmask_q;
@@ -195,7 +214,7 @@ module cpn_wr_addr #(
       s2_valid <= s1_valid;
       s2_context <= s1_context;
       s2_live <= s1_live;
-      s2_last <= s1_block == 6'd63;
+      s2_last <= s1_last;
       s2_first <= s1_first;
       s2_offset <= {s1_element, 5'd0};
       s2_word <= s1_word;

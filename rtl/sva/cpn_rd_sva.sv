@@ -39,10 +39,6 @@ module cpn_rd_sva #(
     input logic [ 3:0] fire_slot1,
     input logic [15:0] free_map0,
     input logic [15:0] free_map1,
-    input logic [ 4:0] rf_count0,
-    input logic [ 4:0] rf_count1,
-    input logic [ 6:0] fo_count,
-    input logic        fct_pop,
     input logic        fl_valid,
     input logic        fl_ready,
     input logic        bl_valid,
@@ -92,12 +88,6 @@ module cpn_rd_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) fire[0] |-> free_map0[fire_slot0]);
   alloc_free_slot1 :
   assert property (@(posedge clk) disable iff (!rst_n) fire[1] |-> free_map1[fire_slot1]);
-  ready_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) rf_count0 <= 5'd16 && rf_count1 <= 5'd16);
-  factor_order_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) fo_count <= 7'd34);
-  factor_pop_present :
-  assert property (@(posedge clk) disable iff (!rst_n) fct_pop |-> fo_count != 7'd0);
   launch_one :
   assert property (@(posedge clk) disable iff (!rst_n) !(fl_valid && bl_valid));
   launch_accepted :
@@ -145,10 +135,6 @@ bind cpn_rd cpn_rd_sva #(
     .fire_slot1(fire_slot[1]),
     .free_map0(free_map[0]),
     .free_map1(free_map[1]),
-    .rf_count0(rf_count[0]),
-    .rf_count1(rf_count[1]),
-    .fo_count(fo_count),
-    .fct_pop(fct_pop),
     .fl_valid(fl_valid),
     .fl_ready(fl_ready),
     .bl_valid(bl_valid),

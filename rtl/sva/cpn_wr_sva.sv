@@ -37,8 +37,6 @@ module cpn_wr_sva #(
     input logic [ 3:0] b_id1,
     input logic [15:0] free_map0,
     input logic [15:0] free_map1,
-    input logic [ 4:0] wq_count0,
-    input logic [ 4:0] wq_count1,
     input logic        record_busy
 );
 
@@ -78,8 +76,6 @@ module cpn_wr_sva #(
   b_on_busy_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       (b_valid[0] |-> !free_map0[b_id0]) and (b_valid[1] |-> !free_map1[b_id1]));
-  w_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) wq_count0 <= 5'd16 && wq_count1 <= 5'd16);
   record_after_data :
   assert property (@(posedge clk) disable iff (!rst_n) record_take |-> quiet);
   record_single :
@@ -124,8 +120,6 @@ bind cpn_wr cpn_wr_sva #(
     .b_id1(b_id[1]),
     .free_map0(free_map[0]),
     .free_map1(free_map[1]),
-    .wq_count0(wq_count[0]),
-    .wq_count1(wq_count[1]),
     .record_busy(record_busy)
 );
 

@@ -166,6 +166,7 @@ module tb_axi;
       .cfg_batch(cfg_batch),
       .cfg_dir(cfg_dir),
       .cfg_coset(cfg_coset),
+      .cfg_order(cfg_order),
       .cfg_src(cfg_src),
       .cfg_twd(cfg_twd),
       .cfg_cst(cfg_cst),
@@ -427,11 +428,117 @@ module tb_axi;
     return (o / n) * n + bitrev(o % n, int'(cfg_log_n));
   endfunction
 
+  // CHUNK NUMBERING
+  // Chunk bits of a tile position, MSB first, as the numbering defines them per row size.
+  function automatic int fill_chunk_of(int p);
+    case (cfg_log_n)
+      14: return (p >> 5) & 7;
+      13: return (((p >> 13) & 1) << 2) | ((p >> 6) & 3);
+      12: return (((p >> 12) & 3) << 1) | ((p >> 7) & 1);
+      11: return (p >> 11) & 7;
+      default: return (p >> 10) & 15;
+    endcase
+  endfunction
+
+  function automatic int drain_chunk_of(int p);
+    case (cfg_log_n)
+      14: return (p >> 6) & 7;
+      13: return (((p >> 13) & 1) << 2) | ((p >> 6) & 3);
+      12: return (((p >> 12) & 3) << 1) | ((p >> 6) & 1);
+      11: return (p >> 11) & 7;
+      default: return (p >> 10) & 15;
+    endcase
+  endfunction
+
+  function automatic int table_chunk_of(int entry);
+    int c = 0;
+    while ((256 << c) <= entry) c++;
+    return c;
+  endfunction
+
+  function automatic int chunk_count();
+    return (cfg_log_n >= 11) ? 8 : 16;
+  endfunction
+
+  // Live fill chunks are a prefix, in units of 2,048 or 1,024 positions.
+  function automatic int fill_chunks(int tile);
+    int unit = (cfg_log_n >= 11) ? 2048 : 1024;
+    return (live_count(tile) + unit - 1) / unit;
+  endfunction
+
+  // Live drain chunks in issue order.
+  typedef int chunk_list_t[$];
+  function automatic chunk_list_t drain_chunks(int tile);
+    chunk_list_t list;
+    bit live[16];
+    int order14[8] = '{0, 4, 1, 5, 2, 6, 3, 7};
+    for (int p = 0; p < live_count(tile); p++) live[drain_chunk_of(p)] = 1;
+    for (int k = 0; k < chunk_count(); k++) begin
+      int c = (cfg_log_n == 14) ? order14[k] : k;
+      if (live[c]) list.push_back(c);
+    end
+    return list;
+  endfunction
+
+  function automatic chunk_list_t slice(chunk_list_t list, int first, int last);
+    chunk_list_t part;
+    for (int k = first; k <= last && k < list.size(); k++) part.push_back(list[k]);
+    return part;
+  endfunction
+
+  // BURST SHAPE CHECKS
+  // Every data burst stays inside one run of 32 elements of a requested chunk.
+  bit fill_allowed[16];
+  int fill_check_tile = -1;
+  bit drain_allowed[16];
+  int drain_check_tile = -1;
+
+  task automatic check_read_burst(longint unsigned addr, int len);
+    longint unsigned last = addr + 64 * (len + 1) - 1;
+    if (addr >= cfg_src && addr < cfg_src + 32 * ((longint'(cfg_batch) << cfg_log_n) + 64)) begin
+      longint e = (addr - cfg_src) / 32;
+      int p = int'(e % TILE);
+      if (e / 32 != (last - cfg_src) / 1024)
+        fail($sformatf("fill read at element %0d leaves its 32-element run", e));
+      if (e / TILE != fill_check_tile || !fill_allowed[fill_chunk_of(p)])
+        fail($sformatf("fill read at element %0d outside the requested chunks", e));
+    end else if (addr >= cfg_twd && addr < cfg_twd + 32 * 16384) begin
+      longint e = (addr - cfg_twd) / 32;
+      if (table_chunk_of(
+              int'(e)
+          ) != table_chunk_of(
+              int'((last - cfg_twd) / 32)
+          ) || e / 32 != (last - cfg_twd) / 1024)
+        fail($sformatf("table read at entry %0d crosses a chunk or block", e));
+    end
+  endtask
+
+  task automatic check_write_burst(longint unsigned addr, int len);
+    longint unsigned last = addr + 64 * (len + 1) - 1;
+    if (addr >= cfg_dst && addr < cfg_dst + 32 * ((longint'(cfg_batch) << cfg_log_n) + 64)) begin
+      longint e = (addr - cfg_dst) / 32;
+      int o = int'(e % TILE);
+      if (e / 32 != (last - cfg_dst) / 1024)
+        fail($sformatf("drain write at element %0d leaves its 32-element run", e));
+      if (e / TILE != drain_check_tile || !drain_allowed[drain_chunk_of(drain_position(o))])
+        fail($sformatf("drain write at element %0d outside the requested chunks", e));
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (m0_arvalid && m0_arready) check_read_burst(m0_araddr, m0_arlen);
+      if (m1_arvalid && m1_arready) check_read_burst(m1_araddr, m1_arlen);
+      if (m0_awvalid && m0_awready) check_write_burst(m0_awaddr, m0_awlen);
+      if (m1_awvalid && m1_awready) check_write_burst(m1_awaddr, m1_awlen);
+    end
+  end
+
   // COEFFICIENT BUFFER MODEL
   bit [W-1:0] cbuf[2][TILE];
   int fill_tile[2];
   int fill_count[2][TILE];
-  bit fill_bad[2][8];
+  bit fill_bad[2][16];
 
   always @(posedge clk) begin
     if (!rst_n) sw_ready <= 1'b0;
@@ -456,7 +563,7 @@ module tb_axi;
         if (got != expect_value) begin
           if (got != ~expect_value)
             fail($sformatf("fill half %0d position %0d: wrong element", h, p));
-          fill_bad[h][(p>>5)&7] = 1;
+          fill_bad[h][fill_chunk_of(p)] = 1;
         end
         fill_count[h][p]++;
       end
@@ -500,7 +607,7 @@ module tb_axi;
 
   // TWIDDLE BUFFER MODEL
   int tw_seen  [8192];
-  bit table_bad[ 256];
+  bit table_bad[   8];
 
   always @(posedge clk) begin
     if (!rst_n) tw_ready <= 1'b0;
@@ -515,7 +622,7 @@ module tb_axi;
       if (tw_poison) begin
         if (tw_data != ~expect_value)
           fail($sformatf("poisoned table beat %0d not the one sent", tw_entry));
-        table_bad[tw_entry>>5] = 1;
+        table_bad[table_chunk_of(tw_entry)] = 1;
       end else if (tw_data != expect_value) begin
         fail($sformatf("table entry %0d wrong", tw_entry));
       end
@@ -580,12 +687,12 @@ module tb_axi;
       if (fill_a[j*W+:W] != expect_a) begin
         if (fill_a[j*W+:W] != ~expect_a)
           fail($sformatf("fill multiply position %0d: wrong element", p));
-        fill_bad[h][(p>>5)&7] = 1;
+        fill_bad[h][fill_chunk_of(p)] = 1;
       end
       if (fill_b[j*W+:W] != expect_b) begin
         if (cfg_dir || fill_b[j*W+:W] != ~expect_b)
           fail($sformatf("fill multiply position %0d: wrong factor", p));
-        fill_bad[h][(p>>5)&7] = 1;
+        fill_bad[h][fill_chunk_of(p)] = 1;
       end
       fill_count[h][p]++;
     end
@@ -666,6 +773,34 @@ module tb_axi;
     end
   end
 
+  // CHUNK COMPLETE AT ITS DONE
+  // A done must find every element of its own chunk in place, so a mis-shaped chunk shows
+  // even when all chunks of a phase are requested together.
+  always @(posedge clk) begin
+    if (rst_n && rd_done_valid && rd_done_kind == 2'd0) begin
+      automatic int h = rd_done_slot[0];
+      for (int p = 0; p < live_count(fill_tile[h]); p++)
+      if (fill_chunk_of(p) == rd_done_chunk && fill_count[h][p] != 1)
+        fail($sformatf("fill chunk %0d done before position %0d", rd_done_chunk, p));
+    end
+    if (rst_n && rd_done_valid && rd_done_kind == 2'd1) begin
+      for (int e = 0; e < 8192; e += 2)
+      if (table_chunk_of(e) == rd_done_chunk && e < n_points() / 2 && tw_seen[e] != 1)
+        fail($sformatf("table chunk %0d done before entry %0d", rd_done_chunk, e));
+    end
+    if (rst_n && wr_done_valid && !wr_done_err) begin
+      for (int o = 0; o < live_count(tap_tile); o++)
+      if (drain_chunk_of(
+              drain_position(o)
+          ) == wr_done_chunk && element(
+              cfg_dst + 32 * (longint'(tap_tile) * TILE + o)
+          ) != drained(
+              tap_tile, o, wr_cmd_multiply
+          ))
+        fail($sformatf("drain chunk %0d done before output %0d", wr_done_chunk, o));
+    end
+  end
+
   // COMMAND DRIVERS
   task automatic rd_command(int kind, int tile, int chunk, int half);
     @(negedge clk);
@@ -702,18 +837,17 @@ module tb_axi;
   // PHASES
   task automatic phase_table();
     int n = (cfg_log_n > 14) ? TILE : n_points();
-    int chunks = (n / 2 + 31) / 32 + 1;
-    if (chunks > 12) chunks = 12;
+    int chunks = (cfg_log_n <= 9) ? 1 : cfg_log_n - 8;
     foreach (tw_seen[e]) tw_seen[e] = 0;
     foreach (table_bad[c]) table_bad[c] = 0;
-    for (int c = 0; c < chunks; c++) rd_command(1, c >> 4, c & 15, 0);
+    for (int c = 0; c < chunks; c++) rd_command(1, 0, c, 0);
     wait_rd_dones(chunks);
     for (int c = 0; c < chunks; c++) begin
       done_t d = rd_dones.pop_front();
-      if (d.kind != 1 || d.tile * 16 + d.chunk != c) fail($sformatf("table done out of order"));
+      if (d.kind != 1 || d.tile != 0 || d.chunk != c) fail($sformatf("table done out of order"));
       if (d.err != table_bad[c]) fail($sformatf("table chunk %0d error flag %0d", c, d.err));
     end
-    for (int e = 0; e < chunks * 32; e += 2)
+    for (int e = 0; e < 8192; e += 2)
       if (tw_seen[e] != ((e < n / 2) ? 1 : 0))
         fail($sformatf("table entry %0d written %0d times", e, tw_seen[e]));
     $display("table: %0d chunks for %0d entries", chunks, n / 2);
@@ -736,12 +870,15 @@ module tb_axi;
   task automatic phase_fill(int tile);
     int h = tile & 1;
     int live = live_count(tile);
+    int chunks = fill_chunks(tile);
     fill_tile[h] = tile;
     for (int p = 0; p < TILE; p++) fill_count[h][p] = 0;
-    for (int c = 0; c < 8; c++) fill_bad[h][c] = 0;
-    for (int c = 0; c < 8; c++) rd_command(0, tile, c, h);
-    wait_rd_dones(8);
-    for (int c = 0; c < 8; c++) begin
+    for (int c = 0; c < 16; c++) fill_bad[h][c] = 0;
+    for (int c = 0; c < 16; c++) fill_allowed[c] = c < chunks;
+    fill_check_tile = tile;
+    for (int c = 0; c < chunks; c++) rd_command(0, tile, c, h);
+    wait_rd_dones(chunks);
+    for (int c = 0; c < chunks; c++) begin
       done_t d = rd_dones.pop_front();
       if (d.kind != 0 || d.tile != tile || d.chunk != c || d.slot != h)
         fail($sformatf("fill done fields: kind %0d tile %0d chunk %0d", d.kind, d.tile, d.chunk));
@@ -750,8 +887,9 @@ module tb_axi;
     for (int p = 0; p < TILE; p++)
       if (fill_count[h][p] != ((p < live) ? 1 : 0))
         fail($sformatf("tile %0d position %0d filled %0d times", tile, p, fill_count[h][p]));
-    $display("fill: tile %0d, %0d live positions, dir %0d coset %0d", tile, live, cfg_dir,
-             cfg_coset);
+    fill_check_tile = -1;
+    $display("fill: tile %0d, %0d chunks, %0d live positions, dir %0d coset %0d", tile, chunks,
+             live, cfg_dir, cfg_coset);
   endtask
 
   function automatic bit [W-1:0] drained(int tile, int o, bit multiply);
@@ -760,48 +898,66 @@ module tb_axi;
     return value;
   endfunction
 
-  task automatic phase_drain(int tile, int first_chunk, int last_chunk, bit multiply,
-                             int err_limit);
+  // Bursts of a drain chunk: its live outputs in increasing order, 32 consecutive a burst.
+  typedef int burst_list_t[$];
+  function automatic burst_list_t drain_bursts(int tile, int chunk);
+    burst_list_t outputs;
+    burst_list_t bursts;
+    for (int o = 0; o < live_count(tile); o++)
+    if (drain_chunk_of(drain_position(o)) == chunk) outputs.push_back(o);
+    if (outputs.size() % 32 != 0) fail($sformatf("drain chunk %0d is not whole runs", chunk));
+    for (int k = 0; k < outputs.size(); k++)
+    if (outputs[k] != outputs[k-k%32] + k % 32 || outputs[k-k%32] % 32 != 0)
+      fail($sformatf("drain chunk %0d output %0d breaks a run", chunk, outputs[k]));
+    for (int k = 0; k < outputs.size(); k += 32) bursts.push_back(outputs[k]);
+    return bursts;
+  endfunction
+
+  task automatic phase_drain(int tile, chunk_list_t chunks, bit multiply, int err_limit);
     int h = tile & 1;
-    int live = live_count(tile);
     int n = n_points();
-    int count = last_chunk - first_chunk + 1;
+    longint start = cycle;
+    burst_list_t bursts[16];
     b_err_count.delete();
     tap_tile = tile;
     tap_half = h;
     for (int p = 0; p < TILE; p++) cbuf[h][p] = {mix(p), mix(p + 1), mix(cycle), mix(tile)};
-    for (int c = first_chunk; c <= last_chunk; c++)
-      for (int b = 0; b < 64; b++) begin
-        int o0 = c * 2048 + b * 32;
-        if (o0 < live) begin
-          taps_expect.push_back(o0);
-          if (multiply)
-            for (int k = 0; k < 16; k++)
-            fct_expect.push_back({
-                                 element(cfg_cst + 32 * ((o0 + 2 * k + 1) % n)),
-                                 element(cfg_cst + 32 * ((o0 + 2 * k) % n))
-                                 });
-        end
+    for (int c = 0; c < 16; c++) drain_allowed[c] = 0;
+    foreach (chunks[k]) begin
+      int c = chunks[k];
+      burst_list_t starts = drain_bursts(tile, c);
+      drain_allowed[c] = 1;
+      bursts[c] = starts;
+      foreach (starts[b]) begin
+        int o0 = starts[b];
+        taps_expect.push_back(o0);
+        if (multiply)
+          for (int k = 0; k < 16; k++)
+          fct_expect.push_back({
+                               element(cfg_cst + 32 * ((o0 + 2 * k + 1) % n)),
+                               element(cfg_cst + 32 * ((o0 + 2 * k) % n))
+                               });
       end
+    end
+    drain_check_tile = tile;
     fork
-      for (int c = first_chunk; c <= last_chunk; c++) wr_command(tile, c, h, multiply);
-      if (multiply) for (int c = first_chunk; c <= last_chunk; c++) rd_command(2, tile, c, h);
+      foreach (chunks[k]) wr_command(tile, chunks[k], h, multiply);
+      if (multiply) foreach (chunks[k]) rd_command(2, tile, chunks[k], h);
     join
-    wait_wr_dones(count);
-    if (multiply) wait_rd_dones(count);
-    for (int c = first_chunk; c <= last_chunk; c++) begin
+    wait_wr_dones(chunks.size());
+    if (multiply) wait_rd_dones(chunks.size());
+    foreach (chunks[k]) begin
+      int c = chunks[k];
+      burst_list_t starts = bursts[c];
       done_t d = wr_dones.pop_front();
       bit expect_err = 0;
       if (d.tile != tile || d.chunk != c || d.slot != h) fail($sformatf("drain done fields"));
-      for (int b = 0; b < 64; b++) begin
-        int o0 = c * 2048 + b * 32;
-        longint unsigned addr = cfg_dst + 32 * (longint'(tile) * TILE + o0);
+      foreach (starts[b]) begin
+        longint unsigned addr = cfg_dst + 32 * (longint'(tile) * TILE + starts[b]);
         longint unsigned next = ((addr >> 12) + 1) << 12;
-        if (o0 < live) begin
-          if (b_err_count.exists(addr) && b_err_count[addr] >= err_limit) expect_err = 1;
-          if (next < addr + 1024 && b_err_count.exists(next) && b_err_count[next] >= err_limit)
-            expect_err = 1;
-        end
+        if (b_err_count.exists(addr) && b_err_count[addr] >= err_limit) expect_err = 1;
+        if (next < addr + 1024 && b_err_count.exists(next) && b_err_count[next] >= err_limit)
+          expect_err = 1;
       end
       if (d.err != expect_err) fail($sformatf("drain chunk %0d error flag %0d", c, d.err));
       if (multiply) begin
@@ -809,14 +965,16 @@ module tb_axi;
         if (f.kind != 2 || f.chunk != c || f.err) fail($sformatf("drain factor chunk %0d done", c));
       end
       if (!d.err)
-        for (int o = c * 2048; o < c * 2048 + 2048 && o < live; o++)
+        foreach (starts[b])
+        for (int o = starts[b]; o < starts[b] + 32; o++)
         if (element(cfg_dst + 32 * (longint'(tile) * TILE + o)) != drained(tile, o, multiply))
           fail($sformatf("destination output %0d of tile %0d wrong", o, tile));
     end
     if (taps_expect.size() != 0 || fct_expect.size() != 0)
       fail($sformatf("drain taps or factors left over"));
-    $display("drain: tile %0d chunks %0d..%0d, order %0d multiply %0d", tile, first_chunk,
-             last_chunk, cfg_order, multiply);
+    drain_check_tile = -1;
+    $display("drain: tile %0d, %0d chunks from %0d, order %0d multiply %0d, %0d cycles", tile,
+             chunks.size(), chunks[0], cfg_order, multiply, cycle - start);
   endtask
 
   task automatic phase_record(bit expect_err);
@@ -838,6 +996,7 @@ module tb_axi;
   task automatic run_job(int log_n);
     int tiles;
     int rows;
+    chunk_list_t list;
     cfg_log_n = 5'(log_n);
     rows = TILE >> cfg_log_n;
     tiles = $urandom_range(2, 1);
@@ -870,20 +1029,23 @@ module tb_axi;
 
     // drains with write errors, reissued
     b_err_pct = 3;
-    for (int t = 0; t < tiles; t++) phase_drain(t, 0, 7, 1'b0, 4);
-    phase_drain(0, 0, 7, 1'b1, 1);
+    for (int t = 0; t < tiles; t++) phase_drain(t, drain_chunks(t), 1'b0, 4);
+    phase_drain(0, drain_chunks(0), 1'b1, 4);
     cfg_order = ~cfg_order;
-    phase_drain(tiles - 1, 0, 3, 1'b0, 4);
+    list = drain_chunks(tiles - 1);
+    phase_drain(tiles - 1, slice(list, 0, (list.size() - 1) / 2), 1'b0, 4);
 
     // retries run out
     b_err_pct = 100;
-    phase_drain(0, 0, 0, 1'b0, 4);
+    list = drain_chunks(0);
+    phase_drain(0, slice(list, 0, 0), 1'b0, 4);
+    phase_drain(0, slice(list, 0, 0), 1'b1, 4);
     phase_record(1'b1);
     b_err_pct = 0;
 
     // record right behind a drain
     fork
-      phase_drain(0, 1, 2, 1'b0, 4);
+      phase_drain(0, slice(list, (list.size() > 1) ? 1 : 0, 2), 1'b0, 4);
       begin
         repeat (20) @(posedge clk);
         phase_record(1'b0);

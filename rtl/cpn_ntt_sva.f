@@ -1,0 +1,17 @@
+-f rtl/cpn_ntt.f
+rtl/sva/cpn_agen_sva.sv
+rtl/sva/cpn_axi_sva.sv
+rtl/sva/cpn_cbuf_sva.sv
+rtl/sva/cpn_chk_sva.sv
+rtl/sva/cpn_pe_sva.sv
+rtl/sva/cpn_rd_order_sva.sv
+rtl/sva/cpn_rd_sva.sv
+rtl/sva/cpn_reg_sva.sv
+rtl/sva/cpn_seq_sva.sv
+rtl/sva/cpn_tbuf_sva.sv
+rtl/sva/cpn_wr_mul_sva.sv
+rtl/sva/cpn_wr_send_sva.sv
+rtl/sva/cpn_wr_sva.sv
+rtl/sva/cpn_ntt_sva.sv
+rtl/sva/cpn_rb_sva.sv
+rtl/sva/cpn_ls_sva.sv

@@ -1,0 +1,105 @@
+// Read row queues: landed rows per port, and drain factor rows in request order.
+module cpn_rd_order (
+    input wire clk,
+    input wire rst_n,
+
+    // rows ready to launch, a queue per port in landing order
+    input  wire [1:0] rf_push,
+    input  wire [3:0] rf_push_row0,
+    input  wire [3:0] rf_push_row1,
+    input  wire [1:0] rf_pop,
+    output wire [3:0] rf_head0,
+    output wire [3:0] rf_head1,
+    output wire [4:0] rf_count0,
+    output wire [4:0] rf_count1,
+
+    // drain factor rows: the port of each request at dispatch, its row when it fires
+    input  wire       fo_push,
+    input  wire       fo_port,
+    input  wire [1:0] fq_push,
+    input  wire [3:0] fq_row0,
+    input  wire [3:0] fq_row1,
+    input  wire       fct_pop,
+    output wire [4:0] fct_index,  // {port, row} of the oldest factor request
+    output wire       fct_queued  // that request has fired
+);
+
+  integer i;
+
+  // READY QUEUES
+  reg [3:0] rf_mem  [0:31];
+  reg [3:0] rf_wp   [ 0:1];
+  reg [3:0] rf_rp   [ 0:1];
+  reg [4:0] rf_count[ 0:1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < 2; i = i + 1) begin
+        rf_wp[i] <= 4'd0;
+        rf_rp[i] <= 4'd0;
+        rf_count[i] <= 5'd0;
+      end
+    end else begin
+      for (i = 0; i < 2; i = i + 1) begin
+        if (rf_push[i]) rf_wp[i] <= rf_wp[i] + 4'd1;
+        if (rf_pop[i]) rf_rp[i] <= rf_rp[i] + 4'd1;
+        rf_count[i] <= rf_count[i] + {4'd0, rf_push[i]} - {4'd0, rf_pop[i]};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rf_push[0]) rf_mem[{1'b0, rf_wp[0]}] <= rf_push_row0;
+    if (rf_push[1]) rf_mem[{1'b1, rf_wp[1]}] <= rf_push_row1;
+  end
+
+  assign rf_head0  = rf_mem[{1'b0, rf_rp[0]}];
+  assign rf_head1  = rf_mem[{1'b1, rf_rp[1]}];
+  assign rf_count0 = rf_count[0];
+  assign rf_count1 = rf_count[1];
+
+  // DRAIN FACTOR ORDER
+  // The port queue also holds the two requests still in the issuers, so it is deeper than
+  // the 32 slots.
+  reg  [63:0] fo_mem;
+  reg  [ 5:0] fo_wp;
+  reg  [ 5:0] fo_rp;
+  reg  [ 6:0] fo_count;
+  reg  [ 3:0] fq_mem                    [0:31];
+  reg  [ 3:0] fq_wp                     [ 0:1];
+  reg  [ 3:0] fq_rp                     [ 0:1];
+  reg  [ 4:0] fq_count                  [ 0:1];
+  wire        head_port = fo_mem[fo_rp];
+
+  assign fct_index  = {head_port, fq_mem[{head_port, fq_rp[head_port]}]};
+  assign fct_queued = (fo_count != 7'd0) & (fq_count[head_port] != 5'd0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fo_wp <= 6'd0;
+      fo_rp <= 6'd0;
+      fo_count <= 7'd0;
+      for (i = 0; i < 2; i = i + 1) begin
+        fq_wp[i] <= 4'd0;
+        fq_rp[i] <= 4'd0;
+        fq_count[i] <= 5'd0;
+      end
+    end else begin
+      if (fo_push) fo_wp <= fo_wp + 6'd1;
+      if (fct_pop) fo_rp <= fo_rp + 6'd1;
+      fo_count <= fo_count + {6'd0, fo_push} - {6'd0, fct_pop};
+      for (i = 0; i < 2; i = i + 1) begin
+        if (fq_push[i]) fq_wp[i] <= fq_wp[i] + 4'd1;
+        if (fct_pop && head_port == i[0]) fq_rp[i] <= fq_rp[i] + 4'd1;
+        fq_count[i] <= fq_count[i] + {4'd0, fq_push[i]} - {4'd0, fct_pop && head_port == i[0]};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fo_push) fo_mem[fo_wp] <= fo_port;
+    if (fq_push[0]) fq_mem[{1'b0, fq_wp[0]}] <= fq_row0;
+    if (fq_push[1]) fq_mem[{1'b1, fq_wp[1]}] <= fq_row1;
+  end
+
+endmodule

@@ -1,0 +1,133 @@
+// Drain multiply: factor staging, PE issue per burst and factor stores kept for reissues.
+module cpn_wr_mul #(
+    parameter integer WORD_W     = 256,
+    parameter integer STORE_BITS = 2
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // factors from cpn_rd, in burst order
+    input  wire                fct_valid,
+    output wire                fct_ready,
+    input  wire [2*WORD_W-1:0] fct_data,
+
+    // multiply burst at the processing pointer
+    input  wire                  proc_valid,
+    input  wire                  proc_reissue,  // factors come from its store
+    input  wire [STORE_BITS-1:0] proc_store,
+    input  wire [           1:0] proc_buf,
+    input  wire [           1:0] proc_slot,
+    input  wire [ 32*WORD_W-1:0] proc_data,
+    output wire                  proc_done,     // second half issued
+
+    // PE issue
+    output wire                 dm_req,
+    input  wire                 dm_grant,
+    output wire [         47:0] dm_tag,
+    output wire [         15:0] dm_lane_en,
+    output wire [16*WORD_W-1:0] drain_a,
+    output wire [16*WORD_W-1:0] drain_b,
+
+    // store for a new multiply burst, held until every segment has its final B
+    input  wire                  alloc_take,
+    input  wire                  alloc_split,
+    output wire                  alloc_ok,
+    output reg  [STORE_BITS-1:0] alloc_store,
+    input  wire                  release0,
+    input  wire [STORE_BITS-1:0] release_store0,
+    input  wire                  release1,
+    input  wire [STORE_BITS-1:0] release_store1,
+
+    output wire busy
+);
+
+  // The shared include declares far more than this unit uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cpn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer STORES = 1 << STORE_BITS;
+  localparam integer ROW_W = 32 * WORD_W;
+  localparam integer HALF_W = 16 * WORD_W;
+  localparam integer BEAT_W = 2 * WORD_W;
+
+  integer i;
+
+  // FACTOR STAGING
+  reg [ROW_W-1:0] fct_q;
+  reg [4:0] fct_count;
+  reg dm_second;
+  wire dm_take = dm_req & dm_grant;
+
+  assign fct_ready = fct_count != 5'd16;
+  assign dm_req = proc_valid & (proc_reissue | (fct_count == 5'd16));
+  assign proc_done = dm_take & dm_second;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fct_count <= 5'd0;
+      dm_second <= 1'b0;
+    end else begin
+      if (fct_valid && fct_ready) fct_count <= fct_count + 5'd1;
+      if (dm_take) dm_second <= ~dm_second;
+      if (proc_done && !proc_reissue) fct_count <= 5'd0;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < 16; i = i + 1)
+    if (fct_valid && fct_ready && fct_count[3:0] == i[3:0]) fct_q[i*BEAT_W+:BEAT_W] <= fct_data;
+  end
+
+  // FACTOR STORES
+  // A store counts the segments of its burst still waiting for a final B response.
+  reg [ROW_W-1:0] st_data[0:STORES-1];
+  reg [1:0] st_refs[0:STORES-1];
+  reg [STORES-1:0] st_free;
+
+  always @(*) begin
+    alloc_store = {STORE_BITS{1'b0}};
+    for (i = STORES - 1; i >= 0; i = i - 1) begin
+      st_free[i] = st_refs[i] == 2'd0;
+      if (st_free[i]) alloc_store = i[STORE_BITS-1:0];
+    end
+  end
+
+  assign alloc_ok = |st_free;
+  assign busy = ~(&st_free);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < STORES; i = i + 1) st_refs[i] <= 2'd0;
+    end else begin
+      for (i = 0; i < STORES; i = i + 1) begin
+        if (alloc_take && alloc_store == i[STORE_BITS-1:0]) st_refs[i] <= alloc_split ? 2'd2 : 2'd1;
+        else
+          st_refs[i] <= st_refs[i] - {1'b0, release0 & (release_store0 == i[STORE_BITS-1:0])} -
+              {1'b0, release1 & (release_store1 == i[STORE_BITS-1:0])};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (proc_done && !proc_reissue) st_data[proc_store] <= fct_q;
+  end
+
+  // PE ISSUE
+  wire [ROW_W-1:0] factors = proc_reissue ? st_data[proc_store] : fct_q;
+
+  assign dm_lane_en = 16'hFFFF;
+  assign drain_a = dm_second ? proc_data[ROW_W-1:HALF_W] : proc_data[HALF_W-1:0];
+  assign drain_b = dm_second ? factors[ROW_W-1:HALF_W] : factors[HALF_W-1:0];
+
+  reg [CPN_PT_W-1:0] tag;
+  always @(*) begin
+    tag = {CPN_PT_W{1'b0}};
+    tag[CPN_PT_DEST_LSB+:2] = CPN_DEST_DRAIN;
+    tag[CPN_PT_SECOND] = dm_second;
+    tag[CPN_PT_SLOT_LSB+:2] = proc_slot;
+    tag[CPN_PT_AUX_LSB+:2] = proc_buf;
+  end
+  assign dm_tag = tag;
+
+endmodule

@@ -1,0 +1,296 @@
+// Write send path: AW registers, W queues and W beat streams of both ports.
+module cpn_wr_send #(
+    parameter integer BEAT_W = 512
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // burst ready in its buffer
+    input  wire        sd_valid,
+    input  wire        sd_port,
+    input  wire        sd_split,    // two AW segments at a 4 KB page
+    input  wire [ 1:0] sd_buf,
+    input  wire [ 3:0] sd_slot0,
+    input  wire [ 3:0] sd_slot1,
+    input  wire [47:0] sd_addr0,
+    input  wire [47:0] sd_addr1,
+    input  wire [ 3:0] sd_offset0,
+    input  wire [ 4:0] sd_beats0,
+    output wire        sd_end,      // last segment of the burst taken
+
+    // completion record
+    input  wire              rec_take,
+    input  wire              rec_port,
+    input  wire [       3:0] rec_slot,
+    input  wire [      47:0] rec_addr,
+    input  wire [BEAT_W-1:0] rec_data,
+    output wire [       1:0] aw_free,
+
+    // beat reads from the buffers, a port each
+    output wire [       1:0] beat_buf0,
+    output wire [       3:0] beat_index0,
+    input  wire [BEAT_W-1:0] beat_data0,
+    output wire [       1:0] beat_buf1,
+    output wire [       3:0] beat_index1,
+    input  wire [BEAT_W-1:0] beat_data1,
+
+    // buffer sent
+    output wire [1:0] free_valid,
+    output wire [1:0] free_buf0,
+    output wire [1:0] free_buf1,
+
+    output wire busy,
+
+    // AXI4 AW and W channels
+    output wire         m0_awvalid,
+    input  wire         m0_awready,
+    output wire [  3:0] m0_awid,
+    output wire [ 47:0] m0_awaddr,
+    output wire [  7:0] m0_awlen,
+    output wire         m0_wvalid,
+    input  wire         m0_wready,
+    output wire [511:0] m0_wdata,
+    output wire         m0_wlast,
+    output wire         m1_awvalid,
+    input  wire         m1_awready,
+    output wire [  3:0] m1_awid,
+    output wire [ 47:0] m1_awaddr,
+    output wire [  7:0] m1_awlen,
+    output wire         m1_wvalid,
+    input  wire         m1_wready,
+    output wire [511:0] m1_wdata,
+    output wire         m1_wlast
+);
+
+  localparam integer WQ_DEPTH = 16;
+
+  integer i;
+
+  reg send_step;
+  reg [BEAT_W-1:0] record_data;
+  wire [BEAT_W-1:0] beat_data[0:1];
+
+  assign beat_data[0] = beat_data0;
+  assign beat_data[1] = beat_data1;
+
+  // AW REGISTERS AND W QUEUES
+  reg [1:0] aw_valid;
+  reg [3:0] aw_id[0:1];
+  reg [47:0] aw_addr[0:1];
+  reg [7:0] aw_len[0:1];
+  wire [1:0] aw_ready = {m1_awready, m0_awready};
+  assign aw_free = ~aw_valid | aw_ready;
+
+  reg wq_record[0:2*WQ_DEPTH-1];
+  reg wq_last[0:2*WQ_DEPTH-1];
+  reg [1:0] wq_buf[0:2*WQ_DEPTH-1];
+  reg [3:0] wq_first[0:2*WQ_DEPTH-1];
+  reg [3:0] wq_end[0:2*WQ_DEPTH-1];
+  reg [3:0] wq_wp[0:1];
+  reg [3:0] wq_rp[0:1];
+  reg [4:0] wq_count[0:1];
+  reg [1:0] wq_push;
+  reg wq_push_record;
+  reg wq_push_last;
+  reg [1:0] wq_push_buf;
+  reg [3:0] wq_push_first;
+  reg [3:0] wq_push_end;
+  reg [1:0] aw_load;
+  reg [3:0] aw_load_id;
+  reg [47:0] aw_load_addr;
+  reg [7:0] aw_load_len;
+
+  wire send_port = sd_port;
+  wire send_ready = sd_valid & aw_free[send_port];
+  wire [4:0] beats1 = 5'd16 - sd_beats0;
+  wire send_end = send_ready & (send_step | ~sd_split);
+
+  always @(*) begin
+    aw_load = 2'b00;
+    aw_load_id = sd_slot0;
+    aw_load_addr = sd_addr0;
+    aw_load_len = {3'd0, sd_beats0 - 5'd1};
+    wq_push = 2'b00;
+    wq_push_record = 1'b0;
+    wq_push_last = ~sd_split;
+    wq_push_buf = sd_buf;
+    wq_push_first = sd_offset0;
+    wq_push_end = sd_offset0 + sd_beats0[3:0] - 4'd1;
+    if (send_ready) begin
+      aw_load[send_port] = 1'b1;
+      wq_push[send_port] = 1'b1;
+      if (send_step) begin
+        aw_load_id = sd_slot1;
+        aw_load_addr = sd_addr1;
+        aw_load_len = {3'd0, beats1 - 5'd1};
+        wq_push_last = 1'b1;
+        wq_push_first = sd_beats0[3:0];
+        wq_push_end = 4'd15;
+      end
+    end else if (rec_take) begin
+      aw_load[rec_port] = 1'b1;
+      wq_push[rec_port] = 1'b1;
+      aw_load_id = rec_slot;
+      aw_load_addr = rec_addr;
+      aw_load_len = 8'd0;
+      wq_push_record = 1'b1;
+      wq_push_last = 1'b0;
+      wq_push_first = 4'd0;
+      wq_push_end = 4'd0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_valid <= 2'b00;
+      for (i = 0; i < 2; i = i + 1) begin
+        aw_id[i]   <= 4'd0;
+        aw_addr[i] <= 48'd0;
+        aw_len[i]  <= 8'd0;
+      end
+    end else begin
+      for (i = 0; i < 2; i = i + 1) begin
+        if (aw_load[i]) begin
+          aw_valid[i] <= 1'b1;
+          aw_id[i] <= aw_load_id;
+          aw_addr[i] <= aw_load_addr;
+          aw_len[i] <= aw_load_len;
+        end else if (aw_ready[i]) begin
+          aw_valid[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign m0_awvalid = aw_valid[0];
+  assign m0_awid = aw_id[0];
+  assign m0_awaddr = aw_addr[0];
+  assign m0_awlen = aw_len[0];
+  assign m1_awvalid = aw_valid[1];
+  assign m1_awid = aw_id[1];
+  assign m1_awaddr = aw_addr[1];
+  assign m1_awlen = aw_len[1];
+
+  // W STREAMS
+  // A burst's beats start only after its AW has been accepted.
+  reg  [       4:0] aw_credit                        [0:1];
+  reg  [       1:0] w_active;
+  reg  [       1:0] w_record;
+  reg  [       1:0] w_lastbuf;
+  reg  [       1:0] w_cbuf                           [0:1];
+  reg  [       3:0] w_beat                           [0:1];
+  reg  [       3:0] w_end                            [0:1];
+  reg  [       1:0] w_valid_q;
+  reg  [       1:0] w_last_q;
+  reg  [BEAT_W-1:0] w_data_q                         [0:1];
+  wire [       1:0] w_ready = {m1_wready, m0_wready};
+
+  reg  [       1:0] cur_ok;
+  reg  [       1:0] cur_start;
+  reg  [       1:0] cur_load;
+  reg  [       1:0] cur_record;
+  reg  [       1:0] cur_lastbuf;
+  reg  [       1:0] cur_buf                          [0:1];
+  reg  [       3:0] cur_beat                         [0:1];
+  reg  [       3:0] cur_end                          [0:1];
+  reg  [       4:0] wq_head                          [0:1];
+  reg  [       1:0] w_free_buf;
+  reg  [       1:0] w_free_index                     [0:1];
+
+  always @(*) begin
+    for (i = 0; i < 2; i = i + 1) begin
+      wq_head[i] = {i[0], wq_rp[i]};
+      cur_start[i] = ~w_active[i] & (wq_count[i] != 5'd0) & (aw_credit[i] != 5'd0);
+      cur_ok[i] = w_active[i] | cur_start[i];
+      cur_record[i] = w_active[i] ? w_record[i] : wq_record[wq_head[i]];
+      cur_lastbuf[i] = w_active[i] ? w_lastbuf[i] : wq_last[wq_head[i]];
+      cur_buf[i] = w_active[i] ? w_cbuf[i] : wq_buf[wq_head[i]];
+      cur_beat[i] = w_active[i] ? w_beat[i] : wq_first[wq_head[i]];
+      cur_end[i] = w_active[i] ? w_end[i] : wq_end[wq_head[i]];
+      cur_load[i] = cur_ok[i] & (~w_valid_q[i] | w_ready[i]);
+      w_free_buf[i] = cur_load[i] & (cur_beat[i] == cur_end[i]) & cur_lastbuf[i];
+      w_free_index[i] = cur_buf[i];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_active  <= 2'b00;
+      w_record  <= 2'b00;
+      w_lastbuf <= 2'b00;
+      w_valid_q <= 2'b00;
+      w_last_q  <= 2'b00;
+      for (i = 0; i < 2; i = i + 1) begin
+        aw_credit[i] <= 5'd0;
+        w_cbuf[i] <= 2'd0;
+        w_beat[i] <= 4'd0;
+        w_end[i] <= 4'd0;
+        wq_wp[i] <= 4'd0;
+        wq_rp[i] <= 4'd0;
+        wq_count[i] <= 5'd0;
+      end
+    end else begin
+      for (i = 0; i < 2; i = i + 1) begin
+        aw_credit[i] <= aw_credit[i] + {4'd0, aw_valid[i] & aw_ready[i]} -
+            {4'd0, cur_load[i] & cur_start[i]};
+        if (wq_push[i]) wq_wp[i] <= wq_wp[i] + 4'd1;
+        if (cur_load[i] && cur_start[i]) wq_rp[i] <= wq_rp[i] + 4'd1;
+        wq_count[i] <= wq_count[i] + {4'd0, wq_push[i]} - {4'd0, cur_load[i] & cur_start[i]};
+        if (cur_load[i]) begin
+          w_valid_q[i] <= 1'b1;
+          w_last_q[i] <= cur_beat[i] == cur_end[i];
+          w_active[i] <= cur_beat[i] != cur_end[i];
+          w_record[i] <= cur_record[i];
+          w_lastbuf[i] <= cur_lastbuf[i];
+          w_cbuf[i] <= cur_buf[i];
+          w_beat[i] <= cur_beat[i] + 4'd1;
+          w_end[i] <= cur_end[i];
+        end else if (w_ready[i]) begin
+          w_valid_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < 2; i = i + 1) begin
+      if (wq_push[i]) begin
+        wq_record[{i[0], wq_wp[i]}] <= wq_push_record;
+        wq_last[{i[0], wq_wp[i]}] <= wq_push_last;
+        wq_buf[{i[0], wq_wp[i]}] <= wq_push_buf;
+        wq_first[{i[0], wq_wp[i]}] <= wq_push_first;
+        wq_end[{i[0], wq_wp[i]}] <= wq_push_end;
+      end
+      if (cur_load[i]) w_data_q[i] <= cur_record[i] ? record_data : beat_data[i];
+    end
+  end
+
+  assign m0_wvalid = w_valid_q[0];
+  assign m0_wdata  = w_data_q[0];
+  assign m0_wlast  = w_last_q[0];
+  assign m1_wvalid = w_valid_q[1];
+  assign m1_wdata  = w_data_q[1];
+  assign m1_wlast  = w_last_q[1];
+
+  // SEGMENT STEP AND RECORD DATA
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) send_step <= 1'b0;
+    else if (send_ready) send_step <= ~send_end;
+  end
+
+  always @(posedge clk) begin
+    if (rec_take) record_data <= rec_data;
+  end
+
+  assign sd_end = send_end;
+  assign beat_buf0 = cur_buf[0];
+  assign beat_index0 = cur_beat[0];
+  assign beat_buf1 = cur_buf[1];
+  assign beat_index1 = cur_beat[1];
+  assign free_valid = w_free_buf;
+  assign free_buf0 = w_free_index[0];
+  assign free_buf1 = w_free_index[1];
+  assign busy = (|aw_valid) | (|w_valid_q) | (|w_active) | (wq_count[0] != 5'd0) |
+      (wq_count[1] != 5'd0);
+
+endmodule
