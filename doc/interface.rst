@@ -546,8 +546,9 @@ Error record FIFO
 ~~~~~~~~~~~~~~~~~
 
 The engine pushes an error record for every flagged tile, whether it is then
-replayed or fails the job, and one final record for every job that ends with a
-status other than OK or ABORTED. The FIFO holds 16 records. A record that
+replayed or fails the job, one final record for every job that ends with a
+status other than OK or ABORTED, and one final record for every completion
+record write that fails. The FIFO holds 16 records. A record that
 finds the FIFO full is dropped and sets ``STATUS.ERR_OVERFLOW``.
 
 .. list-table::
@@ -589,7 +590,8 @@ Interrupts
 response was OKAY). ``IRQ_STATUS.ERROR`` is set when a record with a status
 other than OK is written, when an error record is pushed, and when a
 completion record write itself fails. A completion record write that fails is
-not retried, and ``CRING_TAIL`` still advances.
+not retried. ``CRING_TAIL`` still advances, ``IRQ_STATUS.DONE`` is not set,
+and a final error record of kind BRESP is pushed.
 
 Transforms
 ----------
