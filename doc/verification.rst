@@ -1,0 +1,325 @@
+Capuchin-NTT verification plan
+==============================
+
+The top-level testbench drives ``cpn_ntt`` only through its ports: the
+AXI4-Lite register port, the two AXI4 managers, ``rst_n`` and the two
+interrupts. Every expected value comes from a transaction-level reference
+model written from the interface specification, and the model itself is
+checked against galois before every run. The testbench is class-based
+SystemVerilog without UVM. It runs in the simulator and builds under Verilator
+for line and branch coverage.
+
+Testbench structure
+-------------------
+
+The top module ``tb`` holds the clock, ``rst_n``, three interfaces and the
+design. A test is chosen with ``+TEST=name``. Everything else lives in the
+package ``cpn_tb_pkg``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Class or file
+     - Job
+   * - ``cpn_axi_if``, ``cpn_axil_if``
+     - Port signals and the protocol assertions (below)
+   * - ``cpn_mem``
+     - Sparse memory of 64-byte lines shared by both ports. A line that was
+       never written reads as random data. Every engine write is checked
+       against the ranges the engine may write (destinations and scratch of
+       submitted jobs, the completion ring), and every read against the
+       buffers of invalid descriptors, which the engine must not read.
+   * - ``cpn_axi_port``
+     - AXI4 subordinate for one manager port: latency with jitter, random
+       backpressure on AR, AW and W and random bubbles on R and B, responses
+       reordered across IDs and read data interleaved, SLVERR or DECERR by
+       address range, skip count and hit count
+   * - ``cpn_lite``
+     - AXI4-Lite driver, AW and W in random order with up to three cycles
+       between them, random ``bready`` and ``rready``
+   * - ``cpn_ring``
+     - Writes descriptors into ring slots, rings the doorbell and waits for
+       each record by its phase bit in memory, so waiting adds no register
+       traffic
+   * - ``cpn_model``
+     - Reference model (below)
+   * - ``cpn_env``
+     - Builds jobs (buffers, tables, coset factors, N^-1), predicts each job
+       when it is queued, compares records and destinations, checks quiescence
+   * - ``cpn_fault``, ``cpn_ram_hook``
+     - Flips bits in the RAM models through their backdoor
+   * - ``cpn_tests``
+     - The top-level tests
+
+Each job is predicted from a snapshot of memory taken when its descriptor is
+queued, so the tables and inputs the model sees are the ones in memory at the
+doorbell. A record is compared field by field: tag, status, phase, ring index,
+reserved bits at zero, a non-zero cycle count, and for status OK an exact
+destination with zero retries, corrections and flags (unless the test injects
+a fault). The first wrong element is reported with its index, row, expected and
+actual value, the descriptor and the seed, followed by the count of wrong
+elements.
+
+At the end of every test that runs the engine, both ports must have been idle
+for 64 cycles, ``STATUS.BUSY`` must be clear, every AR must have had exactly one
+complete R burst and every AW exactly one B, and ``JOBS_OK``, ``JOBS_FAILED``,
+``DRING_HEAD`` and ``CRING_TAIL`` must agree with the records seen. A test
+prints ``PASS`` only when no check and no assertion failed. Each test has a
+cycle watchdog (1,500,000 cycles unless ``+WATCHDOG=n`` is given), and every
+wait inside a test has its own limit, so a hang is reported with the state of
+the rings and ports, the oldest error records and the first wrong destination
+element. The test then stops, because every later check would repeat the
+failure.
+
+Memory model
+~~~~~~~~~~~~
+
+The subordinate model follows the interface specification and checks the
+engine against it as it serves each request:
+
+- an ID is never reused on a port and direction while its burst is open, and
+  no more than 16 bursts are open per port and direction;
+- W beats are matched to AW in order, including beats that arrive before
+  their AW, and ``wlast`` must sit on the last beat and nowhere else;
+- data of a write burst is stored when its last beat arrives, unless the burst
+  is answered with an error, so that an error response leaves memory
+  unchanged and the engine must write the burst again;
+- an injected read error lands on the middle beat of the burst, with random
+  data on that beat.
+
+In a fabric reset (``rst_n`` low) the model drops every open burst and clears
+its counts, because the specification lets ``rst_n`` assert only together with
+the fabric's reset. A soft reset leaves the model running, so every burst
+accepted before it must still be completed.
+
+Protocol assertions
+~~~~~~~~~~~~~~~~~~~
+
+The interfaces carry concurrent assertions, written without ``or``,
+``within`` and goto repetition:
+
+- valid is held and the payload stable until ready, on every channel of both
+  sides;
+- no unknown valid or ready, and no unknown address or length with a valid;
+- every size is 64 bytes, every burst INCR, every address line aligned, every
+  length at most 64 beats, no burst crosses 4 KB and ``wstrb`` is all ones;
+- on the register port a B or R is only given for an accepted request;
+- while ``rst_n`` is low, every ready and valid output of the engine is low.
+  This check starts after the first edge in reset, because a random start
+  state is only cleared there.
+
+Reference model
+---------------
+
+The model takes a descriptor, the context it names and the memory, and returns
+the status and the destination image. It applies the descriptor rules of the
+interface specification first (BAD_DESC), then reads the twiddle table
+(``n / 2`` entries), the coset factors and the source. A source element or
+coset factor at or above p gives BAD_INPUT, and a twiddle entry at or above p
+gives BAD_TABLE.
+
+For each row it scales by the descriptor's ``N_INV`` (inverse), multiplies by
+the coset factors (forward coset), runs the radix-2 network in place with
+natural input and the table from memory, and reads the result out in natural
+order (position ``bitrev(j)``) or bit-reversed order (position ``j``). Inverse
+coset jobs multiply destination element j by factor j. The network uses
+entry ``x >> (s + 1)`` for the pair ``(x, x + 2^s)``, so it runs in
+O(N log N) and gives the engine's result for any table below p, not only for a
+well-formed one. Arithmetic is plain 512-bit multiply and ``%``. A 2^14-point
+row takes well under a second.
+
+Decomposed jobs (L above 14) are not modelled, so no top-level test queues a
+valid one yet.
+
+Check against galois
+~~~~~~~~~~~~~~~~~~~~
+
+``dv/scripts/gen_vectors.py`` writes, for a seed, a set of fields and vector
+sets into ``build/vectors`` (one hex value a line). The fields are the 64-bit
+field with p = 2^64 - 2^32 + 1, random primes of 64 to 256 bits of the form
+c 2^k + 1 with k at least 14, and the largest prime of the form 3 q 2^k + 1
+below 2^256. Each c is a small smooth factor times a prime, so that p - 1 can
+be factored at once. galois' default primitive element of GF(p) is the smallest
+primitive root, which the script finds itself and hands to galois, because
+galois would otherwise factor p - 1 again on every call, which takes minutes at
+256 bits. On the two 64-bit fields the script checks that this is galois' own
+choice and that its transforms equal ``galois.ntt`` and ``galois.intt``.
+
+A vector set holds p, mu, k, L, the batch, the direction, the coset flag,
+N^-1, the root of order N, the table, the coset factors, the inputs and galois'
+outputs in natural order. Sets cover every L from 5 to 14 in both directions,
+forward and inverse coset at three sizes, three batches, and inputs of p - 1
+under the largest modulus.
+
+The test ``model_vs_galois`` reads every set and checks that the testbench's
+own field constants, root of order N, N^-1 and table equal the script's, and
+that the model's output equals galois' in both output orders. It needs no
+engine. It runs in ``tb`` like every other test, and also in ``tb_model``
+(file list ``dv/tb/model.f``), which holds no design, so the model can be
+checked while the design does not build. The runner calls
+``dv/tb/prepare.py``, which writes the vectors, before the first top-level
+test.
+
+Tests
+-----
+
+Tests are listed in ``dv/tests/list.txt`` as ``name seed [plusargs]``. Unless
+a test says otherwise, memory latency is 20 to 50 cycles with jitter, 5 % to
+10 % backpressure, reordering and interleaving, and buffer bases sit at random
+lines inside a 4 KB page, so bursts must be split at page boundaries.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Test
+     - What it checks
+   * - ``model_vs_galois``
+     - Reference model and testbench tables against galois (no engine)
+   * - ``registers``
+     - Reset values, unmapped offsets, field widths, ``DRING_LOG_SIZE``
+       clamping, byte strobes, read-only and write-1 fields, ``CTX_K`` of a
+       newly written p, ``CTX_VALID`` cleared by writes of p and mu (no job)
+   * - ``smoke``
+     - One 2^5 and one 2^10 forward job, first with a plain in-order memory
+   * - ``sizes_small``, ``sizes_large``
+     - Every N from 2^5 to 2^14, forward natural and inverse bit-reversed
+   * - ``transforms``
+     - All eight combinations of direction, coset and order at 2^8 one at a
+       time, and at 2^11 queued back to back
+   * - ``random_jobs``
+     - Constrained-random descriptors (size, batch, direction, coset, order,
+       context, tag) three at a time, on four seeds, with random latency and
+       backpressure, and garbage in every unused field (scratch for L up to 14,
+       the coset base without coset, N^-1 of forward jobs, reserved bits)
+   * - ``batches``
+     - A single row of 32 points, batches of rows of 2^5 to 2^10 queued back
+       to back, a full tile of 512 rows of 32 points and 300 rows of 64 points
+       (a partly filled last tile)
+   * - ``primes``
+     - Every field of the vector files, 64 to 256 bits, loaded into the four
+       contexts in turn
+   * - ``max_modulus``
+     - The modulus just under 2^256 with every input (and coset factor) p - 1,
+       all eight job kinds at 2^10 and 2^14
+   * - ``buffer_reuse``
+     - A 2^14 batch of three (both halves, one reused), then jobs whose tiles
+       land in halves holding earlier data: 16 rows of 2^10, 6 rows of 2^12
+       (a half-filled second tile), one row of 2^6
+   * - ``table_reuse``
+     - KEEP with the same table, then the table rewritten at the same base
+       from w^3 with KEEP clear (the engine must reload), KEEP with the new
+       table at 2^10 and 2^8, and an inverse table at the same base with KEEP
+       set (a cached forward table must not serve it)
+   * - ``bad_desc``
+     - Each descriptor rule alone: L of 4 and 29, batch 0, batch 2 above 2^14,
+       batch x N above 2^28, high address bits and low address bits in source,
+       destination, table, coset base and scratch, an invalid context, N^-1
+       equal to p and 2^256 - 1. Each must end BAD_DESC without reading its
+       buffers and without writing memory.
+       Then legal descriptors with bad bits in unused fields run exact.
+   * - ``bad_input``
+     - A source element, a coset factor and a twiddle entry at or above p, in
+       every context, then an exact job
+   * - ``fetch_error``
+     - SLVERR on the first descriptor beat and DECERR on the second, each
+       ending FETCH_ERROR with tag 0, then an exact job
+   * - ``read_errors``
+     - Two SLVERR on source reads, DECERR on a table read and SLVERR on a
+       coset read, each retried to an exact result with a non-zero trace in
+       the record
+   * - ``write_errors``
+     - SLVERR and DECERR on destination writes, each written again to an exact
+       result
+   * - ``retry_limit``
+     - A persistent SLVERR on the source with ``RETRY_LIMIT`` 2 ends
+       RETRY_LIMIT, with error records carrying the tag and a final record with
+       the ring index; then exact jobs
+   * - ``abort``
+     - ``CTRL.ABORT`` during a 2^14 batch of two, record ABORTED (OK only with
+       exact data), every burst answered, a second abort while idle has no
+       effect, then exact jobs
+   * - ``reset_hard``
+     - ``rst_n`` with the memory model's reset during traffic, for 1 to 20
+       cycles, an ID read presented in the first cycle after release, register
+       reset values, then bring-up and exact jobs
+   * - ``reset_soft``
+     - ``CTRL.SOFT_RESET`` during traffic with the memory left running, a
+       ``CRING_HEAD`` write during RESETTING (ignored), status polls back to back
+       and an ID read right after RESETTING clears, cleared pointers and
+       counters, kept ENABLE and contexts, every burst answered, then a job
+       with KEEP on the unchanged table (the cache was cleared) and exact jobs
+   * - ``ring_wrap``
+     - Rings of four slots over twelve jobs, so records wrap and the phase
+       toggles, a BAD_DESC among them, ``IRQ_STATUS``, ``irq_done``,
+       ``irq_error`` and write-1-to-clear. Then three records without a move
+       of ``CRING_HEAD`` fill the completion ring: the next record must wait,
+       with ``STATUS.CRING_FULL`` set, until software frees a slot.
+   * - ``ecc_single``
+     - Single-bit flips in 64 coefficient buffer words and 16 twiddle buffer
+       words during a 2^14 job, three times: OK, exact, corrections counted
+   * - ``ecc_double``
+     - Two adjacent bits flipped in each word: exact with retries, or
+       RETRY_LIMIT, never OK with wrong data
+   * - ``perf_tile``
+     - One 2^14 forward job with 200-cycle latency and 10 % backpressure,
+       cycles printed on a ``PERF`` line
+   * - ``perf_batch8``
+     - Eight 2^14 forward rows in one descriptor, 200-cycle latency, 10 %
+       backpressure, fails above 63,078 cycles from doorbell to record
+   * - ``random_init``
+     - ``random_jobs`` from a random start state of the design (``registers``
+       also runs once from a random start state)
+
+Job time is measured from the cycle of the doorbell write to the cycle in
+which the memory stores the completion record, and the record's own
+``CYCLES`` field is printed beside it.
+
+Random start state and resets
+-----------------------------
+
+The runner can start the design from random register contents (the
+simulator's two-state random initialization, on the design module only).
+Tests marked ``+RANDOM_INIT`` in the list are meant for that mode. The
+testbench itself never relies on initial values of the design: ``rst_n``
+falls 1 time unit into the run, so the asynchronous reset sees an edge, and
+the reset assertions start only after the first clock edge in reset.
+
+Each reset is tested alone in mid-traffic (``reset_hard``, ``reset_soft``,
+``abort``), each with a register access in the first cycle after it ends, the
+next job exact and every AXI request answered exactly once.
+
+Cover points
+------------
+
+We collect these as counts printed at the end of each test and in the job
+lines of the log:
+
+- reads answered out of order, and interleaved read bursts, on each port;
+- error responses sent, by test;
+- each completion status (OK, BAD_DESC, BAD_INPUT, BAD_TABLE, RETRY_LIMIT,
+  ABORTED, FETCH_ERROR);
+- every L from 5 to 14 in both directions and both orders, coset in both
+  directions, batches with a partly filled last tile;
+- a record slot reused after the ring wraps;
+- the soft reset seen with ``STATUS.RESETTING`` set, and a ring pointer
+  write that lands during it;
+- single-bit and double-bit flips in both buffers.
+
+CONST_ERROR (a failed check of the held constants) needs a fault inside the
+register file and has no test yet.
+
+Questions on the specification
+------------------------------
+
+- An inverse coset job with bit-reversed output: the coset table section
+  multiplies destination element j by factor j, while the transform list
+  multiplies y_j by c_j before the reordering. The model follows the coset
+  table section (and the design decisions), which a user building a table in
+  destination order would expect.
+- A coset factor at or above p gives BAD_INPUT in the interface specification
+  and BAD_TABLE in the comment of the shared definitions. The model follows
+  the interface specification.
+- When a job has both a bad input and a bad twiddle, the specification does
+  not say which status wins. No test combines them.

@@ -1,0 +1,333 @@
+// ERROR INJECTION RULE
+class cpn_err_rule;
+  bit write;
+  longint unsigned lo;
+  longint unsigned hi;
+  bit [1:0] resp;
+  int skip;  // matching bursts let through first
+  int count;  // bursts answered with resp, below zero for every one
+  int hits;
+
+  function new(bit write, longint unsigned lo, longint unsigned hi, bit [1:0] resp, int skip, int count);
+    this.write = write;
+    this.lo = lo;
+    this.hi = hi;
+    this.resp = resp;
+    this.skip = skip;
+    this.count = count;
+    hits = 0;
+  endfunction
+
+  function bit take(bit is_write, longint unsigned address, int beats);
+    if (is_write != write || count == 0) return 0;
+    if (address + LINE_BYTES * longint'(beats) <= lo || address >= hi) return 0;
+    if (skip > 0) begin
+      skip--;
+      return 0;
+    end
+    if (count > 0) count--;
+    hits++;
+    return 1;
+  endfunction
+endclass
+
+class cpn_burst;
+  bit [3:0] id;
+  longint unsigned address;
+  int len;
+  int beat;
+  longint unsigned due;
+  int err_beat;  // read beat answered with err_resp, -1 for none
+  bit [1:0] err_resp;
+  line_t data[$];
+  bit [1:0] resp;
+endclass
+
+// AXI4 SUBORDINATE MODEL OF ONE PORT
+class cpn_axi_port;
+  virtual cpn_axi_if vif;
+  cpn_mem mem;
+  string name;
+
+  int latency = 12;  // request to first response
+  int jitter = 8;
+  int stall_pct = 0;  // ready low and response bubbles, percent of cycles
+  bit reorder = 1;  // answer across IDs in any order and interleave read data
+  cpn_err_rule rules[$];
+
+  cpn_burst reads[$];
+  cpn_burst writes[$];  // accepted AW waiting for W beats, in AW order
+  cpn_burst answers[$];  // complete writes waiting for B
+  line_t w_data[$];
+  bit w_last[$];
+  bit read_busy[16];
+  bit write_busy[16];
+  cpn_burst r_current;
+  cpn_burst b_current;
+  bit r_on;
+  bit b_on;
+
+  int unsigned ar_count;
+  int unsigned r_done_count;
+  int unsigned aw_count;
+  int unsigned b_count;
+  int unsigned interleaved;
+  int unsigned out_of_order;
+  int unsigned errors_sent;
+  int unsigned max_reads_open;
+  int unsigned max_writes_open;
+
+  function new(string name, virtual cpn_axi_if vif, cpn_mem mem);
+    this.name = name;
+    this.vif = vif;
+    this.mem = mem;
+    clear();
+  endfunction
+
+  function void clear();
+    reads.delete();
+    writes.delete();
+    answers.delete();
+    w_data.delete();
+    w_last.delete();
+    foreach (read_busy[i]) read_busy[i] = 0;
+    foreach (write_busy[i]) write_busy[i] = 0;
+    r_current = null;
+    b_current = null;
+    r_on = 0;
+    b_on = 0;
+  endfunction
+
+  function void clear_counts();
+    ar_count = 0;
+    r_done_count = 0;
+    aw_count = 0;
+    b_count = 0;
+  endfunction
+
+  function int open_bursts();
+    return reads.size() + writes.size() + answers.size() + w_data.size();
+  endfunction
+
+  function bit idle();
+    return open_bursts() == 0;
+  endfunction
+
+  function void check_balanced(string where);
+    if (ar_count != r_done_count || aw_count != b_count || open_bursts() != 0)
+      fail($sformatf("%s %s: requests not answered exactly once (AR %0d, R bursts %0d, AW %0d, B %0d, open %0d, stray W beats %0d)",
+                     name, where, ar_count, r_done_count, aw_count, b_count, open_bursts(), w_data.size()));
+  endfunction
+
+  task run();
+    drive_idle();
+    forever begin
+      @(posedge vif.clk);
+      step();
+    end
+  endtask
+
+  task drive_idle();
+    vif.arready <= 1'b0;
+    vif.awready <= 1'b0;
+    vif.wready <= 1'b0;
+    vif.rvalid <= 1'b0;
+    vif.bvalid <= 1'b0;
+    vif.rid <= '0;
+    vif.rdata <= '0;
+    vif.rresp <= '0;
+    vif.rlast <= 1'b0;
+    vif.bid <= '0;
+    vif.bresp <= '0;
+  endtask
+
+  task step();
+    // Reset of the fabric goes with rst_n, so every open burst is dropped.
+    if (!vif.rst_n) begin
+      clear();
+      clear_counts();
+      drive_idle();
+      return;
+    end
+    observe_requests();
+    observe_responses();
+    drive_ready();
+    drive_read();
+    drive_write_response();
+  endtask
+
+  function bit stall();
+    return stall_pct > 0 && $urandom_range(99) < stall_pct;
+  endfunction
+
+  function longint unsigned due_time();
+    return cycle + longint'(latency) + longint'(jitter > 0 ? $urandom_range(jitter) : 0);
+  endfunction
+
+  // REQUESTS
+  function void observe_requests();
+    cpn_burst burst;
+    if (vif.arvalid && vif.arready) begin
+      burst = new();
+      burst.id = vif.arid;
+      burst.address = vif.araddr;
+      burst.len = vif.arlen;
+      burst.beat = 0;
+      burst.due = due_time();
+      burst.err_beat = -1;
+      foreach (rules[i])
+      if (burst.err_beat < 0 && rules[i].take(0, burst.address, burst.len + 1)) begin
+        burst.err_beat = error_beat(burst, rules[i]);
+        burst.err_resp = rules[i].resp;
+      end
+      mem.check_read(name, burst.address, burst.len + 1);
+      if (read_busy[burst.id]) fail($sformatf("%s: AR reuses ID %0d with a read outstanding", name, burst.id));
+      read_busy[burst.id] = 1;
+      reads.push_back(burst);
+      ar_count++;
+      if (reads.size() > max_reads_open) max_reads_open = reads.size();
+      if (reads.size() > CPN_AXI_SLOTS) fail($sformatf("%s: more than 16 reads outstanding", name));
+    end
+
+    if (vif.awvalid && vif.awready) begin
+      burst = new();
+      burst.id = vif.awid;
+      burst.address = vif.awaddr;
+      burst.len = vif.awlen;
+      burst.beat = 0;
+      burst.resp = CPN_RESP_OKAY;
+      foreach (rules[i])
+      if (burst.resp == CPN_RESP_OKAY && rules[i].take(1, burst.address, burst.len + 1))
+        burst.resp = rules[i].resp;
+      if (write_busy[burst.id]) fail($sformatf("%s: AW reuses ID %0d with a write outstanding", name, burst.id));
+      write_busy[burst.id] = 1;
+      writes.push_back(burst);
+      aw_count++;
+      if (writes.size() + answers.size() > max_writes_open) max_writes_open = writes.size() + answers.size();
+      if (writes.size() + answers.size() > CPN_AXI_SLOTS) fail($sformatf("%s: more than 16 writes outstanding", name));
+    end
+
+    if (vif.wvalid && vif.wready) begin
+      w_data.push_back(vif.wdata);
+      w_last.push_back(vif.wlast);
+    end
+
+    // W beats follow AW order and may arrive ahead of their AW.
+    while (writes.size() > 0 && w_data.size() > 0) begin
+      bit last;
+      burst = writes[0];
+      last = w_last.pop_front();
+      burst.data.push_back(w_data.pop_front());
+      if (last != (burst.beat == burst.len))
+        fail($sformatf("%s: WLAST %0d on beat %0d of a %0d-beat burst at %h", name, last, burst.beat,
+                       burst.len + 1, burst.address));
+      burst.beat++;
+      if (burst.beat > burst.len) begin
+        void'(writes.pop_front());
+        if (burst.resp == CPN_RESP_OKAY)
+          foreach (burst.data[b]) mem.engine_write(burst.address / LINE_BYTES + longint'(b), burst.data[b]);
+        burst.due = due_time();
+        answers.push_back(burst);
+      end
+    end
+  endfunction
+
+  // The middle beat of the burst if the rule covers it, else the first beat it covers
+  function int error_beat(cpn_burst burst, cpn_err_rule rule);
+    longint unsigned address;
+    address = burst.address + LINE_BYTES * longint'(burst.len / 2);
+    if (address >= rule.lo && address < rule.hi) return burst.len / 2;
+    for (int beat = 0; beat <= burst.len; beat++) begin
+      address = burst.address + LINE_BYTES * longint'(beat);
+      if (address + LINE_BYTES > rule.lo && address < rule.hi) return beat;
+    end
+    return burst.len / 2;
+  endfunction
+
+  // RESPONSES TAKEN
+  function void observe_responses();
+    if (r_on && vif.rready) begin
+      r_current.beat++;
+      if (r_current.beat > r_current.len) begin
+        foreach (reads[i])
+        if (reads[i] == r_current) begin
+          reads.delete(i);
+          break;
+        end
+        read_busy[r_current.id] = 0;
+        r_done_count++;
+      end
+      r_on = 0;
+    end
+    if (b_on && vif.bready) begin
+      foreach (answers[i])
+      if (answers[i] == b_current) begin
+        answers.delete(i);
+        break;
+      end
+      write_busy[b_current.id] = 0;
+      b_count++;
+      b_on = 0;
+    end
+  endfunction
+
+  task drive_ready();
+    vif.arready <= !stall();
+    vif.awready <= !stall();
+    vif.wready <= !stall();
+  endtask
+
+  // READ DATA
+  task drive_read();
+    cpn_burst choice;
+    int candidates[$];
+    line_t data;
+    bit [1:0] resp;
+    if (r_on) return;
+    foreach (reads[i]) if (reads[i].due <= cycle) candidates.push_back(i);
+    if (candidates.size() == 0 || stall()) begin
+      vif.rvalid <= 1'b0;
+      return;
+    end
+    if (reorder) choice = reads[candidates[$urandom_range(candidates.size()-1)]];
+    else choice = reads[candidates[0]];
+    if (choice != reads[0] && choice.beat == 0) out_of_order++;
+    if (r_current != null && r_current != choice && r_current.beat > 0 && r_current.beat <= r_current.len)
+      interleaved++;
+    r_current = choice;
+    r_on = 1;
+    resp = CPN_RESP_OKAY;
+    data = mem.read_line(choice.address / LINE_BYTES + longint'(choice.beat));
+    if (choice.beat == choice.err_beat) begin
+      resp = choice.err_resp;
+      data = random_line();
+      errors_sent++;
+    end
+    vif.rvalid <= 1'b1;
+    vif.rid <= choice.id;
+    vif.rdata <= data;
+    vif.rresp <= resp;
+    vif.rlast <= choice.beat == choice.len;
+  endtask
+
+  // WRITE RESPONSES
+  task drive_write_response();
+    cpn_burst choice;
+    int candidates[$];
+    if (b_on) return;
+    foreach (answers[i]) if (answers[i].due <= cycle) candidates.push_back(i);
+    if (candidates.size() == 0 || stall()) begin
+      vif.bvalid <= 1'b0;
+      return;
+    end
+    if (reorder) choice = answers[candidates[$urandom_range(candidates.size()-1)]];
+    else choice = answers[candidates[0]];
+    if (choice != answers[0]) out_of_order++;
+    if (choice.resp != CPN_RESP_OKAY) errors_sent++;
+    b_current = choice;
+    b_on = 1;
+    vif.bvalid <= 1'b1;
+    vif.bid <= choice.id;
+    vif.bresp <= choice.resp;
+  endtask
+endclass

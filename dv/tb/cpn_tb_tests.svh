@@ -1,0 +1,814 @@
+// TOP-LEVEL TESTS
+class cpn_tests;
+  cpn_env env;
+
+  function new(cpn_env env);
+    this.env = env;
+  endfunction
+
+  task run(string name);
+    if (!env.vectors.load_fields()) return;
+    case (name)
+      "model_vs_galois": model_vs_galois();
+      "smoke": smoke();
+      "registers": registers();
+      "sizes_small": sizes(5, 10);
+      "sizes_large": sizes(11, 14);
+      "transforms": transforms();
+      "random_jobs": random_jobs();
+      "random_init": random_jobs();
+      "batches": batches();
+      "primes": primes();
+      "max_modulus": max_modulus();
+      "buffer_reuse": buffer_reuse();
+      "table_reuse": table_reuse();
+      "bad_desc": bad_desc();
+      "bad_input": bad_input();
+      "fetch_error": fetch_error();
+      "read_errors": read_errors();
+      "write_errors": write_errors();
+      "retry_limit": retry_limit();
+      "abort": abort_job();
+      "reset_hard": reset_hard();
+      "reset_soft": reset_soft();
+      "ring_wrap": ring_wrap();
+      "ecc_single": ecc(0);
+      "ecc_double": ecc(1);
+      "perf_tile": perf(1, 0);
+      "perf_batch8": perf(8, 63_078);
+      default: fail($sformatf("no test named '%s'", name));
+    endcase
+  endtask
+
+  // Reset, rings, contexts, ENABLE
+  task boot();
+    env.start();
+    env.reset_and_probe(8);
+    env.bring_up();
+  endtask
+
+  function cpn_desc job(int ctx, int log_n, int batch, bit dir, bit coset, bit order);
+    return env.make_job(ctx, log_n, batch, dir, coset, order);
+  endfunction
+
+  // MODEL AGAINST GALOIS
+  task model_vs_galois();
+    int sets;
+    int checked;
+    sets = env.vectors.set_count();
+    if (sets <= 0) begin
+      fail($sformatf("no vector sets in %s", env.vectors.dir));
+      return;
+    end
+    checked = 0;
+    for (int s = 0; s < sets; s++) if (check_set(s)) checked++;
+    if (checked != sets) fail($sformatf("model differs from galois on %0d of %0d vector sets", sets - checked, sets));
+    else $display("model matches galois on %0d vector sets", sets);
+  endtask
+
+  function bit check_set(int index);
+    string path;
+    int fd;
+    logic [511:0] value;
+    elem_t p;
+    elem_t n_inv;
+    elem_t root;
+    logic [256:0] mu;
+    int k;
+    int log_n;
+    int batch;
+    bit inverse;
+    bit coset;
+    int size;
+    elem_t twiddles[];
+    elem_t built[];
+    elem_t factors[];
+    elem_t source[];
+    elem_t wanted[];
+    elem_t natural[];
+    elem_t reversed[];
+    cpn_field field;
+    bit ok;
+
+    path = $sformatf("%s/set_%03d.hex", env.vectors.dir, index);
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s", path));
+      return 0;
+    end
+    ok = cpn_vectors::read_value(fd, value);
+    p = value[255:0];
+    ok &= cpn_vectors::read_value(fd, value);
+    mu = value[256:0];
+    ok &= cpn_vectors::read_value(fd, value);
+    k = int'(value);
+    ok &= cpn_vectors::read_value(fd, value);
+    log_n = int'(value);
+    ok &= cpn_vectors::read_value(fd, value);
+    batch = int'(value);
+    ok &= cpn_vectors::read_value(fd, value);
+    inverse = value[0];
+    ok &= cpn_vectors::read_value(fd, value);
+    coset = value[0];
+    ok &= cpn_vectors::read_value(fd, value);
+    n_inv = value[255:0];
+    ok &= cpn_vectors::read_value(fd, value);
+    root = value[255:0];
+    size = 1 << log_n;
+    twiddles = new[size / 2];
+    foreach (twiddles[i]) begin
+      ok &= cpn_vectors::read_value(fd, value);
+      twiddles[i] = value[255:0];
+    end
+    factors = new[coset ? size : 0];
+    foreach (factors[i]) begin
+      ok &= cpn_vectors::read_value(fd, value);
+      factors[i] = value[255:0];
+    end
+    source = new[batch * size];
+    foreach (source[i]) begin
+      ok &= cpn_vectors::read_value(fd, value);
+      source[i] = value[255:0];
+    end
+    wanted = new[batch * size];
+    foreach (wanted[i]) begin
+      ok &= cpn_vectors::read_value(fd, value);
+      wanted[i] = value[255:0];
+    end
+    $fclose(fd);
+    if (!ok) begin
+      fail($sformatf("%s is short", path));
+      return 0;
+    end
+
+    // Field constants and the testbench's own table against the script's
+    field = null;
+    foreach (env.vectors.fields[i]) if (env.vectors.fields[i].p == p) field = env.vectors.fields[i];
+    if (field == null) begin
+      fail($sformatf("%s: modulus not in fields.hex", path));
+      return 0;
+    end
+    if (mu != field.mu || k != field.k) fail($sformatf("%s: mu or k differs from fields.hex", path));
+    if (field.root(log_n) != root) fail($sformatf("%s: root of order 2^%0d differs from the field's root", path, log_n));
+    if (inverse && field.n_inverse(log_n) != n_inv) fail($sformatf("%s: N^-1 differs", path));
+    field.build_table(log_n, inverse, built);
+    foreach (built[i])
+    if (built[i] != twiddles[i]) begin
+      fail($sformatf("%s: twiddles entry %0d built as %h, script has %h", path, i, built[i], twiddles[i]));
+      return 0;
+    end
+
+    // Both output orders against galois in natural order
+    cpn_model::compute(log_n, batch, inverse, coset, 1'b0, p, n_inv, twiddles, factors, source, natural);
+    cpn_model::compute(log_n, batch, inverse, coset, 1'b1, p, n_inv, twiddles, factors, source, reversed);
+    for (int r = 0; r < batch; r++) begin
+      for (int j = 0; j < size; j++) begin
+        elem_t expect_natural;
+        elem_t expect_reversed;
+        expect_natural = wanted[r*size+j];
+        expect_reversed = wanted[r*size+bit_reverse(j, log_n)];
+        if (coset && inverse) begin
+          // the script multiplies y_j by c_j; the destination order takes factor j at element j
+          expect_reversed = mod_mul(mod_mul(wanted[r*size+bit_reverse(j, log_n)],
+                                            mod_pow(factors[bit_reverse(j, log_n)], p - 256'd2, p), p),
+                                    factors[j], p);
+        end
+        if (natural[r*size+j] != expect_natural || reversed[r*size+j] != expect_reversed) begin
+          fail($sformatf("%s: N=2^%0d %s%s row %0d element %0d: galois %h, model %h (bit-reversed: expected %h, model %h)",
+                         path, log_n, inverse ? "inverse" : "forward", coset ? " coset" : "", r, j,
+                         expect_natural, natural[r*size+j], expect_reversed, reversed[r*size+j]));
+          return 0;
+        end
+      end
+    end
+    return 1;
+  endfunction
+
+  // REGISTER FILE
+  task registers();
+    bit [11:0] holes[4];
+    bit [11:0] ctx_base;
+    bit [31:0] value;
+    cpn_field field;
+    env.start();
+    env.reset_and_probe(8);
+
+    // Reset values
+    env.lite.expect_value(CPN_R_CTRL, '1, 0, "CTRL reset value");
+    env.lite.expect_value(CPN_R_STATUS, '1, 32'h1 << CPN_STAT_FETCH_STOPPED, "STATUS reset value");
+    env.lite.expect_value(CPN_R_RETRY_LIMIT, '1, CPN_RETRY_LIMIT_RESET, "RETRY_LIMIT reset value");
+    env.lite.expect_value(CPN_R_DRING_LOG_SIZE, '1, 1, "DRING_LOG_SIZE reset value");
+    env.lite.expect_value(CPN_R_CRING_LOG_SIZE, '1, 1, "CRING_LOG_SIZE reset value");
+    env.lite.expect_value(CPN_R_IRQ_ENABLE, '1, 0, "IRQ_ENABLE reset value");
+    env.lite.expect_value(CPN_R_ERR_LEVEL, '1, 0, "ERR_LEVEL reset value");
+    env.lite.expect_value(CPN_R_ERR_W0, '1, 0, "ERR_W0 with an empty FIFO");
+    env.lite.expect_value(CPN_R_BUSY_CYCLES_LO, '1, 0, "BUSY_CYCLES_LO reset value");
+
+    // Offsets not in the map read 0 and ignore writes
+    holes = '{12'h018, 12'h0FC, 12'h098, 12'h3FC};
+    foreach (holes[i]) begin
+      env.lite.write(holes[i], 32'hFFFF_FFFF);
+      env.lite.expect_value(holes[i], '1, 0, "unmapped offset");
+    end
+
+    // Field masks, clamps and byte strobes
+    env.lite.write(CPN_R_DRING_BASE_LO, 32'hFFFF_FFFF);
+    env.lite.expect_value(CPN_R_DRING_BASE_LO, '1, 32'hFFFF_FFC0, "DRING_BASE_LO low bits");
+    env.lite.write(CPN_R_DRING_BASE_HI, 32'hFFFF_FFFF);
+    env.lite.expect_value(CPN_R_DRING_BASE_HI, '1, 32'h0000_FFFF, "DRING_BASE_HI width");
+    env.lite.write(CPN_R_DRING_BASE_HI, 32'h0000_0000);
+    env.lite.write(CPN_R_DRING_BASE_HI, 32'h1234_5678, 4'b0001);
+    env.lite.expect_value(CPN_R_DRING_BASE_HI, '1, 32'h0000_0078, "DRING_BASE_HI byte strobe");
+    env.lite.write(CPN_R_CRING_BASE_LO, 32'hA5A5_A5C0, 4'b0110);
+    env.lite.expect_value(CPN_R_CRING_BASE_LO, '1, 32'h00A5_A500, "CRING_BASE_LO byte strobes");
+    env.lite.write(CPN_R_DRING_LOG_SIZE, 32'd0);
+    env.lite.expect_value(CPN_R_DRING_LOG_SIZE, '1, 1, "DRING_LOG_SIZE clamped up");
+    env.lite.write(CPN_R_DRING_LOG_SIZE, 32'd31);
+    env.lite.expect_value(CPN_R_DRING_LOG_SIZE, '1, 16, "DRING_LOG_SIZE clamped down");
+    env.lite.write(CPN_R_CRING_LOG_SIZE, 32'd7);
+    env.lite.expect_value(CPN_R_CRING_LOG_SIZE, '1, 7, "CRING_LOG_SIZE");
+    env.lite.write(CPN_R_RETRY_LIMIT, 32'hFFFF_FFF9);
+    env.lite.expect_value(CPN_R_RETRY_LIMIT, '1, 9, "RETRY_LIMIT width");
+    env.lite.write(CPN_R_IRQ_ENABLE, 32'hFFFF_FFFF);
+    env.lite.expect_value(CPN_R_IRQ_ENABLE, '1, 3, "IRQ_ENABLE width");
+    env.lite.write(CPN_R_IRQ_STATUS, 32'hFFFF_FFFF);
+    env.lite.expect_value(CPN_R_IRQ_STATUS, '1, 0, "IRQ_STATUS after clearing nothing");
+    if (env.ctl.irq_done || env.ctl.irq_error) fail("interrupt high with nothing pending");
+    env.lite.write(CPN_R_ID, 32'h0);
+    env.lite.expect_value(CPN_R_ID, '1, CPN_ID_VALUE, "ID is read-only");
+    env.lite.write(CPN_R_CTRL, 32'h1 << CPN_CTRL_ABORT);
+    env.lite.expect_value(CPN_R_CTRL, '1, 0, "ABORT reads as 0 and does nothing while idle");
+
+    // Contexts: K follows p, a write of p or mu clears VALID
+    foreach (env.vectors.fields[f]) begin
+      field = env.vectors.fields[f];
+      env.load_context(f % 4, field);
+    end
+    field = env.vectors.fields[0];
+    env.load_context(2, field);
+    ctx_base = CPN_R_CTX_BASE + CPN_R_CTX_STRIDE * 12'd2;
+    env.lite.write(ctx_base + CPN_R_CTX_P, field.p[31:0]);
+    env.lite.expect_value(ctx_base + CPN_R_CTX_VALID, '1, 0, "CTX_VALID after a write of p");
+    env.lite.write(ctx_base + CPN_R_CTX_VALID, 32'd1);
+    env.lite.write(ctx_base + CPN_R_CTX_MU + 12'd32, 32'd1);
+    env.lite.expect_value(ctx_base + CPN_R_CTX_VALID, '1, 0, "CTX_VALID after a write of mu");
+    for (int i = 0; i < 8; i++) begin
+      env.lite.read(ctx_base + CPN_R_CTX_P + 12'(4 * i), value);
+      if (value != field.p[32*i+:32]) fail($sformatf("CTX_P word %0d reads %h", i, value));
+    end
+    env.lite.write(ctx_base + CPN_R_CTX_P + 12'd28, 32'h0);
+    env.lite.write(ctx_base + CPN_R_CTX_P + 12'd24, 32'h0);
+    env.lite.write(ctx_base + CPN_R_CTX_P + 12'd20, 32'h0);
+    env.lite.write(ctx_base + CPN_R_CTX_P + 12'd16, 32'h0);
+    env.lite.write(ctx_base + CPN_R_CTX_P + 12'd12, 32'h0);
+    env.lite.write(ctx_base + CPN_R_CTX_P + 12'd8, 32'h0);
+    env.lite.write(ctx_base + CPN_R_CTX_P + 12'd4, 32'h0);
+    env.lite.write(ctx_base + CPN_R_CTX_P, 32'h0000_0005);
+    repeat (8) @(posedge env.ctl.clk);
+    env.lite.expect_value(ctx_base + CPN_R_CTX_K, 32'h1FF, 3, "CTX_K of p = 5");
+    env.lite.expect_value(CPN_R_BUSY_CYCLES_LO, '1, 0, "BUSY_CYCLES_LO without a job");
+    env.lite.expect_value(CPN_R_STATUS, '1, 32'h1 << CPN_STAT_FETCH_STOPPED, "STATUS at the end");
+  endtask
+
+  // DIRECTED TRANSFORMS
+  task smoke();
+    boot();
+    env.traffic(4, 0, 0, 0);
+    env.run_job(job(0, 5, 1, 0, 0, 0));
+    env.traffic(20, 10, 5, 1);
+    env.run_job(job(1, 10, 1, 0, 0, 0));
+    env.finish();
+  endtask
+
+  task sizes(int low, int high);
+    boot();
+    env.traffic(30, 20, 5, 1);
+    for (int log_n = low; log_n <= high; log_n++) begin
+      env.run_job(job(log_n % 4, log_n, 1, 0, 0, 0));
+      env.run_job(job((log_n + 1) % 4, log_n, 1, 1, 0, 1));
+    end
+    env.finish();
+  endtask
+
+  task transforms();
+    boot();
+    env.traffic(40, 20, 10, 1);
+    for (int kind = 0; kind < 8; kind++) env.run_job(job(kind % 4, 8, 1, kind[0], kind[1], kind[2]));
+    for (int kind = 0; kind < 8; kind++) env.submit_one(job(kind % 4, 11, 1, kind[0], kind[1], kind[2]));
+    env.check_all();
+    env.finish();
+  endtask
+
+  // Constrained-random descriptors, several queued at once
+  task random_jobs();
+    cpn_desc shape;
+    cpn_desc d;
+    boot();
+    env.traffic($urandom_range(10, 80), $urandom_range(40), $urandom_range(10), 1);
+    shape = new();
+    repeat (3) begin
+      repeat (3) begin
+        if (!shape.randomize()) fail("descriptor randomization failed");
+        d = job(shape.ctx, shape.log_n, shape.batch, shape.dir, shape.coset, shape.order);
+        d.tag = shape.tag;
+        env.scribble_unused(d);
+        env.submit_one(d);
+      end
+      env.check_all();
+    end
+    env.finish();
+  endtask
+
+  // Short rows: one row of 32 points, then batches of rows of 2^5 to 2^10
+  task batches();
+    boot();
+    env.traffic(30, 20, 8, 1);
+    env.run_job(job(0, 5, 1, 0, 0, 0));
+    env.submit_one(job(1, 5, 37, 0, 0, 1));
+    env.submit_one(job(2, 6, 16, 1, 0, 0));
+    env.submit_one(job(3, 7, 9, 0, 1, 0));
+    env.submit_one(job(0, 8, 5, 1, 1, 1));
+    env.submit_one(job(1, 9, 3, 0, 0, 0));
+    env.submit_one(job(2, 10, 4, 1, 0, 1));
+    env.check_all();
+    env.run_job(job(3, 5, 512, 0, 0, 0));
+    env.run_job(job(0, 6, 300, 1, 1, 0));
+    env.finish();
+  endtask
+
+  // Every field of the vector files, 64 to 256 bits
+  task primes();
+    boot();
+    env.traffic(30, 20, 5, 1);
+    foreach (env.vectors.fields[i]) begin
+      env.load_context(i % 4, env.vectors.fields[i]);
+      env.run_job(job(i % 4, 7 + i % 3, 1 + i % 2, i % 2, (i / 2) % 2, (i / 3) % 2));
+    end
+    env.finish();
+  endtask
+
+  // A modulus just under 2^256 with every input p - 1
+  task max_modulus();
+    cpn_field top;
+    cpn_desc d;
+    boot();
+    env.traffic(30, 20, 5, 1);
+    top = env.vectors.widest();
+    env.load_context(2, top);
+    for (int kind = 0; kind < 8; kind++) begin
+      d = job(2, kind < 4 ? 10 : 14, 1, kind[0], kind[1], kind[2]);
+      env.fill_constant(d.src, 1 << d.log_n, top.p - 256'd1);
+      if (d.coset) env.fill_constant(d.cst, 1 << d.log_n, top.p - 256'd1);
+      env.run_job(d);
+    end
+    env.finish();
+  endtask
+
+  // A half that still holds an earlier tile's data
+  task buffer_reuse();
+    boot();
+    env.traffic(30, 20, 5, 1);
+    env.submit_one(job(0, 14, 3, 0, 0, 0));
+    env.submit_one(job(1, 10, 16, 1, 0, 1));
+    env.submit_one(job(2, 12, 6, 0, 1, 0));
+    env.submit_one(job(3, 6, 1, 0, 0, 1));
+    env.check_all();
+    env.finish();
+  endtask
+
+  // KEEP with the same table reuses it; a new root at the same base with KEEP clear reloads
+  task table_reuse();
+    cpn_desc first;
+    cpn_desc d;
+    cpn_field field;
+    elem_t twiddles[];
+    elem_t cube[];
+    boot();
+    env.traffic(30, 20, 5, 1);
+    field = env.ctx_field[1];
+    first = job(1, 10, 1, 0, 0, 0);
+    env.run_job(first);
+    d = job(1, 10, 2, 0, 0, 1);
+    d.twd = first.twd;
+    d.keep = 1;
+    env.run_job(d);
+
+    // Same base, table of w^3, which is also a primitive root of order 2^10
+    field.build_table(10, 0, twiddles);
+    cube = new[twiddles.size()];
+    foreach (twiddles[i]) cube[i] = mod_mul(mod_mul(twiddles[i], twiddles[i], field.p), twiddles[i], field.p);
+    env.mem.write_elems(first.twd, cube);
+    d = job(1, 10, 1, 0, 0, 0);
+    d.twd = first.twd;
+    d.keep = 0;
+    env.run_job(d);
+    d = job(1, 10, 1, 0, 0, 1);
+    d.twd = first.twd;
+    d.keep = 1;
+    env.run_job(d);
+    d = job(1, 8, 3, 0, 0, 0);
+    d.twd = first.twd;
+    d.keep = 1;
+    env.run_job(d);
+
+    // A cached forward table never serves an inverse job
+    field.build_table(10, 1, twiddles);
+    env.mem.write_elems(first.twd, twiddles);
+    d = job(1, 10, 1, 1, 0, 0);
+    d.twd = first.twd;
+    d.keep = 1;
+    env.run_job(d);
+    env.finish();
+  endtask
+
+  // DESCRIPTOR AND DATA ERRORS
+  task bad_desc();
+    cpn_desc d;
+    boot();
+    env.traffic(20, 10, 5, 1);
+    env.invalidate_context(3);
+
+    d = job(0, 6, 1, 0, 0, 0);
+    d.log_n = 4;
+    env.submit_one(d);
+    d = job(0, 6, 1, 0, 0, 0);
+    d.log_n = 29;
+    env.submit_one(d);
+    d = job(0, 6, 1, 0, 0, 0);
+    d.batch = 0;
+    env.submit_one(d);
+    d = job(0, 6, 1, 0, 0, 0);
+    d.log_n = 15;
+    d.batch = 2;
+    env.submit_one(d);
+    d = job(1, 6, 1, 0, 0, 0);
+    d.log_n = 14;
+    d.batch = (1 << 14) + 1;
+    env.submit_one(d);
+    env.check_all();
+
+    d = job(1, 6, 1, 0, 0, 0);
+    d.src[48] = 1'b1;
+    env.submit_one(d);
+    d = job(1, 6, 1, 0, 0, 0);
+    d.dst[5] = 1'b1;
+    env.submit_one(d);
+    d = job(1, 6, 1, 0, 0, 0);
+    d.twd[63] = 1'b1;
+    env.submit_one(d);
+    d = job(2, 6, 1, 0, 1, 0);
+    d.cst[3] = 1'b1;
+    env.submit_one(d);
+    d = job(2, 6, 1, 0, 0, 0);
+    d.log_n = 16;
+    d.scr = 64'h0000_0100_0000_0020;
+    env.submit_one(d);
+    env.check_all();
+
+    d = job(0, 6, 1, 0, 0, 0);
+    d.ctx = 3;
+    env.submit_one(d);
+    d = job(0, 6, 1, 1, 0, 0);
+    d.n_inv = env.ctx_field[0].p;
+    env.submit_one(d);
+    d = job(0, 6, 1, 1, 0, 0);
+    d.n_inv = '1;
+    env.submit_one(d);
+    env.check_all();
+
+    // Unused fields with bad bits are legal
+    d = job(0, 7, 2, 0, 0, 1);
+    env.scribble_unused(d);
+    d.scr[63] = 1'b1;
+    d.cst[1] = 1'b1;
+    env.run_job(d);
+    env.run_job(job(1, 9, 1, 1, 1, 0));
+    env.finish();
+  endtask
+
+  task bad_input();
+    cpn_desc d;
+    cpn_field field;
+    int where;
+    boot();
+    env.traffic(20, 10, 5, 1);
+    for (int c = 0; c < 4; c++) begin
+      field = env.ctx_field[c];
+      d = job(c, 9, 2, c[0], 0, 0);
+      where = $urandom_range(2 * 512 - 1);
+      env.mem.put(d.src + ELEM_BYTES * longint'(where), random_not_below(field.p));
+      env.run_job(d);
+
+      d = job(c, 8, 1, c[0], 1, 1);
+      where = $urandom_range(255);
+      env.mem.put(d.cst + ELEM_BYTES * longint'(where), random_not_below(field.p));
+      env.run_job(d);
+
+      d = job(c, 10, 1, c[0], 0, 0);
+      where = $urandom_range(511);
+      env.mem.put(d.twd + ELEM_BYTES * longint'(where), random_not_below(field.p));
+      env.run_job(d);
+
+      env.run_job(job(c, 8, 1, c[1], 0, 0));
+    end
+    env.finish();
+  endtask
+
+  task fetch_error();
+    cpn_desc d;
+    cpn_job record;
+    longint unsigned slot;
+    boot();
+    env.traffic(20, 10, 5, 1);
+    env.run_job(job(0, 6, 1, 0, 0, 0));
+    slot = env.ring.dring_base + 128 * longint'(env.ring.dring_tail);
+    env.inject(0, slot, slot + 128, CPN_RESP_SLVERR, 0, 1);
+    d = job(1, 6, 1, 0, 0, 0);
+    env.submit(d, 1, record);
+    record.status = CPN_ST_FETCH_ERROR;
+    record.expected.delete();
+    env.check_next();
+    env.clear_rules();
+    slot = env.ring.dring_base + 128 * longint'(env.ring.dring_tail) + 64;
+    env.inject(0, slot, slot + 64, CPN_RESP_DECERR, 0, 1);
+    d = job(2, 6, 1, 0, 0, 0);
+    env.submit(d, 1, record);
+    record.status = CPN_ST_FETCH_ERROR;
+    record.expected.delete();
+    env.check_next();
+    env.clear_rules();
+    env.run_job(job(3, 8, 1, 1, 0, 1));
+    env.finish();
+  endtask
+
+  // Transient read and write errors must be retried to an exact result.
+  task read_errors();
+    cpn_desc d;
+    cpn_job record;
+    boot();
+    env.traffic(30, 20, 5, 1);
+    d = job(0, 12, 2, 0, 0, 0);
+    env.inject(0, d.src, d.src + ELEM_BYTES * (longint'(2) << 12), CPN_RESP_SLVERR, 3, 2);
+    env.submit(d, 1, record);
+    record.fault = 1;
+    env.check_next();
+    env.clear_rules();
+    d = job(1, 10, 1, 1, 1, 0);
+    env.inject(0, d.twd, d.twd + ELEM_BYTES * 512, CPN_RESP_DECERR, 0, 1);
+    env.inject(0, d.cst, d.cst + ELEM_BYTES * 1024, CPN_RESP_SLVERR, 1, 1);
+    env.submit(d, 1, record);
+    record.fault = 1;
+    env.check_next();
+    env.clear_rules();
+    env.run_job(job(2, 9, 1, 0, 0, 1));
+    env.finish();
+  endtask
+
+  task write_errors();
+    cpn_desc d;
+    cpn_job record;
+    boot();
+    env.traffic(30, 20, 5, 1);
+    d = job(0, 12, 2, 0, 0, 1);
+    env.inject(1, d.dst, d.dst + ELEM_BYTES * (longint'(2) << 12), CPN_RESP_SLVERR, 2, 3);
+    env.submit(d, 1, record);
+    record.fault = 1;
+    env.check_next();
+    env.clear_rules();
+    d = job(1, 7, 4, 1, 0, 0);
+    env.inject(1, d.dst, d.dst + ELEM_BYTES * (longint'(4) << 7), CPN_RESP_DECERR, 0, 1);
+    env.submit(d, 1, record);
+    record.fault = 1;
+    env.check_next();
+    env.clear_rules();
+    env.run_job(job(2, 9, 1, 0, 0, 1));
+    env.finish();
+  endtask
+
+  // A persistent read error ends the job with RETRY_LIMIT and a final error record.
+  task retry_limit();
+    cpn_desc d;
+    cpn_job record;
+    bit [31:0] level;
+    bit [31:0] words[4];
+    bit final_seen;
+    boot();
+    env.traffic(20, 10, 5, 1);
+    env.set_retry_limit(2);
+    d = job(0, 10, 1, 0, 0, 0);
+    env.inject(0, d.src, d.src + ELEM_BYTES * 1024, CPN_RESP_SLVERR, 0, -1);
+    env.submit(d, 1, record);
+    record.status = CPN_ST_RETRY_LIMIT;
+    record.expected.delete();
+    env.check_next();
+    env.clear_rules();
+
+    final_seen = 0;
+    env.lite.read(CPN_R_ERR_LEVEL, level);
+    if (level == 0) fail("no error record after RETRY_LIMIT");
+    repeat (level) begin
+      env.lite.read(CPN_R_ERR_W0, words[0]);
+      env.lite.read(CPN_R_ERR_W1, words[1]);
+      env.lite.read(CPN_R_ERR_W2, words[2]);
+      env.lite.read(CPN_R_ERR_W3, words[3]);
+      if (words[0][15:0] != d.tag) fail($sformatf("error record tag %h, expected %h", words[0][15:0], d.tag));
+      if (words[3][0]) begin
+        final_seen = 1;
+        if (words[2] != 32'(d.ring_index)) fail($sformatf("final error record index %0d", words[2]));
+      end
+      env.lite.write(CPN_R_ERR_POP, 32'd1);
+    end
+    if (!final_seen) fail("no final error record after RETRY_LIMIT");
+    env.lite.expect_value(CPN_R_ERR_LEVEL, '1, 0, "error FIFO after popping every record");
+
+    env.set_retry_limit(3);
+    env.run_job(job(0, 10, 1, 0, 0, 0));
+    env.run_job(job(1, 11, 1, 1, 0, 1));
+    env.finish();
+  endtask
+
+  // ABORT AND RESETS
+  task abort_job();
+    cpn_desc d;
+    cpn_job record;
+    boot();
+    env.traffic(50, 30, 10, 1);
+    d = job(0, 14, 2, 0, 0, 0);
+    env.submit(d, 1, record);
+    record.status = CPN_ST_ABORTED;
+    record.alt_status = CPN_ST_OK;
+    repeat ($urandom_range(1500, 6000)) @(posedge env.ctl.clk);
+    env.lite.write(CPN_R_CTRL, (32'h1 << CPN_CTRL_ENABLE) | (32'h1 << CPN_CTRL_ABORT));
+    env.check_next();
+    env.expect_idle("after abort");
+    env.lite.write(CPN_R_CTRL, (32'h1 << CPN_CTRL_ENABLE) | (32'h1 << CPN_CTRL_ABORT));
+    env.run_job(job(1, 10, 1, 1, 0, 0));
+    env.run_job(job(2, 14, 1, 0, 0, 1));
+    env.finish();
+  endtask
+
+  // rst_n with the fabric in mid-traffic
+  task reset_hard();
+    cpn_job record;
+    boot();
+    env.traffic(40, 30, 10, 1);
+    env.submit(job(0, 14, 2, 0, 0, 0), 1, record);
+    env.submit(job(1, 10, 1, 1, 0, 0), 1, record);
+    repeat ($urandom_range(2000, 8000)) @(posedge env.ctl.clk);
+    env.reset_and_probe($urandom_range(1, 20));
+    env.lite.expect_value(CPN_R_CTRL, '1, 0, "CTRL after rst_n");
+    env.lite.expect_value(CPN_R_RETRY_LIMIT, 32'hF, CPN_RETRY_LIMIT_RESET, "RETRY_LIMIT after rst_n");
+    env.lite.expect_value(CPN_R_DRING_LOG_SIZE, 32'h1F, 1, "DRING_LOG_SIZE after rst_n");
+    env.lite.expect_value(CPN_R_CTX_BASE + CPN_R_CTX_VALID, '1, 0, "CTX_VALID after rst_n");
+    env.lite.expect_value(CPN_R_JOBS_OK, '1, 0, "JOBS_OK after rst_n");
+    env.bring_up();
+    env.run_job(job(2, 14, 1, 0, 0, 0));
+    env.run_job(job(3, 9, 2, 1, 1, 1));
+    env.finish();
+  endtask
+
+  // CTRL.SOFT_RESET with the fabric left running
+  task reset_soft();
+    cpn_desc first;
+    cpn_desc d;
+    cpn_job record;
+    bit [31:0] status;
+    bit [31:0] id;
+    bit head_written_in_reset;
+    int polls;
+    boot();
+    env.traffic(100, 50, 10, 1);
+    first = job(0, 14, 2, 0, 0, 0);
+    env.submit(first, 1, record);
+    env.submit(job(1, 10, 1, 1, 0, 0), 1, record);
+    repeat ($urandom_range(2000, 8000)) @(posedge env.ctl.clk);
+    env.lite.write(CPN_R_CTRL, (32'h1 << CPN_CTRL_ENABLE) | (32'h1 << CPN_CTRL_SOFT_RESET));
+    env.lite.write(CPN_R_CRING_HEAD, 32'd2);
+    env.lite.read(CPN_R_STATUS, status);
+    head_written_in_reset = status[CPN_STAT_RESETTING];
+    polls = 0;
+    while (status[CPN_STAT_RESETTING] && polls < 100_000) begin
+      env.lite.read(CPN_R_STATUS, status);
+      polls++;
+    end
+    env.lite.read(CPN_R_ID, id);
+    if (id != CPN_ID_VALUE) fail($sformatf("ID read right after the soft reset gives %h", id));
+    if (status[CPN_STAT_RESETTING]) fail("STATUS.RESETTING never cleared");
+    $display("[%0d] soft reset ended after %0d status polls", cycle, polls);
+
+    if (head_written_in_reset) env.lite.expect_value(CPN_R_CRING_HEAD, '1, 0, "CRING_HEAD written during RESETTING");
+    else env.lite.write(CPN_R_CRING_HEAD, 32'd0);
+    env.lite.expect_value(CPN_R_DRING_TAIL, '1, 0, "DRING_TAIL after soft reset");
+    env.lite.expect_value(CPN_R_DRING_HEAD, '1, 0, "DRING_HEAD after soft reset");
+    env.lite.expect_value(CPN_R_CRING_TAIL, '1, 0, "CRING_TAIL after soft reset");
+    env.lite.expect_value(CPN_R_CTRL, '1, 1 << CPN_CTRL_ENABLE, "CTRL keeps ENABLE");
+    env.lite.expect_value(CPN_R_JOBS_OK, '1, 0, "JOBS_OK after soft reset");
+    env.lite.expect_value(CPN_R_IRQ_STATUS, '1, 0, "IRQ_STATUS after soft reset");
+    env.lite.expect_value(CPN_R_CTX_BASE + CPN_R_CTX_VALID, '1, 1, "CTX_VALID kept");
+    env.pending.delete();
+    env.jobs_ok = 0;
+    env.jobs_failed = 0;
+    env.ring.restart();
+    env.expect_idle("after soft reset");
+
+    // The cached table was cleared, so KEEP on an unchanged table must still give exact data.
+    d = job(0, 14, 1, 0, 0, 1);
+    d.twd = first.twd;
+    d.keep = 1;
+    env.run_job(d);
+    env.run_job(job(2, 9, 3, 1, 1, 0));
+    env.finish();
+  endtask
+
+  // Rings of four slots, records wrap and the phase toggles; interrupts
+  task ring_wrap();
+    cpn_desc d;
+    bit [31:0] value;
+    env.start();
+    env.reset_and_probe(8);
+    env.ring.dring_log = 2;
+    env.ring.cring_log = 2;
+    env.bring_up();
+    env.traffic(20, 10, 5, 1);
+    for (int round = 0; round < 4; round++) begin
+      for (int i = 0; i < 3; i++) begin
+        d = job((round + i) % 4, 5 + i, 1, i % 2, 0, round % 2);
+        if (round == 2 && i == 1) d.batch = 0;
+        env.submit_one(d);
+      end
+      env.check_all();
+      env.lite.read(CPN_R_IRQ_STATUS, value);
+      if (!value[CPN_IRQ_DONE]) fail("IRQ_STATUS.DONE clear after records");
+      if (!env.ctl.irq_done) fail("irq_done low with DONE enabled and set");
+      if (round == 2 && !value[CPN_IRQ_ERROR]) fail("IRQ_STATUS.ERROR clear after a BAD_DESC record");
+      env.lite.write(CPN_R_IRQ_STATUS, 32'h3);
+      env.lite.expect_value(CPN_R_IRQ_STATUS, 32'h3, 0, "IRQ_STATUS after write-1-to-clear");
+      @(posedge env.ctl.clk);
+      if (env.ctl.irq_done || env.ctl.irq_error) fail("interrupt still high after write-1-to-clear");
+      env.lite.read(CPN_R_ERR_LEVEL, value);
+      repeat (value) env.lite.write(CPN_R_ERR_POP, 32'd1);
+    end
+
+    // Three records without moving CRING_HEAD fill the ring, so the next record waits.
+    for (int i = 0; i < 3; i++) env.submit_one(job(i, 5 + i, 1, 0, 0, 0));
+    for (int i = 0; i < 3; i++) env.check_next(0);
+    env.submit_one(job(3, 6, 1, 1, 0, 1));
+    repeat (20_000) @(posedge env.ctl.clk);
+    value = env.mem.read_line(env.ring.record_address(env.ring.cring_head) / LINE_BYTES)[CPN_C_PHASE];
+    if (value[0] == env.ring.phase) fail("record written into a full completion ring");
+    env.lite.read(CPN_R_STATUS, value);
+    if (!value[CPN_STAT_CRING_FULL]) fail($sformatf("STATUS.CRING_FULL clear with the ring full (%h)", value));
+    env.ring.release_slots();
+    env.check_next();
+    env.finish();
+  endtask
+
+  // SECDED
+  task ecc(bit pair);
+    cpn_desc d;
+    cpn_job record;
+`ifndef CPN_RAM_BACKDOOR
+    fail("built without the RAM backdoor (CPN_RAM_BACKDOOR), so no bit can be flipped");
+    return;
+`endif
+    boot();
+    env.traffic(20, 10, 5, 1);
+    if (env.fault.ram_total() == 0) begin
+      fail("no RAM model registered with the fault injector");
+      return;
+    end
+    for (int round = 0; round < 3; round++) begin
+      d = job(round, 14, 1, round % 2, 0, 0);
+      env.submit(d, 1, record);
+      record.fault = 1;
+      if (pair) record.alt_status = CPN_ST_RETRY_LIMIT;
+      repeat (1500 + 1500 * round) @(posedge env.ctl.clk);
+      env.fault.upset("cbuf", 64, pair);
+      if (!pair || round == 2) env.fault.upset("tbuf", 16, pair);
+      $display("[%0d] %0d bits flipped so far", cycle, env.fault.flips);
+      env.check_next();
+      if (!pair && record.record[CPN_C_CORRECTED_LSB+:32] == 0)
+        fail("single-bit upsets, but the record counts no correction");
+    end
+    env.run_job(job(3, 12, 1, 0, 0, 1));
+    env.finish();
+  endtask
+
+  // PERFORMANCE
+  task perf(int rows, longint unsigned limit);
+    cpn_desc d;
+    cpn_job record;
+    longint unsigned taken;
+    boot();
+    env.traffic(200, 0, 10, 1);
+    d = job(0, 14, rows, 0, 0, 0);
+    env.submit(d, 1, record);
+    env.check_next();
+    taken = record.done_cycle - record.submit_cycle;
+    $display("PERF %0d x 2^14 forward, latency 200, stall 10 %%: %0d cycles from doorbell to record, record says %0d, limit %0d",
+             rows, taken, record.record[CPN_C_CYCLES_LSB+:64], limit);
+    if (limit != 0 && taken > limit)
+      fail($sformatf("batch of %0d tiles took %0d cycles, over the limit of %0d", rows, taken, limit));
+    env.finish();
+  endtask
+endclass

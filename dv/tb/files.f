@@ -1,0 +1,11 @@
++define+CPN_RAM_MODEL
++define+CPN_RAM_BACKDOOR
+-f rtl/cpn_ntt_sva.f
+dv/models/cpn_ram_sp_model.sv
++incdir+dv/tb
+dv/tb/cpn_ctl_if.sv
+dv/tb/cpn_axil_if.sv
+dv/tb/cpn_axi_if.sv
+dv/tb/cpn_tb_pkg.sv
+dv/tb/cpn_ram_hook.sv
+dv/tb/tb.sv
