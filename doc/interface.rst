@@ -605,8 +605,8 @@ N-th root of unity that the twiddle table was built from:
 - inverse: ``y_j = N_INV sum_i x_i w^(i j) mod p``, where software builds the
   table from the inverse root, so that this is the inverse transform;
 - forward coset: ``x_i`` is replaced by ``c_i x_i`` before the transform;
-- inverse coset: ``y_j`` is replaced by ``c_j y_j`` after the transform and
-  the ``N_INV`` scaling;
+- inverse coset: after the transform, the ``N_INV`` scaling and the output
+  ordering, destination element j is multiplied by ``c_j``;
 - natural output writes ``y_j`` to destination element j; bit-reversed output
   writes ``y_bitrev(j)`` to destination element j, with the bit reversal taken
   over L bits.
@@ -671,6 +671,8 @@ Errors and outcomes
      - BAD_INPUT record, no retry
    * - Twiddle entry not below p
      - BAD_TABLE record, no retry
+   * - Both of the two above in one job
+     - BAD_INPUT or BAD_TABLE, order free
    * - Single-bit error in a buffer word
      - Corrected and counted, job continues
    * - Two-bit error, stale or misplaced buffer word

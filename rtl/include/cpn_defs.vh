@@ -86,8 +86,8 @@ localparam integer CPN_C_FAIL_TILE_LSB = 224;
 // COMPLETION STATUS
 localparam [7:0] CPN_ST_OK = 8'd0;
 localparam [7:0] CPN_ST_BAD_DESC = 8'd1;
-localparam [7:0] CPN_ST_BAD_INPUT = 8'd2;  // input not below p
-localparam [7:0] CPN_ST_BAD_TABLE = 8'd3;  // twiddle or coset factor not below p
+localparam [7:0] CPN_ST_BAD_INPUT = 8'd2;  // input or coset factor not below p
+localparam [7:0] CPN_ST_BAD_TABLE = 8'd3;  // twiddle entry not below p
 localparam [7:0] CPN_ST_RETRY_LIMIT = 8'd4;
 localparam [7:0] CPN_ST_ABORTED = 8'd5;
 localparam [7:0] CPN_ST_FETCH_ERROR = 8'd6;  // descriptor read not OKAY
