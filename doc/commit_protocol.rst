@@ -63,6 +63,13 @@ no further compute on the PE array.
   pipeline it returns to the unissued state with its chunks. A squash does not
   count against the younger tile's retry counter. Without this rule a replay
   deadlocks, because the younger tile can't commit before the older one.
+* A replay rewinds the sequencer to the flagged tile, which then issues that
+  tile and every younger tile of the window again. A re-issue of a slot that
+  is still in the window restarts its tile in place: cpn_rb clears its verdict
+  and keeps its retry counter and its place in commit order, and cpn_chk
+  clears its sums and drops any verdict of the old attempt that is still being
+  reduced or waiting in the close line. The window therefore never grows on a
+  replay.
 * An NTT tile always replays from the fill. A transpose tile restages when
   the flag came from the staging stream or from a cbuf read, and repeats only
   the transpose and the drain when the flag came from tbuf or later (the

@@ -245,12 +245,21 @@ module cpn_chk #(
   reg [2*CLOSE_DELAY-1:0] close_slot_line_q;
   reg [SLOTS-1:0] pending_q;
 
+  // A close still in the line when its slot opens again is dropped.
+  reg [CLOSE_DELAY-2:0] close_kill;
+  integer ck;
+  always @* begin
+    for (ck = 0; ck < CLOSE_DELAY - 1; ck = ck + 1) begin
+      close_kill[ck] = open_valid && (close_slot_line_q[2*ck+:2] == open_slot);
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       close_line_q <= {CLOSE_DELAY{1'b0}};
       close_slot_line_q <= {2 * CLOSE_DELAY{1'b0}};
     end else begin
-      close_line_q <= {close_line_q[CLOSE_DELAY-2:0], close_valid};
+      close_line_q <= {close_line_q[CLOSE_DELAY-2:0] & ~close_kill, close_valid};
       close_slot_line_q <= {close_slot_line_q[2*CLOSE_DELAY-3:0], close_slot};
     end
   end
@@ -266,6 +275,7 @@ module cpn_chk #(
 
   reg [1:0] engine_q;
   reg [1:0] run_slot_q;
+  reg run_stale_q;  // the slot was opened again during its reduction
   reg [1:0] run_sum_q;
   reg [WORD_W-1:0] reduced_q[0:SUMS-1];
   reg overflow_q;
@@ -342,6 +352,7 @@ module cpn_chk #(
       pending_q <= {SLOTS{1'b0}};
       engine_q <= E_IDLE;
       run_slot_q <= 2'd0;
+      run_stale_q <= 1'b0;
       run_sum_q <= 2'd0;
       overflow_q <= 1'b0;
       res_valid_q <= 1'b0;
@@ -364,11 +375,12 @@ module cpn_chk #(
 
       case (engine_q)
         E_IDLE: begin
-          if (any_pending) begin
+          if (any_pending && !(open_valid && open_slot == next_slot)) begin
             run_slot_q <= next_slot;
-            run_sum_q  <= SUM_IN;
+            run_stale_q <= 1'b0;
+            run_sum_q <= SUM_IN;
             overflow_q <= 1'b0;
-            engine_q   <= E_START;
+            engine_q <= E_START;
           end
         end
 
@@ -384,26 +396,40 @@ module cpn_chk #(
         end
 
         E_RESULT: begin
-          res_valid_q <= 1'b1;
-          res_slot_q <= run_slot_q;
+          res_valid_q <= ~run_stale_q;
+          res_slot_q  <= run_slot_q;
           res_flags_q <= final_flags;
-          res_pass_q <= ~|(final_flags & PASS_MASK);
-          pending_q[run_slot_q] <= 1'b0;
-          open_q[run_slot_q] <= 1'b0;
-          if (owner_q[half_q[run_slot_q]] == run_slot_q) owned_q[half_q[run_slot_q]] <= 1'b0;
+          res_pass_q  <= ~|(final_flags & PASS_MASK);
+          if (!run_stale_q) begin
+            pending_q[run_slot_q] <= 1'b0;
+            open_q[run_slot_q] <= 1'b0;
+            if (owner_q[half_q[run_slot_q]] == run_slot_q) owned_q[half_q[run_slot_q]] <= 1'b0;
+          end
           engine_q <= E_IDLE;
         end
 
         default: engine_q <= E_IDLE;
       endcase
 
-      // an open on the same edge as a result wins for that slot
+      // An open on the same edge as a result wins for that slot. A replay
+      // opens its tile again, and a reduction of the old attempt that is under
+      // way then gives no result.
       if (open_valid) begin
         open_q[open_slot] <= 1'b1;
         half_q[open_slot] <= open_half;
         owner_q[open_half] <= open_slot;
         owned_q[open_half] <= 1'b1;
         pending_q[open_slot] <= 1'b0;
+        if (engine_q != E_IDLE && open_slot == run_slot_q) run_stale_q <= 1'b1;
+      end
+
+      // Verdicts of an ended job must not reach the next one.
+      if (!cfg_valid) begin
+        open_q      <= {SLOTS{1'b0}};
+        owned_q     <= 2'b00;
+        pending_q   <= {SLOTS{1'b0}};
+        engine_q    <= E_IDLE;
+        res_valid_q <= 1'b0;
       end
     end
   end

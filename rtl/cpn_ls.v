@@ -56,6 +56,22 @@ module cpn_ls #(
         end
       end
 
+      // SHADOW RESET
+      // The shadow leaves reset two cycles after the primary, in step with its
+      // delayed inputs. Free-running state (such as a stream beat counter) then
+      // keeps the same phase in both copies.
+      reg shadow_rst_d1_q;
+      reg shadow_rst_n;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          shadow_rst_d1_q <= 1'b0;
+          shadow_rst_n    <= 1'b0;
+        end else begin
+          shadow_rst_d1_q <= 1'b1;
+          shadow_rst_n    <= shadow_rst_d1_q;
+        end
+      end
+
       // SHADOW UNITS
       // The shadow units take the primary's own inputs two cycles late, so each
       // unit is checked on its own and a fault in one never reaches the other.
@@ -274,7 +290,7 @@ module cpn_ls #(
           .LOG_TILE(LOG_TILE)
       ) u_seq (
           .clk(clk),
-          .rst_n(rst_n),
+          .rst_n(shadow_rst_n),
           .ctrl_abort(seq_ctrl_abort),
           .eng_halt(seq_eng_halt),
           .eng_clear(seq_eng_clear),
@@ -397,7 +413,7 @@ module cpn_ls #(
           .LOG_TILE(LOG_TILE)
       ) u_agen (
           .clk(clk),
-          .rst_n(rst_n),
+          .rst_n(shadow_rst_n),
           .cmd_valid(agen_cmd_valid),
           .cmd_ready(agen_cmd_ready),
           .cmd_half(agen_cmd_half),

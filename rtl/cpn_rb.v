@@ -29,7 +29,7 @@ module cpn_rb (
     output wire [ 1:0] replay_slot,
     output wire        fail_valid,
     output wire [ 7:0] fail_status,
-    output wire [15:0] fail_flags,
+    output wire [15:0] fail_flags,    // error kinds seen in the job so far
     output wire [31:0] fail_tile,
     output wire [31:0] retries,
 
@@ -57,12 +57,18 @@ module cpn_rb (
   reg [1:0] head_q;
   reg [1:0] tail_q;
   reg failed_q;
+  reg [15:0] job_flags_q;  // error kinds seen in the job
 
   wire [1:0] head_slot = order_q[head_q];
   wire head_ready = busy_q[head_slot] & passed_q[head_slot] & ~failed_q;
 
   // RESULT DECISION
-  wire res_take = res_valid & busy_q[res_slot] & ~passed_q[res_slot] & ~failed_q;
+  wire head_leaves = head_ready & (head_slot == tile_slot);
+  wire reissue = tile_valid & busy_q[tile_slot] & ~head_leaves;
+
+  // A result that meets a re-issue of its own slot belongs to the old attempt.
+  wire res_take = res_valid & busy_q[res_slot] & ~passed_q[res_slot] & ~failed_q &
+      ~(tile_valid & (tile_slot == res_slot));
   wire res_ok = res_take & res_pass & ~|(res_flags & FAIL_MASK);
   wire res_bad = res_take & ~res_ok;
   wire can_retry = (tries_q[res_slot] < retry_limit);
@@ -109,7 +115,6 @@ module cpn_rb (
   reg [1:0] replay_slot_q;
   reg fail_valid_q;
   reg [7:0] fail_status_q;
-  reg [15:0] fail_flags_q;
   reg [31:0] fail_tile_q;
   reg [31:0] retries_q;
   reg er_valid_q;
@@ -119,11 +124,12 @@ module cpn_rb (
   integer s;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy_q   <= {SLOTS{1'b0}};
+      busy_q <= {SLOTS{1'b0}};
       passed_q <= {SLOTS{1'b0}};
-      head_q   <= 2'd0;
-      tail_q   <= 2'd0;
+      head_q <= 2'd0;
+      tail_q <= 2'd0;
       failed_q <= 1'b0;
+      job_flags_q <= 16'd0;
       for (s = 0; s < SLOTS; s = s + 1) begin
         tile_q[s]  <= 32'd0;
         pass_q[s]  <= 4'd0;
@@ -136,7 +142,6 @@ module cpn_rb (
       replay_slot_q <= 2'd0;
       fail_valid_q <= 1'b0;
       fail_status_q <= CPN_ST_OK;
-      fail_flags_q <= 16'd0;
       fail_tile_q <= 32'd0;
       retries_q <= 32'd0;
       er_valid_q <= 1'b0;
@@ -148,6 +153,7 @@ module cpn_rb (
       head_q <= 2'd0;
       tail_q <= 2'd0;
       failed_q <= 1'b0;
+      job_flags_q <= 16'd0;
       retries_q <= 32'd0;
       commit_valid_q <= 1'b0;
       replay_valid_q <= 1'b0;
@@ -165,14 +171,20 @@ module cpn_rb (
       end
 
       // issue
+      // A replay rewinds cpn_seq to the flagged tile and issues it and every
+      // younger tile again. Such a re-issue finds its slot busy with the same
+      // tile, so it restarts the tile in place and keeps its retry count and
+      // its place in the window.
       if (tile_valid) begin
-        busy_q[tile_slot] <= 1'b1;
         passed_q[tile_slot] <= 1'b0;
-        tile_q[tile_slot] <= tile_index;
-        pass_q[tile_slot] <= tile_pass;
-        tries_q[tile_slot] <= 4'd0;
-        order_q[tail_q] <= tile_slot;
-        tail_q <= tail_q + 2'd1;
+        if (!reissue) begin
+          busy_q[tile_slot] <= 1'b1;
+          tile_q[tile_slot] <= tile_index;
+          pass_q[tile_slot] <= tile_pass;
+          tries_q[tile_slot] <= 4'd0;
+          order_q[tail_q] <= tile_slot;
+          tail_q <= tail_q + 2'd1;
+        end
       end
 
       // results
@@ -184,11 +196,12 @@ module cpn_rb (
       if (do_replay) retries_q <= retries_q + 32'd1;
 
       // job failure
+      if (res_take) job_flags_q <= job_flags_q | res_flags;
+      if (sw_take) job_flags_q <= job_flags_q | sw_err_flags | (res_take ? res_flags : 16'd0);
       fail_valid_q <= sw_take | do_fail_retry;
       if (sw_take || do_fail_retry) begin
         failed_q <= 1'b1;
         fail_status_q <= sw_take ? sw_status : CPN_ST_RETRY_LIMIT;
-        fail_flags_q <= sw_take ? sw_err_flags : res_flags;
         fail_tile_q <= sw_take ? 32'd0 : tile_q[res_slot];
       end
 
@@ -204,7 +217,7 @@ module cpn_rb (
   assign replay_slot = replay_slot_q;
   assign fail_valid = fail_valid_q;
   assign fail_status = fail_status_q;
-  assign fail_flags = fail_flags_q;
+  assign fail_flags = job_flags_q;
   assign fail_tile = fail_tile_q;
   assign retries = retries_q;
   assign er_valid = er_valid_q;

@@ -315,6 +315,7 @@ module cpn_seq #(
   wire drained = quiet & rd_idle & wr_idle;
   wire stopping = (state == ST_STOP) | (state == ST_REWIND);
   wire [1:0] replay_offset = rb_replay_slot - oldest_tile[1:0];
+  wire [31:0] replay_target = oldest_tile + {30'd0, replay_offset};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -429,7 +430,7 @@ module cpn_seq #(
             stop_status <= CPN_ST_ABORTED;
           end else if (rb_replay_valid) begin
             state       <= ST_REWIND;
-            replay_tile <= oldest_tile + {30'd0, replay_offset};
+            replay_tile <= replay_target;
           end else if (finished && drained) begin
             state <= ST_END;
           end
@@ -447,6 +448,11 @@ module cpn_seq #(
           end else if (ctrl_abort) begin
             state       <= ST_STOP;
             stop_status <= CPN_ST_ABORTED;
+          end else if (rb_replay_valid) begin
+            // A second flag while waiting rewinds to the older of the two tiles.
+            if (replay_target < replay_tile) begin
+              replay_tile <= replay_target;
+            end
           end else if (drained) begin
             state       <= ST_RUN;
             tile_rewind <= 1'b1;
@@ -488,7 +494,7 @@ module cpn_seq #(
 
   assign end_valid = (state == ST_END);
   assign end_status = stop_status;
-  assign end_flags = (stop_status != CPN_ST_OK) ? stop_flags :
+  assign end_flags = ((stop_status != CPN_ST_OK) ? stop_flags : rb_fail_flags) |
       ((corrected != 32'd0) ? (16'd1 << CPN_EF_ECC_CORR) : 16'd0);
   assign end_retries = rb_retries;
   assign end_corrected = corrected;

@@ -15,7 +15,9 @@ module cpn_chk_sva (
     input logic [ 1:0] res_slot,
 
     input logic [31:0] fill_first,
+    input logic        open_half,
     input logic [ 3:0] open_q,
+    input logic [ 3:0] half_q,
     input logic [ 3:0] pending_q
 );
 
@@ -32,8 +34,10 @@ module cpn_chk_sva (
   assert property (tap_drain_valid |-> $onehot0(tap_drain_first & tap_drain_emask));
 
   // WINDOW
-  a_open_free :
-  assert property (open_valid |-> !open_q[open_slot]);
+  // A replay opens its tile and every younger open tile again, and a slot
+  // always holds the same tile while it is open.
+  a_reopen_same_tile :
+  assert property (open_valid && open_q[open_slot] |-> half_q[open_slot] == open_half);
   a_close_open :
   assert property (close_valid |-> open_q[close_slot]);
 
@@ -59,6 +63,8 @@ bind cpn_chk cpn_chk_sva u_chk_sva (
     .res_valid(res_valid),
     .res_slot(res_slot),
     .fill_first(fill_first),
+    .open_half(open_half),
     .open_q(open_q),
+    .half_q(half_q),
     .pending_q(pending_q)
 );

@@ -6,6 +6,7 @@ module cpn_rb_sva (
     input logic        job_start,
     input logic        tile_valid,
     input logic [ 1:0] tile_slot,
+    input logic [31:0] tile_index,
     input logic        res_valid,
     input logic [ 1:0] res_slot,
     input logic        res_pass,
@@ -33,30 +34,41 @@ module cpn_rb_sva (
   logic [3:0] passed;
   logic [3:0] owed;  // a failed result waits for its replay or failure
   logic failed;
+  logic [31:0] index[4];
+  logic rewound;  // a replay was decided in this job
+
+  // A re-issue of a live slot restarts its tile and leaves the window as it is.
+  wire reissue = tile_valid && issued[tile_slot] && !(commit_valid && commit_slot == tile_slot);
 
   wire clean = res_pass && (res_flags & ~(16'd1 << CPN_EF_ECC_CORR)) == 16'd0;
-  wire taken = res_valid && issued[res_slot] && !passed[res_slot] && !failed;
+  wire taken = res_valid && issued[res_slot] && !passed[res_slot] && !failed &&
+      !(tile_valid && tile_slot == res_slot);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n || job_start) begin
-      head   <= 2'd0;
-      count  <= 3'd0;
-      issued <= 4'd0;
-      passed <= 4'd0;
-      owed   <= 4'd0;
-      failed <= 1'b0;
+      head    <= 2'd0;
+      count   <= 3'd0;
+      issued  <= 4'd0;
+      passed  <= 4'd0;
+      owed    <= 4'd0;
+      failed  <= 1'b0;
+      rewound <= 1'b0;
     end else begin
       if (tile_valid) begin
-        order[head+count[1:0]] <= tile_slot;
-        issued[tile_slot] <= 1'b1;
         passed[tile_slot] <= 1'b0;
       end
+      if (tile_valid && !reissue) begin
+        order[head+count[1:0]] <= tile_slot;
+        issued[tile_slot] <= 1'b1;
+        index[tile_slot] <= tile_index;
+      end
+      if (replay_valid) rewound <= 1'b1;
       if (commit_valid) begin
         head <= head + 2'd1;
         issued[commit_slot] <= 1'b0;
         passed[commit_slot] <= 1'b0;
       end
-      count <= count + 3'(tile_valid) - 3'(commit_valid);
+      count <= count + 3'(tile_valid && !reissue) - 3'(commit_valid);
       if (taken && clean) passed[res_slot] <= 1'b1;
       if (replay_valid) owed[replay_slot] <= 1'b0;
       if (taken && !clean) owed[res_slot] <= 1'b1;
@@ -96,6 +108,12 @@ module cpn_rb_sva (
   f_no_commit_after_fail :
   assert property (@(posedge clk) !rst_n || job_start || !commit_valid || !failed);
 
+  // RE-ISSUE AFTER A REPLAY
+  a_reissue_same_tile :
+  assert property (reissue |-> tile_index == index[tile_slot]);
+  a_reissue_after_replay :
+  assert property (reissue |-> rewound);
+
   // EVENTS
   a_retry_counted :
   assert property (replay_valid |-> retry_inc && er_valid);
@@ -110,6 +128,7 @@ bind cpn_rb cpn_rb_sva u_rb_sva (
     .job_start(job_start),
     .tile_valid(tile_valid),
     .tile_slot(tile_slot),
+    .tile_index(tile_index),
     .res_valid(res_valid),
     .res_slot(res_slot),
     .res_pass(res_pass),
