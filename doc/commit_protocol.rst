@@ -143,8 +143,10 @@ never retried. An abort is written by software at any time.
 * When the outstanding counts of both ports reach zero, the completion record
   is written with the failed or aborted status, an error record is pushed and
   the next descriptor runs.
-* A BRESP error on the completion record reissues it up to the retry limit.
-  After that the error interrupt is raised and the ring stops.
+* A BRESP error on the completion record is not reissued. The ring tail
+  still advances, a final error record of kind BRESP is pushed and the error
+  interrupt is raised, so software learns that the record in memory is not
+  to be trusted.
 
 Reset of outstanding traffic
 ----------------------------
@@ -290,8 +292,9 @@ above.
 * A fill AR is gated, not the R write, so the read path never holds data.
 * Abort, failure and engine reset requested during a quiesce take effect
   after the resync.
-* A failing completion record is retried up to the retry limit, then the ring
-  stops with the error interrupt. This is not modelled.
+* A failing completion record is not retried. It is reported by a final
+  error record and the error interrupt, and the ring goes on. This is not
+  modelled.
 
 Cases for simulation
 --------------------
