@@ -47,8 +47,11 @@ package ``cpn_tb_pkg``.
    * - ``cpn_env``
      - Builds jobs (buffers, tables, coset factors, N^-1), predicts each job
        when it is queued, compares records and destinations, checks quiescence
-   * - ``cpn_fault``, ``cpn_ram_hook``
-     - Flips bits in the RAM models through their backdoor
+   * - ``cpn_fault``, ``cpn_ram_hook``, ``cpn_pe_hook``, ``cpn_ls_hook``
+     - Fault injector: bit flips in the RAM models through their backdoor,
+       forced butterfly results and lockstep divergence (below)
+   * - ``cpn_fault_tally``
+     - Summary of injections and outcomes of one fault test
    * - ``cpn_tests``
      - The top-level tests
 
@@ -85,8 +88,9 @@ engine against it as it serves each request:
 - data of a write burst is stored when its last beat arrives, unless the burst
   is answered with an error, so that an error response leaves memory
   unchanged and the engine must write the burst again;
-- an injected read error lands on the middle beat of the burst, with random
-  data on that beat.
+- an injected read error lands on the middle beat of the burst, or on the
+  beat the rule names, with random data on that beat. A rule can be limited to
+  bursts of one length.
 
 In a fabric reset (``rst_n`` low) the model drops every open burst and clears
 its counts, because the specification lets ``rst_n`` assert only together with
@@ -262,6 +266,28 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
    * - ``ecc_double``
      - Two adjacent bits flipped in each word: exact with retries, or
        RETRY_LIMIT, never OK with wrong data
+   * - ``fault_pe``
+     - Twelve constrained-random jobs (N of 2^8 and up), each with one lane
+       result forced to a wrong value for one cycle, a flipped bit and another
+       value below p in turn. Each injected job ends OK and exact with a trace
+       in its record, or RETRY_LIMIT
+   * - ``fault_lockstep``
+     - Eight jobs, each with one bit of the shadow's view flipped for one
+       cycle at a random point of the job, alternately on the primary outputs
+       it compares and on the primary inputs it follows (below). Each job is
+       followed by a clean one, which must be exact
+   * - ``fault_slverr_mid``
+     - SLVERR on beat 8 (counting from 0) of a 16-beat source burst, SLVERR on
+       the B of one drain burst, then SLVERR on beat 8 of a table burst with
+       DECERR on a drain B in the same job. Each rule must hit exactly one
+       burst, and each job ends OK and exact with RRESP or BRESP in its flags
+   * - ``fault_cost``
+     - A 2^14 forward batch of two at 200-cycle latency without jitter or
+       backpressure, run clean and then again on the same buffers with a
+       double-bit flip in one word of cbuf half 0 during tile 0's compute
+       (taken again in another word if the first is overwritten before it is
+       read). The error must be detected, and the second run may take at most
+       2 x 7,168 + 500 = 14,836 cycles longer (``PERF`` line)
    * - ``perf_tile``
      - One 2^14 forward job with 200-cycle latency and 10 % backpressure,
        cycles printed on a ``PERF`` line
@@ -271,6 +297,43 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
    * - ``random_init``
      - ``random_jobs`` from a random start state of the design (``registers``
        also runs once from a random start state)
+
+Fault injection
+---------------
+
+Every fault test prints a ``FAULTS`` line with the injections, the injected
+jobs, the injected jobs whose record shows a detected error (a status other
+than OK, retries, or a flag other than ECC_CORR), the corrections counted in
+the records, the error records popped, the jobs that ended OK and exact, the
+failed jobs and the jobs that ended OK with wrong data. The last count must be
+0 and at least one fault must have been injected, or the test fails. An
+injected job that ends OK must be exact and must leave a trace in its record,
+except where a fault may be masked, as noted below.
+
+The injector has three mechanisms, all in the testbench and none in the RTL:
+
+- ``cpn_ram_hook``, bound into the RAM model, flips bits of a stored word and
+  reports whether the next access to that word reads it or overwrites it. A
+  double-bit error is placed in the first 64 bits of a word, so that one SECDED
+  code covers both bits whatever the packing of the codes.
+- ``cpn_pe_hook``, bound into every ``cpn_pe_lane``, forces ``lane_x`` or
+  ``lane_y`` to a wrong value for exactly one rising edge (forced after a
+  falling edge, released after the next). The armed lane fires at its first
+  live result from a given cycle on. A result counts as live when the lane's
+  operands were not all zero ``CPN_PE_LAT`` cycles before, with a margin of
+  two cycles each way, because an idle lane has zero operands. The forced
+  value is always below p. A value at or above p would break the PE
+  checker's assertion that operands are below p, which holds only without
+  faults.
+- ``cpn_ls_hook``, bound into ``cpn_ls``, flips one random bit of
+  ``pri_out`` or ``pri_in`` for one rising edge. Only the shadow instance sees
+  the flip. A flip of ``pri_out`` must raise ``mismatch`` within 8 cycles. A
+  flip of ``pri_in`` may be masked when the shadow ignores that bit in that
+  cycle, so its job may end clean. Whenever ``mismatch`` rises during a job,
+  a job that ends OK must carry LOCKSTEP in its flags or in an error record.
+
+Faults are injected only while the job runs (before its record is in
+memory), and a job whose fault did not fire is checked as a clean job.
 
 Job time is measured from the cycle of the doorbell write to the cycle in
 which the memory stores the completion record, and the record's own
@@ -305,7 +368,12 @@ lines of the log:
 - a record slot reused after the ring wraps;
 - the soft reset seen with ``STATUS.RESETTING`` set, and a ring pointer
   write that lands during it;
-- single-bit and double-bit flips in both buffers.
+- single-bit and double-bit flips in both buffers;
+- forced lane results of both kinds (bit flip, another value below p), on
+  ``lane_x`` and ``lane_y``;
+- lockstep flips on compared outputs and on followed inputs, and mismatches
+  seen;
+- error responses on a chosen beat of a read burst and on a drain B.
 
 CONST_ERROR (a failed check of the held constants) needs a fault inside the
 register file and has no test yet.

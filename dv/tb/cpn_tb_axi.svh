@@ -6,6 +6,8 @@ class cpn_err_rule;
   bit [1:0] resp;
   int skip;  // matching bursts let through first
   int count;  // bursts answered with resp, below zero for every one
+  int beat = -1;  // read beat given resp, -1 for the middle of the burst
+  int beats = 0;  // only bursts of this length, 0 for any
   int hits;
 
   function new(bit write, longint unsigned lo, longint unsigned hi, bit [1:0] resp, int skip, int count);
@@ -20,6 +22,8 @@ class cpn_err_rule;
 
   function bit take(bit is_write, longint unsigned address, int beats);
     if (is_write != write || count == 0) return 0;
+    if (this.beats > 0 && beats != this.beats) return 0;
+    if (!is_write && beat >= beats) return 0;
     if (address + LINE_BYTES * longint'(beats) <= lo || address >= hi) return 0;
     if (skip > 0) begin
       skip--;
@@ -232,9 +236,11 @@ class cpn_axi_port;
     end
   endfunction
 
-  // The middle beat of the burst if the rule covers it, else the first beat it covers
+  // The rule's own beat, else the middle beat of the burst if the rule covers
+  // it, else the first beat it covers
   function int error_beat(cpn_burst burst, cpn_err_rule rule);
     longint unsigned address;
+    if (rule.beat >= 0) return rule.beat;
     address = burst.address + LINE_BYTES * longint'(burst.len / 2);
     if (address >= rule.lo && address < rule.hi) return burst.len / 2;
     for (int beat = 0; beat <= burst.len; beat++) begin

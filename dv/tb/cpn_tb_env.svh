@@ -5,6 +5,7 @@ class cpn_job;
   bit [7:0] status;
   bit [7:0] alt_status = 8'hFF;  // a second accepted status, 8'hFF for none
   bit fault;  // a fault was injected, so counters may move
+  bit may_mask;  // the fault may have been masked, so a record without a trace is accepted
   elem_t expected[];
   longint unsigned submit_cycle;
   longint unsigned done_cycle;
@@ -70,6 +71,14 @@ class cpn_env;
     cpn_err_rule rule;
     rule = new(write, lo, hi, resp, skip, count);
     add_rule(rule);
+  endfunction
+
+  function cpn_err_rule add_error(bit write, longint unsigned lo, longint unsigned hi, bit [1:0] resp, int skip,
+                                  int count);
+    cpn_err_rule rule;
+    rule = new(write, lo, hi, resp, skip, count);
+    add_rule(rule);
+    return rule;
   endfunction
 
   function void clear_rules();
@@ -349,7 +358,7 @@ class cpn_env;
         else check_destination(job);
         if (!job.fault && (retries != 0 || corrected != 0 || flags != 0))
           fail($sformatf("clean job reports retries %0d, corrected %0d, flags %h for %s", retries, corrected, flags, d.show()));
-        if (job.fault && retries == 0 && corrected == 0 && flags == 0)
+        if (job.fault && !job.may_mask && retries == 0 && corrected == 0 && flags == 0)
           fail($sformatf("injected fault left no trace in the record for %s", d.show()));
         if (fail_tile != 0) fail($sformatf("OK record with failing tile %0d", fail_tile));
       end
@@ -363,6 +372,40 @@ class cpn_env;
     $display("[%0d] job %0d %s: status %0d, %0d cycles (record %0d), retries %0d, corrected %0d, flags %h",
              cycle, index, d.show(), status, job.done_cycle - job.submit_cycle, cycles, retries, corrected, flags);
   endfunction
+
+  function int count_wrong(cpn_job job);
+    int wrong;
+    wrong = 0;
+    foreach (job.expected[i]) if (mem.get(job.d.dst + ELEM_BYTES * longint'(i)) !== job.expected[i]) wrong++;
+    return wrong;
+  endfunction
+
+  // The record of the oldest pending job is already in memory.
+  function bit record_written();
+    line_t record;
+    record = mem.read_line(ring.record_address(ring.cring_head) / LINE_BYTES);
+    return record[CPN_C_PHASE] == ring.phase;
+  endfunction
+
+  // Every error record in the FIFO, popped; kinds gives one bit per KIND seen.
+  task drain_error_records(output int count, output bit [15:0] kinds);
+    bit [31:0] level;
+    bit [31:0] words[4];
+    count = 0;
+    kinds = '0;
+    lite.read(CPN_R_ERR_LEVEL, level);
+    repeat (level) begin
+      lite.read(CPN_R_ERR_W0, words[0]);
+      lite.read(CPN_R_ERR_W1, words[1]);
+      lite.read(CPN_R_ERR_W2, words[2]);
+      lite.read(CPN_R_ERR_W3, words[3]);
+      lite.write(CPN_R_ERR_POP, 32'd1);
+      kinds[words[0][19:16]] = 1'b1;
+      count++;
+      $display("[%0d] error record: tag %h kind %0d pass %0d retry %0d tile %0d index %0d final %0d", cycle,
+               words[0][15:0], words[0][19:16], words[0][23:20], words[0][31:24], words[1], words[2], words[3][0]);
+    end
+  endtask
 
   function void check_destination(cpn_job job);
     cpn_desc d;

@@ -8,6 +8,7 @@ int flip_target = -1;
 int flip_word;
 int flip_bit;
 int flips_done;
+int flip_outcome;  // of the last flip: 0 pending, 1 read, 2 overwritten before any read
 event flip_event;
 
 function automatic int register_ram(string path, int depth, int width);
@@ -16,6 +17,32 @@ function automatic int register_ram(string path, int depth, int width);
   ram_width.push_back(width);
   return ram_path.size() - 1;
 endfunction
+
+// LANE OUTPUT HOOKS
+// Each butterfly lane has a bound cpn_pe_hook. The armed lane overwrites one
+// live result at the first busy cycle from lane_after on, then disarms.
+string lane_path[$];
+int lane_target = -1;
+int lane_mode;  // 0 one bit flipped, 1 another value, both below p
+longint unsigned lane_after;
+int unsigned lane_forced;
+longint unsigned lane_forced_cycle;
+longint unsigned lane_busy_cycles;  // cycles with live results in lane 0
+
+function automatic int register_lane(string path);
+  lane_path.push_back(path);
+  return lane_path.size() - 1;
+endfunction
+
+// LOCKSTEP HOOK
+bit ls_armed;
+bit ls_on_out;  // 1 flips the primary outputs the shadow compares, 0 the inputs it follows
+longint unsigned ls_after;
+int ls_bit;
+int unsigned ls_forced;
+longint unsigned ls_forced_cycle;
+int unsigned ls_mismatches;
+longint unsigned ls_mismatch_cycle;
 
 function automatic bit contains(string text, string part);
   if (part.len() > text.len()) return 0;
@@ -29,6 +56,15 @@ class cpn_fault;
 
   function int ram_total();
     return ram_path.size();
+  endfunction
+
+  function int lane_total();
+    return lane_path.size();
+  endfunction
+
+  function void show_targets();
+    foreach (ram_path[i]) $display("fault target RAM %0d: %s (%0d x %0d)", i, ram_path[i], ram_depth[i], ram_width[i]);
+    foreach (lane_path[i]) $display("fault target lane %0d: %s", i, lane_path[i]);
   endfunction
 
   // RAMs whose instance path contains the unit name, for example "cbuf" or "tbuf"
@@ -67,4 +103,37 @@ class cpn_fault;
       if (pair) flip(ram, word, position + 1);
     end
   endtask
+
+  // Two neighbouring bits inside the first 64 data bits of a word, which one
+  // SECDED code covers whether the codes are packed after the data or beside
+  // each 64-bit group.
+  task double_flip(int ram, int word);
+    int position;
+    position = $urandom_range(62);
+    flip(ram, word, position);
+    flip(ram, word, position + 1);
+    $display("[%0d] fault: %s word %0d bits %0d and %0d flipped", cycle, ram_path[ram], word, position,
+             position + 1);
+  endtask
+
+  // Arms a random lane; it fires at its first live result from cycle after on.
+  function void arm_lane(longint unsigned after, int mode = -1);
+    lane_target = $urandom_range(lane_path.size() - 1);
+    lane_mode = mode < 0 ? $urandom_range(1) : mode;
+    lane_after = after;
+  endfunction
+
+  function void disarm_lane();
+    lane_target = -1;
+  endfunction
+
+  function void arm_lockstep(longint unsigned after, bit on_out);
+    ls_on_out = on_out;
+    ls_after = after;
+    ls_armed = 1;
+  endfunction
+
+  function void disarm_lockstep();
+    ls_armed = 0;
+  endfunction
 endclass

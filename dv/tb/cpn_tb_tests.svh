@@ -1,5 +1,7 @@
 // TOP-LEVEL TESTS
 class cpn_tests;
+  localparam longint unsigned TILE_CYCLES = 7_168;
+  localparam string COST_HALF = "u_cbuf.g_half[0].";  // RAMs of cbuf half 0, which tile 0 uses
   cpn_env env;
 
   function new(cpn_env env);
@@ -34,6 +36,10 @@ class cpn_tests;
       "ring_wrap": ring_wrap();
       "ecc_single": ecc(0);
       "ecc_double": ecc(1);
+      "fault_pe": fault_pe();
+      "fault_lockstep": fault_lockstep();
+      "fault_slverr_mid": fault_slverr_mid();
+      "fault_cost": fault_cost();
       "perf_tile": perf(1, 0);
       "perf_batch8": perf(8, 63_078);
       default: fail($sformatf("no test named '%s'", name));
@@ -45,6 +51,7 @@ class cpn_tests;
     env.start();
     env.reset_and_probe(8);
     env.bring_up();
+    if ($test$plusargs("FAULT_TARGETS")) env.fault.show_targets();
   endtask
 
   function cpn_desc job(int ctx, int log_n, int batch, bit dir, bit coset, bit order);
@@ -767,6 +774,10 @@ class cpn_tests;
   task ecc(bit pair);
     cpn_desc d;
     cpn_job record;
+    cpn_fault_tally tally;
+    int records;
+    bit [15:0] kinds;
+    int words;
 `ifndef CPN_RAM_BACKDOOR
     fail("built without the RAM backdoor (CPN_RAM_BACKDOOR), so no bit can be flipped");
     return;
@@ -777,6 +788,7 @@ class cpn_tests;
       fail("no RAM model registered with the fault injector");
       return;
     end
+    tally = new(pair ? "ecc_double" : "ecc_single");
     for (int round = 0; round < 3; round++) begin
       d = job(round, 14, 1, round % 2, 0, 0);
       env.submit(d, 1, record);
@@ -784,13 +796,285 @@ class cpn_tests;
       if (pair) record.alt_status = CPN_ST_RETRY_LIMIT;
       repeat (1500 + 1500 * round) @(posedge env.ctl.clk);
       env.fault.upset("cbuf", 64, pair);
-      if (!pair || round == 2) env.fault.upset("tbuf", 16, pair);
+      words = 64;
+      if (!pair || round == 2) begin
+        env.fault.upset("tbuf", 16, pair);
+        words += 16;
+      end
       $display("[%0d] %0d bits flipped so far", cycle, env.fault.flips);
-      env.check_next();
+      check_faulty(tally, record, words, records, kinds);
       if (!pair && record.record[CPN_C_CORRECTED_LSB+:32] == 0)
         fail("single-bit upsets, but the record counts no correction");
     end
-    env.run_job(job(3, 12, 1, 0, 0, 1));
+    run_clean(tally, job(3, 12, 1, 0, 0, 1));
+    tally.report();
+    env.finish();
+  endtask
+
+  // FAULT INJECTION
+  // Checks the oldest pending job and files it, with its error records, in the tally.
+  task check_faulty(cpn_fault_tally tally, cpn_job record, int injected, output int records, output bit [15:0] kinds);
+    env.check_next();
+    env.drain_error_records(records, kinds);
+    tally.note(record, injected, env.count_wrong(record), records);
+  endtask
+
+  task run_clean(cpn_fault_tally tally, cpn_desc d);
+    cpn_job record;
+    int records;
+    bit [15:0] kinds;
+    env.submit(d, 1, record);
+    check_faulty(tally, record, 0, records, kinds);
+  endtask
+
+  function bit hooks_ready();
+`ifndef CPN_FAULT_HOOKS
+    fail("built without the fault hooks (CPN_FAULT_HOOKS), so nothing can be injected");
+    return 0;
+`else
+    if (env.fault.lane_total() == 0) begin
+      fail("no butterfly lane registered with the fault injector");
+      return 0;
+    end
+    return 1;
+`endif
+  endfunction
+
+  // Cycles of array time for a job on chip, fill and drain excluded
+  function longint unsigned array_cycles(cpn_desc d);
+    return (longint'(d.batch) << d.log_n) / 32 * d.log_n;
+  endfunction
+
+  // One lane result forced to a wrong value in each job
+  task fault_pe();
+    cpn_fault_tally tally;
+    cpn_desc shape;
+    cpn_desc d;
+    cpn_job record;
+    int records;
+    bit [15:0] kinds;
+    int unsigned forced_before;
+    longint unsigned limit;
+    if (!hooks_ready()) return;
+    tally = new("fault_pe");
+    boot();
+    env.traffic($urandom_range(20, 60), 20, 5, 1);
+    shape = new();
+    for (int round = 0; round < 12; round++) begin
+      if (!shape.randomize() with {log_n >= 8;}) fail("descriptor randomization failed");
+      d = job(shape.ctx, shape.log_n, shape.batch, shape.dir, shape.coset, shape.order);
+      d.tag = shape.tag;
+      env.submit(d, 1, record);
+      forced_before = lane_forced;
+      env.fault.arm_lane(cycle + $urandom_range(array_cycles(d) / 2), round % 2);
+      limit = cycle + env.record_limit(d);
+      while (lane_forced == forced_before && !env.record_written() && cycle < limit) @(posedge env.ctl.clk);
+      env.fault.disarm_lane();
+      if (lane_forced != forced_before) begin
+        record.fault = 1;
+        record.alt_status = CPN_ST_RETRY_LIMIT;
+      end else begin
+        $display("[%0d] fault: no live lane result before the record, job runs clean", cycle);
+      end
+      check_faulty(tally, record, lane_forced - forced_before, records, kinds);
+      if (record.record[CPN_C_STATUS_LSB+:8] != CPN_ST_OK) run_clean(tally, job(round % 4, 9, 1, 0, 0, 0));
+    end
+    run_clean(tally, job(1, 12, 2, 1, 0, 1));
+    tally.report();
+    if (tally.jobs_injected < 6) fail($sformatf("only %0d of 12 jobs had a lane result forced", tally.jobs_injected));
+    env.finish();
+  endtask
+
+  // One bit of the shadow's view flipped for one cycle in each job, alternately
+  // on the compared outputs (must mismatch) and on the inputs it follows
+  task fault_lockstep();
+    cpn_fault_tally tally;
+    cpn_desc d;
+    cpn_job record;
+    int records;
+    bit [15:0] kinds;
+    int unsigned mismatches;
+    int unsigned forced_before;
+    longint unsigned due;
+    bit on_out;
+    bit injected;
+    bit [15:0] flags;
+    int log_sizes[4] = '{14, 12, 10, 13};
+    int batches[4] = '{1, 2, 8, 1};
+    if (!hooks_ready()) return;
+    tally = new("fault_lockstep");
+    boot();
+    env.traffic(30, 20, 5, 1);
+    for (int round = 0; round < 8; round++) begin
+      on_out = round % 2 == 0;
+      d = job(round % 4, log_sizes[round%4], batches[round%4], round[1], round[2], round[0]);
+      env.submit(d, 1, record);
+      due = cycle + 200 + $urandom_range(array_cycles(d));
+      while (cycle < due && !env.record_written()) @(posedge env.ctl.clk);
+      injected = 0;
+      mismatches = ls_mismatches;
+      if (!env.record_written()) begin
+        forced_before = ls_forced;
+        env.fault.arm_lockstep(cycle, on_out);
+        repeat (2) @(negedge env.ctl.clk);
+        injected = ls_forced != forced_before;
+        if (!injected) fail("the lockstep hook did not fire");
+        repeat (8) @(posedge env.ctl.clk);
+        if (on_out && ls_mismatches == mismatches)
+          fail($sformatf("compared output bit %0d flipped at cycle %0d, no mismatch within 8 cycles", ls_bit,
+                         ls_forced_cycle));
+        record.fault = injected;
+        record.may_mask = !on_out;
+        record.alt_status = CPN_ST_RETRY_LIMIT;
+      end
+      check_faulty(tally, record, injected, records, kinds);
+      flags = record.record[CPN_C_FLAGS_LSB+:16];
+      if (ls_mismatches != mismatches) begin
+        $display("[%0d] lockstep mismatch %0d cycles after the flip", cycle, ls_mismatch_cycle - ls_forced_cycle);
+        if (record.record[CPN_C_STATUS_LSB+:8] == CPN_ST_OK && !flags[CPN_EF_LOCKSTEP] && !kinds[CPN_EF_LOCKSTEP])
+          fail($sformatf("lockstep mismatch, but an OK record with flags %h and no LOCKSTEP error record", flags));
+      end
+      mismatches = ls_mismatches;
+      run_clean(tally, job((round + 1) % 4, 10, 2, round[0], 0, 0));
+      if (ls_mismatches != mismatches) fail("lockstep mismatch in the clean job after an injected one");
+    end
+    tally.report();
+    env.finish();
+  endtask
+
+  // SLVERR on beat 8 of a 16-beat read burst and on the B of one drain burst
+  task fault_slverr_mid();
+    cpn_fault_tally tally;
+    cpn_desc d;
+    cpn_job record;
+    cpn_err_rule read_rule;
+    cpn_err_rule write_rule;
+    int records;
+    bit [15:0] kinds;
+    bit [15:0] flags;
+    tally = new("fault_slverr_mid");
+    boot();
+    env.traffic(30, 20, 5, 1);
+
+    // Source burst of tile 1
+    d = job(0, 14, 2, 0, 0, 0);
+    read_rule = env.add_error(0, d.src, d.src + (ELEM_BYTES << 14) * 2, CPN_RESP_SLVERR, $urandom_range(16, 40), 1);
+    read_rule.beat = 8;
+    read_rule.beats = 16;
+    env.submit(d, 1, record);
+    record.fault = 1;
+    env.check_next();
+    env.drain_error_records(records, kinds);
+    tally.note(record, read_rule.hits, env.count_wrong(record), records);
+    flags = record.record[CPN_C_FLAGS_LSB+:16];
+    if (read_rule.hits != 1) fail($sformatf("the read error rule hit %0d bursts, not one", read_rule.hits));
+    if (!flags[CPN_EF_RRESP]) fail($sformatf("SLVERR on a source beat, record flags %h without RRESP", flags));
+    env.clear_rules();
+
+    // Destination burst
+    d = job(1, 14, 2, 1, 0, 1);
+    write_rule = env.add_error(1, d.dst, d.dst + (ELEM_BYTES << 14) * 2, CPN_RESP_SLVERR, $urandom_range(4, 40), 1);
+    env.submit(d, 1, record);
+    record.fault = 1;
+    env.check_next();
+    env.drain_error_records(records, kinds);
+    tally.note(record, write_rule.hits, env.count_wrong(record), records);
+    flags = record.record[CPN_C_FLAGS_LSB+:16];
+    if (write_rule.hits != 1) fail($sformatf("the write error rule hit %0d bursts, not one", write_rule.hits));
+    if (!flags[CPN_EF_BRESP]) fail($sformatf("SLVERR on a drain B, record flags %h without BRESP", flags));
+    env.clear_rules();
+
+    // Both in one job, the read on a table burst and the write answered DECERR
+    d = job(2, 13, 4, 0, 1, 0);
+    read_rule = env.add_error(0, d.twd, d.twd + (ELEM_BYTES << 12), CPN_RESP_SLVERR, 1, 1);
+    read_rule.beat = 8;
+    write_rule = env.add_error(1, d.dst, d.dst + (ELEM_BYTES << 13) * 4, CPN_RESP_DECERR, $urandom_range(8, 60), 1);
+    env.submit(d, 1, record);
+    record.fault = 1;
+    env.check_next();
+    env.drain_error_records(records, kinds);
+    tally.note(record, read_rule.hits + write_rule.hits, env.count_wrong(record), records);
+    flags = record.record[CPN_C_FLAGS_LSB+:16];
+    if (read_rule.hits != 1 || write_rule.hits != 1)
+      fail($sformatf("table read rule hit %0d bursts and write rule %0d, not one each", read_rule.hits,
+                     write_rule.hits));
+    if (!flags[CPN_EF_RRESP] || !flags[CPN_EF_BRESP])
+      fail($sformatf("SLVERR on a table beat and DECERR on a B, record flags %h", flags));
+    env.clear_rules();
+
+    run_clean(tally, job(3, 11, 1, 1, 1, 1));
+    tally.report();
+    env.finish();
+  endtask
+
+  // Cost of one detected error: the same 2^14 batch of two, clean and then
+  // with a double-bit flip in tile 0's cbuf half during its compute
+  task fault_cost();
+    cpn_fault_tally tally;
+    cpn_desc clean;
+    cpn_desc d;
+    cpn_job first;
+    cpn_job second;
+    int records;
+    bit [15:0] kinds;
+    int chosen[$];
+    int ram;
+    longint unsigned busy_start;
+    longint unsigned limit;
+    longint unsigned clean_cycles;
+    longint unsigned fault_cycles;
+    longint signed added;
+`ifndef CPN_RAM_BACKDOOR
+    fail("built without the RAM backdoor (CPN_RAM_BACKDOOR), so no bit can be flipped");
+    return;
+`endif
+    if (!hooks_ready()) return;
+    tally = new("fault_cost");
+    boot();
+    env.traffic(200, 0, 0, 0);
+    env.fault.select(COST_HALF, chosen);
+    if (chosen.size() == 0) begin
+      fail($sformatf("no RAM model under a path with '%s'", COST_HALF));
+      return;
+    end
+
+    clean = job(0, 14, 2, 0, 0, 0);
+    env.submit(clean, 1, first);
+    check_faulty(tally, first, 0, records, kinds);
+    clean_cycles = first.done_cycle - first.submit_cycle;
+
+    // Same buffers and shape, so only the fault differs
+    d = new clean;
+    d.tag = ~clean.tag;
+    busy_start = lane_busy_cycles;
+    env.submit(d, 1, second);
+    second.fault = 1;
+    limit = cycle + 100_000;
+    while (lane_busy_cycles - busy_start < 2_000 && cycle < limit) @(posedge env.ctl.clk);
+    if (cycle >= limit) fail("the lanes never became busy in the second run");
+
+    // A flip that the next stage overwrites before reading it is lost, so
+    // another word is taken until one is read.
+    flip_outcome = 0;
+    for (int attempt = 0; attempt < 8 && flip_outcome != 1; attempt++) begin
+      ram = chosen[$urandom_range(chosen.size()-1)];
+      env.fault.double_flip(ram, $urandom_range(ram_depth[ram] - 1));
+      limit = cycle + 4_000;
+      while (flip_outcome == 0 && cycle < limit) @(posedge env.ctl.clk);
+      if (flip_outcome != 1) $display("[%0d] fault: the flipped word was %s, trying another", cycle,
+                                      flip_outcome == 2 ? "overwritten before any read" : "not accessed");
+    end
+    if (flip_outcome != 1) fail("no flipped word was read in eight attempts");
+    check_faulty(tally, second, 1, records, kinds);
+    fault_cycles = second.done_cycle - second.submit_cycle;
+    added = longint'(fault_cycles) - longint'(clean_cycles);
+    $display("PERF one detected error in a 2 x 2^14 forward batch, latency 200: %0d cycles clean, %0d with the error, %0d added, limit %0d",
+             clean_cycles, fault_cycles, added, 2 * TILE_CYCLES + 500);
+    if (second.record[CPN_C_RETRIES_LSB+:32] == 0 && !second.record[CPN_C_FLAGS_LSB+CPN_EF_ECC_UNCORR])
+      fail("the double-bit flip was not detected, so its cost was not measured");
+    if (added > longint'(2 * TILE_CYCLES + 500))
+      fail($sformatf("one detected error added %0d cycles, over the limit of %0d", added, 2 * TILE_CYCLES + 500));
+    tally.report();
     env.finish();
   endtask
 

@@ -1,5 +1,6 @@
 +define+CPN_RAM_MODEL
 +define+CPN_RAM_BACKDOOR
++define+CPN_FAULT_HOOKS
 -f rtl/cpn_ntt_sva.f
 dv/models/cpn_ram_sp_model.sv
 +incdir+dv/tb
@@ -8,4 +9,6 @@ dv/tb/cpn_axil_if.sv
 dv/tb/cpn_axi_if.sv
 dv/tb/cpn_tb_pkg.sv
 dv/tb/cpn_ram_hook.sv
+dv/tb/cpn_pe_hook.sv
+dv/tb/cpn_ls_hook.sv
 dv/tb/tb.sv
