@@ -44,6 +44,7 @@ module cpn_cbuf #(
     input  wire                      sr_half,
     input  wire [      LOG_TILE-2:0] sr_word,
     input  wire [               3:0] sr_shift,
+    input  wire [       2*LANES-1:0] sr_mask,    // words that hold live positions
     input  wire [               4:0] sr_step,
     input  wire [              15:0] sr_tag,
     output wire                      sr_rvalid,
@@ -85,7 +86,7 @@ module cpn_cbuf #(
   wire [                       3:0] op_shift = cr_valid ? cr_shift : sr_shift;
   wire [                       2:0] op_span = cr_valid ? cr_span : 3'd0;
   wire [                       4:0] op_step = cr_valid ? cr_step : sr_step;
-  wire [                 BANKS-1:0] op_mask = cr_valid ? cr_mask : {BANKS{1'b1}};
+  wire [                 BANKS-1:0] op_mask = cr_valid ? cr_mask : sr_mask;
   wire [             LOG_BANKS-1:0] op_fold;
   wire [                       2:0] op_rot;
   wire [(LOG_BANKS<<LOG_BANKS)-1:0] op_index;

@@ -219,6 +219,7 @@ module cpn_ntt (
   wire sr_half;
   wire [CW-1:0] sr_word;
   wire [3:0] sr_shift;
+  wire [2*LANES-1:0] sr_mask;
   wire [4:0] sr_step;
   wire [15:0] sr_tag;
   wire sr_rvalid;
@@ -677,6 +678,7 @@ module cpn_ntt (
       .sr_half(sr_half),
       .sr_word(sr_word),
       .sr_shift(sr_shift),
+      .sr_mask(sr_mask),
       .sr_step(sr_step),
       .sr_tag(sr_tag),
       .sr_rvalid(sr_rvalid),
@@ -776,6 +778,7 @@ module cpn_ntt (
       .sr_half(sr_half),
       .sr_word(sr_word),
       .sr_shift(sr_shift),
+      .sr_mask(sr_mask),
       .sr_step(sr_step),
       .sr_tag(sr_tag),
       .sr_rvalid(sr_rvalid),

@@ -45,20 +45,43 @@ module cpn_seq_arb #(
   localparam integer COOL_CYCLES = CPN_CB_RD_LAT + 3;
 
   // GRANT
+  // Compute reads leave cpn_agen on even cycles after reset, so compute pairs
+  // take the lanes on even and odd cycles in that order. A multiply pair may
+  // only begin on an even cycle and then keeps the odd one, so the two halves
+  // of a pair are never split by a compute pair or by the other stream.
+  reg  pair_phase;  // matches the read phase in cpn_agen
   reg  fill_first;  // round robin between the two streams
-  wire lane_free = ~ag_pe_valid;
-  wire grant_fill = lane_free & fm_req & (fill_first | ~dm_req);
-  wire grant_drain = lane_free & dm_req & ~grant_fill;
+  reg  fill_owed;  // second cycle of a fill pair
+  reg  drain_owed;  // second cycle of a drain pair
+  wire pair_start = ~ag_pe_valid & ~pair_phase & ~fill_owed & ~drain_owed;
+  wire grant_fill = fill_owed ? fm_req : pair_start & fm_req & (fill_first | ~dm_req);
+  wire grant_drain = drain_owed ? dm_req : pair_start & dm_req & ~grant_fill;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_phase <= 1'b0;
+    end else begin
+      pair_phase <= ~pair_phase;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_first <= 1'b1;
+      fill_owed  <= 1'b0;
+      drain_owed <= 1'b0;
     end else if (clear) begin
       fill_first <= 1'b1;
-    end else if (grant_fill) begin
-      fill_first <= 1'b0;
-    end else if (grant_drain) begin
-      fill_first <= 1'b1;
+      fill_owed  <= 1'b0;
+      drain_owed <= 1'b0;
+    end else begin
+      fill_owed  <= grant_fill & ~fill_owed;
+      drain_owed <= grant_drain & ~drain_owed;
+      if (grant_fill & ~fill_owed) begin
+        fill_first <= 1'b0;
+      end else if (grant_drain & ~drain_owed) begin
+        fill_first <= 1'b1;
+      end
     end
   end
 

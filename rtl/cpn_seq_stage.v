@@ -269,9 +269,15 @@ module cpn_seq_stage #(
   // STREAM HOLD
   // A compute at full rate keeps its half busy in every cycle, so a fill or
   // drain on the same half only moves in the slots that a held read frees.
+  // While cpn_agen still runs the last stages of the previous tile in the
+  // other half, the fill of the new tile needs no held reads.
+  // The beat restarts with every tile because the lockstep shadow runs two
+  // cycles late, and a free-running count would put its holds elsewhere.
   reg [STREAM_PERIOD_LOG-1:0] beat;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      beat <= {STREAM_PERIOD_LOG{1'b0}};
+    end else if (clear || tile_begin) begin
       beat <= {STREAM_PERIOD_LOG{1'b0}};
     end else begin
       beat <= beat + 1'b1;
@@ -287,7 +293,8 @@ module cpn_seq_stage #(
   assign final_done = ag_done & rec_final;
   assign final_half = rec_half;
   assign drain_ready = ready_count;
-  assign hold = beat_hold & ((walk_active & in_fill & fill_streaming) | drain_streaming);
+  assign hold = beat_hold & ((walk_active & in_fill & fill_streaming & (rec_half == walk_half)) |
+      drain_streaming);
 
   assign ag_cmd_valid = ag_valid_q;
   assign ag_cmd_half = ag_half_q;

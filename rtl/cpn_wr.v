@@ -37,6 +37,7 @@ module cpn_wr #(
     output wire                 sr_half,
     output wire [ LOG_TILE-2:0] sr_word,
     output wire [          3:0] sr_shift,
+    output wire [         31:0] sr_mask,
     output wire [          4:0] sr_step,
     output wire [         15:0] sr_tag,
     input  wire                 sr_rvalid,
@@ -186,6 +187,7 @@ module cpn_wr #(
   wire [   4:0] ag_req_beats;
   wire [CW-1:0] ag_req_word;
   wire [   3:0] ag_req_shift;
+  wire          ag_req_narrow;
   wire [   1:0] ag_req_mode;
   wire          ag_req_select;
   wire          ag_busy;
@@ -222,6 +224,7 @@ module cpn_wr #(
       .req_beats(ag_req_beats),
       .req_word(ag_req_word),
       .req_shift(ag_req_shift),
+      .req_narrow(ag_req_narrow),
       .req_mode(ag_req_mode),
       .req_select(ag_req_select),
       .busy(ag_busy)
@@ -240,6 +243,7 @@ module cpn_wr #(
   reg [           4:0] sc_beats    [0:2*SLOTS-1];
   reg [        CW-1:0] sc_word     [0:2*SLOTS-1];
   reg [           3:0] sc_shift    [0:2*SLOTS-1];
+  reg [   2*SLOTS-1:0] sc_narrow;
   reg [           1:0] sc_mode     [0:2*SLOTS-1];
   reg                  sc_select   [0:2*SLOTS-1];
   reg                  sc_half     [0:2*SLOTS-1];
@@ -326,6 +330,7 @@ module cpn_wr #(
   reg sr_valid_q;
   reg [CW-1:0] sr_word_q;
   reg [3:0] sr_shift_q;
+  reg sr_narrow_q;
   reg sr_half_q;
   reg [1:0] sr_buf_q;
   wire st_alloc_ok;
@@ -355,6 +360,7 @@ module cpn_wr #(
   assign sr_half = sr_half_q;
   assign sr_word = sr_word_q;
   assign sr_shift = sr_shift_q;
+  assign sr_mask = {{16{~sr_narrow_q}}, 16'hFFFF};
   assign sr_step = DRAIN_STEP;
   assign sr_tag = {14'd0, sr_buf_q};
 
@@ -536,6 +542,7 @@ module cpn_wr #(
       reissue_map <= {2 * SLOTS{1'b0}};
       sc_record   <= {2 * SLOTS{1'b0}};
       sc_multiply <= {2 * SLOTS{1'b0}};
+      sc_narrow   <= {2 * SLOTS{1'b0}};
       for (i = 0; i < 2 * SLOTS; i = i + 1) begin
         sc_retry[i] <= 2'd0;
         sc_id[i] <= 2'd0;
@@ -574,6 +581,7 @@ module cpn_wr #(
       sr_valid_q <= 1'b0;
       sr_word_q <= {CW{1'b0}};
       sr_shift_q <= 4'd0;
+      sr_narrow_q <= 1'b0;
       sr_half_q <= 1'b0;
       sr_buf_q <= 2'd0;
       record_busy <= 1'b0;
@@ -586,6 +594,7 @@ module cpn_wr #(
         sr_valid_q <= 1'b1;
         sr_word_q <= sc_word[re_index];
         sr_shift_q <= sc_shift[re_index];
+        sr_narrow_q <= sc_narrow[re_index];
         sr_half_q <= sc_half[re_index];
         sr_buf_q <= alloc_ptr;
         reissue_map[re_index] <= 1'b0;
@@ -607,6 +616,7 @@ module cpn_wr #(
         sr_valid_q <= 1'b1;
         sr_word_q <= ag_req_word;
         sr_shift_q <= ag_req_shift;
+        sr_narrow_q <= ag_req_narrow;
         sr_half_q <= ag_req_half;
         sr_buf_q <= alloc_ptr;
         prefer <= ~new_port;
@@ -639,6 +649,7 @@ module cpn_wr #(
         sc_beats[new_index0] <= ag_req_beats;
         sc_word[new_index0] <= ag_req_word;
         sc_shift[new_index0] <= ag_req_shift;
+        sc_narrow[new_index0] <= ag_req_narrow;
         sc_mode[new_index0] <= ag_req_mode;
         sc_select[new_index0] <= ag_req_select;
         sc_half[new_index0] <= ag_req_half;
@@ -654,6 +665,7 @@ module cpn_wr #(
           sc_beats[new_index1] <= 5'd16 - ag_req_beats;
           sc_word[new_index1] <= ag_req_word;
           sc_shift[new_index1] <= ag_req_shift;
+          sc_narrow[new_index1] <= ag_req_narrow;
           sc_mode[new_index1] <= ag_req_mode;
           sc_select[new_index1] <= ag_req_select;
           sc_half[new_index1] <= ag_req_half;

@@ -37,6 +37,7 @@ module cpn_wr_addr #(
     output reg  [         4:0] req_beats,      // beats of the first segment
     output reg  [LOG_TILE-2:0] req_word,       // gather base word
     output reg  [         3:0] req_shift,      // gather word bit
+    output reg                 req_narrow,     // only the lower 16 gather words are live
     output reg  [         1:0] req_mode,       // element order in the gather
     output reg                 req_select,     // gather half or element bit
 
@@ -161,6 +162,9 @@ module cpn_wr_addr #(
   wire [13:0] s1_output = drain_output(log_q, cfg_order, chunk_q, s1_block);
   wire [29:0] s1_element = {tile_q, s1_output};
   wire s1_live = total_big_q | (s1_element < total_q);
+  wire s1_linear = cfg_order | (log_q == 4'd5);
+  wire [29:0] s1_upper = {tile_q, s1_output[13:6], 6'd32};
+  wire s1_narrow = s1_linear & ~total_big_q & ~(s1_upper < total_q);
   wire [13:0] s1_column = s1_output & nmask_q;
   wire s1_first = s1_column == 14'd0;
 
@@ -173,7 +177,7 @@ module cpn_wr_addr #(
   reg [1:0] s1_mode;
   reg s1_select;
   always @(*) begin
-    if (cfg_order || log_q == 4'd5) begin
+    if (s1_linear) begin
       s1_word   = {s1_output[13:6], 5'd0};
       s1_shift  = 4'd0;
       s1_mode   = cfg_order ? SEL_LINEAR : SEL_REVERSED;
@@ -195,6 +199,7 @@ module cpn_wr_addr #(
   reg [34:0] s2_offset;
   reg [LOG_TILE-2:0] s2_word;
   reg [3:0] s2_shift;
+  reg s2_narrow;
   reg [1:0] s2_mode;
   reg s2_select;
 
@@ -208,6 +213,7 @@ module cpn_wr_addr #(
       s2_offset <= 35'd0;
       s2_word <= {(LOG_TILE - 1) {1'b0}};
       s2_shift <= 4'd0;
+      s2_narrow <= 1'b0;
       s2_mode <= SEL_LINEAR;
       s2_select <= 1'b0;
     end else if (advance) begin
@@ -219,6 +225,7 @@ module cpn_wr_addr #(
       s2_offset <= {s1_element, 5'd0};
       s2_word <= s1_word;
       s2_shift <= s1_shift;
+      s2_narrow <= s1_narrow;
       s2_mode <= s1_mode;
       s2_select <= s1_select;
     end
@@ -236,6 +243,7 @@ module cpn_wr_addr #(
   reg [2:0] s3_offset_high;
   reg [LOG_TILE-2:0] s3_word;
   reg [3:0] s3_shift;
+  reg s3_narrow;
   reg [1:0] s3_mode;
   reg s3_select;
 
@@ -250,6 +258,7 @@ module cpn_wr_addr #(
       s3_offset_high <= 3'd0;
       s3_word        <= {(LOG_TILE - 1) {1'b0}};
       s3_shift       <= 4'd0;
+      s3_narrow      <= 1'b0;
       s3_mode        <= SEL_LINEAR;
       s3_select      <= 1'b0;
     end else if (advance) begin
@@ -262,6 +271,7 @@ module cpn_wr_addr #(
       s3_offset_high <= s2_offset[34:32];
       s3_word        <= s2_word;
       s3_shift       <= s2_shift;
+      s3_narrow      <= s2_narrow;
       s3_mode        <= s2_mode;
       s3_select      <= s2_select;
     end
@@ -292,6 +302,7 @@ module cpn_wr_addr #(
       req_beats     <= 5'd16;
       req_word      <= {(LOG_TILE - 1) {1'b0}};
       req_shift     <= 4'd0;
+      req_narrow    <= 1'b0;
       req_mode      <= SEL_LINEAR;
       req_select    <= 1'b0;
     end else if (advance) begin
@@ -309,6 +320,7 @@ module cpn_wr_addr #(
       req_beats     <= s3_split ? s3_page_beats[4:0] : 5'd16;
       req_word      <= s3_word;
       req_shift     <= s3_shift;
+      req_narrow    <= s3_narrow;
       req_mode      <= s3_mode;
       req_select    <= s3_select;
     end

@@ -30,6 +30,7 @@ module cpn_cbuf_sva #(
     input logic                sr_half,
     input logic [LOG_TILE-2:0] sr_word,
     input logic [         3:0] sr_shift,
+    input logic [ 2*LANES-1:0] sr_mask,
     input logic [         4:0] sr_step,
     input logic [        15:0] sr_tag,
 
@@ -188,7 +189,7 @@ module cpn_cbuf_sva #(
   a_sr_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       sr_valid && !sr_ready |=> sr_valid && $stable(
-      {sr_half, sr_word, sr_shift, sr_step, sr_tag}
+      {sr_half, sr_word, sr_shift, sr_mask, sr_step, sr_tag}
   ))
   else $error("stream read dropped or changed before ready");
 
@@ -221,6 +222,7 @@ bind cpn_cbuf cpn_cbuf_sva #(
     .sr_half    (sr_half),
     .sr_word    (sr_word),
     .sr_shift   (sr_shift),
+    .sr_mask    (sr_mask),
     .sr_step    (sr_step),
     .sr_tag     (sr_tag),
     .op_valid   (op_valid),

@@ -29,7 +29,10 @@ module cpn_pe_sva #(
     input logic [       LANES-1:0] out_err_range
 );
 
+  /* verilator lint_off UNUSEDPARAM */
+  // The shared include defines constants for every unit.
   `include "cpn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam int LAT = CPN_PE_LAT;
 

@@ -16,6 +16,7 @@ module cpn_wr_sva #(
     input logic                 sr_ready,
     input logic [ LOG_TILE-2:0] sr_word,
     input logic [          3:0] sr_shift,
+    input logic [         31:0] sr_mask,
     input logic [         15:0] sr_tag,
     input logic                 dm_req,
     input logic                 dm_grant,
@@ -58,7 +59,7 @@ module cpn_wr_sva #(
   sr_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       sr_valid && !sr_ready |=> sr_valid && $stable(
-      {sr_word, sr_shift, sr_tag}
+      {sr_word, sr_shift, sr_mask, sr_tag}
   ));
   dm_hold :
   assert property (@(posedge clk) disable iff (!rst_n) dm_req && !dm_grant |=> dm_req && $stable(
@@ -100,6 +101,7 @@ bind cpn_wr cpn_wr_sva #(
     .sr_ready(sr_ready),
     .sr_word(sr_word),
     .sr_shift(sr_shift),
+    .sr_mask(sr_mask),
     .sr_tag(sr_tag),
     .dm_req(dm_req),
     .dm_grant(dm_grant),

@@ -94,6 +94,7 @@ module tb_axi;
   wire             sr_half;
   wire  [    12:0] sr_word;
   wire  [     3:0] sr_shift;
+  wire  [    31:0] sr_mask;
   wire  [     4:0] sr_step;
   wire  [    15:0] sr_tag;
   logic            sr_rvalid;
@@ -275,6 +276,7 @@ module tb_axi;
       .sr_half(sr_half),
       .sr_word(sr_word),
       .sr_shift(sr_shift),
+      .sr_mask(sr_mask),
       .sr_step(sr_step),
       .sr_tag(sr_tag),
       .sr_rvalid(sr_rvalid),
@@ -576,6 +578,7 @@ module tb_axi;
     bit [15:0] tag;
     bit [12:0] word;
     bit [3:0] shift;
+    bit [31:0] mask;
     bit half;
   } gather_t;
   gather_t gq[$];
@@ -591,15 +594,17 @@ module tb_axi;
         if (sr_step != 5'd13) fail($sformatf("gather step %0d", sr_step));
         if (((sr_word >> sr_shift) & 13'h1F) != 0)
           fail($sformatf("gather base has varying bits set"));
-        gq.push_back('{cycle + CPN_CB_SR_LAT - 1, sr_tag, sr_word, sr_shift, sr_half});
+        gq.push_back('{cycle + CPN_CB_SR_LAT - 1, sr_tag, sr_word, sr_shift, sr_mask, sr_half});
       end
       sr_rvalid <= 1'b0;
       if (gq.size() != 0 && gq[0].t <= cycle) begin
         sr_rvalid <= 1'b1;
         sr_rtag   <= gq[0].tag;
+        // Masked words come back as zero, as from the buffer.
         for (int k = 0; k < 32; k++)
         for (int e = 0; e < 2; e++)
-        sr_data[(2*k+e)*W+:W] <= cbuf[gq[0].half][2*(gq[0].word|(k<<gq[0].shift))+e];
+        sr_data[(2*k+e)*W+:W] <= gq[0].mask[k] ?
+            cbuf[gq[0].half][2*(gq[0].word|(k<<gq[0].shift))+e] : '0;
         void'(gq.pop_front());
       end
     end

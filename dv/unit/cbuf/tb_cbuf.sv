@@ -65,6 +65,7 @@ module tb_cbuf;
   logic                      sr_half = 1'b0;
   logic [      LOG_TILE-2:0] sr_word = '0;
   logic [               3:0] sr_shift = '0;
+  logic [         BANKS-1:0] sr_mask = '1;
   logic [               4:0] sr_step = '0;
   logic [              15:0] sr_tag = '0;
   wire                       sr_rvalid;
@@ -129,6 +130,7 @@ module tb_cbuf;
       .sr_half        (sr_half),
       .sr_word        (sr_word),
       .sr_shift       (sr_shift),
+      .sr_mask        (sr_mask),
       .sr_step        (sr_step),
       .sr_tag         (sr_tag),
       .sr_rvalid      (sr_rvalid),
@@ -305,7 +307,7 @@ module tb_cbuf;
     for (int i = 0; i < 64; i++) begin
       int local_index = stream ? i : local_of_lane(i, rec.span);
       rec.pos[i] = position_of(rec.base, rec.shift, local_index);
-      rec.live[i] = stream ? 1'b1 : cr_mask[local_index>>1];
+      rec.live[i] = stream ? sr_mask[local_index>>1] : cr_mask[local_index>>1];
       rec.expect_data[i] = rec.live[i] ? model[rec.half][rec.pos[i]] : '0;
       if (rec.live[i] && model_step[rec.half][rec.pos[i]] != step) stale = 1'b1;
     end
@@ -674,11 +676,13 @@ module tb_cbuf;
     sw_valid = 1'b0;
   endtask
 
-  task automatic gather(bit half, int base, int shift, int step, int tag);
+  task automatic gather(bit half, int base, int shift, int step, int tag,
+                        logic [BANKS-1:0] mask = '1);
     sr_valid = 1'b1;
     sr_half  = half;
     sr_word  = 13'(base);
     sr_shift = 4'(shift);
+    sr_mask  = mask;
     sr_step  = 5'(step);
     sr_tag   = 16'(tag);
     sr_fired = 1'b0;
@@ -1106,6 +1110,17 @@ module tb_cbuf;
     for (int count = 0; count < 192; count++)
     gather(1'b0, base_of(count, 0), 0, LOG_TILE - 1, count);
     for (int count = 192; count < 256; count++) gather(1'b0, base_of(count, 0), 0, 30, count);
+    wait_drained();
+
+    $display("gathers of a partial tile with masked words");
+    for (int word = 0; word < 512; word += 32) begin
+      stream_write(1'b1, word, CPN_STEP_FILL, '1, random_burst());
+      stream_write(1'b1, word + 16, 30, '1, random_burst());
+    end
+    for (int count = 0; count < 16; count++) begin
+      gather(1'b1, count * 32, 0, CPN_STEP_FILL, count, 32'h0000_FFFF);
+      gather(1'b1, count * 32, 0, CPN_STEP_FILL, count);
+    end
     wait_drained();
 
     $display("fill products");
