@@ -38,12 +38,12 @@ FORMAT_FILES = $(wildcard rtl/*.v rtl/include/*.vh rtl/sva/*.sv)
 
 .PHONY: ci lint lint-steps lint-filelists lint-verilator-top lint-slang-top \
 	lint-verilator-sva lint-slang-sva test elab model \
-	synth synth-lane format format-check mutants clean
+	synth synth-lane fault-grade format format-check mutants clean
 
 # CI
 ci:
 	@status=0; \
-	for target in lint test elab; do \
+	for target in lint test elab mutants; do \
 	    start=$$(date +%s); \
 	    $(MAKE) --no-print-directory $$target || { status=1; echo "make $$target FAILED"; }; \
 	    echo "make $$target took $$(( $$(date +%s) - start )) s"; \
@@ -154,6 +154,16 @@ synth-lane:
 synth:
 	@$(SYN_SCRIPT) $(TOP) $(RTL_LIST) syn/$(TOP).sdc $(BUILD)/synth/$(TOP) \
 	    $(foreach lib,$(MACRO_LIBS),--lib $(lib))
+
+# FAULT GRADING
+# Runs outside CI. FAULT_SAMPLE=0 grades every fault.
+FAULT_SAMPLE ?= 20000
+fault-grade:
+	@command -v yosys >/dev/null || { echo "fault-grade: yosys is missing"; exit 1; }
+	@$(PYTHON) -c 'import kyupy, numba' 2>/dev/null || $(PYTHON) -m pip install --quiet kyupy==0.0.5 numba
+	@mkdir -p $(BUILD)/fault
+	yosys -q -l $(BUILD)/fault/synth.log dv/fault/synth_lane64.ys
+	$(PYTHON) dv/fault/grade.py --jobs $(JOBS) --sample $(FAULT_SAMPLE) --out $(BUILD)/fault
 
 # FORMAT
 format:

@@ -1,0 +1,427 @@
+#!/usr/bin/env python3
+import argparse
+import importlib.util
+import multiprocessing
+import os
+import random
+import re
+import sys
+import time
+from collections import Counter
+
+import numpy as np
+from kyupy import logic_sim, techlib, verilog
+
+# Pin order of the generic Yosys cells. D comes first so that a flop reads as a buffer.
+YOSYS_CELLS = techlib.TechLib(r"""
+$_NOT_ input(A) output(Y) Y=INV1(A) ;
+$_AND_ input(A,B) output(Y) Y=AND2(A,B) ;
+$_NAND_ input(A,B) output(Y) Y=NAND2(A,B) ;
+$_OR_ input(A,B) output(Y) Y=OR2(A,B) ;
+$_NOR_ input(A,B) output(Y) Y=NOR2(A,B) ;
+$_XOR_ input(A,B) output(Y) Y=XOR2(A,B) ;
+$_XNOR_ input(A,B) output(Y) Y=XNOR2(A,B) ;
+$_MUX_ input(A,B,S) output(Y) Y=MUX21(A,B,S) ;
+$_DFF_P_ input(D,C) output(Q) Q=DFF(D,C) ;
+""")
+SIM_KIND = {'$_NOT_': 'not', '$_AND_': 'and', '$_NAND_': 'nand', '$_OR_': 'or', '$_NOR_': 'nor',
+            '$_XOR_': 'xor', '$_XNOR_': 'xnor', '$_MUX_': 'mux21'}
+TARGET = 0.99
+DATA_PORTS = ('lane_u', 'lane_v', 'lane_w')
+STREAMS = 64  # parallel streams of the sequential cross-check
+
+
+# REFERENCE ARITHMETIC
+def is_prime(n):
+    if n < 2:
+        return False
+    for small in (2, 3, 5, 7, 11, 13, 17, 19, 23, 29, 31, 37):
+        if n % small == 0:
+            return n == small
+    d, s = n - 1, 0
+    while d % 2 == 0:
+        d, s = d // 2, s + 1
+    for base in (2, 3, 5, 7, 11, 13, 17, 19, 23, 29, 31, 37):
+        x = pow(base, d, n)
+        if x in (1, n - 1):
+            continue
+        for _ in range(s - 1):
+            x = x * x % n
+            if x == n - 1:
+                break
+        else:
+            return False
+    return True
+
+
+def field(p):
+    k = p.bit_length()
+    return {'ctx_p': p, 'ctx_mu': (1 << (2 * k)) // p, 'ctx_k': k}
+
+
+def make_patterns(count, seed):
+    rng = random.Random(seed)
+    prime = (1 << 63) | rng.getrandbits(63) | 1
+    while not is_prime(prime):
+        prime += 2
+    primes = [(1 << 64) - (1 << 32) + 1, prime]
+    patterns = []
+    for index in range(count):
+        # The prime depends on the stream only, so the constants stay static in the sequential run.
+        p = primes[(index % STREAMS) * len(primes) // STREAMS]
+        multiply = rng.random() < 0.5
+        u = 0 if multiply else rng.randrange(p)
+        v, w = rng.randrange(p), rng.randrange(p)
+        pattern = dict(field(p), lane_u=u, lane_v=v, lane_w=w, multiply=multiply)
+        pattern['lane_x'] = (u + v * w) % p
+        pattern['lane_y'] = (u - v * w) % p
+        patterns.append(pattern)
+    return primes, patterns
+
+
+# NETLIST
+def load_netlist(path):
+    circuit = verilog.load(path, tlib=YOSYS_CELLS)
+    registers = set()
+    for node in list(circuit.nodes):
+        if node.kind == '$_DFF_P_':
+            registers.add(node.name)
+            node.ins[1].remove()
+            node.ins.pop()
+        elif node.kind in SIM_KIND:
+            node.kind = SIM_KIND[node.kind]
+        elif node.kind not in ('__fork__', 'input', 'output', '__const0__', '__const1__'):
+            sys.exit(f'grade: unknown cell kind {node.kind}')
+
+    # Logic that reaches no output is dropped, because the simulator schedules from the outputs.
+    live = set()
+    stack = [n for n in circuit.io_nodes if n.kind == 'output']
+    while stack:
+        node = stack.pop()
+        if node not in live:
+            live.add(node)
+            stack.extend(line.driver for line in node.ins if line is not None)
+    dead = [n for n in circuit.nodes if n not in live and n not in circuit.io_nodes]
+    for node in dead:
+        for line in list(node.ins) + list(node.outs):
+            if line is not None and line.circuit is not None:
+                line.remove()
+    for node in dead:
+        node.remove()
+    return circuit, registers
+
+
+def set_register_kind(circuit, registers, kind):
+    for node in circuit.nodes:
+        if node.name in registers and node.kind != '__fork__':
+            node.kind = kind
+
+
+def check_balance(circuit, registers):
+    """Register depth of every net from the data ports, with the field constants as static."""
+    depth = {}
+    skewed = []
+    for node in circuit.topological_order():
+        if node.kind == 'input':
+            depth[node] = 0 if node.name.startswith(DATA_PORTS) else None
+            continue
+        seen = {depth[line.driver] for line in node.ins if line is not None} - {None}
+        if len(seen) > 1:
+            skewed.append(node.name)
+        value = max(seen) if seen else None
+        if value is not None and node.kind != '__fork__' and node.name in registers:
+            value += 1
+        depth[node] = value
+    outputs = {depth[n] for n in circuit.io_nodes if n.kind == 'output'}
+    return skewed, outputs
+
+
+def fault_sites(circuit, registers):
+    """Stem of every net: each fork driven by a cell or an input port."""
+    sites = []
+    for fork in circuit.forks.values():
+        line = fork.ins[0]
+        if line is None or line.driver.kind in ('__fork__', '__const0__', '__const1__'):
+            continue
+        driver = line.driver
+        kind = 'port' if driver.kind == 'input' else ('flop' if driver.name in registers else driver.kind)
+        sites.append((fork.name, kind))
+    return sorted(sites)
+
+
+def group_of(circuit, registers, net):
+    """Hierarchy of the flop that drives a net, or else of the flops it reaches first, two levels deep."""
+    driver = circuit.forks[net].ins[0].driver
+    if driver.name in registers:
+        return '.'.join(driver.name.split('.')[:-1][:2]) or '(lane top)'
+    found = Counter()
+    stack, seen = [circuit.forks[net]], set()
+    while stack and sum(found.values()) < 64:
+        node = stack.pop()
+        for line in node.outs:
+            if line is None or line.reader in seen:
+                continue
+            reader = line.reader
+            seen.add(reader)
+            if reader.kind == 'output':
+                found['(output checks)'] += 1
+            elif reader.kind != '__fork__' and reader.name in registers:
+                path = reader.name.split('.')[:-1]
+                found['.'.join(path[:2]) or '(lane top)'] += 1
+            else:
+                stack.append(reader)
+    return found.most_common(1)[0][0] if found else '(none)'
+
+
+# SIMULATION
+def apply_inputs(sim, circuit, patterns):
+    rows = {}
+    for index, node in enumerate(circuit.io_nodes):
+        if node.kind != 'input' or node.name == 'clk':
+            continue
+        port, bit = re.fullmatch(r'(\w+)\[(\d+)\]', node.name).groups()
+        if port not in rows:
+            width = max(p[port] for p in patterns).bit_length() + 1
+            values = [[(p[port] >> b) & 1 for p in patterns] for b in range(width)]
+            rows[port] = np.packbits(np.array(values, dtype=np.uint8), axis=-1, bitorder='little')
+        bit = int(bit)
+        sim.s[0, index, 0] = rows[port][bit] if bit < len(rows[port]) else 0
+
+
+def output_rows(circuit):
+    rows = {'data': [], 'flag_residue': [], 'flag_range': [], 'value': {}}
+    for index, node in enumerate(circuit.io_nodes):
+        if node.kind != 'output':
+            continue
+        if node.name.startswith(('lane_x', 'lane_y')):
+            rows['data'].append(index)
+            port, bit = re.fullmatch(r'(\w+)\[(\d+)\]', node.name).groups()
+            rows['value'][index] = (port, int(bit))
+        elif node.name == 'lane_err_residue':
+            rows['flag_residue'].append(index)
+        elif node.name == 'lane_err_range':
+            rows['flag_range'].append(index)
+    return rows
+
+
+def read_outputs(sim):
+    return sim.c[sim.c_locs[sim.ppo_offset + np.arange(len(sim.circuit.io_nodes))], 0]
+
+
+def masks(values, good, rows, count):
+    wrong = np.bitwise_or.reduce(values[rows['data']] ^ good[rows['data']], axis=0)
+    residue = values[rows['flag_residue'][0]]
+    flagged = residue | values[rows['flag_range'][0]]
+    unpack = lambda packed: np.unpackbits(packed, bitorder='little')[:count].astype(bool)
+    return unpack(wrong), unpack(flagged), unpack(residue)
+
+
+STATE = {}
+
+
+def progress(start, text):
+    print(f'[{time.time() - start:.0f} s] {text}', flush=True)
+
+
+def first(mask):
+    return int(np.argmax(mask)) if mask.any() else -1
+
+
+def grade_chunk(chunk):
+    sim, lines, positions, rows, good = (STATE[key] for key in ('sim', 'lines', 'positions', 'rows', 'good'))
+    count, views = STATE['count'], STATE['views']
+    full = np.full(sim.c.shape[-1], 255, dtype=np.uint8)
+    logic_sim._prop_cpu(sim.ops, sim.c_locs, sim.c, -1, full, 2)
+
+    # Faults go in falling schedule order, so only the ops from the fault site on are redone.
+    results = []
+    for site, stuck in sorted(chunk, key=lambda f: -positions[lines[f[0]]]):
+        position = positions[lines[site]]
+        logic_sim._prop_cpu(sim.ops[position:], sim.c_locs, sim.c, lines[site], full, stuck)
+        wrong, flagged, residue = masks(read_outputs(sim), good, rows, count)
+        outcome = []
+        for view in views:
+            seen, raised = wrong & view, flagged & view
+            outcome.append((int(seen.sum()), first(seen), first(raised), int((seen & ~raised).sum())))
+        results.append((site, stuck, tuple(outcome), int((wrong & residue).sum())))
+    return results
+
+
+def classify(outcome):
+    wrong, first_wrong, first_flag, _ = outcome
+    if not wrong:
+        return 'silent'
+    if first_flag < 0:
+        return 'never'
+    return 'flagged' if first_flag <= first_wrong else 'late'
+
+
+def sequential_masks(task):
+    site, stuck = task
+    sim, circuit, patterns, latency = (STATE[key] for key in ('seq_sim', 'seq_circuit', 'patterns', 'latency'))
+    line = -1 if site is None else circuit.forks[site].ins[0].index
+    full = np.full(sim.c.shape[-1], 255, dtype=np.uint8)
+    steps = len(patterns) // STREAMS
+    idle = [dict(patterns[s], lane_u=0, lane_v=0, lane_w=0) for s in range(STREAMS)]
+    sim.s[...] = 0
+    outputs = []
+    for cycle in range(steps + latency):
+        issue = patterns[cycle * STREAMS:(cycle + 1) * STREAMS] if cycle < steps else idle
+        apply_inputs(sim, circuit, issue)
+        sim.s_to_c()
+        logic_sim._prop_cpu(sim.ops, sim.c_locs, sim.c, line, full, 2 if stuck is None else stuck)
+        if cycle >= latency:
+            outputs.append(read_outputs(sim).copy())
+        sim.c_to_s()
+        sim.s_ppo_to_ppi()
+    # one column per stream, so cycles concatenate in pattern order
+    return np.concatenate(outputs, axis=-1)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument('--netlist', default='build/fault/lane64.v')
+    parser.add_argument('--out', default='build/fault')
+    parser.add_argument('--defs', default='rtl/include/cpn_defs.vh')
+    parser.add_argument('--patterns', type=int, default=2048)
+    parser.add_argument('--seed', type=int, default=1)
+    parser.add_argument('--jobs', type=int, default=os.cpu_count())
+    parser.add_argument('--sample', type=int, default=0, help='faults drawn at random, 0 for all')
+    parser.add_argument('--cross', type=int, default=16, help='faults rerun cycle by cycle')
+    args = parser.parse_args()
+    start = time.time()
+    if importlib.util.find_spec('numba') is None:
+        sys.exit('grade: numba is missing, and the pure-Python fallback of kyupy would take days')
+    if args.patterns % (8 * STREAMS):
+        sys.exit(f'grade: --patterns must be a multiple of {8 * STREAMS}')
+    os.makedirs(args.out, exist_ok=True)
+    latency = int(re.search(r'CPN_PE_LAT\s*=\s*(\d+)', open(args.defs).read()).group(1))
+
+    # LOAD AND CHECK THE PIPELINE
+    circuit, registers = load_netlist(args.netlist)
+    progress(start, 'netlist read')
+    seq_circuit = circuit.copy()
+    set_register_kind(seq_circuit, registers, 'DFF')
+    set_register_kind(circuit, registers, 'buf')
+    skewed, output_depths = check_balance(circuit, registers)
+    if skewed or output_depths != {latency}:
+        sys.exit(f'grade: pipeline not balanced ({len(skewed)} skewed nodes, output depths {output_depths})')
+    progress(start, f'netlist: {len(registers)} flops, {circuit.stats["__comb__"]} gates, balanced at {latency} stages')
+
+    # FAULT-FREE RUN
+    primes, patterns = make_patterns(args.patterns, args.seed)
+    sim = logic_sim.LogicSim(circuit, sims=len(patterns), m=2, strip_forks=True)
+    apply_inputs(sim, circuit, patterns)
+    sim.s_to_c()
+    sim.c_prop()
+    rows = output_rows(circuit)
+    good = read_outputs(sim).copy()
+    bits = np.unpackbits(good, axis=-1, bitorder='little')[:, :len(patterns)]
+    errors = 0
+    for index, pattern in enumerate(patterns):
+        got = {'lane_x': 0, 'lane_y': 0}
+        for row, (port, bit) in rows['value'].items():
+            got[port] |= int(bits[row, index]) << bit
+        flags = bits[rows['flag_residue'][0], index] | bits[rows['flag_range'][0], index]
+        if got['lane_x'] != pattern['lane_x'] or got['lane_y'] != pattern['lane_y'] or flags:
+            errors += 1
+    if errors:
+        sys.exit(f'grade: fault-free netlist is wrong or flags on {errors} of {len(patterns)} patterns')
+    progress(start, f'fault-free: {len(patterns)} patterns match the reference, no flag')
+
+    # FAULT LIST
+    sites = fault_sites(circuit, registers)
+    kinds = dict(sites)
+    faults = [(net, stuck) for net, _ in sites for stuck in (0, 1)]
+    if args.sample:
+        faults = random.Random(args.seed).sample(faults, min(args.sample, len(faults)))
+    lines = {net: circuit.forks[net].ins[0].index for net, _ in sites}
+    positions = {int(line): row for row, line in enumerate(sim.ops[:, 1])}
+    prime_of = np.array([primes.index(p['ctx_p']) for p in patterns])
+    views = [np.ones(len(patterns), dtype=bool)] + [prime_of == index for index in range(len(primes))]
+    STATE.update(sim=sim, lines=lines, positions=positions, rows=rows, good=good, count=len(patterns),
+                 patterns=patterns, latency=latency, views=views)
+    ranked = sorted(faults, key=lambda f: -positions[lines[f[0]]])
+    chunks = [ranked[i::args.jobs * 16] for i in range(args.jobs * 16)]
+    progress(start, f'faults: {len(faults)} on {len(sites)} nets, {args.jobs} jobs')
+
+    with multiprocessing.get_context('fork').Pool(args.jobs) as pool:
+        results = [r for part in pool.imap_unordered(grade_chunk, chunks) for r in part]
+    progress(start, 'fault simulation done')
+
+    # CROSS-CHECK CYCLE BY CYCLE
+    # A sample of faults is rerun on the real flops with the patterns streamed, and the wrong and
+    # flagged patterns must agree with the unrolled run exactly.
+    changing = [(r[0], r[1]) for r in results if r[2][0][0]]
+    pick = random.Random(args.seed + 1)
+    cross = pick.sample(changing, min(args.cross // 2, len(changing)))
+    cross += pick.sample(faults, min(args.cross - len(cross), len(faults)))
+    seq_sim = logic_sim.LogicSim(seq_circuit, sims=STREAMS, m=2, strip_forks=True)
+    STATE.update(seq_sim=seq_sim, seq_circuit=seq_circuit)
+    with multiprocessing.get_context('fork').Pool(args.jobs) as pool:
+        sequential = pool.map(sequential_masks, [(None, None)] + cross)
+    mismatches = 0
+    for (site, stuck), values in zip([(None, None)] + cross, sequential):
+        expected = good
+        if site is not None:
+            logic_sim._prop_cpu(sim.ops, sim.c_locs, sim.c, lines[site], np.full(sim.c.shape[-1], 255, np.uint8), stuck)
+            expected = read_outputs(sim).copy()
+        unrolled = masks(expected, good, rows, len(patterns))[:2]
+        streamed = masks(values, good, rows, len(patterns))[:2]
+        if any((a != b).any() for a, b in zip(unrolled, streamed)):
+            mismatches += 1
+            print(f'cross-check mismatch: {site} stuck-at-{stuck}')
+    if mismatches:
+        sys.exit(f'grade: {mismatches} of {len(cross) + 1} cross-checked runs differ')
+    progress(start, f'cross-check: fault-free run and {len(cross)} faults agree cycle by cycle')
+
+    # CLASSIFY
+    # Pattern order stands for time, so a fault counts as flagged only if the first wrong result
+    # comes with or after a flag.
+    names = ['all'] + [f'{p:#x}' for p in primes]
+    table = []
+    for index, name in enumerate(names):
+        tally = Counter(classify(r[2][index]) for r in results)
+        inner = Counter(classify(r[2][index]) for r in results if kinds[r[0]] != 'port')
+        changed = sum(tally[c] for c in ('flagged', 'late', 'never'))
+        inner_changed = sum(inner[c] for c in ('flagged', 'late', 'never'))
+        slips = sum(1 for r in results if r[2][index][3])
+        table.append([name, len(results), tally['silent'], changed, tally['flagged'], tally['late'],
+                      tally['never'], slips, 100 * tally['flagged'] / max(changed, 1),
+                      100 * inner['flagged'] / max(inner_changed, 1)])
+    header = ['patterns', 'faults', 'silent', 'changed', 'flagged', 'late', 'never', 'slips',
+              'coverage_%', 'no_ports_%']
+    changed, caught = table[0][3], table[0][4]
+    residue = sum(1 for r in results if classify(r[2][0]) == 'flagged' and r[3])
+    notes = [f'flagged by the residue flag in a wrong pattern {residue}']
+    if args.sample:
+        # Wilson score interval, 95 %
+        share, z = caught / max(changed, 1), 1.96
+        centre = (share + z * z / (2 * changed)) / (1 + z * z / changed)
+        half = z * ((share * (1 - share) + z * z / (4 * changed)) / changed) ** 0.5 / (1 + z * z / changed)
+        notes.append(f'sample 95 % interval {100 * (centre - half):.2f} to {100 * (centre + half):.2f} %')
+    with open(os.path.join(args.out, 'summary.txt'), 'w') as handle:
+        handle.write(f'# {len(patterns)} patterns, seed {args.seed}, {len(faults)} faults on {len(sites)} nets\n')
+        for row in [header] + table:
+            handle.write(' '.join(f'{v:.3f}' if isinstance(v, float) else str(v) for v in row) + '\n')
+        handle.write(''.join(f'# {note}\n' for note in notes))
+
+    misses = sorted((r for r in results if classify(r[2][0]) in ('late', 'never')), key=lambda r: r[:2])
+    groups = Counter()
+    with open(os.path.join(args.out, 'misses.txt'), 'w') as handle:
+        handle.write('net stuck driver group class ' + ' '.join(f'{n}:wrong/first_wrong/first_flag' for n in names) + '\n')
+        for site, stuck, outcome, _ in misses:
+            group = 'ports' if kinds[site] == 'port' else group_of(circuit, registers, site)
+            groups[group] += 1
+            views_text = ' '.join('/'.join(str(v) for v in view[:3]) for view in outcome)
+            handle.write(f'{site} {stuck} {kinds[site]} {group} {classify(outcome[0])} {views_text}\n')
+    with open(os.path.join(args.out, 'summary.txt'), 'a') as handle:
+        for group, number in groups.most_common():
+            handle.write(f'misses {group} {number}\n')
+        handle.write(f'run_time_s {time.time() - start:.0f}\n')
+    print(open(os.path.join(args.out, 'summary.txt')).read(), end='')
+    return 0 if table[0][8] >= 100 * TARGET else 1
+
+
+if __name__ == '__main__':
+    sys.exit(main())
