@@ -37,13 +37,13 @@ VERIBLE_FORMAT := verible-verilog-format
 FORMAT_FILES = $(wildcard rtl/*.v rtl/include/*.vh rtl/sva/*.sv)
 
 .PHONY: ci lint lint-steps lint-filelists lint-verilator-top lint-slang-top \
-	lint-verilator-sva lint-slang-sva test elab model \
+	lint-verilator-sva lint-slang-sva test elab formal model \
 	synth synth-lane fault-grade format format-check mutants clean
 
 # CI
 ci:
 	@status=0; \
-	for target in lint test elab mutants; do \
+	for target in lint test elab formal mutants; do \
 	    start=$$(date +%s); \
 	    $(MAKE) --no-print-directory $$target || { status=1; echo "make $$target FAILED"; }; \
 	    echo "make $$target took $$(( $$(date +%s) - start )) s"; \
@@ -118,6 +118,20 @@ elab:
 	status=$${PIPESTATUS[0]}; \
 	[ $$status -eq 0 ] && echo "elab: no latch, loop, undriven or multiply driven net"; \
 	exit $$status
+
+# FORMAL
+FORMAL_JOBS = bank_access commit_gate lockstep
+FORMAL_TESTS = tb_bank_access tb_lockstep tb_commit_gate
+FORMAL_SIM = $(subst {files},formal/formal_tb.f,$(subst {seed},1,$(SIM_RUN)))
+
+formal:
+	@mkdir -p $(BUILD)/formal/sim
+	@set -e; cd formal; for job in $(FORMAL_JOBS); do \
+	    sby -f --prefix ../$(BUILD)/formal/$$job $$job.sby; \
+	done
+	@set -e; for test in $(FORMAL_TESTS); do \
+	    $(subst {top},$$test,$(subst {cache},$(BUILD)/formal/sim/$$test,$(FORMAL_SIM))); \
+	done
 
 # MODELS
 # A model that runs past five minutes must be cut down, so the run is stopped there.

@@ -1,0 +1,243 @@
+// Formal harness for commit gating, order and retry decisions of cpn_rb.
+
+// A window model kept here follows the tiles that cpn_seq issues and the
+// results that cpn_chk returns. Tiles are issued to free slots, at most four
+// at a time, as the tile commit protocol states. Results, software errors and
+// job starts are free. With REOPEN set, once a replay was decided in the job,
+// any tile of the window except a passed oldest one may be issued again to
+// its own slot, which covers the rewind of cpn_seq. A tile whose commit is
+// already decided is not issued again, because cpn_rb then takes the issue
+// for a new tile.
+module formal_commit_gate #(
+    parameter integer REOPEN = 0  // 1: tiles of the window may be issued again
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 3:0] retry_limit,
+    input logic        job_start,
+    input logic        tile_valid,
+    input logic [ 1:0] tile_slot,
+    input logic [31:0] tile_index,
+    input logic        res_valid,
+    input logic [ 1:0] res_slot,
+    input logic        res_pass,
+    input logic [15:0] res_flags,
+    input logic        sw_err_valid,
+    input logic [15:0] sw_err_flags,
+    input logic        wr_retry_valid,
+    input logic [ 1:0] wr_retry_slot
+);
+
+  `include "cpn_defs.vh"
+
+  localparam [15:0] FAIL_MASK = ~(16'd1 << CPN_EF_ECC_CORR);
+
+  wire         commit_valid;
+  wire [  1:0] commit_slot;
+  wire         replay_valid;
+  wire [  1:0] replay_slot;
+  wire         fail_valid;
+  wire [  7:0] fail_status;
+  wire [ 15:0] fail_flags;
+  wire [ 31:0] fail_tile;
+  wire [ 31:0] retries;
+  wire         er_valid;
+  wire [127:0] er_record;
+  wire         retry_inc;
+
+  cpn_rb u_rb (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .retry_limit   (retry_limit),
+      .job_start     (job_start),
+      .job_tag       (16'd0),
+      .job_index     (32'd0),
+      .tile_valid    (tile_valid),
+      .tile_slot     (tile_slot),
+      .tile_index    (tile_index),
+      .tile_pass     (4'd0),
+      .res_valid     (res_valid),
+      .res_slot      (res_slot),
+      .res_pass      (res_pass),
+      .res_flags     (res_flags),
+      .sw_err_valid  (sw_err_valid),
+      .sw_err_flags  (sw_err_flags),
+      .wr_retry_valid(wr_retry_valid),
+      .wr_retry_slot (wr_retry_slot),
+      .commit_valid  (commit_valid),
+      .commit_slot   (commit_slot),
+      .replay_valid  (replay_valid),
+      .replay_slot   (replay_slot),
+      .fail_valid    (fail_valid),
+      .fail_status   (fail_status),
+      .fail_flags    (fail_flags),
+      .fail_tile     (fail_tile),
+      .retries       (retries),
+      .er_valid      (er_valid),
+      .er_record     (er_record),
+      .retry_inc     (retry_inc)
+  );
+
+  // WINDOW MODEL
+  logic [1:0] order[4];
+  logic [1:0] head;
+  logic [2:0] count;
+  logic [3:0] issued;
+  logic [3:0] passed;
+  logic [3:0] owed;  // bad result waiting for its decision
+  logic rewound;  // a replay was decided in this job
+  logic [3:0] replays[4];
+  logic [4:0] charges[4];  // replays and write reissues since issue
+  logic failed;
+  logic [1:0] head_wait;  // cycles the passed head has waited for its commit
+  logic decide_h1;  // a bad result was taken in the previous cycle
+  logic [1:0] decide_slot_h1;
+  logic started = 1'b0;
+
+  wire [1:0] head_slot = order[head];
+  wire clean = res_pass && ((res_flags & FAIL_MASK) == 16'd0);
+  // The failure decision is visible in the cycle that fail_valid is asserted.
+  wire stopped = failed || fail_valid;
+  // A result that meets an issue of its own slot belongs to the old attempt.
+  wire taken = res_valid && issued[res_slot] && !passed[res_slot] && !stopped &&
+      !(tile_valid && tile_slot == res_slot);
+  wire head_passed = (count != 3'd0) && passed[head_slot] && !stopped;
+  wire write_charge = wr_retry_valid && !stopped && !sw_err_valid;
+
+  // cpn_rb retires its head a cycle before commit_valid, so the tile that
+  // commits next cycle is the one after a head that commits now.
+  wire [1:0] next_head = head + {1'b0, commit_valid};
+  wire [1:0] leaving_slot = order[next_head];
+  wire leaving = (count > {2'd0, commit_valid}) && passed[leaving_slot] && !stopped;
+
+  // ENVIRONMENT
+  always @(posedge clk) started <= 1'b1;
+  u_reset :
+  assume property (@(posedge clk) started || !rst_n);
+  u_free_slot :
+  assume property (@(posedge clk) !tile_valid || !issued[tile_slot] ||
+      (REOPEN == 1 && rewound && !(leaving && tile_slot == leaving_slot) &&
+       !(commit_valid && tile_slot == commit_slot)));
+  u_retry_issued :
+  assume property (@(posedge clk) !wr_retry_valid || issued[wr_retry_slot]);
+  u_no_issue_at_start :
+  assume property (@(posedge clk) !(tile_valid && job_start));
+  u_limit_held :
+  assume property (@(posedge clk) !started || job_start || retry_limit == $past(retry_limit));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head           <= 2'd0;
+      count          <= 3'd0;
+      issued         <= 4'd0;
+      passed         <= 4'd0;
+      owed           <= 4'd0;
+      rewound        <= 1'b0;
+      failed         <= 1'b0;
+      head_wait      <= 2'd0;
+      decide_h1      <= 1'b0;
+      decide_slot_h1 <= 2'd0;
+      for (int s = 0; s < 4; s++) begin
+        order[s]   <= 2'd0;
+        replays[s] <= 4'd0;
+        charges[s] <= 5'd0;
+      end
+    end else if (job_start) begin
+      head      <= 2'd0;
+      count     <= 3'd0;
+      issued    <= 4'd0;
+      passed    <= 4'd0;
+      owed      <= 4'd0;
+      rewound   <= 1'b0;
+      failed    <= 1'b0;
+      head_wait <= 2'd0;
+      decide_h1 <= 1'b0;
+    end else begin
+      if (commit_valid) begin
+        head                <= head + 2'd1;
+        issued[commit_slot] <= 1'b0;
+        passed[commit_slot] <= 1'b0;
+      end
+      // A tile issued again keeps its place and its replay count.
+      if (tile_valid) passed[tile_slot] <= 1'b0;
+      if (tile_valid && !issued[tile_slot]) begin
+        order[head+count[1:0]] <= tile_slot;
+        issued[tile_slot]      <= 1'b1;
+        passed[tile_slot]      <= 1'b0;
+        replays[tile_slot]     <= 4'd0;
+      end
+      count <= count + {2'd0, tile_valid && !issued[tile_slot]} - {2'd0, commit_valid};
+      if (replay_valid) begin
+        owed[replay_slot]    <= 1'b0;
+        rewound              <= 1'b1;
+        replays[replay_slot] <= replays[replay_slot] + 4'd1;
+      end
+
+      // A write reissue is charged in its own cycle, a replay when it is announced.
+      for (int s = 0; s < 4; s++) begin
+        if (tile_valid && !issued[s] && tile_slot == 2'(s)) charges[s] <= 5'd0;
+        else
+          charges[s] <= charges[s] + 5'(replay_valid && replay_slot == 2'(s)) +
+              5'(write_charge && wr_retry_slot == 2'(s));
+      end
+      if (taken && clean) passed[res_slot] <= 1'b1;
+      if (taken && !clean && !sw_err_valid) owed[res_slot] <= 1'b1;
+      if (fail_valid) begin
+        failed <= 1'b1;
+        owed   <= 4'd0;
+      end
+      head_wait      <= (head_passed && !commit_valid) ? head_wait + 2'd1 : 2'd0;
+      decide_h1      <= taken && !clean && !sw_err_valid;
+      decide_slot_h1 <= res_slot;
+    end
+  end
+
+  // PROPERTIES
+  wire live = rst_n && started && !job_start;
+
+  // Commits go to the oldest tile, only after a clean result, never after the job failed.
+  a_commit_order :
+  assert property (@(posedge clk) !live || !commit_valid || (count != 3'd0 && commit_slot == head_slot));
+  a_commit_passed :
+  assert property (@(posedge clk) !live || !commit_valid || passed[commit_slot]);
+  a_commit_not_failed :
+  assert property (@(posedge clk) !live || !commit_valid || !failed);
+
+  // A passed oldest tile commits within two cycles.
+  a_commit_progress :
+  assert property (@(posedge clk) !live || head_wait <= 2'd1);
+
+  // Every bad result gets one decision in the next cycle, and only bad results do.
+  a_decision :
+  assert property (@(posedge clk) !live || !decide_h1 || replay_valid || fail_valid);
+  a_replay_owed :
+  assert property (@(posedge clk) !live || !replay_valid || owed[replay_slot]);
+  a_replay_limit :
+  assert property (@(posedge clk) !live || !replay_valid || replays[replay_slot] < retry_limit);
+  // Replays and write reissues together never pass the retry limit of a tile
+  // unless the job fails.
+  generate
+    for (genvar g = 0; g < 4; g = g + 1) begin : g_charges
+      a_charge_limit :
+      assert property (@(posedge clk) !live || stopped || !issued[g] || charges[g] <= 5'(retry_limit));
+    end
+  endgenerate
+  a_fail_once :
+  assert property (@(posedge clk) !live || !fail_valid || !failed);
+
+`ifndef FORMAL
+  // SIMULATION FORMS
+  a_sim_commit_order :
+  assert property (@(posedge clk) disable iff (!rst_n || job_start)
+      commit_valid |-> count != 3'd0 && commit_slot == head_slot && passed[commit_slot] && !failed);
+  a_sim_progress :
+  assert property (@(posedge clk) disable iff (!rst_n || job_start) head_passed |-> ##[0:2] commit_valid);
+  a_sim_decision :
+  assert property (@(posedge clk) disable iff (!rst_n || job_start)
+      taken && !clean && !sw_err_valid |=> replay_valid || fail_valid);
+  a_sim_replay_limit :
+  assert property (@(posedge clk) disable iff (!rst_n || job_start)
+      replay_valid |-> owed[replay_slot] && replays[replay_slot] < retry_limit);
+`endif
+
+endmodule

@@ -1,0 +1,428 @@
+// Simulation of the formal harnesses with random legal stimulus and their concurrent assertions.
+
+// BANK ACCESS
+module tb_bank_access;
+
+  // Every legal request of the full-size map is applied once: 2^8 bases
+  // times 9 shifts times 6 spans.
+  localparam integer CYCLES = 256 * 9 * 6;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #5 clk = ~clk;
+  initial #1 rst_n = 1'b0;
+
+  // COEFFICIENT MAP, T = 4 AND T = 16
+  logic [ 4:0] small_base;
+  logic [ 3:0] small_shift;
+  logic [ 2:0] small_span;
+  logic [12:0] full_base;
+  logic [ 3:0] full_shift;
+  logic [ 2:0] full_span;
+
+  formal_cbuf_map #(
+      .LOG_BANKS(3),
+      .WORD_BITS(5)
+  ) u_map_small (
+      .clk  (clk),
+      .base (small_base),
+      .shift(small_shift),
+      .span (small_span)
+  );
+
+  formal_cbuf_map #(
+      .LOG_BANKS(5),
+      .WORD_BITS(13)
+  ) u_map_full (
+      .clk  (clk),
+      .base (full_base),
+      .shift(full_shift),
+      .span (full_span)
+  );
+
+  // STREAM WRITE
+  logic [4:0] burst_word;
+  logic [3:0] burst_wmask;
+  logic       burst_half;
+  logic [4:0] burst_step;
+
+  formal_cbuf_burst #(
+      .LANES   (4),
+      .LOG_TILE(6)
+  ) u_burst (
+      .clk     (clk),
+      .sw_word (burst_word),
+      .sw_wmask(burst_wmask),
+      .sw_half (burst_half),
+      .sw_step (burst_step)
+  );
+
+  // TWIDDLE READS
+  logic        cmd_valid;
+  logic        cmd_half;
+  logic [ 3:0] cmd_stage;
+  logic [ 4:0] cmd_log_n;
+  logic [14:0] cmd_count;
+  logic [ 1:0] cmd_slot;
+  logic [12:0] cmd_fix_mask;
+  logic [12:0] cmd_fix_word;
+  logic        hold;
+  logic        flush;
+  logic        wb_valid;
+  logic [47:0] wb_tag;
+
+  formal_twiddle #(
+      .LANES   (16),
+      .LOG_TILE(14)
+  ) u_twiddle (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cmd_valid   (cmd_valid),
+      .cmd_half    (cmd_half),
+      .cmd_stage   (cmd_stage),
+      .cmd_log_n   (cmd_log_n),
+      .cmd_count   (cmd_count),
+      .cmd_slot    (cmd_slot),
+      .cmd_fix_mask(cmd_fix_mask),
+      .cmd_fix_word(cmd_fix_word),
+      .hold        (hold),
+      .flush       (flush),
+      .wb_valid    (wb_valid),
+      .wb_tag      (wb_tag)
+  );
+
+  // TRANSPOSE, T = 4 AND T = 16
+  logic small_start;
+  logic small_ready;
+  logic full_start;
+  logic full_ready;
+
+  formal_xpose #(
+      .LOG_LANES(2),
+      .LOG_SIDE (3)
+  ) u_xpose_small (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .start(small_start),
+      .ready(small_ready)
+  );
+
+  formal_xpose #(
+      .LOG_LANES(4),
+      .LOG_SIDE (7)
+  ) u_xpose_full (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .start(full_start),
+      .ready(full_ready)
+  );
+
+  // STIMULUS
+  // Spread the free bits over the word bits outside the window.
+  function automatic logic [12:0] spread(input logic [12:0] free, input int shift, input int width,
+                                         input int bits);
+    logic [12:0] word;
+    int next;
+    word = '0;
+    next = 0;
+    for (int p = 0; p < bits; p++) begin
+      if (p < shift || p >= shift + width) begin
+        word[p] = free[next];
+        next++;
+      end
+    end
+    return word;
+  endfunction
+
+  int cycle;
+  int twiddle_reads;
+  int small_tiles;
+  int full_tiles;
+
+  initial begin
+    {cmd_valid, hold, flush, wb_valid, small_start, full_start} = '0;
+    {small_ready, full_ready} = 2'b11;
+    {small_base, small_shift, small_span, full_base, full_shift, full_span} = '0;
+    {burst_word, burst_wmask, burst_half, burst_step} = '0;
+    {cmd_half, cmd_stage, cmd_count, cmd_slot, cmd_fix_mask, cmd_fix_word, wb_tag} = '0;
+    cmd_log_n = 5'd14;
+    @(posedge clk);
+    for (cycle = 0; cycle < CYCLES; cycle++) begin
+      @(negedge clk);
+      rst_n        = 1'b1;
+
+      small_span   = 3'(cycle % 4);
+      small_shift  = 4'((cycle / 4) % 3);
+      small_base   = 5'(spread(13'(cycle / 12), int'(small_shift), 3, 5));
+      full_span    = 3'(cycle % 6);
+      full_shift   = 4'((cycle / 6) % 9);
+      full_base    = spread(13'(cycle / 54), int'(full_shift), 5, 13);
+
+      burst_word   = 5'($urandom) & 5'b11100;
+      burst_wmask  = 4'($urandom);
+      burst_half   = 1'($urandom);
+      burst_step   = 5'($urandom);
+
+      cmd_valid    = ($urandom_range(0, 3) == 0);
+      cmd_half     = 1'($urandom);
+      cmd_log_n    = 5'($urandom_range(5, 14));
+      cmd_stage    = 4'($urandom_range(14 - int'(cmd_log_n), 13));
+      cmd_count    = 15'($urandom_range(1, 8192)) << 1;
+      cmd_slot     = 2'($urandom);
+      cmd_fix_mask = ($urandom_range(0, 3) == 0) ? 13'($urandom) : 13'd0;
+      cmd_fix_word = 13'($urandom);
+      hold         = ($urandom_range(0, 7) == 0);
+      flush        = ($urandom_range(0, 499) == 0);
+      wb_valid     = ($urandom_range(0, 3) == 0);
+      wb_tag       = {$urandom, $urandom};
+
+      small_start  = ($urandom_range(0, 3) == 0);
+      small_ready  = ($urandom_range(0, 9) < 7);
+      full_start   = ($urandom_range(0, 3) == 0);
+      full_ready   = ($urandom_range(0, 9) < 9);
+    end
+    @(negedge clk);
+    if (twiddle_reads == 0 || small_tiles == 0 || full_tiles == 0)
+      $error(
+          "tb_bank_access: no twiddle read or transpose tile (%0d, %0d, %0d)",
+          twiddle_reads,
+          small_tiles,
+          full_tiles
+      );
+    else
+      $display(
+          "tb_bank_access: finished, %0d twiddle reads, %0d + %0d transpose tiles",
+          twiddle_reads,
+          small_tiles,
+          full_tiles
+      );
+    $finish;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && u_twiddle.tr_valid) twiddle_reads <= twiddle_reads + 1;
+    if (rst_n && u_xpose_small.move && u_xpose_small.last) small_tiles <= small_tiles + 1;
+    if (rst_n && u_xpose_full.move && u_xpose_full.last) full_tiles <= full_tiles + 1;
+  end
+
+  // WATCHDOG
+  initial begin
+    #(10 * (CYCLES + 100));
+    $error("tb_bank_access: watchdog expired");
+    $finish;
+  end
+
+  initial begin
+    twiddle_reads = 0;
+    small_tiles   = 0;
+    full_tiles    = 0;
+  end
+
+endmodule
+
+// LOCKSTEP
+// The self-test build is used, and a divergence is made by forcing the
+// shadow's delay line for one cycle at random.
+module tb_lockstep;
+
+  localparam integer CYCLES = 20000;
+  localparam integer IN_W = 8;
+  localparam integer OUT_W = 80;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #5 clk = ~clk;
+  initial #1 rst_n = 1'b0;
+
+  logic [ IN_W-1:0] pri_in;
+  logic [OUT_W-1:0] pri_out;
+  logic             clear;
+
+  formal_lockstep #(
+      .IN_W  (IN_W),
+      .OUT_W (OUT_W),
+      .SHADOW(0)
+  ) u_harness (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .pri_in (pri_in),
+      .pri_out(pri_out),
+      .clear  (clear)
+  );
+
+  int cycle;
+  int faults;
+  int detections;
+  logic [OUT_W-1:0] fault_mask;
+
+  initial begin
+    faults     = 0;
+    detections = 0;
+    fault_mask = '0;
+    clear      = 1'b0;
+    pri_in     = '0;
+    pri_out    = '0;
+    @(posedge clk);
+    for (cycle = 0; cycle < CYCLES; cycle++) begin
+      @(negedge clk);
+      rst_n   = ($urandom_range(0, 4999) != 0);
+      clear   = ($urandom_range(0, 39) == 0);
+      pri_in  = 8'($urandom);
+      pri_out = {$urandom, $urandom, $urandom};
+      if ($urandom_range(0, 59) == 0) begin
+        fault_mask = OUT_W'(1) << $urandom_range(0, OUT_W - 1);
+        force u_harness.u_ls.g_self_test.copy_d2_q = u_harness.out_h2 ^ fault_mask;
+        faults++;
+        @(negedge clk);
+        release u_harness.u_ls.g_self_test.copy_d2_q;
+      end
+    end
+    @(negedge clk);
+    if (faults == 0 || detections == 0)
+      $error(
+          "tb_lockstep: no divergence detected (%0d faults, %0d detections)", faults, detections
+      );
+    else $display("tb_lockstep: finished, %0d faults forced, %0d detections", faults, detections);
+    $finish;
+  end
+
+  always @(posedge clk)
+    if (rst_n && u_harness.mismatch && !u_harness.mismatch_h1)
+      detections <= detections + 1;
+
+  // WATCHDOG
+  initial begin
+    #(10 * (2 * CYCLES + 100));
+    $error("tb_lockstep: watchdog expired");
+    $finish;
+  end
+
+endmodule
+
+// COMMIT GATING
+module tb_commit_gate;
+
+  localparam integer CYCLES = 40000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #5 clk = ~clk;
+  initial #1 rst_n = 1'b0;
+
+  logic [ 3:0] retry_limit;
+  logic        job_start;
+  logic        tile_valid;
+  logic [ 1:0] tile_slot;
+  logic [31:0] tile_index;
+  logic        res_valid;
+  logic [ 1:0] res_slot;
+  logic        res_pass;
+  logic [15:0] res_flags;
+  logic        sw_err_valid;
+  logic [15:0] sw_err_flags;
+  logic        wr_retry_valid;
+  logic [ 1:0] wr_retry_slot;
+
+  formal_commit_gate #(
+      .REOPEN(1)
+  ) u_harness (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .retry_limit   (retry_limit),
+      .job_start     (job_start),
+      .tile_valid    (tile_valid),
+      .tile_slot     (tile_slot),
+      .tile_index    (tile_index),
+      .res_valid     (res_valid),
+      .res_slot      (res_slot),
+      .res_pass      (res_pass),
+      .res_flags     (res_flags),
+      .sw_err_valid  (sw_err_valid),
+      .sw_err_flags  (sw_err_flags),
+      .wr_retry_valid(wr_retry_valid),
+      .wr_retry_slot (wr_retry_slot)
+  );
+
+  int cycle;
+  logic [31:0] index[4];
+  int commits;
+  int replays;
+  int failures;
+
+  initial begin
+    commits        = 0;
+    replays        = 0;
+    failures       = 0;
+    retry_limit    = 4'd2;
+    job_start      = 1'b0;
+    tile_valid     = 1'b0;
+    tile_slot      = 2'd0;
+    tile_index     = 32'd0;
+    res_valid      = 1'b0;
+    res_slot       = 2'd0;
+    res_pass       = 1'b0;
+    res_flags      = 16'd0;
+    sw_err_valid   = 1'b0;
+    sw_err_flags   = 16'd0;
+    wr_retry_valid = 1'b0;
+    wr_retry_slot  = 2'd0;
+    @(posedge clk);
+    for (cycle = 0; cycle < CYCLES; cycle++) begin
+      @(negedge clk);
+      rst_n     = 1'b1;
+      job_start = ($urandom_range(0, 499) == 0);
+      if (job_start) retry_limit = 4'($urandom_range(0, 3));
+
+      // Issue to a free slot, or now and then issue a window tile again.
+      tile_slot = 2'($urandom);
+      tile_index = $urandom;
+      tile_valid = !job_start && ($urandom_range(0, 2) == 0) &&
+          (!u_harness.issued[tile_slot] ||
+           (($urandom_range(0, 9) == 0) && u_harness.rewound &&
+            !(u_harness.leaving && tile_slot == u_harness.leaving_slot) &&
+            !(u_harness.commit_valid && tile_slot == u_harness.commit_slot)));
+      if (tile_valid && !u_harness.issued[tile_slot]) index[tile_slot] = tile_index;
+      if (tile_valid) tile_index = index[tile_slot];
+
+      res_valid = ($urandom_range(0, 2) == 0);
+      res_slot = 2'($urandom);
+      res_pass = ($urandom_range(0, 9) != 0);
+      res_flags = ($urandom_range(0, 5) == 0) ? (16'd1 << $urandom_range(0, 12)) : 16'd0;
+      sw_err_valid = ($urandom_range(0, 1999) == 0);
+      sw_err_flags = 16'($urandom);
+      wr_retry_slot = 2'($urandom);
+      wr_retry_valid = !job_start && u_harness.issued[wr_retry_slot] &&
+          ($urandom_range(0, 49) == 0);
+    end
+    @(negedge clk);
+    if (commits == 0 || replays == 0 || failures == 0)
+      $error(
+          "tb_commit_gate: a decision never happened (%0d commits, %0d replays, %0d failures)",
+          commits,
+          replays,
+          failures
+      );
+    else
+      $display(
+          "tb_commit_gate: finished, %0d commits, %0d replays, %0d failures",
+          commits,
+          replays,
+          failures
+      );
+    $finish;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && u_harness.commit_valid) commits <= commits + 1;
+    if (rst_n && u_harness.replay_valid) replays <= replays + 1;
+    if (rst_n && u_harness.fail_valid) failures <= failures + 1;
+  end
+
+  // WATCHDOG
+  initial begin
+    #(10 * (CYCLES + 100));
+    $error("tb_commit_gate: watchdog expired");
+    $finish;
+  end
+
+endmodule

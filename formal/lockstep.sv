@@ -1,0 +1,122 @@
+// Formal harness for lockstep mismatch detection in cpn_ls.
+
+// The proof script cuts the shadow units' outputs (shadow_out is a free value in
+// every cycle), so detection holds for any shadow behaviour. Divergence is judged
+// against this harness's own two-cycle history of the primary outputs.
+module formal_lockstep #(
+    parameter integer IN_W     = 2088,
+    parameter integer OUT_W    = 1807,
+    parameter integer SHADOW   = 1,
+    parameter integer LANES    = 16,
+    parameter integer LOG_TILE = 14
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic [ IN_W-1:0] pri_in,
+    input logic [OUT_W-1:0] pri_out,
+    input logic             clear
+);
+
+  localparam integer SETTLE = 3;  // cycles after reset or clear that compare old state
+
+  logic started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+  u_reset :
+  assume property (@(posedge clk) started || !rst_n);
+
+  wire mismatch;
+
+  cpn_ls #(
+      .IN_W    (IN_W),
+      .OUT_W   (OUT_W),
+      .SHADOW  (SHADOW),
+      .LANES   (LANES),
+      .WORD_W  (256),
+      .LOG_TILE(LOG_TILE)
+  ) u_ls (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .pri_in  (pri_in),
+      .pri_out (pri_out),
+      .clear   (clear),
+      .mismatch(mismatch)
+  );
+
+  // REFERENCE HISTORY
+  logic [OUT_W-1:0] out_h1;
+  logic [OUT_W-1:0] out_h2;
+  logic [ IN_W-1:0] in_h1;
+  logic [ IN_W-1:0] in_h2;
+  logic [      1:0] quiet;  // cycles since reset or clear, saturating
+  logic             diverged_h1;
+  logic             diverged_h2;
+  logic             clear_h1;
+  logic             mismatch_h1;
+  logic             live_h1;  // out of reset in the previous cycle
+  logic             live_h2;
+
+  wire              armed = (quiet == 2'(SETTLE)) && !clear;
+  wire              diverged = armed && (u_ls.shadow_out != out_h2);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_h1      <= '0;
+      out_h2      <= '0;
+      in_h1       <= '0;
+      in_h2       <= '0;
+      quiet       <= 2'd0;
+      diverged_h1 <= 1'b0;
+      diverged_h2 <= 1'b0;
+      clear_h1    <= 1'b0;
+      mismatch_h1 <= 1'b0;
+      live_h1     <= 1'b0;
+      live_h2     <= 1'b0;
+    end else begin
+      out_h1      <= pri_out;
+      out_h2      <= out_h1;
+      in_h1       <= pri_in;
+      in_h2       <= in_h1;
+      quiet       <= clear ? 2'd0 : (quiet == 2'(SETTLE)) ? quiet : quiet + 2'd1;
+      diverged_h1 <= diverged;
+      diverged_h2 <= diverged_h1;
+      clear_h1    <= clear;
+      mismatch_h1 <= mismatch;
+      live_h1     <= 1'b1;
+      live_h2     <= live_h1;
+    end
+  end
+
+  // PROPERTIES
+  // Flagged two cycles after the divergence unless a clear came between.
+  a_ls_detect :
+  assert property (@(posedge clk) !rst_n || !diverged_h2 || clear_h1 || mismatch);
+  a_ls_sticky :
+  assert property (@(posedge clk) !rst_n || !live_h1 || !mismatch_h1 || clear_h1 || mismatch);
+  a_ls_cleared :
+  assert property (@(posedge clk) !rst_n || !clear_h1 || !mismatch);
+  a_ls_cause :
+  assert property (@(posedge clk) !rst_n || !mismatch || mismatch_h1 || diverged_h2);
+  a_ls_reset :
+  assert property (@(posedge clk) live_h1 || !mismatch);
+
+  // The shadow units see the primary inputs exactly two cycles late.
+  generate
+    if (SHADOW == 1) begin : g_inputs
+      a_ls_input_delay :
+      assert property (@(posedge clk) !rst_n || u_ls.g_units.in_d2_q == in_h2);
+    end
+  endgenerate
+
+`ifndef FORMAL
+  // SIMULATION FORMS
+  a_sim_detect :
+  assert property (@(posedge clk) disable iff (!rst_n) diverged && !clear ##1 !clear |-> ##[0:1] mismatch);
+  a_sim_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n) mismatch && !clear |=> mismatch);
+  a_sim_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) clear |=> !mismatch);
+  a_sim_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(mismatch) |-> $past(diverged, 2));
+`endif
+
+endmodule
