@@ -21,6 +21,8 @@ module cpn_rb (
     input wire [15:0] res_flags,
     input wire        sw_err_valid,
     input wire [15:0] sw_err_flags,
+    input wire        wr_retry_valid,  // a drain burst reissued after a BRESP error
+    input wire [ 1:0] wr_retry_slot,
 
     // decisions, to cpn_seq
     output wire        commit_valid,
@@ -76,6 +78,29 @@ module cpn_rb (
   wire do_replay = res_bad & can_retry & ~sw_take;
   wire do_fail_retry = res_bad & ~can_retry & ~sw_take;
 
+  // BRESP REISSUES
+  // A reissued write counts against the retries of its tile like a replay does. Its error
+  // record waits for a cycle without a result or input record.
+  wire wr_take = wr_retry_valid & ~failed_q & ~sw_take;
+  wire wr_with_replay = do_replay & (res_slot == wr_retry_slot);
+  wire [3:0] wr_tries = tries_q[wr_retry_slot] + {3'd0, wr_with_replay};
+  wire wr_can_retry = wr_tries < retry_limit;
+  wire wr_replay = wr_take & wr_can_retry;
+  wire wr_fail = wr_take & ~wr_can_retry & ~do_fail_retry;
+  wire [15:0] wr_flag = wr_take ? (16'd1 << CPN_EF_BRESP) : 16'd0;
+
+  reg [4:0] wr_pend_q[0:SLOTS-1];  // BRESP records not yet pushed
+  reg [SLOTS-1:0] wr_final_q;
+  reg [SLOTS-1:0] wr_waiting;
+  reg [1:0] wr_pick;
+  integer w;
+  always @* begin
+    wr_pick = 2'd0;
+    for (w = 0; w < SLOTS; w = w + 1) wr_waiting[w] = wr_pend_q[w] != 5'd0;
+    for (w = SLOTS - 1; w >= 0; w = w - 1) if (wr_waiting[w]) wr_pick = w[1:0];
+  end
+  wire wr_emit = (|wr_waiting) & ~sw_take & ~res_bad;
+
   // lowest flag that fails the tile, for the record kind
   reg [3:0] res_kind;
   integer b;
@@ -99,6 +124,12 @@ module cpn_rb (
     if (sw_take) begin
       record[CPN_E_KIND_LSB+:4] = sw_kind;
       record[CPN_E_FINAL] = 1'b1;
+    end else if (!res_bad) begin
+      record[CPN_E_KIND_LSB+:4] = CPN_EF_BRESP[3:0];
+      record[CPN_E_PASS_LSB+:4] = pass_q[wr_pick];
+      record[CPN_E_RETRY_LSB+:8] = {4'd0, tries_q[wr_pick]};
+      record[CPN_E_TILE_LSB+:32] = tile_q[wr_pick];
+      record[CPN_E_FINAL] = wr_final_q[wr_pick];
     end else begin
       record[CPN_E_KIND_LSB+:4] = res_kind;
       record[CPN_E_PASS_LSB+:4] = pass_q[res_slot];
@@ -120,6 +151,7 @@ module cpn_rb (
   reg er_valid_q;
   reg [CPN_ER_W-1:0] er_record_q;
   reg retry_inc_q;
+  reg [2:0] retry_pend_q;  // counter increments still to be sent
 
   integer s;
   always @(posedge clk or negedge rst_n) begin
@@ -131,11 +163,14 @@ module cpn_rb (
       failed_q <= 1'b0;
       job_flags_q <= 16'd0;
       for (s = 0; s < SLOTS; s = s + 1) begin
-        tile_q[s]  <= 32'd0;
-        pass_q[s]  <= 4'd0;
+        tile_q[s] <= 32'd0;
+        pass_q[s] <= 4'd0;
         tries_q[s] <= 4'd0;
         order_q[s] <= 2'd0;
+        wr_pend_q[s] <= 5'd0;
       end
+      wr_final_q <= {SLOTS{1'b0}};
+      retry_pend_q <= 3'd0;
       commit_valid_q <= 1'b0;
       commit_slot_q <= 2'd0;
       replay_valid_q <= 1'b0;
@@ -160,6 +195,9 @@ module cpn_rb (
       fail_valid_q <= 1'b0;
       er_valid_q <= 1'b0;
       retry_inc_q <= 1'b0;
+      retry_pend_q <= 3'd0;
+      wr_final_q <= {SLOTS{1'b0}};
+      for (s = 0; s < SLOTS; s = s + 1) wr_pend_q[s] <= 5'd0;
     end else begin
       // commit the oldest tile once it has passed
       commit_valid_q <= head_ready;
@@ -190,23 +228,34 @@ module cpn_rb (
       // results
       if (res_ok) passed_q[res_slot] <= 1'b1;
       if (do_replay) tries_q[res_slot] <= tries_q[res_slot] + 4'd1;
+      if (wr_replay) tries_q[wr_retry_slot] <= wr_tries + 4'd1;
       replay_valid_q <= do_replay;
       replay_slot_q <= res_slot;
-      retry_inc_q <= do_replay;
-      if (do_replay) retries_q <= retries_q + 32'd1;
+      retries_q <= retries_q + {31'd0, do_replay} + {31'd0, wr_replay};
+
+      // The retry counter takes one increment a cycle.
+      retry_inc_q <= (retry_pend_q != 3'd0) | do_replay | wr_replay;
+      retry_pend_q <= retry_pend_q + {2'd0, do_replay} + {2'd0, wr_replay} -
+          {2'd0, (retry_pend_q != 3'd0) | do_replay | wr_replay};
 
       // job failure
-      if (res_take) job_flags_q <= job_flags_q | res_flags;
-      if (sw_take) job_flags_q <= job_flags_q | sw_err_flags | (res_take ? res_flags : 16'd0);
-      fail_valid_q <= sw_take | do_fail_retry;
-      if (sw_take || do_fail_retry) begin
+      job_flags_q <= job_flags_q | wr_flag | (res_take ? res_flags : 16'd0) |
+          (sw_take ? sw_err_flags : 16'd0);
+      fail_valid_q <= sw_take | do_fail_retry | wr_fail;
+      if (sw_take || do_fail_retry || wr_fail) begin
         failed_q <= 1'b1;
         fail_status_q <= sw_take ? sw_status : CPN_ST_RETRY_LIMIT;
-        fail_tile_q <= sw_take ? 32'd0 : tile_q[res_slot];
+        fail_tile_q <= sw_take ? 32'd0 : do_fail_retry ? tile_q[res_slot] : tile_q[wr_retry_slot];
       end
 
-      er_valid_q <= sw_take | res_bad;
-      if (sw_take || res_bad) er_record_q <= record;
+      // error records
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        wr_pend_q[s] <= wr_pend_q[s] + {4'd0, wr_take & (wr_retry_slot == s[1:0])} -
+            {4'd0, wr_emit & (wr_pick == s[1:0])};
+      end
+      if (wr_fail) wr_final_q[wr_retry_slot] <= 1'b1;
+      er_valid_q <= sw_take | res_bad | wr_emit;
+      if (sw_take || res_bad || wr_emit) er_record_q <= record;
     end
   end
 

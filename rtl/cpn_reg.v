@@ -138,9 +138,11 @@ module cpn_reg (
   wire wr_ctx_hit = (wr_ctx_word < CTX_WORDS);
 
   function automatic wr_at;
+    input enable;
+    input [11:0] address;
     input [11:0] offset;
     begin
-      wr_at = wr_en && (wr_word_addr == offset);
+      wr_at = enable && (address == offset);
     end
   endfunction
 
@@ -203,15 +205,23 @@ module cpn_reg (
       cring_base_q <= 42'd0;
       cring_log_q <= 5'd1;
     end else begin
-      if (wr_at(CPN_R_CTRL) && wr_strb[0]) enable_q <= wr_data[CPN_CTRL_ENABLE];
-      if (wr_at(CPN_R_RETRY_LIMIT) && wr_strb[0]) retry_limit_q <= wr_data[3:0];
-      if (wr_at(CPN_R_IRQ_ENABLE) && wr_strb[0]) irq_enable_q <= wr_data[1:0];
-      if (wr_at(CPN_R_DRING_BASE_LO)) dring_base_q[31:6] <= dring_low_new[31:6];
-      if (wr_at(CPN_R_DRING_BASE_HI)) dring_base_q[47:32] <= dring_high_new[15:0];
-      if (wr_at(CPN_R_DRING_LOG_SIZE) && wr_strb[0]) dring_log_q <= clamp_log(wr_data[4:0]);
-      if (wr_at(CPN_R_CRING_BASE_LO)) cring_base_q[31:6] <= cring_low_new[31:6];
-      if (wr_at(CPN_R_CRING_BASE_HI)) cring_base_q[47:32] <= cring_high_new[15:0];
-      if (wr_at(CPN_R_CRING_LOG_SIZE) && wr_strb[0]) cring_log_q <= clamp_log(wr_data[4:0]);
+      if (wr_at(wr_en, wr_word_addr, CPN_R_CTRL) && wr_strb[0])
+        enable_q <= wr_data[CPN_CTRL_ENABLE];
+      if (wr_at(wr_en, wr_word_addr, CPN_R_RETRY_LIMIT) && wr_strb[0])
+        retry_limit_q <= wr_data[3:0];
+      if (wr_at(wr_en, wr_word_addr, CPN_R_IRQ_ENABLE) && wr_strb[0]) irq_enable_q <= wr_data[1:0];
+      if (wr_at(wr_en, wr_word_addr, CPN_R_DRING_BASE_LO))
+        dring_base_q[31:6] <= dring_low_new[31:6];
+      if (wr_at(wr_en, wr_word_addr, CPN_R_DRING_BASE_HI))
+        dring_base_q[47:32] <= dring_high_new[15:0];
+      if (wr_at(wr_en, wr_word_addr, CPN_R_DRING_LOG_SIZE) && wr_strb[0])
+        dring_log_q <= clamp_log(wr_data[4:0]);
+      if (wr_at(wr_en, wr_word_addr, CPN_R_CRING_BASE_LO))
+        cring_base_q[31:6] <= cring_low_new[31:6];
+      if (wr_at(wr_en, wr_word_addr, CPN_R_CRING_BASE_HI))
+        cring_base_q[47:32] <= cring_high_new[15:0];
+      if (wr_at(wr_en, wr_word_addr, CPN_R_CRING_LOG_SIZE) && wr_strb[0])
+        cring_log_q <= clamp_log(wr_data[4:0]);
     end
   end
 
@@ -228,7 +238,8 @@ module cpn_reg (
     end else begin
       clear_q <= clear_now;
       if (clear_q) resetting_q <= 1'b0;
-      else if (wr_at(CPN_R_CTRL) && wr_ones[CPN_CTRL_SOFT_RESET]) resetting_q <= 1'b1;
+      else if (wr_at(wr_en, wr_word_addr, CPN_R_CTRL) && wr_ones[CPN_CTRL_SOFT_RESET])
+        resetting_q <= 1'b1;
     end
   end
 
@@ -253,10 +264,10 @@ module cpn_reg (
       dring_tail_q <= 16'd0;
       cring_head_q <= 16'd0;
     end else begin
-      if (wr_at(CPN_R_DRING_TAIL) && live_wr) begin
+      if (wr_at(wr_en, wr_word_addr, CPN_R_DRING_TAIL) && live_wr) begin
         dring_tail_q <= dring_tail_new[15:0] & dring_mask;
       end
-      if (wr_at(CPN_R_CRING_HEAD) && live_wr) begin
+      if (wr_at(wr_en, wr_word_addr, CPN_R_CRING_HEAD) && live_wr) begin
         cring_head_q <= cring_head_new[15:0] & cring_mask;
       end
     end
@@ -466,7 +477,7 @@ module cpn_reg (
   // Records from cpn_rb have no ready, so they always win the single push port.
   wire er_push = er_valid | cpl_er_valid | fetch_er_valid;
   wire [127:0] er_push_data = er_valid ? er_record : cpl_er_valid ? cpl_er_record : fetch_er_record;
-  wire er_pop = wr_at(CPN_R_ERR_POP) && (|wr_strb);
+  wire er_pop = wr_at(wr_en, wr_word_addr, CPN_R_ERR_POP) && (|wr_strb);
   wire [127:0] er_head;
   wire [4:0] er_level;
   wire er_overflow;
@@ -497,7 +508,7 @@ module cpn_reg (
   wire [1:0] irq_set;
   assign irq_set[CPN_IRQ_DONE]  = cpl_written;
   assign irq_set[CPN_IRQ_ERROR] = (cpl_done & ~cpl_job_ok) | er_push;
-  wire [1:0] irq_w1c = wr_at(CPN_R_IRQ_STATUS) ? wr_ones[1:0] : 2'd0;
+  wire [1:0] irq_w1c = wr_at(wr_en, wr_word_addr, CPN_R_IRQ_STATUS) ? wr_ones[1:0] : 2'd0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -559,7 +570,7 @@ module cpn_reg (
   reg abort_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) abort_q <= 1'b0;
-    else abort_q <= wr_at(CPN_R_CTRL) && wr_ones[CPN_CTRL_ABORT] && inflight_q;
+    else abort_q <= wr_at(wr_en, wr_word_addr, CPN_R_CTRL) && wr_ones[CPN_CTRL_ABORT] && inflight_q;
   end
 
   assign ctrl_abort = abort_q;

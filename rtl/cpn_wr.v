@@ -68,6 +68,10 @@ module cpn_wr #(
     output wire         cw_rsp_valid,
     output wire         cw_rsp_err,
 
+    // BRESP reissues, to cpn_rb
+    output wire       retry_valid,
+    output wire [1:0] retry_slot,
+
     // outputs as drained, before any drain multiply, to cpn_chk
     output wire                 tap_valid,
     output wire [          1:0] tap_slot,
@@ -238,6 +242,7 @@ module cpn_wr #(
   reg [   2*SLOTS-1:0] sc_multiply;
   reg [           1:0] sc_retry    [0:2*SLOTS-1];
   reg [           1:0] sc_id       [0:2*SLOTS-1];
+  reg [           1:0] sc_tslot    [0:2*SLOTS-1];  // tile slot of the burst
   reg [          47:0] sc_addr     [0:2*SLOTS-1];
   reg [           3:0] sc_offset   [0:2*SLOTS-1];
   reg [           4:0] sc_beats    [0:2*SLOTS-1];
@@ -318,6 +323,44 @@ module cpn_wr #(
       b_retry[i] = b_valid[i] & ~sc_record[b_index[i]] & ~b_ok[i] & ~b_fail[i];
     end
   end
+
+  // REISSUE REPORTS
+  // Both ports can reissue in one cycle and a report carries one, so every tile slot
+  // counts the reports it still has to send.
+  reg [5:0] rp_count      [0:3];
+  reg [1:0] rp_add        [0:3];
+  reg [3:0] rp_waiting;
+  reg [1:0] rp_pick;
+  reg       retry_valid_q;
+  reg [1:0] retry_slot_q;
+
+  always @(*) begin
+    rp_pick = 2'd0;
+    for (i = 0; i < 4; i = i + 1) begin
+      rp_add[i] = {1'b0, b_retry[0] & (sc_tslot[b_index[0]] == i[1:0])} +
+          {1'b0, b_retry[1] & (sc_tslot[b_index[1]] == i[1:0])};
+      rp_waiting[i] = rp_count[i] != 6'd0;
+    end
+    for (i = 3; i >= 0; i = i - 1) if (rp_waiting[i]) rp_pick = i[1:0];
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retry_valid_q <= 1'b0;
+      retry_slot_q  <= 2'd0;
+      for (i = 0; i < 4; i = i + 1) rp_count[i] <= 6'd0;
+    end else begin
+      retry_valid_q <= |rp_waiting;
+      retry_slot_q  <= rp_pick;
+      for (i = 0; i < 4; i = i + 1) begin
+        rp_count[i] <= rp_count[i] + {4'd0, rp_add[i]} -
+            {5'd0, rp_waiting[i] & (rp_pick == i[1:0])};
+      end
+    end
+  end
+
+  assign retry_valid = retry_valid_q;
+  assign retry_slot  = retry_slot_q;
 
   reg cw_rsp_valid_q;
   reg cw_rsp_err_q;
@@ -546,6 +589,7 @@ module cpn_wr #(
       for (i = 0; i < 2 * SLOTS; i = i + 1) begin
         sc_retry[i] <= 2'd0;
         sc_id[i] <= 2'd0;
+        sc_tslot[i] <= 2'd0;
         sc_addr[i] <= 48'd0;
         sc_offset[i] <= 4'd0;
         sc_beats[i] <= 5'd16;
@@ -644,6 +688,7 @@ module cpn_wr #(
         sc_store[new_index0] <= st_alloc_store;
         sc_retry[new_index0] <= 2'd0;
         sc_id[new_index0] <= ag_req_id;
+        sc_tslot[new_index0] <= ag_req_slot;
         sc_addr[new_index0] <= ag_req_addr;
         sc_offset[new_index0] <= 4'd0;
         sc_beats[new_index0] <= ag_req_beats;
@@ -660,6 +705,7 @@ module cpn_wr #(
           sc_store[new_index1] <= st_alloc_store;
           sc_retry[new_index1] <= 2'd0;
           sc_id[new_index1] <= ag_req_id;
+          sc_tslot[new_index1] <= ag_req_slot;
           sc_addr[new_index1] <= ag_req_addr_next;
           sc_offset[new_index1] <= ag_req_beats[3:0];
           sc_beats[new_index1] <= 5'd16 - ag_req_beats;

@@ -12,11 +12,13 @@ module cpn_rb_sva (
     input logic        res_pass,
     input logic [15:0] res_flags,
     input logic        sw_err_valid,
+    input logic        wr_retry_valid,
     input logic        commit_valid,
     input logic [ 1:0] commit_slot,
     input logic        replay_valid,
     input logic [ 1:0] replay_slot,
     input logic        fail_valid,
+    input logic [15:0] fail_flags,
     input logic        er_valid,
     input logic        retry_inc
 );
@@ -114,6 +116,11 @@ module cpn_rb_sva (
   a_reissue_after_replay :
   assert property (reissue |-> rewound);
 
+  // BRESP REISSUES
+  a_bresp_flagged :
+  assert property (wr_retry_valid && !failed && !fail_valid && !sw_err_valid |=>
+                   fail_flags[CPN_EF_BRESP]);
+
   // EVENTS
   a_retry_counted :
   assert property (replay_valid |-> retry_inc && er_valid);
@@ -134,11 +141,13 @@ bind cpn_rb cpn_rb_sva u_rb_sva (
     .res_pass(res_pass),
     .res_flags(res_flags),
     .sw_err_valid(sw_err_valid),
+    .wr_retry_valid(wr_retry_valid),
     .commit_valid(commit_valid),
     .commit_slot(commit_slot),
     .replay_valid(replay_valid),
     .replay_slot(replay_slot),
     .fail_valid(fail_valid),
+    .fail_flags(fail_flags),
     .er_valid(er_valid),
     .retry_inc(retry_inc)
 );

@@ -38,7 +38,9 @@ module cpn_wr_sva #(
     input logic [ 3:0] b_id1,
     input logic [15:0] free_map0,
     input logic [15:0] free_map1,
-    input logic        record_busy
+    input logic        record_busy,
+    input logic [ 1:0] b_retry,
+    input logic        retry_valid
 );
 
   localparam logic [2:0] BS_FREE = 3'd0;
@@ -67,6 +69,19 @@ module cpn_wr_sva #(
   ));
   done_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({done_valid, cw_rsp_valid}));
+
+  // REISSUE REPORTS
+  logic [6:0] reports;  // reissues not yet reported
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reports <= 7'd0;
+    else reports <= reports + 7'(b_retry[0]) + 7'(b_retry[1]) - 7'(retry_valid);
+  end
+
+  retry_report_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) retry_valid |-> reports != 7'd0);
+  retry_reported_by_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> reports == 7'd0);
 
   // BUFFERS, SLOTS AND THE RECORD
   alloc_free_buffer :
@@ -122,7 +137,9 @@ bind cpn_wr cpn_wr_sva #(
     .b_id1(b_id[1]),
     .free_map0(free_map[0]),
     .free_map1(free_map[1]),
-    .record_busy(record_busy)
+    .record_busy(record_busy),
+    .b_retry(b_retry),
+    .retry_valid(retry_valid)
 );
 
 bind cpn_wr cpn_axi_sva #(

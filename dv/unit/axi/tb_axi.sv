@@ -27,6 +27,7 @@ module tb_axi;
   logic [    47:0] cfg_cst = '0;
   logic [    47:0] cfg_dst = '0;
   logic [   W-1:0] cfg_ninv = '0;
+  logic [   W-1:0] cfg_p = '1;
 
   // READ ENGINE PORTS
   logic            rd_cmd_valid = 1'b0;
@@ -115,6 +116,8 @@ module tb_axi;
   logic [   511:0] cw_req_data = '0;
   wire             cw_rsp_valid;
   wire             cw_rsp_err;
+  wire             wr_retry_valid;
+  wire [      1:0] wr_retry_slot;
   wire             wr_tap_valid;
   wire  [     1:0] wr_tap_slot;
   wire  [    31:0] wr_tap_emask;
@@ -172,6 +175,7 @@ module tb_axi;
       .cfg_twd(cfg_twd),
       .cfg_cst(cfg_cst),
       .cfg_ninv(cfg_ninv),
+      .cfg_p(cfg_p),
       .cmd_valid(rd_cmd_valid),
       .cmd_ready(rd_cmd_ready),
       .cmd_kind(rd_cmd_kind),
@@ -300,6 +304,8 @@ module tb_axi;
       .cw_req_data(cw_req_data),
       .cw_rsp_valid(cw_rsp_valid),
       .cw_rsp_err(cw_rsp_err),
+      .retry_valid(wr_retry_valid),
+      .retry_slot(wr_retry_slot),
       .tap_valid(wr_tap_valid),
       .tap_slot(wr_tap_slot),
       .tap_emask(wr_tap_emask),
@@ -563,7 +569,7 @@ module tb_axi;
         );
         automatic bit [W-1:0] got = sw_data[i*W+:W];
         if (got != expect_value) begin
-          if (got != ~expect_value)
+          if (got != '0)
             fail($sformatf("fill half %0d position %0d: wrong element", h, p));
           fill_bad[h][fill_chunk_of(p)] = 1;
         end
@@ -625,7 +631,7 @@ module tb_axi;
       if (tw_entry[0]) fail($sformatf("odd table entry %0d", tw_entry));
       expect_value = {element(cfg_twd + 32 * (tw_entry + 1)), element(cfg_twd + 32 * tw_entry)};
       if (tw_poison) begin
-        if (tw_data != ~expect_value)
+        if (tw_data != '0)
           fail($sformatf("poisoned table beat %0d not the one sent", tw_entry));
         table_bad[table_chunk_of(tw_entry)] = 1;
       end else if (tw_data != expect_value) begin
@@ -690,12 +696,12 @@ module tb_axi;
       bit [W-1:0] expect_a = element(cfg_src + 32 * (longint'(fill_tile[h]) * TILE + p));
       bit [W-1:0] expect_b = cfg_dir ? cfg_ninv : element(cfg_cst + 32 * (p % n_points()));
       if (fill_a[j*W+:W] != expect_a) begin
-        if (fill_a[j*W+:W] != ~expect_a)
+        if (fill_a[j*W+:W] != '0)
           fail($sformatf("fill multiply position %0d: wrong element", p));
         fill_bad[h][fill_chunk_of(p)] = 1;
       end
       if (fill_b[j*W+:W] != expect_b) begin
-        if (cfg_dir || fill_b[j*W+:W] != ~expect_b)
+        if (cfg_dir || fill_b[j*W+:W] != '0)
           fail($sformatf("fill multiply position %0d: wrong factor", p));
         fill_bad[h][fill_chunk_of(p)] = 1;
       end
@@ -739,7 +745,7 @@ module tb_axi;
         fail($sformatf("descriptor beat not expected"));
       end else begin
         automatic bit [511:0] line = read_line((df_expect[0] >> 6) + df_beat);
-        if (df_rsp_data != (df_rsp_err ? ~line : line))
+        if (df_rsp_data != (df_rsp_err ? '0 : line))
           fail($sformatf(
                "descriptor beat %0d wrong at %h: %h", df_beat, df_expect[0], df_rsp_data[63:0]));
         if (df_rsp_last != (df_beat == 1)) fail($sformatf("descriptor last on beat %0d", df_beat));
