@@ -43,7 +43,9 @@ module cpn_rb_sva (
   wire reissue = tile_valid && issued[tile_slot] && !(commit_valid && commit_slot == tile_slot);
 
   wire clean = res_pass && (res_flags & ~(16'd1 << CPN_EF_ECC_CORR)) == 16'd0;
-  wire taken = res_valid && issued[res_slot] && !passed[res_slot] && !failed &&
+  // A result in the cycle of fail_valid comes after the job's failure and is
+  // ignored by the unit, so the model must not expect a decision for it.
+  wire taken = res_valid && issued[res_slot] && !passed[res_slot] && !failed && !fail_valid &&
       !(tile_valid && tile_slot == res_slot);
 
   always_ff @(posedge clk or negedge rst_n) begin
