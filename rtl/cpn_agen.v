@@ -57,6 +57,9 @@ module cpn_agen #(
   localparam integer DEPTH = CPN_CB_RD_LAT;
   localparam integer TW_OFF = CPN_CB_RD_LAT - CPN_TB_RD_LAT;
   localparam [0:0] READ_PHASE = 1'b0;  // reads on even cycles after reset
+  localparam [LOG_TILE:0] FULL_COUNT = 1 << LOG_TILE;
+  localparam [CW-1:0] FIRST_LOW = 1 << 7;
+  localparam [CW-1:0] FIRST_EDGE = 1 << (CW - 1);
 
   // Double-cycle record carried down the issue pipeline.
   localparam integer R_MASK = 0;
@@ -153,32 +156,36 @@ module cpn_agen #(
   end
 
   // CURRENT DOUBLE-CYCLE
-  reg              cur_active;
-  reg              cur_half;
-  reg     [   1:0] cur_slot;
-  reg     [   3:0] cur_stage;
-  reg     [   4:0] cur_log_n;
-  reg     [   3:0] cur_shift;
-  reg     [   2:0] cur_span;
-  reg     [   4:0] cur_step;
-  reg     [  CW:0] cur_live;  // live words, count / 2
-  reg     [CW-1:0] cur_fix_mask;
-  reg     [CW-1:0] cur_fix_word;
-  reg     [CW-1:0] cur_word;
+  reg cur_active;
+  reg cur_half;
+  reg [1:0] cur_slot;
+  reg [3:0] cur_stage;
+  reg [4:0] cur_log_n;
+  reg [3:0] cur_shift;
+  reg [2:0] cur_span;
+  reg [4:0] cur_step;
+  reg [CW:0] cur_live;  // live words, count / 2
+  reg [CW-1:0] cur_fix_mask;
+  reg [CW-1:0] cur_fix_word;
+  reg [CW-1:0] cur_word;
+  reg [CW-1:0] cur_first;  // free bit stepped before the others, or none
 
-  wire    [CW-1:0] cur_window = {{(CW - 5) {1'b0}}, 5'b11111} << cur_shift;
-  wire    [CW-1:0] cur_free = ~(cur_window | cur_fix_mask);
+  wire [CW-1:0] cur_window = {{(CW - 5) {1'b0}}, 5'b11111} << cur_shift;
+  wire [CW-1:0] cur_free = ~(cur_window | cur_fix_mask);
 
-  // Next base word: increment across the free bits only.
-  wire    [  CW:0] word_sum = {1'b0, cur_word | ~cur_free} + {{CW{1'b0}}, 1'b1};
-  wire    [CW-1:0] next_word = (word_sum[CW-1:0] & cur_free) | (cur_fix_word & cur_fix_mask);
-  wire             last = word_sum[CW] | ({1'b0, next_word} >= cur_live);
+  // Next base word: increment across the free bits only, the first bit lowest.
+  wire first_pending = (cur_first != {CW{1'b0}}) & ((cur_word & cur_first) == {CW{1'b0}});
+  wire [CW-1:0] step_free = cur_free & ~cur_first;
+  wire [CW:0] word_sum = {1'b0, cur_word | ~step_free} + {{CW{1'b0}}, 1'b1};
+  wire    [CW-1:0] next_word = first_pending ? (cur_word | cur_first) :
+      ((word_sum[CW-1:0] & step_free) | (cur_fix_word & cur_fix_mask));
+  wire last = ~first_pending & (word_sum[CW] | ({1'b0, next_word} >= cur_live));
 
   // Live words of this double-cycle: k is live when w0 + k 2^shift < count / 2.
-  wire    [  CW:0] live_room = cur_live - {1'b0, cur_word} - {{CW{1'b0}}, 1'b1};
-  wire    [  CW:0] live_top = live_room >> cur_shift;
-  reg     [  31:0] cur_mask;
-  integer          k;
+  wire [CW:0] live_room = cur_live - {1'b0, cur_word} - {{CW{1'b0}}, 1'b1};
+  wire [CW:0] live_top = live_room >> cur_shift;
+  reg [31:0] cur_mask;
+  integer k;
   always @(*) begin
     for (k = 0; k < 32; k = k + 1) begin
       cur_mask[k] = (live_top[CW:5] != {(CW - 4) {1'b0}}) || (k[4:0] <= live_top[4:0]);
@@ -198,6 +205,14 @@ module cpn_agen #(
   wire [CW-1:0] cmd_window = {{(CW - 5) {1'b0}}, 5'b11111} << cmd_shift;
   wire first_stage = ({1'b0, cmd_stage} == (LOG_TILE[4:0] - cmd_log_n));
 
+  // A fill chunk's stages 0 to 4 step word bit 7 first and its stage 5 word
+  // bit 12 first. The first double-cycle of the next stage then reads words
+  // written at the start of the previous one, not halfway through it, which
+  // avoids a read-after-write stall between stages 4 and 5.
+  wire cmd_chunked = (cmd_fix_mask != {CW{1'b0}}) & (cmd_stage <= 4'd5) & (cmd_count == FULL_COUNT);
+  wire [CW-1:0] cmd_first = ~cmd_chunked ? {CW{1'b0}} :
+      ((cmd_stage == 4'd5) ? FIRST_EDGE : FIRST_LOW);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cur_active   <= 1'b0;
@@ -212,6 +227,7 @@ module cpn_agen #(
       cur_fix_mask <= {CW{1'b0}};
       cur_fix_word <= {CW{1'b0}};
       cur_word     <= {CW{1'b0}};
+      cur_first    <= {CW{1'b0}};
     end else if (flush) begin
       cur_active <= 1'b0;
     end else if (take) begin
@@ -227,6 +243,7 @@ module cpn_agen #(
       cur_fix_mask <= cmd_fix_mask & ~cmd_window;
       cur_fix_word <= cmd_fix_word & cmd_fix_mask & ~cmd_window;
       cur_word     <= cmd_fix_word & cmd_fix_mask & ~cmd_window;
+      cur_first    <= cmd_first;
     end else if (issue) begin
       cur_active <= ~last;
       cur_word   <= next_word;

@@ -237,12 +237,14 @@ module cpn_cbuf_rd #(
   endgenerate
 
   // Words outside the mask were never read, so their lanes get zero and
-  // their flags are dropped.
+  // their flags are dropped. An uncorrectable element is zeroed as well,
+  // because its raw bits may exceed p and the PE takes only reduced operands.
   reg [ELEMS*WORD_W-1:0] live_data_s5;
 
   always @* begin
     for (i = 0; i < ELEMS; i = i + 1)
-    live_data_s5[i*WORD_W+:WORD_W] = lane_live_s5[i] ? lane_data_s5[i*WORD_W+:WORD_W] : {WORD_W{1'b0}};
+    live_data_s5[i*WORD_W+:WORD_W] = (lane_live_s5[i] && !lane_uncorr_s5[i]) ?
+        lane_data_s5[i*WORD_W+:WORD_W] : {WORD_W{1'b0}};
   end
 
   // OUTPUT REGISTERS

@@ -219,6 +219,7 @@ module cpn_seq #(
   wire [31:0] oldest_tile;
   wire stream_hold;
   wire arb_hold;
+  wire ag_keep;
 
   cpn_seq_tile #(
       .LOG_TILE(LOG_TILE)
@@ -234,6 +235,8 @@ module cpn_seq #(
       .run(tile_run),
       .rewind(tile_rewind),
       .rewind_tile(replay_tile),
+      .ag_flush(ag_flush),
+      .ag_keep(ag_keep),
       .finished(finished),
       .quiet(quiet),
       .table_ok(table_ok),
@@ -522,7 +525,8 @@ module cpn_seq #(
 
   assign ag_cmd_log_n = job_log_n;
   assign ag_hold = arb_hold | stream_hold;
-  assign ag_flush = stopping;
+  // A replay lets cpn_agen finish a stage of a tile older than the replayed one.
+  assign ag_flush = stopping & ~((state == ST_REWIND) & ag_keep);
 
   assign rb_job_start = tile_start;
   assign rb_tile_pass = CPN_PASS_NTT;

@@ -4,7 +4,9 @@ module cpn_seq_stage #(
 ) (
     input wire clk,
     input wire rst_n,
-    input wire clear,  // drop the walk and its command
+    input wire clear,    // drop the walk and its command
+    input wire restart,  // drop the walk, keep a command cpn_agen still runs
+    input wire flush,    // cpn_agen drops its stage, withdraw the command
 
     // tile to compute
     input  wire              tile_begin,
@@ -28,6 +30,7 @@ module cpn_seq_stage #(
     output wire              final_half,
     output wire [       3:0] drain_ready,      // drain chunks whose stage 13 has landed
     output wire              hold,             // give a read slot to a stream
+    output wire [       1:0] agen_slot,        // tile slot of the last command taken
 
     // stages, to cpn_agen
     output wire                ag_cmd_valid,
@@ -123,8 +126,9 @@ module cpn_seq_stage #(
   reg ag_final_q;
   reg rec_final;  // command in cpn_agen is the final one of its tile
   reg rec_half;
+  reg [1:0] rec_slot;
   wire ag_free = ~ag_valid_q | ag_cmd_ready;
-  wire load = ag_free & run & walk_active & stage_ready & chunk_ok;
+  wire load = ag_free & run & ~restart & walk_active & stage_ready & chunk_ok;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -148,6 +152,7 @@ module cpn_seq_stage #(
       ag_final_q    <= 1'b0;
       rec_final     <= 1'b0;
       rec_half      <= 1'b0;
+      rec_slot      <= 2'd0;
     end else if (clear) begin
       walk_active <= 1'b0;
       ag_valid_q  <= 1'b0;
@@ -168,7 +173,7 @@ module cpn_seq_stage #(
 
       // A command left over from a stop is withdrawn while cpn_agen is
       // flushed, so that it cannot start when the rewound job resumes.
-      if (ag_cmd_ready || !run) begin
+      if (ag_cmd_ready || (!run && flush)) begin
         ag_valid_q <= 1'b0;
       end
       if (load) begin
@@ -212,6 +217,12 @@ module cpn_seq_stage #(
       if (ag_valid_q && ag_cmd_ready) begin
         rec_final <= ag_final_q;
         rec_half  <= ag_half_q;
+        rec_slot  <= ag_slot_q;
+      end
+
+      // A rewound walk ends here. A command of an older tile stays for cpn_agen.
+      if (restart) begin
+        walk_active <= 1'b0;
       end
     end
   end
@@ -240,7 +251,7 @@ module cpn_seq_stage #(
       final_count  <= 5'd0;
       ready_delay  <= {CPN_CB_WB_LAT{1'b0}};
       ready_count  <= 4'd0;
-    end else if (clear) begin
+    end else if (clear || restart) begin
       stream_armed <= 1'b0;
       final_count  <= 5'd0;
       ready_delay  <= {CPN_CB_WB_LAT{1'b0}};
@@ -277,7 +288,7 @@ module cpn_seq_stage #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat <= {STREAM_PERIOD_LOG{1'b0}};
-    end else if (clear || tile_begin) begin
+    end else if (clear || restart || tile_begin) begin
       beat <= {STREAM_PERIOD_LOG{1'b0}};
     end else begin
       beat <= beat + 1'b1;
@@ -292,6 +303,7 @@ module cpn_seq_stage #(
   assign finish = load & is_final;
   assign final_done = ag_done & rec_final;
   assign final_half = rec_half;
+  assign agen_slot = rec_slot;
   assign drain_ready = ready_count;
   assign hold = beat_hold & ((walk_active & in_fill & fill_streaming & (rec_half == walk_half)) |
       drain_streaming);

@@ -15,6 +15,8 @@ module cpn_seq_tile #(
     input  wire        run,          // new commands allowed
     input  wire        rewind,       // restart at rewind_tile, state quiet
     input  wire [31:0] rewind_tile,
+    input  wire        ag_flush,     // cpn_agen drops its stage
+    output wire        ag_keep,      // cpn_agen holds a stage of a tile older than rewind_tile
     output wire        finished,     // every tile committed
     output wire        quiet,        // no command waiting and no write-back in flight
     output wire        table_ok,     // every table chunk present without error
@@ -174,11 +176,14 @@ module cpn_seq_tile #(
   // Live positions of tile t.
   function [LOG_TILE:0] tile_count;
     input [31:0] tile;
+    input [LOG_TILE:0] rows;
+    input [4:0] log_len;
+    input [31:0] tiles;
     reg [LOG_TILE:0] rows_left;
     begin
-      rows_left = job_batch - (tile[LOG_TILE:0] << (LOG_TILE[4:0] - job_log_n));
-      if (tile == tile_total - 32'd1) begin
-        tile_count = rows_left[LOG_TILE:0] << job_log_n;
+      rows_left = rows - (tile[LOG_TILE:0] << (LOG_TILE[4:0] - log_len));
+      if (tile == tiles - 32'd1) begin
+        tile_count = rows_left[LOG_TILE:0] << log_len;
       end else begin
         tile_count = FULL;
       end
@@ -211,6 +216,7 @@ module cpn_seq_tile #(
   reg [3:0] fill_chunk;
   reg [4:0] fill_chunks;
   wire [0:0] fill_half = fill_tile[0];
+  wire [LOG_TILE:0] fill_count = tile_count(fill_tile, job_batch, job_log_n, tile_total);
   wire fill_begin = run & ~fill_active & (fill_tile < tile_total) &
       (fill_tile < comp_started + 32'd2) & (fill_tile < commit_tile + 32'd4);
   wire fill_clear = ((drain_wait[fill_half] & overlap_mask(fill_chunk, job_log_n)) == 16'd0);
@@ -221,7 +227,7 @@ module cpn_seq_tile #(
   // stages 0 to 5 on each fill chunk as it settles.
   wire comp_active;
   wire [0:0] comp_half = comp_tile[0];
-  wire [LOG_TILE:0] comp_count = tile_count(comp_tile);
+  wire [LOG_TILE:0] comp_count = tile_count(comp_tile, job_batch, job_log_n, tile_total);
   wire [15:0] comp_live = chunk_set(live_chunks(comp_count, job_log_n));
   wire comp_all_present = ((present[comp_half] & comp_live) == comp_live);
   wire comp_arrived = (((present[comp_half] | settling[comp_half]) & comp_live) == comp_live);
@@ -243,6 +249,7 @@ module cpn_seq_tile #(
   reg factor_sent;
   reg write_sent;
   wire [0:0] drain_half = drain_tile[0];
+  wire [LOG_TILE:0] drain_count = tile_count(drain_tile, job_batch, job_log_n, tile_total);
   // The last whole-row tile drains each chunk once its stage 13 has landed.
   wire drain_stream = job_stream & (drain_tile == tile_total - 32'd1);
   wire drain_begin = run & ~drain_active & (((drain_tile < comp_tile) &
@@ -299,6 +306,43 @@ module cpn_seq_tile #(
   wire done_table = rd_done_valid & (rd_done_kind == KIND_TABLE);
   wire [0:0] wr_done_half = wr_done_tile[0];
   wire [0:0] rd_done_half = rd_done_tile[0];
+
+  // REWIND
+  // Tiles in flight lie within four of the oldest uncommitted one, so a slot
+  // is older than the replayed tile when its distance from the oldest is smaller.
+  wire [1:0] rewind_offset = rewind_tile[1:0] - commit_tile[1:0];
+  wire comp_rewound = (comp_tile >= rewind_tile);
+  wire drain_rewound = (drain_tile >= rewind_tile);
+  wire [31:0] drain_next_tile = drain_tile + 32'd1;
+  reg [1:0] issued_kept;  // the half's computed tile is older
+  reg [1:0] wait_kept;  // the half's last filled tile is older
+  reg [1:0] chunks_kept;  // the half's chunks belong to an older walk
+  wire [1:0] agen_slot;
+  integer half_id;
+
+  function slot_older;
+    input [1:0] slot;
+    input [1:0] oldest;
+    input [1:0] offset;
+    begin
+      slot_older = ((slot - oldest) < offset);
+    end
+  endfunction
+
+  always @(*) begin
+    for (half_id = 0; half_id < 2; half_id = half_id + 1) begin
+      issued_kept[half_id] = (drain_tile[0] == half_id[0]) ? ~drain_rewound :
+          (drain_next_tile < rewind_tile);
+      wait_kept[half_id] = slot_older(drain_owner[half_id], commit_tile[1:0], rewind_offset);
+      chunks_kept[half_id] = ~comp_rewound & (comp_half == half_id[0]);
+    end
+  end
+
+  assign ag_keep = slot_older(
+      agen_slot, commit_tile[1:0], rewind_offset
+  ) | (ag_cmd_valid & slot_older(
+      ag_cmd_slot, commit_tile[1:0], rewind_offset
+  ));
 
   integer h;
   always @(posedge clk or negedge rst_n) begin
@@ -409,26 +453,33 @@ module cpn_seq_tile #(
         comp_started    <= 32'd0;
       end
 
-      // restart after a replay, with every burst answered
+      // Restart after a replay, with every burst answered. Only the walks at
+      // or past the replayed tile go back; an older tile keeps computing and
+      // draining, and its half keeps its chunks and its drain handoff.
       if (rewind) begin
         fill_tile     <= rewind_tile;
-        comp_tile     <= rewind_tile;
-        drain_tile    <= rewind_tile;
-        comp_started  <= rewind_tile;
         fill_active   <= 1'b0;
-        drain_active  <= 1'b0;
-        factor_sent   <= 1'b0;
-        write_sent    <= 1'b0;
-        last_issued   <= 2'b00;
-        settle_count  <= 6'd0;
         table_active  <= table_load;
         table_next    <= 3'd0;
         table_present <= 6'd0;
         table_bad     <= 1'b0;
+        if (comp_rewound) begin
+          comp_tile    <= rewind_tile;
+          comp_started <= rewind_tile;
+        end
+        if (drain_rewound) begin
+          drain_tile   <= rewind_tile;
+          drain_active <= 1'b0;
+          factor_sent  <= 1'b0;
+          write_sent   <= 1'b0;
+        end
         for (h = 0; h < 2; h = h + 1) begin
-          drain_wait[h] <= 16'd0;
-          present[h]    <= 16'd0;
-          settling[h]   <= 16'd0;
+          if (!issued_kept[h]) last_issued[h] <= 1'b0;
+          if (!wait_kept[h]) drain_wait[h] <= 16'd0;
+          if (!chunks_kept[h]) begin
+            present[h]  <= 16'd0;
+            settling[h] <= 16'd0;
+          end
         end
       end
 
@@ -436,7 +487,7 @@ module cpn_seq_tile #(
       if (fill_begin && !rewind) begin
         fill_active  <= 1'b1;
         fill_chunk   <= 4'd0;
-        fill_chunks  <= live_chunks(tile_count(fill_tile), job_log_n);
+        fill_chunks  <= live_chunks(fill_count, job_log_n);
         open_q       <= 1'b1;
         open_slot_q  <= fill_tile[1:0];
         open_half_q  <= fill_tile[0];
@@ -518,8 +569,8 @@ module cpn_seq_tile #(
       if (drain_begin && !rewind) begin
         drain_active                <= 1'b1;
         drain_index                 <= 4'd0;
-        drain_chunks                <= live_chunks(tile_count(drain_tile), job_log_n);
-        drain_left[drain_tile[1:0]] <= live_chunks(tile_count(drain_tile), job_log_n);
+        drain_chunks                <= live_chunks(drain_count, job_log_n);
+        drain_left[drain_tile[1:0]] <= live_chunks(drain_count, job_log_n);
         factor_sent                 <= 1'b0;
         write_sent                  <= 1'b0;
       end
@@ -576,7 +627,9 @@ module cpn_seq_tile #(
   ) u_stage (
       .clk(clk),
       .rst_n(rst_n),
-      .clear(clear | rewind),
+      .clear(clear),
+      .restart(rewind & comp_rewound),
+      .flush(ag_flush),
       .tile_begin(comp_begin & ~rewind),
       .fill_chunked(job_stream),
       .drain_chunked(job_stream & comp_last),
@@ -584,7 +637,7 @@ module cpn_seq_tile #(
       .tile_slot(comp_tile[1:0]),
       .tile_count(comp_count),
       .log_n(job_log_n),
-      .run(run),
+      .run(run & ~rewind),
       .chunk_present(present[comp_half][7:0]),
       .chunk_all(comp_all_present),
       .table_active(table_active),
@@ -598,6 +651,7 @@ module cpn_seq_tile #(
       .final_half(final_half),
       .drain_ready(drain_ready),
       .hold(stream_hold),
+      .agen_slot(agen_slot),
       .ag_cmd_valid(ag_cmd_valid),
       .ag_cmd_ready(ag_cmd_ready),
       .ag_cmd_half(ag_cmd_half),

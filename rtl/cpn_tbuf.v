@@ -204,8 +204,18 @@ module cpn_tbuf #(
     end
   end
 
+  // A twiddle that failed its code goes out as zero to keep the PE operands
+  // below p, and the flag replays the tile.
+  reg [LANES*WORD_W-1:0] safe_data_s4;
+
+  always @* begin
+    for (lane = 0; lane < LANES; lane = lane + 1)
+    safe_data_s4[lane*WORD_W+:WORD_W] = lane_uncorr_s4[lane] ? {WORD_W{1'b0}} :
+        lane_data_s4[lane*WORD_W+:WORD_W];
+  end
+
   always @(posedge clk) begin
-    if (valid_s4) tr_w <= lane_data_s4;
+    if (valid_s4) tr_w <= safe_data_s4;
   end
 
 endmodule
