@@ -1,0 +1,45 @@
+# RTL mutants
+
+Every row below is a deliberate bug of one line, used to measure whether the
+tests notice it. `make mutants` applies each row to its own copy of the tree
+in build/mutants/ and runs the named test there, so the shipped RTL never
+holds a mutant. The rows were drawn by scripts/draw_mutants.py and later draws
+only append rows.
+
+A row is run once its status is `active`, which it becomes when the tests of
+its unit first pass. A mutant is killed when its test fails. A survivor gets
+a new test, or the row is marked `equivalent:` or `waived:` with the reason.
+At most two rows are waived.
+
+| id | unit | file | line | old | new | test | status |
+|---|---|---|---|---|---|---|---|
+| M01 | pe | rtl/cpn_residue_csa.v | 44 | `if (WORDS == 1)` | `if (!(WORDS == 1))` | pe | active |
+| M02 | seq | rtl/cpn_seq_stage.v | 267 | `if (final_wb)` | `if (!(final_wb))` | smoke | pending |
+| M03 | seq | rtl/cpn_seq_tile.v | 105 | `5'd11` | `5'd12` | smoke | pending |
+| M04 | seq | rtl/cpn_seq.v | 409 | `16'd0` | `16'd1` | smoke | pending |
+| M05 | reg | rtl/cpn_reg.v | 613 | `16'd0` | `16'd1` | reg | active |
+| M06 | reg | rtl/cpn_reg_cpl.v | 222 | `==` | `!=` | reg | active |
+| M07 | rd | rtl/cpn_rd_order.v | 45 | `4'd1` | `4'd2` | axi | active |
+| M08 | rd | rtl/cpn_rd_dlv.v | 235 | `if (beat_end)` | `if (!(beat_end))` | axi | active |
+| M09 | seq | rtl/cpn_seq_tile.v | 451 | `32'd0` | `32'd1` | smoke | pending |
+| M10 | reg | rtl/cpn_reg.v | 279 | `-` | `+` | reg | active |
+| M11 | seq | rtl/cpn_seq_tile.v | 417 | `1'b0` | `1'b1` | smoke | pending |
+| M12 | reg | rtl/cpn_reg_axil.v | 79 | `if (w_take)` | `if (!(w_take))` | reg | active |
+| M13 | pe | rtl/cpn_barrett_shift.v | 21 | `if (IN_W >= MID_W)` | `if (!(IN_W >= MID_W))` | pe | active |
+| M14 | seq | rtl/cpn_seq.v | 389 | `1'b1` | `1'b0` | smoke | pending |
+| M15 | seq | rtl/cpn_seq_tile.v | 602 | `~(` | `(` | smoke | pending |
+| M16 | pe | rtl/cpn_barrett.v | 183 | `2'd1` | `2'd2` | pe | active |
+| M17 | chk | rtl/cpn_chk_reduce.v | 54 | `1'b0` | `1'b1` | chk | active |
+| M18 | wr | rtl/cpn_wr_addr.v | 68 | `5'd0` | `5'd1` | axi | active |
+| M19 | rd | rtl/cpn_rd_addr.v | 152 | `7'd7` | `7'd8` | axi | active |
+| M20 | wr | rtl/cpn_wr_addr.v | 69 | `5'd0` | `5'd1` | axi | active |
+| M21 | pe | rtl/cpn_pe_lane.v | 197 | `1'b0` | `1'b1` | pe | active |
+| M22 | pe | rtl/cpn_pe_lane.v | 471 | `~(` | `(` | pe | active |
+| M23 | rd | rtl/cpn_rd_port.v | 108 | `~arvalid` | `arvalid` | axi | active |
+| M24 | rd | rtl/cpn_rd_addr.v | 249 | `5'd0` | `5'd1` | axi | active |
+| M25 | wr | rtl/cpn_wr.v | 577 | `~record_busy` | `record_busy` | axi | active |
+| M26 | rd | rtl/cpn_axi_chunk.v | 113 | `1'b0` | `1'b1` | axi | active |
+| M27 | pe | rtl/cpn_pe_lane.v | 339 | `+` | `-` | pe | active |
+| M28 | rd | rtl/cpn_rd.v | 634 | `1'b0` | `1'b1` | axi | active |
+| M29 | agen | rtl/cpn_agen.v | 214 | `4'd5` | `4'd6` | agen | active |
+| M30 | wr | rtl/cpn_wr.v | 386 | `~port_has` | `port_has` | axi | active |
