@@ -24,7 +24,8 @@ case (see the tile commit and replay protocol, "Cases for simulation").
      - Every SECDED code also covers a tag of position and writing step that
        the reader checks. The identities are no longer claimed to cover
        twiddles.
-     - planned: test_fault_tag_routing
+     - unit cbuf (stale and misaddressed words), ecc_double, planned:
+       test_fault_tag_routing
    * - An upset burst address sends an S2 write into S1 output not yet read,
        two cycles before the lockstep sees it.
      - high
@@ -43,13 +44,13 @@ case (see the tile commit and replay protocol, "Cases for simulation").
      - Validity is cleared by transposes, context writes, table load errors
        and uncorrectable tbuf errors. A replay flagged from the table reloads
        it.
-     - planned: test_table_validity
+     - table_reuse, fault_slverr_mid, planned: test_table_validity
    * - With chunks fixed on bits 8 to 5, rows of 2^10 span every chunk and
        rows of 2^11 to 2^13 drain in 256 B bursts.
      - medium
      - Rows of 2^10 or fewer use chunks of 1,024 consecutive positions, longer
        rows use 1,024-position chunks inside each row.
-     - planned: test_short_rows_chunks
+     - unit agen, sizes_small, batches, buffer_reuse
    * - T3 multiplies the inverse coset factors before the transpose and pairs
        them with the wrong elements.
      - high
@@ -61,24 +62,25 @@ case (see the tile commit and replay protocol, "Cases for simulation").
      - high
      - A stage-controlled rotation of the lane index follows the XOR network,
        with its inverse on write-back.
-     - planned: test_pe_lane_pairing, conflict-free proof
+     - unit cbuf (lane pairing of every stage), make formal: bank_access
    * - Double-cycles of the edge stages cross chunks, so chunk-by-chunk
        compute reads unfilled positions or misses the batch budget.
      - high
      - Bit sets per stage group keep stages 0 to 5 and 8 to 13 chunk-local.
-     - make model: buffer_half, planned: test_edge_stage_chunks
+     - make model: buffer_half, unit agen (chunk-restricted stages),
+       buffer_reuse, perf_batch8
    * - The twiddle table load was missing from the batch budget and starves
        the first fill or stages 0 to 4.
      - high
      - Entries 0 to 255 load first, then the fill, then the rest during tile
        0's middle stages.
-     - planned: test_batch8_cycles
+     - perf_batch8
    * - Draining during the late stages costs compute cycles, and a lockstep
        flag on a draining tile costs about 14,500 cycles.
      - medium
      - Tiles drain after compute except the last. A draining tile keeps its
        buffer and check result and reissues only unanswered bursts.
-     - planned: test_batch8_cycles, test_lockstep_drain_cost
+     - perf_batch8, planned: test_lockstep_drain_cost
    * - A transpose tile replay rereads 1 MB and overruns the rollback limit.
      - medium
      - The staged cbuf half is kept until commit, and a clean staging repeats
@@ -104,28 +106,29 @@ case (see the tile commit and replay protocol, "Cases for simulation").
      - N^-1, p, mu and k are stored with check bits (residue mod 2^32 - 1),
        checked when loaded and continuously while a job runs. An error fails
        the job or replays it.
-     - planned: test_field_register_flip
+     - unit reg (context word flip), fault_lockstep, planned:
+       test_field_register_flip
    * - A reset with AXI traffic outstanding lets old responses into the next
        job.
      - high
      - An engine reset first completes every accepted burst, with the AXI
        tracking logic outside that reset. The reset pin is asserted only
        with the fabric's reset.
-     - make model: tile_commit (RESET_DRAINS), planned:
-       test_reset_under_traffic
+     - make model: tile_commit (RESET_DRAINS), reset_soft, reset_hard
    * - A cached twiddle table is reused after software rewrote it at the same
        base.
      - high
      - The table is reloaded for every descriptor unless the descriptor's
        table-unchanged bit is set.
-     - planned: test_table_rewrite_same_base
+     - table_reuse
    * - A read error on a table burst flags one tile while other tiles use the
        bad entries.
      - high
      - Beats with an error response are written with an uncorrectable code,
        so every reader is flagged, and stages that need them hold until the
        reload.
-     - make model: tile_commit (TABLE_POISON), planned: test_table_slverr
+     - make model: tile_commit (TABLE_POISON), unit cbuf (poisoned beats),
+       fault_slverr_mid
    * - A transpose replay rereads a corrupted staged word until the retry
        limit fails the job.
      - medium

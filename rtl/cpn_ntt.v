@@ -575,7 +575,6 @@ module cpn_ntt (
       .cfg_twd(cfg_twd),
       .cfg_cst(cfg_cst),
       .cfg_ninv(cfg_ninv),
-      .cfg_p(cfg_p),
       .cmd_valid(rd_cmd_valid),
       .cmd_ready(rd_cmd_ready),
       .cmd_kind(rd_cmd_kind),

@@ -17,7 +17,6 @@ module cpn_rd #(
     input wire [      47:0] cfg_twd,
     input wire [      47:0] cfg_cst,
     input wire [WORD_W-1:0] cfg_ninv,
-    input wire [WORD_W-1:0] cfg_p,
 
     // chunk commands, from cpn_seq
     input  wire        cmd_valid,
@@ -131,7 +130,6 @@ module cpn_rd #(
   // row kinds
   localparam [2:0] RK_FILL = 3'd0;
   localparam [2:0] RK_TABLE = 3'd1;
-  localparam [2:0] RK_FCT = 3'd2;
   localparam [2:0] RK_DF = 3'd3;
   localparam [2:0] RK_FACTOR = 3'd4;  // coset factors of a fill row
   localparam [1:0] MULT_NONE = 2'd0;
@@ -340,11 +338,11 @@ module cpn_rd #(
 
   // R CHANNEL INPUT REGISTERS
   reg [        1:0] rready_q;
-  reg [        1:0] in_valid;
-  reg [        3:0] in_id     [        0:1];
-  reg [ BEAT_W-1:0] in_data   [        0:1];
-  reg [        1:0] in_resp   [        0:1];
-  reg [        1:0] in_last;
+  reg [        1:0] r_valid;
+  reg [        3:0] r_id      [        0:1];
+  reg [ BEAT_W-1:0] r_data    [        0:1];
+  reg [        1:0] r_resp    [        0:1];
+  reg [        1:0] r_last;
 
   assign m0_rready = rready_q[0];
   assign m1_rready = rready_q[1];
@@ -352,90 +350,27 @@ module cpn_rd #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rready_q <= 2'b00;
-      in_valid <= 2'b00;
-      in_last  <= 2'b00;
+      r_valid  <= 2'b00;
+      r_last   <= 2'b00;
       for (i = 0; i < 2; i = i + 1) begin
-        in_id[i]   <= 4'd0;
-        in_resp[i] <= CPN_RESP_OKAY;
+        r_id[i]   <= 4'd0;
+        r_resp[i] <= CPN_RESP_OKAY;
       end
     end else begin
       rready_q <= 2'b11;
-      in_valid <= {m1_rvalid & rready_q[1], m0_rvalid & rready_q[0]};
-      in_last <= {m1_rlast, m0_rlast};
-      in_id[0] <= m0_rid;
-      in_id[1] <= m1_rid;
-      in_resp[0] <= m0_rresp;
-      in_resp[1] <= m1_rresp;
+      r_valid <= {m1_rvalid & rready_q[1], m0_rvalid & rready_q[0]};
+      r_last <= {m1_rlast, m0_rlast};
+      r_id[0] <= m0_rid;
+      r_id[1] <= m1_rid;
+      r_resp[0] <= m0_rresp;
+      r_resp[1] <= m1_rresp;
     end
   end
 
   always @(posedge clk) begin
-    in_data[0] <= m0_rdata;
-    in_data[1] <= m1_rdata;
+    r_data[0] <= m0_rdata;
+    r_data[1] <= m1_rdata;
   end
-
-  // RANGE COMPARE
-  // Beats wait two stages here, so that each element is known to be below p or not when it lands.
-  reg  [       1:0] cmp_valid;
-  reg  [       3:0] cmp_id                      [0:1];
-  reg  [BEAT_W-1:0] cmp_data                    [0:1];
-  reg  [       1:0] cmp_resp                    [0:1];
-  reg  [       1:0] cmp_last;
-  reg  [       1:0] r_valid;
-  reg  [       3:0] r_id                        [0:1];
-  reg  [BEAT_W-1:0] r_data                      [0:1];
-  reg  [       1:0] r_resp                      [0:1];
-  reg  [       1:0] r_last;
-  wire [       3:0] r_below;  // {port, element}
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cmp_valid <= 2'b00;
-      cmp_last  <= 2'b00;
-      r_valid   <= 2'b00;
-      r_last    <= 2'b00;
-      for (i = 0; i < 2; i = i + 1) begin
-        cmp_id[i]   <= 4'd0;
-        cmp_resp[i] <= CPN_RESP_OKAY;
-        r_id[i]     <= 4'd0;
-        r_resp[i]   <= CPN_RESP_OKAY;
-      end
-    end else begin
-      cmp_valid <= in_valid;
-      cmp_last  <= in_last;
-      r_valid   <= cmp_valid;
-      r_last    <= cmp_last;
-      for (i = 0; i < 2; i = i + 1) begin
-        cmp_id[i]   <= in_id[i];
-        cmp_resp[i] <= in_resp[i];
-        r_id[i]     <= cmp_id[i];
-        r_resp[i]   <= cmp_resp[i];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    for (i = 0; i < 2; i = i + 1) begin
-      cmp_data[i] <= in_data[i];
-      r_data[i]   <= cmp_data[i];
-    end
-  end
-
-  genvar e;
-  generate
-    for (g = 0; g < 2; g = g + 1) begin : g_cmp_port
-      for (e = 0; e < 2; e = e + 1) begin : g_cmp_element
-        cpn_pe_less #(
-            .W(WORD_W)
-        ) u_less (
-            .clk(clk),
-            .cmp_a(in_data[g][WORD_W*e+:WORD_W]),
-            .cmp_b(cfg_p),
-            .cmp_less_s2(r_below[2*g+e])
-        );
-      end
-    end
-  endgenerate
 
   // BEAT PLACEMENT
   reg [4:0] r_slot_index[0:1];
@@ -582,26 +517,10 @@ module cpn_rd #(
   end
 
   // LANDING DATA
-  // An element that reaches a multiplier must be below p, so a fill, factor or drain factor
-  // element that is not, and every element of a beat answered SLVERR or DECERR, lands as zero.
-  // The range check taps the beat as received and still fails the job, and a table beat in
-  // error stays poisoned.
-  reg [BEAT_W-1:0] land_wdata [0:1];
-  reg [       1:0] land_range;
-  reg [       1:0] land_keep;
-
-  always @(*) begin
-    for (i = 0; i < 2; i = i + 1) begin
-      land_range[i] = (hd_kind[r_row_index[i]] == RK_FILL) |
-          (hd_kind[r_row_index[i]] == RK_FACTOR) | (hd_kind[r_row_index[i]] == RK_FCT);
-      land_keep[0] = (r_resp[i] == CPN_RESP_OKAY) & (r_below[2*i] | ~land_range[i]);
-      land_keep[1] = (r_resp[i] == CPN_RESP_OKAY) & (r_below[2*i+1] | ~land_range[i]);
-      land_wdata[i] = {
-        r_data[i][BEAT_W-1:WORD_W] & {WORD_W{land_keep[1]}},
-        r_data[i][WORD_W-1:0] & {WORD_W{land_keep[0]}}
-      };
-    end
-  end
+  // A beat answered SLVERR or DECERR lands as zeros, so that undefined data never reaches a
+  // multiplier. Its tile is flagged through done_err, and a table beat in error stays poisoned.
+  wire [BEAT_W-1:0] land_wdata0 = r_data[0] & {BEAT_W{r_resp[0] == CPN_RESP_OKAY}};
+  wire [BEAT_W-1:0] land_wdata1 = r_data[1] & {BEAT_W{r_resp[1] == CPN_RESP_OKAY}};
 
   // LANDING STORE
   cpn_rd_land #(
@@ -613,11 +532,11 @@ module cpn_rd #(
       .w0_valid(r_valid[0]),
       .w0_row(r_row_index[0][3:0]),
       .w0_beat(r_beat[0]),
-      .w0_data(land_wdata[0]),
+      .w0_data(land_wdata0),
       .w1_valid(r_valid[1]),
       .w1_row(r_row_index[1][3:0]),
       .w1_beat(r_beat[1]),
-      .w1_data(land_wdata[1]),
+      .w1_data(land_wdata1),
       .rd_port(launch_index[4]),
       .rd_row(launch_index[3:0]),
       .rd_data(land_data)
@@ -855,7 +774,6 @@ module cpn_rd #(
 
   // IDLE
   assign idle = (&free_map[0]) & (&free_map[1]) & ~ag_busy & ~(|pi_valid) & ~ck_busy &
-      ~dlv_busy & ~pair_pending & ~df_busy & ~(|in_valid) & ~(|cmp_valid) & ~(|r_valid) &
-      ~(|ar_valid);
+      ~dlv_busy & ~pair_pending & ~df_busy & ~(|r_valid) & ~(|ar_valid);
 
 endmodule

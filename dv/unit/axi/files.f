@@ -5,7 +5,6 @@ rtl/cpn_rd_land.v
 rtl/cpn_rd_order.v
 rtl/cpn_rd_port.v
 rtl/cpn_rd_dlv.v
-rtl/cpn_pe_less.v
 rtl/cpn_rd.v
 rtl/cpn_wr_addr.v
 rtl/cpn_wr_mul.v

@@ -27,7 +27,6 @@ module tb_axi;
   logic [    47:0] cfg_cst = '0;
   logic [    47:0] cfg_dst = '0;
   logic [   W-1:0] cfg_ninv = '0;
-  logic [   W-1:0] cfg_p = '1;
 
   // READ ENGINE PORTS
   logic            rd_cmd_valid = 1'b0;
@@ -175,7 +174,6 @@ module tb_axi;
       .cfg_twd(cfg_twd),
       .cfg_cst(cfg_cst),
       .cfg_ninv(cfg_ninv),
-      .cfg_p(cfg_p),
       .cmd_valid(rd_cmd_valid),
       .cmd_ready(rd_cmd_ready),
       .cmd_kind(rd_cmd_kind),
