@@ -376,18 +376,62 @@ lines of the log:
 - error responses on a chosen beat of a read burst and on a drain B.
 
 CONST_ERROR (a failed check of the held constants) needs a fault inside the
-register file and has no test yet.
+register file. The unit test of ``cpn_reg`` flips a context word and expects
+it, and no top-level test does yet.
 
-Questions on the specification
-------------------------------
+Settled questions
+-----------------
 
-- An inverse coset job with bit-reversed output: the coset table section
-  multiplies destination element j by factor j, while the transform list
-  multiplies y_j by c_j before the reordering. The model follows the coset
-  table section (and the design decisions), which a user building a table in
-  destination order would expect.
-- A coset factor at or above p gives BAD_INPUT in the interface specification
-  and BAD_TABLE in the comment of the shared definitions. The model follows
-  the interface specification.
-- When a job has both a bad input and a bad twiddle, the specification does
-  not say which status wins. No test combines them.
+- An inverse coset job multiplies destination element j by factor j, in the
+  destination's order, whatever the output order. The specification now says
+  so in both places, and the model follows it.
+- A coset factor at or above p ends the job with BAD_INPUT.
+- A job with both a bad input and a bad twiddle ends with either status, and
+  the order is free.
+
+Planned tests
+-------------
+
+These cases wait for parts that are not built yet. Their rules are settled in
+the tile commit protocol notes, and the protocol models already reproduce each
+of them when the rule is removed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Case and expected outcome
+   * - ``test_lockstep_w_order``
+     - A diverged primary starts a 16-beat drain burst at beat 8 after its AW
+       was accepted. The burst is answered OKAY during the quiesce. After the
+       resync that burst must be written again from the buffer, its chunk
+       must stay held until then, and the job must end exact.
+   * - ``test_lockstep_address_gate``
+     - A forced primary burst-address divergence. No AR or AW with that
+       address may reach a port, and no memory outside the job's buffers may
+       change.
+   * - ``test_lockstep_mid_drain``
+     - A mismatch in the middle of a drain with a reordering memory. The
+       destination must be exact and every request answered once, and the
+       added cycles are measured against 2 x 7,168 + 500.
+   * - ``test_transpose_cbuf_flip``
+     - Two bits flip in one staged cbuf word of an S2 tile before the
+       transpose reads it. The tile must be restaged from the S1 output, not
+       only transposed again, and the job must end exact within the rollback
+       limit.
+   * - ``test_transpose_fault_cost``
+     - A transpose fault at N = 2^16 with 10 % backpressure, added cycles
+       measured against 2 x 7,168 + 500.
+   * - ``test_s2_mismatch_cost``
+     - A lockstep mismatch at the end of an S2 drain with backpressure, added
+       cycles measured.
+   * - ``test_inverse_coset_t3``
+     - Inverse coset jobs at 2^15 and 2^16 with natural and bit-reversed
+       output.
+   * - ``test_field_register_flip``
+     - A bit flips in the job's copy of N^-1 in the middle of an inverse job.
+       The job must not end OK with wrong data.
+   * - ``test_fault_tag_routing``
+     - A wrong twiddle and a stale cbuf word forced at the lane inputs. Each
+       must be flagged and the job must end exact.
