@@ -25,7 +25,6 @@ At most two rows are waived.
 | M10 | reg | rtl/cpn_reg.v | 279 | `-` | `+` | reg | active |
 | M11 | seq | rtl/cpn_seq_tile.v | 417 | `1'b0` | `1'b1` | smoke | pending |
 | M12 | reg | rtl/cpn_reg_axil.v | 79 | `if (w_take)` | `if (!(w_take))` | reg | active |
-| M13 | pe | rtl/cpn_barrett_shift.v | 21 | `if (IN_W >= MID_W)` | `if (!(IN_W >= MID_W))` | pe | active |
 | M14 | seq | rtl/cpn_seq.v | 389 | `1'b1` | `1'b0` | smoke | pending |
 | M15 | seq | rtl/cpn_seq_tile.v | 602 | `~(` | `(` | smoke | pending |
 | M16 | pe | rtl/cpn_barrett.v | 183 | `2'd1` | `2'd2` | pe | active |
@@ -43,3 +42,4 @@ At most two rows are waived.
 | M28 | rd | rtl/cpn_rd.v | 634 | `1'b0` | `1'b1` | axi | active |
 | M29 | agen | rtl/cpn_agen.v | 214 | `4'd5` | `4'd6` | agen | active |
 | M30 | wr | rtl/cpn_wr.v | 386 | `~port_has` | `port_has` | axi | active |
+| M31 | reg | rtl/cpn_reg_fetch.v | 335 | `==` | `!=` | reg | active |
