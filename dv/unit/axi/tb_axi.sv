@@ -1076,6 +1076,9 @@ module tb_axi;
     join_none
 
     log_n = $urandom_range(14, 5);
+    // A quarter of the seeds answer slowly enough to fill all 16 slots of a port.
+    if ($urandom_range(3, 0) == 0) latency_max = 600;
+    $display("memory latency up to %0d cycles", latency_max);
     repeat (10) @(posedge clk);
     rst_n = 1'b1;
     repeat (5) @(posedge clk);
