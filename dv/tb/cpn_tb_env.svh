@@ -365,6 +365,9 @@ class cpn_env;
       CPN_ST_BAD_DESC: if (!flags[CPN_EF_DESC]) fail($sformatf("BAD_DESC record without the DESC flag: %h", flags));
       CPN_ST_BAD_INPUT: if (!flags[CPN_EF_INPUT]) fail($sformatf("BAD_INPUT record without the INPUT flag: %h", flags));
       CPN_ST_BAD_TABLE: if (!flags[CPN_EF_TABLE]) fail($sformatf("BAD_TABLE record without the TABLE flag: %h", flags));
+      CPN_ST_ABORTED:
+      if (!job.fault && (retries != 0 || corrected != 0 || flags != 0))
+        fail($sformatf("clean aborted job reports retries %0d, corrected %0d, flags %h for %s", retries, corrected, flags, d.show()));
       CPN_ST_RETRY_LIMIT:
       if (retries < retry_limit) fail($sformatf("RETRY_LIMIT record after %0d retries, limit %0d", retries, retry_limit));
       default: ;
