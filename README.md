@@ -90,7 +90,7 @@ are named only in [tools/](tools/README.rst), which also gives their versions.
 
 ## Measured results
 
-| Figure | Target | Measured | Target that measured it |
+| Figure | Target | Measured | Make target |
 |---|---|---|---|
 | One 256-bit lane, ASAP7 slow corner | 533 MHz (1,876 ps) | met with 0 ps to spare by the synthesis estimate, 388,384 cells | `make synth-lane` |
 | Array time of one 2^14-point tile | 7,168 cycles | stages run at 512 cycles each, 16,608 cycles from doorbell to record for a lone tile | `make test` (`unit agen`, `perf_tile`) |
