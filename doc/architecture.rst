@@ -99,6 +99,47 @@ that every pass is out of place:
 When log2 N is odd the matrix has twice as many rows as columns, and S2 masks
 the tile columns beyond n2.
 
+Decomposed passes
+-----------------
+
+With ``N = n1 n2``, input index ``j1 + n1 j2`` and output index
+``n2 k1 + k2``, the transform splits into the passes above:
+
+- T0 views the source as the n2 x n1 row-major matrix ``A[j2][j1]`` and
+  writes its transpose ``B[j1][j2]`` (n1 x n2, tiled).
+- S1 transforms the n1 rows of B (n2 points each) with the first n2 / 2
+  table entries and drains them in natural order: ``Y[j1][k2]``.
+- S2 multiplies ``Y[j1][k2]`` by factor (j1, k2) and writes the transpose
+  ``Z[k2][j1]`` (n2 x n1, tiled).
+- S3 transforms the n2 rows of Z (n1 points each) into ``X'[k2][k1]``, so
+  that output ``n2 k1 + k2`` is ``X'[k2][k1]``.
+- T3 transposes X' into the natural destination ``D[k1][k2]``. For a
+  bit-reversed destination S3 writes row k2, in its own bit-reversed order,
+  to destination row ``bitrev(k2)`` of n1 elements, and T3 is skipped.
+
+Natural output runs T0 to the destination, S1 to the scratch, S2 to the
+destination, S3 to the scratch and T3 to the destination. Bit-reversed output
+runs T0 to the scratch, S1 to the destination, S2 to the scratch and S3 to the
+destination.
+
+Addresses use two functions of row r and column c in a matrix of C columns:
+``linear = base + 32 (r C + c)`` and ``tiled = base + 32 t(r, c, C)`` with the
+tile function of the interface specification. An NTT pass packs
+``2^14 / row`` rows into an on-chip tile and reads and writes 1 KB blocks of 32
+consecutive positions of one row, which never straddle a 128-element tile row.
+A transpose pass reads tile (R, C) of its source matrix as 128 tile rows of
+4 KB, split where a row crosses a 4 KB boundary, stages the tile into a cbuf
+half in linear order (position ``128 r + c``), moves it into tbuf transposed,
+and drains tbuf as 128 rows of 4 KB to block (C, R) of its destination
+matrix. Transpose tiles are numbered in row-major order over the source's
+tile grid, and S2 of an odd L walks only the n2 / 128 tile columns that exist.
+
+Staging uses the fill path: the block write into cbuf with step tag
+``STAGING``, and the fill multiply for the T0 coset or N^-1 factor and the S2
+factor. The T3 inverse coset factor is applied by the drain multiply after the
+transpose, with factors in destination order. tbuf holds no table after a
+transpose pass, so S1 and S3 load theirs again.
+
 Coefficient buffer
 ------------------
 

@@ -649,8 +649,15 @@ A job with L above 14 has ``BATCH = 1`` and runs Bailey's decomposition through
 memory with ``n1 = 2^ceil(L/2)`` and ``n2 = 2^floor(L/2)``. Its intermediate
 matrices live in the scratch and destination areas in a tiled layout of
 128 x 128-element tiles of 512 KB, tiles in row-major order and elements
-row-major inside a tile. The Step 2 factors ``w_N^(j1 k2)`` sit at
-``TWIDDLE + 256 KB`` in the tiled layout of the n1 x n2 matrix. Between passes
+row-major inside a tile. Element (r, c) of a matrix with C columns sits at
+``BASE + 32 t(r, c, C)``, with::
+
+   t(r, c, C) = ((r / 128) (C / 128) + c / 128) 2^14 + (r mod 128) 128 + c mod 128
+
+The Step 2 factors form an n1 x n2 matrix in this layout at
+``TWIDDLE + 256 KB``. Factor (j1, k2), for j1 below n1 and k2 below n2, is
+``w^(j1 k2)``, where w is the job's root of order N (the inverse root for an
+inverse job), and every factor must be below p like a twiddle entry. Between passes
 the contents of the scratch area are undefined to software, and the
 destination holds its final contents only when the record says OK.
 
