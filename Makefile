@@ -105,8 +105,10 @@ test:
 	    --random-state '$(SIM_RANDOM_STATE)' --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
 	    --out $(BUILD)/test --json $(BUILD)/test/results.json $(TESTS)
 
+MUTANT_TABLE ?= dv/mutants/table.md
+
 mutants:
-	@$(PYTHON) scripts/mutants.py --table dv/mutants/table.md --out $(BUILD)/mutants \
+	@$(PYTHON) scripts/mutants.py --table $(MUTANT_TABLE) --out $(BUILD)/mutants \
 	    --jobs $(JOBS) --timeout $(TEST_TIMEOUT) -- --sim-build '$(SIM_BUILD)' \
 	    --sim-run '$(SIM_RUN)' --random-state '$(SIM_RANDOM_STATE)'
 
