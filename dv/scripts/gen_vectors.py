@@ -9,6 +9,8 @@ import galois
 import numpy as np
 
 LOG_TILE = 14
+LOG_MAX = 28
+STEP2_OFFSET = 256 * 1024 // 32  # Step 2 factors, in elements after the twiddle base
 SMALL_PRIMES = [2, 3, 5, 7, 11, 13, 17, 19, 23, 29, 31, 37, 41, 43, 47]
 GOLDILOCKS = (1 << 64) - (1 << 32) + 1
 
@@ -27,6 +29,12 @@ class Field:
         # the element galois picks by default.
         self.gf = galois.GF(p, primitive_element=self.alpha, verify=False)
         self.root_tile = int(self.gf.primitive_root_of_unity(1 << LOG_TILE))
+        self.log_top = min(two_adic_log(p), LOG_MAX)
+        self.root_top = int(self.gf.primitive_root_of_unity(1 << self.log_top))
+
+
+def two_adic_log(p):
+    return ((p - 1) & -(p - 1)).bit_length() - 1
 
 
 def smallest_primitive_root(p, factors):
@@ -36,10 +44,10 @@ def smallest_primitive_root(p, factors):
     raise ValueError(f"no primitive root for {p}")
 
 
-def random_field(rng, bits, name):
+def random_field(rng, bits, name, least=LOG_TILE):
     """p = 2^two_adicity * s * q + 1 with s a small smooth factor and q prime."""
     while True:
-        two_adicity = rng.randint(LOG_TILE, min(40, bits - 24))
+        two_adicity = rng.randint(least, min(40, bits - 24))
         s = rng.choice([1, 3, 5, 7, 15, 21, 33, 105])
         q_bits = bits - two_adicity - s.bit_length() + 1
         q = rng.getrandbits(q_bits) | (1 << (q_bits - 1)) | 1
@@ -51,9 +59,9 @@ def random_field(rng, bits, name):
         return Field(p, [2, q] + prime_factors_small(s), name)
 
 
-def field_below_top(rng):
+def field_below_top(rng, least=LOG_TILE):
     """Largest p = 2^two_adicity * 3 * q + 1 below 2^256 with q prime."""
-    two_adicity = rng.randint(LOG_TILE, 32)
+    two_adicity = rng.randint(least, 32)
     step = 3 << two_adicity
     q = ((1 << 256) - 2) // step
     q -= 1 - (q & 1)
@@ -90,19 +98,41 @@ def twiddle_table(field, root_n, n):
     return [pow(root_n, bitrev(e, bits), field.p) for e in range(half)]
 
 
+def tiled(r, c, columns):
+    """Element offset of (r, c) in the tiled layout of a matrix with the given columns."""
+    return ((r // 128) * (columns // 128) + c // 128) * (1 << 14) + (r % 128) * 128 + c % 128
+
+
+def step2_factors(p, root, log_n):
+    """Factor (j1, k2) = root^(j1 k2), placed at its tiled offset in the n1 x n2 matrix."""
+    n1 = 1 << ((log_n + 1) // 2)
+    n2 = 1 << (log_n // 2)
+    image = [0] * (n1 * n2)
+    row_root = 1
+    for j1 in range(n1):
+        value = 1
+        for k2 in range(n2):
+            image[tiled(j1, k2, n2)] = value
+            value = value * row_root % p
+        row_root = row_root * root % p
+    return image
+
+
 def make_set(rng, field, log_n, batch, inverse, coset, fill="random"):
     p = field.p
     gf = field.gf
     size = 1 << log_n
-    n = min(size, 1 << LOG_TILE)
+    n = min(size, 1 << LOG_TILE) if log_n <= LOG_TILE else 1 << ((log_n + 1) // 2)
     root = int(gf.primitive_root_of_unity(size))
     root_table = root if not inverse else pow(root, size - 1, p)
     root_n = pow(root_table, size // n, p)
     table = twiddle_table(field, root_n, n)
+    step2 = step2_factors(p, root_table, log_n) if log_n > LOG_TILE else []
     n_inv = pow(size, p - 2, p)
     factors = [rng.randrange(1, p) for _ in range(size)] if coset else []
     if fill == "max":
         inputs = [p - 1] * (batch * size)
+        factors = [p - 1] * len(factors)
     else:
         inputs = [rng.randrange(p) for _ in range(batch * size)]
 
@@ -122,7 +152,7 @@ def make_set(rng, field, log_n, batch, inverse, coset, fill="random"):
         outputs.extend(int(value) for value in y)
 
     values = [p, field.mu, field.k, log_n, batch, int(inverse), int(coset), n_inv, root]
-    values += table + factors + inputs + outputs
+    values += table + step2 + factors + inputs + outputs
     return values
 
 
@@ -160,19 +190,42 @@ def plan(rng, fields, quick):
     return sets
 
 
-# One hex value a line. fields.hex: count, then p, mu, k and the root of order
-# 2^14 of each field. set_NNN.hex: p, mu, k, log_n, batch, inverse, coset,
-# n_inv, root of order N, n/2 table entries, N coset factors (coset sets only),
-# batch*N inputs, batch*N outputs in natural order. sets.hex: count of sets.
+def plan_decomposed(fields):
+    """Sets of decomposed sizes; the last field is the one just under 2^256."""
+    top = len(fields) - 1
+    return [
+        (0, 15, 1, False, False, "random"),
+        (1, 15, 1, True, False, "random"),
+        (2, 15, 1, True, True, "random"),
+        (3, 16, 1, False, True, "random"),
+        (4, 16, 1, True, False, "random"),
+        (top, 15, 1, False, False, "max"),
+    ]
+
+
+# One hex value a line. fields.hex and fields_decomposed.hex: count, then p,
+# mu, k, the root of order 2^14, L and the root of order 2^L of each field,
+# with L the two-adicity of p up to 28. set_NNN.hex: p, mu, k, log_n, batch,
+# inverse, coset, n_inv, root of order N, n/2 table entries, the N Step 2
+# factors in their tiled memory order (log_n above 14 only), N coset factors
+# (coset sets only), batch*N inputs, batch*N outputs in natural order.
+# sets.hex: count of sets.
 def write_values(path, values):
     path.write_text("".join(f"{value:x}\n" for value in values))
+
+
+def write_fields(path, fields):
+    values = [len(fields)]
+    for field in fields:
+        values += [field.p, field.mu, field.k, field.root_tile, field.log_top, field.root_top]
+    write_values(path, values)
 
 
 def main():
     parser = argparse.ArgumentParser(description="Writes galois test vectors for the reference model check.")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", default="build/vectors")
-    parser.add_argument("--quick", action="store_true", help="leave out the 2^14 sets")
+    parser.add_argument("--quick", action="store_true", help="leave out the 2^14 and decomposed sets")
     args = parser.parse_args()
 
     rng = random.Random(args.seed)
@@ -188,21 +241,29 @@ def main():
     for field in fields[:2]:
         check_galois_choice(field)
 
-    field_values = [len(fields)]
-    for field in fields:
-        field_values += [field.p, field.mu, field.k, field.root_tile]
-    write_values(out / "fields.hex", field_values)
+    # Decomposed jobs up to 2^18 need that much two-adicity. These fields draw
+    # from their own stream so that the on-chip fields and sets stay as they were.
+    wide_rng = random.Random(args.seed + 1_000_003)
+    wide = [random_field(wide_rng, 64, "wide_64", 18)]
+    for bits in sorted(wide_rng.sample(range(65, 255), 3)):
+        wide.append(random_field(wide_rng, bits, f"wide_{bits}", 18))
+    wide.append(random_field(wide_rng, 256, "wide_256", 18))
+    wide.append(field_below_top(wide_rng, 18))
 
-    sets = plan(rng, fields, args.quick)
-    for index, (field_index, log_n, batch, inverse, coset, fill) in enumerate(sets):
-        field = fields[field_index]
+    write_fields(out / "fields.hex", fields)
+    write_fields(out / "fields_decomposed.hex", wide)
+
+    sets = [(fields[f], *rest) for f, *rest in plan(rng, fields, args.quick)]
+    if not args.quick:
+        sets += [(wide[f], *rest) for f, *rest in plan_decomposed(wide)]
+    for index, (field, log_n, batch, inverse, coset, fill) in enumerate(sets):
         values = make_set(rng, field, log_n, batch, inverse, coset, fill)
         write_values(out / f"set_{index:03d}.hex", values)
         kind = ("inverse" if inverse else "forward") + (" coset" if coset else "")
         print(f"set {index:3d}: {field.name:<12} {field.k:3d} bits  N = 2^{log_n:<2d} batch {batch} "
               f"{kind} {fill}")
     write_values(out / "sets.hex", [len(sets)])
-    print(f"{len(fields)} fields, {len(sets)} sets in {out} (seed {args.seed})")
+    print(f"{len(fields)} + {len(wide)} fields, {len(sets)} sets in {out} (seed {args.seed})")
     return 0
 
 

@@ -6,6 +6,7 @@ class cpn_job;
   bit [7:0] alt_status = 8'hFF;  // a second accepted status, 8'hFF for none
   bit fault;  // a fault was injected, so counters may move
   bit may_mask;  // the fault may have been masked, so a record without a trace is accepted
+  longint unsigned extra_cycles;  // allowed for injected errors on top of the job's own limit
   elem_t expected[];
   longint unsigned submit_cycle;
   longint unsigned done_cycle;
@@ -169,28 +170,56 @@ class cpn_env;
     d.order = order;
     d.keep = 0;
     d.tag = 16'($urandom);
-    d.src = alloc(ELEM_BYTES * longint'(batch) * longint'(size));
-    d.dst = alloc(ELEM_BYTES * longint'(batch) * longint'(size));
-    d.twd = alloc(ELEM_BYTES * longint'(size / 2));
-    d.cst = coset ? alloc(ELEM_BYTES * longint'(size)) : 64'd0;
     d.src_bytes = ELEM_BYTES * longint'(batch) * longint'(size);
     d.dst_bytes = d.src_bytes;
     d.twd_bytes = ELEM_BYTES * longint'(size / 2);
+    if (log_n > CPN_LOG_TILE) d.twd_bytes = STEP2_OFFSET + ELEM_BYTES * longint'(size);
     d.cst_bytes = coset ? ELEM_BYTES * longint'(size) : 0;
-    d.scr = 64'd0;
+    d.src = alloc(d.src_bytes);
+    d.dst = alloc(d.dst_bytes);
+    d.twd = alloc(d.twd_bytes);
+    d.cst = coset ? alloc(d.cst_bytes) : 64'd0;
+    d.scr = log_n > CPN_LOG_TILE ? alloc(ELEM_BYTES * longint'(size)) : 64'd0;
     d.n_inv = dir ? field.n_inverse(log_n) : 256'd0;
 
     values = new[batch * size];
     foreach (values[i]) values[i] = random_below(field.p);
     mem.write_elems(d.src, values);
-    field.build_table(log_n, dir, twiddles);
-    mem.write_elems(d.twd, twiddles);
+    if (log_n > CPN_LOG_TILE) begin
+      field.build_table(log_rows(log_n), dir, twiddles);
+      mem.write_elems(d.twd, twiddles);
+      field.build_step2(log_n, dir, values);
+      write_step2(d, values);
+    end else begin
+      field.build_table(log_n, dir, twiddles);
+      mem.write_elems(d.twd, twiddles);
+    end
     if (coset) begin
       values = new[size];
       foreach (values[i]) values[i] = random_below(field.p - 1) + 256'd1;
       mem.write_elems(d.cst, values);
     end
     return d;
+  endfunction
+
+  // STEP 2 FACTORS
+  // Factor (j1, k2) of a decomposed job sits at TWIDDLE + 256 KB in the tiled
+  // layout of the n1 x n2 matrix; factors[] is row-major.
+  function longint unsigned step2_address(cpn_desc d, int j1, int k2);
+    return d.twd + STEP2_OFFSET + ELEM_BYTES * tiled_offset(j1, k2, 1 << log_columns(d.log_n));
+  endfunction
+
+  function void write_step2(cpn_desc d, ref elem_t factors[]);
+    int columns;
+    columns = 1 << log_columns(d.log_n);
+    foreach (factors[i]) mem.put(step2_address(d, i / columns, i % columns), factors[i]);
+  endfunction
+
+  function void read_step2(cpn_desc d, ref elem_t factors[]);
+    int columns;
+    columns = 1 << log_columns(d.log_n);
+    factors = new[d.size()];
+    foreach (factors[i]) factors[i] = mem.get(step2_address(d, i / columns, i % columns));
   endfunction
 
   // Unused fields carry garbage, which the engine must ignore.
@@ -218,22 +247,22 @@ class cpn_env;
     cpn_desc d;
     elem_t p;
     elem_t twiddles[];
+    elem_t step2[];
     elem_t factors[];
     elem_t source[];
     int size;
     int rows;
+    bit decomposed;
     d = job.d;
     job.field = ctx_field[d.ctx];
     p = job.field == null ? 256'd0 : job.field.p;
     job.status = cpn_model::validate(d, ctx_valid[d.ctx], p);
     if (job.status != CPN_ST_OK) return;
-    if (d.log_n > CPN_LOG_TILE) begin
-      fail($sformatf("the reference model has no decomposed jobs: %s", d.show()));
-      return;
-    end
     size = d.size();
     rows = int'(d.batch);
-    mem.read_elems(d.twd, size / 2, twiddles);
+    decomposed = d.log_n > CPN_LOG_TILE;
+    mem.read_elems(d.twd, decomposed ? 1 << (log_rows(d.log_n) - 1) : size / 2, twiddles);
+    if (decomposed) read_step2(d, step2);
     if (d.coset) mem.read_elems(d.cst, size, factors);
     mem.read_elems(d.src, rows * size, source);
     foreach (source[i])
@@ -251,8 +280,17 @@ class cpn_env;
       job.status = CPN_ST_BAD_TABLE;
       return;
     end
-    cpn_model::compute(d.log_n, rows, d.dir, d.coset, d.order, p, d.n_inv, twiddles, factors, source,
-                       job.expected);
+    foreach (step2[i])
+    if (step2[i] >= p) begin
+      job.status = CPN_ST_BAD_TABLE;
+      return;
+    end
+    if (decomposed)
+      cpn_model::compute_decomposed(d.log_n, d.dir, d.coset, d.order, p, d.n_inv, twiddles, step2, factors, source,
+                                    job.expected);
+    else
+      cpn_model::compute(d.log_n, rows, d.dir, d.coset, d.order, p, d.n_inv, twiddles, factors, source,
+                         job.expected);
   endfunction
 
   // SUBMISSION AND CHECKING
@@ -277,7 +315,20 @@ class cpn_env;
   endtask
 
   function longint unsigned record_limit(cpn_desc d);
+    if (d.log_n > CPN_LOG_TILE) return 60_000 + 2 * decomposed_cycles(d);
     return 60_000 + 4 * (longint'(d.batch) << (d.log_n > 20 ? 20 : d.log_n));
+  endfunction
+
+  // Array time at 7,168 cycles a 2^14 tile (N / 32 cycles a stage), plus
+  // every pass's reads at the ports' 128 bytes a cycle: T0, S1, S2 with its
+  // factors, S3, and T3 for natural output, with the coset table where used.
+  function longint unsigned decomposed_cycles(cpn_desc d);
+    longint unsigned size;
+    longint unsigned reads;
+    size = longint'(1) << d.log_n;
+    reads = d.order ? 5 : 6;
+    if (d.coset) reads++;
+    return size / 32 * d.log_n + reads * size * ELEM_BYTES / 128;
   endfunction
 
   task check_next(bit release_slot = 1);
@@ -291,10 +342,10 @@ class cpn_env;
       return;
     end
     job = pending.pop_front();
-    ring.wait_record(record_limit(job.d), record, found, index, phase, release_slot);
+    ring.wait_record(record_limit(job.d) + job.extra_cycles, record, found, index, phase, release_slot);
     if (!found) begin
-      fail($sformatf("no completion record in %0d cycles (slot %0d) for %s", record_limit(job.d), index,
-                     job.d.show()));
+      fail($sformatf("no completion record in %0d cycles (slot %0d) for %s", record_limit(job.d) + job.extra_cycles,
+                     index, job.d.show()));
       report_state();
       if (job.expected.size() > 0) check_destination(job);
       abandon("the engine gave no record, so later checks would only repeat this failure");
@@ -420,8 +471,9 @@ class cpn_env;
       got = mem.get(d.dst + ELEM_BYTES * longint'(i));
       if (got !== job.expected[i]) begin
         if (wrong == 0)
-          fail($sformatf("destination element %0d (row %0d, column %0d): expected %h, got %h for %s",
-                         i, i >> d.log_n, i % (1 << d.log_n), job.expected[i], got, d.show()));
+          fail($sformatf("destination element %0d (row %0d, column %0d, address %h): expected %h, got %h for %s",
+                         i, i >> d.log_n, i % (1 << d.log_n), d.dst + ELEM_BYTES * longint'(i), job.expected[i],
+                         got, d.show()));
         wrong++;
       end
     end

@@ -65,3 +65,23 @@ function automatic elem_t random_not_below(elem_t p);
   offset = (room == 0) ? 256'd0 : random_bits() % (room + 256'd1);
   return p + offset;
 endfunction
+
+// DECOMPOSED GEOMETRY
+// N = n1 n2 with n1 = 2^ceil(L/2) rows and n2 = 2^floor(L/2) columns
+localparam longint unsigned STEP2_OFFSET = 256 * 1024;  // Step 2 factors, bytes after the twiddle base
+localparam int TILE_SIDE = 128;
+
+function automatic int log_rows(int log_n);
+  return (log_n + 1) / 2;
+endfunction
+
+function automatic int log_columns(int log_n);
+  return log_n / 2;
+endfunction
+
+// Element offset of (r, c) in the tiled layout of a matrix with the given columns
+function automatic longint unsigned tiled_offset(int r, int c, int columns);
+  longint unsigned tile;
+  tile = longint'(r / TILE_SIDE) * longint'(columns / TILE_SIDE) + longint'(c / TILE_SIDE);
+  return tile * TILE_SIDE * TILE_SIDE + longint'(r % TILE_SIDE) * TILE_SIDE + longint'(c % TILE_SIDE);
+endfunction

@@ -5,11 +5,17 @@ class cpn_field;
   logic [256:0] mu;
   int k;
   elem_t root_tile;  // primitive root of order 2^14
+  int log_top;  // two-adicity of p, at most 28
+  elem_t root_top;  // primitive root of order 2^log_top
 
   function elem_t root(int log_n);
     elem_t value;
-    value = root_tile;
-    for (int i = log_n; i < CPN_LOG_TILE; i++) value = mod_mul(value, value, p);
+    if (log_n > log_top) begin
+      fail($sformatf("%s has no root of order 2^%0d", name, log_n));
+      return 256'd0;
+    end
+    value = root_top;
+    for (int i = log_n; i < log_top; i++) value = mod_mul(value, value, p);
     return value;
   endfunction
 
@@ -37,12 +43,35 @@ class cpn_field;
     twiddles = new[half];
     for (int e = 0; e < half; e++) twiddles[e] = powers[bit_reverse(e, log_n - 1)];
   endfunction
+
+  // Step 2 factor (j1, k2) = w^(j1 k2) at j1 n2 + k2, with w the root of order N
+  function void build_step2(int log_n, bit inverse, ref elem_t factors[]);
+    int rows;
+    int columns;
+    elem_t w;
+    elem_t row_root;
+    elem_t value;
+    rows = 1 << log_rows(log_n);
+    columns = 1 << log_columns(log_n);
+    w = inverse ? inverse_root(log_n) : root(log_n);
+    factors = new[rows * columns];
+    row_root = 256'd1;
+    for (int j1 = 0; j1 < rows; j1++) begin
+      value = 256'd1;
+      for (int k2 = 0; k2 < columns; k2++) begin
+        factors[j1*columns+k2] = value;
+        value = mod_mul(value, row_root, p);
+      end
+      row_root = mod_mul(row_root, w, p);
+    end
+  endfunction
 endclass
 
 // VECTOR FILES
 class cpn_vectors;
   string dir;
   cpn_field fields[$];
+  cpn_field decomposed_fields[$];  // two-adicity of at least 18
 
   function new(string dir);
     this.dir = dir;
@@ -55,12 +84,16 @@ class cpn_vectors;
   endfunction
 
   function bit load_fields();
+    return read_fields("fields.hex", "field", fields) && read_fields("fields_decomposed.hex", "wide", decomposed_fields);
+  endfunction
+
+  function bit read_fields(string file, string prefix, ref cpn_field list[$]);
     int fd;
     logic [511:0] value;
     int count;
-    fd = $fopen({dir, "/fields.hex"}, "r");
+    fd = $fopen({dir, "/", file}, "r");
     if (fd == 0) begin
-      fail($sformatf("cannot open %s/fields.hex: run the test-vector script first", dir));
+      fail($sformatf("cannot open %s/%s: run the test-vector script first", dir, file));
       return 0;
     end
     void'(read_value(fd, value));
@@ -76,16 +109,29 @@ class cpn_vectors;
       field.k = int'(value);
       ok &= read_value(fd, value);
       field.root_tile = value[255:0];
-      field.name = $sformatf("field%0d_%0db", i, field.k);
-      if (!ok) begin
-        fail($sformatf("%s/fields.hex is short", dir));
+      ok &= read_value(fd, value);
+      field.log_top = int'(value);
+      ok &= read_value(fd, value);
+      field.root_top = value[255:0];
+      field.name = $sformatf("%s%0d_%0db", prefix, i, field.k);
+      if (!ok || field.log_top < CPN_LOG_TILE) begin
+        fail($sformatf("%s/%s is short or malformed", dir, file));
         $fclose(fd);
         return 0;
       end
-      fields.push_back(field);
+      if (field.root(CPN_LOG_TILE) != field.root_tile)
+        fail($sformatf("%s: roots of order 2^14 and 2^%0d disagree", field.name, field.log_top));
+      list.push_back(field);
     end
     $fclose(fd);
-    return fields.size() > 0;
+    return list.size() > 0;
+  endfunction
+
+  // Either list, by modulus
+  function cpn_field find(elem_t p);
+    foreach (fields[i]) if (fields[i].p == p) return fields[i];
+    foreach (decomposed_fields[i]) if (decomposed_fields[i].p == p) return decomposed_fields[i];
+    return null;
   endfunction
 
   function int set_count();
@@ -98,11 +144,12 @@ class cpn_vectors;
     return int'(value);
   endfunction
 
-  // The field of largest bit length
-  function cpn_field widest();
+  // The field of largest modulus
+  function cpn_field widest(bit decomposed = 0);
     cpn_field best;
-    best = fields[0];
-    foreach (fields[i]) if (fields[i].p > best.p) best = fields[i];
+    best = decomposed ? decomposed_fields[0] : fields[0];
+    foreach (fields[i]) if (!decomposed && fields[i].p > best.p) best = fields[i];
+    foreach (decomposed_fields[i]) if (decomposed && decomposed_fields[i].p > best.p) best = decomposed_fields[i];
     return best;
   endfunction
 endclass
@@ -238,6 +285,61 @@ class cpn_model;
         if (coset && inverse) value = mod_mul(value, factors[j], p);
         result[r*size+j] = value;
       end
+    end
+  endfunction
+
+  // A decomposed job gives the plain transform. The model takes Bailey's
+  // steps with the twiddle table and the Step 2 factors from memory (factor
+  // (j1, k2) at j1 n2 + k2), so that it also follows the engine when a table
+  // is not well formed.
+  static function void compute_decomposed(input int log_n, input bit inverse, input bit coset, input bit order,
+                                          input elem_t p, input elem_t n_inv, ref elem_t twiddles[],
+                                          ref elem_t step2[], ref elem_t factors[], ref elem_t source[],
+                                          ref elem_t result[]);
+    int log_n1;
+    int log_n2;
+    int rows;
+    int columns;
+    int size;
+    elem_t line[];
+    elem_t matrix[];
+    elem_t natural[];
+    elem_t value;
+    log_n1 = log_rows(log_n);
+    log_n2 = log_columns(log_n);
+    rows = 1 << log_n1;
+    columns = 1 << log_n2;
+    size = 1 << log_n;
+    matrix = new[size];
+    natural = new[size];
+
+    // Rows j1 over j2, input index j1 + n1 j2, then the Step 2 factors
+    line = new[columns];
+    for (int j1 = 0; j1 < rows; j1++) begin
+      for (int j2 = 0; j2 < columns; j2++) begin
+        value = source[j1+rows*j2];
+        if (inverse) value = mod_mul(value, n_inv, p);
+        if (coset && !inverse) value = mod_mul(value, factors[j1+rows*j2], p);
+        line[j2] = value;
+      end
+      network(line, log_n2, twiddles, p);
+      for (int k2 = 0; k2 < columns; k2++)
+      matrix[j1*columns+k2] = mod_mul(line[bit_reverse(k2, log_n2)], step2[j1*columns+k2], p);
+    end
+
+    // Columns k2 over j1, output index n2 k1 + k2
+    line = new[rows];
+    for (int k2 = 0; k2 < columns; k2++) begin
+      for (int j1 = 0; j1 < rows; j1++) line[j1] = matrix[j1*columns+k2];
+      network(line, log_n1, twiddles, p);
+      for (int k1 = 0; k1 < rows; k1++) natural[columns*k1+k2] = line[bit_reverse(k1, log_n1)];
+    end
+
+    result = new[size];
+    for (int j = 0; j < size; j++) begin
+      value = order ? natural[bit_reverse(j, log_n)] : natural[j];
+      if (coset && inverse) value = mod_mul(value, factors[j], p);
+      result[j] = value;
     end
   endfunction
 

@@ -20,16 +20,19 @@ package cpn_tb_pkg;
   int unsigned run_seed;
   string test_name = "";
 
-  function automatic void fail(string message);
-    failures++;
-    $error("test %s seed %0d: %s", test_name, run_seed, message);
-  endfunction
+  localparam int unsigned FAIL_LIMIT = 10;  // failed checks before a test stops
 
   // Ends a test that cannot go on; it has failed already.
   function automatic void abandon(string reason);
     $display("FAILED %s seed %0d: %0d failed checks, stopped early because %s", test_name, run_seed, failures,
              reason);
     $finish;
+  endfunction
+
+  function automatic void fail(string message);
+    failures++;
+    $error("test %s seed %0d: %s", test_name, run_seed, message);
+    if (failures >= FAIL_LIMIT) abandon("later checks would only repeat the failures above");
   endfunction
 
   `include "cpn_tb_math.svh"

@@ -87,7 +87,11 @@ class cpn_tests;
     bit inverse;
     bit coset;
     int size;
+    bit decomposed;
+    int log_table;
     elem_t twiddles[];
+    elem_t image[];
+    elem_t step2[];
     elem_t built[];
     elem_t factors[];
     elem_t source[];
@@ -122,10 +126,17 @@ class cpn_tests;
     ok &= cpn_vectors::read_value(fd, value);
     root = value[255:0];
     size = 1 << log_n;
-    twiddles = new[size / 2];
+    decomposed = log_n > CPN_LOG_TILE;
+    log_table = decomposed ? log_rows(log_n) : log_n;
+    twiddles = new[1 << (log_table - 1)];
     foreach (twiddles[i]) begin
       ok &= cpn_vectors::read_value(fd, value);
       twiddles[i] = value[255:0];
+    end
+    image = new[decomposed ? size : 0];
+    foreach (image[i]) begin
+      ok &= cpn_vectors::read_value(fd, value);
+      image[i] = value[255:0];
     end
     factors = new[coset ? size : 0];
     foreach (factors[i]) begin
@@ -149,8 +160,7 @@ class cpn_tests;
     end
 
     // Field constants and the testbench's own table against the script's
-    field = null;
-    foreach (env.vectors.fields[i]) if (env.vectors.fields[i].p == p) field = env.vectors.fields[i];
+    field = env.vectors.find(p);
     if (field == null) begin
       fail($sformatf("%s: modulus not in fields.hex", path));
       return 0;
@@ -158,29 +168,54 @@ class cpn_tests;
     if (mu != field.mu || k != field.k) fail($sformatf("%s: mu or k differs from fields.hex", path));
     if (field.root(log_n) != root) fail($sformatf("%s: root of order 2^%0d differs from the field's root", path, log_n));
     if (inverse && field.n_inverse(log_n) != n_inv) fail($sformatf("%s: N^-1 differs", path));
-    field.build_table(log_n, inverse, built);
+    field.build_table(log_table, inverse, built);
     foreach (built[i])
     if (built[i] != twiddles[i]) begin
       fail($sformatf("%s: twiddles entry %0d built as %h, script has %h", path, i, built[i], twiddles[i]));
       return 0;
     end
 
+    // The Step 2 factors, as the descriptor driver lays them out, against the script's memory image
+    if (decomposed) begin
+      field.build_step2(log_n, inverse, built);
+      step2 = new[size];
+      for (int r = 0; r < (1 << log_rows(log_n)); r++) begin
+        for (int c = 0; c < (1 << log_columns(log_n)); c++) begin
+          step2[(r<<log_columns(log_n))+c] = image[tiled_offset(r, c, 1 << log_columns(log_n))];
+          if (built[(r<<log_columns(log_n))+c] != step2[(r<<log_columns(log_n))+c]) begin
+            fail($sformatf("%s: Step 2 factor (%0d, %0d) built as %h, script has %h", path, r, c,
+                           built[(r<<log_columns(log_n))+c], step2[(r<<log_columns(log_n))+c]));
+            return 0;
+          end
+        end
+      end
+    end
+
     // Both output orders against galois in natural order
-    cpn_model::compute(log_n, batch, inverse, coset, 1'b0, p, n_inv, twiddles, factors, source, natural);
-    cpn_model::compute(log_n, batch, inverse, coset, 1'b1, p, n_inv, twiddles, factors, source, reversed);
+    if (decomposed) begin
+      cpn_model::compute_decomposed(log_n, inverse, coset, 1'b0, p, n_inv, twiddles, step2, factors, source, natural);
+      cpn_model::compute_decomposed(log_n, inverse, coset, 1'b1, p, n_inv, twiddles, step2, factors, source, reversed);
+    end else begin
+      cpn_model::compute(log_n, batch, inverse, coset, 1'b0, p, n_inv, twiddles, factors, source, natural);
+      cpn_model::compute(log_n, batch, inverse, coset, 1'b1, p, n_inv, twiddles, factors, source, reversed);
+    end
     for (int r = 0; r < batch; r++) begin
       for (int j = 0; j < size; j++) begin
         elem_t expect_natural;
         elem_t expect_reversed;
+        bit reversed_ok;
         expect_natural = wanted[r*size+j];
         expect_reversed = wanted[r*size+bit_reverse(j, log_n)];
-        if (coset && inverse) begin
-          // the script multiplies y_j by c_j; the destination order takes factor j at element j
-          expect_reversed = mod_mul(mod_mul(wanted[r*size+bit_reverse(j, log_n)],
-                                            mod_pow(factors[bit_reverse(j, log_n)], p - 256'd2, p), p),
-                                    factors[j], p);
-        end
-        if (natural[r*size+j] != expect_natural || reversed[r*size+j] != expect_reversed) begin
+        reversed_ok = reversed[r*size+j] == expect_reversed;
+        // The script multiplies y_j by c_j, and the destination order takes
+        // factor j at element j, so the two sides are compared cross-multiplied.
+        if (coset && inverse)
+          reversed_ok = mod_mul(reversed[r*size+j], factors[bit_reverse(j, log_n)], p) ==
+              mod_mul(expect_reversed, factors[j], p);
+        if (natural[r*size+j] != expect_natural || !reversed_ok) begin
+          if (coset && inverse)
+            expect_reversed = mod_mul(mod_mul(expect_reversed, mod_pow(factors[bit_reverse(j, log_n)], p - 256'd2, p),
+                                              p), factors[j], p);
           fail($sformatf("%s: N=2^%0d %s%s row %0d element %0d: galois %h, model %h (bit-reversed: expected %h, model %h)",
                          path, log_n, inverse ? "inverse" : "forward", coset ? " coset" : "", r, j,
                          expect_natural, natural[r*size+j], expect_reversed, reversed[r*size+j]));

@@ -113,6 +113,12 @@ module tb;
       $fatal(1, "watchdog: test %s seed %0d still running after %0d cycles", test_name, run_seed, watchdog_cycles);
   end
 
+  // Protocol assertions count their own failures.
+  always @(posedge clk) begin
+    if (failures + lite_if.failures + m0_if.failures + m1_if.failures >= FAIL_LIMIT)
+      abandon($sformatf("%0d protocol assertions failed", lite_if.failures + m0_if.failures + m1_if.failures));
+  end
+
   // Assertions on the reset state start after the first edge in reset, because
   // a random start state only clears on that edge.
   always @(posedge clk) begin
