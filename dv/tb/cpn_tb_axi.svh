@@ -58,6 +58,7 @@ class cpn_axi_port;
   int stall_pct = 0;  // ready low and response bubbles, percent of cycles
   bit reorder = 1;  // answer across IDs in any order and interleave read data
   cpn_err_rule rules[$];
+  cpn_pass_monitor monitor;
 
   cpn_burst reads[$];
   cpn_burst writes[$];  // accepted AW waiting for W beats, in AW order
@@ -230,6 +231,7 @@ class cpn_axi_port;
         void'(writes.pop_front());
         if (burst.resp == CPN_RESP_OKAY)
           foreach (burst.data[b]) mem.engine_write(burst.address / LINE_BYTES + longint'(b), burst.data[b]);
+        if (monitor != null) monitor.write_burst(burst.address, burst.len + 1);
         burst.due = due_time();
         answers.push_back(burst);
       end
@@ -253,6 +255,7 @@ class cpn_axi_port;
   // RESPONSES TAKEN
   function void observe_responses();
     if (r_on && vif.rready) begin
+      if (monitor != null) monitor.read_beat(r_current.address + LINE_BYTES * longint'(r_current.beat));
       r_current.beat++;
       if (r_current.beat > r_current.len) begin
         foreach (reads[i])

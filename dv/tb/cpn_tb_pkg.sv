@@ -38,6 +38,7 @@ package cpn_tb_pkg;
   `include "cpn_tb_math.svh"
   `include "cpn_tb_model.svh"
   `include "cpn_tb_mem.svh"
+  `include "cpn_tb_pass.svh"
   `include "cpn_tb_axi.svh"
   `include "cpn_tb_lite.svh"
   `include "cpn_tb_ring.svh"

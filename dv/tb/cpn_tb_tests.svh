@@ -42,6 +42,15 @@ class cpn_tests;
       "fault_cost": fault_cost();
       "perf_tile": perf(1, 0);
       "perf_batch8": perf(8, 63_078);
+      "decomp_random": decomp_random();
+      "decomp_sizes": decomp_sizes();
+      "decomp_max_modulus": decomp_max_modulus();
+      "decomp_inverse_coset": decomp_inverse_coset();
+      "decomp_back_to_back": decomp_back_to_back();
+      "decomp_faults": decomp_faults();
+      "decomp_cbuf_double": decomp_cbuf_double();
+      "perf_step2": perf_step2();
+      "rollback_slverr_tile1": rollback_slverr_tile1();
       default: fail($sformatf("no test named '%s'", name));
     endcase
   endtask
@@ -1128,6 +1137,331 @@ class cpn_tests;
              rows, taken, record.record[CPN_C_CYCLES_LSB+:64], limit);
     if (limit != 0 && taken > limit)
       fail($sformatf("batch of %0d tiles took %0d cycles, over the limit of %0d", rows, taken, limit));
+    env.finish();
+  endtask
+  // DECOMPOSED JOBS
+  localparam longint unsigned ERROR_CYCLES = 2 * TILE_CYCLES + 500;  // allowed for one detected error
+
+  // The jobs' own limits plus bring-up and the final checks, unless +WATCHDOG is given
+  function void set_watchdog(longint unsigned cycles);
+    if (!$test$plusargs("WATCHDOG=")) watchdog_cycles = cycle + cycles + 100_000;
+    $display("watchdog at cycle %0d", watchdog_cycles);
+  endfunction
+
+  function int plusarg(string name, int default_value);
+    int value;
+    if (!$value$plusargs({name, "=%d"}, value)) value = default_value;
+    return value;
+  endfunction
+
+  // Contexts hold fields with enough two-adicity for every decomposed size tested.
+  task boot_wide();
+    boot();
+    for (int c = 0; c < 4; c++)
+      env.load_context(c, env.vectors.decomposed_fields[$urandom_range(env.vectors.decomposed_fields.size() - 1)]);
+  endtask
+
+  task submit_watched(cpn_desc d, output cpn_job record);
+    env.passes.start(d);
+    env.submit(d, 1, record);
+  endtask
+
+  task check_watched(cpn_job record);
+    env.check_next();
+    env.passes.report(record.submit_cycle);
+  endtask
+
+  // Waits until reads show the pass under way; 0 when the record came first
+  task wait_pass(int pass, cpn_job record, output bit seen);
+    longint unsigned limit;
+    limit = cycle + env.record_limit(record.d);
+    while (!env.passes.started(pass) && !env.record_written() && cycle < limit) @(posedge env.ctl.clk);
+    seen = env.passes.started(pass) && !env.record_written();
+    if (!seen) $display("[%0d] pass %s not seen before the record, nothing injected", cycle, env.passes.names[pass]);
+  endtask
+
+  // Flips words of a buffer until one flipped word is read, at most eight times
+  task flip_until_read(string unit, bit pair, output bit hit);
+    int chosen[$];
+    int ram;
+    int word;
+    int position;
+    longint unsigned limit;
+    hit = 0;
+    env.fault.select(unit, chosen);
+    if (chosen.size() == 0) begin
+      fail($sformatf("no RAM model under a path with '%s'", unit));
+      return;
+    end
+    for (int attempt = 0; attempt < 8 && !hit && !env.record_written(); attempt++) begin
+      ram = chosen[$urandom_range(chosen.size()-1)];
+      word = $urandom_range(ram_depth[ram] - 1);
+      if (pair) begin
+        env.fault.double_flip(ram, word);
+      end else begin
+        position = $urandom_range(ram_width[ram] - 1);
+        env.fault.flip(ram, word, position);
+        $display("[%0d] fault: %s word %0d bit %0d flipped", cycle, ram_path[ram], word, position);
+      end
+      limit = cycle + 4_000;
+      while (flip_outcome == 0 && cycle < limit) @(posedge env.ctl.clk);
+      hit = flip_outcome == 1;
+      if (!hit) $display("[%0d] fault: the flipped word was %s", cycle,
+                         flip_outcome == 2 ? "overwritten before any read" : "not accessed");
+    end
+  endtask
+
+  // Constrained-random 2^15 and 2^16 jobs, one a seed
+  task decomp_random();
+    cpn_desc shape;
+    cpn_desc d;
+    cpn_job record;
+    boot_wide();
+    env.traffic($urandom_range(10, 80), $urandom_range(40), $urandom_range(10), 1);
+    shape = new();
+    shape.c_shape.constraint_mode(0);
+    if (!shape.randomize() with {
+          log_n inside {[15 : 16]};
+          batch == 1;
+        })
+      fail("descriptor randomization failed");
+    d = job(shape.ctx, shape.log_n, 1, shape.dir, shape.coset, shape.order);
+    d.tag = shape.tag;
+    env.scribble_unused(d);
+    set_watchdog(env.record_limit(d));
+    submit_watched(d, record);
+    check_watched(record);
+    env.finish();
+  endtask
+
+  // 2^17 or 2^18 forward, natural order (+LOG_N)
+  task decomp_sizes();
+    cpn_desc d;
+    cpn_job record;
+    boot_wide();
+    env.traffic(30, 20, 5, 1);
+    d = job(0, plusarg("LOG_N", 17), 1, 0, 0, 0);
+    set_watchdog(env.record_limit(d));
+    submit_watched(d, record);
+    check_watched(record);
+    env.finish();
+  endtask
+
+  // The modulus just under 2^256 with every input and coset factor p - 1 in
+  // a 2^15 job (+KIND: bit 0 inverse, bit 1 coset, bit 2 bit-reversed)
+  task decomp_max_modulus();
+    cpn_field top;
+    cpn_desc d;
+    cpn_job record;
+    bit [2:0] kind;
+    boot_wide();
+    env.traffic(30, 20, 5, 1);
+    top = env.vectors.widest(1);
+    env.load_context(2, top);
+    kind = 3'(plusarg("KIND", 0));
+    d = job(2, 15, 1, kind[0], kind[1], kind[2]);
+    env.fill_constant(d.src, 1 << d.log_n, top.p - 256'd1);
+    if (d.coset) env.fill_constant(d.cst, 1 << d.log_n, top.p - 256'd1);
+    set_watchdog(env.record_limit(d));
+    submit_watched(d, record);
+    check_watched(record);
+    env.finish();
+  endtask
+
+  // Inverse coset at +LOG_N, in one order (+ORDER) or both
+  task decomp_inverse_coset();
+    cpn_desc d;
+    cpn_job record;
+    int order;
+    longint unsigned budget;
+    boot_wide();
+    env.traffic(30, 20, 5, 1);
+    order = plusarg("ORDER", -1);
+    budget = 0;
+    for (int o = 0; o < 2; o++) begin
+      if (order >= 0 && o != order) continue;
+      d = job(o, plusarg("LOG_N", 15), 1, 1, 1, o);
+      budget += env.record_limit(d);
+      set_watchdog(budget);
+      submit_watched(d, record);
+      check_watched(record);
+    end
+    env.finish();
+  endtask
+
+  // Two decomposed jobs on one twiddle base, then an on-chip job on it with
+  // KEEP set. Transposes stage through tbuf, so the engine must load the
+  // table again for the later jobs.
+  task decomp_back_to_back();
+    cpn_desc first;
+    cpn_desc second;
+    cpn_desc last;
+    boot_wide();
+    env.traffic(30, 20, 5, 1);
+    first = job(1, 15, 1, 0, 0, 0);
+    second = job(1, 15, 1, 0, 1, 1);
+    second.twd = first.twd;
+    second.keep = 1;
+    last = job(1, log_rows(15), 4, 0, 0, 0);
+    last.twd = first.twd;
+    last.keep = 1;
+    set_watchdog(env.record_limit(first) + env.record_limit(second) + env.record_limit(last));
+    env.submit_one(first);
+    env.submit_one(second);
+    env.submit_one(last);
+    env.check_all();
+    env.finish();
+  endtask
+
+  // One transient fault in a 2^15 job (+CASE):
+  //   0  one bit in cbuf while T0 stages
+  //   1  two bits in cbuf while S2 stages
+  //   2  one bit in tbuf during the S2 transpose
+  //   3  two bits in tbuf during the T3 transpose
+  //   4  SLVERR in the middle of a tiled read of S1
+  //   5  SLVERR in the middle of a Step 2 factor read
+  //   6  a forced lane result during the Step 2 multiply
+  task decomp_faults();
+    cpn_fault_tally tally;
+    cpn_desc d;
+    cpn_job record;
+    cpn_err_rule rule;
+    int fault_case;
+    int records;
+    bit [15:0] kinds;
+    bit seen;
+    bit injected;
+    int unsigned forced_before;
+    longint unsigned limit;
+    if (!hooks_ready()) return;
+    fault_case = plusarg("CASE", 0);
+    tally = new($sformatf("decomp_faults case %0d", fault_case));
+    boot_wide();
+    env.traffic(30, 20, 5, 1);
+    d = job(fault_case % 4, 15, 1, fault_case == 3, fault_case == 0, 0);
+    rule = null;
+    if (fault_case == 4)
+      rule = env.add_error(0, d.dst, d.dst + (ELEM_BYTES << d.log_n), CPN_RESP_SLVERR, $urandom_range(8, 60), 1);
+    if (fault_case == 5)
+      rule = env.add_error(0, d.twd + STEP2_OFFSET, d.twd + STEP2_OFFSET + (ELEM_BYTES << d.log_n),
+                           CPN_RESP_SLVERR, $urandom_range(4, 40), 1);
+    set_watchdog(env.record_limit(d) + ERROR_CYCLES);
+    submit_watched(d, record);
+    record.extra_cycles = ERROR_CYCLES;
+    injected = 0;
+    case (fault_case)
+      0, 1, 2, 3: begin
+        wait_pass(fault_case == 0 ? cpn_pass_monitor::T0 : fault_case == 3 ? cpn_pass_monitor::T3 :
+                  cpn_pass_monitor::S2, record, seen);
+        repeat ($urandom_range(200, 2000)) @(posedge env.ctl.clk);
+        if (seen) flip_until_read(fault_case == 0 || fault_case == 1 ? "cbuf" : "tbuf", fault_case % 2, injected);
+      end
+      6: begin
+        wait_pass(cpn_pass_monitor::S2, record, seen);
+        forced_before = lane_forced;
+        limit = cycle + env.record_limit(d);
+        // Only some lanes multiply in S2, so the armed lane changes until one fires.
+        while (seen && lane_forced == forced_before && env.passes.current == cpn_pass_monitor::S2 &&
+               !env.record_written() && cycle < limit) begin
+          env.fault.arm_lane(cycle, $urandom_range(1));
+          repeat (300) if (lane_forced == forced_before) @(posedge env.ctl.clk);
+          env.fault.disarm_lane();
+        end
+        injected = lane_forced != forced_before;
+      end
+      default: ;
+    endcase
+    record.fault = 1;
+    check_watched(record);
+    if (rule != null) injected = rule.hits == 1;
+    if (rule != null && rule.hits != 1) fail($sformatf("the read error rule hit %0d bursts, not one", rule.hits));
+    if (!injected) fail($sformatf("case %0d: the fault never reached the engine", fault_case));
+    env.drain_error_records(records, kinds);
+    tally.note(record, injected, env.count_wrong(record), records);
+    tally.report();
+    env.finish();
+  endtask
+
+  // Two bits flipped in a cbuf word that S2 staged: the tile must be staged
+  // again from S1's output, so some of its lines are read twice.
+  task decomp_cbuf_double();
+    cpn_fault_tally tally;
+    cpn_desc d;
+    cpn_job record;
+    int records;
+    bit [15:0] kinds;
+    bit seen;
+    bit injected;
+    if (!hooks_ready()) return;
+    tally = new("decomp_cbuf_double");
+    boot_wide();
+    env.traffic(30, 20, 5, 1);
+    d = job(1, 15, 1, 0, 0, 0);
+    set_watchdog(env.record_limit(d) + ERROR_CYCLES);
+    submit_watched(d, record);
+    env.passes.watched = cpn_pass_monitor::S2;
+    record.extra_cycles = ERROR_CYCLES;
+    record.fault = 1;
+    injected = 0;
+    wait_pass(cpn_pass_monitor::S2, record, seen);
+    repeat ($urandom_range(300, 1500)) @(posedge env.ctl.clk);
+    if (seen) flip_until_read("cbuf", 1, injected);
+    check_watched(record);
+    env.passes.watched = -1;
+    if (!injected) fail("no flipped staged word was read");
+    else if (record.record[CPN_C_STATUS_LSB+:8] == CPN_ST_OK && env.passes.lines_read_again() == 0)
+      fail("the flagged S2 tile was not staged again: no line of S1's output was read twice");
+    $display("[%0d] S1 output lines read more than once in S2: %0d", cycle, env.passes.lines_read_again());
+    env.drain_error_records(records, kinds);
+    tally.note(record, injected, env.count_wrong(record), records);
+    tally.report();
+    env.finish();
+  endtask
+
+  // Step 2 of a 2^16 forward job at 200-cycle latency and 10 % backpressure
+  task perf_step2();
+    cpn_desc d;
+    cpn_job record;
+    real efficiency;
+    boot_wide();
+    env.traffic(200, 0, 10, 1);
+    d = job(0, 16, 1, 0, 0, 0);
+    set_watchdog(env.record_limit(d));
+    submit_watched(d, record);
+    check_watched(record);
+    efficiency = env.passes.step2_efficiency();
+    $display("PERF Step 2 of 2^16 forward, latency 200, stall 10 %%: %0d KB read in %0d cycles, efficiency %0.1f %%, limit 85 %%",
+             env.passes.step2_bytes() / 1024, env.passes.step2_cycles(), 100.0 * efficiency);
+    if (env.passes.step2_cycles() == 0) fail("no Step 2 factor read seen, so its efficiency was not measured");
+    else if (efficiency < 0.85) fail($sformatf("Step 2 read efficiency %0.1f %% is below 85 %%", 100.0 * efficiency));
+    env.finish();
+  endtask
+
+  // A 2^14 x 4 inverse job, bit-reversed, with one SLVERR on a source burst of
+  // tile 1 (+ROWS, +DIR and +ORDER change the shape)
+  task rollback_slverr_tile1();
+    cpn_desc d;
+    cpn_job record;
+    cpn_err_rule rule;
+    bit [15:0] flags;
+    bit [15:0] kinds;
+    int records;
+    longint unsigned row_bytes;
+    boot();
+    env.traffic(30, 20, 5, 1);
+    d = job(2, 14, plusarg("ROWS", 4), plusarg("DIR", 1), 0, plusarg("ORDER", 1));
+    row_bytes = ELEM_BYTES << 14;
+    rule = env.add_error(0, d.src + row_bytes, d.src + 2 * row_bytes, CPN_RESP_SLVERR, $urandom_range(4, 40), 1);
+    set_watchdog(env.record_limit(d) + ERROR_CYCLES);
+    env.submit(d, 1, record);
+    record.fault = 1;
+    record.extra_cycles = ERROR_CYCLES;
+    env.check_next();
+    env.drain_error_records(records, kinds);
+    flags = record.record[CPN_C_FLAGS_LSB+:16];
+    if (rule.hits != 1) fail($sformatf("the read error rule hit %0d bursts, not one", rule.hits));
+    if (!flags[CPN_EF_RRESP]) fail($sformatf("SLVERR on a source burst, record flags %h without RRESP", flags));
+    env.clear_rules();
     env.finish();
   endtask
 endclass
