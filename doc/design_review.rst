@@ -44,7 +44,8 @@ case (see the tile commit and replay protocol, "Cases for simulation").
      - Validity is cleared by transposes, context writes, table load errors
        and uncorrectable tbuf errors. A replay flagged from the table reloads
        it.
-     - table_reuse, fault_slverr_mid, planned: test_table_validity
+     - table_reuse, fault_slverr_mid, decomp_back_to_back, planned:
+       test_table_validity
    * - With chunks fixed on bits 8 to 5, rows of 2^10 span every chunk and
        rows of 2^11 to 2^13 drain in 256 B bursts.
      - medium
@@ -56,7 +57,7 @@ case (see the tile commit and replay protocol, "Cases for simulation").
      - high
      - T3 multiplies on the tbuf drain with factors in destination order. S3
        multiplies only when it writes the destination.
-     - planned: test_inverse_coset_t3
+     - decomp_inverse_coset
    * - The XOR bank-to-lane network pairs butterfly operands correctly in one
        stage of five.
      - high
@@ -134,5 +135,4 @@ case (see the tile commit and replay protocol, "Cases for simulation").
      - medium
      - A flag from a cbuf read or from staging restages the tile. Only faults
        in tbuf or later repeat just the transpose and drain.
-     - make model: tile_commit (RESTAGE_ON_CBUF), planned:
-       test_transpose_cbuf_flip
+     - make model: tile_commit (RESTAGE_ON_CBUF), decomp_cbuf_double

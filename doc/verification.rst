@@ -52,6 +52,8 @@ package ``cpn_tb_pkg``.
        forced butterfly results and lockstep divergence (below)
    * - ``cpn_fault_tally``
      - Summary of injections and outcomes of one fault test
+   * - ``cpn_pass_monitor``
+     - Passes of a decomposed job as seen at the ports (below)
    * - ``cpn_tests``
      - The top-level tests
 
@@ -73,7 +75,11 @@ cycle watchdog (1,500,000 cycles unless ``+WATCHDOG=n`` is given), and every
 wait inside a test has its own limit, so a hang is reported with the state of
 the rings and ports, the oldest error records and the first wrong destination
 element. The test then stops, because every later check would repeat the
-failure.
+failure. A test also stops at its tenth failed check, protocol assertions
+included, so that a broken run keeps a short log. The decomposed tests and
+``rollback_slverr_tile1`` set the watchdog to the sum of their jobs' limits
+(see "Decomposed jobs at the ports") plus 100,000 cycles for bring-up and the
+final checks.
 
 Memory model
 ~~~~~~~~~~~~
@@ -133,8 +139,20 @@ O(N log N) and gives the engine's result for any table below p, not only for a
 well-formed one. Arithmetic is plain 512-bit multiply and ``%``. A 2^14-point
 row takes well under a second.
 
-Decomposed jobs (L above 14) are not modelled, so no top-level test queues a
-valid one yet.
+A decomposed job (L above 14) gives the same result as the plain transform.
+The model reaches it through Bailey's steps rather than the engine's passes.
+It reads the table of order n1 (``n1 / 2`` entries) and the n1 x n2 Step 2
+factors from ``TWIDDLE + 256 KB`` in the tiled layout. Row j1 of input
+elements ``j1 + n1 j2`` is transformed over n2 points with the first
+``n2 / 2`` entries, output k2 is multiplied by factor (j1, k2), and column k2
+is transformed over n1 points into output ``n2 k1 + k2``. N^-1 and the forward
+coset factors are applied on the input and the inverse coset factors on the
+destination, as for an on-chip job. A Step 2 factor at or above p gives
+BAD_TABLE. A 2^16-point job takes a few seconds.
+
+The descriptor driver builds each decomposed job from the specification's
+formulas: the table of order n1 at ``TWIDDLE``, factor (j1, k2) = w^(j1 k2) at
+``TWIDDLE + 256 KB + 32 t(j1, k2, n2)``, and an N-element scratch area.
 
 Check against galois
 ~~~~~~~~~~~~~~~~~~~~
@@ -144,7 +162,10 @@ sets into ``build/vectors`` (one hex value a line). The fields are the 64-bit
 field with p = 2^64 - 2^32 + 1, random primes of 64 to 256 bits of the form
 c 2^k + 1 with k at least 14, and the largest prime of the form 3 q 2^k + 1
 below 2^256. Each c is a small smooth factor times a prime, so that p - 1 can
-be factored at once. galois' default primitive element of GF(p) is the smallest
+be factored at once. A second list of fields, for decomposed jobs, has the
+same kinds of primes with k at least 18 and is drawn from its own random
+stream, so that adding it left the on-chip fields and sets unchanged. galois'
+default primitive element of GF(p) is the smallest
 primitive root, which the script finds itself and hands to galois, because
 galois would otherwise factor p - 1 again on every call, which takes minutes at
 256 bits. On the two 64-bit fields the script checks that this is galois' own
@@ -152,9 +173,14 @@ choice and that its transforms equal ``galois.ntt`` and ``galois.intt``.
 
 A vector set holds p, mu, k, L, the batch, the direction, the coset flag,
 N^-1, the root of order N, the table, the coset factors, the inputs and galois'
-outputs in natural order. Sets cover every L from 5 to 14 in both directions,
-forward and inverse coset at three sizes, three batches, and inputs of p - 1
-under the largest modulus.
+outputs in natural order. A decomposed set also holds the N Step 2 factors in
+their memory order, which the script computes on its own. Sets cover every L
+from 5 to 14 in both directions, forward and inverse coset at three sizes,
+three batches, and inputs of p - 1 under the largest modulus. Decomposed sets
+cover 2^15 forward, inverse and inverse coset, 2^16 forward coset and
+inverse, and 2^15 forward with inputs of p - 1 under the modulus just below
+2^256. For these the test also checks the driver's Step 2 factors against
+the script's.
 
 The test ``model_vs_galois`` reads every set and checks that the testbench's
 own field constants, root of order N, N^-1 and table equal the script's, and
@@ -294,6 +320,41 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
    * - ``perf_batch8``
      - Eight 2^14 forward rows in one descriptor, 200-cycle latency, 10 %
        backpressure, fails above 63,078 cycles from doorbell to record
+   * - ``rollback_slverr_tile1``
+     - A 2^14 x 4 inverse job with bit-reversed output and SLVERR on one
+       source burst of tile 1: OK and exact, RRESP in the flags
+   * - ``decomp_random``
+     - One constrained-random 2^15 or 2^16 job a seed (direction, coset,
+       order, context, tag, garbage in unused fields), fields of 64 to 256 bits
+   * - ``decomp_sizes``
+     - 2^17 and 2^18 forward with natural output (outside CI, because one job
+       takes well over three minutes)
+   * - ``decomp_max_modulus``
+     - The modulus just under 2^256 with every input and coset factor p - 1,
+       a 2^15 job forward natural and one inverse coset bit-reversed
+   * - ``decomp_inverse_coset``
+     - Inverse coset at 2^15 and 2^16 in both orders, one job a run, which
+       checks that T3 applies factor j to destination element j
+   * - ``decomp_back_to_back``
+     - Two 2^15 jobs on one twiddle base (the second with KEEP), then a batch
+       of 2^8-point rows on the same base with KEEP. Every transpose clears
+       the cached table, so the last two jobs are exact only if it is loaded
+       again.
+   * - ``decomp_faults``
+     - One transient fault in a 2^15 job, one case a run: a single-bit cbuf
+       flip during T0 staging, a double-bit cbuf flip during S2 staging, a
+       single-bit tbuf flip in the S2 transpose, a double-bit tbuf flip in the
+       T3 transpose, SLVERR in the middle of a tiled read of S1 and of a
+       Step 2 factor read, and a forced lane result during the Step 2
+       multiply. Each job ends OK and exact with a trace in its record.
+   * - ``decomp_cbuf_double``
+     - A double-bit flip in a cbuf word that S2 staged. OK and exact, and
+       some line of S1's output must be read twice, because the tile is staged
+       again from the pass's source.
+   * - ``perf_step2``
+     - 2^16 forward at 200-cycle latency and 10 % backpressure. Prints the
+       cycles of every pass at the ports and fails below 85 % Step 2 read
+       efficiency.
    * - ``random_init``
      - ``random_jobs`` from a random start state of the design (``registers``
        also runs once from a random start state)
@@ -338,6 +399,31 @@ memory), and a job whose fault did not fire is checked as a clean job.
 Job time is measured from the cycle of the doorbell write to the cycle in
 which the memory stores the completion record, and the record's own
 ``CYCLES`` field is printed beside it.
+
+Decomposed jobs at the ports
+----------------------------
+
+Every pass reads the area that the previous pass wrote, and two neighbouring
+passes never read the same area (natural output: source, destination,
+scratch with the Step 2 factors, destination, scratch). ``cpn_pass_monitor``
+therefore assigns each read beat to a pass by its address, preferring the pass
+under way over the next one and the next over the previous. Writes go to the
+youngest pass under way that writes their area. Reads of the twiddle and coset
+tables do not move a job to another pass. A test prints a ``PERF pass`` line
+for each pass with its first and last read beat and its last write, counted
+from the doorbell, and the bytes it moved.
+
+Step 2 read efficiency is every byte read from the first to the last Step 2
+factor beat divided by 128 bytes times the cycles of that window. Only S2
+reads the factors, so this figure rests on the interface specification alone,
+while the pass lines rest on the pass table of the microarchitecture. Fault
+tests use the monitor to inject while a given pass runs.
+
+A decomposed job is given ``60,000 + 2 x (N / 32 x L + R N / 4)`` cycles for
+its record, where ``N / 32 x L`` is its array time at 7,168 cycles a 2^14
+tile and ``R N / 4`` moves R reads of the N-element vector at 128 bytes a
+cycle. R is 6 for natural output and 5 for bit-reversed output, one more with
+a coset table. Each injected error adds 2 x 7,168 + 500 cycles.
 
 Random start state and resets
 -----------------------------
@@ -415,20 +501,12 @@ of them when the rule is removed.
      - A mismatch in the middle of a drain with a reordering memory. The
        destination must be exact and every request answered once, and the
        added cycles are measured against 2 x 7,168 + 500.
-   * - ``test_transpose_cbuf_flip``
-     - Two bits flip in one staged cbuf word of an S2 tile before the
-       transpose reads it. The tile must be restaged from the S1 output, not
-       only transposed again, and the job must end exact within the rollback
-       limit.
    * - ``test_transpose_fault_cost``
      - A transpose fault at N = 2^16 with 10 % backpressure, added cycles
        measured against 2 x 7,168 + 500.
    * - ``test_s2_mismatch_cost``
      - A lockstep mismatch at the end of an S2 drain with backpressure, added
        cycles measured.
-   * - ``test_inverse_coset_t3``
-     - Inverse coset jobs at 2^15 and 2^16 with natural and bit-reversed
-       output.
    * - ``test_field_register_flip``
      - A bit flips in the job's copy of N^-1 in the middle of an inverse job.
        The job must not end OK with wrong data.
