@@ -189,7 +189,8 @@ engine. It runs in ``tb`` like every other test, and also in ``tb_model``
 (file list ``dv/tb/model.f``), which holds no design, so the model can be
 checked while the design does not build. The runner calls
 ``dv/tb/prepare.py``, which writes the vectors, before the first top-level
-test.
+test. The vectors take about a minute, so they are kept in ``build/vectors``
+for as long as the script and the seed stay the same.
 
 Tests
 -----
