@@ -1371,7 +1371,7 @@ class cpn_tests;
       end
       default: ;
     endcase
-    record.fault = 1;
+    record.fault = rule != null || injected;
     check_watched(record);
     if (rule != null) injected = rule.hits == 1;
     if (rule != null && rule.hits != 1) fail($sformatf("the read error rule hit %0d bursts, not one", rule.hits));
@@ -1401,11 +1401,11 @@ class cpn_tests;
     submit_watched(d, record);
     env.passes.watched = cpn_pass_monitor::S2;
     record.extra_cycles = ERROR_CYCLES;
-    record.fault = 1;
     injected = 0;
     wait_pass(cpn_pass_monitor::S2, record, seen);
     repeat ($urandom_range(300, 1500)) @(posedge env.ctl.clk);
     if (seen) flip_until_read("cbuf", 1, injected);
+    record.fault = injected;
     check_watched(record);
     env.passes.watched = -1;
     if (!injected) fail("no flipped staged word was read");
@@ -1438,7 +1438,7 @@ class cpn_tests;
   endtask
 
   // A 2^14 x 4 inverse job, bit-reversed, with one SLVERR on a source burst of
-  // tile 1 (+ROWS, +DIR and +ORDER change the shape)
+  // tile 1 (+CTX, +ROWS, +DIR and +ORDER change the job)
   task rollback_slverr_tile1();
     cpn_desc d;
     cpn_job record;
@@ -1449,7 +1449,7 @@ class cpn_tests;
     longint unsigned row_bytes;
     boot();
     env.traffic(30, 20, 5, 1);
-    d = job(2, 14, plusarg("ROWS", 4), plusarg("DIR", 1), 0, plusarg("ORDER", 1));
+    d = job(plusarg("CTX", 2), 14, plusarg("ROWS", 4), plusarg("DIR", 1), 0, plusarg("ORDER", 1));
     row_bytes = ELEM_BYTES << 14;
     rule = env.add_error(0, d.src + row_bytes, d.src + 2 * row_bytes, CPN_RESP_SLVERR, $urandom_range(4, 40), 1);
     set_watchdog(env.record_limit(d) + ERROR_CYCLES);
