@@ -27,6 +27,8 @@ class cpn_pass_monitor;
   longint unsigned write_bytes[PASSES];
   int line_reads[longint unsigned];  // reads of each source line of the watched pass
   longint unsigned total_read;  // bytes, every area
+  longint unsigned beat_cycle;  // cycle of the last read beat
+  longint unsigned read_before_cycle;  // total_read before that cycle
   longint unsigned factor_first;  // cycles of the first and last Step 2 factor beat
   longint unsigned factor_last;
   longint unsigned read_before_factors;  // total_read before the first factor beat
@@ -50,6 +52,8 @@ class cpn_pass_monitor;
     step2_hi = step2_lo + area_bytes;
     current = -1;
     total_read = 0;
+    beat_cycle = 0;
+    read_before_cycle = 0;
     factor_first = 0;
     factor_last = 0;
     read_before_factors = 0;
@@ -82,15 +86,21 @@ class cpn_pass_monitor;
   function void read_beat(longint unsigned address);
     int pass;
     if (d == null) return;
+    if (cycle != beat_cycle) begin
+      beat_cycle = cycle;
+      read_before_cycle = total_read;
+    end
     total_read += LINE_BYTES;
+
+    // The window takes whole cycles, so the other port's beat counts in both end cycles.
     if (address >= step2_lo && address < step2_hi) begin
       if (factor_first == 0) begin
         factor_first = cycle;
-        read_before_factors = total_read - LINE_BYTES;
+        read_before_factors = read_before_cycle;
       end
       factor_last = cycle;
-      read_to_last_factor = total_read;
     end
+    if (factor_last == cycle) read_to_last_factor = total_read;
     pass = read_pass(address);
     if (pass < 0) return;
     if (pass > current) current = pass;
