@@ -341,6 +341,9 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        of 2^8-point rows on the same base with KEEP. Every transpose clears
        the cached table, so the last two jobs are exact only if it is loaded
        again.
+   * - ``decomp_bad_input``
+     - A Step 2 factor at or above p ends a 2^15 job BAD_TABLE, and a source
+       element at or above p ends the next one BAD_INPUT
    * - ``decomp_faults``
      - One transient fault in a 2^15 job, one case a run: a single-bit cbuf
        flip during T0 staging, a double-bit cbuf flip during S2 staging, a

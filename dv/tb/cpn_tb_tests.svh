@@ -47,6 +47,7 @@ class cpn_tests;
       "decomp_max_modulus": decomp_max_modulus();
       "decomp_inverse_coset": decomp_inverse_coset();
       "decomp_back_to_back": decomp_back_to_back();
+      "decomp_bad_input": decomp_bad_input();
       "decomp_faults": decomp_faults();
       "decomp_cbuf_double": decomp_cbuf_double();
       "perf_step2": perf_step2();
@@ -1310,6 +1311,24 @@ class cpn_tests;
     env.submit_one(second);
     env.submit_one(last);
     env.check_all();
+    env.finish();
+  endtask
+
+  // A Step 2 factor, then a source element, at or above p in 2^15 jobs
+  task decomp_bad_input();
+    cpn_desc table_job;
+    cpn_desc input_job;
+    boot_wide();
+    env.traffic(30, 20, 5, 1);
+    table_job = job(0, 15, 1, 0, 0, 0);
+    env.mem.put(env.step2_address(table_job, $urandom_range(255), $urandom_range(127)),
+                random_not_below(env.ctx_field[0].p));
+    input_job = job(1, 15, 1, 1, 0, 1);
+    env.mem.put(input_job.src + ELEM_BYTES * longint'($urandom_range((1 << 15) - 1)),
+                random_not_below(env.ctx_field[1].p));
+    set_watchdog(env.record_limit(table_job) + env.record_limit(input_job));
+    env.run_job(table_job);
+    env.run_job(input_job);
     env.finish();
   endtask
 
