@@ -1,8 +1,6 @@
 // PASSES OF A DECOMPOSED JOB AT THE PORTS
-// Every pass reads the area that the pass before it wrote, and neighbouring
-// passes never read the same area, so read beats tell the passes apart. The
-// twiddle table, the coset table and the Step 2 factors are named apart
-// because only the data areas move a job from one pass to the next.
+// Neighbouring passes read different areas, so read beats tell them apart.
+// Table reads never move a job on to the next pass.
 class cpn_pass_monitor;
   localparam int PASSES = 5;
   localparam int T0 = 0;
