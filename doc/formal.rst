@@ -73,11 +73,13 @@ Commit gating (``formal_commit_gate``):
 * The job fails at most once.
 
 The environment issues tiles to free slots, at most four, never in the cycle
-of a job start, and changes ``retry_limit`` only with a job start. Write
-reissues name an issued tile. Results, flags and software errors are free. The task ``rb_reopen`` also lets the
-sequencer issue any window tile again to its own slot once a replay was
-decided in the job, which covers the rewind of ``cpn_seq``, except a tile
-whose commit is already decided (see below).
+of a job start, and changes ``retry_limit`` only with a job start. A slot is
+free again in the cycle that ``commit_valid`` names it. Write reissues name an
+issued tile. Results, flags and software errors are free. The task
+``rb_reopen`` also lets the sequencer issue any window tile again to its own
+slot once a replay was decided in the job, which covers the rewind of
+``cpn_seq``. This includes a re-issue in the cycle that ``cpn_rb`` would
+retire the tile, in which case the commit must wait for the new verdict.
 
 For the lockstep (``formal_lockstep``) the proof script cuts the outputs of the
 shadow units, so ``shadow_out`` is a free value in every cycle and the proof
@@ -190,10 +192,9 @@ also with seed 2):
        forced a bit to the value it had.
      - pass
    * - ``tb_commit_gate``
-     - 40,000 cycles with 1,337 commits, 421 replays and 64 job failures
-     - Fails on the bound checker ``cpn_rb_sva`` (``a_decision_made``),
-       whose window model marks the job failed a cycle after ``fail_valid``.
-       The harness assertions pass.
+     - 40,000 cycles with 714 commits, 272 replays, 71 job failures and
+       180 re-issues of a tile in the cycle it would have committed
+     - pass
 
 Some units can't be built at T = 4 and n = 2^6, so their proofs run at the
 smallest size the RTL supports:
@@ -235,10 +236,12 @@ What is not proven
   inside the primary reaches the compared outputs.
 * The window model of ``cpn_rb`` follows the tile commit protocol, not
   ``cpn_seq``. Result, tag, error record and counter contents are not checked.
-  In the cycle before a commit, ``cpn_rb`` takes an issue to the committing
-  slot as a new tile (its head has already moved), while the sequencer only
-  learns of the commit a cycle later. The environment therefore never issues
-  a tile again in that cycle.
+* Once ``commit_valid`` names a slot, ``cpn_rb`` takes an issue to it as a
+  new tile, while ``cpn_seq`` counts the commit a cycle later. The sequencer
+  re-issues only tiles from the replayed one onward, and those can't commit
+  before their re-issue unless an old verdict of a younger tile outlives the
+  replayed tile's whole new attempt. Neither the harness nor the testbenches
+  rule this out, so it rests on the sequencer's timing.
 
 Running
 -------

@@ -2,12 +2,11 @@
 
 // A window model kept here follows the tiles that cpn_seq issues and the
 // results that cpn_chk returns. Tiles are issued to free slots, at most four
-// at a time, as the tile commit protocol states. Results, software errors and
-// job starts are free. With REOPEN set, once a replay was decided in the job,
-// any tile of the window except a passed oldest one may be issued again to
-// its own slot, which covers the rewind of cpn_seq. A tile whose commit is
-// already decided is not issued again, because cpn_rb then takes the issue
-// for a new tile.
+// at a time, as the tile commit protocol states. A slot is free again in the
+// cycle its commit is announced. Results, software errors and job starts are
+// free. With REOPEN set, once a replay was decided in the job, any tile of
+// the window may be issued again to its own slot, which covers the rewind of
+// cpn_seq, including a re-issue in the cycle before the tile would commit.
 module formal_commit_gate #(
     parameter integer REOPEN = 0  // 1: tiles of the window may be issued again
 ) (
@@ -104,20 +103,15 @@ module formal_commit_gate #(
   wire head_passed = (count != 3'd0) && passed[head_slot] && !stopped;
   wire write_charge = wr_retry_valid && !stopped && !sw_err_valid;
 
-  // cpn_rb retires its head a cycle before commit_valid, so the tile that
-  // commits next cycle is the one after a head that commits now.
-  wire [1:0] next_head = head + {1'b0, commit_valid};
-  wire [1:0] leaving_slot = order[next_head];
-  wire leaving = (count > {2'd0, commit_valid}) && passed[leaving_slot] && !stopped;
+  // An issue to the slot whose commit is announced takes a free slot.
+  wire reissue = tile_valid && issued[tile_slot] && !(commit_valid && tile_slot == commit_slot);
 
   // ENVIRONMENT
   always @(posedge clk) started <= 1'b1;
   u_reset :
   assume property (@(posedge clk) started || !rst_n);
   u_free_slot :
-  assume property (@(posedge clk) !tile_valid || !issued[tile_slot] ||
-      (REOPEN == 1 && rewound && !(leaving && tile_slot == leaving_slot) &&
-       !(commit_valid && tile_slot == commit_slot)));
+  assume property (@(posedge clk) !reissue || (REOPEN == 1 && rewound));
   u_retry_issued :
   assume property (@(posedge clk) !wr_retry_valid || issued[wr_retry_slot]);
   u_no_issue_at_start :
@@ -160,13 +154,13 @@ module formal_commit_gate #(
       end
       // A tile issued again keeps its place and its replay count.
       if (tile_valid) passed[tile_slot] <= 1'b0;
-      if (tile_valid && !issued[tile_slot]) begin
+      if (tile_valid && !reissue) begin
         order[head+count[1:0]] <= tile_slot;
         issued[tile_slot]      <= 1'b1;
         passed[tile_slot]      <= 1'b0;
         replays[tile_slot]     <= 4'd0;
       end
-      count <= count + {2'd0, tile_valid && !issued[tile_slot]} - {2'd0, commit_valid};
+      count <= count + {2'd0, tile_valid && !reissue} - {2'd0, commit_valid};
       if (replay_valid) begin
         owed[replay_slot]    <= 1'b0;
         rewound              <= 1'b1;
@@ -175,7 +169,7 @@ module formal_commit_gate #(
 
       // A write reissue is charged in its own cycle, a replay when it is announced.
       for (int s = 0; s < 4; s++) begin
-        if (tile_valid && !issued[s] && tile_slot == 2'(s)) charges[s] <= 5'd0;
+        if (tile_valid && !reissue && tile_slot == 2'(s)) charges[s] <= 5'd0;
         else
           charges[s] <= charges[s] + 5'(replay_valid && replay_slot == 2'(s)) +
               5'(write_charge && wr_retry_slot == 2'(s));
@@ -231,7 +225,8 @@ module formal_commit_gate #(
   assert property (@(posedge clk) disable iff (!rst_n || job_start)
       commit_valid |-> count != 3'd0 && commit_slot == head_slot && passed[commit_slot] && !failed);
   a_sim_progress :
-  assert property (@(posedge clk) disable iff (!rst_n || job_start) head_passed |-> ##[0:2] commit_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || job_start)
+      head_passed && !commit_valid |=> commit_valid || !head_passed);
   a_sim_decision :
   assert property (@(posedge clk) disable iff (!rst_n || job_start)
       taken && !clean && !sw_err_valid |=> replay_valid || fail_valid);

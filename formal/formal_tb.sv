@@ -348,8 +348,11 @@ module tb_commit_gate;
   int commits;
   int replays;
   int failures;
+  int held_commits;  // re-issues in the cycle their tile would commit
+  logic reopen_head;
 
   initial begin
+    held_commits   = 0;
     commits        = 0;
     replays        = 0;
     failures       = 0;
@@ -378,10 +381,18 @@ module tb_commit_gate;
       tile_index = $urandom;
       tile_valid = !job_start && ($urandom_range(0, 2) == 0) &&
           (!u_harness.issued[tile_slot] ||
-           (($urandom_range(0, 9) == 0) && u_harness.rewound &&
-            !(u_harness.leaving && tile_slot == u_harness.leaving_slot) &&
-            !(u_harness.commit_valid && tile_slot == u_harness.commit_slot)));
-      if (tile_valid && !u_harness.issued[tile_slot]) index[tile_slot] = tile_index;
+           (u_harness.commit_valid && tile_slot == u_harness.commit_slot) ||
+           (($urandom_range(0, 9) == 0) && u_harness.rewound));
+
+      // Now and then issue the tile that is about to commit again.
+      reopen_head = ($urandom_range(0, 3) == 0);
+      if (reopen_head && !job_start && u_harness.rewound && u_harness.u_rb.head_ready) begin
+        tile_valid = 1'b1;
+        tile_slot  = u_harness.u_rb.head_slot;
+      end
+      if (tile_valid && !(u_harness.issued[tile_slot] &&
+                          !(u_harness.commit_valid && tile_slot == u_harness.commit_slot)))
+        index[tile_slot] = tile_index;
       if (tile_valid) tile_index = index[tile_slot];
 
       res_valid = ($urandom_range(0, 2) == 0);
@@ -395,19 +406,21 @@ module tb_commit_gate;
           ($urandom_range(0, 49) == 0);
     end
     @(negedge clk);
-    if (commits == 0 || replays == 0 || failures == 0)
+    if (commits == 0 || replays == 0 || failures == 0 || held_commits == 0)
       $error(
-          "tb_commit_gate: a decision never happened (%0d commits, %0d replays, %0d failures)",
+          "tb_commit_gate: an event never happened (%0d commits, %0d replays, %0d failures, %0d re-issues at a commit)",
           commits,
           replays,
-          failures
+          failures,
+          held_commits
       );
     else
       $display(
-          "tb_commit_gate: finished, %0d commits, %0d replays, %0d failures",
+          "tb_commit_gate: finished, %0d commits, %0d replays, %0d failures, %0d re-issues at a commit",
           commits,
           replays,
-          failures
+          failures,
+          held_commits
       );
     $finish;
   end
@@ -416,6 +429,9 @@ module tb_commit_gate;
     if (rst_n && u_harness.commit_valid) commits <= commits + 1;
     if (rst_n && u_harness.replay_valid) replays <= replays + 1;
     if (rst_n && u_harness.fail_valid) failures <= failures + 1;
+    if (rst_n && !job_start && tile_valid && u_harness.u_rb.head_ready &&
+        tile_slot == u_harness.u_rb.head_slot)
+      held_commits <= held_commits + 1;
   end
 
   // WATCHDOG

@@ -64,10 +64,14 @@ module cpn_rb (
   wire [1:0] head_slot = order_q[head_q];
   wire head_ready = busy_q[head_slot] & passed_q[head_slot] & ~failed_q;
 
-  // RESULT DECISION
-  wire head_leaves = head_ready & (head_slot == tile_slot);
-  wire reissue = tile_valid & busy_q[tile_slot] & ~head_leaves;
+  // ISSUE AND COMMIT
+  // An issue to a busy slot is a re-issue even in the cycle that slot would commit, and the
+  // commit then waits for the new verdict. cpn_seq keeps the tile in its window until it
+  // has seen the commit, so taking the issue as a new tile would commit the tile twice.
+  wire reissue = tile_valid & busy_q[tile_slot];
+  wire head_commit = head_ready & ~(reissue & (tile_slot == head_slot));
 
+  // RESULT DECISION
   // A result that meets a re-issue of its own slot belongs to the old attempt.
   wire res_take = res_valid & busy_q[res_slot] & ~passed_q[res_slot] & ~failed_q &
       ~(tile_valid & (tile_slot == res_slot));
@@ -200,9 +204,9 @@ module cpn_rb (
       for (s = 0; s < SLOTS; s = s + 1) wr_pend_q[s] <= 5'd0;
     end else begin
       // commit the oldest tile once it has passed
-      commit_valid_q <= head_ready;
+      commit_valid_q <= head_commit;
       commit_slot_q  <= head_slot;
-      if (head_ready) begin
+      if (head_commit) begin
         busy_q[head_slot] <= 1'b0;
         passed_q[head_slot] <= 1'b0;
         head_q <= head_q + 2'd1;

@@ -58,6 +58,12 @@ module cpn_rb_sva (
       failed  <= 1'b0;
       rewound <= 1'b0;
     end else begin
+      // A commit frees its slot for an issue in the same cycle.
+      if (commit_valid) begin
+        head <= head + 2'd1;
+        issued[commit_slot] <= 1'b0;
+        passed[commit_slot] <= 1'b0;
+      end
       if (tile_valid) begin
         passed[tile_slot] <= 1'b0;
       end
@@ -67,11 +73,6 @@ module cpn_rb_sva (
         index[tile_slot] <= tile_index;
       end
       if (replay_valid) rewound <= 1'b1;
-      if (commit_valid) begin
-        head <= head + 2'd1;
-        issued[commit_slot] <= 1'b0;
-        passed[commit_slot] <= 1'b0;
-      end
       count <= count + 3'(tile_valid && !reissue) - 3'(commit_valid);
       if (taken && clean) passed[res_slot] <= 1'b1;
       if (replay_valid) owed[replay_slot] <= 1'b0;
