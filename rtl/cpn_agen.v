@@ -7,39 +7,39 @@ module cpn_agen #(
     input wire rst_n,
 
     // one stage over one tile, from cpn_seq
-    input  wire                cmd_valid,
-    output wire                cmd_ready,
-    input  wire                cmd_half,
-    input  wire [         3:0] cmd_stage,     // tile stage, span 2^(LOG_TILE-1-stage)
-    input  wire [         4:0] cmd_log_n,     // row length
+    input  wire                        cmd_valid,
+    output wire                        cmd_ready,
+    input  wire                        cmd_half,
+    input  wire [$clog2(LOG_TILE)-1:0] cmd_stage,     // tile stage, span 2^(LOG_TILE-1-stage)
+    input  wire [                 4:0] cmd_log_n,     // row length
     /* verilator lint_off UNUSEDSIGNAL */
     // The live count is a whole number of rows, so bit 0 is always zero.
-    input  wire [  LOG_TILE:0] cmd_count,     // live positions
+    input  wire [          LOG_TILE:0] cmd_count,     // live positions
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [         1:0] cmd_slot,
-    input  wire [LOG_TILE-2:0] cmd_fix_mask,  // word bits held at cmd_fix_word
-    input  wire [LOG_TILE-2:0] cmd_fix_word,
-    input  wire                hold,          // issue no read this cycle
-    input  wire                flush,         // drop the stage in progress
-    output wire                done,          // last double-cycle of the stage issued
-    output wire [         1:0] wb_busy,       // write-backs in flight, per half
+    input  wire [                 1:0] cmd_slot,
+    input  wire [        LOG_TILE-2:0] cmd_fix_mask,  // word bits held at cmd_fix_word
+    input  wire [        LOG_TILE-2:0] cmd_fix_word,
+    input  wire                        hold,          // issue no read this cycle
+    input  wire                        flush,         // drop the stage in progress
+    output wire                        done,          // last double-cycle of the stage issued
+    output wire [                 1:0] wb_busy,       // write-backs in flight, per half
 
     // compute write-backs leaving the lanes
     input wire        wb_valid,
     input wire [47:0] wb_tag,
 
     // compute read, to cpn_cbuf
-    output wire                cr_valid,
-    output wire                cr_half,
-    output wire [LOG_TILE-2:0] cr_word,
-    output wire [         3:0] cr_shift,
-    output wire [         2:0] cr_span,
-    output wire [         4:0] cr_step,
-    output wire [        31:0] cr_mask,
+    output wire                                     cr_valid,
+    output wire                                     cr_half,
+    output wire [                     LOG_TILE-2:0] cr_word,
+    output wire [             $clog2(LOG_TILE)-1:0] cr_shift,
+    output wire [$clog2($clog2(2 * LANES) + 1)-1:0] cr_span,
+    output wire [                              4:0] cr_step,
+    output wire [                      2*LANES-1:0] cr_mask,
 
     // twiddle read, to cpn_tbuf
-    output wire                tr_valid,
-    output wire [LANES*14-1:0] tr_entry,
+    output wire                      tr_valid,
+    output wire [LANES*LOG_TILE-1:0] tr_entry,
 
     // compute issue, to the PE issue arbiter in cpn_seq
     output wire             pe_valid,
@@ -52,96 +52,105 @@ module cpn_agen #(
   `include "cpn_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer CW = LOG_TILE - 1;
-  localparam integer ENTRY_W = 14;
+  localparam integer CW = LOG_TILE - 1;  // word index bits
+  localparam integer WIN = $clog2(2 * LANES);  // word bits a double-cycle varies
+  localparam integer WORDS = 2 * LANES;  // words of a double-cycle
+  localparam integer LANE_W = WIN - 1;
+  localparam integer STAGE_W = $clog2(LOG_TILE);  // also holds any shift
+  localparam integer SPAN_W = $clog2(WIN + 1);
+  localparam integer LOGN_W = 5;
+  localparam integer ENTRY_W = LOG_TILE;
   localparam integer DEPTH = CPN_CB_RD_LAT;
   localparam integer TW_OFF = CPN_CB_RD_LAT - CPN_TB_RD_LAT;
   localparam [0:0] READ_PHASE = 1'b0;  // reads on even cycles after reset
   localparam [LOG_TILE:0] FULL_COUNT = 1 << LOG_TILE;
-  localparam [CW-1:0] FIRST_LOW = 1 << 7;
+
+  // Stage groups. Stages before EDGE_STAGE vary the top WIN word bits, EDGE_STAGE
+  // the WIN bits below the top one, stages up to MIDDLE_LAST keep their span bit
+  // at the top of the window, and the rest vary the low WIN bits.
+  localparam integer TOP_SHIFT = CW - WIN;
+  localparam integer EDGE_STAGE = WIN;  // last stage on fill chunks
+  localparam integer MIDDLE_LAST = LOG_TILE - 2 - WIN;
+  localparam [CW-1:0] FIRST_LOW = 1 << (TOP_SHIFT - 1);
   localparam [CW-1:0] FIRST_EDGE = 1 << (CW - 1);
 
   // Double-cycle record carried down the issue pipeline.
   localparam integer R_MASK = 0;
-  localparam integer R_WORD = 32;
+  localparam integer R_WORD = WORDS;
   localparam integer R_SPAN = R_WORD + CW;
-  localparam integer R_SHIFT = R_SPAN + 3;
-  localparam integer R_LOGN = R_SHIFT + 4;
-  localparam integer R_STAGE = R_LOGN + 5;
-  localparam integer R_SLOT = R_STAGE + 4;
+  localparam integer R_SHIFT = R_SPAN + SPAN_W;
+  localparam integer R_LOGN = R_SHIFT + STAGE_W;
+  localparam integer R_STAGE = R_LOGN + LOGN_W;
+  localparam integer R_SLOT = R_STAGE + STAGE_W;
   localparam integer R_HALF = R_SLOT + 2;
   localparam integer R_VALID = R_HALF + 1;
   localparam integer REC_W = R_VALID + 1;
 
   // STAGE GEOMETRY
   // Lowest varying word bit of the double-cycles of a stage.
-  function [3:0] stage_shift;
-    input [3:0] stage;
+  function [STAGE_W-1:0] stage_shift;
+    input [STAGE_W-1:0] stage;
     begin
-      case (stage)
-        4'd0, 4'd1, 4'd2, 4'd3, 4'd4: stage_shift = 4'd8;
-        4'd5: stage_shift = 4'd7;
-        4'd6: stage_shift = 4'd2;
-        4'd7: stage_shift = 4'd1;
-        default: stage_shift = 4'd0;
-      endcase
+      if (stage < EDGE_STAGE[STAGE_W-1:0]) stage_shift = TOP_SHIFT[STAGE_W-1:0];
+      else if (stage == EDGE_STAGE[STAGE_W-1:0]) stage_shift = TOP_SHIFT[STAGE_W-1:0] - 1'b1;
+      else if (stage <= MIDDLE_LAST[STAGE_W-1:0])
+        stage_shift = MIDDLE_LAST[STAGE_W-1:0] + 1'b1 - stage;
+      else stage_shift = {STAGE_W{1'b0}};
     end
   endfunction
 
-  // Position of the span bit in the 6-bit local index.
-  function [2:0] stage_span;
-    input [3:0] stage;
+  // Position of the span bit in the local index of WIN + 1 bits.
+  function [SPAN_W-1:0] stage_span;
+    input [STAGE_W-1:0] stage;
     begin
-      case (stage)
-        4'd0, 4'd1, 4'd2, 4'd3, 4'd4: stage_span = 3'd5 - stage[2:0];
-        4'd5: stage_span = 3'd1;
-        4'd6, 4'd7: stage_span = 3'd5;
-        default: stage_span = 3'd5 - stage[2:0];
-      endcase
+      if (stage < EDGE_STAGE[STAGE_W-1:0]) stage_span = WIN[SPAN_W-1:0] - stage[SPAN_W-1:0];
+      else if (stage == EDGE_STAGE[STAGE_W-1:0]) stage_span = {{(SPAN_W - 1) {1'b0}}, 1'b1};
+      else if (stage <= MIDDLE_LAST[STAGE_W-1:0]) stage_span = WIN[SPAN_W-1:0];
+      else stage_span = CW[SPAN_W-1:0] - stage[SPAN_W-1:0];
     end
   endfunction
 
   // Local index of the u operand of butterfly b: a zero enters at the span bit.
-  function [5:0] local_index;
-    input [4:0] bfly;
-    input [2:0] span;
-    reg [5:0] wide;
-    reg [5:0] low_mask;
+  function [WIN:0] local_index;
+    input [WIN-1:0] bfly;
+    input [SPAN_W-1:0] span;
+    reg [WIN:0] wide;
+    reg [WIN:0] low_mask;
     begin
       wide        = {1'b0, bfly};
-      low_mask    = (6'd1 << span) - 6'd1;
+      low_mask    = ({{WIN{1'b0}}, 1'b1} << span) - 1'b1;
       local_index = ((wide & ~low_mask) << 1) | (wide & low_mask);
     end
   endfunction
 
   // Word k of the u operand of butterfly b.
-  function [4:0] local_word;
-    input [4:0] bfly;
-    input [2:0] span;
-    reg [4:0] low_mask;
+  function [WIN-1:0] local_word;
+    input [WIN-1:0] bfly;
+    input [SPAN_W-1:0] span;
+    reg [WIN-1:0] low_mask;
     begin
-      low_mask   = (5'd1 << span) - 5'd1;
-      local_word = (span == 3'd0) ? bfly[4:0] : ((bfly & ~low_mask) | ((bfly & low_mask) >> 1));
+      low_mask = ({{(WIN - 1) {1'b0}}, 1'b1} << span) - 1'b1;
+      local_word = (span == {SPAN_W{1'b0}}) ? bfly : ((bfly & ~low_mask) | ((bfly & low_mask) >> 1));
     end
   endfunction
 
   // Twiddle entry of butterfly b: (x mod 2^L) >> (s + 1), s + 1 = LOG_TILE - stage.
   function [ENTRY_W-1:0] entry_of;
     input [CW-1:0] word;
-    input [3:0] shift;
-    input [2:0] span;
-    input [3:0] stage;
-    input [4:0] log_n;
-    input [4:0] bfly;
-    reg [5:0] index;
+    input [STAGE_W-1:0] shift;
+    input [SPAN_W-1:0] span;
+    input [STAGE_W-1:0] stage;
+    input [LOGN_W-1:0] log_n;
+    input [WIN-1:0] bfly;
+    reg [WIN:0] index;
     reg [LOG_TILE-1:0] pos;
     reg [LOG_TILE-1:0] row_mask;
     begin
       index = local_index(bfly, span);
       pos      = {word, 1'b0} | {{(LOG_TILE - 1) {1'b0}}, index[0]} |
-          ({{(LOG_TILE - 5) {1'b0}}, index[5:1]} << (shift + 4'd1));
+          ({{(LOG_TILE - WIN) {1'b0}}, index[WIN:1]} << (shift + 1'b1));
       row_mask = ~({LOG_TILE{1'b1}} << log_n);
-      entry_of = (pos & row_mask) >> (LOG_TILE[4:0] - {1'b0, stage});
+      entry_of = (pos & row_mask) >> (LOG_TILE[STAGE_W:0] - {1'b0, stage});
     end
   endfunction
 
@@ -159,10 +168,10 @@ module cpn_agen #(
   reg cur_active;
   reg cur_half;
   reg [1:0] cur_slot;
-  reg [3:0] cur_stage;
-  reg [4:0] cur_log_n;
-  reg [3:0] cur_shift;
-  reg [2:0] cur_span;
+  reg [STAGE_W-1:0] cur_stage;
+  reg [LOGN_W-1:0] cur_log_n;
+  reg [STAGE_W-1:0] cur_shift;
+  reg [SPAN_W-1:0] cur_span;
   reg [4:0] cur_step;
   reg [CW:0] cur_live;  // live words, count / 2
   reg [CW-1:0] cur_fix_mask;
@@ -170,7 +179,7 @@ module cpn_agen #(
   reg [CW-1:0] cur_word;
   reg [CW-1:0] cur_first;  // free bit stepped before the others, or none
 
-  wire [CW-1:0] cur_window = {{(CW - 5) {1'b0}}, 5'b11111} << cur_shift;
+  wire [CW-1:0] cur_window = {{(CW - WIN) {1'b0}}, {WIN{1'b1}}} << cur_shift;
   wire [CW-1:0] cur_free = ~(cur_window | cur_fix_mask);
 
   // Next base word: increment across the free bits only, the first bit lowest.
@@ -184,11 +193,11 @@ module cpn_agen #(
   // Live words of this double-cycle: k is live when w0 + k 2^shift < count / 2.
   wire [CW:0] live_room = cur_live - {1'b0, cur_word} - {{CW{1'b0}}, 1'b1};
   wire [CW:0] live_top = live_room >> cur_shift;
-  reg [31:0] cur_mask;
+  reg [WORDS-1:0] cur_mask;
   integer k;
   always @(*) begin
-    for (k = 0; k < 32; k = k + 1) begin
-      cur_mask[k] = (live_top[CW:5] != {(CW - 4) {1'b0}}) || (k[4:0] <= live_top[4:0]);
+    for (k = 0; k < WORDS; k = k + 1) begin
+      cur_mask[k] = (live_top[CW:WIN] != {(CW - WIN + 1) {1'b0}}) || (k[WIN-1:0] <= live_top[WIN-1:0]);
     end
   end
 
@@ -201,27 +210,28 @@ module cpn_agen #(
   assign cmd_ready = ~flush & (~cur_active | (issue & last));
   assign done      = issue & last;
 
-  wire [3:0] cmd_shift = stage_shift(cmd_stage);
-  wire [CW-1:0] cmd_window = {{(CW - 5) {1'b0}}, 5'b11111} << cmd_shift;
-  wire first_stage = ({1'b0, cmd_stage} == (LOG_TILE[4:0] - cmd_log_n));
+  wire [STAGE_W-1:0] cmd_shift = stage_shift(cmd_stage);
+  wire [CW-1:0] cmd_window = {{(CW - WIN) {1'b0}}, {WIN{1'b1}}} << cmd_shift;
+  wire first_stage = ({{(LOGN_W - STAGE_W) {1'b0}}, cmd_stage} == (LOG_TILE[LOGN_W-1:0] - cmd_log_n));
 
-  // A fill chunk's stages 0 to 4 step word bit 7 first and its stage 5 word
-  // bit 12 first. The first double-cycle of the next stage then reads words
-  // written at the start of the previous one, not halfway through it, which
-  // avoids a read-after-write stall between stages 4 and 5.
-  wire cmd_chunked = (cmd_fix_mask != {CW{1'b0}}) & (cmd_stage <= 4'd5) & (cmd_count == FULL_COUNT);
+  // A fill chunk's stages before EDGE_STAGE step the word bit below their
+  // window first and EDGE_STAGE steps the top word bit first. The first
+  // double-cycle of the next stage then reads words written at the start of
+  // the previous one, not halfway through it, which avoids a read-after-write
+  // stall between the last two stages on a fill chunk.
+  wire cmd_chunked = (cmd_fix_mask != {CW{1'b0}}) & (cmd_stage <= EDGE_STAGE[STAGE_W-1:0]) & (cmd_count == FULL_COUNT);
   wire [CW-1:0] cmd_first = ~cmd_chunked ? {CW{1'b0}} :
-      ((cmd_stage == 4'd5) ? FIRST_EDGE : FIRST_LOW);
+      ((cmd_stage == EDGE_STAGE[STAGE_W-1:0]) ? FIRST_EDGE : FIRST_LOW);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cur_active   <= 1'b0;
       cur_half     <= 1'b0;
       cur_slot     <= 2'd0;
-      cur_stage    <= 4'd0;
-      cur_log_n    <= 5'd0;
-      cur_shift    <= 4'd0;
-      cur_span     <= 3'd0;
+      cur_stage    <= {STAGE_W{1'b0}};
+      cur_log_n    <= {LOGN_W{1'b0}};
+      cur_shift    <= {STAGE_W{1'b0}};
+      cur_span     <= {SPAN_W{1'b0}};
       cur_step     <= 5'd0;
       cur_live     <= {(CW + 1) {1'b0}};
       cur_fix_mask <= {CW{1'b0}};
@@ -231,19 +241,19 @@ module cpn_agen #(
     end else if (flush) begin
       cur_active <= 1'b0;
     end else if (take) begin
-      cur_active   <= 1'b1;
-      cur_half     <= cmd_half;
-      cur_slot     <= cmd_slot;
-      cur_stage    <= cmd_stage;
-      cur_log_n    <= cmd_log_n;
-      cur_shift    <= cmd_shift;
-      cur_span     <= stage_span(cmd_stage);
-      cur_step     <= first_stage ? CPN_STEP_FILL : {1'b0, cmd_stage - 4'd1};
-      cur_live     <= cmd_count[LOG_TILE:1];
+      cur_active <= 1'b1;
+      cur_half <= cmd_half;
+      cur_slot <= cmd_slot;
+      cur_stage <= cmd_stage;
+      cur_log_n <= cmd_log_n;
+      cur_shift <= cmd_shift;
+      cur_span <= stage_span(cmd_stage);
+      cur_step <= first_stage ? CPN_STEP_FILL : {{(CPN_STEP_W - STAGE_W) {1'b0}}, cmd_stage - 1'b1};
+      cur_live <= cmd_count[LOG_TILE:1];
       cur_fix_mask <= cmd_fix_mask & ~cmd_window;
       cur_fix_word <= cmd_fix_word & cmd_fix_mask & ~cmd_window;
-      cur_word     <= cmd_fix_word & cmd_fix_mask & ~cmd_window;
-      cur_first    <= cmd_first;
+      cur_word <= cmd_fix_word & cmd_fix_mask & ~cmd_window;
+      cur_first <= cmd_first;
     end else if (issue) begin
       cur_active <= ~last;
       cur_word   <= next_word;
@@ -262,9 +272,9 @@ module cpn_agen #(
   wire wb_retire = wb_valid & (wb_tag[CPN_PT_DEST_LSB+:2] == CPN_DEST_CBUF) & wb_tag[CPN_PT_SECOND];
 
   cpn_agen_raw #(
-      .CW(CW),
+      .LOG_TILE(LOG_TILE),
       .LOG_SIZE(5),
-      .MARGIN(CPN_CB_WB_LAT - 1)
+      .MARGIN  (CPN_CB_WB_LAT - 1)
   ) u_raw (
       .clk(clk),
       .rst_n(rst_n),
@@ -317,10 +327,10 @@ module cpn_agen #(
   wire [REC_W-1:0] tw_second = rec_tap[TW_OFF];
   wire tw_use_second = ~tw_first[R_VALID];
   wire [CW-1:0] tw_word = tw_use_second ? tw_second[R_WORD+:CW] : tw_first[R_WORD+:CW];
-  wire [3:0] tw_shift = tw_use_second ? tw_second[R_SHIFT+:4] : tw_first[R_SHIFT+:4];
-  wire [2:0] tw_span = tw_use_second ? tw_second[R_SPAN+:3] : tw_first[R_SPAN+:3];
-  wire [3:0] tw_stage = tw_use_second ? tw_second[R_STAGE+:4] : tw_first[R_STAGE+:4];
-  wire [4:0] tw_log_n = tw_use_second ? tw_second[R_LOGN+:5] : tw_first[R_LOGN+:5];
+  wire [STAGE_W-1:0] tw_shift = tw_use_second ? tw_second[R_SHIFT+:STAGE_W] : tw_first[R_SHIFT+:STAGE_W];
+  wire [SPAN_W-1:0] tw_span = tw_use_second ? tw_second[R_SPAN+:SPAN_W] : tw_first[R_SPAN+:SPAN_W];
+  wire [STAGE_W-1:0] tw_stage = tw_use_second ? tw_second[R_STAGE+:STAGE_W] : tw_first[R_STAGE+:STAGE_W];
+  wire [LOGN_W-1:0] tw_log_n = tw_use_second ? tw_second[R_LOGN+:LOGN_W] : tw_first[R_LOGN+:LOGN_W];
 
   reg tr_valid_q;
   reg [LANES*ENTRY_W-1:0] tr_entry_q;
@@ -329,7 +339,7 @@ module cpn_agen #(
   always @(*) begin
     for (l = 0; l < LANES; l = l + 1) begin
       tr_entry_next[l*ENTRY_W+:ENTRY_W] =
-          entry_of(tw_word, tw_shift, tw_span, tw_stage, tw_log_n, {tw_use_second, l[3:0]});
+          entry_of(tw_word, tw_shift, tw_span, tw_stage, tw_log_n, {tw_use_second, l[LANE_W-1:0]});
     end
   end
 
@@ -354,13 +364,13 @@ module cpn_agen #(
   wire pe_use_second = ~pe_first[R_VALID];
   wire [REC_W-1:0] pe_rec = pe_use_second ? pe_second : pe_first;
 
-  wire [31:0] pe_mask = pe_rec[R_MASK+:32];
+  wire [WORDS-1:0] pe_mask = pe_rec[R_MASK+:WORDS];
   reg [LANES-1:0] lane_en_next;
-  reg [4:0] lane_word;
+  reg [WIN-1:0] lane_word;
   always @(*) begin
-    lane_word = 5'd0;
+    lane_word = {WIN{1'b0}};
     for (l = 0; l < LANES; l = l + 1) begin
-      lane_word       = local_word({pe_use_second, l[3:0]}, pe_rec[R_SPAN+:3]);
+      lane_word       = local_word({pe_use_second, l[LANE_W-1:0]}, pe_rec[R_SPAN+:SPAN_W]);
       lane_en_next[l] = pe_mask[lane_word];
     end
   end
@@ -376,16 +386,16 @@ module cpn_agen #(
     end else begin
       pe_valid_q <= pe_first[R_VALID] | pe_second[R_VALID];
       if (pe_first[R_VALID] | pe_second[R_VALID]) begin
-        pe_lane_en_q                          <= lane_en_next;
-        pe_tag_q                              <= 48'd0;
-        pe_tag_q[CPN_PT_DEST_LSB+:2]          <= CPN_DEST_CBUF;
-        pe_tag_q[CPN_PT_SECOND]               <= pe_use_second;
-        pe_tag_q[CPN_PT_HALF]                 <= pe_rec[R_HALF];
-        pe_tag_q[CPN_PT_WORD_LSB+:CW]         <= pe_rec[R_WORD+:CW];
-        pe_tag_q[CPN_PT_SHIFT_LSB+:4]         <= pe_rec[R_SHIFT+:4];
-        pe_tag_q[CPN_PT_SPAN_LSB+:3]          <= pe_rec[R_SPAN+:3];
-        pe_tag_q[CPN_PT_STEP_LSB+:CPN_STEP_W] <= {1'b0, pe_rec[R_STAGE+:4]};
-        pe_tag_q[CPN_PT_SLOT_LSB+:2]          <= pe_rec[R_SLOT+:2];
+        pe_lane_en_q                        <= lane_en_next;
+        pe_tag_q                            <= 48'd0;
+        pe_tag_q[CPN_PT_DEST_LSB+:2]        <= CPN_DEST_CBUF;
+        pe_tag_q[CPN_PT_SECOND]             <= pe_use_second;
+        pe_tag_q[CPN_PT_HALF]               <= pe_rec[R_HALF];
+        pe_tag_q[CPN_PT_WORD_LSB+:CW]       <= pe_rec[R_WORD+:CW];
+        pe_tag_q[CPN_PT_SHIFT_LSB+:STAGE_W] <= pe_rec[R_SHIFT+:STAGE_W];
+        pe_tag_q[CPN_PT_SPAN_LSB+:SPAN_W]   <= pe_rec[R_SPAN+:SPAN_W];
+        pe_tag_q[CPN_PT_STEP_LSB+:STAGE_W]  <= pe_rec[R_STAGE+:STAGE_W];
+        pe_tag_q[CPN_PT_SLOT_LSB+:2]        <= pe_rec[R_SLOT+:2];
       end
     end
   end

@@ -1,6 +1,6 @@
 // Read-after-write guard over the double-cycles still in the lane pipeline.
 module cpn_agen_raw #(
-    parameter integer CW       = 13,  // cbuf word index bits
+    parameter integer LOG_TILE = 14,
     parameter integer LOG_SIZE = 5,   // tracked double-cycles, 2^LOG_SIZE
     parameter integer MARGIN   = 2    // cycles an entry outlives its lane output
 ) (
@@ -8,24 +8,25 @@ module cpn_agen_raw #(
     input wire rst_n,
 
     // double-cycle issued
-    input wire          push,
-    input wire          push_half,
-    input wire [CW-1:0] push_word,
-    input wire [CW-1:0] push_window,
+    input wire                push,
+    input wire                push_half,
+    input wire [LOG_TILE-2:0] push_word,
+    input wire [LOG_TILE-2:0] push_window,
 
     // second lane cycle of a compute double-cycle left the pipeline
     input wire retire,
 
     // next double-cycle to issue
-    input  wire          probe_half,
-    input  wire [CW-1:0] probe_word,
-    input  wire [CW-1:0] probe_window,
-    output wire          hazard,
+    input  wire                probe_half,
+    input  wire [LOG_TILE-2:0] probe_word,
+    input  wire [LOG_TILE-2:0] probe_window,
+    output wire                hazard,
 
     output wire       full,
     output wire [1:0] busy   // entries per half
 );
 
+  localparam integer CW = LOG_TILE - 1;  // word index bits
   localparam integer SIZE = 1 << LOG_SIZE;
 
   // STATE

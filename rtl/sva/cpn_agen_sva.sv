@@ -1,6 +1,7 @@
 // Address generator checker: read spacing, lane timing, twiddle banks and the RAW guard.
 module cpn_agen_sva #(
-    parameter int LANES = 16
+    parameter int LANES    = 16,
+    parameter int LOG_TILE = 14
 ) (
     input logic clk,
     input logic rst_n,
@@ -10,12 +11,12 @@ module cpn_agen_sva #(
     input logic flush,
     input logic done,
 
-    input logic                cr_valid,
-    input logic                cr_first_live,
-    input logic                tr_valid,
-    input logic [LANES*14-1:0] tr_entry,
-    input logic                pe_valid,
-    input logic [        47:0] pe_tag,
+    input logic                      cr_valid,
+    input logic                      cr_first_live,
+    input logic                      tr_valid,
+    input logic [LANES*LOG_TILE-1:0] tr_entry,
+    input logic                      pe_valid,
+    input logic [              47:0] pe_tag,
 
     input logic phase,
     input logic raw_hazard,
@@ -30,12 +31,14 @@ module cpn_agen_sva #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam int TW_OFF = CPN_CB_RD_LAT - CPN_TB_RD_LAT;
+  localparam int BANK_W = $clog2(LANES);
 
   // At most one distinct entry per bank (entry mod LANES) among the lanes.
-  function automatic logic banks_clean(logic [LANES*14-1:0] entries);
+  function automatic logic banks_clean(logic [LANES*LOG_TILE-1:0] entries);
     for (int a = 0; a < LANES; a++) begin
       for (int b = 0; b < a; b++) begin
-        if (entries[a*14+:4] == entries[b*14+:4] && entries[a*14+:14] != entries[b*14+:14])
+        if (entries[a*LOG_TILE+:BANK_W] == entries[b*LOG_TILE+:BANK_W] &&
+            entries[a*LOG_TILE+:LOG_TILE] != entries[b*LOG_TILE+:LOG_TILE])
           return 1'b0;
       end
     end
@@ -83,7 +86,8 @@ module cpn_agen_sva #(
 endmodule
 
 bind cpn_agen cpn_agen_sva #(
-    .LANES(LANES)
+    .LANES   (LANES),
+    .LOG_TILE(LOG_TILE)
 ) u_agen_sva (
     .clk(clk),
     .rst_n(rst_n),
