@@ -122,18 +122,23 @@ elab:
 	exit $$status
 
 # FORMAL
-FORMAL_JOBS = bank_access commit_gate lockstep
+# The commit gating proof is the longest, so it starts first and the other
+# jobs share the second core. Tasks inside a job run one after the other.
+FORMAL_JOBS = commit_gate bank_access lockstep
 FORMAL_TESTS = tb_bank_access tb_lockstep tb_commit_gate
 FORMAL_SIM = $(subst {files},formal/formal_tb.f,$(subst {seed},1,$(SIM_RUN)))
+FORMAL_CORES ?= 2
 
 formal:
 	@mkdir -p $(BUILD)/formal/sim
-	@set -e; cd formal; for job in $(FORMAL_JOBS); do \
-	    sby -f --prefix ../$(BUILD)/formal/$$job $$job.sby; \
-	done
+	@$(MAKE) --no-print-directory -k -j$(FORMAL_CORES) --output-sync=target \
+	    $(addprefix formal-proof-,$(FORMAL_JOBS))
 	@set -e; for test in $(FORMAL_TESTS); do \
 	    $(subst {top},$$test,$(subst {cache},$(BUILD)/formal/sim/$$test,$(FORMAL_SIM))); \
 	done
+
+formal-proof-%:
+	@cd formal && sby -f -j 1 --prefix ../$(BUILD)/formal/$* $*.sby
 
 # MODELS
 # A model that runs past five minutes must be cut down, so the run is stopped there.

@@ -12,21 +12,65 @@ SystemVerilog frontend, so every proven property is a clocked
 implication would need in its own registers.
 
 Expected values never come from the design. The bank of a word, the word held
-by a bank address, the lane positions of a double-cycle and the transposed
-index are written in the harnesses from their definitions: the XOR bank rule,
-the span move of the double-cycle and Equation 2 of the RENTT paper (Section
-4.2). The tile window of ``cpn_rb`` is followed by a model of its own, and
-divergence in ``cpn_ls`` is judged against the harness's own two-cycle
-history of the primary outputs.
+by a bank address, the lane positions of a double-cycle, the span bit of a
+stage and the transposed index are written in the harnesses from their
+definitions: the XOR bank rule, the span move of the double-cycle and
+Equation 2 of the RENTT paper (Section 4.2). The tile window of ``cpn_rb`` is
+followed by a model of its own, and divergence in ``cpn_ls`` is judged against
+the harness's own two-cycle history of the primary outputs.
 
 Every property also runs as a concurrent assertion in the simulator. The
 testbenches in ``formal/formal_tb.sv`` (``tb_bank_access``, ``tb_lockstep``,
-``tb_commit_gate``) drive the same harnesses with legal random stimulus. There
-the one-expression assertions run as they are, and the properties that are
+``tb_commit_gate``) drive the same harnesses with legal random stimulus, and
+the bound checkers of ``rtl/sva/`` (``cpn_agen_sva``, ``cpn_ls_sva``,
+``cpn_rb_sva``) are bound into the units there as in every other test. The
+one-expression assertions run as they are, and the properties that are
 naturally implications are also written with ``|->``, ``|=>`` and
 ``##[m:n]``. Each testbench has a cycle watchdog and fails unless every kind
-of event it exists for (twiddle read, transpose tile, forced divergence and
-its detection, commit, replay, job failure) happened at least once.
+of event it exists for (twiddle read at each size, transpose tile, forced
+divergence and its detection, commit, replay, job failure, re-issue of a
+retiring tile) happened at least once.
+
+Stage geometry
+--------------
+
+``cpn_agen`` takes its whole geometry from ``LANES`` (T) and ``LOG_TILE``
+(L). A double-cycle reads 2T words, so it varies W = log2(2T) word bits and
+position bit 0. A word index has L - 1 bits, and stage r pairs positions
+that differ in position bit L - 1 - r (word bit L - 2 - r). The stages fall
+into four groups, taken in this order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 35 40
+
+   * - Stages
+     - Lowest varying word bit
+     - Position bits of a double-cycle
+   * - 0 to W - 1
+     - L - 1 - W
+     - 0 and L - W to L - 1
+   * - W
+     - L - 2 - W
+     - 0 and L - W - 1 to L - 2
+   * - W + 1 to L - 2 - W
+     - L - 1 - W - r
+     - 0 and s - W + 1 to s, with s = L - 1 - r
+   * - the rest, up to L - 1
+     - 0
+     - 0 to W
+
+At T = 16 and L = 14 this is the table in the architecture notes
+(Coefficient buffer), with stages 0 to 4, 5, 6 and 7, and 8 to 13. At T = 4 and L = 6 (W = 3) stages 0 to 2 vary
+position bits 0 and 3 to 5, stage 3 varies 0 and 2 to 4, the third group is
+empty, and stages 4 and 5 vary 0 to 3. The geometry needs L >= W + 2, so
+that the stage-W window fits below the top word bit.
+
+The fill-chunk stepping follows the same groups. In the stages before W a
+chunked tile steps word bit L - 2 - W first, and in stage W the top word bit
+L - 2. Every width follows from T and L as well: the word index has L - 1
+bits, the stage and shift fields ceil(log2(L)), the span field
+ceil(log2(W + 1)), the read mask 2T bits and a twiddle entry L bits.
 
 Properties
 ----------
@@ -47,24 +91,29 @@ Coefficient buffer (``formal_cbuf_map``, ``formal_cbuf_burst``):
   included) enables exactly the banks of the words in the write mask, each at
   the address that holds its word, with that word's data.
 
-For twiddle reads (``formal_twiddle``) we prove that in every cycle with
-``tr_valid`` any two lanes of ``cpn_agen`` ask for the same twiddle entry or
-for entries in different tbuf banks (entry e in bank e mod T). Commands, holds, flushes and
-write-backs are free, with the stage inside the row.
+Twiddle reads (``formal_twiddle``), with commands, holds, flushes and
+write-backs free, stages inside the row and rows from 2^W to 2^L:
+
+* In every cycle with ``tr_valid`` any two lanes of ``cpn_agen`` ask for the
+  same twiddle entry or for entries in different tbuf banks (entry e in bank
+  e mod T).
+* Every coefficient read varies W word bits that lie inside the word and
+  include the span bit of its stage. In the last stage the span field is 0.
 
 For the transpose (``formal_xpose``) we prove that in every move of
-``cpn_agen_xpose`` the T reads use distinct banks, the T writes use distinct banks, and every write goes to
-the transposed position of its read. With ``TRACK`` set, a symbolic source
-location and a symbolic destination location are each touched exactly once
-per tile, the tile takes exactly 2^(k-t) moves whatever ``ready`` does, and
-the scheduler is idle after the last one.
+``cpn_agen_xpose`` the T reads use distinct banks, the T writes use distinct
+banks, and every write goes to the transposed position of its read. With
+``TRACK`` set, a symbolic source location and a symbolic destination location
+are each touched exactly once per tile, the tile takes exactly 2^(k-t) moves
+whatever ``ready`` does, and the scheduler is idle after the last one.
 
 Commit gating (``formal_commit_gate``):
 
 * A commit goes to the oldest tile of the window, only after a result with
   the pass bit and no flag other than a corrected ECC error, and never after
   the job failed.
-* A passed oldest tile commits within two cycles.
+* A passed oldest tile commits within two cycles, unless it is issued again
+  in that time.
 * Every result that fails a taken tile gets one decision (replay or job
   failure) in the next cycle. A replay goes only to such a tile, and a tile is
   replayed fewer than ``retry_limit`` times.
@@ -74,12 +123,12 @@ Commit gating (``formal_commit_gate``):
 
 The environment issues tiles to free slots, at most four, never in the cycle
 of a job start, and changes ``retry_limit`` only with a job start. A slot is
-free again in the cycle that ``commit_valid`` names it. Write reissues name an
-issued tile. Results, flags and software errors are free. The task
-``rb_reopen`` also lets the sequencer issue any window tile again to its own
-slot once a replay was decided in the job, which covers the rewind of
-``cpn_seq``. This includes a re-issue in the cycle that ``cpn_rb`` would
-retire the tile, in which case the commit must wait for the new verdict.
+free again in the cycle that ``commit_valid`` names it. Once a replay was
+decided in the job, any tile of the window may also be issued again to its
+own slot, which covers the rewind of ``cpn_seq``. That includes the cycle in
+which ``cpn_rb`` would retire the tile. The issue then wins, and the tile
+commits only after the verdict of its new attempt. Write reissues name an
+issued tile. Results, flags and software errors are free.
 
 For the lockstep (``formal_lockstep``) the proof script cuts the outputs of the
 shadow units, so ``shadow_out`` is a free value in every cycle and the proof
@@ -92,125 +141,135 @@ holds for any shadow behaviour.
   clear, is low after reset, and only rises two cycles after a divergence.
 * The shadow units receive the primary inputs exactly two cycles late.
 
+Three more assertions tie the unit's output delay line, settle window and
+chunk flags to the harness history. They hold on their own, and with them
+the property set is inductive at depth 2.
+
 Configurations and results
 --------------------------
 
-Run times are wall clock on a 2-core machine, one task at a time. PDR times
-varied by up to three times between runs of the same task. A proof by
-k-induction or by PDR holds for every depth. The depth column gives the
-induction length for k-induction. The combinational harnesses carry
+A proof by k-induction or by PDR holds for every depth. The depth column
+gives the induction length for k-induction. The combinational harnesses carry
 registers only because Yosys samples clocked assertions through a flop.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 22 14 10 10 26
+   :widths: 20 34 16 10 20
 
    * - Task
      - Configuration
      - Engine
      - Depth
-     - Time
      - Result
    * - ``bank_access cbuf_map_t4``
      - T = 4, n = 2^6 (8 banks, 5-bit words)
      - abc pdr
      - full
-     - 21 s
      - pass
    * - ``bank_access cbuf_burst_t4``
      - T = 4, n = 2^6
      - smtbmc yices
      - k = 2
-     - 8 s
      - pass
    * - ``bank_access cbuf_burst_t16``
      - T = 16, n = 2^14
      - smtbmc yices
      - k = 2
-     - 52 s
+     - pass
+   * - ``bank_access twiddle_t4``
+     - T = 4, n = 2^6
+     - abc pdr
+     - full
      - pass
    * - ``bank_access twiddle_t16``
      - T = 16, n = 2^14
      - abc pdr
      - full
-     - 17 s
      - pass
    * - ``bank_access xpose_t4``
      - T = 4, n = 2^6 (8 x 8 tile)
      - abc pdr
      - full
-     - 3 s
      - pass
    * - ``bank_access xpose_t16``
      - T = 16, n = 2^14, TRACK = 0
      - smtbmc yices
      - k = 2
-     - 2 s
      - pass
    * - ``lockstep ls_selftest``
      - self-test build, 8 inputs, 9 outputs
-     - smtbmc yices
-     - k = 10
-     - 1 s
+     - smtbmc bitwuzla
+     - k = 2
+     - pass
+   * - ``lockstep ls_t4``
+     - shadow build, T = 4, n = 2^6, 2,028 inputs, 1,583 outputs
+     - smtbmc bitwuzla
+     - k = 2
      - pass
    * - ``lockstep ls_t16``
      - shadow build, T = 16, n = 2^14, 2,088 inputs, 1,807 outputs
-     - smtbmc yices
-     - k = 6
-     - 82 s
+     - smtbmc bitwuzla
+     - k = 2
      - pass
-   * - ``commit_gate rb``
-     - 4 slots, retry limit 0 to 15
+   * - ``commit_gate``
+     - 4 slots, retry limit 0 to 15, tiles issued again after a replay
      - abc pdr
      - full
-     - 62 s
-     - pass
-   * - ``commit_gate rb_reopen``
-     - as above, with tiles issued again
-     - abc pdr
-     - full
-     - 138 s
      - pass
 
-The testbenches ran with seed 1 (and ``tb_bank_access`` and ``tb_lockstep``
-also with seed 2):
+``make formal`` runs the commit gating proof on one core and the other two
+jobs one task at a time on the second. It took 330 s of wall clock and 175 s
+of processor time (user and system) while the shared 8-core machine ran at a
+load average of about 45, so the processor time is the better guide to an
+idle 2-core machine.
+
+The testbenches ran with seeds 1 and 2:
 
 .. list-table::
    :header-rows: 1
    :widths: 20 50 30
 
    * - Testbench
-     - Activity
+     - Activity (seed 1)
      - Result
    * - ``tb_bank_access``
-     - 13,824 cycles with every legal full-size map request, 872 twiddle
-       reads, 520 transpose tiles at T = 4 and 12 at T = 16
+     - 13,824 cycles with every legal full-size map request, 908 twiddle
+       reads at T = 4 and 958 at T = 16, 516 transpose tiles at
+       T = 4 and 12 at T = 16
      - pass
    * - ``tb_lockstep``
-     - 20,000 cycles with 317 forced divergences and 181 mismatches raised.
-       The other divergences fell in a settle window, a clear or a reset, or
-       forced a bit to the value it had.
+     - 20,000 cycles with 341 forced divergences and 177
+       mismatches raised. The other divergences fell in a settle window, a
+       clear or a reset.
      - pass
    * - ``tb_commit_gate``
-     - 40,000 cycles with 714 commits, 272 replays, 71 job failures and
-       180 re-issues of a tile in the cycle it would have committed
+     - 40,000 cycles with 714 commits, 272 replays, 71 job
+       failures and 180 re-issues of a tile in the cycle it would have
+       committed
      - pass
 
-Some units can't be built at T = 4 and n = 2^6, so their proofs run at the
-smallest size the RTL supports:
+Sizes
+-----
 
-* ``cpn_agen`` fixes 16 lanes and a 2^14 tile in its stage table (the shift
-  and span bit of each stage), the 5-bit butterfly index and the lane number
-  ``l[3:0]``. The twiddle proof is therefore at T = 16. Taking the window
-  width log2(2T) and the stage table from ``LANES`` and ``LOG_TILE`` would
-  allow T = 4.
-* ``cpn_seq`` selects chunk bits ``count[LOG_TILE:11]``, so the shadow build
-  of ``cpn_ls`` elaborates only from a 2^11 tile up. The compare logic does
-  not depend on T or n, only on the output width, so the proof runs on the
-  shipped widths and on the self-test build.
-* ``cpn_cbuf`` and ``cpn_tbuf`` as a whole use 256-bit SECDED codes with a
-  14-bit position tag. Their bank slices are parameterized and are proven at
-  both sizes, except the full-size coefficient map (next section).
+Every proof except the coefficient map, which has no tile, runs at T = 4 and
+n = 2^6, and most also at the shipped T = 16 and n = 2^14. Two units limit
+the lockstep proof at the small size:
+
+* ``cpn_seq`` selects chunk bits ``count[LOG_TILE:11]``, which lie above a
+  2^6 tile. The ``ls_t4`` script lowers those two selects
+  (``range-select-reversed`` and ``range-oob``) to warnings so that the
+  shadow build elaborates. The cut removes the shadow units from the proof,
+  so that logic never reaches a property.
+* ``cpn_ls`` declares the address generator's outputs in the shadow at their
+  16-lane widths. At T = 4 the narrower ports are extended or cut at the
+  connection, which again lies inside the cut.
+
+The simulator can't run the sequencer at 2^6, so ``tb_lockstep`` runs the
+self-test build with the output width of the T = 4 shadow build (1,583 bits).
+
+``cpn_cbuf`` and ``cpn_tbuf`` as a whole use 256-bit SECDED codes with a
+14-bit position tag. Their bank slices are parameterized and are proven at
+both sizes, except the full-size coefficient map (next section).
 
 What is not proven
 ------------------
@@ -225,7 +284,9 @@ What is not proven
   testbench.
 * The tbuf side of twiddle delivery (a lane reading entry e gets the word
   written for e) is not proven, only that the lanes of one cycle never meet
-  in a bank with different entries.
+  in a bank with different entries. The twiddle entries themselves and the
+  lane enables are checked against a model only at T = 16, by the agen unit
+  testbench.
 * ``TRACK`` (exactly once per tile, tile length) is proven only at T = 4. At
   T = 16 PDR had not finished after four minutes, so the per-move properties
   are proven alone there.
@@ -236,16 +297,17 @@ What is not proven
   inside the primary reaches the compared outputs.
 * The window model of ``cpn_rb`` follows the tile commit protocol, not
   ``cpn_seq``. Result, tag, error record and counter contents are not checked.
-* Once ``commit_valid`` names a slot, ``cpn_rb`` takes an issue to it as a
-  new tile, while ``cpn_seq`` counts the commit a cycle later. The sequencer
-  re-issues only tiles from the replayed one onward, and those can't commit
-  before their re-issue unless an old verdict of a younger tile outlives the
-  replayed tile's whole new attempt. Neither the harness nor the testbenches
-  rule this out, so it rests on the sequencer's timing.
+* ``cpn_seq`` drops a tile from its window two cycles after ``commit_valid``,
+  while ``cpn_rb`` takes an issue to that slot as a new tile from the cycle of
+  ``commit_valid`` on. The sequencer re-issues only tiles from the replayed
+  one onward, which can't commit before their re-issue unless an old pass
+  verdict of a younger tile outlives the whole new attempt of the replayed
+  tile. The harness lets the environment issue a new tile in that slot, and
+  no testbench reaches the case, so it rests on the sequencer's timing.
 
 Running
 -------
 
 ``make formal`` runs every task of the three jobs into ``build/formal/`` and
-then the three testbenches. Any task that fails, errors or is left undecided,
-and any testbench that fails, fails the target.
+then the three testbenches with seed 1. Any task that fails, errors or is
+left undecided, and any testbench that fails, fails the target.

@@ -2,6 +2,7 @@
 cbuf_map_t4
 cbuf_burst_t4
 cbuf_burst_t16
+twiddle_t4
 twiddle_t16
 xpose_t4
 xpose_t16
@@ -16,6 +17,7 @@ xpose_t16: depth 2
 cbuf_map_t4: abc pdr
 cbuf_burst_t4: smtbmc yices
 cbuf_burst_t16: smtbmc yices
+twiddle_t4: abc pdr
 twiddle_t16: abc pdr
 xpose_t4: abc pdr
 xpose_t16: smtbmc yices
@@ -24,6 +26,7 @@ xpose_t16: smtbmc yices
 cbuf_map_t4: read_slang -D FORMAL -I . --top formal_cbuf_map -G LOG_BANKS=3 -G WORD_BITS=5 -f files.f
 cbuf_burst_t4: read_slang -D FORMAL -I . --top formal_cbuf_burst -G LANES=4 -G LOG_TILE=6 -f files.f
 cbuf_burst_t16: read_slang -D FORMAL -I . --top formal_cbuf_burst -G LANES=16 -G LOG_TILE=14 -f files.f
+twiddle_t4: read_slang -D FORMAL -I . --top formal_twiddle -G LANES=4 -G LOG_TILE=6 -f files.f
 twiddle_t16: read_slang -D FORMAL -I . --top formal_twiddle -G LANES=16 -G LOG_TILE=14 -f files.f
 xpose_t4: read_slang -D FORMAL -I . --top formal_xpose -G LOG_LANES=2 -G LOG_SIDE=3 -f files.f
 xpose_t16: read_slang -D FORMAL -I . --top formal_xpose -G LOG_LANES=4 -G LOG_SIDE=7 -G TRACK=0 -f files.f

@@ -296,49 +296,53 @@ module formal_twiddle #(
     parameter integer LANES    = 16,
     parameter integer LOG_TILE = 14
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                cmd_valid,
-    input logic                cmd_half,
-    input logic [         3:0] cmd_stage,
-    input logic [         4:0] cmd_log_n,
-    input logic [  LOG_TILE:0] cmd_count,
-    input logic [         1:0] cmd_slot,
-    input logic [LOG_TILE-2:0] cmd_fix_mask,
-    input logic [LOG_TILE-2:0] cmd_fix_word,
-    input logic                hold,
-    input logic                flush,
-    input logic                wb_valid,
-    input logic [        47:0] wb_tag
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        cmd_valid,
+    input logic                        cmd_half,
+    input logic [$clog2(LOG_TILE)-1:0] cmd_stage,
+    input logic [                 4:0] cmd_log_n,
+    input logic [          LOG_TILE:0] cmd_count,
+    input logic [                 1:0] cmd_slot,
+    input logic [        LOG_TILE-2:0] cmd_fix_mask,
+    input logic [        LOG_TILE-2:0] cmd_fix_word,
+    input logic                        hold,
+    input logic                        flush,
+    input logic                        wb_valid,
+    input logic [                47:0] wb_tag
 );
 
   localparam integer LOG_LANES = $clog2(LANES);
+  localparam integer STAGE_W = $clog2(LOG_TILE);
+  localparam integer WIN = $clog2(2 * LANES);
+  localparam integer SPAN_W = $clog2(WIN + 1);
 
   // Reset in the first cycle, then free stimulus on every port. Stages stay
-  // inside the tile and rows inside 2^5 to 2^LOG_TILE.
+  // inside the tile and rows inside 2^WIN to 2^LOG_TILE, where a double-cycle
+  // holds 2^(WIN+1) positions.
   logic started = 1'b0;
   always @(posedge clk) started <= 1'b1;
   u_reset :
   assume property (@(posedge clk) rst_n == started);
   u_command :
-  assume property (@(posedge clk) !cmd_valid || (cmd_stage <= 4'(LOG_TILE - 1) && cmd_log_n >= 5'd5 &&
-      cmd_log_n <= 5'(LOG_TILE) && {1'b0, cmd_stage} >= 5'(LOG_TILE) - cmd_log_n));
+  assume property (@(posedge clk) !cmd_valid || (cmd_stage <= STAGE_W'(LOG_TILE - 1) &&
+      cmd_log_n >= 5'(WIN) && cmd_log_n <= 5'(LOG_TILE) && 5'(cmd_stage) >= 5'(LOG_TILE) - cmd_log_n));
 
-  wire                cmd_ready;
-  wire                done;
-  wire [         1:0] wb_busy;
-  wire                cr_valid;
-  wire                cr_half;
-  wire [LOG_TILE-2:0] cr_word;
-  wire [         3:0] cr_shift;
-  wire [         2:0] cr_span;
-  wire [         4:0] cr_step;
-  wire [        31:0] cr_mask;
-  wire                tr_valid;
-  wire [LANES*14-1:0] tr_entry;
-  wire                pe_valid;
-  wire [   LANES-1:0] pe_lane_en;
-  wire [        47:0] pe_tag;
+  wire                      cmd_ready;
+  wire                      done;
+  wire [               1:0] wb_busy;
+  wire                      cr_valid;
+  wire                      cr_half;
+  wire [      LOG_TILE-2:0] cr_word;
+  wire [       STAGE_W-1:0] cr_shift;
+  wire [        SPAN_W-1:0] cr_span;
+  wire [               4:0] cr_step;
+  wire [       2*LANES-1:0] cr_mask;
+  wire                      tr_valid;
+  wire [LANES*LOG_TILE-1:0] tr_entry;
+  wire                      pe_valid;
+  wire [         LANES-1:0] pe_lane_en;
+  wire [              47:0] pe_tag;
 
   cpn_agen #(
       .LANES   (LANES),
@@ -375,13 +379,25 @@ module formal_twiddle #(
       .pe_tag      (pe_tag)
   );
 
+  // STAGE WINDOW
+  // Every read varies WIN word bits inside the word, and they include the
+  // span bit of its stage, position bit LOG_TILE - 1 - stage (word bit one
+  // lower). The last stage pairs the two positions of a word (span 0).
+  wire [4:0] span_position = 5'(LOG_TILE - 1) - 5'(u_agen.cur_stage);
+  a_window_inside :
+  assert property (@(posedge clk) !rst_n || !cr_valid || 6'(cr_shift) + 6'(WIN) <= 6'(LOG_TILE - 1));
+  a_window_span :
+  assert property (@(posedge clk) !rst_n || !cr_valid || (span_position == 5'd0 ?
+      cr_span == '0 : (cr_span != '0 && 5'(cr_span) <= 5'(WIN) &&
+                       5'(cr_shift) + 5'(cr_span) == span_position)));
+
   genvar first;
   genvar second;
   generate
     for (first = 0; first < LANES; first = first + 1) begin : g_first
       for (second = first + 1; second < LANES; second = second + 1) begin : g_second
-        wire [13:0] entry_a = tr_entry[first*14+:14];
-        wire [13:0] entry_b = tr_entry[second*14+:14];
+        wire [LOG_TILE-1:0] entry_a = tr_entry[first*LOG_TILE+:LOG_TILE];
+        wire [LOG_TILE-1:0] entry_b = tr_entry[second*LOG_TILE+:LOG_TILE];
         a_twiddle_bank :
         assert property (@(posedge clk) !rst_n || !tr_valid || entry_a == entry_b ||
             entry_a[LOG_LANES-1:0] != entry_b[LOG_LANES-1:0]);

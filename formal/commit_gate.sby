@@ -1,7 +1,3 @@
-[tasks]
-rb
-rb_reopen
-
 [options]
 mode prove
 
@@ -9,8 +5,7 @@ mode prove
 abc pdr
 
 [script]
-rb: read_slang -D FORMAL -I rtl/include rtl/cpn_rb.v commit_gate.sv --top formal_commit_gate
-rb_reopen: read_slang -D FORMAL -I rtl/include rtl/cpn_rb.v commit_gate.sv --top formal_commit_gate -G REOPEN=1
+read_slang -D FORMAL -I rtl/include rtl/cpn_rb.v commit_gate.sv --top formal_commit_gate
 prep
 techmap t:$shiftx
 setundef -anyseq

@@ -4,12 +4,10 @@
 // results that cpn_chk returns. Tiles are issued to free slots, at most four
 // at a time, as the tile commit protocol states. A slot is free again in the
 // cycle its commit is announced. Results, software errors and job starts are
-// free. With REOPEN set, once a replay was decided in the job, any tile of
-// the window may be issued again to its own slot, which covers the rewind of
-// cpn_seq, including a re-issue in the cycle before the tile would commit.
-module formal_commit_gate #(
-    parameter integer REOPEN = 0  // 1: tiles of the window may be issued again
-) (
+// free. Once a replay was decided in the job, any tile of the window may be
+// issued again to its own slot, which covers the rewind of cpn_seq, including
+// a re-issue in the cycle before the tile would commit.
+module formal_commit_gate (
     input logic        clk,
     input logic        rst_n,
     input logic [ 3:0] retry_limit,
@@ -111,7 +109,7 @@ module formal_commit_gate #(
   u_reset :
   assume property (@(posedge clk) started || !rst_n);
   u_free_slot :
-  assume property (@(posedge clk) !reissue || (REOPEN == 1 && rewound));
+  assume property (@(posedge clk) !reissue || rewound);
   u_retry_issued :
   assume property (@(posedge clk) !wr_retry_valid || issued[wr_retry_slot]);
   u_no_issue_at_start :

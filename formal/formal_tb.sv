@@ -1,5 +1,85 @@
 // Simulation of the formal harnesses with random legal stimulus and their concurrent assertions.
 
+// TWIDDLE READ STIMULUS
+// Random legal commands for formal_twiddle at one size, with a count of the
+// twiddle reads that reached the banks.
+module twiddle_driver #(
+    parameter integer LANES    = 16,
+    parameter integer LOG_TILE = 14
+) (
+    input  logic clk,
+    input  logic rst_n,
+    output int   reads
+);
+
+  `include "cpn_defs.vh"
+
+  localparam integer CW = LOG_TILE - 1;
+  localparam integer WIN = $clog2(2 * LANES);
+
+  logic                        cmd_valid = 1'b0;
+  logic                        cmd_half = 1'b0;
+  logic [$clog2(LOG_TILE)-1:0] cmd_stage = '0;
+  logic [                 4:0] cmd_log_n = 5'(LOG_TILE);
+  logic [          LOG_TILE:0] cmd_count = '0;
+  logic [                 1:0] cmd_slot = '0;
+  logic [              CW-1:0] cmd_fix_mask = '0;
+  logic [              CW-1:0] cmd_fix_word = '0;
+  logic                        hold = 1'b0;
+  logic                        flush = 1'b0;
+  logic                        wb_valid = 1'b0;
+  logic [                47:0] wb_tag = '0;
+
+  formal_twiddle #(
+      .LANES   (LANES),
+      .LOG_TILE(LOG_TILE)
+  ) u_twiddle (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cmd_valid   (cmd_valid),
+      .cmd_half    (cmd_half),
+      .cmd_stage   (cmd_stage),
+      .cmd_log_n   (cmd_log_n),
+      .cmd_count   (cmd_count),
+      .cmd_slot    (cmd_slot),
+      .cmd_fix_mask(cmd_fix_mask),
+      .cmd_fix_word(cmd_fix_word),
+      .hold        (hold),
+      .flush       (flush),
+      .wb_valid    (wb_valid),
+      .wb_tag      (wb_tag)
+  );
+
+  // Write-backs retire only double-cycles that were read.
+  int  pending;
+  wire retire = wb_valid && wb_tag[CPN_PT_DEST_LSB+:2] == CPN_DEST_CBUF && wb_tag[CPN_PT_SECOND];
+  initial reads = 0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pending <= 0;
+    else pending <= pending + int'(u_twiddle.cr_valid) - int'(retire);
+    if (rst_n && u_twiddle.tr_valid) reads <= reads + 1;
+  end
+
+  int log_n;
+  always @(negedge clk) begin
+    log_n = $urandom_range(WIN, LOG_TILE);
+    cmd_valid    <= ($urandom_range(0, 3) == 0);
+    cmd_half     <= 1'($urandom);
+    cmd_log_n    <= 5'(log_n);
+    cmd_stage    <= $bits(cmd_stage)'($urandom_range(LOG_TILE - log_n, LOG_TILE - 1));
+    cmd_count    <= (LOG_TILE + 1)'($urandom_range(1, 1 << CW)) << 1;
+    cmd_slot     <= 2'($urandom);
+    cmd_fix_mask <= ($urandom_range(0, 3) == 0) ? CW'($urandom) : '0;
+    cmd_fix_word <= CW'($urandom);
+    hold         <= ($urandom_range(0, 7) == 0);
+    flush        <= ($urandom_range(0, 499) == 0);
+    wb_valid     <= ($urandom_range(0, 3) == 0);
+    wb_tag       <= {$urandom, $urandom};
+    if (pending == 0) wb_tag[CPN_PT_SECOND] <= 1'b0;
+  end
+
+endmodule
+
 // BANK ACCESS
 module tb_bank_access;
 
@@ -57,38 +137,26 @@ module tb_bank_access;
       .sw_step (burst_step)
   );
 
-  // TWIDDLE READS
-  logic        cmd_valid;
-  logic        cmd_half;
-  logic [ 3:0] cmd_stage;
-  logic [ 4:0] cmd_log_n;
-  logic [14:0] cmd_count;
-  logic [ 1:0] cmd_slot;
-  logic [12:0] cmd_fix_mask;
-  logic [12:0] cmd_fix_word;
-  logic        hold;
-  logic        flush;
-  logic        wb_valid;
-  logic [47:0] wb_tag;
+  // TWIDDLE READS, T = 4 AND T = 16
+  int small_reads;
+  int full_reads;
 
-  formal_twiddle #(
+  twiddle_driver #(
+      .LANES   (4),
+      .LOG_TILE(6)
+  ) u_twiddle_small (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .reads(small_reads)
+  );
+
+  twiddle_driver #(
       .LANES   (16),
       .LOG_TILE(14)
-  ) u_twiddle (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cmd_valid   (cmd_valid),
-      .cmd_half    (cmd_half),
-      .cmd_stage   (cmd_stage),
-      .cmd_log_n   (cmd_log_n),
-      .cmd_count   (cmd_count),
-      .cmd_slot    (cmd_slot),
-      .cmd_fix_mask(cmd_fix_mask),
-      .cmd_fix_word(cmd_fix_word),
-      .hold        (hold),
-      .flush       (flush),
-      .wb_valid    (wb_valid),
-      .wb_tag      (wb_tag)
+  ) u_twiddle_full (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .reads(full_reads)
   );
 
   // TRANSPOSE, T = 4 AND T = 16
@@ -135,64 +203,50 @@ module tb_bank_access;
   endfunction
 
   int cycle;
-  int twiddle_reads;
   int small_tiles;
   int full_tiles;
 
   initial begin
-    {cmd_valid, hold, flush, wb_valid, small_start, full_start} = '0;
+    {small_start, full_start} = '0;
     {small_ready, full_ready} = 2'b11;
     {small_base, small_shift, small_span, full_base, full_shift, full_span} = '0;
     {burst_word, burst_wmask, burst_half, burst_step} = '0;
-    {cmd_half, cmd_stage, cmd_count, cmd_slot, cmd_fix_mask, cmd_fix_word, wb_tag} = '0;
-    cmd_log_n = 5'd14;
     @(posedge clk);
     for (cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
-      rst_n        = 1'b1;
+      rst_n       = 1'b1;
 
-      small_span   = 3'(cycle % 4);
-      small_shift  = 4'((cycle / 4) % 3);
-      small_base   = 5'(spread(13'(cycle / 12), int'(small_shift), 3, 5));
-      full_span    = 3'(cycle % 6);
-      full_shift   = 4'((cycle / 6) % 9);
-      full_base    = spread(13'(cycle / 54), int'(full_shift), 5, 13);
+      small_span  = 3'(cycle % 4);
+      small_shift = 4'((cycle / 4) % 3);
+      small_base  = 5'(spread(13'(cycle / 12), int'(small_shift), 3, 5));
+      full_span   = 3'(cycle % 6);
+      full_shift  = 4'((cycle / 6) % 9);
+      full_base   = spread(13'(cycle / 54), int'(full_shift), 5, 13);
 
-      burst_word   = 5'($urandom) & 5'b11100;
-      burst_wmask  = 4'($urandom);
-      burst_half   = 1'($urandom);
-      burst_step   = 5'($urandom);
+      burst_word  = 5'($urandom) & 5'b11100;
+      burst_wmask = 4'($urandom);
+      burst_half  = 1'($urandom);
+      burst_step  = 5'($urandom);
 
-      cmd_valid    = ($urandom_range(0, 3) == 0);
-      cmd_half     = 1'($urandom);
-      cmd_log_n    = 5'($urandom_range(5, 14));
-      cmd_stage    = 4'($urandom_range(14 - int'(cmd_log_n), 13));
-      cmd_count    = 15'($urandom_range(1, 8192)) << 1;
-      cmd_slot     = 2'($urandom);
-      cmd_fix_mask = ($urandom_range(0, 3) == 0) ? 13'($urandom) : 13'd0;
-      cmd_fix_word = 13'($urandom);
-      hold         = ($urandom_range(0, 7) == 0);
-      flush        = ($urandom_range(0, 499) == 0);
-      wb_valid     = ($urandom_range(0, 3) == 0);
-      wb_tag       = {$urandom, $urandom};
-
-      small_start  = ($urandom_range(0, 3) == 0);
-      small_ready  = ($urandom_range(0, 9) < 7);
-      full_start   = ($urandom_range(0, 3) == 0);
-      full_ready   = ($urandom_range(0, 9) < 9);
+      small_start = ($urandom_range(0, 3) == 0);
+      small_ready = ($urandom_range(0, 9) < 7);
+      full_start  = ($urandom_range(0, 3) == 0);
+      full_ready  = ($urandom_range(0, 9) < 9);
     end
     @(negedge clk);
-    if (twiddle_reads == 0 || small_tiles == 0 || full_tiles == 0)
+    if (small_reads == 0 || full_reads == 0 || small_tiles == 0 || full_tiles == 0)
       $error(
-          "tb_bank_access: no twiddle read or transpose tile (%0d, %0d, %0d)",
-          twiddle_reads,
+          "tb_bank_access: no twiddle read or transpose tile (%0d + %0d, %0d + %0d)",
+          small_reads,
+          full_reads,
           small_tiles,
           full_tiles
       );
     else
       $display(
-          "tb_bank_access: finished, %0d twiddle reads, %0d + %0d transpose tiles",
-          twiddle_reads,
+          "tb_bank_access: finished, %0d + %0d twiddle reads, %0d + %0d transpose tiles",
+          small_reads,
+          full_reads,
           small_tiles,
           full_tiles
       );
@@ -200,7 +254,6 @@ module tb_bank_access;
   end
 
   always @(posedge clk) begin
-    if (rst_n && u_twiddle.tr_valid) twiddle_reads <= twiddle_reads + 1;
     if (rst_n && u_xpose_small.move && u_xpose_small.last) small_tiles <= small_tiles + 1;
     if (rst_n && u_xpose_full.move && u_xpose_full.last) full_tiles <= full_tiles + 1;
   end
@@ -213,21 +266,21 @@ module tb_bank_access;
   end
 
   initial begin
-    twiddle_reads = 0;
-    small_tiles   = 0;
-    full_tiles    = 0;
+    small_tiles = 0;
+    full_tiles  = 0;
   end
 
 endmodule
 
 // LOCKSTEP
-// The self-test build is used, and a divergence is made by forcing the
-// shadow's delay line for one cycle at random.
+// The self-test build is used at the output width of the shadow build at
+// T = 4 and n = 2^6, because the sequencer does not run at that size. A
+// divergence is made by forcing the shadow's delay line for one cycle.
 module tb_lockstep;
 
   localparam integer CYCLES = 20000;
-  localparam integer IN_W = 8;
-  localparam integer OUT_W = 80;
+  localparam integer IN_W = 2028;
+  localparam integer OUT_W = 1583;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -265,10 +318,9 @@ module tb_lockstep;
     @(posedge clk);
     for (cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
-      rst_n   = ($urandom_range(0, 4999) != 0);
-      clear   = ($urandom_range(0, 39) == 0);
-      pri_in  = 8'($urandom);
-      pri_out = {$urandom, $urandom, $urandom};
+      rst_n = ($urandom_range(0, 4999) != 0);
+      clear = ($urandom_range(0, 39) == 0);
+      void'(std::randomize(pri_in, pri_out));
       if ($urandom_range(0, 59) == 0) begin
         fault_mask = OUT_W'(1) << $urandom_range(0, OUT_W - 1);
         force u_harness.u_ls.g_self_test.copy_d2_q = u_harness.out_h2 ^ fault_mask;
@@ -323,9 +375,7 @@ module tb_commit_gate;
   logic        wr_retry_valid;
   logic [ 1:0] wr_retry_slot;
 
-  formal_commit_gate #(
-      .REOPEN(1)
-  ) u_harness (
+  formal_commit_gate u_harness (
       .clk           (clk),
       .rst_n         (rst_n),
       .retry_limit   (retry_limit),

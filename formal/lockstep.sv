@@ -103,9 +103,24 @@ module formal_lockstep #(
   generate
     if (SHADOW == 1) begin : g_inputs
       a_ls_input_delay :
-      assert property (@(posedge clk) !rst_n || u_ls.g_units.in_d2_q == in_h2);
+      assert property (@(posedge clk) !rst_n || (u_ls.g_units.in_d1_q == in_h1 &&
+          u_ls.g_units.in_d2_q == in_h2));
     end
   endgenerate
+
+  // STATE INVARIANTS
+  // These tie the unit's delay line, settle window and chunk flags to the
+  // harness history. Each holds on its own, and together they make the
+  // properties above inductive at a small depth.
+  wire [2:0] settle_expect = (quiet == 2'd3) ? 3'b000 : (3'b001 << quiet);
+  wire [2:0] settle_low = (3'b001 << quiet) - 3'b001;
+  a_ls_output_delay :
+  assert property (@(posedge clk) !rst_n || (u_ls.out_d1_q == out_h1 && u_ls.out_d2_q == out_h2));
+  a_ls_settle :
+  assert property (@(posedge clk) !rst_n ||
+      (u_ls.settle_q & (settle_low | settle_expect)) == settle_expect);
+  a_ls_chunks :
+  assert property (@(posedge clk) !rst_n || (|u_ls.chunk_diff_q) == diverged_h1);
 
 `ifndef FORMAL
   // SIMULATION FORMS
