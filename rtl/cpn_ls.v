@@ -110,6 +110,16 @@ module cpn_ls #(
       wire [8:0] seq_cfg_k;
       wire [15:0] seq_cfg_tag;
       wire [31:0] seq_cfg_index;
+      wire seq_pass_start;
+      wire [3:0] seq_pass_kind;
+      wire [47:0] seq_pass_src;
+      wire [47:0] seq_pass_dst;
+      wire [4:0] seq_pass_log_cols;
+      wire [4:0] seq_pass_log_rows;
+      wire seq_pass_src_tiled;
+      wire [1:0] seq_pass_dst_mode;
+      wire [1:0] seq_pass_fill_mult;
+      wire seq_pass_drain_mult;
       wire seq_rd_cmd_valid;
       wire seq_rd_cmd_ready;
       wire [1:0] seq_rd_cmd_kind;
@@ -326,6 +336,16 @@ module cpn_ls #(
           .cfg_k(seq_cfg_k),
           .cfg_tag(seq_cfg_tag),
           .cfg_index(seq_cfg_index),
+          .pass_start(seq_pass_start),
+          .pass_kind(seq_pass_kind),
+          .pass_src(seq_pass_src),
+          .pass_dst(seq_pass_dst),
+          .pass_log_cols(seq_pass_log_cols),
+          .pass_log_rows(seq_pass_log_rows),
+          .pass_src_tiled(seq_pass_src_tiled),
+          .pass_dst_mode(seq_pass_dst_mode),
+          .pass_fill_mult(seq_pass_fill_mult),
+          .pass_drain_mult(seq_pass_drain_mult),
           .rd_cmd_valid(seq_rd_cmd_valid),
           .rd_cmd_ready(seq_rd_cmd_ready),
           .rd_cmd_kind(seq_rd_cmd_kind),
@@ -469,6 +489,16 @@ module cpn_ls #(
         seq_cfg_k,
         seq_cfg_tag,
         seq_cfg_index,
+        seq_pass_start,
+        seq_pass_kind,
+        seq_pass_src,
+        seq_pass_dst,
+        seq_pass_log_cols,
+        seq_pass_log_rows,
+        seq_pass_src_tiled,
+        seq_pass_dst_mode,
+        seq_pass_fill_mult,
+        seq_pass_drain_mult,
         seq_rd_cmd_valid,
         seq_rd_cmd_kind,
         seq_rd_cmd_tile,

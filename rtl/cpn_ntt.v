@@ -161,6 +161,18 @@ module cpn_ntt (
   wire [15:0] cfg_tag;
   wire [31:0] cfg_index;
 
+  // PASS CONFIGURATION
+  wire pass_start;
+  wire [3:0] pass_kind;
+  wire [47:0] pass_src;
+  wire [47:0] pass_dst;
+  wire [4:0] pass_log_cols;
+  wire [4:0] pass_log_rows;
+  wire pass_src_tiled;
+  wire [1:0] pass_dst_mode;
+  wire [1:0] pass_fill_mult;
+  wire pass_drain_mult;
+
   // READ ENGINE
   wire rd_cmd_valid;
   wire rd_cmd_ready;
@@ -440,6 +452,16 @@ module cpn_ntt (
       .cfg_k(cfg_k),
       .cfg_tag(cfg_tag),
       .cfg_index(cfg_index),
+      .pass_start(pass_start),
+      .pass_kind(pass_kind),
+      .pass_src(pass_src),
+      .pass_dst(pass_dst),
+      .pass_log_cols(pass_log_cols),
+      .pass_log_rows(pass_log_rows),
+      .pass_src_tiled(pass_src_tiled),
+      .pass_dst_mode(pass_dst_mode),
+      .pass_fill_mult(pass_fill_mult),
+      .pass_drain_mult(pass_drain_mult),
       .rd_cmd_valid(rd_cmd_valid),
       .rd_cmd_ready(rd_cmd_ready),
       .rd_cmd_kind(rd_cmd_kind),
@@ -944,7 +966,7 @@ module cpn_ntt (
   // cycles late. Both concatenations follow the two units' port order, so a
   // port change there must be repeated here.
   localparam integer LS_IN_W = 2088;
-  localparam integer LS_OUT_W = 1807;
+  localparam integer LS_OUT_W = 1924;
   wire [ LS_IN_W-1:0] ls_pri_in;
   wire [LS_OUT_W-1:0] ls_pri_out;
 
@@ -1040,6 +1062,16 @@ module cpn_ntt (
     cfg_k,
     cfg_tag,
     cfg_index,
+    pass_start,
+    pass_kind,
+    pass_src,
+    pass_dst,
+    pass_log_cols,
+    pass_log_rows,
+    pass_src_tiled,
+    pass_dst_mode,
+    pass_fill_mult,
+    pass_drain_mult,
     rd_cmd_valid,
     rd_cmd_kind,
     rd_cmd_tile,

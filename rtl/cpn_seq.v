@@ -50,6 +50,18 @@ module cpn_seq #(
     output wire [      15:0] cfg_tag,
     output wire [      31:0] cfg_index,
 
+    // pass configuration, to cpn_rd, cpn_wr and cpn_chk
+    output wire        pass_start,
+    output wire [ 3:0] pass_kind,
+    output wire [47:0] pass_src,
+    output wire [47:0] pass_dst,
+    output wire [ 4:0] pass_log_cols,
+    output wire [ 4:0] pass_log_rows,
+    output wire        pass_src_tiled,
+    output wire [ 1:0] pass_dst_mode,
+    output wire [ 1:0] pass_fill_mult,
+    output wire        pass_drain_mult,
+
     // read commands, to cpn_rd
     output wire        rd_cmd_valid,
     input  wire        rd_cmd_ready,
@@ -286,6 +298,40 @@ module cpn_seq #(
       .rb_tile_slot(rb_tile_slot),
       .rb_tile_index(rb_tile_index),
       .rb_commit_valid(rb_commit_valid)
+  );
+
+  // PASSES
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire pass_last;
+  wire pass_xpose;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cpn_seq_pass u_pass (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(tile_clear),
+      .job_begin(take_job),
+      .job_begin_log_n(desc_log_n),
+      .advance(1'b0),
+      .job_dir(job_dir),
+      .job_coset(job_coset),
+      .job_order(job_order),
+      .job_log_n(job_log_n),
+      .job_src(job_src),
+      .job_scr(job_scr),
+      .job_dst(job_dst),
+      .pass_start(pass_start),
+      .pass_kind(pass_kind),
+      .pass_src(pass_src),
+      .pass_dst(pass_dst),
+      .pass_log_cols(pass_log_cols),
+      .pass_log_rows(pass_log_rows),
+      .pass_src_tiled(pass_src_tiled),
+      .pass_dst_mode(pass_dst_mode),
+      .pass_fill_mult(pass_fill_mult),
+      .pass_drain_mult(pass_drain_mult),
+      .pass_last(pass_last),
+      .pass_xpose(pass_xpose)
   );
 
   // LANE ARBITER
@@ -529,6 +575,6 @@ module cpn_seq #(
   assign ag_flush = stopping & ~((state == ST_REWIND) & ag_keep);
 
   assign rb_job_start = tile_start;
-  assign rb_tile_pass = CPN_PASS_NTT;
+  assign rb_tile_pass = pass_kind;
 
 endmodule

@@ -1,0 +1,111 @@
+// Pass order and pass configuration of a job.
+module cpn_seq_pass (
+    input wire clk,
+    input wire rst_n,
+
+    // job control
+    input wire       clear,
+    input wire       job_begin,        // job taken, first pass follows
+    input wire [4:0] job_begin_log_n,
+    input wire       advance,          // current pass done, start the next one
+
+    // job fields, held by the job control
+    input wire        job_dir,
+    input wire        job_coset,
+    input wire        job_order,
+    input wire [ 4:0] job_log_n,
+    input wire [47:0] job_src,
+    input wire [47:0] job_scr,
+    input wire [47:0] job_dst,
+
+    // pass configuration
+    output wire        pass_start,
+    output wire [ 3:0] pass_kind,
+    output wire [47:0] pass_src,
+    output wire [47:0] pass_dst,
+    output wire [ 4:0] pass_log_cols,
+    output wire [ 4:0] pass_log_rows,
+    output wire        pass_src_tiled,
+    output wire [ 1:0] pass_dst_mode,
+    output wire [ 1:0] pass_fill_mult,
+    output wire        pass_drain_mult,
+    output wire        pass_last,        // no pass follows this one
+    output wire        pass_xpose        // T0, S2 or T3
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  // The shared include defines constants for every unit.
+  `include "cpn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  reg [3:0] kind_q;
+  reg start_q;
+
+  // NEXT PASS
+  reg [3:0] kind_next;
+  always @(*) begin
+    case (kind_q)
+      CPN_PASS_T0: kind_next = CPN_PASS_S1;
+      CPN_PASS_S1: kind_next = CPN_PASS_S2;
+      CPN_PASS_S2: kind_next = CPN_PASS_S3;
+      CPN_PASS_S3: kind_next = CPN_PASS_T3;
+      default:     kind_next = kind_q;
+    endcase
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kind_q  <= CPN_PASS_NTT;
+      start_q <= 1'b0;
+    end else if (clear) begin
+      kind_q  <= CPN_PASS_NTT;
+      start_q <= 1'b0;
+    end else begin
+      start_q <= job_begin | advance;
+      if (job_begin) begin
+        kind_q <= (job_begin_log_n > CPN_LOG_TILE[4:0]) ? CPN_PASS_T0 : CPN_PASS_NTT;
+      end else if (advance) begin
+        kind_q <= kind_next;
+      end
+    end
+  end
+
+  // MATRIX SHAPES
+  // n1 = 2^ceil(L/2) and n2 = 2^floor(L/2).
+  wire [4:0] log_n1 = (job_log_n + 5'd1) >> 1;
+  wire [4:0] log_n2 = job_log_n >> 1;
+
+  wire on_chip = (kind_q == CPN_PASS_NTT);
+  wire is_t0 = (kind_q == CPN_PASS_T0);
+  wire is_s1 = (kind_q == CPN_PASS_S1);
+  wire is_s2 = (kind_q == CPN_PASS_S2);
+  wire is_s3 = (kind_q == CPN_PASS_S3);
+  wire is_t3 = (kind_q == CPN_PASS_T3);
+  wire n1_cols = is_t0 | is_s3 | is_t3;
+
+  // BASES
+  // Passes alternate between destination and scratch so that none runs in place.
+  // Natural output: T0 dst, S1 scr, S2 dst, S3 scr, T3 dst.
+  // Bit-reversed output: T0 scr, S1 dst, S2 scr, S3 dst.
+  wire to_dst = on_chip | is_t3 | (job_order ? (is_s1 | is_s3) : (is_t0 | is_s2));
+  wire from_src = on_chip | is_t0;
+
+  assign pass_start = start_q;
+  assign pass_kind = kind_q;
+  assign pass_src = from_src ? job_src : to_dst ? job_scr : job_dst;
+  assign pass_dst = to_dst ? job_dst : job_scr;
+  assign pass_log_cols = on_chip ? job_log_n : n1_cols ? log_n1 : log_n2;
+  assign pass_log_rows = on_chip ? 5'd0 : n1_cols ? log_n2 : log_n1;
+  assign pass_src_tiled = ~from_src;
+  assign pass_dst_mode = (on_chip | is_t3) ? CPN_DST_LINEAR :
+      (is_s3 & job_order) ? CPN_DST_BITREV_ROWS : CPN_DST_TILED;
+
+  // MULTIPLIES
+  assign pass_fill_mult = is_s2 ? CPN_MULT_STEP2 : ~(on_chip | is_t0) ? CPN_MULT_NONE :
+      job_dir ? CPN_MULT_NINV : job_coset ? CPN_MULT_COSET : CPN_MULT_NONE;
+  assign pass_drain_mult = job_dir & job_coset & (on_chip | is_t3 | (is_s3 & job_order));
+
+  assign pass_last = on_chip | is_t3 | (is_s3 & job_order);
+  assign pass_xpose = is_t0 | is_s2 | is_t3;
+
+endmodule
