@@ -122,13 +122,13 @@ module cpn_ls #(
       wire seq_pass_drain_mult;
       wire seq_rd_cmd_valid;
       wire seq_rd_cmd_ready;
-      wire [1:0] seq_rd_cmd_kind;
+      wire [2:0] seq_rd_cmd_kind;
       wire [15:0] seq_rd_cmd_tile;
       wire [3:0] seq_rd_cmd_chunk;
       wire seq_rd_cmd_half;
       wire [1:0] seq_rd_cmd_slot;
       wire seq_rd_done_valid;
-      wire [1:0] seq_rd_done_kind;
+      wire [2:0] seq_rd_done_kind;
       wire [15:0] seq_rd_done_tile;
       wire [3:0] seq_rd_done_chunk;
       wire [1:0] seq_rd_done_slot;
@@ -141,6 +141,7 @@ module cpn_ls #(
       wire seq_wr_cmd_half;
       wire [1:0] seq_wr_cmd_slot;
       wire seq_wr_cmd_multiply;
+      wire seq_wr_cmd_xpose;
       wire seq_wr_done_valid;
       wire [15:0] seq_wr_done_tile;
       wire [3:0] seq_wr_done_chunk;
@@ -181,6 +182,7 @@ module cpn_ls #(
       wire seq_chk_open_valid;
       wire [1:0] seq_chk_open_slot;
       wire seq_chk_open_half;
+      wire seq_chk_open_keep;
       wire seq_chk_close_valid;
       wire [1:0] seq_chk_close_slot;
       wire seq_rb_job_start;
@@ -197,6 +199,14 @@ module cpn_ls #(
       wire [15:0] seq_rb_fail_flags;
       wire [31:0] seq_rb_fail_tile;
       wire [31:0] seq_rb_retries;
+      wire seq_xm_start;
+      wire seq_xm_half;
+      wire seq_xm_busy;
+      wire seq_xm_done;
+      wire seq_res_valid;
+      wire [1:0] seq_res_slot;
+      wire seq_res_restage;
+      wire [84:0] seq_ls_state;
       wire seq_chk_corr_inc;
       wire seq_tb_ecc_uncorr;
       wire seq_ls_mismatch;
@@ -277,6 +287,11 @@ module cpn_ls #(
           seq_rb_fail_flags,
           seq_rb_fail_tile,
           seq_rb_retries,
+          seq_xm_busy,
+          seq_xm_done,
+          seq_res_valid,
+          seq_res_slot,
+          seq_res_restage,
           seq_chk_corr_inc,
           seq_tb_ecc_uncorr,
           seq_ls_mismatch,
@@ -367,6 +382,7 @@ module cpn_ls #(
           .wr_cmd_half(seq_wr_cmd_half),
           .wr_cmd_slot(seq_wr_cmd_slot),
           .wr_cmd_multiply(seq_wr_cmd_multiply),
+          .wr_cmd_xpose(seq_wr_cmd_xpose),
           .wr_done_valid(seq_wr_done_valid),
           .wr_done_tile(seq_wr_done_tile),
           .wr_done_chunk(seq_wr_done_chunk),
@@ -386,6 +402,10 @@ module cpn_ls #(
           .ag_flush(seq_ag_flush),
           .ag_done(seq_ag_done),
           .ag_wb_busy(seq_ag_wb_busy),
+          .xm_start(seq_xm_start),
+          .xm_half(seq_xm_half),
+          .xm_busy(seq_xm_busy),
+          .xm_done(seq_xm_done),
           .ag_pe_valid(seq_ag_pe_valid),
           .ag_pe_lane_en(seq_ag_pe_lane_en),
           .ag_pe_tag(seq_ag_pe_tag),
@@ -407,6 +427,7 @@ module cpn_ls #(
           .chk_open_valid(seq_chk_open_valid),
           .chk_open_slot(seq_chk_open_slot),
           .chk_open_half(seq_chk_open_half),
+          .chk_open_keep(seq_chk_open_keep),
           .chk_close_valid(seq_chk_close_valid),
           .chk_close_slot(seq_chk_close_slot),
           .rb_job_start(seq_rb_job_start),
@@ -423,6 +444,10 @@ module cpn_ls #(
           .rb_fail_flags(seq_rb_fail_flags),
           .rb_fail_tile(seq_rb_fail_tile),
           .rb_retries(seq_rb_retries),
+          .res_valid(seq_res_valid),
+          .res_slot(seq_res_slot),
+          .res_restage(seq_res_restage),
+          .ls_state(seq_ls_state),
           .chk_corr_inc(seq_chk_corr_inc),
           .tb_ecc_uncorr(seq_tb_ecc_uncorr),
           .ls_mismatch(seq_ls_mismatch)
@@ -511,6 +536,7 @@ module cpn_ls #(
         seq_wr_cmd_half,
         seq_wr_cmd_slot,
         seq_wr_cmd_multiply,
+        seq_wr_cmd_xpose,
         seq_ag_cmd_valid,
         seq_ag_cmd_half,
         seq_ag_cmd_stage,
@@ -521,6 +547,8 @@ module cpn_ls #(
         seq_ag_cmd_fix_word,
         seq_ag_hold,
         seq_ag_flush,
+        seq_xm_start,
+        seq_xm_half,
         seq_fm_grant,
         seq_dm_grant,
         seq_pe_issue_valid,
@@ -531,6 +559,7 @@ module cpn_ls #(
         seq_chk_open_valid,
         seq_chk_open_slot,
         seq_chk_open_half,
+        seq_chk_open_keep,
         seq_chk_close_valid,
         seq_chk_close_slot,
         seq_rb_job_start,
@@ -538,6 +567,7 @@ module cpn_ls #(
         seq_rb_tile_slot,
         seq_rb_tile_index,
         seq_rb_tile_pass,
+        seq_ls_state,
         agen_cmd_ready,
         agen_done,
         agen_wb_busy,

@@ -55,6 +55,7 @@ rtl/cpn_secded_enc.v
 rtl/cpn_seq.v
 rtl/cpn_seq_arb.v
 rtl/cpn_seq_pass.v
+rtl/cpn_seq_pass_xpose.v
 rtl/cpn_seq_stage.v
 rtl/cpn_seq_tile.v
 rtl/cpn_tbuf.v

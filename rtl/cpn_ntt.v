@@ -161,6 +161,15 @@ module cpn_ntt (
   wire [15:0] cfg_tag;
   wire [31:0] cfg_index;
 
+  // TRANSPOSE PASSES
+  // The staging kind, the move and the restage verdict are not carried by the
+  // read, buffer and check units yet, so a transpose pass cannot run.
+  wire xm_start;
+  wire xm_half;
+  wire xm_busy = 1'b0;
+  wire [84:0] seq_ls_state;
+  wire xm_done = 1'b0;
+
   // PASS CONFIGURATION
   wire pass_start;
   wire [3:0] pass_kind;
@@ -176,13 +185,13 @@ module cpn_ntt (
   // READ ENGINE
   wire rd_cmd_valid;
   wire rd_cmd_ready;
-  wire [1:0] rd_cmd_kind;
+  wire [2:0] rd_cmd_kind;
   wire [15:0] rd_cmd_tile;
   wire [3:0] rd_cmd_chunk;
   wire rd_cmd_half;
   wire [1:0] rd_cmd_slot;
   wire rd_done_valid;
-  wire [1:0] rd_done_kind;
+  wire [2:0] rd_done_kind;
   wire [15:0] rd_done_tile;
   wire [3:0] rd_done_chunk;
   wire [1:0] rd_done_slot;
@@ -221,6 +230,7 @@ module cpn_ntt (
   wire wr_cmd_half;
   wire [1:0] wr_cmd_slot;
   wire wr_cmd_multiply;
+  wire wr_cmd_xpose;
   wire wr_done_valid;
   wire [15:0] wr_done_tile;
   wire [3:0] wr_done_chunk;
@@ -315,10 +325,12 @@ module cpn_ntt (
   wire chk_open_valid;
   wire [1:0] chk_open_slot;
   wire chk_open_half;
+  wire chk_open_keep;
   wire chk_close_valid;
   wire [1:0] chk_close_slot;
   wire res_valid;
   wire [1:0] res_slot;
+  wire res_restage;
   wire res_pass;
   wire [15:0] res_flags;
   wire sw_err_valid;
@@ -409,6 +421,10 @@ module cpn_ntt (
       .cnt_retry(rb_retry_inc)
   );
 
+  // PLACEHOLDERS UNTIL THE TRANSPOSE PATH
+  assign rd_done_kind[2] = 1'b0;
+  assign res_restage = 1'b1;
+
   // SEQUENCER
   cpn_seq #(
       .LANES(LANES),
@@ -483,6 +499,7 @@ module cpn_ntt (
       .wr_cmd_half(wr_cmd_half),
       .wr_cmd_slot(wr_cmd_slot),
       .wr_cmd_multiply(wr_cmd_multiply),
+      .wr_cmd_xpose(wr_cmd_xpose),
       .wr_done_valid(wr_done_valid),
       .wr_done_tile(wr_done_tile),
       .wr_done_chunk(wr_done_chunk),
@@ -502,6 +519,10 @@ module cpn_ntt (
       .ag_flush(ag_flush),
       .ag_done(ag_done),
       .ag_wb_busy(ag_wb_busy),
+      .xm_start(xm_start),
+      .xm_half(xm_half),
+      .xm_busy(xm_busy),
+      .xm_done(xm_done),
       .ag_pe_valid(ag_pe_valid),
       .ag_pe_lane_en(ag_pe_lane_en),
       .ag_pe_tag(ag_pe_tag),
@@ -523,6 +544,7 @@ module cpn_ntt (
       .chk_open_valid(chk_open_valid),
       .chk_open_slot(chk_open_slot),
       .chk_open_half(chk_open_half),
+      .chk_open_keep(chk_open_keep),
       .chk_close_valid(chk_close_valid),
       .chk_close_slot(chk_close_slot),
       .rb_job_start(rb_job_start),
@@ -539,6 +561,10 @@ module cpn_ntt (
       .rb_fail_flags(rb_fail_flags),
       .rb_fail_tile(rb_fail_tile),
       .rb_retries(rb_retries),
+      .res_valid(res_valid),
+      .res_slot(res_slot),
+      .res_restage(res_restage),
+      .ls_state(seq_ls_state),
       .chk_corr_inc(chk_corr_inc),
       .tb_ecc_uncorr(tb_ecc_uncorr),
       .ls_mismatch(ls_mismatch)
@@ -599,13 +625,13 @@ module cpn_ntt (
       .cfg_ninv(cfg_ninv),
       .cmd_valid(rd_cmd_valid),
       .cmd_ready(rd_cmd_ready),
-      .cmd_kind(rd_cmd_kind),
+      .cmd_kind(rd_cmd_kind[1:0]),
       .cmd_tile(rd_cmd_tile),
       .cmd_chunk(rd_cmd_chunk),
       .cmd_half(rd_cmd_half),
       .cmd_slot(rd_cmd_slot),
       .done_valid(rd_done_valid),
-      .done_kind(rd_done_kind),
+      .done_kind(rd_done_kind[1:0]),
       .done_tile(rd_done_tile),
       .done_chunk(rd_done_chunk),
       .done_slot(rd_done_slot),
@@ -880,7 +906,7 @@ module cpn_ntt (
       .clk(clk),
       .rst_n(rst_n),
       .cfg_valid(cfg_valid),
-      .cfg_log_n(cfg_log_n),
+      .cfg_log_n(pass_log_cols),
       .cfg_p(cfg_p),
       .open_valid(chk_open_valid),
       .open_slot(chk_open_slot),
@@ -965,8 +991,8 @@ module cpn_ntt (
   // The shadow replays the sequencer's and address generators' inputs two
   // cycles late. Both concatenations follow the two units' port order, so a
   // port change there must be repeated here.
-  localparam integer LS_IN_W = 2088;
-  localparam integer LS_OUT_W = 1924;
+  localparam integer LS_IN_W = 2095;
+  localparam integer LS_OUT_W = 2014;
   wire [ LS_IN_W-1:0] ls_pri_in;
   wire [LS_OUT_W-1:0] ls_pri_out;
 
@@ -1020,6 +1046,11 @@ module cpn_ntt (
     rb_fail_flags,
     rb_fail_tile,
     rb_retries,
+    xm_busy,
+    xm_done,
+    res_valid,
+    res_slot,
+    res_restage,
     chk_corr_inc,
     tb_ecc_uncorr,
     ls_mismatch,
@@ -1084,6 +1115,7 @@ module cpn_ntt (
     wr_cmd_half,
     wr_cmd_slot,
     wr_cmd_multiply,
+    wr_cmd_xpose,
     ag_cmd_valid,
     ag_cmd_half,
     ag_cmd_stage,
@@ -1094,6 +1126,8 @@ module cpn_ntt (
     ag_cmd_fix_word,
     ag_hold,
     ag_flush,
+    xm_start,
+    xm_half,
     fm_grant,
     dm_grant,
     pe_issue_valid,
@@ -1104,6 +1138,7 @@ module cpn_ntt (
     chk_open_valid,
     chk_open_slot,
     chk_open_half,
+    chk_open_keep,
     chk_close_valid,
     chk_close_slot,
     rb_job_start,
@@ -1111,6 +1146,7 @@ module cpn_ntt (
     rb_tile_slot,
     rb_tile_index,
     rb_tile_pass,
+    seq_ls_state,
     ag_cmd_ready,
     ag_done,
     ag_wb_busy,

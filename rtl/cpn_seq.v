@@ -65,13 +65,13 @@ module cpn_seq #(
     // read commands, to cpn_rd
     output wire        rd_cmd_valid,
     input  wire        rd_cmd_ready,
-    output wire [ 1:0] rd_cmd_kind,
+    output wire [ 2:0] rd_cmd_kind,
     output wire [15:0] rd_cmd_tile,
     output wire [ 3:0] rd_cmd_chunk,
     output wire        rd_cmd_half,
     output wire [ 1:0] rd_cmd_slot,
     input  wire        rd_done_valid,
-    input  wire [ 1:0] rd_done_kind,
+    input  wire [ 2:0] rd_done_kind,
     input  wire [15:0] rd_done_tile,
     input  wire [ 3:0] rd_done_chunk,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -89,6 +89,7 @@ module cpn_seq #(
     output wire        wr_cmd_half,
     output wire [ 1:0] wr_cmd_slot,
     output wire        wr_cmd_multiply,
+    output wire        wr_cmd_xpose,
     input  wire        wr_done_valid,
     input  wire [15:0] wr_done_tile,
     input  wire [ 3:0] wr_done_chunk,
@@ -114,6 +115,12 @@ module cpn_seq #(
     input  wire                ag_done,
     input  wire [         1:0] ag_wb_busy,
 
+    // transpose move, to cpn_agen
+    output wire xm_start,
+    output wire xm_half,
+    input  wire xm_busy,
+    input  wire xm_done,
+
     // PE issue arbitration
     input  wire             ag_pe_valid,
     input  wire [LANES-1:0] ag_pe_lane_en,
@@ -138,6 +145,7 @@ module cpn_seq #(
     output wire        chk_open_valid,
     output wire [ 1:0] chk_open_slot,
     output wire        chk_open_half,
+    output wire        chk_open_keep,
     output wire        chk_close_valid,
     output wire [ 1:0] chk_close_slot,
     output wire        rb_job_start,
@@ -157,6 +165,10 @@ module cpn_seq #(
     input  wire [15:0] rb_fail_flags,
     input  wire [31:0] rb_fail_tile,
     input  wire [31:0] rb_retries,
+    input  wire        res_valid,
+    input  wire [ 1:0] res_slot,
+    input  wire        res_restage,
+    output wire [84:0] ls_state,         // pass and transpose loop state, compared by the shadow
     input  wire        chk_corr_inc,
     input  wire        tb_ecc_uncorr,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -177,6 +189,7 @@ module cpn_seq #(
   localparam [2:0] ST_REWIND = 3'd3;  // quiesce, then replay
   localparam [2:0] ST_END = 3'd4;
   localparam [2:0] ST_HALTED = 3'd5;
+  localparam [2:0] ST_NEXT = 3'd6;  // between two passes of a job
 
   reg [2:0] state;
   reg stop_halt;  // the stop ends silently
@@ -184,6 +197,7 @@ module cpn_seq #(
   reg [15:0] stop_flags;
   reg [31:0] stop_tile;
   reg [31:0] replay_tile;
+  reg job_start;
 
   // JOB REGISTERS
   reg job_dir;
@@ -218,101 +232,20 @@ module cpn_seq #(
   wire desc_keep = job_desc[CPN_D_KEEP] & table_valid & (table_base == desc_twd) &
       (table_ctx == desc_ctx) & (table_dir == job_desc[CPN_D_DIR]) & (table_log_n >= desc_log_n);
 
-  // TILE SCHEDULER
-  wire tile_clear = eng_clear | (state == ST_END) & end_ready;
-  wire take_job = (state == ST_IDLE) & ~eng_halt & ~eng_clear & job_valid;
-  reg tile_start;
-  reg tile_rewind;
-  wire tile_run = (state == ST_RUN);
-  wire finished;
-  wire quiet;
-  wire table_ok;
-  wire table_err;
-  wire [31:0] oldest_tile;
-  wire stream_hold;
-  wire arb_hold;
-  wire ag_keep;
-
-  cpn_seq_tile #(
-      .LOG_TILE(LOG_TILE)
-  ) u_tile (
-      .clk(clk),
-      .rst_n(rst_n),
-      .clear(tile_clear),
-      .start(tile_start),
-      .log_n(job_log_n),
-      .batch(job_batch),
-      .drain_mul(job_dir & job_coset),
-      .table_load(table_loading),
-      .run(tile_run),
-      .rewind(tile_rewind),
-      .rewind_tile(replay_tile),
-      .ag_flush(ag_flush),
-      .ag_keep(ag_keep),
-      .finished(finished),
-      .quiet(quiet),
-      .table_ok(table_ok),
-      .table_err(table_err),
-      .oldest_tile(oldest_tile),
-      .rd_cmd_valid(rd_cmd_valid),
-      .rd_cmd_ready(rd_cmd_ready),
-      .rd_cmd_kind(rd_cmd_kind),
-      .rd_cmd_tile(rd_cmd_tile),
-      .rd_cmd_chunk(rd_cmd_chunk),
-      .rd_cmd_half(rd_cmd_half),
-      .rd_cmd_slot(rd_cmd_slot),
-      .rd_done_valid(rd_done_valid),
-      .rd_done_kind(rd_done_kind),
-      .rd_done_tile(rd_done_tile),
-      .rd_done_chunk(rd_done_chunk),
-      .rd_done_err(rd_done_err),
-      .wr_cmd_valid(wr_cmd_valid),
-      .wr_cmd_ready(wr_cmd_ready),
-      .wr_cmd_tile(wr_cmd_tile),
-      .wr_cmd_chunk(wr_cmd_chunk),
-      .wr_cmd_half(wr_cmd_half),
-      .wr_cmd_slot(wr_cmd_slot),
-      .wr_done_valid(wr_done_valid),
-      .wr_done_tile(wr_done_tile),
-      .wr_done_chunk(wr_done_chunk),
-      .wr_done_slot(wr_done_slot),
-      .ag_cmd_valid(ag_cmd_valid),
-      .ag_cmd_ready(ag_cmd_ready),
-      .ag_cmd_half(ag_cmd_half),
-      .ag_cmd_stage(ag_cmd_stage),
-      .ag_cmd_count(ag_cmd_count),
-      .ag_cmd_slot(ag_cmd_slot),
-      .ag_done(ag_done),
-      .ag_wb_busy(ag_wb_busy),
-      .ag_cmd_fix_mask(ag_cmd_fix_mask),
-      .ag_cmd_fix_word(ag_cmd_fix_word),
-      .stream_hold(stream_hold),
-      .pe_out_valid(pe_out_valid),
-      .pe_out_tag(pe_out_tag),
-      .chk_open_valid(chk_open_valid),
-      .chk_open_slot(chk_open_slot),
-      .chk_open_half(chk_open_half),
-      .chk_close_valid(chk_close_valid),
-      .chk_close_slot(chk_close_slot),
-      .rb_tile_valid(rb_tile_valid),
-      .rb_tile_slot(rb_tile_slot),
-      .rb_tile_index(rb_tile_index),
-      .rb_commit_valid(rb_commit_valid)
-  );
-
   // PASSES
-  /* verilator lint_off UNUSEDSIGNAL */
+  wire job_clear = eng_clear | (state == ST_END) & end_ready;
+  wire take_job = (state == ST_IDLE) & ~eng_halt & ~eng_clear & job_valid;
+  wire desc_decomposed = (desc_log_n > CPN_LOG_TILE[4:0]);
   wire pass_last;
   wire pass_xpose;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   cpn_seq_pass u_pass (
       .clk(clk),
       .rst_n(rst_n),
-      .clear(tile_clear),
+      .clear(job_clear),
       .job_begin(take_job),
       .job_begin_log_n(desc_log_n),
-      .advance(1'b0),
+      .advance(state == ST_NEXT),
       .job_dir(job_dir),
       .job_coset(job_coset),
       .job_order(job_order),
@@ -333,6 +266,215 @@ module cpn_seq #(
       .pass_last(pass_last),
       .pass_xpose(pass_xpose)
   );
+
+  // TILE SCHEDULER
+  // The tile walks are cleared between passes and restarted with the new geometry.
+  wire tile_clear = job_clear | (state == ST_NEXT);
+  wire tile_start = pass_start & ~pass_xpose;
+  reg tile_rewind;
+  wire tile_run = (state == ST_RUN);
+  wire [31:0] pass_rows = (pass_kind == CPN_PASS_NTT) ? job_batch : (32'd1 << pass_log_rows);
+  wire finished;
+  wire quiet;
+  wire table_ok;
+  wire table_err;
+  wire [31:0] oldest_tile;
+  wire stream_hold;
+  wire arb_hold;
+  wire ag_keep;
+
+  wire ntt_finished;
+  wire ntt_quiet;
+  wire [31:0] ntt_oldest_tile;
+  wire ntt_rd_valid;
+  wire [1:0] ntt_rd_kind;
+  wire [15:0] ntt_rd_tile;
+  wire [3:0] ntt_rd_chunk;
+  wire ntt_rd_half;
+  wire [1:0] ntt_rd_slot;
+  wire ntt_wr_valid;
+  wire [15:0] ntt_wr_tile;
+  wire [3:0] ntt_wr_chunk;
+  wire ntt_wr_half;
+  wire [1:0] ntt_wr_slot;
+  wire ntt_open_valid;
+  wire [1:0] ntt_open_slot;
+  wire ntt_open_half;
+  wire ntt_close_valid;
+  wire [1:0] ntt_close_slot;
+  wire ntt_tile_valid;
+  wire [1:0] ntt_tile_slot;
+  wire [31:0] ntt_tile_index;
+
+  cpn_seq_tile #(
+      .LOG_TILE(LOG_TILE)
+  ) u_tile (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(tile_clear),
+      .start(tile_start),
+      .log_n(pass_log_cols),
+      .batch(pass_rows),
+      .drain_mul(pass_drain_mult),
+      .table_load(table_loading),
+      .run(tile_run & ~pass_xpose),
+      .rewind(tile_rewind),
+      .rewind_tile(replay_tile),
+      .ag_flush(ag_flush),
+      .ag_keep(ag_keep),
+      .finished(ntt_finished),
+      .quiet(ntt_quiet),
+      .table_ok(table_ok),
+      .table_err(table_err),
+      .oldest_tile(ntt_oldest_tile),
+      .rd_cmd_valid(ntt_rd_valid),
+      .rd_cmd_ready(rd_cmd_ready),
+      .rd_cmd_kind(ntt_rd_kind),
+      .rd_cmd_tile(ntt_rd_tile),
+      .rd_cmd_chunk(ntt_rd_chunk),
+      .rd_cmd_half(ntt_rd_half),
+      .rd_cmd_slot(ntt_rd_slot),
+      .rd_done_valid(rd_done_valid & ~rd_done_kind[2]),
+      .rd_done_kind(rd_done_kind[1:0]),
+      .rd_done_tile(rd_done_tile),
+      .rd_done_chunk(rd_done_chunk),
+      .rd_done_err(rd_done_err),
+      .wr_cmd_valid(ntt_wr_valid),
+      .wr_cmd_ready(wr_cmd_ready),
+      .wr_cmd_tile(ntt_wr_tile),
+      .wr_cmd_chunk(ntt_wr_chunk),
+      .wr_cmd_half(ntt_wr_half),
+      .wr_cmd_slot(ntt_wr_slot),
+      .wr_done_valid(wr_done_valid & ~pass_xpose),
+      .wr_done_tile(wr_done_tile),
+      .wr_done_chunk(wr_done_chunk),
+      .wr_done_slot(wr_done_slot),
+      .ag_cmd_valid(ag_cmd_valid),
+      .ag_cmd_ready(ag_cmd_ready),
+      .ag_cmd_half(ag_cmd_half),
+      .ag_cmd_stage(ag_cmd_stage),
+      .ag_cmd_count(ag_cmd_count),
+      .ag_cmd_slot(ag_cmd_slot),
+      .ag_done(ag_done),
+      .ag_wb_busy(ag_wb_busy),
+      .ag_cmd_fix_mask(ag_cmd_fix_mask),
+      .ag_cmd_fix_word(ag_cmd_fix_word),
+      .stream_hold(stream_hold),
+      .pe_out_valid(pe_out_valid),
+      .pe_out_tag(pe_out_tag),
+      .chk_open_valid(ntt_open_valid),
+      .chk_open_slot(ntt_open_slot),
+      .chk_open_half(ntt_open_half),
+      .chk_close_valid(ntt_close_valid),
+      .chk_close_slot(ntt_close_slot),
+      .rb_tile_valid(ntt_tile_valid),
+      .rb_tile_slot(ntt_tile_slot),
+      .rb_tile_index(ntt_tile_index),
+      .rb_commit_valid(rb_commit_valid & ~pass_xpose)
+  );
+
+  // TRANSPOSE TILES
+  wire xp_finished;
+  wire xp_quiet;
+  wire [31:0] xp_oldest_tile;
+  wire xp_rd_valid;
+  wire [15:0] xp_rd_tile;
+  wire [3:0] xp_rd_chunk;
+  wire xp_rd_half;
+  wire [1:0] xp_rd_slot;
+  wire xp_wr_valid;
+  wire [15:0] xp_wr_tile;
+  wire [3:0] xp_wr_chunk;
+  wire xp_wr_half;
+  wire [1:0] xp_wr_slot;
+  wire xp_open_valid;
+  wire [1:0] xp_open_slot;
+  wire xp_open_half;
+  wire xp_open_keep;
+  wire xp_close_valid;
+  wire [1:0] xp_close_slot;
+  wire xp_tile_valid;
+  wire [1:0] xp_tile_slot;
+  wire [31:0] xp_tile_index;
+  wire [81:0] xp_loop_state;
+
+  cpn_seq_pass_xpose u_xpose (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(tile_clear),
+      .start(pass_start & pass_xpose),
+      .log_cols(pass_log_cols),
+      .log_rows(pass_log_rows),
+      .run(tile_run & pass_xpose),
+      .rewind(tile_rewind & pass_xpose),
+      .rewind_tile(replay_tile[15:0]),
+      .finished(xp_finished),
+      .quiet(xp_quiet),
+      .oldest_tile(xp_oldest_tile),
+      .rd_cmd_valid(xp_rd_valid),
+      .rd_cmd_ready(rd_cmd_ready),
+      .rd_cmd_tile(xp_rd_tile),
+      .rd_cmd_chunk(xp_rd_chunk),
+      .rd_cmd_half(xp_rd_half),
+      .rd_cmd_slot(xp_rd_slot),
+      .rd_done_valid(rd_done_valid & (rd_done_kind == CPN_RDK_STAGE)),
+      .rd_done_tile(rd_done_tile),
+      .rd_done_chunk(rd_done_chunk[2:0]),
+      .wr_cmd_valid(xp_wr_valid),
+      .wr_cmd_ready(wr_cmd_ready),
+      .wr_cmd_tile(xp_wr_tile),
+      .wr_cmd_chunk(xp_wr_chunk),
+      .wr_cmd_half(xp_wr_half),
+      .wr_cmd_slot(xp_wr_slot),
+      .wr_done_valid(wr_done_valid & pass_xpose),
+      .xm_start(xm_start),
+      .xm_half(xm_half),
+      .xm_busy(xm_busy),
+      .xm_done(xm_done),
+      .chk_open_valid(xp_open_valid),
+      .chk_open_slot(xp_open_slot),
+      .chk_open_half(xp_open_half),
+      .chk_open_keep(xp_open_keep),
+      .chk_close_valid(xp_close_valid),
+      .chk_close_slot(xp_close_slot),
+      .rb_tile_valid(xp_tile_valid),
+      .rb_tile_slot(xp_tile_slot),
+      .rb_tile_index(xp_tile_index),
+      .rb_commit_valid(rb_commit_valid & pass_xpose),
+      .res_valid(res_valid),
+      .res_slot(res_slot),
+      .res_restage(res_restage),
+      .loop_state(xp_loop_state)
+  );
+
+  // PASS MUX
+  assign finished = pass_xpose ? xp_finished : ntt_finished;
+  assign quiet = ntt_quiet & xp_quiet;
+  assign oldest_tile = pass_xpose ? xp_oldest_tile : ntt_oldest_tile;
+
+  assign rd_cmd_valid = pass_xpose ? xp_rd_valid : ntt_rd_valid;
+  assign rd_cmd_kind = pass_xpose ? CPN_RDK_STAGE : {1'b0, ntt_rd_kind};
+  assign rd_cmd_tile = pass_xpose ? xp_rd_tile : ntt_rd_tile;
+  assign rd_cmd_chunk = pass_xpose ? xp_rd_chunk : ntt_rd_chunk;
+  assign rd_cmd_half = pass_xpose ? xp_rd_half : ntt_rd_half;
+  assign rd_cmd_slot = pass_xpose ? xp_rd_slot : ntt_rd_slot;
+
+  assign wr_cmd_valid = pass_xpose ? xp_wr_valid : ntt_wr_valid;
+  assign wr_cmd_tile = pass_xpose ? xp_wr_tile : ntt_wr_tile;
+  assign wr_cmd_chunk = pass_xpose ? xp_wr_chunk : ntt_wr_chunk;
+  assign wr_cmd_half = pass_xpose ? xp_wr_half : ntt_wr_half;
+  assign wr_cmd_slot = pass_xpose ? xp_wr_slot : ntt_wr_slot;
+  assign wr_cmd_xpose = pass_xpose;
+
+  assign chk_open_valid = pass_xpose ? xp_open_valid : ntt_open_valid;
+  assign chk_open_slot = pass_xpose ? xp_open_slot : ntt_open_slot;
+  assign chk_open_half = pass_xpose ? xp_open_half : ntt_open_half;
+  assign chk_open_keep = pass_xpose & xp_open_keep;
+  assign chk_close_valid = pass_xpose ? xp_close_valid : ntt_close_valid;
+  assign chk_close_slot = pass_xpose ? xp_close_slot : ntt_close_slot;
+  assign rb_tile_valid = pass_xpose ? xp_tile_valid : ntt_tile_valid;
+  assign rb_tile_slot = pass_xpose ? xp_tile_slot : ntt_tile_slot;
+  assign rb_tile_index = pass_xpose ? xp_tile_index : ntt_tile_index;
 
   // LANE ARBITER
   cpn_seq_arb #(
@@ -374,7 +516,7 @@ module cpn_seq #(
       stop_flags    <= 16'd0;
       stop_tile     <= 32'd0;
       replay_tile   <= 32'd0;
-      tile_start    <= 1'b0;
+      job_start     <= 1'b0;
       tile_rewind   <= 1'b0;
       job_dir       <= 1'b0;
       job_coset     <= 1'b0;
@@ -402,13 +544,13 @@ module cpn_seq #(
     end else if (eng_clear) begin
       state         <= ST_IDLE;
       stop_halt     <= 1'b0;
-      tile_start    <= 1'b0;
+      job_start     <= 1'b0;
       tile_rewind   <= 1'b0;
       corrected     <= 32'd0;
       table_valid   <= 1'b0;
       table_loading <= 1'b0;
     end else begin
-      tile_start  <= 1'b0;
+      job_start   <= 1'b0;
       tile_rewind <= 1'b0;
 
       if (chk_corr_inc && state != ST_IDLE) begin
@@ -432,7 +574,7 @@ module cpn_seq #(
         ST_IDLE: begin
           if (take_job) begin
             state       <= ST_RUN;
-            tile_start  <= 1'b1;
+            job_start   <= 1'b1;
             job_dir     <= job_desc[CPN_D_DIR];
             job_coset   <= job_desc[CPN_D_COSET];
             job_order   <= job_desc[CPN_D_ORDER];
@@ -454,7 +596,14 @@ module cpn_seq #(
             stop_status <= CPN_ST_OK;
             stop_flags  <= 16'd0;
             stop_tile   <= 32'd0;
-            if (!desc_keep) begin
+            // A decomposed job loads its tables at S1 and S3, after T0.
+            if (desc_decomposed) begin
+              table_loading <= 1'b0;
+              table_valid   <= 1'b0;
+              table_base    <= desc_twd;
+              table_ctx     <= desc_ctx;
+              table_dir     <= job_desc[CPN_D_DIR];
+            end else if (!desc_keep) begin
               table_loading <= 1'b1;
               table_valid   <= 1'b0;
               table_base    <= desc_twd;
@@ -481,7 +630,29 @@ module cpn_seq #(
             state       <= ST_REWIND;
             replay_tile <= replay_target;
           end else if (finished && drained) begin
-            state <= ST_END;
+            state <= pass_last ? ST_END : ST_NEXT;
+          end
+        end
+
+        // A transpose pass leaves tbuf without a table, so the row passes after
+        // T0 and S2 load their own (n2 / 2 and n1 / 2 entries).
+        ST_NEXT: begin
+          table_valid <= 1'b0;
+          table_loading <= (pass_kind == CPN_PASS_T0) | (pass_kind == CPN_PASS_S2);
+          table_log_n <= (pass_kind == CPN_PASS_T0) ? (job_log_n >> 1) : ((job_log_n + 5'd1) >> 1);
+          if (eng_halt) begin
+            state     <= ST_STOP;
+            stop_halt <= 1'b1;
+          end else if (rb_fail_valid) begin
+            state       <= ST_STOP;
+            stop_status <= rb_fail_status;
+            stop_flags  <= rb_fail_flags;
+            stop_tile   <= rb_fail_tile;
+          end else if (ctrl_abort) begin
+            state       <= ST_STOP;
+            stop_status <= CPN_ST_ABORTED;
+          end else begin
+            state <= ST_RUN;
           end
         end
 
@@ -505,7 +676,7 @@ module cpn_seq #(
           end else if (drained) begin
             state       <= ST_RUN;
             tile_rewind <= 1'b1;
-            if (!table_valid) begin
+            if (!table_valid && !pass_xpose) begin
               table_loading <= 1'b1;
             end
           end
@@ -567,14 +738,15 @@ module cpn_seq #(
   assign cfg_tag = job_tag;
   assign cfg_index = job_index_q;
 
-  assign wr_cmd_multiply = job_dir & job_coset;
+  assign wr_cmd_multiply = pass_drain_mult;
 
-  assign ag_cmd_log_n = job_log_n;
+  assign ag_cmd_log_n = pass_log_cols;
   assign ag_hold = arb_hold | stream_hold;
   // A replay lets cpn_agen finish a stage of a tile older than the replayed one.
   assign ag_flush = stopping & ~((state == ST_REWIND) & ag_keep);
 
-  assign rb_job_start = tile_start;
+  assign rb_job_start = job_start;
+  assign ls_state = {state, xp_loop_state};
   assign rb_tile_pass = pass_kind;
 
 endmodule

@@ -56,7 +56,28 @@ module cpn_seq_sva #(
 
     input logic end_valid,
     input logic end_ready,
-    input logic [7:0] end_status
+    input logic [7:0] end_status,
+
+    input logic        cfg_valid,
+    input logic [ 4:0] job_log_n,
+    input logic        pass_start,
+    input logic [ 3:0] pass_kind,
+    input logic [47:0] pass_src,
+    input logic [47:0] pass_dst,
+    input logic [ 4:0] pass_log_cols,
+    input logic [ 4:0] pass_log_rows,
+    input logic        pass_src_tiled,
+    input logic [ 1:0] pass_dst_mode,
+    input logic [ 1:0] pass_fill_mult,
+    input logic        pass_drain_mult,
+    input logic        pass_xpose,
+    input logic        out_rd_valid,
+    input logic [ 2:0] out_rd_kind,
+    input logic        xm_start,
+    input logic        xm_busy,
+    input logic [15:0] xp_stage_tile,
+    input logic [15:0] xp_xfer_tile,
+    input logic [15:0] xp_commit_tile
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -369,6 +390,73 @@ module cpn_seq_sva #(
     return 1'b1;
   endfunction
 
+  // PASSES
+  pass_config_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear) cfg_valid && $past(
+      cfg_valid
+  ) && !pass_start |-> $stable(
+      {
+        pass_kind,
+        pass_src,
+        pass_dst,
+        pass_log_cols,
+        pass_log_rows,
+        pass_src_tiled,
+        pass_dst_mode,
+        pass_fill_mult,
+        pass_drain_mult
+      }
+  ));
+  pass_first :
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
+      pass_start && (pass_kind == CPN_PASS_NTT || pass_kind == CPN_PASS_T0) |-> !$past(
+      cfg_valid
+  ));
+  pass_order :
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear) pass_start && $past(
+      cfg_valid
+  ) |-> (pass_kind == CPN_PASS_S1 && $past(
+      pass_kind
+  ) == CPN_PASS_T0) || (pass_kind == CPN_PASS_S2 && $past(
+      pass_kind
+  ) == CPN_PASS_S1) || (pass_kind == CPN_PASS_S3 && $past(
+      pass_kind
+  ) == CPN_PASS_S2) || (pass_kind == CPN_PASS_T3 && $past(
+      pass_kind
+  ) == CPN_PASS_S3));
+  // Every pass reads what the one before it wrote, and writes elsewhere.
+  pass_chained :
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear) pass_start && $past(
+      cfg_valid
+  ) |-> pass_src == $past(
+      pass_dst
+  ) && (pass_dst == $past(
+      pass_src
+  ) || $past(
+      pass_kind
+  ) == CPN_PASS_T0));
+  pass_rows_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_valid && pass_kind != CPN_PASS_NTT |->
+      pass_log_cols + pass_log_rows == job_log_n && pass_log_cols >= 5'd7 &&
+      pass_log_rows >= 5'd7);
+
+  // TRANSPOSE TILES
+  stage_kind :
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
+      out_rd_valid |-> (out_rd_kind == CPN_RDK_STAGE) == pass_xpose);
+  no_tile_walk_in_transpose :
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
+      pass_xpose |-> !rd_cmd_valid && !wr_cmd_valid && !ag_cmd_valid);
+  move_alone :
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
+      xm_start |-> pass_xpose && !xm_busy);
+  // A half is staged again only after the tile it held has committed.
+  half_kept :
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
+      pass_xpose |-> 17'(xp_stage_tile) <= 17'(xp_commit_tile) + 17'd2 &&
+      xp_xfer_tile <= xp_stage_tile && xp_commit_tile <= xp_xfer_tile);
+
   stage_after_table :
   assert property (@(posedge clk) disable iff (!rst_n)
       ag_cmd_valid && ag_cmd_ready && table_requested |-> table_covers(
@@ -383,28 +471,28 @@ bind cpn_seq cpn_seq_sva #(
     .clk(clk),
     .rst_n(rst_n),
     .eng_clear(eng_clear),
-    .cfg_log_n(cfg_log_n),
-    .cfg_batch(cfg_batch),
-    .rb_job_start(rb_job_start),
+    .cfg_log_n(pass_log_cols),
+    .cfg_batch(pass_rows),
+    .rb_job_start(pass_start),
     .rewind(tile_rewind),
-    .rd_cmd_valid(rd_cmd_valid),
+    .rd_cmd_valid(ntt_rd_valid),
     .rd_cmd_ready(rd_cmd_ready),
-    .rd_cmd_kind(rd_cmd_kind),
-    .rd_cmd_tile(rd_cmd_tile),
-    .rd_cmd_chunk(rd_cmd_chunk),
-    .rd_cmd_half(rd_cmd_half),
-    .rd_cmd_slot(rd_cmd_slot),
-    .rd_done_valid(rd_done_valid),
-    .rd_done_kind(rd_done_kind),
+    .rd_cmd_kind(ntt_rd_kind),
+    .rd_cmd_tile(ntt_rd_tile),
+    .rd_cmd_chunk(ntt_rd_chunk),
+    .rd_cmd_half(ntt_rd_half),
+    .rd_cmd_slot(ntt_rd_slot),
+    .rd_done_valid(rd_done_valid & ~rd_done_kind[2]),
+    .rd_done_kind(rd_done_kind[1:0]),
     .rd_done_half(rd_done_tile[0]),
     .rd_done_chunk(rd_done_chunk),
-    .wr_cmd_valid(wr_cmd_valid),
+    .wr_cmd_valid(ntt_wr_valid),
     .wr_cmd_ready(wr_cmd_ready),
-    .wr_cmd_tile(wr_cmd_tile),
-    .wr_cmd_chunk(wr_cmd_chunk),
-    .wr_cmd_half(wr_cmd_half),
-    .wr_cmd_slot(wr_cmd_slot),
-    .wr_done_valid(wr_done_valid),
+    .wr_cmd_tile(ntt_wr_tile),
+    .wr_cmd_chunk(ntt_wr_chunk),
+    .wr_cmd_half(ntt_wr_half),
+    .wr_cmd_slot(ntt_wr_slot),
+    .wr_done_valid(wr_done_valid & ~pass_xpose),
     .wr_done_tile(wr_done_tile),
     .wr_done_chunk(wr_done_chunk),
     .rd_idle(rd_idle),
@@ -428,5 +516,25 @@ bind cpn_seq cpn_seq_sva #(
     .pe_out_tag(pe_out_tag),
     .end_valid(end_valid),
     .end_ready(end_ready),
-    .end_status(end_status)
+    .end_status(end_status),
+    .cfg_valid(cfg_valid),
+    .job_log_n(job_log_n),
+    .pass_start(pass_start),
+    .pass_kind(pass_kind),
+    .pass_src(pass_src),
+    .pass_dst(pass_dst),
+    .pass_log_cols(pass_log_cols),
+    .pass_log_rows(pass_log_rows),
+    .pass_src_tiled(pass_src_tiled),
+    .pass_dst_mode(pass_dst_mode),
+    .pass_fill_mult(pass_fill_mult),
+    .pass_drain_mult(pass_drain_mult),
+    .pass_xpose(pass_xpose),
+    .out_rd_valid(rd_cmd_valid),
+    .out_rd_kind(rd_cmd_kind),
+    .xm_start(xm_start),
+    .xm_busy(xm_busy),
+    .xp_stage_tile(xp_loop_state[81:66]),
+    .xp_xfer_tile(xp_loop_state[65:50]),
+    .xp_commit_tile(xp_loop_state[49:34])
 );
