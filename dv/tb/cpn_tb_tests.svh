@@ -42,6 +42,7 @@ class cpn_tests;
       "fault_cost": fault_cost();
       "perf_tile": perf(1, 0);
       "perf_batch8": perf(8, 63_078);
+      "decomp_smoke": decomp_smoke();
       default: fail($sformatf("no test named '%s'", name));
     endcase
   endtask
@@ -1093,6 +1094,103 @@ class cpn_tests;
              rows, taken, record.record[CPN_C_CYCLES_LSB+:64], limit);
     if (limit != 0 && taken > limit)
       fail($sformatf("batch of %0d tiles took %0d cycles, over the limit of %0d", rows, taken, limit));
+    env.finish();
+  endtask
+  // DECOMPOSED JOBS
+  // A 2^15 forward transform with natural output, checked against a plain
+  // radix-2 transform of its own, because the field's stored root has order 2^14.
+  task decomp_smoke();
+    localparam int LogN = 15;
+    localparam int Size = 1 << LogN;
+    localparam int LogN1 = (LogN + 1) / 2;
+    localparam int LogN2 = LogN / 2;
+    cpn_field field;
+    cpn_desc d;
+    cpn_job record;
+    elem_t p;
+    elem_t w;
+    elem_t generator;
+    elem_t source[];
+    elem_t row[];
+    elem_t twiddles[];
+    elem_t table_n1[];
+    elem_t factors[];
+    elem_t powers[];
+    longint unsigned step2;
+    int tile;
+    boot();
+    env.traffic(30, 10, 5, 1);
+
+    field = null;
+    foreach (env.vectors.fields[i])
+      if (field == null && env.vectors.fields[i].k == 64) field = env.vectors.fields[i];
+    if (field == null) begin
+      fail("no 64-bit field in the vector set");
+      return;
+    end
+    p = field.p;
+    if (((p - 256'd1) & ((256'd1 << LogN) - 256'd1)) != 256'd0) begin
+      fail($sformatf("2^%0d does not divide p - 1 of %s", LogN, field.name));
+      return;
+    end
+    env.load_context(0, field);
+
+    // root of order 2^15 from a quadratic non-residue
+    generator = 256'd3;
+    while (mod_pow(generator, (p - 256'd1) >> 1, p) != p - 256'd1) generator += 256'd2;
+    w = mod_pow(generator, (p - 256'd1) >> LogN, p);
+
+    // tables: n1 / 2 twiddles, then the Step 2 factors in the tiled layout
+    powers = new[Size];
+    powers[0] = 256'd1;
+    for (int i = 1; i < Size; i++) powers[i] = mod_mul(powers[i-1], w, p);
+    table_n1 = new[1 << (LogN1 - 1)];
+    foreach (table_n1[e]) table_n1[e] = powers[bit_reverse(e, LogN1 - 1) << LogN2];
+    factors = new[Size];
+    for (int j1 = 0; j1 < (1 << LogN1); j1++) begin
+      for (int k2 = 0; k2 < (1 << LogN2); k2++) begin
+        tile = (j1 / 128) * ((1 << LogN2) / 128) + k2 / 128;
+        factors[tile*16384+(j1%128)*128+k2%128] = powers[(j1*k2)%Size];
+      end
+    end
+
+    d = new();
+    d.ctx = 0;
+    d.log_n = LogN;
+    d.batch = 1;
+    d.tag = 16'($urandom);
+    d.src_bytes = ELEM_BYTES * longint'(Size);
+    d.dst_bytes = d.src_bytes;
+    d.src = env.alloc(d.src_bytes);
+    d.dst = env.alloc(d.dst_bytes);
+    d.scr = env.alloc(d.dst_bytes);
+    step2 = 64'd262144;
+    d.twd_bytes = step2 + ELEM_BYTES * longint'(Size);
+    d.twd = env.alloc(d.twd_bytes);
+    source = new[Size];
+    foreach (source[i]) source[i] = random_below(p);
+    env.mem.write_elems(d.src, source);
+    env.mem.write_elems(d.twd, table_n1);
+    env.mem.write_elems(d.twd + step2, factors);
+
+    // reference: one radix-2 transform of 2^15 points
+    twiddles = new[Size / 2];
+    foreach (twiddles[e]) twiddles[e] = powers[bit_reverse(e, LogN - 1)];
+    row = source;
+    cpn_model::network(row, LogN, twiddles, p);
+
+    record = new();
+    record.d = d;
+    record.field = field;
+    record.status = CPN_ST_OK;
+    record.expected = new[Size];
+    foreach (record.expected[j]) record.expected[j] = row[bit_reverse(j, LogN)];
+    env.mem.allow(d.dst, d.dst_bytes);
+    env.mem.allow(d.scr, d.dst_bytes);
+    env.ring.push(d, 1);
+    record.submit_cycle = env.ring.doorbell_cycle;
+    env.pending.push_back(record);
+    env.check_next();
     env.finish();
   endtask
 endclass
