@@ -140,6 +140,89 @@ factor. The T3 inverse coset factor is applied by the drain multiply after the
 transpose, with factors in destination order. tbuf holds no table after a
 transpose pass, so S1 and S3 load theirs again.
 
+Pass sequencer
+~~~~~~~~~~~~~~
+
+``cpn_seq_pass`` picks the passes of a job and holds the configuration of the
+current one. ``cpn_rd``, ``cpn_wr`` and ``cpn_chk`` take their addresses,
+layouts and multiplies from this configuration alone. It is stable from the
+one-cycle ``pass_start`` to the end of the pass, and an on-chip job has a
+single pass of kind NTT with the job's own source, destination and row length.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 16 12 12 14 22
+
+   * - Pass
+     - Reads
+     - Writes (natural, bit-reversed)
+     - Columns
+     - Rows
+     - Layouts
+     - Multiply
+   * - T0
+     - source
+     - destination, scratch
+     - n1
+     - n2
+     - linear to tiled
+     - fill: N^-1 (inverse) or coset (forward coset)
+   * - S1
+     - T0 output
+     - scratch, destination
+     - n2
+     - n1
+     - tiled to tiled
+     - none
+   * - S2
+     - S1 output
+     - destination, scratch
+     - n2
+     - n1
+     - tiled to tiled
+     - fill: Step 2 factor
+   * - S3
+     - S2 output
+     - scratch, destination
+     - n1
+     - n2
+     - tiled to tiled, or to bit-reversed rows
+     - drain: inverse coset, bit-reversed output only
+   * - T3
+     - S3 output
+     - destination
+     - n1
+     - n2
+     - tiled to linear
+     - drain: inverse coset
+
+Columns and rows describe the matrix that the pass reads. The job control
+moves to the next pass once every tile of the current one has committed and
+every burst has been answered. Between passes the tile walks are cleared, and
+``cpn_rb`` keeps its retry count and error flags for the whole job.
+
+S1 and S3 run on the on-chip tile walk with rows of n2 and n1 points. Each
+loads its own table (n2 / 2 and n1 / 2 entries) because tbuf holds no table
+after a transpose pass. Table validity is cleared when a decomposed job is
+taken and again before every transpose pass.
+
+Transpose tiles
+~~~~~~~~~~~~~~~
+
+``cpn_seq_pass_xpose`` walks the tile grid of a transpose pass with three
+counters: the next tile to stage, the tile in tbuf and the oldest uncommitted
+tile. Tile t uses cbuf half t mod 2 and window slot t mod 4.
+
+- Staging of tile t begins when tile t - 2 has committed. It opens the tile in
+  ``cpn_chk`` and ``cpn_rb`` and sends eight STAGE read commands.
+- The move of tile t begins when all eight staging chunks are answered, tile t
+  is the oldest uncommitted tile and no move is running.
+- After ``xm_done`` the tile drains as eight transposed chunks. The tile is
+  closed when all eight are answered.
+
+Staging of tile t + 1 therefore overlaps the move and drain of tile t, and
+tbuf stays with tile t until it commits.
+
 Coefficient buffer
 ------------------
 

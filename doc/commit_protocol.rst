@@ -73,7 +73,13 @@ no further compute on the PE array.
 * An NTT tile always replays from the fill. A transpose tile restages when
   the flag came from the staging stream or from a cbuf read, and repeats only
   the transpose and the drain when the flag came from tbuf or later (the
-  transpose checksum on the drain).
+  transpose checksum on the drain). cpn_chk reports the side with
+  ``res_restage`` in the tile's verdict, and cpn_seq keeps the last value per
+  slot.
+* A transpose tile that only repeats its move keeps its staged half. It is
+  re-issued with ``chk_open_keep`` asserted, so cpn_chk keeps its staging sum
+  and clears only the drain sum. Every younger tile of the window is staged
+  again from the pass's source.
 * A BRESP that is not OKAY reissues that burst from the buffer and counts
   once against the tile's retry counter, so a persistent write error fails
   the job instead of looping.
