@@ -1,0 +1,499 @@
+module tb_seq_pass;
+
+  `include "cpn_defs.vh"
+
+  localparam int WATCHDOG = 400000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  int errors = 0;
+  int cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(input string what);
+    errors++;
+    $error("tb_seq_pass: %s (cycle %0d)", what, cycle);
+  endtask
+
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $error("tb_seq_pass: watchdog expired");
+    $finish;
+  end
+
+  // PASS ORDER PORTS
+  logic po_clear = 0, po_begin = 0, po_advance = 0;
+  logic [4:0] po_begin_log_n = 0;
+  logic job_dir = 0, job_coset = 0, job_order = 0;
+  logic [4:0] job_log_n = 0;
+  logic [47:0] job_src = 48'h1000, job_scr = 48'h2000, job_dst = 48'h3000;
+  wire pass_start, pass_src_tiled, pass_drain_mult, pass_last, pass_xpose;
+  wire [3:0] pass_kind;
+  wire [47:0] pass_src, pass_dst;
+  wire [4:0] pass_log_cols, pass_log_rows;
+  wire [1:0] pass_dst_mode, pass_fill_mult;
+
+  cpn_seq_pass u_pass (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(po_clear),
+      .job_begin(po_begin),
+      .job_begin_log_n(po_begin_log_n),
+      .advance(po_advance),
+      .job_dir(job_dir),
+      .job_coset(job_coset),
+      .job_order(job_order),
+      .job_log_n(job_log_n),
+      .job_src(job_src),
+      .job_scr(job_scr),
+      .job_dst(job_dst),
+      .pass_start(pass_start),
+      .pass_kind(pass_kind),
+      .pass_src(pass_src),
+      .pass_dst(pass_dst),
+      .pass_log_cols(pass_log_cols),
+      .pass_log_rows(pass_log_rows),
+      .pass_src_tiled(pass_src_tiled),
+      .pass_dst_mode(pass_dst_mode),
+      .pass_fill_mult(pass_fill_mult),
+      .pass_drain_mult(pass_drain_mult),
+      .pass_last(pass_last),
+      .pass_xpose(pass_xpose)
+  );
+
+  // TRANSPOSE LOOP PORTS
+  logic xp_clear = 0, xp_start = 0, xp_run = 0, xp_rewind = 0;
+  logic [4:0] xp_log_cols = 9, xp_log_rows = 8;
+  logic [15:0] xp_rewind_tile = 0;
+  wire xp_finished, xp_quiet;
+  wire [31:0] xp_oldest;
+  wire rd_cmd_valid, rd_cmd_half, wr_cmd_valid, wr_cmd_half;
+  logic rd_cmd_ready = 0, wr_cmd_ready = 0;
+  wire [15:0] rd_cmd_tile, wr_cmd_tile;
+  wire [3:0] rd_cmd_chunk, wr_cmd_chunk;
+  wire [1:0] rd_cmd_slot, wr_cmd_slot;
+  logic rd_done_valid = 0, wr_done_valid = 0;
+  logic [15:0] rd_done_tile = 0;
+  logic [ 2:0] rd_done_chunk = 0;
+  wire xm_start, xm_half;
+  logic xm_busy = 0, xm_done = 0;
+  wire open_valid, open_half, open_keep, close_valid, tile_valid;
+  wire [1:0] open_slot, close_slot, tile_slot;
+  wire [31:0] tile_index;
+  wire [81:0] loop_state;
+  logic res_valid = 0, res_pass = 0, res_restage = 0;
+  logic [1:0] res_slot = 0;
+  logic [15:0] res_flags = 0;
+  logic rb_job_start = 0;
+  wire commit_valid, replay_valid, fail_valid, er_valid, retry_inc;
+  wire [1:0] commit_slot, replay_slot;
+  wire [ 7:0] fail_status;
+  wire [15:0] fail_flags;
+  wire [31:0] fail_tile, retries;
+  wire [127:0] er_record;
+
+  cpn_seq_pass_xpose u_xpose (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(xp_clear),
+      .start(xp_start),
+      .log_cols(xp_log_cols),
+      .log_rows(xp_log_rows),
+      .run(xp_run),
+      .rewind(xp_rewind),
+      .rewind_tile(xp_rewind_tile),
+      .finished(xp_finished),
+      .quiet(xp_quiet),
+      .oldest_tile(xp_oldest),
+      .rd_cmd_valid(rd_cmd_valid),
+      .rd_cmd_ready(rd_cmd_ready),
+      .rd_cmd_tile(rd_cmd_tile),
+      .rd_cmd_chunk(rd_cmd_chunk),
+      .rd_cmd_half(rd_cmd_half),
+      .rd_cmd_slot(rd_cmd_slot),
+      .rd_done_valid(rd_done_valid),
+      .rd_done_tile(rd_done_tile),
+      .rd_done_chunk(rd_done_chunk),
+      .wr_cmd_valid(wr_cmd_valid),
+      .wr_cmd_ready(wr_cmd_ready),
+      .wr_cmd_tile(wr_cmd_tile),
+      .wr_cmd_chunk(wr_cmd_chunk),
+      .wr_cmd_half(wr_cmd_half),
+      .wr_cmd_slot(wr_cmd_slot),
+      .wr_done_valid(wr_done_valid),
+      .xm_start(xm_start),
+      .xm_half(xm_half),
+      .xm_busy(xm_busy),
+      .xm_done(xm_done),
+      .chk_open_valid(open_valid),
+      .chk_open_slot(open_slot),
+      .chk_open_half(open_half),
+      .chk_open_keep(open_keep),
+      .chk_close_valid(close_valid),
+      .chk_close_slot(close_slot),
+      .rb_tile_valid(tile_valid),
+      .rb_tile_slot(tile_slot),
+      .rb_tile_index(tile_index),
+      .rb_commit_valid(commit_valid),
+      .res_valid(res_valid),
+      .res_slot(res_slot),
+      .res_restage(res_restage),
+      .loop_state(loop_state)
+  );
+
+  cpn_rb u_rb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .retry_limit(4'd3),
+      .job_start(rb_job_start),
+      .job_tag(16'h5A5A),
+      .job_index(32'd0),
+      .tile_valid(tile_valid),
+      .tile_slot(tile_slot),
+      .tile_index(tile_index),
+      .tile_pass(CPN_PASS_T0),
+      .res_valid(res_valid),
+      .res_slot(res_slot),
+      .res_pass(res_pass),
+      .res_flags(res_flags),
+      .sw_err_valid(1'b0),
+      .sw_err_flags(16'd0),
+      .wr_retry_valid(1'b0),
+      .wr_retry_slot(2'd0),
+      .commit_valid(commit_valid),
+      .commit_slot(commit_slot),
+      .replay_valid(replay_valid),
+      .replay_slot(replay_slot),
+      .fail_valid(fail_valid),
+      .fail_status(fail_status),
+      .fail_flags(fail_flags),
+      .fail_tile(fail_tile),
+      .retries(retries),
+      .er_valid(er_valid),
+      .er_record(er_record),
+      .retry_inc(retry_inc)
+  );
+
+  // PASS ORDER
+  function automatic int unsigned ceil_half(int unsigned value);
+    return (value + 1) / 2;
+  endfunction
+
+  task automatic check_job(int log_n, bit dir, bit coset, bit order);
+    logic [3:0] kinds[$];
+    logic [47:0] expect_src;
+    logic [47:0] expect_dst;
+    int n1;
+    int n2;
+    job_dir = dir;
+    job_coset = coset;
+    job_order = order;
+    po_begin_log_n = 5'(log_n);
+    @(negedge clk);
+    po_begin  = 1;
+    job_log_n = 5'(log_n);
+    @(negedge clk);
+    po_begin = 0;
+    n1 = ceil_half(log_n);
+    n2 = log_n / 2;
+    if (log_n <= 14) kinds = '{CPN_PASS_NTT};
+    else if (order) kinds = '{CPN_PASS_T0, CPN_PASS_S1, CPN_PASS_S2, CPN_PASS_S3};
+    else kinds = '{CPN_PASS_T0, CPN_PASS_S1, CPN_PASS_S2, CPN_PASS_S3, CPN_PASS_T3};
+    expect_src = job_src;
+    foreach (kinds[i]) begin
+      logic [1:0] fill;
+      logic [1:0] mode;
+      logic drain;
+      int cols;
+      int rows;
+      if (!pass_start) fail($sformatf("L %0d pass %0d: no pass_start", log_n, i));
+      if (pass_kind != kinds[i])
+        fail($sformatf("L %0d pass %0d: kind %0d, expected %0d", log_n, i, pass_kind, kinds[i]));
+      // natural output ends on the destination, bit-reversed output one pass earlier
+      expect_dst = ((i % 2 == 0) != order || kinds[i] == CPN_PASS_NTT) ? job_dst : job_scr;
+      if (pass_src != expect_src || pass_dst != expect_dst)
+        fail($sformatf(
+             "L %0d order %0d pass %0d: src %h dst %h, expected %h %h",
+             log_n,
+             order,
+             i,
+             pass_src,
+             pass_dst,
+             expect_src,
+             expect_dst
+             ));
+      case (kinds[i])
+        CPN_PASS_NTT: begin
+          cols = log_n;
+          rows = 0;
+        end
+        CPN_PASS_S1, CPN_PASS_S2: begin
+          cols = n2;
+          rows = n1;
+        end
+        default: begin
+          cols = n1;
+          rows = n2;
+        end
+      endcase
+      if (pass_log_cols != 5'(cols) || pass_log_rows != 5'(rows))
+        fail($sformatf(
+             "L %0d pass %0d: shape %0d x %0d, expected %0d x %0d",
+             log_n,
+             i,
+             pass_log_rows,
+             pass_log_cols,
+             rows,
+             cols
+             ));
+      if (pass_src_tiled != !(kinds[i] == CPN_PASS_NTT || kinds[i] == CPN_PASS_T0))
+        fail($sformatf("L %0d pass %0d: source layout", log_n, i));
+      mode = CPN_DST_TILED;
+      if (kinds[i] == CPN_PASS_NTT || kinds[i] == CPN_PASS_T3) mode = CPN_DST_LINEAR;
+      if (kinds[i] == CPN_PASS_S3 && order) mode = CPN_DST_BITREV_ROWS;
+      if (pass_dst_mode != mode)
+        fail($sformatf("L %0d pass %0d: destination layout %0d", log_n, i, pass_dst_mode));
+      fill = CPN_MULT_NONE;
+      if (kinds[i] == CPN_PASS_NTT || kinds[i] == CPN_PASS_T0)
+        fill = dir ? CPN_MULT_NINV : coset ? CPN_MULT_COSET : CPN_MULT_NONE;
+      if (kinds[i] == CPN_PASS_S2) fill = CPN_MULT_STEP2;
+      drain = dir && coset && (kinds[i] == CPN_PASS_NTT || kinds[i] == CPN_PASS_T3 ||
+                               (kinds[i] == CPN_PASS_S3 && order));
+      if (pass_fill_mult != fill || pass_drain_mult != drain)
+        fail($sformatf(
+             "L %0d dir %0d coset %0d pass %0d: multiplies %0d %0d",
+             log_n,
+             dir,
+             coset,
+             i,
+             pass_fill_mult,
+             pass_drain_mult
+             ));
+      if (pass_last != (i == kinds.size() - 1))
+        fail($sformatf("L %0d pass %0d: last flag", log_n, i));
+      expect_src = pass_dst;
+      repeat (1 + $urandom_range(0, 3)) @(negedge clk);
+      if (pass_start) fail("pass_start longer than a cycle");
+      if (i != kinds.size() - 1) begin
+        po_advance = 1;
+        @(negedge clk);
+        po_advance = 0;
+      end
+    end
+    po_clear = 1;
+    @(negedge clk);
+    po_clear = 0;
+  endtask
+
+  // READ AND WRITE RESPONDERS
+  int staged_chunks[int];  // staging chunks answered per tile, all attempts
+  int stage_starts[int];
+  int moves[int];
+  int commits = 0;
+  int reopen_keep[int];
+  bit half_ready[2];
+  int half_tile[2];
+  int half_count[2];
+  typedef struct {
+    int tile;
+    int chunk;
+    int due;
+  } done_t;
+  done_t rd_queue[$];
+  done_t wr_queue[$];
+  int moving_tile = -1;
+
+  always @(posedge clk) begin
+    rd_cmd_ready  <= ($urandom_range(0, 3) != 0);
+    wr_cmd_ready  <= ($urandom_range(0, 3) != 0);
+    rd_done_valid <= 1'b0;
+    wr_done_valid <= 1'b0;
+    if (rd_cmd_valid && rd_cmd_ready) begin
+      int t;
+      t = int'(rd_cmd_tile);
+      if (rd_cmd_chunk == 0) begin
+        stage_starts[t] = stage_starts.exists(t) ? stage_starts[t] + 1 : 1;
+        if (t >= commits + 2)
+          fail($sformatf("tile %0d staged before tile %0d committed", t, t - 2));
+        half_ready[rd_cmd_half] = 0;
+        half_tile[rd_cmd_half]  = t;
+        half_count[rd_cmd_half] = 0;
+      end
+      if (rd_cmd_half != rd_cmd_tile[0] || rd_cmd_slot != rd_cmd_tile[1:0])
+        fail($sformatf("tile %0d staged into half %0d slot %0d", t, rd_cmd_half, rd_cmd_slot));
+      rd_queue.push_back('{t, int'(rd_cmd_chunk), cycle + $urandom_range(5, 40)});
+    end
+    if (rd_queue.size() > 0 && rd_queue[0].due <= cycle) begin
+      done_t done;
+      done = rd_queue.pop_front();
+      rd_done_valid <= 1'b1;
+      rd_done_tile  <= 16'(done.tile);
+      rd_done_chunk <= 3'(done.chunk);
+      staged_chunks[done.tile] = staged_chunks.exists(done.tile) ? staged_chunks[done.tile] + 1 : 1;
+      half_count[done.tile%2]++;
+      if (half_count[done.tile%2] == 8) half_ready[done.tile%2] = 1;
+    end
+    if (wr_cmd_valid && wr_cmd_ready) begin
+      if (int'(wr_cmd_tile) != moving_tile)
+        fail($sformatf("drain of tile %0d while tbuf holds tile %0d", wr_cmd_tile, moving_tile));
+      wr_queue.push_back('{int'(wr_cmd_tile), int'(wr_cmd_chunk), cycle + $urandom_range(10, 60)});
+    end
+    if (wr_queue.size() > 0 && wr_queue[0].due <= cycle) begin
+      void'(wr_queue.pop_front());
+      wr_done_valid <= 1'b1;
+    end
+  end
+
+  // MOVE
+  always @(posedge clk) begin
+    xm_done <= 1'b0;
+    if (xm_start) begin
+      int t;
+      t = half_tile[xm_half];
+      if (!half_ready[xm_half])
+        fail($sformatf("move of half %0d before its staging is answered", xm_half));
+      if (t != commits)
+        fail($sformatf("move of tile %0d while tile %0d is the oldest", t, commits));
+      if (xm_busy) fail("move started while another runs");
+      moving_tile = t;
+      moves[t] = moves.exists(t) ? moves[t] + 1 : 1;
+      xm_busy <= 1'b1;
+      fork
+        begin
+          repeat ($urandom_range(20, 60)) @(posedge clk);
+          xm_busy <= 1'b0;
+          xm_done <= 1'b1;
+        end
+      join_none
+    end
+  end
+
+  // VERDICTS
+  // A tile listed in fail_once fails its first attempt, restaging when the value is 1.
+  int fail_once[int];
+  int attempts [int];
+  int open_tile[4];
+  always @(posedge clk) begin
+    if (open_valid) begin
+      open_tile[open_slot] = int'(tile_index);
+      if (open_keep)
+        reopen_keep[tile_index] = reopen_keep.exists(tile_index) ? reopen_keep[tile_index] + 1 : 1;
+    end
+    if (commit_valid) commits++;
+  end
+
+  always @(posedge clk) begin
+    if (close_valid) begin
+      int t;
+      logic [1:0] slot;
+      bit bad;
+      bit again;
+      slot = close_slot;
+      t = open_tile[slot];
+      attempts[t] = attempts.exists(t) ? attempts[t] + 1 : 1;
+      bad = fail_once.exists(t) && attempts[t] == 1;
+      again = bad && fail_once[t] == 1;
+      fork
+        begin
+          repeat ($urandom_range(3, 12)) @(posedge clk);
+          res_valid <= 1'b1;
+          res_slot <= slot;
+          res_pass <= !bad;
+          res_flags <= bad ? 16'(1 << CPN_EF_XPOSE_CHECK) : 16'd0;
+          res_restage <= again;
+          @(posedge clk);
+          res_valid <= 1'b0;
+        end
+      join_none
+    end
+  end
+
+  // JOB CONTROL STAND-IN
+  bit rewinding = 0;
+  logic [1:0] rewind_slot;
+  always @(posedge clk) begin
+    xp_rewind <= 1'b0;
+    if (replay_valid) begin
+      rewinding <= 1'b1;
+      rewind_slot <= replay_slot;
+      xp_run <= 1'b0;
+    end else if (rewinding && xp_quiet && rd_queue.size() == 0 && wr_queue.size() == 0 && !xm_busy) begin
+      rewinding <= 1'b0;
+      xp_rewind <= 1'b1;
+      xp_rewind_tile <= 16'(xp_oldest) + 16'(2'(rewind_slot - xp_oldest[1:0]));
+      xp_run <= 1'b1;
+    end
+  end
+
+  task automatic run_pass(int log_cols, int log_rows);
+    int tiles;
+    tiles = 1 << (log_cols + log_rows - 14);
+    staged_chunks.delete();
+    stage_starts.delete();
+    moves.delete();
+    attempts.delete();
+    reopen_keep.delete();
+    commits = 0;
+    xp_log_cols = 5'(log_cols);
+    xp_log_rows = 5'(log_rows);
+    @(negedge clk);
+    rb_job_start = 1;
+    xp_start = 1;
+    @(negedge clk);
+    rb_job_start = 0;
+    xp_start = 0;
+    xp_run = 1;
+    while (!xp_finished) @(negedge clk);
+    xp_run = 0;
+    repeat (80) @(negedge clk);
+    if (commits != tiles) fail($sformatf("%0d commits, expected %0d", commits, tiles));
+    for (int t = 0; t < tiles; t++) begin
+      int stages;
+      int move_count;
+      stages = stage_starts.exists(t) ? stage_starts[t] : 0;
+      move_count = moves.exists(t) ? moves[t] : 0;
+      if (fail_once.exists(t)) begin
+        if (stages != 1 + fail_once[t])
+          fail($sformatf("failed tile %0d staged %0d times", t, stages));
+        if (move_count != 2) fail($sformatf("failed tile %0d moved %0d times", t, move_count));
+        if (fail_once[t] == 0 && !reopen_keep.exists(t))
+          fail($sformatf("tile %0d not reopened for a move", t));
+      end else if (move_count != 1) begin
+        fail($sformatf("tile %0d moved %0d times", t, move_count));
+      end
+    end
+    if (fail_valid) fail("the pass failed");
+    xp_clear = 1;
+    @(negedge clk);
+    xp_clear = 0;
+  endtask
+
+  initial begin
+    repeat (3) @(negedge clk);
+    rst_n = 1;
+    repeat (2) @(negedge clk);
+
+    // every size and kind
+    for (int log_n = 5; log_n <= 28; log_n++) begin
+      for (int kind = 0; kind < 8; kind++) check_job(log_n, kind[0], kind[1], kind[2]);
+    end
+
+    // transpose tiles without faults, at 2 and 8 tiles
+    run_pass(8, 7);
+    run_pass(9, 8);
+
+    // a re-move, a restage and a re-move of the last tile
+    fail_once[1] = 0;
+    fail_once[4] = 1;
+    fail_once[7] = 0;
+    run_pass(9, 8);
+
+    repeat (10) @(negedge clk);
+    if (errors == 0) $display("PASS");
+    else $error("tb_seq_pass: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
