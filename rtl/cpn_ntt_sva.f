@@ -7,6 +7,7 @@ rtl/sva/cpn_pe_sva.sv
 rtl/sva/cpn_rd_order_sva.sv
 rtl/sva/cpn_rd_sva.sv
 rtl/sva/cpn_reg_sva.sv
+rtl/sva/cpn_seq_pass_sva.sv
 rtl/sva/cpn_seq_sva.sv
 rtl/sva/cpn_tbuf_sva.sv
 rtl/sva/cpn_wr_mul_sva.sv

@@ -267,7 +267,8 @@ module cpn_seq_pass_xpose (
       if (res_valid) begin
         restage[res_slot] <= res_restage;
       end
-      if (rb_commit_valid) begin
+      // A commit that meets the start of the next pass belongs to an ended job.
+      if (rb_commit_valid && !start) begin
         commit_tile <= commit_next;
       end
     end

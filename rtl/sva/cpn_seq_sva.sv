@@ -56,28 +56,7 @@ module cpn_seq_sva #(
 
     input logic end_valid,
     input logic end_ready,
-    input logic [7:0] end_status,
-
-    input logic        cfg_valid,
-    input logic [ 4:0] job_log_n,
-    input logic        pass_start,
-    input logic [ 3:0] pass_kind,
-    input logic [47:0] pass_src,
-    input logic [47:0] pass_dst,
-    input logic [ 4:0] pass_log_cols,
-    input logic [ 4:0] pass_log_rows,
-    input logic        pass_src_tiled,
-    input logic [ 1:0] pass_dst_mode,
-    input logic [ 1:0] pass_fill_mult,
-    input logic        pass_drain_mult,
-    input logic        pass_xpose,
-    input logic        out_rd_valid,
-    input logic [ 2:0] out_rd_kind,
-    input logic        xm_start,
-    input logic        xm_busy,
-    input logic [15:0] xp_stage_tile,
-    input logic [15:0] xp_xfer_tile,
-    input logic [15:0] xp_commit_tile
+    input logic [7:0] end_status
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -390,73 +369,6 @@ module cpn_seq_sva #(
     return 1'b1;
   endfunction
 
-  // PASSES
-  pass_config_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear) cfg_valid && $past(
-      cfg_valid
-  ) && !pass_start |-> $stable(
-      {
-        pass_kind,
-        pass_src,
-        pass_dst,
-        pass_log_cols,
-        pass_log_rows,
-        pass_src_tiled,
-        pass_dst_mode,
-        pass_fill_mult,
-        pass_drain_mult
-      }
-  ));
-  pass_first :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
-      pass_start && (pass_kind == CPN_PASS_NTT || pass_kind == CPN_PASS_T0) |-> !$past(
-      cfg_valid
-  ));
-  pass_order :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear) pass_start && $past(
-      cfg_valid
-  ) |-> (pass_kind == CPN_PASS_S1 && $past(
-      pass_kind
-  ) == CPN_PASS_T0) || (pass_kind == CPN_PASS_S2 && $past(
-      pass_kind
-  ) == CPN_PASS_S1) || (pass_kind == CPN_PASS_S3 && $past(
-      pass_kind
-  ) == CPN_PASS_S2) || (pass_kind == CPN_PASS_T3 && $past(
-      pass_kind
-  ) == CPN_PASS_S3));
-  // Every pass reads what the one before it wrote, and writes elsewhere.
-  pass_chained :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear) pass_start && $past(
-      cfg_valid
-  ) |-> pass_src == $past(
-      pass_dst
-  ) && (pass_dst == $past(
-      pass_src
-  ) || $past(
-      pass_kind
-  ) == CPN_PASS_T0));
-  pass_rows_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cfg_valid && pass_kind != CPN_PASS_NTT |->
-      pass_log_cols + pass_log_rows == job_log_n && pass_log_cols >= 5'd7 &&
-      pass_log_rows >= 5'd7);
-
-  // TRANSPOSE TILES
-  stage_kind :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
-      out_rd_valid |-> (out_rd_kind == CPN_RDK_STAGE) == pass_xpose);
-  no_tile_walk_in_transpose :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
-      pass_xpose |-> !rd_cmd_valid && !wr_cmd_valid && !ag_cmd_valid);
-  move_alone :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
-      xm_start |-> pass_xpose && !xm_busy);
-  // A half is staged again only after the tile it held has committed.
-  half_kept :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
-      pass_xpose |-> 17'(xp_stage_tile) <= 17'(xp_commit_tile) + 17'd2 &&
-      xp_xfer_tile <= xp_stage_tile && xp_commit_tile <= xp_xfer_tile);
-
   stage_after_table :
   assert property (@(posedge clk) disable iff (!rst_n)
       ag_cmd_valid && ag_cmd_ready && table_requested |-> table_covers(
@@ -516,25 +428,5 @@ bind cpn_seq cpn_seq_sva #(
     .pe_out_tag(pe_out_tag),
     .end_valid(end_valid),
     .end_ready(end_ready),
-    .end_status(end_status),
-    .cfg_valid(cfg_valid),
-    .job_log_n(job_log_n),
-    .pass_start(pass_start),
-    .pass_kind(pass_kind),
-    .pass_src(pass_src),
-    .pass_dst(pass_dst),
-    .pass_log_cols(pass_log_cols),
-    .pass_log_rows(pass_log_rows),
-    .pass_src_tiled(pass_src_tiled),
-    .pass_dst_mode(pass_dst_mode),
-    .pass_fill_mult(pass_fill_mult),
-    .pass_drain_mult(pass_drain_mult),
-    .pass_xpose(pass_xpose),
-    .out_rd_valid(rd_cmd_valid),
-    .out_rd_kind(rd_cmd_kind),
-    .xm_start(xm_start),
-    .xm_busy(xm_busy),
-    .xp_stage_tile(xp_loop_state[81:66]),
-    .xp_xfer_tile(xp_loop_state[65:50]),
-    .xp_commit_tile(xp_loop_state[49:34])
+    .end_status(end_status)
 );
