@@ -1122,17 +1122,16 @@ class cpn_tests;
     env.traffic(30, 10, 5, 1);
 
     field = null;
-    foreach (env.vectors.fields[i])
-      if (field == null && env.vectors.fields[i].k == 64) field = env.vectors.fields[i];
+    foreach (env.vectors.fields[i]) begin
+      p = env.vectors.fields[i].p;
+      if (field == null && env.vectors.fields[i].k == 64 && ((p - 256'd1) & ((256'd1 << LogN) - 256'd1)) == 0)
+        field = env.vectors.fields[i];
+    end
     if (field == null) begin
-      fail("no 64-bit field in the vector set");
+      fail($sformatf("no 64-bit field with a root of order 2^%0d in the vector set", LogN));
       return;
     end
     p = field.p;
-    if (((p - 256'd1) & ((256'd1 << LogN) - 256'd1)) != 256'd0) begin
-      fail($sformatf("2^%0d does not divide p - 1 of %s", LogN, field.name));
-      return;
-    end
     env.load_context(0, field);
 
     // root of order 2^15 from a quadratic non-residue
