@@ -223,6 +223,10 @@ tile. Tile t uses cbuf half t mod 2 and window slot t mod 4.
 Staging of tile t + 1 therefore overlaps the move and drain of tile t, and
 tbuf stays with tile t until it commits.
 
+The lockstep shadow compares the pass configuration, the job state and the
+whole state of the transpose loop (counters, chunk masks and restage bits)
+every cycle, not only the commands they produce.
+
 Coefficient buffer
 ------------------
 
