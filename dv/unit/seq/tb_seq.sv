@@ -498,6 +498,18 @@ module tb_seq;
              log_n, dir, coset, order, passes, tiles, cycle);
   endtask
 
+  task automatic run_faulty(int kind, int failures, logic [7:0] expect_status, int expect_retries);
+    logic [ 7:0] status;
+    logic [31:0] job_retries;
+    fault_pass = kind;
+    fault_left = failures;
+    submit(17, 0, 0, 0);
+    finish_job(status, job_retries);
+    if (status != expect_status || job_retries != 32'(expect_retries))
+      fail($sformatf("faults in pass %0d: status %0d, %0d retries", kind, status, job_retries));
+    fault_left = 0;
+  endtask
+
   task automatic wait_pass(int kind, int cycles);
     while (!(pass_kind == 4'(kind) && busy)) @(negedge clk);
     repeat (cycles) @(negedge clk);
@@ -521,27 +533,10 @@ module tb_seq;
     if (status != CPN_ST_OK || passes.size() != 1 || passes[0] != CPN_PASS_NTT)
       fail($sformatf("on-chip job: status %0d passes %p", status, passes));
 
-    // a replayed tile in S1 and in T3
-    fault_pass = CPN_PASS_S1;
-    fault_left = 1;
-    submit(17, 0, 0, 0);
-    finish_job(status, job_retries);
-    if (status != CPN_ST_OK || job_retries != 1)
-      fail($sformatf("S1 replay: status %0d, %0d retries", status, job_retries));
-    fault_pass = CPN_PASS_T3;
-    fault_left = 1;
-    submit(17, 0, 0, 0);
-    finish_job(status, job_retries);
-    if (status != CPN_ST_OK || job_retries != 1)
-      fail($sformatf("T3 replay: status %0d, %0d retries", status, job_retries));
-
-    // retry exhaustion in S2
-    fault_pass = CPN_PASS_S2;
-    fault_left = 100;
-    submit(17, 0, 0, 0);
-    finish_job(status, job_retries);
-    if (status != CPN_ST_RETRY_LIMIT) fail($sformatf("S2 retry limit: status %0d", status));
-    fault_left = 0;
+    // a replayed tile in S1 and in T3, and retry exhaustion in S2
+    run_faulty(CPN_PASS_S1, 1, CPN_ST_OK, 1);
+    run_faulty(CPN_PASS_T3, 1, CPN_ST_OK, 1);
+    run_faulty(CPN_PASS_S2, 100, CPN_ST_RETRY_LIMIT, 2);
 
     // abort in every pass
     for (int kind = CPN_PASS_T0; kind <= CPN_PASS_T3; kind++) begin
