@@ -110,15 +110,25 @@ module cpn_ls #(
       wire [8:0] seq_cfg_k;
       wire [15:0] seq_cfg_tag;
       wire [31:0] seq_cfg_index;
+      wire seq_pass_start;
+      wire [3:0] seq_pass_kind;
+      wire [47:0] seq_pass_src;
+      wire [47:0] seq_pass_dst;
+      wire [4:0] seq_pass_log_cols;
+      wire [4:0] seq_pass_log_rows;
+      wire seq_pass_src_tiled;
+      wire [1:0] seq_pass_dst_mode;
+      wire [1:0] seq_pass_fill_mult;
+      wire seq_pass_drain_mult;
       wire seq_rd_cmd_valid;
       wire seq_rd_cmd_ready;
-      wire [1:0] seq_rd_cmd_kind;
+      wire [2:0] seq_rd_cmd_kind;
       wire [15:0] seq_rd_cmd_tile;
       wire [3:0] seq_rd_cmd_chunk;
       wire seq_rd_cmd_half;
       wire [1:0] seq_rd_cmd_slot;
       wire seq_rd_done_valid;
-      wire [1:0] seq_rd_done_kind;
+      wire [2:0] seq_rd_done_kind;
       wire [15:0] seq_rd_done_tile;
       wire [3:0] seq_rd_done_chunk;
       wire [1:0] seq_rd_done_slot;
@@ -131,6 +141,7 @@ module cpn_ls #(
       wire seq_wr_cmd_half;
       wire [1:0] seq_wr_cmd_slot;
       wire seq_wr_cmd_multiply;
+      wire seq_wr_cmd_xpose;
       wire seq_wr_done_valid;
       wire [15:0] seq_wr_done_tile;
       wire [3:0] seq_wr_done_chunk;
@@ -171,6 +182,7 @@ module cpn_ls #(
       wire seq_chk_open_valid;
       wire [1:0] seq_chk_open_slot;
       wire seq_chk_open_half;
+      wire seq_chk_open_keep;
       wire seq_chk_close_valid;
       wire [1:0] seq_chk_close_slot;
       wire seq_rb_job_start;
@@ -187,6 +199,14 @@ module cpn_ls #(
       wire [15:0] seq_rb_fail_flags;
       wire [31:0] seq_rb_fail_tile;
       wire [31:0] seq_rb_retries;
+      wire seq_xm_start;
+      wire seq_xm_half;
+      wire seq_xm_busy;
+      wire seq_xm_done;
+      wire seq_res_valid;
+      wire [1:0] seq_res_slot;
+      wire seq_res_restage;
+      wire [84:0] seq_ls_state;
       wire seq_chk_corr_inc;
       wire seq_tb_ecc_uncorr;
       wire seq_ls_mismatch;
@@ -267,6 +287,11 @@ module cpn_ls #(
           seq_rb_fail_flags,
           seq_rb_fail_tile,
           seq_rb_retries,
+          seq_xm_busy,
+          seq_xm_done,
+          seq_res_valid,
+          seq_res_slot,
+          seq_res_restage,
           seq_chk_corr_inc,
           seq_tb_ecc_uncorr,
           seq_ls_mismatch,
@@ -326,6 +351,16 @@ module cpn_ls #(
           .cfg_k(seq_cfg_k),
           .cfg_tag(seq_cfg_tag),
           .cfg_index(seq_cfg_index),
+          .pass_start(seq_pass_start),
+          .pass_kind(seq_pass_kind),
+          .pass_src(seq_pass_src),
+          .pass_dst(seq_pass_dst),
+          .pass_log_cols(seq_pass_log_cols),
+          .pass_log_rows(seq_pass_log_rows),
+          .pass_src_tiled(seq_pass_src_tiled),
+          .pass_dst_mode(seq_pass_dst_mode),
+          .pass_fill_mult(seq_pass_fill_mult),
+          .pass_drain_mult(seq_pass_drain_mult),
           .rd_cmd_valid(seq_rd_cmd_valid),
           .rd_cmd_ready(seq_rd_cmd_ready),
           .rd_cmd_kind(seq_rd_cmd_kind),
@@ -347,6 +382,7 @@ module cpn_ls #(
           .wr_cmd_half(seq_wr_cmd_half),
           .wr_cmd_slot(seq_wr_cmd_slot),
           .wr_cmd_multiply(seq_wr_cmd_multiply),
+          .wr_cmd_xpose(seq_wr_cmd_xpose),
           .wr_done_valid(seq_wr_done_valid),
           .wr_done_tile(seq_wr_done_tile),
           .wr_done_chunk(seq_wr_done_chunk),
@@ -366,6 +402,10 @@ module cpn_ls #(
           .ag_flush(seq_ag_flush),
           .ag_done(seq_ag_done),
           .ag_wb_busy(seq_ag_wb_busy),
+          .xm_start(seq_xm_start),
+          .xm_half(seq_xm_half),
+          .xm_busy(seq_xm_busy),
+          .xm_done(seq_xm_done),
           .ag_pe_valid(seq_ag_pe_valid),
           .ag_pe_lane_en(seq_ag_pe_lane_en),
           .ag_pe_tag(seq_ag_pe_tag),
@@ -387,6 +427,7 @@ module cpn_ls #(
           .chk_open_valid(seq_chk_open_valid),
           .chk_open_slot(seq_chk_open_slot),
           .chk_open_half(seq_chk_open_half),
+          .chk_open_keep(seq_chk_open_keep),
           .chk_close_valid(seq_chk_close_valid),
           .chk_close_slot(seq_chk_close_slot),
           .rb_job_start(seq_rb_job_start),
@@ -403,6 +444,10 @@ module cpn_ls #(
           .rb_fail_flags(seq_rb_fail_flags),
           .rb_fail_tile(seq_rb_fail_tile),
           .rb_retries(seq_rb_retries),
+          .res_valid(seq_res_valid),
+          .res_slot(seq_res_slot),
+          .res_restage(seq_res_restage),
+          .ls_state(seq_ls_state),
           .chk_corr_inc(seq_chk_corr_inc),
           .tb_ecc_uncorr(seq_tb_ecc_uncorr),
           .ls_mismatch(seq_ls_mismatch)
@@ -469,6 +514,16 @@ module cpn_ls #(
         seq_cfg_k,
         seq_cfg_tag,
         seq_cfg_index,
+        seq_pass_start,
+        seq_pass_kind,
+        seq_pass_src,
+        seq_pass_dst,
+        seq_pass_log_cols,
+        seq_pass_log_rows,
+        seq_pass_src_tiled,
+        seq_pass_dst_mode,
+        seq_pass_fill_mult,
+        seq_pass_drain_mult,
         seq_rd_cmd_valid,
         seq_rd_cmd_kind,
         seq_rd_cmd_tile,
@@ -481,6 +536,7 @@ module cpn_ls #(
         seq_wr_cmd_half,
         seq_wr_cmd_slot,
         seq_wr_cmd_multiply,
+        seq_wr_cmd_xpose,
         seq_ag_cmd_valid,
         seq_ag_cmd_half,
         seq_ag_cmd_stage,
@@ -491,6 +547,8 @@ module cpn_ls #(
         seq_ag_cmd_fix_word,
         seq_ag_hold,
         seq_ag_flush,
+        seq_xm_start,
+        seq_xm_half,
         seq_fm_grant,
         seq_dm_grant,
         seq_pe_issue_valid,
@@ -501,6 +559,7 @@ module cpn_ls #(
         seq_chk_open_valid,
         seq_chk_open_slot,
         seq_chk_open_half,
+        seq_chk_open_keep,
         seq_chk_close_valid,
         seq_chk_close_slot,
         seq_rb_job_start,
@@ -508,6 +567,7 @@ module cpn_ls #(
         seq_rb_tile_slot,
         seq_rb_tile_index,
         seq_rb_tile_pass,
+        seq_ls_state,
         agen_cmd_ready,
         agen_done,
         agen_wb_busy,
