@@ -39,6 +39,7 @@ package cpn_tb_pkg;
   `include "cpn_tb_lite.svh"
   `include "cpn_tb_ring.svh"
   `include "cpn_tb_fault.svh"
+  `include "cpn_tb_idle.svh"
   `include "cpn_tb_env.svh"
   `include "cpn_tb_tally.svh"
   `include "cpn_tb_tests.svh"

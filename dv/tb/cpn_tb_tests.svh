@@ -1086,11 +1086,15 @@ class cpn_tests;
     boot();
     env.traffic(200, 0, 10, 1);
     d = job(0, 14, rows, 0, 0, 0);
+    idle_trace_start();
     env.submit(d, 1, record);
     env.check_next();
     taken = record.done_cycle - record.submit_cycle;
     $display("PERF %0d x 2^14 forward, latency 200, stall 10 %%: %0d cycles from doorbell to record, record says %0d, limit %0d",
              rows, taken, record.record[CPN_C_CYCLES_LSB+:64], limit);
+    $display("PERF lane cycles by cause, %0d in all, %0d of them compute at %0d a tile:", taken,
+             longint'(rows) * TILE_CYCLES, TILE_CYCLES);
+    idle_trace_report(record.submit_cycle, record.done_cycle);
     if (limit != 0 && taken > limit)
       fail($sformatf("batch of %0d tiles took %0d cycles, over the limit of %0d", rows, taken, limit));
     env.finish();

@@ -11,4 +11,5 @@ dv/tb/cpn_tb_pkg.sv
 dv/tb/cpn_ram_hook.sv
 dv/tb/cpn_pe_hook.sv
 dv/tb/cpn_ls_hook.sv
+dv/tb/cpn_idle_mon.sv
 dv/tb/tb.sv
