@@ -236,6 +236,11 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
    * - ``write_errors``
      - SLVERR and DECERR on destination writes, each written again to an exact
        result
+   * - ``bresp_refill``
+     - A 2^14 batch of three at 200-cycle latency whose SLVERR on tile 0's
+       drain burst of elements 224 to 255 is answered 8,000 cycles late, while
+       tile 2 fills the same half. The job must end OK and exact with only the
+       BRESP flag and one retry, the reissue.
    * - ``retry_limit``
      - A persistent SLVERR on the source with ``RETRY_LIMIT`` 2 ends
        RETRY_LIMIT, with error records carrying the tag and a final record with
@@ -293,7 +298,9 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        cycles printed on a ``PERF`` line
    * - ``perf_batch8``
      - Eight 2^14 forward rows in one descriptor, 200-cycle latency, 10 %
-       backpressure, fails above 63,078 cycles from doorbell to record
+       backpressure, fails above 63,078 cycles from doorbell to record. The
+       ``PERF`` lines also count the cycles in which the lanes issue no
+       compute, by cause.
    * - ``random_init``
      - ``random_jobs`` from a random start state of the design (``registers``
        also runs once from a random start state)

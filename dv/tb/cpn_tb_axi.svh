@@ -8,6 +8,7 @@ class cpn_err_rule;
   int count;  // bursts answered with resp, below zero for every one
   int beat = -1;  // read beat given resp, -1 for the middle of the burst
   int beats = 0;  // only bursts of this length, 0 for any
+  int delay = 0;  // extra cycles before a write burst's B
   int hits;
 
   function new(bit write, longint unsigned lo, longint unsigned hi, bit [1:0] resp, int skip, int count);
@@ -45,6 +46,7 @@ class cpn_burst;
   bit [1:0] err_resp;
   line_t data[$];
   bit [1:0] resp;
+  int delay;
 endclass
 
 // AXI4 SUBORDINATE MODEL OF ONE PORT
@@ -200,9 +202,12 @@ class cpn_axi_port;
       burst.len = vif.awlen;
       burst.beat = 0;
       burst.resp = CPN_RESP_OKAY;
+      burst.delay = 0;
       foreach (rules[i])
-      if (burst.resp == CPN_RESP_OKAY && rules[i].take(1, burst.address, burst.len + 1))
+      if (burst.resp == CPN_RESP_OKAY && rules[i].take(1, burst.address, burst.len + 1)) begin
         burst.resp = rules[i].resp;
+        burst.delay = rules[i].delay;
+      end
       if (write_busy[burst.id]) fail($sformatf("%s: AW reuses ID %0d with a write outstanding", name, burst.id));
       write_busy[burst.id] = 1;
       writes.push_back(burst);
@@ -230,7 +235,7 @@ class cpn_axi_port;
         void'(writes.pop_front());
         if (burst.resp == CPN_RESP_OKAY)
           foreach (burst.data[b]) mem.engine_write(burst.address / LINE_BYTES + longint'(b), burst.data[b]);
-        burst.due = due_time();
+        burst.due = due_time() + longint'(burst.delay);
         answers.push_back(burst);
       end
     end

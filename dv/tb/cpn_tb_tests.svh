@@ -29,6 +29,7 @@ class cpn_tests;
       "fetch_error": fetch_error();
       "read_errors": read_errors();
       "write_errors": write_errors();
+      "bresp_refill": bresp_refill();
       "retry_limit": retry_limit();
       "abort": abort_job();
       "reset_hard": reset_hard();
@@ -589,6 +590,36 @@ class cpn_tests;
     env.check_next();
     env.clear_rules();
     env.run_job(job(2, 9, 1, 0, 0, 1));
+    env.finish();
+  endtask
+
+  // SLVERR on a drain burst of tile 0, answered only after tile 2 has begun to
+  // fill the same half. Elements 224 to 255 sit at positions with bits 8 to 6
+  // set, the last drain chunk, so the answers of the earlier chunks let the fill
+  // run up to the chunks that overlap the burst. Those must wait for its
+  // reissue, so the job ends OK and the reissue is its only retry.
+  task bresp_refill();
+    cpn_desc d;
+    cpn_job record;
+    cpn_err_rule rule;
+    bit [15:0] flags;
+    bit [31:0] retries;
+    boot();
+    env.traffic(200, 20, 5, 1);
+    d = job(0, 14, 3, 0, 0, 0);
+    rule = env.add_error(1, d.dst + ELEM_BYTES * 224, d.dst + ELEM_BYTES * 256, CPN_RESP_SLVERR, 0, 1);
+    rule.delay = 8_000;
+    env.submit(d, 1, record);
+    record.fault = 1;
+    env.check_next();
+    env.clear_rules();
+    flags = record.record[CPN_C_FLAGS_LSB+:16];
+    retries = record.record[CPN_C_RETRIES_LSB+:32];
+    if (rule.hits != 1) fail($sformatf("the write error rule hit %0d bursts, not one", rule.hits));
+    if (flags != 16'd1 << CPN_EF_BRESP || retries != 1)
+      fail($sformatf("one reissued drain burst should leave the BRESP flag and one retry, record flags %h, retries %0d",
+                     flags, retries));
+    env.run_job(job(1, 12, 2, 1, 0, 1));
     env.finish();
   endtask
 

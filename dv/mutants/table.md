@@ -26,7 +26,7 @@ At most two rows are waived.
 | M11 | seq | rtl/cpn_seq_tile.v | 417 | `1'b0` | `1'b1` | smoke | active |
 | M12 | reg | rtl/cpn_reg_axil.v | 79 | `if (w_take)` | `if (!(w_take))` | reg | active |
 | M14 | seq | rtl/cpn_seq.v | 389 | `1'b1` | `1'b0` | smoke | active |
-| M15 | seq | rtl/cpn_seq_tile.v | 602 | `~(` | `(` | write_errors | waived: clearing every other drain-wait bit early only lets a fill overwrite drain data that a BRESP reissue would gather again, and such a gather is then flagged by the step tag of its SECDED code; no test yet makes a BRESP reissue meet a refill of its half (survived smoke, buffer_reuse, write_errors, batches, sizes_large, fault_slverr_mid) |
+| M15 | seq | rtl/cpn_seq_tile.v | 602 | `~(` | `(` | bresp_refill | active |
 | M16 | pe | rtl/cpn_barrett.v | 183 | `2'd1` | `2'd2` | pe | active |
 | M17 | chk | rtl/cpn_chk_reduce.v | 54 | `1'b0` | `1'b1` | chk | active |
 | M18 | wr | rtl/cpn_wr_addr.v | 68 | `5'd0` | `5'd1` | axi | active |
