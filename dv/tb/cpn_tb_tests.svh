@@ -29,6 +29,7 @@ class cpn_tests;
       "fetch_error": fetch_error();
       "read_errors": read_errors();
       "write_errors": write_errors();
+      "bresp_refill": bresp_refill();
       "retry_limit": retry_limit();
       "abort": abort_job();
       "reset_hard": reset_hard();
@@ -638,6 +639,36 @@ class cpn_tests;
     env.finish();
   endtask
 
+  // SLVERR on a drain burst of tile 0, answered only after tile 2 has begun to
+  // fill the same half. Elements 224 to 255 sit at positions with bits 8 to 6
+  // set, the last drain chunk, so the answers of the earlier chunks let the fill
+  // run up to the chunks that overlap the burst. Those must wait for its
+  // reissue, so the job ends OK and the reissue is its only retry.
+  task bresp_refill();
+    cpn_desc d;
+    cpn_job record;
+    cpn_err_rule rule;
+    bit [15:0] flags;
+    bit [31:0] retries;
+    boot();
+    env.traffic(200, 20, 5, 1);
+    d = job(0, 14, 3, 0, 0, 0);
+    rule = env.add_error(1, d.dst + ELEM_BYTES * 224, d.dst + ELEM_BYTES * 256, CPN_RESP_SLVERR, 0, 1);
+    rule.delay = 8_000;
+    env.submit(d, 1, record);
+    record.fault = 1;
+    env.check_next();
+    env.clear_rules();
+    flags = record.record[CPN_C_FLAGS_LSB+:16];
+    retries = record.record[CPN_C_RETRIES_LSB+:32];
+    if (rule.hits != 1) fail($sformatf("the write error rule hit %0d bursts, not one", rule.hits));
+    if (flags != 16'd1 << CPN_EF_BRESP || retries != 1)
+      fail($sformatf("one reissued drain burst should leave the BRESP flag and one retry, record flags %h, retries %0d",
+                     flags, retries));
+    env.run_job(job(1, 12, 2, 1, 0, 1));
+    env.finish();
+  endtask
+
   // A persistent read error ends the job with RETRY_LIMIT and a final error record.
   task retry_limit();
     cpn_desc d;
@@ -1132,11 +1163,15 @@ class cpn_tests;
     boot();
     env.traffic(200, 0, 10, 1);
     d = job(0, 14, rows, 0, 0, 0);
+    idle_trace_start();
     env.submit(d, 1, record);
     env.check_next();
     taken = record.done_cycle - record.submit_cycle;
     $display("PERF %0d x 2^14 forward, latency 200, stall 10 %%: %0d cycles from doorbell to record, record says %0d, limit %0d",
              rows, taken, record.record[CPN_C_CYCLES_LSB+:64], limit);
+    $display("PERF lane cycles by cause, %0d in all, %0d of them compute at %0d a tile:", taken,
+             longint'(rows) * TILE_CYCLES, TILE_CYCLES);
+    idle_trace_report(record.submit_cycle, record.done_cycle);
     if (limit != 0 && taken > limit)
       fail($sformatf("batch of %0d tiles took %0d cycles, over the limit of %0d", rows, taken, limit));
     env.finish();
