@@ -4,6 +4,8 @@ SHELL := /bin/bash
 PYTHON ?= python3
 JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 900
+# A run that writes more log than this, in MB, is stopped and fails.
+TEST_LOG_MB ?= 4
 TESTS ?=
 FLOW_HOME ?= /opt/orfs/flow
 export FLOW_HOME
@@ -103,13 +105,14 @@ lint-slang-unit-%:
 test:
 	@$(PYTHON) dv/run_tests.py --sim-build '$(SIM_BUILD)' --sim-run '$(SIM_RUN)' \
 	    --random-state '$(SIM_RANDOM_STATE)' --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
-	    --out $(BUILD)/test --json $(BUILD)/test/results.json $(TESTS)
+	    --log-limit $(TEST_LOG_MB) --out $(BUILD)/test --json $(BUILD)/test/results.json $(TESTS)
 
 MUTANT_TABLE ?= dv/mutants/table.md
 
 mutants:
 	@$(PYTHON) scripts/mutants.py --table $(MUTANT_TABLE) --out $(BUILD)/mutants \
-	    --jobs $(JOBS) --timeout $(TEST_TIMEOUT) -- --sim-build '$(SIM_BUILD)' \
+	    --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --log-limit $(TEST_LOG_MB) \
+	    -- --sim-build '$(SIM_BUILD)' \
 	    --sim-run '$(SIM_RUN)' --random-state '$(SIM_RANDOM_STATE)'
 
 # ELABORATION

@@ -9,6 +9,7 @@ import shlex
 import signal
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -137,21 +138,52 @@ def judge_log(text):
     return None
 
 
-def run_logged(command, cwd, log, timeout):
-    """Returns the exit code, or None after a time-out."""
-    with open(log, "w") as handle:
-        handle.write("command: " + shlex.join(command) + "\n")
+def run_logged(command, cwd, log, timeout, limit):
+    """Returns the exit code, or None after a time-out, and whether the log hit its bound.
+
+    A run whose log reaches the bound is stopped there, because a flood of messages
+    only fills the disk before the watchdog ends the run."""
+    with open(log, "wb") as handle:
+        handle.write(("command: " + shlex.join(command) + "\n").encode())
         handle.flush()
-        process = subprocess.Popen(command, cwd=cwd, stdout=handle,
+        process = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE,
                                    stderr=subprocess.STDOUT,
                                    stdin=subprocess.DEVNULL,
                                    start_new_session=True)
+        cut = threading.Event()
+
+        def copy():
+            kept = 0
+            for chunk in iter(lambda: process.stdout.read1(1 << 16), b""):
+                if cut.is_set():
+                    continue
+                if kept + len(chunk) > limit:
+                    handle.write(chunk[:limit - kept])
+                    handle.write(f"\nlog cut at {limit} bytes, run stopped\n".encode())
+                    cut.set()
+                    stop(process)
+                    continue
+                handle.write(chunk)
+                kept += len(chunk)
+
+        reader = threading.Thread(target=copy)
+        reader.start()
         try:
-            return process.wait(timeout=timeout)
+            code = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
+            stop(process)
             process.wait()
-            return None
+            code = None
+        reader.join()
+        process.stdout.close()
+    return code, cut.is_set()
+
+
+def stop(process):
+    try:
+        os.killpg(process.pid, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
 
 
 class Runner:
@@ -160,6 +192,7 @@ class Runner:
         self.root = root
         self.out = Path(args.out).resolve()
         self.cache = (self.out / "cache").resolve()
+        self.log_limit = int(args.log_limit * (1 << 20))
         self.built = {}
         self.prepared = {}
 
@@ -179,9 +212,11 @@ class Runner:
             command = fill(self.args.sim_build, files=test.files, top=test.top)
             log = self.out / "build" / f"{test.top}-{test.files.replace('/', '_')}.log"
             log.parent.mkdir(parents=True, exist_ok=True)
-            code = run_logged(command, self.root, log, self.args.timeout)
+            code, cut = run_logged(command, self.root, log, self.args.timeout, self.log_limit)
             result = None
-            if code is None:
+            if cut:
+                result = f"compile log passed {self.args.log_limit:g} MB, see {log}"
+            elif code is None:
                 result = f"compile timed out, see {log}"
             elif code != 0:
                 result = f"compile error, see {log}"
@@ -195,8 +230,8 @@ class Runner:
         if key not in self.prepared:
             log = self.out / "build" / f"prepare-{test.kind}-{test.name}.log"
             log.parent.mkdir(parents=True, exist_ok=True)
-            code = run_logged([sys.executable, str(test.prepare)], self.root, log,
-                              self.args.timeout)
+            code, _ = run_logged([sys.executable, str(test.prepare)], self.root, log,
+                                 self.args.timeout, self.log_limit)
             self.prepared[key] = None if code == 0 else f"prepare.py failed, see {log}"
         return self.prepared[key]
 
@@ -224,7 +259,10 @@ class Runner:
             command += fill(self.args.random_state, seed=test.seed, dut=test.dut)
         command += test.plusargs
 
-        returncode = run_logged(command, self.root, test.log, self.args.timeout)
+        returncode, cut = run_logged(command, self.root, test.log, self.args.timeout,
+                                     self.log_limit)
+        if cut:
+            return ("fail", f"log passed {self.args.log_limit:g} MB, run stopped")
         if returncode is None:
             return ("timeout", f"killed after {self.args.timeout:g} s")
         text = test.log.read_text(errors="replace").split("\n", 1)[-1]
@@ -236,26 +274,32 @@ class Runner:
         return ("pass", "")
 
 
-def run_all(runner, tests, jobs):
+def run_all(runner, tests, jobs, stop_at_failure):
     """Run the first seed of each testbench ahead of its other seeds to fill the cache."""
     groups = {}
     for test in tests:
         groups.setdefault(test.group, []).append(test)
+    ready = [members[0] for members in groups.values()]
     waiting = {key: members[1:] for key, members in groups.items()}
     finished = []
+    stopped = False
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        pending = {pool.submit(runner.run, members[0]): key
-                   for key, members in groups.items()}
-        while pending:
-            done, _ = concurrent.futures.wait(
+        pending = set()
+        while pending or (ready and not stopped):
+            while ready and not stopped and len(pending) < jobs:
+                pending.add(pool.submit(runner.run, ready.pop(0)))
+            done, pending = concurrent.futures.wait(
                 pending, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
-                key = pending.pop(future)
                 test = future.result()
                 finished.append(test)
                 report(test, runner.root)
-                for other in waiting.pop(key, []):
-                    pending[pool.submit(runner.run, other)] = None
+                ready += waiting.pop(test.group, [])
+                stopped = stopped or (stop_at_failure and test.status != "pass")
+
+    for test in ready + [test for rest in waiting.values() for test in rest]:
+        test.status, test.reason = "skipped", "not run after an earlier failure"
+        finished.append(test)
     return finished
 
 
@@ -288,6 +332,10 @@ def main():
     parser.add_argument("--random-state", default="", help="random start state template")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=float, default=900.0, help="seconds a test")
+    parser.add_argument("--log-limit", type=float, default=4.0,
+                        help="MB of log kept for a run; a run that reaches it fails")
+    parser.add_argument("--stop-at-failure", action="store_true",
+                        help="start no further test after one fails")
     parser.add_argument("--root", default=".", help="tree to test")
     parser.add_argument("--out", default="build/test", help="log folder")
     parser.add_argument("--json", help="write the results here")
@@ -317,11 +365,12 @@ def main():
         return 1
 
     runner = Runner(args, root)
-    finished = run_all(runner, tests, max(1, args.jobs))
+    finished = run_all(runner, tests, max(1, args.jobs), args.stop_at_failure)
     finished.sort(key=lambda test: (test.kind, test.name, int(test.seed)))
 
-    regular = [test for test in finished if test.known is None]
-    known_tests = [test for test in finished if test.known is not None]
+    ran = [test for test in finished if test.status != "skipped"]
+    regular = [test for test in ran if test.known is None]
+    known_tests = [test for test in ran if test.known is not None]
     passed = sum(test.status == "pass" for test in regular)
     failed = len(regular) - passed + len(problems)
 
@@ -336,16 +385,19 @@ def main():
     print()
     for problem in problems:
         print(f"failed: {problem}")
-    for test in finished:
-        if test.status != "pass" and test.known is None:
+    for test in regular:
+        if test.status != "pass":
             print(f"failed: {test.label}: {test.reason}")
-    used = {test.name for test in known_tests} | {f"{t.name}:{t.seed}" for t in known_tests}
+    listed = [test for test in finished if test.known is not None]
+    used = {test.name for test in listed} | {f"{t.name}:{t.seed}" for t in listed}
     for name in sorted(set(known) - used):
         if not args.filters:
             print(f"known issue {name} matches no test")
     now_pass = sum(test.status == "pass" for test in known_tests)
     print(f"known issues: {len(known_tests)} ({len(known_tests) - now_pass} fail, "
           f"{now_pass} now pass)")
+    if len(ran) < len(finished):
+        print(f"not run after the first failure: {len(finished) - len(ran)}")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 

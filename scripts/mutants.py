@@ -57,19 +57,23 @@ def copy_tree(root, destination):
     shutil.copytree(root, destination, ignore=skip, symlinks=True)
 
 
-def run_test(tree, test, args, runner_args):
+def run_test(tree, test, args, runner_args, stop_at_failure):
     """Runs one test in a tree; returns pass, fail, build, timeout or missing."""
-    out = tree / "build" / "test"
-    results = tree / "build" / "results.json"
+    work = tree / "build" / test
+    results = work / "results.json"
     command = [sys.executable, str(Path(__file__).resolve().parent.parent / "dv" / "run_tests.py"),
-               "--root", str(tree), "--out", str(out), "--json", str(results),
-               "--jobs", "1", "--timeout", str(args.timeout)] + runner_args + [test]
-    log = tree / "build" / "mutant.log"
+               "--root", str(tree), "--out", str(work / "test"), "--json", str(results),
+               "--jobs", "1", "--timeout", str(args.timeout), "--log-limit", str(args.log_limit)]
+    if stop_at_failure:
+        command.append("--stop-at-failure")
+    command += runner_args + [test]
+    log = work / "mutant.log"
     log.parent.mkdir(parents=True, exist_ok=True)
     results.unlink(missing_ok=True)
     with open(log, "w") as handle:
         subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT,
                        stdin=subprocess.DEVNULL)
+    shutil.rmtree(work / "test" / "cache", ignore_errors=True)
     if not results.exists():
         return "missing", f"no such test, see {log}"
     outcomes = json.loads(results.read_text())
@@ -79,6 +83,17 @@ def run_test(tree, test, args, runner_args):
             reason = next(o["reason"] for o in outcomes if o["status"] == status)
             return status, reason
     return "pass", ""
+
+
+def prune(tree):
+    """Drops the copied sources of a finished mutant and keeps its logs under build/."""
+    for path in tree.iterdir():
+        if path.name == "build":
+            continue
+        if path.is_dir() and not path.is_symlink():
+            shutil.rmtree(path)
+        else:
+            path.unlink()
 
 
 def apply(mutant, tree):
@@ -105,7 +120,7 @@ def run_mutant(mutant, root, out, baseline, args, runner_args):
         if problem:
             mutant.result, mutant.detail = "stale", problem
         else:
-            status, reason = run_test(tree, mutant.test, args, runner_args)
+            status, reason = run_test(tree, mutant.test, args, runner_args, True)
             if status == "fail":
                 mutant.result, mutant.detail = "killed", reason
             elif status == "pass":
@@ -116,6 +131,7 @@ def run_mutant(mutant, root, out, baseline, args, runner_args):
                 mutant.result, mutant.detail = "no kill", f"time-out: {reason}"
             else:
                 mutant.result, mutant.detail = "no kill", reason
+        prune(tree)
     mutant.seconds = time.monotonic() - start
     return mutant
 
@@ -128,6 +144,7 @@ def main():
     parser.add_argument("--out", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--timeout", type=float, default=900.0)
+    parser.add_argument("--log-limit", type=float, default=4.0, help="MB of log a run")
     parser.add_argument("--root", default=".")
     parser.add_argument("runner_args", nargs=argparse.REMAINDER)
     args = parser.parse_args()
@@ -147,12 +164,19 @@ def main():
         return 1
 
     # BASELINE
-    # Each test must pass on the unchanged tree, or no kill would mean anything.
-    base_tree = out / "baseline"
-    copy_tree(root, base_tree)
-    baseline = {}
-    for test in sorted({row.test for row in active}):
-        baseline[test] = run_test(base_tree, test, args, runner_args)
+    # Each test must pass every seed on the unchanged tree, or no kill would mean anything.
+    # A mutant run stops at its first failing seed.
+    def run_baseline(test):
+        tree = out / "baseline" / test
+        copy_tree(root, tree)
+        outcome = run_test(tree, test, args, runner_args, False)
+        prune(tree)
+        return outcome
+
+    tests = sorted({row.test for row in active})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        baseline = dict(zip(tests, pool.map(run_baseline, tests)))
+    for test in tests:
         print(f"baseline {test}: {baseline[test][0]} {baseline[test][1]}".rstrip(), flush=True)
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
