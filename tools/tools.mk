@@ -2,7 +2,8 @@
 # The runner fills in {files}, {top}, {seed}, {cache} and {dut}. Every seed
 # of one testbench reuses the compiled design kept in {cache}.
 SIM_BUILD = poppy sim --lint-only -f {files} --top {top}
-SIM_RUN = poppy sim -f {files} --top {top} --seed {seed} --cache {cache} --threads 1
+SIM_RUN = poppy sim -f {files} --top {top} --seed {seed} --cache {cache} --threads 1 \
+	--stop-after-errors 10
 SIM_RANDOM_STATE = --two-state=random:{seed} --two-state-module {dut}
 SIM_VERSION = poppy --version
 
