@@ -15,6 +15,7 @@ ELAB_BLACKBOX = --blackbox
 # SYNTHESIS
 SYN = gatesyn
 SYN_SCRIPT = tools/synth.sh
+SYN_SUMMARY = python3 tools/synth_summary.py
 SYN_VERSION = gatesyn --version
 
 # PLACE AND ROUTE
