@@ -40,7 +40,7 @@ FORMAT_FILES = $(wildcard rtl/*.v rtl/include/*.vh rtl/sva/*.sv)
 
 .PHONY: ci lint lint-steps lint-filelists lint-verilator-top lint-slang-top \
 	lint-verilator-sva lint-slang-sva test elab formal model \
-	synth synth-lane fault-grade format format-check mutants clean
+	synth synth-lane synth-report fault-grade format format-check mutants clean
 
 # CI
 ci:
@@ -166,13 +166,33 @@ model:
 	exit $$status
 
 # SYNTHESIS
-synth-lane:
-	@$(SYN_SCRIPT) cpn_pe_lane $(RTL_LIST) syn/cpn_pe_lane.sdc $(BUILD)/synth/cpn_pe_lane \
-	    -G WORD_W=256 --effort high $(foreach lib,$(MACRO_LIBS),--lib $(lib))
+# The whole engine took over 11 GB in the first step of one run, so every unit is
+# synthesized on its own, from one script and one SDC. cpn_pe is given as one lane and
+# the rest with the lanes as black boxes, and cpn_ntt as the top level with every unit
+# as a black box. cpn_ls takes the widths that cpn_ntt gives it.
+SYN_THREADS ?= 2
+export SYN_THREADS
+SYN_UNITS := $(LINT_UNITS) cpn_pe_lane cpn_ntt
+SYN_OPTIONS_cpn_pe := --blackbox cpn_pe_lane
+SYN_OPTIONS_cpn_ls := -G SHADOW=1 -G IN_W=2088 -G OUT_W=1807
+SYN_OPTIONS_cpn_ntt := $(foreach unit,$(LINT_UNITS),--blackbox $(unit))
 
 synth:
-	@$(SYN_SCRIPT) $(TOP) $(RTL_LIST) syn/$(TOP).sdc $(BUILD)/synth/$(TOP) \
-	    $(foreach lib,$(MACRO_LIBS),--lib $(lib))
+	@status=0; \
+	$(MAKE) --no-print-directory -k $(addprefix synth-unit-,$(SYN_UNITS)) || status=1; \
+	$(SYN_SUMMARY) $(BUILD)/synth/report.md $(addprefix $(BUILD)/synth/,$(SYN_UNITS)) || status=1; \
+	exit $$status
+
+synth-unit-%:
+	@$(SYN_SCRIPT) $* $(RTL_LIST) syn/cpn_unit.sdc $(BUILD)/synth/$* \
+	    $(foreach lib,$(MACRO_LIBS),--lib $(lib)) $(SYN_OPTIONS_$*)
+
+synth-report:
+	@$(SYN_SUMMARY) $(BUILD)/synth/report.md $(addprefix $(BUILD)/synth/,$(SYN_UNITS))
+
+synth-lane:
+	@$(SYN_SCRIPT) cpn_pe_lane $(RTL_LIST) syn/cpn_pe_lane.sdc $(BUILD)/synth/lane \
+	    -G WORD_W=256 --effort high $(foreach lib,$(MACRO_LIBS),--lib $(lib))
 
 # FAULT GRADING
 # Runs outside CI. FAULT_SAMPLE=0 grades every fault.
