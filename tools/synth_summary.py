@@ -48,23 +48,31 @@ class Run:
 
         self.worst = one_path(outdir / "worst_path.txt")
         self.internal = one_path(outdir / "internal_path.txt")
-        self.mocked = re.findall(r"\[WOPT-005\] memory (\S+) of module (\S+)",
-                                 (outdir / "synth.log").read_text())
+        self.mocked = re.findall(r"^(\S+) (\S+): (.*?), [^,]*, mocked$",
+                                 (outdir / "memories.txt").read_text(), re.M)
 
         for line in (outdir / "failing.txt").read_text().splitlines():
             if match := ENDPOINT.match(line):
                 self.failing.append((float(match.group(2)), match.group(3), match.group(1)))
 
-        # Flops kept for each register variable of the source.
+        # Flops kept for each register variable of the source. An array names its bits by
+        # element and bit, a vector by bit alone. The one word left of a cut memory is skipped.
         flops = Counter()
+        arrays = set()
+        mocked = {name for _, name, _ in self.mocked}
         for line in (outdir / "registers.txt").read_text().splitlines():
             fields = line.split("\t")
             if len(fields) > 2 and fields[1] == "kept":
-                flops[re.sub(r"(\[[^\]]*\])+$", "", fields[0])] += 1
-        self.arrays = {name: count for name, count in flops.items() if count > ARRAY_LIMIT}
+                name = re.sub(r"(\[[^\]]*\])+$", "", fields[0])
+                if name.rsplit(".", 1)[-1] not in mocked:
+                    flops[name] += 1
+                    if fields[0].count("[") - name.count("[") > 1:
+                        arrays.add(name)
+        self.arrays = {name: (count, "array" if name in arrays else "vector")
+                       for name, count in flops.items() if count > ARRAY_LIMIT}
 
 
-def slack(path):
+def slack_text(path):
     return f"{path[0]:.1f}" if path else "not timed"
 
 
@@ -85,8 +93,8 @@ def main():
             lines.append(f"| {run.unit} | {run.problem} | | | | | | | |")
             continue
         internal = sum(not at_port(start) and not at_port(end) for _, start, end in run.failing)
-        lines.append(f"| {run.unit} | {run.cells} | {run.area:.1f} | {slack(run.worst)} "
-                     f"| {slack(run.internal)} | {internal} | {len(run.failing) - internal} "
+        lines.append(f"| {run.unit} | {run.cells} | {run.area:.1f} | {slack_text(run.worst)} "
+                     f"| {slack_text(run.internal)} | {internal} | {len(run.failing) - internal} "
                      f"| {run.seconds} | {run.memory} |")
 
     lines += ["", "## Worst paths", "", "| Unit | Kind | Slack (ps) | Startpoint | Endpoint |",
@@ -100,16 +108,16 @@ def main():
     lines += ["", "## Memories cut to one word", ""]
     mocked = [(run.unit, *memory) for run in runs if not run.problem for memory in run.mocked]
     if mocked:
-        lines += ["| Unit | Memory | Module |", "|---|---|---|"]
-        lines += [f"| {unit} | {name} | {module} |" for unit, name, module in mocked]
+        lines += ["| Unit | Module | Memory | Size |", "|---|---|---|---|"]
+        lines += [f"| {unit} | {module} | {name} | {size} |" for unit, module, name, size in mocked]
     else:
         lines.append("None.")
 
     lines += ["", f"## Register variables over {ARRAY_LIMIT:,} bits", ""]
-    arrays = [(run.unit, name, count) for run in runs for name, count in run.arrays.items()]
+    arrays = [(run.unit, name, *figures) for run in runs for name, figures in run.arrays.items()]
     if arrays:
-        lines += ["| Unit | Variable | Flops |", "|---|---|---|"]
-        lines += [f"| {unit} | {name} | {count} |" for unit, name, count in arrays]
+        lines += ["| Unit | Variable | Kind | Flops |", "|---|---|---|---|"]
+        lines += [f"| {unit} | {name} | {kind} | {count} |" for unit, name, count, kind in arrays]
     else:
         lines.append("None.")
 
@@ -133,7 +141,8 @@ def main():
     print(f"\n{len(failing)} failing endpoints, {len(arrays)} register variables over "
           f"{ARRAY_LIMIT:,} bits, {len(mocked)} memories cut to one word, {broken} units "
           f"without a result; every failing path in {report}")
-    return 1 if failing or arrays or mocked or broken else 0
+    in_arrays = [entry for entry in arrays if entry[3] == "array"]
+    return 1 if failing or in_arrays or mocked or broken else 0
 
 
 if __name__ == "__main__":

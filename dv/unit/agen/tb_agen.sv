@@ -188,15 +188,6 @@ module tb_agen;
   integer errors = 0;
   integer seen_cmd[0:TILE-1];  // butterfly u position marked by command id
 
-  // ERROR LIMIT
-  localparam integer ERROR_LIMIT = 10;
-  always @(posedge clk) begin
-    if (errors >= ERROR_LIMIT) begin
-      $error("stopped at %0d errors", errors);
-      $finish;
-    end
-  end
-
   // Expected lane cycles, in issue order.
   localparam integer QSIZE = 256;
   integer q_time[0:QSIZE-1];

@@ -15,15 +15,6 @@ module tb_axi;
   always #1 clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
 
-  // ERROR LIMIT
-  localparam int ERROR_LIMIT = 10;
-  always @(posedge clk) begin
-    if (errors >= ERROR_LIMIT) begin
-      $error("stopped at %0d errors", errors);
-      $finish;
-    end
-  end
-
   // JOB GEOMETRY
   logic            cfg_valid = 1'b1;
   logic [     4:0] cfg_log_n = 5'd5;

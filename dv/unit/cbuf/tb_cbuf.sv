@@ -33,15 +33,6 @@ module tb_cbuf;
     end
   end
 
-  // ERROR LIMIT
-  localparam int ERROR_LIMIT = 10;
-  always @(posedge clk) begin
-    if (errors >= ERROR_LIMIT) begin
-      $error("stopped at %0d errors", errors);
-      $finish;
-    end
-  end
-
   // DUT PORTS
   logic                      cr_valid = 1'b0;
   logic                      cr_half = 1'b0;

@@ -19,15 +19,6 @@ module tb_chk;
     $error("tb_chk: %s (cycle %0d)", what, cycle);
   endtask
 
-  // ERROR LIMIT
-  localparam int ERROR_LIMIT = 10;
-  always @(posedge clk) begin
-    if (errors >= ERROR_LIMIT) begin
-      $error("stopped at %0d errors", errors);
-      $finish;
-    end
-  end
-
   initial begin
     repeat (WATCHDOG) @(posedge clk);
     $error("tb_chk: watchdog expired");

@@ -44,15 +44,6 @@ module tb_pe;
     if (cycles > WATCHDOG_CYCLES) $fatal(1, "watchdog: no finish after %0d cycles", cycles);
   end
 
-  // ERROR LIMIT
-  localparam int ERROR_LIMIT = 10;
-  always @(posedge clk) begin
-    if (errors_256 + errors_64 >= ERROR_LIMIT) begin
-      $error("stopped at %0d errors", errors_256 + errors_64);
-      $finish;
-    end
-  end
-
   initial begin
     repeat (2) @(posedge clk);
     start = 1'b1;

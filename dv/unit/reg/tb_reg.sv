@@ -126,15 +126,6 @@ module tb_reg;
     $finish;
   end
 
-  // ERROR LIMIT
-  localparam int ERROR_LIMIT = 10;
-  always @(posedge clk) begin
-    if (errors >= ERROR_LIMIT) begin
-      $error("stopped at %0d errors", errors);
-      $finish;
-    end
-  end
-
   // MEMORY MODEL, 64-BYTE BEATS
   logic [511:0] mem[logic [47:0]];
 

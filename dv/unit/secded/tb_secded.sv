@@ -79,15 +79,6 @@ module tb_secded;
     end
   end
 
-  // ERROR LIMIT
-  localparam int ERROR_LIMIT = 10;
-  always @(posedge clk) begin
-    if (errors >= ERROR_LIMIT) begin
-      $error("stopped at %0d errors", errors);
-      $finish;
-    end
-  end
-
   // CHECKS
   // kind: 0 clean, 1 one flip, 2 uncorrectable
   task automatic check_code(input logic [71:0] flips, input logic [6:0] expected_tag,
