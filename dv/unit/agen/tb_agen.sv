@@ -186,6 +186,7 @@ module tb_agen;
   integer lane_head = 0;  // command whose lane cycles are arriving
 
   integer errors = 0;
+  localparam integer ERROR_LIMIT = 10;
   integer seen_cmd[0:TILE-1];  // butterfly u position marked by command id
 
   // Expected lane cycles, in issue order.
@@ -415,6 +416,7 @@ module tb_agen;
         end
       end
     end
+    if (errors >= ERROR_LIMIT) $fatal(1, "stopped at %0d errors", errors);
   end
 
   // Every live butterfly of the stage, inside the word set, issued once.

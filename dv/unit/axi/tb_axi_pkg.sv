@@ -42,10 +42,12 @@ package tb_axi_pkg;
 
   // CHECK FAILURES
   int errors = 0;
+  localparam int ERROR_LIMIT = 10;
 
   function automatic void fail(string message);
     errors++;
     $error("%s", message);
+    if (errors >= ERROR_LIMIT) $fatal(1, "stopped at %0d errors", errors);
   endfunction
 
 endpackage

@@ -21,6 +21,7 @@ module tb_cbuf;
   logic rst_n = 1'b0;
   int   cycle = 0;
   int   errors = 0;
+  localparam int ERROR_LIMIT = 10;
   int   checks = 0;
 
   always #5 clk = ~clk;
@@ -285,6 +286,7 @@ module tb_cbuf;
   task automatic fail(string message);
     errors++;
     $error("%s", message);
+    if (errors >= ERROR_LIMIT) $fatal(1, "stopped at %0d errors", errors);
   endtask
 
   // REQUEST MONITOR

@@ -11,12 +11,14 @@ module tb_chk;
   always #1 clk = ~clk;
 
   int errors = 0;
+  localparam int ERROR_LIMIT = 10;
   int cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 
   task automatic fail(input string what);
     errors++;
     $error("tb_chk: %s (cycle %0d)", what, cycle);
+    if (errors >= ERROR_LIMIT) $fatal(1, "stopped at %0d errors", errors);
   endtask
 
   initial begin

@@ -1,6 +1,7 @@
 module tb_pe;
 
   localparam int WATCHDOG_CYCLES = 200000;
+  localparam int ERROR_LIMIT = 10;
 
   logic clk = 1'b0;
   logic start = 1'b0;
@@ -42,6 +43,8 @@ module tb_pe;
   always @(posedge clk) begin
     cycles <= cycles + 1;
     if (cycles > WATCHDOG_CYCLES) $fatal(1, "watchdog: no finish after %0d cycles", cycles);
+    if (errors_256 + errors_64 >= ERROR_LIMIT)
+      $fatal(1, "stopped at %0d errors", errors_256 + errors_64);
   end
 
   initial begin

@@ -11,6 +11,7 @@ module tb_reg;
   always #1 clk = ~clk;
 
   int errors = 0;
+  localparam int ERROR_LIMIT = 10;
   int cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -117,6 +118,7 @@ module tb_reg;
   task automatic fail(input string what);
     errors++;
     $error("tb_reg: %s (cycle %0d)", what, cycle);
+    if (errors >= ERROR_LIMIT) $fatal(1, "stopped at %0d errors", errors);
   endtask
 
   // WATCHDOG

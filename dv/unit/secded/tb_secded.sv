@@ -9,6 +9,7 @@ module tb_secded;
   end
 
   int          errors = 0;
+  localparam int ERROR_LIMIT = 10;
   int          checks = 0;
 
   // DUT: ONE CODE
@@ -77,6 +78,7 @@ module tb_secded;
       $error("watchdog: test did not finish");
       $finish;
     end
+    if (errors >= ERROR_LIMIT) $fatal(1, "stopped at %0d errors", errors);
   end
 
   // CHECKS
