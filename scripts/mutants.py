@@ -173,16 +173,19 @@ def main():
         prune(tree)
         return outcome
 
+    # A row starts as soon as the baseline of its test is in.
     tests = sorted({row.test for row in active})
+    baseline = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        baseline = dict(zip(tests, pool.map(run_baseline, tests)))
-    for test in tests:
-        print(f"baseline {test}: {baseline[test][0]} {baseline[test][1]}".rstrip(), flush=True)
-
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_mutant, row, root, out, baseline, args, runner_args)
-                   for row in active]
-        for future in concurrent.futures.as_completed(futures):
+        checks = {pool.submit(run_baseline, test): test for test in tests}
+        runs = []
+        for future in concurrent.futures.as_completed(checks):
+            test = checks[future]
+            baseline[test] = future.result()
+            print(f"baseline {test}: {baseline[test][0]} {baseline[test][1]}".rstrip(), flush=True)
+            runs += [pool.submit(run_mutant, row, root, out, baseline, args, runner_args)
+                     for row in active if row.test == test]
+        for future in concurrent.futures.as_completed(runs):
             mutant = future.result()
             print(f"{mutant.id}: {mutant.result} ({mutant.seconds:.0f} s)", flush=True)
 
