@@ -174,7 +174,8 @@ SYN_THREADS ?= 2
 export SYN_THREADS
 SYN_UNITS := $(LINT_UNITS) cpn_pe_lane cpn_ntt
 SYN_OPTIONS_cpn_pe := --blackbox cpn_pe_lane
-SYN_OPTIONS_cpn_ls := -G SHADOW=1 -G IN_W=2088 -G OUT_W=1807
+LS_WIDTH = $(shell sed -n 's/^ *localparam integer LS_$(1)_W = \([0-9]*\);.*/\1/p' rtl/cpn_ntt.v)
+SYN_OPTIONS_cpn_ls := -G SHADOW=1 -G IN_W=$(call LS_WIDTH,IN) -G OUT_W=$(call LS_WIDTH,OUT)
 SYN_OPTIONS_cpn_ntt := $(foreach unit,$(LINT_UNITS),--blackbox $(unit))
 
 synth:
