@@ -85,10 +85,11 @@ def run_test(tree, test, args, runner_args, stop_at_failure):
     return "pass", ""
 
 
-def prune(tree):
-    """Drops the copied sources of a finished mutant and keeps its logs under build/."""
-    for path in tree.iterdir():
-        if path.name == "build":
+def prune(tree, test):
+    """Keeps only the logs of a finished run, in build/TEST/."""
+    build = tree / "build"
+    for path in list(tree.iterdir()) + (list(build.iterdir()) if build.exists() else []):
+        if path in (build, build / test):
             continue
         if path.is_dir() and not path.is_symlink():
             shutil.rmtree(path)
@@ -131,7 +132,7 @@ def run_mutant(mutant, root, out, baseline, args, runner_args):
                 mutant.result, mutant.detail = "no kill", f"time-out: {reason}"
             else:
                 mutant.result, mutant.detail = "no kill", reason
-        prune(tree)
+        prune(tree, mutant.test)
     mutant.seconds = time.monotonic() - start
     return mutant
 
@@ -163,6 +164,12 @@ def main():
         print("no active mutants to run")
         return 1
 
+    # Results of an earlier run are cleared, so none is read as this run's.
+    if out == root or out in root.parents:
+        print(f"{args.out} holds the tree and cannot be cleared")
+        return 1
+    shutil.rmtree(out, ignore_errors=True)
+
     # BASELINE
     # Each test must pass every seed on the unchanged tree, or no kill would mean anything.
     # A mutant run stops at its first failing seed.
@@ -170,7 +177,7 @@ def main():
         tree = out / "baseline" / test
         copy_tree(root, tree)
         outcome = run_test(tree, test, args, runner_args, False)
-        prune(tree)
+        prune(tree, test)
         return outcome
 
     # A row starts as soon as the baseline of its test is in.
