@@ -25,6 +25,11 @@ def at_port(pin):
     return "/" not in pin
 
 
+def variable(pin):
+    """The register or port of a pin, without bit, cell and pin names."""
+    return re.sub(r"(\[[^\]]*\])+$", "", re.sub(r"\$.*$|/[A-Z]+$", "", pin))
+
+
 class Run:
     def __init__(self, outdir):
         self.unit = outdir.name
@@ -124,6 +129,20 @@ def main():
     lines += ["", "## Layout estimates", ""]
     lines += [f"- {run.unit}: {run.estimate}" for run in runs if not run.problem]
     summary_end = len(lines)
+
+    lines += ["", "## Failing paths by register", ""]
+    groups = {}
+    for run in runs:
+        for slack, start, end in run.failing:
+            key = (run.unit, variable(start), variable(end))
+            count, worst = groups.get(key, (0, slack))
+            groups[key] = (count + 1, min(worst, slack))
+    if groups:
+        lines += ["| Unit | From | To | Endpoints | Worst slack (ps) |", "|---|---|---|---|---|"]
+        lines += [f"| {unit} | {start} | {end} | {count} | {worst:.1f} |"
+                  for (unit, start, end), (count, worst) in groups.items()]
+    else:
+        lines.append("None.")
 
     lines += ["", "## Failing endpoints", ""]
     failing = [(run.unit, *path) for run in runs for path in run.failing]
