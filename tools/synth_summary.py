@@ -58,7 +58,7 @@ class Run:
 
         for line in (outdir / "failing.txt").read_text().splitlines():
             if match := ENDPOINT.match(line):
-                self.failing.append((float(match.group(2)), match.group(3), match.group(1)))
+                self.failing.append((float(match.group(2)), match.group(3) or "-", match.group(1)))
 
         # Flops kept for each register variable of the source. An array names its bits by
         # element and bit, a vector by bit alone. The one word left of a cut memory is skipped.
