@@ -264,7 +264,7 @@ and takes AW and W in either order.
      - ``TILE_RETRIES``
      - RO
      - 0
-     - Tile replays (wraps)
+     - Tile replays and write burst reissues (wraps)
    * - 0x070
      - ``BUSY_CYCLES_LO``
      - RO
@@ -442,7 +442,7 @@ order.
      - Descriptor ring index of the job
    * - 95:64
      - ``RETRIES``
-     - Tile replays in this job
+     - Tile replays and write burst reissues in this job. Each counts against the tile's ``RETRY_LIMIT``
    * - 127:96
      - ``CORRECTED``
      - Single-bit errors corrected in this job
@@ -696,7 +696,7 @@ Errors and outcomes
      - Bursts stopped and finished, shadow and primary restored, affected tiles replayed
    * - Held constant check failure
      - CONST_ERROR record, no retry
-   * - A tile replayed more than ``RETRY_LIMIT`` times
+   * - A tile replayed or reissued more than ``RETRY_LIMIT`` times
      - RETRY_LIMIT record and a final error record, next descriptor
    * - ``CTRL.ABORT``
      - ABORTED record, next descriptor
