@@ -314,8 +314,22 @@ module cpn_seq #(
       .ag_hold(arb_hold)
   );
 
+  // FILL PRODUCTS IN THE LANES
+  // The read side is idle once the last fill beat has entered the lanes, but
+  // its product reaches the buffer up to FILL_SETTLE cycles later. A rewind
+  // waits for it, or a late product of a squashed tile is summed into the fill
+  // check of the replayed tile that now owns the half.
+  localparam integer FILL_SETTLE = CPN_PE_LAT + 8;
+  reg [5:0] fill_settle;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fill_settle <= 6'd0;
+    else if (fm_req && fm_grant) fill_settle <= FILL_SETTLE[5:0];
+    else if (fill_settle != 6'd0) fill_settle <= fill_settle - 6'd1;
+  end
+
   // JOB CONTROL
-  wire drained = quiet & rd_idle & wr_idle;
+  wire drained = quiet & rd_idle & wr_idle & (fill_settle == 6'd0);
   wire stopping = (state == ST_STOP) | (state == ST_REWIND);
   wire [1:0] replay_offset = rb_replay_slot - oldest_tile[1:0];
   wire [31:0] replay_target = oldest_tile + {30'd0, replay_offset};
