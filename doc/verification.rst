@@ -243,6 +243,11 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        from w^3 with KEEP clear (the engine must reload), KEEP with the new
        table at 2^10 and 2^8, and an inverse table at the same base with KEEP
        set (a cached forward table must not serve it)
+   * - ``table_ctx_write``
+     - KEEP with nothing changed (no table read at the ports), then context 1
+       rewritten with the same values and with a new modulus whose table sits
+       at the same base: each job after a rewrite must read the table again
+       although KEEP is set, and must be exact
    * - ``bad_desc``
      - Each descriptor rule alone: L of 4 and 29, batch 0, batch 2 above 2^14,
        batch x N above 2^28, high address bits and low address bits in source,

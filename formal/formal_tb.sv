@@ -279,7 +279,7 @@ endmodule
 module tb_lockstep;
 
   localparam integer CYCLES = 20000;
-  localparam integer IN_W = 2028;
+  localparam integer IN_W = 2029;
   localparam integer OUT_W = 1583;
 
   logic clk = 1'b0;

@@ -4,7 +4,7 @@
 // every cycle), so detection holds for any shadow behaviour. Divergence is judged
 // against this harness's own two-cycle history of the primary outputs.
 module formal_lockstep #(
-    parameter integer IN_W     = 2088,
+    parameter integer IN_W     = 2089,
     parameter integer OUT_W    = 1807,
     parameter integer SHADOW   = 1,
     parameter integer LANES    = 16,

@@ -78,6 +78,7 @@ module cpn_ls #(
       wire seq_ctrl_abort;
       wire seq_eng_halt;
       wire seq_eng_clear;
+      wire seq_ctx_written;
       wire seq_busy;
       wire seq_job_valid;
       wire seq_job_ready;
@@ -222,6 +223,7 @@ module cpn_ls #(
           seq_ctrl_abort,
           seq_eng_halt,
           seq_eng_clear,
+          seq_ctx_written,
           seq_job_valid,
           seq_job_desc,
           seq_job_index,
@@ -294,6 +296,7 @@ module cpn_ls #(
           .ctrl_abort(seq_ctrl_abort),
           .eng_halt(seq_eng_halt),
           .eng_clear(seq_eng_clear),
+          .ctx_written(seq_ctx_written),
           .busy(seq_busy),
           .job_valid(seq_job_valid),
           .job_ready(seq_job_ready),

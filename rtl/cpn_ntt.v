@@ -106,6 +106,7 @@ module cpn_ntt (
   wire eng_halt;
   wire eng_clear;
   wire [3:0] retry_limit;
+  wire ctx_written;
   wire seq_busy;
   wire rd_idle;
   wire wr_idle;
@@ -364,6 +365,7 @@ module cpn_ntt (
       .eng_clear(eng_clear),
       .eng_idle(eng_idle),
       .retry_limit(retry_limit),
+      .ctx_written(ctx_written),
       .df_req_valid(df_req_valid),
       .df_req_ready(df_req_ready),
       .df_req_addr(df_req_addr),
@@ -408,6 +410,7 @@ module cpn_ntt (
       .ctrl_abort(ctrl_abort),
       .eng_halt(eng_halt),
       .eng_clear(eng_clear),
+      .ctx_written(ctx_written),
       .busy(seq_busy),
       .job_valid(job_valid),
       .job_ready(job_ready),
@@ -943,7 +946,7 @@ module cpn_ntt (
   // The shadow replays the sequencer's and address generators' inputs two
   // cycles late. Both concatenations follow the two units' port order, so a
   // port change there must be repeated here.
-  localparam integer LS_IN_W = 2088;
+  localparam integer LS_IN_W = 2089;
   localparam integer LS_OUT_W = 1807;
   wire [ LS_IN_W-1:0] ls_pri_in;
   wire [LS_OUT_W-1:0] ls_pri_out;
@@ -953,6 +956,7 @@ module cpn_ntt (
     ctrl_abort,
     eng_halt,
     eng_clear,
+    ctx_written,
     job_valid,
     job_desc,
     job_index,

@@ -41,6 +41,9 @@ module cpn_reg (
     input  wire       eng_idle,    // no job and no burst outstanding
     output wire [3:0] retry_limit,
 
+    // context writes, to the twiddle table cache
+    output wire ctx_written,
+
     // descriptor fetch, through cpn_rd
     output wire         df_req_valid,
     input  wire         df_req_ready,
@@ -297,6 +300,7 @@ module cpn_reg (
       .rd_ctx(rd_ctx_word[6:5]),
       .rd_word(rd_ctx_word[4:0]),
       .rd_data(ctx_rd_data),
+      .changed(ctx_written),
       .snap_ctx(snap_ctx),
       .snap_p(snap_p),
       .snap_mu(snap_mu),

@@ -12,6 +12,7 @@ module cpn_reg_ctx (
     input  wire [ 1:0] rd_ctx,
     input  wire [ 4:0] rd_word,
     output reg  [31:0] rd_data,
+    output wire        changed,  // P or MU of any context written
 
     // snapshot for a job
     input  wire [  1:0] snap_ctx,
@@ -203,5 +204,6 @@ module cpn_reg_ctx (
   assign snap_k = k_q[snap_ctx];
   assign snap_par = {k_par_q[snap_ctx], mu_par_q[snap_ctx], p_par_q[snap_ctx]};
   assign snap_valid = valid_q[snap_ctx];
+  assign changed = wr_p | wr_mu;
 
 endmodule

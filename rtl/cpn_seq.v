@@ -11,6 +11,7 @@ module cpn_seq #(
     input  wire ctrl_abort,
     input  wire eng_halt,
     input  wire eng_clear,
+    input  wire ctx_written,  // clears the twiddle table's validity
     output wire busy,
 
     // job, from cpn_reg
@@ -195,6 +196,7 @@ module cpn_seq #(
   // TABLE CACHE
   reg table_valid;
   reg table_loading;
+  reg table_stale;  // a context was written since the load began
   reg [47:0] table_base;
   reg [1:0] table_ctx;
   reg table_dir;
@@ -363,6 +365,7 @@ module cpn_seq #(
       corrected     <= 32'd0;
       table_valid   <= 1'b0;
       table_loading <= 1'b0;
+      table_stale   <= 1'b0;
       table_base    <= 48'd0;
       table_ctx     <= 2'd0;
       table_dir     <= 1'b0;
@@ -386,7 +389,7 @@ module cpn_seq #(
       // table validity
       if (state == ST_RUN && table_loading && table_ok && !tile_start && !tile_rewind) begin
         table_loading <= 1'b0;
-        table_valid   <= 1'b1;
+        table_valid   <= ~table_stale;
       end
       if (stopping) begin
         table_loading <= 1'b0;
@@ -424,6 +427,7 @@ module cpn_seq #(
             stop_tile   <= 32'd0;
             if (!desc_keep) begin
               table_loading <= 1'b1;
+              table_stale   <= 1'b0;
               table_valid   <= 1'b0;
               table_base    <= desc_twd;
               table_ctx     <= desc_ctx;
@@ -502,6 +506,13 @@ module cpn_seq #(
           state <= ST_IDLE;
         end
       endcase
+
+      // This comes after the job start so that a load beginning in the same
+      // cycle is never marked valid.
+      if (ctx_written) begin
+        table_valid <= 1'b0;
+        table_stale <= 1'b1;
+      end
     end
   end
 

@@ -24,6 +24,7 @@ class cpn_tests;
       "max_modulus": max_modulus();
       "buffer_reuse": buffer_reuse();
       "table_reuse": table_reuse();
+      "table_ctx_write": table_ctx_write();
       "bad_desc": bad_desc();
       "bad_input": bad_input();
       "fetch_error": fetch_error();
@@ -471,6 +472,74 @@ class cpn_tests;
     d.keep = 1;
     env.run_job(d);
     env.finish();
+  endtask
+
+  task table_ctx_write();
+    cpn_desc first;
+    cpn_desc d;
+    cpn_field other;
+    elem_t twiddles[];
+    longint unsigned table_end;
+    int reads;
+    boot();
+    env.traffic(30, 20, 5, 1);
+    first = job(1, 10, 1, 0, 0, 0);
+    table_end = first.twd + first.twd_bytes;
+    run_counting_reads(first, first.twd, table_end, reads);
+    if (reads == 0) fail("first job read no table");
+
+    // Nothing changed, so the cached table serves the job
+    d = job(1, 10, 1, 0, 0, 1);
+    d.twd = first.twd;
+    d.keep = 1;
+    run_counting_reads(d, first.twd, table_end, reads);
+    if (reads != 0) fail($sformatf("KEEP with an unchanged context read the table %0d times", reads));
+
+    // Same values written again
+    env.load_context(1, env.ctx_field[1]);
+    d = job(1, 10, 1, 0, 0, 0);
+    d.twd = first.twd;
+    d.keep = 1;
+    run_counting_reads(d, first.twd, table_end, reads);
+    if (reads == 0) fail("no table read after the context was rewritten with the same values");
+
+    // New modulus, and its table at the same base
+    other = null;
+    foreach (env.vectors.fields[i])
+    if (other == null && env.vectors.fields[i].p != env.ctx_field[1].p) other = env.vectors.fields[i];
+    if (other == null) begin
+      fail("no second field in the vector sets");
+      return;
+    end
+    env.load_context(1, other);
+    other.build_table(10, 0, twiddles);
+    env.mem.write_elems(first.twd, twiddles);
+    d = job(1, 10, 1, 0, 0, 1);
+    d.twd = first.twd;
+    d.keep = 1;
+    run_counting_reads(d, first.twd, table_end, reads);
+    if (reads == 0) fail("no table read after the context was rewritten with a new modulus");
+    env.finish();
+  endtask
+
+  // Read bursts on either port that start in [low, high) while the job runs
+  task run_counting_reads(cpn_desc d, longint unsigned low, longint unsigned high, output int reads);
+    bit done;
+    done  = 0;
+    reads = 0;
+    fork
+      begin
+        env.run_job(d);
+        done = 1;
+      end
+      while (!done) begin
+        @(posedge env.ports[0].vif.clk);
+        foreach (env.ports[i])
+        if (env.ports[i].vif.arvalid && env.ports[i].vif.arready && env.ports[i].vif.araddr >= low &&
+            env.ports[i].vif.araddr < high)
+          reads++;
+      end
+    join
   endtask
 
   // DESCRIPTOR AND DATA ERRORS

@@ -24,6 +24,7 @@ module tb_reg;
   wire [31:0] s_rdata;
   wire irq_done, irq_error, ctrl_abort, eng_halt, eng_clear;
   wire [3:0] retry_limit;
+  wire ctx_written;
   logic eng_idle;
   wire df_req_valid;
   logic df_req_ready = 0;
@@ -80,6 +81,7 @@ module tb_reg;
       .eng_clear(eng_clear),
       .eng_idle(eng_idle),
       .retry_limit(retry_limit),
+      .ctx_written(ctx_written),
       .df_req_valid(df_req_valid),
       .df_req_ready(df_req_ready),
       .df_req_addr(df_req_addr),
@@ -423,6 +425,11 @@ module tb_reg;
 
   always @(posedge clk) begin
     if (!rst_n && (s_awready || s_wready || s_arready)) fail("port ready in reset");
+  end
+
+  int ctx_writes = 0;
+  always @(posedge clk) begin
+    if (ctx_written && rst_n) ctx_writes++;
   end
 
   int abort_pulses = 0;
@@ -866,7 +873,9 @@ module tb_reg;
         $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, 1'b1
       };
       logic [11:0] base = CPN_R_CTX_BASE + 12'(c) * CPN_R_CTX_STRIDE;
+      int writes_before = ctx_writes;
       write_ctx(c, p, mu);
+      if (ctx_writes != writes_before + 17) fail("ctx_written pulses for 8 P and 9 MU words");
       for (int w = 0; w < 8; w++) expect_reg(base + 12'(4 * w), p[32*w+:32], "P word");
       for (int w = 0; w < 9; w++)
       expect_reg(base + CPN_R_CTX_MU + 12'(4 * w), 32'(mu >> (32 * w)), "MU word");
@@ -876,6 +885,7 @@ module tb_reg;
       expect_reg(base + CPN_R_CTX_K, bit_length(p), "K after write");
       axi_write(base + CPN_R_CTX_VALID, 32'hFFFF_FFFF);
       expect_reg(base + CPN_R_CTX_VALID, 1, "VALID set");
+      if (ctx_writes != writes_before + 17) fail("ctx_written on a K or VALID write");
       ctx_ok[c] = 1;
     end
 
