@@ -11,6 +11,7 @@ module cpn_seq #(
     input  wire ctrl_abort,
     input  wire eng_halt,
     input  wire eng_clear,
+    input  wire ctx_written,  // clears the twiddle table's validity
     output wire busy,
 
     // job, from cpn_reg
@@ -221,6 +222,7 @@ module cpn_seq #(
   // TABLE CACHE
   reg table_valid;
   reg table_loading;
+  reg table_stale;  // a context was written since the load began
   reg [47:0] table_base;
   reg [1:0] table_ctx;
   reg table_dir;
@@ -502,8 +504,22 @@ module cpn_seq #(
       .ag_hold(arb_hold)
   );
 
+  // FILL PRODUCTS IN THE LANES
+  // The read side is idle once the last fill beat has entered the lanes, but
+  // its product reaches the buffer up to FILL_SETTLE cycles later. A rewind
+  // waits for it, or a late product of a squashed tile is summed into the fill
+  // check of the replayed tile that now owns the half.
+  localparam integer FILL_SETTLE = CPN_PE_LAT + 8;
+  reg [5:0] fill_settle;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fill_settle <= 6'd0;
+    else if (fm_req && fm_grant) fill_settle <= FILL_SETTLE[5:0];
+    else if (fill_settle != 6'd0) fill_settle <= fill_settle - 6'd1;
+  end
+
   // JOB CONTROL
-  wire drained = quiet & rd_idle & wr_idle;
+  wire drained = quiet & rd_idle & wr_idle & (fill_settle == 6'd0);
   wire stopping = (state == ST_STOP) | (state == ST_REWIND);
   wire [1:0] replay_offset = rb_replay_slot - oldest_tile[1:0];
   wire [31:0] replay_target = oldest_tile + {30'd0, replay_offset};
@@ -537,6 +553,7 @@ module cpn_seq #(
       corrected     <= 32'd0;
       table_valid   <= 1'b0;
       table_loading <= 1'b0;
+      table_stale   <= 1'b0;
       table_base    <= 48'd0;
       table_ctx     <= 2'd0;
       table_dir     <= 1'b0;
@@ -560,7 +577,7 @@ module cpn_seq #(
       // table validity
       if (state == ST_RUN && table_loading && table_ok && !tile_start && !tile_rewind) begin
         table_loading <= 1'b0;
-        table_valid   <= 1'b1;
+        table_valid   <= ~table_stale;
       end
       if (stopping) begin
         table_loading <= 1'b0;
@@ -605,6 +622,7 @@ module cpn_seq #(
               table_dir     <= job_desc[CPN_D_DIR];
             end else if (!desc_keep) begin
               table_loading <= 1'b1;
+              table_stale   <= 1'b0;
               table_valid   <= 1'b0;
               table_base    <= desc_twd;
               table_ctx     <= desc_ctx;
@@ -705,6 +723,13 @@ module cpn_seq #(
           state <= ST_IDLE;
         end
       endcase
+
+      // This comes after the job start so that a load beginning in the same
+      // cycle is never marked valid.
+      if (ctx_written) begin
+        table_valid <= 1'b0;
+        table_stale <= 1'b1;
+      end
     end
   end
 
