@@ -14,7 +14,8 @@ module cpn_barrett #(
     input  wire [2*W-1:0] brt_x,
     output wire [  W-1:0] brt_q,
     output reg  [  W-1:0] brt_r,
-    output reg  [    1:0] brt_corr
+    output reg  [    1:0] brt_corr,
+    output reg            brt_over   // remainder not below 2^W, with brt_r
 );
 
   localparam integer TM_LAT = 4 + CSA_TM;  // shift, then tiles and tree
@@ -174,22 +175,22 @@ module cpn_barrett #(
 
   // SELECT
   // The estimate is at most two below the quotient, so the least non-negative candidate is taken.
+  // The bits it drops above W must be zero. They are flagged, because a quotient error that is a
+  // multiple of 2^32 can leave the residue check balanced.
   always @(posedge clk) begin
     if (!brt_r2[R_W-1]) begin
       brt_r    <= brt_r2[W-1:0];
       brt_corr <= 2'd2;
+      brt_over <= brt_r2[W];
     end else if (!brt_r1[R_W-1]) begin
       brt_r    <= brt_r1[W-1:0];
       brt_corr <= 2'd1;
+      brt_over <= brt_r1[W];
     end else begin
       brt_r    <= brt_r0[W-1:0];
       brt_corr <= 2'd0;
+      brt_over <= brt_r0[R_W-1] | brt_r0[W];
     end
   end
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Bit W of a selected candidate is zero without a fault, and the residue check sees a fault there.
-  wire brt_unused = brt_r0[R_W-1] | brt_r0[W] | brt_r1[W] | brt_r2[W];
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -47,6 +47,7 @@ rtl/cpn_reg_efifo.v
 rtl/cpn_reg_fetch.v
 rtl/cpn_residue.v
 rtl/cpn_residue_add.v
+rtl/cpn_residue_cpa.v
 rtl/cpn_residue_csa.v
 rtl/cpn_residue_mul.v
 rtl/cpn_residue_zero.v

@@ -30,6 +30,7 @@ module cpn_pe_lane #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer W = WORD_W;
+  localparam integer MUL_RES_W = 64;  // multiply check modulo 2^64 - 1
 
   // PIPELINE SCHEDULE, IN CYCLES FROM THE PORTS
   localparam integer NATURAL_LAT = 24 + CSA_AB + CSA_TM + CSA_QP;
@@ -57,6 +58,10 @@ module cpn_pe_lane #(
   wire [ 31:0] lane_rp_sum_c;
   wire [ 31:0] lane_rp_carry_c;
   wire [ 31:0] lane_rp_c;
+  reg  [127:0] lane_rp64_pair;
+  wire [ 63:0] lane_rp64_sum_c;
+  wire [ 63:0] lane_rp64_carry_c;
+  wire [ 63:0] lane_rp64;  // residue of p modulo 2^64 - 1
 
   cpn_residue #(
       .WIDTH(W)
@@ -72,13 +77,30 @@ module cpn_pe_lane #(
       .res_value(lane_rp_c)
   );
 
+  cpn_residue #(
+      .WIDTH(W),
+      .RES_W(MUL_RES_W)
+  ) u_res_p64 (
+      .res_value(ctx_p),
+      .res_sum  (lane_rp64_sum_c),
+      .res_carry(lane_rp64_carry_c)
+  );
+
+  cpn_residue_cpa u_res_p64_add (
+      .clk         (clk),
+      .res_sum     (lane_rp64_pair[63:0]),
+      .res_carry   (lane_rp64_pair[127:64]),
+      .res_value_s2(lane_rp64)
+  );
+
   always @(posedge clk) begin
-    lane_p        <= ctx_p;
-    lane_mu       <= ctx_mu;
-    lane_k        <= ctx_k;
-    lane_rp_sum   <= lane_rp_sum_c;
-    lane_rp_carry <= lane_rp_carry_c;
-    lane_rp       <= lane_rp_c;
+    lane_p         <= ctx_p;
+    lane_mu        <= ctx_mu;
+    lane_k         <= ctx_k;
+    lane_rp_sum    <= lane_rp_sum_c;
+    lane_rp_carry  <= lane_rp_carry_c;
+    lane_rp        <= lane_rp_c;
+    lane_rp64_pair <= {lane_rp64_carry_c, lane_rp64_sum_c};
   end
 
   // INPUT REGISTERS AND OPERAND RESIDUES
@@ -87,11 +109,11 @@ module cpn_pe_lane #(
   reg  [W-1:0] lane_v_s1;
   reg  [W-1:0] lane_w_s1;
   reg  [ 63:0] lane_ru_pair_s1;
-  reg  [ 63:0] lane_rv_pair_s1;
-  reg  [ 63:0] lane_rw_pair_s1;
+  reg  [127:0] lane_rv_pair_s1;
+  reg  [127:0] lane_rw_pair_s1;
   wire [ 63:0] lane_ru_pair_c;
-  wire [ 63:0] lane_rv_pair_c;
-  wire [ 63:0] lane_rw_pair_c;
+  wire [127:0] lane_rv_pair_c;
+  wire [127:0] lane_rw_pair_c;
 
   cpn_residue #(
       .WIDTH(W)
@@ -102,19 +124,21 @@ module cpn_pe_lane #(
   );
 
   cpn_residue #(
-      .WIDTH(W)
+      .WIDTH(W),
+      .RES_W(MUL_RES_W)
   ) u_res_v (
       .res_value(lane_v),
-      .res_sum  (lane_rv_pair_c[31:0]),
-      .res_carry(lane_rv_pair_c[63:32])
+      .res_sum  (lane_rv_pair_c[63:0]),
+      .res_carry(lane_rv_pair_c[127:64])
   );
 
   cpn_residue #(
-      .WIDTH(W)
+      .WIDTH(W),
+      .RES_W(MUL_RES_W)
   ) u_res_w (
       .res_value(lane_w),
-      .res_sum  (lane_rw_pair_c[31:0]),
-      .res_carry(lane_rw_pair_c[63:32])
+      .res_sum  (lane_rw_pair_c[63:0]),
+      .res_carry(lane_rw_pair_c[127:64])
   );
 
   always @(posedge clk) begin
@@ -127,11 +151,9 @@ module cpn_pe_lane #(
   end
 
   reg  [31:0] lane_ru_s2;
-  reg  [31:0] lane_rv_s2;
-  reg  [31:0] lane_rw_s2;
   wire [31:0] lane_ru_c;
-  wire [31:0] lane_rv_c;
-  wire [31:0] lane_rw_c;
+  wire [63:0] lane_rv_s3;
+  wire [63:0] lane_rw_s3;
 
   cpn_residue_add u_res_u_add (
       .res_sum  (lane_ru_pair_s1[31:0]),
@@ -139,34 +161,34 @@ module cpn_pe_lane #(
       .res_value(lane_ru_c)
   );
 
-  cpn_residue_add u_res_v_add (
-      .res_sum  (lane_rv_pair_s1[31:0]),
-      .res_carry(lane_rv_pair_s1[63:32]),
-      .res_value(lane_rv_c)
+  always @(posedge clk) lane_ru_s2 <= lane_ru_c;
+
+  cpn_residue_cpa u_res_v_add (
+      .clk         (clk),
+      .res_sum     (lane_rv_pair_s1[63:0]),
+      .res_carry   (lane_rv_pair_s1[127:64]),
+      .res_value_s2(lane_rv_s3)
   );
 
-  cpn_residue_add u_res_w_add (
-      .res_sum  (lane_rw_pair_s1[31:0]),
-      .res_carry(lane_rw_pair_s1[63:32]),
-      .res_value(lane_rw_c)
+  cpn_residue_cpa u_res_w_add (
+      .clk         (clk),
+      .res_sum     (lane_rw_pair_s1[63:0]),
+      .res_carry   (lane_rw_pair_s1[127:64]),
+      .res_value_s2(lane_rw_s3)
   );
-
-  always @(posedge clk) begin
-    lane_ru_s2 <= lane_ru_c;
-    lane_rv_s2 <= lane_rv_c;
-    lane_rw_s2 <= lane_rw_c;
-  end
 
   // RESIDUE OF V * W
-  wire [31:0] lane_rvw_sum_s4;
-  wire [31:0] lane_rvw_carry_s4;
+  wire [63:0] lane_rvw_sum_s5;
+  wire [63:0] lane_rvw_carry_s5;
 
-  cpn_residue_mul u_res_vw (
+  cpn_residue_mul #(
+      .RES_W(MUL_RES_W)
+  ) u_res_vw (
       .clk         (clk),
-      .res_a       (lane_rv_s2),
-      .res_b       (lane_rw_s2),
-      .res_sum_s2  (lane_rvw_sum_s4),
-      .res_carry_s2(lane_rvw_carry_s4)
+      .res_a       (lane_rv_s3),
+      .res_b       (lane_rw_s3),
+      .res_sum_s2  (lane_rvw_sum_s5),
+      .res_carry_s2(lane_rvw_carry_s5)
   );
 
   // MULTIPLY
@@ -213,6 +235,7 @@ module cpn_pe_lane #(
   wire [W-1:0] lane_q;
   wire [W-1:0] lane_m;
   wire [  1:0] lane_corr;
+  wire         lane_over;
 
   cpn_barrett #(
       .W     (W),
@@ -227,57 +250,60 @@ module cpn_pe_lane #(
       .brt_x   (lane_prod),
       .brt_q   (lane_q),
       .brt_r   (lane_m),
-      .brt_corr(lane_corr)
+      .brt_corr(lane_corr),
+      .brt_over(lane_over)
   );
 
   // RESIDUE OF Q * P
-  wire [31:0] lane_rq_sum_c;
-  wire [31:0] lane_rq_carry_c;
-  reg  [31:0] lane_rq_sum;
-  reg  [31:0] lane_rq_carry;
-  reg  [31:0] lane_rq;
-  wire [31:0] lane_rq_c;
-  wire [31:0] lane_rqp_sum;
-  wire [31:0] lane_rqp_carry;
+  wire [ 63:0] lane_rq_sum_c;
+  wire [ 63:0] lane_rq_carry_c;
+  reg  [127:0] lane_rq_pair;
+  wire [ 63:0] lane_rq;
+  wire [ 63:0] lane_rqp_sum;
+  wire [ 63:0] lane_rqp_carry;
 
   cpn_residue #(
-      .WIDTH(W)
+      .WIDTH(W),
+      .RES_W(MUL_RES_W)
   ) u_res_q (
       .res_value(lane_q),
       .res_sum  (lane_rq_sum_c),
       .res_carry(lane_rq_carry_c)
   );
 
-  cpn_residue_add u_res_q_add (
-      .res_sum  (lane_rq_sum),
-      .res_carry(lane_rq_carry),
-      .res_value(lane_rq_c)
+  always @(posedge clk) lane_rq_pair <= {lane_rq_carry_c, lane_rq_sum_c};
+
+  cpn_residue_cpa u_res_q_add (
+      .clk         (clk),
+      .res_sum     (lane_rq_pair[63:0]),
+      .res_carry   (lane_rq_pair[127:64]),
+      .res_value_s2(lane_rq)
   );
 
-  always @(posedge clk) begin
-    lane_rq_sum   <= lane_rq_sum_c;
-    lane_rq_carry <= lane_rq_carry_c;
-    lane_rq       <= lane_rq_c;
-  end
-
-  cpn_residue_mul u_res_qp (
+  cpn_residue_mul #(
+      .RES_W(MUL_RES_W)
+  ) u_res_qp (
       .clk         (clk),
       .res_a       (lane_rq),
-      .res_b       (lane_rp),
+      .res_b       (lane_rp64),
       .res_sum_s2  (lane_rqp_sum),
       .res_carry_s2(lane_rqp_carry)
   );
 
   // MULTIPLY CHECK, V W = (Q + CORR) P + M
-  wire [31:0] lane_rm_sum_c;
-  wire [31:0] lane_rm_carry_c;
-  reg  [63:0] lane_rm_pair;  // one cycle after the remainder
-  reg  [ 1:0] lane_corr_d1;
-  wire [63:0] lane_rvw_check;
-  wire [63:0] lane_rqp_check;
+  // Modulo 2^64 - 1 and not only 2^32 - 1, because with p = 1 modulo 2^32 - 1 a quotient error that
+  // is a multiple of 2^32 moves q p and the remainder by the same residue.
+  wire [ 63:0] lane_rm_sum_c;
+  wire [ 63:0] lane_rm_carry_c;
+  reg  [127:0] lane_rm_pair;  // one cycle after the remainder
+  reg  [  1:0] lane_corr_d1;
+  reg          lane_over_d1;
+  wire [127:0] lane_rvw_check;
+  wire [127:0] lane_rqp_check;
 
   cpn_residue #(
-      .WIDTH(W)
+      .WIDTH(W),
+      .RES_W(MUL_RES_W)
   ) u_res_m (
       .res_value(lane_m),
       .res_sum  (lane_rm_sum_c),
@@ -287,20 +313,21 @@ module cpn_pe_lane #(
   always @(posedge clk) begin
     lane_rm_pair <= {lane_rm_carry_c, lane_rm_sum_c};
     lane_corr_d1 <= lane_corr;
+    lane_over_d1 <= lane_over;
   end
 
   cpn_pe_delay #(
-      .WIDTH(64),
-      .DEPTH(R_AT + 1 - 4)
+      .WIDTH(128),
+      .DEPTH(R_AT + 1 - 5)
   ) u_delay_rvw (
       .clk    (clk),
-      .dly_in ({lane_rvw_carry_s4, lane_rvw_sum_s4}),
+      .dly_in ({lane_rvw_carry_s5, lane_rvw_sum_s5}),
       .dly_out(lane_rvw_check)
   );
 
   cpn_pe_delay #(
-      .WIDTH(64),
-      .DEPTH(R_AT + 1 - (Q_AT + 4))
+      .WIDTH(128),
+      .DEPTH(R_AT + 1 - (Q_AT + 5))
   ) u_delay_rqp (
       .clk    (clk),
       .dly_in ({lane_rqp_carry, lane_rqp_sum}),
@@ -308,29 +335,32 @@ module cpn_pe_lane #(
   );
 
   // negated corrections times p
-  // Doubling modulo 2^32 - 1 is a rotation by one bit.
-  wire [31:0] lane_rcp_neg = (lane_corr_d1 == 2'd1) ? ~lane_rp :
-                             (lane_corr_d1 == 2'd2) ? ~{lane_rp[30:0], lane_rp[31]} : 32'd0;
-  wire [31:0] lane_mul_chk_sum;
-  wire [31:0] lane_mul_chk_carry;
+  // Doubling modulo 2^64 - 1 is a rotation by one bit.
+  wire [63:0] lane_rcp_neg = (lane_corr_d1 == 2'd1) ? ~lane_rp64 :
+                             (lane_corr_d1 == 2'd2) ? ~{lane_rp64[62:0], lane_rp64[63]} : 64'd0;
+  wire [63:0] lane_mul_chk_sum;
+  wire [63:0] lane_mul_chk_carry;
   wire lane_mul_ok;
   reg lane_mul_bad;
 
   cpn_residue_csa #(
-      .WORDS(7)
+      .WORDS(7),
+      .RES_W(MUL_RES_W)
   ) u_mul_chk (
       .res_words({lane_rvw_check, ~lane_rqp_check, lane_rcp_neg, ~lane_rm_pair}),
       .res_sum  (lane_mul_chk_sum),
       .res_carry(lane_mul_chk_carry)
   );
 
-  cpn_residue_zero u_mul_zero (
+  cpn_residue_zero #(
+      .RES_W(MUL_RES_W)
+  ) u_mul_zero (
       .res_sum  (lane_mul_chk_sum),
       .res_carry(lane_mul_chk_carry),
       .res_zero (lane_mul_ok)
   );
 
-  always @(posedge clk) lane_mul_bad <= ~lane_mul_ok;
+  always @(posedge clk) lane_mul_bad <= ~lane_mul_ok | lane_over_d1;
 
   wire lane_mul_bad_out;
 
@@ -385,12 +415,24 @@ module cpn_pe_lane #(
       .dly_out(lane_ru_chk)
   );
 
+  // 2^32 is 1 modulo 2^32 - 1, so the halves of the 64-bit residue of m are summed.
+  wire [31:0] lane_rm_fold_sum;
+  wire [31:0] lane_rm_fold_carry;
+
+  cpn_residue_csa #(
+      .WORDS(4)
+  ) u_rm_fold (
+      .res_words(lane_rm_pair),
+      .res_sum  (lane_rm_fold_sum),
+      .res_carry(lane_rm_fold_carry)
+  );
+
   cpn_pe_delay #(
       .WIDTH(64),
       .DEPTH(2)
   ) u_delay_rm (
       .clk    (clk),
-      .dly_in (lane_rm_pair),
+      .dly_in ({lane_rm_fold_carry, lane_rm_fold_sum}),
       .dly_out(lane_rm_chk)
   );
 

@@ -1,26 +1,28 @@
-// Residue modulo 2^32 - 1 of a wide value, left in carry-save form.
+// Residue modulo 2^RES_W - 1 of a wide value, left in carry-save form.
 module cpn_residue #(
-    parameter integer WIDTH = 256
+    parameter integer WIDTH = 256,
+    parameter integer RES_W = 32
 ) (
     input  wire [WIDTH-1:0] res_value,
-    output wire [     31:0] res_sum,
-    output wire [     31:0] res_carry
+    output wire [RES_W-1:0] res_sum,
+    output wire [RES_W-1:0] res_carry
 );
 
-  localparam integer WORDS = (WIDTH + 31) / 32;
+  localparam integer WORDS = (WIDTH + RES_W - 1) / RES_W;
 
-  wire [32*WORDS-1:0] res_words;
+  wire [RES_W*WORDS-1:0] res_words;
 
   generate
-    if (32 * WORDS == WIDTH) begin : g_exact
+    if (RES_W * WORDS == WIDTH) begin : g_exact
       assign res_words = res_value;
     end else begin : g_pad
-      assign res_words = {{(32 * WORDS - WIDTH) {1'b0}}, res_value};
+      assign res_words = {{(RES_W * WORDS - WIDTH) {1'b0}}, res_value};
     end
   endgenerate
 
   cpn_residue_csa #(
-      .WORDS(WORDS)
+      .WORDS(WORDS),
+      .RES_W(RES_W)
   ) u_tree (
       .res_words(res_words),
       .res_sum  (res_sum),

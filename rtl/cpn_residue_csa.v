@@ -1,10 +1,11 @@
-// Carry-save tree modulo 2^32 - 1, reducing 32-bit words to a sum and a carry word.
+// Carry-save tree modulo 2^RES_W - 1, reducing words to a sum and a carry word.
 module cpn_residue_csa #(
-    parameter integer WORDS = 3
+    parameter integer WORDS = 3,
+    parameter integer RES_W = 32
 ) (
-    input  wire [32*WORDS-1:0] res_words,
-    output wire [        31:0] res_sum,
-    output wire [        31:0] res_carry
+    input  wire [RES_W*WORDS-1:0] res_words,
+    output wire [      RES_W-1:0] res_sum,
+    output wire [      RES_W-1:0] res_carry
 );
 
   // TREE SHAPE
@@ -43,10 +44,10 @@ module cpn_residue_csa #(
   generate
     if (WORDS == 1) begin : g_one
       assign res_sum   = res_words;
-      assign res_carry = 32'd0;
+      assign res_carry = {RES_W{1'b0}};
     end else if (WORDS == 2) begin : g_two
-      assign res_sum   = res_words[31:0];
-      assign res_carry = res_words[63:32];
+      assign res_sum   = res_words[RES_W-1:0];
+      assign res_carry = res_words[2*RES_W-1:RES_W];
     end else begin : g_tree
       genvar level;
       genvar group;
@@ -55,28 +56,28 @@ module cpn_residue_csa #(
         localparam integer OUT_ROWS = res_rows_at(WORDS, level + 1);
         localparam integer GROUPS = IN_ROWS / 3;
         localparam integer LEFT = IN_ROWS % 3;
-        wire [ IN_ROWS*32-1:0] res_in;
-        wire [OUT_ROWS*32-1:0] res_out;
+        wire [ IN_ROWS*RES_W-1:0] res_in;
+        wire [OUT_ROWS*RES_W-1:0] res_out;
         if (level == 0) begin : g_first
           assign res_in = res_words;
         end else begin : g_next
           assign res_in = g_level[level-1].res_out;
         end
         for (group = 0; group < GROUPS; group = group + 1) begin : g_group
-          wire [31:0] x = res_in[(3*group)*32+:32];
-          wire [31:0] y = res_in[(3*group+1)*32+:32];
-          wire [31:0] z = res_in[(3*group+2)*32+:32];
-          wire [31:0] majority = (x & y) | (x & z) | (y & z);
-          assign res_out[(2*group)*32+:32]   = x ^ y ^ z;
-          // end-around carry, since 2^32 is 1 modulo 2^32 - 1
-          assign res_out[(2*group+1)*32+:32] = {majority[30:0], majority[31]};
+          wire [RES_W-1:0] x = res_in[(3*group)*RES_W+:RES_W];
+          wire [RES_W-1:0] y = res_in[(3*group+1)*RES_W+:RES_W];
+          wire [RES_W-1:0] z = res_in[(3*group+2)*RES_W+:RES_W];
+          wire [RES_W-1:0] majority = (x & y) | (x & z) | (y & z);
+          assign res_out[(2*group)*RES_W+:RES_W]   = x ^ y ^ z;
+          // end-around carry, since 2^RES_W is 1 modulo 2^RES_W - 1
+          assign res_out[(2*group+1)*RES_W+:RES_W] = {majority[RES_W-2:0], majority[RES_W-1]};
         end
         if (LEFT != 0) begin : g_left
-          assign res_out[2*GROUPS*32+:LEFT*32] = res_in[3*GROUPS*32+:LEFT*32];
+          assign res_out[2*GROUPS*RES_W+:LEFT*RES_W] = res_in[3*GROUPS*RES_W+:LEFT*RES_W];
         end
       end
-      assign res_sum   = g_level[DEPTH-1].res_out[31:0];
-      assign res_carry = g_level[DEPTH-1].res_out[63:32];
+      assign res_sum   = g_level[DEPTH-1].res_out[RES_W-1:0];
+      assign res_carry = g_level[DEPTH-1].res_out[2*RES_W-1:RES_W];
     end
   endgenerate
 

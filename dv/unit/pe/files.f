@@ -6,6 +6,7 @@ rtl/cpn_pe_addsub.v
 rtl/cpn_residue.v
 rtl/cpn_residue_csa.v
 rtl/cpn_residue_add.v
+rtl/cpn_residue_cpa.v
 rtl/cpn_residue_zero.v
 rtl/cpn_residue_mul.v
 rtl/cpn_mul_csa.v

@@ -13,7 +13,7 @@ At most two rows are waived.
 
 | id | unit | file | line | old | new | test | status |
 |---|---|---|---|---|---|---|---|
-| M01 | pe | rtl/cpn_residue_csa.v | 44 | `if (WORDS == 1)` | `if (!(WORDS == 1))` | pe | active |
+| M01 | pe | rtl/cpn_residue_csa.v | 45 | `if (WORDS == 1)` | `if (!(WORDS == 1))` | pe | active |
 | M02 | seq | rtl/cpn_seq_stage.v | 267 | `if (final_wb)` | `if (!(final_wb))` | sizes_large | active |
 | M03 | seq | rtl/cpn_seq_tile.v | 105 | `5'd11` | `5'd12` | sizes_large | active |
 | M04 | seq | rtl/cpn_seq.v | 409 | `16'd0` | `16'd1` | abort | active |
@@ -27,18 +27,18 @@ At most two rows are waived.
 | M12 | reg | rtl/cpn_reg_axil.v | 79 | `if (w_take)` | `if (!(w_take))` | reg | active |
 | M14 | seq | rtl/cpn_seq.v | 389 | `1'b1` | `1'b0` | smoke | active |
 | M15 | seq | rtl/cpn_seq_tile.v | 602 | `~(` | `(` | write_errors | waived: clearing every other drain-wait bit early only lets a fill overwrite drain data that a BRESP reissue would gather again, and such a gather is then flagged by the step tag of its SECDED code; no test yet makes a BRESP reissue meet a refill of its half (survived smoke, buffer_reuse, write_errors, batches, sizes_large, fault_slverr_mid) |
-| M16 | pe | rtl/cpn_barrett.v | 183 | `2'd1` | `2'd2` | pe | active |
+| M16 | pe | rtl/cpn_barrett.v | 187 | `2'd1` | `2'd2` | pe | active |
 | M17 | chk | rtl/cpn_chk_reduce.v | 54 | `1'b0` | `1'b1` | chk | active |
 | M18 | wr | rtl/cpn_wr_addr.v | 68 | `5'd0` | `5'd1` | axi | active |
 | M19 | rd | rtl/cpn_rd_addr.v | 152 | `7'd7` | `7'd8` | axi | active |
 | M20 | wr | rtl/cpn_wr_addr.v | 69 | `5'd0` | `5'd1` | axi | active |
-| M21 | pe | rtl/cpn_pe_lane.v | 197 | `1'b0` | `1'b1` | pe | active |
-| M22 | pe | rtl/cpn_pe_lane.v | 471 | `~(` | `(` | pe | active |
+| M21 | pe | rtl/cpn_pe_lane.v | 219 | `1'b0` | `1'b1` | pe | active |
+| M22 | pe | rtl/cpn_pe_lane.v | 513 | `~(` | `(` | pe | active |
 | M23 | rd | rtl/cpn_rd_port.v | 108 | `~arvalid` | `arvalid` | axi | active |
 | M24 | rd | rtl/cpn_rd_addr.v | 249 | `5'd0` | `5'd1` | axi | active |
 | M25 | wr | rtl/cpn_wr.v | 577 | `~record_busy` | `record_busy` | axi | active |
 | M26 | rd | rtl/cpn_axi_chunk.v | 113 | `1'b0` | `1'b1` | axi | active |
-| M27 | pe | rtl/cpn_pe_lane.v | 339 | `+` | `-` | pe | active |
+| M27 | pe | rtl/cpn_pe_lane.v | 369 | `+` | `-` | pe | active |
 | M28 | rd | rtl/cpn_rd.v | 634 | `1'b0` | `1'b1` | axi | active |
 | M29 | agen | rtl/cpn_agen.v | 214 | `4'd5` | `4'd6` | agen | active |
 | M30 | wr | rtl/cpn_wr.v | 386 | `~port_has` | `port_has` | axi | active |
