@@ -49,10 +49,22 @@ module cpn_pe #(
   // OPERAND SELECT
   // An idle or disabled lane gets zero operands, so it computes a clean zero and never flags.
   // A multiply clears the addend, which leaves (-a b) mod p on out_y. Source code 3 reads as compute.
-  wire                    pe_sel_fill = issue_src == CPN_SRC_FILL;
-  wire                    pe_sel_drain = issue_src == CPN_SRC_DRAIN;
-  wire                    pe_sel_compute = ~pe_sel_fill & ~pe_sel_drain;
-  wire                    pe_add_u = issue_op == CPN_OP_BFLY;
+  wire         pe_sel_fill = issue_src == CPN_SRC_FILL;
+  wire         pe_sel_drain = issue_src == CPN_SRC_DRAIN;
+  wire         pe_sel_compute = ~pe_sel_fill & ~pe_sel_drain;
+  wire         pe_add_u = issue_op == CPN_OP_BFLY;
+
+  // RESIDUE OF P
+  wire [127:0] pe_ctx_rp;
+
+  cpn_residue #(
+      .WIDTH(WORD_W),
+      .RES_W(64)
+  ) u_res_p (
+      .res_value(ctx_p),
+      .res_sum  (pe_ctx_rp[63:0]),
+      .res_carry(pe_ctx_rp[127:64])
+  );
 
   wire [LANES*WORD_W-1:0] pe_lane_x;
   wire [LANES*WORD_W-1:0] pe_lane_y;
@@ -60,6 +72,7 @@ module cpn_pe #(
   wire [       LANES-1:0] pe_lane_err_range;
 
   genvar lane;
+  genvar source;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       wire live = issue_valid & issue_lane_en[lane];
@@ -71,6 +84,46 @@ module cpn_pe #(
                                ({WORD_W{live & pe_sel_fill}} & fill_b[lane*WORD_W+:WORD_W]) |
                                ({WORD_W{live & pe_sel_drain}} & drain_b[lane*WORD_W+:WORD_W]);
 
+      // Residues are taken from every source ahead of the select and go through a select of their
+      // own, so that the lane sees a wrong operand word as a residue mismatch.
+      wire [6*WORD_W-1:0] mul_source = {
+        drain_b[lane*WORD_W+:WORD_W],
+        drain_a[lane*WORD_W+:WORD_W],
+        fill_b[lane*WORD_W+:WORD_W],
+        fill_a[lane*WORD_W+:WORD_W],
+        cmp_w[lane*WORD_W+:WORD_W],
+        cmp_v[lane*WORD_W+:WORD_W]
+      };
+      wire [6*128-1:0] mul_source_res;
+      wire [63:0] add_source_res;
+
+      cpn_residue #(
+          .WIDTH(WORD_W)
+      ) u_res_u (
+          .res_value(cmp_u[lane*WORD_W+:WORD_W]),
+          .res_sum  (add_source_res[31:0]),
+          .res_carry(add_source_res[63:32])
+      );
+
+      for (source = 0; source < 6; source = source + 1) begin : g_res
+        cpn_residue #(
+            .WIDTH(WORD_W),
+            .RES_W(64)
+        ) u_res (
+            .res_value(mul_source[source*WORD_W+:WORD_W]),
+            .res_sum  (mul_source_res[128*source+:64]),
+            .res_carry(mul_source_res[128*source+64+:64])
+        );
+      end
+
+      wire [63:0] op_ru = {64{live & pe_add_u}} & add_source_res;
+      wire [127:0] op_rv = ({128{live & pe_sel_compute}} & mul_source_res[0+:128]) |
+                           ({128{live & pe_sel_fill}} & mul_source_res[256+:128]) |
+                           ({128{live & pe_sel_drain}} & mul_source_res[512+:128]);
+      wire [127:0] op_rw = ({128{live & pe_sel_compute}} & mul_source_res[128+:128]) |
+                           ({128{live & pe_sel_fill}} & mul_source_res[384+:128]) |
+                           ({128{live & pe_sel_drain}} & mul_source_res[640+:128]);
+
       cpn_pe_lane #(
           .WORD_W(WORD_W)
       ) u_lane (
@@ -78,9 +131,13 @@ module cpn_pe #(
           .ctx_p           (ctx_p),
           .ctx_mu          (ctx_mu),
           .ctx_k           (ctx_k),
+          .ctx_rp          (pe_ctx_rp),
           .lane_u          (op_u),
           .lane_v          (op_v),
           .lane_w          (op_w),
+          .lane_ru         (op_ru),
+          .lane_rv         (op_rv),
+          .lane_rw         (op_rw),
           .lane_x          (pe_lane_x[lane*WORD_W+:WORD_W]),
           .lane_y          (pe_lane_y[lane*WORD_W+:WORD_W]),
           .lane_err_residue(pe_lane_err_residue[lane]),

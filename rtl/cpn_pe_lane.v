@@ -11,11 +11,17 @@ module cpn_pe_lane #(
     input wire [WORD_W-1:0] ctx_p,
     input wire [  WORD_W:0] ctx_mu,
     input wire [       8:0] ctx_k,
+    input wire [     127:0] ctx_rp,  // p modulo 2^64 - 1, carry-save
 
     // operands, zero for an idle lane
     input wire [WORD_W-1:0] lane_u,
     input wire [WORD_W-1:0] lane_v,
     input wire [WORD_W-1:0] lane_w,
+
+    // operand residues in carry-save form, zero for an idle lane
+    input wire [ 63:0] lane_ru,  // u modulo 2^32 - 1
+    input wire [127:0] lane_rv,  // v modulo 2^64 - 1
+    input wire [127:0] lane_rw,  // w modulo 2^64 - 1
 
     // results, CPN_PE_LAT cycles later
     output wire [WORD_W-1:0] lane_x,
@@ -52,102 +58,52 @@ module cpn_pe_lane #(
   reg  [W-1:0] lane_p;
   reg  [  W:0] lane_mu;
   reg  [  8:0] lane_k;
-  reg  [ 31:0] lane_rp_sum;
-  reg  [ 31:0] lane_rp_carry;
-  reg  [ 31:0] lane_rp;  // residue of p, taken from the port
-  wire [ 31:0] lane_rp_sum_c;
-  wire [ 31:0] lane_rp_carry_c;
-  wire [ 31:0] lane_rp_c;
-  reg  [127:0] lane_rp64_pair;
-  wire [ 63:0] lane_rp64_sum_c;
-  wire [ 63:0] lane_rp64_carry_c;
+  reg  [127:0] lane_rp_pair;
   wire [ 63:0] lane_rp64;  // residue of p modulo 2^64 - 1
+  reg  [ 31:0] lane_rp;  // residue of p modulo 2^32 - 1
+  wire [ 31:0] lane_rp_c;
 
-  cpn_residue #(
-      .WIDTH(W)
-  ) u_res_p (
-      .res_value(ctx_p),
-      .res_sum  (lane_rp_sum_c),
-      .res_carry(lane_rp_carry_c)
-  );
+  always @(posedge clk) begin
+    lane_p       <= ctx_p;
+    lane_mu      <= ctx_mu;
+    lane_k       <= ctx_k;
+    lane_rp_pair <= ctx_rp;
+  end
 
-  cpn_residue_add u_res_p_add (
-      .res_sum  (lane_rp_sum),
-      .res_carry(lane_rp_carry),
-      .res_value(lane_rp_c)
-  );
-
-  cpn_residue #(
-      .WIDTH(W),
-      .RES_W(MUL_RES_W)
-  ) u_res_p64 (
-      .res_value(ctx_p),
-      .res_sum  (lane_rp64_sum_c),
-      .res_carry(lane_rp64_carry_c)
-  );
-
-  cpn_residue_cpa u_res_p64_add (
+  cpn_residue_cpa u_res_p_add (
       .clk         (clk),
-      .res_sum     (lane_rp64_pair[63:0]),
-      .res_carry   (lane_rp64_pair[127:64]),
+      .res_sum     (lane_rp_pair[63:0]),
+      .res_carry   (lane_rp_pair[127:64]),
       .res_value_s2(lane_rp64)
   );
 
-  always @(posedge clk) begin
-    lane_p         <= ctx_p;
-    lane_mu        <= ctx_mu;
-    lane_k         <= ctx_k;
-    lane_rp_sum    <= lane_rp_sum_c;
-    lane_rp_carry  <= lane_rp_carry_c;
-    lane_rp        <= lane_rp_c;
-    lane_rp64_pair <= {lane_rp64_carry_c, lane_rp64_sum_c};
-  end
-
-  // INPUT REGISTERS AND OPERAND RESIDUES
-  // Residues are taken before the first register so that a fault in any lane register shows.
-  reg  [W-1:0] lane_u_s1;
-  reg  [W-1:0] lane_v_s1;
-  reg  [W-1:0] lane_w_s1;
-  reg  [ 63:0] lane_ru_pair_s1;
-  reg  [127:0] lane_rv_pair_s1;
-  reg  [127:0] lane_rw_pair_s1;
-  wire [ 63:0] lane_ru_pair_c;
-  wire [127:0] lane_rv_pair_c;
-  wire [127:0] lane_rw_pair_c;
-
-  cpn_residue #(
-      .WIDTH(W)
-  ) u_res_u (
-      .res_value(lane_u),
-      .res_sum  (lane_ru_pair_c[31:0]),
-      .res_carry(lane_ru_pair_c[63:32])
+  // 2^32 is 1 modulo 2^32 - 1, so the halves are added.
+  cpn_residue_add u_res_p_fold (
+      .res_sum  (lane_rp64[31:0]),
+      .res_carry(lane_rp64[63:32]),
+      .res_value(lane_rp_c)
   );
 
-  cpn_residue #(
-      .WIDTH(W),
-      .RES_W(MUL_RES_W)
-  ) u_res_v (
-      .res_value(lane_v),
-      .res_sum  (lane_rv_pair_c[63:0]),
-      .res_carry(lane_rv_pair_c[127:64])
-  );
+  always @(posedge clk) lane_rp <= lane_rp_c;
 
-  cpn_residue #(
-      .WIDTH(W),
-      .RES_W(MUL_RES_W)
-  ) u_res_w (
-      .res_value(lane_w),
-      .res_sum  (lane_rw_pair_c[63:0]),
-      .res_carry(lane_rw_pair_c[127:64])
-  );
+  // INPUT REGISTERS
+  // The residues come from the array, where they are taken ahead of the operand select, so that a
+  // fault at a lane port or in any lane register shows. Residue and operand registers have
+  // different inputs and cannot be merged.
+  reg [W-1:0] lane_u_s1;
+  reg [W-1:0] lane_v_s1;
+  reg [W-1:0] lane_w_s1;
+  reg [ 63:0] lane_ru_pair_s1;
+  reg [127:0] lane_rv_pair_s1;
+  reg [127:0] lane_rw_pair_s1;
 
   always @(posedge clk) begin
     lane_u_s1       <= lane_u;
     lane_v_s1       <= lane_v;
     lane_w_s1       <= lane_w;
-    lane_ru_pair_s1 <= lane_ru_pair_c;
-    lane_rv_pair_s1 <= lane_rv_pair_c;
-    lane_rw_pair_s1 <= lane_rw_pair_c;
+    lane_ru_pair_s1 <= lane_ru;
+    lane_rv_pair_s1 <= lane_rv;
+    lane_rw_pair_s1 <= lane_rw;
   end
 
   reg  [31:0] lane_ru_s2;
@@ -178,8 +134,8 @@ module cpn_pe_lane #(
   );
 
   // RESIDUE OF V * W
-  wire [63:0] lane_rvw_sum_s5;
-  wire [63:0] lane_rvw_carry_s5;
+  wire [63:0] lane_rvw_sum_s6;
+  wire [63:0] lane_rvw_carry_s6;
 
   cpn_residue_mul #(
       .RES_W(MUL_RES_W)
@@ -187,8 +143,8 @@ module cpn_pe_lane #(
       .clk         (clk),
       .res_a       (lane_rv_s3),
       .res_b       (lane_rw_s3),
-      .res_sum_s2  (lane_rvw_sum_s5),
-      .res_carry_s2(lane_rvw_carry_s5)
+      .res_sum_s3  (lane_rvw_sum_s6),
+      .res_carry_s3(lane_rvw_carry_s6)
   );
 
   // MULTIPLY
@@ -286,8 +242,8 @@ module cpn_pe_lane #(
       .clk         (clk),
       .res_a       (lane_rq),
       .res_b       (lane_rp64),
-      .res_sum_s2  (lane_rqp_sum),
-      .res_carry_s2(lane_rqp_carry)
+      .res_sum_s3  (lane_rqp_sum),
+      .res_carry_s3(lane_rqp_carry)
   );
 
   // MULTIPLY CHECK, V W = (Q + CORR) P + M
@@ -318,16 +274,16 @@ module cpn_pe_lane #(
 
   cpn_pe_delay #(
       .WIDTH(128),
-      .DEPTH(R_AT + 1 - 5)
+      .DEPTH(R_AT + 1 - 6)
   ) u_delay_rvw (
       .clk    (clk),
-      .dly_in ({lane_rvw_carry_s5, lane_rvw_sum_s5}),
+      .dly_in ({lane_rvw_carry_s6, lane_rvw_sum_s6}),
       .dly_out(lane_rvw_check)
   );
 
   cpn_pe_delay #(
       .WIDTH(128),
-      .DEPTH(R_AT + 1 - (Q_AT + 5))
+      .DEPTH(R_AT + 1 - (Q_AT + 6))
   ) u_delay_rqp (
       .clk    (clk),
       .dly_in ({lane_rqp_carry, lane_rqp_sum}),

@@ -5,15 +5,18 @@ module cpn_residue_mul #(
     input  wire             clk,
     input  wire [RES_W-1:0] res_a,
     input  wire [RES_W-1:0] res_b,
-    output reg  [RES_W-1:0] res_sum_s2,
-    output reg  [RES_W-1:0] res_carry_s2
+    output reg  [RES_W-1:0] res_sum_s3,
+    output reg  [RES_W-1:0] res_carry_s3
 );
 
   localparam integer CHUNKS = RES_W / 16;
   localparam integer TILES = CHUNKS * CHUNKS;
 
-  // TILES
-  reg [32*TILES-1:0] res_tile_s1;
+  // OPERAND COPIES
+  // Every tile gets its own copy of its two operand chunks, so that no register drives more than
+  // one tile. Synthesis must keep the copies apart.
+  (* keep *) reg [16*TILES-1:0] res_a_s1;
+  (* keep *) reg [16*TILES-1:0] res_b_s1;
 
   integer i;
   integer j;
@@ -21,8 +24,20 @@ module cpn_residue_mul #(
   always @(posedge clk) begin
     for (i = 0; i < CHUNKS; i = i + 1) begin
       for (j = 0; j < CHUNKS; j = j + 1) begin
-        res_tile_s1[32*(CHUNKS*i+j)+:32] <= {16'd0, res_a[16*i+:16]} * {16'd0, res_b[16*j+:16]};
+        res_a_s1[16*(CHUNKS*i+j)+:16] <= res_a[16*i+:16];
+        res_b_s1[16*(CHUNKS*i+j)+:16] <= res_b[16*j+:16];
       end
+    end
+  end
+
+  // TILES
+  reg [32*TILES-1:0] res_tile_s2;
+
+  integer tile;
+
+  always @(posedge clk) begin
+    for (tile = 0; tile < TILES; tile = tile + 1) begin
+      res_tile_s2[32*tile+:32] <= {16'd0, res_a_s1[16*tile+:16]} * {16'd0, res_b_s1[16*tile+:16]};
     end
   end
 
@@ -37,7 +52,7 @@ module cpn_residue_mul #(
       for (gj = 0; gj < CHUNKS; gj = gj + 1) begin : g_col
         localparam integer TILE = CHUNKS * gi + gj;
         localparam integer SHIFT = (16 * (gi + gj)) % RES_W;
-        wire [2*RES_W-1:0] shifted = {{(2 * RES_W - 32) {1'b0}}, res_tile_s1[32*TILE+:32]} << SHIFT;
+        wire [2*RES_W-1:0] shifted = {{(2 * RES_W - 32) {1'b0}}, res_tile_s2[32*TILE+:32]} << SHIFT;
         assign res_rows[RES_W*TILE+:RES_W] = shifted[RES_W-1:0] | shifted[2*RES_W-1:RES_W];
       end
     end
@@ -56,8 +71,8 @@ module cpn_residue_mul #(
   );
 
   always @(posedge clk) begin
-    res_sum_s2   <= res_sum_c;
-    res_carry_s2 <= res_carry_c;
+    res_sum_s3   <= res_sum_c;
+    res_carry_s3 <= res_carry_c;
   end
 
 endmodule

@@ -27,7 +27,7 @@ $_DFF_P_ input(D,C) output(Q) Q=DFF(D,C) ;
 SIM_KIND = {'$_NOT_': 'not', '$_AND_': 'and', '$_NAND_': 'nand', '$_OR_': 'or', '$_NOR_': 'nor',
             '$_XOR_': 'xor', '$_XNOR_': 'xnor', '$_MUX_': 'mux21'}
 TARGET = 0.99
-DATA_PORTS = ('lane_u', 'lane_v', 'lane_w')
+DATA_PORTS = ('lane_u', 'lane_v', 'lane_w', 'lane_ru', 'lane_rv', 'lane_rw')
 STREAMS = 64  # parallel streams of the sequential cross-check
 
 
@@ -54,9 +54,17 @@ def is_prime(n):
     return True
 
 
+def residue_pair(value, width, rng):
+    """Residue modulo 2^width - 1 split at random into a carry-save pair, carry word on top."""
+    modulus = (1 << width) - 1
+    low = rng.getrandbits(width)
+    return (((value - low) % modulus) << width) | low
+
+
 def field(p):
     k = p.bit_length()
-    return {'ctx_p': p, 'ctx_mu': (1 << (2 * k)) // p, 'ctx_k': k}
+    return {'ctx_p': p, 'ctx_mu': (1 << (2 * k)) // p, 'ctx_k': k,
+            'ctx_rp': residue_pair(p, 64, random.Random(p))}
 
 
 def make_patterns(count, seed):
@@ -72,7 +80,9 @@ def make_patterns(count, seed):
         multiply = rng.random() < 0.5
         u = 0 if multiply else rng.randrange(p)
         v, w = rng.randrange(p), rng.randrange(p)
-        pattern = dict(field(p), lane_u=u, lane_v=v, lane_w=w, multiply=multiply)
+        pattern = dict(field(p), lane_u=u, lane_v=v, lane_w=w, multiply=multiply,
+                       lane_ru=0 if multiply else residue_pair(u, 32, rng),
+                       lane_rv=residue_pair(v, 64, rng), lane_rw=residue_pair(w, 64, rng))
         pattern['lane_x'] = (u + v * w) % p
         pattern['lane_y'] = (u - v * w) % p
         patterns.append(pattern)
@@ -262,7 +272,7 @@ def sequential_masks(task):
     line = -1 if site is None else circuit.forks[site].ins[0].index
     full = np.full(sim.c.shape[-1], 255, dtype=np.uint8)
     steps = len(patterns) // STREAMS
-    idle = [dict(patterns[s], lane_u=0, lane_v=0, lane_w=0) for s in range(STREAMS)]
+    idle = [dict(patterns[s], **{port: 0 for port in DATA_PORTS}) for s in range(STREAMS)]
     sim.s[...] = 0
     outputs = []
     for cycle in range(steps + latency):

@@ -32,13 +32,13 @@ At most two rows are waived.
 | M18 | wr | rtl/cpn_wr_addr.v | 68 | `5'd0` | `5'd1` | axi | active |
 | M19 | rd | rtl/cpn_rd_addr.v | 152 | `7'd7` | `7'd8` | axi | active |
 | M20 | wr | rtl/cpn_wr_addr.v | 69 | `5'd0` | `5'd1` | axi | active |
-| M21 | pe | rtl/cpn_pe_lane.v | 219 | `1'b0` | `1'b1` | pe | active |
-| M22 | pe | rtl/cpn_pe_lane.v | 513 | `~(` | `(` | pe | active |
+| M21 | pe | rtl/cpn_pe_lane.v | 175 | `1'b0` | `1'b1` | pe | active |
+| M22 | pe | rtl/cpn_pe_lane.v | 469 | `~(` | `(` | pe | active |
 | M23 | rd | rtl/cpn_rd_port.v | 108 | `~arvalid` | `arvalid` | axi | active |
 | M24 | rd | rtl/cpn_rd_addr.v | 249 | `5'd0` | `5'd1` | axi | active |
 | M25 | wr | rtl/cpn_wr.v | 577 | `~record_busy` | `record_busy` | axi | active |
 | M26 | rd | rtl/cpn_axi_chunk.v | 113 | `1'b0` | `1'b1` | axi | active |
-| M27 | pe | rtl/cpn_pe_lane.v | 369 | `+` | `-` | pe | active |
+| M27 | pe | rtl/cpn_pe_lane.v | 325 | `+` | `-` | pe | active |
 | M28 | rd | rtl/cpn_rd.v | 634 | `1'b0` | `1'b1` | axi | active |
 | M29 | agen | rtl/cpn_agen.v | 214 | `4'd5` | `4'd6` | agen | active |
 | M30 | wr | rtl/cpn_wr.v | 386 | `~port_has` | `port_has` | axi | active |
