@@ -347,6 +347,15 @@ module pe_bench #(
         step(1'b1, CPN_SRC_COMPUTE, CPN_OP_BFLY, '1, 1'b0);
         release dut.g_lane[FAULT_LANE].u_lane.u_addsub.u_add_sx.cpa_sum_s2;
       end
+      6: begin
+        // With p = 1 modulo 2^32 - 1 a quotient error that is a multiple of 2^32 balances a
+        // check modulo 2^32 - 1 alone.
+        force_q = dut.g_lane[FAULT_LANE].u_lane.u_barrett.u_shift_q.shf_out_s2;
+        force_q[$urandom_range(32, 63)] ^= 1'b1;
+        force dut.g_lane[FAULT_LANE].u_lane.u_barrett.u_shift_q.shf_out_s2 = force_q;
+        step(1'b1, CPN_SRC_COMPUTE, CPN_OP_BFLY, '1, 1'b0);
+        release dut.g_lane[FAULT_LANE].u_lane.u_barrett.u_shift_q.shf_out_s2;
+      end
       default: begin
         force_out = dut.g_lane[FAULT_LANE].u_lane.u_delay_xy.g_chain.dly_pipe;
         force_out[$urandom_range(0, 4*W-1)] ^= 1'b1;
@@ -452,6 +461,8 @@ module pe_bench #(
       set_field(rand_modulus(W - $urandom_range(2, 8)));
       inject(target);
     end
+    set_field(1024'hffffffff_00000001);
+    inject(6);
 
     done = 1'b1;
   end
