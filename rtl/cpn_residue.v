@@ -20,13 +20,20 @@ module cpn_residue #(
     end
   endgenerate
 
-  cpn_residue_csa #(
-      .WORDS(WORDS),
-      .RES_W(RES_W)
-  ) u_tree (
-      .res_words(res_words),
-      .res_sum  (res_sum),
-      .res_carry(res_carry)
-  );
+  generate
+    if (WORDS == 1) begin : g_word
+      assign res_sum   = res_words;
+      assign res_carry = {RES_W{1'b0}};
+    end else begin : g_tree
+      cpn_residue_csa #(
+          .WORDS(WORDS),
+          .RES_W(RES_W)
+      ) u_tree (
+          .res_words(res_words),
+          .res_sum  (res_sum),
+          .res_carry(res_carry)
+      );
+    end
+  endgenerate
 
 endmodule
