@@ -3,8 +3,8 @@ Fault grading of the butterfly checks
 
 Every butterfly lane (``cpn_pe_lane``) checks its own arithmetic, so that a
 permanent fault in a lane shows up as a flag rather than as a wrong
-coefficient. The checks work on residues modulo 2^32 - 1, taken from the
-operands at the lane ports and from the results on the output registers.
+coefficient. The checks compare residues of the operands with residues of the
+results.
 
 .. list-table::
    :header-rows: 1
@@ -15,7 +15,10 @@ operands at the lane ports and from the results on the output registers.
      - Relation tested
    * - Multiply
      - ``lane_err_residue``
-     - v w = (q + corr) p + m, modulo 2^32 - 1
+     - v w = (q + corr) p + m, modulo 2^64 - 1
+   * - Remainder
+     - ``lane_err_residue``
+     - the Barrett candidate that gives m has no bit set above the word
    * - Add and subtract
      - ``lane_err_residue``
      - x = u + m - cx p and y = u - m + cy p, modulo 2^32 - 1
@@ -23,9 +26,62 @@ operands at the lane ports and from the results on the output registers.
      - ``lane_err_range``
      - x < p and y < p
 
+The residues of the operands and of p do not come from the lane's own data
+ports. ``cpn_pe`` takes them from every operand source (``cmp_*``, ``fill_*``,
+``drain_*``) and from ``ctx_p``, ahead of the operand select, and hands them to
+the lane in carry-save form. The lane registers them apart from the operands.
+A stuck bit at a lane data port, or in a lane operand register, then gives the
+data a value that its residue does not match.
+
+.. list-table:: Residue ports of ``cpn_pe_lane``
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Port
+     - Bits
+     - Content
+   * - ``ctx_rp``
+     - 128
+     - p modulo 2^64 - 1, carry word in bits 127:64
+   * - ``lane_ru``
+     - 64
+     - u modulo 2^32 - 1, carry word in bits 63:32, zero when u is zero
+   * - ``lane_rv``
+     - 128
+     - v modulo 2^64 - 1, carry word in bits 127:64
+   * - ``lane_rw``
+     - 128
+     - w modulo 2^64 - 1, carry word in bits 127:64
+
+Any split of a residue into sum and carry words is valid. A port left at zero
+makes nearly every operation with a non-zero operand flag, so a lane that is
+wired without its residues fails loudly instead of passing unchecked results.
+
 The requirement is that at least 99 % of the single stuck-at faults that
 change x or y in a 64-bit-modulus lane are flagged. We grade this by fault
 simulation of the gate-level netlist with kyupy.
+
+Why the multiply check is modulo 2^64 - 1
+-----------------------------------------
+
+With the multiply check modulo 2^32 - 1 alone, a quotient error d that is a
+multiple of 2^32 went unseen with p = 2^64 - 2^32 + 1. For this p,
+p - 1 = 2^32 (2^32 - 1). The error changes q p by d plus a multiple of
+2^64 (2^32 - 1). The remainder keeps only its low 64 bits, and the part
+dropped is 0 modulo 2^32 - 1, so the check balanced while the remainder had
+moved by d. Any prime with p = 1 modulo 2^32 - 1 is exposed the same way. The
+scalar fields of BN254 and BLS12-381 are not, but the 64-bit field mode of
+later work would meet this prime.
+
+Working modulo 2^64 - 1 = (2^32 - 1)(2^32 + 1) keeps the old check and adds
+one modulo 2^32 + 1, for which p = 3. The remainder check tests the dropped
+bits directly: the selected candidate must be below 2^W. The pe unit test
+flips a quotient bit at 32 or above with this prime and requires every wrong
+result of the lane to be flagged.
+
+Each 64-bit residue is resolved by a two-stage adder (32-bit halves, then the
+end-around carry). A residue product takes sixteen 16 x 16 tiles, and each
+tile has its own copy of its operand chunks.
 
 Netlist
 -------
@@ -42,13 +98,18 @@ Yosys's generic cells. Logic that reaches no output is dropped.
    * - Item
      - Count
    * - Gates (AND, NAND, OR, NOR, XOR, XNOR, NOT, MUX)
-     - 96,975
+     - 128,023
    * - Flops
-     - 12,582
+     - 15,833
    * - Nets (fault sites)
-     - 97,305
+     - 144,634
    * - Stuck-at faults (two per net)
-     - 194,610
+     - 289,268
+
+Yosys merges registers with equal inputs even when they carry a keep
+attribute, so the per-tile operand copies of the residue multipliers become
+one flop per bit in this netlist. The residue and operand registers have
+different inputs and stay apart.
 
 Method
 ------
@@ -56,18 +117,18 @@ Method
 The lane is a feed-forward pipeline with no reset and no feedback, and its
 field constants are static while results are pending. The grading script
 (``dv/fault/grade.py``) first checks this on the netlist: every gate must see
-the same register depth from ``lane_u``, ``lane_v`` and ``lane_w`` on all of
-its inputs (nets fed only by the constants are exempt), and every output must
-sit at depth ``CPN_PE_LAT`` (30). A balanced pipeline computes each operation
-exactly as the same netlist with its flops replaced by wires, and a stuck flop
-or gate acts the same way on every operation that passes. We therefore grade
-the unrolled netlist, one pattern per operation, with kyupy's bit-parallel
-logic simulator.
+the same register depth from the operand ports and the operand residue ports
+on all of its inputs (nets fed only by the constants are exempt), and every
+output must sit at depth ``CPN_PE_LAT`` (30). A balanced pipeline computes
+each operation exactly as the same netlist with its flops replaced by wires,
+and a stuck flop or gate acts the same way on every operation that passes. We
+therefore grade the unrolled netlist, one pattern per operation, with kyupy's
+bit-parallel logic simulator.
 
 The unrolling is cross-checked on the real flops. The fault-free netlist and
 16 faults (half of them drawn from those that change an output) are run cycle
 by cycle as 64 parallel streams of 32 operations plus 30 drain cycles, and
-the wrong and flagged patterns must match the unrolled run exactly. They did.
+the wrong and flagged patterns must match the unrolled run exactly.
 
 Patterns:
 
@@ -76,9 +137,12 @@ Patterns:
   fixed per stream of the cross-check.
 - mu = floor(4^k / p) with k the bit length of p, as software loads them.
 - Half of the operations are butterflies with u, v and w uniform below p.
-  The other half are multiplies, driven as ``cpn_pe`` drives them (u = 0).
+  The other half are multiplies, driven as ``cpn_pe`` drives them (u = 0 and
+  a zero residue of u).
+- Every residue port gets the right residue, split into a random sum word
+  and the matching carry word. The split of ``ctx_rp`` is fixed per prime.
 - The fault-free netlist must give x = (u + v w) mod p and y = (u - v w) mod p
-  on every pattern with both flags low, against a Python model. It did.
+  on every pattern with both flags low, against a Python model.
 
 The fault list has a stuck-at-0 and a stuck-at-1 fault on the stem of every
 net: gate outputs, flop outputs and the input port bits. Faults are not
@@ -92,8 +156,9 @@ four classes.
    * - Class
      - Meaning
    * - Silent
-     - x and y are right in every pattern. A fault in the check logic or in
-       the range comparators can only raise a flag, so it counts here.
+     - x and y are right in every pattern. A fault in the check logic, the
+       residue ports or the range comparators can only raise a flag, so it
+       counts here.
    * - Flagged
      - A flag is raised in the first pattern with a wrong output or earlier
    * - Late
@@ -109,11 +174,11 @@ job, since a job runs on one field.
 Results
 -------
 
-The run graded a uniform random sample of 20,000 of the 194,610 faults
-(seed 1). The 95 % Wilson interval of the overall figure is 96.17 % to
-96.80 %. It took 12.8 minutes on 8 cores of a machine shared with other
-jobs (20.5 CPU minutes), of which about 2.5 minutes are netlist reading and
-compilation of the simulator.
+The run graded a uniform random sample of 6,000 of the 289,268 faults
+(seed 1). It took 13.7 minutes with two worker processes on a machine shared
+with other jobs, of which about 3 minutes are netlist reading and compilation
+of the simulator. The fault-free netlist matched the model on all 2,048
+patterns without a flag, and the cycle-by-cycle cross-check agreed.
 
 .. list-table::
    :header-rows: 1
@@ -126,117 +191,100 @@ compilation of the simulator.
      - Never
      - Slips
      - Coverage
-     - Without port faults
    * - Both primes
-     - 6,828
-     - 13,172
-     - 12,711
-     - 389
-     - 72
-     - 484
-     - 96.50 %
-     - 96.82 %
+     - 3,369
+     - 2,631
+     - 2,631
+     - 0
+     - 0
+     - 0
+     - 100.00 %
    * - p = 2^64 - 2^32 + 1 only
-     - 7,771
-     - 12,229
-     - 11,772
-     - 48
-     - 409
-     - 480
-     - 96.26 %
-     - 96.59 %
+     - 3,543
+     - 2,457
+     - 2,457
+     - 0
+     - 0
+     - 0
+     - 100.00 %
    * - Random prime only
-     - 7,529
-     - 12,471
-     - 12,391
-     - 7
-     - 73
-     - 81
-     - 99.36 %
-     - 99.71 %
+     - 3,512
+     - 2,488
+     - 2,488
+     - 0
+     - 0
+     - 0
+     - 100.00 %
 
-The requirement of 99 % is not met over both primes. In every flagged fault
-the residue flag was raised in at least one wrong pattern.
+The 95 % Wilson interval of the overall figure is 99.85 % to 100.00 %, so the
+requirement of 99 % is met on this sample. In every flagged fault the
+residue flag was raised in a wrong pattern.
 
 Misses
 ------
 
-The 461 misses are written to ``build/fault/misses.txt``, one per line with
-the net, the stuck value, the driving cell, the submodule of the flops it
-feeds and, for each pattern set, the number of wrong patterns, the first wrong
-and the first flagged pattern. They fall in three causes.
+The sample holds no miss, so ``build/fault/misses.txt`` has only its head
+line. When there are misses, each line gives the net, the stuck value, the
+driving cell, the submodule of the flops it feeds and, for each pattern set,
+the number of wrong patterns, the first wrong and the first flagged pattern.
+
+A 5,000-fault sample graded before the residues moved out of the lane had
+18 misses in two classes, both closed since:
 
 .. list-table::
    :header-rows: 1
-   :widths: 36 10 54
+   :widths: 30 10 60
 
-   * - Cause
+   * - Class
      - Misses
-     - Where
-   * - Quotient errors with p = 2^64 - 2^32 + 1
-     - 381
-     - Quotient path of ``u_barrett``: the t mu product (``u_mul_tm``), its
-       adder (``u_add_tm``), the shift (``u_shift_q``) and the ``lane_q``
-       flops
-   * - Merged operand and modulus flops
-     - 36
-     - ``lane_ru_pair_s1``, ``lane_rv_pair_s1``, ``lane_rw_pair_s1``,
-       ``lane_p``
+     - Cause
+   * - Merged residue flops
+     - 8
+     - ``lane_r{u,v,w}_pair_s1`` held the same bits as ``lane_{u,v,w}_s1``
+       at 64 bits, and synthesis merged each pair
    * - Input ports
-     - 44
-     - ``lane_u``, ``lane_v``, ``lane_w``, ``ctx_p``
+     - 10
+     - A stuck bit of ``lane_u``, ``lane_v`` or ``lane_w`` reached the data
+       and its residue alike
 
-Quotient errors with p = 2^64 - 2^32 + 1. All 381 are flagged with the random
-prime. For this p, p - 1 = 2^32 (2^32 - 1). A quotient error d that is a
-multiple of 2^32 changes q p by d plus a multiple of 2^64 (2^32 - 1). The
-remainder keeps only its low 64 bits, and the part dropped is 0 modulo
-2^32 - 1, so the multiply check balances while the remainder has moved by d.
-The remainder then often still lies below p, so the range check passes too.
-Any prime with p = 1 modulo 2^32 - 1 is exposed the same way. The scalar
-fields of BN254 and BLS12-381 are not (their residues are 557243167 and
-774034603), but the 64-bit field mode of later work would meet this prime.
+The quotient errors with p = 2^64 - 2^32 + 1, which made 381 of the 461
+misses of the earlier 20,000-fault sample, had already gone from that run.
 
-Merged operand and modulus flops. At ``WORD_W = 64`` the residue of a 64-bit
-value in carry-save form is the value itself (sum = bits 31:0, carry = bits
-63:32). The residue registers ``lane_r{u,v,w}_pair_s1`` then hold the same
-bits as ``lane_{u,v,w}_s1``, and ``lane_rp_sum`` and ``lane_rp_carry`` the same
-bits as ``lane_p``, so synthesis merges each pair into one flop. A stuck merged
-flop corrupts the data and its residue alike, and the lane computes a
-consistent wrong answer. This defeats the intent of taking the residues before
-the first register. At ``WORD_W = 256`` the residue is reduced by a
-carry-save tree and no such merge can occur. The full list has 512 faults on
-these 256 flops.
+Faults that can still escape, by argument only:
 
-Input ports. A stuck port bit is a wrong operand. The lane sees the same value
-in its data and its residue, so no lane check can flag it. These faults belong
-to the operand selection in ``cpn_pe`` and the buffers ahead of it.
+- a stuck bit ahead of the lane that reaches an operand and its residue
+  alike: the select lines of ``cpn_pe`` and the buffers before it
+- a fault that moves v w - (q + corr) p - m by a non-zero multiple of
+  2^64 - 1 and leaves the selected remainder below 2^W
+- a fault that moves x or y by a non-zero multiple of 2^32 - 1 and leaves it
+  below p
 
 Not done
 --------
 
-- The full fault list was not graded, only the sample above. On the CPU time
-  measured here the full list needs about 170 CPU minutes, so about 25 minutes
-  on 8 idle cores. This was not run.
+- The full fault list was not graded, only the sample above. At the rate
+  measured here it takes about 7 hours with two worker processes, which did
+  not fit the time we had on a shared machine.
 - Only stuck-at faults on net stems. Fanout-branch, transition, bridging,
   multiple and transient faults were not simulated.
-- The 256-bit lane was not graded. The causes above carry over by argument
-  only: the merge does not occur there, and the quotient blind spot needs
-  p = 1 modulo 2^32 - 1.
+- The 256-bit lane was not graded.
 - Operands are uniform below p. Corner values (0, 1, p - 1) were not
   weighted.
-- The operand selection, control pipeline and tag path of ``cpn_pe`` are
-  outside the graded netlist.
+- The residue trees and the operand select of ``cpn_pe``, its control
+  pipeline and its tag path are outside the graded netlist. A fault in the
+  select lines acts on an operand and its residue alike and is left to the
+  tile checks.
 - The netlist comes from Yosys with generic cells, not from the ASAP7
-  synthesis. Whether that flow also merges the residue flops was not checked.
+  synthesis.
 
 Running
 -------
 
 ``make fault-grade`` runs outside CI. It synthesizes the netlist into
 ``build/fault/lane64.v``, runs the grading on ``FAULT_SAMPLE`` faults
-(20,000 by default, 0 for all) and writes ``build/fault/summary.txt`` and
-``build/fault/misses.txt``. It fails if the fault-free netlist disagrees with
-the model or flags, if the pipeline is not balanced, if the cycle-by-cycle
-cross-check disagrees, or if the overall coverage is below 99 %. It needs
-Yosys and the Python packages kyupy (0.0.5, whose internal simulation kernel
-it calls) and numba.
+(20,000 by default, 0 for all) with ``JOBS`` worker processes, and writes
+``build/fault/summary.txt`` and ``build/fault/misses.txt``. It fails if the
+fault-free netlist disagrees with the model or flags, if the pipeline is not
+balanced, if the cycle-by-cycle cross-check disagrees, or if the overall
+coverage is below 99 %. It needs Yosys and the Python packages kyupy (0.0.5,
+whose internal simulation kernel it calls) and numba.
