@@ -174,9 +174,9 @@ job, since a job runs on one field.
 Results
 -------
 
-The run graded a uniform random sample of 10,000 of the 289,268 faults
-(seed 1). It took 10.2 minutes with two worker processes on a machine shared
-with other jobs, of which about 3 minutes are netlist reading and compilation
+The run graded a uniform random sample of 20,000 of the 289,268 faults
+(seed 1). It took 11.7 minutes with two worker processes on a machine shared
+with other jobs, of which about 2 minutes are netlist reading and compilation
 of the simulator. The fault-free netlist matched the model on all 2,048
 patterns without a flag, and the cycle-by-cycle cross-check agreed.
 
@@ -192,31 +192,31 @@ patterns without a flag, and the cycle-by-cycle cross-check agreed.
      - Slips
      - Coverage
    * - Both primes
-     - 5,653
-     - 4,347
-     - 4,347
+     - 11,218
+     - 8,782
+     - 8,782
      - 0
      - 0
      - 0
      - 100.00 %
    * - p = 2^64 - 2^32 + 1 only
-     - 5,947
-     - 4,053
-     - 4,053
+     - 11,861
+     - 8,139
+     - 8,139
      - 0
      - 0
      - 0
      - 100.00 %
    * - Random prime only
-     - 5,882
-     - 4,118
-     - 4,118
+     - 11,675
+     - 8,325
+     - 8,325
      - 0
      - 0
      - 0
      - 100.00 %
 
-The 95 % Wilson interval of the overall figure is 99.91 % to 100.00 %, so the
+The 95 % Wilson interval of the overall figure is 99.96 % to 100.00 %, so the
 requirement of 99 % is met on this sample. In every flagged fault the
 residue flag was raised in a wrong pattern.
 
@@ -263,7 +263,7 @@ Not done
 --------
 
 - The full fault list was not graded, only the sample above. At the rate
-  measured here it takes about 3 hours with two worker processes, which did
+  measured here it takes about 2.2 hours with two worker processes, which did
   not fit the time we had on a shared machine.
 - Only stuck-at faults on net stems. Fanout-branch, transition, bridging,
   multiple and transient faults were not simulated.
