@@ -11,11 +11,17 @@ module cpn_pe_lane #(
     input wire [WORD_W-1:0] ctx_p,
     input wire [  WORD_W:0] ctx_mu,
     input wire [       8:0] ctx_k,
+    input wire [     127:0] ctx_rp,  // p modulo 2^64 - 1, carry-save
 
     // operands, zero for an idle lane
     input wire [WORD_W-1:0] lane_u,
     input wire [WORD_W-1:0] lane_v,
     input wire [WORD_W-1:0] lane_w,
+
+    // operand residues in carry-save form, zero for an idle lane
+    input wire [ 63:0] lane_ru,  // u modulo 2^32 - 1
+    input wire [127:0] lane_rv,  // v modulo 2^64 - 1
+    input wire [127:0] lane_rw,  // w modulo 2^64 - 1
 
     // results, CPN_PE_LAT cycles later
     output wire [WORD_W-1:0] lane_x,
@@ -30,6 +36,7 @@ module cpn_pe_lane #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer W = WORD_W;
+  localparam integer MUL_RES_W = 64;  // multiply check modulo 2^64 - 1
 
   // PIPELINE SCHEDULE, IN CYCLES FROM THE PORTS
   localparam integer NATURAL_LAT = 24 + CSA_AB + CSA_TM + CSA_QP;
@@ -51,87 +58,58 @@ module cpn_pe_lane #(
   reg  [W-1:0] lane_p;
   reg  [  W:0] lane_mu;
   reg  [  8:0] lane_k;
-  reg  [ 31:0] lane_rp_sum;
-  reg  [ 31:0] lane_rp_carry;
-  reg  [ 31:0] lane_rp;  // residue of p, taken from the port
-  wire [ 31:0] lane_rp_sum_c;
-  wire [ 31:0] lane_rp_carry_c;
+  reg  [127:0] lane_rp_pair;
+  wire [ 63:0] lane_rp64;  // residue of p modulo 2^64 - 1
+  reg  [ 31:0] lane_rp;  // residue of p modulo 2^32 - 1
   wire [ 31:0] lane_rp_c;
 
-  cpn_residue #(
-      .WIDTH(W)
-  ) u_res_p (
-      .res_value(ctx_p),
-      .res_sum  (lane_rp_sum_c),
-      .res_carry(lane_rp_carry_c)
+  always @(posedge clk) begin
+    lane_p       <= ctx_p;
+    lane_mu      <= ctx_mu;
+    lane_k       <= ctx_k;
+    lane_rp_pair <= ctx_rp;
+  end
+
+  cpn_residue_cpa u_res_p_add (
+      .clk         (clk),
+      .res_sum     (lane_rp_pair[63:0]),
+      .res_carry   (lane_rp_pair[127:64]),
+      .res_value_s2(lane_rp64)
   );
 
-  cpn_residue_add u_res_p_add (
-      .res_sum  (lane_rp_sum),
-      .res_carry(lane_rp_carry),
+  // 2^32 is 1 modulo 2^32 - 1, so the halves are added.
+  cpn_residue_add u_res_p_fold (
+      .res_sum  (lane_rp64[31:0]),
+      .res_carry(lane_rp64[63:32]),
       .res_value(lane_rp_c)
   );
 
-  always @(posedge clk) begin
-    lane_p        <= ctx_p;
-    lane_mu       <= ctx_mu;
-    lane_k        <= ctx_k;
-    lane_rp_sum   <= lane_rp_sum_c;
-    lane_rp_carry <= lane_rp_carry_c;
-    lane_rp       <= lane_rp_c;
-  end
+  always @(posedge clk) lane_rp <= lane_rp_c;
 
-  // INPUT REGISTERS AND OPERAND RESIDUES
-  // Residues are taken before the first register so that a fault in any lane register shows.
-  reg  [W-1:0] lane_u_s1;
-  reg  [W-1:0] lane_v_s1;
-  reg  [W-1:0] lane_w_s1;
-  reg  [ 63:0] lane_ru_pair_s1;
-  reg  [ 63:0] lane_rv_pair_s1;
-  reg  [ 63:0] lane_rw_pair_s1;
-  wire [ 63:0] lane_ru_pair_c;
-  wire [ 63:0] lane_rv_pair_c;
-  wire [ 63:0] lane_rw_pair_c;
-
-  cpn_residue #(
-      .WIDTH(W)
-  ) u_res_u (
-      .res_value(lane_u),
-      .res_sum  (lane_ru_pair_c[31:0]),
-      .res_carry(lane_ru_pair_c[63:32])
-  );
-
-  cpn_residue #(
-      .WIDTH(W)
-  ) u_res_v (
-      .res_value(lane_v),
-      .res_sum  (lane_rv_pair_c[31:0]),
-      .res_carry(lane_rv_pair_c[63:32])
-  );
-
-  cpn_residue #(
-      .WIDTH(W)
-  ) u_res_w (
-      .res_value(lane_w),
-      .res_sum  (lane_rw_pair_c[31:0]),
-      .res_carry(lane_rw_pair_c[63:32])
-  );
+  // INPUT REGISTERS
+  // The residues come from the array, where they are taken ahead of the operand select, so that a
+  // fault at a lane port or in any lane register shows. Residue and operand registers have
+  // different inputs and cannot be merged.
+  reg [W-1:0] lane_u_s1;
+  reg [W-1:0] lane_v_s1;
+  reg [W-1:0] lane_w_s1;
+  reg [ 63:0] lane_ru_pair_s1;
+  reg [127:0] lane_rv_pair_s1;
+  reg [127:0] lane_rw_pair_s1;
 
   always @(posedge clk) begin
     lane_u_s1       <= lane_u;
     lane_v_s1       <= lane_v;
     lane_w_s1       <= lane_w;
-    lane_ru_pair_s1 <= lane_ru_pair_c;
-    lane_rv_pair_s1 <= lane_rv_pair_c;
-    lane_rw_pair_s1 <= lane_rw_pair_c;
+    lane_ru_pair_s1 <= lane_ru;
+    lane_rv_pair_s1 <= lane_rv;
+    lane_rw_pair_s1 <= lane_rw;
   end
 
   reg  [31:0] lane_ru_s2;
-  reg  [31:0] lane_rv_s2;
-  reg  [31:0] lane_rw_s2;
   wire [31:0] lane_ru_c;
-  wire [31:0] lane_rv_c;
-  wire [31:0] lane_rw_c;
+  wire [63:0] lane_rv_s3;
+  wire [63:0] lane_rw_s3;
 
   cpn_residue_add u_res_u_add (
       .res_sum  (lane_ru_pair_s1[31:0]),
@@ -139,34 +117,34 @@ module cpn_pe_lane #(
       .res_value(lane_ru_c)
   );
 
-  cpn_residue_add u_res_v_add (
-      .res_sum  (lane_rv_pair_s1[31:0]),
-      .res_carry(lane_rv_pair_s1[63:32]),
-      .res_value(lane_rv_c)
+  always @(posedge clk) lane_ru_s2 <= lane_ru_c;
+
+  cpn_residue_cpa u_res_v_add (
+      .clk         (clk),
+      .res_sum     (lane_rv_pair_s1[63:0]),
+      .res_carry   (lane_rv_pair_s1[127:64]),
+      .res_value_s2(lane_rv_s3)
   );
 
-  cpn_residue_add u_res_w_add (
-      .res_sum  (lane_rw_pair_s1[31:0]),
-      .res_carry(lane_rw_pair_s1[63:32]),
-      .res_value(lane_rw_c)
+  cpn_residue_cpa u_res_w_add (
+      .clk         (clk),
+      .res_sum     (lane_rw_pair_s1[63:0]),
+      .res_carry   (lane_rw_pair_s1[127:64]),
+      .res_value_s2(lane_rw_s3)
   );
-
-  always @(posedge clk) begin
-    lane_ru_s2 <= lane_ru_c;
-    lane_rv_s2 <= lane_rv_c;
-    lane_rw_s2 <= lane_rw_c;
-  end
 
   // RESIDUE OF V * W
-  wire [31:0] lane_rvw_sum_s4;
-  wire [31:0] lane_rvw_carry_s4;
+  wire [63:0] lane_rvw_sum_s6;
+  wire [63:0] lane_rvw_carry_s6;
 
-  cpn_residue_mul u_res_vw (
+  cpn_residue_mul #(
+      .RES_W(MUL_RES_W)
+  ) u_res_vw (
       .clk         (clk),
-      .res_a       (lane_rv_s2),
-      .res_b       (lane_rw_s2),
-      .res_sum_s2  (lane_rvw_sum_s4),
-      .res_carry_s2(lane_rvw_carry_s4)
+      .res_a       (lane_rv_s3),
+      .res_b       (lane_rw_s3),
+      .res_sum_s3  (lane_rvw_sum_s6),
+      .res_carry_s3(lane_rvw_carry_s6)
   );
 
   // MULTIPLY
@@ -213,6 +191,7 @@ module cpn_pe_lane #(
   wire [W-1:0] lane_q;
   wire [W-1:0] lane_m;
   wire [  1:0] lane_corr;
+  wire         lane_over;
 
   cpn_barrett #(
       .W     (W),
@@ -227,57 +206,60 @@ module cpn_pe_lane #(
       .brt_x   (lane_prod),
       .brt_q   (lane_q),
       .brt_r   (lane_m),
-      .brt_corr(lane_corr)
+      .brt_corr(lane_corr),
+      .brt_over(lane_over)
   );
 
   // RESIDUE OF Q * P
-  wire [31:0] lane_rq_sum_c;
-  wire [31:0] lane_rq_carry_c;
-  reg  [31:0] lane_rq_sum;
-  reg  [31:0] lane_rq_carry;
-  reg  [31:0] lane_rq;
-  wire [31:0] lane_rq_c;
-  wire [31:0] lane_rqp_sum;
-  wire [31:0] lane_rqp_carry;
+  wire [ 63:0] lane_rq_sum_c;
+  wire [ 63:0] lane_rq_carry_c;
+  reg  [127:0] lane_rq_pair;
+  wire [ 63:0] lane_rq;
+  wire [ 63:0] lane_rqp_sum;
+  wire [ 63:0] lane_rqp_carry;
 
   cpn_residue #(
-      .WIDTH(W)
+      .WIDTH(W),
+      .RES_W(MUL_RES_W)
   ) u_res_q (
       .res_value(lane_q),
       .res_sum  (lane_rq_sum_c),
       .res_carry(lane_rq_carry_c)
   );
 
-  cpn_residue_add u_res_q_add (
-      .res_sum  (lane_rq_sum),
-      .res_carry(lane_rq_carry),
-      .res_value(lane_rq_c)
+  always @(posedge clk) lane_rq_pair <= {lane_rq_carry_c, lane_rq_sum_c};
+
+  cpn_residue_cpa u_res_q_add (
+      .clk         (clk),
+      .res_sum     (lane_rq_pair[63:0]),
+      .res_carry   (lane_rq_pair[127:64]),
+      .res_value_s2(lane_rq)
   );
 
-  always @(posedge clk) begin
-    lane_rq_sum   <= lane_rq_sum_c;
-    lane_rq_carry <= lane_rq_carry_c;
-    lane_rq       <= lane_rq_c;
-  end
-
-  cpn_residue_mul u_res_qp (
+  cpn_residue_mul #(
+      .RES_W(MUL_RES_W)
+  ) u_res_qp (
       .clk         (clk),
       .res_a       (lane_rq),
-      .res_b       (lane_rp),
-      .res_sum_s2  (lane_rqp_sum),
-      .res_carry_s2(lane_rqp_carry)
+      .res_b       (lane_rp64),
+      .res_sum_s3  (lane_rqp_sum),
+      .res_carry_s3(lane_rqp_carry)
   );
 
   // MULTIPLY CHECK, V W = (Q + CORR) P + M
-  wire [31:0] lane_rm_sum_c;
-  wire [31:0] lane_rm_carry_c;
-  reg  [63:0] lane_rm_pair;  // one cycle after the remainder
-  reg  [ 1:0] lane_corr_d1;
-  wire [63:0] lane_rvw_check;
-  wire [63:0] lane_rqp_check;
+  // Modulo 2^64 - 1 and not only 2^32 - 1, because with p = 1 modulo 2^32 - 1 a quotient error that
+  // is a multiple of 2^32 moves q p and the remainder by the same residue.
+  wire [ 63:0] lane_rm_sum_c;
+  wire [ 63:0] lane_rm_carry_c;
+  reg  [127:0] lane_rm_pair;  // one cycle after the remainder
+  reg  [  1:0] lane_corr_d1;
+  reg          lane_over_d1;
+  wire [127:0] lane_rvw_check;
+  wire [127:0] lane_rqp_check;
 
   cpn_residue #(
-      .WIDTH(W)
+      .WIDTH(W),
+      .RES_W(MUL_RES_W)
   ) u_res_m (
       .res_value(lane_m),
       .res_sum  (lane_rm_sum_c),
@@ -287,20 +269,21 @@ module cpn_pe_lane #(
   always @(posedge clk) begin
     lane_rm_pair <= {lane_rm_carry_c, lane_rm_sum_c};
     lane_corr_d1 <= lane_corr;
+    lane_over_d1 <= lane_over;
   end
 
   cpn_pe_delay #(
-      .WIDTH(64),
-      .DEPTH(R_AT + 1 - 4)
+      .WIDTH(128),
+      .DEPTH(R_AT + 1 - 6)
   ) u_delay_rvw (
       .clk    (clk),
-      .dly_in ({lane_rvw_carry_s4, lane_rvw_sum_s4}),
+      .dly_in ({lane_rvw_carry_s6, lane_rvw_sum_s6}),
       .dly_out(lane_rvw_check)
   );
 
   cpn_pe_delay #(
-      .WIDTH(64),
-      .DEPTH(R_AT + 1 - (Q_AT + 4))
+      .WIDTH(128),
+      .DEPTH(R_AT + 1 - (Q_AT + 6))
   ) u_delay_rqp (
       .clk    (clk),
       .dly_in ({lane_rqp_carry, lane_rqp_sum}),
@@ -308,29 +291,32 @@ module cpn_pe_lane #(
   );
 
   // negated corrections times p
-  // Doubling modulo 2^32 - 1 is a rotation by one bit.
-  wire [31:0] lane_rcp_neg = (lane_corr_d1 == 2'd1) ? ~lane_rp :
-                             (lane_corr_d1 == 2'd2) ? ~{lane_rp[30:0], lane_rp[31]} : 32'd0;
-  wire [31:0] lane_mul_chk_sum;
-  wire [31:0] lane_mul_chk_carry;
+  // Doubling modulo 2^64 - 1 is a rotation by one bit.
+  wire [63:0] lane_rcp_neg = (lane_corr_d1 == 2'd1) ? ~lane_rp64 :
+                             (lane_corr_d1 == 2'd2) ? ~{lane_rp64[62:0], lane_rp64[63]} : 64'd0;
+  wire [63:0] lane_mul_chk_sum;
+  wire [63:0] lane_mul_chk_carry;
   wire lane_mul_ok;
   reg lane_mul_bad;
 
   cpn_residue_csa #(
-      .WORDS(7)
+      .WORDS(7),
+      .RES_W(MUL_RES_W)
   ) u_mul_chk (
       .res_words({lane_rvw_check, ~lane_rqp_check, lane_rcp_neg, ~lane_rm_pair}),
       .res_sum  (lane_mul_chk_sum),
       .res_carry(lane_mul_chk_carry)
   );
 
-  cpn_residue_zero u_mul_zero (
+  cpn_residue_zero #(
+      .RES_W(MUL_RES_W)
+  ) u_mul_zero (
       .res_sum  (lane_mul_chk_sum),
       .res_carry(lane_mul_chk_carry),
       .res_zero (lane_mul_ok)
   );
 
-  always @(posedge clk) lane_mul_bad <= ~lane_mul_ok;
+  always @(posedge clk) lane_mul_bad <= ~lane_mul_ok | lane_over_d1;
 
   wire lane_mul_bad_out;
 
@@ -385,12 +371,24 @@ module cpn_pe_lane #(
       .dly_out(lane_ru_chk)
   );
 
+  // 2^32 is 1 modulo 2^32 - 1, so the halves of the 64-bit residue of m are summed.
+  wire [31:0] lane_rm_fold_sum;
+  wire [31:0] lane_rm_fold_carry;
+
+  cpn_residue_csa #(
+      .WORDS(4)
+  ) u_rm_fold (
+      .res_words(lane_rm_pair),
+      .res_sum  (lane_rm_fold_sum),
+      .res_carry(lane_rm_fold_carry)
+  );
+
   cpn_pe_delay #(
       .WIDTH(64),
       .DEPTH(2)
   ) u_delay_rm (
       .clk    (clk),
-      .dly_in (lane_rm_pair),
+      .dly_in ({lane_rm_fold_carry, lane_rm_fold_sum}),
       .dly_out(lane_rm_chk)
   );
 
