@@ -5,7 +5,7 @@ module cpn_axi_chunk (
 
     // command taken
     input  wire        cmd_take,
-    input  wire [ 1:0] cmd_kind,
+    input  wire [ 2:0] cmd_kind,
     input  wire [15:0] cmd_tile,
     input  wire [ 3:0] cmd_chunk,
     input  wire [ 1:0] cmd_slot,
@@ -27,7 +27,7 @@ module cpn_axi_chunk (
     input wire       answer1_err,
 
     output reg        done_valid,
-    output reg [ 1:0] done_kind,
+    output reg [ 2:0] done_kind,
     output reg [15:0] done_tile,
     output reg [ 3:0] done_chunk,
     output reg [ 1:0] done_slot,
@@ -40,7 +40,7 @@ module cpn_axi_chunk (
 
   // CHUNK TABLE
   reg [3:0] ck_valid;
-  reg [1:0] ck_kind[0:3];
+  reg [2:0] ck_kind[0:3];
   reg [15:0] ck_tile[0:3];
   reg [3:0] ck_chunk[0:3];
   reg [1:0] ck_slot[0:3];
@@ -78,13 +78,13 @@ module cpn_axi_chunk (
       ck_head <= 2'd0;
       ck_tail <= 2'd0;
       done_valid <= 1'b0;
-      done_kind <= 2'd0;
+      done_kind <= 3'd0;
       done_tile <= 16'd0;
       done_chunk <= 4'd0;
       done_slot <= 2'd0;
       done_err <= 1'b0;
       for (i = 0; i < 4; i = i + 1) begin
-        ck_kind[i] <= 2'd0;
+        ck_kind[i] <= 3'd0;
         ck_tile[i] <= 16'd0;
         ck_chunk[i] <= 4'd0;
         ck_slot[i] <= 2'd0;

@@ -201,6 +201,23 @@ module cpn_ntt (
   wire [3:0] rd_tap_slot;
   wire [1023:0] rd_tap_data;
 
+  // PASS CONFIGURATION
+  // The sequencer does not drive the pass bus yet, so every job runs as one on-chip pass.
+  wire [3:0] pass_kind = CPN_PASS_NTT;
+  wire [47:0] pass_src = cfg_src;
+  wire [47:0] pass_dst = cfg_dst;
+  wire [4:0] pass_log_cols = cfg_log_n;
+  wire [4:0] pass_log_rows = 5'd0;
+  wire pass_src_tiled = 1'b0;
+  wire [1:0] pass_dst_mode = CPN_DST_LINEAR;
+  wire [1:0] pass_fill_mult = cfg_dir ? CPN_MULT_NINV : (cfg_coset ? CPN_MULT_COSET : CPN_MULT_NONE);
+  wire [2:0] rd_cmd_kind_wide = {1'b0, rd_cmd_kind};
+  // No staging chunk is reported until the sequencer issues staging commands.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2:0] rd_done_kind_wide;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign rd_done_kind = rd_done_kind_wide[1:0];
+
   // WRITE ENGINE
   wire wr_cmd_valid;
   wire wr_cmd_ready;
@@ -566,24 +583,27 @@ module cpn_ntt (
       .clk(clk),
       .rst_n(rst_n),
       .cfg_valid(cfg_valid),
-      .cfg_log_n(cfg_log_n),
       .cfg_batch(cfg_batch),
-      .cfg_dir(cfg_dir),
-      .cfg_coset(cfg_coset),
       .cfg_order(cfg_order),
-      .cfg_src(cfg_src),
       .cfg_twd(cfg_twd),
       .cfg_cst(cfg_cst),
       .cfg_ninv(cfg_ninv),
+      .pass_kind(pass_kind),
+      .pass_src(pass_src),
+      .pass_log_cols(pass_log_cols),
+      .pass_log_rows(pass_log_rows),
+      .pass_src_tiled(pass_src_tiled),
+      .pass_dst_mode(pass_dst_mode),
+      .pass_fill_mult(pass_fill_mult),
       .cmd_valid(rd_cmd_valid),
       .cmd_ready(rd_cmd_ready),
-      .cmd_kind(rd_cmd_kind),
+      .cmd_kind(rd_cmd_kind_wide),
       .cmd_tile(rd_cmd_tile),
       .cmd_chunk(rd_cmd_chunk),
       .cmd_half(rd_cmd_half),
       .cmd_slot(rd_cmd_slot),
       .done_valid(rd_done_valid),
-      .done_kind(rd_done_kind),
+      .done_kind(rd_done_kind_wide),
       .done_tile(rd_done_tile),
       .done_chunk(rd_done_chunk),
       .done_slot(rd_done_slot),
@@ -657,12 +677,13 @@ module cpn_ntt (
       .clk(clk),
       .rst_n(rst_n),
       .cfg_valid(cfg_valid),
-      .cfg_log_n(cfg_log_n),
       .cfg_batch(cfg_batch),
-      .cfg_dir(cfg_dir),
-      .cfg_coset(cfg_coset),
       .cfg_order(cfg_order),
-      .cfg_dst(cfg_dst),
+      .pass_kind(pass_kind),
+      .pass_dst(pass_dst),
+      .pass_log_cols(pass_log_cols),
+      .pass_log_rows(pass_log_rows),
+      .pass_dst_mode(pass_dst_mode),
       .cmd_valid(wr_cmd_valid),
       .cmd_ready(wr_cmd_ready),
       .cmd_tile(wr_cmd_tile),

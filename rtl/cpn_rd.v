@@ -6,22 +6,27 @@ module cpn_rd #(
     input wire clk,
     input wire rst_n,
 
-    // job geometry, from cpn_seq
+    // job constants, from cpn_seq
     input wire              cfg_valid,
-    input wire [       4:0] cfg_log_n,
     input wire [      31:0] cfg_batch,
-    input wire              cfg_dir,
-    input wire              cfg_coset,
     input wire              cfg_order,
-    input wire [      47:0] cfg_src,
     input wire [      47:0] cfg_twd,
     input wire [      47:0] cfg_cst,
     input wire [WORD_W-1:0] cfg_ninv,
 
+    // pass configuration, from cpn_seq
+    input wire [ 3:0] pass_kind,
+    input wire [47:0] pass_src,
+    input wire [ 4:0] pass_log_cols,
+    input wire [ 4:0] pass_log_rows,
+    input wire        pass_src_tiled,
+    input wire [ 1:0] pass_dst_mode,
+    input wire [ 1:0] pass_fill_mult,
+
     // chunk commands, from cpn_seq
     input  wire        cmd_valid,
     output wire        cmd_ready,
-    input  wire [ 1:0] cmd_kind,   // 0 fill, 1 table, 2 drain factors
+    input  wire [ 2:0] cmd_kind,   // 0 fill, 1 table, 2 drain factors, 4 staging
     input  wire [15:0] cmd_tile,
     input  wire [ 3:0] cmd_chunk,
     input  wire        cmd_half,
@@ -29,7 +34,7 @@ module cpn_rd #(
 
     // chunk present, to cpn_seq
     output wire        done_valid,
-    output wire [ 1:0] done_kind,
+    output wire [ 2:0] done_kind,
     output wire [15:0] done_tile,
     output wire [ 3:0] done_chunk,
     output wire [ 1:0] done_slot,
@@ -120,7 +125,8 @@ module cpn_rd #(
   /* verilator lint_on UNUSEDPARAM */
 
   // Job geometry is held by cpn_seq for the whole job, so its valid bit is not needed here.
-  wire unused_cfg = cfg_valid;
+  // Staging commands are not generated yet, so the top kind bit is not decoded.
+  wire unused_cfg = cfg_valid | cmd_kind[2];
 
   localparam integer SLOTS = CPN_AXI_SLOTS;
   localparam integer ROW_W = 32 * WORD_W;
@@ -174,17 +180,20 @@ module cpn_rd #(
   ) u_addr (
       .clk(clk),
       .rst_n(rst_n),
-      .cfg_log_n(cfg_log_n),
       .cfg_batch(cfg_batch),
-      .cfg_dir(cfg_dir),
-      .cfg_coset(cfg_coset),
       .cfg_order(cfg_order),
-      .cfg_src(cfg_src),
       .cfg_twd(cfg_twd),
       .cfg_cst(cfg_cst),
+      .pass_kind(pass_kind),
+      .pass_src(pass_src),
+      .pass_log_cols(pass_log_cols),
+      .pass_log_rows(pass_log_rows),
+      .pass_src_tiled(pass_src_tiled),
+      .pass_dst_mode(pass_dst_mode),
+      .pass_fill_mult(pass_fill_mult),
       .cmd_valid(cmd_valid & ck_room),
       .cmd_ready(ag_cmd_ready),
-      .cmd_kind(cmd_kind),
+      .cmd_kind(cmd_kind[1:0]),
       .cmd_tile(cmd_tile),
       .cmd_chunk(cmd_chunk),
       .cmd_half(cmd_half),

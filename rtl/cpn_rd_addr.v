@@ -5,15 +5,20 @@ module cpn_rd_addr #(
     input wire clk,
     input wire rst_n,
 
-    // job geometry
-    input wire [ 4:0] cfg_log_n,
+    // job constants
     input wire [31:0] cfg_batch,
-    input wire        cfg_dir,
-    input wire        cfg_coset,
     input wire        cfg_order,
-    input wire [47:0] cfg_src,
     input wire [47:0] cfg_twd,
     input wire [47:0] cfg_cst,
+
+    // pass configuration
+    input wire [ 3:0] pass_kind,
+    input wire [47:0] pass_src,
+    input wire [ 4:0] pass_log_cols,
+    input wire [ 4:0] pass_log_rows,
+    input wire        pass_src_tiled,
+    input wire [ 1:0] pass_dst_mode,
+    input wire [ 1:0] pass_fill_mult,
 
     // chunk command
     input  wire        cmd_valid,
@@ -51,13 +56,16 @@ module cpn_rd_addr #(
     output wire busy
 );
 
+  // The shared include declares far more than this unit uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cpn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+  `include "cpn_axi_layout.vh"
+
   localparam [1:0] KIND_FILL = 2'd0;
   localparam [1:0] KIND_TABLE = 2'd1;
   localparam [1:0] KIND_FCT = 2'd2;
   localparam [1:0] KIND_DF = 2'd3;
-  localparam [1:0] MULT_NONE = 2'd0;
-  localparam [1:0] MULT_NINV = 2'd1;
-  localparam [1:0] MULT_COSET = 2'd2;
 
   // CHUNK SHAPES
   // Block b of fill chunk c: the run of 32 positions that starts here.
@@ -72,29 +80,6 @@ module cpn_rd_addr #(
         4'd12:   fill_position = {chunk[2:1], block[5:2], chunk[0], block[1:0], 5'd0};
         4'd11:   fill_position = {chunk[2:0], block, 5'd0};
         default: fill_position = {chunk, block[4:0], 5'd0};
-      endcase
-    end
-  endfunction
-
-  // Block b of drain chunk c: the first of 32 consecutive tile outputs (same as cpn_wr_addr).
-  function automatic [13:0] drain_output;
-    input [3:0] log_n;
-    input reversed;
-    input [3:0] chunk;
-    input [5:0] block;
-    begin
-      case (log_n)
-        4'd14:
-        drain_output = reversed ? {block[5:1], chunk[2:0], block[0], 5'd0} :
-            {block, chunk[0], chunk[1], chunk[2], 5'd0};
-        4'd13:
-        drain_output = reversed ? {chunk[2], block[5:1], chunk[1:0], block[0], 5'd0} :
-            {chunk[2], block, chunk[0], chunk[1], 5'd0};
-        4'd12:
-        drain_output = reversed ? {chunk[2:1], block[5:1], chunk[0], block[0], 5'd0} :
-            {chunk[2:1], block, chunk[0], 5'd0};
-        4'd11: drain_output = {chunk[2:0], block, 5'd0};
-        default: drain_output = {chunk, block[4:0], 5'd0};
       endcase
     end
   endfunction
@@ -127,9 +112,12 @@ module cpn_rd_addr #(
   assign cmd_ready = idle_front;
   assign df_ready  = ~cmd_valid & idle_front;
 
-  // Element count of the job, batch << log_n, split at bit 30 for the compare.
-  wire [3:0] log_clamped = (cfg_log_n > 5'd14) ? 4'd14 : cfg_log_n[3:0];
+  // Element count of an on-chip job, batch << log_n, split at bit 30 for the compare. Every
+  // tile of a decomposed pass is full.
+  wire on_chip = pass_kind == CPN_PASS_NTT;
+  wire [3:0] log_clamped = (pass_log_cols > 5'd14) ? 4'd14 : pass_log_cols[3:0];
   wire [45:0] total_full = {14'd0, cfg_batch} << log_clamped;
+  wire drain_reversed = on_chip ? cfg_order : (pass_dst_mode == CPN_DST_BITREV_ROWS);
 
   // Blocks of a command. Row chunks of 2^10 and shorter rows have 32 blocks, the others 64.
   // Table chunk 0 holds up to 256 entries, chunk c >= 1 holds entries 2^(7+c) to 2^(8+c)-1.
@@ -201,7 +189,7 @@ module cpn_rd_addr #(
       table_present_q <= cmd_table_present;
       log_q           <= log_clamped;
       nmask_q         <= ~(14'h3FFF << log_clamped);
-      total_big_q     <= |total_full[45:30];
+      total_big_q     <= ~on_chip | (|total_full[45:30]);
       total_q         <= total_full[29:0];
     end else if (active && advance) begin
       block_q <= block_q + 7'd1;
@@ -237,13 +225,26 @@ module cpn_rd_addr #(
     end
   end
 
-  wire [13:0] s1_pos = (s1_kind == KIND_FCT) ? drain_output(
-      log_q, cfg_order, chunk_q, s1_block[5:0]
+  wire [13:0] s1_pos = (s1_kind == KIND_FCT) ? cpn_drain_output(
+      log_q, drain_reversed, chunk_q, s1_block[5:0]
   ) : fill_position(
       log_q, chunk_q, s1_block[5:0]
   );
   wire [29:0] s1_element = {tile_q, s1_pos};
   wire s1_element_live = total_big_q | (s1_element < total_q);
+
+  // Source and destination layouts of the pass. Drain factors of an on-chip job repeat every
+  // row, those of a decomposed pass follow the destination element.
+  wire [29:0] s1_source = pass_src_tiled ? cpn_tiled_offset(s1_element, pass_log_cols) : s1_element;
+  reg [29:0] s1_factor;
+  always @(*) begin
+    if (on_chip) s1_factor = {16'd0, s1_pos & nmask_q};
+    else if (pass_dst_mode == CPN_DST_BITREV_ROWS)
+      s1_factor = cpn_bitrev_rows_offset(s1_element, pass_log_cols, pass_log_rows);
+    else if (pass_dst_mode == CPN_DST_TILED)
+      s1_factor = cpn_tiled_offset(s1_element, pass_log_cols);
+    else s1_factor = s1_element;
+  end
 
   // The block bits sit below the base bit of a table chunk, so an OR places them.
   wire [13:0] s1_entry = table_base_q | {2'd0, s1_block, 5'd0};
@@ -256,8 +257,8 @@ module cpn_rd_addr #(
     case (s1_kind)
       KIND_FILL: begin
         s1_live   = s1_element_live;
-        s1_base   = cfg_src;
-        s1_offset = {s1_element, 5'd0};
+        s1_base   = pass_src;
+        s1_offset = {s1_source, 5'd0};
       end
       KIND_TABLE: begin
         s1_live   = s1_table_live;
@@ -267,7 +268,7 @@ module cpn_rd_addr #(
       KIND_FCT: begin
         s1_live   = s1_element_live;
         s1_base   = cfg_cst;
-        s1_offset = {16'd0, s1_pos & nmask_q, 5'd0};
+        s1_offset = {s1_factor, 5'd0};
       end
       default: begin
         s1_live   = 1'b1;
@@ -386,10 +387,7 @@ module cpn_rd_addr #(
       KIND_DF: s3_beats = 5'd2;
       default: s3_beats = 5'd16;
     endcase
-    if (s3_kind != KIND_FILL) s3_mult = MULT_NONE;
-    else if (cfg_dir) s3_mult = MULT_NINV;
-    else if (cfg_coset) s3_mult = MULT_COSET;
-    else s3_mult = MULT_NONE;
+    s3_mult = (s3_kind == KIND_FILL) ? pass_fill_mult : CPN_MULT_NONE;
   end
 
   // OUTPUT REGISTER
@@ -401,7 +399,7 @@ module cpn_rd_addr #(
       req_live       <= 1'b0;
       req_last       <= 1'b0;
       req_kind       <= KIND_FILL;
-      req_mult       <= MULT_NONE;
+      req_mult       <= CPN_MULT_NONE;
       req_addr       <= 48'd0;
       req_addr_next  <= 48'd0;
       req_faddr      <= 48'd0;

@@ -6,14 +6,17 @@ module cpn_wr #(
     input wire clk,
     input wire rst_n,
 
-    // job geometry, from cpn_seq
+    // job constants, from cpn_seq
     input wire        cfg_valid,
-    input wire [ 4:0] cfg_log_n,
     input wire [31:0] cfg_batch,
-    input wire        cfg_dir,
-    input wire        cfg_coset,
     input wire        cfg_order,
-    input wire [47:0] cfg_dst,
+
+    // pass configuration, from cpn_seq
+    input wire [ 3:0] pass_kind,
+    input wire [47:0] pass_dst,
+    input wire [ 4:0] pass_log_cols,
+    input wire [ 4:0] pass_log_rows,
+    input wire [ 1:0] pass_dst_mode,
 
     // chunk commands, from cpn_seq
     input  wire        cmd_valid,
@@ -143,8 +146,7 @@ module cpn_wr #(
   localparam [2:0] BS_READY = 3'd4;
   localparam [2:0] BS_SEND = 3'd5;  // W beats under way
 
-  // Geometry the write engine does not need: direction and coset come as cmd_multiply.
-  wire unused_cfg = cfg_valid | cfg_dir | cfg_coset | (|sr_rtag[15:2]);
+  wire unused_cfg = cfg_valid | (|sr_rtag[15:2]);
 
   integer i;
 
@@ -201,10 +203,13 @@ module cpn_wr #(
   ) u_addr (
       .clk(clk),
       .rst_n(rst_n),
-      .cfg_log_n(cfg_log_n),
       .cfg_batch(cfg_batch),
       .cfg_order(cfg_order),
-      .cfg_dst(cfg_dst),
+      .pass_kind(pass_kind),
+      .pass_dst(pass_dst),
+      .pass_log_cols(pass_log_cols),
+      .pass_log_rows(pass_log_rows),
+      .pass_dst_mode(pass_dst_mode),
       .cmd_valid(cmd_valid & ck_room),
       .cmd_ready(ag_cmd_ready),
       .cmd_tile(cmd_tile),
@@ -762,13 +767,13 @@ module cpn_wr #(
   end
 
   // CHUNK ACCOUNTING
-  wire [1:0] done_kind_unused;  // every write chunk is a drain
+  wire [2:0] done_kind_unused;  // every write chunk is a drain
 
   cpn_axi_chunk u_chunk (
       .clk(clk),
       .rst_n(rst_n),
       .cmd_take(cmd_take),
-      .cmd_kind(2'd0),
+      .cmd_kind(3'd0),
       .cmd_tile(cmd_tile),
       .cmd_chunk(cmd_chunk),
       .cmd_slot(cmd_slot),

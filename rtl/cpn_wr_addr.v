@@ -5,11 +5,16 @@ module cpn_wr_addr #(
     input wire clk,
     input wire rst_n,
 
-    // job geometry
-    input wire [ 4:0] cfg_log_n,
+    // job constants
     input wire [31:0] cfg_batch,
     input wire        cfg_order,
-    input wire [47:0] cfg_dst,
+
+    // pass configuration
+    input wire [ 3:0] pass_kind,
+    input wire [47:0] pass_dst,
+    input wire [ 4:0] pass_log_cols,
+    input wire [ 4:0] pass_log_rows,
+    input wire [ 1:0] pass_dst_mode,
 
     // chunk command
     input  wire        cmd_valid,
@@ -48,29 +53,11 @@ module cpn_wr_addr #(
   localparam [1:0] SEL_REVERSED = 2'd1;  // {select, bitrev5(t)}
   localparam [1:0] SEL_SPREAD = 2'd2;  // {bitrev5(t), select}
 
-  // CHUNK SHAPE
-  // Burst b of drain chunk c: the first of 32 consecutive tile outputs (same as cpn_rd_addr).
-  function automatic [13:0] drain_output;
-    input [3:0] log_n;
-    input reversed;
-    input [3:0] chunk;
-    input [5:0] block;
-    begin
-      case (log_n)
-        4'd14:
-        drain_output = reversed ? {block[5:1], chunk[2:0], block[0], 5'd0} :
-            {block, chunk[0], chunk[1], chunk[2], 5'd0};
-        4'd13:
-        drain_output = reversed ? {chunk[2], block[5:1], chunk[1:0], block[0], 5'd0} :
-            {chunk[2], block, chunk[0], chunk[1], 5'd0};
-        4'd12:
-        drain_output = reversed ? {chunk[2:1], block[5:1], chunk[0], block[0], 5'd0} :
-            {chunk[2:1], block, chunk[0], 5'd0};
-        4'd11: drain_output = {chunk[2:0], block, 5'd0};
-        default: drain_output = {chunk, block[4:0], 5'd0};
-      endcase
-    end
-  endfunction
+  // The shared include declares far more than this unit uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cpn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+  `include "cpn_axi_layout.vh"
 
   function automatic [13:0] bitrev14;
     input [13:0] value;
@@ -102,8 +89,12 @@ module cpn_wr_addr #(
   // Stage 1 reads the command registers, so a new command waits until it has left.
   assign cmd_ready = ~active & ~s1_valid;
 
-  wire [ 3:0] log_clamped = (cfg_log_n > 5'd14) ? 4'd14 : cfg_log_n[3:0];
+  // Every tile of a decomposed pass is full. S3 drains each row reversed when it writes a
+  // bit-reversed destination.
+  wire        on_chip = pass_kind == CPN_PASS_NTT;
+  wire [ 3:0] log_clamped = (pass_log_cols > 5'd14) ? 4'd14 : pass_log_cols[3:0];
   wire [45:0] total_full = {14'd0, cfg_batch} << log_clamped;
+  wire        drain_reversed = on_chip ? cfg_order : (pass_dst_mode == CPN_DST_BITREV_ROWS);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -132,7 +123,7 @@ module cpn_wr_addr #(
       block_last_q <= (log_clamped <= 4'd10) ? 6'd31 : 6'd63;
       log_q        <= log_clamped;
       nmask_q      <= ~(14'h3FFF << log_clamped);
-      total_big_q  <= |total_full[45:30];
+      total_big_q  <= ~on_chip | (|total_full[45:30]);
       total_q      <= total_full[29:0];
     end else if (active && advance) begin
       block_q <= block_q + 6'd1;
@@ -159,10 +150,10 @@ module cpn_wr_addr #(
     end
   end
 
-  wire [13:0] s1_output = drain_output(log_q, cfg_order, chunk_q, s1_block);
+  wire [13:0] s1_output = cpn_drain_output(log_q, drain_reversed, chunk_q, s1_block);
   wire [29:0] s1_element = {tile_q, s1_output};
   wire s1_live = total_big_q | (s1_element < total_q);
-  wire s1_linear = cfg_order | (log_q == 4'd5);
+  wire s1_linear = drain_reversed | (log_q == 4'd5);
   wire [29:0] s1_upper = {tile_q, s1_output[13:6], 6'd32};
   wire s1_narrow = s1_linear & ~total_big_q & ~(s1_upper < total_q);
   wire [13:0] s1_column = s1_output & nmask_q;
@@ -172,6 +163,16 @@ module cpn_wr_addr #(
   // burst spread over five position bits below the row's top bit, one element a word.
   wire [13:0] s1_position = (s1_output & ~nmask_q) | (bitrev14(s1_column) >> (4'd14 - log_q));
 
+  reg [29:0] s1_destination;
+  always @(*) begin
+    case (pass_dst_mode)
+      CPN_DST_TILED: s1_destination = cpn_tiled_offset(s1_element, pass_log_cols);
+      CPN_DST_BITREV_ROWS:
+      s1_destination = cpn_bitrev_rows_offset(s1_element, pass_log_cols, pass_log_rows);
+      default: s1_destination = s1_element;
+    endcase
+  end
+
   reg [LOG_TILE-2:0] s1_word;
   reg [3:0] s1_shift;
   reg [1:0] s1_mode;
@@ -180,7 +181,7 @@ module cpn_wr_addr #(
     if (s1_linear) begin
       s1_word   = {s1_output[13:6], 5'd0};
       s1_shift  = 4'd0;
-      s1_mode   = cfg_order ? SEL_LINEAR : SEL_REVERSED;
+      s1_mode   = drain_reversed ? SEL_LINEAR : SEL_REVERSED;
       s1_select = s1_output[5];
     end else begin
       s1_word   = s1_position[13:1];
@@ -222,7 +223,7 @@ module cpn_wr_addr #(
       s2_live <= s1_live;
       s2_last <= s1_last;
       s2_first <= s1_first;
-      s2_offset <= {s1_element, 5'd0};
+      s2_offset <= {s1_destination, 5'd0};
       s2_word <= s1_word;
       s2_shift <= s1_shift;
       s2_narrow <= s1_narrow;
@@ -231,7 +232,7 @@ module cpn_wr_addr #(
     end
   end
 
-  wire [32:0] s2_low = {1'b0, cfg_dst[31:0]} + {1'b0, s2_offset[31:0]};
+  wire [32:0] s2_low = {1'b0, pass_dst[31:0]} + {1'b0, s2_offset[31:0]};
 
   // STAGE 3: HIGH HALF, NEXT PAGE AND SPLIT
   reg s3_valid;
@@ -277,7 +278,7 @@ module cpn_wr_addr #(
     end
   end
 
-  wire [15:0] s3_high = cfg_dst[47:32] + {13'd0, s3_offset_high} + {15'd0, s3_low[32]};
+  wire [15:0] s3_high = pass_dst[47:32] + {13'd0, s3_offset_high} + {15'd0, s3_low[32]};
   wire [15:0] s3_high_next = s3_high + {15'd0, &s3_low[31:12]};
   wire [19:0] s3_page_next = s3_low[31:12] + 20'd1;
   wire [ 6:0] s3_page_beats = 7'd64 - {1'b0, s3_low[11:6]};

@@ -9,7 +9,7 @@ module cpn_rd_sva #(
 
     input logic        cmd_valid,
     input logic        cmd_ready,
-    input logic [24:0] cmd_payload,
+    input logic [25:0] cmd_payload,
     input logic        done_valid,
     input logic        df_req_valid,
     input logic        df_req_ready,

@@ -28,16 +28,24 @@ module tb_axi;
   logic [    47:0] cfg_dst = '0;
   logic [   W-1:0] cfg_ninv = '0;
 
+  // PASS CONFIGURATION OF AN ON-CHIP JOB
+  wire  [     3:0] pass_kind = CPN_PASS_NTT;
+  wire  [     4:0] pass_log_rows = 5'd0;
+  wire             pass_src_tiled = 1'b0;
+  wire  [     1:0] pass_dst_mode = CPN_DST_LINEAR;
+  wire  [     1:0] pass_fill_mult = cfg_dir ? CPN_MULT_NINV :
+      (cfg_coset ? CPN_MULT_COSET : CPN_MULT_NONE);
+
   // READ ENGINE PORTS
   logic            rd_cmd_valid = 1'b0;
   wire             rd_cmd_ready;
-  logic [     1:0] rd_cmd_kind = '0;
+  logic [     2:0] rd_cmd_kind = '0;
   logic [    15:0] rd_cmd_tile = '0;
   logic [     3:0] rd_cmd_chunk = '0;
   logic            rd_cmd_half = 1'b0;
   logic [     1:0] rd_cmd_slot = '0;
   wire             rd_done_valid;
-  wire  [     1:0] rd_done_kind;
+  wire  [     2:0] rd_done_kind;
   wire  [    15:0] rd_done_tile;
   wire  [     3:0] rd_done_chunk;
   wire  [     1:0] rd_done_slot;
@@ -165,15 +173,18 @@ module tb_axi;
       .clk(clk),
       .rst_n(rst_n),
       .cfg_valid(cfg_valid),
-      .cfg_log_n(cfg_log_n),
       .cfg_batch(cfg_batch),
-      .cfg_dir(cfg_dir),
-      .cfg_coset(cfg_coset),
       .cfg_order(cfg_order),
-      .cfg_src(cfg_src),
       .cfg_twd(cfg_twd),
       .cfg_cst(cfg_cst),
       .cfg_ninv(cfg_ninv),
+      .pass_kind(pass_kind),
+      .pass_src(cfg_src),
+      .pass_log_cols(cfg_log_n),
+      .pass_log_rows(pass_log_rows),
+      .pass_src_tiled(pass_src_tiled),
+      .pass_dst_mode(pass_dst_mode),
+      .pass_fill_mult(pass_fill_mult),
       .cmd_valid(rd_cmd_valid),
       .cmd_ready(rd_cmd_ready),
       .cmd_kind(rd_cmd_kind),
@@ -255,12 +266,13 @@ module tb_axi;
       .clk(clk),
       .rst_n(rst_n),
       .cfg_valid(cfg_valid),
-      .cfg_log_n(cfg_log_n),
       .cfg_batch(cfg_batch),
-      .cfg_dir(cfg_dir),
-      .cfg_coset(cfg_coset),
       .cfg_order(cfg_order),
-      .cfg_dst(cfg_dst),
+      .pass_kind(pass_kind),
+      .pass_dst(cfg_dst),
+      .pass_log_cols(cfg_log_n),
+      .pass_log_rows(pass_log_rows),
+      .pass_dst_mode(pass_dst_mode),
       .cmd_valid(wr_cmd_valid),
       .cmd_ready(wr_cmd_ready),
       .cmd_tile(wr_cmd_tile),
@@ -786,13 +798,13 @@ module tb_axi;
   // A done must find every element of its own chunk in place, so a mis-shaped chunk shows
   // even when all chunks of a phase are requested together.
   always @(posedge clk) begin
-    if (rst_n && rd_done_valid && rd_done_kind == 2'd0) begin
+    if (rst_n && rd_done_valid && rd_done_kind == 3'd0) begin
       automatic int h = rd_done_slot[0];
       for (int p = 0; p < live_count(fill_tile[h]); p++)
       if (fill_chunk_of(p) == rd_done_chunk && fill_count[h][p] != 1)
         fail($sformatf("fill chunk %0d done before position %0d", rd_done_chunk, p));
     end
-    if (rst_n && rd_done_valid && rd_done_kind == 2'd1) begin
+    if (rst_n && rd_done_valid && rd_done_kind == 3'd1) begin
       for (int e = 0; e < 8192; e += 2)
       if (table_chunk_of(e) == rd_done_chunk && e < n_points() / 2 && tw_seen[e] != 1)
         fail($sformatf("table chunk %0d done before entry %0d", rd_done_chunk, e));
@@ -814,7 +826,7 @@ module tb_axi;
   task automatic rd_command(int kind, int tile, int chunk, int half);
     @(negedge clk);
     rd_cmd_valid = 1'b1;
-    rd_cmd_kind  = kind[1:0];
+    rd_cmd_kind  = kind[2:0];
     rd_cmd_tile  = tile[15:0];
     rd_cmd_chunk = chunk[3:0];
     rd_cmd_half  = half[0];

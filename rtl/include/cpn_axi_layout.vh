@@ -1,0 +1,62 @@
+// Chunk shapes and memory layouts shared by the read and write engines.
+
+// DRAIN CHUNK
+// Block b of drain chunk c: the first of 32 consecutive outputs of a tile.
+function automatic [13:0] cpn_drain_output;
+  input [3:0] log_n;
+  input reversed;
+  input [3:0] chunk;
+  input [5:0] block;
+  begin
+    case (log_n)
+      4'd14:
+      cpn_drain_output = reversed ? {block[5:1], chunk[2:0], block[0], 5'd0} :
+          {block, chunk[0], chunk[1], chunk[2], 5'd0};
+      4'd13:
+      cpn_drain_output = reversed ? {chunk[2], block[5:1], chunk[1:0], block[0], 5'd0} :
+          {chunk[2], block, chunk[0], chunk[1], 5'd0};
+      4'd12:
+      cpn_drain_output = reversed ? {chunk[2:1], block[5:1], chunk[0], block[0], 5'd0} :
+          {chunk[2:1], block, chunk[0], 5'd0};
+      4'd11: cpn_drain_output = {chunk[2:0], block, 5'd0};
+      default: cpn_drain_output = {chunk, block[4:0], 5'd0};
+    endcase
+  end
+endfunction
+
+// LAYOUTS
+// Element index of a row-major matrix with 2^log_cols columns, placed in the tiled layout.
+// With power-of-two sizes the tile function only moves the low seven row bits below the
+// upper column bits.
+function automatic [29:0] cpn_tiled_offset;
+  input [29:0] element;
+  input [4:0] log_cols;
+  reg [29:0] column_mask;
+  reg [29:0] upper_mask;
+  reg [29:0] row_low;
+  reg [29:0] column_high;
+  begin
+    column_mask = ~(30'h3FFF_FFFF << log_cols);
+    upper_mask = 30'h3FFF_FFFF << (log_cols + 5'd7);
+    row_low = (element >> log_cols) & 30'd127;
+    column_high = (element & column_mask) >> 7;
+    cpn_tiled_offset = (element & upper_mask) | (column_high << 14) | (row_low << 7) |
+        (element & 30'd127);
+  end
+endfunction
+
+// Row r of the matrix goes to row bitrev(r) over log_rows bits, columns in place.
+function automatic [29:0] cpn_bitrev_rows_offset;
+  input [29:0] element;
+  input [4:0] log_cols;
+  input [4:0] log_rows;
+  reg [29:0] row;
+  reg [13:0] row_reversed;
+  integer k;
+  begin
+    row = element >> log_cols;
+    for (k = 0; k < 14; k = k + 1) row_reversed[k] = row[13-k];
+    cpn_bitrev_rows_offset = ({16'd0, row_reversed >> (5'd14 - log_rows)} << log_cols) |
+        (element & ~(30'h3FFF_FFFF << log_cols));
+  end
+endfunction
