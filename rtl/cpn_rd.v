@@ -125,8 +125,7 @@ module cpn_rd #(
   /* verilator lint_on UNUSEDPARAM */
 
   // Job geometry is held by cpn_seq for the whole job, so its valid bit is not needed here.
-  // Staging commands are not generated yet, so the top kind bit is not decoded.
-  wire unused_cfg = cfg_valid | cmd_kind[2];
+  wire unused_cfg = cfg_valid;
 
   localparam integer SLOTS = CPN_AXI_SLOTS;
   localparam integer ROW_W = 32 * WORD_W;
@@ -139,7 +138,6 @@ module cpn_rd #(
   localparam [2:0] RK_DF = 3'd3;
   localparam [2:0] RK_FACTOR = 3'd4;  // coset factors of a fill row
   localparam [1:0] MULT_NONE = 2'd0;
-  localparam [1:0] MULT_COSET = 2'd2;
 
   integer       i;
 
@@ -161,6 +159,7 @@ module cpn_rd #(
   wire               ag_req_last;
   wire [        1:0] ag_req_kind;
   wire [        1:0] ag_req_mult;
+  wire               ag_req_stage;
   wire [       47:0] ag_req_addr;
   wire [       47:0] ag_req_addr_next;
   wire [       47:0] ag_req_faddr;
@@ -193,7 +192,7 @@ module cpn_rd #(
       .pass_fill_mult(pass_fill_mult),
       .cmd_valid(cmd_valid & ck_room),
       .cmd_ready(ag_cmd_ready),
-      .cmd_kind(cmd_kind[1:0]),
+      .cmd_kind(cmd_kind),
       .cmd_tile(cmd_tile),
       .cmd_chunk(cmd_chunk),
       .cmd_half(cmd_half),
@@ -207,6 +206,7 @@ module cpn_rd #(
       .req_live(ag_req_live),
       .req_last(ag_req_last),
       .req_kind(ag_req_kind),
+      .req_stage(ag_req_stage),
       .req_mult(ag_req_mult),
       .req_addr(ag_req_addr),
       .req_addr_next(ag_req_addr_next),
@@ -247,6 +247,7 @@ module cpn_rd #(
   wire [        1:0] seg_head;
   wire [        2:0] seg_kind                            [0:1];
   wire [        1:0] seg_mult                            [0:1];
+  wire [        1:0] seg_stage;
   wire [        4:0] seg_row_beats                       [0:1];
   wire [        3:0] seg_partner                         [0:1];
   wire [        1:0] seg_half;
@@ -275,6 +276,7 @@ module cpn_rd #(
           .load(dispatch & (dispatch_port == g)),
           .load_kind(ag_req_kind),
           .load_mult(ag_req_mult),
+          .load_stage(ag_req_stage),
           .load_addr(ag_req_addr),
           .load_addr_next(ag_req_addr_next),
           .load_faddr(ag_req_faddr),
@@ -294,6 +296,7 @@ module cpn_rd #(
           .seg_head(seg_head[g]),
           .seg_kind(seg_kind[g]),
           .seg_mult(seg_mult[g]),
+          .seg_stage(seg_stage[g]),
           .seg_row_beats(seg_row_beats[g]),
           .seg_partner(seg_partner[g]),
           .seg_half(seg_half[g]),
@@ -333,6 +336,7 @@ module cpn_rd #(
   reg [        3:0] sc_count  [0:2*SLOTS-1];
   reg [        2:0] hd_kind   [0:2*SLOTS-1];
   reg [        1:0] hd_mult   [0:2*SLOTS-1];
+  reg [2*SLOTS-1:0] hd_stage;
   reg [        4:0] hd_beats  [0:2*SLOTS-1];
   reg [        4:0] hd_got    [0:2*SLOTS-1];
   reg [       15:0] hd_err    [0:2*SLOTS-1];
@@ -404,8 +408,7 @@ module cpn_rd #(
       if (r_landed[i]) begin
         case (hd_kind[r_row_index[i]])
           RK_FILL:
-          rf_push[i] = (hd_mult[r_row_index[i]] != MULT_COSET) |
-              hd_landed[{i[0], hd_partner[r_row_index[i]]}];
+          rf_push[i] = ~hd_mult[r_row_index[i]][1] | hd_landed[{i[0], hd_partner[r_row_index[i]]}];
           RK_TABLE: rf_push[i] = 1'b1;
           RK_FACTOR: begin
             rf_push[i] = hd_linked[r_row_index[i]] & hd_landed[{i[0], hd_partner[r_row_index[i]]}];
@@ -507,7 +510,7 @@ module cpn_rd #(
       rf_pop[rf_pick] = 1'b1;
       if (rf_fill_ok[rf_pick]) begin
         fl_valid = 1'b1;
-        if (hd_mult[rf_index[rf_pick]] == MULT_COSET) begin
+        if (hd_mult[rf_index[rf_pick]][1]) begin
           launch_index = {rf_pick, hd_partner[rf_index[rf_pick]]};
           fl_factor = 1'b1;
           pair_start = 1'b1;
@@ -567,6 +570,7 @@ module cpn_rd #(
       free_map[1] <= {SLOTS{1'b1}};
       hd_linked <= {2 * SLOTS{1'b0}};
       hd_landed <= {2 * SLOTS{1'b0}};
+      hd_stage <= {2 * SLOTS{1'b0}};
       pair_pending <= 1'b0;
       pair_index <= 5'd0;
       df_pending <= 1'b0;
@@ -600,6 +604,7 @@ module cpn_rd #(
           if (seg_head[i]) begin
             hd_kind[{i[0], fire_slot[i]}] <= seg_kind[i];
             hd_mult[{i[0], fire_slot[i]}] <= seg_mult[i];
+            hd_stage[{i[0], fire_slot[i]}] <= seg_stage[i];
             hd_beats[{i[0], fire_slot[i]}] <= seg_row_beats[i];
             hd_got[{i[0], fire_slot[i]}] <= 5'd0;
             hd_err[{i[0], fire_slot[i]}] <= 16'd0;
@@ -664,6 +669,7 @@ module cpn_rd #(
       .fl_ready(fl_ready),
       .fl_factor(fl_factor),
       .fl_mult(hd_mult[launch_row]),
+      .fl_stage(hd_stage[launch_row]),
       .fl_half(hd_half[launch_row]),
       .fl_word(hd_word[launch_row]),
       .fl_slot(hd_slot[launch_row]),

@@ -23,7 +23,7 @@ module cpn_rd_addr #(
     // chunk command
     input  wire        cmd_valid,
     output wire        cmd_ready,
-    input  wire [ 1:0] cmd_kind,
+    input  wire [ 2:0] cmd_kind,
     input  wire [15:0] cmd_tile,
     input  wire [ 3:0] cmd_chunk,
     input  wire        cmd_half,
@@ -41,10 +41,11 @@ module cpn_rd_addr #(
     output reg                 req_live,        // zero: nothing to read, bookkeeping only
     output reg                 req_last,        // last block of the chunk
     output reg  [         1:0] req_kind,        // command kind, or 3 for a descriptor
-    output reg  [         1:0] req_mult,        // fill multiply: none, N^-1, coset
+    output reg                 req_stage,       // transpose staging block
+    output reg  [         1:0] req_mult,        // fill multiply of the pass
     output reg  [        47:0] req_addr,
     output reg  [        47:0] req_addr_next,   // start of the following 4 KB page
-    output reg  [        47:0] req_faddr,       // coset factors of a fill block
+    output reg  [        47:0] req_faddr,       // factors of a fill block
     output reg  [        47:0] req_faddr_next,
     output reg  [         4:0] req_beats,
     output reg                 req_half,
@@ -87,6 +88,7 @@ module cpn_rd_addr #(
   // COMMAND STATE
   reg         active;
   reg  [ 1:0] kind_q;
+  reg         stage_q;
   reg  [15:0] tile_q;
   reg  [ 3:0] chunk_q;
   reg         half_q;
@@ -101,6 +103,7 @@ module cpn_rd_addr #(
   reg  [13:0] nmask_q;
   reg         total_big_q;  // job has 2^30 elements or more
   reg  [29:0] total_q;
+  reg  [47:0] factor_base_q;
 
   wire        advance;
   reg         s1_valid;
@@ -118,6 +121,12 @@ module cpn_rd_addr #(
   wire [3:0] log_clamped = (pass_log_cols > 5'd14) ? 4'd14 : pass_log_cols[3:0];
   wire [45:0] total_full = {14'd0, cfg_batch} << log_clamped;
   wire drain_reversed = on_chip ? cfg_order : (pass_dst_mode == CPN_DST_BITREV_ROWS);
+  wire transpose_pass = (pass_kind == CPN_PASS_T0) | (pass_kind == CPN_PASS_S2) |
+      (pass_kind == CPN_PASS_T3);
+  wire cmd_stage = cmd_kind == CPN_RDK_STAGE;
+
+  // The Step 2 factors sit 256 KB above the table, so only bits 18 and up take the carry.
+  wire [47:0] step2_base = {cfg_twd[47:18] + 30'd1, cfg_twd[17:0]};
 
   // Blocks of a command. Row chunks of 2^10 and shorter rows have 32 blocks, the others 64.
   // Table chunk 0 holds up to 256 entries, chunk c >= 1 holds entries 2^(7+c) to 2^(8+c)-1.
@@ -129,7 +138,7 @@ module cpn_rd_addr #(
 
   always @(*) begin
     cmd_table_base = 14'd0;
-    case (cmd_kind)
+    case (cmd_kind[1:0])
       KIND_FILL, KIND_FCT: cmd_block_last = cmd_short ? 7'd31 : 7'd63;
       KIND_TABLE: begin
         if (cmd_chunk == 4'd0) begin
@@ -154,12 +163,14 @@ module cpn_rd_addr #(
       end
       default: cmd_block_last = 7'd0;
     endcase
+    if (cmd_stage || (transpose_pass && cmd_kind[1:0] == KIND_FCT)) cmd_block_last = 7'd63;
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active          <= 1'b0;
       kind_q          <= KIND_FILL;
+      stage_q         <= 1'b0;
       tile_q          <= 16'd0;
       chunk_q         <= 4'd0;
       half_q          <= 1'b0;
@@ -174,9 +185,11 @@ module cpn_rd_addr #(
       nmask_q         <= 14'd0;
       total_big_q     <= 1'b0;
       total_q         <= 30'd0;
+      factor_base_q   <= 48'd0;
     end else if (take_cmd | take_df) begin
       active          <= 1'b1;
-      kind_q          <= take_cmd ? cmd_kind : KIND_DF;
+      kind_q          <= take_cmd ? (cmd_stage ? KIND_FILL : cmd_kind[1:0]) : KIND_DF;
+      stage_q         <= take_cmd & cmd_stage;
       tile_q          <= cmd_tile;
       chunk_q         <= cmd_chunk;
       half_q          <= cmd_half;
@@ -191,6 +204,7 @@ module cpn_rd_addr #(
       nmask_q         <= ~(14'h3FFF << log_clamped);
       total_big_q     <= ~on_chip | (|total_full[45:30]);
       total_q         <= total_full[29:0];
+      factor_base_q   <= (pass_fill_mult == CPN_MULT_STEP2) ? step2_base : cfg_cst;
     end else if (active && advance) begin
       block_q <= block_q + 7'd1;
       if (block_q == block_last_q) active <= 1'b0;
@@ -199,6 +213,7 @@ module cpn_rd_addr #(
 
   // STAGE 1: POSITIONS AND LIVE CHECK
   reg [1:0] s1_kind;
+  reg s1_stage;
   reg [6:0] s1_block;
   reg s1_last;
   reg s1_half;
@@ -209,6 +224,7 @@ module cpn_rd_addr #(
     if (!rst_n) begin
       s1_valid <= 1'b0;
       s1_kind  <= KIND_FILL;
+      s1_stage <= 1'b0;
       s1_block <= 7'd0;
       s1_last  <= 1'b0;
       s1_half  <= 1'b0;
@@ -217,6 +233,7 @@ module cpn_rd_addr #(
     end else if (advance) begin
       s1_valid <= active;
       s1_kind  <= kind_q;
+      s1_stage <= stage_q;
       s1_block <= block_q;
       s1_last  <= (block_q == block_last_q) & (kind_q != KIND_DF);
       s1_half  <= half_q;
@@ -225,20 +242,38 @@ module cpn_rd_addr #(
     end
   end
 
-  wire [13:0] s1_pos = (s1_kind == KIND_FCT) ? cpn_drain_output(
-      log_q, drain_reversed, chunk_q, s1_block[5:0]
-  ) : fill_position(
-      log_q, chunk_q, s1_block[5:0]
-  );
+  // A transpose chunk is 16 rows of its 128 x 128 block, four blocks of 32 to a row.
+  wire [13:0] s1_block_pos = {chunk_q[2:0], s1_block[5:0], 5'd0};
+  reg  [13:0] s1_pos;
+  always @(*) begin
+    if (s1_stage || (transpose_pass && s1_kind == KIND_FCT)) s1_pos = s1_block_pos;
+    else if (s1_kind == KIND_FCT)
+      s1_pos = cpn_drain_output(log_q, drain_reversed, chunk_q, s1_block[5:0]);
+    else s1_pos = fill_position(log_q, chunk_q, s1_block[5:0]);
+  end
+
+  // Transpose tile t is block (t >> (log_cols - 7), t mod 2^(log_cols - 7)) of the source.
+  wire [15:0] column_tiles = ~(16'hFFFF << (pass_log_cols - 5'd7));
+  wire [15:0] tile_row = tile_q >> (pass_log_cols - 5'd7);
+  wire [15:0] tile_column = tile_q & column_tiles;
   wire [29:0] s1_element = {tile_q, s1_pos};
   wire s1_element_live = total_big_q | (s1_element < total_q);
 
   // Source and destination layouts of the pass. Drain factors of an on-chip job repeat every
-  // row, those of a decomposed pass follow the destination element.
-  wire [29:0] s1_source = pass_src_tiled ? cpn_tiled_offset(s1_element, pass_log_cols) : s1_element;
+  // row, those of a decomposed pass follow the natural destination element.
+  reg [29:0] s1_source;
+  always @(*) begin
+    if (s1_stage)
+      s1_source = cpn_block_offset(tile_row, tile_column, s1_pos, pass_log_cols, pass_src_tiled);
+    else if (pass_src_tiled) s1_source = cpn_tiled_offset(s1_element, pass_log_cols);
+    else s1_source = s1_element;
+  end
+
   reg [29:0] s1_factor;
   always @(*) begin
     if (on_chip) s1_factor = {16'd0, s1_pos & nmask_q};
+    else if (transpose_pass)
+      s1_factor = cpn_block_offset(tile_column, tile_row, s1_pos, pass_log_rows, 1'b0);
     else if (pass_dst_mode == CPN_DST_BITREV_ROWS)
       s1_factor = cpn_bitrev_rows_offset(s1_element, pass_log_cols, pass_log_rows);
     else if (pass_dst_mode == CPN_DST_TILED)
@@ -288,7 +323,8 @@ module cpn_rd_addr #(
   reg [1:0] s2_kind;
   reg [47:0] s2_base;
   reg [34:0] s2_offset;
-  reg [18:0] s2_foffset;
+  reg s2_stage;
+  reg [34:0] s2_foffset;
   reg [LOG_TILE-6:0] s2_word;
   reg [13:0] s2_entry;
 
@@ -303,7 +339,8 @@ module cpn_rd_addr #(
       s2_kind    <= KIND_FILL;
       s2_base    <= 48'd0;
       s2_offset  <= 35'd0;
-      s2_foffset <= 19'd0;
+      s2_stage <= 1'b0;
+      s2_foffset <= 35'd0;
       s2_word    <= {(LOG_TILE - 5) {1'b0}};
       s2_entry   <= 14'd0;
     end else if (advance) begin
@@ -316,14 +353,15 @@ module cpn_rd_addr #(
       s2_kind    <= s1_kind;
       s2_base    <= s1_base;
       s2_offset  <= s1_offset;
-      s2_foffset <= {s1_pos & nmask_q, 5'd0};
+      s2_stage <= s1_stage;
+      s2_foffset <= on_chip ? {16'd0, s1_pos & nmask_q, 5'd0} : {s1_source, 5'd0};
       s2_word    <= s1_pos[13:5];
       s2_entry   <= s1_entry;
     end
   end
 
   wire [32:0] s2_low = {1'b0, s2_base[31:0]} + {1'b0, s2_offset[31:0]};
-  wire [32:0] s2_flow = {1'b0, cfg_cst[31:0]} + {14'd0, s2_foffset};
+  wire [32:0] s2_flow = {1'b0, factor_base_q[31:0]} + {1'b0, s2_foffset[31:0]};
 
   // STAGE 3: HIGH HALVES AND NEXT PAGE
   reg s3_valid;
@@ -337,50 +375,57 @@ module cpn_rd_addr #(
   reg [32:0] s3_flow;
   reg [15:0] s3_high;
   reg [2:0] s3_offset_high;
+  reg s3_stage;
+  reg [2:0] s3_foffset_high;
   reg [LOG_TILE-6:0] s3_word;
   reg [13:0] s3_entry;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s3_valid       <= 1'b0;
-      s3_half        <= 1'b0;
-      s3_slot        <= 2'd0;
-      s3_id          <= 2'd0;
-      s3_live        <= 1'b0;
-      s3_last        <= 1'b0;
-      s3_kind        <= KIND_FILL;
-      s3_low         <= 33'd0;
-      s3_flow        <= 33'd0;
-      s3_high        <= 16'd0;
-      s3_offset_high <= 3'd0;
-      s3_word        <= {(LOG_TILE - 5) {1'b0}};
-      s3_entry       <= 14'd0;
+      s3_valid        <= 1'b0;
+      s3_half         <= 1'b0;
+      s3_slot         <= 2'd0;
+      s3_id           <= 2'd0;
+      s3_live         <= 1'b0;
+      s3_last         <= 1'b0;
+      s3_kind         <= KIND_FILL;
+      s3_low          <= 33'd0;
+      s3_flow         <= 33'd0;
+      s3_high         <= 16'd0;
+      s3_offset_high  <= 3'd0;
+      s3_stage        <= 1'b0;
+      s3_foffset_high <= 3'd0;
+      s3_word         <= {(LOG_TILE - 5) {1'b0}};
+      s3_entry        <= 14'd0;
     end else if (advance) begin
-      s3_valid       <= s2_valid;
-      s3_half        <= s2_half;
-      s3_slot        <= s2_slot;
-      s3_id          <= s2_id;
-      s3_live        <= s2_live;
-      s3_last        <= s2_last;
-      s3_kind        <= s2_kind;
-      s3_low         <= s2_low;
-      s3_flow        <= s2_flow;
-      s3_high        <= s2_base[47:32];
-      s3_offset_high <= s2_offset[34:32];
-      s3_word        <= s2_word;
-      s3_entry       <= s2_entry;
+      s3_valid        <= s2_valid;
+      s3_half         <= s2_half;
+      s3_slot         <= s2_slot;
+      s3_id           <= s2_id;
+      s3_live         <= s2_live;
+      s3_last         <= s2_last;
+      s3_kind         <= s2_kind;
+      s3_low          <= s2_low;
+      s3_flow         <= s2_flow;
+      s3_high         <= s2_base[47:32];
+      s3_offset_high  <= s2_offset[34:32];
+      s3_stage        <= s2_stage;
+      s3_foffset_high <= s2_foffset[34:32];
+      s3_word         <= s2_word;
+      s3_entry        <= s2_entry;
     end
   end
 
   wire [15:0] s3_addr_high = s3_high + {13'd0, s3_offset_high} + {15'd0, s3_low[32]};
   wire [15:0] s3_addr_high_next = s3_addr_high + {15'd0, &s3_low[31:12]};
   wire [19:0] s3_page_next = s3_low[31:12] + 20'd1;
-  wire [15:0] s3_faddr_high = cfg_cst[47:32] + {15'd0, s3_flow[32]};
+  wire [15:0] s3_faddr_high = factor_base_q[47:32] + {13'd0, s3_foffset_high} +
+      {15'd0, s3_flow[32]};
   wire [15:0] s3_faddr_high_next = s3_faddr_high + {15'd0, &s3_flow[31:12]};
   wire [19:0] s3_fpage_next = s3_flow[31:12] + 20'd1;
 
-  reg  [ 4:0] s3_beats;
-  reg  [ 1:0] s3_mult;
+  reg [4:0] s3_beats;
+  reg [1:0] s3_mult;
   always @(*) begin
     case (s3_kind)
       KIND_TABLE: s3_beats = (log_q == 4'd5) ? 5'd8 : 5'd16;
@@ -399,6 +444,7 @@ module cpn_rd_addr #(
       req_live       <= 1'b0;
       req_last       <= 1'b0;
       req_kind       <= KIND_FILL;
+      req_stage      <= 1'b0;
       req_mult       <= CPN_MULT_NONE;
       req_addr       <= 48'd0;
       req_addr_next  <= 48'd0;
@@ -415,6 +461,7 @@ module cpn_rd_addr #(
       req_live       <= s3_live;
       req_last       <= s3_last;
       req_kind       <= s3_kind;
+      req_stage      <= s3_stage;
       req_mult       <= s3_mult;
       req_addr       <= {s3_addr_high, s3_low[31:0]};
       req_addr_next  <= {s3_addr_high_next, s3_page_next, 12'd0};

@@ -8,11 +8,12 @@ module cpn_rd_dlv #(
 
     input wire [WORD_W-1:0] cfg_ninv,
 
-    // fill row, or the coset factor row that goes just ahead of it
+    // fill row, or the factor row that goes just ahead of it
     input  wire                 fl_valid,
     output wire                 fl_ready,
     input  wire                 fl_factor,
     input  wire [          1:0] fl_mult,
+    input  wire                 fl_stage,   // transpose staging row
     input  wire                 fl_half,
     input  wire [ LOG_TILE-6:0] fl_word,
     input  wire [          1:0] fl_slot,
@@ -89,12 +90,12 @@ module cpn_rd_dlv #(
   localparam [1:0] KIND_FCT = 2'd2;
   localparam [1:0] KIND_DF = 2'd3;
   localparam [1:0] MULT_NONE = 2'd0;
-  localparam [1:0] MULT_COSET = 2'd2;
 
   // FILL STAGE
   reg                 fs_valid;
   reg                 fs_second;
   reg  [         1:0] fs_mult;
+  reg                 fs_stage;
   reg                 fs_half;
   reg  [LOG_TILE-6:0] fs_word;
   reg  [         1:0] fs_slot;
@@ -116,6 +117,7 @@ module cpn_rd_dlv #(
       fs_valid      <= 1'b0;
       fs_second     <= 1'b0;
       fs_mult       <= MULT_NONE;
+      fs_stage      <= 1'b0;
       fs_half       <= 1'b0;
       fs_word       <= {(LOG_TILE - 5) {1'b0}};
       fs_slot       <= 2'd0;
@@ -138,11 +140,12 @@ module cpn_rd_dlv #(
         fs_valid  <= 1'b1;
         fs_second <= 1'b0;
         fs_mult   <= fl_mult;
+        fs_stage  <= fl_stage;
         fs_half   <= fl_half;
         fs_word   <= fl_word;
         fs_slot   <= fl_slot;
         fs_id     <= fl_id;
-        fs_err    <= fl_err | ((fl_mult == MULT_COSET) & fs_factor_err);
+        fs_err    <= fl_err | (fl_mult[1] & fs_factor_err);
       end else if (fill_end) begin
         fs_valid <= 1'b0;
       end else if (fm_take) begin
@@ -162,23 +165,24 @@ module cpn_rd_dlv #(
   assign sw_valid = fs_valid & (fs_mult == MULT_NONE);
   assign sw_half = fs_half;
   assign sw_word = {fs_word, 4'd0};
-  assign sw_step = CPN_STEP_FILL;
+  assign sw_step = fs_stage ? CPN_STEP_STAGING : CPN_STEP_FILL;
   assign sw_wmask = 16'hFFFF;
   assign sw_data = fs_data;
 
   assign fm_req = fs_valid & (fs_mult != MULT_NONE);
   assign fm_lane_en = 16'hFFFF;
   assign fill_a = fs_data[HALF_W-1:0];
-  assign fill_b = (fs_mult == MULT_COSET) ? fs_factor[HALF_W-1:0] : {16{cfg_ninv}};
+  // Coset and Step 2 factors come in a factor row, N^-1 is a constant.
+  assign fill_b = fs_mult[1] ? fs_factor[HALF_W-1:0] : {16{cfg_ninv}};
 
   reg [CPN_PT_W-1:0] tag;
   always @(*) begin
     tag = {CPN_PT_W{1'b0}};
-    tag[CPN_PT_DEST_LSB+:2] = CPN_DEST_FILL;
+    tag[CPN_PT_DEST_LSB+:2] = fs_stage ? CPN_DEST_STAGE : CPN_DEST_FILL;
     tag[CPN_PT_SECOND] = fs_second;
     tag[CPN_PT_HALF] = fs_half;
     tag[CPN_PT_WORD_LSB+:13] = {fs_word, 4'd0};
-    tag[CPN_PT_STEP_LSB+:5] = CPN_STEP_FILL;
+    tag[CPN_PT_STEP_LSB+:5] = sw_step;
     tag[CPN_PT_SLOT_LSB+:2] = fs_slot;
   end
   assign fm_tag = tag;

@@ -10,6 +10,7 @@ module cpn_rd_port #(
     input  wire               load,
     input  wire [        1:0] load_kind,
     input  wire [        1:0] load_mult,
+    input  wire               load_stage,
     input  wire [       47:0] load_addr,
     input  wire [       47:0] load_addr_next,
     input  wire [       47:0] load_faddr,
@@ -31,14 +32,15 @@ module cpn_rd_port #(
     output reg                seg_head,       // the segment opens its row
     output wire [        2:0] seg_kind,
     output wire [        1:0] seg_mult,
+    output wire               seg_stage,
     output wire [        4:0] seg_row_beats,
-    output wire [        3:0] seg_partner,    // factor row of a coset fill
+    output wire [        3:0] seg_partner,    // factor row of a fill
     output wire               seg_half,
     output wire [WORD_BW-1:0] seg_word,
     output wire [       13:0] seg_entry,
     output wire [        1:0] seg_slot,
     output wire [        1:0] seg_id,
-    output wire               seg_link,       // data row of a coset fill opens
+    output wire               seg_link,       // data row of a fill with factors opens
     output wire               seg_df,         // descriptor row opens
     output wire               seg_fct,        // drain factor row opens
 
@@ -55,7 +57,6 @@ module cpn_rd_port #(
   localparam [2:0] RK_DF = 3'd3;
   localparam [2:0] RK_FACTOR = 3'd4;
   localparam [1:0] MULT_NONE = 2'd0;
-  localparam [1:0] MULT_COSET = 2'd2;
 
   // factor segments first, then data segments
   localparam [1:0] STEP_F0 = 2'd0;
@@ -83,6 +84,7 @@ module cpn_rd_port #(
   // BLOCK REGISTERS
   reg  [        2:0] kind_q;
   reg  [        1:0] mult_q;
+  reg                stage_q;
   reg  [       47:0] addr_q;
   reg  [       47:0] addr_next_q;
   reg  [       47:0] faddr_q;
@@ -151,6 +153,7 @@ module cpn_rd_port #(
 
   assign seg_kind = (step_q == STEP_F0) ? RK_FACTOR : kind_q;
   assign seg_mult = mult_q;
+  assign seg_stage = stage_q;
   assign seg_row_beats = (step_q == STEP_F0) ? 5'd16 : beats_q;
   assign seg_partner = fhead_q;
   assign seg_half = half_q;
@@ -158,7 +161,7 @@ module cpn_rd_port #(
   assign seg_entry = entry_q;
   assign seg_slot = slot_q;
   assign seg_id = id_q;
-  assign seg_link = (step_q == STEP_D0) & (mult_q == MULT_COSET);
+  assign seg_link = (step_q == STEP_D0) & mult_q[1];
   assign seg_df = (step_q == STEP_D0) & (kind_q == RK_DF);
   assign seg_fct = (step_q == STEP_D0) & (kind_q == RK_FCT);
 
@@ -167,6 +170,7 @@ module cpn_rd_port #(
       pending <= 1'b0;
       kind_q <= RK_FILL;
       mult_q <= MULT_NONE;
+      stage_q <= 1'b0;
       addr_q <= 48'd0;
       addr_next_q <= 48'd0;
       faddr_q <= 48'd0;
@@ -200,6 +204,7 @@ module cpn_rd_port #(
         pending <= 1'b1;
         kind_q <= {1'b0, load_kind};
         mult_q <= load_mult;
+        stage_q <= load_stage;
         addr_q <= load_addr;
         addr_next_q <= load_addr_next;
         faddr_q <= load_faddr;
@@ -210,7 +215,7 @@ module cpn_rd_port #(
         entry_q <= load_entry;
         slot_q <= load_slot;
         id_q <= load_id;
-        step_q <= (load_mult == MULT_COSET) ? STEP_F0 : STEP_D0;
+        step_q <= load_mult[1] ? STEP_F0 : STEP_D0;
       end
     end
   end

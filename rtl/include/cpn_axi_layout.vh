@@ -60,3 +60,23 @@ function automatic [29:0] cpn_bitrev_rows_offset;
         (element & ~(30'h3FFF_FFFF << log_cols));
   end
 endfunction
+
+// TRANSPOSE BLOCKS
+// Element offset of position 128 r + c of the 128 x 128 block (grid_row, grid_column) in a
+// matrix of 2^log_cols columns, linear or tiled.
+function automatic [29:0] cpn_block_offset;
+  input [15:0] grid_row;
+  input [15:0] grid_column;
+  input [13:0] position;
+  input [4:0] log_cols;
+  input tiled;
+  reg [29:0] row;
+  reg [29:0] column;
+  reg [15:0] tile;
+  begin
+    row = {7'd0, grid_row, position[13:7]};
+    column = {7'd0, grid_column, position[6:0]};
+    tile = (grid_row << (log_cols - 5'd7)) | grid_column;
+    cpn_block_offset = tiled ? {tile, position} : ((row << log_cols) | column);
+  end
+endfunction

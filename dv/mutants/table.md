@@ -20,7 +20,7 @@ At most two rows are waived.
 | M05 | reg | rtl/cpn_reg.v | 613 | `16'd0` | `16'd1` | reg | active |
 | M06 | reg | rtl/cpn_reg_cpl.v | 222 | `==` | `!=` | reg | active |
 | M07 | rd | rtl/cpn_rd_order.v | 45 | `4'd1` | `4'd2` | axi | active |
-| M08 | rd | rtl/cpn_rd_dlv.v | 235 | `if (beat_end)` | `if (!(beat_end))` | axi | active |
+| M08 | rd | rtl/cpn_rd_dlv.v | 239 | `if (beat_end)` | `if (!(beat_end))` | axi | active |
 | M09 | seq | rtl/cpn_seq_tile.v | 451 | `32'd0` | `32'd1` | smoke | active |
 | M10 | reg | rtl/cpn_reg.v | 279 | `-` | `+` | reg | active |
 | M11 | seq | rtl/cpn_seq_tile.v | 417 | `1'b0` | `1'b1` | smoke | active |
@@ -30,16 +30,16 @@ At most two rows are waived.
 | M16 | pe | rtl/cpn_barrett.v | 183 | `2'd1` | `2'd2` | pe | active |
 | M17 | chk | rtl/cpn_chk_reduce.v | 54 | `1'b0` | `1'b1` | chk | active |
 | M18 | wr | rtl/cpn_wr_addr.v | 68 | `5'd0` | `5'd1` | axi | active |
-| M19 | rd | rtl/cpn_rd_addr.v | 140 | `7'd7` | `7'd8` | axi | active |
+| M19 | rd | rtl/cpn_rd_addr.v | 149 | `7'd7` | `7'd8` | axi | active |
 | M20 | wr | rtl/cpn_wr_addr.v | 69 | `5'd0` | `5'd1` | axi | active |
 | M21 | pe | rtl/cpn_pe_lane.v | 197 | `1'b0` | `1'b1` | pe | active |
 | M22 | pe | rtl/cpn_pe_lane.v | 471 | `~(` | `(` | pe | active |
-| M23 | rd | rtl/cpn_rd_port.v | 108 | `~arvalid` | `arvalid` | axi | active |
-| M24 | rd | rtl/cpn_rd_addr.v | 250 | `5'd0` | `5'd1` | axi | active |
+| M23 | rd | rtl/cpn_rd_port.v | 110 | `~arvalid` | `arvalid` | axi | active |
+| M24 | rd | rtl/cpn_rd_addr.v | 285 | `5'd0` | `5'd1` | axi | active |
 | M25 | wr | rtl/cpn_wr.v | 582 | `~record_busy` | `record_busy` | axi | active |
 | M26 | rd | rtl/cpn_axi_chunk.v | 113 | `1'b0` | `1'b1` | axi | active |
 | M27 | pe | rtl/cpn_pe_lane.v | 339 | `+` | `-` | pe | active |
-| M28 | rd | rtl/cpn_rd.v | 643 | `1'b0` | `1'b1` | axi | active |
+| M28 | rd | rtl/cpn_rd.v | 648 | `1'b0` | `1'b1` | axi | active |
 | M29 | agen | rtl/cpn_agen.v | 214 | `4'd5` | `4'd6` | agen | active |
 | M30 | wr | rtl/cpn_wr.v | 391 | `~port_has` | `port_has` | axi | active |
 | M31 | reg | rtl/cpn_reg_fetch.v | 335 | `==` | `!=` | reg | active |
