@@ -211,6 +211,21 @@ module cpn_ntt (
   wire pass_src_tiled = 1'b0;
   wire [1:0] pass_dst_mode = CPN_DST_LINEAR;
   wire [1:0] pass_fill_mult = cfg_dir ? CPN_MULT_NINV : (cfg_coset ? CPN_MULT_COSET : CPN_MULT_NONE);
+  wire pass_drain_mult = cfg_dir & cfg_coset;
+  wire wr_cmd_xpose = 1'b0;
+
+  // TRANSPOSED DRAIN PORT
+  // The twiddle buffer has no transposed read port yet and no transposed drain is issued,
+  // so the port is tied off and the drain tap's transpose flag goes nowhere.
+  wire xr_valid;
+  wire xr_ready = 1'b0;
+  wire [9:0] xr_addr;
+  wire [15:0] xr_tag;
+  wire xr_rvalid = 1'b0;
+  wire [15:0] xr_rtag = 16'd0;
+  wire [LANES*WORD_W-1:0] xr_data = {LANES * WORD_W{1'b0}};
+  wire tap_drain_xpose;
+  wire unused_xpose = xr_valid | (|xr_addr) | (|xr_tag) | tap_drain_xpose;
   wire [2:0] rd_cmd_kind_wide = {1'b0, rd_cmd_kind};
   // No staging chunk is reported until the sequencer issues staging commands.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -684,6 +699,7 @@ module cpn_ntt (
       .pass_log_cols(pass_log_cols),
       .pass_log_rows(pass_log_rows),
       .pass_dst_mode(pass_dst_mode),
+      .pass_drain_mult(pass_drain_mult),
       .cmd_valid(wr_cmd_valid),
       .cmd_ready(wr_cmd_ready),
       .cmd_tile(wr_cmd_tile),
@@ -691,6 +707,14 @@ module cpn_ntt (
       .cmd_half(wr_cmd_half),
       .cmd_slot(wr_cmd_slot),
       .cmd_multiply(wr_cmd_multiply),
+      .cmd_xpose(wr_cmd_xpose),
+      .xr_valid(xr_valid),
+      .xr_ready(xr_ready),
+      .xr_addr(xr_addr),
+      .xr_tag(xr_tag),
+      .xr_rvalid(xr_rvalid),
+      .xr_rtag(xr_rtag),
+      .xr_data(xr_data),
       .done_valid(wr_done_valid),
       .done_tile(wr_done_tile),
       .done_chunk(wr_done_chunk),
@@ -731,6 +755,7 @@ module cpn_ntt (
       .tap_slot(wr_tap_slot),
       .tap_emask(wr_tap_emask),
       .tap_first(wr_tap_first),
+      .tap_xpose(tap_drain_xpose),
       .tap_data(wr_tap_data),
       .idle(wr_idle),
       .m0_awvalid(m0_awvalid),

@@ -17,6 +17,7 @@ module cpn_wr #(
     input wire [ 4:0] pass_log_cols,
     input wire [ 4:0] pass_log_rows,
     input wire [ 1:0] pass_dst_mode,
+    input wire        pass_drain_mult,
 
     // chunk commands, from cpn_seq
     input  wire        cmd_valid,
@@ -25,7 +26,8 @@ module cpn_wr #(
     input  wire [ 3:0] cmd_chunk,
     input  wire        cmd_half,
     input  wire [ 1:0] cmd_slot,
-    input  wire        cmd_multiply, // inverse coset factors on this drain
+    input  wire        cmd_multiply,  // inverse coset factors on this drain
+    input  wire        cmd_xpose,     // transposed drain of a staged tile from tbuf
 
     // chunk answered, to cpn_seq and cpn_rb
     output wire        done_valid,
@@ -46,6 +48,15 @@ module cpn_wr #(
     input  wire                 sr_rvalid,
     input  wire [         15:0] sr_rtag,
     input  wire [64*WORD_W-1:0] sr_data,
+
+    // transposed drain reads from cpn_tbuf
+    output wire                 xr_valid,
+    input  wire                 xr_ready,
+    output wire [          9:0] xr_addr,
+    output wire [         15:0] xr_tag,
+    input  wire                 xr_rvalid,
+    input  wire [         15:0] xr_rtag,
+    input  wire [16*WORD_W-1:0] xr_data,
 
     // drain-path multiply, granted a PE issue slot by cpn_seq
     output wire                 dm_req,
@@ -80,6 +91,7 @@ module cpn_wr #(
     output wire [          1:0] tap_slot,
     output wire [         31:0] tap_emask,  // live elements
     output wire [         31:0] tap_first,  // elements that are output 0 of a row
+    output wire                 tap_xpose,  // tap_first holds the tbuf entry of element 0
     output wire [32*WORD_W-1:0] tap_data,
 
     // no write burst outstanding
@@ -146,7 +158,7 @@ module cpn_wr #(
   localparam [2:0] BS_READY = 3'd4;
   localparam [2:0] BS_SEND = 3'd5;  // W beats under way
 
-  wire unused_cfg = cfg_valid | (|sr_rtag[15:2]);
+  wire unused_cfg = cfg_valid | (|sr_rtag[15:2]) | (|xr_rtag[15:12]);
 
   integer i;
 
@@ -186,6 +198,7 @@ module cpn_wr #(
   wire [   1:0] ag_req_slot;
   wire          ag_req_half;
   wire          ag_req_multiply;
+  wire          ag_req_xpose;
   wire          ag_req_first;
   wire [  47:0] ag_req_addr;
   wire [  47:0] ag_req_addr_next;
@@ -210,6 +223,7 @@ module cpn_wr #(
       .pass_log_cols(pass_log_cols),
       .pass_log_rows(pass_log_rows),
       .pass_dst_mode(pass_dst_mode),
+      .pass_drain_mult(pass_drain_mult),
       .cmd_valid(cmd_valid & ck_room),
       .cmd_ready(ag_cmd_ready),
       .cmd_tile(cmd_tile),
@@ -217,6 +231,7 @@ module cpn_wr #(
       .cmd_half(cmd_half),
       .cmd_slot(cmd_slot),
       .cmd_multiply(cmd_multiply),
+      .cmd_xpose(cmd_xpose),
       .cmd_id(ck_tail),
       .req_valid(ag_req_valid),
       .req_ready(ag_req_ready),
@@ -226,6 +241,7 @@ module cpn_wr #(
       .req_slot(ag_req_slot),
       .req_half(ag_req_half),
       .req_multiply(ag_req_multiply),
+      .req_xpose(ag_req_xpose),
       .req_first(ag_req_first),
       .req_addr(ag_req_addr),
       .req_addr_next(ag_req_addr_next),
@@ -245,6 +261,7 @@ module cpn_wr #(
   reg [   2*SLOTS-1:0] reissue_map;
   reg [   2*SLOTS-1:0] sc_record;
   reg [   2*SLOTS-1:0] sc_multiply;
+  reg [   2*SLOTS-1:0] sc_xpose;
   reg [           1:0] sc_retry    [0:2*SLOTS-1];
   reg [           1:0] sc_id       [0:2*SLOTS-1];
   reg [           1:0] sc_tslot    [0:2*SLOTS-1];  // tile slot of the burst
@@ -396,7 +413,8 @@ module cpn_wr #(
   wire [4:0] new_index1 = {new_port, new_slot1};
   wire [4:0] re_index = lowest_set32(reissue_map);
 
-  wire gather_room = (b_state[alloc_ptr] == BS_FREE) & (~sr_valid_q | sr_ready);
+  reg xr_valid_q;
+  wire gather_room = (b_state[alloc_ptr] == BS_FREE) & (~sr_valid_q | sr_ready) & ~xr_valid_q;
   wire take_reissue = gather_room & (|reissue_map);
   wire take_new = gather_room & ~(|reissue_map) & ag_req_valid & ag_req_live & (|port_has) &
       (~ag_req_multiply | st_alloc_ok);
@@ -411,6 +429,33 @@ module cpn_wr #(
   assign sr_mask = {{16{~sr_narrow_q}}, 16'hFFFF};
   assign sr_step = DRAIN_STEP;
   assign sr_tag = {14'd0, sr_buf_q};
+
+  // TRANSPOSED GATHER
+  // A burst of a transposed drain is 32 consecutive tbuf entries, read as two lines of 16.
+  wire gather_take = take_reissue | take_new;
+  wire gather_xpose = take_reissue ? sc_xpose[re_index] : ag_req_xpose;
+  wire [8:0] gather_block = take_reissue ? sc_word[re_index][8:0] : ag_req_word[8:0];
+  reg [9:0] xr_addr_q;
+  reg [1:0] xr_buf_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xr_valid_q <= 1'b0;
+      xr_addr_q  <= 10'd0;
+      xr_buf_q   <= 2'd0;
+    end else if (gather_take && gather_xpose) begin
+      xr_valid_q <= 1'b1;
+      xr_addr_q  <= {gather_block, 1'b0};
+      xr_buf_q   <= alloc_ptr;
+    end else if (xr_valid_q && xr_ready) begin
+      xr_valid_q   <= ~xr_addr_q[0];
+      xr_addr_q[0] <= 1'b1;
+    end
+  end
+
+  assign xr_valid = xr_valid_q;
+  assign xr_addr  = xr_addr_q;
+  assign xr_tag   = {4'd0, xr_addr_q, xr_buf_q};
 
   // GATHER RETURN
   wire [ROW_W-1:0] gather_burst;
@@ -452,11 +497,48 @@ module cpn_wr #(
     if (sr_rvalid) g_data <= gather_burst;
   end
 
-  assign tap_valid = tap_valid_q;
-  assign tap_slot  = tap_slot_q;
+  // TRANSPOSED GATHER RETURN
+  // The row is whole in its buffer the cycle after the second line lands, and the drain
+  // multiply cannot have started on it yet, so the tap reads the buffer.
+  reg              xg_valid;
+  reg [       1:0] xg_buf;
+  reg              xg_second;
+  reg [       8:0] xg_block;
+  reg [HALF_W-1:0] xg_data;
+  reg              xt_valid;
+  reg [       1:0] xt_buf;
+  reg [       8:0] xt_block;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xg_valid  <= 1'b0;
+      xg_buf    <= 2'd0;
+      xg_second <= 1'b0;
+      xg_block  <= 9'd0;
+      xt_valid  <= 1'b0;
+      xt_buf    <= 2'd0;
+      xt_block  <= 9'd0;
+    end else begin
+      xg_valid  <= xr_rvalid;
+      xg_buf    <= xr_rtag[1:0];
+      xg_second <= xr_rtag[2];
+      xg_block  <= xr_rtag[11:3];
+      xt_valid  <= xg_valid & xg_second & ~b_reissue[xg_buf];
+      xt_buf    <= xg_buf;
+      xt_block  <= xg_block;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (xr_rvalid) xg_data <= xr_data;
+  end
+
+  assign tap_valid = tap_valid_q | xt_valid;
+  assign tap_slot  = xt_valid ? b_wslot[xt_buf] : tap_slot_q;
   assign tap_emask = 32'hFFFF_FFFF;
-  assign tap_first = {31'd0, tap_first_q};
-  assign tap_data  = g_data;
+  assign tap_first = xt_valid ? {18'd0, xt_block, 5'd0} : {31'd0, tap_first_q};
+  assign tap_xpose = xt_valid;
+  assign tap_data  = xt_valid ? b_data[xt_buf] : g_data;
 
   // DRAIN MULTIPLY
   wire       proc_gathered = b_state[proc_ptr] == BS_GATHERED;
@@ -574,7 +656,7 @@ module cpn_wr #(
   // The record goes out only once no data write of the job is left anywhere in the engine.
   reg record_busy;
   wire        quiet = (&free_map[0]) & (&free_map[1]) & ~(|reissue_map) & ~ag_busy & ~st_busy &
-      ~ck_busy & ~sr_valid_q & ~g_valid & (b_state[0] == BS_FREE) &
+      ~ck_busy & ~sr_valid_q & ~g_valid & ~xr_valid_q & ~xg_valid & (b_state[0] == BS_FREE) &
       (b_state[1] == BS_FREE) & (b_state[2] == BS_FREE) & (b_state[3] == BS_FREE);
   assign record_port  = ~aw_free[0];
   assign record_slot  = lowest_set(free_map[record_port]);
@@ -590,6 +672,7 @@ module cpn_wr #(
       reissue_map <= {2 * SLOTS{1'b0}};
       sc_record   <= {2 * SLOTS{1'b0}};
       sc_multiply <= {2 * SLOTS{1'b0}};
+      sc_xpose    <= {2 * SLOTS{1'b0}};
       sc_narrow   <= {2 * SLOTS{1'b0}};
       for (i = 0; i < 2 * SLOTS; i = i + 1) begin
         sc_retry[i] <= 2'd0;
@@ -640,7 +723,7 @@ module cpn_wr #(
       // gather issue
       if (sr_valid_q && sr_ready) sr_valid_q <= 1'b0;
       if (take_reissue) begin
-        sr_valid_q <= 1'b1;
+        sr_valid_q <= ~gather_xpose;
         sr_word_q <= sc_word[re_index];
         sr_shift_q <= sc_shift[re_index];
         sr_narrow_q <= sc_narrow[re_index];
@@ -662,7 +745,7 @@ module cpn_wr #(
         b_beats0[alloc_ptr] <= sc_beats[re_index];
         alloc_ptr <= alloc_ptr + 2'd1;
       end else if (take_new) begin
-        sr_valid_q <= 1'b1;
+        sr_valid_q <= ~gather_xpose;
         sr_word_q <= ag_req_word;
         sr_shift_q <= ag_req_shift;
         sr_narrow_q <= ag_req_narrow;
@@ -690,6 +773,7 @@ module cpn_wr #(
         free_map[new_port][new_slot0] <= 1'b0;
         sc_record[new_index0] <= 1'b0;
         sc_multiply[new_index0] <= ag_req_multiply;
+        sc_xpose[new_index0] <= ag_req_xpose;
         sc_store[new_index0] <= st_alloc_store;
         sc_retry[new_index0] <= 2'd0;
         sc_id[new_index0] <= ag_req_id;
@@ -707,6 +791,7 @@ module cpn_wr #(
           free_map[new_port][new_slot1] <= 1'b0;
           sc_record[new_index1] <= 1'b0;
           sc_multiply[new_index1] <= ag_req_multiply;
+          sc_xpose[new_index1] <= ag_req_xpose;
           sc_store[new_index1] <= st_alloc_store;
           sc_retry[new_index1] <= 2'd0;
           sc_id[new_index1] <= ag_req_id;
@@ -725,6 +810,7 @@ module cpn_wr #(
 
       // gather return, multiply and send
       if (g_valid) b_state[g_buf] <= BS_GATHERED;
+      if (xg_valid && xg_second) b_state[xg_buf] <= BS_GATHERED;
       if (proc_gathered && !b_multiply[proc_ptr]) begin
         b_state[proc_ptr] <= BS_READY;
         proc_ptr <= proc_ptr + 2'd1;
@@ -762,6 +848,8 @@ module cpn_wr #(
 
   always @(posedge clk) begin
     if (g_valid) b_data[g_buf] <= g_data;
+    if (xg_valid && !xg_second) b_data[xg_buf][HALF_W-1:0] <= xg_data;
+    if (xg_valid && xg_second) b_data[xg_buf][ROW_W-1:HALF_W] <= xg_data;
     if (pe_drain && !pe_second) b_data[pe_buf][HALF_W-1:0] <= pe_x;
     if (pe_drain && pe_second) b_data[pe_buf][ROW_W-1:HALF_W] <= pe_x;
   end

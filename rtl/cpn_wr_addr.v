@@ -15,6 +15,7 @@ module cpn_wr_addr #(
     input wire [ 4:0] pass_log_cols,
     input wire [ 4:0] pass_log_rows,
     input wire [ 1:0] pass_dst_mode,
+    input wire        pass_drain_mult,
 
     // chunk command
     input  wire        cmd_valid,
@@ -24,6 +25,7 @@ module cpn_wr_addr #(
     input  wire        cmd_half,
     input  wire [ 1:0] cmd_slot,
     input  wire        cmd_multiply,
+    input  wire        cmd_xpose,
     input  wire [ 1:0] cmd_id,
 
     // burst requests
@@ -35,12 +37,13 @@ module cpn_wr_addr #(
     output reg  [         1:0] req_slot,
     output reg                 req_half,
     output reg                 req_multiply,
+    output reg                 req_xpose,      // transposed drain from tbuf
     output reg                 req_first,      // element 0 is output 0 of a row
     output reg  [        47:0] req_addr,
     output reg  [        47:0] req_addr_next,  // start of the following 4 KB page
     output reg                 req_split,      // the burst crosses into the next page
     output reg  [         4:0] req_beats,      // beats of the first segment
-    output reg  [LOG_TILE-2:0] req_word,       // gather base word
+    output reg  [LOG_TILE-2:0] req_word,       // gather base word, or 32-entry block of tbuf
     output reg  [         3:0] req_shift,      // gather word bit
     output reg                 req_narrow,     // only the lower 16 gather words are live
     output reg  [         1:0] req_mode,       // element order in the gather
@@ -75,6 +78,7 @@ module cpn_wr_addr #(
   reg         half_q;
   reg  [ 1:0] slot_q;
   reg         multiply_q;
+  reg         xpose_q;
   reg  [ 1:0] id_q;
   reg  [ 5:0] block_q;
   reg  [ 5:0] block_last_q;  // 31 for rows of 2^10 and shorter
@@ -104,6 +108,7 @@ module cpn_wr_addr #(
       half_q       <= 1'b0;
       slot_q       <= 2'd0;
       multiply_q   <= 1'b0;
+      xpose_q      <= 1'b0;
       id_q         <= 2'd0;
       block_q      <= 6'd0;
       block_last_q <= 6'd63;
@@ -117,10 +122,11 @@ module cpn_wr_addr #(
       chunk_q      <= cmd_chunk;
       half_q       <= cmd_half;
       slot_q       <= cmd_slot;
-      multiply_q   <= cmd_multiply;
+      multiply_q   <= cmd_multiply | (cmd_xpose & pass_drain_mult);
+      xpose_q      <= cmd_xpose;
       id_q         <= cmd_id;
       block_q      <= 6'd0;
-      block_last_q <= (log_clamped <= 4'd10) ? 6'd31 : 6'd63;
+      block_last_q <= (log_clamped <= 4'd10 && !cmd_xpose) ? 6'd31 : 6'd63;
       log_q        <= log_clamped;
       nmask_q      <= ~(14'h3FFF << log_clamped);
       total_big_q  <= ~on_chip | (|total_full[45:30]);
@@ -134,19 +140,19 @@ module cpn_wr_addr #(
   // STAGE 1: OUTPUT INDEX, LIVE CHECK AND GATHER
   reg [5:0] s1_block;
   reg s1_last;
-  reg [5:0] s1_context;  // id, slot, half, multiply
+  reg [6:0] s1_context;  // transpose, id, slot, half, multiply
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_valid   <= 1'b0;
       s1_block   <= 6'd0;
       s1_last    <= 1'b0;
-      s1_context <= 6'd0;
+      s1_context <= 7'd0;
     end else if (advance) begin
       s1_valid   <= active;
       s1_block   <= block_q;
       s1_last    <= block_q == block_last_q;
-      s1_context <= {id_q, slot_q, half_q, multiply_q};
+      s1_context <= {xpose_q, id_q, slot_q, half_q, multiply_q};
     end
   end
 
@@ -157,11 +163,19 @@ module cpn_wr_addr #(
   wire [29:0] s1_upper = {tile_q, s1_output[13:6], 6'd32};
   wire s1_narrow = s1_linear & ~total_big_q & ~(s1_upper < total_q);
   wire [13:0] s1_column = s1_output & nmask_q;
-  wire s1_first = s1_column == 14'd0;
+  wire s1_xpose = s1_context[6];
+  wire s1_first = (s1_column == 14'd0) & ~s1_xpose;
 
   // Natural order: output j of a row sits at position bitrev(j), so the 32 outputs of a
   // burst spread over five position bits below the row's top bit, one element a word.
   wire [13:0] s1_position = (s1_output & ~nmask_q) | (bitrev14(s1_column) >> (4'd14 - log_q));
+
+  // A transposed chunk is 16 rows of destination block (C, R), and tbuf entry 128 c + r holds
+  // its row c, column r.
+  wire [13:0] s1_entry = {chunk_q[2:0], s1_block, 5'd0};
+  wire [15:0] column_tiles = ~(16'hFFFF << (pass_log_cols - 5'd7));
+  wire [15:0] tile_row = tile_q >> (pass_log_cols - 5'd7);
+  wire [15:0] tile_column = tile_q & column_tiles;
 
   reg [29:0] s1_destination;
   always @(*) begin
@@ -171,6 +185,10 @@ module cpn_wr_addr #(
       s1_destination = cpn_bitrev_rows_offset(s1_element, pass_log_cols, pass_log_rows);
       default: s1_destination = s1_element;
     endcase
+    if (s1_xpose)
+      s1_destination = cpn_block_offset(
+        tile_column, tile_row, s1_entry, pass_log_rows, pass_dst_mode == CPN_DST_TILED
+      );
   end
 
   reg [LOG_TILE-2:0] s1_word;
@@ -178,7 +196,12 @@ module cpn_wr_addr #(
   reg [1:0] s1_mode;
   reg s1_select;
   always @(*) begin
-    if (s1_linear) begin
+    if (s1_xpose) begin
+      s1_word   = {4'd0, s1_entry[13:5]};
+      s1_shift  = 4'd0;
+      s1_mode   = SEL_LINEAR;
+      s1_select = 1'b0;
+    end else if (s1_linear) begin
       s1_word   = {s1_output[13:6], 5'd0};
       s1_shift  = 4'd0;
       s1_mode   = drain_reversed ? SEL_LINEAR : SEL_REVERSED;
@@ -193,7 +216,7 @@ module cpn_wr_addr #(
 
   // STAGE 2: LOW ADDRESS HALF
   reg s2_valid;
-  reg [5:0] s2_context;
+  reg [6:0] s2_context;
   reg s2_live;
   reg s2_last;
   reg s2_first;
@@ -207,7 +230,7 @@ module cpn_wr_addr #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s2_valid <= 1'b0;
-      s2_context <= 6'd0;
+      s2_context <= 7'd0;
       s2_live <= 1'b0;
       s2_last <= 1'b0;
       s2_first <= 1'b0;
@@ -236,7 +259,7 @@ module cpn_wr_addr #(
 
   // STAGE 3: HIGH HALF, NEXT PAGE AND SPLIT
   reg s3_valid;
-  reg [5:0] s3_context;
+  reg [6:0] s3_context;
   reg s3_live;
   reg s3_last;
   reg s3_first;
@@ -251,7 +274,7 @@ module cpn_wr_addr #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s3_valid       <= 1'b0;
-      s3_context     <= 6'd0;
+      s3_context     <= 7'd0;
       s3_live        <= 1'b0;
       s3_last        <= 1'b0;
       s3_first       <= 1'b0;
@@ -296,6 +319,7 @@ module cpn_wr_addr #(
       req_slot      <= 2'd0;
       req_half      <= 1'b0;
       req_multiply  <= 1'b0;
+      req_xpose     <= 1'b0;
       req_first     <= 1'b0;
       req_addr      <= 48'd0;
       req_addr_next <= 48'd0;
@@ -314,6 +338,7 @@ module cpn_wr_addr #(
       req_slot      <= s3_context[3:2];
       req_half      <= s3_context[1];
       req_multiply  <= s3_context[0];
+      req_xpose     <= s3_context[6];
       req_first     <= s3_first;
       req_addr      <= {s3_high, s3_low[31:0]};
       req_addr_next <= {s3_high_next, s3_page_next, 12'd0};

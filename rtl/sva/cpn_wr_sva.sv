@@ -110,7 +110,7 @@ bind cpn_wr cpn_wr_sva #(
     .idle(idle),
     .cmd_valid(cmd_valid),
     .cmd_ready(cmd_ready),
-    .cmd_payload({cmd_tile, cmd_chunk, cmd_half, cmd_slot, cmd_multiply, 1'b0}),
+    .cmd_payload({cmd_tile, cmd_chunk, cmd_half, cmd_slot, cmd_multiply, cmd_xpose}),
     .done_valid(done_valid),
     .sr_valid(sr_valid),
     .sr_ready(sr_ready),

@@ -1,0 +1,743 @@
+module tb_addr;
+
+  import tb_axi_pkg::*;
+
+  `include "cpn_defs.vh"
+
+  localparam int W = 256;
+  localparam int TILE = 16384;
+  localparam longint WATCHDOG = 40_000_000;
+  localparam int SIZES[4] = '{15, 16, 27, 28};
+
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  longint cycle = 0;
+
+  always #1 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // MEMORY MAP
+  // Bases sit 64 bytes off a page and 64 GB apart, so that every block can cross a 4 KB
+  // boundary and no 8 GB matrix overlaps another.
+  localparam longint unsigned SRC = 48'h0010_0000_0040;
+  localparam longint unsigned SCR = 48'h0020_0000_0FC0;
+  localparam longint unsigned DST = 48'h0030_0000_0840;
+  localparam longint unsigned TWD = 48'h0040_0000_07C0;
+  localparam longint unsigned CST = 48'h0050_0000_0440;
+
+  // PASS CONFIGURATION
+  logic [     3:0] pass_kind = CPN_PASS_NTT;
+  logic [    47:0] pass_src = '0;
+  logic [    47:0] pass_dst = '0;
+  logic [     4:0] pass_log_cols = 5'd5;
+  logic [     4:0] pass_log_rows = 5'd0;
+  logic            pass_src_tiled = 1'b0;
+  logic [     1:0] pass_dst_mode = CPN_DST_LINEAR;
+  logic [     1:0] pass_fill_mult = CPN_MULT_NONE;
+  logic            pass_drain_mult = 1'b0;
+
+  // READ ENGINE PORTS
+  logic            rd_cmd_valid = 1'b0;
+  wire             rd_cmd_ready;
+  logic [     2:0] rd_cmd_kind = '0;
+  logic [    15:0] rd_cmd_tile = '0;
+  logic [     3:0] rd_cmd_chunk = '0;
+  wire             rd_done_valid;
+  wire  [     2:0] rd_done_kind;
+  wire  [    15:0] rd_done_tile;
+  wire  [     3:0] rd_done_chunk;
+  wire  [     1:0] rd_done_slot;
+  wire             rd_done_err;
+  wire             df_req_ready;
+  wire             df_rsp_valid;
+  wire             df_rsp_last;
+  wire             df_rsp_err;
+  wire  [   511:0] df_rsp_data;
+  wire             sw_valid;
+  wire             sw_half;
+  wire  [    12:0] sw_word;
+  wire  [     4:0] sw_step;
+  wire  [    15:0] sw_wmask;
+  wire  [32*W-1:0] sw_data;
+  wire             fm_req;
+  wire  [    47:0] fm_tag;
+  wire  [    15:0] fm_lane_en;
+  wire  [16*W-1:0] fill_a;
+  wire  [16*W-1:0] fill_b;
+  wire             tw_valid;
+  wire  [    13:0] tw_entry;
+  wire             tw_poison;
+  wire  [ 2*W-1:0] tw_data;
+  wire             fct_valid;
+  wire             fct_ready;
+  wire  [ 2*W-1:0] fct_data;
+  wire  [     1:0] rd_tap_valid;
+  wire  [     3:0] rd_tap_kind;
+  wire  [     3:0] rd_tap_slot;
+  wire  [  1023:0] rd_tap_data;
+  wire             rd_idle;
+
+  // WRITE ENGINE PORTS
+  logic            wr_cmd_valid = 1'b0;
+  wire             wr_cmd_ready;
+  logic [    15:0] wr_cmd_tile = '0;
+  logic [     3:0] wr_cmd_chunk = '0;
+  logic            wr_cmd_multiply = 1'b0;
+  logic            wr_cmd_xpose = 1'b0;
+  wire             xr_valid;
+  logic            xr_ready;
+  wire  [     9:0] xr_addr;
+  wire  [    15:0] xr_tag;
+  logic            xr_rvalid;
+  logic [    15:0] xr_rtag;
+  wire             wr_tap_xpose;
+  wire             wr_done_valid;
+  wire  [    15:0] wr_done_tile;
+  wire  [     3:0] wr_done_chunk;
+  wire  [     1:0] wr_done_slot;
+  wire             wr_done_err;
+  wire             sr_valid;
+  wire             sr_half;
+  wire  [    12:0] sr_word;
+  wire  [     3:0] sr_shift;
+  wire  [    31:0] sr_mask;
+  wire  [     4:0] sr_step;
+  wire  [    15:0] sr_tag;
+  logic            sr_rvalid;
+  logic [    15:0] sr_rtag;
+  wire             dm_req;
+  wire  [    47:0] dm_tag;
+  wire  [    15:0] dm_lane_en;
+  wire  [16*W-1:0] drain_a;
+  wire  [16*W-1:0] drain_b;
+  logic            pe_valid;
+  logic [    47:0] pe_tag;
+  wire             cw_req_ready;
+  wire             cw_rsp_valid;
+  wire             cw_rsp_err;
+  wire             wr_retry_valid;
+  wire  [     1:0] wr_retry_slot;
+  wire             wr_tap_valid;
+  wire  [     1:0] wr_tap_slot;
+  wire  [    31:0] wr_tap_emask;
+  wire  [    31:0] wr_tap_first;
+  wire  [32*W-1:0] wr_tap_data;
+  wire             wr_idle;
+
+  // AXI PORTS
+  wire m0_arvalid, m0_arready, m0_rvalid, m0_rready, m0_rlast;
+  wire [3:0] m0_arid, m0_rid;
+  wire [47:0] m0_araddr;
+  wire [ 7:0] m0_arlen;
+  wire [ 2:0] m0_arsize;
+  wire [1:0] m0_arburst, m0_rresp;
+  wire [511:0] m0_rdata;
+  wire m1_arvalid, m1_arready, m1_rvalid, m1_rready, m1_rlast;
+  wire [3:0] m1_arid, m1_rid;
+  wire [47:0] m1_araddr;
+  wire [ 7:0] m1_arlen;
+  wire [ 2:0] m1_arsize;
+  wire [1:0] m1_arburst, m1_rresp;
+  wire [511:0] m1_rdata;
+  wire m0_awvalid, m0_awready, m0_wvalid, m0_wready, m0_wlast, m0_bvalid, m0_bready;
+  wire [3:0] m0_awid, m0_bid;
+  wire [47:0] m0_awaddr;
+  wire [ 7:0] m0_awlen;
+  wire [ 2:0] m0_awsize;
+  wire [1:0] m0_awburst, m0_bresp;
+  wire [511:0] m0_wdata;
+  wire [ 63:0] m0_wstrb;
+  wire m1_awvalid, m1_awready, m1_wvalid, m1_wready, m1_wlast, m1_bvalid, m1_bready;
+  wire [3:0] m1_awid, m1_bid;
+  wire [47:0] m1_awaddr;
+  wire [ 7:0] m1_awlen;
+  wire [ 2:0] m1_awsize;
+  wire [1:0] m1_awburst, m1_bresp;
+  wire [511:0] m1_wdata;
+  wire [ 63:0] m1_wstrb;
+  wire mem0_empty, mem1_empty;
+
+  // DESIGN
+  cpn_rd #(
+      .WORD_W  (W),
+      .LOG_TILE(14)
+  ) u_rd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_valid(1'b1),
+      .cfg_batch(32'd1),
+      .cfg_order(1'b0),
+      .cfg_twd(TWD),
+      .cfg_cst(CST),
+      .cfg_ninv({W{1'b0}}),
+      .pass_kind(pass_kind),
+      .pass_src(pass_src),
+      .pass_log_cols(pass_log_cols),
+      .pass_log_rows(pass_log_rows),
+      .pass_src_tiled(pass_src_tiled),
+      .pass_dst_mode(pass_dst_mode),
+      .pass_fill_mult(pass_fill_mult),
+      .cmd_valid(rd_cmd_valid),
+      .cmd_ready(rd_cmd_ready),
+      .cmd_kind(rd_cmd_kind),
+      .cmd_tile(rd_cmd_tile),
+      .cmd_chunk(rd_cmd_chunk),
+      .cmd_half(1'b0),
+      .cmd_slot(2'd0),
+      .done_valid(rd_done_valid),
+      .done_kind(rd_done_kind),
+      .done_tile(rd_done_tile),
+      .done_chunk(rd_done_chunk),
+      .done_slot(rd_done_slot),
+      .done_err(rd_done_err),
+      .df_req_valid(1'b0),
+      .df_req_ready(df_req_ready),
+      .df_req_addr(48'd0),
+      .df_rsp_valid(df_rsp_valid),
+      .df_rsp_last(df_rsp_last),
+      .df_rsp_err(df_rsp_err),
+      .df_rsp_data(df_rsp_data),
+      .sw_valid(sw_valid),
+      .sw_ready(1'b1),
+      .sw_half(sw_half),
+      .sw_word(sw_word),
+      .sw_step(sw_step),
+      .sw_wmask(sw_wmask),
+      .sw_data(sw_data),
+      .fm_req(fm_req),
+      .fm_grant(fm_req),
+      .fm_tag(fm_tag),
+      .fm_lane_en(fm_lane_en),
+      .fill_a(fill_a),
+      .fill_b(fill_b),
+      .tw_valid(tw_valid),
+      .tw_ready(1'b1),
+      .tw_entry(tw_entry),
+      .tw_poison(tw_poison),
+      .tw_data(tw_data),
+      .fct_valid(fct_valid),
+      .fct_ready(fct_ready),
+      .fct_data(fct_data),
+      .tap_valid(rd_tap_valid),
+      .tap_kind(rd_tap_kind),
+      .tap_slot(rd_tap_slot),
+      .tap_data(rd_tap_data),
+      .idle(rd_idle),
+      .m0_arvalid(m0_arvalid),
+      .m0_arready(m0_arready),
+      .m0_arid(m0_arid),
+      .m0_araddr(m0_araddr),
+      .m0_arlen(m0_arlen),
+      .m0_arsize(m0_arsize),
+      .m0_arburst(m0_arburst),
+      .m0_rvalid(m0_rvalid),
+      .m0_rready(m0_rready),
+      .m0_rid(m0_rid),
+      .m0_rdata(m0_rdata),
+      .m0_rresp(m0_rresp),
+      .m0_rlast(m0_rlast),
+      .m1_arvalid(m1_arvalid),
+      .m1_arready(m1_arready),
+      .m1_arid(m1_arid),
+      .m1_araddr(m1_araddr),
+      .m1_arlen(m1_arlen),
+      .m1_arsize(m1_arsize),
+      .m1_arburst(m1_arburst),
+      .m1_rvalid(m1_rvalid),
+      .m1_rready(m1_rready),
+      .m1_rid(m1_rid),
+      .m1_rdata(m1_rdata),
+      .m1_rresp(m1_rresp),
+      .m1_rlast(m1_rlast)
+  );
+
+  cpn_wr #(
+      .WORD_W  (W),
+      .LOG_TILE(14)
+  ) u_wr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_valid(1'b1),
+      .cfg_batch(32'd1),
+      .cfg_order(1'b0),
+      .pass_kind(pass_kind),
+      .pass_dst(pass_dst),
+      .pass_log_cols(pass_log_cols),
+      .pass_log_rows(pass_log_rows),
+      .pass_dst_mode(pass_dst_mode),
+      .pass_drain_mult(pass_drain_mult),
+      .cmd_valid(wr_cmd_valid),
+      .cmd_ready(wr_cmd_ready),
+      .cmd_tile(wr_cmd_tile),
+      .cmd_chunk(wr_cmd_chunk),
+      .cmd_half(1'b0),
+      .cmd_slot(2'd0),
+      .cmd_multiply(wr_cmd_multiply),
+      .cmd_xpose(wr_cmd_xpose),
+      .xr_valid(xr_valid),
+      .xr_ready(xr_ready),
+      .xr_addr(xr_addr),
+      .xr_tag(xr_tag),
+      .xr_rvalid(xr_rvalid),
+      .xr_rtag(xr_rtag),
+      .xr_data({16 * W{1'b0}}),
+      .done_valid(wr_done_valid),
+      .done_tile(wr_done_tile),
+      .done_chunk(wr_done_chunk),
+      .done_slot(wr_done_slot),
+      .done_err(wr_done_err),
+      .sr_valid(sr_valid),
+      .sr_ready(1'b1),
+      .sr_half(sr_half),
+      .sr_word(sr_word),
+      .sr_shift(sr_shift),
+      .sr_mask(sr_mask),
+      .sr_step(sr_step),
+      .sr_tag(sr_tag),
+      .sr_rvalid(sr_rvalid),
+      .sr_rtag(sr_rtag),
+      .sr_data({64 * W{1'b0}}),
+      .dm_req(dm_req),
+      .dm_grant(dm_req),
+      .dm_tag(dm_tag),
+      .dm_lane_en(dm_lane_en),
+      .drain_a(drain_a),
+      .drain_b(drain_b),
+      .pe_valid(pe_valid),
+      .pe_tag(pe_tag),
+      .pe_x({16 * W{1'b0}}),
+      .fct_valid(fct_valid),
+      .fct_ready(fct_ready),
+      .fct_data(fct_data),
+      .cw_req_valid(1'b0),
+      .cw_req_ready(cw_req_ready),
+      .cw_req_addr(48'd0),
+      .cw_req_data(512'd0),
+      .cw_rsp_valid(cw_rsp_valid),
+      .cw_rsp_err(cw_rsp_err),
+      .retry_valid(wr_retry_valid),
+      .retry_slot(wr_retry_slot),
+      .tap_valid(wr_tap_valid),
+      .tap_slot(wr_tap_slot),
+      .tap_emask(wr_tap_emask),
+      .tap_first(wr_tap_first),
+      .tap_xpose(wr_tap_xpose),
+      .tap_data(wr_tap_data),
+      .idle(wr_idle),
+      .m0_awvalid(m0_awvalid),
+      .m0_awready(m0_awready),
+      .m0_awid(m0_awid),
+      .m0_awaddr(m0_awaddr),
+      .m0_awlen(m0_awlen),
+      .m0_awsize(m0_awsize),
+      .m0_awburst(m0_awburst),
+      .m0_wvalid(m0_wvalid),
+      .m0_wready(m0_wready),
+      .m0_wdata(m0_wdata),
+      .m0_wstrb(m0_wstrb),
+      .m0_wlast(m0_wlast),
+      .m0_bvalid(m0_bvalid),
+      .m0_bready(m0_bready),
+      .m0_bid(m0_bid),
+      .m0_bresp(m0_bresp),
+      .m1_awvalid(m1_awvalid),
+      .m1_awready(m1_awready),
+      .m1_awid(m1_awid),
+      .m1_awaddr(m1_awaddr),
+      .m1_awlen(m1_awlen),
+      .m1_awsize(m1_awsize),
+      .m1_awburst(m1_awburst),
+      .m1_wvalid(m1_wvalid),
+      .m1_wready(m1_wready),
+      .m1_wdata(m1_wdata),
+      .m1_wstrb(m1_wstrb),
+      .m1_wlast(m1_wlast),
+      .m1_bvalid(m1_bvalid),
+      .m1_bready(m1_bready),
+      .m1_bid(m1_bid),
+      .m1_bresp(m1_bresp)
+  );
+
+  tb_axi_mem #(
+      .PORT(0)
+  ) u_mem0 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .arvalid(m0_arvalid),
+      .arready(m0_arready),
+      .arid(m0_arid),
+      .araddr(m0_araddr),
+      .arlen(m0_arlen),
+      .rvalid(m0_rvalid),
+      .rready(m0_rready),
+      .rid(m0_rid),
+      .rdata(m0_rdata),
+      .rresp(m0_rresp),
+      .rlast(m0_rlast),
+      .awvalid(m0_awvalid),
+      .awready(m0_awready),
+      .awid(m0_awid),
+      .awaddr(m0_awaddr),
+      .awlen(m0_awlen),
+      .wvalid(m0_wvalid),
+      .wready(m0_wready),
+      .wdata(m0_wdata),
+      .wlast(m0_wlast),
+      .bvalid(m0_bvalid),
+      .bready(m0_bready),
+      .bid(m0_bid),
+      .bresp(m0_bresp),
+      .empty(mem0_empty)
+  );
+
+  tb_axi_mem #(
+      .PORT(1)
+  ) u_mem1 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .arvalid(m1_arvalid),
+      .arready(m1_arready),
+      .arid(m1_arid),
+      .araddr(m1_araddr),
+      .arlen(m1_arlen),
+      .rvalid(m1_rvalid),
+      .rready(m1_rready),
+      .rid(m1_rid),
+      .rdata(m1_rdata),
+      .rresp(m1_rresp),
+      .rlast(m1_rlast),
+      .awvalid(m1_awvalid),
+      .awready(m1_awready),
+      .awid(m1_awid),
+      .awaddr(m1_awaddr),
+      .awlen(m1_awlen),
+      .wvalid(m1_wvalid),
+      .wready(m1_wready),
+      .wdata(m1_wdata),
+      .wlast(m1_wlast),
+      .bvalid(m1_bvalid),
+      .bready(m1_bready),
+      .bid(m1_bid),
+      .bresp(m1_bresp),
+      .empty(mem1_empty)
+  );
+
+  // BUFFER AND LANE STAND-INS
+  // Only addresses are checked here, so gathers and products come back as zeros.
+  typedef struct {
+    longint t;
+    bit [47:0] tag;
+  } echo_t;
+  echo_t gather_queue[$];
+  echo_t product_queue[$];
+  echo_t line_queue[$];
+
+  always @(posedge clk) begin
+    sr_rvalid <= 1'b0;
+    pe_valid  <= 1'b0;
+    xr_rvalid <= 1'b0;
+    xr_ready  <= rst_n && ($urandom_range(99) < 80);
+    if (rst_n && xr_valid && xr_ready)
+      line_queue.push_back('{cycle + CPN_TB_XR_LAT - 1, {32'd0, xr_tag}});
+    if (line_queue.size() != 0 && line_queue[0].t <= cycle) begin
+      xr_rvalid <= 1'b1;
+      xr_rtag   <= line_queue.pop_front().tag[15:0];
+    end
+    if (rst_n && sr_valid) gather_queue.push_back('{cycle + CPN_CB_SR_LAT - 1, {32'd0, sr_tag}});
+    if (rst_n && dm_req) product_queue.push_back('{cycle + CPN_PE_LAT - 1, dm_tag});
+    if (gather_queue.size() != 0 && gather_queue[0].t <= cycle) begin
+      sr_rvalid <= 1'b1;
+      sr_rtag   <= gather_queue.pop_front().tag[15:0];
+    end
+    if (product_queue.size() != 0 && product_queue[0].t <= cycle) begin
+      pe_valid <= 1'b1;
+      pe_tag   <= product_queue.pop_front().tag;
+    end
+  end
+
+  // LAYOUT FUNCTIONS
+  // Written from the interface specification (tiled layout) and the architecture notes
+  // (linear and bit-reversed rows), independently of the RTL.
+  function automatic longint unsigned tiled(longint unsigned r, longint unsigned c,
+                                            longint unsigned columns);
+    return ((r / 128) * (columns / 128) + c / 128) * 16384 + (r % 128) * 128 + c % 128;
+  endfunction
+
+  function automatic longint unsigned bitrev(longint unsigned value, int bits);
+    longint unsigned result = 0;
+    for (int k = 0; k < bits; k++) result |= ((value >> k) & 1) << (bits - 1 - k);
+    return result;
+  endfunction
+
+  function automatic longint unsigned place(longint unsigned r, longint unsigned c, int log_cols,
+                                            int log_rows, int mode);
+    longint unsigned columns = longint'(1) << log_cols;
+    case (mode)
+      CPN_DST_TILED: return tiled(r, c, columns);
+      CPN_DST_BITREV_ROWS: return bitrev(r, log_rows) * columns + c;
+      default: return r * columns + c;
+    endcase
+  endfunction
+
+  // EXPECTED AND SEEN ELEMENTS
+  int expected[longint unsigned];
+  int seen[longint unsigned];
+  int bursts = 0;
+
+  task automatic expect_element(longint unsigned addr);
+    expected[addr]++;
+  endtask
+
+  task automatic see_burst(int port, longint unsigned addr, int len, bit write);
+    string name = write ? "AW" : "AR";
+    bursts++;
+    if (addr % 64 != 0) fail($sformatf("%s %h not 64-byte aligned", name, addr));
+    if (len > 63) fail($sformatf("%s %h: AxLEN %0d above 4 KB", name, addr, len));
+    if (addr % 4096 + 64 * (len + 1) > 4096)
+      fail($sformatf("%s %h: %0d beats cross a 4 KB boundary", name, addr, len + 1));
+    for (int k = 0; k < 2 * (len + 1); k++) seen[addr+32*k]++;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (m0_arvalid && m0_arready) see_burst(0, m0_araddr, m0_arlen, 1'b0);
+      if (m1_arvalid && m1_arready) see_burst(1, m1_araddr, m1_arlen, 1'b0);
+      if (m0_awvalid && m0_awready) see_burst(0, m0_awaddr, m0_awlen, 1'b1);
+      if (m1_awvalid && m1_awready) see_burst(1, m1_awaddr, m1_awlen, 1'b1);
+    end
+  end
+
+  // Every expected element is carried by exactly one beat, and no beat carries anything else.
+  task automatic compare(string what);
+    int missing = 0;
+    int extra = 0;
+    foreach (expected[addr]) if (!seen.exists(addr) || seen[addr] != expected[addr]) missing++;
+    foreach (seen[addr]) if (!expected.exists(addr)) extra++;
+    if (missing != 0 || extra != 0)
+      fail($sformatf("%s: %0d expected elements missing or repeated, %0d unexpected", what,
+                     missing, extra));
+    expected.delete();
+    seen.delete();
+  endtask
+
+  // TRANSPOSED DRAIN TAP
+  // Every run of 32 tbuf entries of a transposed tile passes the tap exactly once.
+  int tap_entries[int];
+
+  always @(posedge clk) begin
+    if (rst_n && wr_tap_valid) begin
+      if (wr_tap_xpose != wr_cmd_xpose) fail("drain tap transpose flag wrong");
+      if (wr_tap_xpose) tap_entries[wr_tap_first]++;
+    end
+  end
+
+  // DONE COUNTS
+  int rd_done_count = 0;
+  int wr_done_count = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && rd_done_valid) begin
+      rd_done_count++;
+      if (rd_done_err) fail("read chunk reported an error");
+    end
+    if (rst_n && wr_done_valid) begin
+      wr_done_count++;
+      if (wr_done_err) fail("write chunk reported an error");
+    end
+  end
+
+  // COMMAND DRIVERS
+  task automatic rd_command(int kind, int tile, int chunk);
+    @(negedge clk);
+    rd_cmd_valid = 1'b1;
+    rd_cmd_kind  = kind[2:0];
+    rd_cmd_tile  = tile[15:0];
+    rd_cmd_chunk = chunk[3:0];
+    do @(posedge clk); while (!rd_cmd_ready);
+    rd_cmd_valid <= 1'b0;
+  endtask
+
+  task automatic wr_command(int tile, int chunk, bit multiply);
+    @(negedge clk);
+    wr_cmd_valid    = 1'b1;
+    wr_cmd_tile     = tile[15:0];
+    wr_cmd_chunk    = chunk[3:0];
+    wr_cmd_multiply = multiply;
+    do @(posedge clk); while (!wr_cmd_ready);
+    wr_cmd_valid <= 1'b0;
+  endtask
+
+  task automatic wait_idle(int rd_target, int wr_target);
+    while (rd_done_count < rd_target || wr_done_count < wr_target || !rd_idle || !wr_idle ||
+           !mem0_empty || !mem1_empty)
+      @(posedge clk);
+    repeat (4) @(posedge clk);
+  endtask
+
+  // ONE PASS
+  typedef struct {
+    string name;
+    int kind;
+    longint unsigned src;
+    longint unsigned dst;
+    int log_cols;
+    int log_rows;
+    bit src_tiled;
+    int dst_mode;
+    int fill_mult;
+    bit drain_mult;
+  } pass_t;
+
+  function automatic bit is_transpose(int kind);
+    return kind == CPN_PASS_T0 || kind == CPN_PASS_S2 || kind == CPN_PASS_T3;
+  endfunction
+
+  // Elements of a tile as (row, column) of the matrix the pass reads.
+  task automatic tile_elements(pass_t pass, int tile, ref longint unsigned rows[$],
+                               ref longint unsigned columns[$]);
+    longint unsigned width = longint'(1) << pass.log_cols;
+    rows.delete();
+    columns.delete();
+    if (is_transpose(pass.kind)) begin
+      longint unsigned grid = width / 128;
+      for (int r = 0; r < 128; r++)
+      for (int c = 0; c < 128; c++) begin
+        rows.push_back((tile / grid) * 128 + r);
+        columns.push_back((tile % grid) * 128 + c);
+      end
+    end else begin
+      for (longint e = longint'(tile) * TILE; e < longint'(tile + 1) * TILE; e++) begin
+        rows.push_back(e / width);
+        columns.push_back(e % width);
+      end
+    end
+  endtask
+
+  task automatic run_tile(pass_t pass, int tile);
+    longint unsigned rows[$];
+    longint unsigned columns[$];
+    bit transpose = is_transpose(pass.kind);
+    int chunks = (transpose || pass.log_cols >= 11) ? 8 : 16;
+    int fill_kind = transpose ? int'(CPN_RDK_STAGE) : 0;
+    int rd_target;
+    int wr_target;
+    string label = $sformatf("%s tile %0d", pass.name, tile);
+
+    tile_elements(pass, tile, rows, columns);
+
+    // Reads: source elements, then their fill factors.
+    foreach (rows[k]) begin
+      expect_element(pass.src + 32 * place(rows[k], columns[k], pass.log_cols, pass.log_rows,
+                                          pass.src_tiled ? CPN_DST_TILED : CPN_DST_LINEAR));
+      if (pass.fill_mult == CPN_MULT_COSET)
+        expect_element(CST + 32 * (rows[k] * (longint'(1) << pass.log_cols) + columns[k]));
+      if (pass.fill_mult == CPN_MULT_STEP2)
+        expect_element(TWD + CPN_STEP2_OFFSET +
+                       32 * tiled(rows[k], columns[k], longint'(1) << pass.log_cols));
+    end
+    rd_target = rd_done_count + chunks;
+    for (int c = 0; c < chunks; c++) rd_command(fill_kind, tile, c);
+    wait_idle(rd_target, wr_done_count);
+    compare({label, " reads"});
+
+    // Writes: destination elements, and the drain factors of the destination element.
+    foreach (rows[k]) begin
+      longint unsigned dest;
+      if (transpose)
+        dest = place(columns[k], rows[k], pass.log_rows, pass.log_cols, pass.dst_mode);
+      else dest = place(rows[k], columns[k], pass.log_cols, pass.log_rows, pass.dst_mode);
+      expect_element(pass.dst + 32 * dest);
+      if (pass.drain_mult)
+        expect_element(CST + 32 * place(
+                       transpose ? columns[k] : rows[k], transpose ? rows[k] : columns[k],
+                       transpose ? pass.log_rows : pass.log_cols, pass.log_rows,
+                       (pass.dst_mode == CPN_DST_BITREV_ROWS) ? CPN_DST_BITREV_ROWS :
+                       CPN_DST_LINEAR));
+    end
+    rd_target = rd_done_count + (pass.drain_mult ? chunks : 0);
+    wr_target = wr_done_count + chunks;
+    fork
+      for (int c = 0; c < chunks; c++) if (pass.drain_mult) rd_command(2, tile, c);
+      for (int c = 0; c < chunks; c++) wr_command(tile, c, pass.drain_mult && !transpose);
+    join
+    wait_idle(rd_target, wr_target);
+    compare({label, " writes"});
+    if (transpose) begin
+      int wrong = 0;
+      for (int e = 0; e < TILE; e += 32) if (!tap_entries.exists(e) || tap_entries[e] != 1) wrong++;
+      if (wrong != 0 || tap_entries.size() != TILE / 32)
+        fail($sformatf("%s: %0d tbuf entry runs missing from the drain tap", label, wrong));
+    end
+    tap_entries.delete();
+  endtask
+
+  task automatic run_pass(pass_t pass, bit every_tile);
+    int tiles = 1 << (pass.log_cols + pass.log_rows - 14);
+    @(negedge clk);
+    pass_kind       = pass.kind[3:0];
+    pass_src        = pass.src[47:0];
+    pass_dst        = pass.dst[47:0];
+    pass_log_cols   = pass.log_cols[4:0];
+    pass_log_rows   = pass.log_rows[4:0];
+    pass_src_tiled  = pass.src_tiled;
+    pass_dst_mode   = pass.dst_mode[1:0];
+    pass_fill_mult  = pass.fill_mult[1:0];
+    pass_drain_mult = pass.drain_mult;
+    wr_cmd_xpose    = is_transpose(pass.kind);
+    for (int t = 0; t < tiles; t++) if (every_tile || t == 0 || t == tiles - 1) run_tile(pass, t);
+  endtask
+
+  // JOBS
+  // Natural output: T0 to DST, S1 to SCR, S2 to DST, S3 to SCR, T3 to DST. Bit-reversed
+  // output: T0 to SCR, S1 to DST, S2 to SCR, S3 to DST in bit-reversed rows.
+  task automatic run_job(int log_n, bit reversed, bit inverse);
+    int log_n1 = (log_n + 1) / 2;
+    int log_n2 = log_n / 2;
+    longint unsigned first = reversed ? SCR : DST;
+    longint unsigned second = reversed ? DST : SCR;
+    bit every_tile = log_n == 15;
+    pass_t pass;
+    $display("job: log n %0d, %s output, %s coset", log_n, reversed ? "bit-reversed" : "natural",
+             inverse ? "inverse" : "forward");
+
+    pass = '{"T0", CPN_PASS_T0, SRC, first, log_n1, log_n2, 1'b0, CPN_DST_TILED,
+             inverse ? CPN_MULT_NINV : CPN_MULT_COSET, 1'b0};
+    run_pass(pass, every_tile);
+    pass = '{"S1", CPN_PASS_S1, first, second, log_n2, log_n1, 1'b1, CPN_DST_TILED,
+             CPN_MULT_NONE, 1'b0};
+    run_pass(pass, every_tile);
+    pass = '{"S2", CPN_PASS_S2, second, first, log_n2, log_n1, 1'b1, CPN_DST_TILED,
+             CPN_MULT_STEP2, 1'b0};
+    run_pass(pass, every_tile);
+    pass = '{"S3", CPN_PASS_S3, first, second, log_n1, log_n2, 1'b1,
+             reversed ? CPN_DST_BITREV_ROWS : CPN_DST_TILED, CPN_MULT_NONE,
+             reversed & inverse};
+    run_pass(pass, every_tile);
+    if (!reversed) begin
+      pass = '{"T3", CPN_PASS_T3, second, first, log_n1, log_n2, 1'b1, CPN_DST_LINEAR,
+               CPN_MULT_NONE, inverse};
+      run_pass(pass, every_tile);
+    end
+  endtask
+
+  // WATCHDOG
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG) begin
+      $error("watchdog: %0d cycles", cycle);
+      $finish;
+    end
+  end
+
+  initial begin
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(posedge clk);
+    foreach (SIZES[i])
+    for (int reversed = 0; reversed < 2; reversed++)
+    for (int inverse = 0; inverse < 2; inverse++) run_job(SIZES[i], reversed[0], inverse[0]);
+    if (errors == 0) $display("PASS: %0d bursts checked", bursts);
+    else $display("FAIL: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
