@@ -34,6 +34,7 @@ rtl/cpn_ram_sp.v
 rtl/cpn_rb.v
 rtl/cpn_rd.v
 rtl/cpn_rd_addr.v
+rtl/cpn_rd_beat.v
 rtl/cpn_rd_dlv.v
 rtl/cpn_rd_land.v
 rtl/cpn_rd_order.v
@@ -61,4 +62,6 @@ rtl/cpn_wr.v
 rtl/cpn_wr_addr.v
 rtl/cpn_wr_mul.v
 rtl/cpn_wr_sel.v
+rtl/cpn_wr_retry.v
 rtl/cpn_wr_send.v
+rtl/cpn_wr_xget.v

@@ -135,7 +135,6 @@ module cpn_rd #(
   // row kinds
   localparam [2:0] RK_FILL = 3'd0;
   localparam [2:0] RK_TABLE = 3'd1;
-  localparam [2:0] RK_DF = 3'd3;
   localparam [2:0] RK_FACTOR = 3'd4;  // coset factors of a fill row
   localparam [1:0] MULT_NONE = 2'd0;
 
@@ -331,63 +330,69 @@ module cpn_rd #(
 
   // SLOT CONTEXT, INDEXED BY {PORT, SLOT}
   // Every segment has a slot; the row of a block belongs to the slot of its first segment.
-  reg [        3:0] sc_row    [0:2*SLOTS-1];
-  reg [        3:0] sc_offset [0:2*SLOTS-1];
-  reg [        3:0] sc_count  [0:2*SLOTS-1];
-  reg [        2:0] hd_kind   [0:2*SLOTS-1];
-  reg [        1:0] hd_mult   [0:2*SLOTS-1];
-  reg [2*SLOTS-1:0] hd_stage;
-  reg [        4:0] hd_beats  [0:2*SLOTS-1];
-  reg [        4:0] hd_got    [0:2*SLOTS-1];
-  reg [       15:0] hd_err    [0:2*SLOTS-1];
-  reg [        3:0] hd_partner[0:2*SLOTS-1];
-  reg [2*SLOTS-1:0] hd_linked;
-  reg [2*SLOTS-1:0] hd_landed;
-  reg               hd_half   [0:2*SLOTS-1];
-  reg [WORD_BW-1:0] hd_word   [0:2*SLOTS-1];
-  reg [       13:0] hd_entry  [0:2*SLOTS-1];
-  reg [        1:0] hd_slot   [0:2*SLOTS-1];
-  reg [        1:0] hd_id     [0:2*SLOTS-1];
+  reg  [        3:0] sc_row     [0:2*SLOTS-1];
+  reg  [        3:0] sc_offset  [0:2*SLOTS-1];
+  reg  [        3:0] sc_count   [0:2*SLOTS-1];
+  reg  [        2:0] hd_kind    [0:2*SLOTS-1];
+  reg  [        1:0] hd_mult    [0:2*SLOTS-1];
+  reg  [2*SLOTS-1:0] hd_stage;
+  reg  [        4:0] hd_beats   [0:2*SLOTS-1];
+  reg  [        4:0] hd_got     [0:2*SLOTS-1];
+  reg  [       15:0] hd_err     [0:2*SLOTS-1];
+  reg  [        3:0] hd_partner [0:2*SLOTS-1];
+  reg  [2*SLOTS-1:0] hd_linked;
+  reg  [2*SLOTS-1:0] hd_landed;
+  reg                hd_half    [0:2*SLOTS-1];
+  reg  [WORD_BW-1:0] hd_word    [0:2*SLOTS-1];
+  reg  [       13:0] hd_entry   [0:2*SLOTS-1];
+  reg  [        1:0] hd_slot    [0:2*SLOTS-1];
+  reg  [        1:0] hd_id      [0:2*SLOTS-1];
 
-  // R CHANNEL INPUT REGISTERS
-  reg [        1:0] rready_q;
-  reg [        1:0] r_valid;
-  reg [        3:0] r_id      [        0:1];
-  reg [ BEAT_W-1:0] r_data    [        0:1];
-  reg [        1:0] r_resp    [        0:1];
-  reg [        1:0] r_last;
+  // R CHANNEL INPUT REGISTERS AND BEAT TAP
+  wire [        1:0] r_valid;
+  wire [        1:0] r_last;
+  wire [        3:0] r_id       [        0:1];
+  wire [ BEAT_W-1:0] r_data     [        0:1];
+  wire [        1:0] r_resp     [        0:1];
+  reg  [        4:0] r_row_index[        0:1];  // landing row of each registered beat
 
-  assign m0_rready = rready_q[0];
-  assign m1_rready = rready_q[1];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rready_q <= 2'b00;
-      r_valid  <= 2'b00;
-      r_last   <= 2'b00;
-      for (i = 0; i < 2; i = i + 1) begin
-        r_id[i]   <= 4'd0;
-        r_resp[i] <= CPN_RESP_OKAY;
-      end
-    end else begin
-      rready_q <= 2'b11;
-      r_valid <= {m1_rvalid & rready_q[1], m0_rvalid & rready_q[0]};
-      r_last <= {m1_rlast, m0_rlast};
-      r_id[0] <= m0_rid;
-      r_id[1] <= m1_rid;
-      r_resp[0] <= m0_rresp;
-      r_resp[1] <= m1_rresp;
-    end
-  end
-
-  always @(posedge clk) begin
-    r_data[0] <= m0_rdata;
-    r_data[1] <= m1_rdata;
-  end
+  cpn_rd_beat #(
+      .BEAT_W(BEAT_W)
+  ) u_beat (
+      .clk(clk),
+      .rst_n(rst_n),
+      .m0_rvalid(m0_rvalid),
+      .m0_rready(m0_rready),
+      .m0_rid(m0_rid),
+      .m0_rdata(m0_rdata),
+      .m0_rresp(m0_rresp),
+      .m0_rlast(m0_rlast),
+      .m1_rvalid(m1_rvalid),
+      .m1_rready(m1_rready),
+      .m1_rid(m1_rid),
+      .m1_rdata(m1_rdata),
+      .m1_rresp(m1_rresp),
+      .m1_rlast(m1_rlast),
+      .r_valid(r_valid),
+      .r_last(r_last),
+      .r_id0(r_id[0]),
+      .r_id1(r_id[1]),
+      .r_resp0(r_resp[0]),
+      .r_resp1(r_resp[1]),
+      .r_data0(r_data[0]),
+      .r_data1(r_data[1]),
+      .row_kind0(hd_kind[r_row_index[0]]),
+      .row_kind1(hd_kind[r_row_index[1]]),
+      .row_slot0(hd_slot[r_row_index[0]]),
+      .row_slot1(hd_slot[r_row_index[1]]),
+      .tap_valid(tap_valid),
+      .tap_kind(tap_kind),
+      .tap_slot(tap_slot),
+      .tap_data(tap_data)
+  );
 
   // BEAT PLACEMENT
   reg [4:0] r_slot_index[0:1];
-  reg [4:0] r_row_index [0:1];
   reg [3:0] r_beat      [0:1];
   reg [4:0] r_got_next  [0:1];
   reg [1:0] r_landed;
@@ -750,42 +755,6 @@ module cpn_rd #(
       .done_err(done_err),
       .busy(ck_busy)
   );
-
-  // BEAT TAP
-  reg [1:0] tap_valid_q;
-  reg [1:0] tap_kind_q[0:1];
-  reg [1:0] tap_slot_q[0:1];
-  reg [BEAT_W-1:0] tap_data_q[0:1];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tap_valid_q <= 2'b00;
-      for (i = 0; i < 2; i = i + 1) begin
-        tap_kind_q[i] <= 2'd0;
-        tap_slot_q[i] <= 2'd0;
-      end
-    end else begin
-      for (i = 0; i < 2; i = i + 1) begin
-        tap_valid_q[i] <= r_valid[i] & (hd_kind[r_row_index[i]] != RK_DF) &
-            (r_resp[i] == CPN_RESP_OKAY);
-        tap_slot_q[i] <= hd_slot[r_row_index[i]];
-        case (hd_kind[r_row_index[i]])
-          RK_FILL:  tap_kind_q[i] <= 2'd0;
-          RK_TABLE: tap_kind_q[i] <= 2'd1;
-          default:  tap_kind_q[i] <= 2'd2;
-        endcase
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    for (i = 0; i < 2; i = i + 1) tap_data_q[i] <= r_data[i];
-  end
-
-  assign tap_valid = tap_valid_q;
-  assign tap_kind = {tap_kind_q[1], tap_kind_q[0]};
-  assign tap_slot = {tap_slot_q[1], tap_slot_q[0]};
-  assign tap_data = {tap_data_q[1], tap_data_q[0]};
 
   // IDLE
   assign idle = (&free_map[0]) & (&free_map[1]) & ~ag_busy & ~(|pi_valid) & ~ck_busy &

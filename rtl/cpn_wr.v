@@ -158,7 +158,7 @@ module cpn_wr #(
   localparam [2:0] BS_READY = 3'd4;
   localparam [2:0] BS_SEND = 3'd5;  // W beats under way
 
-  wire unused_cfg = cfg_valid | (|sr_rtag[15:2]) | (|xr_rtag[15:12]);
+  wire unused_cfg = cfg_valid | (|sr_rtag[15:2]);
 
   integer i;
 
@@ -347,42 +347,15 @@ module cpn_wr #(
   end
 
   // REISSUE REPORTS
-  // Both ports can reissue in one cycle and a report carries one, so every tile slot
-  // counts the reports it still has to send.
-  reg [5:0] rp_count      [0:3];
-  reg [1:0] rp_add        [0:3];
-  reg [3:0] rp_waiting;
-  reg [1:0] rp_pick;
-  reg       retry_valid_q;
-  reg [1:0] retry_slot_q;
-
-  always @(*) begin
-    rp_pick = 2'd0;
-    for (i = 0; i < 4; i = i + 1) begin
-      rp_add[i] = {1'b0, b_retry[0] & (sc_tslot[b_index[0]] == i[1:0])} +
-          {1'b0, b_retry[1] & (sc_tslot[b_index[1]] == i[1:0])};
-      rp_waiting[i] = rp_count[i] != 6'd0;
-    end
-    for (i = 3; i >= 0; i = i - 1) if (rp_waiting[i]) rp_pick = i[1:0];
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      retry_valid_q <= 1'b0;
-      retry_slot_q  <= 2'd0;
-      for (i = 0; i < 4; i = i + 1) rp_count[i] <= 6'd0;
-    end else begin
-      retry_valid_q <= |rp_waiting;
-      retry_slot_q  <= rp_pick;
-      for (i = 0; i < 4; i = i + 1) begin
-        rp_count[i] <= rp_count[i] + {4'd0, rp_add[i]} -
-            {5'd0, rp_waiting[i] & (rp_pick == i[1:0])};
-      end
-    end
-  end
-
-  assign retry_valid = retry_valid_q;
-  assign retry_slot  = retry_slot_q;
+  cpn_wr_retry u_retry (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reissue(b_retry),
+      .reissue_slot0(sc_tslot[b_index[0]]),
+      .reissue_slot1(sc_tslot[b_index[1]]),
+      .retry_valid(retry_valid),
+      .retry_slot(retry_slot)
+  );
 
   reg cw_rsp_valid_q;
   reg cw_rsp_err_q;
@@ -413,8 +386,8 @@ module cpn_wr #(
   wire [4:0] new_index1 = {new_port, new_slot1};
   wire [4:0] re_index = lowest_set32(reissue_map);
 
-  reg xr_valid_q;
-  wire gather_room = (b_state[alloc_ptr] == BS_FREE) & (~sr_valid_q | sr_ready) & ~xr_valid_q;
+  wire xr_issuing;
+  wire gather_room = (b_state[alloc_ptr] == BS_FREE) & (~sr_valid_q | sr_ready) & ~xr_issuing;
   wire take_reissue = gather_room & (|reissue_map);
   wire take_new = gather_room & ~(|reissue_map) & ag_req_valid & ag_req_live & (|port_has) &
       (~ag_req_multiply | st_alloc_ok);
@@ -431,31 +404,45 @@ module cpn_wr #(
   assign sr_tag = {14'd0, sr_buf_q};
 
   // TRANSPOSED GATHER
-  // A burst of a transposed drain is 32 consecutive tbuf entries, read as two lines of 16.
+  // A burst of a transposed drain is 32 consecutive tbuf entries.
   wire gather_take = take_reissue | take_new;
   wire gather_xpose = take_reissue ? sc_xpose[re_index] : ag_req_xpose;
   wire [8:0] gather_block = take_reissue ? sc_word[re_index][8:0] : ag_req_word[8:0];
-  reg [9:0] xr_addr_q;
-  reg [1:0] xr_buf_q;
+  wire line_valid;
+  wire [1:0] line_buf;
+  wire line_second;
+  wire [HALF_W-1:0] line_data;
+  wire xt_valid;
+  wire [1:0] xt_buf;
+  wire [8:0] xt_block;
+  wire xget_busy;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      xr_valid_q <= 1'b0;
-      xr_addr_q  <= 10'd0;
-      xr_buf_q   <= 2'd0;
-    end else if (gather_take && gather_xpose) begin
-      xr_valid_q <= 1'b1;
-      xr_addr_q  <= {gather_block, 1'b0};
-      xr_buf_q   <= alloc_ptr;
-    end else if (xr_valid_q && xr_ready) begin
-      xr_valid_q   <= ~xr_addr_q[0];
-      xr_addr_q[0] <= 1'b1;
-    end
-  end
-
-  assign xr_valid = xr_valid_q;
-  assign xr_addr  = xr_addr_q;
-  assign xr_tag   = {4'd0, xr_addr_q, xr_buf_q};
+  cpn_wr_xget #(
+      .WORD_W(WORD_W)
+  ) u_xget (
+      .clk(clk),
+      .rst_n(rst_n),
+      .take(gather_take & gather_xpose),
+      .take_block(gather_block),
+      .take_buf(alloc_ptr),
+      .issuing(xr_issuing),
+      .xr_valid(xr_valid),
+      .xr_ready(xr_ready),
+      .xr_addr(xr_addr),
+      .xr_tag(xr_tag),
+      .xr_rvalid(xr_rvalid),
+      .xr_rtag(xr_rtag),
+      .xr_data(xr_data),
+      .line_valid(line_valid),
+      .line_buf(line_buf),
+      .line_second(line_second),
+      .line_data(line_data),
+      .buf_reissue(b_reissue),
+      .tap_valid(xt_valid),
+      .tap_buf(xt_buf),
+      .tap_block(xt_block),
+      .busy(xget_busy)
+  );
 
   // GATHER RETURN
   wire [ROW_W-1:0] gather_burst;
@@ -495,42 +482,6 @@ module cpn_wr #(
 
   always @(posedge clk) begin
     if (sr_rvalid) g_data <= gather_burst;
-  end
-
-  // TRANSPOSED GATHER RETURN
-  // The row is whole in its buffer the cycle after the second line lands, and the drain
-  // multiply cannot have started on it yet, so the tap reads the buffer.
-  reg              xg_valid;
-  reg [       1:0] xg_buf;
-  reg              xg_second;
-  reg [       8:0] xg_block;
-  reg [HALF_W-1:0] xg_data;
-  reg              xt_valid;
-  reg [       1:0] xt_buf;
-  reg [       8:0] xt_block;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      xg_valid  <= 1'b0;
-      xg_buf    <= 2'd0;
-      xg_second <= 1'b0;
-      xg_block  <= 9'd0;
-      xt_valid  <= 1'b0;
-      xt_buf    <= 2'd0;
-      xt_block  <= 9'd0;
-    end else begin
-      xg_valid  <= xr_rvalid;
-      xg_buf    <= xr_rtag[1:0];
-      xg_second <= xr_rtag[2];
-      xg_block  <= xr_rtag[11:3];
-      xt_valid  <= xg_valid & xg_second & ~b_reissue[xg_buf];
-      xt_buf    <= xg_buf;
-      xt_block  <= xg_block;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (xr_rvalid) xg_data <= xr_data;
   end
 
   assign tap_valid = tap_valid_q | xt_valid;
@@ -656,7 +607,7 @@ module cpn_wr #(
   // The record goes out only once no data write of the job is left anywhere in the engine.
   reg record_busy;
   wire        quiet = (&free_map[0]) & (&free_map[1]) & ~(|reissue_map) & ~ag_busy & ~st_busy &
-      ~ck_busy & ~sr_valid_q & ~g_valid & ~xr_valid_q & ~xg_valid & (b_state[0] == BS_FREE) &
+      ~ck_busy & ~sr_valid_q & ~g_valid & ~xget_busy & (b_state[0] == BS_FREE) &
       (b_state[1] == BS_FREE) & (b_state[2] == BS_FREE) & (b_state[3] == BS_FREE);
   assign record_port  = ~aw_free[0];
   assign record_slot  = lowest_set(free_map[record_port]);
@@ -810,7 +761,7 @@ module cpn_wr #(
 
       // gather return, multiply and send
       if (g_valid) b_state[g_buf] <= BS_GATHERED;
-      if (xg_valid && xg_second) b_state[xg_buf] <= BS_GATHERED;
+      if (line_valid && line_second) b_state[line_buf] <= BS_GATHERED;
       if (proc_gathered && !b_multiply[proc_ptr]) begin
         b_state[proc_ptr] <= BS_READY;
         proc_ptr <= proc_ptr + 2'd1;
@@ -848,8 +799,8 @@ module cpn_wr #(
 
   always @(posedge clk) begin
     if (g_valid) b_data[g_buf] <= g_data;
-    if (xg_valid && !xg_second) b_data[xg_buf][HALF_W-1:0] <= xg_data;
-    if (xg_valid && xg_second) b_data[xg_buf][ROW_W-1:HALF_W] <= xg_data;
+    if (line_valid && !line_second) b_data[line_buf][HALF_W-1:0] <= line_data;
+    if (line_valid && line_second) b_data[line_buf][ROW_W-1:HALF_W] <= line_data;
     if (pe_drain && !pe_second) b_data[pe_buf][HALF_W-1:0] <= pe_x;
     if (pe_drain && pe_second) b_data[pe_buf][ROW_W-1:HALF_W] <= pe_x;
   end

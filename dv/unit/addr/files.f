@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/cpn_axi_chunk.v
 rtl/cpn_rd_addr.v
+rtl/cpn_rd_beat.v
 rtl/cpn_rd_land.v
 rtl/cpn_rd_order.v
 rtl/cpn_rd_port.v
@@ -9,7 +10,9 @@ rtl/cpn_rd.v
 rtl/cpn_wr_addr.v
 rtl/cpn_wr_mul.v
 rtl/cpn_wr_sel.v
+rtl/cpn_wr_retry.v
 rtl/cpn_wr_send.v
+rtl/cpn_wr_xget.v
 rtl/cpn_wr.v
 rtl/sva/cpn_axi_sva.sv
 rtl/sva/cpn_rd_order_sva.sv

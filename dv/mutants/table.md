@@ -36,10 +36,10 @@ At most two rows are waived.
 | M22 | pe | rtl/cpn_pe_lane.v | 471 | `~(` | `(` | pe | active |
 | M23 | rd | rtl/cpn_rd_port.v | 110 | `~arvalid` | `arvalid` | axi | active |
 | M24 | rd | rtl/cpn_rd_addr.v | 285 | `5'd0` | `5'd1` | axi | active |
-| M25 | wr | rtl/cpn_wr.v | 664 | `~record_busy` | `record_busy` | axi | active |
+| M25 | wr | rtl/cpn_wr.v | 615 | `~record_busy` | `record_busy` | axi | active |
 | M26 | rd | rtl/cpn_axi_chunk.v | 113 | `1'b0` | `1'b1` | axi | active |
 | M27 | pe | rtl/cpn_pe_lane.v | 339 | `+` | `-` | pe | active |
-| M28 | rd | rtl/cpn_rd.v | 648 | `1'b0` | `1'b1` | axi | active |
+| M28 | rd | rtl/cpn_rd.v | 653 | `1'b0` | `1'b1` | axi | active |
 | M29 | agen | rtl/cpn_agen.v | 214 | `4'd5` | `4'd6` | agen | active |
-| M30 | wr | rtl/cpn_wr.v | 408 | `~port_has` | `port_has` | axi | active |
+| M30 | wr | rtl/cpn_wr.v | 381 | `~port_has` | `port_has` | axi | active |
 | M31 | reg | rtl/cpn_reg_fetch.v | 335 | `==` | `!=` | reg | active |
