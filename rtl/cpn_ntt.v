@@ -222,6 +222,17 @@ module cpn_ntt (
   wire [3:0] rd_tap_slot;
   wire [1023:0] rd_tap_data;
 
+  // TRANSPOSED DRAIN PORT
+  wire xr_valid;
+  wire xr_ready = 1'b0;
+  wire [9:0] xr_addr;
+  wire [15:0] xr_tag;
+  wire xr_rvalid = 1'b0;
+  wire [15:0] xr_rtag = 16'd0;
+  wire [LANES*WORD_W-1:0] xr_data = {LANES * WORD_W{1'b0}};
+  wire tap_drain_xpose;
+  wire unused_xpose = xr_valid | (|xr_addr) | (|xr_tag) | tap_drain_xpose;
+
   // WRITE ENGINE
   wire wr_cmd_valid;
   wire wr_cmd_ready;
@@ -422,7 +433,6 @@ module cpn_ntt (
   );
 
   // PLACEHOLDERS UNTIL THE TRANSPOSE PATH
-  assign rd_done_kind[2] = 1'b0;
   assign res_restage = 1'b1;
 
   // SEQUENCER
@@ -614,24 +624,27 @@ module cpn_ntt (
       .clk(clk),
       .rst_n(rst_n),
       .cfg_valid(cfg_valid),
-      .cfg_log_n(cfg_log_n),
       .cfg_batch(cfg_batch),
-      .cfg_dir(cfg_dir),
-      .cfg_coset(cfg_coset),
       .cfg_order(cfg_order),
-      .cfg_src(cfg_src),
       .cfg_twd(cfg_twd),
       .cfg_cst(cfg_cst),
       .cfg_ninv(cfg_ninv),
+      .pass_kind(pass_kind),
+      .pass_src(pass_src),
+      .pass_log_cols(pass_log_cols),
+      .pass_log_rows(pass_log_rows),
+      .pass_src_tiled(pass_src_tiled),
+      .pass_dst_mode(pass_dst_mode),
+      .pass_fill_mult(pass_fill_mult),
       .cmd_valid(rd_cmd_valid),
       .cmd_ready(rd_cmd_ready),
-      .cmd_kind(rd_cmd_kind[1:0]),
+      .cmd_kind(rd_cmd_kind),
       .cmd_tile(rd_cmd_tile),
       .cmd_chunk(rd_cmd_chunk),
       .cmd_half(rd_cmd_half),
       .cmd_slot(rd_cmd_slot),
       .done_valid(rd_done_valid),
-      .done_kind(rd_done_kind[1:0]),
+      .done_kind(rd_done_kind),
       .done_tile(rd_done_tile),
       .done_chunk(rd_done_chunk),
       .done_slot(rd_done_slot),
@@ -705,12 +718,14 @@ module cpn_ntt (
       .clk(clk),
       .rst_n(rst_n),
       .cfg_valid(cfg_valid),
-      .cfg_log_n(cfg_log_n),
       .cfg_batch(cfg_batch),
-      .cfg_dir(cfg_dir),
-      .cfg_coset(cfg_coset),
       .cfg_order(cfg_order),
-      .cfg_dst(cfg_dst),
+      .pass_kind(pass_kind),
+      .pass_dst(pass_dst),
+      .pass_log_cols(pass_log_cols),
+      .pass_log_rows(pass_log_rows),
+      .pass_dst_mode(pass_dst_mode),
+      .pass_drain_mult(pass_drain_mult),
       .cmd_valid(wr_cmd_valid),
       .cmd_ready(wr_cmd_ready),
       .cmd_tile(wr_cmd_tile),
@@ -718,6 +733,14 @@ module cpn_ntt (
       .cmd_half(wr_cmd_half),
       .cmd_slot(wr_cmd_slot),
       .cmd_multiply(wr_cmd_multiply),
+      .cmd_xpose(wr_cmd_xpose),
+      .xr_valid(xr_valid),
+      .xr_ready(xr_ready),
+      .xr_addr(xr_addr),
+      .xr_tag(xr_tag),
+      .xr_rvalid(xr_rvalid),
+      .xr_rtag(xr_rtag),
+      .xr_data(xr_data),
       .done_valid(wr_done_valid),
       .done_tile(wr_done_tile),
       .done_chunk(wr_done_chunk),
@@ -758,6 +781,7 @@ module cpn_ntt (
       .tap_slot(wr_tap_slot),
       .tap_emask(wr_tap_emask),
       .tap_first(wr_tap_first),
+      .tap_xpose(tap_drain_xpose),
       .tap_data(wr_tap_data),
       .idle(wr_idle),
       .m0_awvalid(m0_awvalid),
