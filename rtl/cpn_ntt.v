@@ -800,6 +800,22 @@ module cpn_ntt (
   );
 
   // TWIDDLE BUFFER
+  // The transposed drain read is issued by cpn_wr, and transpose writes come
+  // from cpn_cbuf. Both are held idle until those units drive them.
+  wire tb_xw_valid = 1'b0;
+  wire [LANES*14-1:0] tb_xw_entry = {(LANES * 14) {1'b0}};
+  wire [LANES-1:0] tb_xw_poison = {LANES{1'b0}};
+  wire [LANES*WORD_W-1:0] tb_xw_data = {(LANES * WORD_W) {1'b0}};
+  wire tb_xr_valid = 1'b0;
+  wire [9:0] tb_xr_addr = 10'd0;
+  wire [15:0] tb_xr_tag = 16'd0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire tb_xr_ready;
+  wire tb_xr_rvalid;
+  wire [15:0] tb_xr_rtag;
+  wire [LANES*WORD_W-1:0] tb_xr_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   cpn_tbuf #(
       .LANES (LANES),
       .WORD_W(WORD_W)
@@ -815,6 +831,17 @@ module cpn_ntt (
       .tr_entry(tr_entry),
       .tr_rvalid(tr_rvalid),
       .tr_w(tr_w),
+      .xw_valid(tb_xw_valid),
+      .xw_entry(tb_xw_entry),
+      .xw_poison(tb_xw_poison),
+      .xw_data(tb_xw_data),
+      .xr_valid(tb_xr_valid),
+      .xr_ready(tb_xr_ready),
+      .xr_addr(tb_xr_addr),
+      .xr_tag(tb_xr_tag),
+      .xr_rvalid(tb_xr_rvalid),
+      .xr_rtag(tb_xr_rtag),
+      .xr_data(tb_xr_data),
       .ecc_corr(tb_ecc_corr),
       .ecc_uncorr(tb_ecc_uncorr)
   );

@@ -18,7 +18,22 @@ module cpn_tbuf #(
     input  wire                    tr_valid,
     input  wire [    LANES*14-1:0] tr_entry,
     output reg                     tr_rvalid,
-    output reg  [LANES*WORD_W-1:0] tr_w,
+    output wire [LANES*WORD_W-1:0] tr_w,
+
+    // transpose write, one move in distinct banks, from cpn_cbuf
+    input wire                    xw_valid,
+    input wire [    LANES*14-1:0] xw_entry,
+    input wire [       LANES-1:0] xw_poison,  // element failed its staging code
+    input wire [LANES*WORD_W-1:0] xw_data,
+
+    // transposed drain read of LANES consecutive entries, from cpn_wr
+    input  wire                              xr_valid,
+    output wire                              xr_ready,
+    input  wire [LOG_TILE-$clog2(LANES)-1:0] xr_addr,    // entries 16 xr_addr to 16 xr_addr + 15
+    input  wire [                      15:0] xr_tag,
+    output reg                               xr_rvalid,
+    output reg  [                      15:0] xr_rtag,
+    output wire [          LANES*WORD_W-1:0] xr_data,
 
     // SECDED results
     output reg ecc_corr,
@@ -39,25 +54,53 @@ module cpn_tbuf #(
   // column, and stays uncorrectable with any one more bit error.
   localparam [71:0] POISON = {8'h7F, 64'd0};
 
-  integer                    lane;
-  integer                    bank_index;
+  integer lane;
+  integer bank_index;
+
+  // PORT ORDER
+  // A transpose write cannot wait and never meets a twiddle read. Drain
+  // reads take the next free cycle and table beats what is left.
+  reg     running;  // reads and beats are refused in reset and in the cycle after it
+  wire    xr_fire = xr_valid && xr_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) running <= 1'b0;
+    else running <= 1'b1;
+  end
+
+  assign xr_ready = running && !xw_valid && !tr_valid;
 
   // READ BANK SELECTION
   // Lanes that ask for one bank ask for the same entry, so the address is
-  // an OR over the lanes that hit the bank.
-  reg     [       LANES-1:0] read_en_s0;
-  reg     [LANES*ADDR_W-1:0] read_addr_s0;
+  // an OR over the lanes that hit the bank. A drain read takes every bank at
+  // one address.
+  reg [       LANES-1:0] read_en_s0;
+  reg [LANES*ADDR_W-1:0] read_addr_s0;
+  reg [    LANES*14-1:0] read_entry_s0;
 
   always @* begin
-    read_en_s0   = {LANES{1'b0}};
-    read_addr_s0 = {(LANES * ADDR_W) {1'b0}};
-    for (bank_index = 0; bank_index < LANES; bank_index = bank_index + 1) begin
-      for (lane = 0; lane < LANES; lane = lane + 1) begin
-        if (tr_entry[lane*14+:LOG_BANKS] == bank_index[LOG_BANKS-1:0]) begin
-          read_en_s0[bank_index] = read_en_s0[bank_index] | tr_valid;
-          read_addr_s0[bank_index*ADDR_W+:ADDR_W] = read_addr_s0[bank_index*ADDR_W+:ADDR_W] |
-              tr_entry[lane*14+LOG_BANKS+:ADDR_W];
+    read_en_s0   = {LANES{xr_fire}};
+    read_addr_s0 = {LANES{xr_addr}};
+    if (!xr_fire) begin
+      read_addr_s0 = {(LANES * ADDR_W) {1'b0}};
+      for (bank_index = 0; bank_index < LANES; bank_index = bank_index + 1) begin
+        for (lane = 0; lane < LANES; lane = lane + 1) begin
+          if (tr_entry[lane*14+:LOG_BANKS] == bank_index[LOG_BANKS-1:0]) begin
+            read_en_s0[bank_index] = read_en_s0[bank_index] | tr_valid;
+            read_addr_s0[bank_index*ADDR_W+:ADDR_W] = read_addr_s0[bank_index*ADDR_W+:ADDR_W] |
+                tr_entry[lane*14+LOG_BANKS+:ADDR_W];
+          end
         end
+      end
+    end
+  end
+
+  always @* begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      read_entry_s0[lane*14+:14] = tr_entry[lane*14+:14];
+      if (xr_fire) begin
+        read_entry_s0[lane*14+:14] = 14'd0;
+        read_entry_s0[lane*14+:LOG_TILE] = {xr_addr, lane[LOG_BANKS-1:0]};
       end
     end
   end
@@ -70,15 +113,8 @@ module cpn_tbuf #(
   wire [   ELEM_W-1:0] odd_code;
   wire [     4*72-1:0] poison_mask = tw_poison ? {4{POISON}} : {(4 * 72) {1'b0}};
 
-  reg                  running;  // table beats are refused in reset and in the cycle after it
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) running <= 1'b0;
-    else running <= 1'b1;
-  end
-
-  assign tw_ready = running && !(read_en_s0[write_bank] || read_en_s0[write_bank_odd]);
-  assign tw_fire  = tw_valid && tw_ready;
+  assign tw_ready = running && !xw_valid && !(read_en_s0[write_bank] || read_en_s0[write_bank_odd]);
+  assign tw_fire = tw_valid && tw_ready;
 
   cpn_ecc_enc u_enc_even (
       .data(tw_data[0+:WORD_W]),
@@ -95,6 +131,46 @@ module cpn_tbuf #(
       .step(CPN_STEP_TABLE),
       .code(odd_code)
   );
+
+  // TRANSPOSE WRITE
+  // Every lane is coded with its own entry and steered to the bank of that
+  // entry.
+  wire [LANES*ELEM_W-1:0] move_code;
+  reg  [LANES*ELEM_W-1:0] move_bank_code;
+  reg  [LANES*ADDR_W-1:0] move_bank_addr;
+
+  genvar move_lane;
+  generate
+    for (move_lane = 0; move_lane < LANES; move_lane = move_lane + 1) begin : g_move_enc
+      wire [ELEM_W-1:0] clean_code;
+
+      cpn_ecc_enc u_enc (
+          .data(xw_data[move_lane*WORD_W+:WORD_W]),
+          .half(1'b0),
+          .pos (xw_entry[move_lane*14+:14]),
+          .step(CPN_STEP_XPOSE),
+          .code(clean_code)
+      );
+
+      assign move_code[move_lane*ELEM_W+:ELEM_W] = clean_code ^
+          (xw_poison[move_lane] ? {4{POISON}} : {ELEM_W{1'b0}});
+    end
+  endgenerate
+
+  always @* begin
+    move_bank_code = {(LANES * ELEM_W) {1'b0}};
+    move_bank_addr = {(LANES * ADDR_W) {1'b0}};
+    for (bank_index = 0; bank_index < LANES; bank_index = bank_index + 1) begin
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        if (xw_entry[lane*14+:LOG_BANKS] == bank_index[LOG_BANKS-1:0]) begin
+          move_bank_code[bank_index*ELEM_W+:ELEM_W] = move_bank_code[bank_index*ELEM_W+:ELEM_W] |
+              move_code[lane*ELEM_W+:ELEM_W];
+          move_bank_addr[bank_index*ADDR_W+:ADDR_W] = move_bank_addr[bank_index*ADDR_W+:ADDR_W] |
+              xw_entry[lane*14+LOG_BANKS+:ADDR_W];
+        end
+      end
+    end
+  end
 
   // BANKS
   reg  [    LANES*14-1:0] entry_s1;
@@ -116,14 +192,16 @@ module cpn_tbuf #(
           cmd_en <= 1'b0;
           cmd_we <= 1'b0;
         end else begin
-          cmd_en <= read_en_s0[bank] || write_here;
-          cmd_we <= write_here;
+          cmd_en <= xw_valid || read_en_s0[bank] || write_here;
+          cmd_we <= xw_valid || write_here;
         end
       end
 
       always @(posedge clk) begin
-        cmd_addr <= write_here ? tw_entry[LOG_BANKS+:ADDR_W] : read_addr_s0[bank*ADDR_W+:ADDR_W];
-        if (write_here) cmd_wdata <= ((bank % 2) == 1 ? odd_code : even_code) ^ poison_mask;
+        cmd_addr <= xw_valid ? move_bank_addr[bank*ADDR_W+:ADDR_W] :
+            write_here ? tw_entry[LOG_BANKS+:ADDR_W] : read_addr_s0[bank*ADDR_W+:ADDR_W];
+        if (xw_valid) cmd_wdata <= move_bank_code[bank*ELEM_W+:ELEM_W];
+        else if (write_here) cmd_wdata <= ((bank % 2) == 1 ? odd_code : even_code) ^ poison_mask;
       end
 
       cpn_ram_sp #(
@@ -145,6 +223,14 @@ module cpn_tbuf #(
   reg                    valid_s2;
   reg                    valid_s3;
   reg                    valid_s4;
+  reg                    drain_s1;
+  reg                    drain_s2;
+  reg                    drain_s3;
+  reg                    drain_s4;
+  reg [            15:0] tag_s1;
+  reg [            15:0] tag_s2;
+  reg [            15:0] tag_s3;
+  reg [            15:0] tag_s4;
   reg [LANES*ELEM_W-1:0] lane_code_s3;
 
   always @(posedge clk or negedge rst_n) begin
@@ -153,24 +239,38 @@ module cpn_tbuf #(
       valid_s2 <= 1'b0;
       valid_s3 <= 1'b0;
       valid_s4 <= 1'b0;
+      drain_s1 <= 1'b0;
+      drain_s2 <= 1'b0;
+      drain_s3 <= 1'b0;
+      drain_s4 <= 1'b0;
     end else begin
-      valid_s1 <= tr_valid;
+      valid_s1 <= tr_valid || xr_fire;
       valid_s2 <= valid_s1;
       valid_s3 <= valid_s2;
       valid_s4 <= valid_s3;
+      drain_s1 <= xr_fire;
+      drain_s2 <= drain_s1;
+      drain_s3 <= drain_s2;
+      drain_s4 <= drain_s3;
     end
   end
 
   always @(posedge clk) begin
-    entry_s1 <= tr_entry;
+    entry_s1 <= read_entry_s0;
     entry_s2 <= entry_s1;
     entry_s3 <= entry_s2;
+    tag_s1   <= xr_tag;
+    tag_s2   <= tag_s1;
+    tag_s3   <= tag_s2;
+    tag_s4   <= tag_s3;
     for (lane = 0; lane < LANES; lane = lane + 1)
     lane_code_s3[lane*ELEM_W+:ELEM_W] <= bank_rdata_s2[entry_s2[lane*14+:LOG_BANKS]*ELEM_W+:ELEM_W];
   end
 
   // SECDED DECODE
-  // Each lane checks its own entry index, so a wrong bank or address shows.
+  // Each lane checks its own entry index and the step of the port, so a
+  // wrong bank, a wrong address or a table word read as a tile shows.
+  wire [  CPN_STEP_W-1:0] step_s3 = drain_s3 ? CPN_STEP_XPOSE : CPN_STEP_TABLE;
   wire [LANES*WORD_W-1:0] lane_data_s4;
   wire [       LANES-1:0] lane_corr_s4;
   wire [       LANES-1:0] lane_uncorr_s4;
@@ -183,7 +283,7 @@ module cpn_tbuf #(
           .code  (lane_code_s3[lane_id*ELEM_W+:ELEM_W]),
           .half  (1'b0),
           .pos   (entry_s3[lane_id*14+:14]),
-          .step  (CPN_STEP_TABLE),
+          .step  (step_s3),
           .data  (lane_data_s4[lane_id*WORD_W+:WORD_W]),
           .corr  (lane_corr_s4[lane_id]),
           .uncorr(lane_uncorr_s4[lane_id])
@@ -195,18 +295,21 @@ module cpn_tbuf #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tr_rvalid  <= 1'b0;
+      xr_rvalid  <= 1'b0;
       ecc_corr   <= 1'b0;
       ecc_uncorr <= 1'b0;
     end else begin
-      tr_rvalid  <= valid_s4;
+      tr_rvalid  <= valid_s4 && !drain_s4;
+      xr_rvalid  <= valid_s4 && drain_s4;
       ecc_corr   <= valid_s4 && |lane_corr_s4;
       ecc_uncorr <= valid_s4 && |lane_uncorr_s4;
     end
   end
 
-  // A twiddle that failed its code goes out as zero to keep the PE operands
+  // A word that failed its code goes out as zero to keep the PE operands
   // below p, and the flag replays the tile.
   reg [LANES*WORD_W-1:0] safe_data_s4;
+  reg [LANES*WORD_W-1:0] lane_data_s5;
 
   always @* begin
     for (lane = 0; lane < LANES; lane = lane + 1)
@@ -215,7 +318,11 @@ module cpn_tbuf #(
   end
 
   always @(posedge clk) begin
-    if (valid_s4) tr_w <= safe_data_s4;
+    if (valid_s4) lane_data_s5 <= safe_data_s4;
+    if (valid_s4 && drain_s4) xr_rtag <= tag_s4;
   end
+
+  assign tr_w    = lane_data_s5;
+  assign xr_data = lane_data_s5;
 
 endmodule

@@ -128,6 +128,18 @@ localparam [3:0] CPN_PASS_S2 = 4'd3;
 localparam [3:0] CPN_PASS_S3 = 4'd4;
 localparam [3:0] CPN_PASS_T3 = 4'd5;
 
+// DECOMPOSED PASS LAYOUTS AND MULTIPLIES
+localparam [1:0] CPN_DST_LINEAR = 2'd0;
+localparam [1:0] CPN_DST_TILED = 2'd1;
+localparam [1:0] CPN_DST_BITREV_ROWS = 2'd2;
+localparam [1:0] CPN_MULT_NONE = 2'd0;
+localparam [1:0] CPN_MULT_NINV = 2'd1;
+localparam [1:0] CPN_MULT_COSET = 2'd2;
+localparam [1:0] CPN_MULT_STEP2 = 2'd3;
+localparam integer CPN_STEP2_OFFSET = 262144;  // Step 2 factors after the twiddle table
+localparam [2:0] CPN_RDK_STAGE = 3'd4;  // read command kind, transpose tile staging
+localparam integer CPN_TB_XR_LAT = 5;  // transposed drain read to data
+
 // WRITER STEPS FOR THE SECDED TAG
 localparam integer CPN_STEP_W = 5;
 localparam [4:0] CPN_STEP_STAGE0 = 5'd0;  // stage r writes step r

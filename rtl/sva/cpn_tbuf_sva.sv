@@ -1,17 +1,24 @@
 // Bound checker of the twiddle buffer.
 module cpn_tbuf_sva #(
-    parameter int LANES  = 16,
-    parameter int WORD_W = 256
+    parameter int LANES    = 16,
+    parameter int WORD_W   = 256,
+    parameter int LOG_TILE = 14
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                tw_valid,
-    input logic                tw_ready,
-    input logic [        13:0] tw_entry,
-    input logic                tw_poison,
-    input logic [2*WORD_W-1:0] tw_data,
-    input logic                tr_valid,
-    input logic [LANES*14-1:0] tr_entry
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              tw_valid,
+    input logic                              tw_ready,
+    input logic [                      13:0] tw_entry,
+    input logic                              tw_poison,
+    input logic [              2*WORD_W-1:0] tw_data,
+    input logic                              tr_valid,
+    input logic [              LANES*14-1:0] tr_entry,
+    input logic                              xw_valid,
+    input logic [              LANES*14-1:0] xw_entry,
+    input logic                              xr_valid,
+    input logic                              xr_ready,
+    input logic [LOG_TILE-$clog2(LANES)-1:0] xr_addr,
+    input logic [                      15:0] xr_tag
 );
 
   localparam int LOG_BANKS = $clog2(LANES);
@@ -52,7 +59,36 @@ module cpn_tbuf_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) tw_valid |-> !tw_entry[0])
   else $error("table beat at an odd entry");
 
+  function automatic logic distinct_banks(logic [LANES*14-1:0] entry);
+    logic [LANES-1:0] seen;
+    seen = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (seen[entry[lane*14+:LOG_BANKS]]) return 1'b0;
+      seen[entry[lane*14+:LOG_BANKS]] = 1'b1;
+    end
+    return 1'b1;
+  endfunction
+
+  a_move_banks :
+  assert property (@(posedge clk) disable iff (!rst_n) xw_valid |-> distinct_banks(xw_entry))
+  else $error("transpose write with two lanes in one bank");
+
+  a_move_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(xw_valid && tr_valid))
+  else $error("transpose write and twiddle read in one cycle");
+
+  a_move_no_table :
+  assert property (@(posedge clk) disable iff (!rst_n) xw_valid |-> !tw_ready)
+  else $error("table beat offered a cycle with a transpose write");
+
   // HANDSHAKE
+  a_xr_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xr_valid && !xr_ready |=> xr_valid && $stable(
+      {xr_addr, xr_tag}
+  ))
+  else $error("drain read dropped or changed before ready");
+
   a_tw_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       tw_valid && !tw_ready |=> tw_valid && $stable(
@@ -63,8 +99,9 @@ module cpn_tbuf_sva #(
 endmodule
 
 bind cpn_tbuf cpn_tbuf_sva #(
-    .LANES (LANES),
-    .WORD_W(WORD_W)
+    .LANES   (LANES),
+    .WORD_W  (WORD_W),
+    .LOG_TILE(LOG_TILE)
 ) u_tbuf_sva (
     .clk      (clk),
     .rst_n    (rst_n),
@@ -74,5 +111,11 @@ bind cpn_tbuf cpn_tbuf_sva #(
     .tw_poison(tw_poison),
     .tw_data  (tw_data),
     .tr_valid (tr_valid),
-    .tr_entry (tr_entry)
+    .tr_entry (tr_entry),
+    .xw_valid (xw_valid),
+    .xw_entry (xw_entry),
+    .xr_valid (xr_valid),
+    .xr_ready (xr_ready),
+    .xr_addr  (xr_addr),
+    .xr_tag   (xr_tag)
 );

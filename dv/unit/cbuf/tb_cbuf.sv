@@ -162,6 +162,17 @@ module tb_cbuf;
       .tr_entry  (tr_entry),
       .tr_rvalid (tr_rvalid),
       .tr_w      (tr_w),
+      .xw_valid  (1'b0),
+      .xw_entry  ('0),
+      .xw_poison ('0),
+      .xw_data   ('0),
+      .xr_valid  (1'b0),
+      .xr_ready  (),
+      .xr_addr   ('0),
+      .xr_tag    ('0),
+      .xr_rvalid (),
+      .xr_rtag   (),
+      .xr_data   (),
       .ecc_corr  (tb_ecc_corr),
       .ecc_uncorr(tb_ecc_uncorr)
   );
