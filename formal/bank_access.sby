@@ -5,6 +5,7 @@ cbuf_burst_t16
 twiddle_t16
 xpose_t4
 xpose_t16
+xread_t4
 
 [options]
 mode prove
@@ -19,6 +20,7 @@ cbuf_burst_t16: smtbmc yices
 twiddle_t16: abc pdr
 xpose_t4: abc pdr
 xpose_t16: smtbmc yices
+xread_t4: abc pdr
 
 [script]
 cbuf_map_t4: read_slang -D FORMAL -I . --top formal_cbuf_map -G LOG_BANKS=3 -G WORD_BITS=5 -f files.f
@@ -27,6 +29,7 @@ cbuf_burst_t16: read_slang -D FORMAL -I . --top formal_cbuf_burst -G LANES=16 -G
 twiddle_t16: read_slang -D FORMAL -I . --top formal_twiddle -G LANES=16 -G LOG_TILE=14 -f files.f
 xpose_t4: read_slang -D FORMAL -I . --top formal_xpose -G LOG_LANES=2 -G LOG_SIDE=3 -f files.f
 xpose_t16: read_slang -D FORMAL -I . --top formal_xpose -G LOG_LANES=4 -G LOG_SIDE=7 -G TRACK=0 -f files.f
+xread_t4: read_slang -D FORMAL -I . --top formal_xpose_read -G LOG_LANES=2 -G LOG_SIDE=3 -f files.f
 prep
 # Variable part-selects map to shifters with x bits past the vector on
 # unreachable inputs, so they are mapped here and the x bits made free.
@@ -49,6 +52,8 @@ bank_access.sv
 ../rtl/cpn_agen.v
 ../rtl/cpn_agen_raw.v
 ../rtl/cpn_agen_xpose.v
+../rtl/cpn_cbuf_xr_pair.v
+../rtl/cpn_cbuf_xr_bank.v
 
 [file files.f]
 cpn_cbuf_bank_addr.v
@@ -62,4 +67,6 @@ cpn_secded_enc.v
 cpn_agen.v
 cpn_agen_raw.v
 cpn_agen_xpose.v
+cpn_cbuf_xr_pair.v
+cpn_cbuf_xr_bank.v
 bank_access.sv

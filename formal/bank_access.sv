@@ -548,3 +548,162 @@ module formal_xpose #(
 `endif
 
 endmodule
+
+// TRANSPOSE READ OF A STAGED HALF
+// The scheduler's moves go through the pairing and bank slices of the cbuf
+// transpose read. Every phase reads at most one word per bank, that word is
+// the one the XOR rule places there, and one tile reads every staged
+// position exactly once.
+module formal_xpose_read #(
+    parameter integer LOG_LANES = 2,
+    parameter integer LOG_SIDE  = 3
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       start,
+    input logic [1:0] half_free
+);
+
+  localparam integer LANES = 1 << LOG_LANES;
+  localparam integer LOG_TILE = 2 * LOG_SIDE;
+  localparam integer MOVE_ADDR_W = LOG_TILE - LOG_LANES;
+  localparam integer WORD_BITS = LOG_TILE - 1;
+  localparam integer LOG_BANKS = LOG_LANES + 1;
+  localparam integer BANKS = 1 << LOG_BANKS;
+  localparam integer ADDR_W = WORD_BITS - LOG_BANKS;
+  localparam integer REQUESTS = 2 * LANES;
+
+  logic started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+  u_reset :
+  assume property (@(posedge clk) rst_n == started);
+
+  // SCHEDULER AND READ SLICES
+  wire                            valid;
+  wire                            ready;
+  wire                            last;
+  wire [     LANES*LOG_LANES-1:0] src_bank;
+  wire [   LANES*MOVE_ADDR_W-1:0] src_addr;
+  wire [       LANES*LOG_TILE-1:0] pos;
+  wire                            issue_valid;
+  wire                            issue_phase;
+  wire                            issue_last;
+  wire [    REQUESTS*LOG_TILE-1:0] issue_pos;
+  wire [            REQUESTS-1:0] live;
+  wire [   REQUESTS*LOG_BANKS-1:0] req_bank;
+  wire [               BANKS-1:0] bank_en;
+  wire [        BANKS*ADDR_W-1:0] bank_addr;
+
+  cpn_agen_xpose #(
+      .LOG_LANES(LOG_LANES),
+      .LOG_SIDE (LOG_SIDE)
+  ) u_xpose (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .start   (start),
+      .busy    (),
+      .valid   (valid),
+      .ready   (ready),
+      .last    (last),
+      .src_bank(src_bank),
+      .src_addr(src_addr),
+      .dst_bank(),
+      .dst_addr()
+  );
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_pos
+    assign pos[lane*LOG_TILE+:LOG_TILE] = {
+      src_addr[lane*MOVE_ADDR_W+:MOVE_ADDR_W], src_bank[lane*LOG_LANES+:LOG_LANES]
+    };
+  end
+
+  cpn_cbuf_xr_pair #(
+      .LANES   (LANES),
+      .LOG_TILE(LOG_TILE)
+  ) u_pair (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .xc_valid   (valid),
+      .xc_ready   (ready),
+      .xc_half    (1'b0),
+      .xc_last    (last),
+      .xc_pos     (pos),
+      .xc_entry   (pos),
+      .half_free  (half_free),
+      .issue_valid(issue_valid),
+      .issue_half (),
+      .issue_phase(issue_phase),
+      .issue_last (issue_last),
+      .issue_pos  (issue_pos),
+      .issue_entry()
+  );
+
+  cpn_cbuf_xr_bank #(
+      .LANES   (LANES),
+      .LOG_TILE(LOG_TILE)
+  ) u_bank (
+      .phase    (issue_phase),
+      .pos      (issue_pos),
+      .live     (live),
+      .req_bank (req_bank),
+      .bank_en  (bank_en),
+      .bank_addr(bank_addr)
+  );
+
+  // REFERENCE MAP
+  function automatic logic [LOG_BANKS-1:0] bank_of(input logic [WORD_BITS-1:0] word);
+    logic [LOG_BANKS-1:0] bank;
+    bank = '0;
+    for (int p = 0; p < WORD_BITS; p++) bank[p%LOG_BANKS] ^= word[p];
+    return bank;
+  endfunction
+
+  // TRACKED POSITION
+  logic [LOG_TILE-1:0] watch_pos;
+  always @(posedge clk) watch_pos <= watch_pos;
+
+`ifndef FORMAL
+  initial watch_pos = LOG_TILE'($urandom);
+`endif
+
+  logic [REQUESTS-1:0] watch_hit;
+  always @* begin
+    for (int q = 0; q < REQUESTS; q++)
+    watch_hit[q] = live[q] && issue_pos[q*LOG_TILE+:LOG_TILE] == watch_pos;
+  end
+
+  wire  [3:0] watch_now = 4'($countones(watch_hit));
+  logic [1:0] watch_seen;  // reads of the tracked position in this tile
+  logic       expect_phase;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_seen   <= 2'd0;
+      expect_phase <= 1'b0;
+    end else if (issue_valid) begin
+      expect_phase <= ~issue_phase;
+      if (issue_phase && issue_last) watch_seen <= 2'd0;
+      else watch_seen <= (2'(watch_now) + watch_seen > 2'd1) ? 2'd2 : 2'(watch_now) + watch_seen;
+    end
+  end
+
+  // PROPERTIES
+  for (genvar q = 0; q < REQUESTS; q++) begin : g_request
+    wire [WORD_BITS-1:0] word = issue_pos[q*LOG_TILE+1+:WORD_BITS];
+    wire [LOG_BANKS-1:0] home = bank_of(word);
+    wire [   ADDR_W-1:0] home_addr = word[WORD_BITS-1:LOG_BANKS];
+    a_xread_bank :
+    assert property (@(posedge clk) !rst_n || !issue_valid || !live[q] ||
+        (bank_en[home] && bank_addr[home*ADDR_W+:ADDR_W] == home_addr &&
+        req_bank[q*LOG_BANKS+:LOG_BANKS] == home));
+  end
+
+  a_xread_alternate :
+  assert property (@(posedge clk) !rst_n || !issue_valid || issue_phase == expect_phase);
+  a_xread_half_free :
+  assert property (@(posedge clk) !rst_n || !issue_valid || half_free[0]);
+  a_xread_once :
+  assert property (@(posedge clk) !rst_n || !issue_valid || (2'(watch_now) + watch_seen <= 2'd1 &&
+      (!(issue_phase && issue_last) || 2'(watch_now) + watch_seen == 2'd1)));
+
+endmodule

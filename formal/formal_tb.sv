@@ -117,6 +117,29 @@ module tb_bank_access;
       .ready(full_ready)
   );
 
+  logic [1:0] small_free;
+  logic [1:0] full_free;
+
+  formal_xpose_read #(
+      .LOG_LANES(2),
+      .LOG_SIDE (3)
+  ) u_read_small (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (small_start),
+      .half_free(small_free)
+  );
+
+  formal_xpose_read #(
+      .LOG_LANES(4),
+      .LOG_SIDE (7)
+  ) u_read_full (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (full_start),
+      .half_free(full_free)
+  );
+
   // STIMULUS
   // Spread the free bits over the word bits outside the window.
   function automatic logic [12:0] spread(input logic [12:0] free, input int shift, input int width,
@@ -138,10 +161,12 @@ module tb_bank_access;
   int twiddle_reads;
   int small_tiles;
   int full_tiles;
+  int read_tiles;
 
   initial begin
     {cmd_valid, hold, flush, wb_valid, small_start, full_start} = '0;
     {small_ready, full_ready} = 2'b11;
+    {small_free, full_free} = 4'b1111;
     {small_base, small_shift, small_span, full_base, full_shift, full_span} = '0;
     {burst_word, burst_wmask, burst_half, burst_step} = '0;
     {cmd_half, cmd_stage, cmd_count, cmd_slot, cmd_fix_mask, cmd_fix_word, wb_tag} = '0;
@@ -180,21 +205,25 @@ module tb_bank_access;
       small_ready  = ($urandom_range(0, 9) < 7);
       full_start   = ($urandom_range(0, 3) == 0);
       full_ready   = ($urandom_range(0, 9) < 9);
+      small_free   = {1'b1, ($urandom_range(0, 9) < 7)};
+      full_free    = {1'b1, ($urandom_range(0, 9) < 9)};
     end
     @(negedge clk);
-    if (twiddle_reads == 0 || small_tiles == 0 || full_tiles == 0)
+    if (twiddle_reads == 0 || small_tiles == 0 || full_tiles == 0 || read_tiles == 0)
       $error(
-          "tb_bank_access: no twiddle read or transpose tile (%0d, %0d, %0d)",
+          "tb_bank_access: no twiddle read, transpose tile or tile read (%0d, %0d, %0d, %0d)",
           twiddle_reads,
           small_tiles,
-          full_tiles
+          full_tiles,
+          read_tiles
       );
     else
       $display(
-          "tb_bank_access: finished, %0d twiddle reads, %0d + %0d transpose tiles",
+          "tb_bank_access: finished, %0d twiddle reads, %0d + %0d transpose tiles, %0d tile reads",
           twiddle_reads,
           small_tiles,
-          full_tiles
+          full_tiles,
+          read_tiles
       );
     $finish;
   end
@@ -203,6 +232,10 @@ module tb_bank_access;
     if (rst_n && u_twiddle.tr_valid) twiddle_reads <= twiddle_reads + 1;
     if (rst_n && u_xpose_small.move && u_xpose_small.last) small_tiles <= small_tiles + 1;
     if (rst_n && u_xpose_full.move && u_xpose_full.last) full_tiles <= full_tiles + 1;
+    if (rst_n && u_read_small.issue_valid && u_read_small.issue_phase && u_read_small.issue_last)
+      read_tiles <= read_tiles + 1;
+    if (rst_n && u_read_full.issue_valid && u_read_full.issue_phase && u_read_full.issue_last)
+      read_tiles <= read_tiles + 1;
   end
 
   // WATCHDOG
@@ -216,6 +249,7 @@ module tb_bank_access;
     twiddle_reads = 0;
     small_tiles   = 0;
     full_tiles    = 0;
+    read_tiles    = 0;
   end
 
 endmodule

@@ -44,7 +44,23 @@ module cpn_agen #(
     // compute issue, to the PE issue arbiter in cpn_seq
     output wire             pe_valid,
     output wire [LANES-1:0] pe_lane_en,
-    output wire [     47:0] pe_tag
+    output wire [     47:0] pe_tag,
+
+    // transpose move of a staged tile, from cpn_seq
+    input  wire xm_start,
+    input  wire xm_half,
+    output wire xm_busy,
+    output wire xm_done,   // last write of the move entered tbuf
+
+    // transpose read, to cpn_cbuf, and its writes into tbuf
+    output wire                      xc_valid,
+    input  wire                      xc_ready,
+    output wire                      xc_half,
+    output wire                      xc_last,
+    output wire [LANES*LOG_TILE-1:0] xc_pos,
+    output wire [LANES*LOG_TILE-1:0] xc_entry,
+    input  wire                      xw_valid,
+    input  wire                      xw_last
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -393,5 +409,68 @@ module cpn_agen #(
   assign pe_valid   = pe_valid_q;
   assign pe_lane_en = pe_lane_en_q;
   assign pe_tag     = pe_tag_q;
+
+  // TRANSPOSE MOVE
+  // Scheduler lane l reads logical bank l (position mod LANES) at logical
+  // address position / LANES and writes tbuf bank entry mod LANES.
+  localparam integer LOG_LANES = $clog2(LANES);
+  localparam integer MOVE_ADDR_W = LOG_TILE - LOG_LANES;
+
+  wire [  LANES*LOG_LANES-1:0] move_src_bank;
+  wire [LANES*MOVE_ADDR_W-1:0] move_src_addr;
+  wire [  LANES*LOG_LANES-1:0] move_dst_bank;
+  wire [LANES*MOVE_ADDR_W-1:0] move_dst_addr;
+  reg                          move_busy_q;
+  reg                          move_half_q;
+
+  cpn_agen_xpose #(
+      .LOG_LANES(LOG_LANES),
+      .LOG_SIDE (LOG_TILE / 2)
+  ) u_xpose (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .start   (xm_start),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // The move stays busy until its last write reaches tbuf.
+      .busy    (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .valid   (xc_valid),
+      .ready   (xc_ready),
+      .last    (xc_last),
+      .src_bank(move_src_bank),
+      .src_addr(move_src_addr),
+      .dst_bank(move_dst_bank),
+      .dst_addr(move_dst_addr)
+  );
+
+  genvar move_lane;
+  generate
+    for (move_lane = 0; move_lane < LANES; move_lane = move_lane + 1) begin : g_move
+      assign xc_pos[move_lane*LOG_TILE+:LOG_TILE] = {
+        move_src_addr[move_lane*MOVE_ADDR_W+:MOVE_ADDR_W],
+        move_src_bank[move_lane*LOG_LANES+:LOG_LANES]
+      };
+      assign xc_entry[move_lane*LOG_TILE+:LOG_TILE] = {
+        move_dst_addr[move_lane*MOVE_ADDR_W+:MOVE_ADDR_W],
+        move_dst_bank[move_lane*LOG_LANES+:LOG_LANES]
+      };
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      move_busy_q <= 1'b0;
+      move_half_q <= 1'b0;
+    end else if (xm_start && !move_busy_q) begin
+      move_busy_q <= 1'b1;
+      move_half_q <= xm_half;
+    end else if (xw_valid && xw_last) begin
+      move_busy_q <= 1'b0;
+    end
+  end
+
+  assign xc_half = move_half_q;
+  assign xm_busy = move_busy_q;
+  assign xm_done = move_busy_q && xw_valid && xw_last;
 
 endmodule

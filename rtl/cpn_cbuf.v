@@ -51,9 +51,25 @@ module cpn_cbuf #(
     output wire [              15:0] sr_rtag,
     output wire [4*LANES*WORD_W-1:0] sr_data,
 
+    // transpose read of a staged tile, from cpn_agen
+    input  wire                      xc_valid,
+    output wire                      xc_ready,
+    input  wire                      xc_half,
+    input  wire                      xc_last,
+    input  wire [LANES*LOG_TILE-1:0] xc_pos,    // lane l reads logical bank l
+    input  wire [LANES*LOG_TILE-1:0] xc_entry,  // tbuf entry of each lane
+
+    // transpose write, to cpn_tbuf
+    output wire                      xw_valid,
+    output wire                      xw_last,
+    output wire [LANES*LOG_TILE-1:0] xw_entry,
+    output wire [         LANES-1:0] xw_poison,
+    output wire [  LANES*WORD_W-1:0] xw_data,
+
     // fill tap to cpn_chk: elements as written, one burst at a time
     output reg                      tap_fill_valid,
     output reg                      tap_fill_half,
+    output reg [               4:0] tap_fill_step,
     output reg [      LOG_TILE-2:0] tap_fill_word,
     output reg [         LANES-1:0] tap_fill_wmask,
     output reg [2*LANES*WORD_W-1:0] tap_fill_data,
@@ -62,8 +78,16 @@ module cpn_cbuf #(
     output wire ecc_corr,
     output wire ecc_corr_half,
     output wire ecc_uncorr,
-    output wire ecc_uncorr_half
+    output wire ecc_uncorr_half,
+    output wire xc_ecc_corr,      // transpose read of the staged half
+    output wire xc_ecc_uncorr,
+    output wire xc_ecc_half
 );
+
+  /* verilator lint_off UNUSEDPARAM */
+  // The shared include defines constants for every unit.
+  `include "cpn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer BANKS = 2 * LANES;
   localparam integer LOG_BANKS = $clog2(BANKS);
@@ -125,9 +149,19 @@ module cpn_cbuf #(
     else running <= 1'b1;
   end
 
-  assign sr_ready = running && !cr_valid && !(wb_valid && wb_half == sr_half);
+  // A transpose read phase takes its half after compute reads and
+  // write-backs, and ahead of streams.
+  wire       xc_bank_valid;
+  wire       xc_bank_half;
+  wire [1:0] half_free;
+
+  assign half_free[0] = !(cr_valid && !cr_half) && !(wb_take && !wb_half);
+  assign half_free[1] = !(cr_valid && cr_half) && !(wb_take && wb_half);
+
+  assign sr_ready = running && !cr_valid && !(wb_valid && wb_half == sr_half) &&
+      !(xc_bank_valid && xc_bank_half == sr_half);
   assign sw_ready = running && !(cr_valid && cr_half == sw_half) && !(wb_valid && wb_half == sw_half)
-      && !(sr_fire && sr_half == sw_half) && !wb_fill_tap;
+      && !(sr_fire && sr_half == sw_half) && !wb_fill_tap && !(xc_bank_valid && xc_bank_half == sw_half);
 
   wire                    sw_fire = sw_valid && sw_ready;
 
@@ -193,11 +227,13 @@ module cpn_cbuf #(
 
   always @(posedge clk) begin
     if (sw_fire) begin
+      tap_fill_step  <= sw_step;
       tap_fill_half  <= sw_half;
       tap_fill_word  <= sw_word;
       tap_fill_wmask <= sw_wmask;
       tap_fill_data  <= sw_data;
     end else if (wb_fill_tap) begin
+      tap_fill_step  <= CPN_STEP_FILL;
       tap_fill_half  <= wb_fill_half;
       tap_fill_word  <= wb_fill_word;
       tap_fill_wmask <= wb_fill_wmask;
@@ -205,8 +241,42 @@ module cpn_cbuf #(
     end
   end
 
-  // BANK COMMANDS AND BANKS
+  // TRANSPOSE READ
+  wire [BANKS-1:0] xc_bank_en;
+  wire [BANKS*ADDR_W-1:0] xc_bank_addr;
   wire [2*BANKS*CODE_W-1:0] bank_rdata;
+
+  cpn_cbuf_xr #(
+      .LANES   (LANES),
+      .WORD_W  (WORD_W),
+      .LOG_TILE(LOG_TILE)
+  ) u_xr (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .xc_valid   (xc_valid),
+      .xc_ready   (xc_ready),
+      .xc_half    (xc_half),
+      .xc_last    (xc_last),
+      .xc_pos     (xc_pos),
+      .xc_entry   (xc_entry),
+      .half_free  (half_free),
+      .bank_valid (xc_bank_valid),
+      .bank_half  (xc_bank_half),
+      .bank_en    (xc_bank_en),
+      .bank_addr  (xc_bank_addr),
+      .half0_rdata(bank_rdata[0+:BANKS*CODE_W]),
+      .half1_rdata(bank_rdata[BANKS*CODE_W+:BANKS*CODE_W]),
+      .xw_valid   (xw_valid),
+      .xw_last    (xw_last),
+      .xw_entry   (xw_entry),
+      .xw_poison  (xw_poison),
+      .xw_data    (xw_data),
+      .ecc_corr   (xc_ecc_corr),
+      .ecc_uncorr (xc_ecc_uncorr),
+      .ecc_half   (xc_ecc_half)
+  );
+
+  // BANK COMMANDS AND BANKS
 
   genvar half;
   genvar bank;
@@ -215,6 +285,7 @@ module cpn_cbuf #(
       wire read_here = op_valid && (op_half == half);
       wire wb_here = wb_take && (wb_half == half);
       wire sw_here = sw_fire && (sw_half == half);
+      wire xc_here = xc_bank_valid && (xc_bank_half == half);
 
       for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
         reg              cmd_en;
@@ -227,16 +298,17 @@ module cpn_cbuf #(
             cmd_en <= 1'b0;
             cmd_we <= 1'b0;
           end else begin
-            cmd_en <= read_here ? op_bank_en[bank] : wb_here ? wb_bank_en[bank] :
-                sw_here && sw_bank_en[bank];
-            cmd_we <= !read_here && (wb_here || sw_here);
+            cmd_en <= xc_here ? xc_bank_en[bank] : read_here ? op_bank_en[bank] :
+                wb_here ? wb_bank_en[bank] : sw_here && sw_bank_en[bank];
+            cmd_we <= !xc_here && !read_here && (wb_here || sw_here);
           end
         end
 
         always @(posedge clk) begin
-          cmd_addr <= read_here ? op_addr[bank*ADDR_W+:ADDR_W] :
+          cmd_addr <= xc_here ? xc_bank_addr[bank*ADDR_W+:ADDR_W] :
+              read_here ? op_addr[bank*ADDR_W+:ADDR_W] :
               wb_here ? wb_bank_addr[bank*ADDR_W+:ADDR_W] : sw_bank_addr[bank*ADDR_W+:ADDR_W];
-          if (wb_here || sw_here)
+          if (!xc_here && (wb_here || sw_here))
             cmd_wdata <= wb_here ? wb_bank_data[bank*CODE_W+:CODE_W] : sw_bank_data[bank*CODE_W+:CODE_W];
         end
 

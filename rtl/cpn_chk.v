@@ -9,6 +9,7 @@ module cpn_chk #(
     input wire              cfg_valid,
     input wire [       4:0] cfg_log_n,
     input wire [WORD_W-1:0] cfg_p,
+    input wire [       3:0] pass_kind,
 
     // tile window events, from cpn_seq
     input wire       open_valid,
@@ -20,6 +21,7 @@ module cpn_chk #(
     // fill tap, from cpn_cbuf
     input wire                 tap_fill_valid,
     input wire                 tap_fill_half,
+    input wire [          4:0] tap_fill_step,
     input wire [ LOG_TILE-2:0] tap_fill_word,
     input wire [         15:0] tap_fill_wmask,
     input wire [32*WORD_W-1:0] tap_fill_data,
@@ -28,16 +30,14 @@ module cpn_chk #(
     input wire                 tap_drain_valid,
     input wire [          1:0] tap_drain_slot,
     input wire [         31:0] tap_drain_emask,
-    input wire [         31:0] tap_drain_first,
+    input wire [         31:0] tap_drain_first,  // tbuf entry of element 0 when transposed
+    input wire                 tap_drain_xpose,
     input wire [32*WORD_W-1:0] tap_drain_data,
 
     // beat tap, from cpn_rd
     input wire [   1:0] tap_beat_valid,
     input wire [   3:0] tap_beat_kind,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // a range violation fails the whole job, so the slot is not needed
     input wire [   3:0] tap_beat_slot,
-    /* verilator lint_on UNUSEDSIGNAL */
     input wire [1023:0] tap_beat_data,
 
     // flags
@@ -52,6 +52,9 @@ module cpn_chk #(
     input wire        cb_ecc_corr_half,
     input wire        cb_ecc_uncorr,
     input wire        cb_ecc_uncorr_half,
+    input wire        xc_ecc_corr,
+    input wire        xc_ecc_uncorr,
+    input wire        xc_ecc_half,
     input wire        tb_ecc_corr,
     input wire        tb_ecc_uncorr,
     input wire        ls_mismatch,
@@ -67,6 +70,7 @@ module cpn_chk #(
     output wire [ 1:0] res_slot,
     output wire        res_pass,
     output wire [15:0] res_flags,
+    output wire        res_restage, // a staging-side flag was seen for the transpose tile
 
     // software errors that fail the job without retry
     output wire        sw_err_valid,
@@ -93,6 +97,8 @@ module cpn_chk #(
   localparam [1:0] SUM_OUT = 2'd2;
   localparam [1:0] SUM_IN0 = 2'd3;
   localparam [15:0] PASS_MASK = ~(16'd1 << CPN_EF_ECC_CORR);
+  localparam integer XCLOSE_DELAY = CLOSE_DELAY + 3;  // transpose sums are three stages longer
+  localparam integer SIDE_LOG = LOG_TILE / 2;
 
   // ROW LENGTH
   wire [4:0] row_log = (cfg_log_n > LOG_TILE[4:0]) ? LOG_TILE[4:0] : cfg_log_n;
@@ -107,6 +113,9 @@ module cpn_chk #(
   reg [SLOTS-1:0] half_q;
   reg [1:0] owner_q[0:1];  // newest slot opened on each half
   reg [1:0] owned_q;
+  reg [SLOTS-1:0] xpose_q;  // slot opened in a transpose pass
+  wire pass_xpose = (pass_kind == CPN_PASS_T0) || (pass_kind == CPN_PASS_S2) ||
+      (pass_kind == CPN_PASS_T3);
 
   // FILL TAP
   // Input 0 of a row is the position whose offset in the row is zero.
@@ -155,7 +164,7 @@ module cpn_chk #(
   ) u_drain_tree (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(tap_drain_valid),
+      .in_valid(tap_drain_valid && !tap_drain_xpose),
       .in_slot(tap_drain_slot),
       .in_mask(tap_drain_emask),
       .in_pick(tap_drain_first & tap_drain_emask),
@@ -165,6 +174,106 @@ module cpn_chk #(
       .out_sum(drain_sum),
       .out_pick(drain_pick)
   );
+
+  // TRANSPOSE SUMS
+  // Staging sums positions i = 128 r + c as written. The drain recomputes i
+  // from each tbuf entry e = 128 c + r by swapping its halves, without any
+  // help from the scheduler.
+  reg [32*LOG_TILE-1:0] stage_index;
+  reg [32*LOG_TILE-1:0] drain_index;
+  reg [LOG_TILE-1:0] drain_entry;
+  integer xe;
+  always @* begin
+    for (xe = 0; xe < 32; xe = xe + 1) begin
+      stage_index[xe*LOG_TILE+:LOG_TILE] = {tap_fill_word, 1'b0} + xe[LOG_TILE-1:0];
+      drain_entry = tap_drain_first[LOG_TILE-1:0] + xe[LOG_TILE-1:0];
+      drain_index[xe*LOG_TILE+:LOG_TILE] = {
+        drain_entry[SIDE_LOG-1:0], drain_entry[LOG_TILE-1:SIDE_LOG]
+      };
+    end
+  end
+
+  wire [1:0] stage_slot = owner_q[tap_fill_half];
+  wire stage_take = tap_fill_valid && owned_q[tap_fill_half] && xpose_q[stage_slot] &&
+      (tap_fill_step == CPN_STEP_STAGING);
+  wire drain_xpose_take = tap_drain_valid && tap_drain_xpose && xpose_q[tap_drain_slot];
+  wire stage_xsum_valid;
+  wire [1:0] stage_xsum_slot;
+  wire [31:0] stage_xsum;
+  wire drain_xsum_valid;
+  wire [1:0] drain_xsum_slot;
+  wire [31:0] drain_xsum;
+
+  cpn_chk_xsum #(
+      .WORD_W(WORD_W),
+      .ELEMS (32),
+      .POS_W (LOG_TILE)
+  ) u_stage_xsum (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(stage_take),
+      .in_slot(stage_slot),
+      .in_mask(fill_mask),
+      .in_index(stage_index),
+      .in_data(tap_fill_data),
+      .out_valid(stage_xsum_valid),
+      .out_slot(stage_xsum_slot),
+      .out_sum(stage_xsum)
+  );
+
+  cpn_chk_xsum #(
+      .WORD_W(WORD_W),
+      .ELEMS (32),
+      .POS_W (LOG_TILE)
+  ) u_drain_xsum (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(drain_xpose_take),
+      .in_slot(tap_drain_slot),
+      .in_mask(tap_drain_emask),
+      .in_index(drain_index),
+      .in_data(tap_drain_data),
+      .out_valid(drain_xsum_valid),
+      .out_slot(drain_xsum_slot),
+      .out_sum(drain_xsum)
+  );
+
+  // The end-around carry is taken by choosing between a + b and a + b + 1.
+  function automatic [31:0] add_mod;
+    input [31:0] a;
+    input [31:0] b;
+    reg [32:0] plain;
+    reg [31:0] wrapped;
+    begin
+      plain   = {1'b0, a} + {1'b0, b};
+      wrapped = a + b + 32'd1;
+      add_mod = plain[32] ? wrapped : plain[31:0];
+    end
+  endfunction
+
+  reg [31:0] xsum_stage_q[0:SLOTS-1];
+  reg [31:0] xsum_drain_q[0:SLOTS-1];
+  integer xs;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (xs = 0; xs < SLOTS; xs = xs + 1) begin
+        xsum_stage_q[xs] <= 32'd0;
+        xsum_drain_q[xs] <= 32'd0;
+      end
+    end else begin
+      for (xs = 0; xs < SLOTS; xs = xs + 1) begin
+        if (open_valid && open_slot == xs[1:0]) begin
+          xsum_stage_q[xs] <= 32'd0;
+          xsum_drain_q[xs] <= 32'd0;
+        end else begin
+          if (stage_xsum_valid && stage_xsum_slot == xs[1:0])
+            xsum_stage_q[xs] <= add_mod(xsum_stage_q[xs], stage_xsum);
+          if (drain_xsum_valid && drain_xsum_slot == xs[1:0])
+            xsum_drain_q[xs] <= add_mod(xsum_drain_q[xs], drain_xsum);
+        end
+      end
+    end
+  end
 
   // ACCUMULATORS
   reg [LIMBS*ACC_W-1:0] acc_q[0:SLOTS*SUMS-1];  // slot * 4 + sum
@@ -229,6 +338,8 @@ module cpn_chk #(
       if (cb_ecc_uncorr && half_q[f] == cb_ecc_uncorr_half)
         event_flags[f][CPN_EF_ECC_UNCORR] = 1'b1;
       if (cb_ecc_corr && half_q[f] == cb_ecc_corr_half) event_flags[f][CPN_EF_ECC_CORR] = 1'b1;
+      if (xc_ecc_uncorr && half_q[f] == xc_ecc_half) event_flags[f][CPN_EF_ECC_UNCORR] = 1'b1;
+      if (xc_ecc_corr && half_q[f] == xc_ecc_half) event_flags[f][CPN_EF_ECC_CORR] = 1'b1;
       if (tb_ecc_uncorr) event_flags[f][CPN_EF_ECC_UNCORR] = 1'b1;
       if (tb_ecc_corr) event_flags[f][CPN_EF_ECC_CORR] = 1'b1;
       if (ls_mismatch) event_flags[f][CPN_EF_LOCKSTEP] = 1'b1;
@@ -239,33 +350,53 @@ module cpn_chk #(
     end
   end
 
+  // Staging-side events of a transpose tile: the staged half, its bursts and
+  // its input values. tbuf errors are left out because they only need the
+  // move and the drain repeated.
+  reg [SLOTS-1:0] stage_events;
+  reg [SLOTS-1:0] bad_input_slot;
+  integer sf;
+  always @* begin
+    for (sf = 0; sf < SLOTS; sf = sf + 1) begin
+      stage_events[sf] = 1'b0;
+      if (cb_ecc_corr && half_q[sf] == cb_ecc_corr_half) stage_events[sf] = 1'b1;
+      if (cb_ecc_uncorr && half_q[sf] == cb_ecc_uncorr_half) stage_events[sf] = 1'b1;
+      if ((xc_ecc_corr || xc_ecc_uncorr) && half_q[sf] == xc_ecc_half) stage_events[sf] = 1'b1;
+      if (rd_done_valid && rd_done_err && rd_done_slot == sf[1:0]) stage_events[sf] = 1'b1;
+      if (bad_input_slot[sf]) stage_events[sf] = 1'b1;
+    end
+  end
+
   // CLOSE QUEUE
   // A close waits out the tap pipeline so that every beat before it is summed.
-  reg [CLOSE_DELAY-1:0] close_line_q;
-  reg [2*CLOSE_DELAY-1:0] close_slot_line_q;
+  reg [XCLOSE_DELAY-1:0] close_line_q;
+  reg [2*XCLOSE_DELAY-1:0] close_slot_line_q;
   reg [SLOTS-1:0] pending_q;
 
   // A close still in the line when its slot opens again is dropped.
-  reg [CLOSE_DELAY-2:0] close_kill;
+  reg [XCLOSE_DELAY-2:0] close_kill;
   integer ck;
   always @* begin
-    for (ck = 0; ck < CLOSE_DELAY - 1; ck = ck + 1) begin
+    for (ck = 0; ck < XCLOSE_DELAY - 1; ck = ck + 1) begin
       close_kill[ck] = open_valid && (close_slot_line_q[2*ck+:2] == open_slot);
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      close_line_q <= {CLOSE_DELAY{1'b0}};
-      close_slot_line_q <= {2 * CLOSE_DELAY{1'b0}};
+      close_line_q <= {XCLOSE_DELAY{1'b0}};
+      close_slot_line_q <= {2 * XCLOSE_DELAY{1'b0}};
     end else begin
-      close_line_q <= {close_line_q[CLOSE_DELAY-2:0] & ~close_kill, close_valid};
-      close_slot_line_q <= {close_slot_line_q[2*CLOSE_DELAY-3:0], close_slot};
+      close_line_q <= {close_line_q[XCLOSE_DELAY-2:0] & ~close_kill, close_valid};
+      close_slot_line_q <= {close_slot_line_q[2*XCLOSE_DELAY-3:0], close_slot};
     end
   end
 
-  wire close_due = close_line_q[CLOSE_DELAY-1];
+  // A transpose tile waits longer, for its weighted sums.
   wire [1:0] close_due_slot = close_slot_line_q[2*CLOSE_DELAY-2+:2];
+  wire [1:0] xclose_due_slot = close_slot_line_q[2*XCLOSE_DELAY-2+:2];
+  wire close_due = close_line_q[CLOSE_DELAY-1] && !xpose_q[close_due_slot];
+  wire xclose_due = close_line_q[XCLOSE_DELAY-1] && xpose_q[xclose_due_slot];
 
   // REDUCTION SEQUENCE
   localparam [1:0] E_IDLE = 2'd0;
@@ -332,14 +463,24 @@ module cpn_chk #(
   wire identity_b = (reduced_q[SUM_OUT] == reduced_q[SUM_IN0]);
   wire ntt_fail = ~identity_a | ~identity_b | overflow_q;
 
+  // Both 0 and 2^32 - 1 stand for zero modulo 2^32 - 1.
+  wire [31:0] run_stage_sum = xsum_stage_q[run_slot_q];
+  wire [31:0] run_drain_sum = xsum_drain_q[run_slot_q];
+  wire xpose_fail = (run_stage_sum != run_drain_sum) &&
+      !((&run_stage_sum || ~|run_stage_sum) && (&run_drain_sum || ~|run_drain_sum));
+  wire run_xpose = xpose_q[run_slot_q];
+
   // SLOT STATE AND RESULT
   reg [15:0] flags_q[0:SLOTS-1];
+  reg [SLOTS-1:0] restage_q;
+  reg res_restage_q;
   reg res_valid_q;
   reg [1:0] res_slot_q;
   reg res_pass_q;
   reg [15:0] res_flags_q;
   wire [15:0] final_flags = flags_q[run_slot_q] | event_flags[run_slot_q] |
-      ({15'd0, ntt_fail} << CPN_EF_NTT_CHECK);
+      ({15'd0, ntt_fail && !run_xpose} << CPN_EF_NTT_CHECK) |
+      ({15'd0, xpose_fail && run_xpose} << CPN_EF_XPOSE_CHECK);
 
   integer t;
   always @(posedge clk or negedge rst_n) begin
@@ -359,6 +500,9 @@ module cpn_chk #(
       res_slot_q <= 2'd0;
       res_pass_q <= 1'b0;
       res_flags_q <= 16'd0;
+      res_restage_q <= 1'b0;
+      restage_q <= {SLOTS{1'b0}};
+      xpose_q <= {SLOTS{1'b0}};
       for (t = 0; t < SLOTS; t = t + 1) begin
         flags_q[t]   <= 16'd0;
         reduced_q[t] <= {WORD_W{1'b0}};
@@ -367,11 +511,17 @@ module cpn_chk #(
       res_valid_q <= 1'b0;
 
       for (t = 0; t < SLOTS; t = t + 1) begin
-        if (open_valid && open_slot == t[1:0]) flags_q[t] <= event_flags[t];
-        else if (open_q[t]) flags_q[t] <= flags_q[t] | event_flags[t];
+        if (open_valid && open_slot == t[1:0]) begin
+          flags_q[t]   <= event_flags[t];
+          restage_q[t] <= stage_events[t];
+        end else if (open_q[t]) begin
+          flags_q[t]   <= flags_q[t] | event_flags[t];
+          restage_q[t] <= restage_q[t] | stage_events[t];
+        end
       end
 
       if (close_due) pending_q[close_due_slot] <= 1'b1;
+      if (xclose_due) pending_q[xclose_due_slot] <= 1'b1;
 
       case (engine_q)
         E_IDLE: begin
@@ -380,7 +530,7 @@ module cpn_chk #(
             run_stale_q <= 1'b0;
             run_sum_q <= SUM_IN;
             overflow_q <= 1'b0;
-            engine_q <= E_START;
+            engine_q <= xpose_q[next_slot] ? E_RESULT : E_START;
           end
         end
 
@@ -397,9 +547,10 @@ module cpn_chk #(
 
         E_RESULT: begin
           res_valid_q <= ~run_stale_q;
-          res_slot_q  <= run_slot_q;
+          res_slot_q <= run_slot_q;
           res_flags_q <= final_flags;
-          res_pass_q  <= ~|(final_flags & PASS_MASK);
+          res_pass_q <= ~|(final_flags & PASS_MASK);
+          res_restage_q <= run_xpose && (restage_q[run_slot_q] || stage_events[run_slot_q]);
           if (!run_stale_q) begin
             pending_q[run_slot_q] <= 1'b0;
             open_q[run_slot_q] <= 1'b0;
@@ -417,6 +568,7 @@ module cpn_chk #(
       if (open_valid) begin
         open_q[open_slot] <= 1'b1;
         half_q[open_slot] <= open_half;
+        xpose_q[open_slot] <= pass_xpose;
         owner_q[open_half] <= open_slot;
         owned_q[open_half] <= 1'b1;
         pending_q[open_slot] <= 1'b0;
@@ -443,6 +595,7 @@ module cpn_chk #(
   reg [4*CHUNKS-1:0] beat_eq_q;
   reg [3:0] beat_input_q;
   reg [3:0] beat_table_q;
+  reg [7:0] beat_slot_q;
 
   integer be;
   integer bc;
@@ -452,8 +605,10 @@ module cpn_chk #(
       beat_eq_q <= {4 * CHUNKS{1'b0}};
       beat_input_q <= 4'd0;
       beat_table_q <= 4'd0;
+      beat_slot_q <= 8'd0;
     end else begin
       for (be = 0; be < 4; be = be + 1) begin
+        beat_slot_q[2*be+:2] <= tap_beat_slot[2*(be/2)+:2];
         beat_input_q[be] <= cfg_valid && tap_beat_valid[be/2] &&
             ((tap_beat_kind[2*(be/2)+:2] == 2'd0) || (tap_beat_kind[2*(be/2)+:2] == 2'd2));
         beat_table_q[be] <= cfg_valid && tap_beat_valid[be/2] && (tap_beat_kind[2*(be/2)+:2] == 2'd1);
@@ -477,6 +632,18 @@ module cpn_chk #(
     end
   end
 
+  integer bs;
+  integer bb;
+  always @* begin
+    for (bs = 0; bs < SLOTS; bs = bs + 1) begin
+      bad_input_slot[bs] = 1'b0;
+      for (bb = 0; bb < 4; bb = bb + 1) begin
+        if (beat_input_q[bb] && !below_p[bb] && beat_slot_q[2*bb+:2] == bs[1:0])
+          bad_input_slot[bs] = 1'b1;
+      end
+    end
+  end
+
   reg sw_err_valid_q;
   reg [15:0] sw_err_flags_q;
   wire bad_input = |(beat_input_q & ~below_p);
@@ -493,11 +660,12 @@ module cpn_chk #(
   end
 
   // CORRECTED ERROR COUNT
-  // Both buffers can report in one cycle, so a small backlog spreads the pulses.
+  // Every buffer read can report in one cycle, so a small backlog spreads the pulses.
   // The backlog saturates only after 255 double events in excess, which SECDED
   // corrections never reach in practice.
-  reg  [7:0] corr_backlog_q;
-  wire [8:0] corr_total = {1'b0, corr_backlog_q} + {8'd0, cb_ecc_corr} + {8'd0, tb_ecc_corr};
+  reg [7:0] corr_backlog_q;
+  wire [8:0] corr_total = {1'b0, corr_backlog_q} + {8'd0, cb_ecc_corr} + {8'd0, xc_ecc_corr} +
+      {8'd0, tb_ecc_corr};
   wire [8:0] corr_left = corr_total - 9'd1;
 
   always @(posedge clk or negedge rst_n) begin
@@ -510,6 +678,7 @@ module cpn_chk #(
   assign res_slot = res_slot_q;
   assign res_pass = res_pass_q;
   assign res_flags = res_flags_q;
+  assign res_restage = res_restage_q;
   assign sw_err_valid = sw_err_valid_q;
   assign sw_err_flags = sw_err_flags_q;
   assign corr_inc = (corr_total != 9'd0);

@@ -440,7 +440,22 @@ module cpn_ls #(
           .tr_entry(agen_tr_entry),
           .pe_valid(agen_pe_valid),
           .pe_lane_en(agen_pe_lane_en),
-          .pe_tag(agen_pe_tag)
+          .pe_tag(agen_pe_tag),
+          // The transpose move is not compared yet, so the shadow never starts one.
+          .xm_start(1'b0),
+          .xm_half(1'b0),
+          .xc_ready(1'b0),
+          .xw_valid(1'b0),
+          .xw_last(1'b0),
+          /* verilator lint_off PINCONNECTEMPTY */
+          .xm_busy(),
+          .xm_done(),
+          .xc_valid(),
+          .xc_half(),
+          .xc_last(),
+          .xc_pos(),
+          .xc_entry()
+          /* verilator lint_on PINCONNECTEMPTY */
       );
 
       assign shadow_out = {

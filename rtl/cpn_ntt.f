@@ -15,7 +15,11 @@ rtl/cpn_cbuf_rd.v
 rtl/cpn_cbuf_sw.v
 rtl/cpn_cbuf_wb.v
 rtl/cpn_cbuf_xnet.v
+rtl/cpn_cbuf_xr.v
+rtl/cpn_cbuf_xr_bank.v
+rtl/cpn_cbuf_xr_pair.v
 rtl/cpn_chk.v
+rtl/cpn_chk_xsum.v
 rtl/cpn_chk_reduce.v
 rtl/cpn_chk_tree.v
 rtl/cpn_ecc_dec.v

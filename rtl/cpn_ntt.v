@@ -522,6 +522,36 @@ module cpn_ntt (
       .ls_mismatch(ls_mismatch)
   );
 
+  // TRANSPOSE MOVE
+  // cpn_seq starts moves and cpn_wr issues the transposed drain reads. Both
+  // stay idle until those units drive them.
+  wire xm_start = 1'b0;
+  wire xm_half = 1'b0;
+  // The pass kind comes from the pass configuration of cpn_seq, and
+  // cpn_wr marks its transposed drain beats on the drain tap.
+  wire [3:0] chk_pass_kind = CPN_PASS_NTT;
+  wire wr_tap_xpose = 1'b0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire xm_busy;
+  wire xm_done;
+  wire chk_res_restage;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire xc_ecc_corr;
+  wire xc_ecc_uncorr;
+  wire xc_ecc_half;
+  wire [CPN_STEP_W-1:0] cb_tap_step;
+  wire xc_valid;
+  wire xc_ready;
+  wire xc_half;
+  wire xc_last;
+  wire [LANES*LOG_TILE-1:0] xc_pos;
+  wire [LANES*LOG_TILE-1:0] xc_entry;
+  wire xw_valid;
+  wire xw_last;
+  wire [LANES*LOG_TILE-1:0] xw_entry;
+  wire [LANES-1:0] xw_poison;
+  wire [LANES*WORD_W-1:0] xw_data;
+
   // ADDRESS GENERATORS
   cpn_agen #(
       .LANES(LANES),
@@ -555,7 +585,19 @@ module cpn_ntt (
       .tr_entry(tr_entry),
       .pe_valid(ag_pe_valid),
       .pe_lane_en(ag_pe_lane_en),
-      .pe_tag(ag_pe_tag)
+      .pe_tag(ag_pe_tag),
+      .xm_start(xm_start),
+      .xm_half(xm_half),
+      .xm_busy(xm_busy),
+      .xm_done(xm_done),
+      .xc_valid(xc_valid),
+      .xc_ready(xc_ready),
+      .xc_half(xc_half),
+      .xc_last(xc_last),
+      .xc_pos(xc_pos),
+      .xc_entry(xc_entry),
+      .xw_valid(xw_valid),
+      .xw_last(xw_last)
   );
 
   // READ ENGINE
@@ -793,19 +835,28 @@ module cpn_ntt (
       .tap_fill_word(cb_tap_word),
       .tap_fill_wmask(cb_tap_wmask),
       .tap_fill_data(cb_tap_data),
+      .tap_fill_step(cb_tap_step),
+      .xc_valid(xc_valid),
+      .xc_ready(xc_ready),
+      .xc_half(xc_half),
+      .xc_last(xc_last),
+      .xc_pos(xc_pos),
+      .xc_entry(xc_entry),
+      .xw_valid(xw_valid),
+      .xw_last(xw_last),
+      .xw_entry(xw_entry),
+      .xw_poison(xw_poison),
+      .xw_data(xw_data),
       .ecc_corr(cb_ecc_corr),
       .ecc_corr_half(cb_ecc_corr_half),
       .ecc_uncorr(cb_ecc_uncorr),
-      .ecc_uncorr_half(cb_ecc_uncorr_half)
+      .ecc_uncorr_half(cb_ecc_uncorr_half),
+      .xc_ecc_corr(xc_ecc_corr),
+      .xc_ecc_uncorr(xc_ecc_uncorr),
+      .xc_ecc_half(xc_ecc_half)
   );
 
   // TWIDDLE BUFFER
-  // The transposed drain read is issued by cpn_wr, and transpose writes come
-  // from cpn_cbuf. Both are held idle until those units drive them.
-  wire tb_xw_valid = 1'b0;
-  wire [LANES*14-1:0] tb_xw_entry = {(LANES * 14) {1'b0}};
-  wire [LANES-1:0] tb_xw_poison = {LANES{1'b0}};
-  wire [LANES*WORD_W-1:0] tb_xw_data = {(LANES * WORD_W) {1'b0}};
   wire tb_xr_valid = 1'b0;
   wire [9:0] tb_xr_addr = 10'd0;
   wire [15:0] tb_xr_tag = 16'd0;
@@ -831,10 +882,10 @@ module cpn_ntt (
       .tr_entry(tr_entry),
       .tr_rvalid(tr_rvalid),
       .tr_w(tr_w),
-      .xw_valid(tb_xw_valid),
-      .xw_entry(tb_xw_entry),
-      .xw_poison(tb_xw_poison),
-      .xw_data(tb_xw_data),
+      .xw_valid(xw_valid),
+      .xw_entry(xw_entry),
+      .xw_poison(xw_poison),
+      .xw_data(xw_data),
       .xr_valid(tb_xr_valid),
       .xr_ready(tb_xr_ready),
       .xr_addr(tb_xr_addr),
@@ -887,6 +938,7 @@ module cpn_ntt (
       .cfg_valid(cfg_valid),
       .cfg_log_n(cfg_log_n),
       .cfg_p(cfg_p),
+      .pass_kind(chk_pass_kind),
       .open_valid(chk_open_valid),
       .open_slot(chk_open_slot),
       .open_half(chk_open_half),
@@ -894,6 +946,7 @@ module cpn_ntt (
       .close_slot(chk_close_slot),
       .tap_fill_valid(cb_tap_valid),
       .tap_fill_half(cb_tap_half),
+      .tap_fill_step(cb_tap_step),
       .tap_fill_word(cb_tap_word),
       .tap_fill_wmask(cb_tap_wmask),
       .tap_fill_data(cb_tap_data),
@@ -901,6 +954,7 @@ module cpn_ntt (
       .tap_drain_slot(wr_tap_slot),
       .tap_drain_emask(wr_tap_emask),
       .tap_drain_first(wr_tap_first),
+      .tap_drain_xpose(wr_tap_xpose),
       .tap_drain_data(wr_tap_data),
       .tap_beat_valid(rd_tap_valid),
       .tap_beat_kind(rd_tap_kind),
@@ -914,6 +968,9 @@ module cpn_ntt (
       .cb_ecc_corr_half(cb_ecc_corr_half),
       .cb_ecc_uncorr(cb_ecc_uncorr),
       .cb_ecc_uncorr_half(cb_ecc_uncorr_half),
+      .xc_ecc_corr(xc_ecc_corr),
+      .xc_ecc_uncorr(xc_ecc_uncorr),
+      .xc_ecc_half(xc_ecc_half),
       .tb_ecc_corr(tb_ecc_corr),
       .tb_ecc_uncorr(tb_ecc_uncorr),
       .ls_mismatch(ls_mismatch),
@@ -927,6 +984,7 @@ module cpn_ntt (
       .res_slot(res_slot),
       .res_pass(res_pass),
       .res_flags(res_flags),
+      .res_restage(chk_res_restage),
       .sw_err_valid(sw_err_valid),
       .sw_err_flags(sw_err_flags),
       .corr_inc(chk_corr_inc)

@@ -2,6 +2,7 @@
 rtl/sva/cpn_agen_sva.sv
 rtl/sva/cpn_axi_sva.sv
 rtl/sva/cpn_cbuf_sva.sv
+rtl/sva/cpn_cbuf_xr_sva.sv
 rtl/sva/cpn_chk_sva.sv
 rtl/sva/cpn_pe_sva.sv
 rtl/sva/cpn_rd_order_sva.sv

@@ -11,6 +11,7 @@ module cpn_chk_sva (
     input logic        tap_drain_valid,
     input logic [31:0] tap_drain_emask,
     input logic [31:0] tap_drain_first,
+    input logic        tap_drain_xpose,
     input logic        res_valid,
     input logic [ 1:0] res_slot,
 
@@ -31,7 +32,9 @@ module cpn_chk_sva (
   a_one_fill_first :
   assert property (tap_fill_valid |-> $onehot0(fill_first));
   a_one_drain_first :
-  assert property (tap_drain_valid |-> $onehot0(tap_drain_first & tap_drain_emask));
+  assert property (tap_drain_valid && !tap_drain_xpose |-> $onehot0(
+      tap_drain_first & tap_drain_emask
+  ));
 
   // WINDOW
   // A replay opens its tile and every younger open tile again, and a slot
@@ -60,6 +63,7 @@ bind cpn_chk cpn_chk_sva u_chk_sva (
     .tap_drain_valid(tap_drain_valid),
     .tap_drain_emask(tap_drain_emask),
     .tap_drain_first(tap_drain_first),
+    .tap_drain_xpose(tap_drain_xpose),
     .res_valid(res_valid),
     .res_slot(res_slot),
     .fill_first(fill_first),

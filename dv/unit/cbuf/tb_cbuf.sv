@@ -136,15 +136,30 @@ module tb_cbuf;
       .sr_rvalid      (sr_rvalid),
       .sr_rtag        (sr_rtag),
       .sr_data        (sr_data),
+      .xc_valid       (1'b0),
+      .xc_ready       (),
+      .xc_half        (1'b0),
+      .xc_last        (1'b0),
+      .xc_pos         ('0),
+      .xc_entry       ('0),
+      .xw_valid       (),
+      .xw_last        (),
+      .xw_entry       (),
+      .xw_poison      (),
+      .xw_data        (),
       .tap_fill_valid (tap_fill_valid),
       .tap_fill_half  (tap_fill_half),
+      .tap_fill_step  (),
       .tap_fill_word  (tap_fill_word),
       .tap_fill_wmask (tap_fill_wmask),
       .tap_fill_data  (tap_fill_data),
       .ecc_corr       (ecc_corr),
       .ecc_corr_half  (ecc_corr_half),
       .ecc_uncorr     (ecc_uncorr),
-      .ecc_uncorr_half(ecc_uncorr_half)
+      .ecc_uncorr_half(ecc_uncorr_half),
+      .xc_ecc_corr    (),
+      .xc_ecc_uncorr  (),
+      .xc_ecc_half    ()
   );
 
   cpn_tbuf #(

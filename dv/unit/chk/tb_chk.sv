@@ -28,6 +28,11 @@ module tb_chk;
   // DUT PORTS
   logic cfg_valid = 0;
   logic [4:0] cfg_log_n = 5;
+  logic [3:0] pass_kind = CPN_PASS_NTT;
+  logic [4:0] tap_fill_step = CPN_STEP_FILL;
+  logic tap_drain_xpose = 0;
+  logic xc_ecc_corr = 0, xc_ecc_uncorr = 0, xc_ecc_half = 0;
+  wire res_restage;
   logic [W-1:0] cfg_p = 0;
   logic open_valid = 0, open_half = 0, close_valid = 0;
   logic [1:0] open_slot = 0, close_slot = 0;
@@ -62,6 +67,7 @@ module tb_chk;
       .cfg_valid(cfg_valid),
       .cfg_log_n(cfg_log_n),
       .cfg_p(cfg_p),
+      .pass_kind(pass_kind),
       .open_valid(open_valid),
       .open_slot(open_slot),
       .open_half(open_half),
@@ -69,6 +75,7 @@ module tb_chk;
       .close_slot(close_slot),
       .tap_fill_valid(tap_fill_valid),
       .tap_fill_half(tap_fill_half),
+      .tap_fill_step(tap_fill_step),
       .tap_fill_word(tap_fill_word),
       .tap_fill_wmask(tap_fill_wmask),
       .tap_fill_data(tap_fill_data),
@@ -76,6 +83,7 @@ module tb_chk;
       .tap_drain_slot(tap_drain_slot),
       .tap_drain_emask(tap_drain_emask),
       .tap_drain_first(tap_drain_first),
+      .tap_drain_xpose(tap_drain_xpose),
       .tap_drain_data(tap_drain_data),
       .tap_beat_valid(tap_beat_valid),
       .tap_beat_kind(tap_beat_kind),
@@ -89,6 +97,9 @@ module tb_chk;
       .cb_ecc_corr_half(cb_ecc_corr_half),
       .cb_ecc_uncorr(cb_ecc_uncorr),
       .cb_ecc_uncorr_half(cb_ecc_uncorr_half),
+      .xc_ecc_corr(xc_ecc_corr),
+      .xc_ecc_uncorr(xc_ecc_uncorr),
+      .xc_ecc_half(xc_ecc_half),
       .tb_ecc_corr(tb_ecc_corr),
       .tb_ecc_uncorr(tb_ecc_uncorr),
       .ls_mismatch(ls_mismatch),
@@ -102,6 +113,7 @@ module tb_chk;
       .res_slot(res_slot),
       .res_pass(res_pass),
       .res_flags(res_flags),
+      .res_restage(res_restage),
       .sw_err_valid(sw_err_valid),
       .sw_err_flags(sw_err_flags),
       .corr_inc(corr_inc)
@@ -149,9 +161,9 @@ module tb_chk;
   bit half_filling[2] = '{0, 0};  // a half takes a new tile once the last fill is over
 
   // RESULTS BY SLOT
-  logic [16:0] results[4][$];  // {pass, flags}
+  logic [17:0] results[4][$];  // {restage, pass, flags}
   always @(posedge clk) begin
-    if (res_valid && rst_n) results[res_slot].push_back({res_pass, res_flags});
+    if (res_valid && rst_n) results[res_slot].push_back({res_restage, res_pass, res_flags});
   end
 
   // Flag events for one open tile, one kind per requested flag bit.
@@ -210,6 +222,36 @@ module tb_chk;
     event_busy = 0;
   endtask
 
+  // OPEN AND CLOSE
+  task automatic open_tile(input logic [1:0] slot, input bit half);
+    while (open_busy || half_filling[half]) @(posedge clk);
+    open_busy = 1;
+    half_filling[half] = 1;
+    open_valid <= 1'b1;
+    open_slot  <= slot;
+    open_half  <= half;
+    @(posedge clk);
+    open_valid <= 1'b0;
+    @(posedge clk);
+    open_busy = 0;
+  endtask
+
+  // The result comes back as {restage, pass, flags}, or all x when none came.
+  task automatic close_tile(input logic [1:0] slot, output logic [17:0] got);
+    while (close_busy) @(posedge clk);
+    close_busy = 1;
+    close_valid <= 1'b1;
+    close_slot  <= slot;
+    @(posedge clk);
+    close_valid <= 1'b0;
+    @(posedge clk);
+    close_busy = 0;
+    for (int t = 0; t < 4000 && results[slot].size() == 0; t++) @(posedge clk);
+    got = 'x;
+    if (results[slot].size() == 0) fail($sformatf("no result for slot %0d", slot));
+    else got = results[slot].pop_front();
+  endtask
+
   // One tile on one slot and half: open, fill, drain, close and the result.
   // corrupt: 0 none, 1 an input, 2 an output, 3 a lost fill beat, 4 a lost drain beat
   task automatic run_tile(input logic [1:0] slot, input bit half, input int rows, input int corrupt,
@@ -223,7 +265,7 @@ module tb_chk;
     int beats = live / 32;
     int order[$];
     int victim;
-    logic [16:0] got;
+    logic [17:0] got;
     bit expect_pass;
     logic [15:0] expect_flags;
 
@@ -248,17 +290,7 @@ module tb_chk;
     if (corrupt == 1) x[victim] = add_mod(x[victim], 1, p);
     if (corrupt == 2) y[victim] = add_mod(y[victim], W'($urandom_range(1, 1000)), p);
 
-    // open
-    while (open_busy || half_filling[half]) @(posedge clk);
-    open_busy = 1;
-    half_filling[half] = 1;
-    open_valid <= 1'b1;
-    open_slot  <= slot;
-    open_half  <= half;
-    @(posedge clk);
-    open_valid <= 1'b0;
-    @(posedge clk);
-    open_busy = 0;
+    open_tile(slot, half);
 
     // fill, bursts in random order, some split in two taps
     // Each signal gets one assignment per time step, and the port is held for
@@ -326,23 +358,11 @@ module tb_chk;
     @(posedge clk);
     drain_busy = 0;
 
-    // close and result
-    while (close_busy) @(posedge clk);
-    close_busy = 1;
-    close_valid <= 1'b1;
-    close_slot  <= slot;
-    @(posedge clk);
-    close_valid <= 1'b0;
-    @(posedge clk);
-    close_busy = 0;
-    for (int t = 0; t < 4000 && results[slot].size() == 0; t++) @(posedge clk);
-    if (results[slot].size() == 0) begin
-      fail($sformatf("no result for slot %0d", slot));
-      return;
-    end
-    got = results[slot].pop_front();
+    close_tile(slot, got);
+    if (got === 'x) return;
     expect_flags = inject | ((corrupt != 0) ? 16'd1 << CPN_EF_NTT_CHECK : 16'd0);
     expect_pass = (expect_flags & ~(16'd1 << CPN_EF_ECC_CORR)) == 0;
+    if (got[17]) fail($sformatf("slot %0d of an NTT pass asks for a restage", slot));
     if (got[16] != expect_pass || got[15:0] != expect_flags)
       fail($sformatf(
            "slot %0d log n %0d rows %0d corrupt %0d: pass %0b flags %04h, expected %0b %04h",
@@ -427,19 +447,198 @@ module tb_chk;
     for (int i = 0; i < cycles; i++) begin
       automatic bit a = $urandom_range(0, 1);
       automatic bit b = $urandom_range(0, 2) == 0;
+      automatic bit c = $urandom_range(0, 3) == 0;
       cb_ecc_corr <= a;
       tb_ecc_corr <= b;
-      events += a + b;
+      xc_ecc_corr <= c;
+      events += a + b + c;
       @(posedge clk);
     end
     cb_ecc_corr <= 1'b0;
     tb_ecc_corr <= 1'b0;
+    xc_ecc_corr <= 1'b0;
   endtask
+
+  // TRANSPOSE CHECKSUM MODEL
+  // Both sums are written from the definition: staged position i = 128 r + c
+  // and tbuf entry e = 128 c + r holding it, weights i + 1, residues mod
+  // 2^32 - 1.
+  localparam int SIDE = 128;
+  localparam int XTILE = SIDE * SIDE;
+  localparam longint M32 = 64'hFFFF_FFFF;
+
+  function automatic longint residue(input logic [W-1:0] v);
+    longint r = 0;
+    for (int k = 0; k < W / 32; k++) r = (r + longint'(v[32*k+:32])) % M32;
+    return r;
+  endfunction
+
+  function automatic int source_of(input int entry);
+    return SIDE * (entry % SIDE) + entry / SIDE;
+  endfunction
+
+  // corrupt: 0 none, 1 a swapped pair, 2 a lost element, 3 a changed value
+  // inject: 0 none, 1 cbuf flag on the half, 2 transpose read flag on the
+  // half, 3 RRESP of a staging burst, 4 tbuf flag, 5 input out of range
+  task automatic run_xtile(input logic [1:0] slot, input bit half, input int corrupt,
+                           input int inject);
+    logic [W-1:0] x[] = new[XTILE];
+    logic [W-1:0] drained[] = new[XTILE];
+    bit lost[] = new[XTILE];
+    longint stage_sum = 0;
+    longint drain_sum = 0;
+    int first_entry;
+    int second_entry;
+    logic [17:0] got;
+    logic [15:0] expect_flags = 0;
+    bit expect_restage;
+    bit mismatch;
+
+    for (int i = 0; i < XTILE; i++) x[i] = random_word();
+    for (int e = 0; e < XTILE; e++) begin
+      drained[e] = x[source_of(e)];
+      lost[e] = 1'b0;
+    end
+    first_entry = $urandom_range(0, XTILE - 1);
+    case (corrupt)
+      1: begin
+        do second_entry = $urandom_range(0, XTILE - 1);
+        while (residue(drained[second_entry]) == residue(drained[first_entry]));
+        drained[first_entry] = x[source_of(second_entry)];
+        drained[second_entry] = x[source_of(first_entry)];
+      end
+      2: lost[first_entry] = 1'b1;
+      3: drained[first_entry][$urandom_range(0, W - 1)] ^= 1'b1;
+      default: ;
+    endcase
+
+    for (int i = 0; i < XTILE; i++) stage_sum = (stage_sum + (i + 1) * residue(x[i])) % M32;
+    for (int e = 0; e < XTILE; e++)
+    if (!lost[e]) drain_sum = (drain_sum + (source_of(e) + 1) * residue(drained[e])) % M32;
+    mismatch = stage_sum != drain_sum;
+    if ((corrupt != 0) != mismatch) fail($sformatf("checksum model: corrupt %0d mismatch %0b", corrupt, mismatch));
+
+    open_tile(slot, half);
+
+    // staging, some bursts split and some fill writes of another step between
+    while (fill_busy) @(posedge clk);
+    fill_busy = 1;
+    for (int b = 0; b < XTILE / 32; b++) begin
+      logic [15:0] first_mask = ($urandom_range(0, 7) == 0) ? 16'($urandom) : 16'hFFFF;
+      for (int part = 0; part < 2; part++) begin
+        logic [15:0] mask = part ? ~first_mask : first_mask;
+        if (mask == 0) continue;
+        tap_fill_valid <= 1'b1;
+        tap_fill_half  <= half;
+        tap_fill_step  <= CPN_STEP_STAGING;
+        tap_fill_word  <= 13'(16 * b);
+        tap_fill_wmask <= mask;
+        for (int e = 0; e < 32; e++) tap_fill_data[W*e+:W] <= mask[e/2] ? x[32*b+e] : random_word();
+        @(posedge clk);
+      end
+      if ($urandom_range(0, 31) == 0) begin
+        tap_fill_step  <= CPN_STEP_FILL;
+        tap_fill_wmask <= 16'hFFFF;
+        for (int e = 0; e < 32; e++) tap_fill_data[W*e+:W] <= random_word();
+        @(posedge clk);
+      end
+    end
+    tap_fill_valid <= 1'b0;
+    tap_fill_step  <= CPN_STEP_FILL;
+    @(posedge clk);
+    fill_busy = 0;
+    half_filling[half] = 0;
+
+    // flag events
+    while (event_busy) @(posedge clk);
+    event_busy = 1;
+    case (inject)
+      1: begin
+        cb_ecc_uncorr <= 1'b1;
+        cb_ecc_uncorr_half <= half;
+        expect_flags[CPN_EF_ECC_UNCORR] = 1'b1;
+      end
+      2: begin
+        xc_ecc_corr <= 1'b1;
+        xc_ecc_half <= half;
+        expect_flags[CPN_EF_ECC_CORR] = 1'b1;
+      end
+      3: begin
+        rd_done_valid <= 1'b1;
+        rd_done_slot  <= slot;
+        rd_done_err   <= 1'b1;
+        expect_flags[CPN_EF_RRESP] = 1'b1;
+      end
+      4: begin
+        tb_ecc_uncorr <= 1'b1;
+        expect_flags[CPN_EF_ECC_UNCORR] = 1'b1;
+      end
+      5: begin
+        tap_beat_valid <= 2'b01;
+        tap_beat_kind  <= 4'd0;
+        tap_beat_slot  <= {2'd0, slot};
+        tap_beat_data  <= {768'd0, cfg_p};
+        sw_due_q.push_back(cycle + 3);
+        sw_flags_q.push_back(16'd1 << CPN_EF_INPUT);
+      end
+      default: ;
+    endcase
+    @(posedge clk);
+    {cb_ecc_uncorr, xc_ecc_corr, rd_done_valid, rd_done_err, tb_ecc_uncorr} <= '0;
+    tap_beat_valid <= 2'b00;
+    @(posedge clk);
+    event_busy = 0;
+    expect_restage = inject != 0 && inject != 4;
+
+    // transposed drain, entries in order, 32 a beat
+    while (drain_busy) @(posedge clk);
+    drain_busy = 1;
+    for (int b = 0; b < XTILE / 32; b++) begin
+      logic [31:0] mask = 32'hFFFF_FFFF;
+      for (int e = 0; e < 32; e++) if (lost[32*b+e]) mask[e] = 1'b0;
+      tap_drain_valid <= 1'b1;
+      tap_drain_xpose <= 1'b1;
+      tap_drain_slot  <= slot;
+      tap_drain_emask <= mask;
+      tap_drain_first <= 32'(32 * b);
+      for (int e = 0; e < 32; e++) tap_drain_data[W*e+:W] <= mask[e] ? drained[32*b+e] : random_word();
+      @(posedge clk);
+      if ($urandom_range(0, 5) == 0) begin
+        tap_drain_valid <= 1'b0;
+        @(posedge clk);
+      end
+    end
+    tap_drain_valid <= 1'b0;
+    tap_drain_xpose <= 1'b0;
+    @(posedge clk);
+    drain_busy = 0;
+
+    close_tile(slot, got);
+    if (got === 'x) return;
+    if (mismatch) expect_flags[CPN_EF_XPOSE_CHECK] = 1'b1;
+    if (got[15:0] != expect_flags || got[16] != ((expect_flags & ~(16'd1 << CPN_EF_ECC_CORR)) == 0)
+        || got[17] != expect_restage)
+      fail($sformatf(
+           "transpose slot %0d corrupt %0d inject %0d: restage %0b pass %0b flags %04h, expected %0b %04h",
+           slot,
+           corrupt,
+           inject,
+           got[17],
+           got[16],
+           got[15:0],
+           expect_restage,
+           expect_flags
+           ));
+    xtiles++;
+  endtask
+
+  int xtiles = 0;
 
   // MAIN
   initial begin
     int events;
     int pulses;
+    static logic [3:0] xkinds[] = '{CPN_PASS_T0, CPN_PASS_S2, CPN_PASS_T3};
     static
     int
     kinds[] = '{
@@ -505,6 +704,27 @@ module tb_chk;
       join
     end
 
+    // transpose tiles: clean, corrupted, with flags, two at once
+    set_field(255, 14);
+    foreach (xkinds[k]) begin
+      pass_kind <= xkinds[k];
+      @(posedge clk);
+      run_xtile(2'($urandom), 1'($urandom), 0, 0);
+    end
+    for (int corrupt = 1; corrupt <= 3; corrupt++) run_xtile(2'($urandom), 1'($urandom), corrupt, 0);
+    for (int inject = 1; inject <= 5; inject++) run_xtile(2'($urandom), 1'($urandom), 0, inject);
+    run_xtile(2'd1, 1'b0, 1, 4);
+    fork
+      run_xtile(2'd2, 1'b0, 0, 0);
+      begin
+        wait_cycles($urandom_range(0, 200));
+        run_xtile(2'd3, 1'b1, 2, 1);
+      end
+    join
+    pass_kind <= CPN_PASS_NTT;
+    @(posedge clk);
+    if (xtiles != 14) fail($sformatf("%0d transpose tiles checked", xtiles));
+
     // range checks of read beats
     set_field(255, 8);
     range_beats(400);
@@ -514,7 +734,7 @@ module tb_chk;
     // corrected error pulses, two sources at once
     pulses = corr_pulses;
     corrected_burst(200, events);
-    wait_cycles(20);
+    wait_cycles(200);
     if (corr_pulses - pulses != events)
       fail($sformatf("%0d corrected pulses, expected %0d", corr_pulses - pulses, events));
 

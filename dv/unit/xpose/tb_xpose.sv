@@ -12,6 +12,7 @@ module tb_xpose;
   localparam int SIDE = 128;
   localparam int TB_ADDR_W = LOG_TILE - 4;
   localparam int CYCLE_LIMIT = 400000;
+  localparam int MOVE_EXTRA = 8;  // start to the last write entering tbuf, past one a cycle
 
   typedef logic [WORD_W-1:0] elem_t;
 
@@ -48,10 +49,43 @@ module tb_xpose;
   wire                     tr_rvalid;
   wire  [LANES*WORD_W-1:0] tr_w;
 
-  logic                    xw_valid = 1'b0;
-  logic [    LANES*14-1:0] xw_entry = '0;
-  logic [       LANES-1:0] xw_poison = '0;
-  logic [LANES*WORD_W-1:0] xw_data = '0;
+  logic                    tb_xw_valid = 1'b0;
+  logic [    LANES*14-1:0] tb_xw_entry = '0;
+  logic [       LANES-1:0] tb_xw_poison = '0;
+  logic [LANES*WORD_W-1:0] tb_xw_data = '0;
+  wire                     cb_xw_valid;
+  wire                     cb_xw_last;
+  wire  [    LANES*14-1:0] cb_xw_entry;
+  wire  [       LANES-1:0] cb_xw_poison;
+  wire  [LANES*WORD_W-1:0] cb_xw_data;
+  wire                     xw_valid = tb_xw_valid || cb_xw_valid;
+  wire  [    LANES*14-1:0] xw_entry = tb_xw_valid ? tb_xw_entry : cb_xw_entry;
+  wire  [       LANES-1:0] xw_poison = tb_xw_valid ? tb_xw_poison : cb_xw_poison;
+  wire  [LANES*WORD_W-1:0] xw_data = tb_xw_valid ? tb_xw_data : cb_xw_data;
+
+  logic                    sw_valid = 1'b0;
+  wire                     sw_ready;
+  logic                    sw_half = 1'b0;
+  logic [    LOG_TILE-2:0] sw_word = '0;
+  logic [             4:0] sw_step = '0;
+  logic [       LANES-1:0] sw_wmask = '0;
+  logic [2*LANES*WORD_W-1:0] sw_data = '0;
+
+  logic                    xm_start = 1'b0;
+  logic                    xm_half = 1'b0;
+  wire                     xm_busy;
+  wire                     xm_done;
+  wire                     xc_valid;
+  wire                     xc_ready;
+  wire                     xc_half;
+  wire                     xc_last;
+  wire  [    LANES*14-1:0] xc_pos;
+  wire  [    LANES*14-1:0] xc_entry;
+  wire                     xc_ecc_corr;
+  wire                     xc_ecc_uncorr;
+  wire                     xc_ecc_half;
+  wire                     cb_ecc_corr;
+  wire                     cb_ecc_uncorr;
 
   logic                    xr_valid = 1'b0;
   wire                     xr_ready;
@@ -95,6 +129,121 @@ module tb_xpose;
       .ecc_uncorr(tb_ecc_uncorr)
   );
 
+  // The compute side stays idle. Only the transpose move of cpn_agen runs.
+  cpn_agen #(
+      .LANES   (LANES),
+      .LOG_TILE(LOG_TILE)
+  ) u_agen (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cmd_valid   (1'b0),
+      .cmd_ready   (),
+      .cmd_half    (1'b0),
+      .cmd_stage   (4'd0),
+      .cmd_log_n   (5'd14),
+      .cmd_count   ('0),
+      .cmd_slot    (2'd0),
+      .cmd_fix_mask('0),
+      .cmd_fix_word('0),
+      .hold        (1'b0),
+      .flush       (1'b0),
+      .done        (),
+      .wb_busy     (),
+      .wb_valid    (1'b0),
+      .wb_tag      ('0),
+      .cr_valid    (),
+      .cr_half     (),
+      .cr_word     (),
+      .cr_shift    (),
+      .cr_span     (),
+      .cr_step     (),
+      .cr_mask     (),
+      .tr_valid    (),
+      .tr_entry    (),
+      .pe_valid    (),
+      .pe_lane_en  (),
+      .pe_tag      (),
+      .xm_start    (xm_start),
+      .xm_half     (xm_half),
+      .xm_busy     (xm_busy),
+      .xm_done     (xm_done),
+      .xc_valid    (xc_valid),
+      .xc_ready    (xc_ready),
+      .xc_half     (xc_half),
+      .xc_last     (xc_last),
+      .xc_pos      (xc_pos),
+      .xc_entry    (xc_entry),
+      .xw_valid    (cb_xw_valid),
+      .xw_last     (cb_xw_last)
+  );
+
+  cpn_cbuf #(
+      .LANES   (LANES),
+      .WORD_W  (WORD_W),
+      .LOG_TILE(LOG_TILE)
+  ) u_cbuf (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cr_valid       (1'b0),
+      .cr_half        (1'b0),
+      .cr_word        ('0),
+      .cr_shift       (4'd0),
+      .cr_span        (3'd0),
+      .cr_step        (5'd0),
+      .cr_mask        ('0),
+      .cr_rvalid      (),
+      .cr_rsecond     (),
+      .cr_u           (),
+      .cr_v           (),
+      .pe_valid       (1'b0),
+      .pe_tag         ('0),
+      .pe_lane_en     ('0),
+      .pe_x           ('0),
+      .pe_y           ('0),
+      .sw_valid       (sw_valid),
+      .sw_ready       (sw_ready),
+      .sw_half        (sw_half),
+      .sw_word        (sw_word),
+      .sw_step        (sw_step),
+      .sw_wmask       (sw_wmask),
+      .sw_data        (sw_data),
+      .sr_valid       (1'b0),
+      .sr_ready       (),
+      .sr_half        (1'b0),
+      .sr_word        ('0),
+      .sr_shift       (4'd0),
+      .sr_mask        ('0),
+      .sr_step        (5'd0),
+      .sr_tag         ('0),
+      .sr_rvalid      (),
+      .sr_rtag        (),
+      .sr_data        (),
+      .xc_valid       (xc_valid),
+      .xc_ready       (xc_ready),
+      .xc_half        (xc_half),
+      .xc_last        (xc_last),
+      .xc_pos         (xc_pos),
+      .xc_entry       (xc_entry),
+      .xw_valid       (cb_xw_valid),
+      .xw_last        (cb_xw_last),
+      .xw_entry       (cb_xw_entry),
+      .xw_poison      (cb_xw_poison),
+      .xw_data        (cb_xw_data),
+      .tap_fill_valid (),
+      .tap_fill_half  (),
+      .tap_fill_step  (),
+      .tap_fill_word  (),
+      .tap_fill_wmask (),
+      .tap_fill_data  (),
+      .ecc_corr       (cb_ecc_corr),
+      .ecc_corr_half  (),
+      .ecc_uncorr     (cb_ecc_uncorr),
+      .ecc_uncorr_half(),
+      .xc_ecc_corr    (xc_ecc_corr),
+      .xc_ecc_uncorr  (xc_ecc_uncorr),
+      .xc_ecc_half    (xc_ecc_half)
+  );
+
   // REFERENCE MODEL
   // Entry e of tbuf holds the element it was written with and the writer it
   // expects. Backdoor flips are counted per entry and 64-bit code.
@@ -102,6 +251,8 @@ module tb_xpose;
   bit    tbuf_is_tile[ENTRIES];
   bit    tbuf_poison[ENTRIES];
   int    tbuf_flips[ENTRIES][4];
+  elem_t staged[2][ENTRIES];
+  int    staged_flips[2][ENTRIES][4];
 
   function automatic elem_t random_elem();
     elem_t value;
@@ -147,6 +298,12 @@ module tb_xpose;
   drain_rec drains [$];
   table_rec lookups[$];
   bit       xr_fired = 1'b0;
+  bit       sw_fired = 1'b0;
+  bit       move_done = 1'b0;
+  bit       move_half = 1'b0;
+  int       xc_corr_seen = 0;
+  int       xc_uncorr_seen = 0;
+  int       moves = 0;
   bit       tw_fired = 1'b0;
   int       drain_count = 0;
   int       corrected = 0;
@@ -204,7 +361,15 @@ module tb_xpose;
         record_drain();
         xr_fired <= 1'b1;
       end
-      if (xw_valid) record_move();
+      if (tb_xw_valid) record_move();
+      if (cb_xw_valid && !xm_busy) fail("transpose write outside a move");
+      if (cb_ecc_corr || cb_ecc_uncorr) fail("SECDED flag of the compute or stream read");
+      if (xc_ecc_corr) xc_corr_seen++;
+      if (xc_ecc_uncorr) xc_uncorr_seen++;
+      if ((xc_ecc_corr || xc_ecc_uncorr) && xc_ecc_half !== move_half)
+        fail("transpose SECDED flag names the wrong half");
+      if (sw_valid && sw_ready) sw_fired <= 1'b1;
+      if (xm_done) move_done <= 1'b1;
       if (tr_valid) record_lookup();
       if (tw_valid && tw_ready) begin
         for (int e = 0; e < 2; e++) begin
@@ -256,6 +421,7 @@ module tb_xpose;
           end
         end
       end
+      if (cb_xw_valid) moves++;
       if (!xr_rvalid && !tr_rvalid && (tb_ecc_corr || tb_ecc_uncorr))
         fail("tbuf SECDED flag without a read");
     end
@@ -273,6 +439,39 @@ module tb_xpose;
         u_tbuf.g_bank[bank].u_ram.u_model.flip_bit(10'(backdoor_addr), 9'(backdoor_bit));
     end
   end
+
+  int   backdoor_half;
+  int   backdoor_cbank;
+  int   backdoor_caddr;
+  int   backdoor_cbit;
+  event backdoor_cgo;
+
+  for (genvar half = 0; half < 2; half++) begin : g_bd_half
+    for (genvar bank = 0; bank < 2 * LANES; bank++) begin : g_bd_cbuf
+      always @(backdoor_cgo) begin
+        if (backdoor_half == half && backdoor_cbank == bank)
+          u_cbuf.g_half[half].g_bank[bank].u_ram.u_model.flip_bit(8'(backdoor_caddr),
+                                                                  10'(backdoor_cbit));
+      end
+    end
+  end
+
+  function automatic int bank_of(int word);
+    return (word & 31) ^ ((word >> 5) & 31) ^ ((word >> 10) & 7);
+  endfunction
+
+  // Word w of a half holds positions 2w and 2w + 1, in bank
+  // w[4:0] ^ w[9:5] ^ w[12:10] at address w[12:5].
+  task automatic flip_staged_bit(bit half, int position, int code, int bit_index);
+    int word = position / 2;
+    backdoor_half  = half;
+    backdoor_cbank = bank_of(word);
+    backdoor_caddr = word >> 5;
+    backdoor_cbit  = 288 * (position % 2) + 72 * code + bit_index;
+    ->backdoor_cgo;
+    #0;
+    staged_flips[half][position][code]++;
+  endtask
 
   // Flip bit `bit_index` of 64-bit code `code` (data bits and check bits) of
   // one tbuf entry.
@@ -294,16 +493,16 @@ module tb_xpose;
   // column 16 a + tau of the tile.
   task automatic write_move(int b, int a, int c, ref elem_t tile[ENTRIES],
                             input logic [LANES-1:0] poison);
-    xw_valid  = 1'b1;
-    xw_poison = poison;
+    tb_xw_valid  = 1'b1;
+    tb_xw_poison = poison;
     for (int lane = 0; lane < LANES; lane++) begin
       int row = (LANES * b + c + lane) % SIDE;
       int col = LANES * a + lane;
-      xw_entry[lane*14+:14] = 14'(transposed(SIDE * row + col));
-      xw_data[lane*WORD_W+:WORD_W] = tile[SIDE*row+col];
+      tb_xw_entry[lane*14+:14] = 14'(transposed(SIDE * row + col));
+      tb_xw_data[lane*WORD_W+:WORD_W] = tile[SIDE*row+col];
     end
     @(negedge clk);
-    xw_valid = 1'b0;
+    tb_xw_valid = 1'b0;
   endtask
 
   task automatic write_tile(ref elem_t tile[ENTRIES], input int poison_lanes);
@@ -360,6 +559,57 @@ module tb_xpose;
     for (int lane = 0; lane < LANES; lane++) tr_entry[lane*14+:14] = 14'(first + lane);
     @(negedge clk);
     tr_valid = 1'b0;
+  endtask
+
+  // Stage a tile row by row as 1 KB bursts of 16 words.
+  task automatic stage_tile(bit half, ref elem_t tile[ENTRIES]);
+    for (int word = 0; word < ENTRIES / 2; word += LANES) begin
+      sw_valid = 1'b1;
+      sw_half  = half;
+      sw_word  = 13'(word);
+      sw_step  = CPN_STEP_STAGING;
+      sw_wmask = '1;
+      for (int e = 0; e < 2 * LANES; e++) begin
+        sw_data[e*WORD_W+:WORD_W] = tile[2*word+e];
+        staged[half][2*word+e] = tile[2*word+e];
+        for (int code = 0; code < 4; code++) staged_flips[half][2*word+e][code] = 0;
+      end
+      sw_fired = 1'b0;
+      do @(negedge clk); while (!sw_fired);
+      sw_fired = 1'b0;
+      sw_valid = 1'b0;
+      if ($urandom_range(7) == 0) idle($urandom_range(3));
+    end
+  endtask
+
+  // Move a staged half into tbuf. The expected tbuf content is this
+  // testbench's own transpose of what it staged.
+  task automatic move_tile(bit half);
+    int start_cycle;
+    xm_start  = 1'b1;
+    xm_half   = half;
+    move_half = half;
+    move_done = 1'b0;
+    start_cycle = cycle;
+    @(negedge clk);
+    xm_start = 1'b0;
+    if (!xm_busy) fail("move not busy after its start");
+    while (!move_done) @(negedge clk);
+    move_done = 1'b0;
+    if (cycle - start_cycle != ENTRIES / LANES + MOVE_EXTRA)
+      fail($sformatf("move took %0d cycles", cycle - start_cycle));
+    @(negedge clk);
+    if (xm_busy) fail("move still busy after its last write");
+    for (int position = 0; position < ENTRIES; position++) begin
+      int entry = transposed(position);
+      bit corr;
+      bit uncorr = 1'b0;
+      for (int code = 0; code < 4; code++) if (staged_flips[half][position][code] >= 2) uncorr = 1'b1;
+      tbuf_model[entry]   = staged[half][position];
+      tbuf_is_tile[entry] = 1'b1;
+      tbuf_poison[entry]  = uncorr;
+      clear_flips(entry);
+    end
   endtask
 
   task automatic random_tile(ref elem_t tile[ENTRIES]);
@@ -425,6 +675,65 @@ module tb_xpose;
     wait_drained();
   endtask
 
+  elem_t other[ENTRIES];
+
+  task automatic test_moves();
+    $display("staged tiles moved and drained");
+    for (int pass = 0; pass < 2; pass++) begin
+      random_tile(tile);
+      stage_tile(1'(pass), tile);
+      move_tile(1'(pass));
+      drain_all(pass == 1, pass == 1 ? 4 : 0);
+      wait_drained();
+    end
+
+    $display("move beside staging of the other half");
+    random_tile(tile);
+    random_tile(other);
+    stage_tile(1'b0, tile);
+    fork
+      move_tile(1'b0);
+      stage_tile(1'b1, other);
+    join
+    drain_all(1'b1, 0);
+    wait_drained();
+    move_tile(1'b1);
+    drain_all(1'b0, 0);
+    wait_drained();
+  endtask
+
+  task automatic test_staged_faults();
+    int corr_before;
+    int uncorr_before;
+    $display("staged half single and double flips");
+    for (int half = 0; half < 2; half++) begin
+      random_tile(tile);
+      stage_tile(1'(half), tile);
+      for (int k = 0; k < 48; k++) begin
+        int position = $urandom_range(ENTRIES - 1);
+        int code = $urandom_range(3);
+        int first = $urandom_range(71);
+        flip_staged_bit(1'(half), position, code, first);
+        if (k % 3 == 2) flip_staged_bit(1'(half), position, code, (first + 1 + $urandom_range(70)) % 72);
+      end
+      corr_before = xc_corr_seen;
+      uncorr_before = xc_uncorr_seen;
+      move_tile(1'(half));
+      idle(2);
+      if (xc_corr_seen == corr_before) fail("no corrected staged element reported");
+      if (xc_uncorr_seen == uncorr_before) fail("no uncorrectable staged element reported");
+      drain_all(1'b0, 0);
+      wait_drained();
+    end
+
+    $display("staged half moved twice");
+    corr_before = xc_corr_seen;
+    move_tile(1'b1);
+    if (xc_corr_seen == corr_before) fail("a flip in the staged half was lost by the first move");
+    drain_all(1'b0, 0);
+    wait_drained();
+  endtask
+
   initial begin
     foreach (tbuf_model[i]) begin
       tbuf_model[i]   = '0;
@@ -439,6 +748,9 @@ module tb_xpose;
     test_drain_ports();
     test_tbuf_faults();
     test_table_between();
+    test_moves();
+    test_staged_faults();
+    if (moves != 7 * ENTRIES / LANES) fail($sformatf("%0d moves written", moves));
 
     if (corrected == 0 || uncorrectable == 0) fail("no corrected or no uncorrectable drain");
     $display("%0d cycles, %0d drains", cycle, drain_count);

@@ -1,0 +1,287 @@
+// Transpose read of a staged tile from one cbuf half, one move a cycle.
+module cpn_cbuf_xr #(
+    parameter integer LANES    = 16,
+    parameter integer WORD_W   = 256,
+    parameter integer LOG_TILE = 14
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // moves from cpn_agen
+    input  wire                      xc_valid,
+    output wire                      xc_ready,
+    input  wire                      xc_half,
+    input  wire                      xc_last,
+    input  wire [LANES*LOG_TILE-1:0] xc_pos,
+    input  wire [LANES*LOG_TILE-1:0] xc_entry,
+
+    // bank commands and data, two cycles apart
+    input  wire [                                     1:0] half_free,
+    output wire                                            bank_valid,
+    output wire                                            bank_half,
+    output wire [                             2*LANES-1:0] bank_en,
+    output wire [2*LANES*(LOG_TILE-1-$clog2(2*LANES))-1:0] bank_addr,
+    input  wire [         2*LANES*(2*WORD_W+WORD_W/4)-1:0] half0_rdata,
+    input  wire [         2*LANES*(2*WORD_W+WORD_W/4)-1:0] half1_rdata,
+
+    // moves to tbuf
+    output reg                      xw_valid,
+    output reg                      xw_last,
+    output reg [LANES*LOG_TILE-1:0] xw_entry,
+    output reg [         LANES-1:0] xw_poison,
+    output reg [  LANES*WORD_W-1:0] xw_data,
+
+    // SECDED results of the staged half
+    output reg ecc_corr,
+    output reg ecc_uncorr,
+    output reg ecc_half
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  // The shared include defines constants for every unit.
+  `include "cpn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer HALF_LANES = LANES / 2;
+  localparam integer BANKS = 2 * LANES;
+  localparam integer LOG_BANKS = $clog2(BANKS);
+  localparam integer ELEM_W = WORD_W + WORD_W / 8;
+  localparam integer CODE_W = 2 * ELEM_W;
+  localparam integer MOVE_W = LANES * LOG_TILE;
+
+  integer slot;
+  integer lane;
+
+  // PAIRING
+  wire issue_valid;
+  wire issue_half;
+  wire issue_phase;
+  wire issue_last;
+  wire [2*MOVE_W-1:0] issue_pos;
+  wire [2*MOVE_W-1:0] issue_entry;
+  wire [2*LANES*LOG_BANKS-1:0] req_bank;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The phase is fixed by the lane number, so only the bank of each request is used.
+  wire [2*LANES-1:0] req_live;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cpn_cbuf_xr_pair #(
+      .LANES   (LANES),
+      .LOG_TILE(LOG_TILE)
+  ) u_pair (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .xc_valid   (xc_valid),
+      .xc_ready   (xc_ready),
+      .xc_half    (xc_half),
+      .xc_last    (xc_last),
+      .xc_pos     (xc_pos),
+      .xc_entry   (xc_entry),
+      .half_free  (half_free),
+      .issue_valid(issue_valid),
+      .issue_half (issue_half),
+      .issue_phase(issue_phase),
+      .issue_last (issue_last),
+      .issue_pos  (issue_pos),
+      .issue_entry(issue_entry)
+  );
+
+  cpn_cbuf_xr_bank #(
+      .LANES   (LANES),
+      .LOG_TILE(LOG_TILE)
+  ) u_bank (
+      .phase    (issue_phase),
+      .pos      (issue_pos),
+      .live     (req_live),
+      .req_bank (req_bank),
+      .bank_en  (bank_en),
+      .bank_addr(bank_addr)
+  );
+
+  assign bank_valid = issue_valid;
+  assign bank_half  = issue_half;
+
+  // PHASE SLOTS
+  // Slot {move, k} of phase p carries lane {p, k} of that move.
+  reg [LANES*LOG_BANKS-1:0] slot_bank_s0;
+  reg [ LANES*LOG_TILE-1:0] slot_pos_s0;
+
+  always @* begin
+    for (slot = 0; slot < LANES; slot = slot + 1) begin
+      lane = (slot / HALF_LANES) * LANES + (issue_phase ? HALF_LANES : 0) + slot % HALF_LANES;
+      slot_bank_s0[slot*LOG_BANKS+:LOG_BANKS] = req_bank[lane*LOG_BANKS+:LOG_BANKS];
+      slot_pos_s0[slot*LOG_TILE+:LOG_TILE] = issue_pos[lane*LOG_TILE+:LOG_TILE];
+    end
+  end
+
+  // CONTROL PIPELINE
+  reg valid_s1;
+  reg valid_s2;
+  reg valid_s3;
+  reg valid_s4;
+  reg phase_s1;
+  reg phase_s2;
+  reg phase_s3;
+  reg phase_s4;
+  reg last_s1;
+  reg last_s2;
+  reg last_s3;
+  reg last_s4;
+  reg half_s1;
+  reg half_s2;
+  reg half_s3;
+  reg half_s4;
+  reg [LANES*LOG_BANKS-1:0] slot_bank_s1;
+  reg [LANES*LOG_BANKS-1:0] slot_bank_s2;
+  reg [LANES*LOG_TILE-1:0] slot_pos_s1;
+  reg [LANES*LOG_TILE-1:0] slot_pos_s2;
+  reg [LANES*LOG_TILE-1:0] slot_pos_s3;
+  reg [2*MOVE_W-1:0] entry_s1;
+  reg [2*MOVE_W-1:0] entry_s2;
+  reg [2*MOVE_W-1:0] entry_s3;
+  reg [2*MOVE_W-1:0] entry_s4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+      valid_s2 <= 1'b0;
+      valid_s3 <= 1'b0;
+      valid_s4 <= 1'b0;
+      phase_s1 <= 1'b0;
+      phase_s2 <= 1'b0;
+      phase_s3 <= 1'b0;
+      phase_s4 <= 1'b0;
+      last_s1  <= 1'b0;
+      last_s2  <= 1'b0;
+      last_s3  <= 1'b0;
+      last_s4  <= 1'b0;
+    end else begin
+      valid_s1 <= issue_valid;
+      valid_s2 <= valid_s1;
+      valid_s3 <= valid_s2;
+      valid_s4 <= valid_s3;
+      phase_s1 <= issue_phase;
+      phase_s2 <= phase_s1;
+      phase_s3 <= phase_s2;
+      phase_s4 <= phase_s3;
+      last_s1  <= issue_last;
+      last_s2  <= last_s1;
+      last_s3  <= last_s2;
+      last_s4  <= last_s3;
+    end
+  end
+
+  always @(posedge clk) begin
+    half_s1      <= issue_half;
+    half_s2      <= half_s1;
+    half_s3      <= half_s2;
+    half_s4      <= half_s3;
+    slot_bank_s1 <= slot_bank_s0;
+    slot_bank_s2 <= slot_bank_s1;
+    slot_pos_s1  <= slot_pos_s0;
+    slot_pos_s2  <= slot_pos_s1;
+    slot_pos_s3  <= slot_pos_s2;
+    entry_s1     <= issue_entry;
+    entry_s2     <= entry_s1;
+    entry_s3     <= entry_s2;
+    entry_s4     <= entry_s3;
+  end
+
+  // ELEMENT SELECTION
+  wire [BANKS*CODE_W-1:0] half_rdata_s2 = half_s2 ? half1_rdata : half0_rdata;
+  reg  [LANES*ELEM_W-1:0] slot_code_s2;
+  reg  [LANES*ELEM_W-1:0] slot_code_s3;
+  reg  [      CODE_W-1:0] picked_word;
+
+  always @* begin
+    for (slot = 0; slot < LANES; slot = slot + 1) begin
+      picked_word = half_rdata_s2[slot_bank_s2[slot*LOG_BANKS+:LOG_BANKS]*CODE_W+:CODE_W];
+      slot_code_s2[slot*ELEM_W+:ELEM_W] = slot_pos_s2[slot*LOG_TILE] ?
+          picked_word[ELEM_W+:ELEM_W] : picked_word[0+:ELEM_W];
+    end
+  end
+
+  always @(posedge clk) slot_code_s3 <= slot_code_s2;
+
+  // SECDED DECODE
+  wire [LANES*WORD_W-1:0] slot_data_s4;
+  wire [       LANES-1:0] slot_corr_s4;
+  wire [       LANES-1:0] slot_uncorr_s4;
+
+  genvar slot_id;
+  generate
+    for (slot_id = 0; slot_id < LANES; slot_id = slot_id + 1) begin : g_dec
+      cpn_ecc_dec u_dec (
+          .clk   (clk),
+          .code  (slot_code_s3[slot_id*ELEM_W+:ELEM_W]),
+          .half  (half_s3),
+          .pos   (slot_pos_s3[slot_id*LOG_TILE+:LOG_TILE]),
+          .step  (CPN_STEP_STAGING),
+          .data  (slot_data_s4[slot_id*WORD_W+:WORD_W]),
+          .corr  (slot_corr_s4[slot_id]),
+          .uncorr(slot_uncorr_s4[slot_id])
+      );
+    end
+  endgenerate
+
+  // MOVE ASSEMBLY
+  // Phase 0 of a pair is held until its phase 1 arrives. Move A leaves with
+  // phase 1 and move B in the cycle after, before the next phase 0 of a pair
+  // can overwrite what it holds.
+  localparam integer HALF_DATA = HALF_LANES * WORD_W;
+
+  reg [2*HALF_DATA-1:0] low_data;  // phase 0, moves A and B
+  reg [2*HALF_LANES-1:0] low_poison;
+  reg [HALF_DATA-1:0] high_data_b;
+  reg [HALF_LANES-1:0] high_poison_b;
+  reg [MOVE_W-1:0] entry_b;
+  reg last_b;
+  reg move_b_due;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xw_valid   <= 1'b0;
+      xw_last    <= 1'b0;
+      move_b_due <= 1'b0;
+      last_b     <= 1'b0;
+    end else begin
+      xw_valid   <= (valid_s4 && phase_s4) || move_b_due;
+      xw_last    <= move_b_due && last_b;
+      move_b_due <= valid_s4 && phase_s4;
+      if (valid_s4 && phase_s4) last_b <= last_s4;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (valid_s4 && !phase_s4) begin
+      low_data   <= slot_data_s4;
+      low_poison <= slot_uncorr_s4;
+    end
+    if (valid_s4 && phase_s4) begin
+      high_data_b   <= slot_data_s4[HALF_DATA+:HALF_DATA];
+      high_poison_b <= slot_uncorr_s4[HALF_LANES+:HALF_LANES];
+      entry_b       <= entry_s4[MOVE_W+:MOVE_W];
+      xw_data       <= {slot_data_s4[0+:HALF_DATA], low_data[0+:HALF_DATA]};
+      xw_poison     <= {slot_uncorr_s4[0+:HALF_LANES], low_poison[0+:HALF_LANES]};
+      xw_entry      <= entry_s4[0+:MOVE_W];
+    end else if (move_b_due) begin
+      xw_data   <= {high_data_b, low_data[HALF_DATA+:HALF_DATA]};
+      xw_poison <= {high_poison_b, low_poison[HALF_LANES+:HALF_LANES]};
+      xw_entry  <= entry_b;
+    end
+  end
+
+  // SECDED RESULTS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_corr   <= 1'b0;
+      ecc_uncorr <= 1'b0;
+      ecc_half   <= 1'b0;
+    end else begin
+      ecc_corr   <= valid_s4 && |slot_corr_s4;
+      ecc_uncorr <= valid_s4 && |slot_uncorr_s4;
+      ecc_half   <= half_s4;
+    end
+  end
+
+endmodule

@@ -40,6 +40,6 @@ At most two rows are waived.
 | M26 | rd | rtl/cpn_axi_chunk.v | 113 | `1'b0` | `1'b1` | axi | active |
 | M27 | pe | rtl/cpn_pe_lane.v | 339 | `+` | `-` | pe | active |
 | M28 | rd | rtl/cpn_rd.v | 634 | `1'b0` | `1'b1` | axi | active |
-| M29 | agen | rtl/cpn_agen.v | 214 | `4'd5` | `4'd6` | agen | active |
+| M29 | agen | rtl/cpn_agen.v | 230 | `4'd5` | `4'd6` | agen | active |
 | M30 | wr | rtl/cpn_wr.v | 386 | `~port_has` | `port_has` | axi | active |
 | M31 | reg | rtl/cpn_reg_fetch.v | 335 | `==` | `!=` | reg | active |
