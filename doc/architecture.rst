@@ -190,6 +190,44 @@ Algorithm 2). The table loads in entry order, entries 0 to 255 first, and a
 stage only starts once the entries it needs are present. The same banks stage
 transpose tiles in the decomposed passes.
 
+Transpose move
+--------------
+
+A staged tile is moved from its cbuf half into tbuf by the scheduler of the
+RENTT paper (Section 4.2, Equations 3 to 6), 16 elements a cycle. Lane l of a
+move reads logical bank l, that is position ``128 r + c`` with
+``c mod 16 = l``, and writes tbuf entry ``e = 128 c + r`` in bank ``r mod 16``.
+A tile takes 1,024 moves.
+
+The logical banks are not pairs of physical banks. Under the XOR rule the 16
+words of one move fall on 16 distinct physical banks in only 320 of the 1,024
+moves, and in the others two lanes meet in one bank. We therefore read the
+moves in pairs. Moves 2m and 2m + 1 share eight words, because lane l of the
+first move and lane l - 1 of the second read the two positions of one word.
+Lanes 0 to 7 of both moves are read in one cycle and lanes 8 to 15 in the
+next. In each of these cycles every physical bank is asked for at most one
+word, and a bank that two lanes ask for serves both from the same word.
+
+The reorder buffer between the banks and tbuf is two moves deep. The pair
+logic holds the first move until the second arrives, and the assembly holds
+the first phase of a pair (16 elements) and the second phase of the second
+move (8 elements) until they are written. The first move of a pair enters
+tbuf with the second phase and the second move in the next cycle. Without
+stalls a tile takes 1,032 cycles from ``xm_start`` to ``xm_done``.
+
+Every element is decoded against its staging tag (step ``STAGING``, its
+position and the half) and coded again for tbuf with step ``XPOSE`` and its
+entry. An element that fails its staging code is written to tbuf with the
+poison pattern, so the drain reports it again. A transpose read phase takes
+its half after compute reads and write-backs and ahead of stream reads and
+block writes of that half. The other half keeps its own ports, so the next
+tile can be staged there during a move.
+
+The drain reads 16 consecutive entries a cycle (one per bank) and returns
+them ``CPN_TB_XR_LAT`` = 5 cycles later, decoded against step ``XPOSE`` and
+the entry. A drain read waits for a cycle with no transpose write and no
+twiddle read.
+
 SECDED with a position tag
 --------------------------
 

@@ -59,6 +59,20 @@ location and a symbolic destination location are each touched exactly once
 per tile, the tile takes exactly 2^(k-t) moves whatever ``ready`` does, and
 the scheduler is idle after the last one.
 
+The transpose read of a staged half (``formal_xpose_read``) feeds the
+scheduler's moves through the pairing and bank slices of the cbuf transpose
+read (``cpn_cbuf_xr_pair``, ``cpn_cbuf_xr_bank``). Its reorder buffer is two
+moves deep: the moves of a pair are read in two phases, lanes below T / 2 of
+both moves first. We prove that:
+
+* every request of a phase is served by the bank that the XOR rule gives for
+  its word, at the address of that word, so requests that meet in a bank ask
+  for the same word;
+* phases alternate, and a symbolic staged position is read exactly once per
+  tile.
+
+Whether a half is free is a free input in every cycle.
+
 Commit gating (``formal_commit_gate``):
 
 * A commit goes to the oldest tile of the window, only after a result with
@@ -145,6 +159,12 @@ registers only because Yosys samples clocked assertions through a flop.
      - k = 2
      - 2 s
      - pass
+   * - ``bank_access xread_t4``
+     - T = 4, n = 2^6 (8 x 8 tile), reorder depth two moves
+     - abc pdr
+     - full
+     - 10 s
+     - pass
    * - ``lockstep ls_selftest``
      - self-test build, 8 inputs, 9 outputs
      - smtbmc yices
@@ -181,8 +201,9 @@ also with seed 2):
      - Activity
      - Result
    * - ``tb_bank_access``
-     - 13,824 cycles with every legal full-size map request, 872 twiddle
-       reads, 520 transpose tiles at T = 4 and 12 at T = 16
+     - 13,824 cycles with every legal full-size map request, 868 twiddle
+       reads, 518 transpose tiles at T = 4 and 12 at T = 16, and 532 tile
+       reads through the transpose read slices (seed 1)
      - pass
    * - ``tb_lockstep``
      - 20,000 cycles with 317 forced divergences and 181 mismatches raised.
@@ -228,8 +249,13 @@ What is not proven
 * ``TRACK`` (exactly once per tile, tile length) is proven only at T = 4. At
   T = 16 PDR had not finished after four minutes, so the per-move properties
   are proven alone there.
-* ``cpn_agen_xpose`` is not instantiated by any unit yet, so its proof says
-  nothing about the transpose as the engine runs it.
+* The transpose read is proven only at T = 4. At T = 16, k-induction to depth
+  2 was left undecided by an unreachable pair state, so there is no task for
+  it. The schedule is fixed, so every T = 16 tile that ``tb_bank_access`` runs
+  applies all 512 pairs with the same assertions.
+* The proofs cover the scheduler and the bank slices of the transpose read,
+  not the SECDED decode and the move assembly in ``cpn_cbuf_xr``, which the
+  transpose unit testbench checks.
 * With the shadow units cut, the lockstep proof covers the compare, the
   settle window and the input delay line. It does not show that a given fault
   inside the primary reaches the compared outputs.
