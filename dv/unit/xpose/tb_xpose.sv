@@ -71,6 +71,8 @@ module tb_xpose;
   logic [       LANES-1:0] sw_wmask = '0;
   logic [2*LANES*WORD_W-1:0] sw_data = '0;
 
+  logic                    cr_valid = 1'b0;
+  logic                    cr_half = 1'b0;
   logic                    xm_start = 1'b0;
   logic                    xm_half = 1'b0;
   wire                     xm_busy;
@@ -184,8 +186,8 @@ module tb_xpose;
   ) u_cbuf (
       .clk            (clk),
       .rst_n          (rst_n),
-      .cr_valid       (1'b0),
-      .cr_half        (1'b0),
+      .cr_valid       (cr_valid),
+      .cr_half        (cr_half),
       .cr_word        ('0),
       .cr_shift       (4'd0),
       .cr_span        (3'd0),
@@ -584,7 +586,7 @@ module tb_xpose;
 
   // Move a staged half into tbuf. The expected tbuf content is this
   // testbench's own transpose of what it staged.
-  task automatic move_tile(bit half);
+  task automatic move_tile(bit half, bit stalled = 1'b0);
     int start_cycle;
     xm_start  = 1'b1;
     xm_half   = half;
@@ -596,8 +598,10 @@ module tb_xpose;
     if (!xm_busy) fail("move not busy after its start");
     while (!move_done) @(negedge clk);
     move_done = 1'b0;
-    if (cycle - start_cycle != ENTRIES / LANES + MOVE_EXTRA)
+    if (!stalled && cycle - start_cycle != ENTRIES / LANES + MOVE_EXTRA)
       fail($sformatf("move took %0d cycles", cycle - start_cycle));
+    if (stalled && cycle - start_cycle <= ENTRIES / LANES + MOVE_EXTRA)
+      fail("a move with compute reads on its half was never held");
     @(negedge clk);
     if (xm_busy) fail("move still busy after its last write");
     for (int position = 0; position < ENTRIES; position++) begin
@@ -687,6 +691,27 @@ module tb_xpose;
       wait_drained();
     end
 
+    // Compute reads with no live word take the half's banks and nothing
+    // else, so the move must wait for them.
+    $display("move held by compute reads on its half");
+    random_tile(tile);
+    stage_tile(1'b1, tile);
+    fork
+      move_tile(1'b1, 1'b1);
+      begin
+        while (!xm_busy) @(negedge clk);
+        while (xm_busy) begin
+          cr_valid = $urandom_range(3) == 0;
+          cr_half  = $urandom_range(3) != 0;
+          @(negedge clk);
+          cr_valid = 1'b0;
+          @(negedge clk);
+        end
+      end
+    join
+    drain_all(1'b0, 0);
+    wait_drained();
+
     $display("move beside staging of the other half");
     random_tile(tile);
     random_tile(other);
@@ -750,7 +775,7 @@ module tb_xpose;
     test_table_between();
     test_moves();
     test_staged_faults();
-    if (moves != 7 * ENTRIES / LANES) fail($sformatf("%0d moves written", moves));
+    if (moves != 8 * ENTRIES / LANES) fail($sformatf("%0d moves written", moves));
 
     if (corrected == 0 || uncorrectable == 0) fail("no corrected or no uncorrectable drain");
     $display("%0d cycles, %0d drains", cycle, drain_count);
