@@ -5,6 +5,7 @@ module cpn_chk_sva (
 
     input logic        open_valid,
     input logic [ 1:0] open_slot,
+    input logic [ 1:0] tap_drain_slot,
     input logic        close_valid,
     input logic [ 1:0] close_slot,
     input logic        tap_fill_valid,
@@ -14,12 +15,14 @@ module cpn_chk_sva (
     input logic        tap_drain_xpose,
     input logic        res_valid,
     input logic [ 1:0] res_slot,
+    input logic        res_restage,
 
     input logic [31:0] fill_first,
     input logic        open_half,
     input logic [ 3:0] open_q,
     input logic [ 3:0] half_q,
-    input logic [ 3:0] pending_q
+    input logic [ 3:0] pending_q,
+    input logic [ 3:0] xpose_q
 );
 
   default clocking cb @(posedge clk);
@@ -36,6 +39,10 @@ module cpn_chk_sva (
       tap_drain_first & tap_drain_emask
   ));
 
+  // A transposed drain beat carries a tbuf entry, not a row-start mask.
+  a_xpose_drain_slot :
+  assert property (tap_drain_valid && tap_drain_xpose |-> xpose_q[tap_drain_slot]);
+
   // WINDOW
   // A replay opens its tile and every younger open tile again, and a slot
   // always holds the same tile while it is open.
@@ -47,6 +54,10 @@ module cpn_chk_sva (
   // RESULTS
   a_result_closed :
   assert property (res_valid |-> ($past(pending_q) & (4'b0001 << res_slot)) != 4'b0000);
+  a_restage_xpose :
+  assert property (res_valid && res_restage |-> ($past(
+      xpose_q
+  ) & (4'b0001 << res_slot)) != 4'b0000);
   a_result_once :
   assert property (res_valid |=> !(res_valid && res_slot == $past(res_slot)));
 
@@ -57,6 +68,7 @@ bind cpn_chk cpn_chk_sva u_chk_sva (
     .rst_n(rst_n),
     .open_valid(open_valid),
     .open_slot(open_slot),
+    .tap_drain_slot(tap_drain_slot),
     .close_valid(close_valid),
     .close_slot(close_slot),
     .tap_fill_valid(tap_fill_valid),
@@ -66,9 +78,11 @@ bind cpn_chk cpn_chk_sva u_chk_sva (
     .tap_drain_xpose(tap_drain_xpose),
     .res_valid(res_valid),
     .res_slot(res_slot),
+    .res_restage(res_restage),
     .fill_first(fill_first),
     .open_half(open_half),
     .open_q(open_q),
     .half_q(half_q),
-    .pending_q(pending_q)
+    .pending_q(pending_q),
+    .xpose_q(xpose_q)
 );

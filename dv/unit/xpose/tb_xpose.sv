@@ -286,7 +286,6 @@ module tb_xpose;
     int    addr;
     logic  [15:0] tag;
     elem_t expect_data[LANES];
-    bit    lane_uncorr[LANES];
     bit    corr;
     bit    uncorr;
   endclass
@@ -325,7 +324,6 @@ module tb_xpose;
       bit uncorr;
       entry_flags(entry, corr, uncorr);
       if (!tbuf_is_tile[entry]) uncorr = 1'b1;
-      rec.lane_uncorr[lane] = uncorr;
       rec.expect_data[lane] = uncorr ? '0 : tbuf_model[entry];
       rec.corr |= corr;
       rec.uncorr |= uncorr;
@@ -606,7 +604,6 @@ module tb_xpose;
     if (xm_busy) fail("move still busy after its last write");
     for (int position = 0; position < ENTRIES; position++) begin
       int entry = transposed(position);
-      bit corr;
       bit uncorr = 1'b0;
       for (int code = 0; code < 4; code++) if (staged_flips[half][position][code] >= 2) uncorr = 1'b1;
       tbuf_model[entry]   = staged[half][position];
