@@ -300,6 +300,25 @@ by the drain before any drain multiply. The inverse network satisfies the same
 identities. Note that these identities do not depend on the twiddles, which is
 why twiddle delivery relies on the tagged SECDED and the lockstep instead.
 
+A transpose tile is checked with a position-weighted sum instead. The staging
+side adds ``(i + 1) R(x)`` for every value x written with step ``STAGING`` at
+position i, and the drain side does the same for every value it sends from
+tbuf entry e, with i found from e by swapping its two 7-bit halves. R(x) is
+the residue mod 2^32 - 1, and both sums are kept mod 2^32 - 1, where 0 and
+2^32 - 1 are equal. A swapped pair, a lost element or a changed value makes
+the sums differ, and the tile fails with ``XPOSE_CHECK``. Multiplying by
+``2^j`` mod 2^32 - 1 is a rotation by j, so a weight costs one rotated copy of
+the residue per set bit and every stage is a carry-save tree or one 32-bit
+end-around add. A beat reaches its sum five cycles after the tap, so a
+transpose tile waits three cycles longer than an NTT tile between its close
+and its verdict.
+
+The verdict of a transpose tile also carries ``res_restage``, which is set
+when a cbuf SECDED error on the staged half, an RRESP error of a staging
+burst or an input out of range was seen for the tile. tbuf errors and a
+failed checksum alone leave it clear, so the sequencer repeats only the move
+and the drain.
+
 ``cpn_rb`` keeps a window of up to four tiles. Tiles issue and commit in order.
 A tile commits once its checks have passed, its flags are clear and every B
 response of its drain was OKAY. A flagged tile is refilled from the pass's
