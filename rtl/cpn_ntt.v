@@ -161,14 +161,12 @@ module cpn_ntt (
   wire [15:0] cfg_tag;
   wire [31:0] cfg_index;
 
-  // TRANSPOSE PASSES
-  // The staging kind, the move and the restage verdict are not carried by the
-  // read, buffer and check units yet, so a transpose pass cannot run.
+  // TRANSPOSE MOVE
   wire xm_start;
   wire xm_half;
-  wire xm_busy = 1'b0;
+  wire xm_busy;
+  wire xm_done;
   wire [84:0] seq_ls_state;
-  wire xm_done = 1'b0;
 
   // PASS CONFIGURATION
   wire pass_start;
@@ -224,14 +222,13 @@ module cpn_ntt (
 
   // TRANSPOSED DRAIN PORT
   wire xr_valid;
-  wire xr_ready = 1'b0;
+  wire xr_ready;
   wire [9:0] xr_addr;
   wire [15:0] xr_tag;
-  wire xr_rvalid = 1'b0;
-  wire [15:0] xr_rtag = 16'd0;
-  wire [LANES*WORD_W-1:0] xr_data = {LANES * WORD_W{1'b0}};
+  wire xr_rvalid;
+  wire [15:0] xr_rtag;
+  wire [LANES*WORD_W-1:0] xr_data;
   wire tap_drain_xpose;
-  wire unused_xpose = xr_valid | (|xr_addr) | (|xr_tag) | tap_drain_xpose;
 
   // WRITE ENGINE
   wire wr_cmd_valid;
@@ -432,9 +429,6 @@ module cpn_ntt (
       .cnt_retry(rb_retry_inc)
   );
 
-  // PLACEHOLDERS UNTIL THE TRANSPOSE PATH
-  assign res_restage = 1'b1;
-
   // SEQUENCER
   cpn_seq #(
       .LANES(LANES),
@@ -580,6 +574,23 @@ module cpn_ntt (
       .ls_mismatch(ls_mismatch)
   );
 
+  // TRANSPOSE DATAPATH
+  wire xc_ecc_corr;
+  wire xc_ecc_uncorr;
+  wire xc_ecc_half;
+  wire [CPN_STEP_W-1:0] cb_tap_step;
+  wire xc_valid;
+  wire xc_ready;
+  wire xc_half;
+  wire xc_last;
+  wire [LANES*LOG_TILE-1:0] xc_pos;
+  wire [LANES*LOG_TILE-1:0] xc_entry;
+  wire xw_valid;
+  wire xw_last;
+  wire [LANES*LOG_TILE-1:0] xw_entry;
+  wire [LANES-1:0] xw_poison;
+  wire [LANES*WORD_W-1:0] xw_data;
+
   // ADDRESS GENERATORS
   cpn_agen #(
       .LANES(LANES),
@@ -613,7 +624,19 @@ module cpn_ntt (
       .tr_entry(tr_entry),
       .pe_valid(ag_pe_valid),
       .pe_lane_en(ag_pe_lane_en),
-      .pe_tag(ag_pe_tag)
+      .pe_tag(ag_pe_tag),
+      .xm_start(xm_start),
+      .xm_half(xm_half),
+      .xm_busy(xm_busy),
+      .xm_done(xm_done),
+      .xc_valid(xc_valid),
+      .xc_ready(xc_ready),
+      .xc_half(xc_half),
+      .xc_last(xc_last),
+      .xc_pos(xc_pos),
+      .xc_entry(xc_entry),
+      .xw_valid(xw_valid),
+      .xw_last(xw_last)
   );
 
   // READ ENGINE
@@ -865,10 +888,25 @@ module cpn_ntt (
       .tap_fill_word(cb_tap_word),
       .tap_fill_wmask(cb_tap_wmask),
       .tap_fill_data(cb_tap_data),
+      .tap_fill_step(cb_tap_step),
+      .xc_valid(xc_valid),
+      .xc_ready(xc_ready),
+      .xc_half(xc_half),
+      .xc_last(xc_last),
+      .xc_pos(xc_pos),
+      .xc_entry(xc_entry),
+      .xw_valid(xw_valid),
+      .xw_last(xw_last),
+      .xw_entry(xw_entry),
+      .xw_poison(xw_poison),
+      .xw_data(xw_data),
       .ecc_corr(cb_ecc_corr),
       .ecc_corr_half(cb_ecc_corr_half),
       .ecc_uncorr(cb_ecc_uncorr),
-      .ecc_uncorr_half(cb_ecc_uncorr_half)
+      .ecc_uncorr_half(cb_ecc_uncorr_half),
+      .xc_ecc_corr(xc_ecc_corr),
+      .xc_ecc_uncorr(xc_ecc_uncorr),
+      .xc_ecc_half(xc_ecc_half)
   );
 
   // TWIDDLE BUFFER
@@ -887,6 +925,17 @@ module cpn_ntt (
       .tr_entry(tr_entry),
       .tr_rvalid(tr_rvalid),
       .tr_w(tr_w),
+      .xw_valid(xw_valid),
+      .xw_entry(xw_entry),
+      .xw_poison(xw_poison),
+      .xw_data(xw_data),
+      .xr_valid(xr_valid),
+      .xr_ready(xr_ready),
+      .xr_addr(xr_addr),
+      .xr_tag(xr_tag),
+      .xr_rvalid(xr_rvalid),
+      .xr_rtag(xr_rtag),
+      .xr_data(xr_data),
       .ecc_corr(tb_ecc_corr),
       .ecc_uncorr(tb_ecc_uncorr)
   );
@@ -932,6 +981,7 @@ module cpn_ntt (
       .cfg_valid(cfg_valid),
       .cfg_log_n(pass_log_cols),
       .cfg_p(cfg_p),
+      .pass_kind(pass_kind),
       .open_valid(chk_open_valid),
       .open_slot(chk_open_slot),
       .open_half(chk_open_half),
@@ -939,6 +989,7 @@ module cpn_ntt (
       .close_slot(chk_close_slot),
       .tap_fill_valid(cb_tap_valid),
       .tap_fill_half(cb_tap_half),
+      .tap_fill_step(cb_tap_step),
       .tap_fill_word(cb_tap_word),
       .tap_fill_wmask(cb_tap_wmask),
       .tap_fill_data(cb_tap_data),
@@ -946,6 +997,7 @@ module cpn_ntt (
       .tap_drain_slot(wr_tap_slot),
       .tap_drain_emask(wr_tap_emask),
       .tap_drain_first(wr_tap_first),
+      .tap_drain_xpose(tap_drain_xpose),
       .tap_drain_data(wr_tap_data),
       .tap_beat_valid(rd_tap_valid),
       .tap_beat_kind(rd_tap_kind),
@@ -959,6 +1011,9 @@ module cpn_ntt (
       .cb_ecc_corr_half(cb_ecc_corr_half),
       .cb_ecc_uncorr(cb_ecc_uncorr),
       .cb_ecc_uncorr_half(cb_ecc_uncorr_half),
+      .xc_ecc_corr(xc_ecc_corr),
+      .xc_ecc_uncorr(xc_ecc_uncorr),
+      .xc_ecc_half(xc_ecc_half),
       .tb_ecc_corr(tb_ecc_corr),
       .tb_ecc_uncorr(tb_ecc_uncorr),
       .ls_mismatch(ls_mismatch),
@@ -972,6 +1027,7 @@ module cpn_ntt (
       .res_slot(res_slot),
       .res_pass(res_pass),
       .res_flags(res_flags),
+      .res_restage(res_restage),
       .sw_err_valid(sw_err_valid),
       .sw_err_flags(sw_err_flags),
       .corr_inc(chk_corr_inc)
