@@ -40,7 +40,14 @@ module cpn_wr_sva #(
     input logic [15:0] free_map1,
     input logic        record_busy,
     input logic [ 1:0] b_retry,
-    input logic        retry_valid
+    input logic        retry_valid,
+
+    input logic        xr_valid,
+    input logic        xr_ready,
+    input logic [ 9:0] xr_addr,
+    input logic [15:0] xr_tag,
+    input logic        tap_cbuf,
+    input logic        tap_line
 );
 
   localparam logic [2:0] BS_FREE = 3'd0;
@@ -62,6 +69,11 @@ module cpn_wr_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       sr_valid && !sr_ready |=> sr_valid && $stable(
       {sr_word, sr_shift, sr_mask, sr_tag}
+  ));
+  xr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xr_valid && !xr_ready |=> xr_valid && $stable(
+      {xr_addr, xr_tag}
   ));
   dm_hold :
   assert property (@(posedge clk) disable iff (!rst_n) dm_req && !dm_grant |=> dm_req && $stable(
@@ -98,6 +110,10 @@ module cpn_wr_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) record_take |-> !record_busy);
   idle_slots_free :
   assert property (@(posedge clk) disable iff (!rst_n) idle |-> &free_map0 && &free_map1);
+
+  // The drain tap carries one row a cycle, so cbuf and tbuf rows never meet there.
+  tap_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(tap_cbuf && tap_line));
 
 endmodule
 
@@ -139,7 +155,13 @@ bind cpn_wr cpn_wr_sva #(
     .free_map1(free_map[1]),
     .record_busy(record_busy),
     .b_retry(b_retry),
-    .retry_valid(retry_valid)
+    .retry_valid(retry_valid),
+    .xr_valid(xr_valid),
+    .xr_ready(xr_ready),
+    .xr_addr(xr_addr),
+    .xr_tag(xr_tag),
+    .tap_cbuf(tap_valid_q),
+    .tap_line(xt_valid)
 );
 
 bind cpn_wr cpn_axi_sva #(
