@@ -250,8 +250,8 @@ What is not proven
   T = 16 PDR had not finished after four minutes, so the per-move properties
   are proven alone there.
 * The transpose read is proven only at T = 4. At T = 16, k-induction to depth
-  2 was left undecided by an unreachable pair state, so there is no task for
-  it. The schedule is fixed, so every T = 16 tile that ``tb_bank_access`` runs
+  2 was left undecided by an unreachable pair state, and PDR had not finished
+  after 15 minutes, so there is no task for it. The schedule is fixed, so every T = 16 tile that ``tb_bank_access`` runs
   applies all 512 pairs with the same assertions.
 * The proofs cover the scheduler and the bank slices of the transpose read,
   not the SECDED decode and the move assembly in ``cpn_cbuf_xr``, which the
