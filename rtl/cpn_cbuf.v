@@ -190,6 +190,7 @@ module cpn_cbuf #(
   wire [  BANKS*ADDR_W-1:0] wb_bank_addr;
   wire [  BANKS*CODE_W-1:0] wb_bank_data;
   wire                      wb_fill_half;
+  wire                      wb_fill_stage;
   wire [     WORD_BITS-1:0] wb_fill_word;
   wire [         LANES-1:0] wb_fill_wmask;
   wire [2*LANES*WORD_W-1:0] wb_fill_data;
@@ -214,6 +215,7 @@ module cpn_cbuf #(
       .wb_bank_data(wb_bank_data),
       .fill_valid  (wb_fill_tap),
       .fill_half   (wb_fill_half),
+      .fill_stage  (wb_fill_stage),
       .fill_word   (wb_fill_word),
       .fill_wmask  (wb_fill_wmask),
       .fill_data   (wb_fill_data)
@@ -233,7 +235,7 @@ module cpn_cbuf #(
       tap_fill_wmask <= sw_wmask;
       tap_fill_data  <= sw_data;
     end else if (wb_fill_tap) begin
-      tap_fill_step  <= CPN_STEP_FILL;
+      tap_fill_step  <= wb_fill_stage ? CPN_STEP_STAGING : CPN_STEP_FILL;
       tap_fill_half  <= wb_fill_half;
       tap_fill_word  <= wb_fill_word;
       tap_fill_wmask <= wb_fill_wmask;

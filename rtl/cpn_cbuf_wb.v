@@ -25,6 +25,7 @@ module cpn_cbuf_wb #(
     // fill products as written, one cycle before the bank write
     output wire                      fill_valid,
     output wire                      fill_half,
+    output wire                      fill_stage,
     output wire [      LOG_TILE-2:0] fill_word,
     output wire [         LANES-1:0] fill_wmask,
     output wire [2*LANES*WORD_W-1:0] fill_data
@@ -50,7 +51,8 @@ module cpn_cbuf_wb #(
   // RESULT TAG
   wire [1:0] tag_dest = pe_tag[CPN_PT_DEST_LSB+:2];
   wire tag_second = pe_tag[CPN_PT_SECOND];
-  wire tag_fill = (tag_dest == CPN_DEST_FILL);
+  wire tag_stage = (tag_dest == CPN_DEST_STAGE);
+  wire tag_fill = (tag_dest == CPN_DEST_FILL) || tag_stage;
   wire arrive_a = pe_valid && (tag_dest == CPN_DEST_CBUF || tag_fill);
   wire half_a = pe_tag[CPN_PT_HALF];
   wire [WORD_BITS-1:0] base_a = pe_tag[CPN_PT_WORD_LSB+:WORD_BITS];
@@ -59,7 +61,7 @@ module cpn_cbuf_wb #(
   // 0 whose span bit is the top of the local index, u lanes only.
   wire [3:0] shift_a = tag_fill ? 4'd0 : pe_tag[CPN_PT_SHIFT_LSB+:4];
   wire [2:0] span_a = tag_fill ? LOG_BANKS[2:0] : pe_tag[CPN_PT_SPAN_LSB+:3];
-  wire [4:0] step_a = tag_fill ? CPN_STEP_FILL : pe_tag[CPN_PT_STEP_LSB+:5];
+  wire [4:0] step_a = tag_stage ? CPN_STEP_STAGING : (tag_fill ? CPN_STEP_FILL : pe_tag[CPN_PT_STEP_LSB+:5]);
 
   // ENCODE AT THE LANES
   wire [ELEMS*LOG_TILE-1:0] lane_pos_a;
@@ -113,6 +115,7 @@ module cpn_cbuf_wb #(
   reg [ELEMS*LANE_W-1:0] lane_code_w1;
   reg                    valid_w1;
   reg                    fill_w1;
+  reg                    stage_w1;
   reg                    half_w1;
   reg [   WORD_BITS-1:0] base_w1;
   reg [             3:0] shift_w1;
@@ -134,6 +137,7 @@ module cpn_cbuf_wb #(
     end
     if (arrive_a && tag_second) begin
       fill_w1  <= tag_fill;
+      stage_w1 <= tag_stage;
       half_w1  <= half_a;
       base_w1  <= base_a;
       shift_w1 <= shift_a;
@@ -144,6 +148,7 @@ module cpn_cbuf_wb #(
   // FILL TAP
   assign fill_valid = valid_w1 && fill_w1;
   assign fill_half  = half_w1;
+  assign fill_stage = stage_w1;
   assign fill_word  = base_w1;
 
   genvar elem;
