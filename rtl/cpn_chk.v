@@ -15,6 +15,7 @@ module cpn_chk #(
     input wire       open_valid,
     input wire [1:0] open_slot,
     input wire       open_half,
+    input wire       open_keep,    // reopened for a move only, staging sum kept
     input wire       close_valid,  // every drain burst of the slot answered
     input wire [1:0] close_slot,
 
@@ -263,7 +264,7 @@ module cpn_chk #(
     end else begin
       for (xs = 0; xs < SLOTS; xs = xs + 1) begin
         if (open_valid && open_slot == xs[1:0]) begin
-          xsum_stage_q[xs] <= 32'd0;
+          if (!open_keep) xsum_stage_q[xs] <= 32'd0;
           xsum_drain_q[xs] <= 32'd0;
         end else begin
           if (stage_xsum_valid && stage_xsum_slot == xs[1:0])

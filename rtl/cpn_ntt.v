@@ -985,6 +985,7 @@ module cpn_ntt (
       .open_valid(chk_open_valid),
       .open_slot(chk_open_slot),
       .open_half(chk_open_half),
+      .open_keep(chk_open_keep),
       .close_valid(chk_close_valid),
       .close_slot(chk_close_slot),
       .tap_fill_valid(cb_tap_valid),

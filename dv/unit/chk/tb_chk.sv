@@ -71,6 +71,7 @@ module tb_chk;
       .open_valid(open_valid),
       .open_slot(open_slot),
       .open_half(open_half),
+      .open_keep(1'b0),
       .close_valid(close_valid),
       .close_slot(close_slot),
       .tap_fill_valid(tap_fill_valid),
