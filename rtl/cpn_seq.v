@@ -190,6 +190,7 @@ module cpn_seq #(
   localparam [2:0] ST_END = 3'd4;
   localparam [2:0] ST_HALTED = 3'd5;
   localparam [2:0] ST_NEXT = 3'd6;  // between two passes of a job
+  localparam [2:0] RDK_FACTOR = 3'd2;  // factor rows of a drain chunk
 
   reg [2:0] state;
   reg stop_halt;  // the stop ends silently
@@ -334,7 +335,7 @@ module cpn_seq #(
       .rd_cmd_chunk(ntt_rd_chunk),
       .rd_cmd_half(ntt_rd_half),
       .rd_cmd_slot(ntt_rd_slot),
-      .rd_done_valid(rd_done_valid & ~rd_done_kind[2]),
+      .rd_done_valid(rd_done_valid & ~rd_done_kind[2] & ~pass_xpose),
       .rd_done_kind(rd_done_kind[1:0]),
       .rd_done_tile(rd_done_tile),
       .rd_done_chunk(rd_done_chunk),
@@ -378,6 +379,7 @@ module cpn_seq #(
   wire xp_quiet;
   wire [31:0] xp_oldest_tile;
   wire xp_rd_valid;
+  wire xp_rd_factor;
   wire [15:0] xp_rd_tile;
   wire [3:0] xp_rd_chunk;
   wire xp_rd_half;
@@ -405,6 +407,7 @@ module cpn_seq #(
       .start(pass_start & pass_xpose),
       .log_cols(pass_log_cols),
       .log_rows(pass_log_rows),
+      .drain_mult(pass_drain_mult),
       .run(tile_run & pass_xpose),
       .rewind(tile_rewind & pass_xpose),
       .rewind_tile(replay_tile[15:0]),
@@ -412,6 +415,7 @@ module cpn_seq #(
       .quiet(xp_quiet),
       .oldest_tile(xp_oldest_tile),
       .rd_cmd_valid(xp_rd_valid),
+      .rd_cmd_factor(xp_rd_factor),
       .rd_cmd_ready(rd_cmd_ready),
       .rd_cmd_tile(xp_rd_tile),
       .rd_cmd_chunk(xp_rd_chunk),
@@ -453,7 +457,7 @@ module cpn_seq #(
   assign oldest_tile = pass_xpose ? xp_oldest_tile : ntt_oldest_tile;
 
   assign rd_cmd_valid = pass_xpose ? xp_rd_valid : ntt_rd_valid;
-  assign rd_cmd_kind = pass_xpose ? CPN_RDK_STAGE : {1'b0, ntt_rd_kind};
+  assign rd_cmd_kind = ~pass_xpose ? {1'b0, ntt_rd_kind} : (xp_rd_factor ? RDK_FACTOR : CPN_RDK_STAGE);
   assign rd_cmd_tile = pass_xpose ? xp_rd_tile : ntt_rd_tile;
   assign rd_cmd_chunk = pass_xpose ? xp_rd_chunk : ntt_rd_chunk;
   assign rd_cmd_half = pass_xpose ? xp_rd_half : ntt_rd_half;

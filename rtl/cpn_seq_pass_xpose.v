@@ -8,6 +8,7 @@ module cpn_seq_pass_xpose (
     input  wire        start,
     input  wire [ 4:0] log_cols,
     input  wire [ 4:0] log_rows,
+    input  wire        drain_mult,
     input  wire        run,
     input  wire        rewind,
     input  wire [15:0] rewind_tile,
@@ -18,6 +19,7 @@ module cpn_seq_pass_xpose (
     // staging reads, to cpn_rd
     output wire        rd_cmd_valid,
     input  wire        rd_cmd_ready,
+    output wire        rd_cmd_factor,  // factor row of a drain chunk, else staging
     output wire [15:0] rd_cmd_tile,
     output wire [ 3:0] rd_cmd_chunk,
     output wire        rd_cmd_half,
@@ -101,16 +103,24 @@ module cpn_seq_pass_xpose (
 
   // COMMANDS
   reg rd_valid_q;
+  reg rd_factor_q;
   reg [TILE_W-1:0] rd_tile_q;
   reg [2:0] rd_chunk_q;
+  reg factor_sent;
   wire rd_free = ~rd_valid_q | rd_cmd_ready;
-  wire rd_load = run & ~rewind & stage_active & rd_free;
+  wire drain_open = run & ~rewind & (xfer_state == XF_DRAIN) & (drain_chunk != CHUNKS);
+  wire factor_want = drain_open & drain_mult & ~factor_sent;
+  wire rd_factor_load = rd_free & factor_want;
+  wire rd_stage_load = run & ~rewind & stage_active & rd_free & ~factor_want;
+  wire rd_load = rd_factor_load | rd_stage_load;
 
   reg wr_valid_q;
   reg [TILE_W-1:0] wr_tile_q;
   reg [2:0] wr_chunk_q;
   wire wr_free = ~wr_valid_q | wr_cmd_ready;
-  wire wr_load = run & ~rewind & (xfer_state == XF_DRAIN) & (drain_chunk != CHUNKS) & wr_free;
+  // The factor read of a drain chunk must be taken before its write command.
+  wire factor_taken = factor_sent & ~(rd_valid_q & rd_factor_q);
+  wire wr_load = drain_open & wr_free & (factor_taken | ~drain_mult);
   wire drain_end = (xfer_state == XF_DRAIN) & (drain_chunk == CHUNKS) & (drain_left == 4'd0);
 
   // WINDOW EVENTS
@@ -143,6 +153,8 @@ module cpn_seq_pass_xpose (
       drain_chunk  <= 4'd0;
       drain_left   <= 4'd0;
       rd_valid_q   <= 1'b0;
+      rd_factor_q  <= 1'b0;
+      factor_sent  <= 1'b0;
       rd_tile_q    <= {TILE_W{1'b0}};
       rd_chunk_q   <= 3'd0;
       wr_valid_q   <= 1'b0;
@@ -167,6 +179,7 @@ module cpn_seq_pass_xpose (
       restage      <= 4'd0;
       xfer_state   <= XF_IDLE;
       rd_valid_q   <= 1'b0;
+      factor_sent  <= 1'b0;
       wr_valid_q   <= 1'b0;
       open_q       <= 1'b0;
       close_q      <= 1'b0;
@@ -188,6 +201,7 @@ module cpn_seq_pass_xpose (
         stage_active <= 1'b0;
         restage      <= 4'd0;
         xfer_state   <= XF_IDLE;
+        factor_sent  <= 1'b0;
         for (h = 0; h < 2; h = h + 1) begin
           staged[h] <= 8'd0;
         end
@@ -198,6 +212,7 @@ module cpn_seq_pass_xpose (
         stage_active <= 1'b0;
         xfer_state   <= XF_IDLE;
         xfer_tile    <= rewind_at;
+        factor_sent  <= 1'b0;
         if (rewind_keep) begin
           stage_tile  <= rewind_at + {{(TILE_W - 1) {1'b0}}, 1'b1};
           open_q      <= 1'b1;
@@ -220,7 +235,14 @@ module cpn_seq_pass_xpose (
       if (rd_free) begin
         rd_valid_q <= rd_load;
       end
-      if (rd_load) begin
+      if (rd_factor_load) begin
+        rd_factor_q <= 1'b1;
+        rd_tile_q   <= xfer_tile;
+        rd_chunk_q  <= drain_chunk[2:0];
+        factor_sent <= 1'b1;
+      end
+      if (rd_stage_load) begin
+        rd_factor_q <= 1'b0;
         rd_tile_q   <= stage_tile;
         rd_chunk_q  <= stage_chunk;
         stage_chunk <= stage_chunk + 3'd1;
@@ -250,6 +272,7 @@ module cpn_seq_pass_xpose (
         wr_tile_q   <= xfer_tile;
         wr_chunk_q  <= drain_chunk[2:0];
         drain_chunk <= drain_chunk + 4'd1;
+        factor_sent <= 1'b0;
       end
       if (move_begin) begin
         drain_left <= CHUNKS;
@@ -280,6 +303,7 @@ module cpn_seq_pass_xpose (
   assign oldest_tile = {{(32 - TILE_W) {1'b0}}, commit_tile};
 
   assign rd_cmd_valid = rd_valid_q;
+  assign rd_cmd_factor = rd_factor_q;
   assign rd_cmd_tile = rd_tile_q;
   assign rd_cmd_chunk = {1'b0, rd_chunk_q};
   assign rd_cmd_half = rd_tile_q[0];

@@ -93,7 +93,8 @@ module cpn_seq_pass_sva (
   // TRANSPOSE TILES
   stage_kind :
   assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
-      rd_cmd_valid |-> (rd_cmd_kind == CPN_RDK_STAGE) == pass_xpose);
+      rd_cmd_valid |-> (rd_cmd_kind == CPN_RDK_STAGE) == (pass_xpose && !(pass_drain_mult &&
+      rd_cmd_kind == 3'd2)));
   no_tile_walk_in_transpose :
   assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
       pass_xpose |-> !ntt_rd_valid && !ntt_wr_valid && !ag_cmd_valid);

@@ -16,7 +16,7 @@ At most two rows are waived.
 | M01 | pe | rtl/cpn_residue_csa.v | 44 | `if (WORDS == 1)` | `if (!(WORDS == 1))` | pe | active |
 | M02 | seq | rtl/cpn_seq_stage.v | 267 | `if (final_wb)` | `if (!(final_wb))` | sizes_large | active |
 | M03 | seq | rtl/cpn_seq_tile.v | 105 | `5'd11` | `5'd12` | sizes_large | active |
-| M04 | seq | rtl/cpn_seq.v | 597 | `16'd0` | `16'd1` | abort | active |
+| M04 | seq | rtl/cpn_seq.v | 601 | `16'd0` | `16'd1` | abort | active |
 | M05 | reg | rtl/cpn_reg.v | 613 | `16'd0` | `16'd1` | reg | active |
 | M06 | reg | rtl/cpn_reg_cpl.v | 222 | `==` | `!=` | reg | active |
 | M07 | rd | rtl/cpn_rd_order.v | 45 | `4'd1` | `4'd2` | axi | active |
@@ -25,7 +25,7 @@ At most two rows are waived.
 | M10 | reg | rtl/cpn_reg.v | 279 | `-` | `+` | reg | active |
 | M11 | seq | rtl/cpn_seq_tile.v | 417 | `1'b0` | `1'b1` | smoke | active |
 | M12 | reg | rtl/cpn_reg_axil.v | 79 | `if (w_take)` | `if (!(w_take))` | reg | active |
-| M14 | seq | rtl/cpn_seq.v | 577 | `1'b1` | `1'b0` | smoke | active |
+| M14 | seq | rtl/cpn_seq.v | 581 | `1'b1` | `1'b0` | smoke | active |
 | M15 | seq | rtl/cpn_seq_tile.v | 602 | `~(` | `(` | write_errors | waived: clearing every other drain-wait bit early only lets a fill overwrite drain data that a BRESP reissue would gather again, and such a gather is then flagged by the step tag of its SECDED code; no test yet makes a BRESP reissue meet a refill of its half (survived smoke, buffer_reuse, write_errors, batches, sizes_large, fault_slverr_mid) |
 | M16 | pe | rtl/cpn_barrett.v | 183 | `2'd1` | `2'd2` | pe | active |
 | M17 | chk | rtl/cpn_chk_reduce.v | 54 | `1'b0` | `1'b1` | chk | active |
