@@ -520,6 +520,77 @@ module tb_addr;
     seen.delete();
   endtask
 
+  // PASSES
+  typedef struct {
+    string name;
+    int kind;
+    longint unsigned src;
+    longint unsigned dst;
+    int log_cols;
+    int log_rows;
+    bit src_tiled;
+    int dst_mode;
+    int fill_mult;
+    bit drain_mult;
+  } pass_t;
+
+  function automatic bit is_transpose(int kind);
+    return kind == CPN_PASS_T0 || kind == CPN_PASS_S2 || kind == CPN_PASS_T3;
+  endfunction
+
+  // FILLED VALUES
+  // Position p of the tile in the cbuf half must receive the source element that the tile
+  // maps there, and its factor when the pass multiplies.
+  pass_t fill_pass;
+  longint unsigned fill_rows[$];
+  longint unsigned fill_columns[$];
+  int fill_count[int];
+
+  function automatic bit [W-1:0] source_value(int p);
+    return element(fill_pass.src + 32 * place(
+                   fill_rows[p], fill_columns[p], fill_pass.log_cols, fill_pass.log_rows,
+                   fill_pass.src_tiled ? CPN_DST_TILED : CPN_DST_LINEAR));
+  endfunction
+
+  function automatic bit [W-1:0] factor_value(int p);
+    longint unsigned width = longint'(1) << fill_pass.log_cols;
+    case (fill_pass.fill_mult)
+      CPN_MULT_COSET: return element(CST + 32 * (fill_rows[p] * width + fill_columns[p]));
+      CPN_MULT_STEP2:
+      return element(TWD + CPN_STEP2_OFFSET + 32 * tiled(fill_rows[p], fill_columns[p], width));
+      default: return '0;
+    endcase
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && sw_valid && fill_rows.size() != 0) begin
+      if (sw_step != (is_transpose(fill_pass.kind) ? CPN_STEP_STAGING : CPN_STEP_FILL))
+        fail($sformatf("block write step %0d", sw_step));
+      for (int i = 0; i < 32; i++) begin
+        automatic int p = 2 * sw_word + i;
+        if (sw_data[i*W+:W] != source_value(p)) fail($sformatf("position %0d: wrong element", p));
+        fill_count[p]++;
+      end
+    end
+    if (rst_n && fm_req && fill_rows.size() != 0) begin
+      automatic int word = fm_tag[CPN_PT_WORD_LSB+:13];
+      automatic bit second = fm_tag[CPN_PT_SECOND];
+      if (fm_tag[CPN_PT_DEST_LSB+:2] != (is_transpose(fill_pass.kind) ? CPN_DEST_STAGE :
+                                         CPN_DEST_FILL) ||
+          fm_tag[CPN_PT_STEP_LSB+:5] != (is_transpose(fill_pass.kind) ? CPN_STEP_STAGING :
+                                         CPN_STEP_FILL))
+        fail($sformatf("fill multiply tag %h", fm_tag));
+      for (int j = 0; j < 16; j++) begin
+        automatic int p = 2 * word + 16 * second + j;
+        if (fill_a[j*W+:W] != source_value(p))
+          fail($sformatf("fill multiply position %0d: wrong element", p));
+        if (fill_b[j*W+:W] != factor_value(p))
+          fail($sformatf("fill multiply position %0d: wrong factor", p));
+        fill_count[p]++;
+      end
+    end
+  end
+
   // TRANSPOSED DRAIN TAP
   // Every run of 32 tbuf entries of a transposed tile passes the tap exactly once.
   int tap_entries[int];
@@ -575,22 +646,6 @@ module tb_addr;
   endtask
 
   // ONE PASS
-  typedef struct {
-    string name;
-    int kind;
-    longint unsigned src;
-    longint unsigned dst;
-    int log_cols;
-    int log_rows;
-    bit src_tiled;
-    int dst_mode;
-    int fill_mult;
-    bit drain_mult;
-  } pass_t;
-
-  function automatic bit is_transpose(int kind);
-    return kind == CPN_PASS_T0 || kind == CPN_PASS_S2 || kind == CPN_PASS_T3;
-  endfunction
 
   // Elements of a tile as (row, column) of the matrix the pass reads.
   task automatic tile_elements(pass_t pass, int tile, ref longint unsigned rows[$],
@@ -636,9 +691,20 @@ module tb_addr;
                        32 * tiled(rows[k], columns[k], longint'(1) << pass.log_cols));
     end
     rd_target = rd_done_count + chunks;
+    fill_pass = pass;
+    fill_rows = rows;
+    fill_columns = columns;
     for (int c = 0; c < chunks; c++) rd_command(fill_kind, tile, c);
     wait_idle(rd_target, wr_done_count);
     compare({label, " reads"});
+    begin
+      int unfilled = 0;
+      for (int p = 0; p < TILE; p++) if (!fill_count.exists(p) || fill_count[p] != 1) unfilled++;
+      if (unfilled != 0) fail($sformatf("%s: %0d positions not filled exactly once", label, unfilled));
+    end
+    fill_rows.delete();
+    fill_columns.delete();
+    fill_count.delete();
 
     // Writes: destination elements, and the drain factors of the destination element.
     foreach (rows[k]) begin
