@@ -590,13 +590,15 @@ module cpn_chk #(
   // INPUT RANGE
   // Four elements per cycle are compared with p in 32-bit chunks, and the
   // chunk results are combined in the next cycle. Source beats (kind 0) and
-  // coset factors (kind 2) are inputs, twiddle beats (kind 1) the table.
+  // coset factors (kind 2) are inputs, twiddle beats (kind 1) the table. The
+  // factor beats of S2 are Step 2 factors, which belong to the table.
   localparam integer CHUNKS = WORD_W / 32;
   reg [4*CHUNKS-1:0] beat_lt_q;
   reg [4*CHUNKS-1:0] beat_eq_q;
   reg [3:0] beat_input_q;
   reg [3:0] beat_table_q;
   reg [7:0] beat_slot_q;
+  wire factor_table = (pass_kind == CPN_PASS_S2);
 
   integer be;
   integer bc;
@@ -611,8 +613,11 @@ module cpn_chk #(
       for (be = 0; be < 4; be = be + 1) begin
         beat_slot_q[2*be+:2] <= tap_beat_slot[2*(be/2)+:2];
         beat_input_q[be] <= cfg_valid && tap_beat_valid[be/2] &&
-            ((tap_beat_kind[2*(be/2)+:2] == 2'd0) || (tap_beat_kind[2*(be/2)+:2] == 2'd2));
-        beat_table_q[be] <= cfg_valid && tap_beat_valid[be/2] && (tap_beat_kind[2*(be/2)+:2] == 2'd1);
+            ((tap_beat_kind[2*(be/2)+:2] == 2'd0) ||
+             (tap_beat_kind[2*(be/2)+:2] == 2'd2 && !factor_table));
+        beat_table_q[be] <= cfg_valid && tap_beat_valid[be/2] &&
+            ((tap_beat_kind[2*(be/2)+:2] == 2'd1) ||
+             (tap_beat_kind[2*(be/2)+:2] == 2'd2 && factor_table));
         for (bc = 0; bc < CHUNKS; bc = bc + 1) begin
           beat_lt_q[CHUNKS*be+bc] <= tap_beat_data[WORD_W*be+32*bc+:32] < cfg_p[32*bc+:32];
           beat_eq_q[CHUNKS*be+bc] <= tap_beat_data[WORD_W*be+32*bc+:32] == cfg_p[32*bc+:32];
