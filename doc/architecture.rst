@@ -219,6 +219,9 @@ tile. Tile t uses cbuf half t mod 2 and window slot t mod 4.
   is the oldest uncommitted tile and no move is running.
 - After ``xm_done`` the tile drains as eight transposed chunks. The tile is
   closed when all eight are answered.
+- With the drain multiply (T3 of an inverse coset job) each drain chunk
+  first sends a factor read for its destination rows, and its write command
+  waits until that read has been taken, as in the on-chip walk.
 
 Staging of tile t + 1 therefore overlaps the move and drain of tile t, and
 tbuf stays with tile t until it commits.

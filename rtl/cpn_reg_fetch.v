@@ -75,9 +75,6 @@ module cpn_reg_fetch (
 
   localparam integer CHUNKS = CPN_WORD_W / 32;
   localparam integer ADDRS = 5;
-  // Decomposed jobs end BAD_DESC until the read, write, buffer and check units
-  // carry the transpose passes.
-  localparam DECOMPOSED_JOBS = 1'b0;
 
   reg [3:0] state_q;
   reg [15:0] head_q;
@@ -175,8 +172,7 @@ module cpn_reg_fetch (
 
   // A decomposed job (L above 14) has exactly one row.
   wire decomposed = (desc_log_n > CPN_LOG_TILE[4:0]);
-  wire bad_log_n = (desc_log_n < CPN_LOG_N_MIN[4:0]) | (desc_log_n > CPN_LOG_N_MAX[4:0]) |
-      (decomposed & ~DECOMPOSED_JOBS);
+  wire bad_log_n = (desc_log_n < CPN_LOG_N_MIN[4:0]) | (desc_log_n > CPN_LOG_N_MAX[4:0]);
   wire bad_batch = batch_zero_q | (|(batch_less_q & batch_limit_mask)) |
       (decomposed & (|batch_less_q));
   wire bad_ninv = desc_dir & ~ninv_below;

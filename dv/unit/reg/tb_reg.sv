@@ -487,8 +487,9 @@ module tb_reg;
 
   // Software model of the validation rules.
   function automatic bit desc_ok(input desc_t d);
-    if (d.log_n < CPN_LOG_N_MIN || d.log_n > CPN_LOG_TILE) return 0;
+    if (d.log_n < CPN_LOG_N_MIN || d.log_n > CPN_LOG_N_MAX) return 0;
     if (d.batch == 0) return 0;
+    if (d.log_n > CPN_LOG_TILE && d.batch != 1) return 0;
     if ((64'(d.batch) << d.log_n) > (64'd1 << 28)) return 0;
     if (!ctx_ok[d.ctx]) return 0;
     // the scratch is used only above 2^14 points, the coset table only by coset jobs
@@ -957,8 +958,14 @@ module tb_reg;
       d = good_desc(16'(2000 + kind));
       case (kind)
         0: d.log_n = 4;
-        1: d.log_n = 15;
-        2: d.log_n = 28;
+        1: begin
+          d.log_n = 15;
+          d.batch = 2;
+        end
+        2: begin
+          d.log_n = 28;
+          d.batch = 2;
+        end
         3: d.batch = 0;
         4: begin
           d.log_n = 14;

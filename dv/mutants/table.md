@@ -42,4 +42,4 @@ At most two rows are waived.
 | M28 | rd | rtl/cpn_rd.v | 653 | `1'b0` | `1'b1` | axi | active |
 | M29 | agen | rtl/cpn_agen.v | 230 | `4'd5` | `4'd6` | agen | active |
 | M30 | wr | rtl/cpn_wr.v | 381 | `~port_has` | `port_has` | axi | active |
-| M31 | reg | rtl/cpn_reg_fetch.v | 342 | `==` | `!=` | reg | active |
+| M31 | reg | rtl/cpn_reg_fetch.v | 338 | `==` | `!=` | reg | active |
