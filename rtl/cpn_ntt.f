@@ -15,7 +15,11 @@ rtl/cpn_cbuf_rd.v
 rtl/cpn_cbuf_sw.v
 rtl/cpn_cbuf_wb.v
 rtl/cpn_cbuf_xnet.v
+rtl/cpn_cbuf_xr.v
+rtl/cpn_cbuf_xr_bank.v
+rtl/cpn_cbuf_xr_pair.v
 rtl/cpn_chk.v
+rtl/cpn_chk_xsum.v
 rtl/cpn_chk_reduce.v
 rtl/cpn_chk_tree.v
 rtl/cpn_ecc_dec.v
@@ -34,6 +38,7 @@ rtl/cpn_ram_sp.v
 rtl/cpn_rb.v
 rtl/cpn_rd.v
 rtl/cpn_rd_addr.v
+rtl/cpn_rd_beat.v
 rtl/cpn_rd_dlv.v
 rtl/cpn_rd_land.v
 rtl/cpn_rd_order.v
@@ -64,4 +69,6 @@ rtl/cpn_wr.v
 rtl/cpn_wr_addr.v
 rtl/cpn_wr_mul.v
 rtl/cpn_wr_sel.v
+rtl/cpn_wr_retry.v
 rtl/cpn_wr_send.v
+rtl/cpn_wr_xget.v

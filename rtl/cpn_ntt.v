@@ -162,14 +162,12 @@ module cpn_ntt (
   wire [15:0] cfg_tag;
   wire [31:0] cfg_index;
 
-  // TRANSPOSE PASSES
-  // The staging kind, the move and the restage verdict are not carried by the
-  // read, buffer and check units yet, so a transpose pass cannot run.
+  // TRANSPOSE MOVE
   wire xm_start;
   wire xm_half;
-  wire xm_busy = 1'b0;
+  wire xm_busy;
+  wire xm_done;
   wire [84:0] seq_ls_state;
-  wire xm_done = 1'b0;
 
   // PASS CONFIGURATION
   wire pass_start;
@@ -222,6 +220,16 @@ module cpn_ntt (
   wire [3:0] rd_tap_kind;
   wire [3:0] rd_tap_slot;
   wire [1023:0] rd_tap_data;
+
+  // TRANSPOSED DRAIN PORT
+  wire xr_valid;
+  wire xr_ready;
+  wire [9:0] xr_addr;
+  wire [15:0] xr_tag;
+  wire xr_rvalid;
+  wire [15:0] xr_rtag;
+  wire [LANES*WORD_W-1:0] xr_data;
+  wire tap_drain_xpose;
 
   // WRITE ENGINE
   wire wr_cmd_valid;
@@ -423,10 +431,6 @@ module cpn_ntt (
       .cnt_retry(rb_retry_inc)
   );
 
-  // PLACEHOLDERS UNTIL THE TRANSPOSE PATH
-  assign rd_done_kind[2] = 1'b0;
-  assign res_restage = 1'b1;
-
   // SEQUENCER
   cpn_seq #(
       .LANES(LANES),
@@ -573,6 +577,23 @@ module cpn_ntt (
       .ls_mismatch(ls_mismatch)
   );
 
+  // TRANSPOSE DATAPATH
+  wire xc_ecc_corr;
+  wire xc_ecc_uncorr;
+  wire xc_ecc_half;
+  wire [CPN_STEP_W-1:0] cb_tap_step;
+  wire xc_valid;
+  wire xc_ready;
+  wire xc_half;
+  wire xc_last;
+  wire [LANES*LOG_TILE-1:0] xc_pos;
+  wire [LANES*LOG_TILE-1:0] xc_entry;
+  wire xw_valid;
+  wire xw_last;
+  wire [LANES*LOG_TILE-1:0] xw_entry;
+  wire [LANES-1:0] xw_poison;
+  wire [LANES*WORD_W-1:0] xw_data;
+
   // ADDRESS GENERATORS
   cpn_agen #(
       .LANES(LANES),
@@ -606,7 +627,19 @@ module cpn_ntt (
       .tr_entry(tr_entry),
       .pe_valid(ag_pe_valid),
       .pe_lane_en(ag_pe_lane_en),
-      .pe_tag(ag_pe_tag)
+      .pe_tag(ag_pe_tag),
+      .xm_start(xm_start),
+      .xm_half(xm_half),
+      .xm_busy(xm_busy),
+      .xm_done(xm_done),
+      .xc_valid(xc_valid),
+      .xc_ready(xc_ready),
+      .xc_half(xc_half),
+      .xc_last(xc_last),
+      .xc_pos(xc_pos),
+      .xc_entry(xc_entry),
+      .xw_valid(xw_valid),
+      .xw_last(xw_last)
   );
 
   // READ ENGINE
@@ -617,24 +650,27 @@ module cpn_ntt (
       .clk(clk),
       .rst_n(rst_n),
       .cfg_valid(cfg_valid),
-      .cfg_log_n(cfg_log_n),
       .cfg_batch(cfg_batch),
-      .cfg_dir(cfg_dir),
-      .cfg_coset(cfg_coset),
       .cfg_order(cfg_order),
-      .cfg_src(cfg_src),
       .cfg_twd(cfg_twd),
       .cfg_cst(cfg_cst),
       .cfg_ninv(cfg_ninv),
+      .pass_kind(pass_kind),
+      .pass_src(pass_src),
+      .pass_log_cols(pass_log_cols),
+      .pass_log_rows(pass_log_rows),
+      .pass_src_tiled(pass_src_tiled),
+      .pass_dst_mode(pass_dst_mode),
+      .pass_fill_mult(pass_fill_mult),
       .cmd_valid(rd_cmd_valid),
       .cmd_ready(rd_cmd_ready),
-      .cmd_kind(rd_cmd_kind[1:0]),
+      .cmd_kind(rd_cmd_kind),
       .cmd_tile(rd_cmd_tile),
       .cmd_chunk(rd_cmd_chunk),
       .cmd_half(rd_cmd_half),
       .cmd_slot(rd_cmd_slot),
       .done_valid(rd_done_valid),
-      .done_kind(rd_done_kind[1:0]),
+      .done_kind(rd_done_kind),
       .done_tile(rd_done_tile),
       .done_chunk(rd_done_chunk),
       .done_slot(rd_done_slot),
@@ -708,12 +744,14 @@ module cpn_ntt (
       .clk(clk),
       .rst_n(rst_n),
       .cfg_valid(cfg_valid),
-      .cfg_log_n(cfg_log_n),
       .cfg_batch(cfg_batch),
-      .cfg_dir(cfg_dir),
-      .cfg_coset(cfg_coset),
       .cfg_order(cfg_order),
-      .cfg_dst(cfg_dst),
+      .pass_kind(pass_kind),
+      .pass_dst(pass_dst),
+      .pass_log_cols(pass_log_cols),
+      .pass_log_rows(pass_log_rows),
+      .pass_dst_mode(pass_dst_mode),
+      .pass_drain_mult(pass_drain_mult),
       .cmd_valid(wr_cmd_valid),
       .cmd_ready(wr_cmd_ready),
       .cmd_tile(wr_cmd_tile),
@@ -721,6 +759,14 @@ module cpn_ntt (
       .cmd_half(wr_cmd_half),
       .cmd_slot(wr_cmd_slot),
       .cmd_multiply(wr_cmd_multiply),
+      .cmd_xpose(wr_cmd_xpose),
+      .xr_valid(xr_valid),
+      .xr_ready(xr_ready),
+      .xr_addr(xr_addr),
+      .xr_tag(xr_tag),
+      .xr_rvalid(xr_rvalid),
+      .xr_rtag(xr_rtag),
+      .xr_data(xr_data),
       .done_valid(wr_done_valid),
       .done_tile(wr_done_tile),
       .done_chunk(wr_done_chunk),
@@ -761,6 +807,7 @@ module cpn_ntt (
       .tap_slot(wr_tap_slot),
       .tap_emask(wr_tap_emask),
       .tap_first(wr_tap_first),
+      .tap_xpose(tap_drain_xpose),
       .tap_data(wr_tap_data),
       .idle(wr_idle),
       .m0_awvalid(m0_awvalid),
@@ -844,10 +891,25 @@ module cpn_ntt (
       .tap_fill_word(cb_tap_word),
       .tap_fill_wmask(cb_tap_wmask),
       .tap_fill_data(cb_tap_data),
+      .tap_fill_step(cb_tap_step),
+      .xc_valid(xc_valid),
+      .xc_ready(xc_ready),
+      .xc_half(xc_half),
+      .xc_last(xc_last),
+      .xc_pos(xc_pos),
+      .xc_entry(xc_entry),
+      .xw_valid(xw_valid),
+      .xw_last(xw_last),
+      .xw_entry(xw_entry),
+      .xw_poison(xw_poison),
+      .xw_data(xw_data),
       .ecc_corr(cb_ecc_corr),
       .ecc_corr_half(cb_ecc_corr_half),
       .ecc_uncorr(cb_ecc_uncorr),
-      .ecc_uncorr_half(cb_ecc_uncorr_half)
+      .ecc_uncorr_half(cb_ecc_uncorr_half),
+      .xc_ecc_corr(xc_ecc_corr),
+      .xc_ecc_uncorr(xc_ecc_uncorr),
+      .xc_ecc_half(xc_ecc_half)
   );
 
   // TWIDDLE BUFFER
@@ -866,6 +928,17 @@ module cpn_ntt (
       .tr_entry(tr_entry),
       .tr_rvalid(tr_rvalid),
       .tr_w(tr_w),
+      .xw_valid(xw_valid),
+      .xw_entry(xw_entry),
+      .xw_poison(xw_poison),
+      .xw_data(xw_data),
+      .xr_valid(xr_valid),
+      .xr_ready(xr_ready),
+      .xr_addr(xr_addr),
+      .xr_tag(xr_tag),
+      .xr_rvalid(xr_rvalid),
+      .xr_rtag(xr_rtag),
+      .xr_data(xr_data),
       .ecc_corr(tb_ecc_corr),
       .ecc_uncorr(tb_ecc_uncorr)
   );
@@ -911,13 +984,16 @@ module cpn_ntt (
       .cfg_valid(cfg_valid),
       .cfg_log_n(pass_log_cols),
       .cfg_p(cfg_p),
+      .pass_kind(pass_kind),
       .open_valid(chk_open_valid),
       .open_slot(chk_open_slot),
       .open_half(chk_open_half),
+      .open_keep(chk_open_keep),
       .close_valid(chk_close_valid),
       .close_slot(chk_close_slot),
       .tap_fill_valid(cb_tap_valid),
       .tap_fill_half(cb_tap_half),
+      .tap_fill_step(cb_tap_step),
       .tap_fill_word(cb_tap_word),
       .tap_fill_wmask(cb_tap_wmask),
       .tap_fill_data(cb_tap_data),
@@ -925,6 +1001,7 @@ module cpn_ntt (
       .tap_drain_slot(wr_tap_slot),
       .tap_drain_emask(wr_tap_emask),
       .tap_drain_first(wr_tap_first),
+      .tap_drain_xpose(tap_drain_xpose),
       .tap_drain_data(wr_tap_data),
       .tap_beat_valid(rd_tap_valid),
       .tap_beat_kind(rd_tap_kind),
@@ -938,6 +1015,9 @@ module cpn_ntt (
       .cb_ecc_corr_half(cb_ecc_corr_half),
       .cb_ecc_uncorr(cb_ecc_uncorr),
       .cb_ecc_uncorr_half(cb_ecc_uncorr_half),
+      .xc_ecc_corr(xc_ecc_corr),
+      .xc_ecc_uncorr(xc_ecc_uncorr),
+      .xc_ecc_half(xc_ecc_half),
       .tb_ecc_corr(tb_ecc_corr),
       .tb_ecc_uncorr(tb_ecc_uncorr),
       .ls_mismatch(ls_mismatch),
@@ -951,6 +1031,7 @@ module cpn_ntt (
       .res_slot(res_slot),
       .res_pass(res_pass),
       .res_flags(res_flags),
+      .res_restage(res_restage),
       .sw_err_valid(sw_err_valid),
       .sw_err_flags(sw_err_flags),
       .corr_inc(chk_corr_inc)

@@ -6,22 +6,27 @@ module cpn_rd #(
     input wire clk,
     input wire rst_n,
 
-    // job geometry, from cpn_seq
+    // job constants, from cpn_seq
     input wire              cfg_valid,
-    input wire [       4:0] cfg_log_n,
     input wire [      31:0] cfg_batch,
-    input wire              cfg_dir,
-    input wire              cfg_coset,
     input wire              cfg_order,
-    input wire [      47:0] cfg_src,
     input wire [      47:0] cfg_twd,
     input wire [      47:0] cfg_cst,
     input wire [WORD_W-1:0] cfg_ninv,
 
+    // pass configuration, from cpn_seq
+    input wire [ 3:0] pass_kind,
+    input wire [47:0] pass_src,
+    input wire [ 4:0] pass_log_cols,
+    input wire [ 4:0] pass_log_rows,
+    input wire        pass_src_tiled,
+    input wire [ 1:0] pass_dst_mode,
+    input wire [ 1:0] pass_fill_mult,
+
     // chunk commands, from cpn_seq
     input  wire        cmd_valid,
     output wire        cmd_ready,
-    input  wire [ 1:0] cmd_kind,   // 0 fill, 1 table, 2 drain factors
+    input  wire [ 2:0] cmd_kind,   // 0 fill, 1 table, 2 drain factors, 4 staging
     input  wire [15:0] cmd_tile,
     input  wire [ 3:0] cmd_chunk,
     input  wire        cmd_half,
@@ -29,7 +34,7 @@ module cpn_rd #(
 
     // chunk present, to cpn_seq
     output wire        done_valid,
-    output wire [ 1:0] done_kind,
+    output wire [ 2:0] done_kind,
     output wire [15:0] done_tile,
     output wire [ 3:0] done_chunk,
     output wire [ 1:0] done_slot,
@@ -130,10 +135,8 @@ module cpn_rd #(
   // row kinds
   localparam [2:0] RK_FILL = 3'd0;
   localparam [2:0] RK_TABLE = 3'd1;
-  localparam [2:0] RK_DF = 3'd3;
   localparam [2:0] RK_FACTOR = 3'd4;  // coset factors of a fill row
   localparam [1:0] MULT_NONE = 2'd0;
-  localparam [1:0] MULT_COSET = 2'd2;
 
   integer       i;
 
@@ -155,6 +158,7 @@ module cpn_rd #(
   wire               ag_req_last;
   wire [        1:0] ag_req_kind;
   wire [        1:0] ag_req_mult;
+  wire               ag_req_stage;
   wire [       47:0] ag_req_addr;
   wire [       47:0] ag_req_addr_next;
   wire [       47:0] ag_req_faddr;
@@ -174,14 +178,17 @@ module cpn_rd #(
   ) u_addr (
       .clk(clk),
       .rst_n(rst_n),
-      .cfg_log_n(cfg_log_n),
       .cfg_batch(cfg_batch),
-      .cfg_dir(cfg_dir),
-      .cfg_coset(cfg_coset),
       .cfg_order(cfg_order),
-      .cfg_src(cfg_src),
       .cfg_twd(cfg_twd),
       .cfg_cst(cfg_cst),
+      .pass_kind(pass_kind),
+      .pass_src(pass_src),
+      .pass_log_cols(pass_log_cols),
+      .pass_log_rows(pass_log_rows),
+      .pass_src_tiled(pass_src_tiled),
+      .pass_dst_mode(pass_dst_mode),
+      .pass_fill_mult(pass_fill_mult),
       .cmd_valid(cmd_valid & ck_room),
       .cmd_ready(ag_cmd_ready),
       .cmd_kind(cmd_kind),
@@ -198,6 +205,7 @@ module cpn_rd #(
       .req_live(ag_req_live),
       .req_last(ag_req_last),
       .req_kind(ag_req_kind),
+      .req_stage(ag_req_stage),
       .req_mult(ag_req_mult),
       .req_addr(ag_req_addr),
       .req_addr_next(ag_req_addr_next),
@@ -238,6 +246,7 @@ module cpn_rd #(
   wire [        1:0] seg_head;
   wire [        2:0] seg_kind                            [0:1];
   wire [        1:0] seg_mult                            [0:1];
+  wire [        1:0] seg_stage;
   wire [        4:0] seg_row_beats                       [0:1];
   wire [        3:0] seg_partner                         [0:1];
   wire [        1:0] seg_half;
@@ -266,6 +275,7 @@ module cpn_rd #(
           .load(dispatch & (dispatch_port == g)),
           .load_kind(ag_req_kind),
           .load_mult(ag_req_mult),
+          .load_stage(ag_req_stage),
           .load_addr(ag_req_addr),
           .load_addr_next(ag_req_addr_next),
           .load_faddr(ag_req_faddr),
@@ -285,6 +295,7 @@ module cpn_rd #(
           .seg_head(seg_head[g]),
           .seg_kind(seg_kind[g]),
           .seg_mult(seg_mult[g]),
+          .seg_stage(seg_stage[g]),
           .seg_row_beats(seg_row_beats[g]),
           .seg_partner(seg_partner[g]),
           .seg_half(seg_half[g]),
@@ -319,62 +330,69 @@ module cpn_rd #(
 
   // SLOT CONTEXT, INDEXED BY {PORT, SLOT}
   // Every segment has a slot; the row of a block belongs to the slot of its first segment.
-  reg [        3:0] sc_row    [0:2*SLOTS-1];
-  reg [        3:0] sc_offset [0:2*SLOTS-1];
-  reg [        3:0] sc_count  [0:2*SLOTS-1];
-  reg [        2:0] hd_kind   [0:2*SLOTS-1];
-  reg [        1:0] hd_mult   [0:2*SLOTS-1];
-  reg [        4:0] hd_beats  [0:2*SLOTS-1];
-  reg [        4:0] hd_got    [0:2*SLOTS-1];
-  reg [       15:0] hd_err    [0:2*SLOTS-1];
-  reg [        3:0] hd_partner[0:2*SLOTS-1];
-  reg [2*SLOTS-1:0] hd_linked;
-  reg [2*SLOTS-1:0] hd_landed;
-  reg               hd_half   [0:2*SLOTS-1];
-  reg [WORD_BW-1:0] hd_word   [0:2*SLOTS-1];
-  reg [       13:0] hd_entry  [0:2*SLOTS-1];
-  reg [        1:0] hd_slot   [0:2*SLOTS-1];
-  reg [        1:0] hd_id     [0:2*SLOTS-1];
+  reg  [        3:0] sc_row     [0:2*SLOTS-1];
+  reg  [        3:0] sc_offset  [0:2*SLOTS-1];
+  reg  [        3:0] sc_count   [0:2*SLOTS-1];
+  reg  [        2:0] hd_kind    [0:2*SLOTS-1];
+  reg  [        1:0] hd_mult    [0:2*SLOTS-1];
+  reg  [2*SLOTS-1:0] hd_stage;
+  reg  [        4:0] hd_beats   [0:2*SLOTS-1];
+  reg  [        4:0] hd_got     [0:2*SLOTS-1];
+  reg  [       15:0] hd_err     [0:2*SLOTS-1];
+  reg  [        3:0] hd_partner [0:2*SLOTS-1];
+  reg  [2*SLOTS-1:0] hd_linked;
+  reg  [2*SLOTS-1:0] hd_landed;
+  reg                hd_half    [0:2*SLOTS-1];
+  reg  [WORD_BW-1:0] hd_word    [0:2*SLOTS-1];
+  reg  [       13:0] hd_entry   [0:2*SLOTS-1];
+  reg  [        1:0] hd_slot    [0:2*SLOTS-1];
+  reg  [        1:0] hd_id      [0:2*SLOTS-1];
 
-  // R CHANNEL INPUT REGISTERS
-  reg [        1:0] rready_q;
-  reg [        1:0] r_valid;
-  reg [        3:0] r_id      [        0:1];
-  reg [ BEAT_W-1:0] r_data    [        0:1];
-  reg [        1:0] r_resp    [        0:1];
-  reg [        1:0] r_last;
+  // R CHANNEL INPUT REGISTERS AND BEAT TAP
+  wire [        1:0] r_valid;
+  wire [        1:0] r_last;
+  wire [        3:0] r_id       [        0:1];
+  wire [ BEAT_W-1:0] r_data     [        0:1];
+  wire [        1:0] r_resp     [        0:1];
+  reg  [        4:0] r_row_index[        0:1];  // landing row of each registered beat
 
-  assign m0_rready = rready_q[0];
-  assign m1_rready = rready_q[1];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rready_q <= 2'b00;
-      r_valid  <= 2'b00;
-      r_last   <= 2'b00;
-      for (i = 0; i < 2; i = i + 1) begin
-        r_id[i]   <= 4'd0;
-        r_resp[i] <= CPN_RESP_OKAY;
-      end
-    end else begin
-      rready_q <= 2'b11;
-      r_valid <= {m1_rvalid & rready_q[1], m0_rvalid & rready_q[0]};
-      r_last <= {m1_rlast, m0_rlast};
-      r_id[0] <= m0_rid;
-      r_id[1] <= m1_rid;
-      r_resp[0] <= m0_rresp;
-      r_resp[1] <= m1_rresp;
-    end
-  end
-
-  always @(posedge clk) begin
-    r_data[0] <= m0_rdata;
-    r_data[1] <= m1_rdata;
-  end
+  cpn_rd_beat #(
+      .BEAT_W(BEAT_W)
+  ) u_beat (
+      .clk(clk),
+      .rst_n(rst_n),
+      .m0_rvalid(m0_rvalid),
+      .m0_rready(m0_rready),
+      .m0_rid(m0_rid),
+      .m0_rdata(m0_rdata),
+      .m0_rresp(m0_rresp),
+      .m0_rlast(m0_rlast),
+      .m1_rvalid(m1_rvalid),
+      .m1_rready(m1_rready),
+      .m1_rid(m1_rid),
+      .m1_rdata(m1_rdata),
+      .m1_rresp(m1_rresp),
+      .m1_rlast(m1_rlast),
+      .r_valid(r_valid),
+      .r_last(r_last),
+      .r_id0(r_id[0]),
+      .r_id1(r_id[1]),
+      .r_resp0(r_resp[0]),
+      .r_resp1(r_resp[1]),
+      .r_data0(r_data[0]),
+      .r_data1(r_data[1]),
+      .row_kind0(hd_kind[r_row_index[0]]),
+      .row_kind1(hd_kind[r_row_index[1]]),
+      .row_slot0(hd_slot[r_row_index[0]]),
+      .row_slot1(hd_slot[r_row_index[1]]),
+      .tap_valid(tap_valid),
+      .tap_kind(tap_kind),
+      .tap_slot(tap_slot),
+      .tap_data(tap_data)
+  );
 
   // BEAT PLACEMENT
   reg [4:0] r_slot_index[0:1];
-  reg [4:0] r_row_index [0:1];
   reg [3:0] r_beat      [0:1];
   reg [4:0] r_got_next  [0:1];
   reg [1:0] r_landed;
@@ -395,8 +413,7 @@ module cpn_rd #(
       if (r_landed[i]) begin
         case (hd_kind[r_row_index[i]])
           RK_FILL:
-          rf_push[i] = (hd_mult[r_row_index[i]] != MULT_COSET) |
-              hd_landed[{i[0], hd_partner[r_row_index[i]]}];
+          rf_push[i] = ~hd_mult[r_row_index[i]][1] | hd_landed[{i[0], hd_partner[r_row_index[i]]}];
           RK_TABLE: rf_push[i] = 1'b1;
           RK_FACTOR: begin
             rf_push[i] = hd_linked[r_row_index[i]] & hd_landed[{i[0], hd_partner[r_row_index[i]]}];
@@ -498,7 +515,7 @@ module cpn_rd #(
       rf_pop[rf_pick] = 1'b1;
       if (rf_fill_ok[rf_pick]) begin
         fl_valid = 1'b1;
-        if (hd_mult[rf_index[rf_pick]] == MULT_COSET) begin
+        if (hd_mult[rf_index[rf_pick]][1]) begin
           launch_index = {rf_pick, hd_partner[rf_index[rf_pick]]};
           fl_factor = 1'b1;
           pair_start = 1'b1;
@@ -558,6 +575,7 @@ module cpn_rd #(
       free_map[1] <= {SLOTS{1'b1}};
       hd_linked <= {2 * SLOTS{1'b0}};
       hd_landed <= {2 * SLOTS{1'b0}};
+      hd_stage <= {2 * SLOTS{1'b0}};
       pair_pending <= 1'b0;
       pair_index <= 5'd0;
       df_pending <= 1'b0;
@@ -591,6 +609,7 @@ module cpn_rd #(
           if (seg_head[i]) begin
             hd_kind[{i[0], fire_slot[i]}] <= seg_kind[i];
             hd_mult[{i[0], fire_slot[i]}] <= seg_mult[i];
+            hd_stage[{i[0], fire_slot[i]}] <= seg_stage[i];
             hd_beats[{i[0], fire_slot[i]}] <= seg_row_beats[i];
             hd_got[{i[0], fire_slot[i]}] <= 5'd0;
             hd_err[{i[0], fire_slot[i]}] <= 16'd0;
@@ -655,6 +674,7 @@ module cpn_rd #(
       .fl_ready(fl_ready),
       .fl_factor(fl_factor),
       .fl_mult(hd_mult[launch_row]),
+      .fl_stage(hd_stage[launch_row]),
       .fl_half(hd_half[launch_row]),
       .fl_word(hd_word[launch_row]),
       .fl_slot(hd_slot[launch_row]),
@@ -735,42 +755,6 @@ module cpn_rd #(
       .done_err(done_err),
       .busy(ck_busy)
   );
-
-  // BEAT TAP
-  reg [1:0] tap_valid_q;
-  reg [1:0] tap_kind_q[0:1];
-  reg [1:0] tap_slot_q[0:1];
-  reg [BEAT_W-1:0] tap_data_q[0:1];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tap_valid_q <= 2'b00;
-      for (i = 0; i < 2; i = i + 1) begin
-        tap_kind_q[i] <= 2'd0;
-        tap_slot_q[i] <= 2'd0;
-      end
-    end else begin
-      for (i = 0; i < 2; i = i + 1) begin
-        tap_valid_q[i] <= r_valid[i] & (hd_kind[r_row_index[i]] != RK_DF) &
-            (r_resp[i] == CPN_RESP_OKAY);
-        tap_slot_q[i] <= hd_slot[r_row_index[i]];
-        case (hd_kind[r_row_index[i]])
-          RK_FILL:  tap_kind_q[i] <= 2'd0;
-          RK_TABLE: tap_kind_q[i] <= 2'd1;
-          default:  tap_kind_q[i] <= 2'd2;
-        endcase
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    for (i = 0; i < 2; i = i + 1) tap_data_q[i] <= r_data[i];
-  end
-
-  assign tap_valid = tap_valid_q;
-  assign tap_kind = {tap_kind_q[1], tap_kind_q[0]};
-  assign tap_slot = {tap_slot_q[1], tap_slot_q[0]};
-  assign tap_data = {tap_data_q[1], tap_data_q[0]};
 
   // IDLE
   assign idle = (&free_map[0]) & (&free_map[1]) & ~ag_busy & ~(|pi_valid) & ~ck_busy &

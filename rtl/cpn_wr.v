@@ -6,14 +6,18 @@ module cpn_wr #(
     input wire clk,
     input wire rst_n,
 
-    // job geometry, from cpn_seq
+    // job constants, from cpn_seq
     input wire        cfg_valid,
-    input wire [ 4:0] cfg_log_n,
     input wire [31:0] cfg_batch,
-    input wire        cfg_dir,
-    input wire        cfg_coset,
     input wire        cfg_order,
-    input wire [47:0] cfg_dst,
+
+    // pass configuration, from cpn_seq
+    input wire [ 3:0] pass_kind,
+    input wire [47:0] pass_dst,
+    input wire [ 4:0] pass_log_cols,
+    input wire [ 4:0] pass_log_rows,
+    input wire [ 1:0] pass_dst_mode,
+    input wire        pass_drain_mult,
 
     // chunk commands, from cpn_seq
     input  wire        cmd_valid,
@@ -22,7 +26,8 @@ module cpn_wr #(
     input  wire [ 3:0] cmd_chunk,
     input  wire        cmd_half,
     input  wire [ 1:0] cmd_slot,
-    input  wire        cmd_multiply, // inverse coset factors on this drain
+    input  wire        cmd_multiply,  // inverse coset factors on this drain
+    input  wire        cmd_xpose,     // transposed drain of a staged tile from tbuf
 
     // chunk answered, to cpn_seq and cpn_rb
     output wire        done_valid,
@@ -43,6 +48,15 @@ module cpn_wr #(
     input  wire                 sr_rvalid,
     input  wire [         15:0] sr_rtag,
     input  wire [64*WORD_W-1:0] sr_data,
+
+    // transposed drain reads from cpn_tbuf
+    output wire                 xr_valid,
+    input  wire                 xr_ready,
+    output wire [          9:0] xr_addr,
+    output wire [         15:0] xr_tag,
+    input  wire                 xr_rvalid,
+    input  wire [         15:0] xr_rtag,
+    input  wire [16*WORD_W-1:0] xr_data,
 
     // drain-path multiply, granted a PE issue slot by cpn_seq
     output wire                 dm_req,
@@ -77,6 +91,7 @@ module cpn_wr #(
     output wire [          1:0] tap_slot,
     output wire [         31:0] tap_emask,  // live elements
     output wire [         31:0] tap_first,  // elements that are output 0 of a row
+    output wire                 tap_xpose,  // tap_first holds the tbuf entry of element 0
     output wire [32*WORD_W-1:0] tap_data,
 
     // no write burst outstanding
@@ -143,8 +158,7 @@ module cpn_wr #(
   localparam [2:0] BS_READY = 3'd4;
   localparam [2:0] BS_SEND = 3'd5;  // W beats under way
 
-  // Geometry the write engine does not need: direction and coset come as cmd_multiply.
-  wire unused_cfg = cfg_valid | cfg_dir | cfg_coset | (|sr_rtag[15:2]);
+  wire unused_cfg = cfg_valid | (|sr_rtag[15:2]);
 
   integer i;
 
@@ -184,6 +198,7 @@ module cpn_wr #(
   wire [   1:0] ag_req_slot;
   wire          ag_req_half;
   wire          ag_req_multiply;
+  wire          ag_req_xpose;
   wire          ag_req_first;
   wire [  47:0] ag_req_addr;
   wire [  47:0] ag_req_addr_next;
@@ -201,10 +216,14 @@ module cpn_wr #(
   ) u_addr (
       .clk(clk),
       .rst_n(rst_n),
-      .cfg_log_n(cfg_log_n),
       .cfg_batch(cfg_batch),
       .cfg_order(cfg_order),
-      .cfg_dst(cfg_dst),
+      .pass_kind(pass_kind),
+      .pass_dst(pass_dst),
+      .pass_log_cols(pass_log_cols),
+      .pass_log_rows(pass_log_rows),
+      .pass_dst_mode(pass_dst_mode),
+      .pass_drain_mult(pass_drain_mult),
       .cmd_valid(cmd_valid & ck_room),
       .cmd_ready(ag_cmd_ready),
       .cmd_tile(cmd_tile),
@@ -212,6 +231,7 @@ module cpn_wr #(
       .cmd_half(cmd_half),
       .cmd_slot(cmd_slot),
       .cmd_multiply(cmd_multiply),
+      .cmd_xpose(cmd_xpose),
       .cmd_id(ck_tail),
       .req_valid(ag_req_valid),
       .req_ready(ag_req_ready),
@@ -221,6 +241,7 @@ module cpn_wr #(
       .req_slot(ag_req_slot),
       .req_half(ag_req_half),
       .req_multiply(ag_req_multiply),
+      .req_xpose(ag_req_xpose),
       .req_first(ag_req_first),
       .req_addr(ag_req_addr),
       .req_addr_next(ag_req_addr_next),
@@ -240,6 +261,7 @@ module cpn_wr #(
   reg [   2*SLOTS-1:0] reissue_map;
   reg [   2*SLOTS-1:0] sc_record;
   reg [   2*SLOTS-1:0] sc_multiply;
+  reg [   2*SLOTS-1:0] sc_xpose;
   reg [           1:0] sc_retry    [0:2*SLOTS-1];
   reg [           1:0] sc_id       [0:2*SLOTS-1];
   reg [           1:0] sc_tslot    [0:2*SLOTS-1];  // tile slot of the burst
@@ -325,42 +347,15 @@ module cpn_wr #(
   end
 
   // REISSUE REPORTS
-  // Both ports can reissue in one cycle and a report carries one, so every tile slot
-  // counts the reports it still has to send.
-  reg [5:0] rp_count      [0:3];
-  reg [1:0] rp_add        [0:3];
-  reg [3:0] rp_waiting;
-  reg [1:0] rp_pick;
-  reg       retry_valid_q;
-  reg [1:0] retry_slot_q;
-
-  always @(*) begin
-    rp_pick = 2'd0;
-    for (i = 0; i < 4; i = i + 1) begin
-      rp_add[i] = {1'b0, b_retry[0] & (sc_tslot[b_index[0]] == i[1:0])} +
-          {1'b0, b_retry[1] & (sc_tslot[b_index[1]] == i[1:0])};
-      rp_waiting[i] = rp_count[i] != 6'd0;
-    end
-    for (i = 3; i >= 0; i = i - 1) if (rp_waiting[i]) rp_pick = i[1:0];
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      retry_valid_q <= 1'b0;
-      retry_slot_q  <= 2'd0;
-      for (i = 0; i < 4; i = i + 1) rp_count[i] <= 6'd0;
-    end else begin
-      retry_valid_q <= |rp_waiting;
-      retry_slot_q  <= rp_pick;
-      for (i = 0; i < 4; i = i + 1) begin
-        rp_count[i] <= rp_count[i] + {4'd0, rp_add[i]} -
-            {5'd0, rp_waiting[i] & (rp_pick == i[1:0])};
-      end
-    end
-  end
-
-  assign retry_valid = retry_valid_q;
-  assign retry_slot  = retry_slot_q;
+  cpn_wr_retry u_retry (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reissue(b_retry),
+      .reissue_slot0(sc_tslot[b_index[0]]),
+      .reissue_slot1(sc_tslot[b_index[1]]),
+      .retry_valid(retry_valid),
+      .retry_slot(retry_slot)
+  );
 
   reg cw_rsp_valid_q;
   reg cw_rsp_err_q;
@@ -391,7 +386,8 @@ module cpn_wr #(
   wire [4:0] new_index1 = {new_port, new_slot1};
   wire [4:0] re_index = lowest_set32(reissue_map);
 
-  wire gather_room = (b_state[alloc_ptr] == BS_FREE) & (~sr_valid_q | sr_ready);
+  wire xr_issuing;
+  wire gather_room = (b_state[alloc_ptr] == BS_FREE) & (~sr_valid_q | sr_ready) & ~xr_issuing;
   wire take_reissue = gather_room & (|reissue_map);
   wire take_new = gather_room & ~(|reissue_map) & ag_req_valid & ag_req_live & (|port_has) &
       (~ag_req_multiply | st_alloc_ok);
@@ -406,6 +402,47 @@ module cpn_wr #(
   assign sr_mask = {{16{~sr_narrow_q}}, 16'hFFFF};
   assign sr_step = DRAIN_STEP;
   assign sr_tag = {14'd0, sr_buf_q};
+
+  // TRANSPOSED GATHER
+  // A burst of a transposed drain is 32 consecutive tbuf entries.
+  wire gather_take = take_reissue | take_new;
+  wire gather_xpose = take_reissue ? sc_xpose[re_index] : ag_req_xpose;
+  wire [8:0] gather_block = take_reissue ? sc_word[re_index][8:0] : ag_req_word[8:0];
+  wire line_valid;
+  wire [1:0] line_buf;
+  wire line_second;
+  wire [HALF_W-1:0] line_data;
+  wire xt_valid;
+  wire [1:0] xt_buf;
+  wire [8:0] xt_block;
+  wire xget_busy;
+
+  cpn_wr_xget #(
+      .WORD_W(WORD_W)
+  ) u_xget (
+      .clk(clk),
+      .rst_n(rst_n),
+      .take(gather_take & gather_xpose),
+      .take_block(gather_block),
+      .take_buf(alloc_ptr),
+      .issuing(xr_issuing),
+      .xr_valid(xr_valid),
+      .xr_ready(xr_ready),
+      .xr_addr(xr_addr),
+      .xr_tag(xr_tag),
+      .xr_rvalid(xr_rvalid),
+      .xr_rtag(xr_rtag),
+      .xr_data(xr_data),
+      .line_valid(line_valid),
+      .line_buf(line_buf),
+      .line_second(line_second),
+      .line_data(line_data),
+      .buf_reissue(b_reissue),
+      .tap_valid(xt_valid),
+      .tap_buf(xt_buf),
+      .tap_block(xt_block),
+      .busy(xget_busy)
+  );
 
   // GATHER RETURN
   wire [ROW_W-1:0] gather_burst;
@@ -447,11 +484,12 @@ module cpn_wr #(
     if (sr_rvalid) g_data <= gather_burst;
   end
 
-  assign tap_valid = tap_valid_q;
-  assign tap_slot  = tap_slot_q;
+  assign tap_valid = tap_valid_q | xt_valid;
+  assign tap_slot  = xt_valid ? b_wslot[xt_buf] : tap_slot_q;
   assign tap_emask = 32'hFFFF_FFFF;
-  assign tap_first = {31'd0, tap_first_q};
-  assign tap_data  = g_data;
+  assign tap_first = xt_valid ? {18'd0, xt_block, 5'd0} : {31'd0, tap_first_q};
+  assign tap_xpose = xt_valid;
+  assign tap_data  = xt_valid ? b_data[xt_buf] : g_data;
 
   // DRAIN MULTIPLY
   wire       proc_gathered = b_state[proc_ptr] == BS_GATHERED;
@@ -569,7 +607,7 @@ module cpn_wr #(
   // The record goes out only once no data write of the job is left anywhere in the engine.
   reg record_busy;
   wire        quiet = (&free_map[0]) & (&free_map[1]) & ~(|reissue_map) & ~ag_busy & ~st_busy &
-      ~ck_busy & ~sr_valid_q & ~g_valid & (b_state[0] == BS_FREE) &
+      ~ck_busy & ~sr_valid_q & ~g_valid & ~xget_busy & (b_state[0] == BS_FREE) &
       (b_state[1] == BS_FREE) & (b_state[2] == BS_FREE) & (b_state[3] == BS_FREE);
   assign record_port  = ~aw_free[0];
   assign record_slot  = lowest_set(free_map[record_port]);
@@ -585,6 +623,7 @@ module cpn_wr #(
       reissue_map <= {2 * SLOTS{1'b0}};
       sc_record   <= {2 * SLOTS{1'b0}};
       sc_multiply <= {2 * SLOTS{1'b0}};
+      sc_xpose    <= {2 * SLOTS{1'b0}};
       sc_narrow   <= {2 * SLOTS{1'b0}};
       for (i = 0; i < 2 * SLOTS; i = i + 1) begin
         sc_retry[i] <= 2'd0;
@@ -635,7 +674,7 @@ module cpn_wr #(
       // gather issue
       if (sr_valid_q && sr_ready) sr_valid_q <= 1'b0;
       if (take_reissue) begin
-        sr_valid_q <= 1'b1;
+        sr_valid_q <= ~gather_xpose;
         sr_word_q <= sc_word[re_index];
         sr_shift_q <= sc_shift[re_index];
         sr_narrow_q <= sc_narrow[re_index];
@@ -657,7 +696,7 @@ module cpn_wr #(
         b_beats0[alloc_ptr] <= sc_beats[re_index];
         alloc_ptr <= alloc_ptr + 2'd1;
       end else if (take_new) begin
-        sr_valid_q <= 1'b1;
+        sr_valid_q <= ~gather_xpose;
         sr_word_q <= ag_req_word;
         sr_shift_q <= ag_req_shift;
         sr_narrow_q <= ag_req_narrow;
@@ -685,6 +724,7 @@ module cpn_wr #(
         free_map[new_port][new_slot0] <= 1'b0;
         sc_record[new_index0] <= 1'b0;
         sc_multiply[new_index0] <= ag_req_multiply;
+        sc_xpose[new_index0] <= ag_req_xpose;
         sc_store[new_index0] <= st_alloc_store;
         sc_retry[new_index0] <= 2'd0;
         sc_id[new_index0] <= ag_req_id;
@@ -702,6 +742,7 @@ module cpn_wr #(
           free_map[new_port][new_slot1] <= 1'b0;
           sc_record[new_index1] <= 1'b0;
           sc_multiply[new_index1] <= ag_req_multiply;
+          sc_xpose[new_index1] <= ag_req_xpose;
           sc_store[new_index1] <= st_alloc_store;
           sc_retry[new_index1] <= 2'd0;
           sc_id[new_index1] <= ag_req_id;
@@ -720,6 +761,7 @@ module cpn_wr #(
 
       // gather return, multiply and send
       if (g_valid) b_state[g_buf] <= BS_GATHERED;
+      if (line_valid && line_second) b_state[line_buf] <= BS_GATHERED;
       if (proc_gathered && !b_multiply[proc_ptr]) begin
         b_state[proc_ptr] <= BS_READY;
         proc_ptr <= proc_ptr + 2'd1;
@@ -757,18 +799,20 @@ module cpn_wr #(
 
   always @(posedge clk) begin
     if (g_valid) b_data[g_buf] <= g_data;
+    if (line_valid && !line_second) b_data[line_buf][HALF_W-1:0] <= line_data;
+    if (line_valid && line_second) b_data[line_buf][ROW_W-1:HALF_W] <= line_data;
     if (pe_drain && !pe_second) b_data[pe_buf][HALF_W-1:0] <= pe_x;
     if (pe_drain && pe_second) b_data[pe_buf][ROW_W-1:HALF_W] <= pe_x;
   end
 
   // CHUNK ACCOUNTING
-  wire [1:0] done_kind_unused;  // every write chunk is a drain
+  wire [2:0] done_kind_unused;  // every write chunk is a drain
 
   cpn_axi_chunk u_chunk (
       .clk(clk),
       .rst_n(rst_n),
       .cmd_take(cmd_take),
-      .cmd_kind(2'd0),
+      .cmd_kind(3'd0),
       .cmd_tile(cmd_tile),
       .cmd_chunk(cmd_chunk),
       .cmd_slot(cmd_slot),

@@ -40,7 +40,14 @@ module cpn_wr_sva #(
     input logic [15:0] free_map1,
     input logic        record_busy,
     input logic [ 1:0] b_retry,
-    input logic        retry_valid
+    input logic        retry_valid,
+
+    input logic        xr_valid,
+    input logic        xr_ready,
+    input logic [ 9:0] xr_addr,
+    input logic [15:0] xr_tag,
+    input logic        tap_cbuf,
+    input logic        tap_line
 );
 
   localparam logic [2:0] BS_FREE = 3'd0;
@@ -62,6 +69,11 @@ module cpn_wr_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       sr_valid && !sr_ready |=> sr_valid && $stable(
       {sr_word, sr_shift, sr_mask, sr_tag}
+  ));
+  xr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xr_valid && !xr_ready |=> xr_valid && $stable(
+      {xr_addr, xr_tag}
   ));
   dm_hold :
   assert property (@(posedge clk) disable iff (!rst_n) dm_req && !dm_grant |=> dm_req && $stable(
@@ -99,6 +111,10 @@ module cpn_wr_sva #(
   idle_slots_free :
   assert property (@(posedge clk) disable iff (!rst_n) idle |-> &free_map0 && &free_map1);
 
+  // The drain tap carries one row a cycle, so cbuf and tbuf rows never meet there.
+  tap_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(tap_cbuf && tap_line));
+
 endmodule
 
 bind cpn_wr cpn_wr_sva #(
@@ -110,7 +126,7 @@ bind cpn_wr cpn_wr_sva #(
     .idle(idle),
     .cmd_valid(cmd_valid),
     .cmd_ready(cmd_ready),
-    .cmd_payload({cmd_tile, cmd_chunk, cmd_half, cmd_slot, cmd_multiply, 1'b0}),
+    .cmd_payload({cmd_tile, cmd_chunk, cmd_half, cmd_slot, cmd_multiply, cmd_xpose}),
     .done_valid(done_valid),
     .sr_valid(sr_valid),
     .sr_ready(sr_ready),
@@ -139,7 +155,13 @@ bind cpn_wr cpn_wr_sva #(
     .free_map1(free_map[1]),
     .record_busy(record_busy),
     .b_retry(b_retry),
-    .retry_valid(retry_valid)
+    .retry_valid(retry_valid),
+    .xr_valid(xr_valid),
+    .xr_ready(xr_ready),
+    .xr_addr(xr_addr),
+    .xr_tag(xr_tag),
+    .tap_cbuf(tap_valid_q),
+    .tap_line(xt_valid)
 );
 
 bind cpn_wr cpn_axi_sva #(
