@@ -67,8 +67,16 @@ interface cpn_axi_if (
   end
 
   // SUBORDINATE MODEL HOLDS VALID AND PAYLOAD
+  // The memory model clears its channels at the first edge that it sees in
+  // reset, which can be the edge that ends a one-cycle reset, so its hold
+  // checks also wait for the edge after the release.
+  logic model_out_of_reset;
+  always @(posedge clk or negedge rst_n)
+    if (!rst_n) model_out_of_reset <= 1'b0;
+    else model_out_of_reset <= 1'b1;
+
   a_r_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !model_out_of_reset)
     rvalid && !rready |=> rvalid && $stable({rid, rdata, rresp, rlast}))
   else begin
     failures++;
@@ -76,7 +84,7 @@ interface cpn_axi_if (
   end
 
   a_b_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !model_out_of_reset)
     bvalid && !bready |=> bvalid && $stable({bid, bresp}))
   else begin
     failures++;
