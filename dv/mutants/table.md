@@ -39,3 +39,7 @@ At most two rows are waived.
 | M28 | rd | rtl/cpn_rd.v | 653 | `1'b0` | `1'b1` | axi | active |
 | M30 | wr | rtl/cpn_wr.v | 381 | `~port_has` | `port_has` | axi | active |
 | M31 | reg | rtl/cpn_reg_fetch.v | 338 | `==` | `!=` | reg | active |
+| M32 | seq | rtl/cpn_seq_tile.v | 163 | `33'd1;` | `33'd2;` | seq | active |
+| M33 | wr | rtl/cpn_wr.v | 764 | `&&` | `\|\|` | addr | active |
+| M34 | wr | rtl/cpn_wr_send.v | 238 | `+ {4'd0, wq_push` | `+ {4'd1, wq_push` | axi | active |
+| M35 | agen | rtl/cpn_agen.v | 112 | `if (stage <= MIDDLE_LAST[STAGE_W-1:0])` | `if (!(stage <= MIDDLE_LAST[STAGE_W-1:0]))` | agen | active |
