@@ -342,9 +342,13 @@ and k. No carry chain longer than 32 bits sits in one stage, and a 16 x 16
 multiply stands alone in its stage.
 
 Every multiply exposes its quotient q, and ``a b = q p + r`` is checked on
-residues mod 2^32 - 1, as is every modular add and subtract. Operand residues
-are taken at the lane's input ports before any register, so that a fault in
-any lane register shows. Every result is also checked to be below p. Results
+residues mod 2^64 - 1, which holds the checks mod 2^32 - 1 and 2^32 + 1, so a
+quotient error that is a multiple of 2^32 still shows. The Barrett remainder
+is also flagged when a bit above the word is set. Modular adds and subtracts
+are checked mod 2^32 - 1. Operand and modulus residues are taken in
+``cpn_pe`` ahead of the operand select and registered apart from the
+operands, so that a fault in any lane register or lane input shows. Every
+result is also checked to be below p. Results
 carry a tag that tells cbuf, the fill path or the drain path where they go.
 
 Checks and rollback
@@ -360,7 +364,7 @@ Checks and rollback
    * - SECDED with position and step tag
      - RAM bit flips, wrong or stale words, routing
      - 1 bit corrected and counted, else the tile is flagged
-   * - Residue mod 2^32 - 1 and range check
+   * - Residue mod 2^64 - 1 and range check
      - Multiplier, adders, lane registers
      - Tile flagged
    * - Tile sum identities

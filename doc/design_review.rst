@@ -44,8 +44,8 @@ case (see the tile commit and replay protocol, "Cases for simulation").
      - Validity is cleared by transposes, context writes, table load errors
        and uncorrectable tbuf errors. A replay flagged from the table reloads
        it.
-     - table_reuse, fault_slverr_mid, decomp_back_to_back, planned:
-       test_table_validity
+     - table_reuse, fault_slverr_mid, decomp_back_to_back,
+       table_ctx_write
    * - With chunks fixed on bits 8 to 5, rows of 2^10 span every chunk and
        rows of 2^11 to 2^13 drain in 256 B bursts.
      - medium

@@ -2,7 +2,7 @@ Known issues
 ============
 
 This is the one list of what does not work yet: failing tests, missed
-targets, features not built, and weaknesses found by tests, proofs or
+targets, features not built, and weaknesses found by tests, proofs, review or
 reasoning. Each line gives the reason. The failing top-level tests also stand
 in ``dv/tests/known_issues.txt``, the test runner's copy, which runs them and
 reports them without failing ``make test``.
@@ -18,6 +18,9 @@ Failing tests
      - Reason
    * - ``perf_batch8``
      - Misses its cycle limit (see below).
+   * - ``perf_step2``
+     - The 2^16 forward job is exact, but Step 2 misses its read efficiency
+       (see below).
    * - ``fault_lockstep``
      - Lockstep resync is not built. A mismatch is flagged, but the shadow is
        never restored, so the job and every later job end RETRY_LIMIT with
@@ -26,6 +29,17 @@ Failing tests
      - A source element or coset factor that is not below p still enters the
        fill multiply before the range verdict ends the job BAD_INPUT, so the
        lane checker's operand-range assertion fires. The records are right.
+   * - ``decomp_bad_input``
+     - Both jobs end with the right status (BAD_TABLE for a Step 2 factor not
+       below p, BAD_INPUT for such a source element), but the element still
+       enters the fill multiply, as in ``bad_input``.
+   * - ``decomp_faults`` seed 7
+     - The forced lane result during the Step 2 multiply is never applied: the
+       testbench's lane hook waits for four consecutive cycles of live
+       operands, which the staging multiplies of S2 do not give. The job ends
+       OK and exact, but the fault never reached the engine. Seeds 1 to 6
+       (SRAM flips in staging and tbuf, SLVERR on a tiled read and on a Step 2
+       factor read) pass.
 
 Missed targets
 --------------
@@ -40,56 +54,93 @@ Missed targets
      - Reason
    * - Eight 2^14-point forward NTTs, ``perf_batch8``
      - 63,078 cycles
-     - 68,067 cycles
-     - Tile 1 starts its middle stages about 4,000 cycles late, behind the
-       twiddle table load and its own fill. Moving the table load alone made
-       it worse, and the cause of the gap is not found yet.
+     - 67,485 cycles
+     - With 16 open 1 KB reads a port, fills run at about 100 B a cycle at
+       200-cycle latency, not the 115 the budget assumes. Table rows enter
+       tbuf at about half the port rate, and ``cpn_rd`` launches landed rows
+       in order per port, so fill rows that landed behind a table row wait
+       for it. Tile 0 then waits about 4,200 cycles for the rest of its
+       table. Fill and table rows need separate launch queues.
+   * - Step 2 read efficiency at 2^16, ``perf_step2``
+     - 85 %
+     - 75.3 % (4,095 KB in 43,501 cycles)
+     - The move of tile t + 1 into tbuf waits for tile t to commit, because
+       tbuf belongs to the oldest uncommitted tile, and staging and drains use
+       1 KB bursts. Pass times of the 2^16 job: T0 29,795, S1 30,762,
+       S2 49,790, S3 30,769 and T3 29,101 cycles.
+   * - Timing at 533 MHz, ``make synth``
+     - no failing path
+     - every unit except the lane-free part of ``cpn_pe`` misses, worst
+       -393 ps
+     - The failing paths are listed per unit by ``make synth`` (see the
+       README). Some come from the half-period port budget of the unit
+       constraints on paths that go straight from an input to an output.
    * - Diagnostic coverage of the residue checks, ``make fault-grade``
-     - 99 %
-     - 96.50 % (sample of 20,000 of 194,610 faults)
-     - With p = 2^64 - 2^32 + 1 a quotient error that is a multiple of 2^32
-       passes the multiply check, and Yosys merges operand and modulus
-       registers with their residue registers at 64 bits. See the fault
-       grading notes.
+     - 99 % of the full fault list
+     - 100.00 % on a sample of 20,000 of 289,268 faults
+     - Met on the sample. The full list was not graded, because it takes
+       about 2.2 hours on two workers.
 
 Features not built
 ------------------
 
-- Transforms above 2^14 points: the T0, S1, S2, S3 and T3 passes, the tiled
-  scratch layout, the Step 2 factors and the masked columns of odd log2 N.
-  Such descriptors end with status BAD_DESC. The transpose scheduler is built
-  and proved but not used.
 - Lockstep quiesce and resync, and the AR and AW release gate. A mismatch is
   detected two cycles after the divergence and flags every open tile, but the
   shadow is not restored, so the job and every later job fail with
-  RETRY_LIMIT until a soft reset. The shadow covers ``cpn_seq`` and
-  ``cpn_agen`` only, not the address logic of ``cpn_rd`` and ``cpn_wr``.
-- Reissue of bursts whose W beats came from a diverged primary, and
-  restaging of a transpose tile from the pass's source (both settled in the
-  tile commit protocol notes, both wait for the parts above).
-- The twiddle table's validity is not cleared by a context write. Software
-  must clear ``KEEP`` after changing a table or the context that built it.
+  RETRY_LIMIT until a soft reset. The shadow covers ``cpn_seq`` (with the
+  pass sequencer and the transpose tile loop) and ``cpn_agen``, not the
+  address logic of ``cpn_rd`` and ``cpn_wr`` and not the transpose move
+  scheduler, whose inputs in the shadow are tied off.
+- Reissue of bursts whose W beats came from a diverged primary (settled in
+  the tile commit protocol notes, waits for the resync).
+- Transpose passes read and write 1 KB bursts, not the 4 KB tile rows of the
+  plan.
 - Line and branch coverage (``make coverage``) is not in CI. A Verilator
-  build of the full testbench did not finish compiling in 30 minutes on this
-  machine, mostly because of the 16 lanes of 256-bit arithmetic, so no
-  coverage figure exists.
-- ``make synth`` of the whole engine, ``make pnr``, the equivalence check of
-  a routed netlist and the gate-level test from X were not run.
+  build of the full testbench did not finish: 7 of 219 objects were compiled
+  after 20 minutes at ``-O0`` on a loaded machine, so no coverage figure
+  exists.
+- ``make synth`` of the whole engine in one run did not fit this machine (11 GB
+  after 12.5 minutes, still in its first step), so it runs unit by unit.
+  ``make pnr``, the equivalence check of a routed netlist and the gate-level
+  test from X were not run.
+- ``decomp_sizes`` (2^17 and 2^18) is in the test list but marked to run
+  outside CI, and was not run.
 
 Weaknesses
 ----------
 
-- A replay that arrives while an older tile drains was reworked, but no test
-  reaches that path yet, because a tile's verdict only comes after its own
-  drain.
-- A scratch probe (not yet in the suite) ran a 2^14 x 4 inverse job with
-  bit-reversed output and one SLVERR on a source burst of tile 1. The job
-  ended RETRY_LIMIT with NTT_CHECK on every replay, where one replay should
-  have made it exact. The same job with the error on tile 2 or 3 was exact.
-- ``cpn_rb`` can take an issue to a slot in the cycle it retires that slot as
-  a new tile, so the sequencer and ``cpn_rb`` can disagree about a re-issue
-  and a tile could commit twice. The commit gating proof excludes this case
-  by an assumption.
+- A stop or a replay that falls between a drain factor read and the write
+  that consumes it can hang the engine: the factor rows stay in ``cpn_rd``,
+  ``rd_idle`` never rises, and the stop, the rewind and the soft reset wait
+  for it. It concerns inverse coset jobs of more than one tile (the drain of
+  ``cpn_seq_tile`` and of T3 in the transpose tile loop). It was found by
+  review, and no test reaches it yet, because the fault tests of inverse
+  coset jobs use a single tile.
+- Storage over 4,096 bits is still in flops: the landing stores of
+  ``cpn_rd`` (two of 131,072 bits), the factor store of ``cpn_wr_mul``
+  (65,536 bits), ``b_data`` of ``cpn_wr`` (32,768 bits) and ``acc_q`` of
+  ``cpn_chk`` (7,936 bits). ``cpn_wr.v`` still holds about 630 lines of logic.
+- The cbuf transpose read selects each element through a 32:1 bank mux and a
+  half select straight after the RAM outputs of 64 macros, in one cycle. It
+  is unlikely to meet 533 MHz and needs a register after the bank read.
+- A staging-side fault in S2 restages tile t and stages tile t + 1 again from
+  its first chunk. With 10 % backpressure that can cost about 15,000 cycles,
+  above the 14,836 allowed for one error. It has not been measured.
+- A transpose move cannot be stopped once started. After an abort,
+  ``cpn_seq`` must wait for ``xm_busy`` to fall before tbuf is used again.
+- The transpose read of cbuf is proved conflict-free at T = 4 only. At
+  T = 16 k-induction was undecided and PDR ran 15 minutes without an answer,
+  so it is covered by simulation of 12 tiles in ``tb_bank_access``.
+- ``cpn_seq`` keeps a tile in its window for two cycles after its commit while
+  ``cpn_rb`` already treats the slot as free, so a re-issue of a committed
+  tile in those two cycles would be taken as a new tile. The commit gating
+  proof states the case.
+- The lockstep proof at T = 4 builds ``cpn_seq_tile``, which selects count
+  bits above a 2^6 tile, and ``cpn_ls`` declares the agen wires at 16-lane
+  widths. Both sit inside the proof's cut and are lowered to warnings there.
+- The rewind after a replay waits for a fixed settle time after the last
+  fill multiply grant, not for a count of products in flight. It would be
+  wrong if the lane latency grew past it.
 - ``cpn_chk`` gives a tile's verdict only after its whole drain, and a cbuf
   ECC error flags every open tile of that half, so some replays are not
   needed.
@@ -97,20 +148,20 @@ Weaknesses
   an earlier tile at the same position and step passes the check. A tag
   mismatch together with a single-bit error in the same code can be
   miscorrected.
-- Residue checks mod 2^32 - 1 miss errors that are multiples of 2^32 - 1.
-  The sum identities only catch an intermediate error in the first block of
-  a row, so lane faults rely on the residue and range checks.
+- Residue checks mod 2^64 - 1 miss errors that are multiples of 2^64 - 1. A
+  fault in the operand select of ``cpn_pe`` changes an operand and its
+  residue alike, so only the tile checks can catch it. The sum identities
+  only catch an intermediate error in the first block of a row.
 - The job's copies of p, mu, k and N^-1 in ``cpn_seq`` are covered by the
   lockstep compare, and the context words by a parity bit checked at the
   snapshot. The operand staging of the fill multiply in ``cpn_rd`` has no
   check of its own.
-- The landing store of ``cpn_rd`` (256 Kbit) and the factor stores of
-  ``cpn_wr`` (64 Kbit) are flops, not RAM macros. ``cpn_rd.v`` and
-  ``cpn_wr.v`` hold more than 600 lines of logic.
-- ``cpn_agen`` hard-codes 16 lanes and 2^14-point tiles, so the twiddle and
-  lockstep proofs run at the shipped size, not at 4 lanes and 2^6 points.
-- One 256-bit lane meets 533 MHz by the synthesis estimate with 0 ps to
-  spare. The static timing report without buffering shows -212 ps on a
-  16 x 16 tile whose operand register drives 22 loads.
 - Forced lane values at or above p are not injected, because the lane's
   operand-range checker assumes fault-free operands.
+- Two bound assertions restate the RTL and cannot fail:
+  ``a_move_no_table`` in ``cpn_tbuf_sva`` and ``a_half_free`` in
+  ``cpn_cbuf_xr_sva``.
+- The sequencer unit testbench answers drain factor reads without counting
+  them, and compares ``wr_cmd_multiply`` with the signal it is driven from.
+- The residue trees added to ``cpn_pe`` ahead of the operand select were not
+  timed at array level.
