@@ -277,11 +277,8 @@ tbuf has 16 banks of 1,024 words of 288 bits. Table entry e sits in bank
 entry and broadcast it, smaller spans read 16 consecutive entries, and stages
 0 to 4 read the few entries below 16 that a double-cycle spans (RENTT paper,
 Algorithm 2). The table loads in entry order, entries 0 to 255 first, and a
-stage only starts once the entries it needs are present. The rest of the table
-follows the first fill, one table chunk between two chunks of the next fill.
-Table rows enter tbuf at one beat a cycle, half the port rate, and keep their
-read slots until then, so the fill rows keep the ports busy meanwhile. The
-same banks stage transpose tiles in the decomposed passes.
+stage only starts once the entries it needs are present. The same banks stage
+transpose tiles in the decomposed passes.
 
 Transpose move
 --------------

@@ -269,18 +269,13 @@ module cpn_seq_tile #(
   reg [1:0] rd_slot_q;
   wire rd_free = ~rd_valid_q | rd_cmd_ready;
 
-  // The rest of the table alternates chunk by chunk with the next fill. Table rows
-  // enter tbuf at half the port rate and keep their read slots until then, so a
-  // table read alone would leave the ports half idle.
-  reg table_turn;
   wire table_first = table_active & (table_next == 3'd0) & (table_next < table_total);
   wire factor_want = drain_active & drain_go & job_drain_mul & ~factor_sent;
   wire table_rest = table_active & (table_next != 3'd0) & (table_next < table_total) &
       first_fill_sent;
-  wire table_go = table_rest & (table_turn | ~fill_want);
-  wire pick_table = run & (table_first | (~factor_want & table_go));
+  wire pick_table = run & (table_first | (~factor_want & table_rest));
   wire pick_factor = run & ~table_first & factor_want;
-  wire pick_fill = run & ~table_first & ~factor_want & ~table_go & fill_want;
+  wire pick_fill = run & ~table_first & ~factor_want & ~table_rest & fill_want;
   wire rd_load = rd_free & (pick_table | pick_factor | pick_fill);
   wire fill_last = rd_load & pick_fill & ({1'b0, fill_chunk} + 5'd1 == fill_chunks);
 
@@ -368,7 +363,6 @@ module cpn_seq_tile #(
       table_present   <= 6'd0;
       table_bad       <= 1'b0;
       first_fill_sent <= 1'b0;
-      table_turn      <= 1'b1;
       settle_count    <= 6'd0;
       last_issued     <= 2'b00;
       fill_active     <= 1'b0;
@@ -417,7 +411,6 @@ module cpn_seq_tile #(
       table_present   <= 6'd0;
       table_bad       <= 1'b0;
       first_fill_sent <= 1'b0;
-      table_turn      <= 1'b1;
       settle_count    <= 6'd0;
       last_issued     <= 2'b00;
       fill_active     <= 1'b0;
@@ -453,7 +446,6 @@ module cpn_seq_tile #(
         table_present   <= 6'd0;
         table_bad       <= 1'b0;
         first_fill_sent <= 1'b0;
-        table_turn      <= 1'b1;
         fill_tile       <= 32'd0;
         comp_tile       <= 32'd0;
         drain_tile      <= 32'd0;
@@ -471,7 +463,6 @@ module cpn_seq_tile #(
         table_next    <= 3'd0;
         table_present <= 6'd0;
         table_bad     <= 1'b0;
-        table_turn    <= 1'b1;
         if (comp_rewound) begin
           comp_tile    <= rewind_tile;
           comp_started <= rewind_tile;
@@ -516,7 +507,6 @@ module cpn_seq_tile #(
           rd_half_q  <= 1'b0;
           rd_slot_q  <= 2'd0;
           table_next <= table_next + 3'd1;
-          table_turn <= 1'b0;
         end else if (pick_factor) begin
           rd_kind_q   <= KIND_FACTOR;
           rd_tile_q   <= drain_tile[15:0];
@@ -531,7 +521,6 @@ module cpn_seq_tile #(
           rd_half_q  <= fill_tile[0];
           rd_slot_q  <= fill_tile[1:0];
           fill_chunk <= fill_chunk + 4'd1;
-          table_turn <= 1'b1;
           if (fill_last) begin
             fill_active     <= 1'b0;
             fill_tile       <= fill_tile + 32'd1;
