@@ -54,13 +54,16 @@ Missed targets
      - Reason
    * - Eight 2^14-point forward NTTs, ``perf_batch8``
      - 63,078 cycles
-     - 67,485 cycles
-     - With 16 open 1 KB reads a port, fills run at about 100 B a cycle at
-       200-cycle latency, not the 115 the budget assumes. Table rows enter
-       tbuf at about half the port rate, and ``cpn_rd`` launches landed rows
-       in order per port, so fill rows that landed behind a table row wait
-       for it. Tile 0 then waits about 4,200 cycles for the rest of its
-       table. Fill and table rows need separate launch queues.
+     - 69,680 cycles
+     - The lanes wait 4,265 cycles for fill chunks, 2,669 for twiddle
+       entries and 1,384 for a read slot held by a fill or drain. With 16
+       open 1 KB reads a port, fills run at about 100 B a cycle at 200-cycle
+       latency, not the 115 the budget assumes. Table rows enter tbuf at
+       about half the port rate, and ``cpn_rd`` launches landed rows in order
+       per port, so fill rows that landed behind a table row wait for it.
+       Fill and table rows need separate launch queues. Alternating table and
+       fill chunks gained about 600 cycles but made one detected error in
+       ``fault_cost`` cost 16,229 cycles, over its limit, so it was taken out.
    * - Step 2 read efficiency at 2^16, ``perf_step2``
      - 85 %
      - 75.3 % (4,095 KB in 43,501 cycles)

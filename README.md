@@ -105,10 +105,10 @@ are named only in [tools/](tools/README.rst), which also gives their versions.
 |---|---|---|---|
 | One 256-bit lane, ASAP7 slow corner | 533 MHz (1,876 ps) | met with 7 ps to spare by the synthesis estimate, 412,134 cells | `make synth-lane` |
 | Each unit, ASAP7 slow corner, unit constraints | 533 MHz (1,876 ps) | missed in every unit but the lane-free part of `cpn_pe`: worst slack -393 ps (`cpn_tbuf`), -350 ps (`cpn_rd`), -277 ps (`cpn_cbuf`), -261 ps (`cpn_pe_lane`), -230 ps (`cpn_seq`), -222 ps (`cpn_wr`), -219 ps (`cpn_chk`), -196 ps (`cpn_reg`) | `make synth` |
-| Array time of one 2^14-point tile | 7,168 cycles | stages run at 512 cycles each, 16,624 cycles from doorbell to record for a lone tile | `make test` (`unit agen`, `perf_tile`) |
-| Eight 2^14-point forward NTTs, latency 200, 10 % backpressure | 63,078 cycles | 67,485 cycles (missed) | `make test` (`perf_batch8`) |
+| Array time of one 2^14-point tile | 7,168 cycles | stages run at 512 cycles each, 17,426 cycles from doorbell to record for a lone tile | `make test` (`unit agen`, `perf_tile`) |
+| Eight 2^14-point forward NTTs, latency 200, 10 % backpressure | 63,078 cycles | 69,680 cycles (missed) | `make test` (`perf_batch8`) |
 | Step 2 read efficiency, 2^16 forward, latency 200, 10 % backpressure | 85 % | 75.3 % (missed) | `make test` (`perf_step2`) |
-| Cycles added by one detected error, on-chip job | 14,836 | 12,629 | `make test` (`fault_cost`) |
+| Cycles added by one detected error, on-chip job | 14,836 | 13,837 | `make test` (`fault_cost`) |
 | Residue check coverage of stuck-at faults, 64-bit lane | 99 % | 100.00 % on a sample of 20,000 of 289,268 faults, both primes | `make fault-grade` |
 | Decomposed pass addresses, 2^15, 2^16, 2^27 and 2^28 | every burst as specified | 225,280 bursts checked | `make test` (`unit addr`) |
 | Tile commit and buffer half models | complete without error | both complete | `make model` |
