@@ -254,12 +254,11 @@ The testbenches ran with seeds 1 and 2:
      - Result
    * - ``tb_bank_access``
      - 13,824 cycles with every legal full-size map request, 908 twiddle
-       reads at T = 4 and 958 at T = 16, 516 transpose tiles at
-       T = 4 and 12 at T = 16, and 532 tile
-       reads through the transpose read slices
+       reads at T = 4 and 958 at T = 16, 509 transpose tiles at T = 4 and 12
+       at T = 16, and 529 tile reads through the transpose read slices
      - pass
    * - ``tb_lockstep``
-     - 20,000 cycles with 341 forced divergences and 177
+     - 20,000 cycles with 351 forced divergences and 201
        mismatches raised. The other divergences fell in a settle window, a
        clear or a reset.
      - pass
