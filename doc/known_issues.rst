@@ -78,6 +78,12 @@ Missed targets
      - The failing paths are listed per unit by ``make synth`` (see the
        README). Some come from the half-period port budget of the unit
        constraints on paths that go straight from an input to an output.
+   * - CI time of ``make lint``, ``make test`` and ``make elab``
+     - about ten minutes
+     - about 16 minutes (80 s, 860 s and 6 s on eight cores)
+     - The 2^15 and 2^16 decomposed jobs take two to four minutes each in the
+       simulator. ``make formal`` (144 s) and ``make mutants`` (244 s) bring
+       ``make ci`` to about 22 minutes, within the half hour.
    * - Diagnostic coverage of the residue checks, ``make fault-grade``
      - 99 % of the full fault list
      - 100.00 % on a sample of 20,000 of 289,268 faults
