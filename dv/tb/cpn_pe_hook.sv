@@ -16,6 +16,7 @@ module cpn_pe_hook #(
 
   int index;
   logic [Latency+2:0] live;  // operands present, by cycles ago
+  logic [Latency+2:0] product;  // plain multiply issued, by cycles ago
   logic [WORD_W-1:0] original;
   logic [WORD_W-1:0] forced;
   bit on_x;
@@ -24,12 +25,16 @@ module cpn_pe_hook #(
   initial begin
     index = cpn_tb_pkg::register_lane($sformatf("%m"));
     live = '0;
+    product = '0;
     holding = 0;
   end
 
   // An idle lane has zero operands, so a result is live when its operands were not.
+  // A plain multiply (a fill or drain factor) issues with u at zero, and its
+  // product leaves on lane_x.
   always @(posedge clk) begin
     live <= {live[Latency+1:0], |{lane_u, lane_v, lane_w}};
+    product <= {product[Latency+1:0], lane_u == '0 && lane_v != '0 && lane_w != '0};
     if (index == 0 && |live) cpn_tb_pkg::lane_busy_cycles++;
   end
 
@@ -50,15 +55,18 @@ module cpn_pe_hook #(
   endfunction
 
   // One result port is overwritten for exactly one rising edge: forced after a
-  // falling edge, released after the next one.
+  // falling edge, released after the next one. The result that edge samples
+  // had its operands in live[Latency-1]. Butterflies are taken inside a run of
+  // four live cycles. Step 2 factor multiplies arrive two at a time, so when
+  // asked for, a plain multiply is taken on its own.
   always @(negedge clk) begin
     if (holding) begin
       if (on_x) release cpn_pe_lane.lane_x;
       else release cpn_pe_lane.lane_y;
       holding = 0;
     end else if (cpn_tb_pkg::lane_target == index && cpn_tb_pkg::cycle >= cpn_tb_pkg::lane_after &&
-                 &live[Latency+1:Latency-2]) begin
-      on_x = $urandom_range(1);
+                 (&live[Latency+1:Latency-2] || cpn_tb_pkg::lane_products && product[Latency-1])) begin
+      on_x = product[Latency-1] ? 1'b1 : 1'($urandom_range(1));
       original = on_x ? lane_x : lane_y;
       forced = wrong_value(original, cpn_tb_pkg::lane_mode);
       if (on_x) force cpn_pe_lane.lane_x = forced;
@@ -67,8 +75,8 @@ module cpn_pe_hook #(
       cpn_tb_pkg::lane_target = -1;
       cpn_tb_pkg::lane_forced++;
       cpn_tb_pkg::lane_forced_cycle = cpn_tb_pkg::cycle;
-      $display("[%0d] fault: %s.%s forced from %h to %h", cpn_tb_pkg::cycle, cpn_tb_pkg::lane_path[index],
-               on_x ? "lane_x" : "lane_y", original, forced);
+      $display("[%0d] fault: %s.%s forced from %h to %h%s", cpn_tb_pkg::cycle, cpn_tb_pkg::lane_path[index],
+               on_x ? "lane_x" : "lane_y", original, forced, product[Latency-1] ? " (plain multiply)" : "");
     end
   end
 

@@ -24,6 +24,7 @@ endfunction
 string lane_path[$];
 int lane_target = -1;
 int lane_mode;  // 0 one bit flipped, 1 another value, both below p
+bit lane_products;  // a lone plain multiply (fill or drain factor) may take the fault too
 longint unsigned lane_after;
 int unsigned lane_forced;
 longint unsigned lane_forced_cycle;
@@ -117,9 +118,10 @@ class cpn_fault;
   endtask
 
   // Arms a random lane; it fires at its first live result from cycle after on.
-  function void arm_lane(longint unsigned after, int mode = -1);
+  function void arm_lane(longint unsigned after, int mode = -1, bit products = 0);
     lane_target = $urandom_range(lane_path.size() - 1);
     lane_mode = mode < 0 ? $urandom_range(1) : mode;
+    lane_products = products;
     lane_after = after;
   endfunction
 

@@ -1487,7 +1487,7 @@ class cpn_tests;
         // Only some lanes multiply in S2, so the armed lane changes until one fires.
         while (seen && lane_forced == forced_before && env.passes.current == cpn_pass_monitor::S2 &&
                !env.record_written() && cycle < limit) begin
-          env.fault.arm_lane(cycle, $urandom_range(1));
+          env.fault.arm_lane(cycle, $urandom_range(1), 1);
           repeat (300) if (lane_forced == forced_before) @(posedge env.ctl.clk);
           env.fault.disarm_lane();
         end
