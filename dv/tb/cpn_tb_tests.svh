@@ -55,6 +55,11 @@ class cpn_tests;
       "perf_step2": perf_step2();
       "rollback_slverr_tile1": rollback_slverr_tile1();
       "decomp_smoke": decomp_smoke();
+
+      // DECOMPOSED JOBS: TRANSPOSE REPLAYS AND ERROR COST
+      "fault_cost_transpose": fault_cost_transpose();
+      "fault_cost_ntt_pass": fault_cost_ntt_pass();
+
       default: fail($sformatf("no test named '%s'", name));
     endcase
   endtask
@@ -1684,4 +1689,6 @@ class cpn_tests;
     env.check_next();
     env.finish();
   endtask
+
+  `include "cpn_tb_tests_decomp.svh"
 endclass

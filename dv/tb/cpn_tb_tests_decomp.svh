@@ -1,0 +1,176 @@
+  // DECOMPOSED JOBS: TRANSPOSE REPLAYS AND THE COST OF ONE ERROR
+  localparam int FAULT_CBUF = 0;  // two bits of a cbuf word
+  localparam int FAULT_TBUF = 1;  // two bits of a tbuf word
+  localparam int FAULT_LOCKSTEP = 2;  // one compared primary bit, late in a drain
+  localparam longint unsigned XPOSE_TILE_BYTES = ELEM_BYTES * 128 * 128;
+
+  // Places one fault of the given kind while the pass runs; 0 when the pass
+  // ended, or the record came, before it took effect
+  task inject_in_pass(int kind, int pass, cpn_job record, output bit injected);
+    bit seen;
+    longint unsigned limit;
+    int unsigned forced_before;
+    int unsigned mismatches;
+    longint unsigned staged;
+    injected = 0;
+    wait_pass(pass, record, seen);
+    if (!seen) return;
+
+    if (kind == FAULT_LOCKSTEP) begin
+      limit = cycle + env.record_limit(record.d);
+      while (env.passes.write_bytes[pass] % XPOSE_TILE_BYTES < XPOSE_TILE_BYTES * 7 / 8 &&
+             env.passes.current == pass && !env.record_written() && cycle < limit)
+        @(posedge env.ctl.clk);
+      if (env.passes.current != pass || env.record_written()) begin
+        $display("[%0d] pass %s ended before a drain was seven eighths done, nothing injected", cycle,
+                 env.passes.names[pass]);
+        return;
+      end
+      forced_before = ls_forced;
+      mismatches = ls_mismatches;
+      env.fault.arm_lockstep(cycle, 1);
+      repeat (2) @(negedge env.ctl.clk);
+      injected = ls_forced != forced_before;
+      if (!injected) fail("the lockstep hook did not fire");
+      repeat (8) @(posedge env.ctl.clk);
+      if (injected && ls_mismatches == mismatches)
+        fail($sformatf("compared output bit %0d flipped at cycle %0d, no mismatch within 8 cycles", ls_bit,
+                       ls_forced_cycle));
+      $display("[%0d] fault: lockstep bit flipped with %0d KB of %s written", cycle,
+               env.passes.write_bytes[pass] / 1024, env.passes.names[pass]);
+      return;
+    end
+
+    // A transpose pass holds a staged tile in cbuf once most of its first tile
+    // has been read, and a moved tile in tbuf once its drain has begun.
+    if (pass == cpn_pass_monitor::S1 || pass == cpn_pass_monitor::S3) begin
+      repeat ($urandom_range(300, 1500)) @(posedge env.ctl.clk);
+    end else begin
+      staged = XPOSE_TILE_BYTES * (pass == cpn_pass_monitor::S2 ? 2 : 1) * 3 / 4;
+      limit = cycle + env.record_limit(record.d);
+      while ((kind == FAULT_CBUF ? env.passes.read_bytes[pass] < staged : env.passes.write_bytes[pass] == 0) &&
+             env.passes.current == pass && !env.record_written() && cycle < limit)
+        @(posedge env.ctl.clk);
+    end
+    flip_one_read(kind == FAULT_CBUF ? "cbuf" : "tbuf", pass, injected);
+    if (injected && env.passes.current != pass)
+      fail($sformatf("the flipped word was read in pass %s, not %s", env.passes.names[env.passes.current],
+                     env.passes.names[pass]));
+  endtask
+
+  // Two bits of one random word at a time, until a flipped word is read while
+  // the pass runs. A word that is still untouched when the pass ends is flipped
+  // back, so that exactly one error reaches the engine.
+  task flip_one_read(string unit, int pass, output bit hit);
+    int chosen[$];
+    int ram;
+    int word;
+    int position;
+    hit = 0;
+    env.fault.select(unit, chosen);
+    if (chosen.size() == 0) begin
+      fail($sformatf("no RAM model under a path with '%s'", unit));
+      return;
+    end
+    for (int attempt = 0; attempt < 32 && !hit && env.passes.current == pass && !env.record_written(); attempt++) begin
+      ram = chosen[$urandom_range(chosen.size()-1)];
+      word = $urandom_range(ram_depth[ram] - 1);
+      position = $urandom_range(62);
+      env.fault.flip(ram, word, position);
+      env.fault.flip(ram, word, position + 1);
+      while (flip_outcome == 0 && env.passes.current == pass && !env.record_written()) @(posedge env.ctl.clk);
+      hit = flip_outcome == 1;
+      $display("[%0d] fault: %s word %0d bits %0d and %0d flipped, %s", cycle, ram_path[ram], word, position,
+               position + 1, hit ? "then read" : flip_outcome == 2 ? "then overwritten" : "never accessed");
+      if (flip_outcome == 0) begin
+        env.fault.flip(ram, word, position);
+        env.fault.flip(ram, word, position + 1);
+      end
+    end
+  endtask
+
+  // Runs the job clean, then again on the same buffers with one fault in the
+  // pass, and prints the cycles that the fault added against the limit.
+  task measure_cost(string what, cpn_fault_tally tally, cpn_desc clean, int kind, int pass, output cpn_job faulty,
+                    output longint signed added);
+    cpn_desc d;
+    cpn_job first;
+    int records;
+    bit [15:0] kinds;
+    bit injected;
+    longint unsigned clean_cycles;
+    longint unsigned fault_cycles;
+    bit [15:0] flags;
+    set_watchdog(2 * env.record_limit(clean) + ERROR_CYCLES);
+    submit_watched(clean, first);
+    check_watched(first);
+    tally.note(first, 0, env.count_wrong(first), 0);
+    clean_cycles = first.done_cycle - first.submit_cycle;
+
+    // Same buffers and shape, so only the fault differs
+    d = new clean;
+    d.tag = ~clean.tag;
+    submit_watched(d, faulty);
+    env.passes.watched = pass;
+    faulty.extra_cycles = ERROR_CYCLES;
+    inject_in_pass(kind, pass, faulty, injected);
+    faulty.fault = injected;
+    check_watched(faulty);
+    env.drain_error_records(records, kinds);
+    tally.note(faulty, injected, env.count_wrong(faulty), records);
+    fault_cycles = faulty.done_cycle - faulty.submit_cycle;
+    added = longint'(fault_cycles) - longint'(clean_cycles);
+    flags = faulty.record[CPN_C_FLAGS_LSB+:16];
+
+    $display("PERF one detected error, %s, 2^%0d forward, latency 200, stall 10 %%: %0d cycles clean, %0d with the error, %0d added, limit %0d",
+             what, clean.log_n, clean_cycles, fault_cycles, added, ERROR_CYCLES);
+    if (!injected) begin
+      fail($sformatf("no fault took effect in %s, so its cost was not measured", env.passes.names[pass]));
+      return;
+    end
+    if (faulty.record[CPN_C_RETRIES_LSB+:32] == 0 && (flags & ~(16'h1 << CPN_EF_ECC_CORR)) == 0 && kinds == 0)
+      fail("the fault was not detected, so its cost was not measured");
+    if (added > longint'(ERROR_CYCLES))
+      fail($sformatf("one detected error added %0d cycles, over the limit of %0d", added, ERROR_CYCLES));
+  endtask
+
+  // A double-bit flip in S2 (+CASE): 0 a staged cbuf word, so the tile is
+  // staged again, 1 a transposed tbuf word, so only the move and drain repeat
+  task fault_cost_transpose();
+    cpn_fault_tally tally;
+    cpn_job faulty;
+    longint signed added;
+    int fault_case;
+    if (!hooks_ready()) return;
+    fault_case = plusarg("CASE", 0);
+    tally = new($sformatf("fault_cost_transpose case %0d", fault_case));
+    boot_wide();
+    env.traffic(200, 0, 10, 1);
+    measure_cost(fault_case == 0 ? "staged cbuf word in S2" : "transposed tbuf word in S2", tally,
+                 job($urandom_range(3), plusarg("LOG_N", 15), 1, 0, 0, 0), fault_case == 0 ? FAULT_CBUF : FAULT_TBUF,
+                 cpn_pass_monitor::S2, faulty, added);
+    $display("[%0d] S1 output lines read again in S2: %0d", cycle, env.passes.lines_read_again());
+    tally.report();
+    env.finish();
+  endtask
+
+  // A double-bit flip in a cbuf word of an NTT pass (+PASS: 1 for S1, 3 for S3)
+  task fault_cost_ntt_pass();
+    cpn_fault_tally tally;
+    cpn_job faulty;
+    longint signed added;
+    int pass;
+    if (!hooks_ready()) return;
+    pass = plusarg("PASS", cpn_pass_monitor::S1);
+    if (pass != cpn_pass_monitor::S1 && pass != cpn_pass_monitor::S3) begin
+      fail($sformatf("+PASS=%0d is not an NTT pass (1 for S1, 3 for S3)", pass));
+      return;
+    end
+    tally = new($sformatf("fault_cost_ntt_pass %s", env.passes.names[pass]));
+    boot_wide();
+    env.traffic(200, 0, 10, 1);
+    measure_cost($sformatf("cbuf word in %s", env.passes.names[pass]), tally,
+                 job($urandom_range(3), plusarg("LOG_N", 15), 1, 0, 0, 0), FAULT_CBUF, pass, faulty, added);
+    tally.report();
+    env.finish();
+  endtask
