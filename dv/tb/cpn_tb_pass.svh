@@ -24,6 +24,7 @@ class cpn_pass_monitor;
   longint unsigned last_write[PASSES];
   longint unsigned write_bytes[PASSES];
   int line_reads[longint unsigned];  // reads of each source line of the watched pass
+  int factor_reads[longint unsigned];  // reads of each Step 2 factor line while S2 is watched
   longint unsigned total_read;  // bytes, every area
   longint unsigned beat_cycle;  // cycle of the last read beat
   longint unsigned read_before_cycle;  // total_read before that cycle
@@ -64,6 +65,7 @@ class cpn_pass_monitor;
       write_bytes[i] = 0;
     end
     line_reads.delete();
+    factor_reads.delete();
   endfunction
 
   function bit inside_area(longint unsigned address, longint unsigned base);
@@ -109,6 +111,10 @@ class cpn_pass_monitor;
       if (line_reads.exists(address / LINE_BYTES)) line_reads[address/LINE_BYTES]++;
       else line_reads[address/LINE_BYTES] = 1;
     end
+    if (watched == S2 && address >= step2_lo && address < step2_hi) begin
+      if (factor_reads.exists(address / LINE_BYTES)) factor_reads[address/LINE_BYTES]++;
+      else factor_reads[address/LINE_BYTES] = 1;
+    end
   endfunction
 
   // A write belongs to the youngest pass under way that writes its area.
@@ -132,6 +138,13 @@ class cpn_pass_monitor;
     int count;
     count = 0;
     foreach (line_reads[line]) if (line_reads[line] > 1) count++;
+    return count;
+  endfunction
+
+  function int factor_lines_read_again();
+    int count;
+    count = 0;
+    foreach (factor_reads[line]) if (factor_reads[line] > 1) count++;
     return count;
   endfunction
 

@@ -59,6 +59,10 @@ class cpn_tests;
       // DECOMPOSED JOBS: TRANSPOSE REPLAYS AND ERROR COST
       "fault_cost_transpose": fault_cost_transpose();
       "fault_cost_ntt_pass": fault_cost_ntt_pass();
+      "xpose_t3_inverse_coset_order": xpose_t3_inverse_coset_order();
+      "xpose_replay_overrun": xpose_replay_overrun();
+      "xpose_s2_lockstep_reread": xpose_s2_lockstep_reread();
+      "xpose_cbuf_double_restage": xpose_cbuf_double_restage();
 
       default: fail($sformatf("no test named '%s'", name));
     endcase

@@ -122,12 +122,17 @@
     added = longint'(fault_cycles) - longint'(clean_cycles);
     flags = faulty.record[CPN_C_FLAGS_LSB+:16];
 
-    $display("PERF one detected error, %s, 2^%0d forward, latency 200, stall 10 %%: %0d cycles clean, %0d with the error, %0d added, limit %0d",
-             what, clean.log_n, clean_cycles, fault_cycles, added, ERROR_CYCLES);
     if (!injected) begin
       fail($sformatf("no fault took effect in %s, so its cost was not measured", env.passes.names[pass]));
       return;
     end
+    if (faulty.record[CPN_C_STATUS_LSB+:8] != CPN_ST_OK) begin
+      $display("PERF one detected error, %s: not measured, because the job ended with status %0d", what,
+               faulty.record[CPN_C_STATUS_LSB+:8]);
+      return;
+    end
+    $display("PERF one detected error, %s, 2^%0d forward, latency 200, stall 10 %%: %0d cycles clean, %0d with the error, %0d added, limit %0d",
+             what, clean.log_n, clean_cycles, fault_cycles, added, ERROR_CYCLES);
     if (faulty.record[CPN_C_RETRIES_LSB+:32] == 0 && (flags & ~(16'h1 << CPN_EF_ECC_CORR)) == 0 && kinds == 0)
       fail("the fault was not detected, so its cost was not measured");
     if (added > longint'(ERROR_CYCLES))
@@ -171,6 +176,145 @@
     env.traffic(200, 0, 10, 1);
     measure_cost($sformatf("cbuf word in %s", env.passes.names[pass]), tally,
                  job($urandom_range(3), plusarg("LOG_N", 15), 1, 0, 0, 0), FAULT_CBUF, pass, faulty, added);
+    tally.report();
+    env.finish();
+  endtask
+
+  // Inverse coset with natural output (+LOG_N, +ORDER). T3 must multiply
+  // destination element j by factor j after its transpose.
+  task xpose_t3_inverse_coset_order();
+    cpn_desc d;
+    cpn_job record;
+    boot_wide();
+    env.traffic(30, 20, 5, 1);
+    d = job($urandom_range(3), plusarg("LOG_N", 16), 1, 1, 1, plusarg("ORDER", 0));
+    set_watchdog(env.record_limit(d));
+    submit_watched(d, record);
+    check_watched(record);
+    if (record.record[CPN_C_STATUS_LSB+:8] == CPN_ST_OK && env.count_wrong(record) > 0) show_coset_factors(record);
+    env.finish();
+  endtask
+
+  // For the first wrong elements, the coset factor that was applied instead:
+  // the transform value is divided out of what the engine wrote.
+  function void show_coset_factors(cpn_job record, int most = 4);
+    int index_of[elem_t];
+    elem_t factors[];
+    elem_t p;
+    elem_t value;
+    elem_t got;
+    elem_t applied;
+    int shown;
+    p = record.field.p;
+    env.mem.read_elems(record.d.cst, record.d.size(), factors);
+    foreach (factors[i]) if (!index_of.exists(factors[i])) index_of[factors[i]] = i;
+    shown = 0;
+    foreach (record.expected[j]) begin
+      if (shown >= most) break;
+      got = env.mem.get(record.d.dst + ELEM_BYTES * longint'(j));
+      if (got === record.expected[j]) continue;
+      shown++;
+      value = mod_mul(record.expected[j], mod_pow(factors[j], p - 256'd2, p), p);
+      if (value == 0) continue;
+      applied = mod_mul(got, mod_pow(value, p - 256'd2, p), p);
+      if (index_of.exists(applied))
+        $display("destination element %0d carries coset factor %0d, not %0d", j, index_of[applied], j);
+      else $display("destination element %0d carries no coset factor of the table", j);
+    end
+  endfunction
+
+  // A double-bit tbuf flip in the T0 transpose of a 2^16 job at 10 %
+  // backpressure. The staging was clean, so only the move and the drain may
+  // repeat: no source line is read twice, and the cost stays within the limit.
+  task xpose_replay_overrun();
+    cpn_fault_tally tally;
+    cpn_job faulty;
+    longint signed added;
+    if (!hooks_ready()) return;
+    tally = new("xpose_replay_overrun");
+    boot_wide();
+    env.traffic(200, 0, 10, 1);
+    measure_cost("transposed tbuf word in T0", tally, job($urandom_range(3), plusarg("LOG_N", 16), 1, 0, 0, 0),
+                 FAULT_TBUF, cpn_pass_monitor::T0, faulty, added);
+    $display("[%0d] source lines read again in T0: %0d", cycle, env.passes.lines_read_again());
+    if (faulty.fault && env.passes.lines_read_again() != 0)
+      fail($sformatf("%0d source lines were read again after a tbuf error, so the clean staging was not kept",
+                     env.passes.lines_read_again()));
+    env.passes.watched = -1;
+    tally.report();
+    env.finish();
+  endtask
+
+  // A lockstep mismatch late in an S2 drain, while the next tile stages. The
+  // staging tile replays and reads its factor rows again, and the job must
+  // still end OK and exact, each factor applied once.
+  task xpose_s2_lockstep_reread();
+    cpn_fault_tally tally;
+    cpn_job faulty;
+    longint signed added;
+    bit [15:0] flags;
+    if (!hooks_ready()) return;
+    tally = new("xpose_s2_lockstep_reread");
+    boot_wide();
+    env.traffic(200, 0, 10, 1);
+    measure_cost("lockstep mismatch late in an S2 drain", tally,
+                 job($urandom_range(3), plusarg("LOG_N", 15), 1, 0, 0, 0), FAULT_LOCKSTEP, cpn_pass_monitor::S2, faulty,
+                 added);
+    flags = faulty.record[CPN_C_FLAGS_LSB+:16];
+    $display("[%0d] lines read again in S2: %0d of S1 output, %0d of factors", cycle, env.passes.lines_read_again(),
+             env.passes.factor_lines_read_again());
+    if (faulty.fault && faulty.record[CPN_C_STATUS_LSB+:8] == CPN_ST_OK) begin
+      if (!flags[CPN_EF_LOCKSTEP]) fail($sformatf("lockstep mismatch, but record flags %h without LOCKSTEP", flags));
+      if (env.passes.factor_lines_read_again() == 0) fail("no factor row was read again after the mismatch");
+    end
+    env.passes.watched = -1;
+    tally.report();
+    env.finish();
+  endtask
+
+  // A double-bit flip in a staged cbuf word of a transpose pass (+PASS: 0 for
+  // T0 of an inverse job, whose staging multiplies by N^-1, 4 for T3). The tile
+  // must be staged again from the pass's source once, not replayed until the
+  // retry limit.
+  task xpose_cbuf_double_restage();
+    cpn_fault_tally tally;
+    cpn_desc d;
+    cpn_job record;
+    int pass;
+    int records;
+    bit [15:0] kinds;
+    bit injected;
+    bit [31:0] retries;
+    if (!hooks_ready()) return;
+    pass = plusarg("PASS", cpn_pass_monitor::T0);
+    if (pass != cpn_pass_monitor::T0 && pass != cpn_pass_monitor::T3) begin
+      fail($sformatf("+PASS=%0d is not a transpose pass with a cbuf staging (0 for T0, 4 for T3)", pass));
+      return;
+    end
+    tally = new($sformatf("xpose_cbuf_double_restage %s", env.passes.names[pass]));
+    boot_wide();
+    env.traffic(30, 20, 5, 1);
+    d = job($urandom_range(3), plusarg("LOG_N", 15), 1, pass == cpn_pass_monitor::T0, 0, 0);
+    set_watchdog(env.record_limit(d) + ERROR_CYCLES);
+    submit_watched(d, record);
+    env.passes.watched = pass;
+    record.extra_cycles = ERROR_CYCLES;
+    inject_in_pass(FAULT_CBUF, pass, record, injected);
+    record.fault = injected;
+    check_watched(record);
+    env.drain_error_records(records, kinds);
+    tally.note(record, injected, env.count_wrong(record), records);
+    retries = record.record[CPN_C_RETRIES_LSB+:32];
+    $display("[%0d] %s source lines read again: %0d, retries %0d", cycle, env.passes.names[pass],
+             env.passes.lines_read_again(), retries);
+    if (!injected) fail($sformatf("no flipped staged word was read in %s", env.passes.names[pass]));
+    else if (record.record[CPN_C_STATUS_LSB+:8] == CPN_ST_OK) begin
+      if (env.passes.lines_read_again() == 0)
+        fail($sformatf("the flagged %s tile was not staged again: no source line was read twice",
+                       env.passes.names[pass]));
+      if (retries != 1) fail($sformatf("one staged word error took %0d replays, not one", retries));
+    end
+    env.passes.watched = -1;
     tally.report();
     env.finish();
   endtask
