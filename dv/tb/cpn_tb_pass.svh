@@ -34,6 +34,31 @@ class cpn_pass_monitor;
   longint unsigned read_to_last_factor;
   int watched = -1;
 
+  // READ STREAM STOPS
+  // One entry a cycle and port while the trace runs: a read beat, or the cause
+  // that the port shows for its absence.
+  localparam byte unsigned BEAT = 0;
+  localparam byte unsigned R_HELD = 1;  // R valid, engine not ready
+  localparam byte unsigned AR_HELD = 2;  // AR valid, fabric not ready
+  localparam byte unsigned NO_READ = 3;  // nothing outstanding and no AR offered
+  localparam byte unsigned SLOTS_FULL = 4;  // 16 reads outstanding, data not back
+  localparam byte unsigned SLOTS_FREE = 5;  // fewer outstanding and no AR offered, data not back
+  localparam int STOP_KINDS = 6;
+  string stop_names[STOP_KINDS] = '{
+      "read beat",
+      "R held by the engine",
+      "AR held by backpressure",
+      "no AR outstanding",
+      "waiting for data, 16 reads open",
+      "waiting for data, fewer than 16 open"
+  };
+  byte unsigned stop_cause[2][$];
+  byte unsigned open_reads[2][$];  // reads outstanding in the same cycle
+  longint unsigned burst_cycle[2][$];  // AR accepted: cycle and beats
+  int burst_beats[2][$];
+  longint unsigned stop_first;  // cycle of stop_cause[port][0]
+  bit stop_trace_on;
+
   // Areas follow the pass table: natural output writes the destination in
   // T0, S2 and T3, bit-reversed output in S1 and S3.
   function void start(cpn_desc job_desc);
@@ -162,6 +187,152 @@ class cpn_pass_monitor;
   function real step2_efficiency();
     if (step2_cycles() == 0) return 0.0;
     return real'(step2_bytes()) / (128.0 * real'(step2_cycles()));
+  endfunction
+
+  task trace_stops(virtual cpn_axi_if port0, virtual cpn_axi_if port1);
+    virtual cpn_axi_if ports[2];
+    int open[2];
+    byte unsigned cause;
+    ports[0] = port0;
+    ports[1] = port1;
+    open = '{0, 0};
+    foreach (stop_cause[port]) begin
+      stop_cause[port].delete();
+      open_reads[port].delete();
+      burst_cycle[port].delete();
+      burst_beats[port].delete();
+    end
+    stop_trace_on = 1;
+    @(posedge port0.clk);
+    stop_first = cycle;
+    while (stop_trace_on) begin
+      for (int port = 0; port < 2; port++) begin
+        if (ports[port].rvalid && ports[port].rready) cause = BEAT;
+        else if (ports[port].rvalid) cause = R_HELD;
+        else if (ports[port].arvalid && !ports[port].arready) cause = AR_HELD;
+        else if (open[port] == 0 && !ports[port].arvalid) cause = NO_READ;
+        else if (open[port] >= CPN_AXI_SLOTS) cause = SLOTS_FULL;
+        else cause = SLOTS_FREE;
+        stop_cause[port].push_back(cause);
+        open_reads[port].push_back(8'(open[port]));
+        if (ports[port].arvalid && ports[port].arready) begin
+          open[port]++;
+          burst_cycle[port].push_back(cycle);
+          burst_beats[port].push_back(int'(ports[port].arlen) + 1);
+        end
+        if (ports[port].rvalid && ports[port].rready && ports[port].rlast) open[port]--;
+      end
+      @(posedge port0.clk);
+    end
+  endtask
+
+  // Cycles of the Step 2 window without a read beat, by cause and port, and
+  // the longest stretches in which neither port took a beat
+  function void report_step2_stops(int longest = 8);
+    longint unsigned counts[2][STOP_KINDS];
+    longint unsigned mixed[STOP_KINDS];
+    longint unsigned bytes;
+    longint unsigned run_start;
+    longint unsigned run_bytes;
+    longint unsigned index;
+    longint unsigned stop_start[$];
+    longint unsigned stop_length[$];
+    longint unsigned stop_bytes[$];
+    string stop_mix[$];
+    int top;
+    string line;
+    if (step2_cycles() == 0 || factor_first < stop_first ||
+        factor_last >= stop_first + stop_cause[0].size()) begin
+      fail($sformatf("read stop trace holds cycles %0d to %0d, not the Step 2 window %0d to %0d", stop_first,
+                     stop_first + stop_cause[0].size(), factor_first, factor_last));
+      return;
+    end
+    foreach (counts[port, kind]) counts[port][kind] = 0;
+    foreach (mixed[kind]) mixed[kind] = 0;
+
+    // Causes by port
+    bytes = 0;
+    run_start = 0;
+    run_bytes = 0;
+    for (longint unsigned c = factor_first; c <= factor_last + 1; c++) begin
+      bit beat;
+      index = c - stop_first;
+      beat = c > factor_last || stop_cause[0][index] == BEAT || stop_cause[1][index] == BEAT;
+      if (c <= factor_last) begin
+        for (int port = 0; port < 2; port++) begin
+          counts[port][stop_cause[port][index]]++;
+          if (stop_cause[port][index] == BEAT) bytes += LINE_BYTES;
+        end
+      end
+
+      // Stretches with no beat on either port
+      if (!beat && run_start == 0) begin
+        run_start = c;
+        run_bytes = bytes;
+        foreach (mixed[kind]) mixed[kind] = 0;
+      end
+      if (!beat) begin
+        mixed[stop_cause[0][index]]++;
+        mixed[stop_cause[1][index]]++;
+      end
+      if (beat && run_start != 0) begin
+        line = "";
+        for (int kind = 1; kind < STOP_KINDS; kind++)
+          if (mixed[kind] != 0) line = {line, $sformatf("%s%s %0d", line == "" ? "" : ", ", stop_names[kind], mixed[kind])};
+        stop_start.push_back(run_start);
+        stop_length.push_back(c - run_start);
+        stop_bytes.push_back(run_bytes);
+        stop_mix.push_back(line);
+        run_start = 0;
+      end
+    end
+
+    $display("PERF Step 2 read stream, %0d cycles from the first to the last factor beat, cycles by cause on port 0 and port 1:",
+             step2_cycles());
+    for (int kind = 0; kind < STOP_KINDS; kind++) begin
+      line = stop_names[kind];
+      while (line.len() < 40) line = {line, " "};
+      $display("PERF   %s %8d %8d", line, counts[0][kind], counts[1][kind]);
+    end
+    $display("PERF Step 2 reads open on average: %0.1f on port 0, %0.1f on port 1", mean_open(0), mean_open(1));
+    for (int port = 0; port < 2; port++) show_bursts(port);
+    $display("PERF Step 2 stops with no beat on either port: %0d, longest first (cycle from the first factor beat, length, KB read before it, port cycles by cause):",
+             stop_start.size());
+    for (int shown = 0; shown < longest && stop_start.size() > 0; shown++) begin
+      top = 0;
+      foreach (stop_length[i]) if (stop_length[i] > stop_length[top]) top = i;
+      $display("PERF   +%0d  %0d cycles  %0d KB  %s", stop_start[top] - factor_first, stop_length[top],
+               stop_bytes[top] / 1024, stop_mix[top]);
+      stop_start.delete(top);
+      stop_length.delete(top);
+      stop_bytes.delete(top);
+      stop_mix.delete(top);
+    end
+  endfunction
+
+  function real mean_open(int port);
+    longint unsigned sum;
+    sum = 0;
+    for (longint unsigned c = factor_first; c <= factor_last; c++) sum += open_reads[port][c-stop_first];
+    return real'(sum) / real'(step2_cycles());
+  endfunction
+
+  // Read bursts that the port accepted in the Step 2 window, by length
+  function void show_bursts(int port);
+    int counts[4];
+    longint unsigned beats;
+    foreach (counts[i]) counts[i] = 0;
+    beats = 0;
+    foreach (burst_cycle[port][i]) begin
+      if (burst_cycle[port][i] < factor_first || burst_cycle[port][i] > factor_last) continue;
+      beats += burst_beats[port][i];
+      if (burst_beats[port][i] == 64) counts[3]++;
+      else if (burst_beats[port][i] >= 32) counts[2]++;
+      else if (burst_beats[port][i] >= 16) counts[1]++;
+      else counts[0]++;
+    end
+    $display("PERF Step 2 read bursts on port %0d: %0d of 64 beats, %0d of 32 to 63, %0d of 16 to 31, %0d shorter, %0d beats in all",
+             port, counts[3], counts[2], counts[1], counts[0], beats);
   endfunction
 
   function void report(longint unsigned submit_cycle);

@@ -1560,13 +1560,21 @@ class cpn_tests;
     env.traffic(200, 0, 10, 1);
     d = job(0, 16, 1, 0, 0, 0);
     set_watchdog(env.record_limit(d));
+    fork
+      env.passes.trace_stops(env.ports[0].vif, env.ports[1].vif);
+    join_none
     submit_watched(d, record);
     check_watched(record);
+    env.passes.stop_trace_on = 0;
     efficiency = env.passes.step2_efficiency();
     $display("PERF Step 2 of 2^16 forward, latency 200, stall 10 %%: %0d KB read in %0d cycles, efficiency %0.1f %%, limit 85 %%",
              env.passes.step2_bytes() / 1024, env.passes.step2_cycles(), 100.0 * efficiency);
-    if (env.passes.step2_cycles() == 0) fail("no Step 2 factor read seen, so its efficiency was not measured");
-    else if (efficiency < 0.85) fail($sformatf("Step 2 read efficiency %0.1f %% is below 85 %%", 100.0 * efficiency));
+    if (env.passes.step2_cycles() == 0) begin
+      fail("no Step 2 factor read seen, so its efficiency was not measured");
+    end else begin
+      env.passes.report_step2_stops();
+      if (efficiency < 0.85) fail($sformatf("Step 2 read efficiency %0.1f %% is below 85 %%", 100.0 * efficiency));
+    end
     env.finish();
   endtask
 
