@@ -137,3 +137,107 @@ class cpn_fault;
     ls_armed = 0;
   endfunction
 endclass
+
+// REQUEST LOG
+// Start addresses of the bursts accepted on both ports while the log is on,
+// and the first AR after a given cycle that covers a watched line
+class cpn_request_log;
+  virtual cpn_axi_if vifs[2];
+  bit on;
+  int reads[longint unsigned];  // AR count by start address
+  int writes[longint unsigned];  // AW count by start address
+  longint unsigned watch_line = '1;
+  longint unsigned watch_after;
+  bit watch_seen;
+  longint unsigned watch_cycle;
+
+  function new(virtual cpn_axi_if m0, virtual cpn_axi_if m1);
+    vifs[0] = m0;
+    vifs[1] = m1;
+  endfunction
+
+  function void clear();
+    reads.delete();
+    writes.delete();
+  endfunction
+
+  function void watch(longint unsigned line_address, longint unsigned after);
+    watch_line = line_address;
+    watch_after = after;
+    watch_seen = 0;
+  endfunction
+
+  function bit covers(longint unsigned address, int len, longint unsigned line_address);
+    return line_address >= address && line_address < address + LINE_BYTES * longint'(len + 1);
+  endfunction
+
+  task run();
+    forever begin
+      @(posedge vifs[0].clk);
+      foreach (vifs[i]) begin
+        if (vifs[i].arvalid && vifs[i].arready) begin
+          if (on) reads[vifs[i].araddr]++;
+          if (!watch_seen && cycle > watch_after && covers(vifs[i].araddr, vifs[i].arlen, watch_line)) begin
+            watch_seen = 1;
+            watch_cycle = cycle;
+          end
+        end
+        if (on && vifs[i].awvalid && vifs[i].awready) writes[vifs[i].awaddr]++;
+      end
+    end
+  endtask
+
+  // Addresses of this log that the other never saw
+  function int strays(cpn_request_log clean, bit write, output longint unsigned first);
+    int count;
+    count = 0;
+    first = 0;
+    if (write) begin
+      foreach (writes[address])
+      if (!clean.writes.exists(address)) begin
+        if (count == 0) first = address;
+        count++;
+      end
+    end else begin
+      foreach (reads[address])
+      if (!clean.reads.exists(address)) begin
+        if (count == 0) first = address;
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function int written_again();
+    int count;
+    count = 0;
+    foreach (writes[address]) if (writes[address] > 1) count++;
+    return count;
+  endfunction
+endclass
+
+// ONE ENTRY OF THE ERROR RECORD FIFO
+class cpn_error_record;
+  bit [15:0] tag;
+  bit [3:0] kind;
+  bit [3:0] pass;
+  bit [7:0] retry;
+  bit [31:0] tile;
+  bit [31:0] index;
+  bit final_record;
+
+  function new(bit [31:0] words[4]);
+    tag = words[0][15:0];
+    kind = words[0][19:16];
+    pass = words[0][23:20];
+    retry = words[0][31:24];
+    tile = words[1];
+    index = words[2];
+    final_record = words[3][0];
+  endfunction
+
+  function string show();
+    return $sformatf("tag %h kind %0d pass %0d retry %0d tile %0d index %0d final %0d", tag, kind, pass, retry, tile,
+                     index, final_record);
+  endfunction
+endclass

@@ -55,6 +55,16 @@ class cpn_tests;
       "perf_step2": perf_step2();
       "rollback_slverr_tile1": rollback_slverr_tile1();
       "decomp_smoke": decomp_smoke();
+      // ROLLBACK AND FAULT TESTS
+      "rollback_abort": rollback_abort();
+      "rollback_rst": rollback_rst();
+      "rollback_soft_reset": rollback_soft_reset();
+      "rollback_exhaust": rollback_exhaust();
+      "rollback_factor_read": rollback_factor_read();
+      "lockstep_w_order": lockstep_w_order();
+      "lockstep_addr_gate": lockstep_addr_gate();
+      "lockstep_mid_drain": lockstep_mid_drain();
+      "fault_soak": fault_soak();
       default: fail($sformatf("no test named '%s'", name));
     endcase
   endtask
@@ -1684,4 +1694,6 @@ class cpn_tests;
     env.check_next();
     env.finish();
   endtask
+
+  `include "cpn_tb_tests_fault.svh"
 endclass

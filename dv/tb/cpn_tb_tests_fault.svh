@@ -1,0 +1,588 @@
+  // ROLLBACK AND FAULT TESTS
+  cpn_request_log requests;
+  string soak_kinds[9] = '{
+      "one-bit SRAM flip",
+      "two-bit SRAM flip",
+      "forced lane result",
+      "shadow divergence",
+      "primary divergence",
+      "SLVERR on R",
+      "DECERR on R",
+      "SLVERR on B",
+      "DECERR on B"
+  };
+  string primary_registers[4] = '{"read beat counter", "read burst address", "write burst address", "sequencer state"};
+
+  task start_log();
+    if (requests != null) return;
+    requests = new(env.ports[0].vif, env.ports[1].vif);
+    fork
+      requests.run();
+    join_none
+  endtask
+
+  // Every record in the error FIFO, oldest first
+  task pop_error_records(output cpn_error_record records[$]);
+    bit [31:0] level;
+    bit [31:0] words[4];
+    cpn_error_record entry;
+    records.delete();
+    env.lite.read(CPN_R_ERR_LEVEL, level);
+    repeat (level) begin
+      env.lite.read(CPN_R_ERR_W0, words[0]);
+      env.lite.read(CPN_R_ERR_W1, words[1]);
+      env.lite.read(CPN_R_ERR_W2, words[2]);
+      env.lite.read(CPN_R_ERR_W3, words[3]);
+      env.lite.write(CPN_R_ERR_POP, 32'd1);
+      entry = new(words);
+      records.push_back(entry);
+      $display("[%0d] error record: %s", cycle, entry.show());
+    end
+  endtask
+
+  // One record for each flag of the tile, RETRY counting up from 0, and
+  // the given number of final records
+  function void check_records(cpn_error_record records[$], cpn_desc d, int tile, int flagged, int finals);
+    int tile_records;
+    int final_records;
+    tile_records = 0;
+    final_records = 0;
+    foreach (records[i]) begin
+      if (records[i].tag != d.tag || records[i].index != 32'(d.ring_index))
+        fail($sformatf("error record of another job (%s), expected tag %h index %0d", records[i].show(), d.tag,
+                       d.ring_index));
+      if (records[i].final_record) begin
+        final_records++;
+      end else begin
+        if (records[i].tile != 32'(tile) || records[i].kind != CPN_EF_RRESP || records[i].pass != 0 ||
+            records[i].retry != 8'(tile_records))
+          fail($sformatf("error record %0d (%s), expected kind %0d pass 0 retry %0d tile %0d", i, records[i].show(),
+                         CPN_EF_RRESP, tile_records, tile));
+        tile_records++;
+      end
+    end
+    if (tile_records != flagged)
+      fail($sformatf("%0d error records for tile %0d, expected one for each of its %0d flags", tile_records, tile,
+                     flagged));
+    if (final_records != finals) fail($sformatf("%0d final error records, expected %0d", final_records, finals));
+  endfunction
+
+  function longint unsigned source_line(cpn_desc d, int tile);
+    longint unsigned row_bytes;
+    row_bytes = ELEM_BYTES << d.log_n;
+    return d.src + row_bytes * longint'(tile) + LINE_BYTES * longint'($urandom_range(row_bytes / LINE_BYTES - 1));
+  endfunction
+
+  // Waits for the rule's first hit, then for the next AR that reads the same
+  // line, which only the tile's replay can issue; 0 when the record came first
+  task wait_replay(cpn_job record, cpn_err_rule rule, longint unsigned line_address, output bit seen);
+    longint unsigned limit;
+    limit = cycle + env.record_limit(record.d);
+    while (rule.hits == 0 && !env.record_written() && cycle < limit) @(posedge env.ctl.clk);
+    requests.watch(line_address, cycle + 1);
+    while (!requests.watch_seen && !env.record_written() && cycle < limit) @(posedge env.ctl.clk);
+    seen = requests.watch_seen && !env.record_written();
+    if (seen)
+      $display("[%0d] replay under way: line %h read again at cycle %0d after its SLVERR", cycle, line_address,
+               requests.watch_cycle);
+    else fail($sformatf("line %h was not read again before the record, so no replay was seen", line_address));
+  endtask
+
+  // A 3 x 2^14 forward batch with SLVERR on one source line of tile 1 for
+  // count attempts (below zero for every attempt), returned once the replay reads that line
+  task rollback_start(int count, int limit, output cpn_desc d, output cpn_job record, output cpn_err_rule rule,
+                      output bit seen);
+    longint unsigned line_address;
+    boot();
+    start_log();
+    env.set_retry_limit(limit);
+    env.traffic(50, 20, 5, 1);
+    d = job(0, 14, 3, 0, 0, 0);
+    line_address = source_line(d, 1);
+    rule = env.add_error(0, line_address, line_address + LINE_BYTES, CPN_RESP_SLVERR, 0, count);
+    set_watchdog(3 * env.record_limit(d) + 4 * ERROR_CYCLES);
+    env.submit(d, 1, record);
+    record.fault = 1;
+    record.extra_cycles = ERROR_CYCLES;
+    wait_replay(record, rule, line_address, seen);
+  endtask
+
+  task run_next_jobs();
+    env.run_job(job(1, 12, 2, 1, 1, 1));
+    env.run_job(job(2, 10, 4, 0, 0, 0));
+  endtask
+
+  task expect_registers(string where, bit [31:0] ctrl);
+    env.lite.expect_value(CPN_R_CTRL, '1, ctrl, {"CTRL ", where});
+    env.lite.expect_value(CPN_R_ERR_LEVEL, '1, 0, {"ERR_LEVEL ", where});
+    env.lite.expect_value(CPN_R_JOBS_OK, '1, 0, {"JOBS_OK ", where});
+    env.lite.expect_value(CPN_R_JOBS_FAILED, '1, 0, {"JOBS_FAILED ", where});
+    env.lite.expect_value(CPN_R_TILE_RETRIES, '1, 0, {"TILE_RETRIES ", where});
+    env.lite.expect_value(CPN_R_DRING_HEAD, '1, 0, {"DRING_HEAD ", where});
+    env.lite.expect_value(CPN_R_DRING_TAIL, '1, 0, {"DRING_TAIL ", where});
+    env.lite.expect_value(CPN_R_CRING_TAIL, '1, 0, {"CRING_TAIL ", where});
+    env.lite.expect_value(CPN_R_IRQ_STATUS, '1, 0, {"IRQ_STATUS ", where});
+  endtask
+
+  // ROLLBACK MET BY ABORT, RESET AND EXHAUSTION
+  task rollback_abort();
+    cpn_desc d;
+    cpn_job record;
+    cpn_err_rule rule;
+    cpn_error_record records[$];
+    bit seen;
+    rollback_start(1, CPN_RETRY_LIMIT_RESET, d, record, rule, seen);
+    record.status = CPN_ST_ABORTED;
+    if (seen) begin
+      repeat ($urandom_range(20, 600)) @(posedge env.ctl.clk);
+      $display("[%0d] abort written during the replay of tile 1", cycle);
+      env.lite.write(CPN_R_CTRL, (32'h1 << CPN_CTRL_ENABLE) | (32'h1 << CPN_CTRL_ABORT));
+    end
+    env.check_next();
+    if (!record.record[CPN_C_FLAGS_LSB+CPN_EF_RRESP])
+      fail($sformatf("ABORTED record after a replayed SLVERR has flags %h without RRESP",
+                     record.record[CPN_C_FLAGS_LSB+:16]));
+    pop_error_records(records);
+    check_records(records, d, 1, 1, 0);
+    env.expect_idle("after an abort during a replay");
+    env.clear_rules();
+    run_next_jobs();
+    env.finish();
+  endtask
+
+  task rollback_rst();
+    cpn_desc d;
+    cpn_job record;
+    cpn_err_rule rule;
+    bit seen;
+    rollback_start(1, CPN_RETRY_LIMIT_RESET, d, record, rule, seen);
+    if (seen) repeat ($urandom_range(20, 600)) @(posedge env.ctl.clk);
+    if (env.record_written()) fail("the job wrote its record before the reset could meet its replay");
+    $display("[%0d] rst_n asserted during the replay of tile 1", cycle);
+    env.reset_and_probe($urandom_range(1, 20));
+    expect_registers("after rst_n", 0);
+    env.lite.expect_value(CPN_R_STATUS, '1, 32'h1 << CPN_STAT_FETCH_STOPPED, "STATUS after rst_n");
+    env.clear_rules();
+    env.bring_up();
+    run_next_jobs();
+    env.finish();
+  endtask
+
+  task rollback_soft_reset();
+    cpn_desc d;
+    cpn_job record;
+    cpn_err_rule rule;
+    bit [31:0] status;
+    longint unsigned limit;
+    bit seen;
+    rollback_start(1, CPN_RETRY_LIMIT_RESET, d, record, rule, seen);
+    if (seen) repeat ($urandom_range(20, 600)) @(posedge env.ctl.clk);
+    $display("[%0d] soft reset written during the replay of tile 1", cycle);
+    env.lite.write(CPN_R_CTRL, (32'h1 << CPN_CTRL_ENABLE) | (32'h1 << CPN_CTRL_SOFT_RESET));
+    limit = cycle + 200_000;
+    env.lite.read(CPN_R_STATUS, status);
+    while (status[CPN_STAT_RESETTING] && cycle < limit) env.lite.read(CPN_R_STATUS, status);
+    if (status[CPN_STAT_RESETTING]) abandon("STATUS.RESETTING still set 200,000 cycles after the soft reset");
+    $display("[%0d] STATUS.RESETTING cleared", cycle);
+
+    // Nothing is issued after the clear, so every burst must be answered by now.
+    foreach (env.ports[i]) env.ports[i].check_balanced("when STATUS.RESETTING cleared");
+    if (env.record_written()) fail("a completion record was written for the job stopped by the soft reset");
+    expect_registers("after a soft reset", 32'h1 << CPN_CTRL_ENABLE);
+    env.lite.expect_value(CPN_R_RETRY_LIMIT, '1, env.retry_limit, "RETRY_LIMIT kept by a soft reset");
+    env.pending.delete();
+    env.jobs_ok = 0;
+    env.jobs_failed = 0;
+    env.ring.restart();
+    env.clear_rules();
+    run_next_jobs();
+    env.finish();
+  endtask
+
+  // A fault on every attempt of tile 1, so that the last allowed replay fails
+  task rollback_exhaust();
+    cpn_desc d;
+    cpn_job record;
+    cpn_err_rule rule;
+    cpn_error_record records[$];
+    int limit;
+    bit seen;
+    limit = $urandom_range(1, 2);
+    rollback_start(-1, limit, d, record, rule, seen);
+    record.status = CPN_ST_RETRY_LIMIT;
+    env.check_next();
+    env.clear_rules();
+    if (rule.hits != limit + 1)
+      fail($sformatf("the read error rule hit %0d bursts, expected one in each of the %0d attempts", rule.hits,
+                     limit + 1));
+    if (record.record[CPN_C_FAIL_TILE_LSB+:32] != 1)
+      fail($sformatf("RETRY_LIMIT record names tile %0d, expected 1", record.record[CPN_C_FAIL_TILE_LSB+:32]));
+    if (record.record[CPN_C_RETRIES_LSB+:32] != limit)
+      fail($sformatf("RETRY_LIMIT record counts %0d retries, expected %0d", record.record[CPN_C_RETRIES_LSB+:32],
+                     limit));
+    if (!record.record[CPN_C_FLAGS_LSB+CPN_EF_RRESP])
+      fail($sformatf("RETRY_LIMIT record flags %h without RRESP", record.record[CPN_C_FLAGS_LSB+:16]));
+    pop_error_records(records);
+    check_records(records, d, 1, limit + 1, 1);
+    env.expect_idle("after retry exhaustion");
+    env.set_retry_limit(CPN_RETRY_LIMIT_RESET);
+    run_next_jobs();
+    env.finish();
+  endtask
+
+  // FAULT WITH A DRAIN FACTOR READ OUTSTANDING
+  function bit factor_read_open(cpn_desc d);
+    foreach (env.ports[i])
+    foreach (env.ports[i].reads[j])
+    if (env.ports[i].reads[j].address >= d.cst && env.ports[i].reads[j].address < d.cst + d.cst_bytes) return 1;
+    return 0;
+  endfunction
+
+  // Inverse coset 3 x 2^14 batch, fault planted once tile 0 drains with a
+  // coset factor burst open (+CASE): 0 SLVERR on the next source burst of
+  // tile 2, 1 two bits in a cbuf word, 2 SLVERR in the middle of the next
+  // factor burst
+  task rollback_factor_read();
+    cpn_desc d;
+    cpn_job record;
+    cpn_err_rule rule;
+    cpn_error_record records[$];
+    longint unsigned row_bytes;
+    longint unsigned limit;
+    int fault_case;
+    bit injected;
+    fault_case = plusarg("CASE", 0);
+    boot();
+    start_log();
+    env.traffic(60, 20, 5, 1);
+    d = job(fault_case % 4, 14, 3, 1, 1, fault_case % 2);
+    row_bytes = ELEM_BYTES << d.log_n;
+    set_watchdog(2 * env.record_limit(d) + ERROR_CYCLES);
+    requests.clear();
+    requests.on = 1;
+    env.submit(d, 1, record);
+    record.fault = 1;
+    record.extra_cycles = ERROR_CYCLES;
+    rule = null;
+    injected = 0;
+
+    limit = cycle + env.record_limit(d);
+    while (!(requests.writes.num() > 0 && factor_read_open(d)) && !env.record_written() && cycle < limit)
+      @(posedge env.ctl.clk);
+    if (env.record_written() || cycle >= limit) begin
+      fail("no coset factor burst was open while the job drained");
+    end else begin
+      $display("[%0d] drain under way with a coset factor burst open, fault case %0d", cycle, fault_case);
+      case (fault_case)
+        0: rule = env.add_error(0, d.src + 2 * row_bytes, d.src + 3 * row_bytes, CPN_RESP_SLVERR, 0, 1);
+        1: flip_until_read("cbuf", 1, injected);
+        default: rule = env.add_error(0, d.cst, d.cst + d.cst_bytes, CPN_RESP_SLVERR, 0, 1);
+      endcase
+    end
+    env.check_next();
+    requests.on = 0;
+    if (rule != null) begin
+      injected = rule.hits == 1;
+      if (rule.hits > 1) fail($sformatf("the read error rule hit %0d bursts, not one", rule.hits));
+    end
+    if (!injected) fail($sformatf("case %0d: the fault never reached the engine", fault_case));
+    pop_error_records(records);
+    env.clear_rules();
+    env.run_job(job((fault_case + 1) % 4, 14, 1, 1, 1, 1));
+    env.finish();
+  endtask
+
+  // PRIMARY DIVERGENCE
+  task diverge_primary(int kind, longint unsigned wait_cycles, output bit fired);
+    int unsigned forced_before;
+    int unsigned mismatches;
+    longint unsigned armed;
+    longint unsigned limit;
+    forced_before = pri_forced;
+    mismatches = ls_mismatches;
+    armed = cycle;
+    pri_kind = kind;
+    pri_after = cycle;
+    pri_armed = 1;
+    limit = cycle + wait_cycles;
+    while (pri_forced == forced_before && !env.record_written() && cycle < limit) @(posedge env.ctl.clk);
+    pri_armed = 0;
+    fired = pri_forced != forced_before;
+    if (!fired) begin
+      fail($sformatf("primary %s armed at cycle %0d never flipped (pri_forced stays %0d), so the fault never reached the engine",
+                     primary_registers[kind], armed, pri_forced));
+      return;
+    end
+    $display("[%0d] primary %s diverged at cycle %0d", cycle, primary_registers[kind], pri_forced_cycle);
+    repeat (8) @(posedge env.ctl.clk);
+    if (ls_mismatches == mismatches)
+      fail($sformatf("primary %s flipped at cycle %0d, no lockstep mismatch within 8 cycles", primary_registers[kind],
+                     pri_forced_cycle));
+  endtask
+
+  // A drain burst accepted with some of its W beats sent and some owed
+  function bit w_beats_owed();
+    foreach (env.ports[i]) foreach (env.ports[i].writes[j]) if (env.ports[i].writes[j].beat > 0) return 1;
+    return 0;
+  endfunction
+
+  function bit b_owed();
+    foreach (env.ports[i]) if (env.ports[i].answers.size() > 0) return 1;
+    return 0;
+  endfunction
+
+  function void check_lockstep_record(cpn_job record, bit fired);
+    bit [15:0] flags;
+    flags = record.record[CPN_C_FLAGS_LSB+:16];
+    if (fired && !flags[CPN_EF_LOCKSTEP]) fail($sformatf("primary divergence, record flags %h without LOCKSTEP", flags));
+  endfunction
+
+  // Write burst address flipped while a drain burst of tile 0 has W beats
+  // owed: those beats come from the diverged primary, so their bursts must be
+  // written again.
+  task lockstep_w_order();
+    cpn_desc d;
+    cpn_job record;
+    cpn_error_record records[$];
+    longint unsigned limit;
+    bit fired;
+    boot();
+    start_log();
+    env.traffic(40, 20, 15, 1);
+    d = job(0, 14, 3, 0, 0, 0);
+    set_watchdog(env.record_limit(d) + ERROR_CYCLES + env.record_limit(d));
+    requests.clear();
+    requests.on = 1;
+    env.submit(d, 1, record);
+    record.fault = 1;
+    record.extra_cycles = ERROR_CYCLES;
+    limit = cycle + env.record_limit(d);
+    while (!(requests.writes.num() > 0 && w_beats_owed()) && !env.record_written() && cycle < limit)
+      @(posedge env.ctl.clk);
+    fired = 0;
+    if (!env.record_written() && cycle < limit) diverge_primary(2, 1_000, fired);
+    else fail("no drain burst with W beats owed was seen before the record");
+    env.check_next();
+    requests.on = 0;
+    check_lockstep_record(record, fired);
+    if (fired && requests.written_again() == 0) fail("no drain burst was written again after the divergence");
+    $display("[%0d] drain bursts written more than once: %0d", cycle, requests.written_again());
+    pop_error_records(records);
+    env.expect_idle("after a diverged W stream");
+    env.run_job(job(1, 11, 2, 1, 0, 1));
+    env.finish();
+  endtask
+
+  // Write, then read, burst address flipped: the release gate must hold the
+  // upset request, so every AW and AR address is one the clean run of the
+  // same job issued.
+  task lockstep_addr_gate();
+    cpn_request_log reference;
+    cpn_desc clean;
+    cpn_desc d;
+    cpn_job record;
+    cpn_error_record records[$];
+    longint unsigned first;
+    int kinds[2] = '{2, 1};
+    int strays;
+    bit fired;
+    boot();
+    start_log();
+    reference = new(env.ports[0].vif, env.ports[1].vif);
+    fork
+      reference.run();
+    join_none
+    env.traffic(40, 0, 0, 0);
+    set_watchdog(800_000);
+    foreach (kinds[k]) begin
+      clean = job(k, 12, 4, k, 0, 1);
+      reference.clear();
+      reference.on = 1;
+      env.run_job(clean);
+      reference.on = 0;
+
+      d = new clean;
+      d.tag = ~clean.tag;
+      requests.clear();
+      requests.on = 1;
+      env.submit(d, 1, record);
+      record.fault = 1;
+      record.extra_cycles = ERROR_CYCLES;
+      repeat ($urandom_range(200, 3000)) @(posedge env.ctl.clk);
+      diverge_primary(kinds[k], env.record_limit(d), fired);
+      env.check_next();
+      requests.on = 0;
+      check_lockstep_record(record, fired);
+      strays = requests.strays(reference, kinds[k] == 2, first);
+      if (strays > 0)
+        fail($sformatf("%0d %s addresses that the clean run never issued, first %h", strays,
+                       kinds[k] == 2 ? "AW" : "AR", first));
+      pop_error_records(records);
+      env.expect_idle("after an upset burst address");
+    end
+    env.finish();
+  endtask
+
+  // Sequencer state flipped in mid-drain with W beats and B responses owed
+  task lockstep_mid_drain();
+    cpn_desc d;
+    cpn_job record;
+    cpn_err_rule slow;
+    cpn_error_record records[$];
+    longint unsigned limit;
+    bit fired;
+    boot();
+    start_log();
+    env.traffic(40, 20, 20, 1);
+    d = job(1, 14, 3, 0, 0, 1);
+    slow = env.add_error(1, d.dst, d.dst + d.dst_bytes, CPN_RESP_OKAY, 0, -1);
+    slow.delay = 400;
+    set_watchdog(2 * env.record_limit(d) + ERROR_CYCLES);
+    requests.clear();
+    requests.on = 1;
+    env.submit(d, 1, record);
+    record.fault = 1;
+    record.extra_cycles = ERROR_CYCLES;
+    limit = cycle + env.record_limit(d);
+    while (!(w_beats_owed() && b_owed()) && !env.record_written() && cycle < limit) @(posedge env.ctl.clk);
+    fired = 0;
+    if (!env.record_written() && cycle < limit) diverge_primary(3, 1_000, fired);
+    else fail("no drain with W beats and B responses owed was seen before the record");
+    env.check_next();
+    requests.on = 0;
+    env.clear_rules();
+    check_lockstep_record(record, fired);
+    if (fired && requests.written_again() == 0) fail("no burst owed at the mismatch was written again");
+    pop_error_records(records);
+    env.expect_idle("after a mismatch in mid-drain");
+    env.run_job(job(2, 12, 2, 1, 1, 0));
+    env.finish();
+  endtask
+
+  // FAULT SOAK
+  // Plants a fault of the given kind in the running job; span is the job's
+  // clean run time, so that the fault lands while it runs.
+  task soak_inject(cpn_job record, int kind, longint unsigned span, output bit injected, output cpn_err_rule rule);
+    cpn_desc d;
+    longint unsigned due;
+    longint unsigned limit;
+    int unsigned count_before;
+    int bursts;
+    d = record.d;
+    injected = 0;
+    rule = null;
+    due = cycle + 100 + $urandom_range(span * 3 / 4);
+    limit = cycle + env.record_limit(d);
+    case (kind)
+      5, 6: begin
+        bursts = int'(d.src_bytes / 1024);
+        rule = env.add_error(0, d.src, d.src + d.src_bytes, kind == 5 ? CPN_RESP_SLVERR : CPN_RESP_DECERR,
+                             $urandom_range(bursts > 1 ? bursts - 1 : 0), 1);
+        return;
+      end
+      7, 8: begin
+        bursts = int'(d.dst_bytes / 1024);
+        rule = env.add_error(1, d.dst, d.dst + d.dst_bytes, kind == 7 ? CPN_RESP_SLVERR : CPN_RESP_DECERR,
+                             $urandom_range(bursts > 1 ? bursts - 1 : 0), 1);
+        return;
+      end
+      default: ;
+    endcase
+    while (cycle < due && !env.record_written()) @(posedge env.ctl.clk);
+    if (env.record_written()) return;
+    case (kind)
+      0, 1: flip_until_read($urandom_range(3) == 0 ? "tbuf" : "cbuf", kind == 1, injected);
+      2: begin
+        count_before = lane_forced;
+        env.fault.arm_lane(cycle, $urandom_range(1));
+        while (lane_forced == count_before && !env.record_written() && cycle < limit) @(posedge env.ctl.clk);
+        env.fault.disarm_lane();
+        injected = lane_forced != count_before;
+      end
+      3: begin
+        count_before = ls_forced;
+        env.fault.arm_lockstep(cycle, 1);
+        repeat (2) @(negedge env.ctl.clk);
+        env.fault.disarm_lockstep();
+        injected = ls_forced != count_before;
+      end
+      default: diverge_primary($urandom_range(3), limit - cycle, injected);
+    endcase
+  endtask
+
+  task soak_job(cpn_fault_tally tally, cpn_desc clean, int kind, bit measure);
+    cpn_desc d;
+    cpn_job first;
+    cpn_job record;
+    cpn_err_rule rule;
+    cpn_error_record records[$];
+    longint unsigned clean_cycles;
+    longint signed added;
+    bit injected;
+    clean_cycles = env.record_limit(clean) / 3;
+    if (measure) begin
+      env.submit(clean, 1, first);
+      env.check_next();
+      clean_cycles = first.done_cycle - first.submit_cycle;
+      d = new clean;
+      d.tag = ~clean.tag;
+    end else begin
+      d = clean;
+    end
+    $display("[%0d] soak: %s in %s", cycle, soak_kinds[kind], d.show());
+    env.submit(d, 1, record);
+    record.fault = 1;
+    record.may_mask = kind == 0;
+    record.extra_cycles = ERROR_CYCLES;
+    soak_inject(record, kind, clean_cycles, injected, rule);
+    env.check_next();
+    if (rule != null) begin
+      injected = rule.hits == 1;
+      env.clear_rules();
+    end
+    if (!injected) fail($sformatf("%s never reached the engine in %s", soak_kinds[kind], d.show()));
+    pop_error_records(records);
+    tally.note(record, injected, env.count_wrong(record), records.size());
+    env.expect_idle($sformatf("after a soak job with a %s", soak_kinds[kind]));
+    if (!measure || !injected) return;
+    added = longint'(record.done_cycle - record.submit_cycle) - longint'(clean_cycles);
+    $display("[%0d] soak: %s added %0d cycles to %0d, limit %0d", cycle, soak_kinds[kind], added, clean_cycles,
+             ERROR_CYCLES);
+    if (added > longint'(ERROR_CYCLES))
+      fail($sformatf("one %s added %0d cycles, over the limit of %0d, in %s", soak_kinds[kind], added, ERROR_CYCLES,
+                     d.show()));
+  endtask
+
+  // Random on-chip jobs of up to 2^13 points, each run clean and then with
+  // one fault, kinds taken in a random order (+SOAK_JOBS, +SOAK_DECOMP adds a
+  // 2^15 job with a fault, whose cost is not measured)
+  task fault_soak();
+    cpn_fault_tally tally;
+    cpn_desc d;
+    int order[$];
+    int jobs;
+    int log_n;
+    int rows;
+    int kind;
+    if (!hooks_ready()) return;
+    tally = new("fault_soak");
+    jobs = plusarg("SOAK_JOBS", 4);
+    boot_wide();
+    env.traffic($urandom_range(20, 200), 0, 0, 0);
+    set_watchdog(longint'(jobs) * 120_000 + (plusarg("SOAK_DECOMP", 0) != 0 ? 500_000 : 0));
+    for (int j = 0; j < jobs; j++) begin
+      if (order.size() == 0)
+        for (int k = 0; k < 9; k++) order.insert($urandom_range(order.size()), k);
+      kind = order.pop_front();
+      log_n = $urandom_range(8, 13);
+      rows = 1 << $urandom_range(13 - log_n > 3 ? 3 : 13 - log_n);
+      d = job($urandom_range(3), log_n, rows, $urandom_range(1), $urandom_range(1), $urandom_range(1));
+      soak_job(tally, d, kind, 1);
+    end
+    if (plusarg("SOAK_DECOMP", 0) != 0) begin
+      d = job($urandom_range(3), 15, 1, $urandom_range(1), $urandom_range(1), $urandom_range(1));
+      soak_job(tally, d, $urandom_range(8), 0);
+    end
+    tally.report();
+    env.finish();
+  endtask
