@@ -14,10 +14,13 @@ module cpn_ram_hook #(
 
   int index;
   int watched;  // word of the last flip, -1 for none
+  logic [WIDTH-1:0] stale_value;
+  bit stale_due;
 
   initial begin
     index = cpn_tb_pkg::register_ram($sformatf("%m"), DEPTH, WIDTH);
     watched = -1;
+    stale_due = 0;
   end
 
   always @(cpn_tb_pkg::flip_event) begin
@@ -36,6 +39,30 @@ module cpn_ram_hook #(
     if (watched >= 0 && en && addr == WordW'(watched)) begin
       cpn_tb_pkg::flip_outcome = we ? 2 : 1;
       watched = -1;
+    end
+  end
+
+  // The model writes on the rising edge, so the word is read or replaced at the
+  // falling edge after the write.
+  always @(posedge clk) begin
+    if (cpn_tb_pkg::stale_target == index && en && we && addr == WordW'(cpn_tb_pkg::stale_word) &&
+        (cpn_tb_pkg::stale_state == 0 || (cpn_tb_pkg::stale_state == 1 && cpn_tb_pkg::cycle >= cpn_tb_pkg::stale_after)))
+      stale_due = 1;
+  end
+
+  always @(negedge clk) begin
+    if (stale_due) begin
+      stale_due = 0;
+      if (cpn_tb_pkg::stale_state == 0) begin
+        stale_value = cpn_ram_sp_model.peek(WordW'(cpn_tb_pkg::stale_word));
+        cpn_tb_pkg::stale_state = 1;
+        $display("[%0d] fault: %m word %0d kept as written", cpn_tb_pkg::cycle, cpn_tb_pkg::stale_word);
+      end else begin
+        $display("[%0d] fault: %m word %0d written again, older value put back", cpn_tb_pkg::cycle,
+                 cpn_tb_pkg::stale_word);
+        cpn_ram_sp_model.poke(WordW'(cpn_tb_pkg::stale_word), stale_value);
+        cpn_tb_pkg::stale_state = 2;
+      end
     end
   end
 

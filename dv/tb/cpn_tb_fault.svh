@@ -18,6 +18,14 @@ function automatic int register_ram(string path, int depth, int width);
   return ram_path.size() - 1;
 endfunction
 
+// STALE WORD
+// The armed RAM keeps what its word holds after the first write, and puts
+// that value back after the first write from cycle stale_after on.
+int stale_target = -1;
+int stale_word;
+longint unsigned stale_after = '1;
+int stale_state;  // 0 waiting to keep, 1 kept, 2 put back
+
 // LANE OUTPUT HOOKS
 // Each butterfly lane has a bound cpn_pe_hook. The armed lane overwrites one
 // live result at the first busy cycle from lane_after on, then disarms.

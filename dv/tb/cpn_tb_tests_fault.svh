@@ -231,17 +231,21 @@
   endtask
 
   // FAULT WITH A DRAIN FACTOR READ OUTSTANDING
-  function bit factor_read_open(cpn_desc d);
+  function bit read_open(longint unsigned low, longint unsigned high);
     foreach (env.ports[i])
     foreach (env.ports[i].reads[j])
-    if (env.ports[i].reads[j].address >= d.cst && env.ports[i].reads[j].address < d.cst + d.cst_bytes) return 1;
+    if (env.ports[i].reads[j].address >= low && env.ports[i].reads[j].address < high) return 1;
     return 0;
+  endfunction
+
+  function bit factor_read_open(cpn_desc d);
+    return read_open(d.cst, d.cst + d.cst_bytes);
   endfunction
 
   // Inverse coset 3 x 2^14 batch, fault planted once tile 0 drains with a
   // coset factor burst open (+CASE): 0 SLVERR on the next source burst of
-  // tile 2, 1 two bits in a cbuf word, 2 SLVERR in the middle of the next
-  // factor burst
+  // tile 2, 1 two bits in a word of tile 0's cbuf half, 2 SLVERR in the
+  // middle of the next factor burst
   task rollback_factor_read();
     cpn_desc d;
     cpn_job record;
@@ -275,7 +279,7 @@
       $display("[%0d] drain under way with a coset factor burst open, fault case %0d", cycle, fault_case);
       case (fault_case)
         0: rule = env.add_error(0, d.src + 2 * row_bytes, d.src + 3 * row_bytes, CPN_RESP_SLVERR, 0, 1);
-        1: flip_until_read("cbuf", 1, injected);
+        1: flip_until_read(COST_HALF, 1, injected);
         default: rule = env.add_error(0, d.cst, d.cst + d.cst_bytes, CPN_RESP_SLVERR, 0, 1);
       endcase
     end
@@ -285,10 +289,67 @@
       injected = rule.hits == 1;
       if (rule.hits > 1) fail($sformatf("the read error rule hit %0d bursts, not one", rule.hits));
     end
+    // A flip the hook saw overwritten or untouched may still have been read
+    // after it stopped watching, and then the record shows it.
+    if (fault_case == 1 && record.record[CPN_C_FLAGS_LSB+CPN_EF_ECC_UNCORR]) injected = 1;
     if (!injected) fail($sformatf("case %0d: the fault never reached the engine", fault_case));
     pop_error_records(records);
     env.clear_rules();
     env.run_job(job((fault_case + 1) % 4, 14, 1, 1, 1, 1));
+    env.finish();
+  endtask
+
+  // STALE BUFFER WORD
+  // A cbuf word of half 0 as tile 0's fill left it, put back after tile 2's
+  // fill wrote the same word, so that position and step match and only the
+  // tile differs
+  task ecc_stale_tile();
+    cpn_desc d;
+    cpn_job record;
+    cpn_error_record records[$];
+    int chosen[$];
+    longint unsigned row_bytes;
+    longint unsigned limit;
+    bit [15:0] flags;
+`ifndef CPN_RAM_BACKDOOR
+    fail("built without the RAM backdoor (CPN_RAM_BACKDOOR), so no word can be put back");
+    return;
+`endif
+    boot();
+    env.traffic(40, 20, 5, 1);
+    env.fault.select(COST_HALF, chosen);
+    if (chosen.size() == 0) begin
+      fail($sformatf("no RAM model under a path with '%s'", COST_HALF));
+      return;
+    end
+    d = job(0, 14, 3, 0, 0, 0);
+    row_bytes = ELEM_BYTES << d.log_n;
+    set_watchdog(env.record_limit(d) + ERROR_CYCLES + 100_000);
+    stale_target = chosen[$urandom_range(chosen.size() - 1)];
+    stale_word = $urandom_range(ram_depth[stale_target] - 1);
+    stale_after = '1;
+    stale_state = 0;
+    env.submit(d, 1, record);
+    record.fault = 1;
+    record.extra_cycles = ERROR_CYCLES;
+
+    // Tile 2 fills half 0 only after tile 0 has drained from it.
+    limit = cycle + env.record_limit(d);
+    while (!read_open(d.src + 2 * row_bytes, d.src + 3 * row_bytes) && !env.record_written() && cycle < limit)
+      @(posedge env.ctl.clk);
+    stale_after = cycle;
+    $display("[%0d] tile 2 fills, %s word %0d armed", cycle, ram_path[stale_target], stale_word);
+    env.check_next();
+    if (stale_state != 2) fail($sformatf("the stale word was never put back (state %0d)", stale_state));
+    stale_target = -1;
+    flags = record.record[CPN_C_FLAGS_LSB+:16];
+    if (stale_state == 2 && record.record[CPN_C_RETRIES_LSB+:32] == 0 && (flags & ~16'h1) == 0)
+      fail($sformatf("the stale word of tile 0 was not flagged, record flags %h", flags));
+    if (record.record[CPN_C_CORRECTED_LSB+:32] != 0)
+      fail($sformatf("the stale word was taken as a correctable error, record counts %0d corrections",
+                     record.record[CPN_C_CORRECTED_LSB+:32]));
+    pop_error_records(records);
+    env.run_job(job(1, 12, 2, 1, 0, 1));
     env.finish();
   endtask
 
@@ -354,7 +415,6 @@
     requests.clear();
     requests.on = 1;
     env.submit(d, 1, record);
-    record.fault = 1;
     record.extra_cycles = ERROR_CYCLES;
     limit = cycle + env.record_limit(d);
     while (!(requests.writes.num() > 0 && w_beats_owed()) && !env.record_written() && cycle < limit)
@@ -362,6 +422,7 @@
     fired = 0;
     if (!env.record_written() && cycle < limit) diverge_primary(2, 1_000, fired);
     else fail("no drain burst with W beats owed was seen before the record");
+    record.fault = fired;
     env.check_next();
     requests.on = 0;
     check_lockstep_record(record, fired);
@@ -406,10 +467,10 @@
       requests.clear();
       requests.on = 1;
       env.submit(d, 1, record);
-      record.fault = 1;
-      record.extra_cycles = ERROR_CYCLES;
+        record.extra_cycles = ERROR_CYCLES;
       repeat ($urandom_range(200, 3000)) @(posedge env.ctl.clk);
       diverge_primary(kinds[k], env.record_limit(d), fired);
+      record.fault = fired;
       env.check_next();
       requests.on = 0;
       check_lockstep_record(record, fired);
@@ -441,13 +502,13 @@
     requests.clear();
     requests.on = 1;
     env.submit(d, 1, record);
-    record.fault = 1;
     record.extra_cycles = ERROR_CYCLES;
     limit = cycle + env.record_limit(d);
     while (!(w_beats_owed() && b_owed()) && !env.record_written() && cycle < limit) @(posedge env.ctl.clk);
     fired = 0;
     if (!env.record_written() && cycle < limit) diverge_primary(3, 1_000, fired);
     else fail("no drain with W beats and B responses owed was seen before the record");
+    record.fault = fired;
     env.check_next();
     requests.on = 0;
     env.clear_rules();
