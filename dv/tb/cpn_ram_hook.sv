@@ -45,9 +45,10 @@ module cpn_ram_hook #(
   // The model writes on the rising edge, so the word is read or replaced at the
   // falling edge after the write.
   always @(posedge clk) begin
-    if (cpn_tb_pkg::stale_target == index && en && we && addr == WordW'(cpn_tb_pkg::stale_word) &&
-        (cpn_tb_pkg::stale_state == 0 || (cpn_tb_pkg::stale_state == 1 && cpn_tb_pkg::cycle >= cpn_tb_pkg::stale_after)))
-      stale_due = 1;
+    if (cpn_tb_pkg::stale_target == index && en && we && addr == WordW'(cpn_tb_pkg::stale_word))
+      if (cpn_tb_pkg::stale_state == 0 ||
+          (cpn_tb_pkg::stale_state == 1 && cpn_tb_pkg::cycle >= cpn_tb_pkg::stale_after))
+        stale_due = 1;
   end
 
   always @(negedge clk) begin

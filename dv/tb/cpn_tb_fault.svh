@@ -195,20 +195,21 @@ class cpn_request_log;
     end
   endtask
 
-  // Addresses of this log that the other never saw
-  function int strays(cpn_request_log clean, bit write, output longint unsigned first);
+  // Addresses from floor up in this log that the other never saw. Ring
+  // slots sit below the job's buffers and differ from job to job.
+  function int strays(cpn_request_log clean, bit write, longint unsigned floor, output longint unsigned first);
     int count;
     count = 0;
     first = 0;
     if (write) begin
       foreach (writes[address])
-      if (!clean.writes.exists(address)) begin
+      if (address >= floor && !clean.writes.exists(address)) begin
         if (count == 0) first = address;
         count++;
       end
     end else begin
       foreach (reads[address])
-      if (!clean.reads.exists(address)) begin
+      if (address >= floor && !clean.reads.exists(address)) begin
         if (count == 0) first = address;
         count++;
       end

@@ -88,8 +88,8 @@
     else fail($sformatf("line %h was not read again before the record, so no replay was seen", line_address));
   endtask
 
-  // A 3 x 2^14 forward batch with SLVERR on one source line of tile 1 for
-  // count attempts (below zero for every attempt), returned once the replay reads that line
+  // A 3 x 2^14 forward batch with SLVERR on one source line of tile 1 in
+  // count attempts (below zero for all), returned once the replay reads it
   task rollback_start(int count, int limit, output cpn_desc d, output cpn_job record, output cpn_err_rule rule,
                       output bit seen);
     longint unsigned line_address;
@@ -395,7 +395,8 @@
   function void check_lockstep_record(cpn_job record, bit fired);
     bit [15:0] flags;
     flags = record.record[CPN_C_FLAGS_LSB+:16];
-    if (fired && !flags[CPN_EF_LOCKSTEP]) fail($sformatf("primary divergence, record flags %h without LOCKSTEP", flags));
+    if (fired && !flags[CPN_EF_LOCKSTEP])
+      fail($sformatf("primary divergence, record flags %h without LOCKSTEP", flags));
   endfunction
 
   // Write burst address flipped while a drain burst of tile 0 has W beats
@@ -438,7 +439,7 @@
   // upset request, so every AW and AR address is one the clean run of the
   // same job issued.
   task lockstep_addr_gate();
-    cpn_request_log reference;
+    cpn_request_log baseline;
     cpn_desc clean;
     cpn_desc d;
     cpn_job record;
@@ -449,18 +450,18 @@
     bit fired;
     boot();
     start_log();
-    reference = new(env.ports[0].vif, env.ports[1].vif);
+    baseline = new(env.ports[0].vif, env.ports[1].vif);
     fork
-      reference.run();
+      baseline.run();
     join_none
     env.traffic(40, 0, 0, 0);
     set_watchdog(800_000);
     foreach (kinds[k]) begin
       clean = job(k, 12, 4, k, 0, 1);
-      reference.clear();
-      reference.on = 1;
+      baseline.clear();
+      baseline.on = 1;
       env.run_job(clean);
-      reference.on = 0;
+      baseline.on = 0;
 
       d = new clean;
       d.tag = ~clean.tag;
@@ -474,7 +475,7 @@
       env.check_next();
       requests.on = 0;
       check_lockstep_record(record, fired);
-      strays = requests.strays(reference, kinds[k] == 2, first);
+      strays = requests.strays(baseline, kinds[k] == 2, d.src, first);
       if (strays > 0)
         fail($sformatf("%0d %s addresses that the clean run never issued, first %h", strays,
                        kinds[k] == 2 ? "AW" : "AR", first));
@@ -592,10 +593,10 @@
     end
     $display("[%0d] soak: %s in %s", cycle, soak_kinds[kind], d.show());
     env.submit(d, 1, record);
-    record.fault = 1;
     record.may_mask = kind == 0;
     record.extra_cycles = ERROR_CYCLES;
     soak_inject(record, kind, clean_cycles, injected, rule);
+    record.fault = injected || rule != null;
     env.check_next();
     if (rule != null) begin
       injected = rule.hits == 1;
