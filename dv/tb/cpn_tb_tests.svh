@@ -65,6 +65,7 @@ class cpn_tests;
       "lockstep_addr_gate": lockstep_addr_gate();
       "lockstep_mid_drain": lockstep_mid_drain();
       "fault_soak": fault_soak();
+      "ecc_stale_tile": ecc_stale_tile();
       default: fail($sformatf("no test named '%s'", name));
     endcase
   endtask
