@@ -16,11 +16,14 @@ module cpn_ram_hook #(
   int watched;  // word of the last flip, -1 for none
   logic [WIDTH-1:0] stale_value;
   bit stale_due;
+  bit flip_due;
+  logic [WordW-1:0] flip_due_word;
 
   initial begin
     index = cpn_tb_pkg::register_ram($sformatf("%m"), DEPTH, WIDTH);
     watched = -1;
     stale_due = 0;
+    flip_due = 0;
   end
 
   always @(cpn_tb_pkg::flip_event) begin
@@ -39,6 +42,30 @@ module cpn_ram_hook #(
     if (watched >= 0 && en && addr == WordW'(watched)) begin
       cpn_tb_pkg::flip_outcome = we ? 2 : 1;
       watched = -1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cpn_tb_pkg::write_flip_on && en && we && cpn_tb_pkg::write_flip_ram.exists(index)) begin
+      cpn_tb_pkg::write_flip_on = 0;
+      flip_due = 1;
+      flip_due_word = addr;
+    end
+  end
+
+  // Two bits stay inside the first 64 data bits, under one SECDED code.
+  always @(negedge clk) begin
+    if (flip_due) begin
+      int position;
+      flip_due = 0;
+      position = cpn_tb_pkg::write_flip_pair ? $urandom_range(62) : $urandom_range(WIDTH - 1);
+      cpn_ram_sp_model.flip_bit(flip_due_word, BitW'(position));
+      if (cpn_tb_pkg::write_flip_pair) cpn_ram_sp_model.flip_bit(flip_due_word, BitW'(position + 1));
+      cpn_tb_pkg::flip_outcome = 0;
+      watched = flip_due_word;
+      cpn_tb_pkg::flips_done++;
+      $display("[%0d] fault: %m word %0d bit %0d%s flipped after its write", cpn_tb_pkg::cycle, flip_due_word,
+               position, cpn_tb_pkg::write_flip_pair ? $sformatf(" and %0d", position + 1) : "");
     end
   end
 

@@ -18,6 +18,13 @@ function automatic int register_ram(string path, int depth, int width);
   return ram_path.size() - 1;
 endfunction
 
+// FLIP AFTER A WRITE
+// Data that was just written is read later, so a flip placed right after a
+// write reaches the engine. The first armed RAM to write takes the flip.
+bit write_flip_on;
+bit write_flip_ram[int];
+bit write_flip_pair;
+
 // STALE WORD
 // The armed RAM keeps what its word holds after the first write, and puts
 // that value back after the first write from cycle stale_after on.
@@ -79,6 +86,15 @@ class cpn_fault;
   function void select(string unit, ref int chosen[$]);
     chosen.delete();
     foreach (ram_path[i]) if (contains(ram_path[i], unit)) chosen.push_back(i);
+  endfunction
+
+  // Arms every RAM whose path contains the unit name
+  function int arm_write_flip(string unit, bit pair);
+    write_flip_ram.delete();
+    foreach (ram_path[i]) if (contains(ram_path[i], unit)) write_flip_ram[i] = 1;
+    write_flip_pair = pair;
+    write_flip_on = write_flip_ram.num() > 0;
+    return write_flip_ram.num();
   endfunction
 
   task flip(int ram, int word, int bit_index);

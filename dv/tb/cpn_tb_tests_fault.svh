@@ -530,10 +530,12 @@
     longint unsigned limit;
     int unsigned count_before;
     int bursts;
+    bit on_table;  // tbuf is written at the table load, early in the job
     d = record.d;
     injected = 0;
     rule = null;
-    due = cycle + 100 + $urandom_range(span * 3 / 4);
+    on_table = kind <= 1 && $urandom_range(3) == 0;
+    due = cycle + (on_table ? 0 : 50 + $urandom_range(span / 3));
     limit = cycle + env.record_limit(d);
     case (kind)
       5, 6: begin
@@ -553,12 +555,22 @@
     while (cycle < due && !env.record_written()) @(posedge env.ctl.clk);
     if (env.record_written()) return;
     case (kind)
-      0, 1: flip_until_read($urandom_range(3) == 0 ? "tbuf" : "cbuf", kind == 1, injected);
+      0, 1: begin
+        void'(env.fault.arm_write_flip(on_table ? "tbuf" : "cbuf", kind == 1));
+        while (write_flip_on && !env.record_written() && cycle < limit) @(posedge env.ctl.clk);
+        injected = !write_flip_on;
+        write_flip_on = 0;
+      end
+
+      // Not every lane has live results in every stage, so the armed lane
+      // changes until one fires.
       2: begin
         count_before = lane_forced;
-        env.fault.arm_lane(cycle, $urandom_range(1));
-        while (lane_forced == count_before && !env.record_written() && cycle < limit) @(posedge env.ctl.clk);
-        env.fault.disarm_lane();
+        while (lane_forced == count_before && !env.record_written() && cycle < limit) begin
+          env.fault.arm_lane(cycle, $urandom_range(1));
+          repeat (300) if (lane_forced == count_before) @(posedge env.ctl.clk);
+          env.fault.disarm_lane();
+        end
         injected = lane_forced != count_before;
       end
       3: begin
@@ -593,11 +605,17 @@
     end
     $display("[%0d] soak: %s in %s", cycle, soak_kinds[kind], d.show());
     env.submit(d, 1, record);
-    record.may_mask = kind == 0;
     record.extra_cycles = ERROR_CYCLES;
     soak_inject(record, kind, clean_cycles, injected, rule);
     record.fault = injected || rule != null;
+
+    // A flipped word that a replay overwrites before any read leaves no trace,
+    // so the record is judged after the job, once the hook knows.
+    record.may_mask = kind <= 1;
     env.check_next();
+    if (kind <= 1 && injected && flip_outcome == 1 && record.record[CPN_C_RETRIES_LSB+:32] == 0 &&
+        record.record[CPN_C_CORRECTED_LSB+:32] == 0 && record.record[CPN_C_FLAGS_LSB+:16] == 0)
+      fail($sformatf("a flipped word was read, but the record shows no trace of it for %s", d.show()));
     if (rule != null) begin
       injected = rule.hits == 1;
       env.clear_rules();
