@@ -1027,12 +1027,8 @@ class cpn_tests;
       limit = cycle + env.record_limit(d);
       while (lane_forced == forced_before && !env.record_written() && cycle < limit) @(posedge env.ctl.clk);
       env.fault.disarm_lane();
-      if (lane_forced != forced_before) begin
-        record.fault = 1;
-        record.alt_status = CPN_ST_RETRY_LIMIT;
-      end else begin
-        $display("[%0d] fault: no live lane result before the record, job runs clean", cycle);
-      end
+      if (lane_forced != forced_before) record.fault = 1;
+      else $display("[%0d] fault: no live lane result before the record, job runs clean", cycle);
       check_faulty(tally, record, lane_forced - forced_before, records, kinds);
       if (record.record[CPN_C_STATUS_LSB+:8] != CPN_ST_OK) run_clean(tally, job(round % 4, 9, 1, 0, 0, 0));
     end
@@ -1082,7 +1078,6 @@ class cpn_tests;
                          ls_forced_cycle));
         record.fault = injected;
         record.may_mask = !on_out;
-        record.alt_status = CPN_ST_RETRY_LIMIT;
       end
       check_faulty(tally, record, injected, records, kinds);
       flags = record.record[CPN_C_FLAGS_LSB+:16];
