@@ -47,9 +47,13 @@ module cpn_ram_hook #(
 
   always @(posedge clk) begin
     if (cpn_tb_pkg::write_flip_on && en && we && cpn_tb_pkg::write_flip_ram.exists(index)) begin
-      cpn_tb_pkg::write_flip_on = 0;
-      flip_due = 1;
-      flip_due_word = addr;
+      if (cpn_tb_pkg::write_flip_skip > 0) begin
+        cpn_tb_pkg::write_flip_skip--;
+      end else begin
+        cpn_tb_pkg::write_flip_on = 0;
+        flip_due = 1;
+        flip_due_word = addr;
+      end
     end
   end
 
@@ -64,8 +68,9 @@ module cpn_ram_hook #(
       cpn_tb_pkg::flip_outcome = 0;
       watched = flip_due_word;
       cpn_tb_pkg::flips_done++;
-      $display("[%0d] fault: %m word %0d bit %0d%s flipped after its write", cpn_tb_pkg::cycle, flip_due_word,
-               position, cpn_tb_pkg::write_flip_pair ? $sformatf(" and %0d", position + 1) : "");
+      $display("[%0d] fault: %m word %0d %s flipped after its write", cpn_tb_pkg::cycle, flip_due_word,
+               cpn_tb_pkg::write_flip_pair ? $sformatf("bits %0d and %0d", position, position + 1) :
+               $sformatf("bit %0d", position));
     end
   end
 

@@ -24,6 +24,7 @@ endfunction
 bit write_flip_on;
 bit write_flip_ram[int];
 bit write_flip_pair;
+int write_flip_skip;  // armed writes let through first
 
 // STALE WORD
 // The armed RAM keeps what its word holds after the first write, and puts
@@ -93,6 +94,7 @@ class cpn_fault;
     write_flip_ram.delete();
     foreach (ram_path[i]) if (contains(ram_path[i], unit)) write_flip_ram[i] = 1;
     write_flip_pair = pair;
+    write_flip_skip = $urandom_range(63);
     write_flip_on = write_flip_ram.num() > 0;
     return write_flip_ram.num();
   endfunction

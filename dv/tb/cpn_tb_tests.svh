@@ -66,6 +66,7 @@ class cpn_tests;
       "lockstep_mid_drain": lockstep_mid_drain();
       "fault_soak": fault_soak();
       "ecc_stale_tile": ecc_stale_tile();
+      "rollback_cost_late_read": rollback_cost_late_read();
       default: fail($sformatf("no test named '%s'", name));
     endcase
   endtask

@@ -521,6 +521,47 @@
     env.finish();
   endtask
 
+  // COST OF A LATE READ ERROR
+  // DECERR on one of the last source bursts of a one-tile 2^13 inverse coset
+  // job at 200 cycles of latency, against a clean run of the same job
+  task rollback_cost_late_read();
+    cpn_desc clean;
+    cpn_desc d;
+    cpn_job first;
+    cpn_job record;
+    cpn_err_rule rule;
+    cpn_error_record records[$];
+    longint unsigned clean_cycles;
+    longint signed added;
+    int bursts;
+    boot();
+    env.traffic(200, 0, 0, 0);
+    clean = job(0, 13, 1, 1, 1, 0);
+    set_watchdog(2 * env.record_limit(clean) + ERROR_CYCLES);
+    env.submit(clean, 1, first);
+    env.check_next();
+    clean_cycles = first.done_cycle - first.submit_cycle;
+
+    d = new clean;
+    d.tag = ~clean.tag;
+    bursts = int'(d.src_bytes / 1024);
+    rule = env.add_error(0, d.src, d.src + d.src_bytes, CPN_RESP_DECERR, bursts - 1 - $urandom_range(3), 1);
+    env.submit(d, 1, record);
+    record.fault = 1;
+    record.extra_cycles = ERROR_CYCLES;
+    env.check_next();
+    if (rule.hits != 1) fail($sformatf("the read error rule hit %0d bursts, not one", rule.hits));
+    env.clear_rules();
+    pop_error_records(records);
+    added = longint'(record.done_cycle - record.submit_cycle) - longint'(clean_cycles);
+    $display("PERF one DECERR on a late source burst of a 2^13 inverse coset job, latency 200: %0d cycles clean, %0d added, limit %0d",
+             clean_cycles, added, ERROR_CYCLES);
+    if (added > longint'(ERROR_CYCLES))
+      fail($sformatf("one read error added %0d cycles, over the limit of %0d", added, ERROR_CYCLES));
+    env.expect_idle("after a late read error");
+    env.finish();
+  endtask
+
   // FAULT SOAK
   // Plants a fault of the given kind in the running job; span is the job's
   // clean run time, so that the fault lands while it runs.
