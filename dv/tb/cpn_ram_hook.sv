@@ -66,7 +66,7 @@ module cpn_ram_hook #(
       cpn_ram_sp_model.flip_bit(flip_due_word, BitW'(position));
       if (cpn_tb_pkg::write_flip_pair) cpn_ram_sp_model.flip_bit(flip_due_word, BitW'(position + 1));
       cpn_tb_pkg::flip_outcome = 0;
-      watched = flip_due_word;
+      watched = int'(flip_due_word);
       cpn_tb_pkg::flips_done++;
       $display("[%0d] fault: %m word %0d %s flipped after its write", cpn_tb_pkg::cycle, flip_due_word,
                cpn_tb_pkg::write_flip_pair ? $sformatf("bits %0d and %0d", position, position + 1) :
