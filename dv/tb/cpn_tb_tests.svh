@@ -64,6 +64,18 @@ class cpn_tests;
       "xpose_s2_lockstep_reread": xpose_s2_lockstep_reread();
       "xpose_cbuf_double_restage": xpose_cbuf_double_restage();
 
+      // ROLLBACK AND FAULT TESTS
+      "rollback_abort": rollback_abort();
+      "rollback_rst": rollback_rst();
+      "rollback_soft_reset": rollback_soft_reset();
+      "rollback_exhaust": rollback_exhaust();
+      "rollback_factor_read": rollback_factor_read();
+      "lockstep_w_order": lockstep_w_order();
+      "lockstep_addr_gate": lockstep_addr_gate();
+      "lockstep_mid_drain": lockstep_mid_drain();
+      "fault_soak": fault_soak();
+      "ecc_stale_tile": ecc_stale_tile();
+      "rollback_cost_late_read": rollback_cost_late_read();
       default: fail($sformatf("no test named '%s'", name));
     endcase
   endtask
@@ -1025,12 +1037,8 @@ class cpn_tests;
       limit = cycle + env.record_limit(d);
       while (lane_forced == forced_before && !env.record_written() && cycle < limit) @(posedge env.ctl.clk);
       env.fault.disarm_lane();
-      if (lane_forced != forced_before) begin
-        record.fault = 1;
-        record.alt_status = CPN_ST_RETRY_LIMIT;
-      end else begin
-        $display("[%0d] fault: no live lane result before the record, job runs clean", cycle);
-      end
+      if (lane_forced != forced_before) record.fault = 1;
+      else $display("[%0d] fault: no live lane result before the record, job runs clean", cycle);
       check_faulty(tally, record, lane_forced - forced_before, records, kinds);
       if (record.record[CPN_C_STATUS_LSB+:8] != CPN_ST_OK) run_clean(tally, job(round % 4, 9, 1, 0, 0, 0));
     end
@@ -1080,7 +1088,6 @@ class cpn_tests;
                          ls_forced_cycle));
         record.fault = injected;
         record.may_mask = !on_out;
-        record.alt_status = CPN_ST_RETRY_LIMIT;
       end
       check_faulty(tally, record, injected, records, kinds);
       flags = record.record[CPN_C_FLAGS_LSB+:16];
@@ -1703,4 +1710,5 @@ class cpn_tests;
   endtask
 
   `include "cpn_tb_tests_decomp.svh"
+  `include "cpn_tb_tests_fault.svh"
 endclass
