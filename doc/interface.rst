@@ -548,7 +548,8 @@ Error record FIFO
 The engine pushes an error record for every flagged tile, whether it is then
 replayed or fails the job, one final record for every job that ends with a
 status other than OK or ABORTED, and one final record for every completion
-record write that fails. The FIFO holds 16 records. A record that
+record write that fails. When a flagged tile has no replay left, its own
+record ends the job and carries ``FINAL``. The FIFO holds 16 records. A record that
 finds the FIFO full is dropped and sets ``STATUS.ERR_OVERFLOW``.
 
 .. list-table::

@@ -51,9 +51,9 @@
       if (records[i].tag != d.tag || records[i].index != 32'(d.ring_index))
         fail($sformatf("error record of another job (%s), expected tag %h index %0d", records[i].show(), d.tag,
                        d.ring_index));
-      if (records[i].final_record) begin
-        final_records++;
-      end else begin
+      if (records[i].final_record) final_records++;
+      // The record of a tile that ran out of replays is also the final one
+      if (!records[i].final_record || (records[i].kind == CPN_EF_RRESP && records[i].tile == 32'(tile))) begin
         if (records[i].tile != 32'(tile) || records[i].kind != CPN_EF_RRESP || records[i].pass != 0 ||
             records[i].retry != 8'(tile_records))
           fail($sformatf("error record %0d (%s), expected kind %0d pass 0 retry %0d tile %0d", i, records[i].show(),
