@@ -67,6 +67,7 @@ rtl/cpn_seq_tile.v
 rtl/cpn_tbuf.v
 rtl/cpn_wr.v
 rtl/cpn_wr_addr.v
+rtl/cpn_wr_buf.v
 rtl/cpn_wr_mul.v
 rtl/cpn_wr_sel.v
 rtl/cpn_wr_retry.v

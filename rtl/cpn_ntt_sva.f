@@ -11,6 +11,7 @@ rtl/sva/cpn_reg_sva.sv
 rtl/sva/cpn_seq_pass_sva.sv
 rtl/sva/cpn_seq_sva.sv
 rtl/sva/cpn_tbuf_sva.sv
+rtl/sva/cpn_wr_buf_sva.sv
 rtl/sva/cpn_wr_mul_sva.sv
 rtl/sva/cpn_wr_send_sva.sv
 rtl/sva/cpn_wr_sva.sv

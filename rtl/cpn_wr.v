@@ -278,7 +278,6 @@ module cpn_wr #(
 
   // BUFFERS
   reg [           2:0] b_state     [   0:BUFS-1];
-  reg [     ROW_W-1:0] b_data      [   0:BUFS-1];
   reg [      BUFS-1:0] b_reissue;
   reg [      BUFS-1:0] b_port;
   reg [      BUFS-1:0] b_split;
@@ -415,6 +414,7 @@ module cpn_wr #(
   wire xt_valid;
   wire [1:0] xt_buf;
   wire [8:0] xt_block;
+  wire [ROW_W-1:0] xt_data;
   wire xget_busy;
 
   cpn_wr_xget #(
@@ -441,6 +441,7 @@ module cpn_wr #(
       .tap_valid(xt_valid),
       .tap_buf(xt_buf),
       .tap_block(xt_block),
+      .tap_data(xt_data),
       .busy(xget_busy)
   );
 
@@ -457,12 +458,14 @@ module cpn_wr #(
       .burst (gather_burst)
   );
 
-  reg             g_valid;
-  reg [      1:0] g_buf;
-  reg [ROW_W-1:0] g_data;
-  reg             tap_valid_q;
-  reg [      1:0] tap_slot_q;
-  reg             tap_first_q;
+  reg              g_valid;
+  reg  [      1:0] g_buf;
+  reg  [ROW_W-1:0] g_data;
+  wire             row_done;
+  wire [      1:0] row_done_buf;
+  reg              tap_valid_q;
+  reg  [      1:0] tap_slot_q;
+  reg              tap_first_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -489,15 +492,18 @@ module cpn_wr #(
   assign tap_emask = 32'hFFFF_FFFF;
   assign tap_first = xt_valid ? {18'd0, xt_block, 5'd0} : {31'd0, tap_first_q};
   assign tap_xpose = xt_valid;
-  assign tap_data  = xt_valid ? b_data[xt_buf] : g_data;
+  assign tap_data  = xt_valid ? xt_data : g_data;
 
   // DRAIN MULTIPLY
-  wire       proc_gathered = b_state[proc_ptr] == BS_GATHERED;
-  wire       proc_done;
-  wire       st_busy;
-  wire       pe_drain = pe_valid & (pe_tag[CPN_PT_DEST_LSB+:2] == CPN_DEST_DRAIN);
-  wire [1:0] pe_buf = pe_tag[CPN_PT_AUX_LSB+:2];
-  wire       pe_second = pe_tag[CPN_PT_SECOND];
+  wire              proc_gathered = b_state[proc_ptr] == BS_GATHERED;
+  wire              proc_done;
+  wire              st_busy;
+  wire              pe_drain = pe_valid & (pe_tag[CPN_PT_DEST_LSB+:2] == CPN_DEST_DRAIN);
+  wire [       1:0] pe_buf = pe_tag[CPN_PT_AUX_LSB+:2];
+  wire              pe_second = pe_tag[CPN_PT_SECOND];
+  wire              proc_read;
+  wire              proc_half;
+  wire [HALF_W-1:0] proc_data;
 
   cpn_wr_mul #(
       .WORD_W(WORD_W),
@@ -513,7 +519,9 @@ module cpn_wr #(
       .proc_store(b_store[proc_ptr]),
       .proc_buf(proc_ptr),
       .proc_slot(b_wslot[proc_ptr]),
-      .proc_data(b_data[proc_ptr]),
+      .proc_read(proc_read),
+      .proc_half(proc_half),
+      .proc_data(proc_data),
       .proc_done(proc_done),
       .dm_req(dm_req),
       .dm_grant(dm_grant),
@@ -533,16 +541,18 @@ module cpn_wr #(
   );
 
   // SEND
-  wire [1:0] aw_free;
-  wire       send_end;
-  wire [1:0] beat_buf    [0:1];
-  wire [3:0] beat_index  [0:1];
-  wire [1:0] w_free_buf;
-  wire [1:0] w_free_index[0:1];
-  wire       send_busy;
-  wire       record_take;
-  wire       record_port;
-  wire [3:0] record_slot;
+  wire [       1:0] aw_free;
+  wire              send_end;
+  wire [       1:0] beat_read;
+  wire [       1:0] beat_buf    [0:1];
+  wire [       3:0] beat_index  [0:1];
+  wire [BEAT_W-1:0] beat_data   [0:1];
+  wire [       1:0] w_free_buf;
+  wire [       1:0] w_free_index[0:1];
+  wire              send_busy;
+  wire              record_take;
+  wire              record_port;
+  wire [       3:0] record_slot;
 
   cpn_wr_send #(
       .BEAT_W(BEAT_W)
@@ -566,12 +576,13 @@ module cpn_wr #(
       .rec_addr(cw_req_addr),
       .rec_data(cw_req_data),
       .aw_free(aw_free),
+      .beat_read(beat_read),
       .beat_buf0(beat_buf[0]),
       .beat_index0(beat_index[0]),
-      .beat_data0(b_data[beat_buf[0]][beat_index[0]*BEAT_W+:BEAT_W]),
+      .beat_data0(beat_data[0]),
       .beat_buf1(beat_buf[1]),
       .beat_index1(beat_index[1]),
-      .beat_data1(b_data[beat_buf[1]][beat_index[1]*BEAT_W+:BEAT_W]),
+      .beat_data1(beat_data[1]),
       .free_valid(w_free_buf),
       .free_buf0(w_free_index[0]),
       .free_buf1(w_free_index[1]),
@@ -760,7 +771,7 @@ module cpn_wr #(
       end
 
       // gather return, multiply and send
-      if (g_valid) b_state[g_buf] <= BS_GATHERED;
+      if (row_done) b_state[row_done_buf] <= BS_GATHERED;
       if (line_valid && line_second) b_state[line_buf] <= BS_GATHERED;
       if (proc_gathered && !b_multiply[proc_ptr]) begin
         b_state[proc_ptr] <= BS_READY;
@@ -797,13 +808,37 @@ module cpn_wr #(
     end
   end
 
-  always @(posedge clk) begin
-    if (g_valid) b_data[g_buf] <= g_data;
-    if (line_valid && !line_second) b_data[line_buf][HALF_W-1:0] <= line_data;
-    if (line_valid && line_second) b_data[line_buf][ROW_W-1:HALF_W] <= line_data;
-    if (pe_drain && !pe_second) b_data[pe_buf][HALF_W-1:0] <= pe_x;
-    if (pe_drain && pe_second) b_data[pe_buf][ROW_W-1:HALF_W] <= pe_x;
-  end
+  // BUFFER STORE
+  cpn_wr_buf #(
+      .WORD_W(WORD_W)
+  ) u_buf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .row_valid(g_valid),
+      .row_buf(g_buf),
+      .row_data(g_data),
+      .row_done(row_done),
+      .row_done_buf(row_done_buf),
+      .line_valid(line_valid),
+      .line_buf(line_buf),
+      .line_second(line_second),
+      .line_data(line_data),
+      .pe_valid(pe_drain),
+      .pe_buf(pe_buf),
+      .pe_second(pe_second),
+      .pe_data(pe_x),
+      .proc_read(proc_read),
+      .proc_buf(proc_ptr),
+      .proc_half(proc_half),
+      .proc_data(proc_data),
+      .beat_read(beat_read),
+      .beat_buf0(beat_buf[0]),
+      .beat_index0(beat_index[0]),
+      .beat_buf1(beat_buf[1]),
+      .beat_index1(beat_index[1]),
+      .beat_data0(beat_data[0]),
+      .beat_data1(beat_data[1])
+  );
 
   // CHUNK ACCOUNTING
   wire [2:0] done_kind_unused;  // every write chunk is a drain

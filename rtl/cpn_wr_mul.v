@@ -17,7 +17,9 @@ module cpn_wr_mul #(
     input  wire [STORE_BITS-1:0] proc_store,
     input  wire [           1:0] proc_buf,
     input  wire [           1:0] proc_slot,
-    input  wire [ 32*WORD_W-1:0] proc_data,
+    output wire                  proc_read,     // read the buffer half for the next cycle
+    output wire                  proc_half,
+    input  wire [ 16*WORD_W-1:0] proc_data,
     output wire                  proc_done,     // second half issued
 
     // PE issue
@@ -57,20 +59,23 @@ module cpn_wr_mul #(
   reg [ROW_W-1:0] fct_q;
   reg [4:0] fct_count;
   reg dm_second;
+  reg fetched;  // both operand halves came out of the RAMs this cycle
   wire dm_take = dm_req & dm_grant;
 
   assign fct_ready = fct_count != 5'd16;
-  assign dm_req = proc_valid & (proc_reissue | (fct_count == 5'd16));
+  assign dm_req = proc_valid & fetched & (proc_reissue | (fct_count == 5'd16));
   assign proc_done = dm_take & dm_second;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fct_count <= 5'd0;
       dm_second <= 1'b0;
+      fetched   <= 1'b0;
     end else begin
       if (fct_valid && fct_ready) fct_count <= fct_count + 5'd1;
       if (dm_take) dm_second <= ~dm_second;
       if (proc_done && !proc_reissue) fct_count <= 5'd0;
+      fetched <= proc_valid & ~proc_done;
     end
   end
 
@@ -79,11 +84,21 @@ module cpn_wr_mul #(
     if (fct_valid && fct_ready && fct_count[3:0] == i[3:0]) fct_q[i*BEAT_W+:BEAT_W] <= fct_data;
   end
 
+  // OPERAND READS
+  // The buffer and the store are read again every cycle a half waits for its issue slot, so
+  // the operands hold without a register. The half that the next cycle needs follows the
+  // grant.
+  assign proc_read = proc_valid;
+  assign proc_half = dm_second ^ dm_take;
+
   // FACTOR STORES
-  // A store counts the segments of its burst still waiting for a final B response.
-  reg [ROW_W-1:0] st_data[0:STORES-1];
+  // A store counts the segments of its burst still waiting for a final B response. Factors
+  // of a new burst go in half by half as they issue.
   reg [1:0] st_refs[0:STORES-1];
   reg [STORES-1:0] st_free;
+  wire st_write = dm_take & ~proc_reissue;
+  wire [HALF_W-1:0] fct_half = dm_second ? fct_q[ROW_W-1:HALF_W] : fct_q[HALF_W-1:0];
+  wire [HALF_W-1:0] st_rdata;
 
   always @(*) begin
     alloc_store = {STORE_BITS{1'b0}};
@@ -109,16 +124,22 @@ module cpn_wr_mul #(
     end
   end
 
-  always @(posedge clk) begin
-    if (proc_done && !proc_reissue) st_data[proc_store] <= fct_q;
-  end
+  cpn_ram_sp #(
+      .DEPTH(2 * STORES),
+      .WIDTH(HALF_W)
+  ) u_store (
+      .clk  (clk),
+      .en   (st_write | (proc_valid & proc_reissue)),
+      .we   (st_write),
+      .addr ({proc_store, st_write ? dm_second : proc_half}),
+      .wdata(fct_half),
+      .rdata(st_rdata)
+  );
 
   // PE ISSUE
-  wire [ROW_W-1:0] factors = proc_reissue ? st_data[proc_store] : fct_q;
-
   assign dm_lane_en = 16'hFFFF;
-  assign drain_a = dm_second ? proc_data[ROW_W-1:HALF_W] : proc_data[HALF_W-1:0];
-  assign drain_b = dm_second ? factors[ROW_W-1:HALF_W] : factors[HALF_W-1:0];
+  assign drain_a = proc_data;
+  assign drain_b = proc_reissue ? st_rdata : fct_half;
 
   reg [CPN_PT_W-1:0] tag;
   always @(*) begin

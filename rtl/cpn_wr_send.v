@@ -26,7 +26,8 @@ module cpn_wr_send #(
     input  wire [BEAT_W-1:0] rec_data,
     output wire [       1:0] aw_free,
 
-    // beat reads from the buffers, a port each
+    // beat reads from the buffers, a port each, data the next cycle
+    output wire [       1:0] beat_read,
     output wire [       1:0] beat_buf0,
     output wire [       3:0] beat_index0,
     input  wire [BEAT_W-1:0] beat_data0,
@@ -172,17 +173,15 @@ module cpn_wr_send #(
   assign m1_awlen = aw_len[1];
 
   // W STREAMS
-  // A burst's beats start only after its AW has been accepted.
-  reg  [       4:0] aw_credit                        [0:1];
+  // A burst's beats start only after its AW has been accepted. A beat is read from its
+  // buffer while the W queue of its port has room for it, and lands there the next cycle.
+  reg  [       4:0] aw_credit                                                [0:1];
   reg  [       1:0] w_active;
   reg  [       1:0] w_record;
   reg  [       1:0] w_lastbuf;
-  reg  [       1:0] w_cbuf                           [0:1];
-  reg  [       3:0] w_beat                           [0:1];
-  reg  [       3:0] w_end                            [0:1];
-  reg  [       1:0] w_valid_q;
-  reg  [       1:0] w_last_q;
-  reg  [BEAT_W-1:0] w_data_q                         [0:1];
+  reg  [       1:0] w_cbuf                                                   [0:1];
+  reg  [       3:0] w_beat                                                   [0:1];
+  reg  [       3:0] w_end                                                    [0:1];
   wire [       1:0] w_ready = {m1_wready, m0_wready};
 
   reg  [       1:0] cur_ok;
@@ -190,16 +189,34 @@ module cpn_wr_send #(
   reg  [       1:0] cur_load;
   reg  [       1:0] cur_record;
   reg  [       1:0] cur_lastbuf;
-  reg  [       1:0] cur_buf                          [0:1];
-  reg  [       3:0] cur_beat                         [0:1];
-  reg  [       3:0] cur_end                          [0:1];
-  reg  [       4:0] wq_head                          [0:1];
+  reg  [       1:0] cur_buf                                                  [0:1];
+  reg  [       3:0] cur_beat                                                 [0:1];
+  reg  [       3:0] cur_end                                                  [0:1];
+  reg  [       4:0] wq_head                                                  [0:1];
   reg  [       1:0] w_free_buf;
-  reg  [       1:0] w_free_index                     [0:1];
+  reg  [       1:0] w_free_index                                             [0:1];
+
+  // beat landing and output queue
+  reg  [       1:0] land_valid;
+  reg  [       1:0] land_last;
+  reg  [       1:0] land_record;
+  reg  [       2:0] out_count                                                [0:1];
+  reg  [       1:0] out_wp                                                   [0:1];
+  reg  [       1:0] out_rp                                                   [0:1];
+  reg  [BEAT_W-1:0] out_data                                                 [0:7];
+  reg  [       7:0] out_last;
+  wire [       1:0] out_valid = {out_count[1] != 3'd0, out_count[0] != 3'd0};
+  wire [       1:0] out_pop = out_valid & w_ready;
+  reg  [       1:0] out_room;
+  reg  [       2:0] out_windex                                               [0:1];
+  reg  [       2:0] out_rindex                                               [0:1];
 
   always @(*) begin
     for (i = 0; i < 2; i = i + 1) begin
       wq_head[i] = {i[0], wq_rp[i]};
+      out_windex[i] = {i[0], out_wp[i]};
+      out_rindex[i] = {i[0], out_rp[i]};
+      out_room[i] = out_count[i] + {2'd0, land_valid[i]} < 3'd4;
       cur_start[i] = ~w_active[i] & (wq_count[i] != 5'd0) & (aw_credit[i] != 5'd0);
       cur_ok[i] = w_active[i] | cur_start[i];
       cur_record[i] = w_active[i] ? w_record[i] : wq_record[wq_head[i]];
@@ -207,7 +224,7 @@ module cpn_wr_send #(
       cur_buf[i] = w_active[i] ? w_cbuf[i] : wq_buf[wq_head[i]];
       cur_beat[i] = w_active[i] ? w_beat[i] : wq_first[wq_head[i]];
       cur_end[i] = w_active[i] ? w_end[i] : wq_end[wq_head[i]];
-      cur_load[i] = cur_ok[i] & (~w_valid_q[i] | w_ready[i]);
+      cur_load[i] = cur_ok[i] & out_room[i];
       w_free_buf[i] = cur_load[i] & (cur_beat[i] == cur_end[i]) & cur_lastbuf[i];
       w_free_index[i] = cur_buf[i];
     end
@@ -215,11 +232,12 @@ module cpn_wr_send #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      w_active  <= 2'b00;
-      w_record  <= 2'b00;
-      w_lastbuf <= 2'b00;
-      w_valid_q <= 2'b00;
-      w_last_q  <= 2'b00;
+      w_active    <= 2'b00;
+      w_record    <= 2'b00;
+      w_lastbuf   <= 2'b00;
+      land_valid  <= 2'b00;
+      land_last   <= 2'b00;
+      land_record <= 2'b00;
       for (i = 0; i < 2; i = i + 1) begin
         aw_credit[i] <= 5'd0;
         w_cbuf[i] <= 2'd0;
@@ -228,8 +246,13 @@ module cpn_wr_send #(
         wq_wp[i] <= 4'd0;
         wq_rp[i] <= 4'd0;
         wq_count[i] <= 5'd0;
+        out_count[i] <= 3'd0;
+        out_wp[i] <= 2'd0;
+        out_rp[i] <= 2'd0;
       end
     end else begin
+      land_valid  <= cur_load;
+      land_record <= cur_record;
       for (i = 0; i < 2; i = i + 1) begin
         aw_credit[i] <= aw_credit[i] + {4'd0, aw_valid[i] & aw_ready[i]} -
             {4'd0, cur_load[i] & cur_start[i]};
@@ -237,17 +260,17 @@ module cpn_wr_send #(
         if (cur_load[i] && cur_start[i]) wq_rp[i] <= wq_rp[i] + 4'd1;
         wq_count[i] <= wq_count[i] + {4'd0, wq_push[i]} - {4'd0, cur_load[i] & cur_start[i]};
         if (cur_load[i]) begin
-          w_valid_q[i] <= 1'b1;
-          w_last_q[i] <= cur_beat[i] == cur_end[i];
+          land_last[i] <= cur_beat[i] == cur_end[i];
           w_active[i] <= cur_beat[i] != cur_end[i];
           w_record[i] <= cur_record[i];
           w_lastbuf[i] <= cur_lastbuf[i];
           w_cbuf[i] <= cur_buf[i];
           w_beat[i] <= cur_beat[i] + 4'd1;
           w_end[i] <= cur_end[i];
-        end else if (w_ready[i]) begin
-          w_valid_q[i] <= 1'b0;
         end
+        out_count[i] <= out_count[i] + {2'd0, land_valid[i]} - {2'd0, out_pop[i]};
+        if (land_valid[i]) out_wp[i] <= out_wp[i] + 2'd1;
+        if (out_pop[i]) out_rp[i] <= out_rp[i] + 2'd1;
       end
     end
   end
@@ -261,16 +284,19 @@ module cpn_wr_send #(
         wq_first[{i[0], wq_wp[i]}] <= wq_push_first;
         wq_end[{i[0], wq_wp[i]}] <= wq_push_end;
       end
-      if (cur_load[i]) w_data_q[i] <= cur_record[i] ? record_data : beat_data[i];
+      if (land_valid[i]) begin
+        out_data[out_windex[i]] <= land_record[i] ? record_data : beat_data[i];
+        out_last[out_windex[i]] <= land_last[i];
+      end
     end
   end
 
-  assign m0_wvalid = w_valid_q[0];
-  assign m0_wdata  = w_data_q[0];
-  assign m0_wlast  = w_last_q[0];
-  assign m1_wvalid = w_valid_q[1];
-  assign m1_wdata  = w_data_q[1];
-  assign m1_wlast  = w_last_q[1];
+  assign m0_wvalid = out_valid[0];
+  assign m0_wdata  = out_data[out_rindex[0]];
+  assign m0_wlast  = out_last[out_rindex[0]];
+  assign m1_wvalid = out_valid[1];
+  assign m1_wdata  = out_data[out_rindex[1]];
+  assign m1_wlast  = out_last[out_rindex[1]];
 
   // SEGMENT STEP AND RECORD DATA
   always @(posedge clk or negedge rst_n) begin
@@ -283,6 +309,7 @@ module cpn_wr_send #(
   end
 
   assign sd_end = send_end;
+  assign beat_read = cur_load & ~cur_record;
   assign beat_buf0 = cur_buf[0];
   assign beat_index0 = cur_beat[0];
   assign beat_buf1 = cur_buf[1];
@@ -290,7 +317,7 @@ module cpn_wr_send #(
   assign free_valid = w_free_buf;
   assign free_buf0 = w_free_index[0];
   assign free_buf1 = w_free_index[1];
-  assign busy = (|aw_valid) | (|w_valid_q) | (|w_active) | (wq_count[0] != 5'd0) |
+  assign busy = (|aw_valid) | (|land_valid) | (|out_valid) | (|w_active) | (wq_count[0] != 5'd0) |
       (wq_count[1] != 5'd0);
 
 endmodule

@@ -27,10 +27,11 @@ module cpn_wr_xget #(
     output reg [16*WORD_W-1:0] line_data,
 
     // whole rows for the drain tap, skipping reissues
-    input  wire [3:0] buf_reissue,
-    output reg        tap_valid,
-    output reg  [1:0] tap_buf,
-    output reg  [8:0] tap_block,
+    input  wire [          3:0] buf_reissue,
+    output wire                 tap_valid,
+    output wire [          1:0] tap_buf,
+    output wire [          8:0] tap_block,
+    output wire [32*WORD_W-1:0] tap_data,
 
     output wire busy
 );
@@ -63,9 +64,10 @@ module cpn_wr_xget #(
   assign xr_tag   = {4'd0, issue_addr, issue_buf};
 
   // RETURN
-  // The row is whole in its buffer the cycle after the second line lands, and the drain
-  // multiply cannot have started on it yet, so the tap reads the buffer then.
-  reg [8:0] line_block;
+  // The tap takes the row as its second line lands, with the first line kept from the cycle
+  // before, since the buffer RAM holds one half row a cycle.
+  reg [          8:0] line_block;
+  reg [16*WORD_W-1:0] first_data;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -73,23 +75,23 @@ module cpn_wr_xget #(
       line_buf    <= 2'd0;
       line_second <= 1'b0;
       line_block  <= 9'd0;
-      tap_valid   <= 1'b0;
-      tap_buf     <= 2'd0;
-      tap_block   <= 9'd0;
     end else begin
       line_valid  <= xr_rvalid;
       line_buf    <= xr_rtag[1:0];
       line_second <= xr_rtag[2];
       line_block  <= xr_rtag[11:3];
-      tap_valid   <= line_valid & line_second & ~buf_reissue[line_buf];
-      tap_buf     <= line_buf;
-      tap_block   <= line_block;
     end
   end
 
   always @(posedge clk) begin
     if (xr_rvalid) line_data <= xr_data;
+    if (line_valid && !line_second) first_data <= line_data;
   end
+
+  assign tap_valid = line_valid & line_second & ~buf_reissue[line_buf];
+  assign tap_buf = line_buf;
+  assign tap_block = line_block;
+  assign tap_data = {line_data, first_data};
 
   assign busy = issue_valid | line_valid;
 

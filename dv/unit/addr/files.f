@@ -1,4 +1,7 @@
 +incdir+rtl/include
++define+CPN_RAM_MODEL
+dv/models/cpn_ram_sp_model.sv
+rtl/cpn_ram_sp.v
 rtl/cpn_axi_chunk.v
 rtl/cpn_rd_addr.v
 rtl/cpn_rd_beat.v
@@ -8,6 +11,7 @@ rtl/cpn_rd_port.v
 rtl/cpn_rd_dlv.v
 rtl/cpn_rd.v
 rtl/cpn_wr_addr.v
+rtl/cpn_wr_buf.v
 rtl/cpn_wr_mul.v
 rtl/cpn_wr_sel.v
 rtl/cpn_wr_retry.v
@@ -17,6 +21,7 @@ rtl/cpn_wr.v
 rtl/sva/cpn_axi_sva.sv
 rtl/sva/cpn_rd_order_sva.sv
 rtl/sva/cpn_rd_sva.sv
+rtl/sva/cpn_wr_buf_sva.sv
 rtl/sva/cpn_wr_mul_sva.sv
 rtl/sva/cpn_wr_send_sva.sv
 rtl/sva/cpn_wr_sva.sv
