@@ -22,6 +22,7 @@ rtl/cpn_chk.v
 rtl/cpn_chk_xsum.v
 rtl/cpn_chk_reduce.v
 rtl/cpn_chk_tree.v
+rtl/cpn_drain_chunk.v
 rtl/cpn_ecc_dec.v
 rtl/cpn_ecc_enc.v
 rtl/cpn_ls.v

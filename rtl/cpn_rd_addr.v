@@ -244,11 +244,20 @@ module cpn_rd_addr #(
 
   // A transpose chunk is 16 rows of its 128 x 128 block, four blocks of 32 to a row.
   wire [13:0] s1_block_pos = {chunk_q[2:0], s1_block[5:0], 5'd0};
+  wire [13:0] s1_drain_output;
   reg  [13:0] s1_pos;
+
+  cpn_drain_chunk u_drain_chunk (
+      .log_n(log_q),
+      .reversed(drain_reversed),
+      .chunk(chunk_q),
+      .block(s1_block[5:0]),
+      .first_output(s1_drain_output)
+  );
+
   always @(*) begin
     if (s1_stage || (transpose_pass && s1_kind == KIND_FCT)) s1_pos = s1_block_pos;
-    else if (s1_kind == KIND_FCT)
-      s1_pos = cpn_drain_output(log_q, drain_reversed, chunk_q, s1_block[5:0]);
+    else if (s1_kind == KIND_FCT) s1_pos = s1_drain_output;
     else s1_pos = fill_position(log_q, chunk_q, s1_block[5:0]);
   end
 

@@ -156,7 +156,16 @@ module cpn_wr_addr #(
     end
   end
 
-  wire [13:0] s1_output = cpn_drain_output(log_q, drain_reversed, chunk_q, s1_block);
+  wire [13:0] s1_output;
+
+  cpn_drain_chunk u_drain_chunk (
+      .log_n(log_q),
+      .reversed(drain_reversed),
+      .chunk(chunk_q),
+      .block(s1_block),
+      .first_output(s1_output)
+  );
+
   wire [29:0] s1_element = {tile_q, s1_output};
   wire s1_live = total_big_q | (s1_element < total_q);
   wire s1_linear = drain_reversed | (log_q == 4'd5);

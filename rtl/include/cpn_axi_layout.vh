@@ -1,28 +1,4 @@
-// Chunk shapes and memory layouts shared by the read and write engines.
-
-// DRAIN CHUNK
-// Block b of drain chunk c: the first of 32 consecutive outputs of a tile.
-function automatic [13:0] cpn_drain_output;
-  input [3:0] log_n;
-  input reversed;
-  input [3:0] chunk;
-  input [5:0] block;
-  begin
-    case (log_n)
-      4'd14:
-      cpn_drain_output = reversed ? {block[5:1], chunk[2:0], block[0], 5'd0} :
-          {block, chunk[0], chunk[1], chunk[2], 5'd0};
-      4'd13:
-      cpn_drain_output = reversed ? {chunk[2], block[5:1], chunk[1:0], block[0], 5'd0} :
-          {chunk[2], block, chunk[0], chunk[1], 5'd0};
-      4'd12:
-      cpn_drain_output = reversed ? {chunk[2:1], block[5:1], chunk[0], block[0], 5'd0} :
-          {chunk[2:1], block, chunk[0], 5'd0};
-      4'd11: cpn_drain_output = {chunk[2:0], block, 5'd0};
-      default: cpn_drain_output = {chunk, block[4:0], 5'd0};
-    endcase
-  end
-endfunction
+// Memory layouts shared by the read and write engines.
 
 // LAYOUTS
 // Element index of a row-major matrix with 2^log_cols columns, placed in the tiled layout.

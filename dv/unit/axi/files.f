@@ -3,6 +3,7 @@
 dv/models/cpn_ram_sp_model.sv
 rtl/cpn_ram_sp.v
 rtl/cpn_axi_chunk.v
+rtl/cpn_drain_chunk.v
 rtl/cpn_rd_addr.v
 rtl/cpn_rd_beat.v
 rtl/cpn_rd_land.v

@@ -32,7 +32,7 @@ At most two rows are waived.
 | M21 | pe | rtl/cpn_pe_lane.v | 175 | `1'b0` | `1'b1` | pe | active |
 | M22 | pe | rtl/cpn_pe_lane.v | 469 | `~(` | `(` | pe | active |
 | M23 | rd | rtl/cpn_rd_port.v | 110 | `~arvalid` | `arvalid` | axi | active |
-| M24 | rd | rtl/cpn_rd_addr.v | 285 | `5'd0` | `5'd1` | axi | active |
+| M24 | rd | rtl/cpn_rd_addr.v | 294 | `5'd0` | `5'd1` | axi | active |
 | M25 | wr | rtl/cpn_wr.v | 626 | `~record_busy` | `record_busy` | axi | active |
 | M26 | rd | rtl/cpn_axi_chunk.v | 113 | `1'b0` | `1'b1` | axi | active |
 | M27 | pe | rtl/cpn_pe_lane.v | 325 | `+` | `-` | pe | active |
