@@ -69,8 +69,10 @@ rtl/cpn_tbuf.v
 rtl/cpn_wr.v
 rtl/cpn_wr_addr.v
 rtl/cpn_wr_buf.v
+rtl/cpn_wr_gather.v
 rtl/cpn_wr_mul.v
 rtl/cpn_wr_sel.v
+rtl/cpn_wr_slot.v
 rtl/cpn_wr_retry.v
 rtl/cpn_wr_send.v
 rtl/cpn_wr_xget.v

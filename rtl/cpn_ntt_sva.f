@@ -12,8 +12,10 @@ rtl/sva/cpn_seq_pass_sva.sv
 rtl/sva/cpn_seq_sva.sv
 rtl/sva/cpn_tbuf_sva.sv
 rtl/sva/cpn_wr_buf_sva.sv
+rtl/sva/cpn_wr_gather_sva.sv
 rtl/sva/cpn_wr_mul_sva.sv
 rtl/sva/cpn_wr_send_sva.sv
+rtl/sva/cpn_wr_slot_sva.sv
 rtl/sva/cpn_wr_sva.sv
 rtl/sva/cpn_ntt_sva.sv
 rtl/sva/cpn_rb_sva.sv

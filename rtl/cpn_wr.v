@@ -147,8 +147,6 @@ module cpn_wr #(
   localparam integer HALF_W = 16 * WORD_W;
   localparam integer BEAT_W = 2 * WORD_W;
   localparam integer CW = LOG_TILE - 1;
-  localparam [4:0] DRAIN_STEP = CPN_STEP_STAGE0 + 5'd13;  // last stage of every row size
-  localparam [1:0] RETRY_MAX = 2'd3;
 
   // buffer states
   localparam [2:0] BS_FREE = 3'd0;
@@ -158,34 +156,16 @@ module cpn_wr #(
   localparam [2:0] BS_READY = 3'd4;
   localparam [2:0] BS_SEND = 3'd5;  // W beats under way
 
-  wire unused_cfg = cfg_valid | (|sr_rtag[15:2]);
+  wire          unused_cfg = cfg_valid;
 
-  integer i;
-
-  function automatic [3:0] lowest_set;
-    input [SLOTS-1:0] map;
-    integer k;
-    begin
-      lowest_set = 4'd0;
-      for (k = SLOTS - 1; k >= 0; k = k - 1) if (map[k]) lowest_set = k[3:0];
-    end
-  endfunction
-
-  function automatic [4:0] lowest_set32;
-    input [2*SLOTS-1:0] map;
-    integer k;
-    begin
-      lowest_set32 = 5'd0;
-      for (k = 2 * SLOTS - 1; k >= 0; k = k - 1) if (map[k]) lowest_set32 = k[4:0];
-    end
-  endfunction
+  integer       i;
 
   // CHUNK TABLE
-  wire       ck_room;
-  wire [1:0] ck_tail;
-  wire       ck_busy;
-  wire       ag_cmd_ready;
-  wire       cmd_take = cmd_valid & cmd_ready;
+  wire          ck_room;
+  wire    [1:0] ck_tail;
+  wire          ck_busy;
+  wire          ag_cmd_ready;
+  wire          cmd_take = cmd_valid & cmd_ready;
 
   assign cmd_ready = ag_cmd_ready & ck_room;
 
@@ -255,103 +235,152 @@ module cpn_wr #(
       .busy(ag_busy)
   );
 
-  // SLOT CONTEXT, INDEXED BY {PORT, SLOT}
-  // A slot keeps what a reissue needs until its B response is OKAY or the retries run out.
-  reg [     SLOTS-1:0] free_map    [        0:1];
-  reg [   2*SLOTS-1:0] reissue_map;
-  reg [   2*SLOTS-1:0] sc_record;
-  reg [   2*SLOTS-1:0] sc_multiply;
-  reg [   2*SLOTS-1:0] sc_xpose;
-  reg [           1:0] sc_retry    [0:2*SLOTS-1];
-  reg [           1:0] sc_id       [0:2*SLOTS-1];
-  reg [           1:0] sc_tslot    [0:2*SLOTS-1];  // tile slot of the burst
-  reg [          47:0] sc_addr     [0:2*SLOTS-1];
-  reg [           3:0] sc_offset   [0:2*SLOTS-1];
-  reg [           4:0] sc_beats    [0:2*SLOTS-1];
-  reg [        CW-1:0] sc_word     [0:2*SLOTS-1];
-  reg [           3:0] sc_shift    [0:2*SLOTS-1];
-  reg [   2*SLOTS-1:0] sc_narrow;
-  reg [           1:0] sc_mode     [0:2*SLOTS-1];
-  reg                  sc_select   [0:2*SLOTS-1];
-  reg                  sc_half     [0:2*SLOTS-1];
-  reg [STORE_BITS-1:0] sc_store    [0:2*SLOTS-1];  // factor store of a multiply burst
-
   // BUFFERS
-  reg [           2:0] b_state     [   0:BUFS-1];
-  reg [      BUFS-1:0] b_reissue;
-  reg [      BUFS-1:0] b_port;
-  reg [      BUFS-1:0] b_split;
-  reg [      BUFS-1:0] b_multiply;
-  reg [STORE_BITS-1:0] b_store     [   0:BUFS-1];
-  reg [      BUFS-1:0] b_first;
-  reg [      BUFS-1:0] b_select;
-  reg [           1:0] b_mode      [   0:BUFS-1];
-  reg [           1:0] b_wslot     [   0:BUFS-1];
-  reg [           3:0] b_slot0     [   0:BUFS-1];
-  reg [           3:0] b_slot1     [   0:BUFS-1];
-  reg [          47:0] b_addr0     [   0:BUFS-1];
-  reg [          47:0] b_addr1     [   0:BUFS-1];
-  reg [           3:0] b_offset0   [   0:BUFS-1];
-  reg [           4:0] b_beats0    [   0:BUFS-1];
-  reg [           1:0] alloc_ptr;
-  reg [           1:0] proc_ptr;
-  reg [           1:0] send_ptr;
-  reg                  prefer;
+  reg  [           2:0] b_state        [0:BUFS-1];
+  reg  [      BUFS-1:0] b_reissue;
+  reg  [      BUFS-1:0] b_port;
+  reg  [      BUFS-1:0] b_split;
+  reg  [      BUFS-1:0] b_multiply;
+  reg  [STORE_BITS-1:0] b_store        [0:BUFS-1];
+  reg  [      BUFS-1:0] b_first;
+  reg  [      BUFS-1:0] b_select;
+  reg  [           1:0] b_mode         [0:BUFS-1];
+  reg  [           1:0] b_wslot        [0:BUFS-1];
+  reg  [           3:0] b_slot0        [0:BUFS-1];
+  reg  [           3:0] b_slot1        [0:BUFS-1];
+  reg  [          47:0] b_addr0        [0:BUFS-1];
+  reg  [          47:0] b_addr1        [0:BUFS-1];
+  reg  [           3:0] b_offset0      [0:BUFS-1];
+  reg  [           4:0] b_beats0       [0:BUFS-1];
+  reg  [           1:0] alloc_ptr;
+  reg  [           1:0] proc_ptr;
+  reg  [           1:0] send_ptr;
+  reg                   prefer;
 
-  // B CHANNEL INPUT REGISTERS
-  reg [           1:0] bready_q;
-  reg [           1:0] b_valid;
-  reg [           3:0] b_id        [        0:1];
-  reg [           1:0] b_resp      [        0:1];
+  // SLOT TABLE
+  wire [     SLOTS-1:0] free_map       [     0:1];
+  wire                  pick_valid;
+  wire [           1:0] pick_one;
+  wire [           1:0] pick_two;
+  wire [           3:0] pick_first     [     0:1];
+  wire [           3:0] pick_second    [     0:1];
+  wire                  re_valid;
+  wire [           4:0] re_index;
+  wire                  re_multiply;
+  wire                  re_xpose;
+  wire [STORE_BITS-1:0] re_store;
+  wire [          47:0] re_addr;
+  wire [           3:0] re_offset;
+  wire [           4:0] re_beats;
+  wire [        CW-1:0] re_word;
+  wire [           3:0] re_shift;
+  wire                  re_narrow;
+  wire [           1:0] re_mode;
+  wire                  re_select;
+  wire                  re_half;
+  wire [           1:0] b_valid;
+  wire [           1:0] b_ok;
+  wire [           1:0] b_record;
+  wire [           1:0] b_answer;
+  wire [           1:0] b_fail;
+  wire [           1:0] b_retry;
+  wire [           1:0] resp_tslot     [     0:1];
+  wire [           1:0] resp_chunk     [     0:1];
+  wire [           1:0] resp_multiply;
+  wire [STORE_BITS-1:0] resp_store     [     0:1];
+  wire                  take_new;
+  wire                  take_reissue;
+  wire                  new_port;
+  wire [           3:0] new_slot0;
+  wire [           3:0] new_slot1;
+  wire                  record_take;
+  wire                  record_port;
+  wire [           3:0] record_slot;
+  wire                  st_alloc_ok;
+  wire [STORE_BITS-1:0] st_alloc_store;
 
-  assign m0_bready = bready_q[0];
-  assign m1_bready = bready_q[1];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bready_q <= 2'b00;
-      b_valid  <= 2'b00;
-      for (i = 0; i < 2; i = i + 1) begin
-        b_id[i]   <= 4'd0;
-        b_resp[i] <= CPN_RESP_OKAY;
-      end
-    end else begin
-      bready_q  <= 2'b11;
-      b_valid   <= {m1_bvalid & bready_q[1], m0_bvalid & bready_q[0]};
-      b_id[0]   <= m0_bid;
-      b_id[1]   <= m1_bid;
-      b_resp[0] <= m0_bresp;
-      b_resp[1] <= m1_bresp;
-    end
-  end
-
-  // B RESPONSES
-  reg [4:0] b_index  [0:1];
-  reg [1:0] b_ok;
-  reg [1:0] b_record;
-  reg [1:0] b_answer;
-  reg [1:0] b_fail;
-  reg [1:0] b_retry;
-
-  always @(*) begin
-    for (i = 0; i < 2; i = i + 1) begin
-      b_index[i] = {i[0], b_id[i]};
-      b_ok[i] = b_resp[i] == CPN_RESP_OKAY;
-      b_record[i] = b_valid[i] & sc_record[b_index[i]];
-      b_fail[i] = b_valid[i] & ~sc_record[b_index[i]] & ~b_ok[i] &
-          (sc_retry[b_index[i]] == RETRY_MAX);
-      b_answer[i] = b_valid[i] & ~sc_record[b_index[i]] & (b_ok[i] | b_fail[i]);
-      b_retry[i] = b_valid[i] & ~sc_record[b_index[i]] & ~b_ok[i] & ~b_fail[i];
-    end
-  end
+  cpn_wr_slot #(
+      .LOG_TILE  (LOG_TILE),
+      .STORE_BITS(STORE_BITS)
+  ) u_slot (
+      .clk(clk),
+      .rst_n(rst_n),
+      .free_map0(free_map[0]),
+      .free_map1(free_map[1]),
+      .pick_valid(pick_valid),
+      .pick_one(pick_one),
+      .pick_two(pick_two),
+      .pick_first0(pick_first[0]),
+      .pick_second0(pick_second[0]),
+      .pick_first1(pick_first[1]),
+      .pick_second1(pick_second[1]),
+      .take(take_new),
+      .take_port(new_port),
+      .take_slot0(new_slot0),
+      .take_slot1(new_slot1),
+      .take_split(ag_req_split),
+      .take_multiply(ag_req_multiply),
+      .take_xpose(ag_req_xpose),
+      .take_store(st_alloc_store),
+      .take_id(ag_req_id),
+      .take_tslot(ag_req_slot),
+      .take_addr(ag_req_addr),
+      .take_addr_next(ag_req_addr_next),
+      .take_beats(ag_req_beats),
+      .take_word(ag_req_word),
+      .take_shift(ag_req_shift),
+      .take_narrow(ag_req_narrow),
+      .take_mode(ag_req_mode),
+      .take_select(ag_req_select),
+      .take_half(ag_req_half),
+      .record_take(record_take),
+      .record_port(record_port),
+      .record_slot(record_slot),
+      .re_valid(re_valid),
+      .re_index(re_index),
+      .re_take(take_reissue),
+      .re_multiply(re_multiply),
+      .re_xpose(re_xpose),
+      .re_store(re_store),
+      .re_addr(re_addr),
+      .re_offset(re_offset),
+      .re_beats(re_beats),
+      .re_word(re_word),
+      .re_shift(re_shift),
+      .re_narrow(re_narrow),
+      .re_mode(re_mode),
+      .re_select(re_select),
+      .re_half(re_half),
+      .b_valid(b_valid),
+      .b_ok(b_ok),
+      .b_record(b_record),
+      .b_answer(b_answer),
+      .b_fail(b_fail),
+      .b_retry(b_retry),
+      .b_tslot0(resp_tslot[0]),
+      .b_tslot1(resp_tslot[1]),
+      .b_id0(resp_chunk[0]),
+      .b_id1(resp_chunk[1]),
+      .b_multiply(resp_multiply),
+      .b_store0(resp_store[0]),
+      .b_store1(resp_store[1]),
+      .m0_bvalid(m0_bvalid),
+      .m0_bready(m0_bready),
+      .m0_bid(m0_bid),
+      .m0_bresp(m0_bresp),
+      .m1_bvalid(m1_bvalid),
+      .m1_bready(m1_bready),
+      .m1_bid(m1_bid),
+      .m1_bresp(m1_bresp)
+  );
 
   // REISSUE REPORTS
   cpn_wr_retry u_retry (
       .clk(clk),
       .rst_n(rst_n),
       .reissue(b_retry),
-      .reissue_slot0(sc_tslot[b_index[0]]),
-      .reissue_slot1(sc_tslot[b_index[1]]),
+      .reissue_slot0(resp_tslot[0]),
+      .reissue_slot1(resp_tslot[1]),
       .retry_valid(retry_valid),
       .retry_slot(retry_slot)
   );
@@ -363,69 +392,65 @@ module cpn_wr #(
 
   // GATHER ISSUE
   // Reissues go first. A new burst takes its slots here, so a buffer never waits for a slot
-  // and a reissue always finds a buffer in the end.
-  reg sr_valid_q;
-  reg [CW-1:0] sr_word_q;
-  reg [3:0] sr_shift_q;
-  reg sr_narrow_q;
-  reg sr_half_q;
-  reg [1:0] sr_buf_q;
-  wire st_alloc_ok;
-  wire [STORE_BITS-1:0] st_alloc_store;
+  // and a reissue always finds a buffer in the end. A gather starts only once the one before
+  // has been accepted, to keep the cbuf ready off the slot table. Bursts need a gather every
+  // eight cycles at most.
+  wire [1:0] port_has = pick_valid ? (ag_req_split ? pick_two : pick_one) : 2'b00;
+  assign new_port  = prefer ? port_has[1] : ~port_has[0];
+  assign new_slot0 = pick_first[new_port];
+  assign new_slot1 = pick_second[new_port];
 
-  wire [SLOTS-1:0] free_second0 = free_map[0] & (free_map[0] - 1'b1);
-  wire [SLOTS-1:0] free_second1 = free_map[1] & (free_map[1] - 1'b1);
-  wire [ 1:0] port_has = ag_req_split ? {|free_second1, |free_second0} :
-      {|free_map[1], |free_map[0]};
-  wire new_port = prefer ? port_has[1] : ~port_has[0];
-  wire [SLOTS-1:0] new_map = new_port ? free_map[1] : free_map[0];
-  wire [3:0] new_slot0 = lowest_set(new_map);
-  wire [3:0] new_slot1 = lowest_set(new_map & ~({{(SLOTS - 1) {1'b0}}, 1'b1} << new_slot0));
-  wire [4:0] new_index0 = {new_port, new_slot0};
-  wire [4:0] new_index1 = {new_port, new_slot1};
-  wire [4:0] re_index = lowest_set32(reissue_map);
-
-  wire xr_issuing;
-  wire gather_room = (b_state[alloc_ptr] == BS_FREE) & (~sr_valid_q | sr_ready) & ~xr_issuing;
-  wire take_reissue = gather_room & (|reissue_map);
-  wire take_new = gather_room & ~(|reissue_map) & ag_req_valid & ag_req_live & (|port_has) &
+  wire gather_issuing;
+  wire gather_room = (b_state[alloc_ptr] == BS_FREE) & ~gather_issuing;
+  assign take_reissue = gather_room & re_valid;
+  assign take_new = gather_room & ~re_valid & ag_req_valid & ag_req_live & (|port_has) &
       (~ag_req_multiply | st_alloc_ok);
   wire req_consumed = ag_req_valid & ag_req_ready;
 
   assign ag_req_ready = ~ag_req_live | take_new;
 
-  assign sr_valid = sr_valid_q;
-  assign sr_half = sr_half_q;
-  assign sr_word = sr_word_q;
-  assign sr_shift = sr_shift_q;
-  assign sr_mask = {{16{~sr_narrow_q}}, 16'hFFFF};
-  assign sr_step = DRAIN_STEP;
-  assign sr_tag = {14'd0, sr_buf_q};
-
-  // TRANSPOSED GATHER
-  // A burst of a transposed drain is 32 consecutive tbuf entries.
-  wire gather_take = take_reissue | take_new;
-  wire gather_xpose = take_reissue ? sc_xpose[re_index] : ag_req_xpose;
-  wire [8:0] gather_block = take_reissue ? sc_word[re_index][8:0] : ag_req_word[8:0];
-  wire line_valid;
-  wire [1:0] line_buf;
-  wire line_second;
+  // GATHERS AND DRAIN TAP
+  wire              g_valid;
+  wire [       1:0] g_buf;
+  wire [ ROW_W-1:0] g_data;
+  wire              line_valid;
+  wire [       1:0] line_buf;
+  wire              line_second;
   wire [HALF_W-1:0] line_data;
-  wire xt_valid;
-  wire [1:0] xt_buf;
-  wire [8:0] xt_block;
-  wire [ROW_W-1:0] xt_data;
-  wire xget_busy;
+  wire              row_done;
+  wire [       1:0] row_done_buf;
+  wire              gather_busy;
 
-  cpn_wr_xget #(
-      .WORD_W(WORD_W)
-  ) u_xget (
+  cpn_wr_gather #(
+      .WORD_W  (WORD_W),
+      .LOG_TILE(LOG_TILE)
+  ) u_gather (
       .clk(clk),
       .rst_n(rst_n),
-      .take(gather_take & gather_xpose),
-      .take_block(gather_block),
+      .take(take_reissue | take_new),
       .take_buf(alloc_ptr),
-      .issuing(xr_issuing),
+      .take_xpose(take_reissue ? re_xpose : ag_req_xpose),
+      .take_word(take_reissue ? re_word : ag_req_word),
+      .take_shift(take_reissue ? re_shift : ag_req_shift),
+      .take_narrow(take_reissue ? re_narrow : ag_req_narrow),
+      .take_half(take_reissue ? re_half : ag_req_half),
+      .issuing(gather_issuing),
+      .buf_mode({b_mode[3], b_mode[2], b_mode[1], b_mode[0]}),
+      .buf_select(b_select),
+      .buf_reissue(b_reissue),
+      .buf_wslot({b_wslot[3], b_wslot[2], b_wslot[1], b_wslot[0]}),
+      .buf_first(b_first),
+      .sr_valid(sr_valid),
+      .sr_ready(sr_ready),
+      .sr_half(sr_half),
+      .sr_word(sr_word),
+      .sr_shift(sr_shift),
+      .sr_mask(sr_mask),
+      .sr_step(sr_step),
+      .sr_tag(sr_tag),
+      .sr_rvalid(sr_rvalid),
+      .sr_rtag(sr_rtag),
+      .sr_data(sr_data),
       .xr_valid(xr_valid),
       .xr_ready(xr_ready),
       .xr_addr(xr_addr),
@@ -433,66 +458,21 @@ module cpn_wr #(
       .xr_rvalid(xr_rvalid),
       .xr_rtag(xr_rtag),
       .xr_data(xr_data),
+      .row_valid(g_valid),
+      .row_buf(g_buf),
+      .row_data(g_data),
       .line_valid(line_valid),
       .line_buf(line_buf),
       .line_second(line_second),
       .line_data(line_data),
-      .buf_reissue(b_reissue),
-      .tap_valid(xt_valid),
-      .tap_buf(xt_buf),
-      .tap_block(xt_block),
-      .tap_data(xt_data),
-      .busy(xget_busy)
+      .tap_valid(tap_valid),
+      .tap_slot(tap_slot),
+      .tap_emask(tap_emask),
+      .tap_first(tap_first),
+      .tap_xpose(tap_xpose),
+      .tap_data(tap_data),
+      .busy(gather_busy)
   );
-
-  // GATHER RETURN
-  wire [ROW_W-1:0] gather_burst;
-  wire [1:0] rtag_buf = sr_rtag[1:0];
-
-  cpn_wr_sel #(
-      .WORD_W(WORD_W)
-  ) u_sel (
-      .mode  (b_mode[rtag_buf]),
-      .select(b_select[rtag_buf]),
-      .gather(sr_data),
-      .burst (gather_burst)
-  );
-
-  reg              g_valid;
-  reg  [      1:0] g_buf;
-  reg  [ROW_W-1:0] g_data;
-  wire             row_done;
-  wire [      1:0] row_done_buf;
-  reg              tap_valid_q;
-  reg  [      1:0] tap_slot_q;
-  reg              tap_first_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      g_valid <= 1'b0;
-      g_buf <= 2'd0;
-      tap_valid_q <= 1'b0;
-      tap_slot_q <= 2'd0;
-      tap_first_q <= 1'b0;
-    end else begin
-      g_valid <= sr_rvalid;
-      g_buf <= rtag_buf;
-      tap_valid_q <= sr_rvalid & ~b_reissue[rtag_buf];
-      tap_slot_q <= b_wslot[rtag_buf];
-      tap_first_q <= b_first[rtag_buf];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (sr_rvalid) g_data <= gather_burst;
-  end
-
-  assign tap_valid = tap_valid_q | xt_valid;
-  assign tap_slot  = xt_valid ? b_wslot[xt_buf] : tap_slot_q;
-  assign tap_emask = 32'hFFFF_FFFF;
-  assign tap_first = xt_valid ? {18'd0, xt_block, 5'd0} : {31'd0, tap_first_q};
-  assign tap_xpose = xt_valid;
-  assign tap_data  = xt_valid ? xt_data : g_data;
 
   // DRAIN MULTIPLY
   wire              proc_gathered = b_state[proc_ptr] == BS_GATHERED;
@@ -533,10 +513,10 @@ module cpn_wr #(
       .alloc_split(ag_req_split),
       .alloc_ok(st_alloc_ok),
       .alloc_store(st_alloc_store),
-      .release0(b_answer[0] & sc_multiply[b_index[0]]),
-      .release_store0(sc_store[b_index[0]]),
-      .release1(b_answer[1] & sc_multiply[b_index[1]]),
-      .release_store1(sc_store[b_index[1]]),
+      .release0(b_answer[0] & resp_multiply[0]),
+      .release_store0(resp_store[0]),
+      .release1(b_answer[1] & resp_multiply[1]),
+      .release_store1(resp_store[1]),
       .busy(st_busy)
   );
 
@@ -550,9 +530,6 @@ module cpn_wr #(
   wire [       1:0] w_free_buf;
   wire [       1:0] w_free_index[0:1];
   wire              send_busy;
-  wire              record_take;
-  wire              record_port;
-  wire [       3:0] record_slot;
 
   cpn_wr_send #(
       .BEAT_W(BEAT_W)
@@ -617,39 +594,18 @@ module cpn_wr #(
   // COMPLETION RECORD
   // The record goes out only once no data write of the job is left anywhere in the engine.
   reg record_busy;
-  wire        quiet = (&free_map[0]) & (&free_map[1]) & ~(|reissue_map) & ~ag_busy & ~st_busy &
-      ~ck_busy & ~sr_valid_q & ~g_valid & ~xget_busy & (b_state[0] == BS_FREE) &
+  wire        quiet = (&free_map[0]) & (&free_map[1]) & ~re_valid & ~ag_busy & ~st_busy &
+      ~ck_busy & ~gather_busy & (b_state[0] == BS_FREE) &
       (b_state[1] == BS_FREE) & (b_state[2] == BS_FREE) & (b_state[3] == BS_FREE);
   assign record_port  = ~aw_free[0];
-  assign record_slot  = lowest_set(free_map[record_port]);
+  assign record_slot  = pick_first[record_port];
 
-  assign cw_req_ready = ~record_busy & quiet & (|aw_free);
+  assign cw_req_ready = ~record_busy & quiet & (|aw_free) & pick_valid;
   assign record_take  = cw_req_valid & cw_req_ready;
 
   // ENGINE STATE
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_map[0] <= {SLOTS{1'b1}};
-      free_map[1] <= {SLOTS{1'b1}};
-      reissue_map <= {2 * SLOTS{1'b0}};
-      sc_record   <= {2 * SLOTS{1'b0}};
-      sc_multiply <= {2 * SLOTS{1'b0}};
-      sc_xpose    <= {2 * SLOTS{1'b0}};
-      sc_narrow   <= {2 * SLOTS{1'b0}};
-      for (i = 0; i < 2 * SLOTS; i = i + 1) begin
-        sc_retry[i] <= 2'd0;
-        sc_id[i] <= 2'd0;
-        sc_tslot[i] <= 2'd0;
-        sc_addr[i] <= 48'd0;
-        sc_offset[i] <= 4'd0;
-        sc_beats[i] <= 5'd16;
-        sc_word[i] <= {CW{1'b0}};
-        sc_shift[i] <= 4'd0;
-        sc_mode[i] <= 2'd0;
-        sc_select[i] <= 1'b0;
-        sc_half[i] <= 1'b0;
-        sc_store[i] <= {STORE_BITS{1'b0}};
-      end
       for (i = 0; i < BUFS; i = i + 1) begin
         b_state[i] <= BS_FREE;
         b_mode[i] <= 2'd0;
@@ -672,47 +628,27 @@ module cpn_wr #(
       proc_ptr <= 2'd0;
       send_ptr <= 2'd0;
       prefer <= 1'b0;
-      sr_valid_q <= 1'b0;
-      sr_word_q <= {CW{1'b0}};
-      sr_shift_q <= 4'd0;
-      sr_narrow_q <= 1'b0;
-      sr_half_q <= 1'b0;
-      sr_buf_q <= 2'd0;
       record_busy <= 1'b0;
       cw_rsp_valid_q <= 1'b0;
       cw_rsp_err_q <= 1'b0;
     end else begin
-      // gather issue
-      if (sr_valid_q && sr_ready) sr_valid_q <= 1'b0;
+      // buffer allocation
       if (take_reissue) begin
-        sr_valid_q <= ~gather_xpose;
-        sr_word_q <= sc_word[re_index];
-        sr_shift_q <= sc_shift[re_index];
-        sr_narrow_q <= sc_narrow[re_index];
-        sr_half_q <= sc_half[re_index];
-        sr_buf_q <= alloc_ptr;
-        reissue_map[re_index] <= 1'b0;
         b_state[alloc_ptr] <= BS_GATHER;
         b_reissue[alloc_ptr] <= 1'b1;
         b_port[alloc_ptr] <= re_index[4];
         b_split[alloc_ptr] <= 1'b0;
-        b_multiply[alloc_ptr] <= sc_multiply[re_index];
-        b_store[alloc_ptr] <= sc_store[re_index];
+        b_multiply[alloc_ptr] <= re_multiply;
+        b_store[alloc_ptr] <= re_store;
         b_first[alloc_ptr] <= 1'b0;
-        b_select[alloc_ptr] <= sc_select[re_index];
-        b_mode[alloc_ptr] <= sc_mode[re_index];
+        b_select[alloc_ptr] <= re_select;
+        b_mode[alloc_ptr] <= re_mode;
         b_slot0[alloc_ptr] <= re_index[3:0];
-        b_addr0[alloc_ptr] <= sc_addr[re_index];
-        b_offset0[alloc_ptr] <= sc_offset[re_index];
-        b_beats0[alloc_ptr] <= sc_beats[re_index];
+        b_addr0[alloc_ptr] <= re_addr;
+        b_offset0[alloc_ptr] <= re_offset;
+        b_beats0[alloc_ptr] <= re_beats;
         alloc_ptr <= alloc_ptr + 2'd1;
       end else if (take_new) begin
-        sr_valid_q <= ~gather_xpose;
-        sr_word_q <= ag_req_word;
-        sr_shift_q <= ag_req_shift;
-        sr_narrow_q <= ag_req_narrow;
-        sr_half_q <= ag_req_half;
-        sr_buf_q <= alloc_ptr;
         prefer <= ~new_port;
         b_state[alloc_ptr] <= BS_GATHER;
         b_reissue[alloc_ptr] <= 1'b0;
@@ -731,43 +667,6 @@ module cpn_wr #(
         b_offset0[alloc_ptr] <= 4'd0;
         b_beats0[alloc_ptr] <= ag_req_beats;
         alloc_ptr <= alloc_ptr + 2'd1;
-
-        free_map[new_port][new_slot0] <= 1'b0;
-        sc_record[new_index0] <= 1'b0;
-        sc_multiply[new_index0] <= ag_req_multiply;
-        sc_xpose[new_index0] <= ag_req_xpose;
-        sc_store[new_index0] <= st_alloc_store;
-        sc_retry[new_index0] <= 2'd0;
-        sc_id[new_index0] <= ag_req_id;
-        sc_tslot[new_index0] <= ag_req_slot;
-        sc_addr[new_index0] <= ag_req_addr;
-        sc_offset[new_index0] <= 4'd0;
-        sc_beats[new_index0] <= ag_req_beats;
-        sc_word[new_index0] <= ag_req_word;
-        sc_shift[new_index0] <= ag_req_shift;
-        sc_narrow[new_index0] <= ag_req_narrow;
-        sc_mode[new_index0] <= ag_req_mode;
-        sc_select[new_index0] <= ag_req_select;
-        sc_half[new_index0] <= ag_req_half;
-        if (ag_req_split) begin
-          free_map[new_port][new_slot1] <= 1'b0;
-          sc_record[new_index1] <= 1'b0;
-          sc_multiply[new_index1] <= ag_req_multiply;
-          sc_xpose[new_index1] <= ag_req_xpose;
-          sc_store[new_index1] <= st_alloc_store;
-          sc_retry[new_index1] <= 2'd0;
-          sc_id[new_index1] <= ag_req_id;
-          sc_tslot[new_index1] <= ag_req_slot;
-          sc_addr[new_index1] <= ag_req_addr_next;
-          sc_offset[new_index1] <= ag_req_beats[3:0];
-          sc_beats[new_index1] <= 5'd16 - ag_req_beats;
-          sc_word[new_index1] <= ag_req_word;
-          sc_shift[new_index1] <= ag_req_shift;
-          sc_narrow[new_index1] <= ag_req_narrow;
-          sc_mode[new_index1] <= ag_req_mode;
-          sc_select[new_index1] <= ag_req_select;
-          sc_half[new_index1] <= ag_req_half;
-        end
       end
 
       // gather return, multiply and send
@@ -790,21 +689,12 @@ module cpn_wr #(
       // completion record
       if (record_take) begin
         record_busy <= 1'b1;
-        free_map[record_port][record_slot] <= 1'b0;
-        sc_record[{record_port, record_slot}] <= 1'b1;
       end
 
       // B responses
       cw_rsp_valid_q <= |b_record;
       cw_rsp_err_q   <= b_record[1] ? ~b_ok[1] : ~b_ok[0];
       if (|b_record) record_busy <= 1'b0;
-      for (i = 0; i < 2; i = i + 1) begin
-        if (b_record[i] || b_answer[i]) free_map[i][b_id[i]] <= 1'b1;
-        if (b_retry[i]) begin
-          sc_retry[b_index[i]] <= sc_retry[b_index[i]] + 2'd1;
-          reissue_map[b_index[i]] <= 1'b1;
-        end
-      end
     end
   end
 
@@ -858,10 +748,10 @@ module cpn_wr #(
       .issue_count(ag_req_live ? (ag_req_split ? 2'd2 : 2'd1) : 2'd0),
       .issue_last(ag_req_last),
       .answer0_valid(b_answer[0]),
-      .answer0_id(sc_id[b_index[0]]),
+      .answer0_id(resp_chunk[0]),
       .answer0_err(b_fail[0]),
       .answer1_valid(b_answer[1]),
-      .answer1_id(sc_id[b_index[1]]),
+      .answer1_id(resp_chunk[1]),
       .answer1_err(b_fail[1]),
       .done_valid(done_valid),
       .done_kind(done_kind_unused),

@@ -33,9 +33,6 @@ module cpn_wr_sva #(
     input logic [ 2:0] alloc_state,
     input logic        record_take,
     input logic        quiet,
-    input logic [ 1:0] b_valid,
-    input logic [ 3:0] b_id0,
-    input logic [ 3:0] b_id1,
     input logic [15:0] free_map0,
     input logic [15:0] free_map1,
     input logic        record_busy,
@@ -45,9 +42,7 @@ module cpn_wr_sva #(
     input logic        xr_valid,
     input logic        xr_ready,
     input logic [ 9:0] xr_addr,
-    input logic [15:0] xr_tag,
-    input logic        tap_cbuf,
-    input logic        tap_line
+    input logic [15:0] xr_tag
 );
 
   localparam logic [2:0] BS_FREE = 3'd0;
@@ -101,9 +96,6 @@ module cpn_wr_sva #(
       take_new || take_reissue |-> alloc_state == BS_FREE);
   alloc_one :
   assert property (@(posedge clk) disable iff (!rst_n) !(take_new && take_reissue));
-  b_on_busy_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (b_valid[0] |-> !free_map0[b_id0]) and (b_valid[1] |-> !free_map1[b_id1]));
   record_after_data :
   assert property (@(posedge clk) disable iff (!rst_n) record_take |-> quiet);
   record_single :
@@ -111,9 +103,6 @@ module cpn_wr_sva #(
   idle_slots_free :
   assert property (@(posedge clk) disable iff (!rst_n) idle |-> &free_map0 && &free_map1);
 
-  // The drain tap carries one row a cycle, so cbuf and tbuf rows never meet there.
-  tap_one_source :
-  assert property (@(posedge clk) disable iff (!rst_n) !(tap_cbuf && tap_line));
 
 endmodule
 
@@ -148,9 +137,6 @@ bind cpn_wr cpn_wr_sva #(
     .alloc_state(b_state[alloc_ptr]),
     .record_take(record_take),
     .quiet(quiet),
-    .b_valid(b_valid),
-    .b_id0(b_id[0]),
-    .b_id1(b_id[1]),
     .free_map0(free_map[0]),
     .free_map1(free_map[1]),
     .record_busy(record_busy),
@@ -159,9 +145,7 @@ bind cpn_wr cpn_wr_sva #(
     .xr_valid(xr_valid),
     .xr_ready(xr_ready),
     .xr_addr(xr_addr),
-    .xr_tag(xr_tag),
-    .tap_cbuf(tap_valid_q),
-    .tap_line(xt_valid)
+    .xr_tag(xr_tag)
 );
 
 bind cpn_wr cpn_axi_sva #(

@@ -13,8 +13,10 @@ rtl/cpn_rd_dlv.v
 rtl/cpn_rd.v
 rtl/cpn_wr_addr.v
 rtl/cpn_wr_buf.v
+rtl/cpn_wr_gather.v
 rtl/cpn_wr_mul.v
 rtl/cpn_wr_sel.v
+rtl/cpn_wr_slot.v
 rtl/cpn_wr_retry.v
 rtl/cpn_wr_send.v
 rtl/cpn_wr_xget.v
@@ -23,8 +25,10 @@ rtl/sva/cpn_axi_sva.sv
 rtl/sva/cpn_rd_order_sva.sv
 rtl/sva/cpn_rd_sva.sv
 rtl/sva/cpn_wr_buf_sva.sv
+rtl/sva/cpn_wr_gather_sva.sv
 rtl/sva/cpn_wr_mul_sva.sv
 rtl/sva/cpn_wr_send_sva.sv
+rtl/sva/cpn_wr_slot_sva.sv
 rtl/sva/cpn_wr_sva.sv
 dv/unit/axi/tb_axi_pkg.sv
 dv/unit/axi/tb_axi_mem.sv

@@ -1,0 +1,201 @@
+// Drain gathers: cbuf gathers and tbuf lines into the burst buffers, and the drain tap.
+module cpn_wr_gather #(
+    parameter integer WORD_W   = 256,
+    parameter integer LOG_TILE = 14
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // gather start, from the buffer allocation
+    input  wire                take,
+    input  wire [         1:0] take_buf,
+    input  wire                take_xpose,
+    input  wire [LOG_TILE-2:0] take_word,
+    input  wire [         3:0] take_shift,
+    input  wire                take_narrow,
+    input  wire                take_half,
+    output wire                issuing,      // the last gather is not yet accepted
+
+    // buffer context, one field a buffer
+    input wire [7:0] buf_mode,
+    input wire [3:0] buf_select,
+    input wire [3:0] buf_reissue,
+    input wire [7:0] buf_wslot,
+    input wire [3:0] buf_first,
+
+    // gathers from cpn_cbuf
+    output wire                 sr_valid,
+    input  wire                 sr_ready,
+    output wire                 sr_half,
+    output wire [ LOG_TILE-2:0] sr_word,
+    output wire [          3:0] sr_shift,
+    output wire [         31:0] sr_mask,
+    output wire [          4:0] sr_step,
+    output wire [         15:0] sr_tag,
+    input  wire                 sr_rvalid,
+    input  wire [         15:0] sr_rtag,
+    input  wire [64*WORD_W-1:0] sr_data,
+
+    // transposed drain reads from cpn_tbuf
+    output wire                 xr_valid,
+    input  wire                 xr_ready,
+    output wire [          9:0] xr_addr,
+    output wire [         15:0] xr_tag,
+    input  wire                 xr_rvalid,
+    input  wire [         15:0] xr_rtag,
+    input  wire [16*WORD_W-1:0] xr_data,
+
+    // rows and lines into the buffers
+    output reg                  row_valid,
+    output reg  [          1:0] row_buf,
+    output reg  [32*WORD_W-1:0] row_data,
+    output wire                 line_valid,
+    output wire [          1:0] line_buf,
+    output wire                 line_second,
+    output wire [16*WORD_W-1:0] line_data,
+
+    // outputs as drained, to cpn_chk
+    output wire                 tap_valid,
+    output wire [          1:0] tap_slot,
+    output wire [         31:0] tap_emask,
+    output wire [         31:0] tap_first,
+    output wire                 tap_xpose,
+    output wire [32*WORD_W-1:0] tap_data,
+
+    output wire busy
+);
+
+  // The shared include declares far more than this unit uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cpn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer ROW_W = 32 * WORD_W;
+  localparam integer CW = LOG_TILE - 1;
+  localparam [4:0] DRAIN_STEP = CPN_STEP_STAGE0 + 5'd13;  // last stage of every row size
+
+  wire unused_tag = |sr_rtag[15:2];
+
+  // GATHER ISSUE
+  reg sr_valid_q;
+  reg [CW-1:0] sr_word_q;
+  reg [3:0] sr_shift_q;
+  reg sr_narrow_q;
+  reg sr_half_q;
+  reg [1:0] sr_buf_q;
+  wire xr_issuing;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sr_valid_q  <= 1'b0;
+      sr_word_q   <= {CW{1'b0}};
+      sr_shift_q  <= 4'd0;
+      sr_narrow_q <= 1'b0;
+      sr_half_q   <= 1'b0;
+      sr_buf_q    <= 2'd0;
+    end else if (take) begin
+      sr_valid_q  <= ~take_xpose;
+      sr_word_q   <= take_word;
+      sr_shift_q  <= take_shift;
+      sr_narrow_q <= take_narrow;
+      sr_half_q   <= take_half;
+      sr_buf_q    <= take_buf;
+    end else if (sr_ready) begin
+      sr_valid_q <= 1'b0;
+    end
+  end
+
+  assign issuing  = sr_valid_q | xr_issuing;
+
+  assign sr_valid = sr_valid_q;
+  assign sr_half  = sr_half_q;
+  assign sr_word  = sr_word_q;
+  assign sr_shift = sr_shift_q;
+  assign sr_mask  = {{16{~sr_narrow_q}}, 16'hFFFF};
+  assign sr_step  = DRAIN_STEP;
+  assign sr_tag   = {14'd0, sr_buf_q};
+
+  // TRANSPOSED GATHER
+  // A burst of a transposed drain is 32 consecutive tbuf entries.
+  wire xt_valid;
+  wire [1:0] xt_buf;
+  wire [8:0] xt_block;
+  wire [ROW_W-1:0] xt_data;
+  wire xget_busy;
+
+  cpn_wr_xget #(
+      .WORD_W(WORD_W)
+  ) u_xget (
+      .clk(clk),
+      .rst_n(rst_n),
+      .take(take & take_xpose),
+      .take_block(take_word[8:0]),
+      .take_buf(take_buf),
+      .issuing(xr_issuing),
+      .xr_valid(xr_valid),
+      .xr_ready(xr_ready),
+      .xr_addr(xr_addr),
+      .xr_tag(xr_tag),
+      .xr_rvalid(xr_rvalid),
+      .xr_rtag(xr_rtag),
+      .xr_data(xr_data),
+      .line_valid(line_valid),
+      .line_buf(line_buf),
+      .line_second(line_second),
+      .line_data(line_data),
+      .buf_reissue(buf_reissue),
+      .tap_valid(xt_valid),
+      .tap_buf(xt_buf),
+      .tap_block(xt_block),
+      .tap_data(xt_data),
+      .busy(xget_busy)
+  );
+
+  // GATHER RETURN
+  wire [ROW_W-1:0] gather_burst;
+  wire [1:0] rtag_buf = sr_rtag[1:0];
+
+  cpn_wr_sel #(
+      .WORD_W(WORD_W)
+  ) u_sel (
+      .mode  (buf_mode[2*rtag_buf+:2]),
+      .select(buf_select[rtag_buf]),
+      .gather(sr_data),
+      .burst (gather_burst)
+  );
+
+  reg       tap_valid_q;
+  reg [1:0] tap_slot_q;
+  reg       tap_first_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_valid <= 1'b0;
+      row_buf <= 2'd0;
+      tap_valid_q <= 1'b0;
+      tap_slot_q <= 2'd0;
+      tap_first_q <= 1'b0;
+    end else begin
+      row_valid <= sr_rvalid;
+      row_buf <= rtag_buf;
+      tap_valid_q <= sr_rvalid & ~buf_reissue[rtag_buf];
+      tap_slot_q <= buf_wslot[2*rtag_buf+:2];
+      tap_first_q <= buf_first[rtag_buf];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sr_rvalid) row_data <= gather_burst;
+  end
+
+  // DRAIN TAP
+  assign tap_valid = tap_valid_q | xt_valid;
+  assign tap_slot = xt_valid ? buf_wslot[2*xt_buf+:2] : tap_slot_q;
+  assign tap_emask = 32'hFFFF_FFFF;
+  assign tap_first = xt_valid ? {18'd0, xt_block, 5'd0} : {31'd0, tap_first_q};
+  assign tap_xpose = xt_valid;
+  assign tap_data = xt_valid ? xt_data : row_data;
+
+  assign busy = sr_valid_q | row_valid | xget_busy;
+
+endmodule
