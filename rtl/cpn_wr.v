@@ -156,18 +156,55 @@ module cpn_wr #(
   localparam [2:0] BS_READY = 3'd4;
   localparam [2:0] BS_SEND = 3'd5;  // W beats under way
 
-  wire          unused_cfg = cfg_valid;
+  wire           unused_cfg = cfg_valid;
 
-  integer       i;
+  integer        i;
 
-  // CHUNK TABLE
-  wire          ck_room;
-  wire    [1:0] ck_tail;
-  wire          ck_busy;
-  wire          ag_cmd_ready;
-  wire          cmd_take = cmd_valid & cmd_ready;
+  // COMMAND REGISTER
+  // A chunk command is registered on entry, to keep cmd_valid off the chunk table. Commands
+  // come once per chunk, so the cycle this costs between two of them is never missed.
+  reg            held_valid;
+  reg     [15:0] held_tile;
+  reg     [ 3:0] held_chunk;
+  reg            held_half;
+  reg     [ 1:0] held_slot;
+  reg            held_multiply;
+  reg            held_xpose;
+  wire           ck_room;
+  wire    [ 1:0] ck_tail;
+  wire           ck_busy;
+  wire           ag_cmd_ready;
+  reg            room_q;  // the chunk table had room and took nothing the cycle before
+  wire           held_take = held_valid & ag_cmd_ready & room_q;
 
-  assign cmd_ready = ag_cmd_ready & ck_room;
+  assign cmd_ready = ~held_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_valid    <= 1'b0;
+      held_tile     <= 16'd0;
+      held_chunk    <= 4'd0;
+      held_half     <= 1'b0;
+      held_slot     <= 2'd0;
+      held_multiply <= 1'b0;
+      held_xpose    <= 1'b0;
+    end else if (cmd_valid && !held_valid) begin
+      held_valid    <= 1'b1;
+      held_tile     <= cmd_tile;
+      held_chunk    <= cmd_chunk;
+      held_half     <= cmd_half;
+      held_slot     <= cmd_slot;
+      held_multiply <= cmd_multiply;
+      held_xpose    <= cmd_xpose;
+    end else if (held_take) begin
+      held_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) room_q <= 1'b0;
+    else room_q <= ck_room & ~held_take;
+  end
 
   // BURST GENERATION
   wire          ag_req_valid;
@@ -204,14 +241,14 @@ module cpn_wr #(
       .pass_log_rows(pass_log_rows),
       .pass_dst_mode(pass_dst_mode),
       .pass_drain_mult(pass_drain_mult),
-      .cmd_valid(cmd_valid & ck_room),
+      .cmd_valid(held_valid & room_q),
       .cmd_ready(ag_cmd_ready),
-      .cmd_tile(cmd_tile),
-      .cmd_chunk(cmd_chunk),
-      .cmd_half(cmd_half),
-      .cmd_slot(cmd_slot),
-      .cmd_multiply(cmd_multiply),
-      .cmd_xpose(cmd_xpose),
+      .cmd_tile(held_tile),
+      .cmd_chunk(held_chunk),
+      .cmd_half(held_half),
+      .cmd_slot(held_slot),
+      .cmd_multiply(held_multiply),
+      .cmd_xpose(held_xpose),
       .cmd_id(ck_tail),
       .req_valid(ag_req_valid),
       .req_ready(ag_req_ready),
@@ -401,13 +438,21 @@ module cpn_wr #(
   assign new_slot1 = pick_second[new_port];
 
   wire gather_issuing;
-  wire gather_room = (b_state[alloc_ptr] == BS_FREE) & ~gather_issuing;
+  reg  alloc_free;  // the buffer at the allocation pointer was free the cycle before
+  wire gather_room = alloc_free & ~gather_issuing;
   assign take_reissue = gather_room & re_valid;
   assign take_new = gather_room & ~re_valid & ag_req_valid & ag_req_live & (|port_has) &
       (~ag_req_multiply | st_alloc_ok);
   wire req_consumed = ag_req_valid & ag_req_ready;
 
   assign ag_req_ready = ~ag_req_live | take_new;
+
+  // A free buffer leaves that state only when it is allocated, so the free flag is taken a
+  // cycle old, with that cycle excluded, to keep the buffer states off the allocation.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) alloc_free <= 1'b0;
+    else alloc_free <= (b_state[alloc_ptr] == BS_FREE) & ~take_reissue & ~take_new;
+  end
 
   // GATHERS AND DRAIN TAP
   wire              g_valid;
@@ -418,6 +463,8 @@ module cpn_wr #(
   wire              line_second;
   wire [HALF_W-1:0] line_data;
   wire              row_done;
+  wire              pe_done;
+  wire [       1:0] pe_done_buf;
   wire [       1:0] row_done_buf;
   wire              gather_busy;
 
@@ -522,7 +569,7 @@ module cpn_wr #(
 
   // SEND
   wire [       1:0] aw_free;
-  wire              send_end;
+  wire              send_take;
   wire [       1:0] beat_read;
   wire [       1:0] beat_buf    [0:1];
   wire [       3:0] beat_index  [0:1];
@@ -546,7 +593,7 @@ module cpn_wr #(
       .sd_addr1(b_addr1[send_ptr]),
       .sd_offset0(b_offset0[send_ptr]),
       .sd_beats0(b_beats0[send_ptr]),
-      .sd_end(send_end),
+      .sd_take(send_take),
       .rec_take(record_take),
       .rec_port(record_port),
       .rec_slot(record_slot),
@@ -595,7 +642,7 @@ module cpn_wr #(
   // The record goes out only once no data write of the job is left anywhere in the engine.
   reg record_busy;
   wire        quiet = (&free_map[0]) & (&free_map[1]) & ~re_valid & ~ag_busy & ~st_busy &
-      ~ck_busy & ~gather_busy & (b_state[0] == BS_FREE) &
+      ~ck_busy & ~gather_busy & ~held_valid & (b_state[0] == BS_FREE) &
       (b_state[1] == BS_FREE) & (b_state[2] == BS_FREE) & (b_state[3] == BS_FREE);
   assign record_port  = ~aw_free[0];
   assign record_slot  = pick_first[record_port];
@@ -679,8 +726,8 @@ module cpn_wr #(
         b_state[proc_ptr] <= BS_PE;
         proc_ptr <= proc_ptr + 2'd1;
       end
-      if (pe_drain && pe_second) b_state[pe_buf] <= BS_READY;
-      if (send_end) begin
+      if (pe_done) b_state[pe_done_buf] <= BS_READY;
+      if (send_take) begin
         b_state[send_ptr] <= BS_SEND;
         send_ptr <= send_ptr + 2'd1;
       end
@@ -717,6 +764,8 @@ module cpn_wr #(
       .pe_buf(pe_buf),
       .pe_second(pe_second),
       .pe_data(pe_x),
+      .pe_done(pe_done),
+      .pe_done_buf(pe_done_buf),
       .proc_read(proc_read),
       .proc_buf(proc_ptr),
       .proc_half(proc_half),
@@ -736,11 +785,11 @@ module cpn_wr #(
   cpn_axi_chunk u_chunk (
       .clk(clk),
       .rst_n(rst_n),
-      .cmd_take(cmd_take),
+      .cmd_take(held_take),
       .cmd_kind(3'd0),
-      .cmd_tile(cmd_tile),
-      .cmd_chunk(cmd_chunk),
-      .cmd_slot(cmd_slot),
+      .cmd_tile(held_tile),
+      .cmd_chunk(held_chunk),
+      .cmd_slot(held_slot),
       .cmd_room(ck_room),
       .cmd_id(ck_tail),
       .issue_valid(req_consumed),

@@ -31,23 +31,23 @@ module cpn_wr_addr #(
     // burst requests
     output reg                 req_valid,
     input  wire                req_ready,
-    output reg                 req_live,       // zero: nothing to write, bookkeeping only
-    output reg                 req_last,       // last burst of the chunk
-    output reg  [         1:0] req_id,
-    output reg  [         1:0] req_slot,
-    output reg                 req_half,
-    output reg                 req_multiply,
-    output reg                 req_xpose,      // transposed drain from tbuf
-    output reg                 req_first,      // element 0 is output 0 of a row
-    output reg  [        47:0] req_addr,
-    output reg  [        47:0] req_addr_next,  // start of the following 4 KB page
-    output reg                 req_split,      // the burst crosses into the next page
-    output reg  [         4:0] req_beats,      // beats of the first segment
-    output reg  [LOG_TILE-2:0] req_word,       // gather base word, or 32-entry block of tbuf
-    output reg  [         3:0] req_shift,      // gather word bit
-    output reg                 req_narrow,     // only the lower 16 gather words are live
-    output reg  [         1:0] req_mode,       // element order in the gather
-    output reg                 req_select,     // gather half or element bit
+    output wire                req_live,       // zero: nothing to write, bookkeeping only
+    output wire                req_last,       // last burst of the chunk
+    output wire [         1:0] req_id,
+    output wire [         1:0] req_slot,
+    output wire                req_half,
+    output wire                req_multiply,
+    output wire                req_xpose,      // transposed drain from tbuf
+    output wire                req_first,      // element 0 is output 0 of a row
+    output wire [        47:0] req_addr,
+    output wire [        47:0] req_addr_next,  // start of the following 4 KB page
+    output wire                req_split,      // the burst crosses into the next page
+    output wire [         4:0] req_beats,      // beats of the first segment
+    output wire [LOG_TILE-2:0] req_word,       // gather base word, or 32-entry block of tbuf
+    output wire [         3:0] req_shift,      // gather word bit
+    output wire                req_narrow,     // only the lower 16 gather words are live
+    output wire [         1:0] req_mode,       // element order in the gather
+    output wire                req_select,     // gather half or element bit
 
     output wire busy
 );
@@ -69,6 +69,40 @@ module cpn_wr_addr #(
       for (k = 0; k < 14; k = k + 1) bitrev14[k] = value[13-k];
     end
   endfunction
+
+  // PASS CONFIGURATION
+  // The job and pass settings are registered here, a cycle after they change and long before
+  // the first drain command of the pass, so that the placement logic starts from flops.
+  reg [31:0] batch_q;
+  reg        order_q;
+  reg [ 3:0] kind_q;
+  reg [47:0] dst_q;
+  reg [ 4:0] log_cols_q;
+  reg [ 4:0] log_rows_q;
+  reg [ 1:0] dst_mode_q;
+  reg        drain_mult_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      batch_q      <= 32'd0;
+      order_q      <= 1'b0;
+      kind_q       <= 4'd0;
+      dst_q        <= 48'd0;
+      log_cols_q   <= 5'd0;
+      log_rows_q   <= 5'd0;
+      dst_mode_q   <= 2'd0;
+      drain_mult_q <= 1'b0;
+    end else begin
+      batch_q      <= cfg_batch;
+      order_q      <= cfg_order;
+      kind_q       <= pass_kind;
+      dst_q        <= pass_dst;
+      log_cols_q   <= pass_log_cols;
+      log_rows_q   <= pass_log_rows;
+      dst_mode_q   <= pass_dst_mode;
+      drain_mult_q <= pass_drain_mult;
+    end
+  end
 
   // COMMAND STATE
   reg         active;
@@ -95,10 +129,10 @@ module cpn_wr_addr #(
 
   // Every tile of a decomposed pass is full. S3 drains each row reversed when it writes a
   // bit-reversed destination.
-  wire        on_chip = pass_kind == CPN_PASS_NTT;
-  wire [ 3:0] log_clamped = (pass_log_cols > 5'd14) ? 4'd14 : pass_log_cols[3:0];
-  wire [45:0] total_full = {14'd0, cfg_batch} << log_clamped;
-  wire        drain_reversed = on_chip ? cfg_order : (pass_dst_mode == CPN_DST_BITREV_ROWS);
+  wire        on_chip = kind_q == CPN_PASS_NTT;
+  wire [ 3:0] log_clamped = (log_cols_q > 5'd14) ? 4'd14 : log_cols_q[3:0];
+  wire [45:0] total_full = {14'd0, batch_q} << log_clamped;
+  wire        drain_reversed = on_chip ? order_q : (dst_mode_q == CPN_DST_BITREV_ROWS);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -122,7 +156,7 @@ module cpn_wr_addr #(
       chunk_q      <= cmd_chunk;
       half_q       <= cmd_half;
       slot_q       <= cmd_slot;
-      multiply_q   <= cmd_multiply | (cmd_xpose & pass_drain_mult);
+      multiply_q   <= cmd_multiply | (cmd_xpose & drain_mult_q);
       xpose_q      <= cmd_xpose;
       id_q         <= cmd_id;
       block_q      <= 6'd0;
@@ -182,21 +216,21 @@ module cpn_wr_addr #(
   // A transposed chunk is 16 rows of destination block (C, R), and tbuf entry 128 c + r holds
   // its row c, column r.
   wire [13:0] s1_entry = {chunk_q[2:0], s1_block, 5'd0};
-  wire [15:0] column_tiles = ~(16'hFFFF << (pass_log_cols - 5'd7));
-  wire [15:0] tile_row = tile_q >> (pass_log_cols - 5'd7);
+  wire [15:0] column_tiles = ~(16'hFFFF << (log_cols_q - 5'd7));
+  wire [15:0] tile_row = tile_q >> (log_cols_q - 5'd7);
   wire [15:0] tile_column = tile_q & column_tiles;
 
   reg [29:0] s1_destination;
   always @(*) begin
-    case (pass_dst_mode)
-      CPN_DST_TILED: s1_destination = cpn_tiled_offset(s1_element, pass_log_cols);
+    case (dst_mode_q)
+      CPN_DST_TILED: s1_destination = cpn_tiled_offset(s1_element, log_cols_q);
       CPN_DST_BITREV_ROWS:
-      s1_destination = cpn_bitrev_rows_offset(s1_element, pass_log_cols, pass_log_rows);
+      s1_destination = cpn_bitrev_rows_offset(s1_element, log_cols_q, log_rows_q);
       default: s1_destination = s1_element;
     endcase
     if (s1_xpose)
       s1_destination = cpn_block_offset(
-        tile_column, tile_row, s1_entry, pass_log_rows, pass_dst_mode == CPN_DST_TILED
+        tile_column, tile_row, s1_entry, log_rows_q, dst_mode_q == CPN_DST_TILED
       );
   end
 
@@ -264,7 +298,7 @@ module cpn_wr_addr #(
     end
   end
 
-  wire [32:0] s2_low = {1'b0, pass_dst[31:0]} + {1'b0, s2_offset[31:0]};
+  wire [32:0] s2_low = {1'b0, dst_q[31:0]} + {1'b0, s2_offset[31:0]};
 
   // STAGE 3: HIGH HALF, NEXT PAGE AND SPLIT
   reg s3_valid;
@@ -310,57 +344,66 @@ module cpn_wr_addr #(
     end
   end
 
-  wire [15:0] s3_high = pass_dst[47:32] + {13'd0, s3_offset_high} + {15'd0, s3_low[32]};
+  wire [15:0] s3_high = dst_q[47:32] + {13'd0, s3_offset_high} + {15'd0, s3_low[32]};
   wire [15:0] s3_high_next = s3_high + {15'd0, &s3_low[31:12]};
   wire [19:0] s3_page_next = s3_low[31:12] + 20'd1;
   wire [ 6:0] s3_page_beats = 7'd64 - {1'b0, s3_low[11:6]};
   wire        s3_split = s3_page_beats < 7'd16;
 
-  // OUTPUT REGISTER
-  assign advance = ~req_valid | req_ready;
+  // OUTPUT REGISTER AND SPARE
+  // A request that meets a stalled output waits in the spare, so the pipeline enable comes
+  // from a register and not from the allocation in cpn_wr.
+  localparam integer REQ_W = 2 * 48 + LOG_TILE + 23;
+
+  reg spare_valid;
+  reg [REQ_W-1:0] spare;
+  reg [REQ_W-1:0] request;
+  wire out_free = ~req_valid | req_ready;
+  wire [REQ_W-1:0] s3_request = {
+    s3_live,
+    s3_last,
+    s3_context[5:4],
+    s3_context[3:2],
+    s3_context[1],
+    s3_context[0],
+    s3_context[6],
+    s3_first,
+    s3_high,
+    s3_low[31:0],
+    s3_high_next,
+    s3_page_next,
+    12'd0,
+    s3_split,
+    s3_split ? s3_page_beats[4:0] : 5'd16,
+    s3_word,
+    s3_shift,
+    s3_narrow,
+    s3_mode,
+    s3_select
+  };
+
+  assign advance = ~spare_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      req_valid     <= 1'b0;
-      req_live      <= 1'b0;
-      req_last      <= 1'b0;
-      req_id        <= 2'd0;
-      req_slot      <= 2'd0;
-      req_half      <= 1'b0;
-      req_multiply  <= 1'b0;
-      req_xpose     <= 1'b0;
-      req_first     <= 1'b0;
-      req_addr      <= 48'd0;
-      req_addr_next <= 48'd0;
-      req_split     <= 1'b0;
-      req_beats     <= 5'd16;
-      req_word      <= {(LOG_TILE - 1) {1'b0}};
-      req_shift     <= 4'd0;
-      req_narrow    <= 1'b0;
-      req_mode      <= SEL_LINEAR;
-      req_select    <= 1'b0;
-    end else if (advance) begin
-      req_valid     <= s3_valid;
-      req_live      <= s3_live;
-      req_last      <= s3_last;
-      req_id        <= s3_context[5:4];
-      req_slot      <= s3_context[3:2];
-      req_half      <= s3_context[1];
-      req_multiply  <= s3_context[0];
-      req_xpose     <= s3_context[6];
-      req_first     <= s3_first;
-      req_addr      <= {s3_high, s3_low[31:0]};
-      req_addr_next <= {s3_high_next, s3_page_next, 12'd0};
-      req_split     <= s3_split;
-      req_beats     <= s3_split ? s3_page_beats[4:0] : 5'd16;
-      req_word      <= s3_word;
-      req_shift     <= s3_shift;
-      req_narrow    <= s3_narrow;
-      req_mode      <= s3_mode;
-      req_select    <= s3_select;
+      spare_valid <= 1'b0;
+      spare       <= {REQ_W{1'b0}};
+      req_valid   <= 1'b0;
+      request     <= {REQ_W{1'b0}};
+    end else if (out_free) begin
+      spare_valid <= 1'b0;
+      req_valid   <= spare_valid | s3_valid;
+      request     <= spare_valid ? spare : s3_request;
+    end else if (s3_valid && !spare_valid) begin
+      spare_valid <= 1'b1;
+      spare       <= s3_request;
     end
   end
 
-  assign busy = active | s1_valid | s2_valid | s3_valid | req_valid;
+  assign {req_live, req_last, req_id, req_slot, req_half, req_multiply, req_xpose, req_first,
+          req_addr, req_addr_next, req_split, req_beats, req_word, req_shift, req_narrow, req_mode,
+          req_select} = request;
+
+  assign busy = active | s1_valid | s2_valid | s3_valid | spare_valid | req_valid;
 
 endmodule

@@ -13,14 +13,16 @@ module cpn_wr_buf #(
     output reg  [          1:0] row_done_buf,
 
     // half rows from tbuf and from the drain multiply
-    input wire                 line_valid,
-    input wire [          1:0] line_buf,
-    input wire                 line_second,
-    input wire [16*WORD_W-1:0] line_data,
-    input wire                 pe_valid,
-    input wire [          1:0] pe_buf,
-    input wire                 pe_second,
-    input wire [16*WORD_W-1:0] pe_data,
+    input  wire                 line_valid,
+    input  wire [          1:0] line_buf,
+    input  wire                 line_second,
+    input  wire [16*WORD_W-1:0] line_data,
+    input  wire                 pe_valid,
+    input  wire [          1:0] pe_buf,
+    input  wire                 pe_second,
+    input  wire [16*WORD_W-1:0] pe_data,
+    output wire                 pe_done,      // second half written
+    output wire [          1:0] pe_done_buf,
 
     // half-row reads for the drain multiply, data the next cycle
     input  wire                 proc_read,
@@ -64,6 +66,33 @@ module cpn_wr_buf #(
     if (row_valid) upper_q <= row_data[ROW_W-1:HALF_W];
   end
 
+  // PRODUCT REGISTER
+  // Products are written a cycle after they leave the lanes, to keep the lane tag decode off
+  // the RAM pins.
+  reg              pe_valid_q;
+  reg [       1:0] pe_buf_q;
+  reg              pe_second_q;
+  reg [HALF_W-1:0] pe_data_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pe_valid_q  <= 1'b0;
+      pe_buf_q    <= 2'd0;
+      pe_second_q <= 1'b0;
+    end else begin
+      pe_valid_q  <= pe_valid;
+      pe_buf_q    <= pe_buf;
+      pe_second_q <= pe_second;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pe_valid) pe_data_q <= pe_data;
+  end
+
+  assign pe_done = pe_valid_q & pe_second_q;
+  assign pe_done_buf = pe_buf_q;
+
   // RAM PORTS
   // Every access belongs to the state the buffer is in, so a buffer never sees two in one
   // cycle.
@@ -87,9 +116,9 @@ module cpn_wr_buf #(
       end else if (line_valid && line_buf == b[1:0]) begin
         ram_half[b] = line_second;
         ram_wdata[b*HALF_W+:HALF_W] = line_data;
-      end else if (pe_valid && pe_buf == b[1:0]) begin
-        ram_half[b] = pe_second;
-        ram_wdata[b*HALF_W+:HALF_W] = pe_data;
+      end else if (pe_valid_q && pe_buf_q == b[1:0]) begin
+        ram_half[b] = pe_second_q;
+        ram_wdata[b*HALF_W+:HALF_W] = pe_data_q;
       end else begin
         ram_we[b] = 1'b0;
         if (proc_read && proc_buf == b[1:0]) ram_half[b] = proc_half;

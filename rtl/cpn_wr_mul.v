@@ -63,7 +63,8 @@ module cpn_wr_mul #(
   wire dm_take = dm_req & dm_grant;
 
   assign fct_ready = fct_count != 5'd16;
-  assign dm_req = proc_valid & fetched & (proc_reissue | (fct_count == 5'd16));
+  wire st_ready;
+  assign dm_req = proc_valid & fetched & (proc_reissue ? st_ready : (fct_count == 5'd16));
   assign proc_done = dm_take & dm_second;
 
   always @(posedge clk or negedge rst_n) begin
@@ -85,18 +86,15 @@ module cpn_wr_mul #(
   end
 
   // OPERAND READS
-  // The buffer and the store are read again every cycle a half waits for its issue slot, so
-  // the operands hold without a register. The half that the next cycle needs follows the
-  // grant.
+  // The buffer is read again every cycle a half waits for its issue slot, so the operand
+  // holds without a register. The half that the next cycle needs follows the grant.
   assign proc_read = proc_valid;
   assign proc_half = dm_second ^ dm_take;
 
   // FACTOR STORES
-  // A store counts the segments of its burst still waiting for a final B response. Factors
-  // of a new burst go in half by half as they issue.
+  // A store counts the segments of its burst still waiting for a final B response.
   reg [1:0] st_refs[0:STORES-1];
   reg [STORES-1:0] st_free;
-  wire st_write = dm_take & ~proc_reissue;
   wire [HALF_W-1:0] fct_half = dm_second ? fct_q[ROW_W-1:HALF_W] : fct_q[HALF_W-1:0];
   wire [HALF_W-1:0] st_rdata;
 
@@ -124,22 +122,60 @@ module cpn_wr_mul #(
     end
   end
 
+  // STORE ACCESS
+  // The store pins take no grant, to meet timing. Factors of a new burst go in a cycle after
+  // each half issues, while fct_q still holds them. A reissue reads the lower half once into
+  // st_low, then reads the upper half every cycle until both halves have issued.
+  reg st_write;
+  reg st_write_half;
+  reg [STORE_BITS-1:0] st_write_store;
+  reg st_read_q;
+  reg st_read_upper_q;
+  reg st_low_valid;
+  reg [HALF_W-1:0] st_low;
+  wire st_read = proc_valid & proc_reissue & ~st_write;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      st_write        <= 1'b0;
+      st_write_half   <= 1'b0;
+      st_write_store  <= {STORE_BITS{1'b0}};
+      st_read_q       <= 1'b0;
+      st_read_upper_q <= 1'b0;
+      st_low_valid    <= 1'b0;
+    end else begin
+      st_write        <= dm_take & ~proc_reissue;
+      st_write_half   <= dm_second;
+      st_write_store  <= proc_store;
+      st_read_q       <= st_read & ~proc_done;
+      st_read_upper_q <= st_low_valid;
+      if (proc_done) st_low_valid <= 1'b0;
+      else if (st_read_q && !st_read_upper_q) st_low_valid <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (st_read_q && !st_read_upper_q) st_low <= st_rdata;
+  end
+
+  assign st_ready = st_read_q & st_read_upper_q;
+
   cpn_ram_sp #(
       .DEPTH(2 * STORES),
       .WIDTH(HALF_W)
   ) u_store (
       .clk  (clk),
-      .en   (st_write | (proc_valid & proc_reissue)),
+      .en   (st_write | st_read),
       .we   (st_write),
-      .addr ({proc_store, st_write ? dm_second : proc_half}),
-      .wdata(fct_half),
+      .addr (st_write ? {st_write_store, st_write_half} : {proc_store, st_low_valid}),
+      .wdata(st_write_half ? fct_q[ROW_W-1:HALF_W] : fct_q[HALF_W-1:0]),
       .rdata(st_rdata)
   );
 
   // PE ISSUE
   assign dm_lane_en = 16'hFFFF;
   assign drain_a = proc_data;
-  assign drain_b = proc_reissue ? st_rdata : fct_half;
+  assign drain_b = proc_reissue ? (dm_second ? st_rdata : st_low) : fct_half;
 
   reg [CPN_PT_W-1:0] tag;
   always @(*) begin

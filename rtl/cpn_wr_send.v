@@ -16,7 +16,7 @@ module cpn_wr_send #(
     input  wire [47:0] sd_addr1,
     input  wire [ 3:0] sd_offset0,
     input  wire [ 4:0] sd_beats0,
-    output wire        sd_end,      // last segment of the burst taken
+    output wire        sd_take,     // burst taken into the send register
 
     // completion record
     input  wire              rec_take,
@@ -74,65 +74,134 @@ module cpn_wr_send #(
   assign beat_data[0] = beat_data0;
   assign beat_data[1] = beat_data1;
 
+  // RECORD REQUEST
+  // A completion record enters the AW register and the W queue a cycle after it is taken, to
+  // keep the record request input off the queues. No burst can be ready that early, since
+  // every buffer was free when the record was taken.
+  reg        rec_load;
+  reg        rec_load_port;
+  reg [ 3:0] rec_load_slot;
+  reg [47:0] rec_load_addr;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_load      <= 1'b0;
+      rec_load_port <= 1'b0;
+      rec_load_slot <= 4'd0;
+      rec_load_addr <= 48'd0;
+    end else begin
+      rec_load      <= rec_take;
+      rec_load_port <= rec_port;
+      rec_load_slot <= rec_slot;
+      rec_load_addr <= rec_addr;
+    end
+  end
+
   // AW REGISTERS AND W QUEUES
   reg [1:0] aw_valid;
   reg [3:0] aw_id[0:1];
   reg [47:0] aw_addr[0:1];
   reg [7:0] aw_len[0:1];
   wire [1:0] aw_ready = {m1_awready, m0_awready};
-  assign aw_free = ~aw_valid | aw_ready;
+  // A new AW waits a cycle after the last one is accepted, which keeps the AXI ready inputs
+  // off the W queues. Bursts need an AW every eight cycles a port at most.
+  assign aw_free = ~aw_valid;
 
-  reg wq_record[0:2*WQ_DEPTH-1];
-  reg wq_last[0:2*WQ_DEPTH-1];
-  reg [1:0] wq_buf[0:2*WQ_DEPTH-1];
-  reg [3:0] wq_first[0:2*WQ_DEPTH-1];
-  reg [3:0] wq_end[0:2*WQ_DEPTH-1];
-  reg [3:0] wq_wp[0:1];
-  reg [3:0] wq_rp[0:1];
-  reg [4:0] wq_count[0:1];
-  reg [1:0] wq_push;
-  reg wq_push_record;
-  reg wq_push_last;
-  reg [1:0] wq_push_buf;
-  reg [3:0] wq_push_first;
-  reg [3:0] wq_push_end;
-  reg [1:0] aw_load;
-  reg [3:0] aw_load_id;
-  reg [47:0] aw_load_addr;
-  reg [7:0] aw_load_len;
+  reg         wq_record                            [0:2*WQ_DEPTH-1];
+  reg         wq_last                              [0:2*WQ_DEPTH-1];
+  reg  [ 1:0] wq_buf                               [0:2*WQ_DEPTH-1];
+  reg  [ 3:0] wq_first                             [0:2*WQ_DEPTH-1];
+  reg  [ 3:0] wq_end                               [0:2*WQ_DEPTH-1];
+  reg  [ 3:0] wq_wp                                [           0:1];
+  reg  [ 3:0] wq_rp                                [           0:1];
+  reg  [ 4:0] wq_count                             [           0:1];
+  reg  [ 1:0] wq_push;
+  reg         wq_push_record;
+  reg         wq_push_last;
+  reg  [ 1:0] wq_push_buf;
+  reg  [ 3:0] wq_push_first;
+  reg  [ 3:0] wq_push_end;
+  reg  [ 1:0] aw_load;
+  reg  [ 3:0] aw_load_id;
+  reg  [47:0] aw_load_addr;
+  reg  [ 7:0] aw_load_len;
 
-  wire send_port = sd_port;
-  wire send_ready = sd_valid & aw_free[send_port];
-  wire [4:0] beats1 = 5'd16 - sd_beats0;
-  wire send_end = send_ready & (send_step | ~sd_split);
+  // SEND REGISTER
+  // The next burst is copied here from its buffer's context, to keep the buffer pointer in
+  // cpn_wr off the W queues.
+  reg         burst_valid;
+  reg         burst_port;
+  reg         burst_split;
+  reg  [ 1:0] burst_buf;
+  reg  [ 3:0] burst_slot0;
+  reg  [ 3:0] burst_slot1;
+  reg  [47:0] burst_addr0;
+  reg  [47:0] burst_addr1;
+  reg  [ 3:0] burst_offset0;
+  reg  [ 4:0] burst_beats0;
+  wire        send_end;
+  wire        take_burst = sd_valid & ~burst_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_valid   <= 1'b0;
+      burst_port    <= 1'b0;
+      burst_split   <= 1'b0;
+      burst_buf     <= 2'd0;
+      burst_slot0   <= 4'd0;
+      burst_slot1   <= 4'd0;
+      burst_addr0   <= 48'd0;
+      burst_addr1   <= 48'd0;
+      burst_offset0 <= 4'd0;
+      burst_beats0  <= 5'd16;
+    end else if (take_burst) begin
+      burst_valid   <= 1'b1;
+      burst_port    <= sd_port;
+      burst_split   <= sd_split;
+      burst_buf     <= sd_buf;
+      burst_slot0   <= sd_slot0;
+      burst_slot1   <= sd_slot1;
+      burst_addr0   <= sd_addr0;
+      burst_addr1   <= sd_addr1;
+      burst_offset0 <= sd_offset0;
+      burst_beats0  <= sd_beats0;
+    end else if (send_end) begin
+      burst_valid <= 1'b0;
+    end
+  end
+
+  wire send_port = burst_port;
+  wire send_ready = burst_valid & aw_free[send_port];
+  wire [4:0] beats1 = 5'd16 - burst_beats0;
+  assign send_end = send_ready & (send_step | ~burst_split);
 
   always @(*) begin
     aw_load = 2'b00;
-    aw_load_id = sd_slot0;
-    aw_load_addr = sd_addr0;
-    aw_load_len = {3'd0, sd_beats0 - 5'd1};
+    aw_load_id = burst_slot0;
+    aw_load_addr = burst_addr0;
+    aw_load_len = {3'd0, burst_beats0 - 5'd1};
     wq_push = 2'b00;
     wq_push_record = 1'b0;
-    wq_push_last = ~sd_split;
-    wq_push_buf = sd_buf;
-    wq_push_first = sd_offset0;
-    wq_push_end = sd_offset0 + sd_beats0[3:0] - 4'd1;
+    wq_push_last = ~burst_split;
+    wq_push_buf = burst_buf;
+    wq_push_first = burst_offset0;
+    wq_push_end = burst_offset0 + burst_beats0[3:0] - 4'd1;
     if (send_ready) begin
       aw_load[send_port] = 1'b1;
       wq_push[send_port] = 1'b1;
       if (send_step) begin
-        aw_load_id = sd_slot1;
-        aw_load_addr = sd_addr1;
+        aw_load_id = burst_slot1;
+        aw_load_addr = burst_addr1;
         aw_load_len = {3'd0, beats1 - 5'd1};
         wq_push_last = 1'b1;
-        wq_push_first = sd_beats0[3:0];
+        wq_push_first = burst_beats0[3:0];
         wq_push_end = 4'd15;
       end
-    end else if (rec_take) begin
-      aw_load[rec_port] = 1'b1;
-      wq_push[rec_port] = 1'b1;
-      aw_load_id = rec_slot;
-      aw_load_addr = rec_addr;
+    end else if (rec_load) begin
+      aw_load[rec_load_port] = 1'b1;
+      wq_push[rec_load_port] = 1'b1;
+      aw_load_id = rec_load_slot;
+      aw_load_addr = rec_load_addr;
       aw_load_len = 8'd0;
       wq_push_record = 1'b1;
       wq_push_last = 1'b0;
@@ -308,7 +377,7 @@ module cpn_wr_send #(
     if (rec_take) record_data <= rec_data;
   end
 
-  assign sd_end = send_end;
+  assign sd_take = take_burst;
   assign beat_read = cur_load & ~cur_record;
   assign beat_buf0 = cur_buf[0];
   assign beat_index0 = cur_beat[0];
@@ -317,7 +386,7 @@ module cpn_wr_send #(
   assign free_valid = w_free_buf;
   assign free_buf0 = w_free_index[0];
   assign free_buf1 = w_free_index[1];
-  assign busy = (|aw_valid) | (|land_valid) | (|out_valid) | (|w_active) | (wq_count[0] != 5'd0) |
+  assign busy = burst_valid | rec_load | (|aw_valid) | (|land_valid) | (|out_valid) | (|w_active) | (wq_count[0] != 5'd0) |
       (wq_count[1] != 5'd0);
 
 endmodule

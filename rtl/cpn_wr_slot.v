@@ -232,23 +232,51 @@ module cpn_wr_slot #(
   assign b_store1 = sc_store[b_index[1]];
 
   // CONTEXT UPDATE
-  // The second segment of a split burst starts on the next page.
-  reg [ 4:0] seg_index [0:1];
-  reg [47:0] seg_addr  [0:1];
-  reg [ 3:0] seg_offset[0:1];
-  reg [ 4:0] seg_beats [0:1];
-  reg [ 1:0] seg_take;
+  // A new burst claims its slots at once and writes their context a cycle later, to keep the
+  // slot choice off the context write enables. No response or reissue reaches a slot that
+  // early. The second segment of a split burst starts on the next page.
+  reg [           1:0] seg_take;
+  reg [           4:0] seg_index    [0:1];
+  reg [          47:0] seg_addr     [0:1];
+  reg [           3:0] seg_offset   [0:1];
+  reg [           4:0] seg_beats    [0:1];
+  reg                  ctx_multiply;
+  reg                  ctx_xpose;
+  reg [STORE_BITS-1:0] ctx_store;
+  reg [           1:0] ctx_id;
+  reg [           1:0] ctx_tslot;
+  reg [        CW-1:0] ctx_word;
+  reg [           3:0] ctx_shift;
+  reg                  ctx_narrow;
+  reg [           1:0] ctx_mode;
+  reg                  ctx_select;
+  reg                  ctx_half;
 
-  always @(*) begin
-    seg_take = {take & take_split, take};
-    seg_index[0] = {take_port, take_slot0};
-    seg_index[1] = {take_port, take_slot1};
-    seg_addr[0] = take_addr;
-    seg_addr[1] = take_addr_next;
-    seg_offset[0] = 4'd0;
-    seg_offset[1] = take_beats[3:0];
-    seg_beats[0] = take_beats;
-    seg_beats[1] = 5'd16 - take_beats;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) seg_take <= 2'b00;
+    else seg_take <= {take & take_split, take};
+  end
+
+  always @(posedge clk) begin
+    seg_index[0]  <= {take_port, take_slot0};
+    seg_index[1]  <= {take_port, take_slot1};
+    seg_addr[0]   <= take_addr;
+    seg_addr[1]   <= take_addr_next;
+    seg_offset[0] <= 4'd0;
+    seg_offset[1] <= take_beats[3:0];
+    seg_beats[0]  <= take_beats;
+    seg_beats[1]  <= 5'd16 - take_beats;
+    ctx_multiply  <= take_multiply;
+    ctx_xpose     <= take_xpose;
+    ctx_store     <= take_store;
+    ctx_id        <= take_id;
+    ctx_tslot     <= take_tslot;
+    ctx_word      <= take_word;
+    ctx_shift     <= take_shift;
+    ctx_narrow    <= take_narrow;
+    ctx_mode      <= take_mode;
+    ctx_select    <= take_select;
+    ctx_half      <= take_half;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -278,25 +306,28 @@ module cpn_wr_slot #(
       if (re_take) reissue_map[re_index] <= 1'b0;
 
       // new burst
+      if (take) begin
+        free_map[take_port][take_slot0] <= 1'b0;
+        if (take_split) free_map[take_port][take_slot1] <= 1'b0;
+      end
       for (i = 0; i < 2; i = i + 1) begin
         if (seg_take[i]) begin
-          free_map[take_port][seg_index[i][3:0]] <= 1'b0;
           sc_record[seg_index[i]] <= 1'b0;
-          sc_multiply[seg_index[i]] <= take_multiply;
-          sc_xpose[seg_index[i]] <= take_xpose;
-          sc_store[seg_index[i]] <= take_store;
+          sc_multiply[seg_index[i]] <= ctx_multiply;
+          sc_xpose[seg_index[i]] <= ctx_xpose;
+          sc_store[seg_index[i]] <= ctx_store;
           sc_retry[seg_index[i]] <= 2'd0;
-          sc_id[seg_index[i]] <= take_id;
-          sc_tslot[seg_index[i]] <= take_tslot;
+          sc_id[seg_index[i]] <= ctx_id;
+          sc_tslot[seg_index[i]] <= ctx_tslot;
           sc_addr[seg_index[i]] <= seg_addr[i];
           sc_offset[seg_index[i]] <= seg_offset[i];
           sc_beats[seg_index[i]] <= seg_beats[i];
-          sc_word[seg_index[i]] <= take_word;
-          sc_shift[seg_index[i]] <= take_shift;
-          sc_narrow[seg_index[i]] <= take_narrow;
-          sc_mode[seg_index[i]] <= take_mode;
-          sc_select[seg_index[i]] <= take_select;
-          sc_half[seg_index[i]] <= take_half;
+          sc_word[seg_index[i]] <= ctx_word;
+          sc_shift[seg_index[i]] <= ctx_shift;
+          sc_narrow[seg_index[i]] <= ctx_narrow;
+          sc_mode[seg_index[i]] <= ctx_mode;
+          sc_select[seg_index[i]] <= ctx_select;
+          sc_half[seg_index[i]] <= ctx_half;
         end
       end
 

@@ -39,5 +39,5 @@ bind cpn_wr_send cpn_wr_send_sva u_cpn_wr_send_sva (
     .cur_start(cur_start),
     .cur_load(cur_load),
     .sd_take(send_ready),
-    .rec_take(rec_take)
+    .rec_take(rec_load)
 );
