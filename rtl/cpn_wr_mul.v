@@ -107,7 +107,9 @@ module cpn_wr_mul #(
   end
 
   assign alloc_ok = |st_free;
-  assign busy = ~(&st_free);
+  // Staged factors count as work, so that factor rows left behind by a drain that was never
+  // written keep the engine from reporting idle.
+  assign busy = ~(&st_free) | (fct_count != 5'd0);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
