@@ -1,7 +1,7 @@
 // Drain chunk shape: the first of the 32 consecutive tile outputs that block b of chunk c holds.
 module cpn_drain_chunk (
     input  wire [ 3:0] log_n,
-    input  wire        reversed,      // outputs in bit-reversed order
+    input  wire        reversed,     // outputs in bit-reversed order
     input  wire [ 3:0] chunk,
     input  wire [ 5:0] block,
     output reg  [13:0] first_output
