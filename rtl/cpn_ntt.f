@@ -22,6 +22,7 @@ rtl/cpn_chk.v
 rtl/cpn_chk_xsum.v
 rtl/cpn_chk_reduce.v
 rtl/cpn_chk_tree.v
+rtl/cpn_drain_chunk.v
 rtl/cpn_ecc_dec.v
 rtl/cpn_ecc_enc.v
 rtl/cpn_ls.v
@@ -67,8 +68,11 @@ rtl/cpn_seq_tile.v
 rtl/cpn_tbuf.v
 rtl/cpn_wr.v
 rtl/cpn_wr_addr.v
+rtl/cpn_wr_buf.v
+rtl/cpn_wr_gather.v
 rtl/cpn_wr_mul.v
 rtl/cpn_wr_sel.v
+rtl/cpn_wr_slot.v
 rtl/cpn_wr_retry.v
 rtl/cpn_wr_send.v
 rtl/cpn_wr_xget.v
