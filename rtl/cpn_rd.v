@@ -392,13 +392,14 @@ module cpn_rd #(
   );
 
   // BEAT PLACEMENT
-  reg [4:0] r_slot_index[0:1];
-  reg [3:0] r_beat      [0:1];
-  reg [4:0] r_got_next  [0:1];
+  reg [4:0] r_slot_index  [0:1];
+  reg [3:0] r_beat        [0:1];
+  reg [4:0] r_got_next    [0:1];
   reg [1:0] r_landed;
   reg [1:0] r_tail_free;
   reg [1:0] rf_push;
-  reg [3:0] rf_push_row [0:1];
+  reg [1:0] rf_push_table;
+  reg [3:0] rf_push_row   [0:1];
 
   always @(*) begin
     for (i = 0; i < 2; i = i + 1) begin
@@ -409,6 +410,7 @@ module cpn_rd #(
       r_landed[i] = r_valid[i] & (r_got_next[i] == hd_beats[r_row_index[i]]);
       r_tail_free[i] = r_valid[i] & r_last[i] & (sc_row[r_slot_index[i]] != r_id[i]);
       rf_push[i] = 1'b0;
+      rf_push_table[i] = hd_kind[r_row_index[i]] == RK_TABLE;
       rf_push_row[i] = sc_row[r_slot_index[i]];
       if (r_landed[i]) begin
         case (hd_kind[r_row_index[i]])
@@ -426,9 +428,12 @@ module cpn_rd #(
   end
 
   // ROW QUEUES
-  wire [3:0] rf_head                                         [0:1];
-  wire [4:0] rf_count                                        [0:1];
-  reg  [1:0] rf_pop;
+  wire [3:0] fill_head                                       [0:1];
+  wire [1:0] fill_queued;
+  wire [3:0] table_head                                      [0:1];
+  wire [1:0] table_queued;
+  reg  [1:0] rf_pop_fill;
+  reg  [1:0] rf_pop_table;
   wire [4:0] fct_index;
   wire       fct_queued;
   reg        fct_pop;
@@ -438,13 +443,17 @@ module cpn_rd #(
       .clk(clk),
       .rst_n(rst_n),
       .rf_push(rf_push),
+      .rf_push_table(rf_push_table),
       .rf_push_row0(rf_push_row[0]),
       .rf_push_row1(rf_push_row[1]),
-      .rf_pop(rf_pop),
-      .rf_head0(rf_head[0]),
-      .rf_head1(rf_head[1]),
-      .rf_count0(rf_count[0]),
-      .rf_count1(rf_count[1]),
+      .rf_pop_fill(rf_pop_fill),
+      .rf_pop_table(rf_pop_table),
+      .fill_head0(fill_head[0]),
+      .fill_head1(fill_head[1]),
+      .fill_queued(fill_queued),
+      .table_head0(table_head[0]),
+      .table_head1(table_head[1]),
+      .table_queued(table_queued),
       .fo_push(dispatch & (ag_req_kind == 2'd2)),
       .fo_port(dispatch_port),
       .fq_push(fire & seg_fct),
@@ -457,11 +466,14 @@ module cpn_rd #(
 
   // LAUNCH INTO THE DELIVERY STAGES
   // One landing row is read a cycle. A coset fill reads its factor row, then its data row.
+  // Fill rows go ahead of table rows, so a fill row never waits behind a table row that the
+  // slower table stage has not taken yet.
   reg              pair_pending;
   reg  [      4:0] pair_index;
   reg              df_pending;
   reg  [      4:0] df_index;
-  reg              rr_port;
+  reg              fill_rr;
+  reg              table_rr;
   reg  [      4:0] launch_index;
   reg              launch_free;
   reg              fl_valid;
@@ -474,22 +486,20 @@ module cpn_rd #(
   wire             bl_ready;
   wire [ROW_W-1:0] land_data;
 
-  reg  [      4:0] rf_index     [0:1];
-  reg  [      1:0] rf_fill_ok;
-  reg  [      1:0] rf_table_ok;
-  reg  [      1:0] rf_ok;
-  reg              rf_pick;
+  reg  [      4:0] fill_index                                             [0:1];
+  reg  [      4:0] table_index                                            [0:1];
+  wire [      1:0] fill_ok = fill_queued & {2{fl_ready}};
+  wire [      1:0] table_ok = table_queued & {2{bl_ready}};
+  wire             fill_pick = fill_ok[fill_rr] ? fill_rr : ~fill_rr;
+  wire             table_pick = table_ok[table_rr] ? table_rr : ~table_rr;
 
   always @(*) begin
     for (i = 0; i < 2; i = i + 1) begin
-      rf_index[i] = {i[0], rf_head[i]};
-      rf_fill_ok[i] = (rf_count[i] != 5'd0) & (hd_kind[rf_index[i]] == RK_FILL) & fl_ready;
-      rf_table_ok[i] = (rf_count[i] != 5'd0) & (hd_kind[rf_index[i]] == RK_TABLE) & bl_ready;
-      rf_ok[i] = rf_fill_ok[i] | rf_table_ok[i];
+      fill_index[i]  = {i[0], fill_head[i]};
+      table_index[i] = {i[0], table_head[i]};
     end
-    rf_pick = rf_ok[rr_port] ? rr_port : ~rr_port;
 
-    launch_index = rf_index[rf_pick];
+    launch_index = fill_index[fill_pick];
     launch_free = 1'b0;
     fl_valid = 1'b0;
     fl_factor = 1'b0;
@@ -498,7 +508,8 @@ module cpn_rd #(
     pair_start = 1'b0;
     df_launch = 1'b0;
     fct_pop = 1'b0;
-    rf_pop = 2'b00;
+    rf_pop_fill = 2'b00;
+    rf_pop_table = 2'b00;
 
     if (pair_pending) begin
       launch_index = pair_index;
@@ -510,20 +521,21 @@ module cpn_rd #(
       bl_valid = 1'b1;
       bl_kind = 2'd2;
       fct_pop = 1'b1;
-    end else if (|rf_ok) begin
+    end else if (|fill_ok) begin
       launch_free = 1'b1;
-      rf_pop[rf_pick] = 1'b1;
-      if (rf_fill_ok[rf_pick]) begin
-        fl_valid = 1'b1;
-        if (hd_mult[rf_index[rf_pick]][1]) begin
-          launch_index = {rf_pick, hd_partner[rf_index[rf_pick]]};
-          fl_factor = 1'b1;
-          pair_start = 1'b1;
-        end
-      end else begin
-        bl_valid = 1'b1;
-        bl_kind  = 2'd1;
+      rf_pop_fill[fill_pick] = 1'b1;
+      fl_valid = 1'b1;
+      if (hd_mult[fill_index[fill_pick]][1]) begin
+        launch_index = {fill_pick, hd_partner[fill_index[fill_pick]]};
+        fl_factor = 1'b1;
+        pair_start = 1'b1;
       end
+    end else if (|table_ok) begin
+      launch_index = table_index[table_pick];
+      launch_free = 1'b1;
+      rf_pop_table[table_pick] = 1'b1;
+      bl_valid = 1'b1;
+      bl_kind = 2'd1;
     end else if (df_pending && hd_landed[df_index] && bl_ready) begin
       launch_index = df_index;
       launch_free = 1'b1;
@@ -581,7 +593,8 @@ module cpn_rd #(
       df_pending <= 1'b0;
       df_index <= 5'd0;
       df_busy <= 1'b0;
-      rr_port <= 1'b0;
+      fill_rr <= 1'b0;
+      table_rr <= 1'b0;
       for (i = 0; i < 2 * SLOTS; i = i + 1) begin
         sc_row[i] <= 4'd0;
         sc_offset[i] <= 4'd0;
@@ -648,11 +661,12 @@ module cpn_rd #(
       if (launch_free) free_map[launch_index[4]][launch_index[3:0]] <= 1'b1;
       if (pair_start) begin
         pair_pending <= 1'b1;
-        pair_index   <= rf_index[rf_pick];
+        pair_index   <= fill_index[fill_pick];
       end else if (pair_pending) begin
         pair_pending <= 1'b0;
       end
-      if (|rf_pop) rr_port <= ~rf_pick;
+      if (|rf_pop_fill) fill_rr <= ~fill_pick;
+      if (|rf_pop_table) table_rr <= ~table_pick;
       if (df_launch) df_pending <= 1'b0;
       if (df_req_valid && df_req_ready) df_busy <= 1'b1;
       if (beat_done && beat_done_kind == 2'd3) df_busy <= 1'b0;

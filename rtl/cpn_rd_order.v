@@ -1,17 +1,21 @@
-// Read row queues: landed rows per port, and drain factor rows in request order.
+// Read row queues: landed fill and table rows per port, and drain factor rows in request order.
 module cpn_rd_order (
     input wire clk,
     input wire rst_n,
 
-    // rows ready to launch, a queue per port in landing order
+    // landed rows, a fill queue and a table queue per port
     input  wire [1:0] rf_push,
+    input  wire [1:0] rf_push_table,
     input  wire [3:0] rf_push_row0,
     input  wire [3:0] rf_push_row1,
-    input  wire [1:0] rf_pop,
-    output wire [3:0] rf_head0,
-    output wire [3:0] rf_head1,
-    output wire [4:0] rf_count0,
-    output wire [4:0] rf_count1,
+    input  wire [1:0] rf_pop_fill,
+    input  wire [1:0] rf_pop_table,
+    output wire [3:0] fill_head0,
+    output wire [3:0] fill_head1,
+    output wire [1:0] fill_queued,
+    output wire [3:0] table_head0,
+    output wire [3:0] table_head1,
+    output wire [1:0] table_queued,
 
     // drain factor rows: the port of each request at dispatch, its row when it fires
     input  wire       fo_push,
@@ -24,39 +28,52 @@ module cpn_rd_order (
     output wire       fct_queued  // that request has fired
 );
 
-  integer i;
+  integer       i;
 
   // READY QUEUES
-  reg [3:0] rf_mem  [0:31];
-  reg [3:0] rf_wp   [ 0:1];
-  reg [3:0] rf_rp   [ 0:1];
-  reg [4:0] rf_count[ 0:1];
+  // Queue q holds port q[0], table rows when q[1] is set. Each is as deep as the slots of a port.
+  reg     [3:0] rf_mem                                  [0:63];
+  reg     [3:0] rf_wp                                   [ 0:3];
+  reg     [3:0] rf_rp                                   [ 0:3];
+  reg     [4:0] rf_count                                [ 0:3];
+  wire    [3:0] queue_push;
+  wire    [3:0] queue_pop = {rf_pop_table, rf_pop_fill};
+  wire    [3:0] queue_row                               [ 0:3];
+
+  assign queue_push   = {rf_push & rf_push_table, rf_push & ~rf_push_table};
+  assign queue_row[0] = rf_push_row0;
+  assign queue_row[1] = rf_push_row1;
+  assign queue_row[2] = rf_push_row0;
+  assign queue_row[3] = rf_push_row1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (i = 0; i < 2; i = i + 1) begin
+      for (i = 0; i < 4; i = i + 1) begin
         rf_wp[i] <= 4'd0;
         rf_rp[i] <= 4'd0;
         rf_count[i] <= 5'd0;
       end
     end else begin
-      for (i = 0; i < 2; i = i + 1) begin
-        if (rf_push[i]) rf_wp[i] <= rf_wp[i] + 4'd1;
-        if (rf_pop[i]) rf_rp[i] <= rf_rp[i] + 4'd1;
-        rf_count[i] <= rf_count[i] + {4'd0, rf_push[i]} - {4'd0, rf_pop[i]};
+      for (i = 0; i < 4; i = i + 1) begin
+        if (queue_push[i]) rf_wp[i] <= rf_wp[i] + 4'd1;
+        if (queue_pop[i]) rf_rp[i] <= rf_rp[i] + 4'd1;
+        rf_count[i] <= rf_count[i] + {4'd0, queue_push[i]} - {4'd0, queue_pop[i]};
       end
     end
   end
 
   always @(posedge clk) begin
-    if (rf_push[0]) rf_mem[{1'b0, rf_wp[0]}] <= rf_push_row0;
-    if (rf_push[1]) rf_mem[{1'b1, rf_wp[1]}] <= rf_push_row1;
+    for (i = 0; i < 4; i = i + 1) begin
+      if (queue_push[i]) rf_mem[{i[1:0], rf_wp[i]}] <= queue_row[i];
+    end
   end
 
-  assign rf_head0  = rf_mem[{1'b0, rf_rp[0]}];
-  assign rf_head1  = rf_mem[{1'b1, rf_rp[1]}];
-  assign rf_count0 = rf_count[0];
-  assign rf_count1 = rf_count[1];
+  assign fill_head0   = rf_mem[{2'd0, rf_rp[0]}];
+  assign fill_head1   = rf_mem[{2'd1, rf_rp[1]}];
+  assign table_head0  = rf_mem[{2'd2, rf_rp[2]}];
+  assign table_head1  = rf_mem[{2'd3, rf_rp[3]}];
+  assign fill_queued  = {rf_count[1] != 5'd0, rf_count[0] != 5'd0};
+  assign table_queued = {rf_count[3] != 5'd0, rf_count[2] != 5'd0};
 
   // DRAIN FACTOR ORDER
   // The port queue also holds the two requests still in the issuers, so it is deeper than
