@@ -344,6 +344,11 @@ module cpn_ntt (
   wire [15:0] res_flags;
   wire sw_err_valid;
   wire [15:0] sw_err_flags;
+
+  // HELD CONSTANT CHECK OF THE READ ENGINE
+  wire rd_const_err;
+  wire job_err_valid = sw_err_valid | rd_const_err;
+  wire [15:0] job_err_flags = sw_err_flags | ({15'd0, rd_const_err} << CPN_EF_CONST);
   wire chk_corr_inc;
   wire rb_job_start;
   wire rb_tile_valid;
@@ -655,6 +660,7 @@ module cpn_ntt (
       .cfg_twd(cfg_twd),
       .cfg_cst(cfg_cst),
       .cfg_ninv(cfg_ninv),
+      .cfg_p(cfg_p),
       .pass_kind(pass_kind),
       .pass_src(pass_src),
       .pass_log_cols(pass_log_cols),
@@ -707,6 +713,7 @@ module cpn_ntt (
       .tap_kind(rd_tap_kind),
       .tap_slot(rd_tap_slot),
       .tap_data(rd_tap_data),
+      .const_err(rd_const_err),
       .idle(rd_idle),
       .m0_arvalid(m0_arvalid),
       .m0_arready(m0_arready),
@@ -1053,8 +1060,8 @@ module cpn_ntt (
       .res_slot(res_slot),
       .res_pass(res_pass),
       .res_flags(res_flags),
-      .sw_err_valid(sw_err_valid),
-      .sw_err_flags(sw_err_flags),
+      .sw_err_valid(job_err_valid),
+      .sw_err_flags(job_err_flags),
       .wr_retry_valid(wr_retry_valid),
       .wr_retry_slot(wr_retry_slot),
       .commit_valid(rb_commit_valid),

@@ -13,6 +13,7 @@ module cpn_rd #(
     input wire [      47:0] cfg_twd,
     input wire [      47:0] cfg_cst,
     input wire [WORD_W-1:0] cfg_ninv,
+    input wire [WORD_W-1:0] cfg_p,
 
     // pass configuration, from cpn_seq
     input wire [ 3:0] pass_kind,
@@ -84,6 +85,9 @@ module cpn_rd #(
     output wire [   3:0] tap_slot,
     output wire [1023:0] tap_data,
 
+    // a held job constant or a staged factor failed its parity
+    output wire const_err,
+
     // no read burst outstanding
     output wire idle,
 
@@ -124,9 +128,6 @@ module cpn_rd #(
   `include "cpn_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // Job geometry is held by cpn_seq for the whole job, so its valid bit is not needed here.
-  wire unused_cfg = cfg_valid;
-
   localparam integer SLOTS = CPN_AXI_SLOTS;
   localparam integer ROW_W = 32 * WORD_W;
   localparam integer BEAT_W = 2 * WORD_W;
@@ -135,6 +136,7 @@ module cpn_rd #(
   // row kinds
   localparam [2:0] RK_FILL = 3'd0;
   localparam [2:0] RK_TABLE = 3'd1;
+  localparam [2:0] RK_DF = 3'd3;
   localparam [2:0] RK_FACTOR = 3'd4;  // coset factors of a fill row
   localparam [1:0] MULT_NONE = 2'd0;
 
@@ -347,12 +349,14 @@ module cpn_rd #(
   reg  [       13:0] hd_entry   [0:2*SLOTS-1];
   reg  [        1:0] hd_slot    [0:2*SLOTS-1];
   reg  [        1:0] hd_id      [0:2*SLOTS-1];
+  reg  [  SLOTS-1:0] raw_map    [        0:1];  // slots of descriptor rows, not range screened
 
   // R CHANNEL INPUT REGISTERS AND BEAT TAP
   wire [        1:0] r_valid;
   wire [        1:0] r_last;
   wire [        3:0] r_id       [        0:1];
   wire [ BEAT_W-1:0] r_data     [        0:1];
+  wire [        1:0] r_parity   [        0:1];
   wire [        1:0] r_resp     [        0:1];
   reg  [        4:0] r_row_index[        0:1];  // landing row of each registered beat
 
@@ -361,6 +365,9 @@ module cpn_rd #(
   ) u_beat (
       .clk(clk),
       .rst_n(rst_n),
+      .cfg_p(cfg_p),
+      .raw_map0(raw_map[0]),
+      .raw_map1(raw_map[1]),
       .m0_rvalid(m0_rvalid),
       .m0_rready(m0_rready),
       .m0_rid(m0_rid),
@@ -381,6 +388,8 @@ module cpn_rd #(
       .r_resp1(r_resp[1]),
       .r_data0(r_data[0]),
       .r_data1(r_data[1]),
+      .r_parity0(r_parity[0]),
+      .r_parity1(r_parity[1]),
       .row_kind0(hd_kind[r_row_index[0]]),
       .row_kind1(hd_kind[r_row_index[1]]),
       .row_slot0(hd_slot[r_row_index[0]]),
@@ -548,12 +557,23 @@ module cpn_rd #(
   // LANDING DATA
   // A beat answered SLVERR or DECERR lands as zeros, so that undefined data never reaches a
   // multiplier. Its tile is flagged through done_err, and a table beat in error stays poisoned.
-  wire [BEAT_W-1:0] land_wdata0 = r_data[0] & {BEAT_W{r_resp[0] == CPN_RESP_OKAY}};
-  wire [BEAT_W-1:0] land_wdata1 = r_data[1] & {BEAT_W{r_resp[1] == CPN_RESP_OKAY}};
+  localparam integer LAND_W = BEAT_W + 2;
+
+  wire [LAND_W-1:0] land_wdata0 = {r_parity[0], r_data[0]} & {LAND_W{r_resp[0] == CPN_RESP_OKAY}};
+  wire [LAND_W-1:0] land_wdata1 = {r_parity[1], r_data[1]} & {LAND_W{r_resp[1] == CPN_RESP_OKAY}};
+  wire [16*LAND_W-1:0] land_row;
+  wire [31:0] land_parity;
+
+  generate
+    for (g = 0; g < 16; g = g + 1) begin : g_unpack
+      assign land_data[g*BEAT_W+:BEAT_W] = land_row[g*LAND_W+:BEAT_W];
+      assign land_parity[2*g+:2] = land_row[g*LAND_W+BEAT_W+:2];
+    end
+  endgenerate
 
   // LANDING STORE
   cpn_rd_land #(
-      .BEAT_W(BEAT_W),
+      .BEAT_W(LAND_W),
       .BEATS (16),
       .ROWS  (SLOTS)
   ) u_land (
@@ -568,7 +588,7 @@ module cpn_rd #(
       .w1_data(land_wdata1),
       .rd_port(launch_index[4]),
       .rd_row(launch_index[3:0]),
-      .rd_data(land_data)
+      .rd_data(land_row)
   );
 
   // SLOT STATE
@@ -585,6 +605,8 @@ module cpn_rd #(
     if (!rst_n) begin
       free_map[0] <= {SLOTS{1'b1}};
       free_map[1] <= {SLOTS{1'b1}};
+      raw_map[0] <= {SLOTS{1'b0}};
+      raw_map[1] <= {SLOTS{1'b0}};
       hd_linked <= {2 * SLOTS{1'b0}};
       hd_landed <= {2 * SLOTS{1'b0}};
       hd_stage <= {2 * SLOTS{1'b0}};
@@ -616,6 +638,7 @@ module cpn_rd #(
       for (i = 0; i < 2; i = i + 1) begin
         if (fire[i]) begin
           free_map[i][fire_slot[i]] <= 1'b0;
+          raw_map[i][fire_slot[i]] <= seg_kind[i] == RK_DF;
           sc_row[{i[0], fire_slot[i]}] <= seg_row[i];
           sc_offset[{i[0], fire_slot[i]}] <= seg_offset[i];
           sc_count[{i[0], fire_slot[i]}] <= 4'd0;
@@ -683,7 +706,9 @@ module cpn_rd #(
   ) u_dlv (
       .clk(clk),
       .rst_n(rst_n),
+      .cfg_valid(cfg_valid),
       .cfg_ninv(cfg_ninv),
+      .cfg_p(cfg_p),
       .fl_valid(fl_valid),
       .fl_ready(fl_ready),
       .fl_factor(fl_factor),
@@ -695,6 +720,7 @@ module cpn_rd #(
       .fl_id(hd_id[launch_row]),
       .fl_err(|launch_err),
       .fl_data(land_data),
+      .fl_parity(land_parity),
       .bl_valid(bl_valid),
       .bl_ready(bl_ready),
       .bl_kind(bl_kind),
@@ -735,6 +761,7 @@ module cpn_rd #(
       .beat_done_kind(beat_done_kind),
       .beat_done_id(beat_done_id),
       .beat_done_err(beat_done_err),
+      .const_err(const_err),
       .busy(dlv_busy)
   );
 

@@ -1,9 +1,14 @@
-// R channel input registers of both read ports and the beat tap for range checks.
+// R channel input registers of both read ports, the operand range screen and the beat tap.
 module cpn_rd_beat #(
     parameter integer BEAT_W = 512
 ) (
     input wire clk,
     input wire rst_n,
+
+    // modulus of the running job, and the slots that carry descriptor rows
+    input wire [BEAT_W/2-1:0] cfg_p,
+    input wire [        15:0] raw_map0,
+    input wire [        15:0] raw_map1,
 
     // AXI4 R channels
     input  wire              m0_rvalid,
@@ -19,15 +24,17 @@ module cpn_rd_beat #(
     input  wire [       1:0] m1_rresp,
     input  wire              m1_rlast,
 
-    // registered beats, a port each
-    output reg [       1:0] r_valid,
-    output reg [       1:0] r_last,
-    output reg [       3:0] r_id0,
-    output reg [       3:0] r_id1,
-    output reg [       1:0] r_resp0,
-    output reg [       1:0] r_resp1,
-    output reg [BEAT_W-1:0] r_data0,
-    output reg [BEAT_W-1:0] r_data1,
+    // registered beats, a port each, with every element not below p replaced by zero
+    output reg  [       1:0] r_valid,
+    output reg  [       1:0] r_last,
+    output reg  [       3:0] r_id0,
+    output reg  [       3:0] r_id1,
+    output reg  [       1:0] r_resp0,
+    output reg  [       1:0] r_resp1,
+    output wire [BEAT_W-1:0] r_data0,
+    output wire [BEAT_W-1:0] r_data1,
+    output wire [       1:0] r_parity0,  // a parity bit for each element
+    output wire [       1:0] r_parity1,
 
     // landing row kind and tile slot of each registered beat
     input wire [2:0] row_kind0,
@@ -50,9 +57,19 @@ module cpn_rd_beat #(
   localparam [2:0] RK_FILL = 3'd0;
   localparam [2:0] RK_TABLE = 3'd1;
   localparam [2:0] RK_DF = 3'd3;
+  localparam integer WORD_W = BEAT_W / 2;
+  localparam integer CHUNKS = WORD_W / 32;
 
   // INPUT REGISTERS
-  reg [1:0] rready_q;
+  reg [       1:0] rready_q;
+  reg [       1:0] in_valid;
+  reg [       1:0] in_last;
+  reg [       3:0] in_id0;
+  reg [       3:0] in_id1;
+  reg [       1:0] in_resp0;
+  reg [       1:0] in_resp1;
+  reg [BEAT_W-1:0] in_data0;
+  reg [BEAT_W-1:0] in_data1;
 
   assign m0_rready = rready_q[0];
   assign m1_rready = rready_q[1];
@@ -60,27 +77,97 @@ module cpn_rd_beat #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rready_q <= 2'b00;
-      r_valid  <= 2'b00;
-      r_last   <= 2'b00;
-      r_id0    <= 4'd0;
-      r_id1    <= 4'd0;
-      r_resp0  <= CPN_RESP_OKAY;
-      r_resp1  <= CPN_RESP_OKAY;
+      in_valid <= 2'b00;
+      in_last  <= 2'b00;
+      in_id0   <= 4'd0;
+      in_id1   <= 4'd0;
+      in_resp0 <= CPN_RESP_OKAY;
+      in_resp1 <= CPN_RESP_OKAY;
     end else begin
       rready_q <= 2'b11;
-      r_valid  <= {m1_rvalid & rready_q[1], m0_rvalid & rready_q[0]};
-      r_last   <= {m1_rlast, m0_rlast};
-      r_id0    <= m0_rid;
-      r_id1    <= m1_rid;
-      r_resp0  <= m0_rresp;
-      r_resp1  <= m1_rresp;
+      in_valid <= {m1_rvalid & rready_q[1], m0_rvalid & rready_q[0]};
+      in_last  <= {m1_rlast, m0_rlast};
+      in_id0   <= m0_rid;
+      in_id1   <= m1_rid;
+      in_resp0 <= m0_rresp;
+      in_resp1 <= m1_rresp;
     end
   end
 
   always @(posedge clk) begin
-    r_data0 <= m0_rdata;
-    r_data1 <= m1_rdata;
+    in_data0 <= m0_rdata;
+    in_data1 <= m1_rdata;
   end
+
+  // RANGE SCREEN
+  // The compare is cut into 32-bit chunks registered with the beat, and the verdict of each
+  // element is taken a cycle later. An element not below p is landed as zero so that it never
+  // reaches a lane, while the tap keeps the beat as received for the job verdict.
+  wire    [2*BEAT_W-1:0] in_data = {in_data1, in_data0};
+  reg     [4*CHUNKS-1:0] chunk_lt_q;
+  reg     [4*CHUNKS-1:0] chunk_eq_q;
+  reg     [         1:0] raw_q;
+  reg     [2*BEAT_W-1:0] beat_q;
+  reg     [         3:0] below_p;
+  reg     [2*BEAT_W-1:0] screened;
+  reg     [         3:0] parity;
+
+  integer                e;
+  integer                c;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chunk_lt_q <= {4 * CHUNKS{1'b0}};
+      chunk_eq_q <= {4 * CHUNKS{1'b0}};
+      raw_q <= 2'b00;
+    end else begin
+      for (e = 0; e < 4; e = e + 1) begin
+        for (c = 0; c < CHUNKS; c = c + 1) begin
+          chunk_lt_q[CHUNKS*e+c] <= in_data[WORD_W*e+32*c+:32] < cfg_p[32*c+:32];
+          chunk_eq_q[CHUNKS*e+c] <= in_data[WORD_W*e+32*c+:32] == cfg_p[32*c+:32];
+        end
+      end
+      raw_q <= {raw_map1[in_id1], raw_map0[in_id0]};
+    end
+  end
+
+  always @(*) begin
+    for (e = 0; e < 4; e = e + 1) begin
+      below_p[e] = 1'b0;
+      for (c = 0; c < CHUNKS; c = c + 1) begin
+        if (!chunk_eq_q[CHUNKS*e+c]) below_p[e] = chunk_lt_q[CHUNKS*e+c];
+      end
+      screened[WORD_W*e+:WORD_W] = beat_q[WORD_W*e+:WORD_W] & {WORD_W{below_p[e] | raw_q[e/2]}};
+      parity[e] = (^beat_q[WORD_W*e+:WORD_W]) & (below_p[e] | raw_q[e/2]);
+    end
+  end
+
+  // BEAT REGISTERS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_valid <= 2'b00;
+      r_last  <= 2'b00;
+      r_id0   <= 4'd0;
+      r_id1   <= 4'd0;
+      r_resp0 <= CPN_RESP_OKAY;
+      r_resp1 <= CPN_RESP_OKAY;
+    end else begin
+      r_valid <= in_valid;
+      r_last  <= in_last;
+      r_id0   <= in_id0;
+      r_id1   <= in_id1;
+      r_resp0 <= in_resp0;
+      r_resp1 <= in_resp1;
+    end
+  end
+
+  always @(posedge clk) begin
+    beat_q <= in_data;
+  end
+
+  assign r_data0   = screened[BEAT_W-1:0];
+  assign r_data1   = screened[2*BEAT_W-1:BEAT_W];
+  assign r_parity0 = parity[1:0];
+  assign r_parity1 = parity[3:2];
 
   // BEAT TAP
   function automatic [1:0] tap_kind_of;
@@ -118,8 +205,8 @@ module cpn_rd_beat #(
   end
 
   always @(posedge clk) begin
-    tap_data_q[0] <= r_data0;
-    tap_data_q[1] <= r_data1;
+    tap_data_q[0] <= beat_q[BEAT_W-1:0];
+    tap_data_q[1] <= beat_q[2*BEAT_W-1:BEAT_W];
   end
 
   assign tap_kind = {tap_kind_q[1], tap_kind_q[0]};

@@ -6,7 +6,9 @@ module cpn_rd_dlv #(
     input wire clk,
     input wire rst_n,
 
+    input wire              cfg_valid,
     input wire [WORD_W-1:0] cfg_ninv,
+    input wire [WORD_W-1:0] cfg_p,
 
     // fill row, or the factor row that goes just ahead of it
     input  wire                 fl_valid,
@@ -20,6 +22,7 @@ module cpn_rd_dlv #(
     input  wire [          1:0] fl_id,
     input  wire                 fl_err,
     input  wire [32*WORD_W-1:0] fl_data,
+    input  wire [         31:0] fl_parity,  // of each element, taken as it landed
 
     // table, drain factor or descriptor row, sent beat by beat
     input  wire                 bl_valid,
@@ -75,6 +78,7 @@ module cpn_rd_dlv #(
     output reg [1:0] beat_done_id,
     output reg       beat_done_err,
 
+    output reg  const_err,
     output wire busy
 );
 
@@ -104,6 +108,7 @@ module cpn_rd_dlv #(
   reg                 fs_factor_err;
   reg  [   ROW_W-1:0] fs_data;
   reg  [   ROW_W-1:0] fs_factor;
+  reg  [        31:0] fs_factor_parity;
 
   wire                fill_take = fl_valid & fl_ready;
   wire                sw_take = sw_valid & sw_ready;
@@ -156,8 +161,13 @@ module cpn_rd_dlv #(
 
   // The second multiply takes the upper 16 elements, shifted down after the first grant.
   always @(posedge clk) begin
-    if (fill_take && fl_factor) fs_factor <= fl_data;
-    else if (fm_take && !fs_second) fs_factor <= {{HALF_W{1'b0}}, fs_factor[ROW_W-1:HALF_W]};
+    if (fill_take && fl_factor) begin
+      fs_factor <= fl_data;
+      fs_factor_parity <= fl_parity;
+    end else if (fm_take && !fs_second) begin
+      fs_factor <= {{HALF_W{1'b0}}, fs_factor[ROW_W-1:HALF_W]};
+      fs_factor_parity <= {16'd0, fs_factor_parity[31:16]};
+    end
     if (fill_take && !fl_factor) fs_data <= fl_data;
     else if (fm_take && !fs_second) fs_data <= {{HALF_W{1'b0}}, fs_data[ROW_W-1:HALF_W]};
   end
@@ -186,6 +196,39 @@ module cpn_rd_dlv #(
     tag[CPN_PT_SLOT_LSB+:2] = fs_slot;
   end
   assign fm_tag = tag;
+
+  // CONSTANT CHECKS
+  // The parities of N^-1 and p are taken in the first cycle of the job and compared every
+  // cycle after. A factor is compared with the parity taken as it landed, when it is used.
+  reg            cfg_valid_q;
+  reg            ninv_parity_q;
+  reg            p_parity_q;
+  reg     [15:0] factor_bad;
+
+  integer        f;
+  always @(*) begin
+    for (f = 0; f < 16; f = f + 1) begin
+      factor_bad[f] = (^fs_factor[WORD_W*f+:WORD_W]) != fs_factor_parity[f];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_valid_q   <= 1'b0;
+      ninv_parity_q <= 1'b0;
+      p_parity_q    <= 1'b0;
+      const_err     <= 1'b0;
+    end else begin
+      cfg_valid_q <= cfg_valid;
+      if (cfg_valid && !cfg_valid_q) begin
+        ninv_parity_q <= ^cfg_ninv;
+        p_parity_q    <= ^cfg_p;
+      end
+      const_err <= (cfg_valid && cfg_valid_q &&
+          ((^cfg_ninv) != ninv_parity_q || (^cfg_p) != p_parity_q)) ||
+          (fm_take && fs_mult[1] && |factor_bad);
+    end
+  end
 
   // BEAT STAGE
   reg              bs_valid;

@@ -76,6 +76,7 @@ module tb_addr;
   wire  [     3:0] rd_tap_slot;
   wire  [  1023:0] rd_tap_data;
   wire             rd_idle;
+  wire             rd_const_err;
 
   // WRITE ENGINE PORTS
   logic            wr_cmd_valid = 1'b0;
@@ -170,6 +171,7 @@ module tb_addr;
       .cfg_twd(TWD),
       .cfg_cst(CST),
       .cfg_ninv({W{1'b0}}),
+      .cfg_p({W{1'b1}}),
       .pass_kind(pass_kind),
       .pass_src(pass_src),
       .pass_log_cols(pass_log_cols),
@@ -222,6 +224,7 @@ module tb_addr;
       .tap_kind(rd_tap_kind),
       .tap_slot(rd_tap_slot),
       .tap_data(rd_tap_data),
+      .const_err(rd_const_err),
       .idle(rd_idle),
       .m0_arvalid(m0_arvalid),
       .m0_arready(m0_arready),
@@ -250,6 +253,9 @@ module tb_addr;
       .m1_rresp(m1_rresp),
       .m1_rlast(m1_rlast)
   );
+
+  // No fault is injected here, so the constant check never fires.
+  always @(posedge clk) if (rst_n && rd_const_err) fail("constant check fired");
 
   cpn_wr #(
       .WORD_W  (W),

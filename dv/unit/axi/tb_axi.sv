@@ -83,6 +83,7 @@ module tb_axi;
   wire  [     3:0] rd_tap_slot;
   wire  [  1023:0] rd_tap_data;
   wire             rd_idle;
+  wire             rd_const_err;
 
   // WRITE ENGINE PORTS
   logic            wr_cmd_valid = 1'b0;
@@ -178,6 +179,7 @@ module tb_axi;
       .cfg_twd(cfg_twd),
       .cfg_cst(cfg_cst),
       .cfg_ninv(cfg_ninv),
+      .cfg_p({W{1'b1}}),
       .pass_kind(pass_kind),
       .pass_src(cfg_src),
       .pass_log_cols(cfg_log_n),
@@ -230,6 +232,7 @@ module tb_axi;
       .tap_kind(rd_tap_kind),
       .tap_slot(rd_tap_slot),
       .tap_data(rd_tap_data),
+      .const_err(rd_const_err),
       .idle(rd_idle),
       .m0_arvalid(m0_arvalid),
       .m0_arready(m0_arready),
@@ -258,6 +261,9 @@ module tb_axi;
       .m1_rresp(m1_rresp),
       .m1_rlast(m1_rlast)
   );
+
+  // No fault is injected here, so the constant check never fires.
+  always @(posedge clk) if (rst_n && rd_const_err) fail("constant check fired");
 
   cpn_wr #(
       .WORD_W  (W),
@@ -1028,6 +1034,9 @@ module tb_axi;
     int tiles;
     int rows;
     chunk_list_t list;
+    // The job constants change only while the job is not valid, as they do at the top level.
+    cfg_valid <= 1'b0;
+    @(posedge clk);
     cfg_log_n = 5'(log_n);
     rows = TILE >> cfg_log_n;
     tiles = $urandom_range(2, 1);
@@ -1039,6 +1048,8 @@ module tb_axi;
     cfg_dst = 48'h7FFF_0000_0000 + 64 * $urandom_range(63);
     cfg_ninv = {mix(1), mix(2), mix(3), mix(log_n)};
     cfg_order = $urandom_range(1);
+    @(posedge clk);
+    cfg_valid <= 1'b1;
     $display("job: log n %0d, batch %0d, %0d tiles, order %0d", cfg_log_n, cfg_batch, tiles,
              cfg_order);
 

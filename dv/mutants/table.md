@@ -20,7 +20,7 @@ At most two rows are waived.
 | M05 | reg | rtl/cpn_reg.v | 617 | `16'd0` | `16'd1` | reg | active |
 | M06 | reg | rtl/cpn_reg_cpl.v | 222 | `==` | `!=` | reg | active |
 | M07 | rd | rtl/cpn_rd_order.v | 59 | `4'd1` | `4'd2` | axi | active |
-| M08 | rd | rtl/cpn_rd_dlv.v | 239 | `if (beat_end)` | `if (!(beat_end))` | axi | active |
+| M08 | rd | rtl/cpn_rd_dlv.v | 282 | `if (beat_end)` | `if (!(beat_end))` | axi | active |
 | M09 | seq | rtl/cpn_seq_tile.v | 451 | `32'd0` | `32'd1` | smoke | active |
 | M10 | reg | rtl/cpn_reg.v | 282 | `-` | `+` | reg | active |
 | M11 | seq | rtl/cpn_seq_tile.v | 417 | `1'b0` | `1'b1` | smoke | active |
@@ -36,7 +36,7 @@ At most two rows are waived.
 | M25 | wr | rtl/cpn_wr.v | 615 | `~record_busy` | `record_busy` | axi | active |
 | M26 | rd | rtl/cpn_axi_chunk.v | 113 | `1'b0` | `1'b1` | axi | active |
 | M27 | pe | rtl/cpn_pe_lane.v | 325 | `+` | `-` | pe | active |
-| M28 | rd | rtl/cpn_rd.v | 666 | `1'b0` | `1'b1` | axi | active |
+| M28 | rd | rtl/cpn_rd.v | 689 | `1'b0` | `1'b1` | axi | active |
 | M30 | wr | rtl/cpn_wr.v | 381 | `~port_has` | `port_has` | axi | active |
 | M31 | reg | rtl/cpn_reg_fetch.v | 338 | `==` | `!=` | reg | active |
 | M32 | seq | rtl/cpn_seq_tile.v | 163 | `33'd1;` | `33'd2;` | seq | active |
