@@ -494,11 +494,16 @@ module cpn_rd #(
   wire             fl_ready;
   wire             bl_ready;
   wire [ROW_W-1:0] land_data;
+  wire [      1:0] land_settled;
+  reg              lq_fill;  // a fill row is being read, and enters the fill stage next cycle
+  reg              lq_beat;  // likewise for the beat stage
+  wire             fill_free = fl_ready & ~lq_fill;
+  wire             beat_free = bl_ready & ~lq_beat;
 
-  reg  [      4:0] fill_index                                             [0:1];
-  reg  [      4:0] table_index                                            [0:1];
-  wire [      1:0] fill_ok = fill_queued & {2{fl_ready}};
-  wire [      1:0] table_ok = table_queued & {2{bl_ready}};
+  reg  [      4:0] fill_index                                                                 [0:1];
+  reg  [      4:0] table_index                                                                [0:1];
+  wire [      1:0] fill_ok = fill_queued & land_settled & {2{fill_free}};
+  wire [      1:0] table_ok = table_queued & land_settled & {2{beat_free}};
   wire             fill_pick = fill_ok[fill_rr] ? fill_rr : ~fill_rr;
   wire             table_pick = table_ok[table_rr] ? table_rr : ~table_rr;
 
@@ -522,9 +527,9 @@ module cpn_rd #(
 
     if (pair_pending) begin
       launch_index = pair_index;
-      launch_free = 1'b1;
-      fl_valid = 1'b1;
-    end else if (fct_present && bl_ready) begin
+      launch_free = land_settled[pair_index[4]];
+      fl_valid = land_settled[pair_index[4]];
+    end else if (fct_present && beat_free && land_settled[fct_index[4]]) begin
       launch_index = fct_index;
       launch_free = 1'b1;
       bl_valid = 1'b1;
@@ -545,7 +550,7 @@ module cpn_rd #(
       rf_pop_table[table_pick] = 1'b1;
       bl_valid = 1'b1;
       bl_kind = 2'd1;
-    end else if (df_pending && hd_landed[df_index] && bl_ready) begin
+    end else if (df_pending && hd_landed[df_index] && beat_free && land_settled[df_index[4]]) begin
       launch_index = df_index;
       launch_free = 1'b1;
       bl_valid = 1'b1;
@@ -557,38 +562,37 @@ module cpn_rd #(
   // LANDING DATA
   // A beat answered SLVERR or DECERR lands as zeros, so that undefined data never reaches a
   // multiplier. Its tile is flagged through done_err, and a table beat in error stays poisoned.
-  localparam integer LAND_W = BEAT_W + 2;
-
-  wire [LAND_W-1:0] land_wdata0 = {r_parity[0], r_data[0]} & {LAND_W{r_resp[0] == CPN_RESP_OKAY}};
-  wire [LAND_W-1:0] land_wdata1 = {r_parity[1], r_data[1]} & {LAND_W{r_resp[1] == CPN_RESP_OKAY}};
-  wire [16*LAND_W-1:0] land_row;
-  wire [31:0] land_parity;
-
-  generate
-    for (g = 0; g < 16; g = g + 1) begin : g_unpack
-      assign land_data[g*BEAT_W+:BEAT_W] = land_row[g*LAND_W+:BEAT_W];
-      assign land_parity[2*g+:2] = land_row[g*LAND_W+BEAT_W+:2];
-    end
-  endgenerate
+  wire [BEAT_W-1:0] land_wdata0 = r_data[0] & {BEAT_W{r_resp[0] == CPN_RESP_OKAY}};
+  wire [BEAT_W-1:0] land_wdata1 = r_data[1] & {BEAT_W{r_resp[1] == CPN_RESP_OKAY}};
+  wire [       1:0] land_wside0 = r_parity[0] & {2{r_resp[0] == CPN_RESP_OKAY}};
+  wire [       1:0] land_wside1 = r_parity[1] & {2{r_resp[1] == CPN_RESP_OKAY}};
+  wire [      31:0] land_parity;
 
   // LANDING STORE
   cpn_rd_land #(
-      .BEAT_W(LAND_W),
+      .BEAT_W(BEAT_W),
+      .SIDE_W(2),
       .BEATS (16),
       .ROWS  (SLOTS)
   ) u_land (
       .clk(clk),
+      .rst_n(rst_n),
       .w0_valid(r_valid[0]),
       .w0_row(r_row_index[0][3:0]),
       .w0_beat(r_beat[0]),
       .w0_data(land_wdata0),
+      .w0_side(land_wside0),
       .w1_valid(r_valid[1]),
       .w1_row(r_row_index[1][3:0]),
       .w1_beat(r_beat[1]),
       .w1_data(land_wdata1),
+      .w1_side(land_wside1),
+      .settled(land_settled),
+      .rd_valid(launch_free),
       .rd_port(launch_index[4]),
       .rd_row(launch_index[3:0]),
-      .rd_data(land_row)
+      .rd_data(land_data),
+      .rd_side(land_parity)
   );
 
   // SLOT STATE
@@ -685,7 +689,7 @@ module cpn_rd #(
       if (pair_start) begin
         pair_pending <= 1'b1;
         pair_index   <= fill_index[fill_pick];
-      end else if (pair_pending) begin
+      end else if (pair_pending && land_settled[pair_index[4]]) begin
         pair_pending <= 1'b0;
       end
       if (|rf_pop_fill) fill_rr <= ~fill_pick;
@@ -696,9 +700,56 @@ module cpn_rd #(
     end
   end
 
+  // READ CYCLE
+  // The landing store answers in the cycle after the launch, so the row context is held
+  // with it. The slot may be taken again meanwhile.
+  reg               lq_factor;
+  reg [        1:0] lq_mult;
+  reg               lq_stage;
+  reg               lq_half;
+  reg [WORD_BW-1:0] lq_word;
+  reg [        1:0] lq_slot;
+  reg [        1:0] lq_id;
+  reg [       15:0] lq_err;
+  reg [        1:0] lq_kind;
+  reg [       13:0] lq_entry;
+  reg [        4:0] lq_beats;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lq_fill <= 1'b0;
+      lq_beat <= 1'b0;
+      lq_factor <= 1'b0;
+      lq_mult <= MULT_NONE;
+      lq_stage <= 1'b0;
+      lq_half <= 1'b0;
+      lq_word <= {WORD_BW{1'b0}};
+      lq_slot <= 2'd0;
+      lq_id <= 2'd0;
+      lq_err <= 16'd0;
+      lq_kind <= 2'd1;
+      lq_entry <= 14'd0;
+      lq_beats <= 5'd0;
+    end else begin
+      lq_fill <= fl_valid;
+      lq_beat <= bl_valid;
+      if (launch_free) begin
+        lq_factor <= fl_factor;
+        lq_mult <= hd_mult[launch_index];
+        lq_stage <= hd_stage[launch_index];
+        lq_half <= hd_half[launch_index];
+        lq_word <= hd_word[launch_index];
+        lq_slot <= hd_slot[launch_index];
+        lq_id <= hd_id[launch_index];
+        lq_err <= hd_err[launch_index];
+        lq_kind <= bl_kind;
+        lq_entry <= hd_entry[launch_index];
+        lq_beats <= hd_beats[launch_index];
+      end
+    end
+  end
+
   // DELIVERY
-  wire [ 4:0] launch_row = launch_index;
-  wire [15:0] launch_err = hd_err[launch_row];
 
   cpn_rd_dlv #(
       .WORD_W  (WORD_W),
@@ -709,25 +760,25 @@ module cpn_rd #(
       .cfg_valid(cfg_valid),
       .cfg_ninv(cfg_ninv),
       .cfg_p(cfg_p),
-      .fl_valid(fl_valid),
+      .fl_valid(lq_fill),
       .fl_ready(fl_ready),
-      .fl_factor(fl_factor),
-      .fl_mult(hd_mult[launch_row]),
-      .fl_stage(hd_stage[launch_row]),
-      .fl_half(hd_half[launch_row]),
-      .fl_word(hd_word[launch_row]),
-      .fl_slot(hd_slot[launch_row]),
-      .fl_id(hd_id[launch_row]),
-      .fl_err(|launch_err),
+      .fl_factor(lq_factor),
+      .fl_mult(lq_mult),
+      .fl_stage(lq_stage),
+      .fl_half(lq_half),
+      .fl_word(lq_word),
+      .fl_slot(lq_slot),
+      .fl_id(lq_id),
+      .fl_err(|lq_err),
       .fl_data(land_data),
       .fl_parity(land_parity),
-      .bl_valid(bl_valid),
+      .bl_valid(lq_beat),
       .bl_ready(bl_ready),
-      .bl_kind(bl_kind),
-      .bl_entry(hd_entry[launch_row]),
-      .bl_beats(hd_beats[launch_row]),
-      .bl_err(launch_err),
-      .bl_id(hd_id[launch_row]),
+      .bl_kind(lq_kind),
+      .bl_entry(lq_entry),
+      .bl_beats(lq_beats),
+      .bl_err(lq_err),
+      .bl_id(lq_id),
       .bl_data(land_data),
       .sw_valid(sw_valid),
       .sw_ready(sw_ready),
@@ -799,6 +850,7 @@ module cpn_rd #(
 
   // IDLE
   assign idle = (&free_map[0]) & (&free_map[1]) & ~ag_busy & ~(|pi_valid) & ~ck_busy &
-      ~dlv_busy & ~pair_pending & ~df_busy & ~(|r_valid) & ~(|ar_valid);
+      ~dlv_busy & ~pair_pending & ~df_busy & ~(|r_valid) & ~(|ar_valid) & ~lq_fill & ~lq_beat &
+      (&land_settled);
 
 endmodule

@@ -42,7 +42,12 @@ module cpn_rd_sva #(
     input logic        fl_valid,
     input logic        fl_ready,
     input logic        bl_valid,
-    input logic        bl_ready
+    input logic        bl_ready,
+    input logic        lq_fill,
+    input logic        lq_beat,
+    input logic        land_read,
+    input logic        land_port,
+    input logic [ 1:0] land_settled
 );
 
   // INPUT HANDSHAKES
@@ -92,7 +97,9 @@ module cpn_rd_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) !(fl_valid && bl_valid));
   launch_accepted :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (fl_valid |-> fl_ready) and (bl_valid |-> bl_ready));
+      (lq_fill |-> fl_ready) and (lq_beat |-> bl_ready));
+  land_read_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) land_read |-> land_settled[land_port]);
   idle_slots_free :
   assert property (@(posedge clk) disable iff (!rst_n) idle |-> &free_map0 && &free_map1);
 
@@ -138,7 +145,12 @@ bind cpn_rd cpn_rd_sva #(
     .fl_valid(fl_valid),
     .fl_ready(fl_ready),
     .bl_valid(bl_valid),
-    .bl_ready(bl_ready)
+    .bl_ready(bl_ready),
+    .lq_fill(lq_fill),
+    .lq_beat(lq_beat),
+    .land_read(launch_free),
+    .land_port(launch_index[4]),
+    .land_settled(land_settled)
 );
 
 bind cpn_rd cpn_axi_sva #(

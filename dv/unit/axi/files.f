@@ -1,4 +1,7 @@
 +incdir+rtl/include
++define+CPN_RAM_MODEL
+dv/models/cpn_ram_sp_model.sv
+rtl/cpn_ram_sp.v
 rtl/cpn_axi_chunk.v
 rtl/cpn_rd_addr.v
 rtl/cpn_rd_beat.v
