@@ -108,12 +108,20 @@ module cpn_rd_addr #(
   wire        advance;
   reg         s1_valid;
   wire        idle_front = ~active & ~s1_valid;
-  wire        take_cmd = cmd_valid & idle_front;
-  wire        take_df = df_valid & ~cmd_valid & idle_front;
+  reg         df_turn;  // a fetch waited alone in the last cycle
+  wire        take_cmd = cmd_valid & idle_front & ~df_turn;
+  wire        take_df = df_valid & idle_front & df_turn;
 
-  // Stage 1 reads the command registers, so a new command waits until it has left.
-  assign cmd_ready = idle_front;
-  assign df_ready  = ~cmd_valid & idle_front;
+  // Stage 1 reads the command registers, so a new command waits until it has left. Neither
+  // ready looks at the other valid, which would be a path from an input to an output. A fetch
+  // goes first only once it has waited a cycle with no command.
+  assign cmd_ready = idle_front & ~df_turn;
+  assign df_ready  = idle_front & df_turn;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) df_turn <= 1'b0;
+    else df_turn <= df_valid & ~cmd_valid & ~take_df;
+  end
 
   // Element count of an on-chip job, batch << log_n, split at bit 30 for the compare. Every
   // tile of a decomposed pass is full.

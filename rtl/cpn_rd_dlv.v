@@ -98,7 +98,6 @@ module cpn_rd_dlv #(
   // FILL STAGE
   reg                 fs_valid;
   reg                 fs_second;
-  reg  [         1:0] fs_mult;
   reg                 fs_stage;
   reg                 fs_half;
   reg  [LOG_TILE-6:0] fs_word;
@@ -109,6 +108,10 @@ module cpn_rd_dlv #(
   reg  [   ROW_W-1:0] fs_data;
   reg  [   ROW_W-1:0] fs_factor;
   reg  [        31:0] fs_factor_parity;
+  reg                 fs_sw;  // the row goes to cbuf as it is
+  reg                 fs_fm;  // the row goes through the fill multiply
+  reg  [  WORD_W-1:0] ninv_q;
+  reg                 ninv_parity_q;
 
   wire                fill_take = fl_valid & fl_ready;
   wire                sw_take = sw_valid & sw_ready;
@@ -121,7 +124,6 @@ module cpn_rd_dlv #(
     if (!rst_n) begin
       fs_valid      <= 1'b0;
       fs_second     <= 1'b0;
-      fs_mult       <= MULT_NONE;
       fs_stage      <= 1'b0;
       fs_half       <= 1'b0;
       fs_word       <= {(LOG_TILE - 5) {1'b0}};
@@ -129,6 +131,8 @@ module cpn_rd_dlv #(
       fs_id         <= 2'd0;
       fs_err        <= 1'b0;
       fs_factor_err <= 1'b0;
+      fs_sw         <= 1'b0;
+      fs_fm         <= 1'b0;
       fill_done     <= 1'b0;
       fill_done_id  <= 2'd0;
       fill_done_err <= 1'b0;
@@ -144,15 +148,18 @@ module cpn_rd_dlv #(
       end else if (fill_take) begin
         fs_valid  <= 1'b1;
         fs_second <= 1'b0;
-        fs_mult   <= fl_mult;
         fs_stage  <= fl_stage;
         fs_half   <= fl_half;
         fs_word   <= fl_word;
         fs_slot   <= fl_slot;
         fs_id     <= fl_id;
         fs_err    <= fl_err | (fl_mult[1] & fs_factor_err);
+        fs_sw     <= fl_mult == MULT_NONE;
+        fs_fm     <= fl_mult != MULT_NONE;
       end else if (fill_end) begin
         fs_valid <= 1'b0;
+        fs_sw    <= 1'b0;
+        fs_fm    <= 1'b0;
       end else if (fm_take) begin
         fs_second <= 1'b1;
       end
@@ -160,10 +167,15 @@ module cpn_rd_dlv #(
   end
 
   // The second multiply takes the upper 16 elements, shifted down after the first grant.
+  // N^-1 is copied into the factor register like a factor row, so the operand comes straight
+  // from a register and its parity is checked the same way.
   always @(posedge clk) begin
     if (fill_take && fl_factor) begin
       fs_factor <= fl_data;
       fs_factor_parity <= fl_parity;
+    end else if (fill_take && fl_mult == CPN_MULT_NINV) begin
+      fs_factor <= {32{ninv_q}};
+      fs_factor_parity <= {32{ninv_parity_q}};
     end else if (fm_take && !fs_second) begin
       fs_factor <= {{HALF_W{1'b0}}, fs_factor[ROW_W-1:HALF_W]};
       fs_factor_parity <= {16'd0, fs_factor_parity[31:16]};
@@ -172,18 +184,17 @@ module cpn_rd_dlv #(
     else if (fm_take && !fs_second) fs_data <= {{HALF_W{1'b0}}, fs_data[ROW_W-1:HALF_W]};
   end
 
-  assign sw_valid = fs_valid & (fs_mult == MULT_NONE);
+  assign sw_valid = fs_sw;
   assign sw_half = fs_half;
   assign sw_word = {fs_word, 4'd0};
   assign sw_step = fs_stage ? CPN_STEP_STAGING : CPN_STEP_FILL;
   assign sw_wmask = 16'hFFFF;
   assign sw_data = fs_data;
 
-  assign fm_req = fs_valid & (fs_mult != MULT_NONE);
+  assign fm_req = fs_fm;
   assign fm_lane_en = 16'hFFFF;
   assign fill_a = fs_data[HALF_W-1:0];
-  // Coset and Step 2 factors come in a factor row, N^-1 is a constant.
-  assign fill_b = fs_mult[1] ? fs_factor[HALF_W-1:0] : {16{cfg_ninv}};
+  assign fill_b = fs_factor[HALF_W-1:0];
 
   reg [CPN_PT_W-1:0] tag;
   always @(*) begin
@@ -198,10 +209,9 @@ module cpn_rd_dlv #(
   assign fm_tag = tag;
 
   // CONSTANT CHECKS
-  // The parities of N^-1 and p are taken in the first cycle of the job and compared every
-  // cycle after. A factor is compared with the parity taken as it landed, when it is used.
+  // N^-1 is staged and the parity of p taken in the first cycle of the job. The parity of p is
+  // compared in every cycle after, and a factor or N^-1 with the parity it came with, when used.
   reg            cfg_valid_q;
-  reg            ninv_parity_q;
   reg            p_parity_q;
   reg     [15:0] factor_bad;
 
@@ -215,18 +225,18 @@ module cpn_rd_dlv #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cfg_valid_q   <= 1'b0;
+      ninv_q        <= {WORD_W{1'b0}};
       ninv_parity_q <= 1'b0;
       p_parity_q    <= 1'b0;
       const_err     <= 1'b0;
     end else begin
       cfg_valid_q <= cfg_valid;
       if (cfg_valid && !cfg_valid_q) begin
+        ninv_q        <= cfg_ninv;
         ninv_parity_q <= ^cfg_ninv;
         p_parity_q    <= ^cfg_p;
       end
-      const_err <= (cfg_valid && cfg_valid_q &&
-          ((^cfg_ninv) != ninv_parity_q || (^cfg_p) != p_parity_q)) ||
-          (fm_take && fs_mult[1] && |factor_bad);
+      const_err <= (cfg_valid && cfg_valid_q && (^cfg_p) != p_parity_q) || (fm_take && |factor_bad);
     end
   end
 
