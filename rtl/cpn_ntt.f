@@ -40,6 +40,7 @@ rtl/cpn_rd.v
 rtl/cpn_rd_addr.v
 rtl/cpn_rd_beat.v
 rtl/cpn_rd_dlv.v
+rtl/cpn_rd_issue.v
 rtl/cpn_rd_land.v
 rtl/cpn_rd_order.v
 rtl/cpn_rd_port.v

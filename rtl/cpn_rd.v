@@ -151,33 +151,42 @@ module cpn_rd #(
 
   assign cmd_ready = ag_cmd_ready & ck_room;
 
-  // BLOCK GENERATION
+  // ISSUE
   reg                df_busy;
   wire               ag_df_ready;
-  wire               ag_req_valid;
-  wire               ag_req_ready;
-  wire               ag_req_live;
-  wire               ag_req_last;
-  wire [        1:0] ag_req_kind;
-  wire [        1:0] ag_req_mult;
-  wire               ag_req_stage;
-  wire [       47:0] ag_req_addr;
-  wire [       47:0] ag_req_addr_next;
-  wire [       47:0] ag_req_faddr;
-  wire [       47:0] ag_req_faddr_next;
-  wire [        4:0] ag_req_beats;
-  wire               ag_req_half;
-  wire [WORD_BW-1:0] ag_req_word;
-  wire [       13:0] ag_req_entry;
-  wire [        1:0] ag_req_slot;
-  wire [        1:0] ag_req_id;
-  wire               ag_busy;
+  wire               issue_valid;
+  wire [        1:0] issue_id;
+  wire               issue_live;
+  wire               issue_last;
+  wire               factor_push;
+  wire               dispatch_port;
+  wire               issue_busy;
+  reg  [  SLOTS-1:0] free_map      [0:1];
+  wire [        1:0] fire;
+  wire [        3:0] fire_slot     [0:1];
+  wire [        3:0] seg_row       [0:1];
+  wire [        3:0] seg_offset    [0:1];
+  wire [        1:0] seg_head;
+  wire [        2:0] seg_kind      [0:1];
+  wire [        1:0] seg_mult      [0:1];
+  wire [        1:0] seg_stage;
+  wire [        4:0] seg_row_beats [0:1];
+  wire [        3:0] seg_partner   [0:1];
+  wire [        1:0] seg_half;
+  wire [WORD_BW-1:0] seg_word      [0:1];
+  wire [       13:0] seg_entry     [0:1];
+  wire [        1:0] seg_slot      [0:1];
+  wire [        1:0] seg_id        [0:1];
+  wire [        1:0] seg_link;
+  wire [        1:0] seg_df;
+  wire [        1:0] seg_fct;
 
   assign df_req_ready = ag_df_ready & ~df_busy;
 
-  cpn_rd_addr #(
-      .LOG_TILE(LOG_TILE)
-  ) u_addr (
+  cpn_rd_issue #(
+      .LOG_TILE(LOG_TILE),
+      .SLOTS   (SLOTS)
+  ) u_issue (
       .clk(clk),
       .rst_n(rst_n),
       .cfg_batch(cfg_batch),
@@ -202,133 +211,59 @@ module cpn_rd #(
       .df_valid(df_req_valid & ~df_busy),
       .df_ready(ag_df_ready),
       .df_addr(df_req_addr),
-      .req_valid(ag_req_valid),
-      .req_ready(ag_req_ready),
-      .req_live(ag_req_live),
-      .req_last(ag_req_last),
-      .req_kind(ag_req_kind),
-      .req_stage(ag_req_stage),
-      .req_mult(ag_req_mult),
-      .req_addr(ag_req_addr),
-      .req_addr_next(ag_req_addr_next),
-      .req_faddr(ag_req_faddr),
-      .req_faddr_next(ag_req_faddr_next),
-      .req_beats(ag_req_beats),
-      .req_half(ag_req_half),
-      .req_word(ag_req_word),
-      .req_entry(ag_req_entry),
-      .req_slot(ag_req_slot),
-      .req_id(ag_req_id),
-      .busy(ag_busy)
+      .issue_valid(issue_valid),
+      .issue_id(issue_id),
+      .issue_live(issue_live),
+      .issue_last(issue_last),
+      .factor_push(factor_push),
+      .dispatch_port(dispatch_port),
+      .free_map0(free_map[0]),
+      .free_map1(free_map[1]),
+      .fire(fire),
+      .fire_slot0(fire_slot[0]),
+      .fire_slot1(fire_slot[1]),
+      .seg_row0(seg_row[0]),
+      .seg_row1(seg_row[1]),
+      .seg_offset0(seg_offset[0]),
+      .seg_offset1(seg_offset[1]),
+      .seg_head(seg_head),
+      .seg_kind0(seg_kind[0]),
+      .seg_kind1(seg_kind[1]),
+      .seg_mult0(seg_mult[0]),
+      .seg_mult1(seg_mult[1]),
+      .seg_stage(seg_stage),
+      .seg_row_beats0(seg_row_beats[0]),
+      .seg_row_beats1(seg_row_beats[1]),
+      .seg_partner0(seg_partner[0]),
+      .seg_partner1(seg_partner[1]),
+      .seg_half(seg_half),
+      .seg_word0(seg_word[0]),
+      .seg_word1(seg_word[1]),
+      .seg_entry0(seg_entry[0]),
+      .seg_entry1(seg_entry[1]),
+      .seg_slot0(seg_slot[0]),
+      .seg_slot1(seg_slot[1]),
+      .seg_id0(seg_id[0]),
+      .seg_id1(seg_id[1]),
+      .seg_link(seg_link),
+      .seg_df(seg_df),
+      .seg_fct(seg_fct),
+      .busy(issue_busy),
+      .m0_arvalid(m0_arvalid),
+      .m0_arready(m0_arready),
+      .m0_arid(m0_arid),
+      .m0_araddr(m0_araddr),
+      .m0_arlen(m0_arlen),
+      .m0_arsize(m0_arsize),
+      .m0_arburst(m0_arburst),
+      .m1_arvalid(m1_arvalid),
+      .m1_arready(m1_arready),
+      .m1_arid(m1_arid),
+      .m1_araddr(m1_araddr),
+      .m1_arlen(m1_arlen),
+      .m1_arsize(m1_arsize),
+      .m1_arburst(m1_arburst)
   );
-
-  // DISPATCH TO A PORT
-  // Requests alternate between the ports, and go to the other one while the preferred is busy.
-  wire [1:0] pi_valid;
-  reg        prefer;
-  wire       dispatch_port = prefer ? ~pi_valid[1] : pi_valid[0];
-  wire       can_dispatch = ~pi_valid[0] | ~pi_valid[1];
-  wire       dispatch = ag_req_valid & ag_req_live & can_dispatch;
-  wire       req_consumed = ag_req_valid & ag_req_ready;
-  wire       req_counts = req_consumed & (ag_req_kind != 2'd3);
-
-  assign ag_req_ready = ~ag_req_live | can_dispatch;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) prefer <= 1'b0;
-    else if (dispatch) prefer <= ~dispatch_port;
-  end
-
-  // PORT ISSUERS
-  reg  [  SLOTS-1:0] free_map                            [0:1];
-  wire [        1:0] fire;
-  wire [        3:0] fire_slot                           [0:1];
-  wire [        3:0] seg_row                             [0:1];
-  wire [        3:0] seg_offset                          [0:1];
-  wire [        1:0] seg_head;
-  wire [        2:0] seg_kind                            [0:1];
-  wire [        1:0] seg_mult                            [0:1];
-  wire [        1:0] seg_stage;
-  wire [        4:0] seg_row_beats                       [0:1];
-  wire [        3:0] seg_partner                         [0:1];
-  wire [        1:0] seg_half;
-  wire [WORD_BW-1:0] seg_word                            [0:1];
-  wire [       13:0] seg_entry                           [0:1];
-  wire [        1:0] seg_slot                            [0:1];
-  wire [        1:0] seg_id                              [0:1];
-  wire [        1:0] seg_link;
-  wire [        1:0] seg_df;
-  wire [        1:0] seg_fct;
-  wire [        1:0] ar_valid;
-  wire [        3:0] ar_id                               [0:1];
-  wire [       47:0] ar_addr                             [0:1];
-  wire [        7:0] ar_len                              [0:1];
-  wire [        1:0] ar_ready = {m1_arready, m0_arready};
-
-  genvar g;
-  generate
-    for (g = 0; g < 2; g = g + 1) begin : g_port
-      cpn_rd_port #(
-          .SLOTS  (SLOTS),
-          .WORD_BW(WORD_BW)
-      ) u_port (
-          .clk(clk),
-          .rst_n(rst_n),
-          .load(dispatch & (dispatch_port == g)),
-          .load_kind(ag_req_kind),
-          .load_mult(ag_req_mult),
-          .load_stage(ag_req_stage),
-          .load_addr(ag_req_addr),
-          .load_addr_next(ag_req_addr_next),
-          .load_faddr(ag_req_faddr),
-          .load_faddr_next(ag_req_faddr_next),
-          .load_beats(ag_req_beats),
-          .load_half(ag_req_half),
-          .load_word(ag_req_word),
-          .load_entry(ag_req_entry),
-          .load_slot(ag_req_slot),
-          .load_id(ag_req_id),
-          .pending(pi_valid[g]),
-          .free_map(free_map[g]),
-          .fire(fire[g]),
-          .fire_slot(fire_slot[g]),
-          .seg_row(seg_row[g]),
-          .seg_offset(seg_offset[g]),
-          .seg_head(seg_head[g]),
-          .seg_kind(seg_kind[g]),
-          .seg_mult(seg_mult[g]),
-          .seg_stage(seg_stage[g]),
-          .seg_row_beats(seg_row_beats[g]),
-          .seg_partner(seg_partner[g]),
-          .seg_half(seg_half[g]),
-          .seg_word(seg_word[g]),
-          .seg_entry(seg_entry[g]),
-          .seg_slot(seg_slot[g]),
-          .seg_id(seg_id[g]),
-          .seg_link(seg_link[g]),
-          .seg_df(seg_df[g]),
-          .seg_fct(seg_fct[g]),
-          .arvalid(ar_valid[g]),
-          .arready(ar_ready[g]),
-          .arid(ar_id[g]),
-          .araddr(ar_addr[g]),
-          .arlen(ar_len[g])
-      );
-    end
-  endgenerate
-
-  assign m0_arvalid = ar_valid[0];
-  assign m0_arid = ar_id[0];
-  assign m0_araddr = ar_addr[0];
-  assign m0_arlen = ar_len[0];
-  assign m0_arsize = CPN_AXI_SIZE_64B;
-  assign m0_arburst = CPN_AXI_BURST_INCR;
-  assign m1_arvalid = ar_valid[1];
-  assign m1_arid = ar_id[1];
-  assign m1_araddr = ar_addr[1];
-  assign m1_arlen = ar_len[1];
-  assign m1_arsize = CPN_AXI_SIZE_64B;
-  assign m1_arburst = CPN_AXI_BURST_INCR;
 
   // SLOT CONTEXT, INDEXED BY {PORT, SLOT}
   // Every segment has a slot; the row of a block belongs to the slot of its first segment.
@@ -463,7 +398,7 @@ module cpn_rd #(
       .table_head0(table_head[0]),
       .table_head1(table_head[1]),
       .table_queued(table_queued),
-      .fo_push(dispatch & (ag_req_kind == 2'd2)),
+      .fo_push(factor_push),
       .fo_port(dispatch_port),
       .fq_push(fire & seg_fct),
       .fq_row0(fire_slot[0]),
@@ -829,10 +764,10 @@ module cpn_rd #(
       .cmd_slot(cmd_slot),
       .cmd_room(ck_room),
       .cmd_id(ck_tail),
-      .issue_valid(req_counts),
-      .issue_id(ag_req_id),
-      .issue_count({1'b0, ag_req_live}),
-      .issue_last(ag_req_last),
+      .issue_valid(issue_valid),
+      .issue_id(issue_id),
+      .issue_count({1'b0, issue_live}),
+      .issue_last(issue_last),
       .answer0_valid(fill_done),
       .answer0_id(fill_done_id),
       .answer0_err(fill_done_err),
@@ -849,8 +784,7 @@ module cpn_rd #(
   );
 
   // IDLE
-  assign idle = (&free_map[0]) & (&free_map[1]) & ~ag_busy & ~(|pi_valid) & ~ck_busy &
-      ~dlv_busy & ~pair_pending & ~df_busy & ~(|r_valid) & ~(|ar_valid) & ~lq_fill & ~lq_beat &
-      (&land_settled);
+  assign idle = (&free_map[0]) & (&free_map[1]) & ~issue_busy & ~ck_busy & ~dlv_busy &
+      ~pair_pending & ~df_busy & ~(|r_valid) & ~lq_fill & ~lq_beat & (&land_settled);
 
 endmodule

@@ -9,6 +9,7 @@ rtl/cpn_rd_land.v
 rtl/cpn_rd_order.v
 rtl/cpn_rd_port.v
 rtl/cpn_rd_dlv.v
+rtl/cpn_rd_issue.v
 rtl/cpn_rd.v
 rtl/cpn_wr_addr.v
 rtl/cpn_wr_mul.v
