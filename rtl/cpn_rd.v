@@ -410,8 +410,9 @@ module cpn_rd #(
 
   // LAUNCH INTO THE DELIVERY STAGES
   // One landing row is read a cycle. A coset fill reads its factor row, then its data row.
-  // Fill rows go ahead of table rows, so a fill row never waits behind a table row that the
-  // slower table stage has not taken yet.
+  // Fill rows and table rows queue apart, so a fill row never waits behind a table row that
+  // the slower beat stage has not taken yet. A table row goes first while that stage is free,
+  // which keeps it busy and delays a fill row by a cycle at most.
   reg              pair_pending;
   reg  [      4:0] pair_index;
   reg              df_pending;
@@ -470,6 +471,12 @@ module cpn_rd #(
       bl_valid = 1'b1;
       bl_kind = 2'd2;
       fct_pop = 1'b1;
+    end else if (|table_ok) begin
+      launch_index = table_index[table_pick];
+      launch_free = 1'b1;
+      rf_pop_table[table_pick] = 1'b1;
+      bl_valid = 1'b1;
+      bl_kind = 2'd1;
     end else if (|fill_ok) begin
       launch_free = 1'b1;
       rf_pop_fill[fill_pick] = 1'b1;
@@ -479,12 +486,6 @@ module cpn_rd #(
         fl_factor = 1'b1;
         pair_start = 1'b1;
       end
-    end else if (|table_ok) begin
-      launch_index = table_index[table_pick];
-      launch_free = 1'b1;
-      rf_pop_table[table_pick] = 1'b1;
-      bl_valid = 1'b1;
-      bl_kind = 2'd1;
     end else if (df_pending && hd_landed[df_index] && beat_free && land_settled[df_index[4]]) begin
       launch_index = df_index;
       launch_free = 1'b1;
