@@ -13,6 +13,7 @@ module cpn_rd #(
     input wire [      47:0] cfg_twd,
     input wire [      47:0] cfg_cst,
     input wire [WORD_W-1:0] cfg_ninv,
+    input wire [WORD_W-1:0] cfg_p,
 
     // pass configuration, from cpn_seq
     input wire [ 3:0] pass_kind,
@@ -84,6 +85,9 @@ module cpn_rd #(
     output wire [   3:0] tap_slot,
     output wire [1023:0] tap_data,
 
+    // a held job constant or a staged factor failed its parity
+    output wire const_err,
+
     // no read burst outstanding
     output wire idle,
 
@@ -124,9 +128,6 @@ module cpn_rd #(
   `include "cpn_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // Job geometry is held by cpn_seq for the whole job, so its valid bit is not needed here.
-  wire unused_cfg = cfg_valid;
-
   localparam integer SLOTS = CPN_AXI_SLOTS;
   localparam integer ROW_W = 32 * WORD_W;
   localparam integer BEAT_W = 2 * WORD_W;
@@ -135,6 +136,7 @@ module cpn_rd #(
   // row kinds
   localparam [2:0] RK_FILL = 3'd0;
   localparam [2:0] RK_TABLE = 3'd1;
+  localparam [2:0] RK_DF = 3'd3;
   localparam [2:0] RK_FACTOR = 3'd4;  // coset factors of a fill row
   localparam [1:0] MULT_NONE = 2'd0;
 
@@ -149,33 +151,42 @@ module cpn_rd #(
 
   assign cmd_ready = ag_cmd_ready & ck_room;
 
-  // BLOCK GENERATION
+  // ISSUE
   reg                df_busy;
   wire               ag_df_ready;
-  wire               ag_req_valid;
-  wire               ag_req_ready;
-  wire               ag_req_live;
-  wire               ag_req_last;
-  wire [        1:0] ag_req_kind;
-  wire [        1:0] ag_req_mult;
-  wire               ag_req_stage;
-  wire [       47:0] ag_req_addr;
-  wire [       47:0] ag_req_addr_next;
-  wire [       47:0] ag_req_faddr;
-  wire [       47:0] ag_req_faddr_next;
-  wire [        4:0] ag_req_beats;
-  wire               ag_req_half;
-  wire [WORD_BW-1:0] ag_req_word;
-  wire [       13:0] ag_req_entry;
-  wire [        1:0] ag_req_slot;
-  wire [        1:0] ag_req_id;
-  wire               ag_busy;
+  wire               issue_valid;
+  wire [        1:0] issue_id;
+  wire               issue_live;
+  wire               issue_last;
+  wire               factor_push;
+  wire               dispatch_port;
+  wire               issue_busy;
+  reg  [  SLOTS-1:0] free_map      [0:1];
+  wire [        1:0] fire;
+  wire [        3:0] fire_slot     [0:1];
+  wire [        3:0] seg_row       [0:1];
+  wire [        3:0] seg_offset    [0:1];
+  wire [        1:0] seg_head;
+  wire [        2:0] seg_kind      [0:1];
+  wire [        1:0] seg_mult      [0:1];
+  wire [        1:0] seg_stage;
+  wire [        4:0] seg_row_beats [0:1];
+  wire [        3:0] seg_partner   [0:1];
+  wire [        1:0] seg_half;
+  wire [WORD_BW-1:0] seg_word      [0:1];
+  wire [       13:0] seg_entry     [0:1];
+  wire [        1:0] seg_slot      [0:1];
+  wire [        1:0] seg_id        [0:1];
+  wire [        1:0] seg_link;
+  wire [        1:0] seg_df;
+  wire [        1:0] seg_fct;
 
   assign df_req_ready = ag_df_ready & ~df_busy;
 
-  cpn_rd_addr #(
-      .LOG_TILE(LOG_TILE)
-  ) u_addr (
+  cpn_rd_issue #(
+      .LOG_TILE(LOG_TILE),
+      .SLOTS   (SLOTS)
+  ) u_issue (
       .clk(clk),
       .rst_n(rst_n),
       .cfg_batch(cfg_batch),
@@ -200,133 +211,59 @@ module cpn_rd #(
       .df_valid(df_req_valid & ~df_busy),
       .df_ready(ag_df_ready),
       .df_addr(df_req_addr),
-      .req_valid(ag_req_valid),
-      .req_ready(ag_req_ready),
-      .req_live(ag_req_live),
-      .req_last(ag_req_last),
-      .req_kind(ag_req_kind),
-      .req_stage(ag_req_stage),
-      .req_mult(ag_req_mult),
-      .req_addr(ag_req_addr),
-      .req_addr_next(ag_req_addr_next),
-      .req_faddr(ag_req_faddr),
-      .req_faddr_next(ag_req_faddr_next),
-      .req_beats(ag_req_beats),
-      .req_half(ag_req_half),
-      .req_word(ag_req_word),
-      .req_entry(ag_req_entry),
-      .req_slot(ag_req_slot),
-      .req_id(ag_req_id),
-      .busy(ag_busy)
+      .issue_valid(issue_valid),
+      .issue_id(issue_id),
+      .issue_live(issue_live),
+      .issue_last(issue_last),
+      .factor_push(factor_push),
+      .dispatch_port(dispatch_port),
+      .free_map0(free_map[0]),
+      .free_map1(free_map[1]),
+      .fire(fire),
+      .fire_slot0(fire_slot[0]),
+      .fire_slot1(fire_slot[1]),
+      .seg_row0(seg_row[0]),
+      .seg_row1(seg_row[1]),
+      .seg_offset0(seg_offset[0]),
+      .seg_offset1(seg_offset[1]),
+      .seg_head(seg_head),
+      .seg_kind0(seg_kind[0]),
+      .seg_kind1(seg_kind[1]),
+      .seg_mult0(seg_mult[0]),
+      .seg_mult1(seg_mult[1]),
+      .seg_stage(seg_stage),
+      .seg_row_beats0(seg_row_beats[0]),
+      .seg_row_beats1(seg_row_beats[1]),
+      .seg_partner0(seg_partner[0]),
+      .seg_partner1(seg_partner[1]),
+      .seg_half(seg_half),
+      .seg_word0(seg_word[0]),
+      .seg_word1(seg_word[1]),
+      .seg_entry0(seg_entry[0]),
+      .seg_entry1(seg_entry[1]),
+      .seg_slot0(seg_slot[0]),
+      .seg_slot1(seg_slot[1]),
+      .seg_id0(seg_id[0]),
+      .seg_id1(seg_id[1]),
+      .seg_link(seg_link),
+      .seg_df(seg_df),
+      .seg_fct(seg_fct),
+      .busy(issue_busy),
+      .m0_arvalid(m0_arvalid),
+      .m0_arready(m0_arready),
+      .m0_arid(m0_arid),
+      .m0_araddr(m0_araddr),
+      .m0_arlen(m0_arlen),
+      .m0_arsize(m0_arsize),
+      .m0_arburst(m0_arburst),
+      .m1_arvalid(m1_arvalid),
+      .m1_arready(m1_arready),
+      .m1_arid(m1_arid),
+      .m1_araddr(m1_araddr),
+      .m1_arlen(m1_arlen),
+      .m1_arsize(m1_arsize),
+      .m1_arburst(m1_arburst)
   );
-
-  // DISPATCH TO A PORT
-  // Requests alternate between the ports, and go to the other one while the preferred is busy.
-  wire [1:0] pi_valid;
-  reg        prefer;
-  wire       dispatch_port = prefer ? ~pi_valid[1] : pi_valid[0];
-  wire       can_dispatch = ~pi_valid[0] | ~pi_valid[1];
-  wire       dispatch = ag_req_valid & ag_req_live & can_dispatch;
-  wire       req_consumed = ag_req_valid & ag_req_ready;
-  wire       req_counts = req_consumed & (ag_req_kind != 2'd3);
-
-  assign ag_req_ready = ~ag_req_live | can_dispatch;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) prefer <= 1'b0;
-    else if (dispatch) prefer <= ~dispatch_port;
-  end
-
-  // PORT ISSUERS
-  reg  [  SLOTS-1:0] free_map                            [0:1];
-  wire [        1:0] fire;
-  wire [        3:0] fire_slot                           [0:1];
-  wire [        3:0] seg_row                             [0:1];
-  wire [        3:0] seg_offset                          [0:1];
-  wire [        1:0] seg_head;
-  wire [        2:0] seg_kind                            [0:1];
-  wire [        1:0] seg_mult                            [0:1];
-  wire [        1:0] seg_stage;
-  wire [        4:0] seg_row_beats                       [0:1];
-  wire [        3:0] seg_partner                         [0:1];
-  wire [        1:0] seg_half;
-  wire [WORD_BW-1:0] seg_word                            [0:1];
-  wire [       13:0] seg_entry                           [0:1];
-  wire [        1:0] seg_slot                            [0:1];
-  wire [        1:0] seg_id                              [0:1];
-  wire [        1:0] seg_link;
-  wire [        1:0] seg_df;
-  wire [        1:0] seg_fct;
-  wire [        1:0] ar_valid;
-  wire [        3:0] ar_id                               [0:1];
-  wire [       47:0] ar_addr                             [0:1];
-  wire [        7:0] ar_len                              [0:1];
-  wire [        1:0] ar_ready = {m1_arready, m0_arready};
-
-  genvar g;
-  generate
-    for (g = 0; g < 2; g = g + 1) begin : g_port
-      cpn_rd_port #(
-          .SLOTS  (SLOTS),
-          .WORD_BW(WORD_BW)
-      ) u_port (
-          .clk(clk),
-          .rst_n(rst_n),
-          .load(dispatch & (dispatch_port == g)),
-          .load_kind(ag_req_kind),
-          .load_mult(ag_req_mult),
-          .load_stage(ag_req_stage),
-          .load_addr(ag_req_addr),
-          .load_addr_next(ag_req_addr_next),
-          .load_faddr(ag_req_faddr),
-          .load_faddr_next(ag_req_faddr_next),
-          .load_beats(ag_req_beats),
-          .load_half(ag_req_half),
-          .load_word(ag_req_word),
-          .load_entry(ag_req_entry),
-          .load_slot(ag_req_slot),
-          .load_id(ag_req_id),
-          .pending(pi_valid[g]),
-          .free_map(free_map[g]),
-          .fire(fire[g]),
-          .fire_slot(fire_slot[g]),
-          .seg_row(seg_row[g]),
-          .seg_offset(seg_offset[g]),
-          .seg_head(seg_head[g]),
-          .seg_kind(seg_kind[g]),
-          .seg_mult(seg_mult[g]),
-          .seg_stage(seg_stage[g]),
-          .seg_row_beats(seg_row_beats[g]),
-          .seg_partner(seg_partner[g]),
-          .seg_half(seg_half[g]),
-          .seg_word(seg_word[g]),
-          .seg_entry(seg_entry[g]),
-          .seg_slot(seg_slot[g]),
-          .seg_id(seg_id[g]),
-          .seg_link(seg_link[g]),
-          .seg_df(seg_df[g]),
-          .seg_fct(seg_fct[g]),
-          .arvalid(ar_valid[g]),
-          .arready(ar_ready[g]),
-          .arid(ar_id[g]),
-          .araddr(ar_addr[g]),
-          .arlen(ar_len[g])
-      );
-    end
-  endgenerate
-
-  assign m0_arvalid = ar_valid[0];
-  assign m0_arid = ar_id[0];
-  assign m0_araddr = ar_addr[0];
-  assign m0_arlen = ar_len[0];
-  assign m0_arsize = CPN_AXI_SIZE_64B;
-  assign m0_arburst = CPN_AXI_BURST_INCR;
-  assign m1_arvalid = ar_valid[1];
-  assign m1_arid = ar_id[1];
-  assign m1_araddr = ar_addr[1];
-  assign m1_arlen = ar_len[1];
-  assign m1_arsize = CPN_AXI_SIZE_64B;
-  assign m1_arburst = CPN_AXI_BURST_INCR;
 
   // SLOT CONTEXT, INDEXED BY {PORT, SLOT}
   // Every segment has a slot; the row of a block belongs to the slot of its first segment.
@@ -347,12 +284,14 @@ module cpn_rd #(
   reg  [       13:0] hd_entry   [0:2*SLOTS-1];
   reg  [        1:0] hd_slot    [0:2*SLOTS-1];
   reg  [        1:0] hd_id      [0:2*SLOTS-1];
+  reg  [  SLOTS-1:0] raw_map    [        0:1];  // slots of descriptor rows, not range screened
 
   // R CHANNEL INPUT REGISTERS AND BEAT TAP
   wire [        1:0] r_valid;
   wire [        1:0] r_last;
   wire [        3:0] r_id       [        0:1];
   wire [ BEAT_W-1:0] r_data     [        0:1];
+  wire [        1:0] r_parity   [        0:1];
   wire [        1:0] r_resp     [        0:1];
   reg  [        4:0] r_row_index[        0:1];  // landing row of each registered beat
 
@@ -361,6 +300,9 @@ module cpn_rd #(
   ) u_beat (
       .clk(clk),
       .rst_n(rst_n),
+      .cfg_p(cfg_p),
+      .raw_map0(raw_map[0]),
+      .raw_map1(raw_map[1]),
       .m0_rvalid(m0_rvalid),
       .m0_rready(m0_rready),
       .m0_rid(m0_rid),
@@ -381,6 +323,8 @@ module cpn_rd #(
       .r_resp1(r_resp[1]),
       .r_data0(r_data[0]),
       .r_data1(r_data[1]),
+      .r_parity0(r_parity[0]),
+      .r_parity1(r_parity[1]),
       .row_kind0(hd_kind[r_row_index[0]]),
       .row_kind1(hd_kind[r_row_index[1]]),
       .row_slot0(hd_slot[r_row_index[0]]),
@@ -392,13 +336,14 @@ module cpn_rd #(
   );
 
   // BEAT PLACEMENT
-  reg [4:0] r_slot_index[0:1];
-  reg [3:0] r_beat      [0:1];
-  reg [4:0] r_got_next  [0:1];
+  reg [4:0] r_slot_index  [0:1];
+  reg [3:0] r_beat        [0:1];
+  reg [4:0] r_got_next    [0:1];
   reg [1:0] r_landed;
   reg [1:0] r_tail_free;
   reg [1:0] rf_push;
-  reg [3:0] rf_push_row [0:1];
+  reg [1:0] rf_push_table;
+  reg [3:0] rf_push_row   [0:1];
 
   always @(*) begin
     for (i = 0; i < 2; i = i + 1) begin
@@ -409,6 +354,7 @@ module cpn_rd #(
       r_landed[i] = r_valid[i] & (r_got_next[i] == hd_beats[r_row_index[i]]);
       r_tail_free[i] = r_valid[i] & r_last[i] & (sc_row[r_slot_index[i]] != r_id[i]);
       rf_push[i] = 1'b0;
+      rf_push_table[i] = hd_kind[r_row_index[i]] == RK_TABLE;
       rf_push_row[i] = sc_row[r_slot_index[i]];
       if (r_landed[i]) begin
         case (hd_kind[r_row_index[i]])
@@ -426,9 +372,12 @@ module cpn_rd #(
   end
 
   // ROW QUEUES
-  wire [3:0] rf_head                                         [0:1];
-  wire [4:0] rf_count                                        [0:1];
-  reg  [1:0] rf_pop;
+  wire [3:0] fill_head                                       [0:1];
+  wire [1:0] fill_queued;
+  wire [3:0] table_head                                      [0:1];
+  wire [1:0] table_queued;
+  reg  [1:0] rf_pop_fill;
+  reg  [1:0] rf_pop_table;
   wire [4:0] fct_index;
   wire       fct_queued;
   reg        fct_pop;
@@ -438,14 +387,18 @@ module cpn_rd #(
       .clk(clk),
       .rst_n(rst_n),
       .rf_push(rf_push),
+      .rf_push_table(rf_push_table),
       .rf_push_row0(rf_push_row[0]),
       .rf_push_row1(rf_push_row[1]),
-      .rf_pop(rf_pop),
-      .rf_head0(rf_head[0]),
-      .rf_head1(rf_head[1]),
-      .rf_count0(rf_count[0]),
-      .rf_count1(rf_count[1]),
-      .fo_push(dispatch & (ag_req_kind == 2'd2)),
+      .rf_pop_fill(rf_pop_fill),
+      .rf_pop_table(rf_pop_table),
+      .fill_head0(fill_head[0]),
+      .fill_head1(fill_head[1]),
+      .fill_queued(fill_queued),
+      .table_head0(table_head[0]),
+      .table_head1(table_head[1]),
+      .table_queued(table_queued),
+      .fo_push(factor_push),
       .fo_port(dispatch_port),
       .fq_push(fire & seg_fct),
       .fq_row0(fire_slot[0]),
@@ -457,11 +410,15 @@ module cpn_rd #(
 
   // LAUNCH INTO THE DELIVERY STAGES
   // One landing row is read a cycle. A coset fill reads its factor row, then its data row.
+  // Fill rows and table rows queue apart, so a fill row never waits behind a table row that
+  // the slower beat stage has not taken yet. A table row goes first while that stage is free,
+  // which keeps it busy and delays a fill row by a cycle at most.
   reg              pair_pending;
   reg  [      4:0] pair_index;
   reg              df_pending;
   reg  [      4:0] df_index;
-  reg              rr_port;
+  reg              fill_rr;
+  reg              table_rr;
   reg  [      4:0] launch_index;
   reg              launch_free;
   reg              fl_valid;
@@ -473,23 +430,26 @@ module cpn_rd #(
   wire             fl_ready;
   wire             bl_ready;
   wire [ROW_W-1:0] land_data;
+  wire [      1:0] land_settled;
+  reg              lq_fill;  // a fill row is being read, and enters the fill stage next cycle
+  reg              lq_beat;  // likewise for the beat stage
+  wire             fill_free = fl_ready & ~lq_fill;
+  wire             beat_free = bl_ready & ~lq_beat;
 
-  reg  [      4:0] rf_index     [0:1];
-  reg  [      1:0] rf_fill_ok;
-  reg  [      1:0] rf_table_ok;
-  reg  [      1:0] rf_ok;
-  reg              rf_pick;
+  reg  [      4:0] fill_index                                                                 [0:1];
+  reg  [      4:0] table_index                                                                [0:1];
+  wire [      1:0] fill_ok = fill_queued & land_settled & {2{fill_free}};
+  wire [      1:0] table_ok = table_queued & land_settled & {2{beat_free}};
+  wire             fill_pick = fill_ok[fill_rr] ? fill_rr : ~fill_rr;
+  wire             table_pick = table_ok[table_rr] ? table_rr : ~table_rr;
 
   always @(*) begin
     for (i = 0; i < 2; i = i + 1) begin
-      rf_index[i] = {i[0], rf_head[i]};
-      rf_fill_ok[i] = (rf_count[i] != 5'd0) & (hd_kind[rf_index[i]] == RK_FILL) & fl_ready;
-      rf_table_ok[i] = (rf_count[i] != 5'd0) & (hd_kind[rf_index[i]] == RK_TABLE) & bl_ready;
-      rf_ok[i] = rf_fill_ok[i] | rf_table_ok[i];
+      fill_index[i]  = {i[0], fill_head[i]};
+      table_index[i] = {i[0], table_head[i]};
     end
-    rf_pick = rf_ok[rr_port] ? rr_port : ~rr_port;
 
-    launch_index = rf_index[rf_pick];
+    launch_index = fill_index[fill_pick];
     launch_free = 1'b0;
     fl_valid = 1'b0;
     fl_factor = 1'b0;
@@ -498,33 +458,35 @@ module cpn_rd #(
     pair_start = 1'b0;
     df_launch = 1'b0;
     fct_pop = 1'b0;
-    rf_pop = 2'b00;
+    rf_pop_fill = 2'b00;
+    rf_pop_table = 2'b00;
 
     if (pair_pending) begin
       launch_index = pair_index;
-      launch_free = 1'b1;
-      fl_valid = 1'b1;
-    end else if (fct_present && bl_ready) begin
+      launch_free = land_settled[pair_index[4]];
+      fl_valid = land_settled[pair_index[4]];
+    end else if (fct_present && beat_free && land_settled[fct_index[4]]) begin
       launch_index = fct_index;
       launch_free = 1'b1;
       bl_valid = 1'b1;
       bl_kind = 2'd2;
       fct_pop = 1'b1;
-    end else if (|rf_ok) begin
+    end else if (|table_ok) begin
+      launch_index = table_index[table_pick];
       launch_free = 1'b1;
-      rf_pop[rf_pick] = 1'b1;
-      if (rf_fill_ok[rf_pick]) begin
-        fl_valid = 1'b1;
-        if (hd_mult[rf_index[rf_pick]][1]) begin
-          launch_index = {rf_pick, hd_partner[rf_index[rf_pick]]};
-          fl_factor = 1'b1;
-          pair_start = 1'b1;
-        end
-      end else begin
-        bl_valid = 1'b1;
-        bl_kind  = 2'd1;
+      rf_pop_table[table_pick] = 1'b1;
+      bl_valid = 1'b1;
+      bl_kind = 2'd1;
+    end else if (|fill_ok) begin
+      launch_free = 1'b1;
+      rf_pop_fill[fill_pick] = 1'b1;
+      fl_valid = 1'b1;
+      if (hd_mult[fill_index[fill_pick]][1]) begin
+        launch_index = {fill_pick, hd_partner[fill_index[fill_pick]]};
+        fl_factor = 1'b1;
+        pair_start = 1'b1;
       end
-    end else if (df_pending && hd_landed[df_index] && bl_ready) begin
+    end else if (df_pending && hd_landed[df_index] && beat_free && land_settled[df_index[4]]) begin
       launch_index = df_index;
       launch_free = 1'b1;
       bl_valid = 1'b1;
@@ -538,25 +500,35 @@ module cpn_rd #(
   // multiplier. Its tile is flagged through done_err, and a table beat in error stays poisoned.
   wire [BEAT_W-1:0] land_wdata0 = r_data[0] & {BEAT_W{r_resp[0] == CPN_RESP_OKAY}};
   wire [BEAT_W-1:0] land_wdata1 = r_data[1] & {BEAT_W{r_resp[1] == CPN_RESP_OKAY}};
+  wire [       1:0] land_wside0 = r_parity[0] & {2{r_resp[0] == CPN_RESP_OKAY}};
+  wire [       1:0] land_wside1 = r_parity[1] & {2{r_resp[1] == CPN_RESP_OKAY}};
+  wire [      31:0] land_parity;
 
   // LANDING STORE
   cpn_rd_land #(
       .BEAT_W(BEAT_W),
+      .SIDE_W(2),
       .BEATS (16),
       .ROWS  (SLOTS)
   ) u_land (
       .clk(clk),
+      .rst_n(rst_n),
       .w0_valid(r_valid[0]),
       .w0_row(r_row_index[0][3:0]),
       .w0_beat(r_beat[0]),
       .w0_data(land_wdata0),
+      .w0_side(land_wside0),
       .w1_valid(r_valid[1]),
       .w1_row(r_row_index[1][3:0]),
       .w1_beat(r_beat[1]),
       .w1_data(land_wdata1),
+      .w1_side(land_wside1),
+      .settled(land_settled),
+      .rd_valid(launch_free),
       .rd_port(launch_index[4]),
       .rd_row(launch_index[3:0]),
-      .rd_data(land_data)
+      .rd_data(land_data),
+      .rd_side(land_parity)
   );
 
   // SLOT STATE
@@ -573,6 +545,8 @@ module cpn_rd #(
     if (!rst_n) begin
       free_map[0] <= {SLOTS{1'b1}};
       free_map[1] <= {SLOTS{1'b1}};
+      raw_map[0] <= {SLOTS{1'b0}};
+      raw_map[1] <= {SLOTS{1'b0}};
       hd_linked <= {2 * SLOTS{1'b0}};
       hd_landed <= {2 * SLOTS{1'b0}};
       hd_stage <= {2 * SLOTS{1'b0}};
@@ -581,7 +555,8 @@ module cpn_rd #(
       df_pending <= 1'b0;
       df_index <= 5'd0;
       df_busy <= 1'b0;
-      rr_port <= 1'b0;
+      fill_rr <= 1'b0;
+      table_rr <= 1'b0;
       for (i = 0; i < 2 * SLOTS; i = i + 1) begin
         sc_row[i] <= 4'd0;
         sc_offset[i] <= 4'd0;
@@ -603,6 +578,7 @@ module cpn_rd #(
       for (i = 0; i < 2; i = i + 1) begin
         if (fire[i]) begin
           free_map[i][fire_slot[i]] <= 1'b0;
+          raw_map[i][fire_slot[i]] <= seg_kind[i] == RK_DF;
           sc_row[{i[0], fire_slot[i]}] <= seg_row[i];
           sc_offset[{i[0], fire_slot[i]}] <= seg_offset[i];
           sc_count[{i[0], fire_slot[i]}] <= 4'd0;
@@ -648,20 +624,68 @@ module cpn_rd #(
       if (launch_free) free_map[launch_index[4]][launch_index[3:0]] <= 1'b1;
       if (pair_start) begin
         pair_pending <= 1'b1;
-        pair_index   <= rf_index[rf_pick];
-      end else if (pair_pending) begin
+        pair_index   <= fill_index[fill_pick];
+      end else if (pair_pending && land_settled[pair_index[4]]) begin
         pair_pending <= 1'b0;
       end
-      if (|rf_pop) rr_port <= ~rf_pick;
+      if (|rf_pop_fill) fill_rr <= ~fill_pick;
+      if (|rf_pop_table) table_rr <= ~table_pick;
       if (df_launch) df_pending <= 1'b0;
       if (df_req_valid && df_req_ready) df_busy <= 1'b1;
       if (beat_done && beat_done_kind == 2'd3) df_busy <= 1'b0;
     end
   end
 
+  // READ CYCLE
+  // The landing store answers in the cycle after the launch, so the row context is held
+  // with it. The slot may be taken again meanwhile.
+  reg               lq_factor;
+  reg [        1:0] lq_mult;
+  reg               lq_stage;
+  reg               lq_half;
+  reg [WORD_BW-1:0] lq_word;
+  reg [        1:0] lq_slot;
+  reg [        1:0] lq_id;
+  reg [       15:0] lq_err;
+  reg [        1:0] lq_kind;
+  reg [       13:0] lq_entry;
+  reg [        4:0] lq_beats;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lq_fill <= 1'b0;
+      lq_beat <= 1'b0;
+      lq_factor <= 1'b0;
+      lq_mult <= MULT_NONE;
+      lq_stage <= 1'b0;
+      lq_half <= 1'b0;
+      lq_word <= {WORD_BW{1'b0}};
+      lq_slot <= 2'd0;
+      lq_id <= 2'd0;
+      lq_err <= 16'd0;
+      lq_kind <= 2'd1;
+      lq_entry <= 14'd0;
+      lq_beats <= 5'd0;
+    end else begin
+      lq_fill <= fl_valid;
+      lq_beat <= bl_valid;
+      if (launch_free) begin
+        lq_factor <= fl_factor;
+        lq_mult <= hd_mult[launch_index];
+        lq_stage <= hd_stage[launch_index];
+        lq_half <= hd_half[launch_index];
+        lq_word <= hd_word[launch_index];
+        lq_slot <= hd_slot[launch_index];
+        lq_id <= hd_id[launch_index];
+        lq_err <= hd_err[launch_index];
+        lq_kind <= bl_kind;
+        lq_entry <= hd_entry[launch_index];
+        lq_beats <= hd_beats[launch_index];
+      end
+    end
+  end
+
   // DELIVERY
-  wire [ 4:0] launch_row = launch_index;
-  wire [15:0] launch_err = hd_err[launch_row];
 
   cpn_rd_dlv #(
       .WORD_W  (WORD_W),
@@ -669,25 +693,28 @@ module cpn_rd #(
   ) u_dlv (
       .clk(clk),
       .rst_n(rst_n),
+      .cfg_valid(cfg_valid),
       .cfg_ninv(cfg_ninv),
-      .fl_valid(fl_valid),
+      .cfg_p(cfg_p),
+      .fl_valid(lq_fill),
       .fl_ready(fl_ready),
-      .fl_factor(fl_factor),
-      .fl_mult(hd_mult[launch_row]),
-      .fl_stage(hd_stage[launch_row]),
-      .fl_half(hd_half[launch_row]),
-      .fl_word(hd_word[launch_row]),
-      .fl_slot(hd_slot[launch_row]),
-      .fl_id(hd_id[launch_row]),
-      .fl_err(|launch_err),
+      .fl_factor(lq_factor),
+      .fl_mult(lq_mult),
+      .fl_stage(lq_stage),
+      .fl_half(lq_half),
+      .fl_word(lq_word),
+      .fl_slot(lq_slot),
+      .fl_id(lq_id),
+      .fl_err(|lq_err),
       .fl_data(land_data),
-      .bl_valid(bl_valid),
+      .fl_parity(land_parity),
+      .bl_valid(lq_beat),
       .bl_ready(bl_ready),
-      .bl_kind(bl_kind),
-      .bl_entry(hd_entry[launch_row]),
-      .bl_beats(hd_beats[launch_row]),
-      .bl_err(launch_err),
-      .bl_id(hd_id[launch_row]),
+      .bl_kind(lq_kind),
+      .bl_entry(lq_entry),
+      .bl_beats(lq_beats),
+      .bl_err(lq_err),
+      .bl_id(lq_id),
       .bl_data(land_data),
       .sw_valid(sw_valid),
       .sw_ready(sw_ready),
@@ -721,6 +748,7 @@ module cpn_rd #(
       .beat_done_kind(beat_done_kind),
       .beat_done_id(beat_done_id),
       .beat_done_err(beat_done_err),
+      .const_err(const_err),
       .busy(dlv_busy)
   );
 
@@ -737,10 +765,10 @@ module cpn_rd #(
       .cmd_slot(cmd_slot),
       .cmd_room(ck_room),
       .cmd_id(ck_tail),
-      .issue_valid(req_counts),
-      .issue_id(ag_req_id),
-      .issue_count({1'b0, ag_req_live}),
-      .issue_last(ag_req_last),
+      .issue_valid(issue_valid),
+      .issue_id(issue_id),
+      .issue_count({1'b0, issue_live}),
+      .issue_last(issue_last),
       .answer0_valid(fill_done),
       .answer0_id(fill_done_id),
       .answer0_err(fill_done_err),
@@ -757,7 +785,7 @@ module cpn_rd #(
   );
 
   // IDLE
-  assign idle = (&free_map[0]) & (&free_map[1]) & ~ag_busy & ~(|pi_valid) & ~ck_busy &
-      ~dlv_busy & ~pair_pending & ~df_busy & ~(|r_valid) & ~(|ar_valid);
+  assign idle = (&free_map[0]) & (&free_map[1]) & ~issue_busy & ~ck_busy & ~dlv_busy &
+      ~pair_pending & ~df_busy & ~(|r_valid) & ~lq_fill & ~lq_beat & (&land_settled);
 
 endmodule
