@@ -68,4 +68,64 @@ bind cpn_ls cpn_ls_hook #(
     .pri_out (pri_out),
     .mismatch(mismatch)
 );
+
+// PRIMARY DIVERGENCE
+// The armed register of the primary is upset at a falling edge, so it holds the
+// flipped bit at the next rising edge and the primary runs on from there. Only
+// the primary copy is written, and the shadow keeps its own state.
+module cpn_ls_pri_hook (
+    input logic clk,
+    input logic rst_n
+);
+
+  logic live;
+  int bit_index;
+  string name;
+
+  always_comb begin
+    case (cpn_tb_pkg::pri_kind)
+      0, 1: live = cpn_ntt.u_rd.u_addr.req_valid & cpn_ntt.u_rd.u_addr.req_live;
+      2: live = cpn_ntt.u_wr.u_addr.req_valid & cpn_ntt.u_wr.u_addr.req_live;
+      3: live = cpn_ntt.u_seq.busy;
+      default: live = 1'b0;
+    endcase
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && cpn_tb_pkg::pri_armed && cpn_tb_pkg::cycle >= cpn_tb_pkg::pri_after && live) begin
+      case (cpn_tb_pkg::pri_kind)
+        0: begin
+          bit_index = $urandom_range(4);
+          cpn_ntt.u_rd.u_addr.req_beats[bit_index] ^= 1'b1;
+          name = "u_rd.u_addr.req_beats";
+        end
+        1: begin
+          bit_index = $urandom_range(47);
+          cpn_ntt.u_rd.u_addr.req_addr[bit_index] ^= 1'b1;
+          name = "u_rd.u_addr.req_addr";
+        end
+        2: begin
+          bit_index = $urandom_range(47);
+          cpn_ntt.u_wr.u_addr.req_addr[bit_index] ^= 1'b1;
+          name = "u_wr.u_addr.req_addr";
+        end
+        default: begin
+          bit_index = $urandom_range(2);
+          cpn_ntt.u_seq.state[bit_index] ^= 1'b1;
+          name = "u_seq.state";
+        end
+      endcase
+      cpn_tb_pkg::pri_armed = 0;
+      cpn_tb_pkg::pri_forced++;
+      cpn_tb_pkg::pri_forced_cycle = cpn_tb_pkg::cycle;
+      $display("[%0d] fault: primary %s bit %0d flipped", cpn_tb_pkg::cycle, name, bit_index);
+    end
+  end
+
+endmodule
+
+bind cpn_ntt cpn_ls_pri_hook u_pri_hook (
+    .clk  (clk),
+    .rst_n(rst_n)
+);
 `endif
