@@ -110,7 +110,8 @@ module cpn_ntt (
   wire seq_busy;
   wire rd_idle;
   wire wr_idle;
-  wire eng_idle = ~seq_busy & rd_idle & wr_idle;
+  wire rs_busy;
+  wire eng_idle = ~seq_busy & rd_idle & wr_idle & ~rs_busy;
 
   // DESCRIPTOR FETCH AND COMPLETION
   wire df_req_valid;
@@ -138,6 +139,24 @@ module cpn_ntt (
   wire end_valid;
   wire end_ready;
   wire [7:0] end_status;
+
+  // LOCKSTEP RESYNC
+  wire rs_abort;
+  wire rs_halt;
+  wire rs_clear;
+  wire rs_ls_clear;
+  wire rs_job_valid;
+  wire seq_job_ready;
+  wire [1023:0] rs_job_desc;
+  wire [31:0] rs_job_index;
+  wire [255:0] rs_job_p;
+  wire [256:0] rs_job_mu;
+  wire [8:0] rs_job_k;
+  wire seq_end_valid;
+  wire rs_end_ready;
+  wire rb_er_valid;
+  wire [127:0] rb_er_record;
+  wire [15:0] rs_fail_flags;
   wire [15:0] end_flags;
   wire [31:0] end_retries;
   wire [31:0] end_corrected;
@@ -439,20 +458,20 @@ module cpn_ntt (
   ) u_seq (
       .clk(clk),
       .rst_n(rst_n),
-      .ctrl_abort(ctrl_abort),
-      .eng_halt(eng_halt),
-      .eng_clear(eng_clear),
+      .ctrl_abort(rs_abort),
+      .eng_halt(rs_halt),
+      .eng_clear(rs_clear),
       .ctx_written(ctx_written),
       .busy(seq_busy),
-      .job_valid(job_valid),
-      .job_ready(job_ready),
-      .job_desc(job_desc),
-      .job_index(job_index),
-      .job_p(job_p),
-      .job_mu(job_mu),
-      .job_k(job_k),
-      .end_valid(end_valid),
-      .end_ready(end_ready),
+      .job_valid(rs_job_valid),
+      .job_ready(seq_job_ready),
+      .job_desc(rs_job_desc),
+      .job_index(rs_job_index),
+      .job_p(rs_job_p),
+      .job_mu(rs_job_mu),
+      .job_k(rs_job_k),
+      .end_valid(seq_end_valid),
+      .end_ready(rs_end_ready),
       .end_status(end_status),
       .end_flags(end_flags),
       .end_retries(end_retries),
@@ -565,7 +584,7 @@ module cpn_ntt (
       .rb_replay_slot(rb_replay_slot),
       .rb_fail_valid(rb_fail_valid),
       .rb_fail_status(rb_fail_status),
-      .rb_fail_flags(rb_fail_flags),
+      .rb_fail_flags(rs_fail_flags),
       .rb_fail_tile(rb_fail_tile),
       .rb_retries(rb_retries),
       .res_valid(res_valid),
@@ -1066,8 +1085,8 @@ module cpn_ntt (
       .fail_flags(rb_fail_flags),
       .fail_tile(rb_fail_tile),
       .retries(rb_retries),
-      .er_valid(er_valid),
-      .er_record(er_record),
+      .er_valid(rb_er_valid),
+      .er_record(rb_er_record),
       .retry_inc(rb_retry_inc)
   );
 
@@ -1080,19 +1099,19 @@ module cpn_ntt (
   wire [ LS_IN_W-1:0] ls_pri_in;
   wire [LS_OUT_W-1:0] ls_pri_out;
 
-  assign ls_clear = eng_clear;
+  assign ls_clear = rs_ls_clear;
   assign ls_pri_in = {
-    ctrl_abort,
-    eng_halt,
-    eng_clear,
+    rs_abort,
+    rs_halt,
+    rs_clear,
     ctx_written,
-    job_valid,
-    job_desc,
-    job_index,
-    job_p,
-    job_mu,
-    job_k,
-    end_ready,
+    rs_job_valid,
+    rs_job_desc,
+    rs_job_index,
+    rs_job_p,
+    rs_job_mu,
+    rs_job_k,
+    rs_end_ready,
     rd_cmd_ready,
     rd_done_valid,
     rd_done_kind,
@@ -1128,7 +1147,7 @@ module cpn_ntt (
     rb_replay_slot,
     rb_fail_valid,
     rb_fail_status,
-    rb_fail_flags,
+    rs_fail_flags,
     rb_fail_tile,
     rb_retries,
     xm_busy,
@@ -1154,8 +1173,8 @@ module cpn_ntt (
   };
   assign ls_pri_out = {
     seq_busy,
-    job_ready,
-    end_valid,
+    seq_job_ready,
+    seq_end_valid,
     end_status,
     end_flags,
     end_retries,
@@ -1263,6 +1282,52 @@ module cpn_ntt (
       .pri_out(ls_pri_out),
       .clear(ls_clear),
       .mismatch(ls_mismatch)
+  );
+
+  cpn_ls_resync #(
+      .WORD_W(WORD_W)
+  ) u_ls_resync (
+      .clk(clk),
+      .rst_n(rst_n),
+      .retry_limit(retry_limit),
+      .mismatch(ls_mismatch),
+      .ctrl_abort(ctrl_abort),
+      .eng_halt(eng_halt),
+      .eng_clear(eng_clear),
+      .seq_abort(rs_abort),
+      .seq_halt(rs_halt),
+      .seq_clear(rs_clear),
+      .ls_clear(rs_ls_clear),
+      .job_valid(job_valid),
+      .job_ready(job_ready),
+      .job_desc(job_desc),
+      .job_index(job_index),
+      .job_p(job_p),
+      .job_mu(job_mu),
+      .job_k(job_k),
+      .seq_job_valid(rs_job_valid),
+      .seq_job_ready(seq_job_ready),
+      .seq_job_desc(rs_job_desc),
+      .seq_job_index(rs_job_index),
+      .seq_job_p(rs_job_p),
+      .seq_job_mu(rs_job_mu),
+      .seq_job_k(rs_job_k),
+      .seq_end_valid(seq_end_valid),
+      .seq_end_ready(rs_end_ready),
+      .end_valid(end_valid),
+      .end_ready(end_ready),
+      .seq_busy(seq_busy),
+      .rd_idle(rd_idle),
+      .wr_idle(wr_idle),
+      .job_tag(cfg_tag),
+      .job_number(cfg_index),
+      .rb_er_valid(rb_er_valid),
+      .rb_er_record(rb_er_record),
+      .er_valid(er_valid),
+      .er_record(er_record),
+      .rb_fail_flags(rb_fail_flags),
+      .fail_flags(rs_fail_flags),
+      .busy(rs_busy)
   );
 
 endmodule

@@ -17,3 +17,4 @@ rtl/sva/cpn_wr_sva.sv
 rtl/sva/cpn_ntt_sva.sv
 rtl/sva/cpn_rb_sva.sv
 rtl/sva/cpn_ls_sva.sv
+rtl/sva/cpn_ls_resync_sva.sv
