@@ -309,7 +309,8 @@ endmodule
 // LOCKSTEP
 // The self-test build is used at the output width of the shadow build at
 // T = 4 and n = 2^6, because the sequencer does not run at that size. A
-// divergence is made by forcing the shadow's delay line for one cycle.
+// divergence is made by forcing the shadow's delay line for one cycle. The
+// release gate runs beside it on random verdicts, quiesces and handshakes.
 module tb_lockstep;
 
   localparam integer CYCLES = 20000;
@@ -342,10 +343,72 @@ module tb_lockstep;
   int detections;
   logic [OUT_W-1:0] fault_mask;
 
+  // RELEASE GATE
+  logic       agree;
+  logic       absorb;
+  logic       eng_arvalid;
+  logic       eng_awvalid;
+  logic [3:0] eng_awid;
+  logic [9:0] port_bits;
+  logic       ar_taken;
+  logic       aw_taken;
+  int         ar_sent;
+  int         aw_sent;
+  int         aw_dropped;
+
+  formal_ls_gate u_gate_harness (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .agree       (agree),
+      .absorb      (absorb),
+      .eng_arvalid (eng_arvalid),
+      .port_arready(port_bits[0]),
+      .eng_awvalid (eng_awvalid),
+      .eng_awid    (eng_awid),
+      .port_awready(port_bits[1]),
+      .eng_wvalid  (port_bits[2]),
+      .eng_wlast   (port_bits[3]),
+      .port_wready (port_bits[4]),
+      .port_bvalid (port_bits[5]),
+      .port_bid    (eng_awid),
+      .port_bresp  (port_bits[7:6]),
+      .eng_bready  (port_bits[8])
+  );
+
+  // The engines keep a request until it is taken.
+  always @(negedge clk) begin
+    agree = ($urandom_range(0, 9) != 0);
+    if ($urandom_range(0, 199) == 0) absorb = ~absorb;
+    void'(std::randomize(port_bits));
+    if (!eng_arvalid || ar_taken) eng_arvalid = $urandom_range(0, 1);
+    if (!eng_awvalid || aw_taken) begin
+      eng_awvalid = $urandom_range(0, 1);
+      eng_awid = 4'($urandom);
+    end
+  end
+
+  always @(posedge clk) begin
+    ar_taken <= eng_arvalid && u_gate_harness.eng_arready;
+    aw_taken <= eng_awvalid && u_gate_harness.eng_awready;
+    if (rst_n && u_gate_harness.port_arvalid && port_bits[0]) ar_sent <= ar_sent + 1;
+    if (rst_n && u_gate_harness.port_awvalid && port_bits[1]) aw_sent <= aw_sent + 1;
+    if (rst_n && u_gate_harness.u_gate.drop_take) aw_dropped <= aw_dropped + 1;
+  end
+
   initial begin
-    faults     = 0;
-    detections = 0;
-    fault_mask = '0;
+    faults      = 0;
+    detections  = 0;
+    fault_mask  = '0;
+    ar_sent     = 0;
+    aw_sent     = 0;
+    aw_dropped  = 0;
+    agree       = 1'b0;
+    absorb      = 1'b0;
+    eng_arvalid = 1'b0;
+    eng_awvalid = 1'b0;
+    eng_awid    = 4'd0;
+    ar_taken    = 1'b0;
+    aw_taken    = 1'b0;
     clear      = 1'b0;
     pri_in     = '0;
     pri_out    = '0;
@@ -369,6 +432,15 @@ module tb_lockstep;
           "tb_lockstep: no divergence detected (%0d faults, %0d detections)", faults, detections
       );
     else $display("tb_lockstep: finished, %0d faults forced, %0d detections", faults, detections);
+    if (ar_sent == 0 || aw_sent == 0 || aw_dropped == 0)
+      $error(
+          "tb_lockstep: a gate path was never taken (%0d AR, %0d AW sent, %0d AW dropped)",
+          ar_sent,
+          aw_sent,
+          aw_dropped
+      );
+    else $display("tb_lockstep: gate let out %0d AR and %0d AW, dropped %0d AW", ar_sent, aw_sent,
+                  aw_dropped);
     $finish;
   end
 

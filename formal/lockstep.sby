@@ -2,10 +2,12 @@
 ls_selftest
 ls_t4
 ls_t16
+ls_gate
 
 [options]
 mode prove
-depth 2
+~ls_gate: depth 2
+ls_gate: depth 3
 
 [engines]
 smtbmc bitwuzla
@@ -16,9 +18,11 @@ ls_selftest: read_slang -D FORMAL -f rtl/cpn_ntt.f lockstep.sv --top formal_lock
 # are made warnings here because the cut hides the shadow units anyway.
 ls_t4: read_slang -D FORMAL -f rtl/cpn_ntt.f lockstep.sv --top formal_lockstep -G LANES=4 -G LOG_TILE=6 -G IN_W=2036 -G OUT_W=1790 -Wno-range-select-reversed -Wno-range-oob
 ls_t16: read_slang -D FORMAL -f rtl/cpn_ntt.f lockstep.sv --top formal_lockstep -G LANES=16 -G LOG_TILE=14 -G IN_W=2096 -G OUT_W=2014
-cutpoint w:u_ls.shadow_out
+ls_gate: read_slang -D FORMAL -f rtl/cpn_ntt.f gate.sv --top formal_ls_gate
+~ls_gate: cutpoint w:u_ls.shadow_out
 prep
 
 [files]
 lockstep.sv
+gate.sv
 rtl ../rtl

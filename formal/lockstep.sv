@@ -25,6 +25,7 @@ module formal_lockstep #(
   assume property (@(posedge clk) started || !rst_n);
 
   wire mismatch;
+  wire agree;
 
   cpn_ls #(
       .IN_W    (IN_W),
@@ -39,7 +40,8 @@ module formal_lockstep #(
       .pri_in  (pri_in),
       .pri_out (pri_out),
       .clear   (clear),
-      .mismatch(mismatch)
+      .mismatch(mismatch),
+      .agree   (agree)
   );
 
   // REFERENCE HISTORY
@@ -98,6 +100,11 @@ module formal_lockstep #(
   assert property (@(posedge clk) !rst_n || !mismatch || mismatch_h1 || diverged_h2);
   a_ls_reset :
   assert property (@(posedge clk) live_h1 || !mismatch);
+  // The release gate trusts agree only when the shadow's outputs of this
+  // cycle and the last one equal the primary's of two cycles earlier.
+  a_ls_agree :
+  assert property (@(posedge clk) !rst_n || !agree ||
+      (u_ls.shadow_out == out_h2 && !diverged_h1 && !mismatch && !clear));
 
   // The shadow units see the primary inputs exactly two cycles late.
   generate
@@ -132,6 +139,8 @@ module formal_lockstep #(
   assert property (@(posedge clk) disable iff (!rst_n) clear |=> !mismatch);
   a_sim_cause :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(mismatch) |-> $past(diverged, 2));
+  a_sim_agree :
+  assert property (@(posedge clk) disable iff (!rst_n) agree |-> !diverged && !mismatch);
 `endif
 
 endmodule

@@ -17,7 +17,8 @@ module cpn_ls #(
     input wire [OUT_W-1:0] pri_out, // primary outputs, this cycle
 
     input  wire clear,
-    output wire mismatch
+    output wire mismatch,
+    output wire agree     // no difference up to the primary's cycle two back
 );
 
   localparam integer CHUNKS = (OUT_W + 31) / 32;
@@ -624,12 +625,17 @@ module cpn_ls #(
   // Outputs are compared in 32-bit chunks, and the chunk results are combined
   // in the next cycle.
   wire [32*CHUNKS-1:0] difference = {{(32 * CHUNKS - OUT_W) {1'b0}}, shadow_out ^ out_d2_q};
+  reg [CHUNKS-1:0] chunk_diff;
   reg [CHUNKS-1:0] chunk_diff_q;
   reg [SETTLE-1:0] settle_q;
   reg mismatch_q;
   wire settling = clear | (|settle_q);
 
   integer c;
+  always @* begin
+    for (c = 0; c < CHUNKS; c = c + 1) chunk_diff[c] = |difference[32*c+:32];
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chunk_diff_q <= {CHUNKS{1'b0}};
@@ -637,12 +643,17 @@ module cpn_ls #(
       mismatch_q <= 1'b0;
     end else begin
       settle_q <= {settle_q[SETTLE-2:0], clear};
-      for (c = 0; c < CHUNKS; c = c + 1) chunk_diff_q[c] <= ~settling & (|difference[32*c+:32]);
+      chunk_diff_q <= {CHUNKS{~settling}} & chunk_diff;
       if (clear) mismatch_q <= 1'b0;
       else if (|chunk_diff_q) mismatch_q <= 1'b1;
     end
   end
 
   assign mismatch = mismatch_q;
+
+  // RELEASE GATE
+  // The AR and AW gates use the compare of the current cycle before it is
+  // registered, so that a request waits two cycles and not four.
+  assign agree = ~settling & ~mismatch_q & ~(|chunk_diff_q) & ~(|chunk_diff);
 
 endmodule

@@ -37,10 +37,12 @@ module cpn_ls_resync #(
     output wire [       8:0] seq_job_k,
 
     // completion record
-    input  wire seq_end_valid,
-    output wire seq_end_ready,
-    output wire end_valid,
-    input  wire end_ready,
+    input  wire       seq_end_valid,
+    output wire       seq_end_ready,
+    output wire       end_valid,
+    input  wire       end_ready,
+    input  wire [7:0] seq_end_status,
+    output wire [7:0] end_status,
 
     // engine state
     input wire seq_busy,
@@ -57,7 +59,8 @@ module cpn_ls_resync #(
     input  wire [ 15:0] rb_fail_flags,
     output wire [ 15:0] fail_flags,
 
-    output wire busy  // a resync is under way
+    output wire busy,   // a resync is under way
+    output wire absorb  // held writes are dropped, held reads let out
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -211,6 +214,11 @@ module cpn_ls_resync #(
   assign end_valid = seq_end_valid & ~active;
   assign seq_end_ready = end_ready & ~active;
 
+  // Writes of a job over the limit are dropped at the gate, so such a job
+  // never ends OK even when no tile was left to flag.
+  wire spent_ok = (state == RS_SPENT) & (seq_end_status == CPN_ST_OK);
+  assign end_status = spent_ok ? CPN_ST_RETRY_LIMIT : seq_end_status;
+
   // ERROR RECORDS
   // The restarted job clears the window's records and flags, so the resync
   // keeps its own LOCKSTEP flag and pushes its record between those of cpn_rb.
@@ -228,5 +236,6 @@ module cpn_ls_resync #(
   assign fail_flags = rb_fail_flags | (job_resync_q ? (16'd1 << CPN_EF_LOCKSTEP) : 16'd0);
 
   assign busy = active;
+  assign absorb = (state == RS_QUIESCE) | (state == RS_SETTLE) | (state == RS_SPENT);
 
 endmodule

@@ -153,10 +153,35 @@ module cpn_ntt (
   wire [256:0] rs_job_mu;
   wire [8:0] rs_job_k;
   wire seq_end_valid;
+  wire [7:0] seq_end_status;
   wire rs_end_ready;
   wire rb_er_valid;
   wire [127:0] rb_er_record;
   wire [15:0] rs_fail_flags;
+  wire rs_absorb;
+  wire ls_agree;
+
+  // RELEASE GATE
+  wire rd_m0_arvalid;
+  wire rd_m0_arready;
+  wire rd_m1_arvalid;
+  wire rd_m1_arready;
+  wire wr_m0_awvalid;
+  wire wr_m0_awready;
+  wire wr_m0_wvalid;
+  wire wr_m0_wready;
+  wire wr_m0_bvalid;
+  wire wr_m0_bready;
+  wire [3:0] wr_m0_bid;
+  wire [1:0] wr_m0_bresp;
+  wire wr_m1_awvalid;
+  wire wr_m1_awready;
+  wire wr_m1_wvalid;
+  wire wr_m1_wready;
+  wire wr_m1_bvalid;
+  wire wr_m1_bready;
+  wire [3:0] wr_m1_bid;
+  wire [1:0] wr_m1_bresp;
   wire [15:0] end_flags;
   wire [31:0] end_retries;
   wire [31:0] end_corrected;
@@ -472,7 +497,7 @@ module cpn_ntt (
       .job_k(rs_job_k),
       .end_valid(seq_end_valid),
       .end_ready(rs_end_ready),
-      .end_status(end_status),
+      .end_status(seq_end_status),
       .end_flags(end_flags),
       .end_retries(end_retries),
       .end_corrected(end_corrected),
@@ -727,8 +752,8 @@ module cpn_ntt (
       .tap_slot(rd_tap_slot),
       .tap_data(rd_tap_data),
       .idle(rd_idle),
-      .m0_arvalid(m0_arvalid),
-      .m0_arready(m0_arready),
+      .m0_arvalid(rd_m0_arvalid),
+      .m0_arready(rd_m0_arready),
       .m0_arid(m0_arid),
       .m0_araddr(m0_araddr),
       .m0_arlen(m0_arlen),
@@ -740,8 +765,8 @@ module cpn_ntt (
       .m0_rdata(m0_rdata),
       .m0_rresp(m0_rresp),
       .m0_rlast(m0_rlast),
-      .m1_arvalid(m1_arvalid),
-      .m1_arready(m1_arready),
+      .m1_arvalid(rd_m1_arvalid),
+      .m1_arready(rd_m1_arready),
       .m1_arid(m1_arid),
       .m1_araddr(m1_araddr),
       .m1_arlen(m1_arlen),
@@ -829,38 +854,38 @@ module cpn_ntt (
       .tap_xpose(tap_drain_xpose),
       .tap_data(wr_tap_data),
       .idle(wr_idle),
-      .m0_awvalid(m0_awvalid),
-      .m0_awready(m0_awready),
+      .m0_awvalid(wr_m0_awvalid),
+      .m0_awready(wr_m0_awready),
       .m0_awid(m0_awid),
       .m0_awaddr(m0_awaddr),
       .m0_awlen(m0_awlen),
       .m0_awsize(m0_awsize),
       .m0_awburst(m0_awburst),
-      .m0_wvalid(m0_wvalid),
-      .m0_wready(m0_wready),
+      .m0_wvalid(wr_m0_wvalid),
+      .m0_wready(wr_m0_wready),
       .m0_wdata(m0_wdata),
       .m0_wstrb(m0_wstrb),
       .m0_wlast(m0_wlast),
-      .m0_bvalid(m0_bvalid),
-      .m0_bready(m0_bready),
-      .m0_bid(m0_bid),
-      .m0_bresp(m0_bresp),
-      .m1_awvalid(m1_awvalid),
-      .m1_awready(m1_awready),
+      .m0_bvalid(wr_m0_bvalid),
+      .m0_bready(wr_m0_bready),
+      .m0_bid(wr_m0_bid),
+      .m0_bresp(wr_m0_bresp),
+      .m1_awvalid(wr_m1_awvalid),
+      .m1_awready(wr_m1_awready),
       .m1_awid(m1_awid),
       .m1_awaddr(m1_awaddr),
       .m1_awlen(m1_awlen),
       .m1_awsize(m1_awsize),
       .m1_awburst(m1_awburst),
-      .m1_wvalid(m1_wvalid),
-      .m1_wready(m1_wready),
+      .m1_wvalid(wr_m1_wvalid),
+      .m1_wready(wr_m1_wready),
       .m1_wdata(m1_wdata),
       .m1_wstrb(m1_wstrb),
       .m1_wlast(m1_wlast),
-      .m1_bvalid(m1_bvalid),
-      .m1_bready(m1_bready),
-      .m1_bid(m1_bid),
-      .m1_bresp(m1_bresp)
+      .m1_bvalid(wr_m1_bvalid),
+      .m1_bready(wr_m1_bready),
+      .m1_bid(wr_m1_bid),
+      .m1_bresp(wr_m1_bresp)
   );
 
   // COEFFICIENT BUFFER
@@ -1175,7 +1200,7 @@ module cpn_ntt (
     seq_busy,
     seq_job_ready,
     seq_end_valid,
-    end_status,
+    seq_end_status,
     end_flags,
     end_retries,
     end_corrected,
@@ -1281,7 +1306,8 @@ module cpn_ntt (
       .pri_in(ls_pri_in),
       .pri_out(ls_pri_out),
       .clear(ls_clear),
-      .mismatch(ls_mismatch)
+      .mismatch(ls_mismatch),
+      .agree(ls_agree)
   );
 
   cpn_ls_resync #(
@@ -1316,6 +1342,8 @@ module cpn_ntt (
       .seq_end_ready(rs_end_ready),
       .end_valid(end_valid),
       .end_ready(end_ready),
+      .seq_end_status(seq_end_status),
+      .end_status(end_status),
       .seq_busy(seq_busy),
       .rd_idle(rd_idle),
       .wr_idle(wr_idle),
@@ -1327,7 +1355,66 @@ module cpn_ntt (
       .er_record(er_record),
       .rb_fail_flags(rb_fail_flags),
       .fail_flags(rs_fail_flags),
-      .busy(rs_busy)
+      .busy(rs_busy),
+      .absorb(rs_absorb)
+  );
+
+  cpn_ls_gate u_gate0 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .agree(ls_agree),
+      .absorb(rs_absorb),
+      .eng_arvalid(rd_m0_arvalid),
+      .eng_arready(rd_m0_arready),
+      .port_arvalid(m0_arvalid),
+      .port_arready(m0_arready),
+      .eng_awvalid(wr_m0_awvalid),
+      .eng_awready(wr_m0_awready),
+      .eng_awid(m0_awid),
+      .port_awvalid(m0_awvalid),
+      .port_awready(m0_awready),
+      .eng_wvalid(wr_m0_wvalid),
+      .eng_wready(wr_m0_wready),
+      .eng_wlast(m0_wlast),
+      .port_wvalid(m0_wvalid),
+      .port_wready(m0_wready),
+      .port_bvalid(m0_bvalid),
+      .port_bready(m0_bready),
+      .port_bid(m0_bid),
+      .port_bresp(m0_bresp),
+      .eng_bvalid(wr_m0_bvalid),
+      .eng_bready(wr_m0_bready),
+      .eng_bid(wr_m0_bid),
+      .eng_bresp(wr_m0_bresp)
+  );
+
+  cpn_ls_gate u_gate1 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .agree(ls_agree),
+      .absorb(rs_absorb),
+      .eng_arvalid(rd_m1_arvalid),
+      .eng_arready(rd_m1_arready),
+      .port_arvalid(m1_arvalid),
+      .port_arready(m1_arready),
+      .eng_awvalid(wr_m1_awvalid),
+      .eng_awready(wr_m1_awready),
+      .eng_awid(m1_awid),
+      .port_awvalid(m1_awvalid),
+      .port_awready(m1_awready),
+      .eng_wvalid(wr_m1_wvalid),
+      .eng_wready(wr_m1_wready),
+      .eng_wlast(m1_wlast),
+      .port_wvalid(m1_wvalid),
+      .port_wready(m1_wready),
+      .port_bvalid(m1_bvalid),
+      .port_bready(m1_bready),
+      .port_bid(m1_bid),
+      .port_bresp(m1_bresp),
+      .eng_bvalid(wr_m1_bvalid),
+      .eng_bready(wr_m1_bready),
+      .eng_bid(wr_m1_bid),
+      .eng_bresp(wr_m1_bresp)
   );
 
 endmodule
