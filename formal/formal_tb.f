@@ -2,5 +2,6 @@
 formal/bank_access.sv
 formal/lockstep.sv
 formal/gate.sv
+formal/resync.sv
 formal/commit_gate.sv
 formal/formal_tb.sv

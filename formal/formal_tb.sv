@@ -310,7 +310,7 @@ endmodule
 // The self-test build is used at the output width of the shadow build at
 // T = 4 and n = 2^6, because the sequencer does not run at that size. A
 // divergence is made by forcing the shadow's delay line for one cycle. The
-// release gate runs beside it on random verdicts, quiesces and handshakes.
+// release gate and the resync run beside it on random inputs.
 module tb_lockstep;
 
   localparam integer CYCLES = 20000;
@@ -338,23 +338,23 @@ module tb_lockstep;
       .clear  (clear)
   );
 
-  int cycle;
-  int faults;
-  int detections;
+  int               cycle;
+  int               faults;
+  int               detections;
   logic [OUT_W-1:0] fault_mask;
 
   // RELEASE GATE
-  logic       agree;
-  logic       absorb;
-  logic       eng_arvalid;
-  logic       eng_awvalid;
-  logic [3:0] eng_awid;
-  logic [9:0] port_bits;
-  logic       ar_taken;
-  logic       aw_taken;
-  int         ar_sent;
-  int         aw_sent;
-  int         aw_dropped;
+  logic             agree;
+  logic             absorb;
+  logic             eng_arvalid;
+  logic             eng_awvalid;
+  logic [      3:0] eng_awid;
+  logic [      9:0] port_bits;
+  logic             ar_taken;
+  logic             aw_taken;
+  int               ar_sent;
+  int               aw_sent;
+  int               aw_dropped;
 
   formal_ls_gate u_gate_harness (
       .clk         (clk),
@@ -387,7 +387,63 @@ module tb_lockstep;
     end
   end
 
+  // RESYNC
+  logic [   2:0] rs_bits;
+  logic [   3:0] rs_limit;
+  logic          rs_mismatch;
+  logic          rs_clear;
+  logic          rs_halt;
+  logic [   7:0] rs_status;
+  logic [1023:0] rs_desc;
+  logic [   5:0] rs_idle_bits;
+  int            restarts;
+
+  formal_ls_resync u_resync_harness (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .retry_limit   (rs_limit),
+      .mismatch      (rs_mismatch),
+      .ctrl_abort    (rs_bits[0]),
+      .eng_halt      (rs_halt),
+      .eng_clear     (rs_clear),
+      .job_valid     (rs_bits[1]),
+      .job_desc      (rs_desc),
+      .job_index     (32'(cycle)),
+      .job_p         (8'(cycle)),
+      .job_mu        (9'(cycle)),
+      .job_k         (9'(cycle)),
+      .seq_job_ready (rs_bits[2]),
+      .seq_end_valid (rs_idle_bits[0]),
+      .end_ready     (rs_idle_bits[1]),
+      .seq_end_status(rs_status),
+      .seq_busy      (rs_idle_bits[2]),
+      .rd_idle       (rs_idle_bits[3]),
+      .wr_idle       (rs_idle_bits[4]),
+      .job_tag       (16'(cycle)),
+      .job_number    (32'(cycle)),
+      .rb_er_valid   (rs_idle_bits[5]),
+      .rb_er_record  (128'(cycle)),
+      .rb_fail_flags (16'(cycle))
+  );
+
+  always @(negedge clk) begin
+    void'(std::randomize(rs_bits, rs_status, rs_desc));
+    rs_limit = 4'($urandom_range(0, 3));
+    rs_mismatch = ($urandom_range(0, 29) == 0);
+    rs_clear = ($urandom_range(0, 999) == 0);
+    rs_halt = ($urandom_range(0, 199) == 0);
+    rs_idle_bits = {
+      $urandom_range(0, 1) == 0,
+      $urandom_range(0, 4) != 0,
+      $urandom_range(0, 4) != 0,
+      $urandom_range(0, 1) == 0,
+      $urandom_range(0, 1) == 0,
+      $urandom_range(0, 1) == 0
+    };
+  end
+
   always @(posedge clk) begin
+    if (rst_n && u_resync_harness.u_resync.state == 3'd4 && rs_bits[2]) restarts <= restarts + 1;
     ar_taken <= eng_arvalid && u_gate_harness.eng_arready;
     aw_taken <= eng_awvalid && u_gate_harness.eng_awready;
     if (rst_n && u_gate_harness.port_arvalid && port_bits[0]) ar_sent <= ar_sent + 1;
@@ -409,9 +465,10 @@ module tb_lockstep;
     eng_awid    = 4'd0;
     ar_taken    = 1'b0;
     aw_taken    = 1'b0;
-    clear      = 1'b0;
-    pri_in     = '0;
-    pri_out    = '0;
+    restarts    = 0;
+    clear       = 1'b0;
+    pri_in      = '0;
+    pri_out     = '0;
     @(posedge clk);
     for (cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
@@ -439,8 +496,15 @@ module tb_lockstep;
           aw_sent,
           aw_dropped
       );
-    else $display("tb_lockstep: gate let out %0d AR and %0d AW, dropped %0d AW", ar_sent, aw_sent,
-                  aw_dropped);
+    else
+      $display(
+          "tb_lockstep: gate let out %0d AR and %0d AW, dropped %0d AW",
+          ar_sent,
+          aw_sent,
+          aw_dropped
+      );
+    if (restarts == 0) $error("tb_lockstep: the resync never restarted a job");
+    else $display("tb_lockstep: %0d jobs restarted by the resync", restarts);
     $finish;
   end
 

@@ -1,13 +1,15 @@
 [tasks]
-ls_selftest
-ls_t4
-ls_t16
+ls_selftest shadow_cut
+ls_t4 shadow_cut
+ls_t16 shadow_cut
 ls_gate
+ls_resync
 
 [options]
 mode prove
-~ls_gate: depth 2
+shadow_cut: depth 2
 ls_gate: depth 3
+ls_resync: depth 4
 
 [engines]
 smtbmc bitwuzla
@@ -19,10 +21,12 @@ ls_selftest: read_slang -D FORMAL -f rtl/cpn_ntt.f lockstep.sv --top formal_lock
 ls_t4: read_slang -D FORMAL -f rtl/cpn_ntt.f lockstep.sv --top formal_lockstep -G LANES=4 -G LOG_TILE=6 -G IN_W=2036 -G OUT_W=1790 -Wno-range-select-reversed -Wno-range-oob
 ls_t16: read_slang -D FORMAL -f rtl/cpn_ntt.f lockstep.sv --top formal_lockstep -G LANES=16 -G LOG_TILE=14 -G IN_W=2096 -G OUT_W=2014
 ls_gate: read_slang -D FORMAL -f rtl/cpn_ntt.f gate.sv --top formal_ls_gate
-~ls_gate: cutpoint w:u_ls.shadow_out
+ls_resync: read_slang -D FORMAL -f rtl/cpn_ntt.f resync.sv --top formal_ls_resync
+shadow_cut: cutpoint w:u_ls.shadow_out
 prep
 
 [files]
 lockstep.sv
 gate.sv
+resync.sv
 rtl ../rtl

@@ -1,0 +1,189 @@
+// Formal harness for the lockstep resync: quiesce, restore and handoff.
+
+// Every input is free. The harness keeps the last descriptor that the
+// register block handed over and how long the engine has been quiet.
+module formal_ls_resync #(
+    parameter integer WORD_W = 8,
+    parameter integer SETTLE = 3
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic [       3:0] retry_limit,
+    input logic              mismatch,
+    input logic              ctrl_abort,
+    input logic              eng_halt,
+    input logic              eng_clear,
+    input logic              job_valid,
+    input logic [    1023:0] job_desc,
+    input logic [      31:0] job_index,
+    input logic [WORD_W-1:0] job_p,
+    input logic [  WORD_W:0] job_mu,
+    input logic [       8:0] job_k,
+    input logic              seq_job_ready,
+    input logic              seq_end_valid,
+    input logic              end_ready,
+    input logic [       7:0] seq_end_status,
+    input logic              seq_busy,
+    input logic              rd_idle,
+    input logic              wr_idle,
+    input logic [      15:0] job_tag,
+    input logic [      31:0] job_number,
+    input logic              rb_er_valid,
+    input logic [     127:0] rb_er_record,
+    input logic [      15:0] rb_fail_flags
+);
+
+  localparam [2:0] RS_IDLE = 3'd0;
+  localparam [2:0] RS_QUIESCE = 3'd1;
+  localparam [2:0] RS_SETTLE = 3'd2;
+  localparam [2:0] RS_CLEAR = 3'd3;
+  localparam [2:0] RS_RESTART = 3'd4;
+  localparam [2:0] RS_SPENT = 3'd5;
+  localparam [7:0] ST_OK = 8'd0;
+
+  wire              seq_abort;
+  wire              seq_halt;
+  wire              seq_clear;
+  wire              ls_clear;
+  wire              job_ready;
+  wire              seq_job_valid;
+  wire [    1023:0] seq_job_desc;
+  wire [      31:0] seq_job_index;
+  wire [WORD_W-1:0] seq_job_p;
+  wire [  WORD_W:0] seq_job_mu;
+  wire [       8:0] seq_job_k;
+  wire              seq_end_ready;
+  wire              end_valid;
+  wire [       7:0] end_status;
+  wire              er_valid;
+  wire [     127:0] er_record;
+  wire [      15:0] fail_flags;
+  wire              busy;
+  wire              absorb;
+
+  cpn_ls_resync #(
+      .WORD_W(WORD_W),
+      .SETTLE(SETTLE)
+  ) u_resync (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .retry_limit   (retry_limit),
+      .mismatch      (mismatch),
+      .ctrl_abort    (ctrl_abort),
+      .eng_halt      (eng_halt),
+      .eng_clear     (eng_clear),
+      .seq_abort     (seq_abort),
+      .seq_halt      (seq_halt),
+      .seq_clear     (seq_clear),
+      .ls_clear      (ls_clear),
+      .job_valid     (job_valid),
+      .job_ready     (job_ready),
+      .job_desc      (job_desc),
+      .job_index     (job_index),
+      .job_p         (job_p),
+      .job_mu        (job_mu),
+      .job_k         (job_k),
+      .seq_job_valid (seq_job_valid),
+      .seq_job_ready (seq_job_ready),
+      .seq_job_desc  (seq_job_desc),
+      .seq_job_index (seq_job_index),
+      .seq_job_p     (seq_job_p),
+      .seq_job_mu    (seq_job_mu),
+      .seq_job_k     (seq_job_k),
+      .seq_end_valid (seq_end_valid),
+      .seq_end_ready (seq_end_ready),
+      .end_valid     (end_valid),
+      .end_ready     (end_ready),
+      .seq_end_status(seq_end_status),
+      .end_status    (end_status),
+      .seq_busy      (seq_busy),
+      .rd_idle       (rd_idle),
+      .wr_idle       (wr_idle),
+      .job_tag       (job_tag),
+      .job_number    (job_number),
+      .rb_er_valid   (rb_er_valid),
+      .rb_er_record  (rb_er_record),
+      .er_valid      (er_valid),
+      .er_record     (er_record),
+      .rb_fail_flags (rb_fail_flags),
+      .fail_flags    (fail_flags),
+      .busy          (busy),
+      .absorb        (absorb)
+  );
+
+  logic started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+  u_reset :
+  assume property (@(posedge clk) started || !rst_n);
+
+  // REFERENCE RECORD
+  wire           lanes_empty = (!seq_busy || seq_end_valid) && rd_idle && wr_idle;
+  logic [   2:0] quiet_run;  // cycles the engine has been quiet, saturating
+  logic [1023:0] desc_h;
+  logic [   2:0] state_h1;
+  logic          mismatch_idle_h1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_run        <= 3'd0;
+      desc_h           <= '0;
+      state_h1         <= RS_IDLE;
+      mismatch_idle_h1 <= 1'b0;
+    end else begin
+      quiet_run        <= !lanes_empty ? 3'd0 : (quiet_run == 3'd7) ? quiet_run : quiet_run + 3'd1;
+      desc_h           <= (job_valid && job_ready) ? job_desc : desc_h;
+      state_h1         <= u_resync.state;
+      mismatch_idle_h1 <= mismatch && u_resync.state == RS_IDLE && !eng_clear;
+    end
+  end
+
+  // PROPERTIES
+  // While both copies are restored the register block neither hands over a
+  // descriptor nor sees a record, the sequencer is halted, and the restart
+  // comes only after the engine has been quiet for the settle time. The
+  // restarted job gets the descriptor that was handed over last.
+  a_rs_no_take :
+  assert property (@(posedge clk) !rst_n || !busy || !(job_valid && job_ready));
+  a_rs_no_record :
+  assert property (@(posedge clk) !rst_n || !busy || !end_valid);
+  a_rs_halt :
+  assert property (@(posedge clk) !rst_n ||
+      !(u_resync.state == RS_QUIESCE || u_resync.state == RS_SETTLE) || seq_halt);
+  a_rs_quiet_restart :
+  assert property (@(posedge clk) !rst_n || !(state_h1 == RS_SETTLE && u_resync.state == RS_CLEAR) ||
+      quiet_run >= 3'(SETTLE + 2));
+  a_rs_restart_desc :
+  assert property (@(posedge clk) !rst_n || u_resync.state != RS_RESTART || seq_job_desc == desc_h);
+  a_rs_spent_fails :
+  assert property (@(posedge clk) !rst_n || u_resync.state != RS_SPENT || !end_valid ||
+      end_status != ST_OK);
+  a_rs_mismatch_taken :
+  assert property (@(posedge clk) !rst_n || !mismatch_idle_h1 || u_resync.state != RS_IDLE);
+
+  // STATE INVARIANTS
+  a_rs_settle_range :
+  assert property (@(posedge clk) !rst_n || u_resync.settle_q <= 7'(SETTLE));
+  a_rs_settle_quiet :
+  assert property (@(posedge clk) !rst_n || u_resync.state != RS_SETTLE ||
+      {4'd0, quiet_run} + u_resync.settle_q >= 7'(SETTLE + 1));
+  a_rs_desc_kept :
+  assert property (@(posedge clk) !rst_n || u_resync.desc_q == desc_h);
+  a_rs_state_range :
+  assert property (@(posedge clk) !rst_n || u_resync.state <= RS_SPENT);
+
+`ifndef FORMAL
+  // SIMULATION FORMS
+  a_sim_rs_no_take :
+  assert property (@(posedge clk) disable iff (!rst_n) busy |-> !(job_valid && job_ready));
+  a_sim_rs_quiet_restart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_resync.state == RS_SETTLE ##1 u_resync.state == RS_CLEAR |-> quiet_run >= 3'(SETTLE + 2));
+  a_sim_rs_restart_desc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_resync.state == RS_RESTART |-> seq_job_desc == desc_h);
+  a_sim_rs_spent_fails :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_resync.state == RS_SPENT && end_valid |-> end_status != ST_OK);
+`endif
+
+endmodule
