@@ -239,6 +239,18 @@ module cpn_ls #(
       wire agen_pe_valid;
       wire [LANES-1:0] agen_pe_lane_en;
       wire [47:0] agen_pe_tag;
+      wire agen_xm_start;
+      wire agen_xm_half;
+      wire agen_xm_busy;
+      wire agen_xm_done;
+      wire agen_xc_valid;
+      wire agen_xc_ready;
+      wire agen_xc_half;
+      wire agen_xc_last;
+      wire [LANES*LOG_TILE-1:0] agen_xc_pos;
+      wire [LANES*LOG_TILE-1:0] agen_xc_entry;
+      wire agen_xw_valid;
+      wire agen_xw_last;
 
       assign {
           seq_ctrl_abort,
@@ -309,7 +321,12 @@ module cpn_ls #(
           agen_hold,
           agen_flush,
           agen_wb_valid,
-          agen_wb_tag
+          agen_wb_tag,
+          agen_xm_start,
+          agen_xm_half,
+          agen_xc_ready,
+          agen_xw_valid,
+          agen_xw_last
       } = in_d2_q;
 
       cpn_seq #(
@@ -490,21 +507,18 @@ module cpn_ls #(
           .pe_valid(agen_pe_valid),
           .pe_lane_en(agen_pe_lane_en),
           .pe_tag(agen_pe_tag),
-          // The transpose move is not compared yet, so the shadow never starts one.
-          .xm_start(1'b0),
-          .xm_half(1'b0),
-          .xc_ready(1'b0),
-          .xw_valid(1'b0),
-          .xw_last(1'b0),
-          /* verilator lint_off PINCONNECTEMPTY */
-          .xm_busy(),
-          .xm_done(),
-          .xc_valid(),
-          .xc_half(),
-          .xc_last(),
-          .xc_pos(),
-          .xc_entry()
-          /* verilator lint_on PINCONNECTEMPTY */
+          .xm_start(agen_xm_start),
+          .xm_half(agen_xm_half),
+          .xm_busy(agen_xm_busy),
+          .xm_done(agen_xm_done),
+          .xc_valid(agen_xc_valid),
+          .xc_ready(agen_xc_ready),
+          .xc_half(agen_xc_half),
+          .xc_last(agen_xc_last),
+          .xc_pos(agen_xc_pos),
+          .xc_entry(agen_xc_entry),
+          .xw_valid(agen_xw_valid),
+          .xw_last(agen_xw_last)
       );
 
       assign shadow_out = {
@@ -601,7 +615,14 @@ module cpn_ls #(
         agen_tr_entry,
         agen_pe_valid,
         agen_pe_lane_en,
-        agen_pe_tag
+        agen_pe_tag,
+        agen_xm_busy,
+        agen_xm_done,
+        agen_xc_valid,
+        agen_xc_half,
+        agen_xc_last,
+        agen_xc_pos,
+        agen_xc_entry
       };
     end else begin : g_self_test
       // Self-test only: a second delay line of the primary outputs stands in

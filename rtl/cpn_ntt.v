@@ -1119,8 +1119,8 @@ module cpn_ntt (
   // The shadow replays the sequencer's and address generators' inputs two
   // cycles late. Both concatenations follow the two units' port order, so a
   // port change there must be repeated here.
-  localparam integer LS_IN_W = 2096;
-  localparam integer LS_OUT_W = 2014;
+  localparam integer LS_IN_W = 2101;
+  localparam integer LS_OUT_W = 2467;
   wire [ LS_IN_W-1:0] ls_pri_in;
   wire [LS_OUT_W-1:0] ls_pri_out;
 
@@ -1194,7 +1194,12 @@ module cpn_ntt (
     ag_hold,
     ag_flush,
     pe_out_valid,
-    pe_out_tag
+    pe_out_tag,
+    xm_start,
+    xm_half,
+    xc_ready,
+    xw_valid,
+    xw_last
   };
   assign ls_pri_out = {
     seq_busy,
@@ -1290,7 +1295,14 @@ module cpn_ntt (
     tr_entry,
     ag_pe_valid,
     ag_pe_lane_en,
-    ag_pe_tag
+    ag_pe_tag,
+    xm_busy,
+    xm_done,
+    xc_valid,
+    xc_half,
+    xc_last,
+    xc_pos,
+    xc_entry
   };
 
   cpn_ls #(
