@@ -110,7 +110,8 @@ module cpn_ntt (
   wire seq_busy;
   wire rd_idle;
   wire wr_idle;
-  wire eng_idle = ~seq_busy & rd_idle & wr_idle;
+  wire rs_busy;
+  wire eng_idle = ~seq_busy & rd_idle & wr_idle & ~rs_busy;
 
   // DESCRIPTOR FETCH AND COMPLETION
   wire df_req_valid;
@@ -138,6 +139,49 @@ module cpn_ntt (
   wire end_valid;
   wire end_ready;
   wire [7:0] end_status;
+
+  // LOCKSTEP RESYNC
+  wire rs_abort;
+  wire rs_halt;
+  wire rs_clear;
+  wire rs_ls_clear;
+  wire rs_job_valid;
+  wire seq_job_ready;
+  wire [1023:0] rs_job_desc;
+  wire [31:0] rs_job_index;
+  wire [255:0] rs_job_p;
+  wire [256:0] rs_job_mu;
+  wire [8:0] rs_job_k;
+  wire seq_end_valid;
+  wire [7:0] seq_end_status;
+  wire rs_end_ready;
+  wire rb_er_valid;
+  wire [127:0] rb_er_record;
+  wire [15:0] rs_fail_flags;
+  wire rs_absorb;
+  wire ls_agree;
+
+  // RELEASE GATE
+  wire rd_m0_arvalid;
+  wire rd_m0_arready;
+  wire rd_m1_arvalid;
+  wire rd_m1_arready;
+  wire wr_m0_awvalid;
+  wire wr_m0_awready;
+  wire wr_m0_wvalid;
+  wire wr_m0_wready;
+  wire wr_m0_bvalid;
+  wire wr_m0_bready;
+  wire [3:0] wr_m0_bid;
+  wire [1:0] wr_m0_bresp;
+  wire wr_m1_awvalid;
+  wire wr_m1_awready;
+  wire wr_m1_wvalid;
+  wire wr_m1_wready;
+  wire wr_m1_bvalid;
+  wire wr_m1_bready;
+  wire [3:0] wr_m1_bid;
+  wire [1:0] wr_m1_bresp;
   wire [15:0] end_flags;
   wire [31:0] end_retries;
   wire [31:0] end_corrected;
@@ -444,21 +488,21 @@ module cpn_ntt (
   ) u_seq (
       .clk(clk),
       .rst_n(rst_n),
-      .ctrl_abort(ctrl_abort),
-      .eng_halt(eng_halt),
-      .eng_clear(eng_clear),
+      .ctrl_abort(rs_abort),
+      .eng_halt(rs_halt),
+      .eng_clear(rs_clear),
       .ctx_written(ctx_written),
       .busy(seq_busy),
-      .job_valid(job_valid),
-      .job_ready(job_ready),
-      .job_desc(job_desc),
-      .job_index(job_index),
-      .job_p(job_p),
-      .job_mu(job_mu),
-      .job_k(job_k),
-      .end_valid(end_valid),
-      .end_ready(end_ready),
-      .end_status(end_status),
+      .job_valid(rs_job_valid),
+      .job_ready(seq_job_ready),
+      .job_desc(rs_job_desc),
+      .job_index(rs_job_index),
+      .job_p(rs_job_p),
+      .job_mu(rs_job_mu),
+      .job_k(rs_job_k),
+      .end_valid(seq_end_valid),
+      .end_ready(rs_end_ready),
+      .end_status(seq_end_status),
       .end_flags(end_flags),
       .end_retries(end_retries),
       .end_corrected(end_corrected),
@@ -570,7 +614,7 @@ module cpn_ntt (
       .rb_replay_slot(rb_replay_slot),
       .rb_fail_valid(rb_fail_valid),
       .rb_fail_status(rb_fail_status),
-      .rb_fail_flags(rb_fail_flags),
+      .rb_fail_flags(rs_fail_flags),
       .rb_fail_tile(rb_fail_tile),
       .rb_retries(rb_retries),
       .res_valid(res_valid),
@@ -715,8 +759,8 @@ module cpn_ntt (
       .tap_data(rd_tap_data),
       .const_err(rd_const_err),
       .idle(rd_idle),
-      .m0_arvalid(m0_arvalid),
-      .m0_arready(m0_arready),
+      .m0_arvalid(rd_m0_arvalid),
+      .m0_arready(rd_m0_arready),
       .m0_arid(m0_arid),
       .m0_araddr(m0_araddr),
       .m0_arlen(m0_arlen),
@@ -728,8 +772,8 @@ module cpn_ntt (
       .m0_rdata(m0_rdata),
       .m0_rresp(m0_rresp),
       .m0_rlast(m0_rlast),
-      .m1_arvalid(m1_arvalid),
-      .m1_arready(m1_arready),
+      .m1_arvalid(rd_m1_arvalid),
+      .m1_arready(rd_m1_arready),
       .m1_arid(m1_arid),
       .m1_araddr(m1_araddr),
       .m1_arlen(m1_arlen),
@@ -817,38 +861,38 @@ module cpn_ntt (
       .tap_xpose(tap_drain_xpose),
       .tap_data(wr_tap_data),
       .idle(wr_idle),
-      .m0_awvalid(m0_awvalid),
-      .m0_awready(m0_awready),
+      .m0_awvalid(wr_m0_awvalid),
+      .m0_awready(wr_m0_awready),
       .m0_awid(m0_awid),
       .m0_awaddr(m0_awaddr),
       .m0_awlen(m0_awlen),
       .m0_awsize(m0_awsize),
       .m0_awburst(m0_awburst),
-      .m0_wvalid(m0_wvalid),
-      .m0_wready(m0_wready),
+      .m0_wvalid(wr_m0_wvalid),
+      .m0_wready(wr_m0_wready),
       .m0_wdata(m0_wdata),
       .m0_wstrb(m0_wstrb),
       .m0_wlast(m0_wlast),
-      .m0_bvalid(m0_bvalid),
-      .m0_bready(m0_bready),
-      .m0_bid(m0_bid),
-      .m0_bresp(m0_bresp),
-      .m1_awvalid(m1_awvalid),
-      .m1_awready(m1_awready),
+      .m0_bvalid(wr_m0_bvalid),
+      .m0_bready(wr_m0_bready),
+      .m0_bid(wr_m0_bid),
+      .m0_bresp(wr_m0_bresp),
+      .m1_awvalid(wr_m1_awvalid),
+      .m1_awready(wr_m1_awready),
       .m1_awid(m1_awid),
       .m1_awaddr(m1_awaddr),
       .m1_awlen(m1_awlen),
       .m1_awsize(m1_awsize),
       .m1_awburst(m1_awburst),
-      .m1_wvalid(m1_wvalid),
-      .m1_wready(m1_wready),
+      .m1_wvalid(wr_m1_wvalid),
+      .m1_wready(wr_m1_wready),
       .m1_wdata(m1_wdata),
       .m1_wstrb(m1_wstrb),
       .m1_wlast(m1_wlast),
-      .m1_bvalid(m1_bvalid),
-      .m1_bready(m1_bready),
-      .m1_bid(m1_bid),
-      .m1_bresp(m1_bresp)
+      .m1_bvalid(wr_m1_bvalid),
+      .m1_bready(wr_m1_bready),
+      .m1_bid(wr_m1_bid),
+      .m1_bresp(wr_m1_bresp)
   );
 
   // COEFFICIENT BUFFER
@@ -1073,8 +1117,8 @@ module cpn_ntt (
       .fail_flags(rb_fail_flags),
       .fail_tile(rb_fail_tile),
       .retries(rb_retries),
-      .er_valid(er_valid),
-      .er_record(er_record),
+      .er_valid(rb_er_valid),
+      .er_record(rb_er_record),
       .retry_inc(rb_retry_inc)
   );
 
@@ -1082,24 +1126,24 @@ module cpn_ntt (
   // The shadow replays the sequencer's and address generators' inputs two
   // cycles late. Both concatenations follow the two units' port order, so a
   // port change there must be repeated here.
-  localparam integer LS_IN_W = 2096;
-  localparam integer LS_OUT_W = 2014;
+  localparam integer LS_IN_W = 2101;
+  localparam integer LS_OUT_W = 2467;
   wire [ LS_IN_W-1:0] ls_pri_in;
   wire [LS_OUT_W-1:0] ls_pri_out;
 
-  assign ls_clear = eng_clear;
+  assign ls_clear = rs_ls_clear;
   assign ls_pri_in = {
-    ctrl_abort,
-    eng_halt,
-    eng_clear,
+    rs_abort,
+    rs_halt,
+    rs_clear,
     ctx_written,
-    job_valid,
-    job_desc,
-    job_index,
-    job_p,
-    job_mu,
-    job_k,
-    end_ready,
+    rs_job_valid,
+    rs_job_desc,
+    rs_job_index,
+    rs_job_p,
+    rs_job_mu,
+    rs_job_k,
+    rs_end_ready,
     rd_cmd_ready,
     rd_done_valid,
     rd_done_kind,
@@ -1135,7 +1179,7 @@ module cpn_ntt (
     rb_replay_slot,
     rb_fail_valid,
     rb_fail_status,
-    rb_fail_flags,
+    rs_fail_flags,
     rb_fail_tile,
     rb_retries,
     xm_busy,
@@ -1157,13 +1201,18 @@ module cpn_ntt (
     ag_hold,
     ag_flush,
     pe_out_valid,
-    pe_out_tag
+    pe_out_tag,
+    xm_start,
+    xm_half,
+    xc_ready,
+    xw_valid,
+    xw_last
   };
   assign ls_pri_out = {
     seq_busy,
-    job_ready,
-    end_valid,
-    end_status,
+    seq_job_ready,
+    seq_end_valid,
+    seq_end_status,
     end_flags,
     end_retries,
     end_corrected,
@@ -1253,7 +1302,14 @@ module cpn_ntt (
     tr_entry,
     ag_pe_valid,
     ag_pe_lane_en,
-    ag_pe_tag
+    ag_pe_tag,
+    xm_busy,
+    xm_done,
+    xc_valid,
+    xc_half,
+    xc_last,
+    xc_pos,
+    xc_entry
   };
 
   cpn_ls #(
@@ -1269,7 +1325,115 @@ module cpn_ntt (
       .pri_in(ls_pri_in),
       .pri_out(ls_pri_out),
       .clear(ls_clear),
-      .mismatch(ls_mismatch)
+      .mismatch(ls_mismatch),
+      .agree(ls_agree)
+  );
+
+  cpn_ls_resync #(
+      .WORD_W(WORD_W)
+  ) u_ls_resync (
+      .clk(clk),
+      .rst_n(rst_n),
+      .retry_limit(retry_limit),
+      .mismatch(ls_mismatch),
+      .ctrl_abort(ctrl_abort),
+      .eng_halt(eng_halt),
+      .eng_clear(eng_clear),
+      .seq_abort(rs_abort),
+      .seq_halt(rs_halt),
+      .seq_clear(rs_clear),
+      .ls_clear(rs_ls_clear),
+      .job_valid(job_valid),
+      .job_ready(job_ready),
+      .job_desc(job_desc),
+      .job_index(job_index),
+      .job_p(job_p),
+      .job_mu(job_mu),
+      .job_k(job_k),
+      .seq_job_valid(rs_job_valid),
+      .seq_job_ready(seq_job_ready),
+      .seq_job_desc(rs_job_desc),
+      .seq_job_index(rs_job_index),
+      .seq_job_p(rs_job_p),
+      .seq_job_mu(rs_job_mu),
+      .seq_job_k(rs_job_k),
+      .seq_end_valid(seq_end_valid),
+      .seq_end_ready(rs_end_ready),
+      .end_valid(end_valid),
+      .end_ready(end_ready),
+      .seq_end_status(seq_end_status),
+      .end_status(end_status),
+      .seq_busy(seq_busy),
+      .rd_idle(rd_idle),
+      .wr_idle(wr_idle),
+      .job_tag(cfg_tag),
+      .job_number(cfg_index),
+      .rb_er_valid(rb_er_valid),
+      .rb_er_record(rb_er_record),
+      .er_valid(er_valid),
+      .er_record(er_record),
+      .rb_fail_flags(rb_fail_flags),
+      .fail_flags(rs_fail_flags),
+      .busy(rs_busy),
+      .absorb(rs_absorb)
+  );
+
+  cpn_ls_gate u_gate0 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .agree(ls_agree),
+      .absorb(rs_absorb),
+      .eng_arvalid(rd_m0_arvalid),
+      .eng_arready(rd_m0_arready),
+      .port_arvalid(m0_arvalid),
+      .port_arready(m0_arready),
+      .eng_awvalid(wr_m0_awvalid),
+      .eng_awready(wr_m0_awready),
+      .eng_awid(m0_awid),
+      .port_awvalid(m0_awvalid),
+      .port_awready(m0_awready),
+      .eng_wvalid(wr_m0_wvalid),
+      .eng_wready(wr_m0_wready),
+      .eng_wlast(m0_wlast),
+      .port_wvalid(m0_wvalid),
+      .port_wready(m0_wready),
+      .port_bvalid(m0_bvalid),
+      .port_bready(m0_bready),
+      .port_bid(m0_bid),
+      .port_bresp(m0_bresp),
+      .eng_bvalid(wr_m0_bvalid),
+      .eng_bready(wr_m0_bready),
+      .eng_bid(wr_m0_bid),
+      .eng_bresp(wr_m0_bresp)
+  );
+
+  cpn_ls_gate u_gate1 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .agree(ls_agree),
+      .absorb(rs_absorb),
+      .eng_arvalid(rd_m1_arvalid),
+      .eng_arready(rd_m1_arready),
+      .port_arvalid(m1_arvalid),
+      .port_arready(m1_arready),
+      .eng_awvalid(wr_m1_awvalid),
+      .eng_awready(wr_m1_awready),
+      .eng_awid(m1_awid),
+      .port_awvalid(m1_awvalid),
+      .port_awready(m1_awready),
+      .eng_wvalid(wr_m1_wvalid),
+      .eng_wready(wr_m1_wready),
+      .eng_wlast(m1_wlast),
+      .port_wvalid(m1_wvalid),
+      .port_wready(m1_wready),
+      .port_bvalid(m1_bvalid),
+      .port_bready(m1_bready),
+      .port_bid(m1_bid),
+      .port_bresp(m1_bresp),
+      .eng_bvalid(wr_m1_bvalid),
+      .eng_bready(wr_m1_bready),
+      .eng_bid(wr_m1_bid),
+      .eng_bresp(wr_m1_bresp)
   );
 
 endmodule
