@@ -97,6 +97,9 @@ module cpn_cbuf #(
   localparam integer ELEM_W = WORD_W + WORD_W / 8;
   localparam integer CODE_W = 2 * ELEM_W;
 
+  // Commands reach cbuf without their tile number, so every cbuf code is
+  // written and read with tile parity zero.
+
   // READ REQUEST
   // A compute read always goes ahead and a gather takes a free cycle. Both
   // share one read pipeline.

@@ -226,6 +226,7 @@ module cpn_cbuf_rd #(
       cpn_ecc_dec u_dec (
           .clk   (clk),
           .code  (lane_code_s4[elem*ELEM_W+:ELEM_W]),
+          .tile  (1'b0),
           .half  (half_s4),
           .pos   (pos_s4),
           .step  (step_s4),

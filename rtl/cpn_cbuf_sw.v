@@ -31,6 +31,7 @@ module cpn_cbuf_sw #(
       wire [LOG_TILE-1:0] pos = {sw_word | OFFSET, ODD};
       cpn_ecc_enc u_enc (
           .data(sw_data[elem*WORD_W+:WORD_W]),
+          .tile(1'b0),
           .half(sw_half),
           .pos (pos),
           .step(sw_step),

@@ -97,6 +97,7 @@ module cpn_cbuf_wb #(
         wire [ELEM_W-1:0] code;
         cpn_ecc_enc u_enc (
             .data(data),
+            .tile(1'b0),
             .half(half_a),
             .pos (pos),
             .step(step_a),

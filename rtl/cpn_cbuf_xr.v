@@ -133,6 +133,7 @@ module cpn_cbuf_xr #(
   reg half_s4;
   reg [LANES*LOG_BANKS-1:0] slot_bank_s1;
   reg [LANES*LOG_BANKS-1:0] slot_bank_s2;
+  reg [LANES*LOG_BANKS-1:0] slot_bank_s3;
   reg [LANES*LOG_TILE-1:0] slot_pos_s1;
   reg [LANES*LOG_TILE-1:0] slot_pos_s2;
   reg [LANES*LOG_TILE-1:0] slot_pos_s3;
@@ -178,6 +179,7 @@ module cpn_cbuf_xr #(
     half_s4      <= half_s3;
     slot_bank_s1 <= slot_bank_s0;
     slot_bank_s2 <= slot_bank_s1;
+    slot_bank_s3 <= slot_bank_s2;
     slot_pos_s1  <= slot_pos_s0;
     slot_pos_s2  <= slot_pos_s1;
     slot_pos_s3  <= slot_pos_s2;
@@ -188,20 +190,23 @@ module cpn_cbuf_xr #(
   end
 
   // ELEMENT SELECTION
-  wire [BANKS*CODE_W-1:0] half_rdata_s2 = half_s2 ? half1_rdata : half0_rdata;
-  reg  [LANES*ELEM_W-1:0] slot_code_s2;
-  reg  [LANES*ELEM_W-1:0] slot_code_s3;
-  reg  [      CODE_W-1:0] picked_word;
+  // The bank data of the half are registered straight after the read, and
+  // the bank select feeds the decoder, which registers its syndrome.
+  reg [BANKS*CODE_W-1:0] half_rdata_s3;
+  reg [LANES*ELEM_W-1:0] slot_code_s3;
+  reg [      CODE_W-1:0] picked_word;
+
+  always @(posedge clk) begin
+    if (valid_s2) half_rdata_s3 <= half_s2 ? half1_rdata : half0_rdata;
+  end
 
   always @* begin
     for (slot = 0; slot < LANES; slot = slot + 1) begin
-      picked_word = half_rdata_s2[slot_bank_s2[slot*LOG_BANKS+:LOG_BANKS]*CODE_W+:CODE_W];
-      slot_code_s2[slot*ELEM_W+:ELEM_W] = slot_pos_s2[slot*LOG_TILE] ?
+      picked_word = half_rdata_s3[slot_bank_s3[slot*LOG_BANKS+:LOG_BANKS]*CODE_W+:CODE_W];
+      slot_code_s3[slot*ELEM_W+:ELEM_W] = slot_pos_s3[slot*LOG_TILE] ?
           picked_word[ELEM_W+:ELEM_W] : picked_word[0+:ELEM_W];
     end
   end
-
-  always @(posedge clk) slot_code_s3 <= slot_code_s2;
 
   // SECDED DECODE
   wire [LANES*WORD_W-1:0] slot_data_s4;
@@ -214,6 +219,7 @@ module cpn_cbuf_xr #(
       cpn_ecc_dec u_dec (
           .clk   (clk),
           .code  (slot_code_s3[slot_id*ELEM_W+:ELEM_W]),
+          .tile  (1'b0),
           .half  (half_s3),
           .pos   (slot_pos_s3[slot_id*LOG_TILE+:LOG_TILE]),
           .step  (CPN_STEP_STAGING),

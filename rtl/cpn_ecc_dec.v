@@ -2,7 +2,8 @@
 module cpn_ecc_dec (
     input  wire         clk,
     input  wire [287:0] code,
-    input  wire         half,   // expected tag
+    input  wire         tile,   // expected tag
+    input  wire         half,
     input  wire [ 13:0] pos,
     input  wire [  4:0] step,
     output wire [255:0] data,
@@ -10,9 +11,15 @@ module cpn_ecc_dec (
     output wire         uncorr
 );
 
-  wire [27:0] tag = {pos[1:0], step, 1'b0, half, step, pos[13:7], pos[6:0]};
-  wire [ 3:0] code_corr;
-  wire [ 3:0] code_uncorr;
+  wire [20:0] tag_field = {tile, half, step, pos};
+  wire [27:0] tag = {
+    tag_field[20:14] ^ tag_field[13:7] ^ tag_field[6:0],
+    tag_field[20:14],
+    tag_field[13:7],
+    tag_field[6:0]
+  };
+  wire [3:0] code_corr;
+  wire [3:0] code_uncorr;
 
   genvar index;
   generate
@@ -28,7 +35,10 @@ module cpn_ecc_dec (
     end
   endgenerate
 
-  assign corr   = |code_corr;
+  // A tag difference leaves at least one code uncorrectable. The element is
+  // then never reported corrected, even where another code took the
+  // difference for a single-bit error.
   assign uncorr = |code_uncorr;
+  assign corr   = |code_corr && !uncorr;
 
 endmodule

@@ -1,6 +1,7 @@
 // SECDED encoder for one 256-bit element with its position and step tag.
 module cpn_ecc_enc (
     input  wire [255:0] data,
+    input  wire         tile,  // tile parity of the writer
     input  wire         half,
     input  wire [ 13:0] pos,
     input  wire [  4:0] step,
@@ -8,10 +9,16 @@ module cpn_ecc_enc (
 );
 
   // TAG SPREAD
-  // The step sits in codes 2 and 3 and position bits 1:0 in codes 0 and 3,
-  // because a stale word or a swapped neighbour then still shows in one code
-  // when a single-bit error in the other one is miscorrected.
-  wire [27:0] tag = {pos[1:0], step, 1'b0, half, step, pos[13:7], pos[6:0]};
+  // Codes 0 to 2 take the position, then the tile, half and step, and code 3
+  // takes their XOR. Any tag difference then shows in two codes, so a
+  // single-bit error in one of them cannot hide a stale or misplaced word.
+  wire [20:0] tag_field = {tile, half, step, pos};
+  wire [27:0] tag = {
+    tag_field[20:14] ^ tag_field[13:7] ^ tag_field[6:0],
+    tag_field[20:14],
+    tag_field[13:7],
+    tag_field[6:0]
+  };
 
   genvar index;
   generate

@@ -58,17 +58,38 @@ module cpn_tbuf #(
   integer bank_index;
 
   // PORT ORDER
-  // A transpose write cannot wait and never meets a twiddle read. Drain
-  // reads take the next free cycle and table beats what is left.
-  reg     running;  // reads and beats are refused in reset and in the cycle after it
-  wire    xr_fire = xr_valid && xr_ready;
+  // Twiddle reads and transpose writes are registered at the port and reach
+  // the banks a cycle later. A transpose write cannot wait and never meets a
+  // twiddle read. Drain reads take the next cycle without either and table
+  // beats what is left.
+  reg running;  // reads and beats are refused in reset and in the cycle after it
+  reg tr_valid_q;
+  reg [LANES*14-1:0] tr_entry_q;
+  reg xw_valid_q;
+  reg [LANES*14-1:0] xw_entry_q;
+  reg [LANES*ELEM_W-1:0] xw_code_q;
+  wire xr_fire = xr_valid && xr_ready;
+  wire [LANES*ELEM_W-1:0] move_code;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) running <= 1'b0;
-    else running <= 1'b1;
+    if (!rst_n) begin
+      running    <= 1'b0;
+      tr_valid_q <= 1'b0;
+      xw_valid_q <= 1'b0;
+    end else begin
+      running    <= 1'b1;
+      tr_valid_q <= tr_valid;
+      xw_valid_q <= xw_valid;
+    end
   end
 
-  assign xr_ready = running && !xw_valid && !tr_valid;
+  always @(posedge clk) begin
+    tr_entry_q <= tr_entry;
+    xw_entry_q <= xw_entry;
+    xw_code_q  <= move_code;
+  end
+
+  assign xr_ready = running && !xw_valid_q && !tr_valid_q;
 
   // READ BANK SELECTION
   // Lanes that ask for one bank ask for the same entry, so the address is
@@ -85,10 +106,10 @@ module cpn_tbuf #(
       read_addr_s0 = {(LANES * ADDR_W) {1'b0}};
       for (bank_index = 0; bank_index < LANES; bank_index = bank_index + 1) begin
         for (lane = 0; lane < LANES; lane = lane + 1) begin
-          if (tr_entry[lane*14+:LOG_BANKS] == bank_index[LOG_BANKS-1:0]) begin
-            read_en_s0[bank_index] = read_en_s0[bank_index] | tr_valid;
+          if (tr_entry_q[lane*14+:LOG_BANKS] == bank_index[LOG_BANKS-1:0]) begin
+            read_en_s0[bank_index] = read_en_s0[bank_index] | tr_valid_q;
             read_addr_s0[bank_index*ADDR_W+:ADDR_W] = read_addr_s0[bank_index*ADDR_W+:ADDR_W] |
-                tr_entry[lane*14+LOG_BANKS+:ADDR_W];
+                tr_entry_q[lane*14+LOG_BANKS+:ADDR_W];
           end
         end
       end
@@ -97,7 +118,7 @@ module cpn_tbuf #(
 
   always @* begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      read_entry_s0[lane*14+:14] = tr_entry[lane*14+:14];
+      read_entry_s0[lane*14+:14] = tr_entry_q[lane*14+:14];
       if (xr_fire) begin
         read_entry_s0[lane*14+:14] = 14'd0;
         read_entry_s0[lane*14+:LOG_TILE] = {xr_addr, lane[LOG_BANKS-1:0]};
@@ -106,18 +127,36 @@ module cpn_tbuf #(
   end
 
   // TABLE WRITE
+  // A beat is written in the cycle it is taken, so a later twiddle read
+  // always sees it. Its ready therefore still depends on tw_entry and
+  // xr_valid of the same cycle, through an 8:1 select of registered bank
+  // pair reads. Beats start at even entries and take a bank pair.
   wire [LOG_BANKS-1:0] write_bank = tw_entry[LOG_BANKS-1:0];
   wire [LOG_BANKS-1:0] write_bank_odd = write_bank | {{(LOG_BANKS - 1) {1'b0}}, 1'b1};
   wire                 tw_fire;
   wire [   ELEM_W-1:0] even_code;
   wire [   ELEM_W-1:0] odd_code;
   wire [     4*72-1:0] poison_mask = tw_poison ? {4{POISON}} : {(4 * 72) {1'b0}};
+  reg  [  LANES/2-1:0] twiddle_pair;
+  reg  [  LANES/2-1:0] twiddle_pair_q;  // bank pairs of the twiddle read in the bank cycle
 
-  assign tw_ready = running && !xw_valid && !(read_en_s0[write_bank] || read_en_s0[write_bank_odd]);
+  always @* begin
+    twiddle_pair = {(LANES / 2) {1'b0}};
+    for (lane = 0; lane < LANES; lane = lane + 1)
+    twiddle_pair[tr_entry[lane*14+1+:LOG_BANKS-1]] = tr_valid;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) twiddle_pair_q <= {(LANES / 2) {1'b0}};
+    else twiddle_pair_q <= twiddle_pair;
+  end
+
+  assign tw_ready = running && !xw_valid_q && !xr_valid && !twiddle_pair_q[tw_entry[LOG_BANKS-1:1]];
   assign tw_fire = tw_valid && tw_ready;
 
   cpn_ecc_enc u_enc_even (
       .data(tw_data[0+:WORD_W]),
+      .tile(1'b0),
       .half(1'b0),
       .pos (tw_entry),
       .step(CPN_STEP_TABLE),
@@ -126,6 +165,7 @@ module cpn_tbuf #(
 
   cpn_ecc_enc u_enc_odd (
       .data(tw_data[WORD_W+:WORD_W]),
+      .tile(1'b0),
       .half(1'b0),
       .pos (tw_entry | 14'd1),
       .step(CPN_STEP_TABLE),
@@ -133,11 +173,27 @@ module cpn_tbuf #(
   );
 
   // TRANSPOSE WRITE
-  // Every lane is coded with its own entry and steered to the bank of that
-  // entry.
-  wire [LANES*ELEM_W-1:0] move_code;
+  // Every lane is coded with its own entry ahead of the port register and
+  // steered to the bank of that entry after it. A tile is drained before the
+  // next one is moved in, so the tile parity flips with the first move after
+  // a drain read, and drain reads expect the parity of the tile moved last.
   reg  [LANES*ELEM_W-1:0] move_bank_code;
   reg  [LANES*ADDR_W-1:0] move_bank_addr;
+  reg                     xpose_tile;
+  reg                     xpose_drained;  // a drain read came after the last move
+  wire                    move_tile = xpose_drained ? !xpose_tile : xpose_tile;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xpose_tile    <= 1'b0;
+      xpose_drained <= 1'b0;
+    end else if (xw_valid) begin
+      xpose_tile    <= move_tile;
+      xpose_drained <= 1'b0;
+    end else if (xr_fire) begin
+      xpose_drained <= 1'b1;
+    end
+  end
 
   genvar move_lane;
   generate
@@ -146,6 +202,7 @@ module cpn_tbuf #(
 
       cpn_ecc_enc u_enc (
           .data(xw_data[move_lane*WORD_W+:WORD_W]),
+          .tile(move_tile),
           .half(1'b0),
           .pos (xw_entry[move_lane*14+:14]),
           .step(CPN_STEP_XPOSE),
@@ -162,11 +219,11 @@ module cpn_tbuf #(
     move_bank_addr = {(LANES * ADDR_W) {1'b0}};
     for (bank_index = 0; bank_index < LANES; bank_index = bank_index + 1) begin
       for (lane = 0; lane < LANES; lane = lane + 1) begin
-        if (xw_entry[lane*14+:LOG_BANKS] == bank_index[LOG_BANKS-1:0]) begin
+        if (xw_entry_q[lane*14+:LOG_BANKS] == bank_index[LOG_BANKS-1:0]) begin
           move_bank_code[bank_index*ELEM_W+:ELEM_W] = move_bank_code[bank_index*ELEM_W+:ELEM_W] |
-              move_code[lane*ELEM_W+:ELEM_W];
+              xw_code_q[lane*ELEM_W+:ELEM_W];
           move_bank_addr[bank_index*ADDR_W+:ADDR_W] = move_bank_addr[bank_index*ADDR_W+:ADDR_W] |
-              xw_entry[lane*14+LOG_BANKS+:ADDR_W];
+              xw_entry_q[lane*14+LOG_BANKS+:ADDR_W];
         end
       end
     end
@@ -175,7 +232,6 @@ module cpn_tbuf #(
   // BANKS
   reg  [    LANES*14-1:0] entry_s1;
   reg  [    LANES*14-1:0] entry_s2;
-  reg  [    LANES*14-1:0] entry_s3;
   wire [LANES*ELEM_W-1:0] bank_rdata_s2;
 
   genvar bank;
@@ -192,16 +248,18 @@ module cpn_tbuf #(
           cmd_en <= 1'b0;
           cmd_we <= 1'b0;
         end else begin
-          cmd_en <= xw_valid || read_en_s0[bank] || write_here;
-          cmd_we <= xw_valid || write_here;
+          cmd_en <= xw_valid_q || read_en_s0[bank] || write_here;
+          cmd_we <= xw_valid_q || write_here;
         end
       end
 
+      // Address and data take the table beat wherever no move or read needs
+      // the bank, so that only the enables wait for tw_ready.
       always @(posedge clk) begin
-        cmd_addr <= xw_valid ? move_bank_addr[bank*ADDR_W+:ADDR_W] :
-            write_here ? tw_entry[LOG_BANKS+:ADDR_W] : read_addr_s0[bank*ADDR_W+:ADDR_W];
-        if (xw_valid) cmd_wdata <= move_bank_code[bank*ELEM_W+:ELEM_W];
-        else if (write_here) cmd_wdata <= ((bank % 2) == 1 ? odd_code : even_code) ^ poison_mask;
+        cmd_addr <= xw_valid_q ? move_bank_addr[bank*ADDR_W+:ADDR_W] :
+            read_en_s0[bank] ? read_addr_s0[bank*ADDR_W+:ADDR_W] : tw_entry[LOG_BANKS+:ADDR_W];
+        if (xw_valid_q) cmd_wdata <= move_bank_code[bank*ELEM_W+:ELEM_W];
+        else if (tw_valid) cmd_wdata <= ((bank % 2) == 1 ? odd_code : even_code) ^ poison_mask;
       end
 
       cpn_ram_sp #(
@@ -219,74 +277,75 @@ module cpn_tbuf #(
   endgenerate
 
   // LANE SELECTION
+  // The lane select feeds the decoder, which registers its syndrome, in the
+  // cycle the bank data arrive.
   reg                    valid_s1;
   reg                    valid_s2;
   reg                    valid_s3;
-  reg                    valid_s4;
   reg                    drain_s1;
   reg                    drain_s2;
   reg                    drain_s3;
-  reg                    drain_s4;
+  reg                    tile_s1;
+  reg                    tile_s2;
   reg [            15:0] tag_s1;
   reg [            15:0] tag_s2;
   reg [            15:0] tag_s3;
-  reg [            15:0] tag_s4;
-  reg [LANES*ELEM_W-1:0] lane_code_s3;
+  reg [LANES*ELEM_W-1:0] lane_code_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s1 <= 1'b0;
       valid_s2 <= 1'b0;
       valid_s3 <= 1'b0;
-      valid_s4 <= 1'b0;
       drain_s1 <= 1'b0;
       drain_s2 <= 1'b0;
       drain_s3 <= 1'b0;
-      drain_s4 <= 1'b0;
     end else begin
-      valid_s1 <= tr_valid || xr_fire;
+      valid_s1 <= tr_valid_q || xr_fire;
       valid_s2 <= valid_s1;
       valid_s3 <= valid_s2;
-      valid_s4 <= valid_s3;
       drain_s1 <= xr_fire;
       drain_s2 <= drain_s1;
       drain_s3 <= drain_s2;
-      drain_s4 <= drain_s3;
     end
   end
 
   always @(posedge clk) begin
     entry_s1 <= read_entry_s0;
     entry_s2 <= entry_s1;
-    entry_s3 <= entry_s2;
+    tile_s1  <= xr_fire && xpose_tile;
+    tile_s2  <= tile_s1;
     tag_s1   <= xr_tag;
     tag_s2   <= tag_s1;
     tag_s3   <= tag_s2;
-    tag_s4   <= tag_s3;
+  end
+
+  always @* begin
     for (lane = 0; lane < LANES; lane = lane + 1)
-    lane_code_s3[lane*ELEM_W+:ELEM_W] <= bank_rdata_s2[entry_s2[lane*14+:LOG_BANKS]*ELEM_W+:ELEM_W];
+    lane_code_s2[lane*ELEM_W+:ELEM_W] = bank_rdata_s2[entry_s2[lane*14+:LOG_BANKS]*ELEM_W+:ELEM_W];
   end
 
   // SECDED DECODE
   // Each lane checks its own entry index and the step of the port, so a
   // wrong bank, a wrong address or a table word read as a tile shows.
-  wire [  CPN_STEP_W-1:0] step_s3 = drain_s3 ? CPN_STEP_XPOSE : CPN_STEP_TABLE;
-  wire [LANES*WORD_W-1:0] lane_data_s4;
-  wire [       LANES-1:0] lane_corr_s4;
-  wire [       LANES-1:0] lane_uncorr_s4;
+  wire [  CPN_STEP_W-1:0] step_s2 = drain_s2 ? CPN_STEP_XPOSE : CPN_STEP_TABLE;
+  wire [LANES*WORD_W-1:0] lane_data_s3;
+  wire [       LANES-1:0] lane_corr_s3;
+  wire [       LANES-1:0] lane_uncorr_s3;
 
   genvar lane_id;
   generate
     for (lane_id = 0; lane_id < LANES; lane_id = lane_id + 1) begin : g_dec
       cpn_ecc_dec u_dec (
           .clk   (clk),
-          .code  (lane_code_s3[lane_id*ELEM_W+:ELEM_W]),
+          .code  (lane_code_s2[lane_id*ELEM_W+:ELEM_W]),
+          .tile  (tile_s2),
           .half  (1'b0),
-          .pos   (entry_s3[lane_id*14+:14]),
-          .step  (step_s3),
-          .data  (lane_data_s4[lane_id*WORD_W+:WORD_W]),
-          .corr  (lane_corr_s4[lane_id]),
-          .uncorr(lane_uncorr_s4[lane_id])
+          .pos   (entry_s2[lane_id*14+:14]),
+          .step  (step_s2),
+          .data  (lane_data_s3[lane_id*WORD_W+:WORD_W]),
+          .corr  (lane_corr_s3[lane_id]),
+          .uncorr(lane_uncorr_s3[lane_id])
       );
     end
   endgenerate
@@ -299,30 +358,30 @@ module cpn_tbuf #(
       ecc_corr   <= 1'b0;
       ecc_uncorr <= 1'b0;
     end else begin
-      tr_rvalid  <= valid_s4 && !drain_s4;
-      xr_rvalid  <= valid_s4 && drain_s4;
-      ecc_corr   <= valid_s4 && |lane_corr_s4;
-      ecc_uncorr <= valid_s4 && |lane_uncorr_s4;
+      tr_rvalid  <= valid_s3 && !drain_s3;
+      xr_rvalid  <= valid_s3 && drain_s3;
+      ecc_corr   <= valid_s3 && |lane_corr_s3;
+      ecc_uncorr <= valid_s3 && |lane_uncorr_s3;
     end
   end
 
   // A word that failed its code goes out as zero to keep the PE operands
   // below p, and the flag replays the tile.
-  reg [LANES*WORD_W-1:0] safe_data_s4;
-  reg [LANES*WORD_W-1:0] lane_data_s5;
+  reg [LANES*WORD_W-1:0] safe_data_s3;
+  reg [LANES*WORD_W-1:0] lane_data_s4;
 
   always @* begin
     for (lane = 0; lane < LANES; lane = lane + 1)
-    safe_data_s4[lane*WORD_W+:WORD_W] = lane_uncorr_s4[lane] ? {WORD_W{1'b0}} :
-        lane_data_s4[lane*WORD_W+:WORD_W];
+    safe_data_s3[lane*WORD_W+:WORD_W] = lane_uncorr_s3[lane] ? {WORD_W{1'b0}} :
+        lane_data_s3[lane*WORD_W+:WORD_W];
   end
 
   always @(posedge clk) begin
-    if (valid_s4) lane_data_s5 <= safe_data_s4;
-    if (valid_s4 && drain_s4) xr_rtag <= tag_s4;
+    if (valid_s3) lane_data_s4 <= safe_data_s3;
+    if (valid_s3 && drain_s3) xr_rtag <= tag_s3;
   end
 
-  assign tr_w    = lane_data_s5;
-  assign xr_data = lane_data_s5;
+  assign tr_w    = lane_data_s4;
+  assign xr_data = lane_data_s4;
 
 endmodule

@@ -138,7 +138,7 @@ localparam [1:0] CPN_MULT_COSET = 2'd2;
 localparam [1:0] CPN_MULT_STEP2 = 2'd3;
 localparam integer CPN_STEP2_OFFSET = 262144;  // Step 2 factors after the twiddle table
 localparam [2:0] CPN_RDK_STAGE = 3'd4;  // read command kind, transpose tile staging
-localparam integer CPN_TB_XR_LAT = 5;  // transposed drain read to data
+localparam integer CPN_TB_XR_LAT = 4;  // transposed drain read to data
 
 // WRITER STEPS FOR THE SECDED TAG
 localparam integer CPN_STEP_W = 5;

@@ -46,14 +46,31 @@ module cpn_tbuf_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) tr_valid |-> one_entry_per_bank(tr_entry))
   else $error("two entries of one bank read in one cycle");
 
+  // Twiddle reads and transpose writes reach the banks a cycle after the port.
+  logic                last_tr_valid;
+  logic [LANES*14-1:0] last_tr_entry;
+  logic                last_xw_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_tr_valid <= 1'b0;
+      last_xw_valid <= 1'b0;
+    end else begin
+      last_tr_valid <= tr_valid;
+      last_xw_valid <= xw_valid;
+    end
+  end
+
+  always_ff @(posedge clk) last_tr_entry <= tr_entry;
+
   a_write_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tw_valid && tw_ready |-> !(tr_valid && (bank_read(
-      tr_entry, tw_entry[LOG_BANKS-1:0]
+      tw_valid && tw_ready |-> !(last_tr_valid && (bank_read(
+      last_tr_entry, tw_entry[LOG_BANKS-1:0]
   ) || bank_read(
-      tr_entry, tw_entry[LOG_BANKS-1:0] | LOG_BANKS'(1)
+      last_tr_entry, tw_entry[LOG_BANKS-1:0] | LOG_BANKS'(1)
   ))))
-  else $error("table write and read on one bank in one cycle");
+  else $error("table write and twiddle read on one bank in one cycle");
 
   a_entry_even :
   assert property (@(posedge clk) disable iff (!rst_n) tw_valid |-> !tw_entry[0])
@@ -78,8 +95,13 @@ module cpn_tbuf_sva #(
   else $error("transpose write and twiddle read in one cycle");
 
   a_move_no_table :
-  assert property (@(posedge clk) disable iff (!rst_n) xw_valid |-> !tw_ready)
-  else $error("table beat offered a cycle with a transpose write");
+  assert property (@(posedge clk) disable iff (!rst_n) last_xw_valid |-> !tw_ready)
+  else $error("table beat taken in the bank cycle of a transpose write");
+
+  a_drain_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xr_valid && xr_ready |-> !last_tr_valid && !last_xw_valid)
+  else $error("drain read taken in the bank cycle of a twiddle read or transpose write");
 
   // HANDSHAKE
   a_xr_stable :

@@ -39,9 +39,11 @@ module tb_secded;
 
   // DUT: ONE ELEMENT
   logic [255:0] elem;
+  logic         tile_write;
   logic         half_write;
   logic [ 13:0] pos_write;
   logic [  4:0] step_write;
+  logic         tile_read;
   logic         half_read;
   logic [ 13:0] pos_read;
   logic [  4:0] step_read;
@@ -53,6 +55,7 @@ module tb_secded;
 
   cpn_ecc_enc u_elem_enc (
       .data(elem),
+      .tile(tile_write),
       .half(half_write),
       .pos (pos_write),
       .step(step_write),
@@ -62,6 +65,7 @@ module tb_secded;
   cpn_ecc_dec u_elem_dec (
       .clk   (clk),
       .code  (elem_code_read),
+      .tile  (tile_read),
       .half  (half_read),
       .pos   (pos_read),
       .step  (step_read),
@@ -144,21 +148,27 @@ module tb_secded;
       check_code('0, tag_write ^ 7'($urandom_range(127, 1)), 2, "random wrong tag");
     end
 
-    // ELEMENTS: FLIPS, WRONG POSITION, STEP OR HALF
-    for (int trial = 0; trial < 3000; trial++) begin
+    // ELEMENTS: FLIPS, WRONG POSITION, STEP, HALF OR TILE
+    // Cases 3 to 6 change one tag field, and case 7 changes a random set of
+    // tag bits and adds one flip anywhere. Every case from 2 on must be
+    // uncorrectable and never corrected.
+    for (int trial = 0; trial < 6000; trial++) begin
       int kind;
       int flip_bit;
       int code_index;
       logic [287:0] flips;
+      logic [20:0] tag_flips;
       elem = {random64(), random64(), random64(), random64()};
+      tile_write = 1'($urandom);
       half_write = 1'($urandom);
       pos_write = 14'($urandom);
       step_write = 5'($urandom_range(19));
+      tile_read = tile_write;
       half_read = half_write;
       pos_read = pos_write;
       step_read = step_write;
       flips = '0;
-      kind = $urandom_range(5);
+      kind = $urandom_range(7);
       case (kind)
         1: flips[$urandom_range(287)] = 1'b1;
         2: begin
@@ -170,6 +180,15 @@ module tb_secded;
         3: pos_read = pos_write ^ (14'd1 << $urandom_range(13));
         4: step_read = step_write ^ (5'd1 << $urandom_range(4));
         5: half_read = !half_write;
+        6: tile_read = !tile_write;
+        7: begin
+          tag_flips = 21'($urandom);
+          if ($urandom_range(1) != 0) tag_flips = 21'd1 << $urandom_range(20);
+          if (tag_flips == '0) tag_flips = 21'd1 << 20;
+          {tile_read, half_read, step_read, pos_read} = {tile_write, half_write, step_write, pos_write} ^
+              tag_flips;
+          flips[$urandom_range(287)] = 1'b1;
+        end
         default: ;
       endcase
       if (kind == 3 && $urandom_range(1) != 0) pos_read = 14'($urandom);
@@ -186,10 +205,32 @@ module tb_secded;
         errors++;
         $error("element single flip: corr %b uncorr %b", elem_corr, elem_uncorr);
       end
-      if (kind >= 2 && elem_uncorr !== 1'b1) begin
+      if (kind >= 2 && (elem_uncorr !== 1'b1 || elem_corr !== 1'b0)) begin
         errors++;
-        $error("element case %0d not flagged uncorrectable: pos %h/%h step %h/%h half %b/%b", kind,
-               pos_write, pos_read, step_write, step_read, half_write, half_read);
+        $error("element case %0d: corr %b uncorr %b, pos %h/%h step %h/%h half %b/%b tile %b/%b",
+               kind, elem_corr, elem_uncorr, pos_write, pos_read, step_write, step_read, half_write,
+               half_read, tile_write, tile_read);
+      end
+    end
+
+    // ELEMENTS: EVERY ONE-BIT TAG CHANGE WITH EVERY FLIP
+    // A tag difference together with a single-bit error in any code must be
+    // uncorrectable.
+    elem = {random64(), random64(), random64(), random64()};
+    {tile_write, half_write, step_write, pos_write} = 21'($urandom);
+    for (int tag_bit = 0; tag_bit < 21; tag_bit++) begin
+      {tile_read, half_read, step_read, pos_read} = {tile_write, half_write, step_write, pos_write} ^
+          (21'd1 << tag_bit);
+      for (int flip_bit = 0; flip_bit < 288; flip_bit++) begin
+        @(negedge clk);
+        elem_code_read = elem_code ^ (288'd1 << flip_bit);
+        @(negedge clk);
+        checks++;
+        if (elem_uncorr !== 1'b1 || elem_corr !== 1'b0) begin
+          errors++;
+          $error("tag bit %0d with flip %0d: corr %b uncorr %b", tag_bit, flip_bit, elem_corr,
+                 elem_uncorr);
+        end
       end
     end
 
