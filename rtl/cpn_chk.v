@@ -277,7 +277,15 @@ module cpn_chk #(
   end
 
   // ACCUMULATORS
-  reg [LIMBS*ACC_W-1:0] acc_q[0:SLOTS*SUMS-1];  // slot * 4 + sum
+  // Every cycle can add to two sums of a fill slot and two of a drain slot,
+  // which a single-port RAM cannot do, so each sum has its own register per
+  // slot.
+  localparam integer SUM_W = LIMBS * ACC_W;
+
+  reg [SLOTS*SUM_W-1:0] acc_in_q;
+  reg [SLOTS*SUM_W-1:0] acc_in0_q;
+  reg [SLOTS*SUM_W-1:0] acc_out_q;
+  reg [SLOTS*SUM_W-1:0] acc_out0_q;
 
   function automatic [LIMBS*ACC_W-1:0] add_sum;
     input [LIMBS*ACC_W-1:0] acc;
@@ -304,22 +312,25 @@ module cpn_chk #(
   integer s;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (s = 0; s < SLOTS * SUMS; s = s + 1) acc_q[s] <= {LIMBS * ACC_W{1'b0}};
+      acc_in_q   <= {(SLOTS * SUM_W) {1'b0}};
+      acc_in0_q  <= {(SLOTS * SUM_W) {1'b0}};
+      acc_out_q  <= {(SLOTS * SUM_W) {1'b0}};
+      acc_out0_q <= {(SLOTS * SUM_W) {1'b0}};
     end else begin
       for (s = 0; s < SLOTS; s = s + 1) begin
         if (open_valid && open_slot == s[1:0]) begin
-          acc_q[{s[1:0], SUM_IN}]   <= {LIMBS * ACC_W{1'b0}};
-          acc_q[{s[1:0], SUM_IN0}]  <= {LIMBS * ACC_W{1'b0}};
-          acc_q[{s[1:0], SUM_OUT}]  <= {LIMBS * ACC_W{1'b0}};
-          acc_q[{s[1:0], SUM_OUT0}] <= {LIMBS * ACC_W{1'b0}};
+          acc_in_q[s*SUM_W+:SUM_W]   <= {SUM_W{1'b0}};
+          acc_in0_q[s*SUM_W+:SUM_W]  <= {SUM_W{1'b0}};
+          acc_out_q[s*SUM_W+:SUM_W]  <= {SUM_W{1'b0}};
+          acc_out0_q[s*SUM_W+:SUM_W] <= {SUM_W{1'b0}};
         end else begin
           if (fill_sum_valid && fill_sum_slot == s[1:0]) begin
-            acc_q[{s[1:0], SUM_IN}]  <= add_sum(acc_q[{s[1:0], SUM_IN}], fill_sum);
-            acc_q[{s[1:0], SUM_IN0}] <= add_pick(acc_q[{s[1:0], SUM_IN0}], fill_pick);
+            acc_in_q[s*SUM_W+:SUM_W]  <= add_sum(acc_in_q[s*SUM_W+:SUM_W], fill_sum);
+            acc_in0_q[s*SUM_W+:SUM_W] <= add_pick(acc_in0_q[s*SUM_W+:SUM_W], fill_pick);
           end
           if (drain_sum_valid && drain_sum_slot == s[1:0]) begin
-            acc_q[{s[1:0], SUM_OUT}]  <= add_sum(acc_q[{s[1:0], SUM_OUT}], drain_sum);
-            acc_q[{s[1:0], SUM_OUT0}] <= add_pick(acc_q[{s[1:0], SUM_OUT0}], drain_pick);
+            acc_out_q[s*SUM_W+:SUM_W]  <= add_sum(acc_out_q[s*SUM_W+:SUM_W], drain_sum);
+            acc_out0_q[s*SUM_W+:SUM_W] <= add_pick(acc_out0_q[s*SUM_W+:SUM_W], drain_pick);
           end
         end
       end
@@ -430,7 +441,15 @@ module cpn_chk #(
   end
 
   // sum = x + y, with x the low 16 bits and y the high bits of every limb
-  wire [LIMBS*ACC_W-1:0] run_acc = acc_q[{run_slot_q, run_sum_q}];
+  reg [SUM_W-1:0] run_acc;
+  always @* begin
+    case (run_sum_q)
+      SUM_IN:  run_acc = acc_in_q[run_slot_q*SUM_W+:SUM_W];
+      SUM_IN0: run_acc = acc_in0_q[run_slot_q*SUM_W+:SUM_W];
+      SUM_OUT: run_acc = acc_out_q[run_slot_q*SUM_W+:SUM_W];
+      default: run_acc = acc_out0_q[run_slot_q*SUM_W+:SUM_W];
+    endcase
+  end
   reg [RED_W-1:0] run_x;
   reg [RED_W-1:0] run_y;
   integer lb;
