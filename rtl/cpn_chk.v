@@ -49,6 +49,7 @@ module cpn_chk #(
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [15:0] pe_err_residue,
     input wire [15:0] pe_err_range,
+    input wire        pe_err_const,
     input wire        cb_ecc_corr,
     input wire        cb_ecc_corr_half,
     input wire        cb_ecc_uncorr,
@@ -674,13 +675,16 @@ module cpn_chk #(
   wire bad_input = |(beat_input_q & ~below_p);
   wire bad_table = |(beat_table_q & ~below_p);
 
+  // A held job constant that failed its check fails the job as well, because
+  // a replay would use the same copy.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sw_err_valid_q <= 1'b0;
       sw_err_flags_q <= 16'd0;
     end else begin
-      sw_err_valid_q <= bad_input | bad_table;
-      sw_err_flags_q <= ({15'd0, bad_input} << CPN_EF_INPUT) | ({15'd0, bad_table} << CPN_EF_TABLE);
+      sw_err_valid_q <= bad_input | bad_table | pe_err_const;
+      sw_err_flags_q <= ({15'd0, bad_input} << CPN_EF_INPUT) | ({15'd0, bad_table} << CPN_EF_TABLE) |
+          ({15'd0, pe_err_const} << CPN_EF_CONST);
     end
   end
 

@@ -330,6 +330,11 @@ module cpn_ntt (
   wire [LANES-1:0] pe_err_residue;
   wire [LANES-1:0] pe_err_range;
 
+  // HELD CONSTANT CHECKS
+  wire [17:0] run_par;
+  wire [7:0] run_ninv_par;
+  wire pe_err_const;
+
   // CHECKS AND ROLLBACK
   wire chk_open_valid;
   wire [1:0] chk_open_slot;
@@ -412,6 +417,8 @@ module cpn_ntt (
       .job_p(job_p),
       .job_mu(job_mu),
       .job_k(job_k),
+      .run_par(run_par),
+      .run_ninv_par(run_ninv_par),
       .end_valid(end_valid),
       .end_ready(end_ready),
       .end_status(end_status),
@@ -953,6 +960,9 @@ module cpn_ntt (
       .ctx_p(cfg_p),
       .ctx_mu(cfg_mu),
       .ctx_k(cfg_k),
+      .ctx_ninv(cfg_ninv),
+      .ctx_par(run_par),
+      .ctx_ninv_par(run_ninv_par),
       .issue_valid(pe_issue_valid),
       .issue_src(pe_issue_src),
       .issue_op(pe_issue_op),
@@ -971,7 +981,8 @@ module cpn_ntt (
       .out_x(pe_out_x),
       .out_y(pe_out_y),
       .out_err_residue(pe_err_residue),
-      .out_err_range(pe_err_range)
+      .out_err_range(pe_err_range),
+      .out_err_const(pe_err_const)
   );
 
   // TILE CHECKS
@@ -1011,6 +1022,7 @@ module cpn_ntt (
       .pe_tag(pe_out_tag),
       .pe_err_residue(pe_err_residue),
       .pe_err_range(pe_err_range),
+      .pe_err_const(pe_err_const),
       .cb_ecc_corr(cb_ecc_corr),
       .cb_ecc_corr_half(cb_ecc_corr_half),
       .cb_ecc_uncorr(cb_ecc_uncorr),

@@ -10,6 +10,11 @@ module cpn_pe #(
     input wire [WORD_W-1:0] ctx_p,
     input wire [  WORD_W:0] ctx_mu,
     input wire [       8:0] ctx_k,
+    input wire [WORD_W-1:0] ctx_ninv,
+
+    // word parity of p, mu and k, and of N^-1, kept with the job
+    input wire [WORD_W/16+1:0] ctx_par,
+    input wire [WORD_W/32-1:0] ctx_ninv_par,
 
     // issue, from cpn_seq
     input wire             issue_valid,
@@ -38,7 +43,8 @@ module cpn_pe #(
     output wire [LANES*WORD_W-1:0] out_x,
     output wire [LANES*WORD_W-1:0] out_y,
     output wire [       LANES-1:0] out_err_residue,
-    output wire [       LANES-1:0] out_err_range
+    output wire [       LANES-1:0] out_err_range,
+    output wire                    out_err_const     // a held constant failed its parity
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -70,6 +76,7 @@ module cpn_pe #(
   wire [LANES*WORD_W-1:0] pe_lane_y;
   wire [       LANES-1:0] pe_lane_err_residue;
   wire [       LANES-1:0] pe_lane_err_range;
+  wire [       LANES-1:0] pe_lane_err_const;
 
   genvar lane;
   genvar source;
@@ -132,6 +139,7 @@ module cpn_pe #(
           .ctx_mu          (ctx_mu),
           .ctx_k           (ctx_k),
           .ctx_rp          (pe_ctx_rp),
+          .ctx_par         (ctx_par),
           .lane_u          (op_u),
           .lane_v          (op_v),
           .lane_w          (op_w),
@@ -141,7 +149,8 @@ module cpn_pe #(
           .lane_x          (pe_lane_x[lane*WORD_W+:WORD_W]),
           .lane_y          (pe_lane_y[lane*WORD_W+:WORD_W]),
           .lane_err_residue(pe_lane_err_residue[lane]),
-          .lane_err_range  (pe_lane_err_range[lane])
+          .lane_err_range  (pe_lane_err_range[lane]),
+          .lane_err_const  (pe_lane_err_const[lane])
       );
     end
   endgenerate
@@ -162,6 +171,41 @@ module cpn_pe #(
   end
 
   always @(posedge clk) pe_tag_pipe <= {pe_tag_pipe[CPN_PE_LAT*48-49:0], issue_tag};
+
+  // CONSTANT CHECKS
+  // A lane reports its held constants while it has work in flight. N^-1 is
+  // held outside the lanes and is checked whenever any lane has work.
+  localparam integer WORDS = WORD_W / 32;
+
+  reg     [LANES-1:0] pe_lane_busy;
+  reg     [WORDS-1:0] pe_ninv_par_now;
+  reg                 pe_ninv_bad;
+  reg                 pe_const_bad;
+  integer             stage;
+  integer             word;
+
+  always @* begin
+    pe_lane_busy = {LANES{1'b0}};
+    for (stage = 0; stage < CPN_PE_LAT; stage = stage + 1) begin
+      pe_lane_busy = pe_lane_busy |
+          ({LANES{pe_valid_pipe[stage]}} & pe_lane_en_pipe[stage*LANES+:LANES]);
+    end
+    for (word = 0; word < WORDS; word = word + 1) begin
+      pe_ninv_par_now[word] = ^ctx_ninv[32*word+:32];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pe_ninv_bad  <= 1'b0;
+      pe_const_bad <= 1'b0;
+    end else begin
+      pe_ninv_bad  <= |(pe_ninv_par_now ^ ctx_ninv_par);
+      pe_const_bad <= |(pe_lane_err_const & pe_lane_busy) || (pe_ninv_bad && |pe_lane_busy);
+    end
+  end
+
+  assign out_err_const = pe_const_bad;
 
   // RESULTS
   wire [LANES-1:0] pe_live_out = {LANES{out_valid}} & out_lane_en;

@@ -8,10 +8,11 @@ module cpn_pe_lane #(
     input wire clk,
 
     // field constants, static while results are pending
-    input wire [WORD_W-1:0] ctx_p,
-    input wire [  WORD_W:0] ctx_mu,
-    input wire [       8:0] ctx_k,
-    input wire [     127:0] ctx_rp,  // p modulo 2^64 - 1, carry-save
+    input wire [   WORD_W-1:0] ctx_p,
+    input wire [     WORD_W:0] ctx_mu,
+    input wire [          8:0] ctx_k,
+    input wire [        127:0] ctx_rp,  // p modulo 2^64 - 1, carry-save
+    input wire [WORD_W/16+1:0] ctx_par, // word parity of p, mu and k
 
     // operands, zero for an idle lane
     input wire [WORD_W-1:0] lane_u,
@@ -27,7 +28,8 @@ module cpn_pe_lane #(
     output wire [WORD_W-1:0] lane_x,
     output wire [WORD_W-1:0] lane_y,
     output wire              lane_err_residue,
-    output wire              lane_err_range
+    output wire              lane_err_range,
+    output wire              lane_err_const     // held p, mu or k failed its parity
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -85,6 +87,32 @@ module cpn_pe_lane #(
   );
 
   always @(posedge clk) lane_rp <= lane_rp_c;
+
+  // CONSTANT CHECK
+  // The held copies are checked every cycle against the parity kept with
+  // the context, 32-bit words of p and mu and the whole of k.
+  localparam integer WORDS = W / 32;
+
+  reg     [2*WORDS+1:0] lane_par;
+  reg     [2*WORDS+1:0] lane_par_now;
+  reg                   lane_const_bad;
+  integer               word;
+
+  always @* begin
+    for (word = 0; word < WORDS; word = word + 1) begin
+      lane_par_now[word]       = ^lane_p[32*word+:32];
+      lane_par_now[WORDS+word] = ^lane_mu[32*word+:32];
+    end
+    lane_par_now[2*WORDS]   = lane_mu[W];
+    lane_par_now[2*WORDS+1] = ^lane_k;
+  end
+
+  always @(posedge clk) begin
+    lane_par       <= ctx_par;
+    lane_const_bad <= |(lane_par_now ^ lane_par);
+  end
+
+  assign lane_err_const = lane_const_bad;
 
   // INPUT REGISTERS
   // The residues come from the array, where they are taken ahead of the operand select, so that a

@@ -62,6 +62,10 @@ module cpn_reg (
     output wire [ 256:0] job_mu,
     output wire [   8:0] job_k,
 
+    // check bits of the constants held for the job in the sequencer
+    output wire [17:0] run_par,      // word parity of p, mu and k
+    output wire [ 7:0] run_ninv_par, // word parity of N^-1
+
     // job end, from cpn_seq
     input  wire        end_valid,
     output wire        end_ready,
@@ -311,11 +315,36 @@ module cpn_reg (
   );
 
   // JOB IN THE SEQUENCER
+  // The sequencer takes its copies of the constants at the handoff, and the
+  // check bits that go with them are taken on the same edge.
   reg inflight_q;
   reg [15:0] run_tag_q;
   reg [31:0] run_index_q;
+  reg [17:0] run_par_q;
+  reg [7:0] run_ninv_par_q;
+  reg [7:0] ninv_par;
+  wire [17:0] fetch_job_par;
   wire handoff = job_valid & job_ready;
   wire seq_end_take = end_valid & end_ready;
+  integer ninv_word;
+
+  always @* begin
+    for (ninv_word = 0; ninv_word < 8; ninv_word = ninv_word + 1)
+    ninv_par[ninv_word] = ^job_desc[CPN_D_NINV_LSB+32*ninv_word+:32];
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_par_q      <= 18'd0;
+      run_ninv_par_q <= 8'd0;
+    end else if (handoff) begin
+      run_par_q      <= fetch_job_par;
+      run_ninv_par_q <= ninv_par;
+    end
+  end
+
+  assign run_par      = run_par_q;
+  assign run_ninv_par = run_ninv_par_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -411,6 +440,7 @@ module cpn_reg (
       .job_p(job_p),
       .job_mu(job_mu),
       .job_k(job_k),
+      .job_par(fetch_job_par),
       .end_valid(fetch_end_valid),
       .end_ready(fetch_end_ready),
       .end_status(fetch_end_status),

@@ -42,6 +42,7 @@ module cpn_reg_fetch (
     output wire [ 255:0] job_p,
     output wire [ 256:0] job_mu,
     output wire [   8:0] job_k,
+    output wire [  17:0] job_par,    // context parity of p, mu and k
 
     // job that ends here, to the record writer
     output wire        end_valid,
@@ -346,6 +347,7 @@ module cpn_reg_fetch (
   assign job_p = p_q;
   assign job_mu = mu_q;
   assign job_k = k_q;
+  assign job_par = par_q;
 
   assign end_valid = (state_q == S_END);
   assign end_status = status_q;

@@ -52,6 +52,7 @@ module tb_chk;
   logic pe_valid = 0;
   logic [47:0] pe_tag = 0;
   logic [15:0] pe_err_residue = 0, pe_err_range = 0;
+  logic pe_err_const = 0;
   logic cb_ecc_corr = 0, cb_ecc_corr_half = 0, cb_ecc_uncorr = 0, cb_ecc_uncorr_half = 0;
   logic tb_ecc_corr = 0, tb_ecc_uncorr = 0, ls_mismatch = 0;
   logic rd_done_valid = 0, rd_done_err = 0, wr_done_valid = 0, wr_done_err = 0;
@@ -96,6 +97,7 @@ module tb_chk;
       .pe_tag(pe_tag),
       .pe_err_residue(pe_err_residue),
       .pe_err_range(pe_err_range),
+      .pe_err_const(pe_err_const),
       .cb_ecc_corr(cb_ecc_corr),
       .cb_ecc_corr_half(cb_ecc_corr_half),
       .cb_ecc_uncorr(cb_ecc_uncorr),
@@ -427,6 +429,20 @@ module tb_chk;
     tap_beat_valid <= 2'b00;
   endtask
 
+  // Constant check failures from the lanes, one register to the output.
+  task automatic const_errors(input int count);
+    for (int i = 0; i < count; i++) begin
+      logic bad = ($urandom_range(0, 3) == 0);
+      pe_err_const <= bad;
+      if (bad) begin
+        sw_due_q.push_back(cycle + 2);
+        sw_flags_q.push_back(16'd1 << CPN_EF_CONST);
+      end
+      @(posedge clk);
+    end
+    pe_err_const <= 1'b0;
+  endtask
+
   int sw_seen = 0;
   always @(posedge clk) begin
     if (rst_n) begin
@@ -733,6 +749,12 @@ module tb_chk;
     range_beats(400);
     wait_cycles(5);
     if (sw_seen == 0) fail("no range violation seen");
+
+    // held constants that failed their check
+    pulses = sw_seen;
+    const_errors(100);
+    wait_cycles(5);
+    if (sw_seen == pulses) fail("no constant error seen");
 
     // corrected error pulses, two sources at once
     pulses = corr_pulses;

@@ -31,6 +31,9 @@ module pe_bench #(
   logic [      W-1:0] ctx_p;
   logic [        W:0] ctx_mu;
   logic [        8:0] ctx_k;
+  logic [      W-1:0] ctx_ninv;
+  logic [   W/16+1:0] ctx_par;
+  logic [   W/32-1:0] ctx_ninv_par;
   logic               issue_valid;
   logic [        1:0] issue_src;
   logic               issue_op;
@@ -50,6 +53,7 @@ module pe_bench #(
   logic [LANES*W-1:0] out_y;
   logic [  LANES-1:0] out_err_residue;
   logic [  LANES-1:0] out_err_range;
+  logic               out_err_const;
 
   cpn_pe #(
       .LANES (LANES),
@@ -60,6 +64,9 @@ module pe_bench #(
       .ctx_p          (ctx_p),
       .ctx_mu         (ctx_mu),
       .ctx_k          (ctx_k),
+      .ctx_ninv       (ctx_ninv),
+      .ctx_par        (ctx_par),
+      .ctx_ninv_par   (ctx_ninv_par),
       .issue_valid    (issue_valid),
       .issue_src      (issue_src),
       .issue_op       (issue_op),
@@ -78,7 +85,8 @@ module pe_bench #(
       .out_x          (out_x),
       .out_y          (out_y),
       .out_err_residue(out_err_residue),
-      .out_err_range  (out_err_range)
+      .out_err_range  (out_err_range),
+      .out_err_const  (out_err_const)
   );
 
   // MODEL STATE
@@ -89,6 +97,8 @@ module pe_bench #(
   int fault_range;
   int fault_wrong;
   int fault_unflagged;
+  int const_armed;  // a held constant is wrong: the constant flag must fire and may explain results
+  int const_flags;
   int cycle;
   logic reset_request;  // applied with the next issue
 
@@ -99,6 +109,9 @@ module pe_bench #(
   logic [W-1:0] force_r;
   logic [W+1:0] force_sx;
   logic [4*W-1:0] force_out;
+  logic [W-1:0] force_p;
+  logic [W:0] force_mu;
+  logic [8:0] force_k;
 
   // random value of up to W bits
   function automatic wide_t rand_word();
@@ -134,6 +147,14 @@ module pe_bench #(
     ctx_p = p[W-1:0];
     ctx_mu = mu[W:0];
     ctx_k = 9'(k);
+    ctx_ninv = rand_word();
+    for (int i = 0; i < W / 32; i++) begin
+      ctx_par[i] = ^ctx_p[32*i+:32];
+      ctx_par[W/32+i] = ^ctx_mu[32*i+:32];
+      ctx_ninv_par[i] = ^ctx_ninv[32*i+:32];
+    end
+    ctx_par[W/16] = ctx_mu[W];
+    ctx_par[W/16+1] = ^ctx_k;
   endtask
 
   // one cycle of the bench: check the result of the issue LAT cycles ago, then drive the next issue
@@ -173,6 +194,13 @@ module pe_bench #(
     cycle++;
 
     // CHECK
+    if (out_err_const !== 1'b0) begin
+      if (const_armed != 0) const_flags++;
+      else begin
+        $error("W%0d cycle %0d: constant flag with intact constants", W, cycle);
+        errors++;
+      end
+    end
     if (pending.size() == LAT) begin
       exp = pending.pop_front();
       if (out_valid !== exp.valid) begin
@@ -194,6 +222,7 @@ module pe_bench #(
         for (int l = 0; l < LANES; l++) begin
           logic wrong = (out_x[l*W+:W] !== exp.x[l*W+:W]) || (out_y[l*W+:W] !== exp.y[l*W+:W]);
           logic flag = out_err_residue[l] | out_err_range[l];
+          logic const_flag = const_armed != 0 && (out_err_const || const_flags != 0);
           if (!exp.en[l]) begin
             if (flag !== 1'b0) begin
               $error("W%0d cycle %0d lane %0d: flag on a disabled lane", W, cycle, l);
@@ -203,7 +232,7 @@ module pe_bench #(
             if (flag) fault_flags++;
             if (out_err_range[l]) fault_range++;
             if (wrong) fault_wrong++;
-            if (wrong && !flag) begin
+            if (wrong && !flag && !const_flag) begin
               fault_unflagged++;
               $error("W%0d cycle %0d lane %0d: corrupted result not flagged", W, cycle, l);
               errors++;
@@ -380,6 +409,66 @@ module pe_bench #(
     fault_armed = 0;
   endtask
 
+  // CONSTANT FAULTS
+  // One bit of a held constant of one lane, or of the N^-1 parity, is wrong
+  // for some cycles. The constant flag must fire while the lanes have work
+  // and stay low once they are idle.
+  task automatic inject_const(int target);
+    int bit_index;
+    int busy_flags;
+    fault_armed = 1;
+    const_armed = 1;
+    const_flags = 0;
+    random_issue(LAT, 100);
+    case (target)
+      0: begin
+        force_p = dut.g_lane[FAULT_LANE].u_lane.lane_p;
+        force_p[$urandom_range(0, W-1)] ^= 1'b1;
+        force dut.g_lane[FAULT_LANE].u_lane.lane_p = force_p;
+        random_issue(8, 100);
+        release dut.g_lane[FAULT_LANE].u_lane.lane_p;
+      end
+      1: begin
+        force_mu = dut.g_lane[FAULT_LANE].u_lane.lane_mu;
+        force_mu[$urandom_range(0, W)] ^= 1'b1;
+        force dut.g_lane[FAULT_LANE].u_lane.lane_mu = force_mu;
+        random_issue(8, 100);
+        release dut.g_lane[FAULT_LANE].u_lane.lane_mu;
+      end
+      2: begin
+        force_k = dut.g_lane[FAULT_LANE].u_lane.lane_k;
+        force_k[$urandom_range(0, 8)] ^= 1'b1;
+        force dut.g_lane[FAULT_LANE].u_lane.lane_k = force_k;
+        random_issue(8, 100);
+        release dut.g_lane[FAULT_LANE].u_lane.lane_k;
+      end
+      default: begin
+        bit_index = $urandom_range(0, W / 32 - 1);
+        ctx_ninv_par[bit_index] = ~ctx_ninv_par[bit_index];
+        random_issue(8, 100);
+        drain();
+        busy_flags  = const_flags;
+        const_flags = 0;
+        step(1'b0, CPN_SRC_COMPUTE, CPN_OP_BFLY, '0, 1'b0);
+        step(1'b0, CPN_SRC_COMPUTE, CPN_OP_BFLY, '0, 1'b0);
+        if (const_flags != 0) begin
+          $error("W%0d N^-1 parity: constant flag with the lanes idle", W);
+          errors++;
+        end
+        ctx_ninv_par[bit_index] = ~ctx_ninv_par[bit_index];
+        const_flags = busy_flags;
+      end
+    endcase
+    drain();
+    if (const_flags == 0) begin
+      $error("W%0d constant target %0d: no constant flag", W, target);
+      errors++;
+    end
+    $display("W%0d constant target %0d: %0d flagged cycles", W, target, const_flags);
+    fault_armed = 0;
+    const_armed = 0;
+  endtask
+
   // SEQUENCE
   initial begin
     wide_t p;
@@ -387,6 +476,8 @@ module pe_bench #(
     errors        = 0;
     checked       = 0;
     fault_armed   = 0;
+    const_armed   = 0;
+    const_flags   = 0;
     cycle         = 0;
     rst_n         = 1'b0;
     reset_request = 1'b0;
@@ -463,6 +554,10 @@ module pe_bench #(
     end
     set_field(1024'hffffffff_00000001);
     inject(6);
+    for (int target = 0; target < 4; target++) begin
+      set_field(rand_modulus(W - $urandom_range(2, 8)));
+      inject_const(target);
+    end
 
     done = 1'b1;
   end

@@ -17,7 +17,7 @@ At most two rows are waived.
 | M02 | seq | rtl/cpn_seq_stage.v | 267 | `if (final_wb)` | `if (!(final_wb))` | sizes_large | active |
 | M03 | seq | rtl/cpn_seq_tile.v | 105 | `5'd11` | `5'd12` | sizes_large | active |
 | M04 | seq | rtl/cpn_seq.v | 618 | `16'd0` | `16'd1` | abort | active |
-| M05 | reg | rtl/cpn_reg.v | 617 | `16'd0` | `16'd1` | reg | active |
+| M05 | reg | rtl/cpn_reg.v | 647 | `16'd0` | `16'd1` | reg | active |
 | M06 | reg | rtl/cpn_reg_cpl.v | 222 | `==` | `!=` | reg | active |
 | M07 | rd | rtl/cpn_rd_order.v | 45 | `4'd1` | `4'd2` | axi | active |
 | M08 | rd | rtl/cpn_rd_dlv.v | 239 | `if (beat_end)` | `if (!(beat_end))` | axi | active |
@@ -29,16 +29,16 @@ At most two rows are waived.
 | M16 | pe | rtl/cpn_barrett.v | 187 | `2'd1` | `2'd2` | pe | active |
 | M17 | chk | rtl/cpn_chk_reduce.v | 54 | `1'b0` | `1'b1` | chk | active |
 | M19 | rd | rtl/cpn_rd_addr.v | 149 | `7'd7` | `7'd8` | axi | active |
-| M21 | pe | rtl/cpn_pe_lane.v | 175 | `1'b0` | `1'b1` | pe | active |
-| M22 | pe | rtl/cpn_pe_lane.v | 469 | `~(` | `(` | pe | active |
+| M21 | pe | rtl/cpn_pe_lane.v | 203 | `1'b0` | `1'b1` | pe | active |
+| M22 | pe | rtl/cpn_pe_lane.v | 497 | `~(` | `(` | pe | active |
 | M23 | rd | rtl/cpn_rd_port.v | 110 | `~arvalid` | `arvalid` | axi | active |
 | M24 | rd | rtl/cpn_rd_addr.v | 285 | `5'd0` | `5'd1` | axi | active |
 | M25 | wr | rtl/cpn_wr.v | 615 | `~record_busy` | `record_busy` | axi | active |
 | M26 | rd | rtl/cpn_axi_chunk.v | 113 | `1'b0` | `1'b1` | axi | active |
-| M27 | pe | rtl/cpn_pe_lane.v | 325 | `+` | `-` | pe | active |
+| M27 | pe | rtl/cpn_pe_lane.v | 353 | `+` | `-` | pe | active |
 | M28 | rd | rtl/cpn_rd.v | 653 | `1'b0` | `1'b1` | axi | active |
 | M30 | wr | rtl/cpn_wr.v | 381 | `~port_has` | `port_has` | axi | active |
-| M31 | reg | rtl/cpn_reg_fetch.v | 338 | `==` | `!=` | reg | active |
+| M31 | reg | rtl/cpn_reg_fetch.v | 339 | `==` | `!=` | reg | active |
 | M32 | seq | rtl/cpn_seq_tile.v | 163 | `33'd1;` | `33'd2;` | seq | active |
 | M33 | wr | rtl/cpn_wr.v | 764 | `&&` | `\|\|` | addr | active |
 | M34 | wr | rtl/cpn_wr_send.v | 238 | `+ {4'd0, wq_push` | `+ {4'd1, wq_push` | axi | active |
