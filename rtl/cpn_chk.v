@@ -697,9 +697,16 @@ module cpn_chk #(
       {8'd0, tb_ecc_corr};
   wire [8:0] corr_left = corr_total - 9'd1;
 
+  reg corr_inc_q;
+
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) corr_backlog_q <= 8'd0;
-    else if (corr_total != 9'd0) corr_backlog_q <= corr_left[8] ? 8'hFF : corr_left[7:0];
+    if (!rst_n) begin
+      corr_backlog_q <= 8'd0;
+      corr_inc_q     <= 1'b0;
+    end else begin
+      if (corr_total != 9'd0) corr_backlog_q <= corr_left[8] ? 8'hFF : corr_left[7:0];
+      corr_inc_q <= (corr_total != 9'd0);
+    end
   end
 
   // OUTPUTS
@@ -710,6 +717,6 @@ module cpn_chk #(
   assign res_restage = res_restage_q;
   assign sw_err_valid = sw_err_valid_q;
   assign sw_err_flags = sw_err_flags_q;
-  assign corr_inc = (corr_total != 9'd0);
+  assign corr_inc = corr_inc_q;
 
 endmodule

@@ -19,22 +19,31 @@ module cpn_chk_tree #(
 
   localparam integer LIMBS = WORD_W / 16;
 
-  // LEVELS 1 AND 2, 32 TO 8
-  reg [LIMBS*18-1:0] level2[0:7];
-  reg [16:0] pair;
-  reg [16:0] pair_next;
+  // LEVEL 1, 32 TO 16
+  // The beat comes straight from a port, so only one add level sits ahead of
+  // the first register. Each pair is added unmasked and the mask then picks
+  // the sum, one element or zero, which keeps the wide mask fan-out off the
+  // adders.
+  reg [LIMBS*17-1:0] level1[0:15];
+  reg [16:0] both;
+  reg [15:0] even;
+  reg [15:0] odd;
   reg [WORD_W-1:0] pick;
   integer g;
   integer l;
   integer e;
   always @* begin
-    for (g = 0; g < 8; g = g + 1) begin
+    for (g = 0; g < 16; g = g + 1) begin
       for (l = 0; l < LIMBS; l = l + 1) begin
-        pair = ({17{in_mask[4*g]}} & {1'b0, in_data[(4*g)*WORD_W+16*l+:16]}) +
-            ({17{in_mask[4*g+1]}} & {1'b0, in_data[(4*g+1)*WORD_W+16*l+:16]});
-        pair_next = ({17{in_mask[4*g+2]}} & {1'b0, in_data[(4*g+2)*WORD_W+16*l+:16]}) +
-            ({17{in_mask[4*g+3]}} & {1'b0, in_data[(4*g+3)*WORD_W+16*l+:16]});
-        level2[g][18*l+:18] = {1'b0, pair} + {1'b0, pair_next};
+        even = in_data[(2*g)*WORD_W+16*l+:16];
+        odd  = in_data[(2*g+1)*WORD_W+16*l+:16];
+        both = {1'b0, even} + {1'b0, odd};
+        case (in_mask[2*g+:2])
+          2'b11:   level1[g][17*l+:17] = both;
+          2'b01:   level1[g][17*l+:17] = {1'b0, even};
+          2'b10:   level1[g][17*l+:17] = {1'b0, odd};
+          default: level1[g][17*l+:17] = 17'd0;
+        endcase
       end
     end
     pick = {WORD_W{1'b0}};
@@ -43,7 +52,7 @@ module cpn_chk_tree #(
 
   reg s1_valid_q;
   reg [1:0] s1_slot_q;
-  reg [LIMBS*18-1:0] s1_sum_q[0:7];
+  reg [LIMBS*17-1:0] s1_sum_q[0:15];
   reg [WORD_W-1:0] s1_pick_q;
 
   integer i;
@@ -52,62 +61,65 @@ module cpn_chk_tree #(
       s1_valid_q <= 1'b0;
       s1_slot_q  <= 2'd0;
       s1_pick_q  <= {WORD_W{1'b0}};
-      for (i = 0; i < 8; i = i + 1) s1_sum_q[i] <= {LIMBS * 18{1'b0}};
+      for (i = 0; i < 16; i = i + 1) s1_sum_q[i] <= {LIMBS * 17{1'b0}};
     end else begin
       s1_valid_q <= in_valid;
       if (in_valid) begin
         s1_slot_q <= in_slot;
         s1_pick_q <= pick;
-        for (i = 0; i < 8; i = i + 1) s1_sum_q[i] <= level2[i];
+        for (i = 0; i < 16; i = i + 1) s1_sum_q[i] <= level1[i];
       end
     end
   end
 
-  // LEVELS 3 AND 4, 8 TO 2
-  reg [LIMBS*20-1:0] level4[0:1];
-  reg [18:0] quad;
-  reg [18:0] quad_next;
+  // LEVELS 2 AND 3, 16 TO 4
+  reg [LIMBS*19-1:0] level3[0:3];
+  reg [17:0] pair;
+  reg [17:0] pair_next;
   integer h;
   integer m;
   always @* begin
-    for (h = 0; h < 2; h = h + 1) begin
+    for (h = 0; h < 4; h = h + 1) begin
       for (m = 0; m < LIMBS; m = m + 1) begin
-        quad = {1'b0, s1_sum_q[4*h][18*m+:18]} + {1'b0, s1_sum_q[4*h+1][18*m+:18]};
-        quad_next = {1'b0, s1_sum_q[4*h+2][18*m+:18]} + {1'b0, s1_sum_q[4*h+3][18*m+:18]};
-        level4[h][20*m+:20] = {1'b0, quad} + {1'b0, quad_next};
+        pair = {1'b0, s1_sum_q[4*h][17*m+:17]} + {1'b0, s1_sum_q[4*h+1][17*m+:17]};
+        pair_next = {1'b0, s1_sum_q[4*h+2][17*m+:17]} + {1'b0, s1_sum_q[4*h+3][17*m+:17]};
+        level3[h][19*m+:19] = {1'b0, pair} + {1'b0, pair_next};
       end
     end
   end
 
   reg s2_valid_q;
   reg [1:0] s2_slot_q;
-  reg [LIMBS*20-1:0] s2_sum_q[0:1];
+  reg [LIMBS*19-1:0] s2_sum_q[0:3];
   reg [WORD_W-1:0] s2_pick_q;
 
+  integer j;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s2_valid_q  <= 1'b0;
-      s2_slot_q   <= 2'd0;
-      s2_pick_q   <= {WORD_W{1'b0}};
-      s2_sum_q[0] <= {LIMBS * 20{1'b0}};
-      s2_sum_q[1] <= {LIMBS * 20{1'b0}};
+      s2_valid_q <= 1'b0;
+      s2_slot_q  <= 2'd0;
+      s2_pick_q  <= {WORD_W{1'b0}};
+      for (j = 0; j < 4; j = j + 1) s2_sum_q[j] <= {LIMBS * 19{1'b0}};
     end else begin
       s2_valid_q <= s1_valid_q;
       if (s1_valid_q) begin
-        s2_slot_q   <= s1_slot_q;
-        s2_pick_q   <= s1_pick_q;
-        s2_sum_q[0] <= level4[0];
-        s2_sum_q[1] <= level4[1];
+        s2_slot_q <= s1_slot_q;
+        s2_pick_q <= s1_pick_q;
+        for (j = 0; j < 4; j = j + 1) s2_sum_q[j] <= level3[j];
       end
     end
   end
 
-  // LEVEL 5, 2 TO 1
+  // LEVELS 4 AND 5, 4 TO 1
   reg [LIMBS*21-1:0] level5;
+  reg [19:0] quad;
+  reg [19:0] quad_next;
   integer n;
   always @* begin
     for (n = 0; n < LIMBS; n = n + 1) begin
-      level5[21*n+:21] = {1'b0, s2_sum_q[0][20*n+:20]} + {1'b0, s2_sum_q[1][20*n+:20]};
+      quad = {1'b0, s2_sum_q[0][19*n+:19]} + {1'b0, s2_sum_q[1][19*n+:19]};
+      quad_next = {1'b0, s2_sum_q[2][19*n+:19]} + {1'b0, s2_sum_q[3][19*n+:19]};
+      level5[21*n+:21] = {1'b0, quad} + {1'b0, quad_next};
     end
   end
 

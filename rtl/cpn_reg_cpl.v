@@ -129,6 +129,10 @@ module cpn_reg_cpl (
       written_q <= 1'b0;
       job_ok_q <= 1'b0;
     end else begin
+      // The cycle count is taken on every edge, so that its 32-bit subtract
+      // needs no enable. C_ADDR sees the count of the edge that left C_WAIT.
+      {cycles_borrow_q, cycles_low_q} <= {1'b0, now[31:0]} - {1'b0, start_q[31:0]};
+      now_high_q <= now[63:32];
       done_q <= 1'b0;
       written_q <= 1'b0;
       case (state_q)
@@ -151,8 +155,6 @@ module cpn_reg_cpl (
             state_q <= C_IDLE;
           end else if (!full) begin
             addr_low_q <= {1'b0, ring_base[31:0]} + {11'd0, tail_q & ring_mask, 6'd0};
-            {cycles_borrow_q, cycles_low_q} <= {1'b0, now[31:0]} - {1'b0, start_q[31:0]};
-            now_high_q <= now[63:32];
             state_q <= C_ADDR;
           end
         end
