@@ -89,7 +89,10 @@ module cpn_tbuf #(
     xw_code_q  <= move_code;
   end
 
-  assign xr_ready = running && !xw_valid_q && !tr_valid_q;
+  // A drain read also waits out a twiddle read or transpose write offered in
+  // its own cycle, which keeps the port rule of the earlier unbuffered tbuf
+  // and a path from those two valids to xr_ready.
+  assign xr_ready = running && !xw_valid_q && !tr_valid_q && !xw_valid && !tr_valid;
 
   // READ BANK SELECTION
   // Lanes that ask for one bank ask for the same entry, so the address is
