@@ -11,9 +11,8 @@ module cpn_ecc_dec (
     output wire         uncorr
 );
 
-  `include "cpn_ecc_tag.vh"
-
-  wire [27:0] tag = cpn_ecc_tag(tile, half, step, pos);
+  wire [20:0] tag_field = {tile, half, step, pos};
+  wire [27:0] tag = {tag_field[20:14] ^ tag_field[13:7] ^ tag_field[6:0], tag_field};
   wire [ 3:0] code_corr;
   wire [ 3:0] code_uncorr;
 

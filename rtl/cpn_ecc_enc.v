@@ -8,9 +8,12 @@ module cpn_ecc_enc (
     output wire [287:0] code
 );
 
-  `include "cpn_ecc_tag.vh"
-
-  wire [27:0] tag = cpn_ecc_tag(tile, half, step, pos);
+  // TAG SPREAD
+  // Codes 0 to 2 take the position, then the tile parity, half and step, and
+  // code 3 takes their XOR. Any tag difference then shows in two codes, so a
+  // single-bit error in one of them cannot hide a stale or misplaced word.
+  wire [20:0] tag_field = {tile, half, step, pos};
+  wire [27:0] tag = {tag_field[20:14] ^ tag_field[13:7] ^ tag_field[6:0], tag_field};
 
   genvar index;
   generate
