@@ -91,7 +91,11 @@ module cpn_tbuf #(
 
   // A drain read also waits out a twiddle read or transpose write offered in
   // its own cycle, which keeps the port rule of the earlier unbuffered tbuf
-  // and a path from those two valids to xr_ready.
+  // and a path from those two valids to xr_ready. The banks take a waiting
+  // drain read whenever they are free, and only a taken one is marked valid,
+  // so that the input valids stay off the bank addresses.
+  wire xr_issue = xr_valid && running && !xw_valid_q && !tr_valid_q;
+
   assign xr_ready = running && !xw_valid_q && !tr_valid_q && !xw_valid && !tr_valid;
 
   // READ BANK SELECTION
@@ -103,9 +107,9 @@ module cpn_tbuf #(
   reg [    LANES*14-1:0] read_entry_s0;
 
   always @* begin
-    read_en_s0   = {LANES{xr_fire}};
+    read_en_s0   = {LANES{xr_issue}};
     read_addr_s0 = {LANES{xr_addr}};
-    if (!xr_fire) begin
+    if (!xr_issue) begin
       read_addr_s0 = {(LANES * ADDR_W) {1'b0}};
       for (bank_index = 0; bank_index < LANES; bank_index = bank_index + 1) begin
         for (lane = 0; lane < LANES; lane = lane + 1) begin
@@ -122,7 +126,7 @@ module cpn_tbuf #(
   always @* begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       read_entry_s0[lane*14+:14] = tr_entry_q[lane*14+:14];
-      if (xr_fire) begin
+      if (xr_issue) begin
         read_entry_s0[lane*14+:14] = 14'd0;
         read_entry_s0[lane*14+:LOG_TILE] = {xr_addr, lane[LOG_BANKS-1:0]};
       end
