@@ -49,6 +49,7 @@ module cpn_chk #(
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [15:0] pe_err_residue,
     input wire [15:0] pe_err_range,
+    input wire        pe_err_const,
     input wire        cb_ecc_corr,
     input wire        cb_ecc_corr_half,
     input wire        cb_ecc_uncorr,
@@ -277,7 +278,15 @@ module cpn_chk #(
   end
 
   // ACCUMULATORS
-  reg [LIMBS*ACC_W-1:0] acc_q[0:SLOTS*SUMS-1];  // slot * 4 + sum
+  // Every cycle can add to two sums of a fill slot and two of a drain slot,
+  // which a single-port RAM cannot do, so each sum has its own register per
+  // slot.
+  localparam integer SUM_W = LIMBS * ACC_W;
+
+  reg [SLOTS*SUM_W-1:0] acc_in_q;
+  reg [SLOTS*SUM_W-1:0] acc_in0_q;
+  reg [SLOTS*SUM_W-1:0] acc_out_q;
+  reg [SLOTS*SUM_W-1:0] acc_out0_q;
 
   function automatic [LIMBS*ACC_W-1:0] add_sum;
     input [LIMBS*ACC_W-1:0] acc;
@@ -304,22 +313,25 @@ module cpn_chk #(
   integer s;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (s = 0; s < SLOTS * SUMS; s = s + 1) acc_q[s] <= {LIMBS * ACC_W{1'b0}};
+      acc_in_q   <= {(SLOTS * SUM_W) {1'b0}};
+      acc_in0_q  <= {(SLOTS * SUM_W) {1'b0}};
+      acc_out_q  <= {(SLOTS * SUM_W) {1'b0}};
+      acc_out0_q <= {(SLOTS * SUM_W) {1'b0}};
     end else begin
       for (s = 0; s < SLOTS; s = s + 1) begin
         if (open_valid && open_slot == s[1:0]) begin
-          acc_q[{s[1:0], SUM_IN}]   <= {LIMBS * ACC_W{1'b0}};
-          acc_q[{s[1:0], SUM_IN0}]  <= {LIMBS * ACC_W{1'b0}};
-          acc_q[{s[1:0], SUM_OUT}]  <= {LIMBS * ACC_W{1'b0}};
-          acc_q[{s[1:0], SUM_OUT0}] <= {LIMBS * ACC_W{1'b0}};
+          acc_in_q[s*SUM_W+:SUM_W]   <= {SUM_W{1'b0}};
+          acc_in0_q[s*SUM_W+:SUM_W]  <= {SUM_W{1'b0}};
+          acc_out_q[s*SUM_W+:SUM_W]  <= {SUM_W{1'b0}};
+          acc_out0_q[s*SUM_W+:SUM_W] <= {SUM_W{1'b0}};
         end else begin
           if (fill_sum_valid && fill_sum_slot == s[1:0]) begin
-            acc_q[{s[1:0], SUM_IN}]  <= add_sum(acc_q[{s[1:0], SUM_IN}], fill_sum);
-            acc_q[{s[1:0], SUM_IN0}] <= add_pick(acc_q[{s[1:0], SUM_IN0}], fill_pick);
+            acc_in_q[s*SUM_W+:SUM_W]  <= add_sum(acc_in_q[s*SUM_W+:SUM_W], fill_sum);
+            acc_in0_q[s*SUM_W+:SUM_W] <= add_pick(acc_in0_q[s*SUM_W+:SUM_W], fill_pick);
           end
           if (drain_sum_valid && drain_sum_slot == s[1:0]) begin
-            acc_q[{s[1:0], SUM_OUT}]  <= add_sum(acc_q[{s[1:0], SUM_OUT}], drain_sum);
-            acc_q[{s[1:0], SUM_OUT0}] <= add_pick(acc_q[{s[1:0], SUM_OUT0}], drain_pick);
+            acc_out_q[s*SUM_W+:SUM_W]  <= add_sum(acc_out_q[s*SUM_W+:SUM_W], drain_sum);
+            acc_out0_q[s*SUM_W+:SUM_W] <= add_pick(acc_out0_q[s*SUM_W+:SUM_W], drain_pick);
           end
         end
       end
@@ -430,7 +442,15 @@ module cpn_chk #(
   end
 
   // sum = x + y, with x the low 16 bits and y the high bits of every limb
-  wire [LIMBS*ACC_W-1:0] run_acc = acc_q[{run_slot_q, run_sum_q}];
+  reg [SUM_W-1:0] run_acc;
+  always @* begin
+    case (run_sum_q)
+      SUM_IN:  run_acc = acc_in_q[run_slot_q*SUM_W+:SUM_W];
+      SUM_IN0: run_acc = acc_in0_q[run_slot_q*SUM_W+:SUM_W];
+      SUM_OUT: run_acc = acc_out_q[run_slot_q*SUM_W+:SUM_W];
+      default: run_acc = acc_out0_q[run_slot_q*SUM_W+:SUM_W];
+    endcase
+  end
   reg [RED_W-1:0] run_x;
   reg [RED_W-1:0] run_y;
   integer lb;
@@ -655,13 +675,16 @@ module cpn_chk #(
   wire bad_input = |(beat_input_q & ~below_p);
   wire bad_table = |(beat_table_q & ~below_p);
 
+  // A held job constant that failed its check fails the job as well, because
+  // a replay would use the same copy.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sw_err_valid_q <= 1'b0;
       sw_err_flags_q <= 16'd0;
     end else begin
-      sw_err_valid_q <= bad_input | bad_table;
-      sw_err_flags_q <= ({15'd0, bad_input} << CPN_EF_INPUT) | ({15'd0, bad_table} << CPN_EF_TABLE);
+      sw_err_valid_q <= bad_input | bad_table | pe_err_const;
+      sw_err_flags_q <= ({15'd0, bad_input} << CPN_EF_INPUT) | ({15'd0, bad_table} << CPN_EF_TABLE) |
+          ({15'd0, pe_err_const} << CPN_EF_CONST);
     end
   end
 
@@ -674,9 +697,16 @@ module cpn_chk #(
       {8'd0, tb_ecc_corr};
   wire [8:0] corr_left = corr_total - 9'd1;
 
+  reg corr_inc_q;
+
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) corr_backlog_q <= 8'd0;
-    else if (corr_total != 9'd0) corr_backlog_q <= corr_left[8] ? 8'hFF : corr_left[7:0];
+    if (!rst_n) begin
+      corr_backlog_q <= 8'd0;
+      corr_inc_q     <= 1'b0;
+    end else begin
+      if (corr_total != 9'd0) corr_backlog_q <= corr_left[8] ? 8'hFF : corr_left[7:0];
+      corr_inc_q <= (corr_total != 9'd0);
+    end
   end
 
   // OUTPUTS
@@ -687,6 +717,6 @@ module cpn_chk #(
   assign res_restage = res_restage_q;
   assign sw_err_valid = sw_err_valid_q;
   assign sw_err_flags = sw_err_flags_q;
-  assign corr_inc = (corr_total != 9'd0);
+  assign corr_inc = corr_inc_q;
 
 endmodule
