@@ -363,9 +363,9 @@ module cpn_chk #(
     end
   end
 
-  // Staging-side events of a transpose tile: the staged half, its bursts and
-  // its input values. tbuf errors are left out because they only need the
-  // move and the drain repeated.
+  // Staging-side events of a transpose tile: the staged half, its bursts,
+  // its input values, and the staging multiply. tbuf errors are left out
+  // because they only need the move and the drain repeated.
   reg [SLOTS-1:0] stage_events;
   reg [SLOTS-1:0] bad_input_slot;
   integer sf;
@@ -377,6 +377,9 @@ module cpn_chk #(
       if ((xc_ecc_corr || xc_ecc_uncorr) && half_q[sf] == xc_ecc_half) stage_events[sf] = 1'b1;
       if (rd_done_valid && rd_done_err && rd_done_slot == sf[1:0]) stage_events[sf] = 1'b1;
       if (bad_input_slot[sf]) stage_events[sf] = 1'b1;
+      if (pe_valid && pe_tag[CPN_PT_SLOT_LSB+:2] == sf[1:0] &&
+          pe_tag[CPN_PT_DEST_LSB+:2] == CPN_DEST_STAGE && (|pe_err_residue || |pe_err_range))
+        stage_events[sf] = 1'b1;
     end
   end
 
