@@ -191,28 +191,18 @@ module cpn_seq_tile #(
   reg  [      31:0] comp_limit;  // three past the last tile whose compute began
   reg  [      31:0] commit_limit;  // four past the oldest uncommitted tile
 
-  // Live positions and chunks of tile t.
-  function [LOG_TILE:0] tile_count;
-    input [31:0] tile;
-    begin
-      tile_count = (tile == tile_last) ? last_count : FULL;
-    end
-  endfunction
-
-  function [4:0] tile_chunks;
-    input [31:0] tile;
-    begin
-      tile_chunks = (tile == tile_last) ? last_chunks : full_chunks;
-    end
-  endfunction
+  // WALKS AT THE LAST TILE
+  wire              fill_on_last = (fill_tile == tile_last);
+  wire              comp_last = (comp_tile == tile_last);
+  wire              drain_on_last = (drain_tile == tile_last);
 
   // TABLE LOAD
-  reg        table_active;
-  reg  [2:0] table_next;  // next chunk to request
-  reg  [5:0] table_present;
-  reg        table_bad;
-  reg        first_fill_sent;
-  wire [2:0] table_prefix;  // chunks present from chunk 0 on
+  reg               table_active;
+  reg  [       2:0] table_next;  // next chunk to request
+  reg  [       5:0] table_present;
+  reg               table_bad;
+  reg               first_fill_sent;
+  wire [       2:0] table_prefix;  // chunks present from chunk 0 on
 
   assign table_prefix = table_present[0] ? (table_present[1] ? (table_present[2] ?
       (table_present[3] ? (table_present[4] ? (table_present[5] ? 3'd6 : 3'd5) : 3'd4) : 3'd3) :
@@ -242,15 +232,14 @@ module cpn_seq_tile #(
   // stages 0 to 5 on each fill chunk as it settles.
   wire comp_active;
   wire [0:0] comp_half = comp_tile[0];
-  wire [LOG_TILE:0] comp_count = tile_count(comp_tile);
-  wire [15:0] comp_live = chunk_set(tile_chunks(comp_tile));
+  wire [LOG_TILE:0] comp_count = comp_last ? last_count : FULL;
+  wire [15:0] comp_live = chunk_set(comp_last ? last_chunks : full_chunks);
   wire comp_all_present = ((present[comp_half] & comp_live) == comp_live);
   wire comp_arrived = (((present[comp_half] | settling[comp_half]) & comp_live) == comp_live);
   wire comp_filling = fill_active & (fill_tile == comp_tile);
   wire comp_fill_ok = job_stream ? ((comp_tile < fill_tile) | comp_filling) :
       ((comp_tile < fill_tile) & comp_all_present & ~comp_filling);
   wire comp_begin = run & ~comp_active & ~last_issued[comp_half] & comp_fill_ok;
-  wire comp_last = (comp_tile == tile_last);
   wire comp_consume;
   wire comp_finish;
   wire final_done;
@@ -265,7 +254,7 @@ module cpn_seq_tile #(
   reg write_sent;
   wire [0:0] drain_half = drain_tile[0];
   // The last whole-row tile drains each chunk once its stage 13 has landed.
-  wire drain_stream = job_stream & (drain_tile == tile_last);
+  wire drain_stream = job_stream & drain_on_last;
   wire drain_begin = run & ~drain_active & (((drain_tile < comp_tile) &
       (computed[drain_half] | drain_stream)) | (drain_stream & (drain_tile == comp_tile) &
       comp_active));
@@ -535,7 +524,7 @@ module cpn_seq_tile #(
       if (fill_begin && !rewind) begin
         fill_active  <= 1'b1;
         fill_chunk   <= 4'd0;
-        fill_chunks  <= tile_chunks(fill_tile);
+        fill_chunks  <= fill_on_last ? last_chunks : full_chunks;
         open_q       <= 1'b1;
         open_slot_q  <= fill_tile[1:0];
         open_half_q  <= fill_tile[0];
@@ -617,8 +606,8 @@ module cpn_seq_tile #(
       if (drain_begin && !rewind) begin
         drain_active                <= 1'b1;
         drain_index                 <= 4'd0;
-        drain_chunks                <= tile_chunks(drain_tile);
-        drain_left[drain_tile[1:0]] <= tile_chunks(drain_tile);
+        drain_chunks                <= drain_on_last ? last_chunks : full_chunks;
+        drain_left[drain_tile[1:0]] <= drain_on_last ? last_chunks : full_chunks;
         factor_sent                 <= 1'b0;
         write_sent                  <= 1'b0;
       end
