@@ -251,7 +251,7 @@ class Runner:
             return ("fail", problem)
 
         command = fill(self.args.sim_run, files=test.files, top=test.top,
-                       seed=test.seed, cache=self.cache)
+                       seed=test.seed, cache=self.cache, name=test.name)
         if self.args.random_state and test.dut != "none":
             if not module_declared(self.root, test.dut):
                 return ("fail", f"random start state: no module {test.dut} in rtl/, "
@@ -274,18 +274,47 @@ class Runner:
         return ("pass", "")
 
 
-def run_all(runner, tests, jobs, stop_at_failure):
-    """Run the first seed of each testbench ahead of its other seeds to fill the cache."""
+def read_history(path):
+    """Seconds each test took when it last ran, by label."""
+    if not path or not Path(path).exists():
+        return {}
+    try:
+        return json.loads(Path(path).read_text())
+    except json.JSONDecodeError:
+        return {}
+
+
+def write_history(path, history, finished):
+    for test in finished:
+        if test.status in ("pass", "fail"):
+            history[test.label] = round(test.seconds, 1)
+    Path(path).parent.mkdir(parents=True, exist_ok=True)
+    Path(path).write_text(json.dumps(history, indent=1, sort_keys=True) + "\n")
+
+
+def run_all(runner, tests, jobs, stop_at_failure, history):
+    """Run the longest tests first, by the seconds of an earlier run.
+
+    A test without a time is taken as long. The shortest test of each testbench
+    runs ahead of the others, so that it fills the simulator's cache."""
+    def expected(test):
+        return history.get(test.label, float("inf"))
+
     groups = {}
     for test in tests:
         groups.setdefault(test.group, []).append(test)
-    ready = [members[0] for members in groups.values()]
-    waiting = {key: members[1:] for key, members in groups.items()}
+    ready = []
+    waiting = {}
+    for key, members in groups.items():
+        leader = min(members, key=expected)
+        ready.append(leader)
+        waiting[key] = [test for test in members if test is not leader]
     finished = []
     stopped = False
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         pending = set()
         while pending or (ready and not stopped):
+            ready.sort(key=expected, reverse=True)
             while ready and not stopped and len(pending) < jobs:
                 pending.add(pool.submit(runner.run, ready.pop(0)))
             done, pending = concurrent.futures.wait(
@@ -339,6 +368,8 @@ def main():
     parser.add_argument("--root", default=".", help="tree to test")
     parser.add_argument("--out", default="build/test", help="log folder")
     parser.add_argument("--json", help="write the results here")
+    parser.add_argument("--history", help="seconds of earlier runs, read to start the longest "
+                        "tests first and updated after this run")
     parser.add_argument("--list", action="store_true", help="list the tests without running them")
     args = parser.parse_args()
 
@@ -365,7 +396,10 @@ def main():
         return 1
 
     runner = Runner(args, root)
-    finished = run_all(runner, tests, max(1, args.jobs), args.stop_at_failure)
+    history = read_history(args.history)
+    finished = run_all(runner, tests, max(1, args.jobs), args.stop_at_failure, history)
+    if args.history:
+        write_history(args.history, history, finished)
     finished.sort(key=lambda test: (test.kind, test.name, int(test.seed)))
 
     ran = [test for test in finished if test.status != "skipped"]
