@@ -39,8 +39,8 @@ VERIBLE_FORMAT := verible-verilog-format
 FORMAT_FILES = $(wildcard rtl/*.v rtl/include/*.vh rtl/sva/*.sv)
 
 .PHONY: ci lint lint-steps lint-filelists lint-verilator-top lint-slang-top \
-	lint-verilator-sva lint-slang-sva test elab formal model \
-	synth synth-lane synth-report fault-grade format format-check mutants clean
+	lint-verilator-sva lint-slang-sva test elab formal model coverage coverage-build \
+	coverage-report synth synth-lane synth-report fault-grade format format-check mutants clean
 
 # CI
 ci:
@@ -105,7 +105,8 @@ lint-slang-unit-%:
 test:
 	@$(PYTHON) dv/run_tests.py --sim-build '$(SIM_BUILD)' --sim-run '$(SIM_RUN)' \
 	    --random-state '$(SIM_RANDOM_STATE)' --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
-	    --log-limit $(TEST_LOG_MB) --out $(BUILD)/test --json $(BUILD)/test/results.json $(TESTS)
+	    --log-limit $(TEST_LOG_MB) --out $(BUILD)/test --json $(BUILD)/test/results.json \
+	    --history $(BUILD)/test/seconds.json $(TESTS)
 
 MUTANT_TABLE ?= dv/mutants/table.md
 
@@ -114,6 +115,48 @@ mutants:
 	    --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --log-limit $(TEST_LOG_MB) \
 	    -- --sim-build '$(SIM_BUILD)' \
 	    --sim-run '$(SIM_RUN)' --random-state '$(SIM_RANDOM_STATE)'
+
+# COVERAGE
+# Verilator builds the top-level testbench once with line and branch coverage
+# and runs every test of COV_TESTS on that one model. Wide operations stay calls
+# into its runtime (-fno-expand), which took the C++ from 330 MB to 157 MB. The
+# C++ is compiled at -O0, because a lane file took three times as long at -O1.
+# The model is slow (smoke took 74 s), so the tests are chosen for short runs.
+COV_DIR := $(BUILD)/coverage
+COV_MODEL := $(COV_DIR)/obj/Vtb
+COV_OPT ?= -O0
+COV_TARGET ?= 90
+COV_TESTS ?= model_vs_galois smoke registers:1 bad_desc fetch_error retry_limit write_errors \
+	bad_input primes table_ctx_write
+VERILATOR_COV := verilator --main --exe --timing --assert --coverage-line \
+	-Wno-fatal -Wno-lint -Wno-style -fno-expand --x-assign fast --x-initial fast \
+	--top-module tb -f dv/tb/files.f
+COV_RUN := $(COV_MODEL) +SEED={seed} +verilator+seed+{seed} +verilator+error+limit+10 \
+	+verilator+coverage+file+$(COV_DIR)/data/{name}-{seed}.dat
+
+coverage: coverage-build
+	@rm -rf $(COV_DIR)/data $(COV_DIR)/test
+	@mkdir -p $(COV_DIR)/data
+	@status=0; \
+	$(PYTHON) dv/run_tests.py --sim-build 'test -x $(COV_MODEL)' --sim-run '$(COV_RUN)' \
+	    --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --log-limit $(TEST_LOG_MB) \
+	    --out $(COV_DIR)/test --json $(COV_DIR)/test/results.json \
+	    --history $(COV_DIR)/seconds.json $(COV_TESTS) || status=1; \
+	scripts/coverage_report.sh $(COV_DIR) $(COV_TARGET) || status=1; \
+	exit $$status
+
+coverage-build:
+	@mkdir -p $(COV_DIR)
+	@echo "coverage: Verilator build of tb, log in $(COV_DIR)/build.log"
+	@start=$$(date +%s); \
+	{ $(VERILATOR_COV) -Mdir $(COV_DIR)/obj && \
+	  $(MAKE) -C $(COV_DIR)/obj -f Vtb.mk -j$(JOBS) OPT_FAST=$(COV_OPT) OPT_SLOW=-O0 \
+	      OPT_GLOBAL=$(COV_OPT) Vtb; } > $(COV_DIR)/build.log 2>&1 || \
+	{ tail -n 20 $(COV_DIR)/build.log; echo "coverage: build FAILED"; exit 1; }; \
+	echo "coverage: built in $$(( $$(date +%s) - start )) s"
+
+coverage-report:
+	@scripts/coverage_report.sh $(COV_DIR) $(COV_TARGET)
 
 # ELABORATION
 elab:
