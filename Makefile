@@ -45,7 +45,7 @@ FORMAT_FILES = $(wildcard rtl/*.v rtl/include/*.vh rtl/sva/*.sv)
 # CI
 ci:
 	@status=0; \
-	for target in lint test elab formal mutants; do \
+	for target in lint test elab formal mutants coverage; do \
 	    start=$$(date +%s); \
 	    $(MAKE) --no-print-directory $$target || { status=1; echo "make $$target FAILED"; }; \
 	    echo "make $$target took $$(( $$(date +%s) - start )) s"; \
