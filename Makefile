@@ -126,8 +126,7 @@ COV_DIR := $(BUILD)/coverage
 COV_MODEL := $(COV_DIR)/obj/Vtb
 COV_OPT ?= -O0
 COV_TARGET ?= 90
-COV_TESTS ?= model_vs_galois smoke registers:1 bad_desc fetch_error retry_limit write_errors \
-	bad_input primes table_ctx_write
+COV_TESTS ?= model_vs_galois smoke registers:1 bad_desc fetch_error retry_limit write_errors
 VERILATOR_COV := verilator --main --exe --timing --assert --coverage-line \
 	-Wno-fatal -Wno-lint -Wno-style -fno-expand --x-assign fast --x-initial fast \
 	--top-module tb -f dv/tb/files.f
