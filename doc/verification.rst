@@ -371,9 +371,6 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
      - 2^16 forward at 200-cycle latency and 10 % backpressure. Prints the
        cycles of every pass at the ports and fails below 85 % Step 2 read
        efficiency.
-   * - ``random_init``
-     - ``random_jobs`` from a random start state of the design (``registers``
-       also runs once from a random start state)
 
 Fault injection
 ---------------
@@ -444,9 +441,10 @@ a coset table. Each injected error adds 2 x 7,168 + 500 cycles.
 Random start state and resets
 -----------------------------
 
-The runner can start the design from random register contents (the
-simulator's two-state random initialization, on the design module only).
-Tests marked ``+RANDOM_INIT`` in the list are meant for that mode. The
+Every top-level run starts the design from random register contents (the
+simulator's two-state random initialization, on the design module only),
+drawn from the run's seed, so a separate random-start test would repeat
+``random_jobs`` exactly. The
 testbench itself never relies on initial values of the design: ``rst_n``
 falls 1 time unit into the run, so the asynchronous reset sees an edge, and
 the reset assertions start only after the first clock edge in reset.

@@ -808,7 +808,8 @@ module cpn_seq #(
 
   assign end_valid = (state == ST_END);
   assign end_status = stop_status;
-  assign end_flags = ((stop_status != CPN_ST_OK) ? stop_flags : job_flags) |
+  // An aborted job still reports the error kinds it saw before the abort
+  assign end_flags = stop_flags | job_flags |
       ((corrected != 32'd0) ? (16'd1 << CPN_EF_ECC_CORR) : 16'd0);
   assign end_retries = job_retries;
   assign end_corrected = corrected;

@@ -18,7 +18,6 @@ class cpn_tests;
       "sizes_large": sizes(11, 14);
       "transforms": transforms();
       "random_jobs": random_jobs();
-      "random_init": random_jobs();
       "batches": batches();
       "primes": primes();
       "max_modulus": max_modulus();

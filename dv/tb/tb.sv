@@ -149,8 +149,7 @@ module tb;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("VECTORS=%s", vector_dir)) vector_dir = "build/vectors";
     if ($value$plusargs("WATCHDOG=%d", limit)) watchdog_cycles = limit;
-    $display("test %s seed %0d vectors %s%s", test_name, run_seed, vector_dir,
-             $test$plusargs("RANDOM_INIT") ? " random start state" : "");
+    $display("test %s seed %0d vectors %s", test_name, run_seed, vector_dir);
 
     env = new(ctl, lite_if, m0_if, m1_if, vector_dir);
     tests = new(env);
