@@ -18,19 +18,22 @@ module cpn_ntt_sva (
     @(posedge clk) disable iff (!rst_n)
       (pe_issue_valid && pe_issue_src == SRC_COMPUTE) |-> (cr_rvalid && tr_rvalid);
   endproperty
-  a_compute_has_operands: assert property (p_compute_has_operands);
+  a_compute_has_operands :
+  assert property (p_compute_has_operands);
 
   property p_compute_half_matches;
     @(posedge clk) disable iff (!rst_n)
       (pe_issue_valid && pe_issue_src == SRC_COMPUTE) |-> (cr_rsecond == pe_issue_tag[PT_SECOND]);
   endproperty
-  a_compute_half_matches: assert property (p_compute_half_matches);
+  a_compute_half_matches :
+  assert property (p_compute_half_matches);
 
   property p_operands_are_used;
     @(posedge clk) disable iff (!rst_n)
       cr_rvalid |-> (pe_issue_valid && pe_issue_src == SRC_COMPUTE);
   endproperty
-  a_operands_are_used: assert property (p_operands_are_used);
+  a_operands_are_used :
+  assert property (p_operands_are_used);
 
 
 endmodule
