@@ -12,7 +12,7 @@ Failing tests
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 78
+   :widths: 24 76
 
    * - Test
      - Reason
@@ -21,156 +21,173 @@ Failing tests
    * - ``perf_step2``
      - The 2^16 forward job is exact, but Step 2 misses its read efficiency
        (see below).
-   * - ``fault_lockstep``
-     - Lockstep resync is not built. A mismatch is flagged, but the shadow is
-       never restored, so the job and every later job end RETRY_LIMIT with
-       LOCKSTEP error records until a soft reset.
-   * - ``bad_input``
-     - A source element or coset factor that is not below p still enters the
-       fill multiply before the range verdict ends the job BAD_INPUT, so the
-       lane checker's operand-range assertion fires. The records are right.
-   * - ``decomp_bad_input``
-     - Both jobs end with the right status (BAD_TABLE for a Step 2 factor not
-       below p, BAD_INPUT for such a source element), but the element still
-       enters the fill multiply, as in ``bad_input``.
-   * - ``decomp_faults`` seed 7
-     - The forced lane result during the Step 2 multiply is never applied: the
-       testbench's lane hook waits for four consecutive cycles of live
-       operands, which the staging multiplies of S2 do not give. The job ends
-       OK and exact, but the fault never reached the engine. Seeds 1 to 6
-       (SRAM flips in staging and tbuf, SLVERR on a tiled read and on a Step 2
-       factor read) pass.
+   * - ``fault_cost_transpose`` seed 1
+     - A double-bit error in a staged cbuf word of S2 (2^15 forward, latency
+       200, 10 % backpressure) stages the tile again and reads 512 KB of S1
+       output and factors twice, which adds 17,228 cycles against the limit of
+       14,836 for one detected error. The same error in tbuf (seed 2) adds
+       9,090 and passes.
+   * - ``fault_cost_ntt_pass`` seed 2
+     - A double-bit error in a cbuf word of S3 replays S3 tile 0 and adds
+       16,026 cycles against 14,836. The same error in S1 (seed 1) adds 14,706
+       and passes.
+   * - ``rollback_cost_late_read``
+     - One DECERR on one of the last source bursts of a one-tile 2^13 inverse
+       coset job adds 16,001 cycles to its clean 17,263, over 14,836. The flag
+       takes effect only at the tile's verdict after its whole drain, and the
+       replay then reads and computes the tile again. ``fault_soak`` found the
+       same with DECERR and SLVERR on R (15,888 and 15,652 cycles, runs outside
+       CI).
+   * - ``xpose_replay_overrun``
+     - A double-bit tbuf error in the T0 transpose of a 2^16 job stages the
+       tile again and reads all 8,192 of its source lines twice, where only
+       the move and the drain should repeat. The added cycles (5,960) stay
+       within the limit.
+   * - ``lockstep_w_order``, ``lockstep_addr_gate``
+     - A flipped bit of a primary burst address raises no lockstep mismatch,
+       because the shadow does not cover the read and write address units and
+       the release gate does not compare the address. The diverged write goes
+       out on AW, and a flipped read address ends the job OK with wrong data
+       and no LOCKSTEP flag.
+   * - ``fault_soak`` seed 1
+     - The primary read beat count armed by the soak never flips, because the
+       hook finds no live read request after the arming cycle, so the test
+       reports that the fault never reached the engine.
 
 Missed targets
 --------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 18 18 34
+   :widths: 30 16 20 34
 
    * - Figure
      - Target
      - Measured
      - Reason
-   * - Eight 2^14-point forward NTTs, ``perf_batch8``
+   * - Eight 2^14-point forward NTTs, ``make test`` (``perf_batch8``)
      - 63,078 cycles
-     - 69,680 cycles
-     - The lanes wait 4,265 cycles for fill chunks, 2,669 for twiddle
-       entries and 1,384 for a read slot held by a fill or drain. With 16
-       open 1 KB reads a port, fills run at about 100 B a cycle at 200-cycle
-       latency, not the 115 the budget assumes. Table rows enter tbuf at
-       about half the port rate, and ``cpn_rd`` launches landed rows in order
-       per port, so fill rows that landed behind a table row wait for it.
-       Fill and table rows need separate launch queues. Alternating table and
-       fill chunks gained about 600 cycles but made one detected error in
-       ``fault_cost`` cost 16,229 cycles, over its limit, so it was taken out.
-   * - Step 2 read efficiency at 2^16, ``perf_step2``
+     - 69,608 cycles
+     - Landed fill rows no longer wait behind table rows, but the lanes still
+       wait 3,962 cycles for fill chunks and 2,878 for twiddle entries. The
+       16 reads of 1 KB that a port keeps open are held well past their 16
+       beats, because the memory interleaves the beats of every open read, and
+       table rows enter tbuf at half the port rate.
+   * - Step 2 read efficiency at 2^16, ``make test`` (``perf_step2``)
      - 85 %
-     - 75.3 % (4,095 KB in 43,501 cycles)
-     - The move of tile t + 1 into tbuf waits for tile t to commit, because
-       tbuf belongs to the oldest uncommitted tile, and staging and drains use
-       1 KB bursts. Pass times of the 2^16 job: T0 29,795, S1 30,762,
-       S2 49,790, S3 30,769 and T3 29,101 cycles.
+     - 75.3 % (4,095 KB in 43,510 cycles)
+     - The staging reads run without a pause from the first tile to the last,
+       so the overlap of tiles is not the limit. Every S2 read burst is
+       shorter than 32 beats, and 16 open reads of at most 1 KB a port at
+       200-cycle latency set the rate. The cure is one request per 4 KB tile
+       row in T0, S2 and T3, landed as four 1 KB rows.
+   * - One detected error in a decomposed job, ``make test``
+       (``fault_cost_transpose``, ``fault_cost_ntt_pass``)
+     - 14,836 cycles
+     - 17,228 (S2 staging), 16,026 (S3)
+     - See the failing tests above.
    * - Timing at 533 MHz, ``make synth``
      - no failing path
-     - every unit except the lane-free part of ``cpn_pe`` misses, worst
-       -393 ps
-     - The failing paths are listed per unit by ``make synth`` (see the
-       README). Some come from the half-period port budget of the unit
-       constraints on paths that go straight from an input to an output.
-   * - CI time of ``make lint``, ``make test`` and ``make elab``
-     - about ten minutes
-     - about 16 minutes (80 s, 860 s and 6 s on eight cores)
-     - The 2^15 and 2^16 decomposed jobs take two to four minutes each in the
-       simulator. ``make formal`` (144 s) and ``make mutants`` (244 s) bring
-       ``make ci`` to about 22 minutes, within the half hour.
-   * - Diagnostic coverage of the residue checks, ``make fault-grade``
+     - see the README
+     - ``cpn_rd`` meets the layout estimate with 5 ps to spare and
+       ``cpn_wr`` misses by 35 ps. Still missing: ``cpn_cbuf`` -464 ps,
+       ``cpn_tbuf`` -319 ps, ``cpn_pe_lane`` -240 ps at the unit run's
+       effort (``make synth-lane`` meets), ``cpn_reg`` -196 ps, ``cpn_seq``
+       -164 ps and ``cpn_chk`` -110 ps. Most of the remaining paths go from a
+       unit input to a unit output in one cycle (the same-cycle ready rules of
+       cbuf and tbuf, the lane arbiter in ``cpn_seq_arb``, the AXI4-Lite ready
+       after reset in ``cpn_reg``), and the half-period port budget of the
+       unit constraints leaves them no time.
+   * - Line and branch coverage, ``make coverage``
+     - 90 % of lines and branches
+     - 90.7 % of lines, 75.4 % of branches, on 7 tests
+     - The Verilator model runs about 33 cycles a second, so only seven short
+       on-chip tests run in it, and no decomposed job. Functions that only
+       compute parameters count as uncovered lines (``cpn_mul_kara``,
+       ``cpn_mul_csa``, ``cpn_residue_csa``), and no exclusion file exists
+       yet. Files with only continuous assignments have no coverage points.
+   * - CI time, ``.ci/run``
+     - about ten minutes for lint, test and elab, half an hour in all
+     - see the README
+     - ``make test`` is bound by the total simulation work (about 9,000
+       core-seconds), mostly decomposed jobs of two to four minutes each,
+       and the coverage build takes several minutes of C++ compilation.
+   * - Residue check coverage, ``make fault-grade``
      - 99 % of the full fault list
      - 100.00 % on a sample of 20,000 of 289,268 faults
-     - Met on the sample. The full list was not graded, because it takes
-       about 2.2 hours on two workers.
+     - A run over the full list was started and stopped unfinished after
+       2.5 hours on a loaded machine. The lane has changed since the sample
+       was graded (held constant checks).
 
 Features not built
 ------------------
 
-- Lockstep quiesce and resync, and the AR and AW release gate. A mismatch is
-  detected two cycles after the divergence and flags every open tile, but the
-  shadow is not restored, so the job and every later job fail with
-  RETRY_LIMIT until a soft reset. The shadow covers ``cpn_seq`` (with the
-  pass sequencer and the transpose tile loop) and ``cpn_agen``, not the
-  address logic of ``cpn_rd`` and ``cpn_wr`` and not the transpose move
-  scheduler, whose inputs in the shadow are tied off.
-- Reissue of bursts whose W beats came from a diverged primary (settled in
-  the tile commit protocol notes, waits for the resync).
+- The lockstep shadow does not cover the address and placement logic of
+  ``cpn_rd`` and ``cpn_wr``, and the release gate compares the cycle of a
+  request, not its payload, so a diverged burst address can leave a port.
+- A lockstep resync restarts the job from its kept descriptor, not from the
+  last committed tile, so it can cost up to a whole job. The completion
+  record of a restarted job counts retries and corrections of its last run
+  only.
 - Transpose passes read and write 1 KB bursts, not the 4 KB tile rows of the
   plan.
-- Line and branch coverage (``make coverage``) is not in CI. A Verilator
-  build of the full testbench did not finish: 7 of 219 objects were compiled
-  after 20 minutes at ``-O0`` on a loaded machine, so no coverage figure
-  exists.
-- ``make synth`` of the whole engine in one run did not fit this machine (11 GB
-  after 12.5 minutes, still in its first step), so it runs unit by unit.
-  ``make pnr``, the equivalence check of a routed netlist and the gate-level
-  test from X were not run.
-- ``decomp_sizes`` (2^17 and 2^18) is in the test list but marked to run
-  outside CI, and was not run.
+- cbuf codes carry a tile parity of zero, because cbuf commands carry no
+  tile number, so a stale cbuf word from an earlier tile at the same position
+  and step is caught by the tile sums, not by its code.
+- No top-level test injects a fault into a held constant (p, mu, k, N^-1 or a
+  staged factor). The unit tests of ``cpn_pe`` force them.
+- ``make synth`` of the whole engine in one run did not fit this machine, so
+  it runs unit by unit. ``make pnr``, the equivalence check of a routed
+  netlist and the gate-level test from X were not run.
+- ``decomp_sizes`` (2^17 and 2^18) runs outside CI. It was run once: both
+  jobs ended OK and exact, in 262,180 and 495,529 cycles.
 
 Weaknesses
 ----------
 
-- A stop or a replay that falls between a drain factor read and the write
-  that consumes it can hang the engine: the factor rows stay in ``cpn_rd``,
-  ``rd_idle`` never rises, and the stop, the rewind and the soft reset wait
-  for it. It concerns inverse coset jobs of more than one tile (the drain of
-  ``cpn_seq_tile`` and of T3 in the transpose tile loop). It was found by
-  review, and no test reaches it yet, because the fault tests of inverse
-  coset jobs use a single tile.
-- Storage over 4,096 bits is still in flops: the landing stores of
-  ``cpn_rd`` (two of 131,072 bits), the factor store of ``cpn_wr_mul``
-  (65,536 bits), ``b_data`` of ``cpn_wr`` (32,768 bits) and ``acc_q`` of
-  ``cpn_chk`` (7,936 bits). ``cpn_wr.v`` still holds about 630 lines of logic.
-- The cbuf transpose read selects each element through a 32:1 bank mux and a
-  half select straight after the RAM outputs of 64 macros, in one cycle. It
-  is unlikely to meet 533 MHz and needs a register after the bank read.
-- A staging-side fault in S2 restages tile t and stages tile t + 1 again from
-  its first chunk. With 10 % backpressure that can cost about 15,000 cycles,
-  above the 14,836 allowed for one error. It has not been measured.
+- The burst buffers and factor stores of ``cpn_wr`` and the landing rows of
+  ``cpn_rd`` now sit in SRAM macros without ECC, so a single-bit error there
+  is not corrected. The fault injector does not reach them.
+- Those stores use 256-word macros with 2 to 16 words in use (144 macros in
+  the two engines), which costs far more area than a register-file macro
+  would.
+- During a resync, held reads are let out of the gate, so a wrong read
+  address can reach the fabric, although memory is not changed.
+- ``agree`` of the release gate is combinational from the full lockstep
+  compare into the engines' ready inputs and has not been synthesized.
+- A staging-side fault in S2 stages tile t and stages tile t + 1 again from
+  its first chunk, which is why one error there exceeds its limit.
 - A transpose move cannot be stopped once started. After an abort,
   ``cpn_seq`` must wait for ``xm_busy`` to fall before tbuf is used again.
 - The transpose read of cbuf is proved conflict-free at T = 4 only. At
   T = 16 k-induction was undecided and PDR ran 15 minutes without an answer,
   so it is covered by simulation of 12 tiles in ``tb_bank_access``.
-- ``cpn_seq`` keeps a tile in its window for two cycles after its commit while
-  ``cpn_rb`` already treats the slot as free, so a re-issue of a committed
-  tile in those two cycles would be taken as a new tile. The commit gating
-  proof states the case.
-- The lockstep proof at T = 4 builds ``cpn_seq_tile``, which selects count
-  bits above a 2^6 tile, and ``cpn_ls`` declares the agen wires at 16-lane
-  widths. Both sit inside the proof's cut and are lowered to warnings there.
-- The rewind after a replay waits for a fixed settle time after the last
-  fill multiply grant, not for a count of products in flight. It would be
-  wrong if the lane latency grew past it.
+- ``cpn_seq`` keeps a tile in its window for two cycles after its commit
+  while ``cpn_rb`` already treats the slot as free. The checker
+  ``no_issue_at_commit`` held in every test run, but the case is not proved.
+- The fill count in ``cpn_seq`` assumes that every fill grant gives exactly
+  one lane output tagged FILL or STAGE.
 - ``cpn_chk`` gives a tile's verdict only after its whole drain, and a cbuf
   ECC error flags every open tile of that half, so some replays are not
-  needed.
-- The SECDED tag holds position and step but not the tile, so a word left by
-  an earlier tile at the same position and step passes the check. A tag
-  mismatch together with a single-bit error in the same code can be
-  miscorrected.
+  needed, and a late read error costs a whole tile again.
 - Residue checks mod 2^64 - 1 miss errors that are multiples of 2^64 - 1. A
   fault in the operand select of ``cpn_pe`` changes an operand and its
   residue alike, so only the tile checks can catch it. The sum identities
   only catch an intermediate error in the first block of a row.
-- The job's copies of p, mu, k and N^-1 in ``cpn_seq`` are covered by the
-  lockstep compare, and the context words by a parity bit checked at the
-  snapshot. The operand staging of the fill multiply in ``cpn_rd`` has no
-  check of its own.
 - Forced lane values at or above p are not injected, because the lane's
   operand-range checker assumes fault-free operands.
+- The CORRECTED count of a record counts every read of an upset word, so one
+  flipped tbuf entry can give hundreds of corrections.
+- ``fault_soak`` runs without jitter, stalls or reordering so that its clean
+  and faulty runs can be compared, so it never combines faults with
+  backpressure.
+- The ``abort`` test accepts OK for an abort that comes 1,500 to 6,000 cycles
+  into a two-tile job, which is looser than the specification's rule.
 - Two bound assertions restate the RTL and cannot fail:
   ``a_move_no_table`` in ``cpn_tbuf_sva`` and ``a_half_free`` in
   ``cpn_cbuf_xr_sva``.
 - The sequencer unit testbench answers drain factor reads without counting
   them, and compares ``wr_cmd_multiply`` with the signal it is driven from.
-- The residue trees added to ``cpn_pe`` ahead of the operand select were not
-  timed at array level.
+- The lockstep proof at T = 4 builds ``cpn_seq_tile``, which selects count
+  bits above a 2^6 tile, and ``cpn_ls`` declares the agen wires at 16-lane
+  widths. Both sit inside the proof's cut and are lowered to warnings there.

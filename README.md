@@ -53,26 +53,35 @@ The RTL is Verilog-2005, module prefix `cpn_`, top level `cpn_ntt`.
   done and error interrupts, abort and soft reset.
 - Two AXI4 managers with 16 outstanding bursts per port and direction,
   out-of-order responses and interleaved read data.
-- Error detection: SECDED (72,64) with a non-stored position and step tag in
-  both buffers, residue checks mod 2^64 - 1 and range checks on every lane
+- Error detection: SECDED (72,64) with a non-stored tag of position, step
+  and buffer half in both buffers, and of tile parity in tbuf (a tag mismatch
+  is never corrected), residue checks mod 2^64 - 1 and range checks on every lane
   result, the two sum identities per NTT tile, a position-weighted residue
   checksum per transpose tile, range checks of inputs, twiddles and Step 2
-  factors, and a lockstep shadow of the sequencer and address generators.
+  factors (an element not below p is landed as zero and never reaches a
+  lane), parity checks of the held constants in the lanes and in the fill
+  multiply, and a lockstep shadow of the sequencer, the address generators
+  and the transpose move scheduler.
 - Tile replay up to a programmable retry limit, in every pass (a transpose
   tile is staged again from the pass's source, or only moved and drained
   again when its staged copy is intact), then a failed job with its
   completion record and error records, and the next descriptor runs. A
   context write clears the cached twiddle table.
+- Lockstep resync: after a mismatch the engine quiesces, clears both copies
+  of the sequencer and restarts the job from its descriptor. Every AR and AW
+  waits at its port until the lockstep compare agrees up to the cycle it was
+  first offered in.
 
-Lockstep resync is not built: after a lockstep mismatch every job fails until
-a soft reset. This and every other gap is listed in
-[doc/known_issues.rst](doc/known_issues.rst).
+The shadow does not yet cover the address logic of the read and write
+engines, so a diverged burst address is not caught. This and every other gap
+is listed in [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Using it
 
 ```
-make ci          # lint, test, elab, formal and mutants: the test command of CI
+make ci          # lint, test, elab, formal, mutants and coverage: the test command of CI
 make test        # unit and top-level tests, TESTS="smoke pe" picks some
+make coverage    # line and branch coverage of the RTL in Verilator
 make model       # Murphi models of the tile commit protocol (outside CI)
 make synth       # every unit in ASAP7 at 533 MHz, unit by unit (outside CI)
 make synth-lane  # one 256-bit lane in ASAP7 at 533 MHz (outside CI)
@@ -103,20 +112,23 @@ are named only in [tools/](tools/README.rst), which also gives their versions.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| One 256-bit lane, ASAP7 slow corner | 533 MHz (1,876 ps) | met with 7 ps to spare by the synthesis estimate, 412,134 cells | `make synth-lane` |
-| Each unit, ASAP7 slow corner, unit constraints | 533 MHz (1,876 ps) | missed in every unit but the lane-free part of `cpn_pe`: worst slack -393 ps (`cpn_tbuf`), -350 ps (`cpn_rd`), -277 ps (`cpn_cbuf`), -261 ps (`cpn_pe_lane`), -230 ps (`cpn_seq`), -222 ps (`cpn_wr`), -219 ps (`cpn_chk`), -196 ps (`cpn_reg`) | `make synth` |
-| Array time of one 2^14-point tile | 7,168 cycles | stages run at 512 cycles each, 17,426 cycles from doorbell to record for a lone tile | `make test` (`unit agen`, `perf_tile`) |
-| Eight 2^14-point forward NTTs, latency 200, 10 % backpressure | 63,078 cycles | 69,680 cycles (missed) | `make test` (`perf_batch8`) |
+| One 256-bit lane, ASAP7 slow corner | 533 MHz (1,876 ps) | met with 7 ps to spare by the synthesis estimate, 412,134 cells (measured before the held constant checks were added) | `make synth-lane` |
+| Each unit, ASAP7 slow corner, unit constraints | 533 MHz (1,876 ps) | `cpn_rd` met with 5 ps to spare by the layout estimate; missed: `cpn_cbuf` -464 ps, `cpn_tbuf` -319 ps, `cpn_pe_lane` -240 ps, `cpn_reg` -196 ps, `cpn_seq` -164 ps, `cpn_chk` -110 ps, `cpn_wr` -35 ps; the lane-free part of `cpn_pe` met with 386 ps | `make synth-unit-<unit>` (one unit each), `make synth` |
+| Flop arrays over 4,096 bits | none | none in `cpn_rd`, `cpn_wr` and `cpn_chk` | `make synth-unit-<unit>` |
+| Array time of one 2^14-point tile | 7,168 cycles | stages run at 512 cycles each, 17,443 cycles from doorbell to record for a lone tile | `make test` (`unit agen`, `perf_tile`) |
+| Eight 2^14-point forward NTTs, latency 200, 10 % backpressure | 63,078 cycles | 69,608 cycles (missed) | `make test` (`perf_batch8`) |
 | Step 2 read efficiency, 2^16 forward, latency 200, 10 % backpressure | 85 % | 75.3 % (missed) | `make test` (`perf_step2`) |
-| Cycles added by one detected error, on-chip job | 14,836 | 13,837 | `make test` (`fault_cost`) |
-| Residue check coverage of stuck-at faults, 64-bit lane | 99 % | 100.00 % on a sample of 20,000 of 289,268 faults, both primes | `make fault-grade` |
+| Cycles added by one detected error, on-chip job | 14,836 | 13,884 for one read error in `fault_cost`; 16,001 for a DECERR on a late source burst of a one-tile job (missed) | `make test` (`fault_cost`, `rollback_cost_late_read`) |
+| Cycles added by one detected error, decomposed job | 14,836 | 9,090 (S2 tbuf), 14,706 (S1 cbuf); 17,228 (S2 staging) and 16,026 (S3 cbuf) missed | `make test` (`fault_cost_transpose`, `fault_cost_ntt_pass`) |
+| Residue check coverage of stuck-at faults, 64-bit lane | 99 % | 100.00 % on a sample of 20,000 of 289,268 faults, both primes (full list not graded) | `make fault-grade` |
+| Line and branch coverage of the RTL | 90 % | 90.7 % of lines, 75.4 % of branches, on 7 tests (branches missed) | `make coverage` |
 | Decomposed pass addresses, 2^15, 2^16, 2^27 and 2^28 | every burst as specified | 225,280 bursts checked | `make test` (`unit addr`) |
 | Tile commit and buffer half models | complete without error | both complete | `make model` |
 
 `make synth` runs unit by unit from one script and one constraint file,
 because the whole engine in one run did not fit this machine. It was not
-placed or routed, and the cost of one detected error in a decomposed job was
-not measured.
+placed or routed. Units not listed above were last synthesized before this
+round of changes. The 2^17 and 2^18 jobs of `decomp_sizes` run outside CI.
 
 ## Known issues
 
