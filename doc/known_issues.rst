@@ -49,6 +49,10 @@ Failing tests
        the release gate does not compare the address. The diverged write goes
        out on AW, and a flipped read address ends the job OK with wrong data
        and no LOCKSTEP flag.
+   * - ``xpose_s2_lockstep_reread``
+     - A lockstep mismatch late in an S2 drain of a 2^15 job ends OK, but the
+       resync restarts the whole job from its descriptor, which adds 57,378
+       cycles against 14,836.
    * - ``fault_soak`` seed 1
      - The primary read beat count armed by the soak never flips, because the
        hook finds no live read request after the arming cycle, so the test
