@@ -24,20 +24,23 @@ case (see the tile commit and replay protocol, "Cases for simulation").
      - Every SECDED code also covers a tag of position and writing step that
        the reader checks. The identities are no longer claimed to cover
        twiddles.
-     - unit cbuf (stale and misaddressed words), ecc_double, planned:
-       test_fault_tag_routing
+     - unit cbuf (stale and misaddressed words), ecc_double,
+       ecc_stale_tile (a stale cbuf word, caught by the sum check because
+       cbuf codes carry tile parity 0), planned: test_fault_tag_routing
+       (wrong twiddle)
    * - An upset burst address sends an S2 write into S1 output not yet read,
        two cycles before the lockstep sees it.
      - high
      - Every AR and AW waits at its port until the shadow has produced the
        same request.
-     - planned: test_lockstep_address_gate, lockstep proof
+     - lockstep_addr_gate (fails, see known issues), proof tasks
+       ls_gate and ls_t16
    * - A lockstep resync lets a reissued write overtake its original on
        another ID and forgets an accepted AW with beats owed.
      - high
      - Stop issuing, finish every accepted burst, then restore from the
        checkpoint. Slot and ID state stay outside the resync.
-     - make model: tile_commit, planned: test_lockstep_mid_drain
+     - make model: tile_commit, lockstep_mid_drain
    * - Table validity is never cleared, so a table hit by SLVERR, a transpose,
        a context rewrite or a reused base is used again.
      - high
@@ -57,7 +60,7 @@ case (see the tile commit and replay protocol, "Cases for simulation").
      - high
      - T3 multiplies on the tbuf drain with factors in destination order. S3
        multiplies only when it writes the destination.
-     - decomp_inverse_coset
+     - decomp_inverse_coset, xpose_t3_inverse_coset_order
    * - The XOR bank-to-lane network pairs butterfly operands correctly in one
        stage of five.
      - high
@@ -86,21 +89,23 @@ case (see the tile commit and replay protocol, "Cases for simulation").
      - medium
      - The staged cbuf half is kept until commit, and a clean staging repeats
        only the transpose and drain.
-     - planned: test_transpose_fault_cost
+     - xpose_replay_overrun (fails, see known issues),
+       fault_cost_transpose seed 1 (staged cbuf word, fails, see known
+       issues) and seed 2 (tbuf word)
    * - A lockstep mismatch in S2 replays both the draining and the staging
        tile.
      - medium
      - Only the staging tile replays. The draining tile reissues its
        unanswered bursts.
-     - planned: test_s2_mismatch_cost
+     - xpose_s2_lockstep_reread (fails, see known issues)
    * - Lockstep recovery keeps W data that the diverged primary sent out of
        order and that was answered OKAY.
      - high
      - Every burst with W beats from the diverging cycle on is resent from
        the buffer whatever its response, its chunk is not freed, and the drain
        sums are recomputed.
-     - make model: tile_commit (REISSUE_DIVERGED), planned:
-       test_lockstep_w_order
+     - make model: tile_commit (REISSUE_DIVERGED), lockstep_w_order
+       (fails, see known issues)
    * - A bit flip in the held N^-1, p or mu register corrupts a whole job that
        completes OK.
      - high
@@ -135,4 +140,5 @@ case (see the tile commit and replay protocol, "Cases for simulation").
      - medium
      - A flag from a cbuf read or from staging restages the tile. Only faults
        in tbuf or later repeat just the transpose and drain.
-     - make model: tile_commit (RESTAGE_ON_CBUF), decomp_cbuf_double
+     - make model: tile_commit (RESTAGE_ON_CBUF), decomp_cbuf_double,
+       xpose_cbuf_double_restage (T0 and T3)
