@@ -306,13 +306,15 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
    * - ``fault_pe``
      - Twelve constrained-random jobs (N of 2^8 and up), each with one lane
        result forced to a wrong value for one cycle, a flipped bit and another
-       value below p in turn. Each injected job ends OK and exact with a trace
-       in its record, or RETRY_LIMIT
+       value below p in turn. Each injected job must end OK and exact with a
+       trace in its record
    * - ``fault_lockstep``
      - Eight jobs, each with one bit of the shadow's view flipped for one
        cycle at a random point of the job, alternately on the primary outputs
-       it compares and on the primary inputs it follows (below). Each job is
-       followed by a clean one, which must be exact
+       it compares and on the primary inputs it follows (below). Each
+       injected job must end OK and exact, and a job that saw a mismatch must
+       carry LOCKSTEP in its flags or an error record. Each job is followed by
+       a clean one, which must be exact and raise no mismatch
    * - ``fault_slverr_mid``
      - SLVERR on beat 8 (counting from 0) of a 16-beat source burst, SLVERR on
        the B of one drain burst, then SLVERR on beat 8 of a table burst with
@@ -369,8 +371,83 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        again from the pass's source.
    * - ``perf_step2``
      - 2^16 forward at 200-cycle latency and 10 % backpressure. Prints the
-       cycles of every pass at the ports and fails below 85 % Step 2 read
-       efficiency.
+       cycles of every pass at the ports and where the S2 read stream stops,
+       and fails below 85 % Step 2 read efficiency.
+   * - ``fault_cost_transpose``
+     - A 2^15 job at 200-cycle latency and 10 % backpressure, run clean and
+       then with a double-bit flip in S2, in a staged cbuf word (seed 1, the
+       tile is staged again) or in a transposed tbuf word (seed 2, only the
+       move and the drain repeat). The added cycles must stay within
+       2 x 7,168 + 500.
+   * - ``fault_cost_ntt_pass``
+     - The same measurement with a double-bit flip in a cbuf word of S1
+       (seed 1) or S3 (seed 2)
+   * - ``xpose_t3_inverse_coset_order``
+     - Inverse coset with natural output at 2^16 and 2^15. T3 must multiply
+       destination element j by factor j after its transpose. The first wrong
+       elements are printed with the factor they carry.
+   * - ``xpose_replay_overrun``
+     - A double-bit tbuf flip in the T0 transpose of a 2^16 job. The staging
+       was clean, so no source line may be read twice, and the added cycles
+       must stay within the limit.
+   * - ``xpose_s2_lockstep_reread``
+     - A lockstep mismatch late in an S2 drain of a 2^15 job while the next
+       tile stages. The job must end OK and exact with LOCKSTEP in its flags,
+       and some factor row must be read again.
+   * - ``xpose_cbuf_double_restage``
+     - A double-bit flip in a staged cbuf word of T0 (an inverse job, whose
+       staging multiplies by N^-1) and of T3. The tile must be staged again
+       from the pass's source exactly once, so the record counts one retry.
+   * - ``rollback_abort``
+     - ``CTRL.ABORT`` while tile 1, flagged by SLVERR, replays. The record is
+       ABORTED with RRESP among its flags, the ports are balanced and the next
+       jobs are exact.
+   * - ``rollback_rst``, ``rollback_soft_reset``
+     - ``rst_n`` or the soft reset while tile 1 replays. Every burst must be
+       answered before ``STATUS.RESETTING`` clears, no record is written for
+       the stopped job, and the next jobs are exact.
+   * - ``rollback_exhaust``
+     - ``RETRY_LIMIT`` of 1 or 2 and SLVERR on every attempt of tile 1. The
+       job ends RETRY_LIMIT naming tile 1 with RRESP in its flags, and the
+       record of the tile that ran out of replays carries ``FINAL``.
+   * - ``rollback_factor_read``
+     - An inverse coset 3 x 2^14 batch, with a fault placed once tile 0
+       drains with a coset factor burst open: SLVERR on a later source burst
+       (seed 1), two bits in a word of the draining half (seed 2) or SLVERR
+       on the factor burst (seed 3). The job must end OK and exact.
+   * - ``lockstep_w_order``
+     - The primary's write burst address flipped while a drain burst has W
+       beats owed. The record must carry LOCKSTEP and some drain burst must be
+       written again.
+   * - ``lockstep_addr_gate``
+     - The primary's write, then read, burst address flipped in a 2^12 job.
+       Every AW and AR address must be one that a clean run of the same job
+       issued.
+   * - ``lockstep_mid_drain``
+     - The primary's sequencer state flipped in mid-drain with W beats and B
+       responses owed, B answers on the destination held 400 cycles. The job
+       must end exact with LOCKSTEP in its record, and a burst owed at the
+       mismatch must be written again.
+   * - ``fault_soak``
+     - Random on-chip jobs of up to 2^13 points, each run clean and then with
+       one fault of a kind taken in random order: one-bit and two-bit SRAM
+       flips, a forced lane result, shadow and primary divergence, SLVERR and
+       DECERR on R and on B. Each must end OK and exact with one response per
+       request, within the added-cycle limit. Seed 1 runs four jobs, and
+       seed 2 one 2^15 job whose cost is not measured. ``+SOAK_JOBS`` gives a
+       longer run.
+   * - ``ecc_stale_tile``
+     - A cbuf word of tile 0 put back over tile 2's word in the same half, so
+       that position and step match and only the tile differs. The word must
+       be flagged and not corrected, and the job ends OK and exact after a
+       replay.
+   * - ``rollback_cost_late_read``
+     - One DECERR on one of the last source bursts of a one-tile 2^13 inverse
+       coset job at 200-cycle latency, measured against a clean run. The
+       added cycles must stay within 2 x 7,168 + 500.
+
+Tests that fail at present are listed with their reasons in "Known
+issues".
 
 Fault injection
 ---------------
@@ -398,7 +475,12 @@ The injector has three mechanisms, all in the testbench and none in the RTL:
   two cycles each way, because an idle lane has zero operands. The forced
   value is always below p. A value at or above p would break the PE
   checker's assertion that operands are below p, which holds only without
-  faults.
+  faults. When a test asks for it, the hook also takes a plain multiply (a
+  fill or drain factor, issued with u at 0) on its own and forces its
+  product on ``lane_x`` ``CPN_PE_LAT`` cycles after the operands. Butterfly
+  results are taken only inside a run of four live cycles, and Step 2 factor
+  multiplies arrive two at a time, so the forced Step 2 product of
+  ``decomp_faults`` needs this mode.
 - ``cpn_ls_hook``, bound into ``cpn_ls``, flips one random bit of
   ``pri_out`` or ``pri_in`` for one rising edge. Only the shadow instance sees
   the flip. A flip of ``pri_out`` must raise ``mismatch`` within 8 cycles. A
@@ -492,9 +574,7 @@ Settled questions
 Planned tests
 -------------
 
-These cases wait for parts that are not built yet. Their rules are settled in
-the tile commit protocol notes, and the protocol models already reproduce each
-of them when the rule is removed.
+These cases have no test yet.
 
 .. list-table::
    :header-rows: 1
@@ -502,28 +582,10 @@ of them when the rule is removed.
 
    * - Test
      - Case and expected outcome
-   * - ``test_lockstep_w_order``
-     - A diverged primary starts a 16-beat drain burst at beat 8 after its AW
-       was accepted. The burst is answered OKAY during the quiesce. After the
-       resync that burst must be written again from the buffer, its chunk
-       must stay held until then, and the job must end exact.
-   * - ``test_lockstep_address_gate``
-     - A forced primary burst-address divergence. No AR or AW with that
-       address may reach a port, and no memory outside the job's buffers may
-       change.
-   * - ``test_lockstep_mid_drain``
-     - A mismatch in the middle of a drain with a reordering memory. The
-       destination must be exact and every request answered once, and the
-       added cycles are measured against 2 x 7,168 + 500.
-   * - ``test_transpose_fault_cost``
-     - A transpose fault at N = 2^16 with 10 % backpressure, added cycles
-       measured against 2 x 7,168 + 500.
-   * - ``test_s2_mismatch_cost``
-     - A lockstep mismatch at the end of an S2 drain with backpressure, added
-       cycles measured.
    * - ``test_field_register_flip``
      - A bit flips in the job's copy of N^-1 in the middle of an inverse job.
        The job must not end OK with wrong data.
    * - ``test_fault_tag_routing``
-     - A wrong twiddle and a stale cbuf word forced at the lane inputs. Each
-       must be flagged and the job must end exact.
+     - A wrong twiddle forced at the lane inputs. It must be flagged and the
+       job must end exact. The stale cbuf word is covered by
+       ``ecc_stale_tile``.
