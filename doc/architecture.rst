@@ -314,20 +314,35 @@ block writes of that half. The other half keeps its own ports, so the next
 tile can be staged there during a move.
 
 The drain reads 16 consecutive entries a cycle (one per bank) and returns
-them ``CPN_TB_XR_LAT`` = 5 cycles later, decoded against step ``XPOSE`` and
-the entry. A drain read waits for a cycle with no transpose write and no
-twiddle read.
+them ``CPN_TB_XR_LAT`` = 4 cycles later, decoded against step ``XPOSE``, the
+entry and the tile parity. Twiddle reads and transpose writes are registered
+at the tbuf port and reach the banks a cycle later. A drain read is therefore
+taken only in a cycle in which neither is offered and neither was taken in
+the cycle before.
 
 SECDED with a position tag
 --------------------------
 
 Every 64 bits in cbuf and tbuf carry an 8-bit SECDED code that also covers a
-tag that is not stored: the word's position and the step that wrote it (fill,
-stage number, staging, transpose, table load). The reader decodes with the tag
-it expects. Tag bits enter each code through even-weight columns, at most 7 per
-code, so a word from the wrong address or an older step is reported
-uncorrectable and is never miscorrected. This catches routing, addressing and
-stale-data faults that the sum identities cannot see.
+tag that is not stored. The tag holds the element's position, a tile parity,
+the cbuf half and the step that wrote it (fill, stage number, staging,
+transpose, table load). The reader decodes with the tag it expects. Tag bits
+enter each code through even-weight columns, 7 per code:
+
+- codes 0 to 2 take the position, then the tile parity, half and step;
+- code 3 takes the XOR of those three 7-bit groups.
+
+Any tag difference therefore shows in two codes, so a word from the wrong
+address or an older step is reported uncorrectable and is never corrected as
+a single-bit error. This catches routing, addressing and stale-data faults
+that the sum identities cannot see.
+
+tbuf keeps a tile parity for transpose tiles. It flips with the first move
+after a drain read, because a tile is drained before the next one is moved
+in, and drain reads expect the parity of the tile moved last. cbuf commands
+carry no tile number, so every cbuf code is written and read with tile parity
+0. A stale cbuf word left by the previous tile of the same half is then
+caught by the sum check, not by its code.
 
 Butterfly lanes
 ---------------
@@ -371,8 +386,8 @@ Checks and rollback
      - Transpose and placement
      - Tile flagged
    * - Lockstep compare
-     - Sequencer and address state
-     - Quiesce, restore, replay
+     - Sequencer and address generator state
+     - Quiesce, restart the job
    * - Check bits on held constants
      - p, mu, k and N^-1 of the running job
      - Job fails with CONST_ERROR
@@ -420,10 +435,37 @@ source, recomputed and redrained, while the other tiles go on, up to the
 programmable retry limit. The detailed commit, replay, quiesce and resync rules
 are in the tile commit protocol notes.
 
-``cpn_ls`` runs a second copy of the sequencer and address generators two
-cycles behind the primary and compares them every cycle. Every AR and AW waits
-in a short skid buffer until the shadow has produced the same request, so a
-wrong address never reaches the fabric.
+``cpn_ls`` runs a second copy of ``cpn_seq`` and ``cpn_agen``, the transpose
+move scheduler included, two cycles behind the primary and compares their
+outputs every cycle. The address units inside ``cpn_rd`` and ``cpn_wr`` are
+outside the shadow (see "Known issues").
+
+A release gate on each port (``cpn_ls_gate``) holds every new AR and AW for
+two cycles. The request is let out only when the compare has agreed up to
+the cycle in which it was first offered, and once offered at the port it
+stays there until taken. W beats and B responses of bursts already let out
+pass unchanged.
+
+On a mismatch ``cpn_ls_resync`` halts the sequencer and waits until no burst
+is outstanding, the sequencer and both AXI engines are idle and 64 further
+cycles have passed, so that results still in the lanes are gone. It then
+clears both sequencer copies and restarts the job from the descriptor and
+constants it kept at the handoff. The job starts again from its first tile,
+not from the last committed one. While the resync waits, the gates treat
+held requests as follows:
+
+- a held read is let out, because the read engine can only go idle once it
+  is answered and a read leaves memory unchanged;
+- a held write is taken at the gate, its W beats are dropped and it is
+  answered OKAY, so the write engine goes idle. The restarted job writes
+  every tile again.
+
+Each resync pushes one LOCKSTEP error record and sets LOCKSTEP in the job's
+flags. A job may resync up to ``RETRY_LIMIT`` times. After that the mismatch
+stays asserted, its tiles are flagged until the job fails, writes held at
+the gate are still dropped, and a job that would end OK ends RETRY_LIMIT.
+The properties of both units are stated in the proof tasks ``ls_gate`` and
+``ls_resync``.
 
 Timing budget
 -------------
