@@ -109,32 +109,66 @@ the state of every drain chunk (not read, answered, OKAY, to reissue).
 Lockstep mismatch, quiesce and resync
 -------------------------------------
 
-While the primary is diverged, every AR and AW is held at the release gate.
-W beats of bursts already accepted keep flowing, and they may carry wrong or
-reordered data.
+Every new AR and AW is held at the release gate of its port for two cycles
+and let out only when the lockstep compare has agreed up to the cycle in
+which the request was first offered. A request that has been offered at the
+port stays there until it is taken. W beats of bursts already let out keep
+flowing, and after a divergence they may carry wrong or reordered data.
 
-* On a mismatch cpn_seq stops issuing. The quiesce sends every owed W beat,
-  still from the diverged primary, and takes every R and B.
-* Every write burst that sent a W beat at or after the diverging cycle, and
-  every burst with beats still owed at the mismatch, is marked for resend.
-  It is reissued from the buffer after the resync even if it was answered
-  OKAY, and that response does not free its chunk.
-* The drain sums of a tile with resent bursts are restored to their value at
-  the start of its first resent burst, and the resent bursts add their
-  contribution again. cpn_chk keeps the sums at every drain burst boundary
-  younger than the lockstep latency for this.
-* When nothing is outstanding, both copies are restored from the checkpoint
-  (job, pass, commit pointer and window). Slot and ID state, the per-chunk B
-  tracking and the W sequencer are outside the resync.
-* Tiles whose fill or compute was under way replay from the fill without a
-  retry charge. A draining tile keeps its buffer and check result and reissues
-  its unanswered and resent bursts. A twiddle table load that was under way
-  restarts from its first entry.
-* Each resync counts against a per-job counter with the retry limit. Past the
-  limit the job fails.
-* An abort, a job failure or an engine reset requested during a quiesce takes
-  effect after the resync, so that the completion record is written by
-  restored control.
+We restart the whole job on a mismatch:
+
+* cpn_seq is halted. The quiesce takes every R and B and sends the owed W
+  beats of every burst already let out.
+* Reads held at the gate are let out, because the read engine can only go
+  idle once they are answered and reads leave memory unchanged.
+* Writes held at the gate never reach the port. The gate takes each of them,
+  drops its W beats and answers it OKAY, so that the write engine goes idle.
+* The resync waits until no burst is outstanding, the sequencer and both AXI
+  engines are idle, and then 64 more cycles for results still in the lanes.
+  If the engine turns busy again in that time, the wait starts over.
+* Both sequencer copies are cleared, and the job is handed to cpn_seq again
+  from the descriptor, ring index and constants kept at its first handoff.
+  The fetch may already hold the next descriptor and the context may have
+  been rewritten, which is why they are kept. The job starts again from its
+  first pass and tile and writes every tile again.
+* While the resync runs, the register block hands over no descriptor and sees
+  no completion record.
+* Each resync pushes one error record of kind LOCKSTEP (``RETRY`` counts the
+  resyncs of the job) and sets LOCKSTEP in the job's completion flags, because
+  the restarted job clears the window's own records and flags.
+* Resyncs are counted per job against ``RETRY_LIMIT``. Past the limit no
+  resync is started. The mismatch stays asserted, so the job's tiles are
+  flagged until it fails on its tile flags, writes held at the gate are still
+  dropped, and a job that would end OK ends RETRY_LIMIT instead. Both copies
+  are cleared once its record has been taken.
+* An abort written during a resync is held and applied to the restarted job.
+  The soft reset waits for the resync to end, because the engine counts as
+  busy until then. No test covers an abort or a soft reset during a resync.
+
+Difference from the planned resync
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The protocol models and the design review assumed a resync that restores
+both copies from the last committed tile instead of restarting the job. That
+plan is not built. It would keep the committed tiles and add these rules:
+
+* every write burst that sent a W beat at or after the diverging cycle, and
+  every burst with beats owed at the mismatch, is reissued from the buffer
+  after the resync even if it was answered OKAY, and that response does not
+  free its chunk;
+* the drain sums of a tile with resent bursts are restored to their value at
+  the start of its first resent burst (cpn_chk would keep the sums at every
+  drain burst boundary younger than the lockstep latency);
+* job, pass, commit pointer and window are restored from a checkpoint, while
+  slot and ID state, the per-chunk B tracking and the W sequencer stay
+  outside the resync;
+* tiles whose fill or compute was under way replay from the fill without a
+  retry charge, a draining tile keeps its buffer and check result and
+  reissues its unanswered and resent bursts, and a twiddle table load under
+  way restarts from its first entry.
+
+The restart repeats all the work done before the mismatch, so its cost
+grows with the job and can exceed the limit for one detected error.
 
 Job failure and abort
 ---------------------
