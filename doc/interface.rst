@@ -694,7 +694,9 @@ Errors and outcomes
    * - BRESP SLVERR or DECERR
      - The burst is written again from the buffer
    * - Lockstep mismatch
-     - Bursts stopped and finished, shadow and primary restored, affected tiles replayed
+     - Bursts finished, both sequencer copies cleared, job restarted from its descriptor, one LOCKSTEP error record whose ``RETRY`` counts the restarts
+   * - Lockstep mismatch after ``RETRY_LIMIT`` restarts of the job
+     - RETRY_LIMIT record
    * - Held constant check failure
      - CONST_ERROR record, no retry
    * - A tile replayed or reissued more than ``RETRY_LIMIT`` times
