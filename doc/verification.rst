@@ -461,7 +461,7 @@ failed jobs and the jobs that ended OK with wrong data. The last count must be
 injected job that ends OK must be exact and must leave a trace in its record,
 except where a fault may be masked, as noted below.
 
-The injector has three mechanisms, all in the testbench and none in the RTL:
+The injector has four mechanisms, all in the testbench and none in the RTL:
 
 - ``cpn_ram_hook``, bound into the RAM model, flips bits of a stored word and
   reports whether the next access to that word reads it or overwrites it. A
@@ -487,6 +487,11 @@ The injector has three mechanisms, all in the testbench and none in the RTL:
   flip of ``pri_in`` may be masked when the shadow ignores that bit in that
   cycle, so its job may end clean. Whenever ``mismatch`` rises during a job,
   a job that ends OK must carry LOCKSTEP in its flags or in an error record.
+- ``cpn_ls_pri_hook`` flips one bit of a
+  primary register at a falling edge once it is live: the read beat count or
+  read burst address in the read address unit, the write burst address in the
+  write address unit, or the sequencer state. Only the primary is written,
+  and the test expects a mismatch within 8 cycles.
 
 Faults are injected only while the job runs (before its record is in
 memory), and a job whose fault did not fire is checked as a clean job.
