@@ -487,11 +487,11 @@ The injector has four mechanisms, all in the testbench and none in the RTL:
   flip of ``pri_in`` may be masked when the shadow ignores that bit in that
   cycle, so its job may end clean. Whenever ``mismatch`` rises during a job,
   a job that ends OK must carry LOCKSTEP in its flags or in an error record.
-- ``cpn_ls_pri_hook`` flips one bit of a
-  primary register at a falling edge once it is live: the read beat count or
-  read burst address in the read address unit, the write burst address in the
-  write address unit, or the sequencer state. Only the primary is written,
-  and the test expects a mismatch within 8 cycles.
+- ``cpn_ls_pri_hook`` flips one bit of a primary register at a falling edge
+  once it is live: the read beat count or read burst address in the read
+  address unit, the write burst address in the write address unit, or the
+  sequencer state. Only the primary is written, and the test expects a
+  mismatch within 8 cycles.
 
 Faults are injected only while the job runs (before its record is in
 memory), and a job whose fault did not fire is checked as a clean job.
