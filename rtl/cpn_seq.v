@@ -219,7 +219,6 @@ module cpn_seq #(
   reg [8:0] job_k_q;
   reg [31:0] job_index_q;
   reg [31:0] corrected;
-  reg corr_inc_q;
 
   // TABLE CACHE
   reg table_valid;
@@ -271,85 +270,9 @@ module cpn_seq #(
       .pass_xpose(pass_xpose)
   );
 
-  // JOB FIELDS
-  // The fields follow the descriptor offered while idle and are held once the
-  // job is taken, so that their wide load does not wait on the halt and clear inputs.
-  wire job_load = (state == ST_IDLE) & job_valid;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      job_dir     <= 1'b0;
-      job_coset   <= 1'b0;
-      job_order   <= 1'b0;
-      job_log_n   <= 5'd0;
-      job_tag     <= 16'd0;
-      job_batch   <= 32'd0;
-      job_src     <= 48'd0;
-      job_scr     <= 48'd0;
-      job_dst     <= 48'd0;
-      job_twd     <= 48'd0;
-      job_cst     <= 48'd0;
-      job_ninv    <= {WORD_W{1'b0}};
-      job_p_q     <= {WORD_W{1'b0}};
-      job_mu_q    <= {(WORD_W + 1) {1'b0}};
-      job_k_q     <= 9'd0;
-      job_index_q <= 32'd0;
-    end else if (job_load) begin
-      job_dir     <= job_desc[CPN_D_DIR];
-      job_coset   <= job_desc[CPN_D_COSET];
-      job_order   <= job_desc[CPN_D_ORDER];
-      job_log_n   <= desc_log_n;
-      job_tag     <= job_desc[CPN_D_TAG_LSB+:CPN_D_TAG_W];
-      job_batch   <= job_desc[CPN_D_BATCH_LSB+:CPN_D_BATCH_W];
-      job_src     <= job_desc[CPN_D_SRC_LSB+:48];
-      job_scr     <= job_desc[CPN_D_SCR_LSB+:48];
-      job_dst     <= job_desc[CPN_D_DST_LSB+:48];
-      job_twd     <= desc_twd;
-      job_cst     <= job_desc[CPN_D_CST_LSB+:48];
-      job_ninv    <= job_desc[CPN_D_NINV_LSB+:WORD_W];
-      job_p_q     <= job_p;
-      job_mu_q    <= job_mu;
-      job_k_q     <= job_k;
-      job_index_q <= job_index;
-    end
-  end
-
-  // FILL PRODUCTS IN FLIGHT
-  // Every fill multiply granted a lane is counted until its product has passed
-  // the buffer write-back. A rewind waits for the count to reach zero, or a late
-  // product of a squashed tile is summed into the fill check of the replayed
-  // tile that now owns the half.
-  localparam integer FILL_WB_DEPTH = 4;  // lane output to the buffer and its check tap
-  localparam integer FILL_COUNT_W = $clog2(CPN_PE_LAT + FILL_WB_DEPTH + 8) + 1;
-  wire [1:0] pe_out_dest = pe_out_tag[CPN_PT_DEST_LSB+:2];
-  wire fill_in = fm_req & fm_grant;
-  wire fill_out = pe_out_valid & ((pe_out_dest == CPN_DEST_FILL) | (pe_out_dest == CPN_DEST_STAGE));
-  reg [FILL_WB_DEPTH-1:0] fill_wb;  // products past the lanes
-  reg [FILL_COUNT_W-1:0] fill_flight;
-  wire fill_retire = fill_wb[FILL_WB_DEPTH-1];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fill_wb     <= {FILL_WB_DEPTH{1'b0}};
-      fill_flight <= {FILL_COUNT_W{1'b0}};
-    end else begin
-      fill_wb <= {fill_wb[FILL_WB_DEPTH-2:0], fill_out};
-      fill_flight <= fill_flight + {{(FILL_COUNT_W - 1) {1'b0}}, fill_in} -
-          {{(FILL_COUNT_W - 1) {1'b0}}, fill_retire};
-    end
-  end
-
   // TILE SCHEDULER
-  reg job_clear_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) job_clear_q <= 1'b0;
-    else job_clear_q <= job_clear;
-  end
-
-  // The tile walks are cleared between passes and a cycle after a job ends,
-  // which is still before the first pass of the next job can start.
-  wire tile_clear = job_clear_q | (state == ST_NEXT);
+  // The tile walks are cleared between passes and restarted with the new geometry.
+  wire tile_clear = job_clear | (state == ST_NEXT);
   wire tile_start = pass_start & ~pass_xpose;
   reg tile_rewind;
   wire tile_run = (state == ST_RUN);
@@ -387,8 +310,7 @@ module cpn_seq #(
   wire [31:0] ntt_tile_index;
 
   cpn_seq_tile #(
-      .LOG_TILE(LOG_TILE),
-      .FLIGHT_W(FILL_COUNT_W)
+      .LOG_TILE(LOG_TILE)
   ) u_tile (
       .clk(clk),
       .rst_n(rst_n),
@@ -443,8 +365,6 @@ module cpn_seq #(
       .stream_hold(stream_hold),
       .pe_out_valid(pe_out_valid),
       .pe_out_tag(pe_out_tag),
-      .fill_flight(fill_flight),
-      .fill_retire(fill_retire),
       .chk_open_valid(ntt_open_valid),
       .chk_open_slot(ntt_open_slot),
       .chk_open_half(ntt_open_half),
@@ -588,33 +508,24 @@ module cpn_seq #(
       .ag_hold(arb_hold)
   );
 
-  // JOB CONTROL
-  wire drained = quiet & rd_idle & wr_idle & (fill_flight == {FILL_COUNT_W{1'b0}});
-  wire stopping = (state == ST_STOP) | (state == ST_REWIND);
-
-  // INPUTS FROM CPN_RB
-  // The replay request is registered. Its tile is still within four of the
-  // oldest uncommitted tile a cycle later, because a flagged tile never commits.
-  reg [15:0] job_flags;
-  reg [31:0] job_retries;
-  reg replay_valid_q;
-  reg [1:0] replay_slot_q;
+  // FILL PRODUCTS IN THE LANES
+  // The read side is idle once the last fill beat has entered the lanes, but
+  // its product reaches the buffer up to FILL_SETTLE cycles later. A rewind
+  // waits for it, or a late product of a squashed tile is summed into the fill
+  // check of the replayed tile that now owns the half.
+  localparam integer FILL_SETTLE = CPN_PE_LAT + 8;
+  reg [5:0] fill_settle;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      job_flags      <= 16'd0;
-      job_retries    <= 32'd0;
-      replay_valid_q <= 1'b0;
-      replay_slot_q  <= 2'd0;
-    end else begin
-      job_flags      <= rb_fail_flags;
-      job_retries    <= rb_retries;
-      replay_valid_q <= rb_replay_valid;
-      replay_slot_q  <= rb_replay_slot;
-    end
+    if (!rst_n) fill_settle <= 6'd0;
+    else if (fm_req && fm_grant) fill_settle <= FILL_SETTLE[5:0];
+    else if (fill_settle != 6'd0) fill_settle <= fill_settle - 6'd1;
   end
 
-  wire [ 1:0] replay_offset = replay_slot_q - oldest_tile[1:0];
+  // JOB CONTROL
+  wire drained = quiet & rd_idle & wr_idle & (fill_settle == 6'd0);
+  wire stopping = (state == ST_STOP) | (state == ST_REWIND);
+  wire [1:0] replay_offset = rb_replay_slot - oldest_tile[1:0];
   wire [31:0] replay_target = oldest_tile + {30'd0, replay_offset};
 
   always @(posedge clk or negedge rst_n) begin
@@ -627,8 +538,23 @@ module cpn_seq #(
       replay_tile   <= 32'd0;
       job_start     <= 1'b0;
       tile_rewind   <= 1'b0;
+      job_dir       <= 1'b0;
+      job_coset     <= 1'b0;
+      job_order     <= 1'b0;
+      job_log_n     <= 5'd0;
+      job_tag       <= 16'd0;
+      job_batch     <= 32'd0;
+      job_src       <= 48'd0;
+      job_scr       <= 48'd0;
+      job_dst       <= 48'd0;
+      job_twd       <= 48'd0;
+      job_cst       <= 48'd0;
+      job_ninv      <= {WORD_W{1'b0}};
+      job_p_q       <= {WORD_W{1'b0}};
+      job_mu_q      <= {(WORD_W + 1) {1'b0}};
+      job_k_q       <= 9'd0;
+      job_index_q   <= 32'd0;
       corrected     <= 32'd0;
-      corr_inc_q    <= 1'b0;
       table_valid   <= 1'b0;
       table_loading <= 1'b0;
       table_stale   <= 1'b0;
@@ -642,26 +568,14 @@ module cpn_seq #(
       job_start     <= 1'b0;
       tile_rewind   <= 1'b0;
       corrected     <= 32'd0;
-      corr_inc_q    <= 1'b0;
       table_valid   <= 1'b0;
       table_loading <= 1'b0;
     end else begin
       job_start   <= 1'b0;
       tile_rewind <= 1'b0;
 
-      corr_inc_q  <= chk_corr_inc & (state != ST_IDLE);
-      if (corr_inc_q) begin
+      if (chk_corr_inc && state != ST_IDLE) begin
         corrected <= corrected + 32'd1;
-      end
-
-      // The end record of the new job is cleared in the cycle after it is
-      // taken, so that the wide clear does not wait on the halt and clear inputs.
-      if (job_start) begin
-        corrected   <= 32'd0;
-        stop_halt   <= 1'b0;
-        stop_status <= CPN_ST_OK;
-        stop_flags  <= 16'd0;
-        stop_tile   <= 32'd0;
       end
 
       // table validity
@@ -680,8 +594,29 @@ module cpn_seq #(
       case (state)
         ST_IDLE: begin
           if (take_job) begin
-            state     <= ST_RUN;
-            job_start <= 1'b1;
+            state       <= ST_RUN;
+            job_start   <= 1'b1;
+            job_dir     <= job_desc[CPN_D_DIR];
+            job_coset   <= job_desc[CPN_D_COSET];
+            job_order   <= job_desc[CPN_D_ORDER];
+            job_log_n   <= desc_log_n;
+            job_tag     <= job_desc[CPN_D_TAG_LSB+:CPN_D_TAG_W];
+            job_batch   <= job_desc[CPN_D_BATCH_LSB+:CPN_D_BATCH_W];
+            job_src     <= job_desc[CPN_D_SRC_LSB+:48];
+            job_scr     <= job_desc[CPN_D_SCR_LSB+:48];
+            job_dst     <= job_desc[CPN_D_DST_LSB+:48];
+            job_twd     <= desc_twd;
+            job_cst     <= job_desc[CPN_D_CST_LSB+:48];
+            job_ninv    <= job_desc[CPN_D_NINV_LSB+:WORD_W];
+            job_p_q     <= job_p;
+            job_mu_q    <= job_mu;
+            job_k_q     <= job_k;
+            job_index_q <= job_index;
+            corrected   <= 32'd0;
+            stop_halt   <= 1'b0;
+            stop_status <= CPN_ST_OK;
+            stop_flags  <= 16'd0;
+            stop_tile   <= 32'd0;
             // A decomposed job loads its tables at S1 and S3, after T0.
             if (desc_decomposed) begin
               table_loading <= 1'b0;
@@ -713,7 +648,7 @@ module cpn_seq #(
           end else if (ctrl_abort) begin
             state       <= ST_STOP;
             stop_status <= CPN_ST_ABORTED;
-          end else if (replay_valid_q) begin
+          end else if (rb_replay_valid) begin
             state       <= ST_REWIND;
             replay_tile <= replay_target;
           end else if (finished && drained) begin
@@ -755,7 +690,7 @@ module cpn_seq #(
           end else if (ctrl_abort) begin
             state       <= ST_STOP;
             stop_status <= CPN_ST_ABORTED;
-          end else if (replay_valid_q) begin
+          end else if (rb_replay_valid) begin
             // A second flag while waiting rewinds to the older of the two tiles.
             if (replay_target < replay_tile) begin
               replay_tile <= replay_target;
@@ -809,9 +744,9 @@ module cpn_seq #(
   assign end_valid = (state == ST_END);
   assign end_status = stop_status;
   // An aborted job still reports the error kinds it saw before the abort
-  assign end_flags = stop_flags | job_flags |
+  assign end_flags = stop_flags | rb_fail_flags |
       ((corrected != 32'd0) ? (16'd1 << CPN_EF_ECC_CORR) : 16'd0);
-  assign end_retries = job_retries;
+  assign end_retries = rb_retries;
   assign end_corrected = corrected;
   assign end_fail_tile = stop_tile;
 

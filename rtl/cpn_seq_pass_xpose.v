@@ -119,11 +119,8 @@ module cpn_seq_pass_xpose (
   reg [2:0] wr_chunk_q;
   wire wr_free = ~wr_valid_q | wr_cmd_ready;
   // The factor read of a drain chunk must be taken before its write command.
-  // Once taken, the write is issued even after run drops, because cpn_rd holds
-  // the factor rows until the write consumes them and cannot go idle before.
   wire factor_taken = factor_sent & ~(rd_valid_q & rd_factor_q);
-  wire write_owed = (xfer_state == XF_DRAIN) & drain_mult & factor_sent;
-  wire wr_load = wr_free & ((drain_open & (factor_taken | ~drain_mult)) | (write_owed & factor_taken));
+  wire wr_load = drain_open & wr_free & (factor_taken | ~drain_mult);
   wire drain_end = (xfer_state == XF_DRAIN) & (drain_chunk == CHUNKS) & (drain_left == 4'd0);
 
   // WINDOW EVENTS
@@ -302,7 +299,7 @@ module cpn_seq_pass_xpose (
 
   // OUTPUTS
   assign finished = (tile_total != {TILE_W{1'b0}}) & (commit_tile == tile_total);
-  assign quiet = ~rd_valid_q & ~wr_valid_q & ~write_owed & ~xm_busy & (xfer_state != XF_MOVE);
+  assign quiet = ~rd_valid_q & ~wr_valid_q & ~xm_busy & (xfer_state != XF_MOVE);
   assign oldest_tile = {{(32 - TILE_W) {1'b0}}, commit_tile};
 
   assign rd_cmd_valid = rd_valid_q;

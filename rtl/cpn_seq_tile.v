@@ -1,7 +1,6 @@
 // On-chip job tiles: fill, compute and drain over two buffer halves.
 module cpn_seq_tile #(
-    parameter integer LOG_TILE = 14,
-    parameter integer FLIGHT_W = 7
+    parameter integer LOG_TILE = 14
 ) (
     input wire clk,
     input wire rst_n,
@@ -73,10 +72,6 @@ module cpn_seq_tile #(
     input wire        pe_out_valid,
     input wire [47:0] pe_out_tag,
 
-    // fill products granted and not yet written
-    input wire [FLIGHT_W-1:0] fill_flight,
-    input wire                fill_retire,
-
     // tile window
     output wire        chk_open_valid,
     output wire [ 1:0] chk_open_slot,
@@ -97,6 +92,7 @@ module cpn_seq_tile #(
   localparam [1:0] KIND_FILL = 2'd0;
   localparam [1:0] KIND_TABLE = 2'd1;
   localparam [1:0] KIND_FACTOR = 2'd2;
+  localparam integer SETTLE = CPN_PE_LAT + 8;  // fill products still in the lanes
   localparam [LOG_TILE:0] FULL = 1 << LOG_TILE;
 
   // GEOMETRY
@@ -156,53 +152,51 @@ module cpn_seq_tile #(
   endfunction
 
   // JOB GEOMETRY
-  // The tile count and the size of the last tile are worked out over the two
-  // cycles after the start, and no fill begins before they are ready.
   reg  [       4:0] job_log_n;
-  reg  [      31:0] job_batch;
+  reg  [LOG_TILE:0] job_batch;  // low bits give the rows of the last tile
+  reg  [      31:0] tile_total;
   reg               job_drain_mul;
   reg  [       2:0] table_total;
   reg               job_stream;  // whole 2^14 rows: edge stages on chunks
-  reg               geom_count;  // tile count and last tile size being loaded
-  reg               geom_chunks;  // chunk counts being loaded
-  reg               geom_ready;
-  reg  [      31:0] tile_total;
-  reg  [      31:0] tile_last;
-  reg  [LOG_TILE:0] last_count;  // live positions of the last tile
-  reg  [       4:0] last_chunks;
-  reg  [       4:0] full_chunks;
 
-  wire [       3:0] row_shift = LOG_TILE[3:0] - job_log_n[3:0];  // log2 rows a tile
-  wire [      32:0] batch_round = {1'b0, job_batch} + ({33'd1} << row_shift) - 33'd1;
+  wire [       3:0] row_shift = LOG_TILE[3:0] - log_n[3:0];  // log2 rows a tile
+  wire [      32:0] batch_round = {1'b0, batch} + ({33'd1} << row_shift) - 33'd1;
   /* verilator lint_off UNUSEDSIGNAL */
   // A tile holds at least one row, so the rounded tile count fits 32 bits.
   wire [      32:0] tile_round = batch_round >> row_shift;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [      31:0] batch_last = (job_batch - 32'd1) >> row_shift;
-  wire [LOG_TILE:0] row_mask = ~({(LOG_TILE + 1) {1'b1}} << row_shift);
-  wire [LOG_TILE:0] last_rows = ((job_batch[LOG_TILE:0] - 1'b1) & row_mask) + 1'b1;
 
   // TILE COUNTERS
   reg  [      31:0] fill_tile;
   reg  [      31:0] comp_tile;
   reg  [      31:0] drain_tile;
   reg  [      31:0] commit_tile;
-  // Fill limits, kept beside the counters so that no adder sits in front of the compares.
-  reg  [      31:0] comp_limit;  // three past the last tile whose compute began
-  reg  [      31:0] commit_limit;  // four past the oldest uncommitted tile
+  reg  [      31:0] comp_started;
 
-  // WALKS AT THE LAST TILE
-  wire              fill_on_last = (fill_tile == tile_last);
-  wire              comp_last = (comp_tile == tile_last);
-  wire              drain_on_last = (drain_tile == tile_last);
+  // Live positions of tile t.
+  function [LOG_TILE:0] tile_count;
+    input [31:0] tile;
+    input [LOG_TILE:0] rows;
+    input [4:0] log_len;
+    input [31:0] tiles;
+    reg [LOG_TILE:0] rows_left;
+    begin
+      rows_left = rows - (tile[LOG_TILE:0] << (LOG_TILE[4:0] - log_len));
+      if (tile == tiles - 32'd1) begin
+        tile_count = rows_left[LOG_TILE:0] << log_len;
+      end else begin
+        tile_count = FULL;
+      end
+    end
+  endfunction
 
   // TABLE LOAD
-  reg               table_active;
-  reg  [       2:0] table_next;  // next chunk to request
-  reg  [       5:0] table_present;
-  reg               table_bad;
-  reg               first_fill_sent;
-  wire [       2:0] table_prefix;  // chunks present from chunk 0 on
+  reg        table_active;
+  reg  [2:0] table_next;  // next chunk to request
+  reg  [5:0] table_present;
+  reg        table_bad;
+  reg        first_fill_sent;
+  wire [2:0] table_prefix;  // chunks present from chunk 0 on
 
   assign table_prefix = table_present[0] ? (table_present[1] ? (table_present[2] ?
       (table_present[3] ? (table_present[4] ? (table_present[5] ? 3'd6 : 3'd5) : 3'd4) : 3'd3) :
@@ -213,7 +207,7 @@ module cpn_seq_tile #(
   reg [1:0] drain_owner[0:1];
   reg [15:0] present[0:1];  // fill chunks present
   reg [15:0] settling[0:1];  // fill chunks waiting for their products
-  reg [FLIGHT_W-1:0] settle_left;  // products granted before the last chunk answer
+  reg [5:0] settle_count;
   reg [1:0] last_issued;  // last stage of the half's tile issued
   wire [1:0] computed = last_issued & ~ag_wb_busy;
 
@@ -222,8 +216,9 @@ module cpn_seq_tile #(
   reg [3:0] fill_chunk;
   reg [4:0] fill_chunks;
   wire [0:0] fill_half = fill_tile[0];
-  wire fill_begin = run & geom_ready & ~fill_active & (fill_tile < tile_total) &
-      (fill_tile < comp_limit) & (fill_tile < commit_limit);
+  wire [LOG_TILE:0] fill_count = tile_count(fill_tile, job_batch, job_log_n, tile_total);
+  wire fill_begin = run & ~fill_active & (fill_tile < tile_total) &
+      (fill_tile < comp_started + 32'd2) & (fill_tile < commit_tile + 32'd4);
   wire fill_clear = ((drain_wait[fill_half] & overlap_mask(fill_chunk, job_log_n)) == 16'd0);
   wire fill_want = run & fill_active & fill_clear;
 
@@ -232,14 +227,15 @@ module cpn_seq_tile #(
   // stages 0 to 5 on each fill chunk as it settles.
   wire comp_active;
   wire [0:0] comp_half = comp_tile[0];
-  wire [LOG_TILE:0] comp_count = comp_last ? last_count : FULL;
-  wire [15:0] comp_live = chunk_set(comp_last ? last_chunks : full_chunks);
+  wire [LOG_TILE:0] comp_count = tile_count(comp_tile, job_batch, job_log_n, tile_total);
+  wire [15:0] comp_live = chunk_set(live_chunks(comp_count, job_log_n));
   wire comp_all_present = ((present[comp_half] & comp_live) == comp_live);
   wire comp_arrived = (((present[comp_half] | settling[comp_half]) & comp_live) == comp_live);
   wire comp_filling = fill_active & (fill_tile == comp_tile);
   wire comp_fill_ok = job_stream ? ((comp_tile < fill_tile) | comp_filling) :
       ((comp_tile < fill_tile) & comp_all_present & ~comp_filling);
   wire comp_begin = run & ~comp_active & ~last_issued[comp_half] & comp_fill_ok;
+  wire comp_last = (comp_tile == tile_total - 32'd1);
   wire comp_consume;
   wire comp_finish;
   wire final_done;
@@ -253,8 +249,9 @@ module cpn_seq_tile #(
   reg factor_sent;
   reg write_sent;
   wire [0:0] drain_half = drain_tile[0];
+  wire [LOG_TILE:0] drain_count = tile_count(drain_tile, job_batch, job_log_n, tile_total);
   // The last whole-row tile drains each chunk once its stage 13 has landed.
-  wire drain_stream = job_stream & drain_on_last;
+  wire drain_stream = job_stream & (drain_tile == tile_total - 32'd1);
   wire drain_begin = run & ~drain_active & (((drain_tile < comp_tile) &
       (computed[drain_half] | drain_stream)) | (drain_stream & (drain_tile == comp_tile) &
       comp_active));
@@ -290,12 +287,8 @@ module cpn_seq_tile #(
   reg [1:0] wr_slot_q;
   wire wr_free = ~wr_valid_q | wr_cmd_ready;
   // The factor read of a drain chunk must be taken before its write command.
-  // Once taken, the write is issued even after run drops, because cpn_rd holds
-  // the factor rows until the write consumes them and cannot go idle before.
   wire factor_taken = factor_sent & ~(rd_valid_q & (rd_kind_q == KIND_FACTOR));
-  wire write_owed = drain_active & job_drain_mul & factor_sent & ~write_sent;
-  wire write_want = (run & drain_active & drain_go & ~write_sent & (factor_taken | ~job_drain_mul)) |
-      (write_owed & factor_taken);
+  wire write_want = run & drain_active & drain_go & ~write_sent & (factor_taken | ~job_drain_mul);
   wire wr_load = wr_free & write_want;
 
   // WINDOW EVENTS
@@ -355,15 +348,8 @@ module cpn_seq_tile #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_log_n       <= 5'd0;
-      job_batch       <= 32'd0;
-      geom_count      <= 1'b0;
-      geom_chunks     <= 1'b0;
-      geom_ready      <= 1'b0;
+      job_batch       <= {(LOG_TILE + 1) {1'b0}};
       tile_total      <= 32'd0;
-      tile_last       <= {32{1'b1}};
-      last_count      <= {(LOG_TILE + 1) {1'b0}};
-      last_chunks     <= 5'd0;
-      full_chunks     <= 5'd0;
       job_drain_mul   <= 1'b0;
       table_total     <= 3'd0;
       job_stream      <= 1'b0;
@@ -371,14 +357,13 @@ module cpn_seq_tile #(
       comp_tile       <= 32'd0;
       drain_tile      <= 32'd0;
       commit_tile     <= 32'd0;
-      comp_limit      <= 32'd2;
-      commit_limit    <= 32'd4;
+      comp_started    <= 32'd0;
       table_active    <= 1'b0;
       table_next      <= 3'd0;
       table_present   <= 6'd0;
       table_bad       <= 1'b0;
       first_fill_sent <= 1'b0;
-      settle_left     <= {FLIGHT_W{1'b0}};
+      settle_count    <= 6'd0;
       last_issued     <= 2'b00;
       fill_active     <= 1'b0;
       fill_chunk      <= 4'd0;
@@ -415,23 +400,18 @@ module cpn_seq_tile #(
         drain_left[h] <= 5'd0;
       end
     end else if (clear) begin
-      geom_count      <= 1'b0;
-      geom_chunks     <= 1'b0;
-      geom_ready      <= 1'b0;
       tile_total      <= 32'd0;
-      tile_last       <= {32{1'b1}};
       fill_tile       <= 32'd0;
       comp_tile       <= 32'd0;
       drain_tile      <= 32'd0;
       commit_tile     <= 32'd0;
-      comp_limit      <= 32'd2;
-      commit_limit    <= 32'd4;
+      comp_started    <= 32'd0;
       table_active    <= 1'b0;
       table_next      <= 3'd0;
       table_present   <= 6'd0;
       table_bad       <= 1'b0;
       first_fill_sent <= 1'b0;
-      settle_left     <= {FLIGHT_W{1'b0}};
+      settle_count    <= 6'd0;
       last_issued     <= 2'b00;
       fill_active     <= 1'b0;
       drain_active    <= 1'b0;
@@ -456,10 +436,8 @@ module cpn_seq_tile #(
       // job start
       if (start) begin
         job_log_n       <= log_n;
-        job_batch       <= batch;
-        geom_ready      <= 1'b0;
-        tile_total      <= 32'd0;
-        tile_last       <= {32{1'b1}};
+        job_batch       <= batch[LOG_TILE:0];
+        tile_total      <= tile_round[31:0];
         job_drain_mul   <= drain_mul;
         table_total     <= table_chunks(log_n);
         job_stream      <= (log_n == LOG_TILE[4:0]);
@@ -472,22 +450,7 @@ module cpn_seq_tile #(
         comp_tile       <= 32'd0;
         drain_tile      <= 32'd0;
         commit_tile     <= 32'd0;
-        comp_limit      <= 32'd2;
-        commit_limit    <= 32'd4;
-      end
-
-      // geometry
-      geom_count  <= start;
-      geom_chunks <= geom_count;
-      if (geom_count) begin
-        tile_total <= tile_round[31:0];
-        tile_last  <= batch_last;
-        last_count <= last_rows << job_log_n;
-      end
-      if (geom_chunks) begin
-        last_chunks <= live_chunks(last_count, job_log_n);
-        full_chunks <= live_chunks(FULL, job_log_n);
-        geom_ready  <= 1'b1;
+        comp_started    <= 32'd0;
       end
 
       // Restart after a replay, with every burst answered. Only the walks at
@@ -501,8 +464,8 @@ module cpn_seq_tile #(
         table_present <= 6'd0;
         table_bad     <= 1'b0;
         if (comp_rewound) begin
-          comp_tile  <= rewind_tile;
-          comp_limit <= rewind_tile + 32'd2;
+          comp_tile    <= rewind_tile;
+          comp_started <= rewind_tile;
         end
         if (drain_rewound) begin
           drain_tile   <= rewind_tile;
@@ -524,7 +487,7 @@ module cpn_seq_tile #(
       if (fill_begin && !rewind) begin
         fill_active  <= 1'b1;
         fill_chunk   <= 4'd0;
-        fill_chunks  <= fill_on_last ? last_chunks : full_chunks;
+        fill_chunks  <= live_chunks(fill_count, job_log_n);
         open_q       <= 1'b1;
         open_slot_q  <= fill_tile[1:0];
         open_half_q  <= fill_tile[0];
@@ -575,12 +538,12 @@ module cpn_seq_tile #(
         table_active <= 1'b0;
       end
 
-      // fill chunks arrive and settle once their products have been written
+      // fill chunks arrive and settle once their products have left the lanes
       if (done_fill) begin
         settling[rd_done_half] <= settling[rd_done_half] | (16'd1 << rd_done_chunk);
-        settle_left            <= fill_flight - {{(FLIGHT_W - 1) {1'b0}}, fill_retire};
-      end else if (settle_left != {FLIGHT_W{1'b0}}) begin
-        settle_left <= settle_left - {{(FLIGHT_W - 1) {1'b0}}, fill_retire};
+        settle_count           <= SETTLE[5:0];
+      end else if (settle_count != 6'd0) begin
+        settle_count <= settle_count - 6'd1;
       end else begin
         for (h = 0; h < 2; h = h + 1) begin
           present[h]  <= present[h] | settling[h];
@@ -590,7 +553,7 @@ module cpn_seq_tile #(
 
       // compute begins, and its settled chunks are consumed once no stage needs them
       if (comp_begin && !rewind) begin
-        comp_limit <= comp_tile + 32'd3;
+        comp_started <= comp_tile + 32'd1;
       end
       if (comp_consume && !rewind) begin
         present[comp_half] <= 16'd0;
@@ -606,8 +569,8 @@ module cpn_seq_tile #(
       if (drain_begin && !rewind) begin
         drain_active                <= 1'b1;
         drain_index                 <= 4'd0;
-        drain_chunks                <= drain_on_last ? last_chunks : full_chunks;
-        drain_left[drain_tile[1:0]] <= drain_on_last ? last_chunks : full_chunks;
+        drain_chunks                <= live_chunks(drain_count, job_log_n);
+        drain_left[drain_tile[1:0]] <= live_chunks(drain_count, job_log_n);
         factor_sent                 <= 1'b0;
         write_sent                  <= 1'b0;
       end
@@ -653,8 +616,7 @@ module cpn_seq_tile #(
 
       // commits arrive in tile order
       if (rb_commit_valid) begin
-        commit_tile  <= commit_tile + 32'd1;
-        commit_limit <= commit_limit + 32'd1;
+        commit_tile <= commit_tile + 32'd1;
       end
     end
   end
@@ -705,7 +667,7 @@ module cpn_seq_tile #(
 
   // OUTPUTS
   assign finished        = (tile_total != 32'd0) & (commit_tile == tile_total);
-  assign quiet           = ~rd_valid_q & ~wr_valid_q & ~write_owed & (ag_wb_busy == 2'b00);
+  assign quiet           = ~rd_valid_q & ~wr_valid_q & (ag_wb_busy == 2'b00);
   assign table_ok        = ~table_active & ~table_bad;
   assign table_err       = table_bad;
   assign oldest_tile     = commit_tile;

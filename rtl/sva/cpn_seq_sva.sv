@@ -56,19 +56,7 @@ module cpn_seq_sva #(
 
     input logic end_valid,
     input logic end_ready,
-    input logic [7:0] end_status,
-
-    // every command of the sequencer, both tile loops
-    input logic       seq_rd_valid,
-    input logic [2:0] seq_rd_kind,
-    input logic       seq_wr_valid,
-    input logic       drained,
-
-    // tile window
-    input logic       rb_tile_valid,
-    input logic [1:0] rb_tile_slot,
-    input logic       rb_commit_valid,
-    input logic [1:0] rb_commit_slot
+    input logic [7:0] end_status
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -124,36 +112,6 @@ module cpn_seq_sva #(
   issue_sum :
   assert property (@(posedge clk) disable iff (!rst_n)
       pe_issue_valid == (ag_pe_valid || fm_grant || dm_grant));
-
-  // DRAIN FACTOR ROWS
-  // The factor rows of a drain chunk wait in cpn_rd for their write, so a write
-  // must follow every factor read taken, also across a stop or a replay.
-  localparam logic [2:0] RdkFactor = 3'd2;
-  wire factor_taken = seq_rd_valid && rd_cmd_ready && seq_rd_kind == RdkFactor;
-  wire write_taken = seq_wr_valid && wr_cmd_ready;
-  logic [1:0] factor_owed;  // factor reads taken whose writes are not
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) factor_owed <= '0;
-    else if (eng_clear) factor_owed <= '0;
-    else factor_owed <= factor_owed + 2'(factor_taken) - 2'(write_taken && factor_owed != '0);
-  end
-
-  factor_owed_bound :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
-      factor_taken |-> factor_owed < 2'd2);
-  factor_written_before_drained :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear) drained |-> factor_owed == '0);
-
-  // TILE WINDOW AT A COMMIT
-  // The sequencer sees a commit one cycle after cpn_rb has freed the slot, and
-  // its issues of that cycle and the next were decided before it saw the commit.
-  // Neither may name the freed slot, or cpn_rb would take it as a new tile.
-  no_issue_at_commit :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
-      rb_commit_valid |-> !(rb_tile_valid && rb_tile_slot == rb_commit_slot) ##1
-      !(rb_tile_valid && rb_tile_slot == $past(
-      rb_commit_slot
-  )));
 
   // CHUNK GEOMETRY
   localparam int CW = LOG_TILE - 1;
@@ -213,24 +171,10 @@ module cpn_seq_sva #(
 
   // NO STAGE ON AN UNFILLED CHUNK
   // A first stage may only read fill chunks of its own tile that arrived and
-  // whose multiplies, granted before the chunk was answered, have all left the lanes.
-  logic filled[2][16];
-  logic [1:0] filled_slot[2][16];
-  logic [31:0] filled_due[2][16];
-  logic [31:0] fill_granted;
-  logic [31:0] fill_left;
-  wire         fill_leaves = pe_out_valid && (pe_out_tag[CPN_PT_DEST_LSB+:2] == CPN_DEST_FILL ||
-      pe_out_tag[CPN_PT_DEST_LSB+:2] == CPN_DEST_STAGE);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fill_granted <= '0;
-      fill_left    <= '0;
-    end else begin
-      fill_granted <= fill_granted + 32'(fm_grant);
-      fill_left    <= fill_left + 32'(fill_leaves);
-    end
-  end
+  // then settled for the lane latency.
+  logic        filled     [2][16];
+  logic [ 1:0] filled_slot[2][16];
+  logic [31:0] filled_at  [2][16];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -238,7 +182,7 @@ module cpn_seq_sva #(
       for (int c = 0; c < 16; c++) begin
         filled[h][c]      <= 1'b0;
         filled_slot[h][c] <= '0;
-        filled_due[h][c]  <= '0;
+        filled_at[h][c]   <= '0;
       end
     end else if (eng_clear || rb_job_start) begin
       for (int h = 0; h < 2; h++) for (int c = 0; c < 16; c++) filled[h][c] <= 1'b0;
@@ -249,7 +193,7 @@ module cpn_seq_sva #(
       end
       if (rd_done_valid && rd_done_kind == 2'd0) begin
         filled[rd_done_half][rd_done_chunk]    <= 1'b1;
-        filled_due[rd_done_half][rd_done_chunk] <= fill_granted;
+        filled_at[rd_done_half][rd_done_chunk] <= now;
       end
     end
   end
@@ -263,7 +207,7 @@ module cpn_seq_sva #(
     for (int c = 0; c < live_chunks(int'(count), cfg_log_n); c++) begin
       if ((4'(c) & chunk_mask) == (chunk_word & chunk_mask)) begin
         if (!filled[half][c] || filled_slot[half][c] != slot) return 1'b0;
-        if ($signed(fill_left - filled_due[half][c]) < 0) return 1'b0;
+        if (now - filled_at[half][c] < CPN_PE_LAT + 8) return 1'b0;
       end
     end
     return 1'b1;
@@ -484,13 +428,5 @@ bind cpn_seq cpn_seq_sva #(
     .pe_out_tag(pe_out_tag),
     .end_valid(end_valid),
     .end_ready(end_ready),
-    .end_status(end_status),
-    .seq_rd_valid(rd_cmd_valid),
-    .seq_rd_kind(rd_cmd_kind),
-    .seq_wr_valid(wr_cmd_valid),
-    .drained(drained),
-    .rb_tile_valid(rb_tile_valid),
-    .rb_tile_slot(rb_tile_slot),
-    .rb_commit_valid(rb_commit_valid),
-    .rb_commit_slot(rb_commit_slot)
+    .end_status(end_status)
 );
