@@ -79,7 +79,7 @@ Missed targets
        table rows enter tbuf at half the port rate.
    * - Step 2 read efficiency at 2^16, ``make test`` (``perf_step2``)
      - 85 %
-     - 75.3 % (4,095 KB in 43,510 cycles)
+     - 75.7 % (4,095 KB in 43,279 cycles)
      - The staging reads run without a pause from the first tile to the last,
        so the overlap of tiles is not the limit. Every S2 read burst is
        shorter than 32 beats, and 16 open reads of at most 1 KB a port at
@@ -96,8 +96,9 @@ Missed targets
      - ``cpn_rd`` meets the layout estimate with 5 ps to spare and
        ``cpn_wr`` misses by 35 ps. Still missing: ``cpn_cbuf`` -464 ps,
        ``cpn_tbuf`` -319 ps, ``cpn_pe_lane`` -240 ps at the unit run's
-       effort (``make synth-lane`` meets), ``cpn_reg`` -196 ps, ``cpn_seq``
-       -164 ps and ``cpn_chk`` -110 ps. Most of the remaining paths go from a
+       effort (``make synth-lane`` meets), ``cpn_seq`` -230 ps (last
+       measured before this round, the changes that brought it to -164 ps
+       were taken back), ``cpn_reg`` -196 ps and ``cpn_chk`` -110 ps. Most of the remaining paths go from a
        unit input to a unit output in one cycle (the same-cycle ready rules of
        cbuf and tbuf, the lane arbiter in ``cpn_seq_arb``, the AXI4-Lite ready
        after reset in ``cpn_reg``), and the half-period port budget of the
@@ -167,10 +168,26 @@ Weaknesses
   T = 16 k-induction was undecided and PDR ran 15 minutes without an answer,
   so it is covered by simulation of 12 tiles in ``tb_bank_access``.
 - ``cpn_seq`` keeps a tile in its window for two cycles after its commit
-  while ``cpn_rb`` already treats the slot as free. The checker
-  ``no_issue_at_commit`` held in every test run, but the case is not proved.
-- The fill count in ``cpn_seq`` assumes that every fill grant gives exactly
-  one lane output tagged FILL or STAGE.
+  while ``cpn_rb`` already treats the slot as free, so a re-issue of a
+  committed tile in those two cycles would be taken as a new tile. The commit
+  gating proof states the case.
+- A stop or a replay that falls between a drain factor read and the write
+  that consumes it can hang the engine: the factor rows stay in ``cpn_rd``,
+  ``rd_idle`` never rises, and the stop, the rewind and the soft reset wait
+  for it. It concerns inverse coset jobs of more than one tile.
+  ``rollback_factor_read`` plants faults in that window and passes, so the
+  window was not hit there. A fix that issued the owed write across a stop,
+  together with a count of fill products in flight in place of the settle
+  timer, was taken back, because with it the 2^14 x 4 inverse job of
+  ``rollback_slverr_tile1`` staged chunks before their fill products had
+  landed and ended RETRY_LIMIT.
+- The rewind after a replay waits for a fixed settle time after the last
+  fill multiply grant, not for a count of products in flight. It would be
+  wrong if the lane latency grew past it.
+- A soft reset written during a lockstep resync may hang the engine: the
+  resync waits to hand the job to ``cpn_seq``, which takes no job while it is
+  halted, and the soft reset waits for the resync to end. It was found by
+  reading the RTL and has no test.
 - ``cpn_chk`` gives a tile's verdict only after its whole drain, and a cbuf
   ECC error flags every open tile of that half, so some replays are not
   needed, and a late read error costs a whole tile again.

@@ -113,11 +113,11 @@ are named only in [tools/](tools/README.rst), which also gives their versions.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | One 256-bit lane, ASAP7 slow corner | 533 MHz (1,876 ps) | met with 7 ps to spare by the synthesis estimate, 412,134 cells (measured before the held constant checks were added) | `make synth-lane` |
-| Each unit, ASAP7 slow corner, unit constraints | 533 MHz (1,876 ps) | `cpn_rd` met with 5 ps to spare by the layout estimate; missed: `cpn_cbuf` -464 ps, `cpn_tbuf` -319 ps, `cpn_pe_lane` -240 ps, `cpn_reg` -196 ps, `cpn_seq` -164 ps, `cpn_chk` -110 ps, `cpn_wr` -35 ps; the lane-free part of `cpn_pe` met with 386 ps | `make synth-unit-<unit>` (one unit each), `make synth` |
+| Each unit, ASAP7 slow corner, unit constraints | 533 MHz (1,876 ps) | `cpn_rd` met with 5 ps to spare by the layout estimate; missed: `cpn_cbuf` -464 ps, `cpn_tbuf` -319 ps, `cpn_pe_lane` -240 ps, `cpn_seq` -230 ps, `cpn_reg` -196 ps, `cpn_chk` -110 ps, `cpn_wr` -35 ps; the lane-free part of `cpn_pe` met with 386 ps | `make synth-unit-<unit>` (one unit each), `make synth` |
 | Flop arrays over 4,096 bits | none | none in `cpn_rd`, `cpn_wr` and `cpn_chk` | `make synth-unit-<unit>` |
 | Array time of one 2^14-point tile | 7,168 cycles | stages run at 512 cycles each, 17,443 cycles from doorbell to record for a lone tile | `make test` (`unit agen`, `perf_tile`) |
 | Eight 2^14-point forward NTTs, latency 200, 10 % backpressure | 63,078 cycles | 69,608 cycles (missed) | `make test` (`perf_batch8`) |
-| Step 2 read efficiency, 2^16 forward, latency 200, 10 % backpressure | 85 % | 75.3 % (missed) | `make test` (`perf_step2`) |
+| Step 2 read efficiency, 2^16 forward, latency 200, 10 % backpressure | 85 % | 75.7 % (missed) | `make test` (`perf_step2`) |
 | Cycles added by one detected error, on-chip job | 14,836 | 13,884 for one read error in `fault_cost`; 16,001 for a DECERR on a late source burst of a one-tile job (missed) | `make test` (`fault_cost`, `rollback_cost_late_read`) |
 | Cycles added by one detected error, decomposed job | 14,836 | 9,090 (S2 tbuf), 14,706 (S1 cbuf); 17,228 (S2 staging) and 16,026 (S3 cbuf) missed | `make test` (`fault_cost_transpose`, `fault_cost_ntt_pass`) |
 | Residue check coverage of stuck-at faults, 64-bit lane | 99 % | 100.00 % on a sample of 20,000 of 289,268 faults, both primes (full list not graded) | `make fault-grade` |
