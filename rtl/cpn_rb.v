@@ -115,9 +115,13 @@ module cpn_rb (
     end
   end
 
+  // A failed held constant wins because the input and table checks used it.
+  wire sw_const = sw_err_flags[CPN_EF_CONST];
   wire sw_input = sw_err_flags[CPN_EF_INPUT];
-  wire [3:0] sw_kind = sw_input ? CPN_EF_INPUT[3:0] : CPN_EF_TABLE[3:0];
-  wire [7:0] sw_status = sw_input ? CPN_ST_BAD_INPUT : CPN_ST_BAD_TABLE;
+  wire [3:0] sw_kind = sw_const ? CPN_EF_CONST[3:0] :
+      sw_input ? CPN_EF_INPUT[3:0] : CPN_EF_TABLE[3:0];
+  wire [7:0] sw_status = sw_const ? CPN_ST_CONST_ERROR :
+      sw_input ? CPN_ST_BAD_INPUT : CPN_ST_BAD_TABLE;
 
   // ERROR RECORD
   reg [CPN_ER_W-1:0] record;
