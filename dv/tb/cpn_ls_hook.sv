@@ -78,13 +78,15 @@ module cpn_ls_pri_hook (
     input logic rst_n
 );
 
+  localparam int WrAddrLsb = 75;  // req_addr within cpn_wr_addr.request at LOG_TILE 14
+
   logic live;
   int bit_index;
   string name;
 
   always_comb begin
     case (cpn_tb_pkg::pri_kind)
-      0, 1: live = cpn_ntt.u_rd.u_addr.req_valid & cpn_ntt.u_rd.u_addr.req_live;
+      0, 1: live = cpn_ntt.u_rd.u_issue.u_addr.req_valid & cpn_ntt.u_rd.u_issue.u_addr.req_live;
       2: live = cpn_ntt.u_wr.u_addr.req_valid & cpn_ntt.u_wr.u_addr.req_live;
       3: live = cpn_ntt.u_seq.busy;
       default: live = 1'b0;
@@ -96,17 +98,18 @@ module cpn_ls_pri_hook (
       case (cpn_tb_pkg::pri_kind)
         0: begin
           bit_index = $urandom_range(4);
-          cpn_ntt.u_rd.u_addr.req_beats[bit_index] ^= 1'b1;
+          cpn_ntt.u_rd.u_issue.u_addr.req_beats[bit_index] ^= 1'b1;
           name = "u_rd.u_addr.req_beats";
         end
         1: begin
           bit_index = $urandom_range(47);
-          cpn_ntt.u_rd.u_addr.req_addr[bit_index] ^= 1'b1;
+          cpn_ntt.u_rd.u_issue.u_addr.req_addr[bit_index] ^= 1'b1;
           name = "u_rd.u_addr.req_addr";
         end
         2: begin
           bit_index = $urandom_range(47);
-          cpn_ntt.u_wr.u_addr.req_addr[bit_index] ^= 1'b1;
+          // The write request fields are nets, so the flip goes to the register behind them.
+          cpn_ntt.u_wr.u_addr.request[WrAddrLsb+bit_index] ^= 1'b1;
           name = "u_wr.u_addr.req_addr";
         end
         default: begin
