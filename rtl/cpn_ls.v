@@ -23,6 +23,8 @@ module cpn_ls #(
 
   localparam integer CHUNKS = (OUT_W + 31) / 32;
   localparam integer SETTLE = 3;  // compares after a clear that still see old state
+  localparam integer ADDR_IN_W = 402;  // read and write block generator inputs
+  localparam integer ADDR_OUT_W = 344 + 2 * LOG_TILE;
 
   // OUTPUT DELAY LINE
   reg [OUT_W-1:0] out_d1_q;
@@ -327,7 +329,7 @@ module cpn_ls #(
           agen_xc_ready,
           agen_xw_valid,
           agen_xw_last
-      } = in_d2_q;
+      } = in_d2_q[IN_W-1:ADDR_IN_W];
 
       cpn_seq #(
           .LANES(LANES),
@@ -521,6 +523,19 @@ module cpn_ls #(
           .xw_last(agen_xw_last)
       );
 
+      wire [ADDR_OUT_W-1:0] addr_out;
+
+      cpn_ls_addr #(
+          .LOG_TILE(LOG_TILE),
+          .IN_W(ADDR_IN_W),
+          .OUT_W(ADDR_OUT_W)
+      ) u_addr (
+          .clk(clk),
+          .rst_n(shadow_rst_n),
+          .pri_in(in_d2_q[ADDR_IN_W-1:0]),
+          .shadow_out(addr_out)
+      );
+
       assign shadow_out = {
         seq_busy,
         seq_job_ready,
@@ -622,7 +637,8 @@ module cpn_ls #(
         agen_xc_half,
         agen_xc_last,
         agen_xc_pos,
-        agen_xc_entry
+        agen_xc_entry,
+        addr_out
       };
     end else begin : g_self_test
       // Self-test only: a second delay line of the primary outputs stands in

@@ -26,6 +26,7 @@ rtl/cpn_drain_chunk.v
 rtl/cpn_ecc_dec.v
 rtl/cpn_ecc_enc.v
 rtl/cpn_ls.v
+rtl/cpn_ls_addr.v
 rtl/cpn_ls_resync.v
 rtl/cpn_ls_gate.v
 rtl/cpn_mul_csa.v

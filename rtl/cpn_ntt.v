@@ -691,6 +691,30 @@ module cpn_ntt (
       .xw_last(xw_last)
   );
 
+  // LOCKSTEP TAPS OF THE BLOCK GENERATORS
+  localparam integer LS_RD_REQ_W = 219 + LOG_TILE;
+  localparam integer LS_WR_REQ_W = 120 + LOG_TILE;
+  wire ls_rd_cmd_valid;
+  wire [1:0] ls_rd_cmd_id;
+  wire ls_rd_df_valid;
+  wire ls_rd_req_ready;
+  wire ls_rd_cmd_ready;
+  wire ls_rd_df_ready;
+  wire [LS_RD_REQ_W-1:0] ls_rd_req;
+  wire ls_rd_busy;
+  wire ls_wr_cmd_valid;
+  wire [15:0] ls_wr_cmd_tile;
+  wire [3:0] ls_wr_cmd_chunk;
+  wire ls_wr_cmd_half;
+  wire [1:0] ls_wr_cmd_slot;
+  wire ls_wr_cmd_multiply;
+  wire ls_wr_cmd_xpose;
+  wire [1:0] ls_wr_cmd_id;
+  wire ls_wr_req_ready;
+  wire ls_wr_cmd_ready;
+  wire [LS_WR_REQ_W-1:0] ls_wr_req;
+  wire ls_wr_busy;
+
   // READ ENGINE
   cpn_rd #(
       .WORD_W  (WORD_W),
@@ -759,6 +783,14 @@ module cpn_ntt (
       .tap_data(rd_tap_data),
       .const_err(rd_const_err),
       .idle(rd_idle),
+      .ls_cmd_valid(ls_rd_cmd_valid),
+      .ls_cmd_id(ls_rd_cmd_id),
+      .ls_df_valid(ls_rd_df_valid),
+      .ls_req_ready(ls_rd_req_ready),
+      .ls_cmd_ready(ls_rd_cmd_ready),
+      .ls_df_ready(ls_rd_df_ready),
+      .ls_req(ls_rd_req),
+      .ls_busy(ls_rd_busy),
       .m0_arvalid(rd_m0_arvalid),
       .m0_arready(rd_m0_arready),
       .m0_arid(m0_arid),
@@ -861,6 +893,18 @@ module cpn_ntt (
       .tap_xpose(tap_drain_xpose),
       .tap_data(wr_tap_data),
       .idle(wr_idle),
+      .ls_cmd_valid(ls_wr_cmd_valid),
+      .ls_cmd_tile(ls_wr_cmd_tile),
+      .ls_cmd_chunk(ls_wr_cmd_chunk),
+      .ls_cmd_half(ls_wr_cmd_half),
+      .ls_cmd_slot(ls_wr_cmd_slot),
+      .ls_cmd_multiply(ls_wr_cmd_multiply),
+      .ls_cmd_xpose(ls_wr_cmd_xpose),
+      .ls_cmd_id(ls_wr_cmd_id),
+      .ls_req_ready(ls_wr_req_ready),
+      .ls_cmd_ready(ls_wr_cmd_ready),
+      .ls_req(ls_wr_req),
+      .ls_busy(ls_wr_busy),
       .m0_awvalid(wr_m0_awvalid),
       .m0_awready(wr_m0_awready),
       .m0_awid(m0_awid),
@@ -1123,11 +1167,11 @@ module cpn_ntt (
   );
 
   // LOCKSTEP SHADOW
-  // The shadow replays the sequencer's and address generators' inputs two
-  // cycles late. Both concatenations follow the two units' port order, so a
-  // port change there must be repeated here.
-  localparam integer LS_IN_W = 2101;
-  localparam integer LS_OUT_W = 2467;
+  // The shadow replays the inputs of the sequencer, the address generators and
+  // the read and write block generators two cycles late. Both concatenations
+  // follow the units' port order, so a port change there must be repeated here.
+  localparam integer LS_IN_W = 2503;
+  localparam integer LS_OUT_W = 2839;
   wire [ LS_IN_W-1:0] ls_pri_in;
   wire [LS_OUT_W-1:0] ls_pri_out;
 
@@ -1206,7 +1250,45 @@ module cpn_ntt (
     xm_half,
     xc_ready,
     xw_valid,
-    xw_last
+    xw_last,
+    cfg_batch,
+    cfg_order,
+    cfg_twd,
+    cfg_cst,
+    pass_kind,
+    pass_src,
+    pass_log_cols,
+    pass_log_rows,
+    pass_src_tiled,
+    pass_dst_mode,
+    pass_fill_mult,
+    ls_rd_cmd_valid,
+    rd_cmd_kind,
+    rd_cmd_tile,
+    rd_cmd_chunk,
+    rd_cmd_half,
+    rd_cmd_slot,
+    ls_rd_cmd_id,
+    ls_rd_df_valid,
+    df_req_addr,
+    ls_rd_req_ready,
+    cfg_batch,
+    cfg_order,
+    pass_kind,
+    pass_dst,
+    pass_log_cols,
+    pass_log_rows,
+    pass_dst_mode,
+    pass_drain_mult,
+    ls_wr_cmd_valid,
+    ls_wr_cmd_tile,
+    ls_wr_cmd_chunk,
+    ls_wr_cmd_half,
+    ls_wr_cmd_slot,
+    ls_wr_cmd_multiply,
+    ls_wr_cmd_xpose,
+    ls_wr_cmd_id,
+    ls_wr_req_ready
   };
   assign ls_pri_out = {
     seq_busy,
@@ -1309,7 +1391,14 @@ module cpn_ntt (
     xc_half,
     xc_last,
     xc_pos,
-    xc_entry
+    xc_entry,
+    ls_rd_cmd_ready,
+    ls_rd_df_ready,
+    ls_rd_req,
+    ls_rd_busy,
+    ls_wr_cmd_ready,
+    ls_wr_req,
+    ls_wr_busy
   };
 
   cpn_ls #(

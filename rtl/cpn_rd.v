@@ -1,7 +1,8 @@
 // Read engine: bursts for every layout on both ports, beats to their buffers.
 module cpn_rd #(
     parameter integer WORD_W   = 256,
-    parameter integer LOG_TILE = 14
+    parameter integer LOG_TILE = 14,
+    parameter integer LS_REQ_W = 219 + LOG_TILE
 ) (
     input wire clk,
     input wire rst_n,
@@ -90,6 +91,16 @@ module cpn_rd #(
 
     // no read burst outstanding
     output wire idle,
+
+    // block generation, to the lockstep shadow
+    output wire                ls_cmd_valid,
+    output wire [         1:0] ls_cmd_id,
+    output wire                ls_df_valid,
+    output wire                ls_req_ready,
+    output wire                ls_cmd_ready,
+    output wire                ls_df_ready,
+    output wire [LS_REQ_W-1:0] ls_req,
+    output wire                ls_busy,
 
     // AXI4 read channels, port 0
     output wire         m0_arvalid,
@@ -183,9 +194,17 @@ module cpn_rd #(
 
   assign df_req_ready = ag_df_ready & ~df_busy;
 
+  // LOCKSTEP TAP
+  assign ls_cmd_valid = cmd_valid & ck_room;
+  assign ls_cmd_id = ck_tail;
+  assign ls_df_valid = df_req_valid & ~df_busy;
+  assign ls_cmd_ready = ag_cmd_ready;
+  assign ls_df_ready = ag_df_ready;
+
   cpn_rd_issue #(
       .LOG_TILE(LOG_TILE),
-      .SLOTS   (SLOTS)
+      .SLOTS   (SLOTS),
+      .LS_REQ_W(LS_REQ_W)
   ) u_issue (
       .clk(clk),
       .rst_n(rst_n),
@@ -249,6 +268,9 @@ module cpn_rd #(
       .seg_df(seg_df),
       .seg_fct(seg_fct),
       .busy(issue_busy),
+      .ls_req_ready(ls_req_ready),
+      .ls_req(ls_req),
+      .ls_busy(ls_busy),
       .m0_arvalid(m0_arvalid),
       .m0_arready(m0_arready),
       .m0_arid(m0_arid),

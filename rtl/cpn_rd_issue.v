@@ -1,7 +1,8 @@
 // Read issue side: chunk commands to 1 KB blocks, dispatched to the two port issuers.
 module cpn_rd_issue #(
     parameter integer LOG_TILE = 14,
-    parameter integer SLOTS    = 16
+    parameter integer SLOTS    = 16,
+    parameter integer LS_REQ_W = 219 + LOG_TILE
 ) (
     input wire clk,
     input wire rst_n,
@@ -78,6 +79,11 @@ module cpn_rd_issue #(
     output wire [         1:0] seg_fct,
 
     output wire busy,
+
+    // block generation, to the lockstep shadow
+    output wire                ls_req_ready,
+    output wire [LS_REQ_W-1:0] ls_req,
+    output wire                ls_busy,
 
     // AXI4 AR channels
     output wire        m0_arvalid,
@@ -268,6 +274,29 @@ module cpn_rd_issue #(
   assign free_map[1] = free_map1;
   assign fire = fire_port;
   assign busy = ag_busy | (|pi_valid) | (|ar_valid);
+
+  // LOCKSTEP TAP
+  // Fields in the port order of cpn_rd_addr.
+  assign ls_req_ready = ag_req_ready;
+  assign ls_req = {
+    ag_req_valid,
+    ag_req_live,
+    ag_req_last,
+    ag_req_kind,
+    ag_req_stage,
+    ag_req_mult,
+    ag_req_addr,
+    ag_req_addr_next,
+    ag_req_faddr,
+    ag_req_faddr_next,
+    ag_req_beats,
+    ag_req_half,
+    ag_req_word,
+    ag_req_entry,
+    ag_req_slot,
+    ag_req_id
+  };
+  assign ls_busy = ag_busy;
 
   // FLATTENED SEGMENT FIELDS
   assign fire_slot0 = fire_slot[0];

@@ -1,7 +1,8 @@
 // Write engine: drain bursts with placement, B tracking and completion records.
 module cpn_wr #(
     parameter integer WORD_W   = 256,
-    parameter integer LOG_TILE = 14
+    parameter integer LOG_TILE = 14,
+    parameter integer LS_REQ_W = 120 + LOG_TILE
 ) (
     input wire clk,
     input wire rst_n,
@@ -96,6 +97,20 @@ module cpn_wr #(
 
     // no write burst outstanding
     output wire idle,
+
+    // burst generation, to the lockstep shadow
+    output wire                ls_cmd_valid,
+    output wire [        15:0] ls_cmd_tile,
+    output wire [         3:0] ls_cmd_chunk,
+    output wire                ls_cmd_half,
+    output wire [         1:0] ls_cmd_slot,
+    output wire                ls_cmd_multiply,
+    output wire                ls_cmd_xpose,
+    output wire [         1:0] ls_cmd_id,
+    output wire                ls_req_ready,
+    output wire                ls_cmd_ready,
+    output wire [LS_REQ_W-1:0] ls_req,
+    output wire                ls_busy,
 
     // AXI4 write channels, port 0
     output wire         m0_awvalid,
@@ -271,6 +286,40 @@ module cpn_wr #(
       .req_select(ag_req_select),
       .busy(ag_busy)
   );
+
+  // LOCKSTEP TAP
+  // Fields in the port order of cpn_wr_addr.
+  assign ls_cmd_valid = held_valid & room_q;
+  assign ls_cmd_tile = held_tile;
+  assign ls_cmd_chunk = held_chunk;
+  assign ls_cmd_half = held_half;
+  assign ls_cmd_slot = held_slot;
+  assign ls_cmd_multiply = held_multiply;
+  assign ls_cmd_xpose = held_xpose;
+  assign ls_cmd_id = ck_tail;
+  assign ls_req_ready = ag_req_ready;
+  assign ls_cmd_ready = ag_cmd_ready;
+  assign ls_req = {
+    ag_req_valid,
+    ag_req_live,
+    ag_req_last,
+    ag_req_id,
+    ag_req_slot,
+    ag_req_half,
+    ag_req_multiply,
+    ag_req_xpose,
+    ag_req_first,
+    ag_req_addr,
+    ag_req_addr_next,
+    ag_req_split,
+    ag_req_beats,
+    ag_req_word,
+    ag_req_shift,
+    ag_req_narrow,
+    ag_req_mode,
+    ag_req_select
+  };
+  assign ls_busy = ag_busy;
 
   // BUFFERS
   reg  [           2:0] b_state        [0:BUFS-1];
