@@ -314,8 +314,8 @@ endmodule
 module tb_lockstep;
 
   localparam integer CYCLES = 20000;
-  localparam integer IN_W = 2041;
-  localparam integer OUT_W = 1843;
+  localparam integer IN_W = 2443;
+  localparam integer OUT_W = 2199;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;

@@ -4,8 +4,8 @@
 // every cycle), so detection holds for any shadow behaviour. Divergence is judged
 // against this harness's own two-cycle history of the primary outputs.
 module formal_lockstep #(
-    parameter integer IN_W     = 2101,
-    parameter integer OUT_W    = 2467,
+    parameter integer IN_W     = 2503,
+    parameter integer OUT_W    = 2839,
     parameter integer SHADOW   = 1,
     parameter integer LANES    = 16,
     parameter integer LOG_TILE = 14
