@@ -10,7 +10,14 @@ module formal_ls_gate (
     input logic       agree,
     input logic       absorb,
     input logic       eng_arvalid,
+    input logic [3:0] eng_arid,
+    input logic [7:0] eng_arlen,
     input logic       port_arready,
+    input logic       port_rvalid,
+    input logic [3:0] port_rid,
+    input logic [1:0] port_rresp,
+    input logic       port_rlast,
+    input logic       eng_rready,
     input logic       eng_awvalid,
     input logic [3:0] eng_awid,
     input logic       port_awready,
@@ -25,6 +32,11 @@ module formal_ls_gate (
 
   wire       eng_arready;
   wire       port_arvalid;
+  wire       port_rready;
+  wire       eng_rvalid;
+  wire [3:0] eng_rid;
+  wire [1:0] eng_rresp;
+  wire       eng_rlast;
   wire       eng_awready;
   wire       port_awvalid;
   wire       eng_wready;
@@ -41,8 +53,22 @@ module formal_ls_gate (
       .absorb      (absorb),
       .eng_arvalid (eng_arvalid),
       .eng_arready (eng_arready),
+      .eng_arid    (eng_arid),
+      .eng_arlen   (eng_arlen),
       .port_arvalid(port_arvalid),
       .port_arready(port_arready),
+      .port_rvalid (port_rvalid),
+      .port_rready (port_rready),
+      .port_rid    (port_rid),
+      .port_rdata  (512'd0),
+      .port_rresp  (port_rresp),
+      .port_rlast  (port_rlast),
+      .eng_rvalid  (eng_rvalid),
+      .eng_rready  (eng_rready),
+      .eng_rid     (eng_rid),
+      .eng_rdata   (),
+      .eng_rresp   (eng_rresp),
+      .eng_rlast   (eng_rlast),
       .eng_awvalid (eng_awvalid),
       .eng_awready (eng_awready),
       .eng_awid    (eng_awid),
@@ -84,12 +110,14 @@ module formal_ls_gate (
 
   // REFERENCE RECORD
   // Cycles the current request has waited, and whether the lockstep agreed
-  // once it had waited two.
+  // once it had waited two. During a quiesce a read may also leave if the
+  // lockstep agreed when it had waited one.
   logic [1:0] ar_age;
   logic [1:0] aw_age;
   logic       ar_agreed;
   logic       aw_agreed;
-  wire        ar_agree_now = eng_arvalid && ((ar_age == 2'd2 && agree) || absorb);
+  logic       ar_early;
+  wire        ar_agree_now = eng_arvalid && ar_age == 2'd2 && (agree || (absorb && ar_early));
   wire        aw_agree_now = eng_awvalid && aw_age == 2'd2 && agree && !absorb;
 
   always @(posedge clk or negedge rst_n) begin
@@ -98,13 +126,16 @@ module formal_ls_gate (
       aw_age    <= 2'd0;
       ar_agreed <= 1'b0;
       aw_agreed <= 1'b0;
+      ar_early  <= 1'b0;
     end else begin
       if (!eng_arvalid || eng_arready) begin
         ar_age    <= 2'd0;
         ar_agreed <= 1'b0;
+        ar_early  <= 1'b0;
       end else begin
         if (ar_age != 2'd2) ar_age <= ar_age + 2'd1;
         if (ar_agree_now) ar_agreed <= 1'b1;
+        if (ar_age == 2'd1) ar_early <= agree;
       end
       if (!eng_awvalid || eng_awready) begin
         aw_age    <= 2'd0;
@@ -129,6 +160,9 @@ module formal_ls_gate (
   assert property (@(posedge clk) !rst_n || !ar_wait_h1 || !u_gate.ar_open_q || port_arvalid);
   a_gate_drop_quiet :
   assert property (@(posedge clk) !rst_n || !u_gate.drop_w_q || !port_wvalid);
+  a_gate_drop_r_pass :
+  assert property (@(posedge clk) !rst_n || !port_rvalid || (eng_rvalid && eng_rid == port_rid &&
+                                                             eng_rresp == port_rresp && eng_rlast == port_rlast));
 
   // STATE INVARIANTS
   a_gate_ar_age :

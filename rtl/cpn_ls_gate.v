@@ -7,10 +7,26 @@ module cpn_ls_gate (
     input wire absorb, // a mismatch is being quiesced
 
     // AR
-    input  wire eng_arvalid,
-    output wire eng_arready,
-    output wire port_arvalid,
-    input  wire port_arready,
+    input  wire       eng_arvalid,
+    output wire       eng_arready,
+    input  wire [3:0] eng_arid,
+    input  wire [7:0] eng_arlen,
+    output wire       port_arvalid,
+    input  wire       port_arready,
+
+    // R
+    input  wire         port_rvalid,
+    output wire         port_rready,
+    input  wire [  3:0] port_rid,
+    input  wire [511:0] port_rdata,
+    input  wire [  1:0] port_rresp,
+    input  wire         port_rlast,
+    output wire         eng_rvalid,
+    input  wire         eng_rready,
+    output wire [  3:0] eng_rid,
+    output wire [511:0] eng_rdata,
+    output wire [  1:0] eng_rresp,
+    output wire         eng_rlast,
 
     // AW
     input  wire       eng_awvalid,
@@ -41,26 +57,61 @@ module cpn_ls_gate (
   localparam [1:0] HOLD = 2'd2;  // cycles a new request waits for the shadow
 
   // READ REQUESTS
-  // Reads that were held when a mismatch came are let out during the quiesce,
-  // because the read engine can only go idle once they are answered and reads
-  // leave memory unchanged.
+  // A read held when a mismatch came is let out during the quiesce only if the
+  // lockstep agreed up to the cycle it was made in, because the read engine
+  // can only go idle once its reads are answered. Any other held read is taken
+  // here and answered with zero beats, so a corrupt address or length never
+  // reaches the port. The restarted job reads every tile again.
   reg [1:0] ar_age_q;
   reg ar_open_q;  // offered at the port, not yet taken
+  reg ar_clean_q;  // agreed with when one cycle old
+  reg drop_r_q;  // zero beats of a dropped read are being sent
+  reg [7:0] drop_left_q;  // beats after the current one
+  reg [3:0] drop_rid_q;
 
-  wire ar_release = ar_open_q | ((ar_age_q == HOLD) & agree) | absorb;
+  wire ar_held = (ar_age_q == HOLD) & ~ar_open_q;
+  wire ar_release = ar_open_q | (ar_held & (agree | (absorb & ar_clean_q)));
+  wire ar_drop = eng_arvalid & ar_held & absorb & ~agree & ~ar_clean_q & ~drop_r_q;
+  wire r_dropped = drop_r_q & ~port_rvalid & eng_rready;
+
   assign port_arvalid = eng_arvalid & ar_release;
-  assign eng_arready  = port_arready & port_arvalid;
+  assign eng_arready  = (port_arready & port_arvalid) | ar_drop;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ar_age_q  <= 2'd0;
-      ar_open_q <= 1'b0;
+      ar_age_q    <= 2'd0;
+      ar_open_q   <= 1'b0;
+      ar_clean_q  <= 1'b0;
+      drop_r_q    <= 1'b0;
+      drop_left_q <= 8'd0;
+      drop_rid_q  <= 4'd0;
     end else begin
       ar_open_q <= port_arvalid & ~port_arready;
       if (!eng_arvalid || eng_arready) ar_age_q <= 2'd0;
       else if (ar_age_q != HOLD) ar_age_q <= ar_age_q + 2'd1;
+      if (!eng_arvalid || eng_arready) ar_clean_q <= 1'b0;
+      else if (ar_age_q == 2'd1) ar_clean_q <= agree;
+
+      // dropped read
+      if (ar_drop) begin
+        drop_r_q    <= 1'b1;
+        drop_left_q <= eng_arlen;
+        drop_rid_q  <= eng_arid;
+      end else if (r_dropped) begin
+        drop_r_q    <= drop_left_q != 8'd0;
+        drop_left_q <= drop_left_q - 8'd1;
+      end
     end
   end
+
+  // R
+  // Port beats go first, and the zero beats of a dropped read fill the gaps.
+  assign port_rready = eng_rready;
+  assign eng_rvalid = port_rvalid | drop_r_q;
+  assign eng_rid = port_rvalid ? port_rid : drop_rid_q;
+  assign eng_rdata = port_rvalid ? port_rdata : 512'd0;
+  assign eng_rresp = port_rvalid ? port_rresp : RESP_OKAY;
+  assign eng_rlast = port_rvalid ? port_rlast : (drop_left_q == 8'd0);
 
   // WRITE REQUESTS
   // A write held at a mismatch never reaches the port. During the quiesce it

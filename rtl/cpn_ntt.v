@@ -166,6 +166,18 @@ module cpn_ntt (
   wire rd_m0_arready;
   wire rd_m1_arvalid;
   wire rd_m1_arready;
+  wire rd_m0_rvalid;
+  wire rd_m0_rready;
+  wire [3:0] rd_m0_rid;
+  wire [511:0] rd_m0_rdata;
+  wire [1:0] rd_m0_rresp;
+  wire rd_m0_rlast;
+  wire rd_m1_rvalid;
+  wire rd_m1_rready;
+  wire [3:0] rd_m1_rid;
+  wire [511:0] rd_m1_rdata;
+  wire [1:0] rd_m1_rresp;
+  wire rd_m1_rlast;
   wire wr_m0_awvalid;
   wire wr_m0_awready;
   wire wr_m0_wvalid;
@@ -798,12 +810,12 @@ module cpn_ntt (
       .m0_arlen(m0_arlen),
       .m0_arsize(m0_arsize),
       .m0_arburst(m0_arburst),
-      .m0_rvalid(m0_rvalid),
-      .m0_rready(m0_rready),
-      .m0_rid(m0_rid),
-      .m0_rdata(m0_rdata),
-      .m0_rresp(m0_rresp),
-      .m0_rlast(m0_rlast),
+      .m0_rvalid(rd_m0_rvalid),
+      .m0_rready(rd_m0_rready),
+      .m0_rid(rd_m0_rid),
+      .m0_rdata(rd_m0_rdata),
+      .m0_rresp(rd_m0_rresp),
+      .m0_rlast(rd_m0_rlast),
       .m1_arvalid(rd_m1_arvalid),
       .m1_arready(rd_m1_arready),
       .m1_arid(m1_arid),
@@ -811,12 +823,12 @@ module cpn_ntt (
       .m1_arlen(m1_arlen),
       .m1_arsize(m1_arsize),
       .m1_arburst(m1_arburst),
-      .m1_rvalid(m1_rvalid),
-      .m1_rready(m1_rready),
-      .m1_rid(m1_rid),
-      .m1_rdata(m1_rdata),
-      .m1_rresp(m1_rresp),
-      .m1_rlast(m1_rlast)
+      .m1_rvalid(rd_m1_rvalid),
+      .m1_rready(rd_m1_rready),
+      .m1_rid(rd_m1_rid),
+      .m1_rdata(rd_m1_rdata),
+      .m1_rresp(rd_m1_rresp),
+      .m1_rlast(rd_m1_rlast)
   );
 
   // WRITE ENGINE
@@ -1474,8 +1486,22 @@ module cpn_ntt (
       .absorb(rs_absorb),
       .eng_arvalid(rd_m0_arvalid),
       .eng_arready(rd_m0_arready),
+      .eng_arid(m0_arid),
+      .eng_arlen(m0_arlen),
       .port_arvalid(m0_arvalid),
       .port_arready(m0_arready),
+      .port_rvalid(m0_rvalid),
+      .port_rready(m0_rready),
+      .port_rid(m0_rid),
+      .port_rdata(m0_rdata),
+      .port_rresp(m0_rresp),
+      .port_rlast(m0_rlast),
+      .eng_rvalid(rd_m0_rvalid),
+      .eng_rready(rd_m0_rready),
+      .eng_rid(rd_m0_rid),
+      .eng_rdata(rd_m0_rdata),
+      .eng_rresp(rd_m0_rresp),
+      .eng_rlast(rd_m0_rlast),
       .eng_awvalid(wr_m0_awvalid),
       .eng_awready(wr_m0_awready),
       .eng_awid(m0_awid),
@@ -1503,8 +1529,22 @@ module cpn_ntt (
       .absorb(rs_absorb),
       .eng_arvalid(rd_m1_arvalid),
       .eng_arready(rd_m1_arready),
+      .eng_arid(m1_arid),
+      .eng_arlen(m1_arlen),
       .port_arvalid(m1_arvalid),
       .port_arready(m1_arready),
+      .port_rvalid(m1_rvalid),
+      .port_rready(m1_rready),
+      .port_rid(m1_rid),
+      .port_rdata(m1_rdata),
+      .port_rresp(m1_rresp),
+      .port_rlast(m1_rlast),
+      .eng_rvalid(rd_m1_rvalid),
+      .eng_rready(rd_m1_rready),
+      .eng_rid(rd_m1_rid),
+      .eng_rdata(rd_m1_rdata),
+      .eng_rresp(rd_m1_rresp),
+      .eng_rlast(rd_m1_rlast),
       .eng_awvalid(wr_m1_awvalid),
       .eng_awready(wr_m1_awready),
       .eng_awid(m1_awid),
