@@ -169,6 +169,8 @@ module formal_ls_gate (
   assert property (@(posedge clk) !rst_n || u_gate.ar_age_q == ar_age);
   a_gate_aw_age :
   assert property (@(posedge clk) !rst_n || u_gate.aw_age_q == aw_age);
+  a_gate_ar_clean :
+  assert property (@(posedge clk) !rst_n || u_gate.ar_clean_q == ar_early);
   a_gate_ar_open :
   assert property (@(posedge clk) !rst_n || !u_gate.ar_open_q || ar_agreed);
   a_gate_aw_open :
