@@ -314,8 +314,8 @@ endmodule
 module tb_lockstep;
 
   localparam integer CYCLES = 20000;
-  localparam integer IN_W = 2041;
-  localparam integer OUT_W = 1843;
+  localparam integer IN_W = 2443;
+  localparam integer OUT_W = 2199;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -362,7 +362,14 @@ module tb_lockstep;
       .agree       (agree),
       .absorb      (absorb),
       .eng_arvalid (eng_arvalid),
+      .eng_arid    (eng_awid),
+      .eng_arlen   (8'd3),
       .port_arready(port_bits[0]),
+      .port_rvalid (port_bits[9]),
+      .port_rid    (eng_awid),
+      .port_rresp  (port_bits[7:6]),
+      .port_rlast  (port_bits[3]),
+      .eng_rready  (port_bits[8]),
       .eng_awvalid (eng_awvalid),
       .eng_awid    (eng_awid),
       .port_awready(port_bits[1]),

@@ -166,6 +166,18 @@ module cpn_ntt (
   wire rd_m0_arready;
   wire rd_m1_arvalid;
   wire rd_m1_arready;
+  wire rd_m0_rvalid;
+  wire rd_m0_rready;
+  wire [3:0] rd_m0_rid;
+  wire [511:0] rd_m0_rdata;
+  wire [1:0] rd_m0_rresp;
+  wire rd_m0_rlast;
+  wire rd_m1_rvalid;
+  wire rd_m1_rready;
+  wire [3:0] rd_m1_rid;
+  wire [511:0] rd_m1_rdata;
+  wire [1:0] rd_m1_rresp;
+  wire rd_m1_rlast;
   wire wr_m0_awvalid;
   wire wr_m0_awready;
   wire wr_m0_wvalid;
@@ -698,6 +710,30 @@ module cpn_ntt (
       .xw_last(xw_last)
   );
 
+  // LOCKSTEP TAPS OF THE BLOCK GENERATORS
+  localparam integer LS_RD_REQ_W = 219 + LOG_TILE;
+  localparam integer LS_WR_REQ_W = 120 + LOG_TILE;
+  wire ls_rd_cmd_valid;
+  wire [1:0] ls_rd_cmd_id;
+  wire ls_rd_df_valid;
+  wire ls_rd_req_ready;
+  wire ls_rd_cmd_ready;
+  wire ls_rd_df_ready;
+  wire [LS_RD_REQ_W-1:0] ls_rd_req;
+  wire ls_rd_busy;
+  wire ls_wr_cmd_valid;
+  wire [15:0] ls_wr_cmd_tile;
+  wire [3:0] ls_wr_cmd_chunk;
+  wire ls_wr_cmd_half;
+  wire [1:0] ls_wr_cmd_slot;
+  wire ls_wr_cmd_multiply;
+  wire ls_wr_cmd_xpose;
+  wire [1:0] ls_wr_cmd_id;
+  wire ls_wr_req_ready;
+  wire ls_wr_cmd_ready;
+  wire [LS_WR_REQ_W-1:0] ls_wr_req;
+  wire ls_wr_busy;
+
   // READ ENGINE
   cpn_rd #(
       .WORD_W  (WORD_W),
@@ -766,6 +802,14 @@ module cpn_ntt (
       .tap_data(rd_tap_data),
       .const_err(rd_const_err),
       .idle(rd_idle),
+      .ls_cmd_valid(ls_rd_cmd_valid),
+      .ls_cmd_id(ls_rd_cmd_id),
+      .ls_df_valid(ls_rd_df_valid),
+      .ls_req_ready(ls_rd_req_ready),
+      .ls_cmd_ready(ls_rd_cmd_ready),
+      .ls_df_ready(ls_rd_df_ready),
+      .ls_req(ls_rd_req),
+      .ls_busy(ls_rd_busy),
       .m0_arvalid(rd_m0_arvalid),
       .m0_arready(rd_m0_arready),
       .m0_arid(m0_arid),
@@ -773,12 +817,12 @@ module cpn_ntt (
       .m0_arlen(m0_arlen),
       .m0_arsize(m0_arsize),
       .m0_arburst(m0_arburst),
-      .m0_rvalid(m0_rvalid),
-      .m0_rready(m0_rready),
-      .m0_rid(m0_rid),
-      .m0_rdata(m0_rdata),
-      .m0_rresp(m0_rresp),
-      .m0_rlast(m0_rlast),
+      .m0_rvalid(rd_m0_rvalid),
+      .m0_rready(rd_m0_rready),
+      .m0_rid(rd_m0_rid),
+      .m0_rdata(rd_m0_rdata),
+      .m0_rresp(rd_m0_rresp),
+      .m0_rlast(rd_m0_rlast),
       .m1_arvalid(rd_m1_arvalid),
       .m1_arready(rd_m1_arready),
       .m1_arid(m1_arid),
@@ -786,12 +830,12 @@ module cpn_ntt (
       .m1_arlen(m1_arlen),
       .m1_arsize(m1_arsize),
       .m1_arburst(m1_arburst),
-      .m1_rvalid(m1_rvalid),
-      .m1_rready(m1_rready),
-      .m1_rid(m1_rid),
-      .m1_rdata(m1_rdata),
-      .m1_rresp(m1_rresp),
-      .m1_rlast(m1_rlast)
+      .m1_rvalid(rd_m1_rvalid),
+      .m1_rready(rd_m1_rready),
+      .m1_rid(rd_m1_rid),
+      .m1_rdata(rd_m1_rdata),
+      .m1_rresp(rd_m1_rresp),
+      .m1_rlast(rd_m1_rlast)
   );
 
   // WRITE ENGINE
@@ -868,6 +912,18 @@ module cpn_ntt (
       .tap_xpose(tap_drain_xpose),
       .tap_data(wr_tap_data),
       .idle(wr_idle),
+      .ls_cmd_valid(ls_wr_cmd_valid),
+      .ls_cmd_tile(ls_wr_cmd_tile),
+      .ls_cmd_chunk(ls_wr_cmd_chunk),
+      .ls_cmd_half(ls_wr_cmd_half),
+      .ls_cmd_slot(ls_wr_cmd_slot),
+      .ls_cmd_multiply(ls_wr_cmd_multiply),
+      .ls_cmd_xpose(ls_wr_cmd_xpose),
+      .ls_cmd_id(ls_wr_cmd_id),
+      .ls_req_ready(ls_wr_req_ready),
+      .ls_cmd_ready(ls_wr_cmd_ready),
+      .ls_req(ls_wr_req),
+      .ls_busy(ls_wr_busy),
       .m0_awvalid(wr_m0_awvalid),
       .m0_awready(wr_m0_awready),
       .m0_awid(m0_awid),
@@ -1135,11 +1191,11 @@ module cpn_ntt (
   );
 
   // LOCKSTEP SHADOW
-  // The shadow replays the sequencer's and address generators' inputs two
-  // cycles late. Both concatenations follow the two units' port order, so a
-  // port change there must be repeated here.
-  localparam integer LS_IN_W = 2101;
-  localparam integer LS_OUT_W = 2467;
+  // The shadow replays the inputs of the sequencer, the address generators and
+  // the read and write block generators two cycles late. Both concatenations
+  // follow the units' port order, so a port change there must be repeated here.
+  localparam integer LS_IN_W = 2503;
+  localparam integer LS_OUT_W = 2839;
   wire [ LS_IN_W-1:0] ls_pri_in;
   wire [LS_OUT_W-1:0] ls_pri_out;
 
@@ -1218,7 +1274,45 @@ module cpn_ntt (
     xm_half,
     xc_ready,
     xw_valid,
-    xw_last
+    xw_last,
+    cfg_batch,
+    cfg_order,
+    cfg_twd,
+    cfg_cst,
+    pass_kind,
+    pass_src,
+    pass_log_cols,
+    pass_log_rows,
+    pass_src_tiled,
+    pass_dst_mode,
+    pass_fill_mult,
+    ls_rd_cmd_valid,
+    rd_cmd_kind,
+    rd_cmd_tile,
+    rd_cmd_chunk,
+    rd_cmd_half,
+    rd_cmd_slot,
+    ls_rd_cmd_id,
+    ls_rd_df_valid,
+    df_req_addr,
+    ls_rd_req_ready,
+    cfg_batch,
+    cfg_order,
+    pass_kind,
+    pass_dst,
+    pass_log_cols,
+    pass_log_rows,
+    pass_dst_mode,
+    pass_drain_mult,
+    ls_wr_cmd_valid,
+    ls_wr_cmd_tile,
+    ls_wr_cmd_chunk,
+    ls_wr_cmd_half,
+    ls_wr_cmd_slot,
+    ls_wr_cmd_multiply,
+    ls_wr_cmd_xpose,
+    ls_wr_cmd_id,
+    ls_wr_req_ready
   };
   assign ls_pri_out = {
     seq_busy,
@@ -1321,7 +1415,14 @@ module cpn_ntt (
     xc_half,
     xc_last,
     xc_pos,
-    xc_entry
+    xc_entry,
+    ls_rd_cmd_ready,
+    ls_rd_df_ready,
+    ls_rd_req,
+    ls_rd_busy,
+    ls_wr_cmd_ready,
+    ls_wr_req,
+    ls_wr_busy
   };
 
   cpn_ls #(
@@ -1397,8 +1498,22 @@ module cpn_ntt (
       .absorb(rs_absorb),
       .eng_arvalid(rd_m0_arvalid),
       .eng_arready(rd_m0_arready),
+      .eng_arid(m0_arid),
+      .eng_arlen(m0_arlen),
       .port_arvalid(m0_arvalid),
       .port_arready(m0_arready),
+      .port_rvalid(m0_rvalid),
+      .port_rready(m0_rready),
+      .port_rid(m0_rid),
+      .port_rdata(m0_rdata),
+      .port_rresp(m0_rresp),
+      .port_rlast(m0_rlast),
+      .eng_rvalid(rd_m0_rvalid),
+      .eng_rready(rd_m0_rready),
+      .eng_rid(rd_m0_rid),
+      .eng_rdata(rd_m0_rdata),
+      .eng_rresp(rd_m0_rresp),
+      .eng_rlast(rd_m0_rlast),
       .eng_awvalid(wr_m0_awvalid),
       .eng_awready(wr_m0_awready),
       .eng_awid(m0_awid),
@@ -1426,8 +1541,22 @@ module cpn_ntt (
       .absorb(rs_absorb),
       .eng_arvalid(rd_m1_arvalid),
       .eng_arready(rd_m1_arready),
+      .eng_arid(m1_arid),
+      .eng_arlen(m1_arlen),
       .port_arvalid(m1_arvalid),
       .port_arready(m1_arready),
+      .port_rvalid(m1_rvalid),
+      .port_rready(m1_rready),
+      .port_rid(m1_rid),
+      .port_rdata(m1_rdata),
+      .port_rresp(m1_rresp),
+      .port_rlast(m1_rlast),
+      .eng_rvalid(rd_m1_rvalid),
+      .eng_rready(rd_m1_rready),
+      .eng_rid(rd_m1_rid),
+      .eng_rdata(rd_m1_rdata),
+      .eng_rresp(rd_m1_rresp),
+      .eng_rlast(rd_m1_rlast),
       .eng_awvalid(wr_m1_awvalid),
       .eng_awready(wr_m1_awready),
       .eng_awid(m1_awid),

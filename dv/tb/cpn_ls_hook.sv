@@ -78,13 +78,7 @@ module cpn_ls_pri_hook (
     input logic rst_n
 );
 
-  int wr_addr_lsb;
-
-  initial
-    wr_addr_lsb = $bits(cpn_ntt.u_wr.u_addr.req_addr_next) + $bits(cpn_ntt.u_wr.u_addr.req_split) +
-      $bits(cpn_ntt.u_wr.u_addr.req_beats) + $bits(cpn_ntt.u_wr.u_addr.req_word) +
-      $bits(cpn_ntt.u_wr.u_addr.req_shift) + $bits(cpn_ntt.u_wr.u_addr.req_narrow) +
-      $bits(cpn_ntt.u_wr.u_addr.req_mode) + $bits(cpn_ntt.u_wr.u_addr.req_select);
+  localparam int WrAddrLsb = 75;  // req_addr within cpn_wr_addr.request at LOG_TILE 14
 
   logic live;
   int bit_index;
@@ -105,17 +99,17 @@ module cpn_ls_pri_hook (
         0: begin
           bit_index = $urandom_range(4);
           cpn_ntt.u_rd.u_issue.u_addr.req_beats[bit_index] ^= 1'b1;
-          name = "u_rd.u_issue.u_addr.req_beats";
+          name = "u_rd.u_addr.req_beats";
         end
         1: begin
           bit_index = $urandom_range(47);
           cpn_ntt.u_rd.u_issue.u_addr.req_addr[bit_index] ^= 1'b1;
-          name = "u_rd.u_issue.u_addr.req_addr";
+          name = "u_rd.u_addr.req_addr";
         end
         2: begin
           bit_index = $urandom_range(47);
-          // The write request is one packed register behind the req_* fields
-          cpn_ntt.u_wr.u_addr.request[wr_addr_lsb+bit_index] ^= 1'b1;
+          // The write request fields are nets, so the flip goes to the register behind them.
+          cpn_ntt.u_wr.u_addr.request[WrAddrLsb+bit_index] ^= 1'b1;
           name = "u_wr.u_addr.req_addr";
         end
         default: begin
