@@ -27,10 +27,11 @@ Failing tests
        output and factors twice, which adds 17,228 cycles against the limit of
        14,836 for one detected error. The same error in tbuf (seed 2) adds
        9,090 and passes.
-   * - ``fault_cost_ntt_pass`` seed 2
-     - A double-bit error in a cbuf word of S3 replays S3 tile 0 and adds
-       16,026 cycles against 14,836. The same error in S1 (seed 1) adds 14,706
-       and passes.
+   * - ``fault_cost_ntt_pass``
+     - A double-bit error in a cbuf word replays the tile and adds 15,313
+       cycles in S1 (seed 1) and 16,026 in S3 (seed 2) against 14,836. S1
+       measured 14,706 before this round's changes to the read engine, the
+       release gate and the datapath.
    * - ``rollback_cost_late_read``
      - One DECERR on one of the last source bursts of a one-tile 2^13 inverse
        coset job adds 16,001 cycles to its clean 17,263, over 14,836. The flag
@@ -43,20 +44,16 @@ Failing tests
        tile again and reads all 8,192 of its source lines twice, where only
        the move and the drain should repeat. The added cycles (5,960) stay
        within the limit.
-   * - ``lockstep_w_order``, ``lockstep_addr_gate``
-     - A flipped bit of a primary burst address raises no lockstep mismatch,
-       because the shadow does not cover the read and write address units and
-       the release gate does not compare the address. The diverged write goes
-       out on AW, and a flipped read address ends the job OK with wrong data
-       and no LOCKSTEP flag.
    * - ``xpose_s2_lockstep_reread``
      - A lockstep mismatch late in an S2 drain of a 2^15 job ends OK, but the
        resync restarts the whole job from its descriptor, which adds 57,378
        cycles against 14,836.
    * - ``fault_soak`` seed 1
-     - The primary read beat count armed by the soak never flips, because the
-       hook finds no live read request after the arming cycle, so the test
-       reports that the fault never reached the engine.
+     - The soak arms a flip of the primary read beat count 457 cycles into a
+       2^8 batch 4 job, and the read block generator makes no request after
+       that, so the flip never happens and the test reports that the fault
+       never reached the engine. The job itself ends OK and exact. The test
+       must arm the flip earlier.
 
 Missed targets
 --------------
@@ -88,7 +85,7 @@ Missed targets
    * - One detected error in a decomposed job, ``make test``
        (``fault_cost_transpose``, ``fault_cost_ntt_pass``)
      - 14,836 cycles
-     - 17,228 (S2 staging), 16,026 (S3)
+     - 17,228 (S2 staging), 15,313 (S1), 16,026 (S3)
      - See the failing tests above.
    * - Timing at 533 MHz, ``make synth``
      - no failing path
@@ -127,9 +124,11 @@ Missed targets
 Features not built
 ------------------
 
-- The lockstep shadow does not cover the address and placement logic of
-  ``cpn_rd`` and ``cpn_wr``, and the release gate compares the cycle of a
-  request, not its payload, so a diverged burst address can leave a port.
+- The lockstep shadow covers the block generators of ``cpn_rd`` and
+  ``cpn_wr`` but not the port issuers (page splits, factor reads) or the
+  write send path, and the release gate compares the cycle of a request, not
+  its payload. A fault inside those paths is not caught by the lockstep. A
+  flip of the read beat count has not been seen in simulation.
 - A lockstep resync restarts the job from its kept descriptor, not from the
   last committed tile, so it can cost up to a whole job. The completion
   record of a restarted job counts retries and corrections of its last run
@@ -156,8 +155,11 @@ Weaknesses
 - Those stores use 256-word macros with 2 to 16 words in use (144 macros in
   the two engines), which costs far more area than a register-file macro
   would.
-- During a resync, held reads are let out of the gate, so a wrong read
-  address can reach the fabric, although memory is not changed.
+- During a resync, a held read that the lockstep did not agree with is
+  answered at the gate with zero data. A descriptor fetch answered that way
+  has not been checked.
+- The primary divergence hook flips the write address at a bit offset that
+  is right only for 2^14-position tiles.
 - ``agree`` of the release gate is combinational from the full lockstep
   compare into the engines' ready inputs and has not been synthesized.
 - A staging-side fault in S2 stages tile t and stages tile t + 1 again from

@@ -60,8 +60,8 @@ The RTL is Verilog-2005, module prefix `cpn_`, top level `cpn_ntt`.
   checksum per transpose tile, range checks of inputs, twiddles and Step 2
   factors (an element not below p is landed as zero and never reaches a
   lane), parity checks of the held constants in the lanes and in the fill
-  multiply, and a lockstep shadow of the sequencer, the address generators
-  and the transpose move scheduler.
+  multiply, and a lockstep shadow of the sequencer, the address generators,
+  the transpose move scheduler and the block generators of both AXI engines.
 - Tile replay up to a programmable retry limit, in every pass (a transpose
   tile is staged again from the pass's source, or only moved and drained
   again when its staged copy is intact), then a failed job with its
@@ -69,12 +69,13 @@ The RTL is Verilog-2005, module prefix `cpn_`, top level `cpn_ntt`.
   context write clears the cached twiddle table.
 - Lockstep resync: after a mismatch the engine quiesces, clears both copies
   of the sequencer and restarts the job from its descriptor. Every AR and AW
-  waits at its port until the lockstep compare agrees up to the cycle it was
-  first offered in.
+  waits at its port until the lockstep compare, which includes the block
+  generators of both AXI engines, agrees up to the cycle it was first offered
+  in.
 
-The shadow does not yet cover the address logic of the read and write
-engines, so a diverged burst address is not caught. This and every other gap
-is listed in [doc/known_issues.rst](doc/known_issues.rst).
+The port issuers and the write send path are outside the lockstep, and a
+resync restarts the whole job. These and every other gap are listed in
+[doc/known_issues.rst](doc/known_issues.rst).
 
 ## Using it
 
@@ -119,7 +120,7 @@ are named only in [tools/](tools/README.rst), which also gives their versions.
 | Eight 2^14-point forward NTTs, latency 200, 10 % backpressure | 63,078 cycles | 69,608 cycles (missed) | `make test` (`perf_batch8`) |
 | Step 2 read efficiency, 2^16 forward, latency 200, 10 % backpressure | 85 % | 75.7 % (missed) | `make test` (`perf_step2`) |
 | Cycles added by one detected error, on-chip job | 14,836 | 13,884 for one read error in `fault_cost`; 16,001 for a DECERR on a late source burst of a one-tile job (missed) | `make test` (`fault_cost`, `rollback_cost_late_read`) |
-| Cycles added by one detected error, decomposed job | 14,836 | 9,090 (S2 tbuf), 14,706 (S1 cbuf); 17,228 (S2 staging) and 16,026 (S3 cbuf) missed | `make test` (`fault_cost_transpose`, `fault_cost_ntt_pass`) |
+| Cycles added by one detected error, decomposed job | 14,836 | 9,090 (S2 tbuf); 15,313 (S1 cbuf), 17,228 (S2 staging) and 16,026 (S3 cbuf) missed | `make test` (`fault_cost_transpose`, `fault_cost_ntt_pass`) |
 | Residue check coverage of stuck-at faults, 64-bit lane | 99 % | 100.00 % on a sample of 20,000 of 289,268 faults, both primes (full list not graded) | `make fault-grade` |
 | Line and branch coverage of the RTL | 90 % | 90.7 % of lines, 75.4 % of branches, on 7 tests (branches missed) | `make coverage` |
 | Decomposed pass addresses, 2^15, 2^16, 2^27 and 2^28 | every burst as specified | 225,280 bursts checked | `make test` (`unit addr`) |
