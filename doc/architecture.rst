@@ -437,8 +437,10 @@ are in the tile commit protocol notes.
 
 ``cpn_ls`` runs a second copy of ``cpn_seq`` and ``cpn_agen``, the transpose
 move scheduler included, two cycles behind the primary and compares their
-outputs every cycle. The address units inside ``cpn_rd`` and ``cpn_wr`` are
-outside the shadow (see "Known issues").
+outputs every cycle. The block generators of ``cpn_rd`` and ``cpn_wr``
+(``cpn_rd_addr`` and ``cpn_wr_addr``) have shadow copies too
+(``cpn_ls_addr``), fed the inputs their engines build for them. The port
+issuers and the write send path are outside the shadow (see "Known issues").
 
 A release gate on each port (``cpn_ls_gate``) holds every new AR and AW for
 two cycles. The request is let out only when the compare has agreed up to
@@ -454,8 +456,10 @@ constants it kept at the handoff. The job starts again from its first tile,
 not from the last committed one. While the resync waits, the gates treat
 held requests as follows:
 
-- a held read is let out, because the read engine can only go idle once it
-  is answered and a read leaves memory unchanged;
+- a held read is let out only if the compare agreed when it was one cycle
+  old. Any other held read is taken at the gate and answered with zero data
+  and OKAY in the gaps between the port's own R beats, so the read engine
+  goes idle without a wrong address reaching memory;
 - a held write is taken at the gate, its W beats are dropped and it is
   answered OKAY, so the write engine goes idle. The restarted job writes
   every tile again.

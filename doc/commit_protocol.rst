@@ -119,8 +119,10 @@ We restart the whole job on a mismatch:
 
 * cpn_seq is halted. The quiesce takes every R and B and sends the owed W
   beats of every burst already let out.
-* Reads held at the gate are let out, because the read engine can only go
-  idle once they are answered and reads leave memory unchanged.
+* A read held at the gate is let out only if the lockstep agreed with it
+  when it was one cycle old. Any other held read is answered at the gate with
+  zero data and OKAY, so that the read engine goes idle and no wrong address
+  reaches memory.
 * Writes held at the gate never reach the port. The gate takes each of them,
   drops its W beats and answers it OKAY, so that the write engine goes idle.
 * The resync waits until no burst is outstanding, the sequencer and both AXI
