@@ -102,7 +102,7 @@ Missed targets
        unit constraints leaves them no time.
    * - Line and branch coverage, ``make coverage``
      - 90 % of lines and branches
-     - 90.7 % of lines, 75.4 % of branches, on 7 tests
+     - 90.6 % of lines, 75.8 % of branches, on 7 tests
      - The Verilator model runs about 33 cycles a second, so only seven short
        on-chip tests run in it, and no decomposed job. Functions that only
        compute parameters count as uncovered lines (``cpn_mul_kara``,

@@ -122,7 +122,7 @@ are named only in [tools/](tools/README.rst), which also gives their versions.
 | Cycles added by one detected error, on-chip job | 14,836 | 13,884 for one read error in `fault_cost`; 16,001 for a DECERR on a late source burst of a one-tile job (missed) | `make test` (`fault_cost`, `rollback_cost_late_read`) |
 | Cycles added by one detected error, decomposed job | 14,836 | 9,090 (S2 tbuf); 15,313 (S1 cbuf), 17,228 (S2 staging) and 16,026 (S3 cbuf) missed | `make test` (`fault_cost_transpose`, `fault_cost_ntt_pass`) |
 | Residue check coverage of stuck-at faults, 64-bit lane | 99 % | 100.00 % on a sample of 20,000 of 289,268 faults, both primes (full list not graded) | `make fault-grade` |
-| Line and branch coverage of the RTL | 90 % | 90.7 % of lines, 75.4 % of branches, on 7 tests (branches missed) | `make coverage` |
+| Line and branch coverage of the RTL | 90 % | 90.6 % of lines, 75.8 % of branches, on 7 tests (branches missed) | `make coverage` |
 | Decomposed pass addresses, 2^15, 2^16, 2^27 and 2^28 | every burst as specified | 225,280 bursts checked | `make test` (`unit addr`) |
 | Tile commit and buffer half models | complete without error | both complete | `make model` |
 
