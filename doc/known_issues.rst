@@ -110,7 +110,8 @@ Missed targets
        yet. Files with only continuous assignments have no coverage points.
    * - CI time, ``.ci/run``
      - about ten minutes for lint, test and elab, half an hour in all
-     - see the README
+     - lint 91 s, test 1,509 s, elab 6 s, formal 107 s, mutants 355 s,
+       coverage 845 s (one run of ``.ci/run`` on a clean clone, eight cores)
      - ``make test`` is bound by the total simulation work (about 9,000
        core-seconds), mostly decomposed jobs of two to four minutes each,
        and the coverage build takes several minutes of C++ compilation.
