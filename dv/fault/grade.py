@@ -29,6 +29,9 @@ SIM_KIND = {'$_NOT_': 'not', '$_AND_': 'and', '$_NAND_': 'nand', '$_OR_': 'or', 
 TARGET = 0.99
 DATA_PORTS = ('lane_u', 'lane_v', 'lane_w', 'lane_ru', 'lane_rv', 'lane_rw')
 STREAMS = 64  # parallel streams of the sequential cross-check
+# The constant check reads only the held field constants, so it has no pipeline depth. It is not
+# counted as a flag below: only the residue and range flags grade the lane.
+STATIC_PORTS = ('lane_err_const',)
 
 
 # REFERENCE ARITHMETIC
@@ -63,7 +66,13 @@ def residue_pair(value, width, rng):
 
 def field(p):
     k = p.bit_length()
-    return {'ctx_p': p, 'ctx_mu': (1 << (2 * k)) // p, 'ctx_k': k,
+    mu = (1 << (2 * k)) // p
+    parity = lambda value: bin(value).count('1') & 1
+    words = 64 // 32
+    bits = [parity((p >> (32 * w)) & 0xFFFFFFFF) for w in range(words)]
+    bits += [parity((mu >> (32 * w)) & 0xFFFFFFFF) for w in range(words)]
+    bits += [(mu >> 64) & 1, parity(k)]
+    return {'ctx_p': p, 'ctx_mu': mu, 'ctx_k': k, 'ctx_par': sum(b << i for i, b in enumerate(bits)),
             'ctx_rp': residue_pair(p, 64, random.Random(p))}
 
 
@@ -142,7 +151,7 @@ def check_balance(circuit, registers):
         if value is not None and node.kind != '__fork__' and node.name in registers:
             value += 1
         depth[node] = value
-    outputs = {depth[n] for n in circuit.io_nodes if n.kind == 'output'}
+    outputs = {depth[n] for n in circuit.io_nodes if n.kind == 'output' and not n.name.startswith(STATIC_PORTS)}
     return skewed, outputs
 
 
