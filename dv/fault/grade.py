@@ -168,6 +168,18 @@ def fault_sites(circuit, registers):
     return sorted(sites)
 
 
+def data_cone(circuit):
+    """Every node that drives lane_x or lane_y."""
+    reach = set()
+    stack = [n for n in circuit.io_nodes if n.kind == 'output' and n.name.startswith(('lane_x', 'lane_y'))]
+    while stack:
+        node = stack.pop()
+        if node not in reach:
+            reach.add(node)
+            stack.extend(line.driver for line in node.ins if line is not None)
+    return reach
+
+
 def group_of(circuit, registers, net):
     """Hierarchy of the flop that drives a net, or else of the flops it reaches first, two levels deep."""
     driver = circuit.forks[net].ins[0].driver
@@ -360,12 +372,18 @@ def main():
     views = [np.ones(len(patterns), dtype=bool)] + [prime_of == index for index in range(len(primes))]
     STATE.update(sim=sim, lines=lines, positions=positions, rows=rows, good=good, count=len(patterns),
                  patterns=patterns, latency=latency, views=views)
-    ranked = sorted(faults, key=lambda f: -positions[lines[f[0]]])
+    # A net outside the fan-in of lane_x and lane_y cannot change a result, so its faults are
+    # entered as silent without a run.
+    reach = data_cone(circuit)
+    blind = [f for f in faults if circuit.forks[f[0]] not in reach]
+    ranked = sorted((f for f in faults if circuit.forks[f[0]] in reach), key=lambda f: -positions[lines[f[0]]])
     chunks = [ranked[i::args.jobs * 16] for i in range(args.jobs * 16)]
-    progress(start, f'faults: {len(faults)} on {len(sites)} nets, {args.jobs} jobs')
+    progress(start, f'faults: {len(faults)} on {len(sites)} nets, {len(blind)} outside the result cone, '
+             f'{args.jobs} jobs')
 
     with multiprocessing.get_context('fork').Pool(args.jobs) as pool:
         results = [r for part in pool.imap_unordered(grade_chunk, chunks) for r in part]
+    results += [(site, stuck, tuple((0, -1, -1, 0) for _ in views), 0) for site, stuck in blind]
     progress(start, 'fault simulation done')
 
     # CROSS-CHECK CYCLE BY CYCLE
