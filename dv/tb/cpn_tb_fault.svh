@@ -155,6 +155,7 @@ class cpn_fault;
     lane_target = -1;
   endfunction
 
+
   function void arm_lockstep(longint unsigned after, bit on_out);
     ls_on_out = on_out;
     ls_after = after;
@@ -178,15 +179,25 @@ class cpn_request_log;
   longint unsigned watch_after;
   bit watch_seen;
   longint unsigned watch_cycle;
+  longint unsigned floor;  // requests below it are not timed
+  longint unsigned first_read;
+  longint unsigned last_read;
+  longint unsigned first_write;
+  longint unsigned last_write;
 
   function new(virtual cpn_axi_if m0, virtual cpn_axi_if m1);
     vifs[0] = m0;
     vifs[1] = m1;
+    clear();
   endfunction
 
   function void clear();
     reads.delete();
     writes.delete();
+    first_read = '1;
+    last_read = 0;
+    first_write = '1;
+    last_write = 0;
   endfunction
 
   function void watch(longint unsigned line_address, longint unsigned after);
@@ -205,12 +216,22 @@ class cpn_request_log;
       foreach (vifs[i]) begin
         if (vifs[i].arvalid && vifs[i].arready) begin
           if (on) reads[vifs[i].araddr]++;
+          if (on && vifs[i].araddr >= floor) begin
+            if (first_read == '1) first_read = cycle;
+            last_read = cycle;
+          end
           if (!watch_seen && cycle > watch_after && covers(vifs[i].araddr, vifs[i].arlen, watch_line)) begin
             watch_seen = 1;
             watch_cycle = cycle;
           end
         end
-        if (on && vifs[i].awvalid && vifs[i].awready) writes[vifs[i].awaddr]++;
+        if (on && vifs[i].awvalid && vifs[i].awready) begin
+          writes[vifs[i].awaddr]++;
+          if (vifs[i].awaddr >= floor) begin
+            if (first_write == '1) first_write = cycle;
+            last_write = cycle;
+          end
+        end
       end
     end
   endtask

@@ -198,7 +198,6 @@
     run_next_jobs();
     env.finish();
   endtask
-
   // A fault on every attempt of tile 1, so that the last allowed replay fails
   task rollback_exhaust();
     cpn_desc d;
@@ -563,6 +562,35 @@
   endtask
 
   // FAULT SOAK
+  longint unsigned clean_reads[2];  // first and last job AR of the clean run, from its doorbell
+  longint unsigned clean_writes[2];
+
+  function void note_phases(cpn_job clean);
+    clean_reads = '{0, 0};
+    clean_writes = '{0, 0};
+    if (requests.first_read != '1)
+      clean_reads = '{requests.first_read - clean.submit_cycle, requests.last_read - clean.submit_cycle};
+    if (requests.first_write != '1)
+      clean_writes = '{requests.first_write - clean.submit_cycle, requests.last_write - clean.submit_cycle};
+  endfunction
+
+  // The primary's burst registers change only while a request is live, so
+  // their flip is armed in the first half of the job's read or write phase of
+  // the clean run. Without a clean run it is armed at the job's first request.
+  task primary_due(cpn_job record, bit write, output longint unsigned due);
+    longint unsigned phase[2];
+    longint unsigned limit;
+    phase = write ? clean_writes : clean_reads;
+    if (phase[1] > phase[0]) begin
+      due = record.submit_cycle + phase[0] + $urandom_range(32'((phase[1] - phase[0]) / 2));
+      return;
+    end
+    limit = cycle + env.record_limit(record.d);
+    while ((write ? requests.first_write : requests.first_read) == '1 && !env.record_written() && cycle < limit)
+      @(posedge env.ctl.clk);
+    due = cycle;
+  endtask
+
   // Plants a fault of the given kind in the running job; span is the job's
   // clean run time, so that the fault lands while it runs.
   task soak_inject(cpn_job record, int kind, longint unsigned span, output bit injected, output cpn_err_rule rule);
@@ -571,12 +599,15 @@
     longint unsigned limit;
     int unsigned count_before;
     int bursts;
+    int primary;  // register of a primary divergence
     bit on_table;  // tbuf is written at the table load, early in the job
     d = record.d;
     injected = 0;
     rule = null;
     on_table = kind <= 1 && $urandom_range(3) == 0;
+    primary = $urandom_range(3);
     due = cycle + (on_table ? 0 : 50 + $urandom_range(span / 3));
+    if (kind == 4 && primary < 3) primary_due(record, primary == 2, due);
     limit = cycle + env.record_limit(d);
     case (kind)
       5, 6: begin
@@ -621,7 +652,7 @@
         env.fault.disarm_lockstep();
         injected = ls_forced != count_before;
       end
-      default: diverge_primary($urandom_range(3), limit - cycle, injected);
+      default: diverge_primary(primary, limit - cycle, injected);
     endcase
   endtask
 
@@ -635,9 +666,16 @@
     longint signed added;
     bit injected;
     clean_cycles = env.record_limit(clean) / 3;
+    clean_reads = '{0, 0};
+    clean_writes = '{0, 0};
+    requests.floor = clean.src;
     if (measure) begin
+      requests.clear();
+      requests.on = 1;
       env.submit(clean, 1, first);
       env.check_next();
+      requests.on = 0;
+      note_phases(first);
       clean_cycles = first.done_cycle - first.submit_cycle;
       d = new clean;
       d.tag = ~clean.tag;
@@ -645,6 +683,8 @@
       d = clean;
     end
     $display("[%0d] soak: %s in %s", cycle, soak_kinds[kind], d.show());
+    requests.clear();
+    requests.on = 1;
     env.submit(d, 1, record);
     record.extra_cycles = ERROR_CYCLES;
     soak_inject(record, kind, clean_cycles, injected, rule);
@@ -654,6 +694,7 @@
     // so the record is judged after the job, once the hook knows.
     record.may_mask = kind <= 1;
     env.check_next();
+    requests.on = 0;
     if (kind <= 1 && injected && flip_outcome == 1 && record.record[CPN_C_RETRIES_LSB+:32] == 0 &&
         record.record[CPN_C_CORRECTED_LSB+:32] == 0 && record.record[CPN_C_FLAGS_LSB+:16] == 0)
       fail($sformatf("a flipped word was read, but the record shows no trace of it for %s", d.show()));
@@ -697,6 +738,7 @@
       return;
     end
     boot_wide();
+    start_log();
     env.traffic($urandom_range(20, 200), 0, 0, 0);
     set_watchdog(longint'(jobs) * 120_000 + (plusarg("SOAK_DECOMP", 0) != 0 ? 500_000 : 0));
     for (int j = 0; j < jobs; j++) begin
