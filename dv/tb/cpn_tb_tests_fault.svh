@@ -759,3 +759,96 @@
     tally.report();
     env.finish();
   endtask
+
+  // SECDED OF THE AXI ENGINE STORES
+  // Arms the stores under the unit until a flip placed after a write is read,
+  // at most eight times; a flip overwritten before any read is tried again.
+  task store_flip(cpn_job record, string unit, bit pair, output bit armed);
+    longint unsigned limit;
+    longint unsigned fired;
+    armed = 0;
+    limit = cycle + env.record_limit(record.d);
+    for (int attempt = 0; attempt < 8 && !env.record_written(); attempt++) begin
+      flip_outcome = 0;
+      if (env.fault.arm_write_flip(unit, pair) == 0) begin
+        fail($sformatf("fault injector: no RAM model under a path with '%s'", unit));
+        return;
+      end
+      while (write_flip_on && !env.record_written() && cycle < limit) @(posedge env.ctl.clk);
+      if (write_flip_on) begin
+        write_flip_on = 0;
+        return;
+      end
+      @(negedge env.ctl.clk);
+      armed = 1;
+      fired = cycle;
+      while (flip_outcome == 0 && !env.record_written() && cycle < fired + 4_000) @(posedge env.ctl.clk);
+      if (flip_outcome != 2) return;
+      $display("[%0d] fault: the flipped word was overwritten before any read, trying another", cycle);
+    end
+  endtask
+
+  // One job for the read engine's landing rows, one for the write engine's
+  // burst buffers and one inverse coset job for its factor store (+PAIR=1
+  // for two-bit flips)
+  task ecc_axi_store();
+    cpn_desc d;
+    cpn_job record;
+    cpn_error_record records[$];
+    string units[3] = '{"u_rd.u_land.", "u_wr.u_buf.", "u_wr.u_mul.u_store."};
+    bit [31:0] corrected_before;
+    bit [31:0] corrected_after;
+    bit [31:0] retries_before;
+    bit [31:0] retries_after;
+    bit [31:0] retries;
+    bit [31:0] corrected;
+    bit [15:0] flags;
+    bit pair;
+    bit armed;
+`ifndef CPN_RAM_BACKDOOR
+    fail("built without the RAM backdoor (CPN_RAM_BACKDOOR), so no bit can be flipped");
+    return;
+`endif
+    pair = plusarg("PAIR", 0) != 0;
+    boot();
+    start_log();
+    env.traffic(40, 20, 5, 1);
+    set_watchdog(3 * (env.record_limit(job(0, 13, 2, 0, 0, 0)) + ERROR_CYCLES) + 200_000);
+    foreach (units[round]) begin
+      d = job(round, 13, 2, round == 2, round == 2, round % 2);
+      env.lite.read(CPN_R_ECC_CORRECTED, corrected_before);
+      env.lite.read(CPN_R_TILE_RETRIES, retries_before);
+      env.submit(d, 1, record);
+      record.fault = 1;
+      record.extra_cycles = ERROR_CYCLES;
+      repeat ($urandom_range(100, 3_000)) @(posedge env.ctl.clk);
+      store_flip(record, units[round], pair, armed);
+      env.check_next();
+      env.lite.read(CPN_R_ECC_CORRECTED, corrected_after);
+      env.lite.read(CPN_R_TILE_RETRIES, retries_after);
+      pop_error_records(records);
+      if (!armed || flip_outcome != 1) begin
+        fail($sformatf("no flipped word of a store under '%s' was read, so the fault never reached the engine in %s",
+                       units[round], d.show()));
+        continue;
+      end
+      retries = record.record[CPN_C_RETRIES_LSB+:32];
+      corrected = record.record[CPN_C_CORRECTED_LSB+:32];
+      flags = record.record[CPN_C_FLAGS_LSB+:16];
+      if (corrected_after - corrected_before != corrected || retries_after - retries_before != retries)
+        fail($sformatf("ECC_CORRECTED and TILE_RETRIES moved by %0d and %0d, the record counts %0d and %0d",
+                       corrected_after - corrected_before, retries_after - retries_before, corrected, retries));
+      if (!pair && (corrected != 1 || retries != 0 || flags != 16'h1 << CPN_EF_ECC_CORR))
+        fail($sformatf("one-bit flip in a store under '%s': record corrected %0d, retries %0d, flags %h, expected 1, 0 and ECC_CORR alone",
+                       units[round], corrected, retries, flags));
+      if (pair && (retries != 1 || !flags[CPN_EF_ECC_UNCORR]))
+        fail($sformatf("two-bit flip in a store under '%s': record retries %0d, flags %h, expected one replay and ECC_UNCORR",
+                       units[round], retries, flags));
+      if (pair && (records.size() != 1 || records[0].kind != CPN_EF_ECC_UNCORR || records[0].final_record))
+        fail($sformatf("two-bit flip: %0d error records, expected one of kind %0d that is not final",
+                       records.size(), CPN_EF_ECC_UNCORR));
+    end
+    env.expect_idle("after the store flips");
+    env.run_job(job(3, 12, 2, 1, 1, 1));
+    env.finish();
+  endtask
