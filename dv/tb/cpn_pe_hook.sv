@@ -80,6 +80,18 @@ module cpn_pe_hook #(
     end
   end
 
+  always @(negedge clk) begin
+    if (cpn_tb_pkg::held_target == index && cpn_tb_pkg::cycle >= cpn_tb_pkg::held_after) begin
+      cpn_tb_pkg::held_bit = $urandom_range($bits(cpn_pe_lane.lane_p) - 1);
+      cpn_pe_lane.lane_p[cpn_tb_pkg::held_bit] ^= 1'b1;
+      cpn_tb_pkg::held_target = -1;
+      cpn_tb_pkg::held_flips++;
+      cpn_tb_pkg::held_cycle = cpn_tb_pkg::cycle;
+      $display("[%0d] fault: lane_p bit %0d flipped under %s", cpn_tb_pkg::cycle, cpn_tb_pkg::held_bit,
+               cpn_tb_pkg::lane_path[index]);
+    end
+  end
+
 endmodule
 
 bind cpn_pe_lane cpn_pe_hook #(

@@ -46,6 +46,15 @@ int unsigned lane_forced;
 longint unsigned lane_forced_cycle;
 longint unsigned lane_busy_cycles;  // cycles with live results in lane 0
 
+// HELD MODULUS
+// The armed lane flips one bit of its held p (lane_p) at the first falling
+// edge from held_after on, then disarms.
+int held_target = -1;
+longint unsigned held_after;
+int held_bit;
+int unsigned held_flips;
+longint unsigned held_cycle;
+
 function automatic int register_lane(string path);
   lane_path.push_back(path);
   return lane_path.size() - 1;
@@ -155,6 +164,10 @@ class cpn_fault;
     lane_target = -1;
   endfunction
 
+  function void arm_held_p(longint unsigned after);
+    held_after = after;
+    held_target = $urandom_range(lane_path.size() - 1);
+  endfunction
 
   function void arm_lockstep(longint unsigned after, bit on_out);
     ls_on_out = on_out;

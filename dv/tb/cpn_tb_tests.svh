@@ -75,6 +75,7 @@ class cpn_tests;
       "fault_soak": fault_soak();
       "ecc_stale_tile": ecc_stale_tile();
       "rollback_cost_late_read": rollback_cost_late_read();
+      "fault_held_const": fault_held_const();
       "ecc_axi_store": ecc_axi_store();
       default: fail($sformatf("no test named '%s'", name));
     endcase

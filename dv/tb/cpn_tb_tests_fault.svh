@@ -760,6 +760,58 @@
     env.finish();
   endtask
 
+  // HELD CONSTANT UPSET
+  // One bit of one lane's held p flipped once the lanes compute
+  task fault_held_const();
+    cpn_desc d;
+    cpn_job record;
+    cpn_error_record records[$];
+    longint unsigned busy_start;
+    longint unsigned busy_wanted;
+    longint unsigned limit;
+    int unsigned flips_before;
+    int finals;
+    bit [15:0] flags;
+    if (!hooks_ready()) return;
+    boot();
+    env.traffic(40, 20, 5, 1);
+    d = job($urandom_range(3), 13, 2, $urandom_range(1), 0, $urandom_range(1));
+    set_watchdog(2 * env.record_limit(d));
+    env.submit(d, 1, record);
+    record.status = CPN_ST_CONST_ERROR;
+    record.fault = 1;
+    busy_start = lane_busy_cycles;
+    busy_wanted = 200 + $urandom_range(2_000);
+    limit = cycle + env.record_limit(d);
+    while (lane_busy_cycles - busy_start < busy_wanted && !env.record_written() && cycle < limit)
+      @(posedge env.ctl.clk);
+    flips_before = held_flips;
+    env.fault.arm_held_p(cycle);
+    repeat (2) @(negedge env.ctl.clk);
+    held_target = -1;
+    if (held_flips == flips_before) fail("the held p of no lane was flipped before the record");
+    env.check_next();
+    flags = record.record[CPN_C_FLAGS_LSB+:16];
+    if (!flags[CPN_EF_CONST]) fail($sformatf("held p flipped at cycle %0d, record flags %h without CONST", held_cycle, flags));
+    $display("[%0d] record after the held p flip: retries %0d, flags %h", cycle,
+             record.record[CPN_C_RETRIES_LSB+:32], flags);
+
+    // The final record names the check that ended the job.
+    pop_error_records(records);
+    finals = 0;
+    foreach (records[i])
+    if (records[i].final_record) begin
+      finals++;
+      if (records[i].kind != CPN_EF_CONST || records[i].tag != d.tag || records[i].index != 32'(d.ring_index))
+        fail($sformatf("final error record (%s), expected kind %0d tag %h index %0d", records[i].show(),
+                       CPN_EF_CONST, d.tag, d.ring_index));
+    end
+    if (finals != 1) fail($sformatf("%0d final error records after CONST_ERROR, expected one", finals));
+    env.expect_idle("after a held constant upset");
+    env.run_job(job($urandom_range(3), 12, 2, 1, 1, 0));
+    env.finish();
+  endtask
+
   // SECDED OF THE AXI ENGINE STORES
   // Arms the stores under the unit until a flip placed after a write is read,
   // at most eight times; a flip overwritten before any read is tried again.
