@@ -76,6 +76,7 @@ class cpn_tests;
       "ecc_stale_tile": ecc_stale_tile();
       "rollback_cost_late_read": rollback_cost_late_read();
       "fault_held_const": fault_held_const();
+      "lockstep_soft_reset": lockstep_soft_reset();
       "ecc_axi_store": ecc_axi_store();
       default: fail($sformatf("no test named '%s'", name));
     endcase

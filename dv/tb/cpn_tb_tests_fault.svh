@@ -168,21 +168,19 @@
     env.finish();
   endtask
 
-  task rollback_soft_reset();
-    cpn_desc d;
-    cpn_job record;
-    cpn_err_rule rule;
+  // Soft reset of a running job, which gets no record
+  task soft_reset_clears(string where);
     bit [31:0] status;
     longint unsigned limit;
-    bit seen;
-    rollback_start(1, CPN_RETRY_LIMIT_RESET, d, record, rule, seen);
-    if (seen) repeat ($urandom_range(20, 600)) @(posedge env.ctl.clk);
-    $display("[%0d] soft reset written during the replay of tile 1", cycle);
+    $display("[%0d] soft reset written %s", cycle, where);
     env.lite.write(CPN_R_CTRL, (32'h1 << CPN_CTRL_ENABLE) | (32'h1 << CPN_CTRL_SOFT_RESET));
     limit = cycle + 200_000;
     env.lite.read(CPN_R_STATUS, status);
     while (status[CPN_STAT_RESETTING] && cycle < limit) env.lite.read(CPN_R_STATUS, status);
-    if (status[CPN_STAT_RESETTING]) abandon("STATUS.RESETTING still set 200,000 cycles after the soft reset");
+    if (status[CPN_STAT_RESETTING]) begin
+      env.report_state();
+      abandon("STATUS.RESETTING still set 200,000 cycles after the soft reset");
+    end
     $display("[%0d] STATUS.RESETTING cleared", cycle);
 
     // Nothing is issued after the clear, so every burst must be answered by now.
@@ -195,9 +193,20 @@
     env.jobs_failed = 0;
     env.ring.restart();
     env.clear_rules();
+  endtask
+
+  task rollback_soft_reset();
+    cpn_desc d;
+    cpn_job record;
+    cpn_err_rule rule;
+    bit seen;
+    rollback_start(1, CPN_RETRY_LIMIT_RESET, d, record, rule, seen);
+    if (seen) repeat ($urandom_range(20, 600)) @(posedge env.ctl.clk);
+    soft_reset_clears("during the replay of tile 1");
     run_next_jobs();
     env.finish();
   endtask
+
   // A fault on every attempt of tile 1, so that the last allowed replay fails
   task rollback_exhaust();
     cpn_desc d;
@@ -517,6 +526,31 @@
     pop_error_records(records);
     env.expect_idle("after a mismatch in mid-drain");
     env.run_job(job(2, 12, 2, 1, 1, 0));
+    env.finish();
+  endtask
+
+  // Sequencer state flipped in mid-job, then a soft reset while the resync
+  // runs
+  task lockstep_soft_reset();
+    cpn_desc d;
+    cpn_job record;
+    int unsigned mismatches;
+    bit fired;
+    boot();
+    start_log();
+    env.traffic(40, 20, 10, 1);
+    d = job(1, 14, 2, 0, 0, 1);
+    set_watchdog(2 * env.record_limit(d) + 400_000);
+    env.submit(d, 1, record);
+    repeat ($urandom_range(2_000, 8_000)) @(posedge env.ctl.clk);
+    diverge_primary(3, env.record_limit(d), fired);
+    if (!fired || env.record_written()) abandon("no mismatch while the job ran, so no resync could meet the reset");
+    repeat ($urandom_range(0, 12)) @(posedge env.ctl.clk);
+    soft_reset_clears($sformatf("%0d cycles after the lockstep mismatch", cycle - ls_mismatch_cycle));
+    env.expect_idle("after a soft reset during a resync");
+    mismatches = ls_mismatches;
+    run_next_jobs();
+    if (ls_mismatches != mismatches) fail("lockstep mismatch in the jobs after the soft reset");
     env.finish();
   endtask
 
