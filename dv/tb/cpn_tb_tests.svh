@@ -807,21 +807,45 @@ class cpn_tests;
   task abort_job();
     cpn_desc d;
     cpn_job record;
+    bit ended_before;
+    int lines_before;
+    int lines_after;
+    int lines;
     boot();
     env.traffic(50, 30, 10, 1);
     d = job(0, 14, 2, 0, 0, 0);
     env.submit(d, 1, record);
-    record.status = CPN_ST_ABORTED;
-    record.alt_status = CPN_ST_OK;
     repeat ($urandom_range(1500, 6000)) @(posedge env.ctl.clk);
+
+    // The record follows the job's last data write, so the expected status
+    // comes from what had reached memory around the abort. An abort that
+    // meets the last write has no single outcome and is not judged.
+    lines = int'(d.dst_bytes / LINE_BYTES);
+    ended_before = env.record_written();
+    lines_before = dst_lines_written(d);
     env.lite.write(CPN_R_CTRL, (32'h1 << CPN_CTRL_ENABLE) | (32'h1 << CPN_CTRL_ABORT));
+    lines_after = dst_lines_written(d);
+    $display("[%0d] abort written with %0d and %0d of %0d destination lines written before and after it", cycle,
+             lines_before, lines_after, lines);
+    if (ended_before) record.status = CPN_ST_OK;
+    else if (lines_after < lines) record.status = CPN_ST_ABORTED;
+    else fail("the abort met the job's last data write, so its outcome is not fixed");
     env.check_next();
     env.expect_idle("after abort");
+    if (record.status == CPN_ST_ABORTED) env.lite.expect_value(CPN_R_ERR_LEVEL, '1, 0, "ERR_LEVEL after an abort");
     env.lite.write(CPN_R_CTRL, (32'h1 << CPN_CTRL_ENABLE) | (32'h1 << CPN_CTRL_ABORT));
     env.run_job(job(1, 10, 1, 1, 0, 0));
     env.run_job(job(2, 14, 1, 0, 0, 1));
     env.finish();
   endtask
+
+  function int dst_lines_written(cpn_desc d);
+    int count;
+    count = 0;
+    for (longint unsigned line = d.dst / LINE_BYTES; line < (d.dst + d.dst_bytes) / LINE_BYTES; line++)
+      if (env.mem.written_cycle.exists(line)) count++;
+    return count;
+  endfunction
 
   // rst_n with the fabric in mid-traffic
   task reset_hard();
