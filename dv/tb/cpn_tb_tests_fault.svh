@@ -690,7 +690,8 @@
     endcase
   endtask
 
-  task soak_job(cpn_fault_tally tally, cpn_desc clean, int kind, bit measure);
+  // measure runs the job clean first, for its phases and, with cost, its time
+  task soak_job(cpn_fault_tally tally, cpn_desc clean, int kind, bit measure, bit cost);
     cpn_desc d;
     cpn_job first;
     cpn_job record;
@@ -741,7 +742,7 @@
     pop_error_records(records);
     tally.note(record, injected, env.count_wrong(record), records.size());
     env.expect_idle($sformatf("after a soak job with a %s", soak_kinds[kind]));
-    if (!measure || !injected) return;
+    if (!cost || !measure || !injected) return;
     added = longint'(record.done_cycle - record.submit_cycle) - longint'(clean_cycles);
     $display("[%0d] soak: %s added %0d cycles to %0d, limit %0d", cycle, soak_kinds[kind], added, clean_cycles,
              ERROR_CYCLES);
@@ -754,7 +755,11 @@
   // one fault, kinds taken in a random order (+SOAK_JOBS, +SOAK_KINDS as a
   // mask of soak_kinds). +SOAK_DECOMP adds a 2^15 job with a fault, whose
   // cost is not measured.
-  task fault_soak();
+  // With jitter and backpressure (fault_soak_bp) a clean run does not take
+  // the same time as the faulty one, so that variant makes no cost check. It
+  // still checks the destination against the model and one response per
+  // request.
+  task fault_soak(bit jitter);
     cpn_fault_tally tally;
     cpn_desc d;
     int order[$];
@@ -764,7 +769,7 @@
     int kind;
     bit [8:0] kinds;
     if (!hooks_ready()) return;
-    tally = new("fault_soak");
+    tally = new(jitter ? "fault_soak_bp" : "fault_soak");
     jobs = plusarg("SOAK_JOBS", 4);
     kinds = 9'(plusarg("SOAK_KINDS", 'h1FF));
     if (kinds == 0) begin
@@ -773,7 +778,8 @@
     end
     boot_wide();
     start_log();
-    env.traffic($urandom_range(20, 200), 0, 0, 0);
+    if (jitter) env.traffic($urandom_range(20, 200), $urandom_range(10, 60), 10, 1);
+    else env.traffic($urandom_range(20, 200), 0, 0, 0);
     set_watchdog(longint'(jobs) * 120_000 + (plusarg("SOAK_DECOMP", 0) != 0 ? 500_000 : 0));
     for (int j = 0; j < jobs; j++) begin
       if (order.size() == 0)
@@ -782,13 +788,13 @@
       log_n = $urandom_range(8, 13);
       rows = 1 << $urandom_range(13 - log_n > 3 ? 3 : 13 - log_n);
       d = job($urandom_range(3), log_n, rows, $urandom_range(1), $urandom_range(1), $urandom_range(1));
-      soak_job(tally, d, kind, 1);
+      soak_job(tally, d, kind, 1, !jitter);
     end
     if (plusarg("SOAK_DECOMP", 0) != 0) begin
       d = job($urandom_range(3), 15, 1, $urandom_range(1), $urandom_range(1), $urandom_range(1));
       kind = $urandom_range(8);
       while (!kinds[kind]) kind = $urandom_range(8);
-      soak_job(tally, d, kind, 0);
+      soak_job(tally, d, kind, 0, 0);
     end
     tally.report();
     env.finish();
