@@ -905,9 +905,9 @@
     boot();
     start_log();
     env.traffic(40, 20, 5, 1);
-    set_watchdog(3 * (env.record_limit(job(0, 13, 2, 0, 0, 0)) + ERROR_CYCLES) + 200_000);
     foreach (units[round]) begin
       d = job(round, 13, 2, round == 2, round == 2, round % 2);
+      if (round == 0) set_watchdog(3 * (env.record_limit(d) + ERROR_CYCLES) + 200_000);
       env.lite.read(CPN_R_ECC_CORRECTED, corrected_before);
       env.lite.read(CPN_R_TILE_RETRIES, retries_before);
       env.submit(d, 1, record);
