@@ -820,7 +820,8 @@ class cpn_tests;
 
     // The record follows the job's last data write, so the expected status
     // comes from what had reached memory around the abort. An abort that
-    // meets the last write has no single outcome and is not judged.
+    // meets the last write has no single outcome, and the test then fails
+    // rather than accept either.
     lines = int'(d.dst_bytes / LINE_BYTES);
     ended_before = env.record_written();
     lines_before = dst_lines_written(d);
