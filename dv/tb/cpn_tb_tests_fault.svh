@@ -168,21 +168,19 @@
     env.finish();
   endtask
 
-  task rollback_soft_reset();
-    cpn_desc d;
-    cpn_job record;
-    cpn_err_rule rule;
+  // Soft reset of a running job, which gets no record
+  task soft_reset_clears(string where);
     bit [31:0] status;
     longint unsigned limit;
-    bit seen;
-    rollback_start(1, CPN_RETRY_LIMIT_RESET, d, record, rule, seen);
-    if (seen) repeat ($urandom_range(20, 600)) @(posedge env.ctl.clk);
-    $display("[%0d] soft reset written during the replay of tile 1", cycle);
+    $display("[%0d] soft reset written %s", cycle, where);
     env.lite.write(CPN_R_CTRL, (32'h1 << CPN_CTRL_ENABLE) | (32'h1 << CPN_CTRL_SOFT_RESET));
     limit = cycle + 200_000;
     env.lite.read(CPN_R_STATUS, status);
     while (status[CPN_STAT_RESETTING] && cycle < limit) env.lite.read(CPN_R_STATUS, status);
-    if (status[CPN_STAT_RESETTING]) abandon("STATUS.RESETTING still set 200,000 cycles after the soft reset");
+    if (status[CPN_STAT_RESETTING]) begin
+      env.report_state();
+      abandon("STATUS.RESETTING still set 200,000 cycles after the soft reset");
+    end
     $display("[%0d] STATUS.RESETTING cleared", cycle);
 
     // Nothing is issued after the clear, so every burst must be answered by now.
@@ -195,6 +193,16 @@
     env.jobs_failed = 0;
     env.ring.restart();
     env.clear_rules();
+  endtask
+
+  task rollback_soft_reset();
+    cpn_desc d;
+    cpn_job record;
+    cpn_err_rule rule;
+    bit seen;
+    rollback_start(1, CPN_RETRY_LIMIT_RESET, d, record, rule, seen);
+    if (seen) repeat ($urandom_range(20, 600)) @(posedge env.ctl.clk);
+    soft_reset_clears("during the replay of tile 1");
     run_next_jobs();
     env.finish();
   endtask
@@ -521,6 +529,31 @@
     env.finish();
   endtask
 
+  // Sequencer state flipped in mid-job, then a soft reset while the resync
+  // runs
+  task lockstep_soft_reset();
+    cpn_desc d;
+    cpn_job record;
+    int unsigned mismatches;
+    bit fired;
+    boot();
+    start_log();
+    env.traffic(40, 20, 10, 1);
+    d = job(1, 14, 2, 0, 0, 1);
+    set_watchdog(2 * env.record_limit(d) + 400_000);
+    env.submit(d, 1, record);
+    repeat ($urandom_range(2_000, 8_000)) @(posedge env.ctl.clk);
+    diverge_primary(3, env.record_limit(d), fired);
+    if (!fired || env.record_written()) abandon("no mismatch while the job ran, so no resync could meet the reset");
+    repeat ($urandom_range(0, 12)) @(posedge env.ctl.clk);
+    soft_reset_clears($sformatf("%0d cycles after the lockstep mismatch", cycle - ls_mismatch_cycle));
+    env.expect_idle("after a soft reset during a resync");
+    mismatches = ls_mismatches;
+    run_next_jobs();
+    if (ls_mismatches != mismatches) fail("lockstep mismatch in the jobs after the soft reset");
+    env.finish();
+  endtask
+
   // COST OF A LATE READ ERROR
   // DECERR on one of the last source bursts of a one-tile 2^13 inverse coset
   // job at 200 cycles of latency, against a clean run of the same job
@@ -563,6 +596,35 @@
   endtask
 
   // FAULT SOAK
+  longint unsigned clean_reads[2];  // first and last job AR of the clean run, from its doorbell
+  longint unsigned clean_writes[2];
+
+  function void note_phases(cpn_job clean);
+    clean_reads = '{0, 0};
+    clean_writes = '{0, 0};
+    if (requests.first_read != '1)
+      clean_reads = '{requests.first_read - clean.submit_cycle, requests.last_read - clean.submit_cycle};
+    if (requests.first_write != '1)
+      clean_writes = '{requests.first_write - clean.submit_cycle, requests.last_write - clean.submit_cycle};
+  endfunction
+
+  // The primary's burst registers change only while a request is live, so
+  // their flip is armed in the first half of the job's read or write phase of
+  // the clean run. Without a clean run it is armed at the job's first request.
+  task primary_due(cpn_job record, bit write, output longint unsigned due);
+    longint unsigned phase[2];
+    longint unsigned limit;
+    phase = write ? clean_writes : clean_reads;
+    if (phase[1] > phase[0]) begin
+      due = record.submit_cycle + phase[0] + $urandom_range(32'((phase[1] - phase[0]) / 2));
+      return;
+    end
+    limit = cycle + env.record_limit(record.d);
+    while ((write ? requests.first_write : requests.first_read) == '1 && !env.record_written() && cycle < limit)
+      @(posedge env.ctl.clk);
+    due = cycle;
+  endtask
+
   // Plants a fault of the given kind in the running job; span is the job's
   // clean run time, so that the fault lands while it runs.
   task soak_inject(cpn_job record, int kind, longint unsigned span, output bit injected, output cpn_err_rule rule);
@@ -571,12 +633,15 @@
     longint unsigned limit;
     int unsigned count_before;
     int bursts;
+    int primary;  // register of a primary divergence
     bit on_table;  // tbuf is written at the table load, early in the job
     d = record.d;
     injected = 0;
     rule = null;
     on_table = kind <= 1 && $urandom_range(3) == 0;
+    primary = $urandom_range(3);
     due = cycle + (on_table ? 0 : 50 + $urandom_range(span / 3));
+    if (kind == 4 && primary < 3) primary_due(record, primary == 2, due);
     limit = cycle + env.record_limit(d);
     case (kind)
       5, 6: begin
@@ -621,11 +686,12 @@
         env.fault.disarm_lockstep();
         injected = ls_forced != count_before;
       end
-      default: diverge_primary($urandom_range(3), limit - cycle, injected);
+      default: diverge_primary(primary, limit - cycle, injected);
     endcase
   endtask
 
-  task soak_job(cpn_fault_tally tally, cpn_desc clean, int kind, bit measure);
+  // measure runs the job clean first, for its phases and, with cost, its time
+  task soak_job(cpn_fault_tally tally, cpn_desc clean, int kind, bit measure, bit cost);
     cpn_desc d;
     cpn_job first;
     cpn_job record;
@@ -635,9 +701,16 @@
     longint signed added;
     bit injected;
     clean_cycles = env.record_limit(clean) / 3;
+    clean_reads = '{0, 0};
+    clean_writes = '{0, 0};
+    requests.floor = clean.src;
     if (measure) begin
+      requests.clear();
+      requests.on = 1;
       env.submit(clean, 1, first);
       env.check_next();
+      requests.on = 0;
+      note_phases(first);
       clean_cycles = first.done_cycle - first.submit_cycle;
       d = new clean;
       d.tag = ~clean.tag;
@@ -645,6 +718,8 @@
       d = clean;
     end
     $display("[%0d] soak: %s in %s", cycle, soak_kinds[kind], d.show());
+    requests.clear();
+    requests.on = 1;
     env.submit(d, 1, record);
     record.extra_cycles = ERROR_CYCLES;
     soak_inject(record, kind, clean_cycles, injected, rule);
@@ -654,6 +729,7 @@
     // so the record is judged after the job, once the hook knows.
     record.may_mask = kind <= 1;
     env.check_next();
+    requests.on = 0;
     if (kind <= 1 && injected && flip_outcome == 1 && record.record[CPN_C_RETRIES_LSB+:32] == 0 &&
         record.record[CPN_C_CORRECTED_LSB+:32] == 0 && record.record[CPN_C_FLAGS_LSB+:16] == 0)
       fail($sformatf("a flipped word was read, but the record shows no trace of it for %s", d.show()));
@@ -666,7 +742,7 @@
     pop_error_records(records);
     tally.note(record, injected, env.count_wrong(record), records.size());
     env.expect_idle($sformatf("after a soak job with a %s", soak_kinds[kind]));
-    if (!measure || !injected) return;
+    if (!cost || !measure || !injected) return;
     added = longint'(record.done_cycle - record.submit_cycle) - longint'(clean_cycles);
     $display("[%0d] soak: %s added %0d cycles to %0d, limit %0d", cycle, soak_kinds[kind], added, clean_cycles,
              ERROR_CYCLES);
@@ -679,7 +755,11 @@
   // one fault, kinds taken in a random order (+SOAK_JOBS, +SOAK_KINDS as a
   // mask of soak_kinds). +SOAK_DECOMP adds a 2^15 job with a fault, whose
   // cost is not measured.
-  task fault_soak();
+  // With jitter and backpressure (fault_soak_bp) a clean run does not take
+  // the same time as the faulty one, so that variant makes no cost check. It
+  // still checks the destination against the model and one response per
+  // request.
+  task fault_soak(bit jitter);
     cpn_fault_tally tally;
     cpn_desc d;
     int order[$];
@@ -689,7 +769,7 @@
     int kind;
     bit [8:0] kinds;
     if (!hooks_ready()) return;
-    tally = new("fault_soak");
+    tally = new(jitter ? "fault_soak_bp" : "fault_soak");
     jobs = plusarg("SOAK_JOBS", 4);
     kinds = 9'(plusarg("SOAK_KINDS", 'h1FF));
     if (kinds == 0) begin
@@ -697,7 +777,9 @@
       return;
     end
     boot_wide();
-    env.traffic($urandom_range(20, 200), 0, 0, 0);
+    start_log();
+    if (jitter) env.traffic($urandom_range(20, 200), $urandom_range(10, 60), 10, 1);
+    else env.traffic($urandom_range(20, 200), 0, 0, 0);
     set_watchdog(longint'(jobs) * 120_000 + (plusarg("SOAK_DECOMP", 0) != 0 ? 500_000 : 0));
     for (int j = 0; j < jobs; j++) begin
       if (order.size() == 0)
@@ -706,14 +788,159 @@
       log_n = $urandom_range(8, 13);
       rows = 1 << $urandom_range(13 - log_n > 3 ? 3 : 13 - log_n);
       d = job($urandom_range(3), log_n, rows, $urandom_range(1), $urandom_range(1), $urandom_range(1));
-      soak_job(tally, d, kind, 1);
+      soak_job(tally, d, kind, 1, !jitter);
     end
     if (plusarg("SOAK_DECOMP", 0) != 0) begin
       d = job($urandom_range(3), 15, 1, $urandom_range(1), $urandom_range(1), $urandom_range(1));
       kind = $urandom_range(8);
       while (!kinds[kind]) kind = $urandom_range(8);
-      soak_job(tally, d, kind, 0);
+      soak_job(tally, d, kind, 0, 0);
     end
     tally.report();
+    env.finish();
+  endtask
+
+  // HELD CONSTANT UPSET
+  // One bit of one lane's held p flipped once the lanes compute
+  task fault_held_const();
+    cpn_desc d;
+    cpn_job record;
+    cpn_error_record records[$];
+    longint unsigned busy_start;
+    longint unsigned busy_wanted;
+    longint unsigned limit;
+    int unsigned flips_before;
+    int finals;
+    bit [15:0] flags;
+    if (!hooks_ready()) return;
+    boot();
+    env.traffic(40, 20, 5, 1);
+    d = job($urandom_range(3), 13, 2, $urandom_range(1), 0, $urandom_range(1));
+    set_watchdog(2 * env.record_limit(d));
+    env.submit(d, 1, record);
+    record.status = CPN_ST_CONST_ERROR;
+    record.fault = 1;
+    busy_start = lane_busy_cycles;
+    busy_wanted = 200 + $urandom_range(2_000);
+    limit = cycle + env.record_limit(d);
+    while (lane_busy_cycles - busy_start < busy_wanted && !env.record_written() && cycle < limit)
+      @(posedge env.ctl.clk);
+    flips_before = held_flips;
+    env.fault.arm_held_p(cycle);
+    repeat (2) @(negedge env.ctl.clk);
+    held_target = -1;
+    if (held_flips == flips_before) fail("the held p of no lane was flipped before the record");
+    env.check_next();
+    flags = record.record[CPN_C_FLAGS_LSB+:16];
+    if (!flags[CPN_EF_CONST]) fail($sformatf("held p flipped at cycle %0d, record flags %h without CONST", held_cycle, flags));
+    $display("[%0d] record after the held p flip: retries %0d, flags %h", cycle,
+             record.record[CPN_C_RETRIES_LSB+:32], flags);
+
+    // The final record names the check that ended the job.
+    pop_error_records(records);
+    finals = 0;
+    foreach (records[i])
+    if (records[i].final_record) begin
+      finals++;
+      if (records[i].kind != CPN_EF_CONST || records[i].tag != d.tag || records[i].index != 32'(d.ring_index))
+        fail($sformatf("final error record (%s), expected kind %0d tag %h index %0d", records[i].show(),
+                       CPN_EF_CONST, d.tag, d.ring_index));
+    end
+    if (finals != 1) fail($sformatf("%0d final error records after CONST_ERROR, expected one", finals));
+    env.expect_idle("after a held constant upset");
+    env.run_job(job($urandom_range(3), 12, 2, 1, 1, 0));
+    env.finish();
+  endtask
+
+  // SECDED OF THE AXI ENGINE STORES
+  // Arms the stores under the unit until a flip placed after a write is read,
+  // at most eight times; a flip overwritten before any read is tried again.
+  task store_flip(cpn_job record, string unit, bit pair, output bit armed);
+    longint unsigned limit;
+    longint unsigned fired;
+    armed = 0;
+    limit = cycle + env.record_limit(record.d);
+    for (int attempt = 0; attempt < 8 && !env.record_written(); attempt++) begin
+      flip_outcome = 0;
+      if (env.fault.arm_write_flip(unit, pair) == 0) begin
+        fail($sformatf("fault injector: no RAM model under a path with '%s'", unit));
+        return;
+      end
+      while (write_flip_on && !env.record_written() && cycle < limit) @(posedge env.ctl.clk);
+      if (write_flip_on) begin
+        write_flip_on = 0;
+        return;
+      end
+      @(negedge env.ctl.clk);
+      armed = 1;
+      fired = cycle;
+      while (flip_outcome == 0 && !env.record_written() && cycle < fired + 4_000) @(posedge env.ctl.clk);
+      if (flip_outcome != 2) return;
+      $display("[%0d] fault: the flipped word was overwritten before any read, trying another", cycle);
+    end
+  endtask
+
+  // One job for the read engine's landing rows, one for the write engine's
+  // burst buffers and one inverse coset job for its factor store (+PAIR=1
+  // for two-bit flips)
+  task ecc_axi_store();
+    cpn_desc d;
+    cpn_job record;
+    cpn_error_record records[$];
+    string units[3] = '{"u_rd.u_land.", "u_wr.u_buf.", "u_wr.u_mul.u_store."};
+    bit [31:0] corrected_before;
+    bit [31:0] corrected_after;
+    bit [31:0] retries_before;
+    bit [31:0] retries_after;
+    bit [31:0] retries;
+    bit [31:0] corrected;
+    bit [15:0] flags;
+    bit pair;
+    bit armed;
+`ifndef CPN_RAM_BACKDOOR
+    fail("built without the RAM backdoor (CPN_RAM_BACKDOOR), so no bit can be flipped");
+    return;
+`endif
+    pair = plusarg("PAIR", 0) != 0;
+    boot();
+    start_log();
+    env.traffic(40, 20, 5, 1);
+    foreach (units[round]) begin
+      d = job(round, 13, 2, round == 2, round == 2, round % 2);
+      if (round == 0) set_watchdog(3 * (env.record_limit(d) + ERROR_CYCLES) + 200_000);
+      env.lite.read(CPN_R_ECC_CORRECTED, corrected_before);
+      env.lite.read(CPN_R_TILE_RETRIES, retries_before);
+      env.submit(d, 1, record);
+      record.fault = 1;
+      record.extra_cycles = ERROR_CYCLES;
+      repeat ($urandom_range(100, 3_000)) @(posedge env.ctl.clk);
+      store_flip(record, units[round], pair, armed);
+      env.check_next();
+      env.lite.read(CPN_R_ECC_CORRECTED, corrected_after);
+      env.lite.read(CPN_R_TILE_RETRIES, retries_after);
+      pop_error_records(records);
+      if (!armed || flip_outcome != 1) begin
+        fail($sformatf("no flipped word of a store under '%s' was read, so the fault never reached the engine in %s",
+                       units[round], d.show()));
+        continue;
+      end
+      retries = record.record[CPN_C_RETRIES_LSB+:32];
+      corrected = record.record[CPN_C_CORRECTED_LSB+:32];
+      flags = record.record[CPN_C_FLAGS_LSB+:16];
+      if (corrected_after - corrected_before != corrected || retries_after - retries_before != retries)
+        fail($sformatf("ECC_CORRECTED and TILE_RETRIES moved by %0d and %0d, the record counts %0d and %0d",
+                       corrected_after - corrected_before, retries_after - retries_before, corrected, retries));
+      if (!pair && (corrected != 1 || retries != 0 || flags != 16'h1 << CPN_EF_ECC_CORR))
+        fail($sformatf("one-bit flip in a store under '%s': record corrected %0d, retries %0d, flags %h, expected 1, 0 and ECC_CORR alone",
+                       units[round], corrected, retries, flags));
+      if (pair && (retries != 1 || !flags[CPN_EF_ECC_UNCORR]))
+        fail($sformatf("two-bit flip in a store under '%s': record retries %0d, flags %h, expected one replay and ECC_UNCORR",
+                       units[round], retries, flags));
+      if (pair && (records.size() != 1 || records[0].kind != CPN_EF_ECC_UNCORR || records[0].final_record))
+        fail($sformatf("two-bit flip: %0d error records, expected one of kind %0d that is not final",
+                       records.size(), CPN_EF_ECC_UNCORR));
+    end
+    env.expect_idle("after the store flips");
+    env.run_job(job(3, 12, 2, 1, 1, 1));
     env.finish();
   endtask
