@@ -122,6 +122,7 @@ module formal_ls_resync #(
   logic [1023:0] desc_h;
   logic [   2:0] state_h1;
   logic          mismatch_idle_h1;
+  logic          halt_restart_h1;  // halted while clearing or restarting
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -129,11 +130,13 @@ module formal_ls_resync #(
       desc_h           <= '0;
       state_h1         <= RS_IDLE;
       mismatch_idle_h1 <= 1'b0;
+      halt_restart_h1  <= 1'b0;
     end else begin
       quiet_run        <= !lanes_empty ? 3'd0 : (quiet_run == 3'd7) ? quiet_run : quiet_run + 3'd1;
       desc_h           <= (job_valid && job_ready) ? job_desc : desc_h;
       state_h1         <= u_resync.state;
       mismatch_idle_h1 <= mismatch && u_resync.state == RS_IDLE && !eng_clear;
+      halt_restart_h1  <= eng_halt && (u_resync.state == RS_CLEAR || u_resync.state == RS_RESTART);
     end
   end
 
@@ -157,6 +160,8 @@ module formal_ls_resync #(
   a_rs_spent_fails :
   assert property (@(posedge clk) !rst_n || u_resync.state != RS_SPENT || !end_valid ||
       end_status != ST_OK);
+  a_rs_halt_drops_restart :
+  assert property (@(posedge clk) !rst_n || !halt_restart_h1 || u_resync.state == RS_IDLE);
   a_rs_mismatch_taken :
   assert property (@(posedge clk) !rst_n || !mismatch_idle_h1 || u_resync.state != RS_IDLE);
 

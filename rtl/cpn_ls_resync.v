@@ -149,12 +149,14 @@ module cpn_ls_resync #(
           else state <= RS_CLEAR;
         end
 
+        // A soft reset halts the sequencer, which then takes no job. The restart
+        // is dropped, because the reset writes no record for the running job.
         RS_CLEAR: begin
-          state <= job_open_q ? RS_RESTART : RS_IDLE;
+          state <= (job_open_q && !eng_halt) ? RS_RESTART : RS_IDLE;
         end
 
         RS_RESTART: begin
-          if (take_restart) state <= RS_IDLE;
+          if (take_restart || eng_halt) state <= RS_IDLE;
         end
 
         // The mismatch stays asserted, so the tiles of the job are flagged

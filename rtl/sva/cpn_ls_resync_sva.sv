@@ -5,6 +5,7 @@ module cpn_ls_resync_sva (
 
     input logic [2:0] state,
     input logic       eng_clear,
+    input logic       eng_halt,
     input logic       mismatch,
     input logic       active,
     input logic       job_valid,
@@ -19,6 +20,7 @@ module cpn_ls_resync_sva (
   localparam [2:0] RS_QUIESCE = 3'd1;
   localparam [2:0] RS_SETTLE = 3'd2;
   localparam [2:0] RS_CLEAR = 3'd3;
+  localparam [2:0] RS_RESTART = 3'd4;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -36,6 +38,8 @@ module cpn_ls_resync_sva (
   assert property (disable iff (!rst_n) (state == RS_QUIESCE || state == RS_SETTLE) |-> seq_halt);
   a_clear_one_cycle :
   assert property (disable iff (!rst_n || eng_clear) (state == RS_CLEAR) |=> !(state == RS_CLEAR));
+  a_halt_ends_restart :
+  assert property (disable iff (!rst_n) (state == RS_RESTART && eng_halt) |=> state != RS_RESTART);
   a_mismatch_taken :
   assert property (disable iff (!rst_n || eng_clear) mismatch && state == 3'd0 |=> state != 3'd0);
 
@@ -50,6 +54,7 @@ bind cpn_ls_resync cpn_ls_resync_sva u_ls_resync_sva (
     .rst_n        (rst_n),
     .state        (state),
     .eng_clear    (eng_clear),
+    .eng_halt     (eng_halt),
     .mismatch     (mismatch),
     .active       (active),
     .job_valid    (job_valid),
