@@ -37,12 +37,16 @@ module cpn_ls_resync #(
     output wire [       8:0] seq_job_k,
 
     // completion record
-    input  wire       seq_end_valid,
-    output wire       seq_end_ready,
-    output wire       end_valid,
-    input  wire       end_ready,
-    input  wire [7:0] seq_end_status,
-    output wire [7:0] end_status,
+    input  wire        seq_end_valid,
+    output wire        seq_end_ready,
+    output wire        end_valid,
+    input  wire        end_ready,
+    input  wire [ 7:0] seq_end_status,
+    output wire [ 7:0] end_status,
+    input  wire [31:0] seq_end_retries,
+    output wire [31:0] end_retries,
+    input  wire [31:0] seq_end_corrected,
+    output wire [31:0] end_corrected,
 
     // engine state
     input wire seq_busy,
@@ -197,6 +201,25 @@ module cpn_ls_resync #(
     end
   end
 
+  // EARLIER RUNS
+  // The restarted job begins with zero counts, so the replays and corrections
+  // of the cleared runs are kept here and added to its record.
+  reg [31:0] retries_q;
+  reg [31:0] corrected_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retries_q   <= 32'd0;
+      corrected_q <= 32'd0;
+    end else if (eng_clear || take_fresh) begin
+      retries_q   <= 32'd0;
+      corrected_q <= 32'd0;
+    end else if (state == RS_CLEAR && job_open_q) begin
+      retries_q   <= end_retries;
+      corrected_q <= end_corrected;
+    end
+  end
+
   // SEQUENCER CONTROL
   assign seq_halt = eng_halt | (state == RS_QUIESCE) | (state == RS_SETTLE);
   assign seq_clear = eng_clear | (state == RS_CLEAR);
@@ -220,6 +243,8 @@ module cpn_ls_resync #(
   // never ends OK even when no tile was left to flag.
   wire spent_ok = (state == RS_SPENT) & (seq_end_status == CPN_ST_OK);
   assign end_status = spent_ok ? CPN_ST_RETRY_LIMIT : seq_end_status;
+  assign end_retries = retries_q + seq_end_retries;
+  assign end_corrected = corrected_q + seq_end_corrected;
 
   // ERROR RECORDS
   // The restarted job clears the window's records and flags, so the resync

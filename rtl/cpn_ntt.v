@@ -154,6 +154,8 @@ module cpn_ntt (
   wire [8:0] rs_job_k;
   wire seq_end_valid;
   wire [7:0] seq_end_status;
+  wire [31:0] seq_end_retries;
+  wire [31:0] seq_end_corrected;
   wire rs_end_ready;
   wire rb_er_valid;
   wire [127:0] rb_er_record;
@@ -523,8 +525,8 @@ module cpn_ntt (
       .end_ready(rs_end_ready),
       .end_status(seq_end_status),
       .end_flags(end_flags),
-      .end_retries(end_retries),
-      .end_corrected(end_corrected),
+      .end_retries(seq_end_retries),
+      .end_corrected(seq_end_corrected),
       .end_fail_tile(end_fail_tile),
       .cfg_valid(cfg_valid),
       .cfg_dir(cfg_dir),
@@ -1320,8 +1322,8 @@ module cpn_ntt (
     seq_end_valid,
     seq_end_status,
     end_flags,
-    end_retries,
-    end_corrected,
+    seq_end_retries,
+    seq_end_corrected,
     end_fail_tile,
     cfg_valid,
     cfg_dir,
@@ -1476,6 +1478,10 @@ module cpn_ntt (
       .end_ready(end_ready),
       .seq_end_status(seq_end_status),
       .end_status(end_status),
+      .seq_end_retries(seq_end_retries),
+      .end_retries(end_retries),
+      .seq_end_corrected(seq_end_corrected),
+      .end_corrected(end_corrected),
       .seq_busy(seq_busy),
       .rd_idle(rd_idle),
       .wr_idle(wr_idle),
