@@ -510,20 +510,25 @@ module cpn_seq #(
 
   // FILL PRODUCTS IN THE LANES
   // The read side is idle once the last fill beat has entered the lanes, but
-  // its product reaches the buffer up to FILL_SETTLE cycles later. A rewind
-  // waits for it, or a late product of a squashed tile is summed into the fill
-  // check of the replayed tile that now owns the half.
-  localparam integer FILL_SETTLE = CPN_PE_LAT + 8;
-  reg [5:0] fill_settle;
+  // its product reaches the buffer only when it leaves them. A rewind waits
+  // for every fill product in flight, or a late product of a squashed tile is
+  // summed into the fill check of the replayed tile that now owns the half.
+  // The count is not cleared with the engine, because the lanes are not.
+  localparam integer FLIGHT_W = 7;
+  wire [1:0] out_dest = pe_out_tag[CPN_PT_DEST_LSB+:2];
+  wire fill_issued = fm_req & fm_grant;
+  wire fill_landed = pe_out_valid & ((out_dest == CPN_DEST_FILL) | (out_dest == CPN_DEST_STAGE));
+  reg [FLIGHT_W-1:0] fill_flight;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) fill_settle <= 6'd0;
-    else if (fm_req && fm_grant) fill_settle <= FILL_SETTLE[5:0];
-    else if (fill_settle != 6'd0) fill_settle <= fill_settle - 6'd1;
+    if (!rst_n) fill_flight <= {FLIGHT_W{1'b0}};
+    else
+      fill_flight <= fill_flight + {{(FLIGHT_W - 1) {1'b0}}, fill_issued} -
+          {{(FLIGHT_W - 1) {1'b0}}, fill_landed};
   end
 
   // JOB CONTROL
-  wire drained = quiet & rd_idle & wr_idle & (fill_settle == 6'd0);
+  wire drained = quiet & rd_idle & wr_idle & (fill_flight == {FLIGHT_W{1'b0}});
   wire stopping = (state == ST_STOP) | (state == ST_REWIND);
   wire [1:0] replay_offset = rb_replay_slot - oldest_tile[1:0];
   wire [31:0] replay_target = oldest_tile + {30'd0, replay_offset};
