@@ -3,7 +3,7 @@
 // The lockstep verdict, the quiesce, both engines and the fabric are free.
 // The engines keep a request until it is taken, as AXI requires. The harness
 // keeps its own record of whether the request now offered has been agreed
-// with by the lockstep after two cycles.
+// with by the lockstep after three cycles.
 module formal_ls_gate (
     input logic       clk,
     input logic       rst_n,
@@ -110,15 +110,15 @@ module formal_ls_gate (
 
   // REFERENCE RECORD
   // Cycles the current request has waited, and whether the lockstep agreed
-  // once it had waited two. During a quiesce a read may also leave if the
-  // lockstep agreed when it had waited one.
+  // once it had waited three. During a quiesce a read may also leave if the
+  // lockstep agreed when it had waited two.
   logic [1:0] ar_age;
   logic [1:0] aw_age;
   logic       ar_agreed;
   logic       aw_agreed;
   logic       ar_early;
-  wire        ar_agree_now = eng_arvalid && ar_age == 2'd2 && (agree || (absorb && ar_early));
-  wire        aw_agree_now = eng_awvalid && aw_age == 2'd2 && agree && !absorb;
+  wire        ar_agree_now = eng_arvalid && ar_age == 2'd3 && (agree || (absorb && ar_early));
+  wire        aw_agree_now = eng_awvalid && aw_age == 2'd3 && agree && !absorb;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -133,15 +133,15 @@ module formal_ls_gate (
         ar_agreed <= 1'b0;
         ar_early  <= 1'b0;
       end else begin
-        if (ar_age != 2'd2) ar_age <= ar_age + 2'd1;
+        if (ar_age != 2'd3) ar_age <= ar_age + 2'd1;
         if (ar_agree_now) ar_agreed <= 1'b1;
-        if (ar_age == 2'd1) ar_early <= agree;
+        if (ar_age == 2'd2) ar_early <= agree;
       end
       if (!eng_awvalid || eng_awready) begin
         aw_age    <= 2'd0;
         aw_agreed <= 1'b0;
       end else begin
-        if (aw_age != 2'd2) aw_age <= aw_age + 2'd1;
+        if (aw_age != 2'd3) aw_age <= aw_age + 2'd1;
         if (aw_agree_now) aw_agreed <= 1'b1;
       end
     end

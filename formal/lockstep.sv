@@ -53,6 +53,7 @@ module formal_lockstep #(
   logic             diverged_h1;
   logic             diverged_h2;
   logic             clear_h1;
+  logic             equal_h1;  // shadow outputs equal the primary's two back
   logic             mismatch_h1;
   logic             live_h1;  // out of reset in the previous cycle
   logic             live_h2;
@@ -70,6 +71,7 @@ module formal_lockstep #(
       diverged_h1 <= 1'b0;
       diverged_h2 <= 1'b0;
       clear_h1    <= 1'b0;
+      equal_h1    <= 1'b0;
       mismatch_h1 <= 1'b0;
       live_h1     <= 1'b0;
       live_h2     <= 1'b0;
@@ -82,6 +84,7 @@ module formal_lockstep #(
       diverged_h1 <= diverged;
       diverged_h2 <= diverged_h1;
       clear_h1    <= clear;
+      equal_h1    <= u_ls.shadow_out == out_h2;
       mismatch_h1 <= mismatch;
       live_h1     <= 1'b1;
       live_h2     <= live_h1;
@@ -100,11 +103,11 @@ module formal_lockstep #(
   assert property (@(posedge clk) !rst_n || !mismatch || mismatch_h1 || diverged_h2);
   a_ls_reset :
   assert property (@(posedge clk) live_h1 || !mismatch);
-  // The release gate trusts agree only when the shadow's outputs of this
-  // cycle and the last one equal the primary's of two cycles earlier.
+  // The release gate trusts agree only when the shadow's outputs of the last
+  // cycle and the one before equal the primary's of two cycles earlier.
   a_ls_agree :
   assert property (@(posedge clk) !rst_n || !agree ||
-      (u_ls.shadow_out == out_h2 && !diverged_h1 && !mismatch && !clear));
+      (equal_h1 && !diverged_h2 && !mismatch_h1 && !clear_h1));
 
   // The shadow units see the primary inputs exactly two cycles late.
   generate
@@ -140,7 +143,7 @@ module formal_lockstep #(
   a_sim_cause :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(mismatch) |-> $past(diverged, 2));
   a_sim_agree :
-  assert property (@(posedge clk) disable iff (!rst_n) agree |-> !diverged && !mismatch);
+  assert property (@(posedge clk) disable iff (!rst_n) agree |-> $past(!diverged && !mismatch));
 `endif
 
 endmodule

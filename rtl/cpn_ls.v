@@ -18,7 +18,7 @@ module cpn_ls #(
 
     input  wire clear,
     output wire mismatch,
-    output wire agree     // no difference up to the primary's cycle two back
+    output wire agree     // no difference up to the primary's cycle three back
 );
 
   localparam integer CHUNKS = (OUT_W + 31) / 32;
@@ -666,6 +666,7 @@ module cpn_ls #(
   reg [CHUNKS-1:0] chunk_diff_q;
   reg [SETTLE-1:0] settle_q;
   reg mismatch_q;
+  reg agree_q;
   wire settling = clear | (|settle_q);
 
   integer c;
@@ -678,8 +679,10 @@ module cpn_ls #(
       chunk_diff_q <= {CHUNKS{1'b0}};
       settle_q <= {SETTLE{1'b1}};
       mismatch_q <= 1'b0;
+      agree_q <= 1'b0;
     end else begin
       settle_q <= {settle_q[SETTLE-2:0], clear};
+      agree_q <= ~settling & ~mismatch_q & ~(|chunk_diff_q) & ~(|chunk_diff);
       chunk_diff_q <= {CHUNKS{~settling}} & chunk_diff;
       if (clear) mismatch_q <= 1'b0;
       else if (|chunk_diff_q) mismatch_q <= 1'b1;
@@ -689,8 +692,9 @@ module cpn_ls #(
   assign mismatch = mismatch_q;
 
   // RELEASE GATE
-  // The AR and AW gates use the compare of the current cycle before it is
-  // registered, so that a request waits two cycles and not four.
-  assign agree = ~settling & ~mismatch_q & ~(|chunk_diff_q) & ~(|chunk_diff);
+  // The verdict takes the compare of the current cycle before it is combined
+  // in chunks and registers it, so that a request waits three cycles and the
+  // full compare never reaches the ready inputs of the engines.
+  assign agree = agree_q;
 
 endmodule

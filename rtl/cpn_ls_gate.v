@@ -3,7 +3,7 @@ module cpn_ls_gate (
     input wire clk,
     input wire rst_n,
 
-    input wire agree,  // the shadow agrees up to the primary's cycle two back
+    input wire agree,  // the shadow agrees up to the primary's cycle three back
     input wire absorb, // a mismatch is being quiesced
 
     // AR
@@ -54,7 +54,7 @@ module cpn_ls_gate (
 );
 
   localparam [1:0] RESP_OKAY = 2'b00;
-  localparam [1:0] HOLD = 2'd2;  // cycles a new request waits for the shadow
+  localparam [1:0] HOLD = 2'd3;  // cycles a new request waits for the shadow
 
   // READ REQUESTS
   // A read held when a mismatch came is let out during the quiesce only if the
@@ -64,7 +64,7 @@ module cpn_ls_gate (
   // reaches the port. The restarted job reads every tile again.
   reg [1:0] ar_age_q;
   reg ar_open_q;  // offered at the port, not yet taken
-  reg ar_clean_q;  // agreed with when one cycle old
+  reg ar_clean_q;  // agreed with when two cycles old
   reg drop_r_q;  // zero beats of a dropped read are being sent
   reg [7:0] drop_left_q;  // beats after the current one
   reg [3:0] drop_rid_q;
@@ -90,7 +90,7 @@ module cpn_ls_gate (
       if (!eng_arvalid || eng_arready) ar_age_q <= 2'd0;
       else if (ar_age_q != HOLD) ar_age_q <= ar_age_q + 2'd1;
       if (!eng_arvalid || eng_arready) ar_clean_q <= 1'b0;
-      else if (ar_age_q == 2'd1) ar_clean_q <= agree;
+      else if (ar_age_q == HOLD - 2'd1) ar_clean_q <= agree;
 
       // dropped read
       if (ar_drop) begin
