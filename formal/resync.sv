@@ -23,6 +23,8 @@ module formal_ls_resync #(
     input logic              seq_end_valid,
     input logic              end_ready,
     input logic [       7:0] seq_end_status,
+    input logic [      31:0] seq_end_retries,
+    input logic [      31:0] seq_end_corrected,
     input logic              seq_busy,
     input logic              rd_idle,
     input logic              wr_idle,
@@ -55,6 +57,8 @@ module formal_ls_resync #(
   wire              seq_end_ready;
   wire              end_valid;
   wire [       7:0] end_status;
+  wire [      31:0] end_retries;
+  wire [      31:0] end_corrected;
   wire              er_valid;
   wire [     127:0] er_record;
   wire [      15:0] fail_flags;
@@ -65,50 +69,54 @@ module formal_ls_resync #(
       .WORD_W(WORD_W),
       .SETTLE(SETTLE)
   ) u_resync (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .retry_limit   (retry_limit),
-      .mismatch      (mismatch),
-      .ctrl_abort    (ctrl_abort),
-      .eng_halt      (eng_halt),
-      .eng_clear     (eng_clear),
-      .seq_abort     (seq_abort),
-      .seq_halt      (seq_halt),
-      .seq_clear     (seq_clear),
-      .ls_clear      (ls_clear),
-      .job_valid     (job_valid),
-      .job_ready     (job_ready),
-      .job_desc      (job_desc),
-      .job_index     (job_index),
-      .job_p         (job_p),
-      .job_mu        (job_mu),
-      .job_k         (job_k),
-      .seq_job_valid (seq_job_valid),
-      .seq_job_ready (seq_job_ready),
-      .seq_job_desc  (seq_job_desc),
-      .seq_job_index (seq_job_index),
-      .seq_job_p     (seq_job_p),
-      .seq_job_mu    (seq_job_mu),
-      .seq_job_k     (seq_job_k),
-      .seq_end_valid (seq_end_valid),
-      .seq_end_ready (seq_end_ready),
-      .end_valid     (end_valid),
-      .end_ready     (end_ready),
-      .seq_end_status(seq_end_status),
-      .end_status    (end_status),
-      .seq_busy      (seq_busy),
-      .rd_idle       (rd_idle),
-      .wr_idle       (wr_idle),
-      .job_tag       (job_tag),
-      .job_number    (job_number),
-      .rb_er_valid   (rb_er_valid),
-      .rb_er_record  (rb_er_record),
-      .er_valid      (er_valid),
-      .er_record     (er_record),
-      .rb_fail_flags (rb_fail_flags),
-      .fail_flags    (fail_flags),
-      .busy          (busy),
-      .absorb        (absorb)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .retry_limit      (retry_limit),
+      .mismatch         (mismatch),
+      .ctrl_abort       (ctrl_abort),
+      .eng_halt         (eng_halt),
+      .eng_clear        (eng_clear),
+      .seq_abort        (seq_abort),
+      .seq_halt         (seq_halt),
+      .seq_clear        (seq_clear),
+      .ls_clear         (ls_clear),
+      .job_valid        (job_valid),
+      .job_ready        (job_ready),
+      .job_desc         (job_desc),
+      .job_index        (job_index),
+      .job_p            (job_p),
+      .job_mu           (job_mu),
+      .job_k            (job_k),
+      .seq_job_valid    (seq_job_valid),
+      .seq_job_ready    (seq_job_ready),
+      .seq_job_desc     (seq_job_desc),
+      .seq_job_index    (seq_job_index),
+      .seq_job_p        (seq_job_p),
+      .seq_job_mu       (seq_job_mu),
+      .seq_job_k        (seq_job_k),
+      .seq_end_valid    (seq_end_valid),
+      .seq_end_ready    (seq_end_ready),
+      .end_valid        (end_valid),
+      .end_ready        (end_ready),
+      .seq_end_status   (seq_end_status),
+      .end_status       (end_status),
+      .seq_end_retries  (seq_end_retries),
+      .end_retries      (end_retries),
+      .seq_end_corrected(seq_end_corrected),
+      .end_corrected    (end_corrected),
+      .seq_busy         (seq_busy),
+      .rd_idle          (rd_idle),
+      .wr_idle          (wr_idle),
+      .job_tag          (job_tag),
+      .job_number       (job_number),
+      .rb_er_valid      (rb_er_valid),
+      .rb_er_record     (rb_er_record),
+      .er_valid         (er_valid),
+      .er_record        (er_record),
+      .rb_fail_flags    (rb_fail_flags),
+      .fail_flags       (fail_flags),
+      .busy             (busy),
+      .absorb           (absorb)
   );
 
   logic started = 1'b0;
@@ -122,6 +130,7 @@ module formal_ls_resync #(
   logic [1023:0] desc_h;
   logic [   2:0] state_h1;
   logic          mismatch_idle_h1;
+  logic          halt_restart_h1;  // halted while clearing or restarting
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -129,11 +138,13 @@ module formal_ls_resync #(
       desc_h           <= '0;
       state_h1         <= RS_IDLE;
       mismatch_idle_h1 <= 1'b0;
+      halt_restart_h1  <= 1'b0;
     end else begin
       quiet_run        <= !lanes_empty ? 3'd0 : (quiet_run == 3'd7) ? quiet_run : quiet_run + 3'd1;
       desc_h           <= (job_valid && job_ready) ? job_desc : desc_h;
       state_h1         <= u_resync.state;
       mismatch_idle_h1 <= mismatch && u_resync.state == RS_IDLE && !eng_clear;
+      halt_restart_h1  <= eng_halt && (u_resync.state == RS_CLEAR || u_resync.state == RS_RESTART);
     end
   end
 
@@ -157,6 +168,8 @@ module formal_ls_resync #(
   a_rs_spent_fails :
   assert property (@(posedge clk) !rst_n || u_resync.state != RS_SPENT || !end_valid ||
       end_status != ST_OK);
+  a_rs_halt_drops_restart :
+  assert property (@(posedge clk) !rst_n || !halt_restart_h1 || u_resync.state == RS_IDLE);
   a_rs_mismatch_taken :
   assert property (@(posedge clk) !rst_n || !mismatch_idle_h1 || u_resync.state != RS_IDLE);
 
