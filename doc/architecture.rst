@@ -443,7 +443,7 @@ outputs every cycle. The block generators of ``cpn_rd`` and ``cpn_wr``
 issuers and the write send path are outside the shadow (see "Known issues").
 
 A release gate on each port (``cpn_ls_gate``) holds every new AR and AW for
-two cycles. The request is let out only when the compare has agreed up to
+three cycles, because the compare's verdict is registered. The request is let out only when the compare has agreed up to
 the cycle in which it was first offered, and once offered at the port it
 stays there until taken. W beats and B responses of bursts already let out
 pass unchanged.

@@ -109,9 +109,10 @@ the state of every drain chunk (not read, answered, OKAY, to reissue).
 Lockstep mismatch, quiesce and resync
 -------------------------------------
 
-Every new AR and AW is held at the release gate of its port for two cycles
-and let out only when the lockstep compare has agreed up to the cycle in
-which the request was first offered. A request that has been offered at the
+Every new AR and AW is held at the release gate of its port for three
+cycles and let out only when the lockstep compare has agreed up to the cycle
+in which the request was first offered. The compare's verdict is registered
+in cpn_ls before it reaches the gates, which is why the hold is three cycles. A request that has been offered at the
 port stays there until it is taken. W beats of bursts already let out keep
 flowing, and after a divergence they may carry wrong or reordered data.
 
@@ -120,7 +121,7 @@ We restart the whole job on a mismatch:
 * cpn_seq is halted. The quiesce takes every R and B and sends the owed W
   beats of every burst already let out.
 * A read held at the gate is let out only if the lockstep agreed with it
-  when it was one cycle old. Any other held read is answered at the gate with
+  when it was two cycles old. Any other held read is answered at the gate with
   zero data and OKAY, so that the read engine goes idle and no wrong address
   reaches memory.
 * Writes held at the gate never reach the port. The gate takes each of them,
@@ -137,15 +138,19 @@ We restart the whole job on a mismatch:
   no completion record.
 * Each resync pushes one error record of kind LOCKSTEP (``RETRY`` counts the
   resyncs of the job) and sets LOCKSTEP in the job's completion flags, because
-  the restarted job clears the window's own records and flags.
+  the restarted job clears the window's own records and flags. The replays
+  and corrections of every cleared run are kept and added to the completion
+  record.
 * Resyncs are counted per job against ``RETRY_LIMIT``. Past the limit no
   resync is started. The mismatch stays asserted, so the job's tiles are
   flagged until it fails on its tile flags, writes held at the gate are still
   dropped, and a job that would end OK ends RETRY_LIMIT instead. Both copies
   are cleared once its record has been taken.
 * An abort written during a resync is held and applied to the restarted job.
-  The soft reset waits for the resync to end, because the engine counts as
-  busy until then. No test covers an abort or a soft reset during a resync.
+  A soft reset that halts the sequencer while the resync clears or restarts
+  drops the restart, so the resync ends idle after its quiesce and the job
+  writes no record (``lockstep_soft_reset``). No test covers an abort during
+  a resync.
 
 Difference from the planned resync
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

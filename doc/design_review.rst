@@ -105,15 +105,14 @@ case (see the tile commit and replay protocol, "Cases for simulation").
        the buffer whatever its response, its chunk is not freed, and the drain
        sums are recomputed.
      - make model: tile_commit (REISSUE_DIVERGED), lockstep_w_order
-       (fails, see known issues)
    * - A bit flip in the held N^-1, p or mu register corrupts a whole job that
        completes OK.
      - high
      - N^-1, p, mu and k are stored with check bits (residue mod 2^32 - 1),
        checked when loaded and continuously while a job runs. An error fails
        the job or replays it.
-     - unit reg (context word flip), fault_lockstep, planned:
-       test_field_register_flip
+     - unit reg (context word flip), fault_lockstep, fault_held_const (a
+       lane's held p)
    * - A reset with AXI traffic outstanding lets old responses into the next
        job.
      - high

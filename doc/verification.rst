@@ -278,9 +278,11 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        RETRY_LIMIT, with error records carrying the tag and a final record with
        the ring index; then exact jobs
    * - ``abort``
-     - ``CTRL.ABORT`` during a 2^14 batch of two, record ABORTED (OK only with
-       exact data), every burst answered, a second abort while idle has no
-       effect, then exact jobs
+     - ``CTRL.ABORT`` during a 2^14 batch of two. The expected status comes
+       from what reached memory: OK if the job's record was written before the
+       abort, ABORTED while destination lines are still unwritten after it
+       (an abort that meets the last data write fails the test). Every burst
+       answered, a second abort while idle has no effect, then exact jobs
    * - ``reset_hard``
      - ``rst_n`` with the memory model's reset during traffic, for 1 to 20
        cycles, an ID read presented in the first cycle after release, register
@@ -441,6 +443,23 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        that position and step match and only the tile differs. The word must
        be flagged and not corrected, and the job ends OK and exact after a
        replay.
+   * - ``ecc_axi_store``
+     - One-bit (seed 1) and two-bit (seed 2) flips in the landing rows of the
+       read engine and in the burst buffers and factor store of the write
+       engine. A one-bit flip must be corrected and counted once, and a
+       two-bit flip must be replayed. Every job ends OK and exact.
+   * - ``fault_held_const``
+     - One bit of one lane's held p flipped during a job. The job ends
+       CONST_ERROR with one final record of that kind, and the next job is
+       exact.
+   * - ``lockstep_soft_reset``
+     - The primary's sequencer state flipped, and ``CTRL.SOFT_RESET`` written
+       a few cycles after the mismatch. The engine ends idle with every burst
+       answered, no record for the stopped job, and the next job is exact.
+   * - ``fault_soak_bp``
+     - The fault soak with latency jitter and backpressure. Jobs must end OK
+       and exact with one response per request. It makes no cost check,
+       because its clean and faulty runs are not comparable.
    * - ``rollback_cost_late_read``
      - One DECERR on one of the last source bursts of a one-tile 2^13 inverse
        coset job at 200-cycle latency, measured against a clean run. The
