@@ -13,6 +13,15 @@ module cpn_rb (
     input wire [ 1:0] tile_slot,
     input wire [31:0] tile_index,
     input wire [ 3:0] tile_pass,
+    input wire        tile_half,
+
+    // errors known before the verdict, from cpn_rd and cpn_cbuf
+    input wire       rd_done_valid,
+    input wire [2:0] rd_done_kind,
+    input wire [1:0] rd_done_slot,
+    input wire       rd_done_err,
+    input wire       ecc_uncorr,
+    input wire       ecc_uncorr_half,
 
     // tile result, from cpn_chk
     input wire        res_valid,
@@ -48,6 +57,7 @@ module cpn_rb (
 
   localparam integer SLOTS = 4;
   localparam [15:0] FAIL_MASK = ~(16'd1 << CPN_EF_ECC_CORR);
+  localparam [2:0] RDK_FILL = 3'd0;
 
   // WINDOW STATE
   reg [SLOTS-1:0] busy_q;  // issued, not committed
@@ -60,6 +70,8 @@ module cpn_rb (
   reg [1:0] tail_q;
   reg failed_q;
   reg [15:0] job_flags_q;  // error kinds seen in the job
+  reg [SLOTS-1:0] half_q;
+  reg [SLOTS-1:0] rewinding_q;  // replayed, not yet issued again
 
   wire [1:0] head_slot = order_q[head_q];
   wire head_ready = busy_q[head_slot] & passed_q[head_slot] & ~failed_q;
@@ -72,9 +84,10 @@ module cpn_rb (
   wire head_commit = head_ready & ~(reissue & (tile_slot == head_slot));
 
   // RESULT DECISION
-  // A result that meets a re-issue of its own slot belongs to the old attempt.
+  // A result that meets a re-issue of its own slot belongs to the old attempt, and so
+  // does the result of a tile replayed before its verdict.
   wire res_take = res_valid & busy_q[res_slot] & ~passed_q[res_slot] & ~failed_q &
-      ~(tile_valid & (tile_slot == res_slot));
+      ~rewinding_q[res_slot] & ~(tile_valid & (tile_slot == res_slot));
   wire res_ok = res_take & res_pass & ~|(res_flags & FAIL_MASK);
   wire res_bad = res_take & ~res_ok;
   wire can_retry = (tries_q[res_slot] < retry_limit);
@@ -82,15 +95,72 @@ module cpn_rb (
   wire do_replay = res_bad & can_retry & ~sw_take;
   wire do_fail_retry = res_bad & ~can_retry & ~sw_take;
 
+  // EARLY REPLAY
+  // A read error on a fill and an uncorrectable cbuf word replay the tile at once
+  // instead of after its drain. An ECC error names only its half, where an older tile
+  // may still drain while a younger one computes, so the older one is replayed, which
+  // rewinds both. Transpose tiles and every error seen while a replay waits for its
+  // re-issue are left to the verdict.
+  reg [SLOTS-1:0] row_tile;
+  reg [SLOTS-1:0] early_live;
+  reg [SLOTS-1:0] rresp_hit;
+  reg [SLOTS-1:0] ecc_hit;
+  reg [SLOTS-1:0] rresp_q;
+  reg [SLOTS-1:0] ecc_q;
+  reg [1:0] age;
+  reg [1:0] ecc_age;
+  reg [1:0] early_age;
+  reg [1:0] early_slot;
+  reg early_any;
+  wire rewind_wait = |rewinding_q;
+  wire fill_err = rd_done_valid & rd_done_err & (rd_done_kind == RDK_FILL);
+  integer e;
+  always @* begin
+    ecc_hit = {SLOTS{1'b0}};
+    ecc_age = 2'd3;
+    early_age = 2'd3;
+    early_slot = 2'd0;
+    early_any = 1'b0;
+    for (e = 0; e < SLOTS; e = e + 1) begin
+      row_tile[e] = (pass_q[e] == CPN_PASS_NTT) | (pass_q[e] == CPN_PASS_S1) |
+          (pass_q[e] == CPN_PASS_S3);
+      early_live[e] = busy_q[e] & ~passed_q[e] & row_tile[e] & ~(tile_valid & (tile_slot == e[1:0]));
+      rresp_hit[e] = fill_err & (rd_done_slot == e[1:0]) & early_live[e];
+    end
+    for (e = 0; e < SLOTS; e = e + 1) begin
+      age = e[1:0] - head_slot;
+      if (ecc_uncorr && early_live[e] && half_q[e] == ecc_uncorr_half && age <= ecc_age) begin
+        ecc_age = age;
+        ecc_hit = {SLOTS{1'b0}};
+        ecc_hit[e] = 1'b1;
+      end
+      if ((rresp_q[e] || ecc_q[e]) && early_live[e] && age <= early_age) begin
+        early_age  = age;
+        early_slot = e[1:0];
+        early_any  = 1'b1;
+      end
+    end
+  end
+
+  wire early_take = early_any & ~rewind_wait & ~failed_q & ~sw_take & ~res_bad;
+  wire early_retry = (tries_q[early_slot] < retry_limit);
+  wire early_replay = early_take & early_retry;
+  wire early_fail = early_take & ~early_retry;
+  wire [15:0] early_flags = ({15'd0, ecc_q[early_slot]} << CPN_EF_ECC_UNCORR) |
+      ({15'd0, rresp_q[early_slot]} << CPN_EF_RRESP);
+
+  wire any_replay = do_replay | early_replay;
+  wire [1:0] any_slot = do_replay ? res_slot : early_slot;
+
   // BRESP REISSUES
   // A reissued write counts against the retries of its tile like a replay does. Its error
   // record waits for a cycle without a result or input record.
   wire wr_take = wr_retry_valid & ~failed_q & ~sw_take;
-  wire wr_with_replay = do_replay & (res_slot == wr_retry_slot);
+  wire wr_with_replay = any_replay & (any_slot == wr_retry_slot);
   wire [3:0] wr_tries = tries_q[wr_retry_slot] + {3'd0, wr_with_replay};
   wire wr_can_retry = wr_tries < retry_limit;
   wire wr_replay = wr_take & wr_can_retry;
-  wire wr_fail = wr_take & ~wr_can_retry & ~do_fail_retry;
+  wire wr_fail = wr_take & ~wr_can_retry & ~do_fail_retry & ~early_fail;
   wire [15:0] wr_flag = wr_take ? (16'd1 << CPN_EF_BRESP) : 16'd0;
 
   reg [4:0] wr_pend_q[0:SLOTS-1];  // BRESP records not yet pushed
@@ -103,7 +173,7 @@ module cpn_rb (
     for (w = 0; w < SLOTS; w = w + 1) wr_waiting[w] = wr_pend_q[w] != 5'd0;
     for (w = SLOTS - 1; w >= 0; w = w - 1) if (wr_waiting[w]) wr_pick = w[1:0];
   end
-  wire wr_emit = (|wr_waiting) & ~sw_take & ~res_bad;
+  wire wr_emit = (|wr_waiting) & ~sw_take & ~res_bad & ~early_take;
 
   // lowest flag that fails the tile, for the record kind
   reg [3:0] res_kind;
@@ -132,6 +202,12 @@ module cpn_rb (
     if (sw_take) begin
       record[CPN_E_KIND_LSB+:4] = sw_kind;
       record[CPN_E_FINAL] = 1'b1;
+    end else if (early_take) begin
+      record[CPN_E_KIND_LSB+:4] = ecc_q[early_slot] ? CPN_EF_ECC_UNCORR[3:0] : CPN_EF_RRESP[3:0];
+      record[CPN_E_PASS_LSB+:4] = pass_q[early_slot];
+      record[CPN_E_RETRY_LSB+:8] = {4'd0, tries_q[early_slot]};
+      record[CPN_E_TILE_LSB+:32] = tile_q[early_slot];
+      record[CPN_E_FINAL] = early_fail;
     end else if (!res_bad) begin
       record[CPN_E_KIND_LSB+:4] = CPN_EF_BRESP[3:0];
       record[CPN_E_PASS_LSB+:4] = pass_q[wr_pick];
@@ -170,6 +246,10 @@ module cpn_rb (
       tail_q <= 2'd0;
       failed_q <= 1'b0;
       job_flags_q <= 16'd0;
+      half_q <= {SLOTS{1'b0}};
+      rewinding_q <= {SLOTS{1'b0}};
+      rresp_q <= {SLOTS{1'b0}};
+      ecc_q <= {SLOTS{1'b0}};
       for (s = 0; s < SLOTS; s = s + 1) begin
         tile_q[s] <= 32'd0;
         pass_q[s] <= 4'd0;
@@ -205,6 +285,9 @@ module cpn_rb (
       retry_inc_q <= 1'b0;
       retry_pend_q <= 3'd0;
       wr_final_q <= {SLOTS{1'b0}};
+      rewinding_q <= {SLOTS{1'b0}};
+      rresp_q <= {SLOTS{1'b0}};
+      ecc_q <= {SLOTS{1'b0}};
       for (s = 0; s < SLOTS; s = s + 1) wr_pend_q[s] <= 5'd0;
     end else begin
       // commit the oldest tile once it has passed
@@ -223,6 +306,8 @@ module cpn_rb (
       // its place in the window.
       if (tile_valid) begin
         passed_q[tile_slot] <= 1'b0;
+        half_q[tile_slot] <= tile_half;
+        rewinding_q[tile_slot] <= 1'b0;
         if (!reissue) begin
           busy_q[tile_slot] <= 1'b1;
           tile_q[tile_slot] <= tile_index;
@@ -235,25 +320,38 @@ module cpn_rb (
 
       // results
       if (res_ok) passed_q[res_slot] <= 1'b1;
-      if (do_replay) tries_q[res_slot] <= tries_q[res_slot] + 4'd1;
+      if (any_replay) begin
+        tries_q[any_slot] <= tries_q[any_slot] + 4'd1;
+        rewinding_q[any_slot] <= 1'b1;
+      end
       if (wr_replay) tries_q[wr_retry_slot] <= wr_tries + 4'd1;
-      replay_valid_q <= do_replay;
-      replay_slot_q <= res_slot;
-      retries_q <= retries_q + {31'd0, do_replay} + {31'd0, wr_replay};
+      replay_valid_q <= any_replay;
+      replay_slot_q <= any_slot;
+      retries_q <= retries_q + {31'd0, any_replay} + {31'd0, wr_replay};
 
       // The retry counter takes one increment a cycle.
-      retry_inc_q <= (retry_pend_q != 3'd0) | do_replay | wr_replay;
-      retry_pend_q <= retry_pend_q + {2'd0, do_replay} + {2'd0, wr_replay} -
-          {2'd0, (retry_pend_q != 3'd0) | do_replay | wr_replay};
+      retry_inc_q <= (retry_pend_q != 3'd0) | any_replay | wr_replay;
+      retry_pend_q <= retry_pend_q + {2'd0, any_replay} + {2'd0, wr_replay} -
+          {2'd0, (retry_pend_q != 3'd0) | any_replay | wr_replay};
+
+      // early errors wait here for a cycle without a result decision
+      if (any_replay || early_fail || rewind_wait) begin
+        rresp_q <= {SLOTS{1'b0}};
+        ecc_q   <= {SLOTS{1'b0}};
+      end else begin
+        rresp_q <= (rresp_q | rresp_hit) & early_live;
+        ecc_q   <= (ecc_q | ecc_hit) & early_live;
+      end
 
       // job failure
       job_flags_q <= job_flags_q | wr_flag | (res_take ? res_flags : 16'd0) |
-          (sw_take ? sw_err_flags : 16'd0);
-      fail_valid_q <= sw_take | do_fail_retry | wr_fail;
-      if (sw_take || do_fail_retry || wr_fail) begin
+          (sw_take ? sw_err_flags : 16'd0) | (early_take ? early_flags : 16'd0);
+      fail_valid_q <= sw_take | do_fail_retry | early_fail | wr_fail;
+      if (sw_take || do_fail_retry || early_fail || wr_fail) begin
         failed_q <= 1'b1;
         fail_status_q <= sw_take ? sw_status : CPN_ST_RETRY_LIMIT;
-        fail_tile_q <= sw_take ? 32'd0 : do_fail_retry ? tile_q[res_slot] : tile_q[wr_retry_slot];
+        fail_tile_q <= sw_take ? 32'd0 : do_fail_retry ? tile_q[res_slot] :
+            early_fail ? tile_q[early_slot] : tile_q[wr_retry_slot];
       end
 
       // error records
@@ -262,8 +360,8 @@ module cpn_rb (
             {4'd0, wr_emit & (wr_pick == s[1:0])};
       end
       if (wr_fail) wr_final_q[wr_retry_slot] <= 1'b1;
-      er_valid_q <= sw_take | res_bad | wr_emit;
-      if (sw_take || res_bad || wr_emit) er_record_q <= record;
+      er_valid_q <= sw_take | res_bad | early_take | wr_emit;
+      if (sw_take || res_bad || early_take || wr_emit) er_record_q <= record;
     end
   end
 

@@ -538,13 +538,15 @@ module cpn_seq_tile #(
         table_active <= 1'b0;
       end
 
-      // fill chunks arrive and settle once their products have left the lanes
+      // Fill chunks arrive and settle once their products have left the lanes.
+      // The merge waits out a rewind, or it would restore the chunks that the
+      // rewind clears.
       if (done_fill) begin
         settling[rd_done_half] <= settling[rd_done_half] | (16'd1 << rd_done_chunk);
         settle_count           <= SETTLE[5:0];
       end else if (settle_count != 6'd0) begin
         settle_count <= settle_count - 6'd1;
-      end else begin
+      end else if (!rewind) begin
         for (h = 0; h < 2; h = h + 1) begin
           present[h]  <= present[h] | settling[h];
           settling[h] <= 16'd0;

@@ -7,6 +7,13 @@ module cpn_rb_sva (
     input logic        tile_valid,
     input logic [ 1:0] tile_slot,
     input logic [31:0] tile_index,
+    input logic        tile_half,
+    input logic        rd_done_valid,
+    input logic [ 2:0] rd_done_kind,
+    input logic [ 1:0] rd_done_slot,
+    input logic        rd_done_err,
+    input logic        ecc_uncorr,
+    input logic        ecc_uncorr_half,
     input logic        res_valid,
     input logic [ 1:0] res_slot,
     input logic        res_pass,
@@ -38,6 +45,9 @@ module cpn_rb_sva (
   logic failed;
   logic [31:0] index[4];
   logic rewound;  // a replay was decided in this job
+  logic [3:0] rewinding;  // replayed, not issued again
+  logic [3:0] half;
+  logic [3:0] early_seen;  // fill read error or cbuf ECC error on the half since issue
 
   // A re-issue of a live slot restarts its tile and leaves the window as it is.
   wire reissue = tile_valid && issued[tile_slot] && !(commit_valid && commit_slot == tile_slot);
@@ -45,8 +55,11 @@ module cpn_rb_sva (
   wire clean = res_pass && (res_flags & ~(16'd1 << CPN_EF_ECC_CORR)) == 16'd0;
   // A result in the cycle of fail_valid comes after the job's failure and is
   // ignored by the unit, so the model must not expect a decision for it.
+  // A result of a tile replayed before its verdict belongs to the old attempt.
   wire taken = res_valid && issued[res_slot] && !passed[res_slot] && !failed && !fail_valid &&
-      !(tile_valid && tile_slot == res_slot);
+      !(tile_valid && tile_slot == res_slot) && !rewinding[res_slot] &&
+      !(replay_valid && replay_slot == res_slot);
+  wire fill_err = rd_done_valid && rd_done_err && rd_done_kind == 3'd0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n || job_start) begin
@@ -57,15 +70,25 @@ module cpn_rb_sva (
       owed    <= 4'd0;
       failed  <= 1'b0;
       rewound <= 1'b0;
+      rewinding <= 4'd0;
+      early_seen <= 4'd0;
     end else begin
-      // A commit frees its slot for an issue in the same cycle.
+      for (int s = 0; s < 4; s++) begin
+        if ((fill_err && rd_done_slot == 2'(s)) || (ecc_uncorr && ecc_uncorr_half == half[s]))
+          early_seen[s] <= 1'b1;
+      end
+      if (replay_valid) rewinding[replay_slot] <= 1'b1;
       if (commit_valid) begin
         head <= head + 2'd1;
         issued[commit_slot] <= 1'b0;
         passed[commit_slot] <= 1'b0;
       end
+      // A commit frees its slot for an issue in the same cycle.
       if (tile_valid) begin
         passed[tile_slot] <= 1'b0;
+        half[tile_slot] <= tile_half;
+        rewinding[tile_slot] <= 1'b0;
+        early_seen[tile_slot] <= 1'b0;
       end
       if (tile_valid && !reissue) begin
         order[head+count[1:0]] <= tile_slot;
@@ -97,8 +120,10 @@ module cpn_rb_sva (
   assert property (commit_valid |-> !failed);
 
   // ONE DECISION PER RESULT
+  // A replay follows a failed result, or an early error of a tile without a verdict.
   a_replay_owed :
-  assert property (replay_valid |-> owed[replay_slot]);
+  assert property (replay_valid |-> owed[replay_slot] || (early_seen[replay_slot] &&
+                   !passed[replay_slot]));
   a_decision_made :
   assert property (taken && !clean && !sw_err_valid |=> replay_valid || fail_valid);
   a_fail_once :
@@ -139,6 +164,13 @@ bind cpn_rb cpn_rb_sva u_rb_sva (
     .tile_valid(tile_valid),
     .tile_slot(tile_slot),
     .tile_index(tile_index),
+    .tile_half(tile_half),
+    .rd_done_valid(rd_done_valid),
+    .rd_done_kind(rd_done_kind),
+    .rd_done_slot(rd_done_slot),
+    .rd_done_err(rd_done_err),
+    .ecc_uncorr(ecc_uncorr),
+    .ecc_uncorr_half(ecc_uncorr_half),
     .res_valid(res_valid),
     .res_slot(res_slot),
     .res_pass(res_pass),

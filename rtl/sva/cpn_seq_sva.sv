@@ -10,6 +10,8 @@ module cpn_seq_sva #(
     input logic [31:0] cfg_batch,
     input logic        rb_job_start,
     input logic        rewind,
+    input logic [15:0] rewind_tile,
+    input logic [ 1:0] oldest_tile,
 
     input logic        rd_cmd_valid,
     input logic        rd_cmd_ready,
@@ -223,10 +225,17 @@ module cpn_seq_sva #(
   // NO DRAIN CHUNK BEFORE ITS STAGE 13
   // Every stage-13 double-cycle of a drain chunk must have left the lanes
   // before the chunk is handed to the write engine, and none may follow.
+  // A rewind forgets only the counts of the replayed tile and younger ones,
+  // because an older tile goes on draining.
   logic [ 5:0] final_seen  [2][16];
+  logic [ 1:0] final_slot  [2][16];
   logic [31:0] final_at    [2][16];
   logic [ 3:0] final_chunk;
   logic        final_wb;
+
+  function automatic logic slot_rewound(logic [1:0] slot);
+    return (slot - oldest_tile) >= (rewind_tile[1:0] - oldest_tile);
+  endfunction
   assign final_wb = pe_out_valid && pe_out_tag[CPN_PT_DEST_LSB+:2] == CPN_DEST_CBUF &&
       pe_out_tag[CPN_PT_SECOND] && pe_out_tag[CPN_PT_STEP_LSB+:CPN_STEP_W] == 5'(LOG_TILE - 1);
   assign final_chunk = drain_chunk_of(pe_out_tag[CPN_PT_WORD_LSB+:CW], cfg_log_n);
@@ -238,12 +247,16 @@ module cpn_seq_sva #(
         final_seen[h][d] <= '0;
         final_at[h][d]   <= '0;
       end
-    end else if (eng_clear || rb_job_start || rewind) begin
+    end else if (eng_clear || rb_job_start) begin
       for (int h = 0; h < 2; h++) for (int d = 0; d < 16; d++) final_seen[h][d] <= '0;
+    end else if (rewind) begin
+      for (int h = 0; h < 2; h++)
+      for (int d = 0; d < 16; d++) if (slot_rewound(final_slot[h][d])) final_seen[h][d] <= '0;
     end else begin
       if (final_wb) begin
         final_seen[pe_out_tag[CPN_PT_HALF]][final_chunk] <=
             final_seen[pe_out_tag[CPN_PT_HALF]][final_chunk] + 6'd1;
+        final_slot[pe_out_tag[CPN_PT_HALF]][final_chunk] <= pe_out_tag[CPN_PT_SLOT_LSB+:2];
         final_at[pe_out_tag[CPN_PT_HALF]][final_chunk] <= now;
       end
       if (wr_cmd_valid && wr_cmd_ready) final_seen[wr_cmd_half][wr_cmd_chunk] <= '0;
@@ -267,18 +280,22 @@ module cpn_seq_sva #(
       final_chunk == wr_cmd_chunk));
 
   // DRAIN ORDER
-  // Whole 2^14 rows drain bits 8 to 6 as 0, 4, 1, 5, 2, 6, 3, 7.
-  logic [3:0] drain_prev;
-  logic       drain_any;
+  // Whole 2^14 rows drain bits 8 to 6 as 0, 4, 1, 5, 2, 6, 3, 7. A drain of
+  // a tile older than the replayed one goes on across the rewind.
+  logic [ 3:0] drain_prev;
+  logic [15:0] drain_prev_tile;
+  logic        drain_any;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drain_prev <= '0;
-      drain_any  <= 1'b0;
-    end else if (eng_clear || rb_job_start || rewind) begin
+      drain_prev      <= '0;
+      drain_prev_tile <= '0;
+      drain_any       <= 1'b0;
+    end else if (eng_clear || rb_job_start || (rewind && drain_prev_tile >= rewind_tile)) begin
       drain_any <= 1'b0;
     end else if (wr_cmd_valid && wr_cmd_ready) begin
-      drain_prev <= wr_cmd_chunk;
-      drain_any  <= 1'b1;
+      drain_prev      <= wr_cmd_chunk;
+      drain_prev_tile <= wr_cmd_tile;
+      drain_any       <= 1'b1;
     end
   end
 
@@ -387,6 +404,8 @@ bind cpn_seq cpn_seq_sva #(
     .cfg_batch(pass_rows),
     .rb_job_start(pass_start),
     .rewind(tile_rewind),
+    .rewind_tile(replay_tile[15:0]),
+    .oldest_tile(oldest_tile[1:0]),
     .rd_cmd_valid(ntt_rd_valid),
     .rd_cmd_ready(rd_cmd_ready),
     .rd_cmd_kind(ntt_rd_kind),
