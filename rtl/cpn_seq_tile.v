@@ -287,8 +287,13 @@ module cpn_seq_tile #(
   reg [1:0] wr_slot_q;
   wire wr_free = ~wr_valid_q | wr_cmd_ready;
   // The factor read of a drain chunk must be taken before its write command.
+  // Once it is taken the write is owed and goes out even after run drops,
+  // because cpn_rd holds the factor rows until that write consumes them and
+  // a stop or a rewind waits for cpn_rd to go idle.
   wire factor_taken = factor_sent & ~(rd_valid_q & (rd_kind_q == KIND_FACTOR));
-  wire write_want = run & drain_active & drain_go & ~write_sent & (factor_taken | ~job_drain_mul);
+  wire write_owed = drain_active & job_drain_mul & factor_sent & ~write_sent;
+  wire write_want = job_drain_mul ? (write_owed & factor_taken) :
+      (run & drain_active & drain_go & ~write_sent);
   wire wr_load = wr_free & write_want;
 
   // WINDOW EVENTS
@@ -669,7 +674,7 @@ module cpn_seq_tile #(
 
   // OUTPUTS
   assign finished        = (tile_total != 32'd0) & (commit_tile == tile_total);
-  assign quiet           = ~rd_valid_q & ~wr_valid_q & (ag_wb_busy == 2'b00);
+  assign quiet           = ~rd_valid_q & ~wr_valid_q & ~write_owed & (ag_wb_busy == 2'b00);
   assign table_ok        = ~table_active & ~table_bad;
   assign table_err       = table_bad;
   assign oldest_tile     = commit_tile;

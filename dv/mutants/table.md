@@ -21,11 +21,11 @@ At most two rows are waived.
 | M06 | reg | rtl/cpn_reg_cpl.v | 224 | `==` | `!=` | reg | active |
 | M07 | rd | rtl/cpn_rd_order.v | 59 | `4'd1` | `4'd2` | axi | active |
 | M08 | rd | rtl/cpn_rd_dlv.v | 292 | `if (beat_end)` | `if (!(beat_end))` | axi | active |
-| M09 | seq | rtl/cpn_seq_tile.v | 451 | `32'd0` | `32'd1` | smoke | active |
+| M09 | seq | rtl/cpn_seq_tile.v | 456 | `32'd0` | `32'd1` | smoke | active |
 | M10 | reg | rtl/cpn_reg.v | 286 | `-` | `+` | reg | active |
-| M11 | seq | rtl/cpn_seq_tile.v | 417 | `1'b0` | `1'b1` | smoke | active |
+| M11 | seq | rtl/cpn_seq_tile.v | 422 | `1'b0` | `1'b1` | smoke | active |
 | M12 | reg | rtl/cpn_reg_axil.v | 79 | `if (w_take)` | `if (!(w_take))` | reg | active |
-| M15 | seq | rtl/cpn_seq_tile.v | 604 | `~(` | `(` | bresp_refill | active |
+| M15 | seq | rtl/cpn_seq_tile.v | 609 | `~(` | `(` | bresp_refill | active |
 | M16 | pe | rtl/cpn_barrett.v | 187 | `2'd1` | `2'd2` | pe | active |
 | M17 | chk | rtl/cpn_chk_reduce.v | 54 | `1'b0` | `1'b1` | chk | active |
 | M19 | rd | rtl/cpn_rd_addr.v | 157 | `7'd7` | `7'd8` | axi | active |
