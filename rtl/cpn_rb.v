@@ -72,6 +72,7 @@ module cpn_rb (
   reg [15:0] job_flags_q;  // error kinds seen in the job
   reg [SLOTS-1:0] half_q;
   reg [SLOTS-1:0] rewinding_q;  // replayed, not yet issued again
+  reg [SLOTS-1:0] retiring_q[0:1];  // committed, still in the window of cpn_seq
 
   wire [1:0] head_slot = order_q[head_q];
   wire head_ready = busy_q[head_slot] & passed_q[head_slot] & ~failed_q;
@@ -79,15 +80,18 @@ module cpn_rb (
   // ISSUE AND COMMIT
   // An issue to a busy slot is a re-issue even in the cycle that slot would commit, and the
   // commit then waits for the new verdict. cpn_seq keeps the tile in its window until it
-  // has seen the commit, so taking the issue as a new tile would commit the tile twice.
-  wire reissue = tile_valid & busy_q[tile_slot];
+  // has seen the commit, two cycles after commit_valid, so an issue to the slot in those
+  // cycles can only be the committed tile again. It is ignored rather than taken as new.
+  wire retiring = retiring_q[0][tile_slot] | retiring_q[1][tile_slot];
+  wire issue = tile_valid & ~retiring;
+  wire reissue = issue & busy_q[tile_slot];
   wire head_commit = head_ready & ~(reissue & (tile_slot == head_slot));
 
   // RESULT DECISION
   // A result that meets a re-issue of its own slot belongs to the old attempt, and so
   // does the result of a tile replayed before its verdict.
   wire res_take = res_valid & busy_q[res_slot] & ~passed_q[res_slot] & ~failed_q &
-      ~rewinding_q[res_slot] & ~(tile_valid & (tile_slot == res_slot));
+      ~rewinding_q[res_slot] & ~(issue & (tile_slot == res_slot));
   wire res_ok = res_take & res_pass & ~|(res_flags & FAIL_MASK);
   wire res_bad = res_take & ~res_ok;
   wire can_retry = (tries_q[res_slot] < retry_limit);
@@ -124,7 +128,7 @@ module cpn_rb (
     for (e = 0; e < SLOTS; e = e + 1) begin
       row_tile[e] = (pass_q[e] == CPN_PASS_NTT) | (pass_q[e] == CPN_PASS_S1) |
           (pass_q[e] == CPN_PASS_S3);
-      early_live[e] = busy_q[e] & ~passed_q[e] & row_tile[e] & ~(tile_valid & (tile_slot == e[1:0]));
+      early_live[e] = busy_q[e] & ~passed_q[e] & row_tile[e] & ~(issue & (tile_slot == e[1:0]));
       rresp_hit[e] = fill_err & (rd_done_slot == e[1:0]) & early_live[e];
     end
     for (e = 0; e < SLOTS; e = e + 1) begin
@@ -248,6 +252,8 @@ module cpn_rb (
       job_flags_q <= 16'd0;
       half_q <= {SLOTS{1'b0}};
       rewinding_q <= {SLOTS{1'b0}};
+      retiring_q[0] <= {SLOTS{1'b0}};
+      retiring_q[1] <= {SLOTS{1'b0}};
       rresp_q <= {SLOTS{1'b0}};
       ecc_q <= {SLOTS{1'b0}};
       for (s = 0; s < SLOTS; s = s + 1) begin
@@ -286,6 +292,8 @@ module cpn_rb (
       retry_pend_q <= 3'd0;
       wr_final_q <= {SLOTS{1'b0}};
       rewinding_q <= {SLOTS{1'b0}};
+      retiring_q[0] <= {SLOTS{1'b0}};
+      retiring_q[1] <= {SLOTS{1'b0}};
       rresp_q <= {SLOTS{1'b0}};
       ecc_q <= {SLOTS{1'b0}};
       for (s = 0; s < SLOTS; s = s + 1) wr_pend_q[s] <= 5'd0;
@@ -298,13 +306,15 @@ module cpn_rb (
         passed_q[head_slot] <= 1'b0;
         head_q <= head_q + 2'd1;
       end
+      retiring_q[0] <= head_commit ? (4'd1 << head_slot) : {SLOTS{1'b0}};
+      retiring_q[1] <= retiring_q[0];
 
       // issue
       // A replay rewinds cpn_seq to the flagged tile and issues it and every
       // younger tile again. Such a re-issue finds its slot busy with the same
       // tile, so it restarts the tile in place and keeps its retry count and
       // its place in the window.
-      if (tile_valid) begin
+      if (issue) begin
         passed_q[tile_slot] <= 1'b0;
         half_q[tile_slot] <= tile_half;
         rewinding_q[tile_slot] <= 1'b0;

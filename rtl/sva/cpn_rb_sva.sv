@@ -48,16 +48,24 @@ module cpn_rb_sva (
   logic [3:0] rewinding;  // replayed, not issued again
   logic [3:0] half;
   logic [3:0] early_seen;  // fill read error or cbuf ECC error on the half since issue
+  logic commit_h1;
+  logic [1:0] commit_slot_h1;
+
+  // cpn_seq counts a committed tile in its window until two cycles after
+  // commit_valid, and nothing may be issued to its slot in that time.
+  wire retiring = (commit_valid && commit_slot == tile_slot) ||
+      (commit_h1 && commit_slot_h1 == tile_slot);
+  wire issue = tile_valid && !retiring;
 
   // A re-issue of a live slot restarts its tile and leaves the window as it is.
-  wire reissue = tile_valid && issued[tile_slot] && !(commit_valid && commit_slot == tile_slot);
+  wire reissue = issue && issued[tile_slot];
 
   wire clean = res_pass && (res_flags & ~(16'd1 << CPN_EF_ECC_CORR)) == 16'd0;
   // A result in the cycle of fail_valid comes after the job's failure and is
   // ignored by the unit, so the model must not expect a decision for it.
   // A result of a tile replayed before its verdict belongs to the old attempt.
   wire taken = res_valid && issued[res_slot] && !passed[res_slot] && !failed && !fail_valid &&
-      !(tile_valid && tile_slot == res_slot) && !rewinding[res_slot] &&
+      !(issue && tile_slot == res_slot) && !rewinding[res_slot] &&
       !(replay_valid && replay_slot == res_slot);
   wire fill_err = rd_done_valid && rd_done_err && rd_done_kind == 3'd0;
 
@@ -72,7 +80,10 @@ module cpn_rb_sva (
       rewound <= 1'b0;
       rewinding <= 4'd0;
       early_seen <= 4'd0;
+      commit_h1 <= 1'b0;
     end else begin
+      commit_h1 <= commit_valid;
+      commit_slot_h1 <= commit_slot;
       for (int s = 0; s < 4; s++) begin
         if ((fill_err && rd_done_slot == 2'(s)) || (ecc_uncorr && ecc_uncorr_half == half[s]))
           early_seen[s] <= 1'b1;
@@ -83,20 +94,19 @@ module cpn_rb_sva (
         issued[commit_slot] <= 1'b0;
         passed[commit_slot] <= 1'b0;
       end
-      // A commit frees its slot for an issue in the same cycle.
-      if (tile_valid) begin
+      if (issue) begin
         passed[tile_slot] <= 1'b0;
         half[tile_slot] <= tile_half;
         rewinding[tile_slot] <= 1'b0;
         early_seen[tile_slot] <= 1'b0;
       end
-      if (tile_valid && !reissue) begin
+      if (issue && !reissue) begin
         order[head+count[1:0]] <= tile_slot;
         issued[tile_slot] <= 1'b1;
         index[tile_slot] <= tile_index;
       end
       if (replay_valid) rewound <= 1'b1;
-      count <= count + 3'(tile_valid && !reissue) - 3'(commit_valid);
+      count <= count + 3'(issue && !reissue) - 3'(commit_valid);
       if (taken && clean) passed[res_slot] <= 1'b1;
       if (replay_valid) owed[replay_slot] <= 1'b0;
       if (taken && !clean) owed[res_slot] <= 1'b1;
@@ -143,6 +153,8 @@ module cpn_rb_sva (
   assert property (reissue |-> tile_index == index[tile_slot]);
   a_reissue_after_replay :
   assert property (reissue |-> rewound);
+  a_no_issue_retiring :
+  assert property (!(tile_valid && retiring));
 
   // BRESP REISSUES
   a_bresp_flagged :
