@@ -53,6 +53,13 @@ module formal_commit_gate (
       .tile_slot     (tile_slot),
       .tile_index    (tile_index),
       .tile_pass     (4'd0),
+      .tile_half     (1'b0),
+      .rd_done_valid (1'b0),
+      .rd_done_kind  (3'd0),
+      .rd_done_slot  (2'd0),
+      .rd_done_err   (1'b0),
+      .ecc_uncorr    (1'b0),
+      .ecc_uncorr_half(1'b0),
       .res_valid     (res_valid),
       .res_slot      (res_slot),
       .res_pass      (res_pass),
@@ -96,8 +103,17 @@ module formal_commit_gate (
   // The failure decision is visible in the cycle that fail_valid is asserted.
   wire stopped = failed || fail_valid;
   // A result that meets an issue of its own slot belongs to the old attempt.
+  logic [3:0] rewinding = 4'd0;
+  always @(posedge clk) begin
+    if (!rst_n || job_start) rewinding <= 4'd0;
+    else begin
+      if (replay_valid) rewinding[replay_slot] <= 1'b1;
+      if (tile_valid) rewinding[tile_slot] <= 1'b0;
+    end
+  end
   wire taken = res_valid && issued[res_slot] && !passed[res_slot] && !stopped &&
-      !(tile_valid && tile_slot == res_slot);
+      !(tile_valid && tile_slot == res_slot) && !rewinding[res_slot] &&
+      !(replay_valid && replay_slot == res_slot);
   wire head_passed = (count != 3'd0) && passed[head_slot] && !stopped;
   wire write_charge = wr_retry_valid && !stopped && !sw_err_valid;
 
@@ -108,6 +124,15 @@ module formal_commit_gate (
   always @(posedge clk) started <= 1'b1;
   u_reset :
   assume property (@(posedge clk) started || !rst_n);
+  logic commit_h1 = 1'b0;
+  logic [1:0] commit_slot_h1 = 2'd0;
+  always @(posedge clk) begin
+    commit_h1 <= commit_valid;
+    commit_slot_h1 <= commit_slot;
+  end
+  u_not_retiring :
+  assume property (@(posedge clk) !(tile_valid && ((commit_valid && tile_slot == commit_slot) ||
+                   (commit_h1 && tile_slot == commit_slot_h1))));
   u_free_slot :
   assume property (@(posedge clk) !reissue || rewound);
   u_retry_issued :
