@@ -89,14 +89,36 @@ module cpn_tbuf #(
     xw_code_q  <= move_code;
   end
 
-  // A drain read also waits out a twiddle read or transpose write offered in
-  // its own cycle, which keeps the port rule of the earlier unbuffered tbuf
-  // and a path from those two valids to xr_ready. The banks take a waiting
-  // drain read whenever they are free, and only a taken one is marked valid,
-  // so that the input valids stay off the bank addresses.
-  wire xr_issue = xr_valid && running && !xw_valid_q && !tr_valid_q;
+  // DRAIN SLOT
+  // tw_ready comes from registers. A table beat is written in the cycle it is
+  // taken, because the sequencer counts a table chunk present from the
+  // handshakes of its beats. A drain read taken with a beat therefore waits
+  // in the drain slot, and beats wait while it is held. A drain read is still
+  // refused beside a transpose write or twiddle read offered in its cycle, as
+  // the port rule of the drain requires.
+  reg                               drain_held;
+  reg  [LOG_TILE-$clog2(LANES)-1:0] drain_addr_q;
+  reg  [                      15:0] drain_tag_q;
+  wire                              tw_fire;
+  wire                              banks_free = !xw_valid_q && !tr_valid_q;
+  wire                              drain_valid = drain_held || xr_fire;
+  wire [LOG_TILE-$clog2(LANES)-1:0] drain_addr = drain_held ? drain_addr_q : xr_addr;
+  wire [                      15:0] drain_tag = drain_held ? drain_tag_q : xr_tag;
+  wire                              xr_issue = drain_valid && banks_free && !tw_fire;
 
-  assign xr_ready = running && !xw_valid_q && !tr_valid_q && !xw_valid && !tr_valid;
+  assign xr_ready = running && banks_free && !drain_held && !xw_valid && !tr_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) drain_held <= 1'b0;
+    else drain_held <= drain_valid && !xr_issue;
+  end
+
+  always @(posedge clk) begin
+    if (!drain_held) begin
+      drain_addr_q <= xr_addr;
+      drain_tag_q  <= xr_tag;
+    end
+  end
 
   // READ BANK SELECTION
   // Lanes that ask for one bank ask for the same entry, so the address is
@@ -108,7 +130,7 @@ module cpn_tbuf #(
 
   always @* begin
     read_en_s0   = {LANES{xr_issue}};
-    read_addr_s0 = {LANES{xr_addr}};
+    read_addr_s0 = {LANES{drain_addr}};
     if (!xr_issue) begin
       read_addr_s0 = {(LANES * ADDR_W) {1'b0}};
       for (bank_index = 0; bank_index < LANES; bank_index = bank_index + 1) begin
@@ -128,38 +150,24 @@ module cpn_tbuf #(
       read_entry_s0[lane*14+:14] = tr_entry_q[lane*14+:14];
       if (xr_issue) begin
         read_entry_s0[lane*14+:14] = 14'd0;
-        read_entry_s0[lane*14+:LOG_TILE] = {xr_addr, lane[LOG_BANKS-1:0]};
+        read_entry_s0[lane*14+:LOG_TILE] = {drain_addr, lane[LOG_BANKS-1:0]};
       end
     end
   end
 
   // TABLE WRITE
   // A beat is written in the cycle it is taken, so a later twiddle read
-  // always sees it. Its ready therefore still depends on tw_entry and
-  // xr_valid of the same cycle, through an 8:1 select of registered bank
-  // pair reads. Beats start at even entries and take a bank pair.
+  // always sees it. It waits out the bank cycle of every twiddle read, not
+  // only of those on its own bank pair, to keep tw_entry off tw_ready. Beats
+  // start at even entries and take a bank pair.
   wire [LOG_BANKS-1:0] write_bank = tw_entry[LOG_BANKS-1:0];
   wire [LOG_BANKS-1:0] write_bank_odd = write_bank | {{(LOG_BANKS - 1) {1'b0}}, 1'b1};
-  wire                 tw_fire;
   wire [   ELEM_W-1:0] even_code;
   wire [   ELEM_W-1:0] odd_code;
   wire [     4*72-1:0] poison_mask = tw_poison ? {4{POISON}} : {(4 * 72) {1'b0}};
-  reg  [  LANES/2-1:0] twiddle_pair;
-  reg  [  LANES/2-1:0] twiddle_pair_q;  // bank pairs of the twiddle read in the bank cycle
 
-  always @* begin
-    twiddle_pair = {(LANES / 2) {1'b0}};
-    for (lane = 0; lane < LANES; lane = lane + 1)
-    twiddle_pair[tr_entry[lane*14+1+:LOG_BANKS-1]] = tr_valid;
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) twiddle_pair_q <= {(LANES / 2) {1'b0}};
-    else twiddle_pair_q <= twiddle_pair;
-  end
-
-  assign tw_ready = running && !xw_valid_q && !xr_valid && !twiddle_pair_q[tw_entry[LOG_BANKS-1:1]];
-  assign tw_fire = tw_valid && tw_ready;
+  assign tw_ready = running && banks_free && !drain_held;
+  assign tw_fire  = tw_valid && tw_ready;
 
   cpn_ecc_enc u_enc_even (
       .data(tw_data[0+:WORD_W]),
@@ -197,7 +205,7 @@ module cpn_tbuf #(
     end else if (xw_valid) begin
       xpose_tile    <= move_tile;
       xpose_drained <= 1'b0;
-    end else if (xr_fire) begin
+    end else if (xr_issue) begin
       xpose_drained <= 1'b1;
     end
   end
@@ -308,10 +316,10 @@ module cpn_tbuf #(
       drain_s2 <= 1'b0;
       drain_s3 <= 1'b0;
     end else begin
-      valid_s1 <= tr_valid_q || xr_fire;
+      valid_s1 <= tr_valid_q || xr_issue;
       valid_s2 <= valid_s1;
       valid_s3 <= valid_s2;
-      drain_s1 <= xr_fire;
+      drain_s1 <= xr_issue;
       drain_s2 <= drain_s1;
       drain_s3 <= drain_s2;
     end
@@ -320,9 +328,9 @@ module cpn_tbuf #(
   always @(posedge clk) begin
     entry_s1 <= read_entry_s0;
     entry_s2 <= entry_s1;
-    tile_s1  <= xr_fire && xpose_tile;
+    tile_s1  <= xr_issue && xpose_tile;
     tile_s2  <= tile_s1;
-    tag_s1   <= xr_tag;
+    tag_s1   <= drain_tag;
     tag_s2   <= tag_s1;
     tag_s3   <= tag_s2;
   end

@@ -18,7 +18,8 @@ module cpn_tbuf_sva #(
     input logic                              xr_valid,
     input logic                              xr_ready,
     input logic [LOG_TILE-$clog2(LANES)-1:0] xr_addr,
-    input logic [                      15:0] xr_tag
+    input logic [                      15:0] xr_tag,
+    input logic                              xr_issue    // drain read sent to the banks
 );
 
   localparam int LOG_BANKS = $clog2(LANES);
@@ -98,6 +99,15 @@ module cpn_tbuf_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) last_xw_valid |-> !tw_ready)
   else $error("table beat taken in the bank cycle of a transpose write");
 
+  a_drain_no_table :
+  assert property (@(posedge clk) disable iff (!rst_n) xr_issue |-> !(tw_valid && tw_ready))
+  else $error("drain read and table beat sent to the banks in one cycle");
+
+  // A move and a drain read in one cycle would leave the tile parity of the drain unclear.
+  a_drain_not_move :
+  assert property (@(posedge clk) disable iff (!rst_n) xr_issue |-> !xw_valid)
+  else $error("drain read sent in the cycle of a transpose write");
+
   a_drain_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       xr_valid && xr_ready |-> !last_tr_valid && !last_xw_valid)
@@ -139,5 +149,6 @@ bind cpn_tbuf cpn_tbuf_sva #(
     .xr_valid (xr_valid),
     .xr_ready (xr_ready),
     .xr_addr  (xr_addr),
-    .xr_tag   (xr_tag)
+    .xr_tag   (xr_tag),
+    .xr_issue (xr_issue)
 );

@@ -410,11 +410,9 @@ module tb_cbuf;
 
   // TABLE WRITE YIELD
   // Twiddle reads reach the banks a cycle after the port, so the ready must
-  // drop exactly when a lane of the previous cycle read one of the beat's
-  // banks.
+  // drop exactly in the cycle after any twiddle read.
   bit out_of_reset;
   logic last_tr_valid;
-  logic [LANES*14-1:0] last_tr_entry;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -426,17 +424,9 @@ module tb_cbuf;
     end
   end
 
-  always @(posedge clk) last_tr_entry <= tr_entry;
-
   always @(negedge clk) begin
-    if (out_of_reset && tw_valid) begin
-      automatic bit busy = 1'b0;
-      for (int lane = 0; lane < LANES; lane++) begin
-        if (last_tr_valid && last_tr_entry[lane*14+:4] == tw_entry[3:0]) busy = 1'b1;
-        if (last_tr_valid && last_tr_entry[lane*14+:4] == (tw_entry[3:0] | 4'd1)) busy = 1'b1;
-      end
-      if (tw_ready !== !busy) fail($sformatf("tw_ready %b with bank busy %b", tw_ready, busy));
-    end
+    if (out_of_reset && tw_ready !== !last_tr_valid)
+      fail($sformatf("tw_ready %b after a twiddle read %b", tw_ready, last_tr_valid));
   end
 
   // RESULT DRIVER
