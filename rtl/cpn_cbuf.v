@@ -2,7 +2,8 @@
 module cpn_cbuf #(
     parameter integer LANES    = 16,
     parameter integer WORD_W   = 256,
-    parameter integer LOG_TILE = 14
+    parameter integer LOG_TILE = 14,
+    parameter integer TILE_TAG = 0    // 1: codes carry the tile parity of each command
 ) (
     input wire clk,
     input wire rst_n,
@@ -10,6 +11,7 @@ module cpn_cbuf #(
     // compute read, from cpn_agen
     input wire                cr_valid,
     input wire                cr_half,
+    input wire                cr_tile,   // bit 1 of the tile number
     input wire [LOG_TILE-2:0] cr_word,   // base word, varying bits zero
     input wire [         3:0] cr_shift,  // lowest of the five varying word bits
     input wire [         2:0] cr_span,   // span bit in the 6-bit local index
@@ -33,6 +35,7 @@ module cpn_cbuf #(
     input  wire                      sw_valid,
     output wire                      sw_ready,
     input  wire                      sw_half,
+    input  wire                      sw_tile,
     input  wire [      LOG_TILE-2:0] sw_word,   // aligned to 16 words
     input  wire [               4:0] sw_step,
     input  wire [         LANES-1:0] sw_wmask,
@@ -42,6 +45,7 @@ module cpn_cbuf #(
     input  wire                      sr_valid,
     output wire                      sr_ready,
     input  wire                      sr_half,
+    input  wire                      sr_tile,
     input  wire [      LOG_TILE-2:0] sr_word,
     input  wire [               3:0] sr_shift,
     input  wire [       2*LANES-1:0] sr_mask,    // words that hold live positions
@@ -55,6 +59,7 @@ module cpn_cbuf #(
     input  wire                      xc_valid,
     output wire                      xc_ready,
     input  wire                      xc_half,
+    input  wire                      xc_tile,
     input  wire                      xc_last,
     input  wire [LANES*LOG_TILE-1:0] xc_pos,    // lane l reads logical bank l
     input  wire [LANES*LOG_TILE-1:0] xc_entry,  // tbuf entry of each lane
@@ -97,8 +102,18 @@ module cpn_cbuf #(
   localparam integer ELEM_W = WORD_W + WORD_W / 8;
   localparam integer CODE_W = 2 * ELEM_W;
 
-  // Commands reach cbuf without their tile number, so every cbuf code is
-  // written and read with tile parity zero.
+  // TILE PARITY
+  // Every code covers bit 1 of the writer's tile number, and the reader's own
+  // bit must match, so a word left by the previous tile of the half fails its
+  // code. The bit is taken from the commands and from the slot field of the
+  // result tag. With TILE_TAG 0 every code carries parity 0, for a top level
+  // whose sequencer does not yet drive the command bits.
+  wire                              use_tile = (TILE_TAG != 0);
+  wire                              cr_tile_on = use_tile && cr_tile;
+  wire                              sw_tile_on = use_tile && sw_tile;
+  wire                              sr_tile_on = use_tile && sr_tile;
+  wire                              xc_tile_on = use_tile && xc_tile;
+  wire                              pe_tile_on = use_tile && pe_tag[CPN_PT_SLOT_LSB+1];
 
   // READ REQUEST
   // A compute read always goes ahead and a gather takes a free cycle. Both
@@ -113,6 +128,7 @@ module cpn_cbuf #(
   wire [                       3:0] op_shift = cr_valid ? cr_shift : sr_shift;
   wire [                       2:0] op_span = cr_valid ? cr_span : 3'd0;
   wire [                       4:0] op_step = cr_valid ? cr_step : sr_step;
+  wire                              op_tile = cr_valid ? cr_tile_on : sr_tile_on;
   wire [                 BANKS-1:0] op_mask = cr_valid ? cr_mask : sr_mask;
   wire [             LOG_BANKS-1:0] op_fold;
   wire [                       2:0] op_rot;
@@ -179,6 +195,7 @@ module cpn_cbuf #(
       .LOG_TILE(LOG_TILE)
   ) u_sw (
       .sw_half  (sw_half),
+      .sw_tile  (sw_tile_on),
       .sw_word  (sw_word),
       .sw_step  (sw_step),
       .sw_wmask (sw_wmask),
@@ -207,6 +224,7 @@ module cpn_cbuf #(
       .rst_n       (rst_n),
       .pe_valid    (pe_valid),
       .pe_tag      (pe_tag),
+      .pe_tile     (pe_tile_on),
       .pe_lane_en  (pe_lane_en),
       .pe_x        (pe_x),
       .pe_y        (pe_y),
@@ -261,6 +279,7 @@ module cpn_cbuf #(
       .xc_valid   (xc_valid),
       .xc_ready   (xc_ready),
       .xc_half    (xc_half),
+      .xc_tile    (xc_tile_on),
       .xc_last    (xc_last),
       .xc_pos     (xc_pos),
       .xc_entry   (xc_entry),
@@ -347,6 +366,7 @@ module cpn_cbuf #(
       .op_shift       (op_shift),
       .op_span        (op_span),
       .op_step        (op_step),
+      .op_tile        (op_tile),
       .op_mask        (op_mask),
       .op_tag         (sr_tag),
       .op_fold        (op_fold),

@@ -15,6 +15,7 @@ module cpn_cbuf_rd #(
     input wire [                3:0] op_shift,
     input wire [                2:0] op_span,
     input wire [                4:0] op_step,
+    input wire                       op_tile,
     input wire [        2*LANES-1:0] op_mask,
     input wire [               15:0] op_tag,
     input wire [$clog2(2*LANES)-1:0] op_fold,
@@ -80,6 +81,10 @@ module cpn_cbuf_rd #(
   reg     [          4:0] step_s2;
   reg     [          4:0] step_s3;
   reg     [          4:0] step_s4;
+  reg                     tile_s1;
+  reg                     tile_s2;
+  reg                     tile_s3;
+  reg                     tile_s4;
   reg     [    BANKS-1:0] mask_s1;
   reg     [    BANKS-1:0] mask_s2;
   reg     [    BANKS-1:0] mask_s3;
@@ -117,6 +122,7 @@ module cpn_cbuf_rd #(
     shift_s1  <= op_shift;
     span_s1   <= op_span;
     step_s1   <= op_step;
+    tile_s1   <= op_tile;
     mask_s1   <= op_mask;
     tag_s1    <= op_tag;
     fold_s1   <= op_fold;
@@ -128,6 +134,7 @@ module cpn_cbuf_rd #(
     shift_s2  <= shift_s1;
     span_s2   <= span_s1;
     step_s2   <= step_s1;
+    tile_s2   <= tile_s1;
     mask_s2   <= mask_s1;
     tag_s2    <= tag_s1;
     fold_s2   <= fold_s1;
@@ -139,6 +146,7 @@ module cpn_cbuf_rd #(
     shift_s3  <= shift_s2;
     span_s3   <= span_s2;
     step_s3   <= step_s2;
+    tile_s3   <= tile_s2;
     mask_s3   <= mask_s2;
     tag_s3    <= tag_s2;
     rot_s3    <= rot_s2;
@@ -146,6 +154,7 @@ module cpn_cbuf_rd #(
     stream_s4 <= stream_s3;
     half_s4   <= half_s3;
     step_s4   <= step_s3;
+    tile_s4   <= tile_s3;
     tag_s4    <= tag_s3;
 
     stream_s5 <= stream_s4;
@@ -226,7 +235,7 @@ module cpn_cbuf_rd #(
       cpn_ecc_dec u_dec (
           .clk   (clk),
           .code  (lane_code_s4[elem*ELEM_W+:ELEM_W]),
-          .tile  (1'b0),
+          .tile  (tile_s4),
           .half  (half_s4),
           .pos   (pos_s4),
           .step  (step_s4),

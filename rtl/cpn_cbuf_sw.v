@@ -5,6 +5,7 @@ module cpn_cbuf_sw #(
     parameter integer LOG_TILE = 14
 ) (
     input  wire                                            sw_half,
+    input  wire                                            sw_tile,
     input  wire [                            LOG_TILE-2:0] sw_word,
     input  wire [                                     4:0] sw_step,
     input  wire [                               LANES-1:0] sw_wmask,
@@ -31,7 +32,7 @@ module cpn_cbuf_sw #(
       wire [LOG_TILE-1:0] pos = {sw_word | OFFSET, ODD};
       cpn_ecc_enc u_enc (
           .data(sw_data[elem*WORD_W+:WORD_W]),
-          .tile(1'b0),
+          .tile(sw_tile),
           .half(sw_half),
           .pos (pos),
           .step(sw_step),

@@ -10,6 +10,7 @@ module cpn_cbuf_wb #(
     // results from cpn_pe
     input wire                    pe_valid,
     input wire [            47:0] pe_tag,
+    input wire                    pe_tile,
     input wire [       LANES-1:0] pe_lane_en,
     input wire [LANES*WORD_W-1:0] pe_x,
     input wire [LANES*WORD_W-1:0] pe_y,
@@ -97,7 +98,7 @@ module cpn_cbuf_wb #(
         wire [ELEM_W-1:0] code;
         cpn_ecc_enc u_enc (
             .data(data),
-            .tile(1'b0),
+            .tile(pe_tile),
             .half(half_a),
             .pos (pos),
             .step(step_a),

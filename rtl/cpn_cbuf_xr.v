@@ -11,6 +11,7 @@ module cpn_cbuf_xr #(
     input  wire                      xc_valid,
     output wire                      xc_ready,
     input  wire                      xc_half,
+    input  wire                      xc_tile,
     input  wire                      xc_last,
     input  wire [LANES*LOG_TILE-1:0] xc_pos,
     input  wire [LANES*LOG_TILE-1:0] xc_entry,
@@ -55,6 +56,7 @@ module cpn_cbuf_xr #(
   // PAIRING
   wire issue_valid;
   wire issue_half;
+  wire issue_tile;
   wire issue_phase;
   wire issue_last;
   wire [2*MOVE_W-1:0] issue_pos;
@@ -74,12 +76,14 @@ module cpn_cbuf_xr #(
       .xc_valid   (xc_valid),
       .xc_ready   (xc_ready),
       .xc_half    (xc_half),
+      .xc_tile    (xc_tile),
       .xc_last    (xc_last),
       .xc_pos     (xc_pos),
       .xc_entry   (xc_entry),
       .half_free  (half_free),
       .issue_valid(issue_valid),
       .issue_half (issue_half),
+      .issue_tile (issue_tile),
       .issue_phase(issue_phase),
       .issue_last (issue_last),
       .issue_pos  (issue_pos),
@@ -131,6 +135,9 @@ module cpn_cbuf_xr #(
   reg half_s2;
   reg half_s3;
   reg half_s4;
+  reg tile_s1;
+  reg tile_s2;
+  reg tile_s3;
   reg [LANES*LOG_BANKS-1:0] slot_bank_s1;
   reg [LANES*LOG_BANKS-1:0] slot_bank_s2;
   reg [LANES*LOG_BANKS-1:0] slot_bank_s3;
@@ -177,6 +184,9 @@ module cpn_cbuf_xr #(
     half_s2      <= half_s1;
     half_s3      <= half_s2;
     half_s4      <= half_s3;
+    tile_s1      <= issue_tile;
+    tile_s2      <= tile_s1;
+    tile_s3      <= tile_s2;
     slot_bank_s1 <= slot_bank_s0;
     slot_bank_s2 <= slot_bank_s1;
     slot_bank_s3 <= slot_bank_s2;
@@ -219,7 +229,7 @@ module cpn_cbuf_xr #(
       cpn_ecc_dec u_dec (
           .clk   (clk),
           .code  (slot_code_s3[slot_id*ELEM_W+:ELEM_W]),
-          .tile  (1'b0),
+          .tile  (tile_s3),
           .half  (half_s3),
           .pos   (slot_pos_s3[slot_id*LOG_TILE+:LOG_TILE]),
           .step  (CPN_STEP_STAGING),

@@ -10,6 +10,7 @@ module cpn_cbuf_xr_pair #(
     input  wire                      xc_valid,
     output wire                      xc_ready,
     input  wire                      xc_half,
+    input  wire                      xc_tile,
     input  wire                      xc_last,
     input  wire [LANES*LOG_TILE-1:0] xc_pos,
     input  wire [LANES*LOG_TILE-1:0] xc_entry,
@@ -19,6 +20,7 @@ module cpn_cbuf_xr_pair #(
     // one phase a cycle, move A in the low lanes
     output wire                        issue_valid,
     output wire                        issue_half,
+    output wire                        issue_tile,
     output wire                        issue_phase,
     output wire                        issue_last,
     output wire [2*LANES*LOG_TILE-1:0] issue_pos,
@@ -32,6 +34,7 @@ module cpn_cbuf_xr_pair #(
   reg  [               1:0] state;
   reg                       running;  // moves are refused in reset and in the cycle after it
   reg                       pair_half;
+  reg                       pair_tile;
   reg                       pair_last;
   reg  [LANES*LOG_TILE-1:0] first_pos;
   reg  [LANES*LOG_TILE-1:0] first_entry;
@@ -45,6 +48,7 @@ module cpn_cbuf_xr_pair #(
   assign issue_valid = (state == PAIR_FIRST && xc_valid && can_issue) ||
       (state == PAIR_SECOND && can_issue);
   assign issue_half = pair_half;
+  assign issue_tile = pair_tile;
   assign issue_phase = (state == PAIR_SECOND);
   assign issue_last = pair_last;
   assign issue_pos = (state == PAIR_SECOND) ? {second_pos, first_pos} : {xc_pos, first_pos};
@@ -56,6 +60,7 @@ module cpn_cbuf_xr_pair #(
       running   <= 1'b0;
       state     <= PAIR_EMPTY;
       pair_half <= 1'b0;
+      pair_tile <= 1'b0;
       pair_last <= 1'b0;
     end else begin
       running <= 1'b1;
@@ -64,6 +69,7 @@ module cpn_cbuf_xr_pair #(
           if (xc_fire) begin
             state     <= PAIR_FIRST;
             pair_half <= xc_half;
+            pair_tile <= xc_tile;
           end
         end
         PAIR_FIRST: begin
@@ -76,6 +82,7 @@ module cpn_cbuf_xr_pair #(
           if (can_issue) begin
             state     <= xc_fire ? PAIR_FIRST : PAIR_EMPTY;
             pair_half <= xc_fire ? xc_half : pair_half;
+            pair_tile <= xc_fire ? xc_tile : pair_tile;
           end
         end
       endcase

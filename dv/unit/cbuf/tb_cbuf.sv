@@ -96,15 +96,23 @@ module tb_cbuf;
   wire                       tb_ecc_corr;
   wire                       tb_ecc_uncorr;
 
+  // tile parity that each half is on, as the sequencer would give it
+  bit                        half_tile[2] = '{1'b0, 1'b0};
+  wire                       cr_tile = half_tile[cr_half];
+  wire                       sw_tile = half_tile[sw_half];
+  wire                       sr_tile = half_tile[sr_half];
+
   cpn_cbuf #(
       .LANES   (LANES),
       .WORD_W  (WORD_W),
-      .LOG_TILE(LOG_TILE)
+      .LOG_TILE(LOG_TILE),
+      .TILE_TAG(1)
   ) u_cbuf (
       .clk            (clk),
       .rst_n          (rst_n),
       .cr_valid       (cr_valid),
       .cr_half        (cr_half),
+      .cr_tile        (cr_tile),
       .cr_word        (cr_word),
       .cr_shift       (cr_shift),
       .cr_span        (cr_span),
@@ -122,6 +130,7 @@ module tb_cbuf;
       .sw_valid       (sw_valid),
       .sw_ready       (sw_ready),
       .sw_half        (sw_half),
+      .sw_tile        (sw_tile),
       .sw_word        (sw_word),
       .sw_step        (sw_step),
       .sw_wmask       (sw_wmask),
@@ -129,6 +138,7 @@ module tb_cbuf;
       .sr_valid       (sr_valid),
       .sr_ready       (sr_ready),
       .sr_half        (sr_half),
+      .sr_tile        (sr_tile),
       .sr_word        (sr_word),
       .sr_shift       (sr_shift),
       .sr_mask        (sr_mask),
@@ -140,6 +150,7 @@ module tb_cbuf;
       .xc_valid       (1'b0),
       .xc_ready       (),
       .xc_half        (1'b0),
+      .xc_tile        (1'b0),
       .xc_last        (1'b0),
       .xc_pos         ('0),
       .xc_entry       ('0),
@@ -198,6 +209,7 @@ module tb_cbuf;
   // the lane index with the span bit moved to the top, position 2w + e.
   elem_t model[2][POSITIONS];
   int    model_step[2][POSITIONS];
+  bit    model_tile[2][POSITIONS];
   elem_t table_model[POSITIONS];
   bit    table_poison[POSITIONS];
 
@@ -255,6 +267,7 @@ module tb_cbuf;
     int    shift;
     int    span;
     int    wb_step;
+    bit    tile;
   endclass
 
   class flag_rec;
@@ -303,6 +316,7 @@ module tb_cbuf;
   int         pe_latency = 10;
   int         skid_count = 0;
   int         write_backs = 0;
+  int         tile_only_flags = 0;  // reads flagged by the tile parity alone
   int         last_second_due = 0;
   bit         sw_fired = 1'b0;
   bit         sr_fired = 1'b0;
@@ -322,6 +336,7 @@ module tb_cbuf;
     read_rec rec = new();
     flag_rec flags = new();
     bit stale = 1'b0;
+    bit other_tile = 1'b0;
     int step;
     rec.stream = stream;
     rec.due = cycle + (stream ? CPN_CB_SR_LAT : CPN_CB_RD_LAT);
@@ -331,6 +346,7 @@ module tb_cbuf;
     rec.span = stream ? 0 : cr_span;
     rec.tag = sr_tag;
     rec.wb_step = stream ? -1 : cr_wb_step;
+    rec.tile = stream ? sr_tile : cr_tile;
     step = stream ? sr_step : cr_step;
     for (int i = 0; i < 64; i++) begin
       int local_index = stream ? i : local_of_lane(i, rec.span);
@@ -338,7 +354,10 @@ module tb_cbuf;
       rec.live[i] = stream ? sr_mask[local_index>>1] : cr_mask[local_index>>1];
       rec.expect_data[i] = rec.live[i] ? model[rec.half][rec.pos[i]] : '0;
       if (rec.live[i] && model_step[rec.half][rec.pos[i]] != step) stale = 1'b1;
+      if (rec.live[i] && model_tile[rec.half][rec.pos[i]] != rec.tile) other_tile = 1'b1;
     end
+    if (other_tile && !stale && !fault_uncorr) tile_only_flags++;
+    stale = stale || other_tile;
     flags.due = rec.due;
     flags.half = rec.half;
     flags.uncorr = stale || fault_uncorr;
@@ -356,6 +375,7 @@ module tb_cbuf;
         for (int e = 0; e < 2; e++) begin
           model[sw_half][2*(sw_word+word)+e] = sw_data[(2*word+e)*WORD_W+:WORD_W];
           model_step[sw_half][2*(sw_word+word)+e] = sw_step;
+          model_tile[sw_half][2*(sw_word+word)+e] = sw_tile;
         end
       end
     end
@@ -443,6 +463,7 @@ module tb_cbuf;
     result.tag[CPN_PT_SHIFT_LSB+:4] = 4'(rec.shift);
     result.tag[CPN_PT_SPAN_LSB+:3] = 3'(rec.span);
     result.tag[CPN_PT_STEP_LSB+:5] = 5'(rec.wb_step);
+    result.tag[CPN_PT_SLOT_LSB+:2] = {rec.tile, rec.half};
     for (int lane = 0; lane < LANES; lane++) begin
       int u_index = 16 * second + lane;
       int v_index = 32 + u_index;
@@ -456,6 +477,8 @@ module tb_cbuf;
         model[rec.half][rec.pos[v_index]] = u - v;
         model_step[rec.half][rec.pos[u_index]] = rec.wb_step;
         model_step[rec.half][rec.pos[v_index]] = rec.wb_step;
+        model_tile[rec.half][rec.pos[u_index]] = rec.tile;
+        model_tile[rec.half][rec.pos[v_index]] = rec.tile;
       end
     end
     if (second) last_second_due = result.due;
@@ -833,6 +856,7 @@ module tb_cbuf;
       result.tag[CPN_PT_HALF] = half;
       result.tag[CPN_PT_WORD_LSB+:13] = 13'(word);
       result.tag[CPN_PT_STEP_LSB+:5] = step;
+      result.tag[CPN_PT_SLOT_LSB+:2] = {half_tile[half], half};
       result.lane_en = second ? en_second : en_first;
       for (int lane = 0; lane < LANES; lane++) begin
         elem_t value = random_elem();
@@ -843,6 +867,7 @@ module tb_cbuf;
         if (result.lane_en[lane]) begin
           model[half][2*word+element] = value;
           model_step[half][2*word+element] = CPN_STEP_FILL;
+          model_tile[half][2*word+element] = half_tile[half];
         end
       end
       results.push_back(result);
@@ -923,6 +948,28 @@ module tb_cbuf;
       backdoor(2, half, bank, addr, 0);
     end
     gather(half, base_of(0, 0), 0, CPN_STEP_FILL, 0);
+    wait_drained();
+  endtask
+
+  // The next tile of a half refills all but a few bursts, so the words left
+  // from the earlier tile match in position and step and fail on the tile
+  // parity alone, in gathers and in compute reads with write-back.
+  task automatic test_stale_tile(bit half);
+    int skipped[4];
+    for (int i = 0; i < 4; i++) skipped[i] = $urandom_range(POSITIONS / (2 * LANES) - 1);
+    fill_half(half, CPN_STEP_FILL);
+    half_tile[half] = !half_tile[half];
+    for (int burst = 0; burst < POSITIONS / (2 * LANES); burst++) begin
+      if (!(burst inside {skipped}))
+        stream_write(half, burst * LANES, CPN_STEP_FILL, '1, random_burst());
+    end
+    for (int count = 0; count < 256; count++)
+    gather(half, base_of(count, 0), 0, CPN_STEP_FILL, count);
+    wait_drained();
+    test_stages(half, 0, CPN_STEP_FILL, POSITIONS, 1'b0);
+    fill_half(half, CPN_STEP_FILL);
+    for (int count = 0; count < 256; count++)
+    gather(half, base_of(count, 0), 0, CPN_STEP_FILL, count);
     wait_drained();
   endtask
 
@@ -1185,6 +1232,10 @@ module tb_cbuf;
     test_faults(1'b0);
     test_faults(1'b1);
 
+    $display("stale words of the previous tile");
+    test_stale_tile(1'b0);
+    test_stale_tile(1'b1);
+
     $display("twiddle buffer");
     test_table();
     wait_drained();
@@ -1195,6 +1246,7 @@ module tb_cbuf;
     idle(10);
 
     if (skid_count == 0) fail("no write-back ever waited in the skid");
+    if (tile_only_flags == 0) fail("no read was flagged by the tile parity alone");
     if (write_backs == 0) fail("no write-back");
     if (sw_taps.size() != 0 || fill_taps.size() != 0) fail("fill taps missing");
     $display("%0d cycles", cycle);
