@@ -108,28 +108,66 @@ module cpn_cbuf #(
   // code. The bit is taken from the commands and from the slot field of the
   // result tag. With TILE_TAG 0 every code carries parity 0, for a top level
   // whose sequencer does not yet drive the command bits.
-  wire                              use_tile = (TILE_TAG != 0);
-  wire                              cr_tile_on = use_tile && cr_tile;
-  wire                              sw_tile_on = use_tile && sw_tile;
-  wire                              sr_tile_on = use_tile && sr_tile;
-  wire                              xc_tile_on = use_tile && xc_tile;
-  wire                              pe_tile_on = use_tile && pe_tag[CPN_PT_SLOT_LSB+1];
+  wire                 use_tile = (TILE_TAG != 0);
+  wire                 cr_tile_on = use_tile && cr_tile;
+  wire                 sw_tile_on = use_tile && sw_tile;
+  wire                 sr_tile_on = use_tile && sr_tile;
+  wire                 xc_tile_on = use_tile && xc_tile;
+  wire                 pe_tile_on = use_tile && pe_tag[CPN_PT_SLOT_LSB+1];
+
+  // GATHER SLOT
+  // sr_ready comes from registers. A gather that can't have its half in the
+  // cycle it is taken waits here, and its data come with sr_rvalid later.
+  reg                  gather_held;
+  reg                  held_half;
+  reg                  held_tile;
+  reg  [WORD_BITS-1:0] held_word;
+  reg  [          3:0] held_shift;
+  reg  [    BANKS-1:0] held_mask;
+  reg  [          4:0] held_step;
+  reg  [         15:0] held_tag;
+  wire                 gather_free;
+  wire                 gather_valid = gather_held || (sr_valid && sr_ready);
+  wire                 gather_half = gather_held ? held_half : sr_half;
+  wire                 gather_tile = gather_held ? held_tile : sr_tile_on;
+  wire [WORD_BITS-1:0] gather_word = gather_held ? held_word : sr_word;
+  wire [          3:0] gather_shift = gather_held ? held_shift : sr_shift;
+  wire [    BANKS-1:0] gather_mask = gather_held ? held_mask : sr_mask;
+  wire [          4:0] gather_step = gather_held ? held_step : sr_step;
+  wire [         15:0] gather_tag = gather_held ? held_tag : sr_tag;
+  wire                 gather_fire = gather_valid && gather_free;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) gather_held <= 1'b0;
+    else gather_held <= gather_valid && !gather_free;
+  end
+
+  always @(posedge clk) begin
+    if (!gather_held) begin
+      held_half  <= sr_half;
+      held_tile  <= sr_tile_on;
+      held_word  <= sr_word;
+      held_shift <= sr_shift;
+      held_mask  <= sr_mask;
+      held_step  <= sr_step;
+      held_tag   <= sr_tag;
+    end
+  end
 
   // READ REQUEST
   // A compute read always goes ahead and a gather takes a free cycle. Both
   // share one read pipeline.
   wire                              wb_valid;
   wire                              wb_half;
-  wire                              sr_fire = sr_valid && sr_ready;
-  wire                              op_valid = cr_valid || sr_fire;
+  wire                              op_valid = cr_valid || gather_fire;
   wire                              op_stream = !cr_valid;
-  wire                              op_half = cr_valid ? cr_half : sr_half;
-  wire [             WORD_BITS-1:0] op_base = cr_valid ? cr_word : sr_word;
-  wire [                       3:0] op_shift = cr_valid ? cr_shift : sr_shift;
+  wire                              op_half = cr_valid ? cr_half : gather_half;
+  wire [             WORD_BITS-1:0] op_base = cr_valid ? cr_word : gather_word;
+  wire [                       3:0] op_shift = cr_valid ? cr_shift : gather_shift;
   wire [                       2:0] op_span = cr_valid ? cr_span : 3'd0;
-  wire [                       4:0] op_step = cr_valid ? cr_step : sr_step;
-  wire                              op_tile = cr_valid ? cr_tile_on : sr_tile_on;
-  wire [                 BANKS-1:0] op_mask = cr_valid ? cr_mask : sr_mask;
+  wire [                       4:0] op_step = cr_valid ? cr_step : gather_step;
+  wire                              op_tile = cr_valid ? cr_tile_on : gather_tile;
+  wire [                 BANKS-1:0] op_mask = cr_valid ? cr_mask : gather_mask;
   wire [             LOG_BANKS-1:0] op_fold;
   wire [                       2:0] op_rot;
   wire [(LOG_BANKS<<LOG_BANKS)-1:0] op_index;
@@ -157,8 +195,11 @@ module cpn_cbuf #(
   // HALF ARBITRATION
   // Write-backs cannot stall. One that meets a compute read on its half
   // waits one cycle, which is always free because compute reads on a half
-  // are at least two cycles apart. Streams take what is left, and a stream
-  // write also waits while a fill product holds the fill tap.
+  // are at least two cycles apart. A stream write comes next, and also waits
+  // while a fill product holds the fill tap. Its ready still sees cr_valid
+  // and cr_half of its own cycle, because the sequencer counts a fill chunk
+  // from the handshakes of its bursts and a held burst could be read before
+  // it lands. Transpose reads and gathers wait in their slots for what is left.
   wire wb_take = wb_valid && !(cr_valid && cr_half == wb_half);
   wire wb_fill_tap;
   reg  running;  // streams are refused in reset and in the cycle after it
@@ -168,21 +209,22 @@ module cpn_cbuf #(
     else running <= 1'b1;
   end
 
-  // A transpose read phase takes its half after compute reads and
-  // write-backs, and ahead of streams.
+  // A transpose read phase takes its half ahead of gathers.
   wire       xc_bank_valid;
   wire       xc_bank_half;
   wire [1:0] half_free;
 
-  assign half_free[0] = !(cr_valid && !cr_half) && !(wb_take && !wb_half);
-  assign half_free[1] = !(cr_valid && cr_half) && !(wb_take && wb_half);
+  assign sw_ready = running && !(cr_valid && cr_half == sw_half) &&
+      !(wb_valid && wb_half == sw_half) && !wb_fill_tap;
 
-  assign sr_ready = running && !cr_valid && !(wb_valid && wb_half == sr_half) &&
-      !(xc_bank_valid && xc_bank_half == sr_half);
-  assign sw_ready = running && !(cr_valid && cr_half == sw_half) && !(wb_valid && wb_half == sw_half)
-      && !(sr_fire && sr_half == sw_half) && !wb_fill_tap && !(xc_bank_valid && xc_bank_half == sw_half);
+  wire sw_fire = sw_valid && sw_ready;
 
-  wire                    sw_fire = sw_valid && sw_ready;
+  assign half_free[0] = !(cr_valid && !cr_half) && !(wb_take && !wb_half) && !(sw_fire && !sw_half);
+  assign half_free[1] = !(cr_valid && cr_half) && !(wb_take && wb_half) && !(sw_fire && sw_half);
+
+  assign sr_ready = running && !gather_held;
+  assign gather_free = !cr_valid && !(wb_valid && wb_half == gather_half) &&
+      !(sw_fire && sw_half == gather_half) && !(xc_bank_valid && xc_bank_half == gather_half);
 
   // STREAM WRITE
   wire [       BANKS-1:0] sw_bank_en;
@@ -368,7 +410,7 @@ module cpn_cbuf #(
       .op_step        (op_step),
       .op_tile        (op_tile),
       .op_mask        (op_mask),
-      .op_tag         (sr_tag),
+      .op_tag         (gather_tag),
       .op_fold        (op_fold),
       .op_rot         (op_rot),
       .half0_rdata    (bank_rdata[0+:BANKS*CODE_W]),

@@ -50,8 +50,49 @@ module cpn_cbuf_xr #(
   localparam integer CODE_W = 2 * ELEM_W;
   localparam integer MOVE_W = LANES * LOG_TILE;
 
-  integer slot;
-  integer lane;
+  integer              slot;
+  integer              lane;
+
+  // MOVE SKID
+  // xc_ready comes from registers alone. A move that the pairing can't take
+  // in its own cycle, because a compute read or write-back holds the half,
+  // waits in the skid slot.
+  reg                  running;  // moves are refused in reset and in the cycle after it
+  reg                  skid_valid;
+  reg                  skid_half;
+  reg                  skid_tile;
+  reg                  skid_last;
+  reg     [MOVE_W-1:0] skid_pos;
+  reg     [MOVE_W-1:0] skid_entry;
+  wire                 move_ready;
+  wire                 move_valid = skid_valid || (xc_valid && xc_ready);
+  wire                 move_half = skid_valid ? skid_half : xc_half;
+  wire                 move_tile = skid_valid ? skid_tile : xc_tile;
+  wire                 move_last = skid_valid ? skid_last : xc_last;
+  wire    [MOVE_W-1:0] move_pos = skid_valid ? skid_pos : xc_pos;
+  wire    [MOVE_W-1:0] move_entry = skid_valid ? skid_entry : xc_entry;
+
+  assign xc_ready = running && !skid_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running    <= 1'b0;
+      skid_valid <= 1'b0;
+    end else begin
+      running    <= 1'b1;
+      skid_valid <= move_valid && !move_ready;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!skid_valid) begin
+      skid_half  <= xc_half;
+      skid_tile  <= xc_tile;
+      skid_last  <= xc_last;
+      skid_pos   <= xc_pos;
+      skid_entry <= xc_entry;
+    end
+  end
 
   // PAIRING
   wire issue_valid;
@@ -73,13 +114,13 @@ module cpn_cbuf_xr #(
   ) u_pair (
       .clk        (clk),
       .rst_n      (rst_n),
-      .xc_valid   (xc_valid),
-      .xc_ready   (xc_ready),
-      .xc_half    (xc_half),
-      .xc_tile    (xc_tile),
-      .xc_last    (xc_last),
-      .xc_pos     (xc_pos),
-      .xc_entry   (xc_entry),
+      .xc_valid   (move_valid),
+      .xc_ready   (move_ready),
+      .xc_half    (move_half),
+      .xc_tile    (move_tile),
+      .xc_last    (move_last),
+      .xc_pos     (move_pos),
+      .xc_entry   (move_entry),
       .half_free  (half_free),
       .issue_valid(issue_valid),
       .issue_half (issue_half),

@@ -270,6 +270,19 @@ module tb_cbuf;
     bit    tile;
   endclass
 
+  // a gather as taken at the port, recorded when it reaches the banks
+  class gather_req;
+    bit               half;
+    bit               tile;
+    int               word;
+    int               shift;
+    logic [BANKS-1:0] mask;
+    int               step;
+    logic [     15:0] tag;
+    bit               fault_corr;
+    bit               fault_uncorr;
+  endclass
+
   class flag_rec;
     int due;
     bit corr;
@@ -306,6 +319,7 @@ module tb_cbuf;
   tap_rec     sw_taps                 [$];
   tap_rec     fill_taps               [$];
   twiddle_rec twiddles                [$];
+  gather_req  gathers_taken           [$];
 
   // Per-operation side information and fault expectations, set by the test
   // with the request.
@@ -317,6 +331,7 @@ module tb_cbuf;
   int         skid_count = 0;
   int         write_backs = 0;
   int         tile_only_flags = 0;  // reads flagged by the tile parity alone
+  int         held_gathers = 0;
   int         last_second_due = 0;
   bit         sw_fired = 1'b0;
   bit         sr_fired = 1'b0;
@@ -332,36 +347,63 @@ module tb_cbuf;
   // REQUEST MONITOR
   // Runs at the clock edge before the DUT registers change, so it sees
   // exactly the handshakes the DUT takes.
+  function automatic void take_gather();
+    gather_req req = new();
+    req.half         = sr_half;
+    req.tile         = sr_tile;
+    req.word         = sr_word;
+    req.shift        = sr_shift;
+    req.mask         = sr_mask;
+    req.step         = sr_step;
+    req.tag          = sr_tag;
+    req.fault_corr   = fault_corr;
+    req.fault_uncorr = fault_uncorr;
+    gathers_taken.push_back(req);
+  endfunction
+
   function automatic void record_read(bit stream);
     read_rec rec = new();
     flag_rec flags = new();
+    gather_req req;
     bit stale = 1'b0;
     bit other_tile = 1'b0;
+    bit read_corr = fault_corr;
+    bit read_uncorr = fault_uncorr;
     int step;
+    if (stream) begin
+      if (gathers_taken.size() == 0) begin
+        errors++;
+        $error("gather reached the banks without being taken");
+        return;
+      end
+      req = gathers_taken.pop_front();
+      read_corr = req.fault_corr;
+      read_uncorr = req.fault_uncorr;
+    end
     rec.stream = stream;
     rec.due = cycle + (stream ? CPN_CB_SR_LAT : CPN_CB_RD_LAT);
-    rec.half = stream ? sr_half : cr_half;
-    rec.base = stream ? sr_word : cr_word;
-    rec.shift = stream ? sr_shift : cr_shift;
+    rec.half = stream ? req.half : cr_half;
+    rec.base = stream ? req.word : cr_word;
+    rec.shift = stream ? req.shift : cr_shift;
     rec.span = stream ? 0 : cr_span;
-    rec.tag = sr_tag;
+    rec.tag = stream ? req.tag : '0;
     rec.wb_step = stream ? -1 : cr_wb_step;
-    rec.tile = stream ? sr_tile : cr_tile;
-    step = stream ? sr_step : cr_step;
+    rec.tile = stream ? req.tile : cr_tile;
+    step = stream ? req.step : cr_step;
     for (int i = 0; i < 64; i++) begin
       int local_index = stream ? i : local_of_lane(i, rec.span);
       rec.pos[i] = position_of(rec.base, rec.shift, local_index);
-      rec.live[i] = stream ? sr_mask[local_index>>1] : cr_mask[local_index>>1];
+      rec.live[i] = stream ? req.mask[local_index>>1] : cr_mask[local_index>>1];
       rec.expect_data[i] = rec.live[i] ? model[rec.half][rec.pos[i]] : '0;
       if (rec.live[i] && model_step[rec.half][rec.pos[i]] != step) stale = 1'b1;
       if (rec.live[i] && model_tile[rec.half][rec.pos[i]] != rec.tile) other_tile = 1'b1;
     end
-    if (other_tile && !stale && !fault_uncorr) tile_only_flags++;
+    if (other_tile && !stale && !read_uncorr) tile_only_flags++;
     stale = stale || other_tile;
     flags.due = rec.due;
     flags.half = rec.half;
-    flags.uncorr = stale || fault_uncorr;
-    flags.corr = fault_corr && !flags.uncorr;
+    flags.uncorr = stale || read_uncorr;
+    flags.corr = read_corr && !flags.uncorr;
     rec.check_data = !flags.uncorr;
     if (stream) gathers.push_back(rec);
     else compute_reads.push_back(rec);
@@ -408,8 +450,12 @@ module tb_cbuf;
     if (rst_n) begin
       if (cr_valid) record_read(1'b0);
       if (sr_valid && sr_ready) begin
-        record_read(1'b1);
+        take_gather();
         sr_fired <= 1'b1;
+      end
+      if (u_cbuf.gather_fire) begin
+        record_read(1'b1);
+        if (u_cbuf.gather_held) held_gathers++;
       end
       if (sw_valid && sw_ready) begin
         record_stream_write();
@@ -1090,6 +1136,7 @@ module tb_cbuf;
         results.delete();
         compute_reads.delete();
         gathers.delete();
+        gathers_taken.delete();
         cbuf_flags.delete();
         sw_taps.delete();
         fill_taps.delete();
@@ -1247,6 +1294,7 @@ module tb_cbuf;
 
     if (skid_count == 0) fail("no write-back ever waited in the skid");
     if (tile_only_flags == 0) fail("no read was flagged by the tile parity alone");
+    if (held_gathers == 0) fail("no gather ever waited in its slot");
     if (write_backs == 0) fail("no write-back");
     if (sw_taps.size() != 0 || fill_taps.size() != 0) fail("fill taps missing");
     $display("%0d cycles", cycle);
