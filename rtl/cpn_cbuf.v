@@ -108,49 +108,130 @@ module cpn_cbuf #(
   // code. The bit is taken from the commands and from the slot field of the
   // result tag. With TILE_TAG 0 every code carries parity 0, for a top level
   // whose sequencer does not yet drive the command bits.
-  wire                 use_tile = (TILE_TAG != 0);
-  wire                 cr_tile_on = use_tile && cr_tile;
-  wire                 sw_tile_on = use_tile && sw_tile;
-  wire                 sr_tile_on = use_tile && sr_tile;
-  wire                 xc_tile_on = use_tile && xc_tile;
-  wire                 pe_tile_on = use_tile && pe_tag[CPN_PT_SLOT_LSB+1];
-
-  // GATHER SLOT
-  // sr_ready comes from registers. A gather that can't have its half in the
-  // cycle it is taken waits here, and its data come with sr_rvalid later.
-  reg                  gather_held;
-  reg                  held_half;
-  reg                  held_tile;
-  reg  [WORD_BITS-1:0] held_word;
-  reg  [          3:0] held_shift;
-  reg  [    BANKS-1:0] held_mask;
-  reg  [          4:0] held_step;
-  reg  [         15:0] held_tag;
-  wire                 gather_free;
-  wire                 gather_valid = gather_held || (sr_valid && sr_ready);
-  wire                 gather_half = gather_held ? held_half : sr_half;
-  wire                 gather_tile = gather_held ? held_tile : sr_tile_on;
-  wire [WORD_BITS-1:0] gather_word = gather_held ? held_word : sr_word;
-  wire [          3:0] gather_shift = gather_held ? held_shift : sr_shift;
-  wire [    BANKS-1:0] gather_mask = gather_held ? held_mask : sr_mask;
-  wire [          4:0] gather_step = gather_held ? held_step : sr_step;
-  wire [         15:0] gather_tag = gather_held ? held_tag : sr_tag;
-  wire                 gather_fire = gather_valid && gather_free;
+  wire                      use_tile = (TILE_TAG != 0);
+  wire                      cr_tile_on = use_tile && cr_tile;
+  wire                      sw_tile_on = use_tile && sw_tile;
+  wire                      sr_tile_on = use_tile && sr_tile;
+  wire                      xc_tile_on = use_tile && xc_tile;
+  wire                      pe_tile_on = use_tile && pe_tag[CPN_PT_SLOT_LSB+1];  // PORT STAGE
+  // Results and stream writes are registered at the port and reach the half
+  // arbitration a cycle later, compute reads two cycles later. The second
+  // compute read stage keeps CPN_CB_RD_LAT even, which the lane arbiter of the
+  // sequencer relies on, and lets sw_ready see the registered compute read
+  // that meets the stream write in the arbitration.
+  reg                       cr_valid_p;
+  reg                       cr_half_p;
+  reg                       cr_tile_p;
+  reg  [     WORD_BITS-1:0] cr_word_p;
+  reg  [               3:0] cr_shift_p;
+  reg  [               2:0] cr_span_p;
+  reg  [               4:0] cr_step_p;
+  reg  [         BANKS-1:0] cr_mask_p;
+  reg                       cr_valid_q;
+  reg                       cr_half_q;
+  reg                       cr_tile_q;
+  reg  [     WORD_BITS-1:0] cr_word_q;
+  reg  [               3:0] cr_shift_q;
+  reg  [               2:0] cr_span_q;
+  reg  [               4:0] cr_step_q;
+  reg  [         BANKS-1:0] cr_mask_q;
+  reg                       pe_valid_p;
+  reg  [              47:0] pe_tag_p;
+  reg                       pe_tile_p;
+  reg  [         LANES-1:0] pe_lane_en_p;
+  reg  [  LANES*WORD_W-1:0] pe_x_p;
+  reg  [  LANES*WORD_W-1:0] pe_y_p;
+  reg                       sw_valid_p;
+  reg                       sw_half_p;
+  reg                       sw_tile_p;
+  reg  [     WORD_BITS-1:0] sw_word_p;
+  reg  [               4:0] sw_step_p;
+  reg  [         LANES-1:0] sw_wmask_p;
+  reg  [2*LANES*WORD_W-1:0] sw_data_p;
+  wire                      sw_fire = sw_valid && sw_ready;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) gather_held <= 1'b0;
-    else gather_held <= gather_valid && !gather_free;
+    if (!rst_n) begin
+      cr_valid_p <= 1'b0;
+      cr_valid_q <= 1'b0;
+      pe_valid_p <= 1'b0;
+      sw_valid_p <= 1'b0;
+    end else begin
+      cr_valid_p <= cr_valid;
+      cr_valid_q <= cr_valid_p;
+      pe_valid_p <= pe_valid;
+      sw_valid_p <= sw_fire;
+    end
   end
 
   always @(posedge clk) begin
-    if (!gather_held) begin
-      held_half  <= sr_half;
-      held_tile  <= sr_tile_on;
-      held_word  <= sr_word;
-      held_shift <= sr_shift;
-      held_mask  <= sr_mask;
-      held_step  <= sr_step;
-      held_tag   <= sr_tag;
+    if (cr_valid) begin
+      cr_half_p  <= cr_half;
+      cr_tile_p  <= cr_tile_on;
+      cr_word_p  <= cr_word;
+      cr_shift_p <= cr_shift;
+      cr_span_p  <= cr_span;
+      cr_step_p  <= cr_step;
+      cr_mask_p  <= cr_mask;
+    end
+    if (cr_valid_p) begin
+      cr_half_q  <= cr_half_p;
+      cr_tile_q  <= cr_tile_p;
+      cr_word_q  <= cr_word_p;
+      cr_shift_q <= cr_shift_p;
+      cr_span_q  <= cr_span_p;
+      cr_step_q  <= cr_step_p;
+      cr_mask_q  <= cr_mask_p;
+    end
+    if (pe_valid) begin
+      pe_tag_p     <= pe_tag;
+      pe_tile_p    <= pe_tile_on;
+      pe_lane_en_p <= pe_lane_en;
+      pe_x_p       <= pe_x;
+      pe_y_p       <= pe_y;
+    end
+    if (sw_fire) begin
+      sw_half_p  <= sw_half;
+      sw_tile_p  <= sw_tile_on;
+      sw_word_p  <= sw_word;
+      sw_step_p  <= sw_step;
+      sw_wmask_p <= sw_wmask;
+      sw_data_p  <= sw_data;
+    end
+  end
+
+  // GATHER SLOT
+  // A taken gather is registered here and goes to the banks in the first
+  // cycle that its half is free. Its data come with sr_rvalid. The slot takes
+  // no new gather in the cycle it empties, because a transpose move can reach
+  // the arbitration straight from its port.
+  reg                  gather_valid;
+  reg                  gather_half;
+  reg                  gather_tile;
+  reg  [WORD_BITS-1:0] gather_word;
+  reg  [          3:0] gather_shift;
+  reg  [    BANKS-1:0] gather_mask;
+  reg  [          4:0] gather_step;
+  reg  [         15:0] gather_tag;
+  wire                 gather_free;
+  wire                 gather_fire = gather_valid && gather_free;
+  wire                 sr_fire = sr_valid && sr_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) gather_valid <= 1'b0;
+    else if (sr_fire) gather_valid <= 1'b1;
+    else if (gather_fire) gather_valid <= 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (sr_fire) begin
+      gather_half  <= sr_half;
+      gather_tile  <= sr_tile_on;
+      gather_word  <= sr_word;
+      gather_shift <= sr_shift;
+      gather_mask  <= sr_mask;
+      gather_step  <= sr_step;
+      gather_tag   <= sr_tag;
     end
   end
 
@@ -159,15 +240,15 @@ module cpn_cbuf #(
   // share one read pipeline.
   wire                              wb_valid;
   wire                              wb_half;
-  wire                              op_valid = cr_valid || gather_fire;
-  wire                              op_stream = !cr_valid;
-  wire                              op_half = cr_valid ? cr_half : gather_half;
-  wire [             WORD_BITS-1:0] op_base = cr_valid ? cr_word : gather_word;
-  wire [                       3:0] op_shift = cr_valid ? cr_shift : gather_shift;
-  wire [                       2:0] op_span = cr_valid ? cr_span : 3'd0;
-  wire [                       4:0] op_step = cr_valid ? cr_step : gather_step;
-  wire                              op_tile = cr_valid ? cr_tile_on : gather_tile;
-  wire [                 BANKS-1:0] op_mask = cr_valid ? cr_mask : gather_mask;
+  wire                              op_valid = cr_valid_q || gather_fire;
+  wire                              op_stream = !cr_valid_q;
+  wire                              op_half = cr_valid_q ? cr_half_q : gather_half;
+  wire [             WORD_BITS-1:0] op_base = cr_valid_q ? cr_word_q : gather_word;
+  wire [                       3:0] op_shift = cr_valid_q ? cr_shift_q : gather_shift;
+  wire [                       2:0] op_span = cr_valid_q ? cr_span_q : 3'd0;
+  wire [                       4:0] op_step = cr_valid_q ? cr_step_q : gather_step;
+  wire                              op_tile = cr_valid_q ? cr_tile_q : gather_tile;
+  wire [                 BANKS-1:0] op_mask = cr_valid_q ? cr_mask_q : gather_mask;
   wire [             LOG_BANKS-1:0] op_fold;
   wire [                       2:0] op_rot;
   wire [(LOG_BANKS<<LOG_BANKS)-1:0] op_index;
@@ -194,14 +275,16 @@ module cpn_cbuf #(
 
   // HALF ARBITRATION
   // Write-backs cannot stall. One that meets a compute read on its half
-  // waits one cycle, which is always free because compute reads on a half
-  // are at least two cycles apart. A stream write comes next, and also waits
-  // while a fill product holds the fill tap. Its ready still sees cr_valid
-  // and cr_half of its own cycle, because the sequencer counts a fill chunk
-  // from the handshakes of its bursts and a held burst could be read before
-  // it lands. Transpose reads and gathers wait in their slots for what is left.
-  wire wb_take = wb_valid && !(cr_valid && cr_half == wb_half);
+  // waits one cycle, which is always free because compute reads on a half  // are at least two cycles apart. A stream write comes next, and also waits
+  // while a fill product holds the fill tap. It is never held after its
+  // handshake, because the sequencer counts a fill chunk from the handshakes
+  // of its bursts. Transpose reads and gathers wait in their slots for what
+  // is left.
+  wire wb_take = wb_valid && !(cr_valid_q && cr_half_q == wb_half);
+  wire wb_valid_next;
+  wire wb_half_next;
   wire wb_fill_tap;
+  wire wb_fill_next;
   reg  running;  // streams are refused in reset and in the cycle after it
 
   always @(posedge clk or negedge rst_n) begin
@@ -214,17 +297,17 @@ module cpn_cbuf #(
   wire       xc_bank_half;
   wire [1:0] half_free;
 
-  assign sw_ready = running && !(cr_valid && cr_half == sw_half) &&
-      !(wb_valid && wb_half == sw_half) && !wb_fill_tap;
+  assign sw_ready = running && !(cr_valid_p && cr_half_p == sw_half) &&
+      !(wb_valid_next && wb_half_next == sw_half) && !wb_fill_next;
 
-  wire sw_fire = sw_valid && sw_ready;
+  assign half_free[0] = !(cr_valid_q && !cr_half_q) && !(wb_take && !wb_half) &&
+      !(sw_valid_p && !sw_half_p);
+  assign half_free[1] = !(cr_valid_q && cr_half_q) && !(wb_take && wb_half) &&
+      !(sw_valid_p && sw_half_p);
 
-  assign half_free[0] = !(cr_valid && !cr_half) && !(wb_take && !wb_half) && !(sw_fire && !sw_half);
-  assign half_free[1] = !(cr_valid && cr_half) && !(wb_take && wb_half) && !(sw_fire && sw_half);
-
-  assign sr_ready = running && !gather_held;
-  assign gather_free = !cr_valid && !(wb_valid && wb_half == gather_half) &&
-      !(sw_fire && sw_half == gather_half) && !(xc_bank_valid && xc_bank_half == gather_half);
+  assign sr_ready = running && !gather_valid;
+  assign gather_free = !cr_valid_q && !(wb_valid && wb_half == gather_half) &&
+      !(sw_valid_p && sw_half_p == gather_half) && !(xc_bank_valid && xc_bank_half == gather_half);
 
   // STREAM WRITE
   wire [       BANKS-1:0] sw_bank_en;
@@ -236,12 +319,12 @@ module cpn_cbuf #(
       .WORD_W  (WORD_W),
       .LOG_TILE(LOG_TILE)
   ) u_sw (
-      .sw_half  (sw_half),
-      .sw_tile  (sw_tile_on),
-      .sw_word  (sw_word),
-      .sw_step  (sw_step),
-      .sw_wmask (sw_wmask),
-      .sw_data  (sw_data),
+      .sw_half  (sw_half_p),
+      .sw_tile  (sw_tile_p),
+      .sw_word  (sw_word_p),
+      .sw_step  (sw_step_p),
+      .sw_wmask (sw_wmask_p),
+      .sw_data  (sw_data_p),
       .bank_en  (sw_bank_en),
       .bank_addr(sw_bank_addr),
       .bank_data(sw_bank_data)
@@ -262,41 +345,44 @@ module cpn_cbuf #(
       .WORD_W  (WORD_W),
       .LOG_TILE(LOG_TILE)
   ) u_wb (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .pe_valid    (pe_valid),
-      .pe_tag      (pe_tag),
-      .pe_tile     (pe_tile_on),
-      .pe_lane_en  (pe_lane_en),
-      .pe_x        (pe_x),
-      .pe_y        (pe_y),
-      .wb_valid    (wb_valid),
-      .wb_half     (wb_half),
-      .wb_take     (wb_take),
-      .wb_bank_en  (wb_bank_en),
-      .wb_bank_addr(wb_bank_addr),
-      .wb_bank_data(wb_bank_data),
-      .fill_valid  (wb_fill_tap),
-      .fill_half   (wb_fill_half),
-      .fill_stage  (wb_fill_stage),
-      .fill_word   (wb_fill_word),
-      .fill_wmask  (wb_fill_wmask),
-      .fill_data   (wb_fill_data)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .pe_valid       (pe_valid_p),
+      .pe_tag         (pe_tag_p),
+      .pe_tile        (pe_tile_p),
+      .pe_lane_en     (pe_lane_en_p),
+      .pe_x           (pe_x_p),
+      .pe_y           (pe_y_p),
+      .wb_valid       (wb_valid),
+      .wb_half        (wb_half),
+      .wb_take        (wb_take),
+      .wb_valid_next  (wb_valid_next),
+      .wb_half_next   (wb_half_next),
+      .wb_bank_en     (wb_bank_en),
+      .wb_bank_addr   (wb_bank_addr),
+      .wb_bank_data   (wb_bank_data),
+      .fill_valid     (wb_fill_tap),
+      .fill_valid_next(wb_fill_next),
+      .fill_half      (wb_fill_half),
+      .fill_stage     (wb_fill_stage),
+      .fill_word      (wb_fill_word),
+      .fill_wmask     (wb_fill_wmask),
+      .fill_data      (wb_fill_data)
   );
 
   // FILL TAP
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) tap_fill_valid <= 1'b0;
-    else tap_fill_valid <= sw_fire || wb_fill_tap;
+    else tap_fill_valid <= sw_valid_p || wb_fill_tap;
   end
 
   always @(posedge clk) begin
-    if (sw_fire) begin
-      tap_fill_step  <= sw_step;
-      tap_fill_half  <= sw_half;
-      tap_fill_word  <= sw_word;
-      tap_fill_wmask <= sw_wmask;
-      tap_fill_data  <= sw_data;
+    if (sw_valid_p) begin
+      tap_fill_step  <= sw_step_p;
+      tap_fill_half  <= sw_half_p;
+      tap_fill_word  <= sw_word_p;
+      tap_fill_wmask <= sw_wmask_p;
+      tap_fill_data  <= sw_data_p;
     end else if (wb_fill_tap) begin
       tap_fill_step  <= wb_fill_stage ? CPN_STEP_STAGING : CPN_STEP_FILL;
       tap_fill_half  <= wb_fill_half;
@@ -350,7 +436,7 @@ module cpn_cbuf #(
     for (half = 0; half < 2; half = half + 1) begin : g_half
       wire read_here = op_valid && (op_half == half);
       wire wb_here = wb_take && (wb_half == half);
-      wire sw_here = sw_fire && (sw_half == half);
+      wire sw_here = sw_valid_p && (sw_half_p == half);
       wire xc_here = xc_bank_valid && (xc_bank_half == half);
 
       for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank

@@ -24,9 +24,9 @@ localparam integer CPN_STREAM_WORDS = 16;  // one 1 KB burst
 localparam integer CPN_GATHER_WORDS = 32;  // one double-cycle or drain gather
 
 // FIXED LATENCIES
-localparam integer CPN_CB_RD_LAT = 6;  // compute read command to first lane pair
+localparam integer CPN_CB_RD_LAT = 8;  // compute read command to first lane pair
 localparam integer CPN_TB_RD_LAT = 5;  // twiddle read command to lane data
-localparam integer CPN_CB_SR_LAT = 6;  // stream read command to gather data
+localparam integer CPN_CB_SR_LAT = 7;  // stream read command to gather data
 localparam integer CPN_CB_WB_LAT = 3;  // second result to the first compute read that sees it
 localparam integer CPN_PE_LAT = 30;  // lane input to lane output
 

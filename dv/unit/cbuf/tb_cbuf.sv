@@ -281,6 +281,7 @@ module tb_cbuf;
     logic [     15:0] tag;
     bit               fault_corr;
     bit               fault_uncorr;
+    int               taken;
   endclass
 
   class flag_rec;
@@ -358,6 +359,7 @@ module tb_cbuf;
     req.tag          = sr_tag;
     req.fault_corr   = fault_corr;
     req.fault_uncorr = fault_uncorr;
+    req.taken        = cycle;
     gathers_taken.push_back(req);
   endfunction
 
@@ -377,11 +379,13 @@ module tb_cbuf;
         return;
       end
       req = gathers_taken.pop_front();
+      if (cycle > req.taken + 1) held_gathers++;
       read_corr = req.fault_corr;
       read_uncorr = req.fault_uncorr;
     end
     rec.stream = stream;
-    rec.due = cycle + (stream ? CPN_CB_SR_LAT : CPN_CB_RD_LAT);
+    // A gather is recorded as it leaves its slot, a cycle after the port.
+    rec.due = cycle + (stream ? CPN_CB_SR_LAT - 1 : CPN_CB_RD_LAT);
     rec.half = stream ? req.half : cr_half;
     rec.base = stream ? req.word : cr_word;
     rec.shift = stream ? req.shift : cr_shift;
@@ -407,7 +411,13 @@ module tb_cbuf;
     rec.check_data = !flags.uncorr;
     if (stream) gathers.push_back(rec);
     else compute_reads.push_back(rec);
-    cbuf_flags.push_back(flags);
+    // A gather leaves its slot a cycle after the port, so its flags can be
+    // due before those of a compute read recorded in the same cycle.
+    begin
+      int index = cbuf_flags.size();
+      while (index > 0 && cbuf_flags[index-1].due > flags.due) index--;
+      cbuf_flags.insert(index, flags);
+    end
   endfunction
 
   function automatic void record_stream_write();
@@ -448,19 +458,18 @@ module tb_cbuf;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (cr_valid) record_read(1'b0);
+      // A gather that leaves its slot now reads the banks before a stream
+      // write taken now, and a compute read taken now reads them after it.
       if (sr_valid && sr_ready) begin
         take_gather();
         sr_fired <= 1'b1;
       end
-      if (u_cbuf.gather_fire) begin
-        record_read(1'b1);
-        if (u_cbuf.gather_held) held_gathers++;
-      end
+      if (u_cbuf.gather_fire) record_read(1'b1);
       if (sw_valid && sw_ready) begin
         record_stream_write();
         sw_fired <= 1'b1;
       end
+      if (cr_valid) record_read(1'b0);
       if (tw_valid && tw_ready) begin
         for (int e = 0; e < 2; e++) begin
           table_model[tw_entry+e]  = tw_data[e*WORD_W+:WORD_W];
