@@ -113,7 +113,9 @@ module cpn_cbuf #(
   wire                      sw_tile_on = use_tile && sw_tile;
   wire                      sr_tile_on = use_tile && sr_tile;
   wire                      xc_tile_on = use_tile && xc_tile;
-  wire                      pe_tile_on = use_tile && pe_tag[CPN_PT_SLOT_LSB+1];  // PORT STAGE
+  wire                      pe_tile_on = use_tile && pe_tag[CPN_PT_SLOT_LSB+1];
+
+  // PORT STAGE
   // Results and stream writes are registered at the port and reach the half
   // arbitration a cycle later, compute reads two cycles later. The second
   // compute read stage keeps CPN_CB_RD_LAT even, which the lane arbiter of the
@@ -275,7 +277,8 @@ module cpn_cbuf #(
 
   // HALF ARBITRATION
   // Write-backs cannot stall. One that meets a compute read on its half
-  // waits one cycle, which is always free because compute reads on a half  // are at least two cycles apart. A stream write comes next, and also waits
+  // waits one cycle, which is always free because compute reads on a half
+  // are at least two cycles apart. A stream write comes next, and also waits
   // while a fill product holds the fill tap. It is never held after its
   // handshake, because the sequencer counts a fill chunk from the handshakes
   // of its bursts. Transpose reads and gathers wait in their slots for what
