@@ -11,6 +11,7 @@ module cpn_cbuf_xr #(
     input  wire                      xc_valid,
     output wire                      xc_ready,
     input  wire                      xc_half,
+    input  wire                      xc_tile,
     input  wire                      xc_last,
     input  wire [LANES*LOG_TILE-1:0] xc_pos,
     input  wire [LANES*LOG_TILE-1:0] xc_entry,
@@ -49,12 +50,54 @@ module cpn_cbuf_xr #(
   localparam integer CODE_W = 2 * ELEM_W;
   localparam integer MOVE_W = LANES * LOG_TILE;
 
-  integer slot;
-  integer lane;
+  integer              slot;
+  integer              lane;
+
+  // MOVE SKID
+  // xc_ready comes from registers alone. A move that the pairing can't take
+  // in its own cycle, because a compute read or write-back holds the half,
+  // waits in the skid slot.
+  reg                  running;  // moves are refused in reset and in the cycle after it
+  reg                  skid_valid;
+  reg                  skid_half;
+  reg                  skid_tile;
+  reg                  skid_last;
+  reg     [MOVE_W-1:0] skid_pos;
+  reg     [MOVE_W-1:0] skid_entry;
+  wire                 move_ready;
+  wire                 move_valid = skid_valid || (xc_valid && xc_ready);
+  wire                 move_half = skid_valid ? skid_half : xc_half;
+  wire                 move_tile = skid_valid ? skid_tile : xc_tile;
+  wire                 move_last = skid_valid ? skid_last : xc_last;
+  wire    [MOVE_W-1:0] move_pos = skid_valid ? skid_pos : xc_pos;
+  wire    [MOVE_W-1:0] move_entry = skid_valid ? skid_entry : xc_entry;
+
+  assign xc_ready = running && !skid_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running    <= 1'b0;
+      skid_valid <= 1'b0;
+    end else begin
+      running    <= 1'b1;
+      skid_valid <= move_valid && !move_ready;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!skid_valid) begin
+      skid_half  <= xc_half;
+      skid_tile  <= xc_tile;
+      skid_last  <= xc_last;
+      skid_pos   <= xc_pos;
+      skid_entry <= xc_entry;
+    end
+  end
 
   // PAIRING
   wire issue_valid;
   wire issue_half;
+  wire issue_tile;
   wire issue_phase;
   wire issue_last;
   wire [2*MOVE_W-1:0] issue_pos;
@@ -71,15 +114,17 @@ module cpn_cbuf_xr #(
   ) u_pair (
       .clk        (clk),
       .rst_n      (rst_n),
-      .xc_valid   (xc_valid),
-      .xc_ready   (xc_ready),
-      .xc_half    (xc_half),
-      .xc_last    (xc_last),
-      .xc_pos     (xc_pos),
-      .xc_entry   (xc_entry),
+      .xc_valid   (move_valid),
+      .xc_ready   (move_ready),
+      .xc_half    (move_half),
+      .xc_tile    (move_tile),
+      .xc_last    (move_last),
+      .xc_pos     (move_pos),
+      .xc_entry   (move_entry),
       .half_free  (half_free),
       .issue_valid(issue_valid),
       .issue_half (issue_half),
+      .issue_tile (issue_tile),
       .issue_phase(issue_phase),
       .issue_last (issue_last),
       .issue_pos  (issue_pos),
@@ -131,6 +176,9 @@ module cpn_cbuf_xr #(
   reg half_s2;
   reg half_s3;
   reg half_s4;
+  reg tile_s1;
+  reg tile_s2;
+  reg tile_s3;
   reg [LANES*LOG_BANKS-1:0] slot_bank_s1;
   reg [LANES*LOG_BANKS-1:0] slot_bank_s2;
   reg [LANES*LOG_BANKS-1:0] slot_bank_s3;
@@ -177,6 +225,9 @@ module cpn_cbuf_xr #(
     half_s2      <= half_s1;
     half_s3      <= half_s2;
     half_s4      <= half_s3;
+    tile_s1      <= issue_tile;
+    tile_s2      <= tile_s1;
+    tile_s3      <= tile_s2;
     slot_bank_s1 <= slot_bank_s0;
     slot_bank_s2 <= slot_bank_s1;
     slot_bank_s3 <= slot_bank_s2;
@@ -219,7 +270,7 @@ module cpn_cbuf_xr #(
       cpn_ecc_dec u_dec (
           .clk   (clk),
           .code  (slot_code_s3[slot_id*ELEM_W+:ELEM_W]),
-          .tile  (1'b0),
+          .tile  (tile_s3),
           .half  (half_s3),
           .pos   (slot_pos_s3[slot_id*LOG_TILE+:LOG_TILE]),
           .step  (CPN_STEP_STAGING),

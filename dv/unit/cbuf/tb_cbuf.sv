@@ -96,15 +96,23 @@ module tb_cbuf;
   wire                       tb_ecc_corr;
   wire                       tb_ecc_uncorr;
 
+  // tile parity that each half is on, as the sequencer would give it
+  bit                        half_tile[2] = '{1'b0, 1'b0};
+  wire                       cr_tile = half_tile[cr_half];
+  wire                       sw_tile = half_tile[sw_half];
+  wire                       sr_tile = half_tile[sr_half];
+
   cpn_cbuf #(
       .LANES   (LANES),
       .WORD_W  (WORD_W),
-      .LOG_TILE(LOG_TILE)
+      .LOG_TILE(LOG_TILE),
+      .TILE_TAG(1)
   ) u_cbuf (
       .clk            (clk),
       .rst_n          (rst_n),
       .cr_valid       (cr_valid),
       .cr_half        (cr_half),
+      .cr_tile        (cr_tile),
       .cr_word        (cr_word),
       .cr_shift       (cr_shift),
       .cr_span        (cr_span),
@@ -122,6 +130,7 @@ module tb_cbuf;
       .sw_valid       (sw_valid),
       .sw_ready       (sw_ready),
       .sw_half        (sw_half),
+      .sw_tile        (sw_tile),
       .sw_word        (sw_word),
       .sw_step        (sw_step),
       .sw_wmask       (sw_wmask),
@@ -129,6 +138,7 @@ module tb_cbuf;
       .sr_valid       (sr_valid),
       .sr_ready       (sr_ready),
       .sr_half        (sr_half),
+      .sr_tile        (sr_tile),
       .sr_word        (sr_word),
       .sr_shift       (sr_shift),
       .sr_mask        (sr_mask),
@@ -140,6 +150,7 @@ module tb_cbuf;
       .xc_valid       (1'b0),
       .xc_ready       (),
       .xc_half        (1'b0),
+      .xc_tile        (1'b0),
       .xc_last        (1'b0),
       .xc_pos         ('0),
       .xc_entry       ('0),
@@ -198,6 +209,7 @@ module tb_cbuf;
   // the lane index with the span bit moved to the top, position 2w + e.
   elem_t model[2][POSITIONS];
   int    model_step[2][POSITIONS];
+  bit    model_tile[2][POSITIONS];
   elem_t table_model[POSITIONS];
   bit    table_poison[POSITIONS];
 
@@ -255,6 +267,21 @@ module tb_cbuf;
     int    shift;
     int    span;
     int    wb_step;
+    bit    tile;
+  endclass
+
+  // a gather as taken at the port, recorded when it reaches the banks
+  class gather_req;
+    bit               half;
+    bit               tile;
+    int               word;
+    int               shift;
+    logic [BANKS-1:0] mask;
+    int               step;
+    logic [     15:0] tag;
+    bit               fault_corr;
+    bit               fault_uncorr;
+    int               taken;
   endclass
 
   class flag_rec;
@@ -293,6 +320,7 @@ module tb_cbuf;
   tap_rec     sw_taps                 [$];
   tap_rec     fill_taps               [$];
   twiddle_rec twiddles                [$];
+  gather_req  gathers_taken           [$];
 
   // Per-operation side information and fault expectations, set by the test
   // with the request.
@@ -303,6 +331,8 @@ module tb_cbuf;
   int         pe_latency = 10;
   int         skid_count = 0;
   int         write_backs = 0;
+  int         tile_only_flags = 0;  // reads flagged by the tile parity alone
+  int         held_gathers = 0;
   int         last_second_due = 0;
   bit         sw_fired = 1'b0;
   bit         sr_fired = 1'b0;
@@ -318,35 +348,76 @@ module tb_cbuf;
   // REQUEST MONITOR
   // Runs at the clock edge before the DUT registers change, so it sees
   // exactly the handshakes the DUT takes.
+  function automatic void take_gather();
+    gather_req req = new();
+    req.half         = sr_half;
+    req.tile         = sr_tile;
+    req.word         = sr_word;
+    req.shift        = sr_shift;
+    req.mask         = sr_mask;
+    req.step         = sr_step;
+    req.tag          = sr_tag;
+    req.fault_corr   = fault_corr;
+    req.fault_uncorr = fault_uncorr;
+    req.taken        = cycle;
+    gathers_taken.push_back(req);
+  endfunction
+
   function automatic void record_read(bit stream);
     read_rec rec = new();
     flag_rec flags = new();
+    gather_req req;
     bit stale = 1'b0;
+    bit other_tile = 1'b0;
+    bit read_corr = fault_corr;
+    bit read_uncorr = fault_uncorr;
     int step;
+    if (stream) begin
+      if (gathers_taken.size() == 0) begin
+        errors++;
+        $error("gather reached the banks without being taken");
+        return;
+      end
+      req = gathers_taken.pop_front();
+      if (cycle > req.taken + 1) held_gathers++;
+      read_corr = req.fault_corr;
+      read_uncorr = req.fault_uncorr;
+    end
     rec.stream = stream;
-    rec.due = cycle + (stream ? CPN_CB_SR_LAT : CPN_CB_RD_LAT);
-    rec.half = stream ? sr_half : cr_half;
-    rec.base = stream ? sr_word : cr_word;
-    rec.shift = stream ? sr_shift : cr_shift;
+    // A gather is recorded as it leaves its slot, a cycle after the port.
+    rec.due = cycle + (stream ? CPN_CB_SR_LAT - 1 : CPN_CB_RD_LAT);
+    rec.half = stream ? req.half : cr_half;
+    rec.base = stream ? req.word : cr_word;
+    rec.shift = stream ? req.shift : cr_shift;
     rec.span = stream ? 0 : cr_span;
-    rec.tag = sr_tag;
+    rec.tag = stream ? req.tag : '0;
     rec.wb_step = stream ? -1 : cr_wb_step;
-    step = stream ? sr_step : cr_step;
+    rec.tile = stream ? req.tile : cr_tile;
+    step = stream ? req.step : cr_step;
     for (int i = 0; i < 64; i++) begin
       int local_index = stream ? i : local_of_lane(i, rec.span);
       rec.pos[i] = position_of(rec.base, rec.shift, local_index);
-      rec.live[i] = stream ? sr_mask[local_index>>1] : cr_mask[local_index>>1];
+      rec.live[i] = stream ? req.mask[local_index>>1] : cr_mask[local_index>>1];
       rec.expect_data[i] = rec.live[i] ? model[rec.half][rec.pos[i]] : '0;
       if (rec.live[i] && model_step[rec.half][rec.pos[i]] != step) stale = 1'b1;
+      if (rec.live[i] && model_tile[rec.half][rec.pos[i]] != rec.tile) other_tile = 1'b1;
     end
+    if (other_tile && !stale && !read_uncorr) tile_only_flags++;
+    stale = stale || other_tile;
     flags.due = rec.due;
     flags.half = rec.half;
-    flags.uncorr = stale || fault_uncorr;
-    flags.corr = fault_corr && !flags.uncorr;
+    flags.uncorr = stale || read_uncorr;
+    flags.corr = read_corr && !flags.uncorr;
     rec.check_data = !flags.uncorr;
     if (stream) gathers.push_back(rec);
     else compute_reads.push_back(rec);
-    cbuf_flags.push_back(flags);
+    // A gather leaves its slot a cycle after the port, so its flags can be
+    // due before those of a compute read recorded in the same cycle.
+    begin
+      int index = cbuf_flags.size();
+      while (index > 0 && cbuf_flags[index-1].due > flags.due) index--;
+      cbuf_flags.insert(index, flags);
+    end
   endfunction
 
   function automatic void record_stream_write();
@@ -356,6 +427,7 @@ module tb_cbuf;
         for (int e = 0; e < 2; e++) begin
           model[sw_half][2*(sw_word+word)+e] = sw_data[(2*word+e)*WORD_W+:WORD_W];
           model_step[sw_half][2*(sw_word+word)+e] = sw_step;
+          model_tile[sw_half][2*(sw_word+word)+e] = sw_tile;
         end
       end
     end
@@ -386,15 +458,18 @@ module tb_cbuf;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (cr_valid) record_read(1'b0);
+      // A gather that leaves its slot now reads the banks before a stream
+      // write taken now, and a compute read taken now reads them after it.
       if (sr_valid && sr_ready) begin
-        record_read(1'b1);
+        take_gather();
         sr_fired <= 1'b1;
       end
+      if (u_cbuf.gather_fire) record_read(1'b1);
       if (sw_valid && sw_ready) begin
         record_stream_write();
         sw_fired <= 1'b1;
       end
+      if (cr_valid) record_read(1'b0);
       if (tw_valid && tw_ready) begin
         for (int e = 0; e < 2; e++) begin
           table_model[tw_entry+e]  = tw_data[e*WORD_W+:WORD_W];
@@ -410,11 +485,9 @@ module tb_cbuf;
 
   // TABLE WRITE YIELD
   // Twiddle reads reach the banks a cycle after the port, so the ready must
-  // drop exactly when a lane of the previous cycle read one of the beat's
-  // banks.
+  // drop exactly in the cycle after any twiddle read.
   bit out_of_reset;
   logic last_tr_valid;
-  logic [LANES*14-1:0] last_tr_entry;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -426,17 +499,9 @@ module tb_cbuf;
     end
   end
 
-  always @(posedge clk) last_tr_entry <= tr_entry;
-
   always @(negedge clk) begin
-    if (out_of_reset && tw_valid) begin
-      automatic bit busy = 1'b0;
-      for (int lane = 0; lane < LANES; lane++) begin
-        if (last_tr_valid && last_tr_entry[lane*14+:4] == tw_entry[3:0]) busy = 1'b1;
-        if (last_tr_valid && last_tr_entry[lane*14+:4] == (tw_entry[3:0] | 4'd1)) busy = 1'b1;
-      end
-      if (tw_ready !== !busy) fail($sformatf("tw_ready %b with bank busy %b", tw_ready, busy));
-    end
+    if (out_of_reset && tw_ready !== !last_tr_valid)
+      fail($sformatf("tw_ready %b after a twiddle read %b", tw_ready, last_tr_valid));
   end
 
   // RESULT DRIVER
@@ -453,6 +518,7 @@ module tb_cbuf;
     result.tag[CPN_PT_SHIFT_LSB+:4] = 4'(rec.shift);
     result.tag[CPN_PT_SPAN_LSB+:3] = 3'(rec.span);
     result.tag[CPN_PT_STEP_LSB+:5] = 5'(rec.wb_step);
+    result.tag[CPN_PT_SLOT_LSB+:2] = {rec.tile, rec.half};
     for (int lane = 0; lane < LANES; lane++) begin
       int u_index = 16 * second + lane;
       int v_index = 32 + u_index;
@@ -466,6 +532,8 @@ module tb_cbuf;
         model[rec.half][rec.pos[v_index]] = u - v;
         model_step[rec.half][rec.pos[u_index]] = rec.wb_step;
         model_step[rec.half][rec.pos[v_index]] = rec.wb_step;
+        model_tile[rec.half][rec.pos[u_index]] = rec.tile;
+        model_tile[rec.half][rec.pos[v_index]] = rec.tile;
       end
     end
     if (second) last_second_due = result.due;
@@ -843,6 +911,7 @@ module tb_cbuf;
       result.tag[CPN_PT_HALF] = half;
       result.tag[CPN_PT_WORD_LSB+:13] = 13'(word);
       result.tag[CPN_PT_STEP_LSB+:5] = step;
+      result.tag[CPN_PT_SLOT_LSB+:2] = {half_tile[half], half};
       result.lane_en = second ? en_second : en_first;
       for (int lane = 0; lane < LANES; lane++) begin
         elem_t value = random_elem();
@@ -853,6 +922,7 @@ module tb_cbuf;
         if (result.lane_en[lane]) begin
           model[half][2*word+element] = value;
           model_step[half][2*word+element] = CPN_STEP_FILL;
+          model_tile[half][2*word+element] = half_tile[half];
         end
       end
       results.push_back(result);
@@ -933,6 +1003,28 @@ module tb_cbuf;
       backdoor(2, half, bank, addr, 0);
     end
     gather(half, base_of(0, 0), 0, CPN_STEP_FILL, 0);
+    wait_drained();
+  endtask
+
+  // The next tile of a half refills all but a few bursts, so the words left
+  // from the earlier tile match in position and step and fail on the tile
+  // parity alone, in gathers and in compute reads with write-back.
+  task automatic test_stale_tile(bit half);
+    int skipped[4];
+    for (int i = 0; i < 4; i++) skipped[i] = $urandom_range(POSITIONS / (2 * LANES) - 1);
+    fill_half(half, CPN_STEP_FILL);
+    half_tile[half] = !half_tile[half];
+    for (int burst = 0; burst < POSITIONS / (2 * LANES); burst++) begin
+      if (!(burst inside {skipped}))
+        stream_write(half, burst * LANES, CPN_STEP_FILL, '1, random_burst());
+    end
+    for (int count = 0; count < 256; count++)
+    gather(half, base_of(count, 0), 0, CPN_STEP_FILL, count);
+    wait_drained();
+    test_stages(half, 0, CPN_STEP_FILL, POSITIONS, 1'b0);
+    fill_half(half, CPN_STEP_FILL);
+    for (int count = 0; count < 256; count++)
+    gather(half, base_of(count, 0), 0, CPN_STEP_FILL, count);
     wait_drained();
   endtask
 
@@ -1053,6 +1145,7 @@ module tb_cbuf;
         results.delete();
         compute_reads.delete();
         gathers.delete();
+        gathers_taken.delete();
         cbuf_flags.delete();
         sw_taps.delete();
         fill_taps.delete();
@@ -1195,6 +1288,10 @@ module tb_cbuf;
     test_faults(1'b0);
     test_faults(1'b1);
 
+    $display("stale words of the previous tile");
+    test_stale_tile(1'b0);
+    test_stale_tile(1'b1);
+
     $display("twiddle buffer");
     test_table();
     wait_drained();
@@ -1205,6 +1302,8 @@ module tb_cbuf;
     idle(10);
 
     if (skid_count == 0) fail("no write-back ever waited in the skid");
+    if (tile_only_flags == 0) fail("no read was flagged by the tile parity alone");
+    if (held_gathers == 0) fail("no gather ever waited in its slot");
     if (write_backs == 0) fail("no write-back");
     if (sw_taps.size() != 0 || fill_taps.size() != 0) fail("fill taps missing");
     $display("%0d cycles", cycle);
