@@ -47,8 +47,14 @@ Commit gating
 Replay of a flagged tile
 ------------------------
 
-A flag stops the tile at once: it issues no further fill or drain bursts and
-no further compute on the PE array.
+A fill read error or an uncorrectable cbuf word of a tile in an NTT pass
+(on-chip, S1 or S3) stops the tile at once: cpn_rb asks for its replay as soon
+as the error is seen, and the tile issues no further fill or drain bursts and
+no further compute on the PE array. An ECC error names only its cbuf half, so
+the oldest tile of that half without a verdict is replayed, and any younger
+tile is rewound with it. Other flags, transpose tiles and errors that arrive
+while a replay waits for its reissue act at the tile's verdict after its
+drain.
 
 * When the tile's retry counter is below the limit it is incremented and the
   tile replays. Otherwise the job fails (see "Job failure and abort").
