@@ -3,6 +3,7 @@ set -euo pipefail
 
 dir=$1
 target=${2:-90}
+exclusions=${3:-dv/coverage_exclusions.txt}
 
 # MERGE
 shopt -s nullglob
@@ -24,7 +25,42 @@ verilator_coverage --annotate "$dir/annotated" --annotate-min 1 "$dir/merged.dat
 log=$dir/lcov.log
 lcov_options=(--rc branch_coverage=1 --ignore-errors unused,unused,empty,empty)
 verilator_coverage --write-info "$dir/all.info" "$dir/merged.dat"
-lcov "${lcov_options[@]}" --extract "$dir/all.info" '*rtl/cpn_*.v' --output-file "$dir/rtl.info" \
+
+# EXCLUSIONS
+# Each line of the list names a file, a function in it and a reason. The lines
+# from the function's header to its endfunction lose their line and branch data.
+ranges=$dir/excluded.txt
+: > "$ranges"
+while read -r file name reason; do
+    case $file in ''|\#*) continue ;; esac
+    if [ -z "$reason" ]; then
+        echo "coverage: $exclusions: no reason given for $file $name"
+        exit 1
+    fi
+    start=$(grep -n -E "^\s*function\b.*\b$name\s*;" "$file" 2>/dev/null | cut -d: -f1)
+    if [ "$(wc -w <<< "$start")" -ne 1 ]; then
+        echo "coverage: $exclusions: no single function $name in $file"
+        exit 1
+    fi
+    end=$(awk -v start="$start" 'NR > start && /^[[:space:]]*endfunction/ { print NR; exit }' "$file")
+    if [ -z "$end" ]; then
+        echo "coverage: $exclusions: function $name in $file has no endfunction"
+        exit 1
+    fi
+    echo "$file $start $end" >> "$ranges"
+done < "$exclusions"
+awk 'NR == FNR { first[$1] = first[$1] " " $2; last[$1] = last[$1] " " $3; next }
+    /^SF:/ { file = substr($0, 4); sub(/^.*\/rtl\//, "rtl/", file) }
+    /^(DA|BRDA):/ {
+        split(substr($0, index($0, ":") + 1), field, ",")
+        count = split(first[file], from, " ")
+        split(last[file], to, " ")
+        for (i = 1; i <= count; i++) if (field[1] >= from[i] + 0 && field[1] <= to[i] + 0) next
+    }
+    { print }' "$ranges" "$dir/all.info" > "$dir/kept.info"
+echo "coverage: $(wc -l < "$ranges") functions excluded by $exclusions"
+
+lcov "${lcov_options[@]}" --extract "$dir/kept.info" '*rtl/cpn_*.v' --output-file "$dir/rtl.info" \
     > "$log" 2>&1 || { cat "$log"; exit 1; }
 
 # FIGURES BY UNIT
