@@ -40,16 +40,28 @@ FORMAT_FILES = $(wildcard rtl/*.v rtl/include/*.vh rtl/sva/*.sv)
 
 .PHONY: ci lint lint-steps lint-filelists lint-verilator-top lint-slang-top \
 	lint-verilator-sva lint-slang-sva test elab formal model coverage coverage-build \
-	coverage-report synth synth-lane synth-report fault-grade format format-check mutants clean
+	coverage-run coverage-report synth synth-lane synth-report fault-grade format format-check mutants clean
 
 # CI
+# Coverage runs beside the other steps at a lower priority. Its build is C++
+# compilation and its short tests leave most cores idle, so it fills the cores
+# that the tail of make test, formal and the mutants leave free.
+CI_STEPS := lint test elab formal mutants
+
 ci:
-	@status=0; \
-	for target in lint test elab formal mutants coverage; do \
-	    start=$$(date +%s); \
+	@mkdir -p $(BUILD)
+	@start=$$(date +%s); \
+	nice -n 10 $(MAKE) --no-print-directory coverage > $(BUILD)/ci-coverage.log 2>&1 & \
+	coverage=$$!; \
+	status=0; \
+	for target in $(CI_STEPS); do \
+	    step=$$(date +%s); \
 	    $(MAKE) --no-print-directory $$target || { status=1; echo "make $$target FAILED"; }; \
-	    echo "make $$target took $$(( $$(date +%s) - start )) s"; \
+	    echo "make $$target took $$(( $$(date +%s) - step )) s"; \
 	done; \
+	wait $$coverage || { status=1; echo "make coverage FAILED"; }; \
+	cat $(BUILD)/ci-coverage.log; \
+	echo "make coverage ended $$(( $$(date +%s) - start )) s after the start of make ci"; \
 	exit $$status
 
 # LINT
@@ -126,6 +138,7 @@ COV_DIR := $(BUILD)/coverage
 COV_MODEL := $(COV_DIR)/obj/Vtb
 COV_OPT ?= -O0
 COV_TARGET ?= 90
+COV_EXCLUSIONS ?= dv/coverage_exclusions.txt
 COV_TESTS ?= model_vs_galois smoke registers:1 bad_desc fetch_error retry_limit write_errors
 VERILATOR_COV := verilator --main --exe --timing --assert --coverage-line \
 	-Wno-fatal -Wno-lint -Wno-style -fno-expand --x-assign fast --x-initial fast \
@@ -134,6 +147,9 @@ COV_RUN := $(COV_MODEL) +SEED={seed} +verilator+seed+{seed} +verilator+error+lim
 	+verilator+coverage+file+$(COV_DIR)/data/{name}-{seed}.dat
 
 coverage: coverage-build
+	@$(MAKE) --no-print-directory coverage-run
+
+coverage-run:
 	@rm -rf $(COV_DIR)/data $(COV_DIR)/test
 	@mkdir -p $(COV_DIR)/data
 	@status=0; \
@@ -141,7 +157,7 @@ coverage: coverage-build
 	    --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --log-limit $(TEST_LOG_MB) \
 	    --out $(COV_DIR)/test --json $(COV_DIR)/test/results.json \
 	    --history $(COV_DIR)/seconds.json $(COV_TESTS) || status=1; \
-	scripts/coverage_report.sh $(COV_DIR) $(COV_TARGET) || status=1; \
+	scripts/coverage_report.sh $(COV_DIR) $(COV_TARGET) $(COV_EXCLUSIONS) || status=1; \
 	exit $$status
 
 coverage-build:
@@ -155,7 +171,7 @@ coverage-build:
 	echo "coverage: built in $$(( $$(date +%s) - start )) s"
 
 coverage-report:
-	@scripts/coverage_report.sh $(COV_DIR) $(COV_TARGET)
+	@scripts/coverage_report.sh $(COV_DIR) $(COV_TARGET) $(COV_EXCLUSIONS)
 
 # ELABORATION
 elab:
