@@ -56,6 +56,13 @@ def copy_tree(root, destination):
 
     shutil.copytree(root, destination, ignore=skip, symlinks=True)
 
+    # The top-level vectors are linked, not written again, because writing them
+    # takes about a minute a copy and no mutant touches their generator.
+    vectors = root / "build" / "vectors"
+    if vectors.is_dir():
+        (destination / "build").mkdir(exist_ok=True)
+        (destination / "build" / "vectors").symlink_to(vectors.resolve())
+
 
 def run_test(tree, test, args, runner_args, stop_at_failure):
     """Runs one test in a tree; returns pass, fail, build, timeout or missing."""
@@ -169,6 +176,13 @@ def main():
         print(f"{args.out} holds the tree and cannot be cleared")
         return 1
     shutil.rmtree(out, ignore_errors=True)
+
+    # VECTORS
+    prepare = root / "dv" / "tb" / "prepare.py"
+    if prepare.exists() and subprocess.call([sys.executable, str(prepare)], cwd=root,
+                                            stdout=subprocess.DEVNULL) != 0:
+        print(f"{prepare.relative_to(root)} failed")
+        return 1
 
     # BASELINE
     # Each test must pass every seed on the unchanged tree, or no kill would mean anything.
