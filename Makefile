@@ -45,12 +45,15 @@ FORMAT_FILES = $(wildcard rtl/*.v rtl/include/*.vh rtl/sva/*.sv)
 # CI
 # Coverage runs beside the other steps at a lower priority. Its build is C++
 # compilation and its short tests leave most cores idle, so it fills the cores
-# that the tail of make test, formal and the mutants leave free.
+# that the tail of make test, formal and the mutants leave free. The test
+# vectors are written first because both test runs would otherwise write them
+# at the same time.
 CI_STEPS := lint test elab formal mutants
 
 ci:
 	@mkdir -p $(BUILD)
 	@start=$$(date +%s); \
+	$(PYTHON) dv/tb/prepare.py || exit 1; \
 	nice -n 10 $(MAKE) --no-print-directory coverage > $(BUILD)/ci-coverage.log 2>&1 & \
 	coverage=$$!; \
 	status=0; \
