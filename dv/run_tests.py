@@ -292,11 +292,11 @@ def write_history(path, history, finished):
     Path(path).write_text(json.dumps(history, indent=1, sort_keys=True) + "\n")
 
 
-def run_all(runner, tests, jobs, stop_at_failure, history):
+def run_all(runner, tests, jobs, stop_at_failure, history, cached):
     """Run the longest tests first, by the seconds of an earlier run.
 
-    A test without a time is taken as long. The shortest test of each testbench
-    runs ahead of the others, so that it fills the simulator's cache."""
+    A test without a time is taken as long. Where runs share a cache, the shortest
+    test of each testbench runs ahead of the others, so that it fills the cache."""
     def expected(test):
         return history.get(test.label, float("inf"))
 
@@ -306,9 +306,9 @@ def run_all(runner, tests, jobs, stop_at_failure, history):
     ready = []
     waiting = {}
     for key, members in groups.items():
-        leader = min(members, key=expected)
-        ready.append(leader)
-        waiting[key] = [test for test in members if test is not leader]
+        leader = min(members, key=expected) if cached else None
+        ready += [test for test in members if leader in (None, test)]
+        waiting[key] = [test for test in members if leader not in (None, test)]
     finished = []
     stopped = False
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
@@ -397,7 +397,8 @@ def main():
 
     runner = Runner(args, root)
     history = read_history(args.history)
-    finished = run_all(runner, tests, max(1, args.jobs), args.stop_at_failure, history)
+    finished = run_all(runner, tests, max(1, args.jobs), args.stop_at_failure, history,
+                       "{cache}" in args.sim_run)
     if args.history:
         write_history(args.history, history, finished)
     finished.sort(key=lambda test: (test.kind, test.name, int(test.seed)))
