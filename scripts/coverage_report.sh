@@ -49,7 +49,7 @@ while read -r file name reason; do
     fi
     echo "$file $start $end" >> "$ranges"
 done < "$exclusions"
-awk 'NR == FNR { first[$1] = first[$1] " " $2; last[$1] = last[$1] " " $3; next }
+awk 'FILENAME == ARGV[1] { first[$1] = first[$1] " " $2; last[$1] = last[$1] " " $3; next }
     /^SF:/ { file = substr($0, 4); sub(/^.*\/rtl\//, "rtl/", file) }
     /^(DA|BRDA):/ {
         split(substr($0, index($0, ":") + 1), field, ",")
