@@ -186,23 +186,27 @@ elab:
 	exit $$status
 
 # FORMAL
-# The commit gating proof is the longest, so it starts first and the other
-# jobs share the second core. Tasks inside a job run one after the other.
+# Every task of every proof is a target of its own, and the simulation
+# testbenches of the proved properties run beside them. The commit gating proof
+# is the longest, so it starts first.
 FORMAL_JOBS = commit_gate bank_access lockstep
+FORMAL_TASKS = $(foreach job,$(FORMAL_JOBS),$(or $(addprefix $(job).,$(shell sed -n \
+	'/^\[tasks\]/,/^\[/{/^\[/d;/^$$/d;s/ .*//;p}' formal/$(job).sby)),$(job)))
 FORMAL_TESTS = tb_bank_access tb_lockstep tb_commit_gate
 FORMAL_SIM = $(subst {files},formal/formal_tb.f,$(subst {seed},1,$(SIM_RUN)))
-FORMAL_CORES ?= 2
+FORMAL_CORES ?= $(JOBS)
 
 formal:
 	@mkdir -p $(BUILD)/formal/sim
 	@$(MAKE) --no-print-directory -k -j$(FORMAL_CORES) --output-sync=target \
-	    $(addprefix formal-proof-,$(FORMAL_JOBS))
-	@set -e; for test in $(FORMAL_TESTS); do \
-	    $(subst {top},$$test,$(subst {cache},$(BUILD)/formal/sim/$$test,$(FORMAL_SIM))); \
-	done
+	    $(addprefix formal-proof-,$(FORMAL_TASKS)) $(addprefix formal-sim-,$(FORMAL_TESTS))
 
 formal-proof-%:
-	@cd formal && sby -f -j 1 --prefix ../$(BUILD)/formal/$* $*.sby
+	@cd formal && sby -f -j 1 --prefix ../$(BUILD)/formal/$(basename $*) \
+	    $(basename $*).sby $(patsubst .%,%,$(suffix $*))
+
+formal-sim-%:
+	@$(subst {top},$*,$(subst {cache},$(BUILD)/formal/sim/$*,$(FORMAL_SIM)))
 
 # MODELS
 # A model that runs past five minutes must be cut down, so the run is stopped there.
