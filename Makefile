@@ -136,13 +136,17 @@ mutants:
 # and runs every test of COV_TESTS on that one model. Wide operations stay calls
 # into its runtime (-fno-expand), which took the C++ from 330 MB to 157 MB. The
 # C++ is compiled at -O0, because a lane file took three times as long at -O1.
-# The model is slow (smoke took 74 s), so the tests are chosen for short runs.
+# The model runs about 40 cycles a CPU second, so the tests are chosen for short
+# runs. decomp_smoke is the one decomposed job (89,358 cycles, 36 minutes of
+# CPU), and without it the transpose passes stay uncovered.
 COV_DIR := $(BUILD)/coverage
 COV_MODEL := $(COV_DIR)/obj/Vtb
 COV_OPT ?= -O0
 COV_TARGET ?= 90
 COV_EXCLUSIONS ?= dv/coverage_exclusions.txt
-COV_TESTS ?= model_vs_galois smoke registers:1 bad_desc fetch_error retry_limit write_errors
+COV_TESTS ?= decomp_smoke model_vs_galois smoke registers:1 bad_desc fetch_error retry_limit \
+	write_errors
+COV_TIMEOUT ?= 5400
 VERILATOR_COV := verilator --main --exe --timing --assert --coverage-line \
 	-Wno-fatal -Wno-lint -Wno-style -fno-expand --x-assign fast --x-initial fast \
 	--top-module tb -f dv/tb/files.f
@@ -157,7 +161,7 @@ coverage-run:
 	@mkdir -p $(COV_DIR)/data
 	@status=0; \
 	$(PYTHON) dv/run_tests.py --sim-build 'test -x $(COV_MODEL)' --sim-run '$(COV_RUN)' \
-	    --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --log-limit $(TEST_LOG_MB) \
+	    --jobs $(JOBS) --timeout $(COV_TIMEOUT) --log-limit $(TEST_LOG_MB) \
 	    --out $(COV_DIR)/test --json $(COV_DIR)/test/results.json \
 	    --history $(COV_DIR)/seconds.json $(COV_TESTS) || status=1; \
 	scripts/coverage_report.sh $(COV_DIR) $(COV_TARGET) $(COV_EXCLUSIONS) || status=1; \
