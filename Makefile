@@ -40,16 +40,31 @@ FORMAT_FILES = $(wildcard rtl/*.v rtl/include/*.vh rtl/sva/*.sv)
 
 .PHONY: ci lint lint-steps lint-filelists lint-verilator-top lint-slang-top \
 	lint-verilator-sva lint-slang-sva test elab formal model coverage coverage-build \
-	coverage-report synth synth-lane synth-report fault-grade format format-check mutants clean
+	coverage-run coverage-report synth synth-lane synth-report fault-grade format format-check mutants clean
 
 # CI
+# Coverage runs beside the other steps at a lower priority. Its build is C++
+# compilation and its short tests leave most cores idle, so it fills the cores
+# that the tail of make test, formal and the mutants leave free. The test
+# vectors are written first because both test runs would otherwise write them
+# at the same time.
+CI_STEPS := lint test elab formal mutants
+
 ci:
-	@status=0; \
-	for target in lint test elab formal mutants coverage; do \
-	    start=$$(date +%s); \
+	@mkdir -p $(BUILD)
+	@start=$$(date +%s); \
+	$(PYTHON) dv/tb/prepare.py || exit 1; \
+	nice -n 10 $(MAKE) --no-print-directory coverage > $(BUILD)/ci-coverage.log 2>&1 & \
+	coverage=$$!; \
+	status=0; \
+	for target in $(CI_STEPS); do \
+	    step=$$(date +%s); \
 	    $(MAKE) --no-print-directory $$target || { status=1; echo "make $$target FAILED"; }; \
-	    echo "make $$target took $$(( $$(date +%s) - start )) s"; \
+	    echo "make $$target took $$(( $$(date +%s) - step )) s"; \
 	done; \
+	wait $$coverage || { status=1; echo "make coverage FAILED"; }; \
+	cat $(BUILD)/ci-coverage.log; \
+	echo "make coverage ended $$(( $$(date +%s) - start )) s after the start of make ci"; \
 	exit $$status
 
 # LINT
@@ -121,12 +136,17 @@ mutants:
 # and runs every test of COV_TESTS on that one model. Wide operations stay calls
 # into its runtime (-fno-expand), which took the C++ from 330 MB to 157 MB. The
 # C++ is compiled at -O0, because a lane file took three times as long at -O1.
-# The model is slow (smoke took 74 s), so the tests are chosen for short runs.
+# The model runs about 40 cycles a CPU second, so the tests are chosen for short
+# runs. decomp_smoke is the one decomposed job (89,358 cycles, 36 minutes of
+# CPU), and without it the transpose passes stay uncovered.
 COV_DIR := $(BUILD)/coverage
 COV_MODEL := $(COV_DIR)/obj/Vtb
 COV_OPT ?= -O0
 COV_TARGET ?= 90
-COV_TESTS ?= model_vs_galois smoke registers:1 bad_desc fetch_error retry_limit write_errors
+COV_EXCLUSIONS ?= dv/coverage_exclusions.txt
+COV_TESTS ?= decomp_smoke model_vs_galois smoke registers:1 bad_desc fetch_error retry_limit \
+	write_errors
+COV_TIMEOUT ?= 5400
 VERILATOR_COV := verilator --main --exe --timing --assert --coverage-line \
 	-Wno-fatal -Wno-lint -Wno-style -fno-expand --x-assign fast --x-initial fast \
 	--top-module tb -f dv/tb/files.f
@@ -134,14 +154,17 @@ COV_RUN := $(COV_MODEL) +SEED={seed} +verilator+seed+{seed} +verilator+error+lim
 	+verilator+coverage+file+$(COV_DIR)/data/{name}-{seed}.dat
 
 coverage: coverage-build
+	@$(MAKE) --no-print-directory coverage-run
+
+coverage-run:
 	@rm -rf $(COV_DIR)/data $(COV_DIR)/test
 	@mkdir -p $(COV_DIR)/data
 	@status=0; \
 	$(PYTHON) dv/run_tests.py --sim-build 'test -x $(COV_MODEL)' --sim-run '$(COV_RUN)' \
-	    --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --log-limit $(TEST_LOG_MB) \
+	    --jobs $(JOBS) --timeout $(COV_TIMEOUT) --log-limit $(TEST_LOG_MB) \
 	    --out $(COV_DIR)/test --json $(COV_DIR)/test/results.json \
 	    --history $(COV_DIR)/seconds.json $(COV_TESTS) || status=1; \
-	scripts/coverage_report.sh $(COV_DIR) $(COV_TARGET) || status=1; \
+	scripts/coverage_report.sh $(COV_DIR) $(COV_TARGET) $(COV_EXCLUSIONS) || status=1; \
 	exit $$status
 
 coverage-build:
@@ -155,7 +178,7 @@ coverage-build:
 	echo "coverage: built in $$(( $$(date +%s) - start )) s"
 
 coverage-report:
-	@scripts/coverage_report.sh $(COV_DIR) $(COV_TARGET)
+	@scripts/coverage_report.sh $(COV_DIR) $(COV_TARGET) $(COV_EXCLUSIONS)
 
 # ELABORATION
 elab:
@@ -167,23 +190,27 @@ elab:
 	exit $$status
 
 # FORMAL
-# The commit gating proof is the longest, so it starts first and the other
-# jobs share the second core. Tasks inside a job run one after the other.
+# Every task of every proof is a target of its own, and the simulation
+# testbenches of the proved properties run beside them. The commit gating proof
+# is the longest, so it starts first.
 FORMAL_JOBS = commit_gate bank_access lockstep
+FORMAL_TASKS = $(foreach job,$(FORMAL_JOBS),$(or $(addprefix $(job).,$(shell sed -n \
+	'/^\[tasks\]/,/^\[/{/^\[/d;/^$$/d;s/ .*//;p}' formal/$(job).sby)),$(job)))
 FORMAL_TESTS = tb_bank_access tb_lockstep tb_commit_gate
 FORMAL_SIM = $(subst {files},formal/formal_tb.f,$(subst {seed},1,$(SIM_RUN)))
-FORMAL_CORES ?= 2
+FORMAL_CORES ?= $(JOBS)
 
 formal:
 	@mkdir -p $(BUILD)/formal/sim
 	@$(MAKE) --no-print-directory -k -j$(FORMAL_CORES) --output-sync=target \
-	    $(addprefix formal-proof-,$(FORMAL_JOBS))
-	@set -e; for test in $(FORMAL_TESTS); do \
-	    $(subst {top},$$test,$(subst {cache},$(BUILD)/formal/sim/$$test,$(FORMAL_SIM))); \
-	done
+	    $(addprefix formal-proof-,$(FORMAL_TASKS)) $(addprefix formal-sim-,$(FORMAL_TESTS))
 
 formal-proof-%:
-	@cd formal && sby -f -j 1 --prefix ../$(BUILD)/formal/$* $*.sby
+	@cd formal && sby -f -j 1 --prefix ../$(BUILD)/formal/$(basename $*) \
+	    $(basename $*).sby $(patsubst .%,%,$(suffix $*))
+
+formal-sim-%:
+	@$(subst {top},$*,$(subst {cache},$(BUILD)/formal/sim/$*,$(FORMAL_SIM)))
 
 # MODELS
 # A model that runs past five minutes must be cut down, so the run is stopped there.
