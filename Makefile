@@ -138,14 +138,16 @@ mutants:
 # C++ is compiled at -O0, because a lane file took three times as long at -O1.
 # The model runs about 40 cycles a CPU second, so the tests are chosen for short
 # runs. decomp_smoke is the one decomposed job (89,358 cycles, 36 minutes of
-# CPU), and without it the transpose passes stay uncovered.
+# CPU). It is left out of make ci for its time and added with
+# COV_EXTRA=decomp_smoke, and without it the transpose passes stay uncovered.
 COV_DIR := $(BUILD)/coverage
 COV_MODEL := $(COV_DIR)/obj/Vtb
 COV_OPT ?= -O0
 COV_TARGET ?= 90
 COV_EXCLUSIONS ?= dv/coverage_exclusions.txt
-COV_TESTS ?= decomp_smoke model_vs_galois smoke registers:1 bad_desc fetch_error retry_limit \
-	write_errors
+COV_EXTRA ?=
+COV_TESTS ?= model_vs_galois smoke registers:1 bad_desc fetch_error retry_limit write_errors \
+	$(COV_EXTRA)
 COV_TIMEOUT ?= 5400
 VERILATOR_COV := verilator --main --exe --timing --assert --coverage-line \
 	-Wno-fatal -Wno-lint -Wno-style -fno-expand --x-assign fast --x-initial fast \
