@@ -226,9 +226,18 @@ tile. Tile t uses cbuf half t mod 2 and window slot t mod 4.
 Staging of tile t + 1 therefore overlaps the move and drain of tile t, and
 tbuf stays with tile t until it commits.
 
+A replay of tile t moves and drains it again. When its verdict had
+``res_restage`` clear it keeps its staged half and is reopened with
+``chk_open_keep``. Otherwise it is staged again from the pass's source, ahead
+of the rest of tile t + 1. The staging of tile t + 1 is saved at the rewind
+(next tile, next chunk, begun or not) and resumes once the eight reads of
+tile t are sent, so its landed chunks are never read twice.
+
 The lockstep shadow compares the pass configuration, the job state and the
-whole state of the transpose loop (counters, chunk masks and restage bits)
-every cycle, not only the commands they produce.
+state of the transpose loop (counters, chunk masks and restage bits) every
+cycle, not only the commands they produce. The saved staging point of a
+restage is left out of that compare and is checked through the commands it
+produces.
 
 Coefficient buffer
 ------------------

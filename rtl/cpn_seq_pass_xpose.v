@@ -134,10 +134,20 @@ module cpn_seq_pass_xpose (
 
   // REWIND
   // A tile whose verdict saw no staging fault keeps its staged half and is only
-  // moved and drained again. Younger tiles are staged again from the source.
+  // moved and drained again. A tile that is staged again goes ahead of the
+  // younger tile, which keeps the chunks it has and resumes after it.
   wire [TILE_W-1:0] rewind_at = rewind_tile;
   wire rewind_keep = ~restage[rewind_at[1:0]] & (rewind_at < stage_tile) &
       (staged[rewind_at[0]] == 8'hFF);
+  wire rewind_older = rewind_at < stage_tile;  // the younger tile's staging is saved
+  wire rewind_resumed = rewind_at > stage_tile;  // the saved tile itself is flagged
+  wire rewind_xfer = rewind_at <= xfer_tile;
+
+  // RESUME
+  reg resume_valid;
+  reg [TILE_W-1:0] resume_tile;
+  reg resume_open;
+  reg [2:0] resume_chunk;
 
   integer h;
   always @(posedge clk or negedge rst_n) begin
@@ -167,6 +177,10 @@ module cpn_seq_pass_xpose (
       close_slot_q <= 2'd0;
       xm_start_q   <= 1'b0;
       xm_half_q    <= 1'b0;
+      resume_valid <= 1'b0;
+      resume_tile  <= {TILE_W{1'b0}};
+      resume_open  <= 1'b0;
+      resume_chunk <= 3'd0;
       for (h = 0; h < 2; h = h + 1) begin
         staged[h] <= 8'd0;
       end
@@ -184,6 +198,7 @@ module cpn_seq_pass_xpose (
       open_q       <= 1'b0;
       close_q      <= 1'b0;
       xm_start_q   <= 1'b0;
+      resume_valid <= 1'b0;
       for (h = 0; h < 2; h = h + 1) begin
         staged[h] <= 8'd0;
       end
@@ -202,24 +217,33 @@ module cpn_seq_pass_xpose (
         restage      <= 4'd0;
         xfer_state   <= XF_IDLE;
         factor_sent  <= 1'b0;
+        resume_valid <= 1'b0;
         for (h = 0; h < 2; h = h + 1) begin
           staged[h] <= 8'd0;
         end
       end
 
       // Restart after a replay, with every burst answered and no move running.
-      if (rewind) begin
+      // An older tile in its move or drain carries on from where it stopped.
+      if (rewind && rewind_xfer) begin
+        xfer_state  <= XF_IDLE;
+        xfer_tile   <= rewind_at;
+        factor_sent <= 1'b0;
+      end
+      if (rewind && rewind_keep) begin
+        open_q      <= 1'b1;
+        open_keep_q <= 1'b1;
+        open_tile_q <= rewind_at;
+      end else if (rewind && rewind_resumed) begin
+        resume_open <= 1'b0;
+      end else if (rewind) begin
+        stage_tile   <= rewind_at;
         stage_active <= 1'b0;
-        xfer_state   <= XF_IDLE;
-        xfer_tile    <= rewind_at;
-        factor_sent  <= 1'b0;
-        if (rewind_keep) begin
-          stage_tile  <= rewind_at + {{(TILE_W - 1) {1'b0}}, 1'b1};
-          open_q      <= 1'b1;
-          open_keep_q <= 1'b1;
-          open_tile_q <= rewind_at;
-        end else begin
-          stage_tile <= rewind_at;
+        if (rewind_older) begin
+          resume_valid <= 1'b1;
+          resume_tile  <= stage_tile;
+          resume_open  <= stage_active;
+          resume_chunk <= stage_chunk;
         end
       end
 
@@ -246,7 +270,12 @@ module cpn_seq_pass_xpose (
         rd_tile_q   <= stage_tile;
         rd_chunk_q  <= stage_chunk;
         stage_chunk <= stage_chunk + 3'd1;
-        if (stage_chunk == 3'd7) begin
+        if (stage_chunk == 3'd7 && resume_valid) begin
+          stage_active <= resume_open;
+          stage_tile   <= resume_tile;
+          stage_chunk  <= resume_chunk;
+          resume_valid <= 1'b0;
+        end else if (stage_chunk == 3'd7) begin
           stage_active <= 1'b0;
           stage_tile   <= stage_tile + {{(TILE_W - 1) {1'b0}}, 1'b1};
         end

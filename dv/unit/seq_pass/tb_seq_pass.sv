@@ -295,6 +295,8 @@ module tb_seq_pass;
   int moves[int];
   int commits = 0;
   int reopen_keep[int];
+  bit [7:0] chunks_asked[int];  // staging chunks of the current attempt
+  bit slow_reads = 0;  // staging commands taken one cycle in 16
   bit half_ready[2];
   int half_tile[2];
   int half_count[2];
@@ -308,7 +310,7 @@ module tb_seq_pass;
   int moving_tile = -1;
 
   always @(posedge clk) begin
-    rd_cmd_ready  <= ($urandom_range(0, 3) != 0);
+    rd_cmd_ready  <= slow_reads ? ($urandom_range(0, 15) == 0) : ($urandom_range(0, 3) != 0);
     wr_cmd_ready  <= ($urandom_range(0, 3) != 0);
     rd_done_valid <= 1'b0;
     wr_done_valid <= 1'b0;
@@ -322,7 +324,13 @@ module tb_seq_pass;
         half_ready[rd_cmd_half] = 0;
         half_tile[rd_cmd_half]  = t;
         half_count[rd_cmd_half] = 0;
+        chunks_asked[t] = 8'd0;
       end
+      if (!chunks_asked.exists(t) || half_tile[rd_cmd_half] != t)
+        fail($sformatf("tile %0d staged from chunk %0d without its chunk 0", t, rd_cmd_chunk));
+      else if (chunks_asked[t][rd_cmd_chunk[2:0]])
+        fail($sformatf("chunk %0d of tile %0d asked twice in one staging", rd_cmd_chunk, t));
+      else chunks_asked[t][rd_cmd_chunk[2:0]] = 1'b1;
       if (rd_cmd_half != rd_cmd_tile[0] || rd_cmd_slot != rd_cmd_tile[1:0])
         fail($sformatf("tile %0d staged into half %0d slot %0d", t, rd_cmd_half, rd_cmd_slot));
       rd_queue.push_back('{t, int'(rd_cmd_chunk), cycle + $urandom_range(5, 40)});
@@ -415,7 +423,9 @@ module tb_seq_pass;
   // JOB CONTROL STAND-IN
   bit rewinding = 0;
   logic [1:0] rewind_slot;
+  int part_staged = 0;  // rewinds that met a younger tile part staged
   always @(posedge clk) begin
+    if (xp_rewind && u_xpose.stage_active && u_xpose.stage_tile != xp_rewind_tile) part_staged++;
     xp_rewind <= 1'b0;
     if (replay_valid) begin
       rewinding <= 1'b1;
@@ -437,6 +447,7 @@ module tb_seq_pass;
     moves.delete();
     attempts.delete();
     reopen_keep.delete();
+    chunks_asked.delete();
     commits = 0;
     xp_log_cols = 5'(log_cols);
     xp_log_rows = 5'(log_rows);
@@ -462,9 +473,12 @@ module tb_seq_pass;
         if (move_count != 2) fail($sformatf("failed tile %0d moved %0d times", t, move_count));
         if (fail_once[t] == 0 && !reopen_keep.exists(t))
           fail($sformatf("tile %0d not reopened for a move", t));
-      end else if (move_count != 1) begin
-        fail($sformatf("tile %0d moved %0d times", t, move_count));
+      end else if (move_count != 1 || stages != 1) begin
+        fail($sformatf("tile %0d staged %0d times and moved %0d times", t, stages, move_count));
       end
+      if (!staged_chunks.exists(t) || staged_chunks[t] != 8 * stages)
+        fail($sformatf("tile %0d staged %0d times with %0d chunks answered", t, stages,
+                       staged_chunks.exists(t) ? staged_chunks[t] : 0));
     end
     if (fail_valid) fail("the pass failed");
     xp_clear = 1;
@@ -491,6 +505,19 @@ module tb_seq_pass;
     fail_once[4] = 1;
     fail_once[7] = 0;
     run_pass(9, 8);
+
+    // The same with slow staging, so that the younger tile is part staged at
+    // each rewind and must resume where it stopped.
+    fail_once.delete();
+    fail_once[0] = 1;
+    fail_once[2] = 0;
+    fail_once[3] = 1;
+    fail_once[6] = 1;
+    slow_reads = 1;
+    part_staged = 0;
+    run_pass(9, 8);
+    slow_reads = 0;
+    if (part_staged == 0) fail("no rewind met a younger tile part staged");
 
     repeat (10) @(negedge clk);
     if (errors == 0) $display("PASS");
