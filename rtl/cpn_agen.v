@@ -432,6 +432,9 @@ module cpn_agen #(
   wire [LANES*MOVE_ADDR_W-1:0] move_dst_addr;
   reg                          move_busy_q;
   reg                          move_half_q;
+  reg  [                  3:0] move_inflight;  // taken by cbuf, not yet written into tbuf
+  wire                         move_running;
+  wire                         move_taken = xc_valid & xc_ready;
 
   cpn_agen_xpose #(
       .LOG_LANES(LOG_LANES),
@@ -440,10 +443,8 @@ module cpn_agen #(
       .clk     (clk),
       .rst_n   (rst_n),
       .start   (xm_start),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // The move stays busy until its last write reaches tbuf.
-      .busy    (),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .stop    (flush),
+      .busy    (move_running),
       .valid   (xc_valid),
       .ready   (xc_ready),
       .last    (xc_last),
@@ -467,15 +468,23 @@ module cpn_agen #(
     end
   endgenerate
 
+  // A move stays busy until its last write reaches tbuf. A move cut short by
+  // a flush has no last write, so it ends when its writes have all landed.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      move_busy_q <= 1'b0;
-      move_half_q <= 1'b0;
-    end else if (xm_start && !move_busy_q) begin
-      move_busy_q <= 1'b1;
-      move_half_q <= xm_half;
-    end else if (xw_valid && xw_last) begin
-      move_busy_q <= 1'b0;
+      move_busy_q   <= 1'b0;
+      move_half_q   <= 1'b0;
+      move_inflight <= 4'd0;
+    end else begin
+      move_inflight <= move_inflight + {3'd0, move_taken} - {3'd0, xw_valid};
+      if (xm_start && !move_busy_q) begin
+        move_busy_q <= 1'b1;
+        move_half_q <= xm_half;
+      end else if (xw_valid && xw_last) begin
+        move_busy_q <= 1'b0;
+      end else if (!move_running && move_inflight == 4'd0) begin
+        move_busy_q <= 1'b0;
+      end
     end
   end
 

@@ -7,6 +7,7 @@ module cpn_agen_xpose #(
     input wire rst_n,
 
     input  wire start,  // begin a tile
+    input  wire stop,   // end the tile early, at the next pair of moves
     output wire busy,
 
     // one move of LANES elements a cycle
@@ -32,20 +33,32 @@ module cpn_agen_xpose #(
   wire                 end_c = &count_c;
   wire                 end_a = &count_a;
   wire                 end_b = &count_b;
-  wire                 move = running & ready;
+
+  // EARLY STOP
+  // cbuf pairs the moves and an offered move must stay until it is taken, so
+  // a stop ends the tile only before an even move that is not yet offered.
+  reg                  offered;
+  wire                 cut = running & stop & ~count_c[0] & ~offered;
+  wire                 move = running & ~cut & ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running <= 1'b0;
+      offered <= 1'b0;
       count_b <= {LOG_RUN{1'b0}};
       count_a <= {LOG_RUN{1'b0}};
       count_c <= {LOG_LANES{1'b0}};
     end else if (start & ~running) begin
       running <= 1'b1;
+      offered <= 1'b0;
       count_b <= {LOG_RUN{1'b0}};
       count_a <= {LOG_RUN{1'b0}};
       count_c <= {LOG_LANES{1'b0}};
+    end else if (cut) begin
+      running <= 1'b0;
+      offered <= 1'b0;
     end else if (move) begin
+      offered <= 1'b0;
       count_c <= count_c + 1'b1;
       if (end_c) begin
         count_a <= count_a + 1'b1;
@@ -56,6 +69,8 @@ module cpn_agen_xpose #(
           end
         end
       end
+    end else begin
+      offered <= running;
     end
   end
 
@@ -80,7 +95,7 @@ module cpn_agen_xpose #(
   end
 
   assign busy     = running;
-  assign valid    = running;
+  assign valid    = running & ~cut;
   assign last     = running & end_a & end_b & end_c;
   assign src_bank = src_bank_c;
   assign src_addr = src_addr_c;

@@ -86,7 +86,7 @@ module cpn_seq_pass_xpose (
   reg stage_active;
   reg [2:0] stage_chunk;
   reg [7:0] staged[0:1];  // staging chunks answered, per half
-  reg [3:0] restage;  // last verdict of the slot asked for staging again
+  reg [3:0] restage;  // last verdict of the slot asked for staging again, or none yet
   wire [TILE_W-1:0] commit_next = commit_tile + {{(TILE_W - 1) {1'b0}}, 1'b1};
   wire stage_begin = run & ~rewind & ~stage_active & (stage_tile < tile_total) &
       (stage_tile <= commit_next);
@@ -294,6 +294,10 @@ module cpn_seq_pass_xpose (
         xfer_state  <= XF_DRAIN;
         drain_chunk <= 4'd0;
       end
+      // A move cut short by a flush ends without its done and is made again.
+      if (xfer_state == XF_MOVE && !xm_busy && !xm_start_q && !xm_done) begin
+        xfer_state <= XF_IDLE;
+      end
       if (wr_free) begin
         wr_valid_q <= wr_load;
       end
@@ -318,6 +322,14 @@ module cpn_seq_pass_xpose (
       // verdicts and commits
       if (res_valid) begin
         restage[res_slot] <= res_restage;
+      end
+      // An opened tile counts as staging-side until its own verdict, so that
+      // a replay that comes before the verdict stages it again.
+      if (stage_begin) begin
+        restage[stage_tile[1:0]] <= 1'b1;
+      end
+      if (rewind && rewind_keep) begin
+        restage[rewind_at[1:0]] <= 1'b1;
       end
       // A commit that meets the start of the next pass belongs to an ended job.
       if (rb_commit_valid && !start) begin

@@ -22,7 +22,12 @@ module cpn_agen_sva #(
     input logic raw_hazard,
     input logic raw_full,
     input logic raw_pop,
-    input logic raw_head_valid
+    input logic raw_head_valid,
+
+    input logic       xm_busy,
+    input logic       move_taken,
+    input logic       xw_valid,
+    input logic [3:0] move_inflight
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -31,6 +36,7 @@ module cpn_agen_sva #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam int TW_OFF = CPN_CB_RD_LAT - CPN_TB_RD_LAT;
+  localparam int MOVE_STOP = 16;  // flush to the end of a move, with no compute on its half
   localparam int BANK_W = $clog2(LANES);
 
   // At most one distinct entry per bank (entry mod LANES) among the lanes.
@@ -79,6 +85,18 @@ module cpn_agen_sva #(
   twiddle_banks :
   assert property (@(posedge clk) disable iff (!rst_n) tr_valid |-> banks_clean(tr_entry));
 
+  // TRANSPOSE MOVE
+  move_count_low :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xw_valid && !move_taken |-> move_inflight != 4'd0);
+  move_count_high :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      move_taken && !xw_valid |-> move_inflight != 4'hF);
+  move_write_inside :
+  assert property (@(posedge clk) disable iff (!rst_n) xw_valid |-> xm_busy);
+  move_stop_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) flush [* MOVE_STOP] |-> !xm_busy);
+
   // COMMAND HANDSHAKE
   cmd_flush_only :
   assert property (@(posedge clk) disable iff (!rst_n) flush |-> !cmd_ready);
@@ -105,5 +123,9 @@ bind cpn_agen cpn_agen_sva #(
     .raw_hazard(raw_hazard),
     .raw_full(raw_full),
     .raw_pop(u_raw.pop),
-    .raw_head_valid(u_raw.entry_valid[u_raw.read_ptr])
+    .raw_head_valid(u_raw.entry_valid[u_raw.read_ptr]),
+    .xm_busy(xm_busy),
+    .move_taken(move_taken),
+    .xw_valid(xw_valid),
+    .move_inflight(move_inflight)
 );

@@ -86,7 +86,19 @@ module tb_agen;
       .tr_entry(tr_entry),
       .pe_valid(pe_valid),
       .pe_lane_en(pe_lane_en),
-      .pe_tag(pe_tag)
+      .pe_tag(pe_tag),
+      .xm_start(1'b0),
+      .xm_half(1'b0),
+      .xm_busy(),
+      .xm_done(),
+      .xc_valid(),
+      .xc_ready(1'b0),
+      .xc_half(),
+      .xc_last(),
+      .xc_pos(),
+      .xc_entry(),
+      .xw_valid(1'b0),
+      .xw_last(1'b0)
   );
 
   // LANE PIPELINE MODEL
@@ -627,6 +639,7 @@ module tb_agen;
       .clk(clk),
       .rst_n(rst_n),
       .start(x16_start),
+      .stop(1'b0),
       .busy(x16_busy),
       .valid(x16_valid),
       .ready(x16_ready),
@@ -654,6 +667,7 @@ module tb_agen;
       .clk(clk),
       .rst_n(rst_n),
       .start(x4_start),
+      .stop(1'b0),
       .busy(x4_busy),
       .valid(x4_valid),
       .ready(x4_ready),

@@ -357,6 +357,12 @@ module tb_seq_pass;
   end
 
   // MOVE
+  bit flush_move = 0;  // the move ends early without its done, as cpn_agen does on a flush
+  // A tile listed in early_once is replayed during its first move, before any
+  // verdict, as an early error report would do.
+  int early_once[int];
+  bit early_pending = 0;
+  logic [1:0] early_slot;
   always @(posedge clk) begin
     xm_done <= 1'b0;
     if (xm_start) begin
@@ -369,12 +375,19 @@ module tb_seq_pass;
       if (xm_busy) fail("move started while another runs");
       moving_tile = t;
       moves[t] = moves.exists(t) ? moves[t] + 1 : 1;
+      if (early_once.exists(t) && moves[t] == 1) begin
+        early_pending = 1;
+        early_slot = 2'(t);
+      end
       xm_busy <= 1'b1;
       fork
         begin
-          repeat ($urandom_range(20, 60)) @(posedge clk);
+          int length;
+          length = $urandom_range(20, 60);
+          for (int k = 0; k < length && !flush_move; k++) @(posedge clk);
+          if (flush_move) repeat ($urandom_range(1, 8)) @(posedge clk);
           xm_busy <= 1'b0;
-          xm_done <= 1'b1;
+          xm_done <= !flush_move;
         end
       join_none
     end
@@ -431,11 +444,18 @@ module tb_seq_pass;
       rewinding <= 1'b1;
       rewind_slot <= replay_slot;
       xp_run <= 1'b0;
+    end else if (early_pending && !rewinding) begin
+      early_pending = 0;
+      rewinding <= 1'b1;
+      rewind_slot <= early_slot;
+      xp_run <= 1'b0;
+      flush_move = 1;
     end else if (rewinding && xp_quiet && rd_queue.size() == 0 && wr_queue.size() == 0 && !xm_busy) begin
       rewinding <= 1'b0;
       xp_rewind <= 1'b1;
       xp_rewind_tile <= 16'(xp_oldest) + 16'(2'(rewind_slot - xp_oldest[1:0]));
       xp_run <= 1'b1;
+      flush_move = 0;
     end
   end
 
@@ -467,7 +487,11 @@ module tb_seq_pass;
       int move_count;
       stages = stage_starts.exists(t) ? stage_starts[t] : 0;
       move_count = moves.exists(t) ? moves[t] : 0;
-      if (fail_once.exists(t)) begin
+      if (early_once.exists(t)) begin
+        if (stages != 2 || move_count != 2)
+          fail($sformatf("tile %0d replayed in its move staged %0d and moved %0d times", t, stages,
+                         move_count));
+      end else if (fail_once.exists(t)) begin
         if (stages != 1 + fail_once[t])
           fail($sformatf("failed tile %0d staged %0d times", t, stages));
         if (move_count != 2) fail($sformatf("failed tile %0d moved %0d times", t, move_count));
@@ -481,6 +505,37 @@ module tb_seq_pass;
                        staged_chunks.exists(t) ? staged_chunks[t] : 0));
     end
     if (fail_valid) fail("the pass failed");
+    xp_clear = 1;
+    @(negedge clk);
+    xp_clear = 0;
+  endtask
+
+  // A stop in the middle of a move must let the loop go quiet within a few
+  // cycles of the move's end, with no drain of the cut tile.
+  task automatic stop_in_move();
+    int stop_cycle;
+    commits = 0;
+    moves.delete();
+    xp_log_cols = 5'd8;
+    xp_log_rows = 5'd7;
+    @(negedge clk);
+    rb_job_start = 1;
+    xp_start = 1;
+    @(negedge clk);
+    rb_job_start = 0;
+    xp_start = 0;
+    xp_run = 1;
+    while (!xm_busy) @(negedge clk);
+    repeat ($urandom_range(2, 15)) @(negedge clk);
+    xp_run = 0;
+    flush_move = 1;
+    stop_cycle = cycle;
+    while (!xp_quiet && cycle - stop_cycle < 40) @(negedge clk);
+    if (!xp_quiet) fail("the transpose loop still busy 40 cycles after a stop in a move");
+    if (wr_cmd_valid) fail("drain command after a stopped move");
+    while (rd_queue.size() != 0 || wr_queue.size() != 0) @(negedge clk);
+    repeat (4) @(negedge clk);
+    flush_move = 0;
     xp_clear = 1;
     @(negedge clk);
     xp_clear = 0;
@@ -518,6 +573,20 @@ module tb_seq_pass;
     run_pass(9, 8);
     slow_reads = 0;
     if (part_staged == 0) fail("no rewind met a younger tile part staged");
+
+    // a stop during a move, then a clean pass
+    fail_once.delete();
+    stop_in_move();
+    run_pass(8, 7);
+
+    // Replays during a move, before the verdict, stage the tile again. One
+    // meets the younger tile part staged.
+    early_once[0] = 1;
+    early_once[5] = 1;
+    slow_reads = 1;
+    run_pass(9, 8);
+    slow_reads = 0;
+    early_once.delete();
 
     repeat (10) @(negedge clk);
     if (errors == 0) $display("PASS");

@@ -13,6 +13,7 @@ module tb_xpose;
   localparam int TB_ADDR_W = LOG_TILE - 4;
   localparam int CYCLE_LIMIT = 400000;
   localparam int MOVE_EXTRA = 8;  // start to the last write entering tbuf, past one a cycle
+  localparam int MOVE_STOP = 16;  // flush to the end of a move
 
   typedef logic [WORD_W-1:0] elem_t;
 
@@ -75,6 +76,7 @@ module tb_xpose;
   logic                    cr_half = 1'b0;
   logic                    xm_start = 1'b0;
   logic                    xm_half = 1'b0;
+  logic                    flush = 1'b0;
   wire                     xm_busy;
   wire                     xm_done;
   wire                     xc_valid;
@@ -148,7 +150,7 @@ module tb_xpose;
       .cmd_fix_mask('0),
       .cmd_fix_word('0),
       .hold        (1'b0),
-      .flush       (1'b0),
+      .flush       (flush),
       .done        (),
       .wb_busy     (),
       .wb_valid    (1'b0),
@@ -305,6 +307,7 @@ module tb_xpose;
   int       xc_corr_seen = 0;
   int       xc_uncorr_seen = 0;
   int       moves = 0;
+  int       stopped_moves = 0;  // written by moves that a flush ended
   bit       tw_fired = 1'b0;
   int       drain_count = 0;
   int       corrected = 0;
@@ -724,6 +727,38 @@ module tb_xpose;
     wait_drained();
   endtask
 
+  // A flush ends a move early without its done. The next move of the same
+  // half must still write the whole tile.
+  task automatic test_move_stop();
+    int stop_cycle;
+    int written;
+    $display("moves stopped by a flush");
+    for (int k = 0; k < 4; k++) begin
+      random_tile(tile);
+      stage_tile(1'(k), tile);
+      written = moves;
+      xm_start  = 1'b1;
+      xm_half   = 1'(k);
+      move_half = 1'(k);
+      move_done = 1'b0;
+      @(negedge clk);
+      xm_start = 1'b0;
+      if (k > 0) idle($urandom_range(1, ENTRIES / LANES - 4 * MOVE_EXTRA));
+      flush = 1'b1;
+      stop_cycle = cycle;
+      while (xm_busy && cycle - stop_cycle <= MOVE_STOP) @(negedge clk);
+      if (xm_busy) fail($sformatf("move still busy %0d cycles after a flush", MOVE_STOP));
+      if (move_done) fail("a stopped move gave its done");
+      if ((moves - written) % 2 != 0) fail($sformatf("a stopped move wrote %0d moves, not pairs", moves - written));
+      stopped_moves += moves - written;
+      idle($urandom_range(0, 3));
+      flush = 1'b0;
+      move_tile(1'(k));
+      drain_all(1'b0, 0);
+      wait_drained();
+    end
+  endtask
+
   task automatic test_staged_faults();
     int corr_before;
     int uncorr_before;
@@ -772,7 +807,8 @@ module tb_xpose;
     test_table_between();
     test_moves();
     test_staged_faults();
-    if (moves != 8 * ENTRIES / LANES) fail($sformatf("%0d moves written", moves));
+    test_move_stop();
+    if (moves - stopped_moves != 12 * ENTRIES / LANES) fail($sformatf("%0d moves written", moves));
 
     if (corrected == 0 || uncorrectable == 0) fail("no corrected or no uncorrectable drain");
     $display("%0d cycles, %0d drains", cycle, drain_count);
