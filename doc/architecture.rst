@@ -314,6 +314,14 @@ move (8 elements) until they are written. The first move of a pair enters
 tbuf with the second phase and the second move in the next cycle. Without
 stalls a tile takes 1,032 cycles from ``xm_start`` to ``xm_done``.
 
+A flush from ``cpn_seq`` (a stop or a rewind) ends a move early. The
+scheduler stops before the next even move that it has not yet offered, so
+the pair logic never holds half a pair, and ``xm_busy`` falls once every move
+taken by cbuf has been written into tbuf. Such a move gives no ``xm_done``.
+The transpose loop then returns to idle and moves the tile again after a
+rewind. With no compute on the half, ``xm_busy`` falls within 16 cycles of
+the flush (the ``move_stop_bounded`` assertion).
+
 Every element is decoded against its staging tag (step ``STAGING``, its
 position and the half) and coded again for tbuf with step ``XPOSE`` and its
 entry. An element that fails its staging code is written to tbuf with the
