@@ -459,9 +459,7 @@ module tb_seq_pass;
     end
   end
 
-  task automatic run_pass(int log_cols, int log_rows);
-    int tiles;
-    tiles = 1 << (log_cols + log_rows - 14);
+  task automatic begin_pass(int log_cols, int log_rows);
     staged_chunks.delete();
     stage_starts.delete();
     moves.delete();
@@ -478,6 +476,12 @@ module tb_seq_pass;
     rb_job_start = 0;
     xp_start = 0;
     xp_run = 1;
+  endtask
+
+  task automatic run_pass(int log_cols, int log_rows);
+    int tiles;
+    tiles = 1 << (log_cols + log_rows - 14);
+    begin_pass(log_cols, log_rows);
     while (!xp_finished) @(negedge clk);
     xp_run = 0;
     repeat (80) @(negedge clk);
@@ -514,17 +518,7 @@ module tb_seq_pass;
   // cycles of the move's end, with no drain of the cut tile.
   task automatic stop_in_move();
     int stop_cycle;
-    commits = 0;
-    moves.delete();
-    xp_log_cols = 5'd8;
-    xp_log_rows = 5'd7;
-    @(negedge clk);
-    rb_job_start = 1;
-    xp_start = 1;
-    @(negedge clk);
-    rb_job_start = 0;
-    xp_start = 0;
-    xp_run = 1;
+    begin_pass(8, 7);
     while (!xm_busy) @(negedge clk);
     repeat ($urandom_range(2, 15)) @(negedge clk);
     xp_run = 0;
