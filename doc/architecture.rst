@@ -228,16 +228,17 @@ tbuf stays with tile t until it commits.
 
 A replay of tile t moves and drains it again. When its verdict had
 ``res_restage`` clear it keeps its staged half and is reopened with
-``chk_open_keep``. Otherwise it is staged again from the pass's source, ahead
-of the rest of tile t + 1. The staging of tile t + 1 is saved at the rewind
-(next tile, next chunk, begun or not) and resumes once the eight reads of
-tile t are sent, so its landed chunks are never read twice.
+``chk_open_keep``, and tile t + 1 goes on with the chunks it has staged.
+Otherwise tile t is staged again from the pass's source, and tile t + 1 is
+issued again after it and staged from its first chunk. ``cpn_chk`` flags every
+open slot on a tbuf error, and the poisoned tbuf word of a bad staging gives
+tile t + 1 that flag, so its slot must be opened again. After a move-only
+replay the same flag makes tile t + 1 repeat its own move and drain. A tile
+replayed before its verdict, during its move for example, is staged again.
 
 The lockstep shadow compares the pass configuration, the job state and the
-state of the transpose loop (counters, chunk masks and restage bits) every
-cycle, not only the commands they produce. The saved staging point of a
-restage is left out of that compare and is checked through the commands it
-produces.
+whole state of the transpose loop (counters, chunk masks and restage bits)
+every cycle, not only the commands they produce.
 
 Coefficient buffer
 ------------------

@@ -79,10 +79,10 @@ no further compute on the PE array.
 * A transpose tile that only repeats its move keeps its staged half. It is
   re-issued with ``chk_open_keep`` asserted, so cpn_chk keeps its staging sum
   and clears only the drain sum.
-* In a transpose pass the younger tile is not issued again. It keeps the
-  chunks it has staged in the other half and its open slot. A tile that
-  restages sends its eight staging reads first, and the younger tile then
-  goes on from its next chunk.
+* In a transpose pass a tile that only repeats its move leaves the younger
+  tile alone, with the chunks it has staged in the other half and its open
+  slot. A tile that restages sends its eight staging reads first, and the
+  younger tile is then issued again and staged from its first chunk.
 * A BRESP that is not OKAY reissues that burst from the buffer and counts
   once against the tile's retry counter, so a persistent write error fails
   the job instead of looping.

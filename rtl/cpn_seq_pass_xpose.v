@@ -134,20 +134,15 @@ module cpn_seq_pass_xpose (
 
   // REWIND
   // A tile whose verdict saw no staging fault keeps its staged half and is only
-  // moved and drained again. A tile that is staged again goes ahead of the
-  // younger tile, which keeps the chunks it has and resumes after it.
+  // moved and drained again. The younger tile keeps what it has staged, and a
+  // tbuf flag that cpn_chk gave every open slot then costs it one more move.
+  // A tile that is staged again goes first, and the younger tile starts over
+  // from its first chunk, because its slot took the flag of the poisoned word
+  // and must be opened again to clear it.
   wire [TILE_W-1:0] rewind_at = rewind_tile;
   wire rewind_keep = ~restage[rewind_at[1:0]] & (rewind_at < stage_tile) &
       (staged[rewind_at[0]] == 8'hFF);
-  wire rewind_older = rewind_at < stage_tile;  // the younger tile's staging is saved
-  wire rewind_resumed = rewind_at > stage_tile;  // the saved tile itself is flagged
   wire rewind_xfer = rewind_at <= xfer_tile;
-
-  // RESUME
-  reg resume_valid;
-  reg [TILE_W-1:0] resume_tile;
-  reg resume_open;
-  reg [2:0] resume_chunk;
 
   integer h;
   always @(posedge clk or negedge rst_n) begin
@@ -177,10 +172,6 @@ module cpn_seq_pass_xpose (
       close_slot_q <= 2'd0;
       xm_start_q   <= 1'b0;
       xm_half_q    <= 1'b0;
-      resume_valid <= 1'b0;
-      resume_tile  <= {TILE_W{1'b0}};
-      resume_open  <= 1'b0;
-      resume_chunk <= 3'd0;
       for (h = 0; h < 2; h = h + 1) begin
         staged[h] <= 8'd0;
       end
@@ -198,7 +189,6 @@ module cpn_seq_pass_xpose (
       open_q       <= 1'b0;
       close_q      <= 1'b0;
       xm_start_q   <= 1'b0;
-      resume_valid <= 1'b0;
       for (h = 0; h < 2; h = h + 1) begin
         staged[h] <= 8'd0;
       end
@@ -217,7 +207,6 @@ module cpn_seq_pass_xpose (
         restage      <= 4'd0;
         xfer_state   <= XF_IDLE;
         factor_sent  <= 1'b0;
-        resume_valid <= 1'b0;
         for (h = 0; h < 2; h = h + 1) begin
           staged[h] <= 8'd0;
         end
@@ -234,17 +223,9 @@ module cpn_seq_pass_xpose (
         open_q      <= 1'b1;
         open_keep_q <= 1'b1;
         open_tile_q <= rewind_at;
-      end else if (rewind && rewind_resumed) begin
-        resume_open <= 1'b0;
       end else if (rewind) begin
         stage_tile   <= rewind_at;
         stage_active <= 1'b0;
-        if (rewind_older) begin
-          resume_valid <= 1'b1;
-          resume_tile  <= stage_tile;
-          resume_open  <= stage_active;
-          resume_chunk <= stage_chunk;
-        end
       end
 
       // staging
@@ -270,12 +251,7 @@ module cpn_seq_pass_xpose (
         rd_tile_q   <= stage_tile;
         rd_chunk_q  <= stage_chunk;
         stage_chunk <= stage_chunk + 3'd1;
-        if (stage_chunk == 3'd7 && resume_valid) begin
-          stage_active <= resume_open;
-          stage_tile   <= resume_tile;
-          stage_chunk  <= resume_chunk;
-          resume_valid <= 1'b0;
-        end else if (stage_chunk == 3'd7) begin
+        if (stage_chunk == 3'd7) begin
           stage_active <= 1'b0;
           stage_tile   <= stage_tile + {{(TILE_W - 1) {1'b0}}, 1'b1};
         end

@@ -296,7 +296,7 @@ module tb_seq_pass;
   int commits = 0;
   int reopen_keep[int];
   bit [7:0] chunks_asked[int];  // staging chunks of the current attempt
-  bit slow_reads = 0;  // staging commands taken one cycle in 16
+  bit slow_reads = 0;  // staging commands taken one cycle in 32
   bit half_ready[2];
   int half_tile[2];
   int half_count[2];
@@ -310,7 +310,7 @@ module tb_seq_pass;
   int moving_tile = -1;
 
   always @(posedge clk) begin
-    rd_cmd_ready  <= slow_reads ? ($urandom_range(0, 15) == 0) : ($urandom_range(0, 3) != 0);
+    rd_cmd_ready  <= slow_reads ? ($urandom_range(0, 31) == 0) : ($urandom_range(0, 3) != 0);
     wr_cmd_ready  <= ($urandom_range(0, 3) != 0);
     rd_done_valid <= 1'b0;
     wr_done_valid <= 1'b0;
@@ -437,8 +437,13 @@ module tb_seq_pass;
   bit rewinding = 0;
   logic [1:0] rewind_slot;
   int part_staged = 0;  // rewinds that met a younger tile part staged
+  int restarted[int];  // times a tile was staged over because an older tile restaged
   always @(posedge clk) begin
     if (xp_rewind && u_xpose.stage_active && u_xpose.stage_tile != xp_rewind_tile) part_staged++;
+    if (xp_rewind && !u_xpose.rewind_keep && (u_xpose.stage_tile > xp_rewind_tile + 16'd1 ||
+        (u_xpose.stage_tile == xp_rewind_tile + 16'd1 && u_xpose.stage_active)))
+      restarted[int'(xp_rewind_tile)+1] = restarted.exists(int'(xp_rewind_tile) + 1) ?
+          restarted[int'(xp_rewind_tile)+1] + 1 : 1;
     xp_rewind <= 1'b0;
     if (replay_valid) begin
       rewinding <= 1'b1;
@@ -466,6 +471,7 @@ module tb_seq_pass;
     attempts.delete();
     reopen_keep.delete();
     chunks_asked.delete();
+    restarted.delete();
     commits = 0;
     xp_log_cols = 5'(log_cols);
     xp_log_rows = 5'(log_rows);
@@ -489,22 +495,26 @@ module tb_seq_pass;
     for (int t = 0; t < tiles; t++) begin
       int stages;
       int move_count;
+      int extra;
       stages = stage_starts.exists(t) ? stage_starts[t] : 0;
       move_count = moves.exists(t) ? moves[t] : 0;
+      extra = restarted.exists(t) ? restarted[t] : 0;
       if (early_once.exists(t)) begin
-        if (stages != 2 || move_count != 2)
+        if (stages != 2 + extra || move_count != 2)
           fail($sformatf("tile %0d replayed in its move staged %0d and moved %0d times", t, stages,
                          move_count));
       end else if (fail_once.exists(t)) begin
-        if (stages != 1 + fail_once[t])
+        if (stages != 1 + fail_once[t] + extra)
           fail($sformatf("failed tile %0d staged %0d times", t, stages));
         if (move_count != 2) fail($sformatf("failed tile %0d moved %0d times", t, move_count));
         if (fail_once[t] == 0 && !reopen_keep.exists(t))
           fail($sformatf("tile %0d not reopened for a move", t));
-      end else if (move_count != 1 || stages != 1) begin
+      end else if (move_count != 1 || stages != 1 + extra) begin
         fail($sformatf("tile %0d staged %0d times and moved %0d times", t, stages, move_count));
       end
-      if (!staged_chunks.exists(t) || staged_chunks[t] != 8 * stages)
+      // A staging that was started over answered only the chunks it had sent.
+      if (!staged_chunks.exists(t) || staged_chunks[t] > 8 * stages ||
+          staged_chunks[t] < 8 * (stages - extra))
         fail($sformatf("tile %0d staged %0d times with %0d chunks answered", t, stages,
                        staged_chunks.exists(t) ? staged_chunks[t] : 0));
     end
@@ -556,7 +566,8 @@ module tb_seq_pass;
     run_pass(9, 8);
 
     // The same with slow staging, so that the younger tile is part staged at
-    // each rewind and must resume where it stopped.
+    // each rewind. It keeps its chunks through a re-move and starts over
+    // after a restage.
     fail_once.delete();
     fail_once[0] = 1;
     fail_once[2] = 0;
