@@ -226,6 +226,16 @@ tile. Tile t uses cbuf half t mod 2 and window slot t mod 4.
 Staging of tile t + 1 therefore overlaps the move and drain of tile t, and
 tbuf stays with tile t until it commits.
 
+A replay of tile t moves and drains it again. When its verdict had
+``res_restage`` clear it keeps its staged half and is reopened with
+``chk_open_keep``, and tile t + 1 goes on with the chunks it has staged.
+Otherwise tile t is staged again from the pass's source, and tile t + 1 is
+issued again after it and staged from its first chunk. ``cpn_chk`` flags every
+open slot on a tbuf error, and the poisoned tbuf word of a bad staging gives
+tile t + 1 that flag, so its slot must be opened again. After a move-only
+replay the same flag makes tile t + 1 repeat its own move and drain. A tile
+replayed before its verdict, during its move for example, is staged again.
+
 The lockstep shadow compares the pass configuration, the job state and the
 whole state of the transpose loop (counters, chunk masks and restage bits)
 every cycle, not only the commands they produce.
@@ -304,6 +314,14 @@ the first phase of a pair (16 elements) and the second phase of the second
 move (8 elements) until they are written. The first move of a pair enters
 tbuf with the second phase and the second move in the next cycle. Without
 stalls a tile takes 1,032 cycles from ``xm_start`` to ``xm_done``.
+
+A flush from ``cpn_seq`` (a stop or a rewind) ends a move early. The
+scheduler stops before the next even move that it has not yet offered, so
+the pair logic never holds half a pair, and ``xm_busy`` falls once every move
+taken by cbuf has been written into tbuf. Such a move gives no ``xm_done``.
+The transpose loop then returns to idle and moves the tile again after a
+rewind. With no compute on the half, ``xm_busy`` falls within 16 cycles of
+the flush (the ``move_stop_bounded`` assertion).
 
 Every element is decoded against its staging tag (step ``STAGING``, its
 position and the half) and coded again for tbuf with step ``XPOSE`` and its

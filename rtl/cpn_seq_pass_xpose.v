@@ -86,7 +86,7 @@ module cpn_seq_pass_xpose (
   reg stage_active;
   reg [2:0] stage_chunk;
   reg [7:0] staged[0:1];  // staging chunks answered, per half
-  reg [3:0] restage;  // last verdict of the slot asked for staging again
+  reg [3:0] restage;  // last verdict of the slot asked for staging again, or none yet
   wire [TILE_W-1:0] commit_next = commit_tile + {{(TILE_W - 1) {1'b0}}, 1'b1};
   wire stage_begin = run & ~rewind & ~stage_active & (stage_tile < tile_total) &
       (stage_tile <= commit_next);
@@ -134,10 +134,15 @@ module cpn_seq_pass_xpose (
 
   // REWIND
   // A tile whose verdict saw no staging fault keeps its staged half and is only
-  // moved and drained again. Younger tiles are staged again from the source.
+  // moved and drained again. The younger tile keeps what it has staged, and a
+  // tbuf flag that cpn_chk gave every open slot then costs it one more move.
+  // A tile that is staged again goes first, and the younger tile starts over
+  // from its first chunk, because its slot took the flag of the poisoned word
+  // and must be opened again to clear it.
   wire [TILE_W-1:0] rewind_at = rewind_tile;
   wire rewind_keep = ~restage[rewind_at[1:0]] & (rewind_at < stage_tile) &
       (staged[rewind_at[0]] == 8'hFF);
+  wire rewind_xfer = rewind_at <= xfer_tile;
 
   integer h;
   always @(posedge clk or negedge rst_n) begin
@@ -208,19 +213,19 @@ module cpn_seq_pass_xpose (
       end
 
       // Restart after a replay, with every burst answered and no move running.
-      if (rewind) begin
+      // An older tile in its move or drain carries on from where it stopped.
+      if (rewind && rewind_xfer) begin
+        xfer_state  <= XF_IDLE;
+        xfer_tile   <= rewind_at;
+        factor_sent <= 1'b0;
+      end
+      if (rewind && rewind_keep) begin
+        open_q      <= 1'b1;
+        open_keep_q <= 1'b1;
+        open_tile_q <= rewind_at;
+      end else if (rewind) begin
+        stage_tile   <= rewind_at;
         stage_active <= 1'b0;
-        xfer_state   <= XF_IDLE;
-        xfer_tile    <= rewind_at;
-        factor_sent  <= 1'b0;
-        if (rewind_keep) begin
-          stage_tile  <= rewind_at + {{(TILE_W - 1) {1'b0}}, 1'b1};
-          open_q      <= 1'b1;
-          open_keep_q <= 1'b1;
-          open_tile_q <= rewind_at;
-        end else begin
-          stage_tile <= rewind_at;
-        end
       end
 
       // staging
@@ -265,6 +270,10 @@ module cpn_seq_pass_xpose (
         xfer_state  <= XF_DRAIN;
         drain_chunk <= 4'd0;
       end
+      // A move cut short by a flush ends without its done and is made again.
+      if (xfer_state == XF_MOVE && !xm_busy && !xm_start_q && !xm_done) begin
+        xfer_state <= XF_IDLE;
+      end
       if (wr_free) begin
         wr_valid_q <= wr_load;
       end
@@ -289,6 +298,14 @@ module cpn_seq_pass_xpose (
       // verdicts and commits
       if (res_valid) begin
         restage[res_slot] <= res_restage;
+      end
+      // An opened tile counts as staging-side until its own verdict, so that
+      // a replay that comes before the verdict stages it again.
+      if (stage_begin) begin
+        restage[stage_tile[1:0]] <= 1'b1;
+      end
+      if (rewind && rewind_keep) begin
+        restage[rewind_at[1:0]] <= 1'b1;
       end
       // A commit that meets the start of the next pass belongs to an ended job.
       if (rb_commit_valid && !start) begin

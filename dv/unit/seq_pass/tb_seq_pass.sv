@@ -295,6 +295,8 @@ module tb_seq_pass;
   int moves[int];
   int commits = 0;
   int reopen_keep[int];
+  bit [7:0] chunks_asked[int];  // staging chunks of the current attempt
+  bit slow_reads = 0;  // staging commands taken one cycle in 32
   bit half_ready[2];
   int half_tile[2];
   int half_count[2];
@@ -308,7 +310,7 @@ module tb_seq_pass;
   int moving_tile = -1;
 
   always @(posedge clk) begin
-    rd_cmd_ready  <= ($urandom_range(0, 3) != 0);
+    rd_cmd_ready  <= slow_reads ? ($urandom_range(0, 31) == 0) : ($urandom_range(0, 3) != 0);
     wr_cmd_ready  <= ($urandom_range(0, 3) != 0);
     rd_done_valid <= 1'b0;
     wr_done_valid <= 1'b0;
@@ -322,7 +324,13 @@ module tb_seq_pass;
         half_ready[rd_cmd_half] = 0;
         half_tile[rd_cmd_half]  = t;
         half_count[rd_cmd_half] = 0;
+        chunks_asked[t] = 8'd0;
       end
+      if (!chunks_asked.exists(t) || half_tile[rd_cmd_half] != t)
+        fail($sformatf("tile %0d staged from chunk %0d without its chunk 0", t, rd_cmd_chunk));
+      else if (chunks_asked[t][rd_cmd_chunk[2:0]])
+        fail($sformatf("chunk %0d of tile %0d asked twice in one staging", rd_cmd_chunk, t));
+      else chunks_asked[t][rd_cmd_chunk[2:0]] = 1'b1;
       if (rd_cmd_half != rd_cmd_tile[0] || rd_cmd_slot != rd_cmd_tile[1:0])
         fail($sformatf("tile %0d staged into half %0d slot %0d", t, rd_cmd_half, rd_cmd_slot));
       rd_queue.push_back('{t, int'(rd_cmd_chunk), cycle + $urandom_range(5, 40)});
@@ -349,6 +357,12 @@ module tb_seq_pass;
   end
 
   // MOVE
+  bit flush_move = 0;  // the move ends early without its done, as cpn_agen does on a flush
+  // A tile listed in early_once is replayed during its first move, before any
+  // verdict, as an early error report would do.
+  int early_once[int];
+  bit early_pending = 0;
+  logic [1:0] early_slot;
   always @(posedge clk) begin
     xm_done <= 1'b0;
     if (xm_start) begin
@@ -361,12 +375,19 @@ module tb_seq_pass;
       if (xm_busy) fail("move started while another runs");
       moving_tile = t;
       moves[t] = moves.exists(t) ? moves[t] + 1 : 1;
+      if (early_once.exists(t) && moves[t] == 1) begin
+        early_pending = 1;
+        early_slot = 2'(t);
+      end
       xm_busy <= 1'b1;
       fork
         begin
-          repeat ($urandom_range(20, 60)) @(posedge clk);
+          int length;
+          length = $urandom_range(20, 60);
+          for (int k = 0; k < length && !flush_move; k++) @(posedge clk);
+          if (flush_move) repeat ($urandom_range(1, 8)) @(posedge clk);
           xm_busy <= 1'b0;
-          xm_done <= 1'b1;
+          xm_done <= !flush_move;
         end
       join_none
     end
@@ -415,28 +436,42 @@ module tb_seq_pass;
   // JOB CONTROL STAND-IN
   bit rewinding = 0;
   logic [1:0] rewind_slot;
+  int part_staged = 0;  // rewinds that met a younger tile part staged
+  int restarted[int];  // times a tile was staged over because an older tile restaged
   always @(posedge clk) begin
+    if (xp_rewind && u_xpose.stage_active && u_xpose.stage_tile != xp_rewind_tile) part_staged++;
+    if (xp_rewind && !u_xpose.rewind_keep && (u_xpose.stage_tile > xp_rewind_tile + 16'd1 ||
+        (u_xpose.stage_tile == xp_rewind_tile + 16'd1 && u_xpose.stage_active)))
+      restarted[int'(xp_rewind_tile)+1] = restarted.exists(int'(xp_rewind_tile) + 1) ?
+          restarted[int'(xp_rewind_tile)+1] + 1 : 1;
     xp_rewind <= 1'b0;
     if (replay_valid) begin
       rewinding <= 1'b1;
       rewind_slot <= replay_slot;
       xp_run <= 1'b0;
+    end else if (early_pending && !rewinding) begin
+      early_pending = 0;
+      rewinding <= 1'b1;
+      rewind_slot <= early_slot;
+      xp_run <= 1'b0;
+      flush_move = 1;
     end else if (rewinding && xp_quiet && rd_queue.size() == 0 && wr_queue.size() == 0 && !xm_busy) begin
       rewinding <= 1'b0;
       xp_rewind <= 1'b1;
       xp_rewind_tile <= 16'(xp_oldest) + 16'(2'(rewind_slot - xp_oldest[1:0]));
       xp_run <= 1'b1;
+      flush_move = 0;
     end
   end
 
-  task automatic run_pass(int log_cols, int log_rows);
-    int tiles;
-    tiles = 1 << (log_cols + log_rows - 14);
+  task automatic begin_pass(int log_cols, int log_rows);
     staged_chunks.delete();
     stage_starts.delete();
     moves.delete();
     attempts.delete();
     reopen_keep.delete();
+    chunks_asked.delete();
+    restarted.delete();
     commits = 0;
     xp_log_cols = 5'(log_cols);
     xp_log_rows = 5'(log_rows);
@@ -447,6 +482,12 @@ module tb_seq_pass;
     rb_job_start = 0;
     xp_start = 0;
     xp_run = 1;
+  endtask
+
+  task automatic run_pass(int log_cols, int log_rows);
+    int tiles;
+    tiles = 1 << (log_cols + log_rows - 14);
+    begin_pass(log_cols, log_rows);
     while (!xp_finished) @(negedge clk);
     xp_run = 0;
     repeat (80) @(negedge clk);
@@ -454,19 +495,51 @@ module tb_seq_pass;
     for (int t = 0; t < tiles; t++) begin
       int stages;
       int move_count;
+      int extra;
       stages = stage_starts.exists(t) ? stage_starts[t] : 0;
       move_count = moves.exists(t) ? moves[t] : 0;
-      if (fail_once.exists(t)) begin
-        if (stages != 1 + fail_once[t])
+      extra = restarted.exists(t) ? restarted[t] : 0;
+      if (early_once.exists(t)) begin
+        if (stages != 2 + extra || move_count != 2)
+          fail($sformatf("tile %0d replayed in its move staged %0d and moved %0d times", t, stages,
+                         move_count));
+      end else if (fail_once.exists(t)) begin
+        if (stages != 1 + fail_once[t] + extra)
           fail($sformatf("failed tile %0d staged %0d times", t, stages));
         if (move_count != 2) fail($sformatf("failed tile %0d moved %0d times", t, move_count));
         if (fail_once[t] == 0 && !reopen_keep.exists(t))
           fail($sformatf("tile %0d not reopened for a move", t));
-      end else if (move_count != 1) begin
-        fail($sformatf("tile %0d moved %0d times", t, move_count));
+      end else if (move_count != 1 || stages != 1 + extra) begin
+        fail($sformatf("tile %0d staged %0d times and moved %0d times", t, stages, move_count));
       end
+      // A staging that was started over answered only the chunks it had sent.
+      if (!staged_chunks.exists(t) || staged_chunks[t] > 8 * stages ||
+          staged_chunks[t] < 8 * (stages - extra))
+        fail($sformatf("tile %0d staged %0d times with %0d chunks answered", t, stages,
+                       staged_chunks.exists(t) ? staged_chunks[t] : 0));
     end
     if (fail_valid) fail("the pass failed");
+    xp_clear = 1;
+    @(negedge clk);
+    xp_clear = 0;
+  endtask
+
+  // A stop in the middle of a move must let the loop go quiet within a few
+  // cycles of the move's end, with no drain of the cut tile.
+  task automatic stop_in_move();
+    int stop_cycle;
+    begin_pass(8, 7);
+    while (!xm_busy) @(negedge clk);
+    repeat ($urandom_range(2, 15)) @(negedge clk);
+    xp_run = 0;
+    flush_move = 1;
+    stop_cycle = cycle;
+    while (!xp_quiet && cycle - stop_cycle < 40) @(negedge clk);
+    if (!xp_quiet) fail("the transpose loop still busy 40 cycles after a stop in a move");
+    if (wr_cmd_valid) fail("drain command after a stopped move");
+    while (rd_queue.size() != 0 || wr_queue.size() != 0) @(negedge clk);
+    repeat (4) @(negedge clk);
+    flush_move = 0;
     xp_clear = 1;
     @(negedge clk);
     xp_clear = 0;
@@ -491,6 +564,34 @@ module tb_seq_pass;
     fail_once[4] = 1;
     fail_once[7] = 0;
     run_pass(9, 8);
+
+    // The same with slow staging, so that the younger tile is part staged at
+    // each rewind. It keeps its chunks through a re-move and starts over
+    // after a restage.
+    fail_once.delete();
+    fail_once[0] = 1;
+    fail_once[2] = 0;
+    fail_once[3] = 1;
+    fail_once[6] = 1;
+    slow_reads = 1;
+    part_staged = 0;
+    run_pass(9, 8);
+    slow_reads = 0;
+    if (part_staged == 0) fail("no rewind met a younger tile part staged");
+
+    // a stop during a move, then a clean pass
+    fail_once.delete();
+    stop_in_move();
+    run_pass(8, 7);
+
+    // Replays during a move, before the verdict, stage the tile again. One
+    // meets the younger tile part staged.
+    early_once[0] = 1;
+    early_once[5] = 1;
+    slow_reads = 1;
+    run_pass(9, 8);
+    slow_reads = 0;
+    early_once.delete();
 
     repeat (10) @(negedge clk);
     if (errors == 0) $display("PASS");
