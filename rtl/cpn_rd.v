@@ -152,6 +152,7 @@ module cpn_rd #(
   localparam [1:0] MULT_NONE = 2'd0;
 
   integer       i;
+  integer       k;
 
   // CHUNK TABLE
   wire          ck_room;
@@ -176,7 +177,7 @@ module cpn_rd #(
   wire [        1:0] fire;
   wire [        3:0] fire_slot     [0:1];
   wire [        3:0] seg_row       [0:1];
-  wire [        3:0] seg_offset    [0:1];
+  wire [        5:0] seg_offset    [0:1];
   wire [        1:0] seg_head;
   wire [        2:0] seg_kind      [0:1];
   wire [        1:0] seg_mult      [0:1];
@@ -288,25 +289,29 @@ module cpn_rd #(
   );
 
   // SLOT CONTEXT, INDEXED BY {PORT, SLOT}
-  // Every segment has a slot; the row of a block belongs to the slot of its first segment.
+  // Every segment has a slot. A block belongs to the slot of its first segment, whose four
+  // landing rows take its beats, and that slot is freed when its last row is launched.
   reg  [        3:0] sc_row     [0:2*SLOTS-1];
-  reg  [        3:0] sc_offset  [0:2*SLOTS-1];
-  reg  [        3:0] sc_count   [0:2*SLOTS-1];
+  reg  [        5:0] sc_offset  [0:2*SLOTS-1];
+  reg  [        5:0] sc_count   [0:2*SLOTS-1];
   reg  [        2:0] hd_kind    [0:2*SLOTS-1];
   reg  [        1:0] hd_mult    [0:2*SLOTS-1];
   reg  [2*SLOTS-1:0] hd_stage;
-  reg  [        4:0] hd_beats   [0:2*SLOTS-1];
-  reg  [        4:0] hd_got     [0:2*SLOTS-1];
-  reg  [       15:0] hd_err     [0:2*SLOTS-1];
+  reg  [        4:0] hd_beats   [0:2*SLOTS-1];  // of each row
+  reg  [        2:0] hd_rows    [0:2*SLOTS-1];  // rows not launched yet
   reg  [        3:0] hd_partner [0:2*SLOTS-1];
   reg  [2*SLOTS-1:0] hd_linked;
-  reg  [2*SLOTS-1:0] hd_landed;
   reg                hd_half    [0:2*SLOTS-1];
   reg  [WORD_BW-1:0] hd_word    [0:2*SLOTS-1];
   reg  [       13:0] hd_entry   [0:2*SLOTS-1];
   reg  [        1:0] hd_slot    [0:2*SLOTS-1];
   reg  [        1:0] hd_id      [0:2*SLOTS-1];
   reg  [  SLOTS-1:0] raw_map    [        0:1];  // slots of descriptor rows, not range screened
+
+  // LANDING ROWS, INDEXED BY {PORT, SLOT, ROW}
+  reg  [        4:0] rw_got     [0:8*SLOTS-1];
+  reg  [       15:0] rw_err     [0:8*SLOTS-1];
+  reg  [8*SLOTS-1:0] rw_landed;
 
   // R CHANNEL INPUT REGISTERS AND BEAT TAP
   wire [        1:0] r_valid;
@@ -315,7 +320,8 @@ module cpn_rd #(
   wire [ BEAT_W-1:0] r_data     [        0:1];
   wire [        1:0] r_parity   [        0:1];
   wire [        1:0] r_resp     [        0:1];
-  reg  [        4:0] r_row_index[        0:1];  // landing row of each registered beat
+  reg  [        4:0] r_head     [        0:1];  // head slot of each registered beat
+  reg  [        6:0] r_row_index[        0:1];  // and its landing row
 
   cpn_rd_beat #(
       .BEAT_W(BEAT_W)
@@ -347,10 +353,10 @@ module cpn_rd #(
       .r_data1(r_data[1]),
       .r_parity0(r_parity[0]),
       .r_parity1(r_parity[1]),
-      .row_kind0(hd_kind[r_row_index[0]]),
-      .row_kind1(hd_kind[r_row_index[1]]),
-      .row_slot0(hd_slot[r_row_index[0]]),
-      .row_slot1(hd_slot[r_row_index[1]]),
+      .row_kind0(hd_kind[r_head[0]]),
+      .row_kind1(hd_kind[r_head[1]]),
+      .row_slot0(hd_slot[r_head[0]]),
+      .row_slot1(hd_slot[r_head[1]]),
       .tap_valid(tap_valid),
       .tap_kind(tap_kind),
       .tap_slot(tap_slot),
@@ -359,51 +365,53 @@ module cpn_rd #(
 
   // BEAT PLACEMENT
   reg [4:0] r_slot_index  [0:1];
-  reg [3:0] r_beat        [0:1];
+  reg [5:0] r_beat        [0:1];
   reg [4:0] r_got_next    [0:1];
+  reg [6:0] r_partner_row [0:1];
   reg [1:0] r_landed;
   reg [1:0] r_tail_free;
   reg [1:0] rf_push;
   reg [1:0] rf_push_table;
-  reg [3:0] rf_push_row   [0:1];
+  reg [5:0] rf_push_row   [0:1];
 
   always @(*) begin
     for (i = 0; i < 2; i = i + 1) begin
       r_slot_index[i] = {i[0], r_id[i]};
-      r_row_index[i] = {i[0], sc_row[r_slot_index[i]]};
+      r_head[i] = {i[0], sc_row[r_slot_index[i]]};
       r_beat[i] = sc_offset[r_slot_index[i]] + sc_count[r_slot_index[i]];
-      r_got_next[i] = hd_got[r_row_index[i]] + 5'd1;
-      r_landed[i] = r_valid[i] & (r_got_next[i] == hd_beats[r_row_index[i]]);
+      r_row_index[i] = {r_head[i], r_beat[i][5:4]};
+      r_partner_row[i] = {i[0], hd_partner[r_head[i]], r_beat[i][5:4]};
+      r_got_next[i] = rw_got[r_row_index[i]] + 5'd1;
+      r_landed[i] = r_valid[i] & (r_got_next[i] == hd_beats[r_head[i]]);
       r_tail_free[i] = r_valid[i] & r_last[i] & (sc_row[r_slot_index[i]] != r_id[i]);
       rf_push[i] = 1'b0;
-      rf_push_table[i] = hd_kind[r_row_index[i]] == RK_TABLE;
-      rf_push_row[i] = sc_row[r_slot_index[i]];
+      rf_push_table[i] = hd_kind[r_head[i]] == RK_TABLE;
+      rf_push_row[i] = r_row_index[i][5:0];
       if (r_landed[i]) begin
-        case (hd_kind[r_row_index[i]])
-          RK_FILL:
-          rf_push[i] = ~hd_mult[r_row_index[i]][1] | hd_landed[{i[0], hd_partner[r_row_index[i]]}];
+        case (hd_kind[r_head[i]])
+          RK_FILL:  rf_push[i] = ~hd_mult[r_head[i]][1] | rw_landed[r_partner_row[i]];
           RK_TABLE: rf_push[i] = 1'b1;
           RK_FACTOR: begin
-            rf_push[i] = hd_linked[r_row_index[i]] & hd_landed[{i[0], hd_partner[r_row_index[i]]}];
-            rf_push_row[i] = hd_partner[r_row_index[i]];
+            rf_push[i] = hd_linked[r_head[i]] & rw_landed[r_partner_row[i]];
+            rf_push_row[i] = r_partner_row[i][5:0];
           end
-          default: rf_push[i] = 1'b0;
+          default:  rf_push[i] = 1'b0;
         endcase
       end
     end
   end
 
   // ROW QUEUES
-  wire [3:0] fill_head                                       [0:1];
+  wire [5:0] fill_head                                               [0:1];
   wire [1:0] fill_queued;
-  wire [3:0] table_head                                      [0:1];
+  wire [3:0] table_head                                              [0:1];  // row 0 of the slot
   wire [1:0] table_queued;
   reg  [1:0] rf_pop_fill;
   reg  [1:0] rf_pop_table;
   wire [4:0] fct_index;
   wire       fct_queued;
   reg        fct_pop;
-  wire       fct_present = fct_queued & hd_landed[fct_index];
+  wire       fct_present = fct_queued & rw_landed[{fct_index, 2'd0}];
 
   cpn_rd_order u_order (
       .clk(clk),
@@ -436,12 +444,13 @@ module cpn_rd #(
   // the slower beat stage has not taken yet. A table row goes first while that stage is free,
   // which keeps it busy and delays a fill row by a cycle at most.
   reg              pair_pending;
-  reg  [      4:0] pair_index;
+  reg  [      6:0] pair_index;
   reg              df_pending;
   reg  [      4:0] df_index;
   reg              fill_rr;
   reg              table_rr;
-  reg  [      4:0] launch_index;
+  reg  [      6:0] launch_index;
+  wire [      4:0] launch_head = launch_index[6:2];
   reg              launch_free;
   reg              fl_valid;
   reg              fl_factor;
@@ -458,20 +467,20 @@ module cpn_rd #(
   wire             fill_free = fl_ready & ~lq_fill;
   wire             beat_free = bl_ready & ~lq_beat;
 
-  reg  [      4:0] fill_index                                                                 [0:1];
-  reg  [      4:0] table_index                                                                [0:1];
+  reg  [      6:0] table_index                                                                [0:1];
   wire [      1:0] fill_ok = fill_queued & land_settled & {2{fill_free}};
   wire [      1:0] table_ok = table_queued & land_settled & {2{beat_free}};
   wire             fill_pick = fill_ok[fill_rr] ? fill_rr : ~fill_rr;
   wire             table_pick = table_ok[table_rr] ? table_rr : ~table_rr;
+  wire [      5:0] fill_pick_row = fill_head[fill_pick];
+  wire [      4:0] fill_pick_head = {fill_pick, fill_pick_row[5:2]};
 
   always @(*) begin
     for (i = 0; i < 2; i = i + 1) begin
-      fill_index[i]  = {i[0], fill_head[i]};
-      table_index[i] = {i[0], table_head[i]};
+      table_index[i] = {i[0], table_head[i], 2'd0};
     end
 
-    launch_index = fill_index[fill_pick];
+    launch_index = {fill_pick, fill_pick_row};
     launch_free = 1'b0;
     fl_valid = 1'b0;
     fl_factor = 1'b0;
@@ -485,10 +494,10 @@ module cpn_rd #(
 
     if (pair_pending) begin
       launch_index = pair_index;
-      launch_free = land_settled[pair_index[4]];
-      fl_valid = land_settled[pair_index[4]];
+      launch_free = land_settled[pair_index[6]];
+      fl_valid = land_settled[pair_index[6]];
     end else if (fct_present && beat_free && land_settled[fct_index[4]]) begin
-      launch_index = fct_index;
+      launch_index = {fct_index, 2'd0};
       launch_free = 1'b1;
       bl_valid = 1'b1;
       bl_kind = 2'd2;
@@ -503,13 +512,14 @@ module cpn_rd #(
       launch_free = 1'b1;
       rf_pop_fill[fill_pick] = 1'b1;
       fl_valid = 1'b1;
-      if (hd_mult[fill_index[fill_pick]][1]) begin
-        launch_index = {fill_pick, hd_partner[fill_index[fill_pick]]};
+      if (hd_mult[fill_pick_head][1]) begin
+        launch_index = {fill_pick, hd_partner[fill_pick_head], fill_pick_row[1:0]};
         fl_factor = 1'b1;
         pair_start = 1'b1;
       end
-    end else if (df_pending && hd_landed[df_index] && beat_free && land_settled[df_index[4]]) begin
-      launch_index = df_index;
+    end else if (df_pending && rw_landed[{df_index, 2'd0}] && beat_free &&
+                 land_settled[df_index[4]]) begin
+      launch_index = {df_index, 2'd0};
       launch_free = 1'b1;
       bl_valid = 1'b1;
       bl_kind = 2'd3;
@@ -531,24 +541,24 @@ module cpn_rd #(
       .BEAT_W(BEAT_W),
       .SIDE_W(2),
       .BEATS (16),
-      .ROWS  (SLOTS)
+      .ROWS  (4 * SLOTS)
   ) u_land (
       .clk(clk),
       .rst_n(rst_n),
       .w0_valid(r_valid[0]),
-      .w0_row(r_row_index[0][3:0]),
-      .w0_beat(r_beat[0]),
+      .w0_row(r_row_index[0][5:0]),
+      .w0_beat(r_beat[0][3:0]),
       .w0_data(land_wdata0),
       .w0_side(land_wside0),
       .w1_valid(r_valid[1]),
-      .w1_row(r_row_index[1][3:0]),
-      .w1_beat(r_beat[1]),
+      .w1_row(r_row_index[1][5:0]),
+      .w1_beat(r_beat[1][3:0]),
       .w1_data(land_wdata1),
       .w1_side(land_wside1),
       .settled(land_settled),
       .rd_valid(launch_free),
-      .rd_port(launch_index[4]),
-      .rd_row(launch_index[3:0]),
+      .rd_port(launch_index[6]),
+      .rd_row(launch_index[5:0]),
       .rd_data(land_data),
       .rd_side(land_parity)
   );
@@ -562,6 +572,7 @@ module cpn_rd #(
   wire [1:0] beat_done_id;
   wire       beat_done_err;
   wire       dlv_busy;
+  wire       launch_close = hd_rows[launch_head] == 3'd1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -570,10 +581,10 @@ module cpn_rd #(
       raw_map[0] <= {SLOTS{1'b0}};
       raw_map[1] <= {SLOTS{1'b0}};
       hd_linked <= {2 * SLOTS{1'b0}};
-      hd_landed <= {2 * SLOTS{1'b0}};
       hd_stage <= {2 * SLOTS{1'b0}};
+      rw_landed <= {8 * SLOTS{1'b0}};
       pair_pending <= 1'b0;
-      pair_index <= 5'd0;
+      pair_index <= 7'd0;
       df_pending <= 1'b0;
       df_index <= 5'd0;
       df_busy <= 1'b0;
@@ -581,19 +592,22 @@ module cpn_rd #(
       table_rr <= 1'b0;
       for (i = 0; i < 2 * SLOTS; i = i + 1) begin
         sc_row[i] <= 4'd0;
-        sc_offset[i] <= 4'd0;
-        sc_count[i] <= 4'd0;
+        sc_offset[i] <= 6'd0;
+        sc_count[i] <= 6'd0;
         hd_kind[i] <= RK_FILL;
         hd_mult[i] <= MULT_NONE;
         hd_beats[i] <= 5'd16;
-        hd_got[i] <= 5'd0;
-        hd_err[i] <= 16'd0;
+        hd_rows[i] <= 3'd0;
         hd_partner[i] <= 4'd0;
         hd_half[i] <= 1'b0;
         hd_word[i] <= {WORD_BW{1'b0}};
         hd_entry[i] <= 14'd0;
         hd_slot[i] <= 2'd0;
         hd_id[i] <= 2'd0;
+      end
+      for (i = 0; i < 8 * SLOTS; i = i + 1) begin
+        rw_got[i] <= 5'd0;
+        rw_err[i] <= 16'd0;
       end
     end else begin
       // allocation
@@ -603,22 +617,25 @@ module cpn_rd #(
           raw_map[i][fire_slot[i]] <= seg_kind[i] == RK_DF;
           sc_row[{i[0], fire_slot[i]}] <= seg_row[i];
           sc_offset[{i[0], fire_slot[i]}] <= seg_offset[i];
-          sc_count[{i[0], fire_slot[i]}] <= 4'd0;
+          sc_count[{i[0], fire_slot[i]}] <= 6'd0;
           if (seg_head[i]) begin
             hd_kind[{i[0], fire_slot[i]}] <= seg_kind[i];
             hd_mult[{i[0], fire_slot[i]}] <= seg_mult[i];
             hd_stage[{i[0], fire_slot[i]}] <= seg_stage[i];
             hd_beats[{i[0], fire_slot[i]}] <= seg_row_beats[i];
-            hd_got[{i[0], fire_slot[i]}] <= 5'd0;
-            hd_err[{i[0], fire_slot[i]}] <= 16'd0;
+            hd_rows[{i[0], fire_slot[i]}] <= seg_stage[i] ? 3'd4 : 3'd1;
             hd_partner[{i[0], fire_slot[i]}] <= seg_partner[i];
             hd_linked[{i[0], fire_slot[i]}] <= 1'b0;
-            hd_landed[{i[0], fire_slot[i]}] <= 1'b0;
             hd_half[{i[0], fire_slot[i]}] <= seg_half[i];
             hd_word[{i[0], fire_slot[i]}] <= seg_word[i];
             hd_entry[{i[0], fire_slot[i]}] <= seg_entry[i];
             hd_slot[{i[0], fire_slot[i]}] <= seg_slot[i];
             hd_id[{i[0], fire_slot[i]}] <= seg_id[i];
+            for (k = 0; k < 4; k = k + 1) begin
+              rw_got[{i[0], fire_slot[i], k[1:0]}] <= 5'd0;
+              rw_err[{i[0], fire_slot[i], k[1:0]}] <= 16'd0;
+              rw_landed[{i[0], fire_slot[i], k[1:0]}] <= 1'b0;
+            end
           end
           if (seg_link[i]) begin
             hd_partner[{i[0], seg_partner[i]}] <= fire_slot[i];
@@ -634,20 +651,23 @@ module cpn_rd #(
       // beats
       for (i = 0; i < 2; i = i + 1) begin
         if (r_valid[i]) begin
-          sc_count[r_slot_index[i]] <= sc_count[r_slot_index[i]] + 4'd1;
-          hd_got[r_row_index[i]] <= r_got_next[i];
-          if (r_resp[i] != CPN_RESP_OKAY) hd_err[r_row_index[i]][r_beat[i]] <= 1'b1;
-          if (r_landed[i]) hd_landed[r_row_index[i]] <= 1'b1;
+          sc_count[r_slot_index[i]] <= sc_count[r_slot_index[i]] + 6'd1;
+          rw_got[r_row_index[i]] <= r_got_next[i];
+          if (r_resp[i] != CPN_RESP_OKAY) rw_err[r_row_index[i]][r_beat[i][3:0]] <= 1'b1;
+          if (r_landed[i]) rw_landed[r_row_index[i]] <= 1'b1;
         end
         if (r_tail_free[i]) free_map[i][r_id[i]] <= 1'b1;
       end
 
       // launches
-      if (launch_free) free_map[launch_index[4]][launch_index[3:0]] <= 1'b1;
+      if (launch_free) begin
+        hd_rows[launch_head] <= hd_rows[launch_head] - 3'd1;
+        if (launch_close) free_map[launch_head[4]][launch_head[3:0]] <= 1'b1;
+      end
       if (pair_start) begin
         pair_pending <= 1'b1;
-        pair_index   <= fill_index[fill_pick];
-      end else if (pair_pending && land_settled[pair_index[4]]) begin
+        pair_index   <= {fill_pick, fill_pick_row};
+      end else if (pair_pending && land_settled[pair_index[6]]) begin
         pair_pending <= 1'b0;
       end
       if (|rf_pop_fill) fill_rr <= ~fill_pick;
@@ -672,6 +692,7 @@ module cpn_rd #(
   reg [        1:0] lq_kind;
   reg [       13:0] lq_entry;
   reg [        4:0] lq_beats;
+  reg               lq_close;  // last row of its block
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -688,21 +709,23 @@ module cpn_rd #(
       lq_kind <= 2'd1;
       lq_entry <= 14'd0;
       lq_beats <= 5'd0;
+      lq_close <= 1'b0;
     end else begin
       lq_fill <= fl_valid;
       lq_beat <= bl_valid;
       if (launch_free) begin
         lq_factor <= fl_factor;
-        lq_mult <= hd_mult[launch_index];
-        lq_stage <= hd_stage[launch_index];
-        lq_half <= hd_half[launch_index];
-        lq_word <= hd_word[launch_index];
-        lq_slot <= hd_slot[launch_index];
-        lq_id <= hd_id[launch_index];
-        lq_err <= hd_err[launch_index];
+        lq_mult <= hd_mult[launch_head];
+        lq_stage <= hd_stage[launch_head];
+        lq_half <= hd_half[launch_head];
+        lq_word <= hd_word[launch_head] + {{(WORD_BW - 2) {1'b0}}, launch_index[1:0]};
+        lq_slot <= hd_slot[launch_head];
+        lq_id <= hd_id[launch_head];
+        lq_err <= rw_err[launch_index];
         lq_kind <= bl_kind;
-        lq_entry <= hd_entry[launch_index];
-        lq_beats <= hd_beats[launch_index];
+        lq_entry <= hd_entry[launch_head];
+        lq_beats <= hd_beats[launch_head];
+        lq_close <= launch_close;
       end
     end
   end
@@ -728,6 +751,7 @@ module cpn_rd #(
       .fl_slot(lq_slot),
       .fl_id(lq_id),
       .fl_err(|lq_err),
+      .fl_close(lq_close),
       .fl_data(land_data),
       .fl_parity(land_parity),
       .bl_valid(lq_beat),

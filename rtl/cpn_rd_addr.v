@@ -1,4 +1,4 @@
-// Read block generation: chunk commands and descriptor fetches to addressed 1 KB blocks.
+// Read block generation: chunk commands and descriptor fetches to addressed blocks.
 module cpn_rd_addr #(
     parameter integer LOG_TILE = 14
 ) (
@@ -47,7 +47,7 @@ module cpn_rd_addr #(
     output reg  [        47:0] req_addr_next,   // start of the following 4 KB page
     output reg  [        47:0] req_faddr,       // factors of a fill block
     output reg  [        47:0] req_faddr_next,
-    output reg  [         4:0] req_beats,
+    output reg  [         4:0] req_beats,       // of each 1 KB row, four rows to a staging block
     output reg                 req_half,
     output reg  [LOG_TILE-6:0] req_word,        // 16-word block of the cbuf half
     output reg  [        13:0] req_entry,       // first table entry
@@ -138,6 +138,7 @@ module cpn_rd_addr #(
 
   // Blocks of a command. Row chunks of 2^10 and shorter rows have 32 blocks, the others 64.
   // Table chunk 0 holds up to 256 entries, chunk c >= 1 holds entries 2^(7+c) to 2^(8+c)-1.
+  // A staging block is a whole 4 KB tile row, 16 to a chunk.
   wire cmd_short = log_clamped <= 4'd10;
   wire        cmd_table_present = (cmd_chunk == 4'd0) |
       ((cmd_chunk <= 4'd5) & ({1'b0, cmd_chunk} + 5'd9 <= {1'b0, log_clamped}));
@@ -171,7 +172,8 @@ module cpn_rd_addr #(
       end
       default: cmd_block_last = 7'd0;
     endcase
-    if (cmd_stage || (transpose_pass && cmd_kind[1:0] == KIND_FCT)) cmd_block_last = 7'd63;
+    if (cmd_stage) cmd_block_last = 7'd15;
+    else if (transpose_pass && cmd_kind[1:0] == KIND_FCT) cmd_block_last = 7'd63;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -250,7 +252,9 @@ module cpn_rd_addr #(
     end
   end
 
-  // A transpose chunk is 16 rows of its 128 x 128 block, four blocks of 32 to a row.
+  // A transpose chunk is 16 rows of its 128 x 128 block. Staging takes a row at a time, and
+  // drain factors four blocks of 32 to a row.
+  wire [13:0] s1_row_pos = {chunk_q[2:0], s1_block[3:0], 7'd0};
   wire [13:0] s1_block_pos = {chunk_q[2:0], s1_block[5:0], 5'd0};
   wire [13:0] s1_drain_output;
   reg  [13:0] s1_pos;
@@ -264,7 +268,8 @@ module cpn_rd_addr #(
   );
 
   always @(*) begin
-    if (s1_stage || (transpose_pass && s1_kind == KIND_FCT)) s1_pos = s1_block_pos;
+    if (s1_stage) s1_pos = s1_row_pos;
+    else if (transpose_pass && s1_kind == KIND_FCT) s1_pos = s1_block_pos;
     else if (s1_kind == KIND_FCT) s1_pos = s1_drain_output;
     else s1_pos = fill_position(log_q, chunk_q, s1_block[5:0]);
   end

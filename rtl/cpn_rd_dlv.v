@@ -21,6 +21,7 @@ module cpn_rd_dlv #(
     input  wire [          1:0] fl_slot,
     input  wire [          1:0] fl_id,
     input  wire                 fl_err,
+    input  wire                 fl_close,   // last row of its block
     input  wire [32*WORD_W-1:0] fl_data,
     input  wire [         31:0] fl_parity,  // of each element, taken as it landed
 
@@ -104,6 +105,8 @@ module cpn_rd_dlv #(
   reg  [         1:0] fs_slot;
   reg  [         1:0] fs_id;
   reg                 fs_err;
+  reg                 fs_close;
+  reg  [         3:0] err_owed;  // by chunk entry
   reg                 fs_factor_err;
   reg  [   ROW_W-1:0] fs_data;
   reg  [   ROW_W-1:0] fs_factor;
@@ -130,6 +133,8 @@ module cpn_rd_dlv #(
       fs_slot       <= 2'd0;
       fs_id         <= 2'd0;
       fs_err        <= 1'b0;
+      fs_close      <= 1'b0;
+      err_owed      <= 4'd0;
       fs_factor_err <= 1'b0;
       fs_sw         <= 1'b0;
       fs_fm         <= 1'b0;
@@ -137,10 +142,15 @@ module cpn_rd_dlv #(
       fill_done_id  <= 2'd0;
       fill_done_err <= 1'b0;
     end else begin
-      fill_done <= fill_end;
-      if (fill_end) begin
-        fill_done_id  <= fs_id;
-        fill_done_err <= fs_err;
+      // A block is answered once, with its last row. An error in an earlier row is owed to
+      // the next block of the same chunk that closes, which comes before the chunk is done.
+      fill_done <= fill_end & fs_close;
+      if (fill_end && fs_close) begin
+        fill_done_id <= fs_id;
+        fill_done_err <= fs_err | err_owed[fs_id];
+        err_owed[fs_id] <= 1'b0;
+      end else if (fill_end && fs_err) begin
+        err_owed[fs_id] <= 1'b1;
       end
 
       if (fill_take && fl_factor) begin
@@ -154,6 +164,7 @@ module cpn_rd_dlv #(
         fs_slot   <= fl_slot;
         fs_id     <= fl_id;
         fs_err    <= fl_err | (fl_mult[1] & fs_factor_err);
+        fs_close  <= fl_close;
         fs_sw     <= fl_mult == MULT_NONE;
         fs_fm     <= fl_mult != MULT_NONE;
       end else if (fill_end) begin

@@ -1,4 +1,4 @@
-// Read issue side: chunk commands to 1 KB blocks, dispatched to the two port issuers.
+// Read issue side: chunk commands to blocks, dispatched to the two port issuers.
 module cpn_rd_issue #(
     parameter integer LOG_TILE = 14,
     parameter integer SLOTS    = 16,
@@ -53,8 +53,8 @@ module cpn_rd_issue #(
     output wire [         3:0] fire_slot1,
     output wire [         3:0] seg_row0,
     output wire [         3:0] seg_row1,
-    output wire [         3:0] seg_offset0,
-    output wire [         3:0] seg_offset1,
+    output wire [         5:0] seg_offset0,
+    output wire [         5:0] seg_offset1,
     output wire [         1:0] seg_head,
     output wire [         2:0] seg_kind0,
     output wire [         2:0] seg_kind1,
@@ -203,7 +203,7 @@ module cpn_rd_issue #(
   wire [        1:0] fire_port;
   wire [        3:0] fire_slot                           [0:1];
   wire [        3:0] seg_row                             [0:1];
-  wire [        3:0] seg_offset                          [0:1];
+  wire [        5:0] seg_offset                          [0:1];
   wire [        2:0] seg_kind                            [0:1];
   wire [        1:0] seg_mult                            [0:1];
   wire [        4:0] seg_row_beats                       [0:1];

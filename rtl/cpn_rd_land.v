@@ -1,4 +1,4 @@
-// Landing store of the read engine: one 16-beat row per slot and port, in RAM banks.
+// Landing store of the read engine: 16-beat rows of each port, in RAM banks.
 module cpn_rd_land #(
     parameter integer BEAT_W = 512,
     parameter integer SIDE_W = 2,

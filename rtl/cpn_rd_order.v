@@ -6,14 +6,14 @@ module cpn_rd_order (
     // landed rows, a fill queue and a table queue per port
     input  wire [1:0] rf_push,
     input  wire [1:0] rf_push_table,
-    input  wire [3:0] rf_push_row0,
-    input  wire [3:0] rf_push_row1,
+    input  wire [5:0] rf_push_row0,   // {slot, row}
+    input  wire [5:0] rf_push_row1,
     input  wire [1:0] rf_pop_fill,
     input  wire [1:0] rf_pop_table,
-    output wire [3:0] fill_head0,
-    output wire [3:0] fill_head1,
+    output wire [5:0] fill_head0,
+    output wire [5:0] fill_head1,
     output wire [1:0] fill_queued,
-    output wire [3:0] table_head0,
+    output wire [3:0] table_head0,    // slot, a table block has one row
     output wire [3:0] table_head1,
     output wire [1:0] table_queued,
 
@@ -31,49 +31,47 @@ module cpn_rd_order (
   integer       i;
 
   // READY QUEUES
-  // Queue q holds port q[0], table rows when q[1] is set. Each is as deep as the slots of a port.
-  reg     [3:0] rf_mem                                  [0:63];
-  reg     [3:0] rf_wp                                   [ 0:3];
-  reg     [3:0] rf_rp                                   [ 0:3];
-  reg     [4:0] rf_count                                [ 0:3];
+  // Queue q holds port q[0], table rows when q[1] is set. A fill queue is as deep as the
+  // landing rows of a port, a table queue as its slots.
+  reg     [5:0] fill_mem                                [0:127];
+  reg     [3:0] table_mem                               [ 0:31];
+  reg     [5:0] rf_wp                                   [  0:3];
+  reg     [5:0] rf_rp                                   [  0:3];
+  reg     [6:0] rf_count                                [  0:3];
   wire    [3:0] queue_push;
   wire    [3:0] queue_pop = {rf_pop_table, rf_pop_fill};
-  wire    [3:0] queue_row                               [ 0:3];
 
-  assign queue_push   = {rf_push & rf_push_table, rf_push & ~rf_push_table};
-  assign queue_row[0] = rf_push_row0;
-  assign queue_row[1] = rf_push_row1;
-  assign queue_row[2] = rf_push_row0;
-  assign queue_row[3] = rf_push_row1;
+  assign queue_push = {rf_push & rf_push_table, rf_push & ~rf_push_table};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (i = 0; i < 4; i = i + 1) begin
-        rf_wp[i] <= 4'd0;
-        rf_rp[i] <= 4'd0;
-        rf_count[i] <= 5'd0;
+        rf_wp[i] <= 6'd0;
+        rf_rp[i] <= 6'd0;
+        rf_count[i] <= 7'd0;
       end
     end else begin
       for (i = 0; i < 4; i = i + 1) begin
-        if (queue_push[i]) rf_wp[i] <= rf_wp[i] + 4'd1;
-        if (queue_pop[i]) rf_rp[i] <= rf_rp[i] + 4'd1;
-        rf_count[i] <= rf_count[i] + {4'd0, queue_push[i]} - {4'd0, queue_pop[i]};
+        if (queue_push[i]) rf_wp[i] <= rf_wp[i] + 6'd1;
+        if (queue_pop[i]) rf_rp[i] <= rf_rp[i] + 6'd1;
+        rf_count[i] <= rf_count[i] + {6'd0, queue_push[i]} - {6'd0, queue_pop[i]};
       end
     end
   end
 
   always @(posedge clk) begin
-    for (i = 0; i < 4; i = i + 1) begin
-      if (queue_push[i]) rf_mem[{i[1:0], rf_wp[i]}] <= queue_row[i];
-    end
+    if (queue_push[0]) fill_mem[{1'b0, rf_wp[0]}] <= rf_push_row0;
+    if (queue_push[1]) fill_mem[{1'b1, rf_wp[1]}] <= rf_push_row1;
+    if (queue_push[2]) table_mem[{1'b0, rf_wp[2][3:0]}] <= rf_push_row0[5:2];
+    if (queue_push[3]) table_mem[{1'b1, rf_wp[3][3:0]}] <= rf_push_row1[5:2];
   end
 
-  assign fill_head0   = rf_mem[{2'd0, rf_rp[0]}];
-  assign fill_head1   = rf_mem[{2'd1, rf_rp[1]}];
-  assign table_head0  = rf_mem[{2'd2, rf_rp[2]}];
-  assign table_head1  = rf_mem[{2'd3, rf_rp[3]}];
-  assign fill_queued  = {rf_count[1] != 5'd0, rf_count[0] != 5'd0};
-  assign table_queued = {rf_count[3] != 5'd0, rf_count[2] != 5'd0};
+  assign fill_head0   = fill_mem[{1'b0, rf_rp[0]}];
+  assign fill_head1   = fill_mem[{1'b1, rf_rp[1]}];
+  assign table_head0  = table_mem[{1'b0, rf_rp[2][3:0]}];
+  assign table_head1  = table_mem[{1'b1, rf_rp[3][3:0]}];
+  assign fill_queued  = {rf_count[1] != 7'd0, rf_count[0] != 7'd0};
+  assign table_queued = {rf_count[3] != 7'd0, rf_count[2] != 7'd0};
 
   // DRAIN FACTOR ORDER
   // The port queue also holds the two requests still in the issuers, so it is deeper than

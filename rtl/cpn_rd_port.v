@@ -15,7 +15,7 @@ module cpn_rd_port #(
     input  wire [       47:0] load_addr_next,
     input  wire [       47:0] load_faddr,
     input  wire [       47:0] load_faddr_next,
-    input  wire [        4:0] load_beats,
+    input  wire [        4:0] load_beats,       // of each row, four rows to a staging block
     input  wire               load_half,
     input  wire [WORD_BW-1:0] load_word,
     input  wire [       13:0] load_entry,
@@ -27,14 +27,14 @@ module cpn_rd_port #(
     input  wire [  SLOTS-1:0] free_map,
     output wire               fire,
     output wire [        3:0] fire_slot,
-    output reg  [        3:0] seg_row,        // landing row of the segment
-    output reg  [        3:0] seg_offset,     // first beat in the row
-    output reg                seg_head,       // the segment opens its row
+    output reg  [        3:0] seg_row,        // head slot, whose landing rows take the beats
+    output reg  [        5:0] seg_offset,     // first beat in the block
+    output reg                seg_head,       // the segment opens its block
     output wire [        2:0] seg_kind,
     output wire [        1:0] seg_mult,
     output wire               seg_stage,
-    output wire [        4:0] seg_row_beats,
-    output wire [        3:0] seg_partner,    // factor row of a fill
+    output wire [        4:0] seg_row_beats,  // beats of each landing row
+    output wire [        3:0] seg_partner,    // factor head slot of a fill
     output wire               seg_half,
     output wire [WORD_BW-1:0] seg_word,
     output wire [       13:0] seg_entry,
@@ -89,7 +89,8 @@ module cpn_rd_port #(
   reg  [       47:0] addr_next_q;
   reg  [       47:0] faddr_q;
   reg  [       47:0] faddr_next_q;
-  reg  [        4:0] beats_q;
+  reg  [        6:0] beats_q;  // of the whole block
+  reg  [        4:0] row_beats_q;
   reg                half_q;
   reg  [WORD_BW-1:0] word_q;
   reg  [       13:0] entry_q;
@@ -103,7 +104,7 @@ module cpn_rd_port #(
   wire [        6:0] fbeats = page_beats(faddr_q[11:6]);
   wire [        6:0] dbeats = page_beats(addr_q[11:6]);
   reg  [       47:0] seg_addr;
-  reg  [        4:0] seg_beats;
+  reg  [        6:0] seg_beats;
   reg  [        1:0] seg_next;
   reg                seg_done;
 
@@ -113,7 +114,7 @@ module cpn_rd_port #(
   always @(*) begin
     seg_addr = addr_q;
     seg_beats = beats_q;
-    seg_offset = 4'd0;
+    seg_offset = 6'd0;
     seg_head = 1'b1;
     seg_row = fire_slot;
     seg_next = STEP_D0;
@@ -121,30 +122,30 @@ module cpn_rd_port #(
     case (step_q)
       STEP_F0: begin
         seg_addr  = faddr_q;
-        seg_beats = (fbeats < 7'd16) ? fbeats[4:0] : 5'd16;
-        seg_next  = (fbeats < 7'd16) ? STEP_F1 : STEP_D0;
+        seg_beats = (fbeats < beats_q) ? fbeats : beats_q;
+        seg_next  = (fbeats < beats_q) ? STEP_F1 : STEP_D0;
         seg_done  = 1'b0;
       end
       STEP_F1: begin
         seg_addr = faddr_next_q;
-        seg_beats = 5'd16 - fbeats[4:0];
-        seg_offset = fbeats[3:0];
+        seg_beats = beats_q - fbeats;
+        seg_offset = fbeats[5:0];
         seg_head = 1'b0;
         seg_row = fhead_q;
         seg_next = STEP_D0;
         seg_done = 1'b0;
       end
       STEP_D0: begin
-        if (dbeats < {2'd0, beats_q}) begin
-          seg_beats = dbeats[4:0];
+        if (dbeats < beats_q) begin
+          seg_beats = dbeats;
           seg_next  = STEP_D1;
           seg_done  = 1'b0;
         end
       end
       default: begin
         seg_addr = addr_next_q;
-        seg_beats = beats_q - dbeats[4:0];
-        seg_offset = dbeats[3:0];
+        seg_beats = beats_q - dbeats;
+        seg_offset = dbeats[5:0];
         seg_head = 1'b0;
         seg_row = dhead_q;
       end
@@ -154,7 +155,7 @@ module cpn_rd_port #(
   assign seg_kind = (step_q == STEP_F0) ? RK_FACTOR : kind_q;
   assign seg_mult = mult_q;
   assign seg_stage = stage_q;
-  assign seg_row_beats = (step_q == STEP_F0) ? 5'd16 : beats_q;
+  assign seg_row_beats = row_beats_q;
   assign seg_partner = fhead_q;
   assign seg_half = half_q;
   assign seg_word = word_q;
@@ -175,7 +176,8 @@ module cpn_rd_port #(
       addr_next_q <= 48'd0;
       faddr_q <= 48'd0;
       faddr_next_q <= 48'd0;
-      beats_q <= 5'd0;
+      beats_q <= 7'd0;
+      row_beats_q <= 5'd0;
       half_q <= 1'b0;
       word_q <= {WORD_BW{1'b0}};
       entry_q <= 14'd0;
@@ -194,7 +196,7 @@ module cpn_rd_port #(
         arvalid <= 1'b1;
         arid <= fire_slot;
         araddr <= seg_addr;
-        arlen <= {3'd0, seg_beats - 5'd1};
+        arlen <= {1'b0, seg_beats - 7'd1};
         step_q <= seg_next;
         if (step_q == STEP_F0) fhead_q <= fire_slot;
         if (step_q == STEP_D0) dhead_q <= fire_slot;
@@ -209,7 +211,8 @@ module cpn_rd_port #(
         addr_next_q <= load_addr_next;
         faddr_q <= load_faddr;
         faddr_next_q <= load_faddr_next;
-        beats_q <= load_beats;
+        beats_q <= load_stage ? 7'd64 : {2'd0, load_beats};
+        row_beats_q <= load_beats;
         half_q <= load_half;
         word_q <= load_word;
         entry_q <= load_entry;

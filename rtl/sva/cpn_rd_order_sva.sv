@@ -3,10 +3,10 @@ module cpn_rd_order_sva (
     input logic       clk,
     input logic       rst_n,
     input logic [3:0] queue_pop,
-    input logic [4:0] rf_count0,
-    input logic [4:0] rf_count1,
-    input logic [4:0] rf_count2,
-    input logic [4:0] rf_count3,
+    input logic [6:0] rf_count0,
+    input logic [6:0] rf_count1,
+    input logic [6:0] rf_count2,
+    input logic [6:0] rf_count3,
     input logic [6:0] fo_count,
     input logic [4:0] fq_count0,
     input logic [4:0] fq_count1,
@@ -16,7 +16,7 @@ module cpn_rd_order_sva (
   // BOUNDS
   ready_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rf_count0 + rf_count2 <= 6'd16 && rf_count1 + rf_count3 <= 6'd16);
+      rf_count0 <= 7'd64 && rf_count1 <= 7'd64 && rf_count2 <= 7'd16 && rf_count3 <= 7'd16);
   factor_row_bound :
   assert property (@(posedge clk) disable iff (!rst_n) fq_count0 <= 5'd16 && fq_count1 <= 5'd16);
   factor_order_bound :
@@ -25,8 +25,8 @@ module cpn_rd_order_sva (
   // POPS
   ready_pop_present :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (queue_pop[0] |-> rf_count0 != 5'd0) and (queue_pop[1] |-> rf_count1 != 5'd0) and
-      (queue_pop[2] |-> rf_count2 != 5'd0) and (queue_pop[3] |-> rf_count3 != 5'd0));
+      (queue_pop[0] |-> rf_count0 != 7'd0) and (queue_pop[1] |-> rf_count1 != 7'd0) and
+      (queue_pop[2] |-> rf_count2 != 7'd0) and (queue_pop[3] |-> rf_count3 != 7'd0));
   factor_pop_present :
   assert property (@(posedge clk) disable iff (!rst_n) fct_pop |-> fo_count != 7'd0);
 

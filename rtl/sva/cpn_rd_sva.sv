@@ -149,7 +149,7 @@ bind cpn_rd cpn_rd_sva #(
     .lq_fill(lq_fill),
     .lq_beat(lq_beat),
     .land_read(launch_free),
-    .land_port(launch_index[4]),
+    .land_port(launch_index[6]),
     .land_settled(land_settled)
 );
 

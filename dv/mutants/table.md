@@ -19,8 +19,8 @@ At most two rows are waived.
 | M04 | seq | rtl/cpn_seq.v | 618 | `16'd0` | `16'd1` | abort | active |
 | M05 | reg | rtl/cpn_reg.v | 651 | `16'd0` | `16'd1` | reg | active |
 | M06 | reg | rtl/cpn_reg_cpl.v | 224 | `==` | `!=` | reg | active |
-| M07 | rd | rtl/cpn_rd_order.v | 59 | `4'd1` | `4'd2` | axi | active |
-| M08 | rd | rtl/cpn_rd_dlv.v | 292 | `if (beat_end)` | `if (!(beat_end))` | axi | active |
+| M07 | rd | rtl/cpn_rd_order.v | 56 | `4'd1` | `4'd2` | axi | active |
+| M08 | rd | rtl/cpn_rd_dlv.v | 303 | `if (beat_end)` | `if (!(beat_end))` | axi | active |
 | M09 | seq | rtl/cpn_seq_tile.v | 451 | `32'd0` | `32'd1` | smoke | active |
 | M10 | reg | rtl/cpn_reg.v | 286 | `-` | `+` | reg | active |
 | M11 | seq | rtl/cpn_seq_tile.v | 417 | `1'b0` | `1'b1` | smoke | active |
@@ -28,15 +28,15 @@ At most two rows are waived.
 | M15 | seq | rtl/cpn_seq_tile.v | 602 | `~(` | `(` | bresp_refill | active |
 | M16 | pe | rtl/cpn_barrett.v | 187 | `2'd1` | `2'd2` | pe | active |
 | M17 | chk | rtl/cpn_chk_reduce.v | 54 | `1'b0` | `1'b1` | chk | active |
-| M19 | rd | rtl/cpn_rd_addr.v | 157 | `7'd7` | `7'd8` | axi | active |
+| M19 | rd | rtl/cpn_rd_addr.v | 158 | `7'd7` | `7'd8` | axi | active |
 | M21 | pe | rtl/cpn_pe_lane.v | 203 | `1'b0` | `1'b1` | pe | active |
 | M22 | pe | rtl/cpn_pe_lane.v | 497 | `~(` | `(` | pe | active |
-| M23 | rd | rtl/cpn_rd_port.v | 110 | `~arvalid` | `arvalid` | axi | active |
-| M24 | rd | rtl/cpn_rd_addr.v | 302 | `5'd0` | `5'd1` | axi | active |
+| M23 | rd | rtl/cpn_rd_port.v | 111 | `~arvalid` | `arvalid` | axi | active |
+| M24 | rd | rtl/cpn_rd_addr.v | 307 | `5'd0` | `5'd1` | axi | active |
 | M25 | wr | rtl/cpn_wr.v | 699 | `~record_busy` | `record_busy` | axi | active |
 | M26 | rd | rtl/cpn_axi_chunk.v | 113 | `1'b0` | `1'b1` | axi | active |
 | M27 | pe | rtl/cpn_pe_lane.v | 353 | `+` | `-` | pe | active |
-| M28 | rd | rtl/cpn_rd.v | 651 | `1'b0` | `1'b1` | axi | active |
+| M28 | rd | rtl/cpn_rd.v | 671 | `1'b0` | `1'b1` | axi | active |
 | M30 | wr | rtl/cpn_wr.v | 485 | `~port_has` | `port_has` | axi | active |
 | M31 | reg | rtl/cpn_reg_fetch.v | 339 | `==` | `!=` | reg | active |
 | M32 | seq | rtl/cpn_seq_tile.v | 163 | `33'd1;` | `33'd2;` | seq | active |
