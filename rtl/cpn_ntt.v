@@ -406,6 +406,11 @@ module cpn_ntt (
   wire sw_err_valid;
   wire [15:0] sw_err_flags;
 
+  // READ ENGINE LANDING STORE CORRECTIONS
+  // The checker counts them with the twiddle buffer's corrections.
+  wire rd_ecc_corr;
+  wire tb_rd_ecc_corr = tb_ecc_corr | rd_ecc_corr;
+
   // HELD CONSTANT CHECK OF THE READ ENGINE
   wire rd_const_err;
   wire job_err_valid = sw_err_valid | rd_const_err;
@@ -801,6 +806,7 @@ module cpn_ntt (
       .tap_slot(rd_tap_slot),
       .tap_data(rd_tap_data),
       .const_err(rd_const_err),
+      .ecc_corr(rd_ecc_corr),
       .idle(rd_idle),
       .ls_cmd_valid(ls_rd_cmd_valid),
       .ls_cmd_id(ls_rd_cmd_id),
@@ -1137,7 +1143,7 @@ module cpn_ntt (
       .xc_ecc_corr(xc_ecc_corr),
       .xc_ecc_uncorr(xc_ecc_uncorr),
       .xc_ecc_half(xc_ecc_half),
-      .tb_ecc_corr(tb_ecc_corr),
+      .tb_ecc_corr(tb_rd_ecc_corr),
       .tb_ecc_uncorr(tb_ecc_uncorr),
       .ls_mismatch(ls_mismatch),
       .rd_done_valid(rd_done_valid),

@@ -89,6 +89,9 @@ module cpn_rd #(
     // a held job constant or a staged factor failed its parity
     output wire const_err,
 
+    // a landing word was corrected
+    output reg ecc_corr,
+
     // no read burst outstanding
     output wire idle,
 
@@ -443,37 +446,39 @@ module cpn_rd #(
   // Fill rows and table rows queue apart, so a fill row never waits behind a table row that
   // the slower beat stage has not taken yet. A table row goes first while that stage is free,
   // which keeps it busy and delays a fill row by a cycle at most.
-  reg              pair_pending;
-  reg  [      6:0] pair_index;
-  reg              df_pending;
-  reg  [      4:0] df_index;
-  reg              fill_rr;
-  reg              table_rr;
-  reg  [      6:0] launch_index;
-  wire [      4:0] launch_head = launch_index[6:2];
-  reg              launch_free;
-  reg              fl_valid;
-  reg              fl_factor;
-  reg              bl_valid;
-  reg  [      1:0] bl_kind;
-  reg              pair_start;
-  reg              df_launch;
-  wire             fl_ready;
-  wire             bl_ready;
+  reg pair_pending;
+  reg [6:0] pair_index;
+  reg df_pending;
+  reg [4:0] df_index;
+  reg fill_rr;
+  reg table_rr;
+  reg [6:0] launch_index;
+  wire [4:0] launch_head = launch_index[6:2];
+  reg launch_free;
+  reg fl_valid;
+  reg fl_factor;
+  reg bl_valid;
+  reg [1:0] bl_kind;
+  reg pair_start;
+  reg df_launch;
+  wire fl_ready;
+  wire bl_ready;
   wire [ROW_W-1:0] land_data;
-  wire [      1:0] land_settled;
-  reg              lq_fill;  // a fill row is being read, and enters the fill stage next cycle
-  reg              lq_beat;  // likewise for the beat stage
-  wire             fill_free = fl_ready & ~lq_fill;
-  wire             beat_free = bl_ready & ~lq_beat;
+  wire [1:0] land_settled;
+  reg rq_fill;  // a fill row is being read
+  reg rq_beat;  // likewise for the beat stage
+  reg lq_fill;  // a fill row is being decoded, and enters the fill stage next cycle
+  reg lq_beat;  // likewise for the beat stage
+  wire fill_free = fl_ready & ~rq_fill & ~lq_fill;
+  wire beat_free = bl_ready & ~rq_beat & ~lq_beat;
 
-  reg  [      6:0] table_index                                                                [0:1];
-  wire [      1:0] fill_ok = fill_queued & land_settled & {2{fill_free}};
-  wire [      1:0] table_ok = table_queued & land_settled & {2{beat_free}};
-  wire             fill_pick = fill_ok[fill_rr] ? fill_rr : ~fill_rr;
-  wire             table_pick = table_ok[table_rr] ? table_rr : ~table_rr;
-  wire [      5:0] fill_pick_row = fill_head[fill_pick];
-  wire [      4:0] fill_pick_head = {fill_pick, fill_pick_row[5:2]};
+  reg [6:0] table_index[0:1];
+  wire [1:0] fill_ok = fill_queued & land_settled & {2{fill_free}};
+  wire [1:0] table_ok = table_queued & land_settled & {2{beat_free}};
+  wire fill_pick = fill_ok[fill_rr] ? fill_rr : ~fill_rr;
+  wire table_pick = table_ok[table_rr] ? table_rr : ~table_rr;
+  wire [5:0] fill_pick_row = fill_head[fill_pick];
+  wire [4:0] fill_pick_head = {fill_pick, fill_pick_row[5:2]};
 
   always @(*) begin
     for (i = 0; i < 2; i = i + 1) begin
@@ -535,6 +540,8 @@ module cpn_rd #(
   wire [       1:0] land_wside0 = r_parity[0] & {2{r_resp[0] == CPN_RESP_OKAY}};
   wire [       1:0] land_wside1 = r_parity[1] & {2{r_resp[1] == CPN_RESP_OKAY}};
   wire [      31:0] land_parity;
+  wire [      15:0] land_uncorr;
+  wire [      15:0] land_corr;
 
   // LANDING STORE
   cpn_rd_land #(
@@ -560,7 +567,9 @@ module cpn_rd #(
       .rd_port(launch_index[6]),
       .rd_row(launch_index[5:0]),
       .rd_data(land_data),
-      .rd_side(land_parity)
+      .rd_side(land_parity),
+      .rd_uncorr(land_uncorr),
+      .rd_corr(land_corr)
   );
 
   // SLOT STATE
@@ -678,24 +687,36 @@ module cpn_rd #(
     end
   end
 
-  // READ CYCLE
-  // The landing store answers in the cycle after the launch, so the row context is held
-  // with it. The slot may be taken again meanwhile.
-  reg               lq_factor;
-  reg [        1:0] lq_mult;
-  reg               lq_stage;
-  reg               lq_half;
-  reg [WORD_BW-1:0] lq_word;
-  reg [        1:0] lq_slot;
-  reg [        1:0] lq_id;
-  reg [       15:0] lq_err;
-  reg [        1:0] lq_kind;
-  reg [       13:0] lq_entry;
-  reg [        4:0] lq_beats;
-  reg               lq_close;  // last row of its block
+  // READ CYCLES
+  // The landing store answers two cycles after the launch, the second taken by the decode.
+  // The row context is read from its slot in the cycle between, before another block can
+  // take the slot, and goes along with the row.
+  reg                rq_factor;
+  reg  [        1:0] rq_kind;
+  reg                rq_close;
+  reg  [        6:0] rq_index;
+  wire [        4:0] rq_head = rq_index[6:2];
+  reg                lq_factor;
+  reg  [        1:0] lq_mult;
+  reg                lq_stage;
+  reg                lq_half;
+  reg  [WORD_BW-1:0] lq_word;
+  reg  [        1:0] lq_slot;
+  reg  [        1:0] lq_id;
+  reg  [       15:0] lq_err;
+  reg  [        1:0] lq_kind;
+  reg  [       13:0] lq_entry;
+  reg  [        4:0] lq_beats;
+  reg                lq_close;  // last row of its block
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      rq_fill <= 1'b0;
+      rq_beat <= 1'b0;
+      rq_factor <= 1'b0;
+      rq_kind <= 2'd1;
+      rq_close <= 1'b0;
+      rq_index <= 7'd0;
       lq_fill <= 1'b0;
       lq_beat <= 1'b0;
       lq_factor <= 1'b0;
@@ -711,23 +732,52 @@ module cpn_rd #(
       lq_beats <= 5'd0;
       lq_close <= 1'b0;
     end else begin
-      lq_fill <= fl_valid;
-      lq_beat <= bl_valid;
+      rq_fill <= fl_valid;
+      rq_beat <= bl_valid;
       if (launch_free) begin
-        lq_factor <= fl_factor;
-        lq_mult <= hd_mult[launch_head];
-        lq_stage <= hd_stage[launch_head];
-        lq_half <= hd_half[launch_head];
-        lq_word <= hd_word[launch_head] + {{(WORD_BW - 2) {1'b0}}, launch_index[1:0]};
-        lq_slot <= hd_slot[launch_head];
-        lq_id <= hd_id[launch_head];
-        lq_err <= rw_err[launch_index];
-        lq_kind <= bl_kind;
-        lq_entry <= hd_entry[launch_head];
-        lq_beats <= hd_beats[launch_head];
-        lq_close <= launch_close;
+        rq_factor <= fl_factor;
+        rq_kind   <= bl_kind;
+        rq_close  <= launch_close;
+        rq_index  <= launch_index;
+      end
+
+      lq_fill <= rq_fill;
+      lq_beat <= rq_beat;
+      if (rq_fill || rq_beat) begin
+        lq_factor <= rq_factor;
+        lq_mult <= hd_mult[rq_head];
+        lq_stage <= hd_stage[rq_head];
+        lq_half <= hd_half[rq_head];
+        lq_word <= hd_word[rq_head] + {{(WORD_BW - 2) {1'b0}}, rq_index[1:0]};
+        lq_slot <= hd_slot[rq_head];
+        lq_id <= hd_id[rq_head];
+        lq_err <= rw_err[rq_index];
+        lq_kind <= rq_kind;
+        lq_entry <= hd_entry[rq_head];
+        lq_beats <= hd_beats[rq_head];
+        lq_close <= rq_close;
       end
     end
+  end
+
+  // An uncorrectable landing word takes the path of an R beat in error, so its tile is
+  // replayed and its beat is zeroed before it can reach a lane. Beats past the end of a
+  // short row are not part of it.
+  wire [15:0] row_beats = ~(16'hFFFF << lq_beats);
+  wire [15:0] row_err = lq_err | (land_uncorr & row_beats);
+  reg [ROW_W-1:0] row_data;
+  reg [31:0] row_parity;
+
+  always @(*) begin
+    for (i = 0; i < 16; i = i + 1) begin
+      row_data[BEAT_W*i+:BEAT_W] = land_data[BEAT_W*i+:BEAT_W] & {BEAT_W{~land_uncorr[i]}};
+      row_parity[2*i+:2] = land_parity[2*i+:2] & {2{~land_uncorr[i]}};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ecc_corr <= 1'b0;
+    else ecc_corr <= (lq_fill | lq_beat) & (|(land_corr & row_beats));
   end
 
   // DELIVERY
@@ -750,18 +800,18 @@ module cpn_rd #(
       .fl_word(lq_word),
       .fl_slot(lq_slot),
       .fl_id(lq_id),
-      .fl_err(|lq_err),
+      .fl_err(|row_err),
       .fl_close(lq_close),
-      .fl_data(land_data),
-      .fl_parity(land_parity),
+      .fl_data(row_data),
+      .fl_parity(row_parity),
       .bl_valid(lq_beat),
       .bl_ready(bl_ready),
       .bl_kind(lq_kind),
       .bl_entry(lq_entry),
       .bl_beats(lq_beats),
-      .bl_err(lq_err),
+      .bl_err(row_err),
       .bl_id(lq_id),
-      .bl_data(land_data),
+      .bl_data(row_data),
       .sw_valid(sw_valid),
       .sw_ready(sw_ready),
       .sw_half(sw_half),
@@ -832,6 +882,7 @@ module cpn_rd #(
 
   // IDLE
   assign idle = (&free_map[0]) & (&free_map[1]) & ~issue_busy & ~ck_busy & ~dlv_busy &
-      ~pair_pending & ~df_busy & ~(|r_valid) & ~lq_fill & ~lq_beat & (&land_settled);
+      ~pair_pending & ~df_busy & ~(|r_valid) & ~rq_fill & ~rq_beat & ~lq_fill & ~lq_beat &
+      (&land_settled);
 
 endmodule

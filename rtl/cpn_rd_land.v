@@ -1,4 +1,4 @@
-// Landing store of the read engine: 16-beat rows of each port, in RAM banks.
+// Landing store of the read engine: 16-beat rows of each port, in RAM banks with SECDED.
 module cpn_rd_land #(
     parameter integer BEAT_W = 512,
     parameter integer SIDE_W = 2,
@@ -23,25 +23,49 @@ module cpn_rd_land #(
     // every beat given to the port so far is in its banks
     output wire [1:0] settled,
 
-    // whole-row read, data in the following cycle
+    // whole-row read, data two cycles later
     input  wire                    rd_valid,
     input  wire                    rd_port,
     input  wire [$clog2(ROWS)-1:0] rd_row,
     output wire [BEATS*BEAT_W-1:0] rd_data,
-    output reg  [BEATS*SIDE_W-1:0] rd_side
+    output reg  [BEATS*SIDE_W-1:0] rd_side,
+    output wire [       BEATS-1:0] rd_uncorr,  // a beat with an uncorrectable word
+    output wire [       BEATS-1:0] rd_corr     // a beat with a corrected word
 );
+
+  // The shared include declares far more than this unit uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cpn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer ROW_IW = $clog2(ROWS);
   localparam integer BEAT_IW = $clog2(BEATS);
+  localparam integer ELEMS = BEAT_W / CPN_WORD_W;  // elements a beat
+  localparam integer ELEM_IW = (ELEMS > 1) ? $clog2(ELEMS) : 1;
+  localparam integer CODE_W = ELEMS * 288;
+  localparam integer TAG_PAD = CPN_POS_W - ROW_IW - BEAT_IW - ELEM_IW;
+
+  // Every element is coded with its place in the store as the tag, so a word read from the
+  // wrong row or bank is uncorrectable.
+  function automatic [CPN_POS_W-1:0] tag_pos;
+    input [ROW_IW-1:0] row_index;
+    input [BEAT_IW-1:0] beat_index;
+    input [ELEM_IW-1:0] elem_index;
+    begin
+      tag_pos = {{TAG_PAD{1'b0}}, row_index, beat_index, elem_index};
+    end
+  endfunction
 
   wire [             1:0] w_valid = {w1_valid, w0_valid};
   wire [      ROW_IW-1:0] w_row                          [             0:1];
   wire [     BEAT_IW-1:0] w_beat                         [             0:1];
   wire [      BEAT_W-1:0] w_data                         [             0:1];
   wire [      SIDE_W-1:0] w_side                         [             0:1];
-  wire [BEATS*BEAT_W-1:0] port_data                      [             0:1];
+  wire [      CODE_W-1:0] w_code                         [             0:1];
+  wire [BEATS*CODE_W-1:0] port_code                      [             0:1];
   reg  [      SIDE_W-1:0] side_store                     [0:2*ROWS*BEATS-1];
   reg                     rd_port_q;
+  reg  [      ROW_IW-1:0] rd_row_q;
 
   assign w_row[0]  = w0_row;
   assign w_row[1]  = w1_row;
@@ -54,8 +78,21 @@ module cpn_rd_land #(
 
   genvar port;
   genvar beat;
+  genvar elem;
   generate
     for (port = 0; port < 2; port = port + 1) begin : g_port
+
+      // ENCODE
+      for (elem = 0; elem < ELEMS; elem = elem + 1) begin : g_enc
+        cpn_ecc_enc u_enc (
+            .data(w_data[port][CPN_WORD_W*elem+:CPN_WORD_W]),
+            .tile(1'b0),
+            .half(port[0]),
+            .pos (tag_pos(w_row[port], w_beat[port], elem[ELEM_IW-1:0])),
+            .step(CPN_STEP_FILL),
+            .code(w_code[port][288*elem+:288])
+        );
+      end
 
       // HOLD REGISTER
       // A row read takes every bank of the port, so the beat that arrives with it waits here,
@@ -64,7 +101,7 @@ module cpn_rd_land #(
       reg                hold_valid;
       reg  [ ROW_IW-1:0] hold_row;
       reg  [BEAT_IW-1:0] hold_beat;
-      reg  [ BEAT_W-1:0] hold_data;
+      reg  [ CODE_W-1:0] hold_code;
       wire               hold_write = hold_valid & ~reading;
       wire               clash = hold_valid & (hold_beat == w_beat[port]);
       wire               direct_write = w_valid[port] & ~reading & ~clash;
@@ -80,7 +117,7 @@ module cpn_rd_land #(
         if (hold_load) begin
           hold_row  <= w_row[port];
           hold_beat <= w_beat[port];
-          hold_data <= w_data[port];
+          hold_code <= w_code[port];
         end
       end
 
@@ -94,41 +131,73 @@ module cpn_rd_land #(
 
         cpn_ram_sp #(
             .DEPTH(ROWS),
-            .WIDTH(BEAT_W)
+            .WIDTH(CODE_W)
         ) u_bank (
             .clk  (clk),
             .en   (reading | from_hold | from_port),
             .we   (~reading),
             .addr (reading ? rd_row : (from_hold ? hold_row : w_row[port])),
-            .wdata(from_hold ? hold_data : w_data[port]),
-            .rdata(port_data[port][beat*BEAT_W+:BEAT_W])
+            .wdata(from_hold ? hold_code : w_code[port]),
+            .rdata(port_code[port][beat*CODE_W+:CODE_W])
         );
       end
 
     end
   endgenerate
 
+  // DECODE
+  // The decoders register the syndrome, so the row is corrected a cycle after the banks
+  // answer, and the side bits are held to match.
+  wire [BEATS*CODE_W-1:0] row_code = rd_port_q ? port_code[1] : port_code[0];
+  wire [ BEATS*ELEMS-1:0] elem_corr;
+  wire [ BEATS*ELEMS-1:0] elem_uncorr;
+
+  generate
+    for (beat = 0; beat < BEATS; beat = beat + 1) begin : g_dec_beat
+      for (elem = 0; elem < ELEMS; elem = elem + 1) begin : g_dec
+        cpn_ecc_dec u_dec (
+            .clk(clk),
+            .code(row_code[CODE_W*beat+288*elem+:288]),
+            .tile(1'b0),
+            .half(rd_port_q),
+            .pos(tag_pos(rd_row_q, beat[BEAT_IW-1:0], elem[ELEM_IW-1:0])),
+            .step(CPN_STEP_FILL),
+            .data(rd_data[BEAT_W*beat+CPN_WORD_W*elem+:CPN_WORD_W]),
+            .corr(elem_corr[ELEMS*beat+elem]),
+            .uncorr(elem_uncorr[ELEMS*beat+elem])
+        );
+      end
+      assign rd_uncorr[beat] = |elem_uncorr[ELEMS*beat+:ELEMS];
+      assign rd_corr[beat]   = |elem_corr[ELEMS*beat+:ELEMS];
+    end
+  endgenerate
+
   // SIDE BITS
   // The side bits are few, so they stay in flops written as the beat arrives. Every beat of a
   // row has arrived before the row is read, so no hold is needed for them.
-  integer p;
-  integer b;
+  reg     [BEATS*SIDE_W-1:0] side_q;
+  integer                    p;
+  integer                    b;
   always @(posedge clk) begin
     for (p = 0; p < 2; p = p + 1) begin
       if (w_valid[p]) side_store[{p[0], w_row[p], w_beat[p]}] <= w_side[p];
     end
     if (rd_valid) begin
       for (b = 0; b < BEATS; b = b + 1) begin
-        rd_side[b*SIDE_W+:SIDE_W] <= side_store[{rd_port, rd_row, b[BEAT_IW-1:0]}];
+        side_q[b*SIDE_W+:SIDE_W] <= side_store[{rd_port, rd_row, b[BEAT_IW-1:0]}];
       end
     end
+    rd_side <= side_q;
   end
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) rd_port_q <= 1'b0;
-    else if (rd_valid) rd_port_q <= rd_port;
+    if (!rst_n) begin
+      rd_port_q <= 1'b0;
+      rd_row_q  <= {ROW_IW{1'b0}};
+    end else if (rd_valid) begin
+      rd_port_q <= rd_port;
+      rd_row_q  <= rd_row;
+    end
   end
-
-  assign rd_data = rd_port_q ? port_data[1] : port_data[0];
 
 endmodule

@@ -6,6 +6,10 @@ rtl/cpn_axi_chunk.v
 rtl/cpn_drain_chunk.v
 rtl/cpn_rd_addr.v
 rtl/cpn_rd_beat.v
+rtl/cpn_secded_enc.v
+rtl/cpn_secded_dec.v
+rtl/cpn_ecc_enc.v
+rtl/cpn_ecc_dec.v
 rtl/cpn_rd_land.v
 rtl/cpn_rd_order.v
 rtl/cpn_rd_port.v

@@ -84,6 +84,7 @@ module tb_axi;
   wire  [  1023:0] rd_tap_data;
   wire             rd_idle;
   wire             rd_const_err;
+  wire             rd_ecc_corr;
 
   // WRITE ENGINE PORTS
   logic            wr_cmd_valid = 1'b0;
@@ -233,6 +234,7 @@ module tb_axi;
       .tap_slot(rd_tap_slot),
       .tap_data(rd_tap_data),
       .const_err(rd_const_err),
+      .ecc_corr(rd_ecc_corr),
       .idle(rd_idle),
       .m0_arvalid(m0_arvalid),
       .m0_arready(m0_arready),
@@ -264,6 +266,7 @@ module tb_axi;
 
   // No fault is injected here, so the constant check never fires.
   always @(posedge clk) if (rst_n && rd_const_err) fail("constant check fired");
+  always @(posedge clk) if (rst_n && rd_ecc_corr) fail("landing word corrected in a clean run");
 
   cpn_wr #(
       .WORD_W  (W),
