@@ -251,6 +251,7 @@ module formal_cbuf_burst #(
       .WORD_W  (WORD_W),
       .LOG_TILE(LOG_TILE)
   ) u_sw (
+      .sw_tile  (1'b0),
       .sw_half  (sw_half),
       .sw_word  (sw_word),
       .sw_step  (sw_step),
@@ -642,12 +643,14 @@ module formal_xpose_read #(
       .xc_valid   (valid),
       .xc_ready   (ready),
       .xc_half    (1'b0),
+      .xc_tile    (1'b0),
       .xc_last    (last),
       .xc_pos     (pos),
       .xc_entry   (pos),
       .half_free  (half_free),
       .issue_valid(issue_valid),
       .issue_half (),
+      .issue_tile (),
       .issue_phase(issue_phase),
       .issue_last (issue_last),
       .issue_pos  (issue_pos),
