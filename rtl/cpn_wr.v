@@ -35,7 +35,7 @@ module cpn_wr #(
     output wire [15:0] done_tile,
     output wire [ 3:0] done_chunk,
     output wire [ 1:0] done_slot,
-    output wire        done_err,    // a B response stayed not OKAY
+    output wire        done_err,    // a B response stayed not OKAY, or a word was lost
 
     // gathers from cpn_cbuf
     output wire                 sr_valid,
@@ -323,6 +323,7 @@ module cpn_wr #(
 
   // BUFFERS
   reg  [           2:0] b_state        [0:BUFS-1];
+  reg  [      BUFS-1:0] b_live;
   reg  [      BUFS-1:0] b_reissue;
   reg  [      BUFS-1:0] b_port;
   reg  [      BUFS-1:0] b_split;
@@ -353,6 +354,7 @@ module cpn_wr #(
   wire                  re_valid;
   wire [           4:0] re_index;
   wire                  re_multiply;
+  wire [           1:0] re_tslot;
   wire                  re_xpose;
   wire [STORE_BITS-1:0] re_store;
   wire [          47:0] re_addr;
@@ -426,6 +428,7 @@ module cpn_wr #(
       .re_index(re_index),
       .re_take(take_reissue),
       .re_multiply(re_multiply),
+      .re_tslot(re_tslot),
       .re_xpose(re_xpose),
       .re_store(re_store),
       .re_addr(re_addr),
@@ -580,6 +583,8 @@ module cpn_wr #(
   wire              proc_read;
   wire              proc_half;
   wire [HALF_W-1:0] proc_data;
+  wire              proc_uncorr;
+  wire              proc_bad;
 
   cpn_wr_mul #(
       .WORD_W(WORD_W),
@@ -598,7 +603,9 @@ module cpn_wr #(
       .proc_read(proc_read),
       .proc_half(proc_half),
       .proc_data(proc_data),
+      .proc_uncorr(proc_uncorr),
       .proc_done(proc_done),
+      .proc_bad(proc_bad),
       .dm_req(dm_req),
       .dm_grant(dm_grant),
       .dm_tag(dm_tag),
@@ -623,6 +630,7 @@ module cpn_wr #(
   wire [       1:0] beat_buf    [0:1];
   wire [       3:0] beat_index  [0:1];
   wire [BEAT_W-1:0] beat_data   [0:1];
+  wire [       1:0] beat_uncorr;
   wire [       1:0] w_free_buf;
   wire [       1:0] w_free_index[0:1];
   wire              send_busy;
@@ -714,6 +722,7 @@ module cpn_wr #(
         b_beats0[i] <= 5'd16;
         b_store[i] <= {STORE_BITS{1'b0}};
       end
+      b_live <= {BUFS{1'b0}};
       b_reissue <= {BUFS{1'b0}};
       b_port <= {BUFS{1'b0}};
       b_split <= {BUFS{1'b0}};
@@ -731,6 +740,7 @@ module cpn_wr #(
       // buffer allocation
       if (take_reissue) begin
         b_state[alloc_ptr] <= BS_GATHER;
+        b_live[alloc_ptr] <= 1'b1;
         b_reissue[alloc_ptr] <= 1'b1;
         b_port[alloc_ptr] <= re_index[4];
         b_split[alloc_ptr] <= 1'b0;
@@ -739,6 +749,7 @@ module cpn_wr #(
         b_first[alloc_ptr] <= 1'b0;
         b_select[alloc_ptr] <= re_select;
         b_mode[alloc_ptr] <= re_mode;
+        b_wslot[alloc_ptr] <= re_tslot;
         b_slot0[alloc_ptr] <= re_index[3:0];
         b_addr0[alloc_ptr] <= re_addr;
         b_offset0[alloc_ptr] <= re_offset;
@@ -747,6 +758,7 @@ module cpn_wr #(
       end else if (take_new) begin
         prefer <= ~new_port;
         b_state[alloc_ptr] <= BS_GATHER;
+        b_live[alloc_ptr] <= 1'b1;
         b_reissue[alloc_ptr] <= 1'b0;
         b_port[alloc_ptr] <= new_port;
         b_split[alloc_ptr] <= ag_req_split;
@@ -780,7 +792,12 @@ module cpn_wr #(
         b_state[send_ptr] <= BS_SEND;
         send_ptr <= send_ptr + 2'd1;
       end
-      for (i = 0; i < 2; i = i + 1) if (w_free_buf[i]) b_state[w_free_index[i]] <= BS_FREE;
+      for (i = 0; i < 2; i = i + 1) begin
+        if (w_free_buf[i]) begin
+          b_state[w_free_index[i]] <= BS_FREE;
+          b_live[w_free_index[i]]  <= 1'b0;
+        end
+      end
 
       // completion record
       if (record_take) begin
@@ -800,6 +817,7 @@ module cpn_wr #(
   ) u_buf (
       .clk(clk),
       .rst_n(rst_n),
+      .buf_live(b_live),
       .row_valid(g_valid),
       .row_buf(g_buf),
       .row_data(g_data),
@@ -819,17 +837,20 @@ module cpn_wr #(
       .proc_buf(proc_ptr),
       .proc_half(proc_half),
       .proc_data(proc_data),
+      .proc_uncorr(proc_uncorr),
       .beat_read(beat_read),
       .beat_buf0(beat_buf[0]),
       .beat_index0(beat_index[0]),
       .beat_buf1(beat_buf[1]),
       .beat_index1(beat_index[1]),
       .beat_data0(beat_data[0]),
-      .beat_data1(beat_data[1])
+      .beat_data1(beat_data[1]),
+      .beat_uncorr(beat_uncorr)
   );
 
   // CHUNK ACCOUNTING
   wire [2:0] done_kind_unused;  // every write chunk is a drain
+  wire       ck_done_err;
 
   cpn_axi_chunk u_chunk (
       .clk(clk),
@@ -856,9 +877,53 @@ module cpn_wr #(
       .done_tile(done_tile),
       .done_chunk(done_chunk),
       .done_slot(done_slot),
-      .done_err(done_err),
+      .done_err(ck_done_err),
       .busy(ck_busy)
   );
+
+  // LOST WORDS
+  // A drain word that fails its ECC decode still goes out, and its tile slot is marked so
+  // that the next chunk answered for that slot carries an error and the tile is replayed.
+  // The mark is always set before the B response of the burst that carried the word.
+  reg [1:0] beat_read_q;
+  reg [1:0] beat_decoded;
+  reg [1:0] beat_slot_q  [0:1];
+  reg [1:0] beat_slot_q2 [0:1];
+  reg [3:0] lost;
+  reg [3:0] lost_mark;
+
+  always @(*) begin
+    for (i = 0; i < 4; i = i + 1) begin
+      lost_mark[i] = proc_bad & (b_wslot[proc_ptr] == i[1:0]);
+      if (beat_decoded[0] && beat_uncorr[0] && beat_slot_q2[0] == i[1:0]) lost_mark[i] = 1'b1;
+      if (beat_decoded[1] && beat_uncorr[1] && beat_slot_q2[1] == i[1:0]) lost_mark[i] = 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_read_q     <= 2'b00;
+      beat_decoded    <= 2'b00;
+      beat_slot_q[0]  <= 2'd0;
+      beat_slot_q[1]  <= 2'd0;
+      beat_slot_q2[0] <= 2'd0;
+      beat_slot_q2[1] <= 2'd0;
+      lost            <= 4'd0;
+    end else begin
+      beat_read_q     <= beat_read;
+      beat_decoded    <= beat_read_q;
+      beat_slot_q[0]  <= b_wslot[beat_buf[0]];
+      beat_slot_q[1]  <= b_wslot[beat_buf[1]];
+      beat_slot_q2[0] <= beat_slot_q[0];
+      beat_slot_q2[1] <= beat_slot_q[1];
+      for (i = 0; i < 4; i = i + 1) begin
+        if (lost_mark[i]) lost[i] <= 1'b1;
+        else if (done_valid && done_slot == i[1:0]) lost[i] <= 1'b0;
+      end
+    end
+  end
+
+  assign done_err = ck_done_err | lost[done_slot];
 
   // IDLE
   assign idle = quiet & ~record_busy & ~send_busy & ~(|b_valid);

@@ -5,6 +5,8 @@ module cpn_wr_buf #(
     input wire clk,
     input wire rst_n,
 
+    input wire [3:0] buf_live,  // allocated and not yet sent
+
     // gathered rows from cbuf
     input  wire                 row_valid,
     input  wire [          1:0] row_buf,
@@ -24,33 +26,87 @@ module cpn_wr_buf #(
     output wire                 pe_done,      // second half written
     output wire [          1:0] pe_done_buf,
 
-    // half-row reads for the drain multiply, data the next cycle
+    // half-row reads for the drain multiply, data two cycles later
     input  wire                 proc_read,
     input  wire [          1:0] proc_buf,
     input  wire                 proc_half,
     output wire [16*WORD_W-1:0] proc_data,
+    output wire                 proc_uncorr,
 
-    // beat reads for the W channels, data the next cycle
+    // beat reads for the W channels, data two cycles later
     input  wire [         1:0] beat_read,
     input  wire [         1:0] beat_buf0,
     input  wire [         3:0] beat_index0,
     input  wire [         1:0] beat_buf1,
     input  wire [         3:0] beat_index1,
     output wire [2*WORD_W-1:0] beat_data0,
-    output wire [2*WORD_W-1:0] beat_data1
+    output wire [2*WORD_W-1:0] beat_data1,
+    output wire [         1:0] beat_uncorr
 );
 
   localparam integer BUFS = 4;
-  localparam integer ROW_W = 32 * WORD_W;
   localparam integer HALF_W = 16 * WORD_W;
-  localparam integer BEAT_W = 2 * WORD_W;
+  localparam integer CODE_W = WORD_W + 32;  // one element with its four check bytes
+  localparam integer HALF_CODE_W = 16 * CODE_W;
+  localparam integer BEAT_CODE_W = 2 * CODE_W;
 
   integer b;
+
+  // ENCODERS
+  // Every source is encoded ahead of its register or the write mux. The tag carries the
+  // half and the element position, so a word read from the wrong place is not corrected.
+  wire [HALF_CODE_W-1:0] lower_code;
+  wire [HALF_CODE_W-1:0] upper_code;
+  wire [HALF_CODE_W-1:0] line_code;
+  wire [HALF_CODE_W-1:0] pe_code;
+
+  genvar element;
+  generate
+    for (element = 0; element < 16; element = element + 1) begin : g_enc
+      localparam [13:0] POS = element;
+
+      cpn_ecc_enc u_lower (
+          .data(row_data[WORD_W*element+:WORD_W]),
+          .tile(1'b0),
+          .half(1'b0),
+          .pos (POS),
+          .step(5'd0),
+          .code(lower_code[CODE_W*element+:CODE_W])
+      );
+
+      cpn_ecc_enc u_upper (
+          .data(row_data[HALF_W+WORD_W*element+:WORD_W]),
+          .tile(1'b0),
+          .half(1'b1),
+          .pos (POS),
+          .step(5'd0),
+          .code(upper_code[CODE_W*element+:CODE_W])
+      );
+
+      cpn_ecc_enc u_line (
+          .data(line_data[WORD_W*element+:WORD_W]),
+          .tile(1'b0),
+          .half(line_second),
+          .pos (POS),
+          .step(5'd0),
+          .code(line_code[CODE_W*element+:CODE_W])
+      );
+
+      cpn_ecc_enc u_pe (
+          .data(pe_data[WORD_W*element+:WORD_W]),
+          .tile(1'b0),
+          .half(pe_second),
+          .pos (POS),
+          .step(5'd0),
+          .code(pe_code[CODE_W*element+:CODE_W])
+      );
+    end
+  endgenerate
 
   // UPPER HALF OF A GATHERED ROW
   // A buffer RAM takes one half row a cycle, so the upper half of a gathered row goes in
   // the cycle after the lower one.
-  reg [HALF_W-1:0] upper_q;
+  reg [HALF_CODE_W-1:0] upper_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -63,16 +119,16 @@ module cpn_wr_buf #(
   end
 
   always @(posedge clk) begin
-    if (row_valid) upper_q <= row_data[ROW_W-1:HALF_W];
+    if (row_valid) upper_q <= upper_code;
   end
 
   // PRODUCT REGISTER
   // Products are written a cycle after they leave the lanes, to keep the lane tag decode off
   // the RAM pins.
-  reg              pe_valid_q;
-  reg [       1:0] pe_buf_q;
-  reg              pe_second_q;
-  reg [HALF_W-1:0] pe_data_q;
+  reg                   pe_valid_q;
+  reg [            1:0] pe_buf_q;
+  reg                   pe_second_q;
+  reg [HALF_CODE_W-1:0] pe_data_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -87,7 +143,7 @@ module cpn_wr_buf #(
   end
 
   always @(posedge clk) begin
-    if (pe_valid) pe_data_q <= pe_data;
+    if (pe_valid) pe_data_q <= pe_code;
   end
 
   assign pe_done = pe_valid_q & pe_second_q;
@@ -95,36 +151,35 @@ module cpn_wr_buf #(
 
   // RAM PORTS
   // Every access belongs to the state the buffer is in, so a buffer never sees two in one
-  // cycle.
-  reg  [       BUFS-1:0] ram_en;
-  reg  [       BUFS-1:0] ram_we;
-  reg  [       BUFS-1:0] ram_half;
-  reg  [BUFS*HALF_W-1:0] ram_wdata;
-  wire [BUFS*HALF_W-1:0] ram_rdata;
+  // cycle. A RAM is enabled for as long as its buffer is allocated, which keeps the access
+  // decode off the macro enables at the cost of idle reads.
+  wire [            BUFS-1:0] ram_en = buf_live;
+  reg  [            BUFS-1:0] ram_we;
+  reg  [            BUFS-1:0] ram_half;
+  reg  [BUFS*HALF_CODE_W-1:0] ram_wdata;
+  wire [BUFS*HALF_CODE_W-1:0] ram_rdata;
 
   always @(*) begin
     for (b = 0; b < BUFS; b = b + 1) begin
-      ram_en[b] = 1'b1;
       ram_we[b] = 1'b1;
       ram_half[b] = 1'b0;
-      ram_wdata[b*HALF_W+:HALF_W] = row_data[HALF_W-1:0];
+      ram_wdata[b*HALF_CODE_W+:HALF_CODE_W] = lower_code;
       if (row_valid && row_buf == b[1:0]) begin
         ram_half[b] = 1'b0;
       end else if (row_done && row_done_buf == b[1:0]) begin
         ram_half[b] = 1'b1;
-        ram_wdata[b*HALF_W+:HALF_W] = upper_q;
+        ram_wdata[b*HALF_CODE_W+:HALF_CODE_W] = upper_q;
       end else if (line_valid && line_buf == b[1:0]) begin
         ram_half[b] = line_second;
-        ram_wdata[b*HALF_W+:HALF_W] = line_data;
+        ram_wdata[b*HALF_CODE_W+:HALF_CODE_W] = line_code;
       end else if (pe_valid_q && pe_buf_q == b[1:0]) begin
         ram_half[b] = pe_second_q;
-        ram_wdata[b*HALF_W+:HALF_W] = pe_data_q;
+        ram_wdata[b*HALF_CODE_W+:HALF_CODE_W] = pe_data_q;
       end else begin
         ram_we[b] = 1'b0;
         if (proc_read && proc_buf == b[1:0]) ram_half[b] = proc_half;
         else if (beat_read[0] && beat_buf0 == b[1:0]) ram_half[b] = beat_index0[3];
         else if (beat_read[1] && beat_buf1 == b[1:0]) ram_half[b] = beat_index1[3];
-        else ram_en[b] = 1'b0;
       end
     end
   end
@@ -134,41 +189,101 @@ module cpn_wr_buf #(
     for (buffer = 0; buffer < BUFS; buffer = buffer + 1) begin : g_buf
       cpn_ram_sp #(
           .DEPTH(2),
-          .WIDTH(HALF_W)
+          .WIDTH(HALF_CODE_W)
       ) u_ram (
           .clk  (clk),
           .en   (ram_en[buffer]),
           .we   (ram_we[buffer]),
           .addr (ram_half[buffer]),
-          .wdata(ram_wdata[buffer*HALF_W+:HALF_W]),
-          .rdata(ram_rdata[buffer*HALF_W+:HALF_W])
+          .wdata(ram_wdata[buffer*HALF_CODE_W+:HALF_CODE_W]),
+          .rdata(ram_rdata[buffer*HALF_CODE_W+:HALF_CODE_W])
       );
     end
   endgenerate
 
   // READ RETURN
   reg [1:0] proc_buf_q;
-  reg [1:0] beat_buf_q [0:1];
-  reg [2:0] beat_sel_q [0:1];
+  reg       proc_half_q;
+  reg [1:0] beat_buf_q  [0:1];
+  reg [3:0] beat_index_q[0:1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      proc_buf_q    <= 2'd0;
-      beat_buf_q[0] <= 2'd0;
-      beat_buf_q[1] <= 2'd0;
-      beat_sel_q[0] <= 3'd0;
-      beat_sel_q[1] <= 3'd0;
+      proc_buf_q      <= 2'd0;
+      proc_half_q     <= 1'b0;
+      beat_buf_q[0]   <= 2'd0;
+      beat_buf_q[1]   <= 2'd0;
+      beat_index_q[0] <= 4'd0;
+      beat_index_q[1] <= 4'd0;
     end else begin
-      proc_buf_q    <= proc_buf;
-      beat_buf_q[0] <= beat_buf0;
-      beat_buf_q[1] <= beat_buf1;
-      beat_sel_q[0] <= beat_index0[2:0];
-      beat_sel_q[1] <= beat_index1[2:0];
+      proc_buf_q      <= proc_buf;
+      proc_half_q     <= proc_half;
+      beat_buf_q[0]   <= beat_buf0;
+      beat_buf_q[1]   <= beat_buf1;
+      beat_index_q[0] <= beat_index0;
+      beat_index_q[1] <= beat_index1;
     end
   end
 
-  assign proc_data  = ram_rdata[proc_buf_q*HALF_W+:HALF_W];
-  assign beat_data0 = ram_rdata[beat_buf_q[0]*HALF_W+beat_sel_q[0]*BEAT_W+:BEAT_W];
-  assign beat_data1 = ram_rdata[beat_buf_q[1]*HALF_W+beat_sel_q[1]*BEAT_W+:BEAT_W];
+  wire [HALF_CODE_W-1:0] proc_code = ram_rdata[proc_buf_q*HALF_CODE_W+:HALF_CODE_W];
+  wire [BEAT_CODE_W-1:0] beat_code0 =
+      ram_rdata[beat_buf_q[0]*HALF_CODE_W+beat_index_q[0][2:0]*BEAT_CODE_W+:BEAT_CODE_W];
+  wire [BEAT_CODE_W-1:0] beat_code1 =
+      ram_rdata[beat_buf_q[1]*HALF_CODE_W+beat_index_q[1][2:0]*BEAT_CODE_W+:BEAT_CODE_W];
+
+  // DECODERS
+  wire [15:0] proc_element_uncorr;
+  wire [15:0] proc_element_corr_unused;
+  wire [1:0] beat_element_uncorr[0:1];
+  wire [3:0] beat_element_corr_unused;
+
+  generate
+    for (element = 0; element < 16; element = element + 1) begin : g_proc_dec
+      localparam [13:0] POS = element;
+
+      cpn_ecc_dec u_dec (
+          .clk   (clk),
+          .code  (proc_code[CODE_W*element+:CODE_W]),
+          .tile  (1'b0),
+          .half  (proc_half_q),
+          .pos   (POS),
+          .step  (5'd0),
+          .data  (proc_data[WORD_W*element+:WORD_W]),
+          .corr  (proc_element_corr_unused[element]),
+          .uncorr(proc_element_uncorr[element])
+      );
+    end
+
+    for (element = 0; element < 2; element = element + 1) begin : g_beat_dec
+      localparam [0:0] POS_LOW = element;
+
+      cpn_ecc_dec u_dec0 (
+          .clk   (clk),
+          .code  (beat_code0[CODE_W*element+:CODE_W]),
+          .tile  (1'b0),
+          .half  (beat_index_q[0][3]),
+          .pos   ({10'd0, beat_index_q[0][2:0], POS_LOW}),
+          .step  (5'd0),
+          .data  (beat_data0[WORD_W*element+:WORD_W]),
+          .corr  (beat_element_corr_unused[element]),
+          .uncorr(beat_element_uncorr[0][element])
+      );
+
+      cpn_ecc_dec u_dec1 (
+          .clk   (clk),
+          .code  (beat_code1[CODE_W*element+:CODE_W]),
+          .tile  (1'b0),
+          .half  (beat_index_q[1][3]),
+          .pos   ({10'd0, beat_index_q[1][2:0], POS_LOW}),
+          .step  (5'd0),
+          .data  (beat_data1[WORD_W*element+:WORD_W]),
+          .corr  (beat_element_corr_unused[2+element]),
+          .uncorr(beat_element_uncorr[1][element])
+      );
+    end
+  endgenerate
+
+  assign proc_uncorr = |proc_element_uncorr;
+  assign beat_uncorr = {|beat_element_uncorr[1], |beat_element_uncorr[0]};
 
 endmodule

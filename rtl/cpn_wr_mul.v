@@ -17,10 +17,12 @@ module cpn_wr_mul #(
     input  wire [STORE_BITS-1:0] proc_store,
     input  wire [           1:0] proc_buf,
     input  wire [           1:0] proc_slot,
-    output wire                  proc_read,     // read the buffer half for the next cycle
+    output wire                  proc_read,     // buffer half read, data two cycles later
     output wire                  proc_half,
     input  wire [ 16*WORD_W-1:0] proc_data,
+    input  wire                  proc_uncorr,
     output wire                  proc_done,     // second half issued
+    output wire                  proc_bad,      // an operand of the issued half was uncorrectable
 
     // PE issue
     output wire                 dm_req,
@@ -52,6 +54,8 @@ module cpn_wr_mul #(
   localparam integer ROW_W = 32 * WORD_W;
   localparam integer HALF_W = 16 * WORD_W;
   localparam integer BEAT_W = 2 * WORD_W;
+  localparam integer CODE_W = WORD_W + 32;
+  localparam integer HALF_CODE_W = 16 * CODE_W;
 
   integer i;
 
@@ -59,7 +63,7 @@ module cpn_wr_mul #(
   reg [ROW_W-1:0] fct_q;
   reg [4:0] fct_count;
   reg dm_second;
-  reg fetched;  // both operand halves came out of the RAMs this cycle
+  wire fetched;  // lower half held, upper half out of the decoders this cycle
   wire dm_take = dm_req & dm_grant;
 
   assign fct_ready = fct_count != 5'd16;
@@ -71,12 +75,10 @@ module cpn_wr_mul #(
     if (!rst_n) begin
       fct_count <= 5'd0;
       dm_second <= 1'b0;
-      fetched   <= 1'b0;
     end else begin
       if (fct_valid && fct_ready) fct_count <= fct_count + 5'd1;
       if (dm_take) dm_second <= ~dm_second;
       if (proc_done && !proc_reissue) fct_count <= 5'd0;
-      fetched <= proc_valid & ~proc_done;
     end
   end
 
@@ -86,17 +88,49 @@ module cpn_wr_mul #(
   end
 
   // OPERAND READS
-  // The buffer is read again every cycle a half waits for its issue slot, so the operand
-  // holds without a register. The half that the next cycle needs follows the grant.
+  // The buffer is read until the lower half lands in proc_low, then the upper half is read
+  // every cycle until both halves have issued, so the two halves can issue back to back.
+  reg               proc_read_q;
+  reg               proc_read_upper_q;
+  reg               proc_data_valid;
+  reg               proc_data_upper;
+  reg               proc_low_valid;
+  reg               proc_low_uncorr;
+  reg  [HALF_W-1:0] proc_low;
+  wire              proc_low_land = proc_data_valid & ~proc_data_upper;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      proc_read_q       <= 1'b0;
+      proc_read_upper_q <= 1'b0;
+      proc_data_valid   <= 1'b0;
+      proc_data_upper   <= 1'b0;
+      proc_low_valid    <= 1'b0;
+      proc_low_uncorr   <= 1'b0;
+    end else begin
+      proc_read_q       <= proc_valid & ~proc_done;
+      proc_read_upper_q <= proc_low_valid;
+      proc_data_valid   <= proc_read_q & ~proc_done;
+      proc_data_upper   <= proc_read_upper_q;
+      if (proc_done) proc_low_valid <= 1'b0;
+      else if (proc_low_land) proc_low_valid <= 1'b1;
+      if (proc_low_land) proc_low_uncorr <= proc_uncorr;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (proc_low_land) proc_low <= proc_data;
+  end
+
   assign proc_read = proc_valid;
-  assign proc_half = dm_second ^ dm_take;
+  assign proc_half = proc_low_valid;
+  assign fetched   = proc_data_valid & proc_data_upper;
 
   // FACTOR STORES
   // A store counts the segments of its burst still waiting for a final B response.
   reg [1:0] st_refs[0:STORES-1];
   reg [STORES-1:0] st_free;
   wire [HALF_W-1:0] fct_half = dm_second ? fct_q[ROW_W-1:HALF_W] : fct_q[HALF_W-1:0];
-  wire [HALF_W-1:0] st_rdata;
 
   always @(*) begin
     alloc_store = {STORE_BITS{1'b0}};
@@ -126,16 +160,22 @@ module cpn_wr_mul #(
 
   // STORE ACCESS
   // The store pins take no grant, to meet timing. Factors of a new burst go in a cycle after
-  // each half issues, while fct_q still holds them. A reissue reads the lower half once into
-  // st_low, then reads the upper half every cycle until both halves have issued.
-  reg st_write;
-  reg st_write_half;
-  reg [STORE_BITS-1:0] st_write_store;
-  reg st_read_q;
-  reg st_read_upper_q;
-  reg st_low_valid;
-  reg [HALF_W-1:0] st_low;
-  wire st_read = proc_valid & proc_reissue & ~st_write;
+  // each half issues, while fct_q still holds them. A reissue reads the lower half until it
+  // lands in st_low, then reads the upper half every cycle until both halves have issued.
+  reg                   st_write;
+  reg                   st_write_half;
+  reg  [STORE_BITS-1:0] st_write_store;
+  reg                   st_read_q;
+  reg                   st_read_upper_q;
+  reg                   st_data_valid;
+  reg                   st_data_upper;
+  reg                   st_low_valid;
+  reg                   st_low_uncorr;
+  reg  [    HALF_W-1:0] st_low;
+  wire [    HALF_W-1:0] st_data;
+  wire                  st_uncorr;
+  wire                  st_read = proc_valid & proc_reissue & ~st_write;
+  wire                  st_low_land = st_data_valid & ~st_data_upper;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -144,40 +184,85 @@ module cpn_wr_mul #(
       st_write_store  <= {STORE_BITS{1'b0}};
       st_read_q       <= 1'b0;
       st_read_upper_q <= 1'b0;
+      st_data_valid   <= 1'b0;
+      st_data_upper   <= 1'b0;
       st_low_valid    <= 1'b0;
+      st_low_uncorr   <= 1'b0;
     end else begin
       st_write        <= dm_take & ~proc_reissue;
       st_write_half   <= dm_second;
       st_write_store  <= proc_store;
       st_read_q       <= st_read & ~proc_done;
       st_read_upper_q <= st_low_valid;
+      st_data_valid   <= st_read_q & ~proc_done;
+      st_data_upper   <= st_read_upper_q;
       if (proc_done) st_low_valid <= 1'b0;
-      else if (st_read_q && !st_read_upper_q) st_low_valid <= 1'b1;
+      else if (st_low_land) st_low_valid <= 1'b1;
+      if (st_low_land) st_low_uncorr <= st_uncorr;
     end
   end
 
   always @(posedge clk) begin
-    if (st_read_q && !st_read_upper_q) st_low <= st_rdata;
+    if (st_low_land) st_low <= st_data;
   end
 
-  assign st_ready = st_read_q & st_read_upper_q;
+  assign st_ready = st_data_valid & st_data_upper;
+
+  // STORE CODES
+  wire [HALF_W-1:0] st_wdata = st_write_half ? fct_q[ROW_W-1:HALF_W] : fct_q[HALF_W-1:0];
+  wire [HALF_CODE_W-1:0] st_wcode;
+  wire [HALF_CODE_W-1:0] st_rcode;
+  wire [15:0] st_element_uncorr;
+  wire [15:0] st_element_corr_unused;
+
+  genvar element;
+  generate
+    for (element = 0; element < 16; element = element + 1) begin : g_code
+      localparam [13:0] POS = element;
+
+      cpn_ecc_enc u_enc (
+          .data(st_wdata[WORD_W*element+:WORD_W]),
+          .tile(1'b0),
+          .half(st_write_half),
+          .pos (POS),
+          .step(5'd0),
+          .code(st_wcode[CODE_W*element+:CODE_W])
+      );
+
+      cpn_ecc_dec u_dec (
+          .clk   (clk),
+          .code  (st_rcode[CODE_W*element+:CODE_W]),
+          .tile  (1'b0),
+          .half  (st_read_upper_q),
+          .pos   (POS),
+          .step  (5'd0),
+          .data  (st_data[WORD_W*element+:WORD_W]),
+          .corr  (st_element_corr_unused[element]),
+          .uncorr(st_element_uncorr[element])
+      );
+    end
+  endgenerate
+
+  assign st_uncorr = |st_element_uncorr;
 
   cpn_ram_sp #(
       .DEPTH(2 * STORES),
-      .WIDTH(HALF_W)
+      .WIDTH(HALF_CODE_W)
   ) u_store (
       .clk  (clk),
       .en   (st_write | st_read),
       .we   (st_write),
       .addr (st_write ? {st_write_store, st_write_half} : {proc_store, st_low_valid}),
-      .wdata(st_write_half ? fct_q[ROW_W-1:HALF_W] : fct_q[HALF_W-1:0]),
-      .rdata(st_rdata)
+      .wdata(st_wcode),
+      .rdata(st_rcode)
   );
 
   // PE ISSUE
   assign dm_lane_en = 16'hFFFF;
-  assign drain_a = proc_data;
-  assign drain_b = proc_reissue ? (dm_second ? st_rdata : st_low) : fct_half;
+  assign drain_a = dm_second ? proc_data : proc_low;
+  assign drain_b = proc_reissue ? (dm_second ? st_data : st_low) : fct_half;
+  assign proc_bad = dm_take & (dm_second ? proc_uncorr | (proc_reissue & st_uncorr) :
+      proc_low_uncorr | (proc_reissue & st_low_uncorr));
 
   reg [CPN_PT_W-1:0] tag;
   always @(*) begin

@@ -26,7 +26,7 @@ module cpn_wr_send #(
     input  wire [BEAT_W-1:0] rec_data,
     output wire [       1:0] aw_free,
 
-    // beat reads from the buffers, a port each, data the next cycle
+    // beat reads from the buffers, a port each, data two cycles later
     output wire [       1:0] beat_read,
     output wire [       1:0] beat_buf0,
     output wire [       3:0] beat_index0,
@@ -243,7 +243,8 @@ module cpn_wr_send #(
 
   // W STREAMS
   // A burst's beats start only after its AW has been accepted. A beat is read from its
-  // buffer while the W queue of its port has room for it, and lands there the next cycle.
+  // buffer while the W queue of its port has room for it, and lands there two cycles later,
+  // after its ECC decode.
   reg  [       4:0] aw_credit                                                [0:1];
   reg  [       1:0] w_active;
   reg  [       1:0] w_record;
@@ -269,6 +270,9 @@ module cpn_wr_send #(
   reg  [       1:0] land_valid;
   reg  [       1:0] land_last;
   reg  [       1:0] land_record;
+  reg  [       1:0] decode_valid;  // beat in the buffer decoders
+  reg  [       1:0] decode_last;
+  reg  [       1:0] decode_record;
   reg  [       2:0] out_count                                                [0:1];
   reg  [       1:0] out_wp                                                   [0:1];
   reg  [       1:0] out_rp                                                   [0:1];
@@ -285,7 +289,7 @@ module cpn_wr_send #(
       wq_head[i] = {i[0], wq_rp[i]};
       out_windex[i] = {i[0], out_wp[i]};
       out_rindex[i] = {i[0], out_rp[i]};
-      out_room[i] = out_count[i] + {2'd0, land_valid[i]} < 3'd4;
+      out_room[i] = out_count[i] + {2'd0, decode_valid[i]} + {2'd0, land_valid[i]} < 3'd4;
       cur_start[i] = ~w_active[i] & (wq_count[i] != 5'd0) & (aw_credit[i] != 5'd0);
       cur_ok[i] = w_active[i] | cur_start[i];
       cur_record[i] = w_active[i] ? w_record[i] : wq_record[wq_head[i]];
@@ -301,12 +305,15 @@ module cpn_wr_send #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      w_active    <= 2'b00;
-      w_record    <= 2'b00;
-      w_lastbuf   <= 2'b00;
-      land_valid  <= 2'b00;
-      land_last   <= 2'b00;
-      land_record <= 2'b00;
+      w_active      <= 2'b00;
+      w_record      <= 2'b00;
+      w_lastbuf     <= 2'b00;
+      decode_valid  <= 2'b00;
+      decode_last   <= 2'b00;
+      decode_record <= 2'b00;
+      land_valid    <= 2'b00;
+      land_last     <= 2'b00;
+      land_record   <= 2'b00;
       for (i = 0; i < 2; i = i + 1) begin
         aw_credit[i] <= 5'd0;
         w_cbuf[i] <= 2'd0;
@@ -320,8 +327,11 @@ module cpn_wr_send #(
         out_rp[i] <= 2'd0;
       end
     end else begin
-      land_valid  <= cur_load;
-      land_record <= cur_record;
+      decode_valid  <= cur_load;
+      decode_record <= cur_record;
+      land_valid    <= decode_valid;
+      land_last     <= decode_last;
+      land_record   <= decode_record;
       for (i = 0; i < 2; i = i + 1) begin
         aw_credit[i] <= aw_credit[i] + {4'd0, aw_valid[i] & aw_ready[i]} -
             {4'd0, cur_load[i] & cur_start[i]};
@@ -329,7 +339,7 @@ module cpn_wr_send #(
         if (cur_load[i] && cur_start[i]) wq_rp[i] <= wq_rp[i] + 4'd1;
         wq_count[i] <= wq_count[i] + {4'd0, wq_push[i]} - {4'd0, cur_load[i] & cur_start[i]};
         if (cur_load[i]) begin
-          land_last[i] <= cur_beat[i] == cur_end[i];
+          decode_last[i] <= cur_beat[i] == cur_end[i];
           w_active[i] <= cur_beat[i] != cur_end[i];
           w_record[i] <= cur_record[i];
           w_lastbuf[i] <= cur_lastbuf[i];
@@ -386,7 +396,7 @@ module cpn_wr_send #(
   assign free_valid = w_free_buf;
   assign free_buf0 = w_free_index[0];
   assign free_buf1 = w_free_index[1];
-  assign busy = burst_valid | rec_load | (|aw_valid) | (|land_valid) | (|out_valid) | (|w_active) | (wq_count[0] != 5'd0) |
+  assign busy = burst_valid | rec_load | (|aw_valid) | (|decode_valid) | (|land_valid) | (|out_valid) | (|w_active) | (wq_count[0] != 5'd0) |
       (wq_count[1] != 5'd0);
 
 endmodule

@@ -48,6 +48,7 @@ module cpn_wr_slot #(
     output reg  [           4:0] re_index,
     input  wire                  re_take,
     output wire                  re_multiply,
+    output wire [           1:0] re_tslot,
     output wire                  re_xpose,
     output wire [STORE_BITS-1:0] re_store,
     output wire [          47:0] re_addr,
@@ -170,6 +171,7 @@ module cpn_wr_slot #(
   end
 
   assign re_multiply = sc_multiply[re_index];
+  assign re_tslot    = sc_tslot[re_index];
   assign re_xpose    = sc_xpose[re_index];
   assign re_store    = sc_store[re_index];
   assign re_addr     = sc_addr[re_index];

@@ -2,6 +2,7 @@
 module cpn_wr_buf_sva (
     input logic       clk,
     input logic       rst_n,
+    input logic [3:0] buf_live,
     input logic       row_valid,
     input logic [1:0] row_buf,
     input logic       row_done,
@@ -44,12 +45,16 @@ module cpn_wr_buf_sva (
   ) <= 1 && $countones(
       wants[3]
   ) <= 1);
+  access_live :
+  assert property (@(posedge clk) disable iff (!rst_n) (|wants[0] -> buf_live[0]) &&
+      (|wants[1] -> buf_live[1]) && (|wants[2] -> buf_live[2]) && (|wants[3] -> buf_live[3]));
 
 endmodule
 
 bind cpn_wr_buf cpn_wr_buf_sva u_cpn_wr_buf_sva (
     .clk(clk),
     .rst_n(rst_n),
+    .buf_live(buf_live),
     .row_valid(row_valid),
     .row_buf(row_buf),
     .row_done(row_done),
