@@ -134,6 +134,21 @@ module cpn_wr_addr #(
   wire [45:0] total_full = {14'd0, batch_q} << log_clamped;
   wire        drain_reversed = on_chip ? order_q : (dst_mode_q == CPN_DST_BITREV_ROWS);
 
+  // The output count of the pass is registered once more, to keep the shift off the command
+  // registers. It still settles long before the first drain command.
+  reg         pass_total_big_q;
+  reg  [29:0] pass_total_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_total_big_q <= 1'b0;
+      pass_total_q     <= 30'd0;
+    end else begin
+      pass_total_big_q <= ~on_chip | (|total_full[45:30]);
+      pass_total_q     <= total_full[29:0];
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active       <= 1'b0;
@@ -163,8 +178,8 @@ module cpn_wr_addr #(
       block_last_q <= (log_clamped <= 4'd10 && !cmd_xpose) ? 6'd31 : 6'd63;
       log_q        <= log_clamped;
       nmask_q      <= ~(14'h3FFF << log_clamped);
-      total_big_q  <= ~on_chip | (|total_full[45:30]);
-      total_q      <= total_full[29:0];
+      total_big_q  <= pass_total_big_q;
+      total_q      <= pass_total_q;
     end else if (active && advance) begin
       block_q <= block_q + 6'd1;
       if (block_q == block_last_q) active <= 1'b0;
