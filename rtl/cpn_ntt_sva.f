@@ -1,4 +1,5 @@
 -f rtl/cpn_ntt.f
++define+CPN_PORT_SVA
 rtl/sva/cpn_agen_sva.sv
 rtl/sva/cpn_axi_sva.sv
 rtl/sva/cpn_cbuf_sva.sv
@@ -21,3 +22,4 @@ rtl/sva/cpn_ntt_sva.sv
 rtl/sva/cpn_rb_sva.sv
 rtl/sva/cpn_ls_sva.sv
 rtl/sva/cpn_ls_resync_sva.sv
+rtl/sva/cpn_port_sva.sv

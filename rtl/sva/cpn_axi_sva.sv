@@ -4,6 +4,7 @@
 module cpn_axi_sva #(
     parameter bit READ   = 1'b1,
     parameter bit WRITE  = 1'b1,
+    parameter bit SHAPE  = 1'b1,  // judge AR and AW payloads here
     parameter int ID_W   = 4,
     parameter int ADDR_W = 48,
     parameter int DATA_W = 512
@@ -111,7 +112,7 @@ module cpn_axi_sva #(
   end
 
   // READ CHANNELS
-  if (READ) begin : g_read
+  if (READ && SHAPE) begin : g_read_shape
     ar_hold :
     assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid && $stable(
         {arid, araddr, arlen, arsize, arburst}
@@ -124,6 +125,9 @@ module cpn_axi_sva #(
     assert property (@(posedge clk) disable iff (!rst_n) arvalid |-> araddr[$clog2(
         DATA_W/8
     )-1:0] == '0);
+  end
+
+  if (READ) begin : g_read
     ar_one_per_id :
     assert property (@(posedge clk) disable iff (!rst_n) ar_take |-> ar_out[arid] == 2'd0);
     r_requested :
@@ -133,14 +137,10 @@ module cpn_axi_sva #(
   end
 
   // WRITE CHANNELS
-  if (WRITE) begin : g_write
+  if (WRITE && SHAPE) begin : g_write_shape
     aw_hold :
     assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
         {awid, awaddr, awlen, awsize, awburst}
-    ));
-    w_hold :
-    assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(
-        {wdata, wstrb, wlast}
     ));
     aw_shape :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -150,6 +150,13 @@ module cpn_axi_sva #(
     assert property (@(posedge clk) disable iff (!rst_n) awvalid |-> awaddr[$clog2(
         DATA_W/8
     )-1:0] == '0);
+  end
+
+  if (WRITE) begin : g_write
+    w_hold :
+    assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(
+        {wdata, wstrb, wlast}
+    ));
     w_full_strobes :
     assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> &wstrb);
     aw_one_per_id :
