@@ -4,7 +4,14 @@
 module cpn_axi_sva #(
     parameter bit READ   = 1'b1,
     parameter bit WRITE  = 1'b1,
-    parameter bit SHAPE  = 1'b1,  // judge AR and AW payloads here
+    // In the top the release gate stands between the engine and the port, and a
+    // diverged request that the gate never lets out is no protocol error. There
+    // AR and AW payloads are judged at the ports (cpn_port_sva) instead.
+`ifdef CPN_PORT_SVA
+    parameter bit SHAPE  = 1'b0,
+`else
+    parameter bit SHAPE  = 1'b1,
+`endif
     parameter int ID_W   = 4,
     parameter int ADDR_W = 48,
     parameter int DATA_W = 512

@@ -1,5 +1,7 @@
 // AXI checkers of the top-level ports, after the release gates.
-bind cpn_ntt cpn_axi_sva u_m0_port_sva (
+bind cpn_ntt cpn_axi_sva #(
+    .SHAPE(1'b1)
+) u_m0_port_sva (
     .clk(clk),
     .rst_n(rst_n),
     .idle(rd_idle & wr_idle),
@@ -31,7 +33,9 @@ bind cpn_ntt cpn_axi_sva u_m0_port_sva (
     .bid(m0_bid)
 );
 
-bind cpn_ntt cpn_axi_sva u_m1_port_sva (
+bind cpn_ntt cpn_axi_sva #(
+    .SHAPE(1'b1)
+) u_m1_port_sva (
     .clk(clk),
     .rst_n(rst_n),
     .idle(rd_idle & wr_idle),

@@ -153,17 +153,8 @@ bind cpn_rd cpn_rd_sva #(
     .land_settled(land_settled)
 );
 
-// ENGINE SIDE OF THE PORTS
-// In the top the release gate stands between the engine and the port, and a
-// diverged request that the gate never lets out is no protocol error. There
-// the request payloads are judged at the port by cpn_port_sva.
 bind cpn_rd cpn_axi_sva #(
-    .WRITE(1'b0),
-`ifdef CPN_PORT_SVA
-    .SHAPE(1'b0)
-`else
-    .SHAPE(1'b1)
-`endif
+    .WRITE(1'b0)
 ) u_m0_axi_sva (
     .clk(clk),
     .rst_n(rst_n),
@@ -197,12 +188,7 @@ bind cpn_rd cpn_axi_sva #(
 );
 
 bind cpn_rd cpn_axi_sva #(
-    .WRITE(1'b0),
-`ifdef CPN_PORT_SVA
-    .SHAPE(1'b0)
-`else
-    .SHAPE(1'b1)
-`endif
+    .WRITE(1'b0)
 ) u_m1_axi_sva (
     .clk(clk),
     .rst_n(rst_n),

@@ -148,17 +148,8 @@ bind cpn_wr cpn_wr_sva #(
     .xr_tag(xr_tag)
 );
 
-// ENGINE SIDE OF THE PORTS
-// In the top the release gate stands between the engine and the port, and a
-// diverged request that the gate never lets out is no protocol error. There
-// the request payloads are judged at the port by cpn_port_sva.
 bind cpn_wr cpn_axi_sva #(
-    .READ (1'b0),
-`ifdef CPN_PORT_SVA
-    .SHAPE(1'b0)
-`else
-    .SHAPE(1'b1)
-`endif
+    .READ(1'b0)
 ) u_m0_axi_sva (
     .clk(clk),
     .rst_n(rst_n),
@@ -192,12 +183,7 @@ bind cpn_wr cpn_axi_sva #(
 );
 
 bind cpn_wr cpn_axi_sva #(
-    .READ (1'b0),
-`ifdef CPN_PORT_SVA
-    .SHAPE(1'b0)
-`else
-    .SHAPE(1'b1)
-`endif
+    .READ(1'b0)
 ) u_m1_axi_sva (
     .clk(clk),
     .rst_n(rst_n),
