@@ -4,6 +4,14 @@
 module cpn_axi_sva #(
     parameter bit READ   = 1'b1,
     parameter bit WRITE  = 1'b1,
+    // In the top the release gate stands between the engine and the port, and a
+    // diverged request that the gate never lets out is no protocol error. There
+    // AR and AW payloads are judged at the ports (cpn_port_sva) instead.
+`ifdef CPN_PORT_SVA
+    parameter bit SHAPE  = 1'b0,
+`else
+    parameter bit SHAPE  = 1'b1,
+`endif
     parameter int ID_W   = 4,
     parameter int ADDR_W = 48,
     parameter int DATA_W = 512
@@ -111,7 +119,7 @@ module cpn_axi_sva #(
   end
 
   // READ CHANNELS
-  if (READ) begin : g_read
+  if (READ && SHAPE) begin : g_read_shape
     ar_hold :
     assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid && $stable(
         {arid, araddr, arlen, arsize, arburst}
@@ -124,6 +132,9 @@ module cpn_axi_sva #(
     assert property (@(posedge clk) disable iff (!rst_n) arvalid |-> araddr[$clog2(
         DATA_W/8
     )-1:0] == '0);
+  end
+
+  if (READ) begin : g_read
     ar_one_per_id :
     assert property (@(posedge clk) disable iff (!rst_n) ar_take |-> ar_out[arid] == 2'd0);
     r_requested :
@@ -133,14 +144,10 @@ module cpn_axi_sva #(
   end
 
   // WRITE CHANNELS
-  if (WRITE) begin : g_write
+  if (WRITE && SHAPE) begin : g_write_shape
     aw_hold :
     assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
         {awid, awaddr, awlen, awsize, awburst}
-    ));
-    w_hold :
-    assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(
-        {wdata, wstrb, wlast}
     ));
     aw_shape :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -150,6 +157,13 @@ module cpn_axi_sva #(
     assert property (@(posedge clk) disable iff (!rst_n) awvalid |-> awaddr[$clog2(
         DATA_W/8
     )-1:0] == '0);
+  end
+
+  if (WRITE) begin : g_write
+    w_hold :
+    assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(
+        {wdata, wstrb, wlast}
+    ));
     w_full_strobes :
     assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> &wstrb);
     aw_one_per_id :

@@ -1,0 +1,68 @@
+// AXI checkers of the top-level ports, after the release gates.
+bind cpn_ntt cpn_axi_sva #(
+    .SHAPE(1'b1)
+) u_m0_port_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .idle(rd_idle & wr_idle),
+    .arvalid(m0_arvalid),
+    .arready(m0_arready),
+    .arid(m0_arid),
+    .araddr(m0_araddr),
+    .arlen(m0_arlen),
+    .arsize(m0_arsize),
+    .arburst(m0_arburst),
+    .rvalid(m0_rvalid),
+    .rready(m0_rready),
+    .rid(m0_rid),
+    .rlast(m0_rlast),
+    .awvalid(m0_awvalid),
+    .awready(m0_awready),
+    .awid(m0_awid),
+    .awaddr(m0_awaddr),
+    .awlen(m0_awlen),
+    .awsize(m0_awsize),
+    .awburst(m0_awburst),
+    .wvalid(m0_wvalid),
+    .wready(m0_wready),
+    .wdata(m0_wdata),
+    .wstrb(m0_wstrb),
+    .wlast(m0_wlast),
+    .bvalid(m0_bvalid),
+    .bready(m0_bready),
+    .bid(m0_bid)
+);
+
+bind cpn_ntt cpn_axi_sva #(
+    .SHAPE(1'b1)
+) u_m1_port_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .idle(rd_idle & wr_idle),
+    .arvalid(m1_arvalid),
+    .arready(m1_arready),
+    .arid(m1_arid),
+    .araddr(m1_araddr),
+    .arlen(m1_arlen),
+    .arsize(m1_arsize),
+    .arburst(m1_arburst),
+    .rvalid(m1_rvalid),
+    .rready(m1_rready),
+    .rid(m1_rid),
+    .rlast(m1_rlast),
+    .awvalid(m1_awvalid),
+    .awready(m1_awready),
+    .awid(m1_awid),
+    .awaddr(m1_awaddr),
+    .awlen(m1_awlen),
+    .awsize(m1_awsize),
+    .awburst(m1_awburst),
+    .wvalid(m1_wvalid),
+    .wready(m1_wready),
+    .wdata(m1_wdata),
+    .wstrb(m1_wstrb),
+    .wlast(m1_wlast),
+    .bvalid(m1_bvalid),
+    .bready(m1_bready),
+    .bid(m1_bid)
+);
