@@ -572,6 +572,11 @@ module tb_commit_gate;
       .wr_retry_slot (wr_retry_slot)
   );
 
+  function automatic logic retiring(input logic [1:0] slot);
+    return (u_harness.commit_valid && slot == u_harness.commit_slot) ||
+        (u_harness.commit_h1 && slot == u_harness.commit_slot_h1);
+  endfunction
+
   int cycle;
   logic [31:0] index[4];
   int commits;
@@ -605,17 +610,17 @@ module tb_commit_gate;
       job_start = ($urandom_range(0, 499) == 0);
       if (job_start) retry_limit = 4'($urandom_range(0, 3));
 
-      // Issue to a free slot, or now and then issue a window tile again.
+      // Issue to a free slot, or now and then issue a window tile again. A slot
+      // takes no issue in the cycle of its commit or the next one.
       tile_slot = 2'($urandom);
       tile_index = $urandom;
-      tile_valid = !job_start && ($urandom_range(0, 2) == 0) &&
-          (!u_harness.issued[tile_slot] ||
-           (u_harness.commit_valid && tile_slot == u_harness.commit_slot) ||
-           (($urandom_range(0, 9) == 0) && u_harness.rewound));
+      tile_valid = !job_start && ($urandom_range(0, 2) == 0) && !retiring(tile_slot) &&
+          (!u_harness.issued[tile_slot] || (($urandom_range(0, 9) == 0) && u_harness.rewound));
 
       // Now and then issue the tile that is about to commit again.
       reopen_head = ($urandom_range(0, 3) == 0);
-      if (reopen_head && !job_start && u_harness.rewound && u_harness.u_rb.head_ready) begin
+      if (reopen_head && !job_start && u_harness.rewound && u_harness.u_rb.head_ready &&
+          !retiring(u_harness.u_rb.head_slot)) begin
         tile_valid = 1'b1;
         tile_slot  = u_harness.u_rb.head_slot;
       end
