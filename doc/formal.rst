@@ -136,13 +136,17 @@ Commit gating (``formal_commit_gate``):
 * The job fails at most once.
 
 The environment issues tiles to free slots, at most four, never in the cycle
-of a job start, and changes ``retry_limit`` only with a job start. A slot is
-free again in the cycle that ``commit_valid`` names it. Once a replay was
-decided in the job, any tile of the window may also be issued again to its
-own slot, which covers the rewind of ``cpn_seq``. That includes the cycle in
-which ``cpn_rb`` would retire the tile. The issue then wins, and the tile
-commits only after the verdict of its new attempt. Write reissues name an
-issued tile. Results, flags and software errors are free.
+of a job start, and changes ``retry_limit`` only with a job start. A slot
+takes no issue in the cycle that ``commit_valid`` names it or the cycle
+after, because ``cpn_seq`` drops a committed tile from its window two cycles
+after ``commit_valid``. ``cpn_rb`` ignores an issue in those cycles, and
+``cpn_rb_sva`` asserts in simulation that none comes. Once a replay was
+decided in the job, any other tile of the window may also be issued again to
+its own slot, which covers the rewind of ``cpn_seq``. The tile then commits
+only after the verdict of its new attempt. Write reissues name an issued
+tile. Results, flags and software errors are free. The early error inputs of
+``cpn_rb`` (fill read errors and uncorrectable cbuf words) are tied to zero,
+so early replays are checked only by ``cpn_rb_sva`` in simulation.
 
 For the lockstep (``formal_lockstep``) the proof script cuts the outputs of the
 shadow units, so ``shadow_out`` is a free value in every cycle and the proof
@@ -322,13 +326,9 @@ What is not proven
   inside the primary reaches the compared outputs.
 * The window model of ``cpn_rb`` follows the tile commit protocol, not
   ``cpn_seq``. Result, tag, error record and counter contents are not checked.
-* ``cpn_seq`` drops a tile from its window two cycles after ``commit_valid``,
-  while ``cpn_rb`` takes an issue to that slot as a new tile from the cycle of
-  ``commit_valid`` on. The sequencer re-issues only tiles from the replayed
-  one onward, which can't commit before their re-issue unless an old pass
-  verdict of a younger tile outlives the whole new attempt of the replayed
-  tile. The harness lets the environment issue a new tile in that slot, and
-  no testbench reaches the case, so it rests on the sequencer's timing.
+* The rule that no tile is issued to a retiring slot is an assumption of the
+  proof. It rests on ``cpn_seq`` and is checked by ``cpn_rb_sva`` in the
+  simulations.
 
 Running
 -------
