@@ -43,28 +43,19 @@ FORMAT_FILES = $(wildcard rtl/*.v rtl/include/*.vh rtl/sva/*.sv)
 	coverage-run coverage-report synth synth-lane synth-report fault-grade format format-check mutants clean
 
 # CI
-# Coverage runs beside the other steps at a lower priority. Its build is C++
-# compilation and its short tests leave most cores idle, so it fills the cores
-# that the tail of make test, formal and the mutants leave free. The test
-# vectors are written first because both test runs would otherwise write them
-# at the same time.
-CI_STEPS := lint test elab formal mutants
+# Coverage runs after the other steps. Run beside make test, its C++ build and
+# the simulations together ran out of memory on an eight-core, 23 GB machine.
+CI_STEPS := lint test elab formal mutants coverage
 
 ci:
 	@mkdir -p $(BUILD)
-	@start=$$(date +%s); \
-	$(PYTHON) dv/tb/prepare.py || exit 1; \
-	nice -n 10 $(MAKE) --no-print-directory coverage > $(BUILD)/ci-coverage.log 2>&1 & \
-	coverage=$$!; \
+	@$(PYTHON) dv/tb/prepare.py || exit 1; \
 	status=0; \
 	for target in $(CI_STEPS); do \
 	    step=$$(date +%s); \
 	    $(MAKE) --no-print-directory $$target || { status=1; echo "make $$target FAILED"; }; \
 	    echo "make $$target took $$(( $$(date +%s) - step )) s"; \
 	done; \
-	wait $$coverage || { status=1; echo "make coverage FAILED"; }; \
-	cat $(BUILD)/ci-coverage.log; \
-	echo "make coverage ended $$(( $$(date +%s) - start )) s after the start of make ci"; \
 	exit $$status
 
 # LINT
