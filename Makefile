@@ -43,9 +43,10 @@ FORMAT_FILES = $(wildcard rtl/*.v rtl/include/*.vh rtl/sva/*.sv)
 	coverage-run coverage-report synth synth-lane synth-report fault-grade format format-check mutants clean
 
 # CI
-# Coverage runs after the other steps. Run beside make test, its C++ build and
-# the simulations together ran out of memory on an eight-core, 23 GB machine.
-CI_STEPS := lint test elab formal mutants coverage
+# make coverage is left out for now: the C++ build of the current testbench
+# needs one compiler process of over 11 GB, and it ran out of memory on an
+# eight-core, 23 GB machine. It still runs on its own.
+CI_STEPS := lint test elab formal mutants
 
 ci:
 	@mkdir -p $(BUILD)
