@@ -128,10 +128,11 @@ tile function of the interface specification. An NTT pass packs
 ``2^14 / row`` rows into an on-chip tile and reads and writes 1 KB blocks of 32
 consecutive positions of one row, which never straddle a 128-element tile row.
 A transpose pass reads tile (R, C) of its source matrix as 128 tile rows of
-4 KB, split where a row crosses a 4 KB boundary, stages the tile into a cbuf
-half in linear order (position ``128 r + c``), moves it into tbuf transposed,
-and drains tbuf as 128 rows of 4 KB to block (C, R) of its destination
-matrix. Transpose tiles are numbered in row-major order over the source's
+4 KB, one request per row, split only where a row crosses a 4 KB boundary,
+and lands each request as four 1 KB landing rows. It stages the tile into a
+cbuf half in linear order (position ``128 r + c``), moves it into tbuf
+transposed, and drains tbuf to block (C, R) of its destination matrix in
+1 KB bursts. Transpose tiles are numbered in row-major order over the source's
 tile grid, and S2 of an odd L walks only the n2 / 128 tile columns that exist.
 
 Staging uses the fill path: the block write into cbuf with step tag
@@ -357,10 +358,20 @@ that the sum identities cannot see.
 
 tbuf keeps a tile parity for transpose tiles. It flips with the first move
 after a drain read, because a tile is drained before the next one is moved
-in, and drain reads expect the parity of the tile moved last. cbuf commands
-carry no tile number, so every cbuf code is written and read with tile parity
-0. A stale cbuf word left by the previous tile of the same half is then
-caught by the sum check, not by its code.
+in, and drain reads expect the parity of the tile moved last. cbuf can take
+a tile bit with each command and fold it into its tags (parameter
+``TILE_TAG``), but the sequencer and the AXI engines do not drive those bits
+yet, so the top level ties them to zero and every cbuf code carries tile
+parity 0. A stale cbuf word left by the previous tile of the same half is
+then caught by the sum check, not by its code.
+
+The landing rows of the read engine and the burst buffers and factor stores
+of the write engine carry the same (72,64) code. The read engine's tag is the
+row, beat and port, and the write engine's is the RAM half and the element
+position. A single-bit error is corrected. An uncorrectable landing word is
+handled like an R beat in error (its beat is zeroed and its tile replayed),
+and an uncorrectable drain word or factor flags its tile slot, so the tile is
+drained again on replay.
 
 Butterfly lanes
 ---------------

@@ -33,8 +33,7 @@ case (see the tile commit and replay protocol, "Cases for simulation").
      - high
      - Every AR and AW waits at its port until the shadow has produced the
        same request.
-     - lockstep_addr_gate (fails, see known issues), proof tasks
-       ls_gate and ls_t16
+     - lockstep_addr_gate, proof tasks ls_gate and ls_t16
    * - A lockstep resync lets a reissued write overtake its original on
        another ID and forgets an accepted AW with beats owed.
      - high
@@ -89,9 +88,8 @@ case (see the tile commit and replay protocol, "Cases for simulation").
      - medium
      - The staged cbuf half is kept until commit, and a clean staging repeats
        only the transpose and drain.
-     - xpose_replay_overrun (fails, see known issues),
-       fault_cost_transpose seed 1 (staged cbuf word, fails, see known
-       issues) and seed 2 (tbuf word)
+     - xpose_replay_overrun, fault_cost_transpose seed 1 (staged cbuf word
+       of the last S2 tile, fails, see known issues) and seed 2 (tbuf word)
    * - A lockstep mismatch in S2 replays both the draining and the staging
        tile.
      - medium

@@ -52,10 +52,12 @@ The RTL is Verilog-2005, module prefix `cpn_`, top level `cpn_ntt`.
 - Descriptor and completion rings in memory, error record FIFO, counters,
   done and error interrupts, abort and soft reset.
 - Two AXI4 managers with 16 outstanding bursts per port and direction,
-  out-of-order responses and interleaved read data.
+  out-of-order responses and interleaved read data. Transpose passes read
+  one 4 KB tile row per request.
 - Error detection: SECDED (72,64) with a non-stored tag of position, step
   and buffer half in both buffers, and of tile parity in tbuf (a tag mismatch
-  is never corrected), residue checks mod 2^64 - 1 and range checks on every lane
+  is never corrected), SECDED on the landing rows of the read engine and on
+  the burst buffers and factor stores of the write engine, residue checks mod 2^64 - 1 and range checks on every lane
   result, the two sum identities per NTT tile, a position-weighted residue
   checksum per transpose tile, range checks of inputs, twiddles and Step 2
   factors (an element not below p is landed as zero and never reaches a
@@ -65,13 +67,16 @@ The RTL is Verilog-2005, module prefix `cpn_`, top level `cpn_ntt`.
 - Tile replay up to a programmable retry limit, in every pass (a transpose
   tile is staged again from the pass's source, or only moved and drained
   again when its staged copy is intact), then a failed job with its
-  completion record and error records, and the next descriptor runs. A
+  completion record and error records, and the next descriptor runs. A fill
+  read error or an uncorrectable cbuf word replays its NTT tile at once
+  instead of after its drain. A
   context write clears the cached twiddle table.
 - Lockstep resync: after a mismatch the engine quiesces, clears both copies
-  of the sequencer and restarts the job from its descriptor. Every AR and AW
-  waits at its port until the lockstep compare, which includes the block
-  generators of both AXI engines, agrees up to the cycle it was first offered
-  in.
+  of the sequencer and restarts the job from its descriptor, and the job's
+  record counts the replays and corrections of every run. Every AR and AW
+  waits three cycles at its port until the registered lockstep verdict,
+  which includes the block generators of both AXI engines, agrees up to the
+  cycle it was first offered in.
 
 The port issuers and the write send path are outside the lockstep, and a
 resync restarts the whole job. These and every other gap are listed in
@@ -80,7 +85,7 @@ resync restarts the whole job. These and every other gap are listed in
 ## Using it
 
 ```
-make ci          # lint, test, elab, formal, mutants and coverage: the test command of CI
+make ci          # lint, test, elab, formal and mutants: the test command of CI
 make test        # unit and top-level tests, TESTS="smoke pe" picks some
 make coverage    # line and branch coverage of the RTL in Verilator
 make model       # Murphi models of the tile commit protocol (outside CI)
@@ -114,15 +119,15 @@ are named only in [tools/](tools/README.rst), which also gives their versions.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | One 256-bit lane, ASAP7 slow corner | 533 MHz (1,876 ps) | met with 7 ps to spare by the synthesis estimate, 412,134 cells (measured before the held constant checks were added) | `make synth-lane` |
-| Each unit, ASAP7 slow corner, unit constraints | 533 MHz (1,876 ps) | `cpn_rd` met with 5 ps to spare by the layout estimate; missed: `cpn_cbuf` -464 ps, `cpn_tbuf` -319 ps, `cpn_pe_lane` -240 ps, `cpn_seq` -230 ps, `cpn_reg` -196 ps, `cpn_chk` -110 ps, `cpn_wr` -35 ps; the lane-free part of `cpn_pe` met with 386 ps | `make synth-unit-<unit>` (one unit each), `make synth` |
+| Each unit, ASAP7 slow corner, unit constraints | 533 MHz (1,876 ps) | met by the layout estimate: `cpn_ls` (10 ps to spare), `cpn_wr` (12 ps; -52 ps before repair), the lane-free part of `cpn_pe` (386 ps); missed: `cpn_cbuf` -277 ps, `cpn_chk` -256 ps, `cpn_pe_lane` -240 ps, `cpn_reg` -196 ps, `cpn_seq` -180 ps, `cpn_tbuf` -13 ps; `cpn_rd` met with 5 ps before its 4 KB reads and ECC and was not run again | `make synth-unit-<unit>` (one unit each), `make synth` |
 | Flop arrays over 4,096 bits | none | none in `cpn_rd`, `cpn_wr` and `cpn_chk` | `make synth-unit-<unit>` |
-| Array time of one 2^14-point tile | 7,168 cycles | stages run at 512 cycles each, 17,443 cycles from doorbell to record for a lone tile | `make test` (`unit agen`, `perf_tile`) |
-| Eight 2^14-point forward NTTs, latency 200, 10 % backpressure | 63,078 cycles | 69,608 cycles (missed) | `make test` (`perf_batch8`) |
-| Step 2 read efficiency, 2^16 forward, latency 200, 10 % backpressure | 85 % | 75.7 % (missed) | `make test` (`perf_step2`) |
-| Cycles added by one detected error, on-chip job | 14,836 | 13,884 for one read error in `fault_cost`; 16,001 for a DECERR on a late source burst of a one-tile job (missed) | `make test` (`fault_cost`, `rollback_cost_late_read`) |
-| Cycles added by one detected error, decomposed job | 14,836 | 9,090 (S2 tbuf); 15,313 (S1 cbuf), 17,228 (S2 staging) and 16,026 (S3 cbuf) missed | `make test` (`fault_cost_transpose`, `fault_cost_ntt_pass`) |
-| Residue check coverage of stuck-at faults, 64-bit lane | 99 % | 100.00 % on a sample of 20,000 of 289,268 faults, both primes (full list not graded) | `make fault-grade` |
-| Line and branch coverage of the RTL | 90 % | 90.6 % of lines, 75.8 % of branches, on 7 tests (branches missed) | `make coverage` |
+| Array time of one 2^14-point tile | 7,168 cycles | stages run at 512 cycles each, 18,737 cycles from doorbell to record for a lone tile | `make test` (`unit agen`, `perf_tile`) |
+| Eight 2^14-point forward NTTs, latency 200, 10 % backpressure | 63,078 cycles | 72,463 cycles (missed) | `make test` (`perf_batch8`) |
+| Step 2 read efficiency, 2^16 forward, latency 200, 10 % backpressure | 85 % | 86.3 % (4,092 KB in 37,933 cycles) | `make test` (`perf_step2`) |
+| Cycles added by one detected error, on-chip job | 14,836 | 7,191 for one read error in `fault_cost`; 2,718 for a DECERR on a late source burst of a one-tile job; 15,220 for a DECERR on R in a 2^11 batch of 4 (missed) | `make test` (`fault_cost`, `rollback_cost_late_read`, `fault_soak` seed 1) |
+| Cycles added by one detected error, decomposed job | 14,836 | 6,984 (S1 cbuf), 9,463 (S3 cbuf), 12,862 (S2 tbuf), 12,814 (T0 tbuf); 15,658 (S2 staging) and 54,902 (a lockstep resync in S2) missed | `make test` (`fault_cost_ntt_pass`, `fault_cost_transpose`, `xpose_replay_overrun`, `xpose_s2_lockstep_reread`) |
+| Residue check coverage of stuck-at faults, 64-bit lane | 99 % | 100.00 % on a sample of 2,000 of 289,468 faults, both primes (full list not graded) | `make fault-grade FAULT_SAMPLE=2000` |
+| Line and branch coverage of the RTL | 90 % | not measured on this tree: the Verilator build ran out of memory, and `make coverage` is out of `make ci` (see known issues) | `make coverage` |
 | Decomposed pass addresses, 2^15, 2^16, 2^27 and 2^28 | every burst as specified | 225,280 bursts checked | `make test` (`unit addr`) |
 | Tile commit and buffer half models | complete without error | both complete | `make model` |
 
