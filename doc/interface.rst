@@ -683,8 +683,12 @@ Errors and outcomes
      - BAD_INPUT or BAD_TABLE, order free
    * - Single-bit error in a buffer word
      - Corrected and counted, job continues
+   * - Single-bit error in a cached twiddle table word
+     - Corrected, counted once and written back into the table, job continues. ``CORRECTED`` grows by one for each upset word, however often the word is read
    * - Two-bit error, stale or misplaced buffer word
      - Tile replayed
+   * - Two-bit error in a cached twiddle table word
+     - Table cleared and reloaded before the tile is replayed. The replay counts once in ``RETRIES``, and the job ends OK with exact data
    * - Residue, range or sum check failure in a tile
      - Tile replayed
    * - RRESP SLVERR or DECERR on data
