@@ -368,10 +368,15 @@ then caught by the sum check, not by its code.
 The landing rows of the read engine and the burst buffers and factor stores
 of the write engine carry the same (72,64) code. The read engine's tag is the
 row, beat and port, and the write engine's is the RAM half and the element
-position. A single-bit error is corrected. An uncorrectable landing word is
-handled like an R beat in error (its beat is zeroed and its tile replayed),
-and an uncorrectable drain word or factor flags its tile slot, so the tile is
-drained again on replay.
+position. A single-bit error is corrected, counted in ``CORRECTED`` and
+flagged ECC_CORR on its tile. An uncorrectable landing word has its beat
+zeroed and flags its tile slot ECC_UNCORR: in a fill row it replays the tile
+at once through ``cpn_rb``, and in a table or drain factor row it also
+answers its chunk in error, so that a poisoned table entry is reloaded. An
+uncorrectable drain word or factor still goes out and flags its tile slot
+ECC_UNCORR, so the tile is drained again on replay. Both engines report these
+events to ``cpn_chk`` by tile slot, and an R or B response error is flagged
+only for the response itself.
 
 Butterfly lanes
 ---------------
@@ -491,7 +496,10 @@ held requests as follows:
   goes idle without a wrong address reaching memory;
 - a held write is taken at the gate, its W beats are dropped and it is
   answered OKAY, so the write engine goes idle. The restarted job writes
-  every tile again.
+  every tile again. While writes are dropped (the gates' absorb), the drain
+  multiply of ``cpn_wr`` discards its staged factors and issues without
+  them, because a diverged factor read can bring more rows than any burst
+  uses, and no staged row of the cleared run is left for the restart.
 
 Each resync pushes one LOCKSTEP error record and sets LOCKSTEP in the job's
 flags. A job may resync up to ``RETRY_LIMIT`` times. After that the mismatch

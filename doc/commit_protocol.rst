@@ -135,6 +135,16 @@ We restart the whole job on a mismatch:
   reaches memory.
 * Writes held at the gate never reach the port. The gate takes each of them,
   drops its W beats and answers it OKAY, so that the write engine goes idle.
+  For as long as writes are dropped, the write engine's drain multiply takes
+  and drops every factor beat, empties its staging and issues its bursts with
+  zero factors instead of waiting. A factor read that diverged may bring more
+  or fewer rows than the bursts use, and no staged row of the cleared run is
+  left for the restarted job.
+* A sequencer halted by the quiesce has no job, so cpn_chk makes no verdict,
+  but its tile walkers keep their state until they are cleared and can still
+  close a tile whose drain was answered. cpn_chk therefore keeps its window
+  until the sequencer's tiles are cleared, at the resync's clear or when a
+  completion record is taken.
 * The resync waits until no burst is outstanding, the sequencer and both AXI
   engines are idle, and then 64 more cycles for results still in the lanes.
   If the engine turns busy again in that time, the wait starts over.

@@ -29,31 +29,6 @@ Failing tests
      - A lockstep mismatch late in an S2 drain of a 2^15 job ends OK, but the
        resync restarts the whole job from its descriptor, which adds 54,902
        cycles against 14,836.
-   * - ``ecc_axi_store``
-     - Every job ends OK and exact, but the records differ from the
-       specification. A one-bit flip in a write burst buffer is corrected
-       without a trace in the record (seed 1), because ``cpn_chk`` has no
-       write-side ECC inputs. Two-bit flips in a landing row and in a write
-       burst buffer are replayed once but reported as an R response error
-       (kind 7) and a B response error (kind 8) instead of ECC_UNCORR (seed 2).
-   * - ``fault_soak`` seed 1
-     - Its primary flips now reach the engine, and one of its four faults, a
-       DECERR on R in a forward coset bit-reversed 2^11 batch of 4, adds
-       15,220 cycles against 14,836.
-   * - ``fault_soak`` seed 2
-     - A shadow divergence in an inverse coset 2^15 job ends OK and exact
-       after a resync, but the checker assertion ``a_close_open`` of
-       ``cpn_chk`` fires: ``cpn_chk`` is asked to close a tile slot that it
-       does not hold open after the resync cleared the sequencer.
-   * - ``fault_soak`` seed 11 (outside CI)
-     - With ``+SOAK_KINDS=16 +SOAK_JOBS=3`` the primary read beat count is
-       flipped in an inverse coset 2^10 job. The release gate answers the
-       diverged read of 32 beats with zero data, and the drain multiply of
-       ``cpn_wr`` is left holding 16 staged factor rows with no burst to use
-       them. The write engine never reports idle, so the sequencer stop and
-       the lockstep quiesce wait for it and no completion record comes. The
-       write engine needs a discard input, driven during the quiesce, that
-       clears its staged factor rows.
 
 Missed targets
 --------------
@@ -78,10 +53,9 @@ Missed targets
        cycles at the release gate. The figure was 69,608 cycles before this
        round.
    * - One detected error, ``make test`` (``fault_cost_transpose`` seed 1,
-       ``xpose_s2_lockstep_reread``, ``fault_soak`` seed 1)
+       ``xpose_s2_lockstep_reread``)
      - 14,836 cycles
-     - 15,658 (S2 staging), 54,902 (lockstep resync), 15,220 (DECERR on R
-       in a 2^11 batch)
+     - 15,658 (S2 staging), 54,902 (lockstep resync)
      - See the failing tests above.
    * - Timing at 533 MHz, ``make synth-unit-<unit>``
      - no failing path
@@ -152,9 +126,6 @@ Features not built
 - ``fault_held_const`` flips a lane's held p at the top level. Faults in the
   other held constants (mu, k, N^-1 and the staged factors of the read
   engine) are forced only in the unit tests.
-- The write engine's corrections are not counted in the job record, and an
-  uncorrectable word there is recorded under the BRESP error kind, because
-  ``cpn_chk`` has no write-side ECC inputs.
 - ``make synth`` of the whole engine in one run did not fit this machine, so
   it runs unit by unit. ``make pnr``, the equivalence check of a routed
   netlist and the gate-level test from X were not run.
@@ -197,7 +168,10 @@ Weaknesses
   next one, which ``cpn_rb_sva`` asserts in simulation.
 - The count of fill products in flight drops when a product leaves the
   lanes, a few cycles before it is written into cbuf. A replayed fill needs a
-  whole read round trip first, so the gap is not reached.
+  whole read round trip first, so the gap is not reached in cbuf. The last
+  products of the old attempt can still be tapped into the check sums around
+  the reopen, so ``cpn_chk`` drops every beat tapped before a slot opens
+  (``fault_soak`` seed 1 replayed its tile a second time for such a beat).
 - The transpose read of cbuf is proved conflict-free at T = 4 only. At
   T = 16 k-induction was undecided and PDR ran 15 minutes without an answer,
   so it is covered by simulation of 12 tiles in ``tb_bank_access``.

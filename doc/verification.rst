@@ -446,8 +446,12 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
    * - ``ecc_axi_store``
      - One-bit (seed 1) and two-bit (seed 2) flips in the landing rows of the
        read engine and in the burst buffers and factor store of the write
-       engine. A one-bit flip must be corrected and counted once, and a
-       two-bit flip must be replayed. Every job ends OK and exact.
+       engine. A one-bit flip must be corrected, counted once and flagged
+       ECC_CORR, and a two-bit flip must be replayed once with one ECC_UNCORR
+       error record and no response error. The factor store is read only by
+       a reissue, so its job also gets one SLVERR on B and the store word that
+       the reissue reads is flipped just before the read, which adds the
+       reissue's retry, BRESP flag and record. Every job ends OK and exact.
    * - ``fault_held_const``
      - One bit of one lane's held p flipped during a job. The job ends
        CONST_ERROR with one final record of that kind, and the next job is

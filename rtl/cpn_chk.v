@@ -7,6 +7,7 @@ module cpn_chk #(
     input wire rst_n,
 
     input wire              cfg_valid,
+    input wire              clear,      // the sequencer drops its tiles (job cleared or ended)
     input wire [       4:0] cfg_log_n,
     input wire [WORD_W-1:0] cfg_p,
     input wire [       3:0] pass_kind,
@@ -60,9 +61,16 @@ module cpn_chk #(
     input wire        tb_ecc_corr,
     input wire        tb_ecc_uncorr,
     input wire        ls_mismatch,
-    input wire        rd_done_valid,
-    input wire [ 1:0] rd_done_slot,
-    input wire        rd_done_err,
+    // landing rows of a tile, from cpn_rd
+    input wire [ 1:0] rd_ev_slot,
+    input wire        rd_ev_resp,          // an R beat was not OKAY
+    input wire        rd_ev_corr,          // a landing word was corrected
+    input wire        rd_ev_uncorr,        // a landing word was uncorrectable
+    input wire        rd_ecc_corr,         // a landing word of any row was corrected, to count
+    // burst buffers and factor stores, from cpn_wr, by tile slot
+    input wire [ 3:0] wr_ecc_corr_slot,
+    input wire [ 3:0] wr_ecc_uncorr_slot,
+    input wire [ 2:0] wr_ecc_corr_count,
     input wire        wr_done_valid,
     input wire [ 1:0] wr_done_slot,
     input wire        wr_done_err,
@@ -134,6 +142,12 @@ module cpn_chk #(
   end
 
   wire fill_take = tap_fill_valid & owned_q[tap_fill_half];
+
+  // A slot that opens starts its sums from zero. A beat tapped before the open belongs to
+  // the slot's old attempt, such as the last fill products of a replayed tile, which reach
+  // cbuf a few cycles after the sequencer has seen them leave the lanes, so it is dropped
+  // from the trees as well.
+  wire [SLOTS-1:0] tree_kill = {SLOTS{open_valid}} & (4'b0001 << open_slot);
   wire fill_sum_valid;
   wire [1:0] fill_sum_slot;
   wire [LIMBS*21-1:0] fill_sum;
@@ -146,6 +160,7 @@ module cpn_chk #(
       .rst_n(rst_n),
       .in_valid(fill_take),
       .in_slot(owner_q[tap_fill_half]),
+      .kill(tree_kill),
       .in_mask(fill_mask),
       .in_pick(fill_first),
       .in_data(tap_fill_data),
@@ -168,6 +183,7 @@ module cpn_chk #(
       .rst_n(rst_n),
       .in_valid(tap_drain_valid && !tap_drain_xpose),
       .in_slot(tap_drain_slot),
+      .kill(tree_kill),
       .in_mask(tap_drain_emask),
       .in_pick(tap_drain_first & tap_drain_emask),
       .in_data(tap_drain_data),
@@ -356,8 +372,11 @@ module cpn_chk #(
       if (tb_ecc_uncorr) event_flags[f][CPN_EF_ECC_UNCORR] = 1'b1;
       if (tb_ecc_corr) event_flags[f][CPN_EF_ECC_CORR] = 1'b1;
       if (ls_mismatch) event_flags[f][CPN_EF_LOCKSTEP] = 1'b1;
-      if (rd_done_valid && rd_done_err && rd_done_slot == f[1:0])
-        event_flags[f][CPN_EF_RRESP] = 1'b1;
+      if (rd_ev_resp && rd_ev_slot == f[1:0]) event_flags[f][CPN_EF_RRESP] = 1'b1;
+      if (rd_ev_uncorr && rd_ev_slot == f[1:0]) event_flags[f][CPN_EF_ECC_UNCORR] = 1'b1;
+      if (rd_ev_corr && rd_ev_slot == f[1:0]) event_flags[f][CPN_EF_ECC_CORR] = 1'b1;
+      if (wr_ecc_uncorr_slot[f]) event_flags[f][CPN_EF_ECC_UNCORR] = 1'b1;
+      if (wr_ecc_corr_slot[f]) event_flags[f][CPN_EF_ECC_CORR] = 1'b1;
       if (wr_done_valid && wr_done_err && wr_done_slot == f[1:0])
         event_flags[f][CPN_EF_BRESP] = 1'b1;
     end
@@ -375,7 +394,7 @@ module cpn_chk #(
       if (cb_ecc_corr && half_q[sf] == cb_ecc_corr_half) stage_events[sf] = 1'b1;
       if (cb_ecc_uncorr && half_q[sf] == cb_ecc_uncorr_half) stage_events[sf] = 1'b1;
       if ((xc_ecc_corr || xc_ecc_uncorr) && half_q[sf] == xc_ecc_half) stage_events[sf] = 1'b1;
-      if (rd_done_valid && rd_done_err && rd_done_slot == sf[1:0]) stage_events[sf] = 1'b1;
+      if ((rd_ev_resp || rd_ev_uncorr) && rd_ev_slot == sf[1:0]) stage_events[sf] = 1'b1;
       if (bad_input_slot[sf]) stage_events[sf] = 1'b1;
       if (pe_valid && pe_tag[CPN_PT_SLOT_LSB+:2] == sf[1:0] &&
           pe_tag[CPN_PT_DEST_LSB+:2] == CPN_DEST_STAGE && (|pe_err_residue || |pe_err_range))
@@ -599,13 +618,18 @@ module cpn_chk #(
         if (engine_q != E_IDLE && open_slot == run_slot_q) run_stale_q <= 1'b1;
       end
 
-      // Verdicts of an ended job must not reach the next one.
+      // Verdicts of an ended job must not reach the next one, so none is made while no job
+      // runs. The window itself is dropped with the sequencer's tiles: a sequencer halted
+      // for a lockstep resync has no job, but can still close a tile whose drain was
+      // answered, until the resync clears it.
       if (!cfg_valid) begin
-        open_q      <= {SLOTS{1'b0}};
-        owned_q     <= 2'b00;
         pending_q   <= {SLOTS{1'b0}};
         engine_q    <= E_IDLE;
         res_valid_q <= 1'b0;
+      end
+      if (clear) begin
+        open_q  <= {SLOTS{1'b0}};
+        owned_q <= 2'b00;
       end
     end
   end
@@ -697,7 +721,7 @@ module cpn_chk #(
   // corrections never reach in practice.
   reg [7:0] corr_backlog_q;
   wire [8:0] corr_total = {1'b0, corr_backlog_q} + {8'd0, cb_ecc_corr} + {8'd0, xc_ecc_corr} +
-      {8'd0, tb_ecc_corr};
+      {8'd0, tb_ecc_corr} + {8'd0, rd_ecc_corr} + {6'd0, wr_ecc_corr_count};
   wire [8:0] corr_left = corr_total - 9'd1;
 
   reg corr_inc_q;

@@ -7,6 +7,7 @@ module cpn_chk_tree #(
 
     input wire                 in_valid,
     input wire [          1:0] in_slot,
+    input wire [          3:0] kill,      // slots opened again: their beats in the tree are dropped
     input wire [         31:0] in_mask,   // elements taken into the sum
     input wire [         31:0] in_pick,   // at most one element, taken alone
     input wire [32*WORD_W-1:0] in_data,
@@ -63,7 +64,7 @@ module cpn_chk_tree #(
       s1_pick_q  <= {WORD_W{1'b0}};
       for (i = 0; i < 16; i = i + 1) s1_sum_q[i] <= {LIMBS * 17{1'b0}};
     end else begin
-      s1_valid_q <= in_valid;
+      s1_valid_q <= in_valid & ~kill[in_slot];
       if (in_valid) begin
         s1_slot_q <= in_slot;
         s1_pick_q <= pick;
@@ -101,7 +102,7 @@ module cpn_chk_tree #(
       s2_pick_q  <= {WORD_W{1'b0}};
       for (j = 0; j < 4; j = j + 1) s2_sum_q[j] <= {LIMBS * 19{1'b0}};
     end else begin
-      s2_valid_q <= s1_valid_q;
+      s2_valid_q <= s1_valid_q & ~kill[s1_slot_q];
       if (s1_valid_q) begin
         s2_slot_q <= s1_slot_q;
         s2_pick_q <= s1_pick_q;
@@ -135,7 +136,7 @@ module cpn_chk_tree #(
       s3_sum_q   <= {LIMBS * 21{1'b0}};
       s3_pick_q  <= {WORD_W{1'b0}};
     end else begin
-      s3_valid_q <= s2_valid_q;
+      s3_valid_q <= s2_valid_q & ~kill[s2_slot_q];
       if (s2_valid_q) begin
         s3_slot_q <= s2_slot_q;
         s3_sum_q  <= level5;

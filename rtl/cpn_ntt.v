@@ -408,10 +408,18 @@ module cpn_ntt (
   wire sw_err_valid;
   wire [15:0] sw_err_flags;
 
-  // READ ENGINE LANDING STORE CORRECTIONS
-  // The checker counts them with the twiddle buffer's corrections.
+  // SECDED EVENTS OF THE AXI ENGINE STORES
+  // The landing rows name the tile slot of each row, and the write engine the tile slots
+  // of its burst buffer and factor store words. The checker flags and counts them.
   wire rd_ecc_corr;
-  wire tb_rd_ecc_corr = tb_ecc_corr | rd_ecc_corr;
+  wire [1:0] rd_ev_slot;
+  wire rd_ev_fill;
+  wire rd_ev_resp;
+  wire rd_ev_corr;
+  wire rd_ev_uncorr;
+  wire [3:0] wr_ecc_corr_slot;
+  wire [3:0] wr_ecc_uncorr_slot;
+  wire [2:0] wr_ecc_corr_count;
 
   // HELD CONSTANT CHECK OF THE READ ENGINE
   wire rd_const_err;
@@ -809,6 +817,11 @@ module cpn_ntt (
       .tap_data(rd_tap_data),
       .const_err(rd_const_err),
       .ecc_corr(rd_ecc_corr),
+      .ev_slot(rd_ev_slot),
+      .ev_fill(rd_ev_fill),
+      .ev_resp(rd_ev_resp),
+      .ev_corr(rd_ev_corr),
+      .ev_uncorr(rd_ev_uncorr),
       .idle(rd_idle),
       .ls_cmd_valid(ls_rd_cmd_valid),
       .ls_cmd_id(ls_rd_cmd_id),
@@ -853,6 +866,7 @@ module cpn_ntt (
   ) u_wr (
       .clk(clk),
       .rst_n(rst_n),
+      .discard(rs_absorb),
       .cfg_valid(cfg_valid),
       .cfg_batch(cfg_batch),
       .cfg_order(cfg_order),
@@ -919,6 +933,9 @@ module cpn_ntt (
       .tap_first(wr_tap_first),
       .tap_xpose(tap_drain_xpose),
       .tap_data(wr_tap_data),
+      .ecc_corr_slot(wr_ecc_corr_slot),
+      .ecc_uncorr_slot(wr_ecc_uncorr_slot),
+      .ecc_corr_count(wr_ecc_corr_count),
       .idle(wr_idle),
       .ls_cmd_valid(ls_wr_cmd_valid),
       .ls_cmd_tile(ls_wr_cmd_tile),
@@ -1112,6 +1129,7 @@ module cpn_ntt (
       .clk(clk),
       .rst_n(rst_n),
       .cfg_valid(cfg_valid),
+      .clear(rs_clear | (seq_end_valid & rs_end_ready)),
       .cfg_log_n(pass_log_cols),
       .cfg_p(cfg_p),
       .pass_kind(pass_kind),
@@ -1149,12 +1167,17 @@ module cpn_ntt (
       .xc_ecc_corr(xc_ecc_corr),
       .xc_ecc_uncorr(xc_ecc_uncorr),
       .xc_ecc_half(xc_ecc_half),
-      .tb_ecc_corr(tb_rd_ecc_corr),
+      .tb_ecc_corr(tb_ecc_corr),
       .tb_ecc_uncorr(tb_ecc_uncorr),
       .ls_mismatch(ls_mismatch),
-      .rd_done_valid(rd_done_valid),
-      .rd_done_slot(rd_done_slot),
-      .rd_done_err(rd_done_err),
+      .rd_ev_slot(rd_ev_slot),
+      .rd_ev_resp(rd_ev_resp),
+      .rd_ev_corr(rd_ev_corr),
+      .rd_ev_uncorr(rd_ev_uncorr),
+      .rd_ecc_corr(rd_ecc_corr),
+      .wr_ecc_corr_slot(wr_ecc_corr_slot),
+      .wr_ecc_uncorr_slot(wr_ecc_uncorr_slot),
+      .wr_ecc_corr_count(wr_ecc_corr_count),
       .wr_done_valid(wr_done_valid),
       .wr_done_slot(wr_done_slot),
       .wr_done_err(wr_done_err),
@@ -1185,6 +1208,8 @@ module cpn_ntt (
       .rd_done_kind(rd_done_kind),
       .rd_done_slot(rd_done_slot),
       .rd_done_err(rd_done_err),
+      .rd_ecc_uncorr(rd_ev_uncorr & rd_ev_fill),
+      .rd_ecc_slot(rd_ev_slot),
       .ecc_uncorr(cb_ecc_uncorr),
       .ecc_uncorr_half(cb_ecc_uncorr_half),
       .res_valid(res_valid),

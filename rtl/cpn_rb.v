@@ -20,6 +20,8 @@ module cpn_rb (
     input wire [2:0] rd_done_kind,
     input wire [1:0] rd_done_slot,
     input wire       rd_done_err,
+    input wire       rd_ecc_uncorr,   // an uncorrectable landing word of a fill row
+    input wire [1:0] rd_ecc_slot,
     input wire       ecc_uncorr,
     input wire       ecc_uncorr_half,
 
@@ -109,6 +111,7 @@ module cpn_rb (
   reg [SLOTS-1:0] early_live;
   reg [SLOTS-1:0] rresp_hit;
   reg [SLOTS-1:0] ecc_hit;
+  reg [SLOTS-1:0] rd_ecc_hit;  // a landing word names its tile slot
   reg [SLOTS-1:0] rresp_q;
   reg [SLOTS-1:0] ecc_q;
   reg [1:0] age;
@@ -130,6 +133,7 @@ module cpn_rb (
           (pass_q[e] == CPN_PASS_S3);
       early_live[e] = busy_q[e] & ~passed_q[e] & row_tile[e] & ~(issue & (tile_slot == e[1:0]));
       rresp_hit[e] = fill_err & (rd_done_slot == e[1:0]) & early_live[e];
+      rd_ecc_hit[e] = rd_ecc_uncorr & (rd_ecc_slot == e[1:0]) & early_live[e];
     end
     for (e = 0; e < SLOTS; e = e + 1) begin
       age = e[1:0] - head_slot;
@@ -350,7 +354,7 @@ module cpn_rb (
         ecc_q   <= {SLOTS{1'b0}};
       end else begin
         rresp_q <= (rresp_q | rresp_hit) & early_live;
-        ecc_q   <= (ecc_q | ecc_hit) & early_live;
+        ecc_q   <= (ecc_q | ecc_hit | rd_ecc_hit) & early_live;
       end
 
       // job failure

@@ -40,7 +40,8 @@ module cpn_rd #(
     output wire [15:0] done_tile,
     output wire [ 3:0] done_chunk,
     output wire [ 1:0] done_slot,
-    output wire        done_err,    // an R beat of the chunk was not OKAY
+    output wire        done_err,    // an R beat of the chunk was not OKAY, or a table or factor
+                                    // word of it was uncorrectable
 
     // descriptor fetch, from cpn_reg
     input  wire         df_req_valid,
@@ -89,8 +90,14 @@ module cpn_rd #(
     // a held job constant or a staged factor failed its parity
     output wire const_err,
 
-    // a landing word was corrected
-    output reg ecc_corr,
+    // Landing row events, as a row leaves the landing store. ev_slot is the tile slot of the
+    // row, and the events that name it come only for a fill, factor or table row.
+    output reg       ecc_corr,  // a landing word was corrected, in any row
+    output reg [1:0] ev_slot,
+    output reg       ev_fill,   // the row is a fill row or the factor row of one
+    output reg       ev_resp,   // an R beat of the row was not OKAY
+    output reg       ev_corr,   // a landing word of the row was corrected
+    output reg       ev_uncorr, // a landing word of the row was uncorrectable
 
     // no read burst outstanding
     output wire idle,
@@ -153,6 +160,7 @@ module cpn_rd #(
   localparam [2:0] RK_DF = 3'd3;
   localparam [2:0] RK_FACTOR = 3'd4;  // coset factors of a fill row
   localparam [1:0] MULT_NONE = 2'd0;
+  localparam [1:0] BK_DF = 2'd3;  // beat stage kind of a descriptor row
 
   integer       i;
   integer       k;
@@ -775,9 +783,28 @@ module cpn_rd #(
     end
   end
 
+  // A fill row answers its chunk with its R errors only: an uncorrectable word in it replays
+  // the tile through ev_uncorr, so that the record names the ECC error and not the response.
+  // Table and factor beats still answer with both, because a poisoned table entry is
+  // reloaded through the chunk's error.
+  wire lq_tile = lq_fill | (lq_beat & (lq_kind != BK_DF));
+
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ecc_corr <= 1'b0;
-    else ecc_corr <= (lq_fill | lq_beat) & (|(land_corr & row_beats));
+    if (!rst_n) begin
+      ecc_corr  <= 1'b0;
+      ev_slot   <= 2'd0;
+      ev_fill   <= 1'b0;
+      ev_resp   <= 1'b0;
+      ev_corr   <= 1'b0;
+      ev_uncorr <= 1'b0;
+    end else begin
+      ecc_corr  <= (lq_fill | lq_beat) & (|(land_corr & row_beats));
+      ev_slot   <= lq_slot;
+      ev_fill   <= lq_fill;
+      ev_resp   <= lq_tile & (|(lq_err & row_beats));
+      ev_corr   <= lq_tile & (|(land_corr & row_beats));
+      ev_uncorr <= lq_tile & (|(land_uncorr & row_beats));
+    end
   end
 
   // DELIVERY
@@ -800,7 +827,7 @@ module cpn_rd #(
       .fl_word(lq_word),
       .fl_slot(lq_slot),
       .fl_id(lq_id),
-      .fl_err(|row_err),
+      .fl_err(|lq_err),
       .fl_close(lq_close),
       .fl_data(row_data),
       .fl_parity(row_parity),

@@ -7,6 +7,10 @@ module cpn_wr #(
     input wire clk,
     input wire rst_n,
 
+    // Every write not yet at a port is dropped by the release gate (a lockstep quiesce), so
+    // the drain multiply throws its staged factors away and stops waiting for them.
+    input wire discard,
+
     // job constants, from cpn_seq
     input wire        cfg_valid,
     input wire [31:0] cfg_batch,
@@ -35,7 +39,7 @@ module cpn_wr #(
     output wire [15:0] done_tile,
     output wire [ 3:0] done_chunk,
     output wire [ 1:0] done_slot,
-    output wire        done_err,    // a B response stayed not OKAY, or a word was lost
+    output wire        done_err,    // a B response stayed not OKAY
 
     // gathers from cpn_cbuf
     output wire                 sr_valid,
@@ -94,6 +98,12 @@ module cpn_wr #(
     output wire [         31:0] tap_first,  // elements that are output 0 of a row
     output wire                 tap_xpose,  // tap_first holds the tbuf entry of element 0
     output wire [32*WORD_W-1:0] tap_data,
+
+    // SECDED events of the burst buffers and factor stores, to cpn_chk: the tile slots of
+    // the words read this cycle that were corrected or uncorrectable, and the corrections
+    output reg [3:0] ecc_corr_slot,
+    output reg [3:0] ecc_uncorr_slot,
+    output reg [2:0] ecc_corr_count,
 
     // no write burst outstanding
     output wire idle,
@@ -583,8 +593,10 @@ module cpn_wr #(
   wire              proc_read;
   wire              proc_half;
   wire [HALF_W-1:0] proc_data;
+  wire              proc_corr;
   wire              proc_uncorr;
   wire              proc_bad;
+  wire [       1:0] proc_fixed;
 
   cpn_wr_mul #(
       .WORD_W(WORD_W),
@@ -592,6 +604,7 @@ module cpn_wr #(
   ) u_mul (
       .clk(clk),
       .rst_n(rst_n),
+      .discard(discard),
       .fct_valid(fct_valid),
       .fct_ready(fct_ready),
       .fct_data(fct_data),
@@ -603,9 +616,11 @@ module cpn_wr #(
       .proc_read(proc_read),
       .proc_half(proc_half),
       .proc_data(proc_data),
+      .proc_corr(proc_corr),
       .proc_uncorr(proc_uncorr),
       .proc_done(proc_done),
       .proc_bad(proc_bad),
+      .proc_fixed(proc_fixed),
       .dm_req(dm_req),
       .dm_grant(dm_grant),
       .dm_tag(dm_tag),
@@ -630,6 +645,7 @@ module cpn_wr #(
   wire [       1:0] beat_buf    [0:1];
   wire [       3:0] beat_index  [0:1];
   wire [BEAT_W-1:0] beat_data   [0:1];
+  wire [       1:0] beat_corr;
   wire [       1:0] beat_uncorr;
   wire [       1:0] w_free_buf;
   wire [       1:0] w_free_index[0:1];
@@ -837,6 +853,7 @@ module cpn_wr #(
       .proc_buf(proc_ptr),
       .proc_half(proc_half),
       .proc_data(proc_data),
+      .proc_corr(proc_corr),
       .proc_uncorr(proc_uncorr),
       .beat_read(beat_read),
       .beat_buf0(beat_buf[0]),
@@ -845,6 +862,7 @@ module cpn_wr #(
       .beat_index1(beat_index[1]),
       .beat_data0(beat_data[0]),
       .beat_data1(beat_data[1]),
+      .beat_corr(beat_corr),
       .beat_uncorr(beat_uncorr)
   );
 
@@ -881,22 +899,29 @@ module cpn_wr #(
       .busy(ck_busy)
   );
 
-  // LOST WORDS
-  // A drain word that fails its ECC decode still goes out, and its tile slot is marked so
-  // that the next chunk answered for that slot carries an error and the tile is replayed.
-  // The mark is always set before the B response of the burst that carried the word.
+  // SECDED EVENTS
+  // A drain word that fails its ECC decode still goes out. Its tile slot is reported to
+  // cpn_chk, which flags the tile ECC_UNCORR so that its verdict replays it, and a corrected
+  // word is counted there. A beat is judged as it is decoded for its W channel, a multiply
+  // operand half as it issues, so a word read more than once is judged once. Every event of
+  // a burst comes before its B response, and so before its tile is closed.
   reg [1:0] beat_read_q;
   reg [1:0] beat_decoded;
-  reg [1:0] beat_slot_q  [0:1];
-  reg [1:0] beat_slot_q2 [0:1];
-  reg [3:0] lost;
-  reg [3:0] lost_mark;
+  reg [1:0] beat_slot_q[0:1];
+  reg [1:0] beat_slot_q2[0:1];
+  reg [3:0] corr_mark;
+  reg [3:0] uncorr_mark;
+  wire [1:0] beat_fixed = beat_decoded & beat_corr;
+  wire [1:0] proc_slot = b_wslot[proc_ptr];
 
   always @(*) begin
     for (i = 0; i < 4; i = i + 1) begin
-      lost_mark[i] = proc_bad & (b_wslot[proc_ptr] == i[1:0]);
-      if (beat_decoded[0] && beat_uncorr[0] && beat_slot_q2[0] == i[1:0]) lost_mark[i] = 1'b1;
-      if (beat_decoded[1] && beat_uncorr[1] && beat_slot_q2[1] == i[1:0]) lost_mark[i] = 1'b1;
+      uncorr_mark[i] = proc_bad & (proc_slot == i[1:0]);
+      corr_mark[i]   = (|proc_fixed) & (proc_slot == i[1:0]);
+      if (beat_decoded[0] && beat_uncorr[0] && beat_slot_q2[0] == i[1:0]) uncorr_mark[i] = 1'b1;
+      if (beat_decoded[1] && beat_uncorr[1] && beat_slot_q2[1] == i[1:0]) uncorr_mark[i] = 1'b1;
+      if (beat_fixed[0] && beat_slot_q2[0] == i[1:0]) corr_mark[i] = 1'b1;
+      if (beat_fixed[1] && beat_slot_q2[1] == i[1:0]) corr_mark[i] = 1'b1;
     end
   end
 
@@ -908,22 +933,24 @@ module cpn_wr #(
       beat_slot_q[1]  <= 2'd0;
       beat_slot_q2[0] <= 2'd0;
       beat_slot_q2[1] <= 2'd0;
-      lost            <= 4'd0;
+      ecc_corr_slot   <= 4'd0;
+      ecc_uncorr_slot <= 4'd0;
+      ecc_corr_count  <= 3'd0;
     end else begin
-      beat_read_q     <= beat_read;
-      beat_decoded    <= beat_read_q;
-      beat_slot_q[0]  <= b_wslot[beat_buf[0]];
-      beat_slot_q[1]  <= b_wslot[beat_buf[1]];
+      beat_read_q <= beat_read;
+      beat_decoded <= beat_read_q;
+      beat_slot_q[0] <= b_wslot[beat_buf[0]];
+      beat_slot_q[1] <= b_wslot[beat_buf[1]];
       beat_slot_q2[0] <= beat_slot_q[0];
       beat_slot_q2[1] <= beat_slot_q[1];
-      for (i = 0; i < 4; i = i + 1) begin
-        if (lost_mark[i]) lost[i] <= 1'b1;
-        else if (done_valid && done_slot == i[1:0]) lost[i] <= 1'b0;
-      end
+      ecc_corr_slot <= corr_mark;
+      ecc_uncorr_slot <= uncorr_mark;
+      ecc_corr_count  <= {2'd0, proc_fixed[0]} + {2'd0, proc_fixed[1]} + {2'd0, beat_fixed[0]} +
+          {2'd0, beat_fixed[1]};
     end
   end
 
-  assign done_err = ck_done_err | lost[done_slot];
+  assign done_err = ck_done_err;
 
   // IDLE
   assign idle = quiet & ~record_busy & ~send_busy & ~(|b_valid);

@@ -31,6 +31,7 @@ module cpn_wr_buf #(
     input  wire [          1:0] proc_buf,
     input  wire                 proc_half,
     output wire [16*WORD_W-1:0] proc_data,
+    output wire                 proc_corr,   // a word of the half was corrected
     output wire                 proc_uncorr,
 
     // beat reads for the W channels, data two cycles later
@@ -41,6 +42,7 @@ module cpn_wr_buf #(
     input  wire [         3:0] beat_index1,
     output wire [2*WORD_W-1:0] beat_data0,
     output wire [2*WORD_W-1:0] beat_data1,
+    output wire [         1:0] beat_corr,
     output wire [         1:0] beat_uncorr
 );
 
@@ -233,9 +235,9 @@ module cpn_wr_buf #(
 
   // DECODERS
   wire [15:0] proc_element_uncorr;
-  wire [15:0] proc_element_corr_unused;
+  wire [15:0] proc_element_corr;
   wire [1:0] beat_element_uncorr[0:1];
-  wire [3:0] beat_element_corr_unused;
+  wire [1:0] beat_element_corr[0:1];
 
   generate
     for (element = 0; element < 16; element = element + 1) begin : g_proc_dec
@@ -249,7 +251,7 @@ module cpn_wr_buf #(
           .pos   (POS),
           .step  (5'd0),
           .data  (proc_data[WORD_W*element+:WORD_W]),
-          .corr  (proc_element_corr_unused[element]),
+          .corr  (proc_element_corr[element]),
           .uncorr(proc_element_uncorr[element])
       );
     end
@@ -265,7 +267,7 @@ module cpn_wr_buf #(
           .pos   ({10'd0, beat_index_q[0][2:0], POS_LOW}),
           .step  (5'd0),
           .data  (beat_data0[WORD_W*element+:WORD_W]),
-          .corr  (beat_element_corr_unused[element]),
+          .corr  (beat_element_corr[0][element]),
           .uncorr(beat_element_uncorr[0][element])
       );
 
@@ -277,13 +279,15 @@ module cpn_wr_buf #(
           .pos   ({10'd0, beat_index_q[1][2:0], POS_LOW}),
           .step  (5'd0),
           .data  (beat_data1[WORD_W*element+:WORD_W]),
-          .corr  (beat_element_corr_unused[2+element]),
+          .corr  (beat_element_corr[1][element]),
           .uncorr(beat_element_uncorr[1][element])
       );
     end
   endgenerate
 
+  assign proc_corr   = |proc_element_corr;
   assign proc_uncorr = |proc_element_uncorr;
+  assign beat_corr   = {|beat_element_corr[1], |beat_element_corr[0]};
   assign beat_uncorr = {|beat_element_uncorr[1], |beat_element_uncorr[0]};
 
 endmodule

@@ -6,6 +6,10 @@ module cpn_wr_mul #(
     input wire clk,
     input wire rst_n,
 
+    // Every write not yet at a port is dropped, so staged factors are thrown away and
+    // multiply bursts issue without them.
+    input wire discard,
+
     // factors from cpn_rd, in burst order
     input  wire                fct_valid,
     output wire                fct_ready,
@@ -20,9 +24,11 @@ module cpn_wr_mul #(
     output wire                  proc_read,     // buffer half read, data two cycles later
     output wire                  proc_half,
     input  wire [ 16*WORD_W-1:0] proc_data,
+    input  wire                  proc_corr,
     input  wire                  proc_uncorr,
     output wire                  proc_done,     // second half issued
     output wire                  proc_bad,      // an operand of the issued half was uncorrectable
+    output wire [           1:0] proc_fixed,    // its buffer (0) or store (1) operand was corrected
 
     // PE issue
     output wire                 dm_req,
@@ -66,9 +72,20 @@ module cpn_wr_mul #(
   wire fetched;  // lower half held, upper half out of the decoders this cycle
   wire dm_take = dm_req & dm_grant;
 
-  assign fct_ready = fct_count != 5'd16;
+  // While discard is high, factor beats are taken and dropped and the staging stays empty,
+  // so no factor of a dropped run is left for a later burst. A new multiply burst then
+  // issues with zero factors, because its write never reaches memory. The input is taken a
+  // cycle late, to keep it off the operand select.
+  reg discard_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) discard_q <= 1'b0;
+    else discard_q <= discard;
+  end
+
+  assign fct_ready = discard_q | (fct_count != 5'd16);
   wire st_ready;
-  assign dm_req = proc_valid & fetched & (proc_reissue ? st_ready : (fct_count == 5'd16));
+  assign dm_req = proc_valid & fetched &
+      (proc_reissue ? st_ready : (discard_q | (fct_count == 5'd16)));
   assign proc_done = dm_take & dm_second;
 
   always @(posedge clk or negedge rst_n) begin
@@ -79,12 +96,14 @@ module cpn_wr_mul #(
       if (fct_valid && fct_ready) fct_count <= fct_count + 5'd1;
       if (dm_take) dm_second <= ~dm_second;
       if (proc_done && !proc_reissue) fct_count <= 5'd0;
+      if (discard_q) fct_count <= 5'd0;
     end
   end
 
   always @(posedge clk) begin
     for (i = 0; i < 16; i = i + 1)
-    if (fct_valid && fct_ready && fct_count[3:0] == i[3:0]) fct_q[i*BEAT_W+:BEAT_W] <= fct_data;
+    if (fct_valid && fct_ready && !discard_q && fct_count[3:0] == i[3:0])
+      fct_q[i*BEAT_W+:BEAT_W] <= fct_data;
   end
 
   // OPERAND READS
@@ -95,6 +114,7 @@ module cpn_wr_mul #(
   reg               proc_data_valid;
   reg               proc_data_upper;
   reg               proc_low_valid;
+  reg               proc_low_corr;
   reg               proc_low_uncorr;
   reg  [HALF_W-1:0] proc_low;
   wire              proc_low_land = proc_data_valid & ~proc_data_upper;
@@ -106,6 +126,7 @@ module cpn_wr_mul #(
       proc_data_valid   <= 1'b0;
       proc_data_upper   <= 1'b0;
       proc_low_valid    <= 1'b0;
+      proc_low_corr     <= 1'b0;
       proc_low_uncorr   <= 1'b0;
     end else begin
       proc_read_q       <= proc_valid & ~proc_done;
@@ -114,6 +135,7 @@ module cpn_wr_mul #(
       proc_data_upper   <= proc_read_upper_q;
       if (proc_done) proc_low_valid <= 1'b0;
       else if (proc_low_land) proc_low_valid <= 1'b1;
+      if (proc_low_land) proc_low_corr <= proc_corr;
       if (proc_low_land) proc_low_uncorr <= proc_uncorr;
     end
   end
@@ -130,7 +152,8 @@ module cpn_wr_mul #(
   // A store counts the segments of its burst still waiting for a final B response.
   reg [1:0] st_refs[0:STORES-1];
   reg [STORES-1:0] st_free;
-  wire [HALF_W-1:0] fct_half = dm_second ? fct_q[ROW_W-1:HALF_W] : fct_q[HALF_W-1:0];
+  wire [HALF_W-1:0] fct_half = discard_q ? {HALF_W{1'b0}} :
+      dm_second ? fct_q[ROW_W-1:HALF_W] : fct_q[HALF_W-1:0];
 
   always @(*) begin
     alloc_store = {STORE_BITS{1'b0}};
@@ -170,9 +193,11 @@ module cpn_wr_mul #(
   reg                   st_data_valid;
   reg                   st_data_upper;
   reg                   st_low_valid;
+  reg                   st_low_corr;
   reg                   st_low_uncorr;
   reg  [    HALF_W-1:0] st_low;
   wire [    HALF_W-1:0] st_data;
+  wire                  st_corr;
   wire                  st_uncorr;
   wire                  st_read = proc_valid & proc_reissue & ~st_write;
   wire                  st_low_land = st_data_valid & ~st_data_upper;
@@ -187,6 +212,7 @@ module cpn_wr_mul #(
       st_data_valid   <= 1'b0;
       st_data_upper   <= 1'b0;
       st_low_valid    <= 1'b0;
+      st_low_corr     <= 1'b0;
       st_low_uncorr   <= 1'b0;
     end else begin
       st_write        <= dm_take & ~proc_reissue;
@@ -198,6 +224,7 @@ module cpn_wr_mul #(
       st_data_upper   <= st_read_upper_q;
       if (proc_done) st_low_valid <= 1'b0;
       else if (st_low_land) st_low_valid <= 1'b1;
+      if (st_low_land) st_low_corr <= st_corr;
       if (st_low_land) st_low_uncorr <= st_uncorr;
     end
   end
@@ -213,7 +240,7 @@ module cpn_wr_mul #(
   wire [HALF_CODE_W-1:0] st_wcode;
   wire [HALF_CODE_W-1:0] st_rcode;
   wire [15:0] st_element_uncorr;
-  wire [15:0] st_element_corr_unused;
+  wire [15:0] st_element_corr;
 
   genvar element;
   generate
@@ -237,12 +264,13 @@ module cpn_wr_mul #(
           .pos   (POS),
           .step  (5'd0),
           .data  (st_data[WORD_W*element+:WORD_W]),
-          .corr  (st_element_corr_unused[element]),
+          .corr  (st_element_corr[element]),
           .uncorr(st_element_uncorr[element])
       );
     end
   endgenerate
 
+  assign st_corr   = |st_element_corr;
   assign st_uncorr = |st_element_uncorr;
 
   cpn_ram_sp #(
@@ -261,8 +289,13 @@ module cpn_wr_mul #(
   assign dm_lane_en = 16'hFFFF;
   assign drain_a = dm_second ? proc_data : proc_low;
   assign drain_b = proc_reissue ? (dm_second ? st_data : st_low) : fct_half;
+  // Both are judged as the half issues, once a half however often it was read.
   assign proc_bad = dm_take & (dm_second ? proc_uncorr | (proc_reissue & st_uncorr) :
       proc_low_uncorr | (proc_reissue & st_low_uncorr));
+  assign proc_fixed = {
+    dm_take & proc_reissue & (dm_second ? st_corr : st_low_corr),
+    dm_take & (dm_second ? proc_corr : proc_low_corr)
+  };
 
   reg [CPN_PT_W-1:0] tag;
   always @(*) begin

@@ -74,6 +74,24 @@ module cpn_ram_hook #(
     end
   end
 
+  // The inputs of the next edge are settled at the falling edge, so a word
+  // about to be read is flipped there.
+  always @(negedge clk) begin
+    if (cpn_tb_pkg::read_flip_on && en && !we && cpn_tb_pkg::read_flip_ram.exists(index)) begin
+      int position;
+      cpn_tb_pkg::read_flip_on = 0;
+      position = cpn_tb_pkg::read_flip_pair ? $urandom_range(62) : $urandom_range(WIDTH - 1);
+      cpn_ram_sp_model.flip_bit(addr, BitW'(position));
+      if (cpn_tb_pkg::read_flip_pair) cpn_ram_sp_model.flip_bit(addr, BitW'(position + 1));
+      cpn_tb_pkg::flip_outcome = 0;
+      watched = int'(addr);
+      cpn_tb_pkg::flips_done++;
+      $display("[%0d] fault: %m word %0d %s flipped before its read", cpn_tb_pkg::cycle, addr,
+               cpn_tb_pkg::read_flip_pair ? $sformatf("bits %0d and %0d", position, position + 1) :
+               $sformatf("bit %0d", position));
+    end
+  end
+
   // The model writes on the rising edge, so the word is read or replaced at the
   // falling edge after the write.
   always @(posedge clk) begin

@@ -26,6 +26,13 @@ bit write_flip_ram[int];
 bit write_flip_pair;
 int write_flip_skip;  // armed writes let through first
 
+// FLIP BEFORE A READ
+// A word that is read only on rare paths, such as a factor store word that only
+// a reissued burst reads, is flipped just before the first read of an armed RAM.
+bit read_flip_on;
+bit read_flip_ram[int];
+bit read_flip_pair;
+
 // STALE WORD
 // The armed RAM keeps what its word holds after the first write, and puts
 // that value back after the first write from cycle stale_after on.
@@ -107,6 +114,15 @@ class cpn_fault;
     write_flip_skip = $urandom_range(63);
     write_flip_on = write_flip_ram.num() > 0;
     return write_flip_ram.num();
+  endfunction
+
+  // Arms every RAM whose path contains the unit name, for a flip before its next read
+  function int arm_read_flip(string unit, bit pair);
+    read_flip_ram.delete();
+    foreach (ram_path[i]) if (contains(ram_path[i], unit)) read_flip_ram[i] = 1;
+    read_flip_pair = pair;
+    read_flip_on = read_flip_ram.num() > 0;
+    return read_flip_ram.num();
   endfunction
 
   task flip(int ram, int word, int bit_index);

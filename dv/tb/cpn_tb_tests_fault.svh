@@ -880,9 +880,36 @@
     end
   endtask
 
+  // The factor store is read only when a drain burst is written again after
+  // an error response, so one B of the job is answered SLVERR and the store
+  // word that the reissue reads first is flipped just before that read.
+  task reissue_flip(cpn_job record, string unit, bit pair, output bit armed);
+    longint unsigned limit;
+    int bursts;
+    cpn_err_rule rule;
+    armed = 0;
+    flip_outcome = 0;
+    limit = cycle + env.record_limit(record.d);
+    bursts = int'(record.d.dst_bytes / 1024);
+    rule = env.add_error(1, record.d.dst, record.d.dst + record.d.dst_bytes, CPN_RESP_SLVERR,
+                         $urandom_range(bursts > 1 ? bursts - 1 : 0), 1);
+    if (env.fault.arm_read_flip(unit, pair) == 0) begin
+      fail($sformatf("fault injector: no RAM model under a path with '%s'", unit));
+      return;
+    end
+    while (read_flip_on && !env.record_written() && cycle < limit) @(posedge env.ctl.clk);
+    if (read_flip_on) begin
+      read_flip_on = 0;
+      return;
+    end
+    armed = 1;
+    while (flip_outcome == 0 && !env.record_written() && cycle < limit) @(posedge env.ctl.clk);
+  endtask
+
   // One job for the read engine's landing rows, one for the write engine's
   // burst buffers and one inverse coset job for its factor store (+PAIR=1
-  // for two-bit flips)
+  // for two-bit flips). The factor store round also has the BRESP reissue
+  // that reads the store, with its retry and error record.
   task ecc_axi_store();
     cpn_desc d;
     cpn_job record;
@@ -895,6 +922,10 @@
     bit [31:0] retries;
     bit [31:0] corrected;
     bit [15:0] flags;
+    bit [15:0] reissue_flag;
+    int unsigned reissues;
+    int ecc_records;
+    int bresp_records;
     bit pair;
     bit armed;
 `ifndef CPN_RAM_BACKDOOR
@@ -913,8 +944,14 @@
       env.submit(d, 1, record);
       record.fault = 1;
       record.extra_cycles = ERROR_CYCLES;
-      repeat ($urandom_range(100, 3_000)) @(posedge env.ctl.clk);
-      store_flip(record, units[round], pair, armed);
+      reissues = round == 2;
+      reissue_flag = reissues != 0 ? 16'h1 << CPN_EF_BRESP : 16'h0;
+      if (reissues != 0) begin
+        reissue_flip(record, units[round], pair, armed);
+      end else begin
+        repeat ($urandom_range(100, 3_000)) @(posedge env.ctl.clk);
+        store_flip(record, units[round], pair, armed);
+      end
       env.check_next();
       env.lite.read(CPN_R_ECC_CORRECTED, corrected_after);
       env.lite.read(CPN_R_TILE_RETRIES, retries_after);
@@ -930,15 +967,23 @@
       if (corrected_after - corrected_before != corrected || retries_after - retries_before != retries)
         fail($sformatf("ECC_CORRECTED and TILE_RETRIES moved by %0d and %0d, the record counts %0d and %0d",
                        corrected_after - corrected_before, retries_after - retries_before, corrected, retries));
-      if (!pair && (corrected != 1 || retries != 0 || flags != 16'h1 << CPN_EF_ECC_CORR))
-        fail($sformatf("one-bit flip in a store under '%s': record corrected %0d, retries %0d, flags %h, expected 1, 0 and ECC_CORR alone",
-                       units[round], corrected, retries, flags));
-      if (pair && (retries != 1 || !flags[CPN_EF_ECC_UNCORR]))
-        fail($sformatf("two-bit flip in a store under '%s': record retries %0d, flags %h, expected one replay and ECC_UNCORR",
-                       units[round], retries, flags));
-      if (pair && (records.size() != 1 || records[0].kind != CPN_EF_ECC_UNCORR || records[0].final_record))
-        fail($sformatf("two-bit flip: %0d error records, expected one of kind %0d that is not final",
-                       records.size(), CPN_EF_ECC_UNCORR));
+      if (!pair && (corrected != 1 || retries != reissues || flags != ((16'h1 << CPN_EF_ECC_CORR) | reissue_flag)))
+        fail($sformatf("one-bit flip in a store under '%s': record corrected %0d, retries %0d, flags %h, expected 1, %0d and flags %h",
+                       units[round], corrected, retries, flags, reissues, (16'h1 << CPN_EF_ECC_CORR) | reissue_flag));
+      if (pair && (retries != 1 + reissues || !flags[CPN_EF_ECC_UNCORR] || flags[CPN_EF_RRESP] ||
+                   flags[CPN_EF_BRESP] != (reissues != 0)))
+        fail($sformatf("two-bit flip in a store under '%s': record retries %0d, flags %h, expected %0d retries and ECC_UNCORR%s",
+                       units[round], retries, flags, 1 + reissues, reissues != 0 ? " with BRESP" : " without a response error"));
+      ecc_records = 0;
+      bresp_records = 0;
+      foreach (records[i]) begin
+        if (records[i].kind == CPN_EF_ECC_UNCORR && !records[i].final_record) ecc_records++;
+        if (records[i].kind == CPN_EF_BRESP && !records[i].final_record) bresp_records++;
+      end
+      if (records.size() != ecc_records + bresp_records || ecc_records != int'(pair) || bresp_records != reissues)
+        fail($sformatf("%s flip in a store under '%s': %0d error records, %0d of kind %0d and %0d of kind %0d, expected %0d and %0d, none final",
+                       pair ? "two-bit" : "one-bit", units[round], records.size(), ecc_records, CPN_EF_ECC_UNCORR,
+                       bresp_records, CPN_EF_BRESP, int'(pair), reissues));
     end
     env.expect_idle("after the store flips");
     env.run_job(job(3, 12, 2, 1, 1, 1));

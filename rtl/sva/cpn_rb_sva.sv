@@ -12,6 +12,8 @@ module cpn_rb_sva (
     input logic [ 2:0] rd_done_kind,
     input logic [ 1:0] rd_done_slot,
     input logic        rd_done_err,
+    input logic        rd_ecc_uncorr,
+    input logic [ 1:0] rd_ecc_slot,
     input logic        ecc_uncorr,
     input logic        ecc_uncorr_half,
     input logic        res_valid,
@@ -47,7 +49,7 @@ module cpn_rb_sva (
   logic rewound;  // a replay was decided in this job
   logic [3:0] rewinding;  // replayed, not issued again
   logic [3:0] half;
-  logic [3:0] early_seen;  // fill read error or cbuf ECC error on the half since issue
+  logic [3:0] early_seen;  // fill read or landing ECC error, or cbuf ECC error on the half, since issue
   logic commit_h1;
   logic [1:0] commit_slot_h1;
 
@@ -85,7 +87,8 @@ module cpn_rb_sva (
       commit_h1 <= commit_valid;
       commit_slot_h1 <= commit_slot;
       for (int s = 0; s < 4; s++) begin
-        if ((fill_err && rd_done_slot == 2'(s)) || (ecc_uncorr && ecc_uncorr_half == half[s]))
+        if ((fill_err && rd_done_slot == 2'(s)) || (rd_ecc_uncorr && rd_ecc_slot == 2'(s)) ||
+            (ecc_uncorr && ecc_uncorr_half == half[s]))
           early_seen[s] <= 1'b1;
       end
       if (replay_valid) rewinding[replay_slot] <= 1'b1;
@@ -181,6 +184,8 @@ bind cpn_rb cpn_rb_sva u_rb_sva (
     .rd_done_kind(rd_done_kind),
     .rd_done_slot(rd_done_slot),
     .rd_done_err(rd_done_err),
+    .rd_ecc_uncorr(rd_ecc_uncorr),
+    .rd_ecc_slot(rd_ecc_slot),
     .ecc_uncorr(ecc_uncorr),
     .ecc_uncorr_half(ecc_uncorr_half),
     .res_valid(res_valid),

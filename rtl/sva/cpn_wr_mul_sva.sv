@@ -5,6 +5,7 @@ module cpn_wr_mul_sva #(
     input logic                       clk,
     input logic                       rst_n,
     input logic [                4:0] fct_count,
+    input logic                       discard_q,
     input logic                       dm_req,
     input logic                       dm_grant,
     input logic                       dm_second,
@@ -22,9 +23,12 @@ module cpn_wr_mul_sva #(
   // STAGING
   staging_bound :
   assert property (@(posedge clk) disable iff (!rst_n) fct_count <= 5'd16);
+  // While writes are discarded a new burst issues without its factors, and none are kept.
   new_burst_staged :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dm_req && !proc_reissue |-> fct_count == 5'd16);
+      dm_req && !proc_reissue && !discard_q |-> fct_count == 5'd16);
+  discard_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) discard_q |=> fct_count == 5'd0);
   halves_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       dm_req && dm_grant && !dm_second |=> dm_req && dm_second);
@@ -47,6 +51,7 @@ bind cpn_wr_mul cpn_wr_mul_sva #(
     .clk(clk),
     .rst_n(rst_n),
     .fct_count(fct_count),
+    .discard_q(discard_q),
     .dm_req(dm_req),
     .dm_grant(dm_grant),
     .dm_second(dm_second),

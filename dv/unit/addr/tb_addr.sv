@@ -266,6 +266,7 @@ module tb_addr;
   ) u_wr (
       .clk(clk),
       .rst_n(rst_n),
+      .discard(1'b0),
       .cfg_valid(1'b1),
       .cfg_batch(32'd1),
       .cfg_order(1'b0),

@@ -274,6 +274,7 @@ module tb_axi;
   ) u_wr (
       .clk(clk),
       .rst_n(rst_n),
+      .discard(1'b0),
       .cfg_valid(cfg_valid),
       .cfg_batch(cfg_batch),
       .cfg_order(cfg_order),

@@ -55,8 +55,13 @@ module tb_chk;
   logic pe_err_const = 0;
   logic cb_ecc_corr = 0, cb_ecc_corr_half = 0, cb_ecc_uncorr = 0, cb_ecc_uncorr_half = 0;
   logic tb_ecc_corr = 0, tb_ecc_uncorr = 0, ls_mismatch = 0;
-  logic rd_done_valid = 0, rd_done_err = 0, wr_done_valid = 0, wr_done_err = 0;
-  logic [1:0] rd_done_slot = 0, wr_done_slot = 0;
+  logic clear = 0;
+  logic rd_ev_resp = 0, rd_ev_corr = 0, rd_ev_uncorr = 0, rd_ecc_corr = 0;
+  logic [1:0] rd_ev_slot = 0;
+  logic [3:0] wr_ecc_corr_slot = 0, wr_ecc_uncorr_slot = 0;
+  logic [2:0] wr_ecc_corr_count = 0;
+  logic wr_done_valid = 0, wr_done_err = 0;
+  logic [1:0] wr_done_slot = 0;
   wire res_valid, res_pass, sw_err_valid, corr_inc;
   wire [1:0] res_slot;
   wire [15:0] res_flags, sw_err_flags;
@@ -68,6 +73,7 @@ module tb_chk;
       .clk(clk),
       .rst_n(rst_n),
       .cfg_valid(cfg_valid),
+      .clear(clear),
       .cfg_log_n(cfg_log_n),
       .cfg_p(cfg_p),
       .pass_kind(pass_kind),
@@ -108,9 +114,14 @@ module tb_chk;
       .tb_ecc_corr(tb_ecc_corr),
       .tb_ecc_uncorr(tb_ecc_uncorr),
       .ls_mismatch(ls_mismatch),
-      .rd_done_valid(rd_done_valid),
-      .rd_done_slot(rd_done_slot),
-      .rd_done_err(rd_done_err),
+      .rd_ev_slot(rd_ev_slot),
+      .rd_ev_resp(rd_ev_resp),
+      .rd_ev_corr(rd_ev_corr),
+      .rd_ev_uncorr(rd_ev_uncorr),
+      .rd_ecc_corr(rd_ecc_corr),
+      .wr_ecc_corr_slot(wr_ecc_corr_slot),
+      .wr_ecc_uncorr_slot(wr_ecc_uncorr_slot),
+      .wr_ecc_corr_count(wr_ecc_corr_count),
       .wr_done_valid(wr_done_valid),
       .wr_done_slot(wr_done_slot),
       .wr_done_err(wr_done_err),
@@ -194,25 +205,53 @@ module tb_chk;
       pe_err_range <= 16'd0;
       @(posedge clk);
     end
+    // ECC events come from cbuf by half, or from a landing row or a write engine store by
+    // tile slot.
     if (inject[CPN_EF_ECC_UNCORR]) begin
-      cb_ecc_uncorr <= 1'b1;
-      cb_ecc_uncorr_half <= half;
+      case ($urandom_range(0, 2))
+        0: begin
+          cb_ecc_uncorr <= 1'b1;
+          cb_ecc_uncorr_half <= half;
+        end
+        1: begin
+          rd_ev_uncorr <= 1'b1;
+          rd_ev_slot   <= slot;
+        end
+        default: wr_ecc_uncorr_slot <= 4'd1 << slot;
+      endcase
       @(posedge clk);
       cb_ecc_uncorr <= 1'b0;
+      rd_ev_uncorr <= 1'b0;
+      wr_ecc_uncorr_slot <= 4'd0;
     end
     if (inject[CPN_EF_ECC_CORR]) begin
-      cb_ecc_corr <= 1'b1;
-      cb_ecc_corr_half <= half;
+      case ($urandom_range(0, 2))
+        0: begin
+          cb_ecc_corr <= 1'b1;
+          cb_ecc_corr_half <= half;
+        end
+        1: begin
+          rd_ev_corr  <= 1'b1;
+          rd_ecc_corr <= 1'b1;
+          rd_ev_slot  <= slot;
+        end
+        default: begin
+          wr_ecc_corr_slot  <= 4'd1 << slot;
+          wr_ecc_corr_count <= 3'd1;
+        end
+      endcase
       @(posedge clk);
       cb_ecc_corr <= 1'b0;
+      rd_ev_corr <= 1'b0;
+      rd_ecc_corr <= 1'b0;
+      wr_ecc_corr_slot <= 4'd0;
+      wr_ecc_corr_count <= 3'd0;
     end
     if (inject[CPN_EF_RRESP]) begin
-      rd_done_valid <= 1'b1;
-      rd_done_slot  <= slot;
-      rd_done_err   <= 1'b1;
+      rd_ev_resp <= 1'b1;
+      rd_ev_slot <= slot;
       @(posedge clk);
-      rd_done_valid <= 1'b0;
-      rd_done_err   <= 1'b0;
+      rd_ev_resp <= 1'b0;
       @(posedge clk);
     end
     if (inject[CPN_EF_BRESP]) begin
@@ -241,6 +280,36 @@ module tb_chk;
     open_busy = 0;
   endtask
 
+  // A replay opens its slot again while the last beat of the old attempt may still be on its
+  // way through the fill tree. That beat must not reach the new attempt's sums.
+  task automatic stale_open(input logic [1:0] slot, input bit half);
+    int lead = $urandom_range(0, 3);  // cycles from the stale beat to the open
+    open_tile(slot, half);
+    while (open_busy || fill_busy) @(posedge clk);
+    open_busy = 1;
+    fill_busy = 1;
+    for (int c = 0; c <= lead; c++) begin
+      if (c == 0) begin
+        tap_fill_valid <= 1'b1;
+        tap_fill_half  <= half;
+        tap_fill_word  <= 13'(16 * $urandom_range(0, 15));
+        tap_fill_wmask <= 16'hFFFF;
+        for (int e = 0; e < 32; e++) tap_fill_data[W*e+:W] <= random_below(cfg_p);
+      end
+      if (c == lead) begin
+        open_valid <= 1'b1;
+        open_slot  <= slot;
+        open_half  <= half;
+      end
+      @(posedge clk);
+      tap_fill_valid <= 1'b0;
+      open_valid <= 1'b0;
+    end
+    @(posedge clk);
+    open_busy = 0;
+    fill_busy = 0;
+  endtask
+
   // The result comes back as {restage, pass, flags}, or all x when none came.
   task automatic close_tile(input logic [1:0] slot, output logic [17:0] got);
     while (close_busy) @(posedge clk);
@@ -258,7 +327,8 @@ module tb_chk;
   endtask
 
   // One tile on one slot and half: open, fill, drain, close and the result.
-  // corrupt: 0 none, 1 an input, 2 an output, 3 a lost fill beat, 4 a lost drain beat
+  // corrupt: 0 none, 1 an input, 2 an output, 3 a lost fill beat, 4 a lost drain beat, 5 a
+  // beat of the old attempt tapped just before the open, which must not count
   task automatic run_tile(input logic [1:0] slot, input bit half, input int rows, input int corrupt,
                           input bit near_p, input logic [15:0] inject);
     int n = 1 << cfg_log_n;
@@ -295,7 +365,8 @@ module tb_chk;
     if (corrupt == 1) x[victim] = add_mod(x[victim], 1, p);
     if (corrupt == 2) y[victim] = add_mod(y[victim], W'($urandom_range(1, 1000)), p);
 
-    open_tile(slot, half);
+    if (corrupt == 5) stale_open(slot, half);
+    else open_tile(slot, half);
 
     // fill, bursts in random order, some split in two taps
     // Each signal gets one assignment per time step, and the port is held for
@@ -365,7 +436,7 @@ module tb_chk;
 
     close_tile(slot, got);
     if (got === 'x) return;
-    expect_flags = inject | ((corrupt != 0) ? 16'd1 << CPN_EF_NTT_CHECK : 16'd0);
+    expect_flags = inject | ((corrupt != 0 && corrupt != 5) ? 16'd1 << CPN_EF_NTT_CHECK : 16'd0);
     expect_pass = (expect_flags & ~(16'd1 << CPN_EF_ECC_CORR)) == 0;
     if (got[17]) fail($sformatf("slot %0d of an NTT pass asks for a restage", slot));
     if (got[16] != expect_pass || got[15:0] != expect_flags)
@@ -467,15 +538,21 @@ module tb_chk;
       automatic bit a = $urandom_range(0, 1);
       automatic bit b = $urandom_range(0, 2) == 0;
       automatic bit c = $urandom_range(0, 3) == 0;
+      automatic bit d = $urandom_range(0, 3) == 0;
+      automatic int e = ($urandom_range(0, 2) == 0) ? $urandom_range(1, 4) : 0;
       cb_ecc_corr <= a;
       tb_ecc_corr <= b;
       xc_ecc_corr <= c;
-      events += a + b + c;
+      rd_ecc_corr <= d;
+      wr_ecc_corr_count <= 3'(e);
+      events += a + b + c + d + e;
       @(posedge clk);
     end
     cb_ecc_corr <= 1'b0;
     tb_ecc_corr <= 1'b0;
     xc_ecc_corr <= 1'b0;
+    rd_ecc_corr <= 1'b0;
+    wr_ecc_corr_count <= 3'd0;
   endtask
 
   // TRANSPOSE CHECKSUM MODEL
@@ -583,9 +660,8 @@ module tb_chk;
         expect_flags[CPN_EF_ECC_CORR] = 1'b1;
       end
       3: begin
-        rd_done_valid <= 1'b1;
-        rd_done_slot  <= slot;
-        rd_done_err   <= 1'b1;
+        rd_ev_resp <= 1'b1;
+        rd_ev_slot <= slot;
         expect_flags[CPN_EF_RRESP] = 1'b1;
       end
       4: begin
@@ -600,14 +676,26 @@ module tb_chk;
         sw_due_q.push_back(cycle + 3);
         sw_flags_q.push_back(16'd1 << CPN_EF_INPUT);
       end
+      // an uncorrectable landing word of a staged row, and one of a drain burst buffer,
+      // which needs only the move and the drain repeated
+      6: begin
+        rd_ev_uncorr <= 1'b1;
+        rd_ev_slot   <= slot;
+        expect_flags[CPN_EF_ECC_UNCORR] = 1'b1;
+      end
+      7: begin
+        wr_ecc_uncorr_slot <= 4'd1 << slot;
+        expect_flags[CPN_EF_ECC_UNCORR] = 1'b1;
+      end
       default: ;
     endcase
     @(posedge clk);
-    {cb_ecc_uncorr, xc_ecc_corr, rd_done_valid, rd_done_err, tb_ecc_uncorr} <= '0;
+    {cb_ecc_uncorr, xc_ecc_corr, rd_ev_resp, rd_ev_uncorr, tb_ecc_uncorr} <= '0;
+    wr_ecc_uncorr_slot <= 4'd0;
     tap_beat_valid <= 2'b00;
     @(posedge clk);
     event_busy = 0;
-    expect_restage = inject != 0 && inject != 4;
+    expect_restage = inject != 0 && inject != 4 && inject != 7;
 
     // transposed drain, entries in order, 32 a beat
     while (drain_busy) @(posedge clk);
@@ -685,6 +773,12 @@ module tb_chk;
       run_tile(2'($urandom), 1'($urandom), $urandom_range(1, 4), 1 + i % 4, 0, 0);
     end
 
+    // a replay that opens its slot again just after a beat of the old attempt
+    for (int i = 0; i < 8; i++) begin
+      set_field($urandom_range(64, 256), $urandom_range(5, 10));
+      run_tile(2'($urandom), 1'($urandom), $urandom_range(1, 4), 5, 0, 0);
+    end
+
     // flags, a tile passes with a corrected error alone
     foreach (kinds[k]) begin
       set_field(256, 6);
@@ -731,7 +825,7 @@ module tb_chk;
       run_xtile(2'($urandom), 1'($urandom), 0, 0);
     end
     for (int corrupt = 1; corrupt <= 3; corrupt++) run_xtile(2'($urandom), 1'($urandom), corrupt, 0);
-    for (int inject = 1; inject <= 5; inject++) run_xtile(2'($urandom), 1'($urandom), 0, inject);
+    for (int inject = 1; inject <= 7; inject++) run_xtile(2'($urandom), 1'($urandom), 0, inject);
     run_xtile(2'd1, 1'b0, 1, 4);
     fork
       run_xtile(2'd2, 1'b0, 0, 0);
@@ -742,7 +836,31 @@ module tb_chk;
     join
     pass_kind <= CPN_PASS_NTT;
     @(posedge clk);
-    if (xtiles != 14) fail($sformatf("%0d transpose tiles checked", xtiles));
+    if (xtiles != 16) fail($sformatf("%0d transpose tiles checked", xtiles));
+
+    // A sequencer halted for a lockstep resync has no job but can still close a tile whose
+    // drain was answered. The window holds the tile until the clear, and no verdict comes
+    // while no job runs.
+    set_field(200, 6);
+    open_tile(2'd2, 1'b0);
+    half_filling[0] = 0;
+    wait_cycles(3);
+    cfg_valid <= 1'b0;
+    wait_cycles(2);
+    close_valid <= 1'b1;
+    close_slot  <= 2'd2;
+    @(posedge clk);
+    close_valid <= 1'b0;
+    wait_cycles(60);
+    if (results[2].size() != 0) fail("a verdict came while no job ran");
+    if (dut.open_q != 4'b0100) fail($sformatf("window %b before the clear, expected 0100", dut.open_q));
+    clear <= 1'b1;
+    @(posedge clk);
+    clear <= 1'b0;
+    @(posedge clk);
+    if (dut.open_q != 4'b0000) fail($sformatf("window %b after the clear", dut.open_q));
+    set_field(200, 6);
+    run_tile(2'd2, 1'b0, 2, 0, 0, 0);
 
     // range checks of read beats
     set_field(255, 8);
@@ -759,7 +877,7 @@ module tb_chk;
     // corrected error pulses, two sources at once
     pulses = corr_pulses;
     corrected_burst(200, events);
-    wait_cycles(200);
+    wait_cycles(600);
     if (corr_pulses - pulses != events)
       fail($sformatf("%0d corrected pulses, expected %0d", corr_pulses - pulses, events));
 

@@ -267,6 +267,8 @@ module tb_seq;
       .rd_done_kind(rd_done_kind),
       .rd_done_slot(rd_done_slot),
       .rd_done_err(rd_done_err),
+      .rd_ecc_uncorr(1'b0),
+      .rd_ecc_slot(2'd0),
       .ecc_uncorr(1'b0),
       .ecc_uncorr_half(1'b0),
       .res_valid(res_valid),

@@ -161,6 +161,8 @@ module tb_seq_pass;
       .rd_done_kind(3'd0),
       .rd_done_slot(2'd0),
       .rd_done_err(1'b0),
+      .rd_ecc_uncorr(1'b0),
+      .rd_ecc_slot(2'd0),
       .ecc_uncorr(1'b0),
       .ecc_uncorr_half(1'b0),
       .res_valid(res_valid),

@@ -38,6 +38,7 @@ module tb_wr_buf;
   logic [         1:0] proc_buf;
   logic                proc_half;
   logic [  HALF_W-1:0] proc_data;
+  logic                proc_corr;
   logic                proc_uncorr;
   logic [         1:0] beat_read;
   logic [         1:0] beat_buf0;
@@ -46,6 +47,7 @@ module tb_wr_buf;
   logic [         3:0] beat_index1;
   logic [2*WORD_W-1:0] beat_data0;
   logic [2*WORD_W-1:0] beat_data1;
+  logic [         1:0] beat_corr;
   logic [         1:0] beat_uncorr;
 
   cpn_wr_buf #(
@@ -73,6 +75,7 @@ module tb_wr_buf;
       .proc_buf(proc_buf),
       .proc_half(proc_half),
       .proc_data(proc_data),
+      .proc_corr(proc_corr),
       .proc_uncorr(proc_uncorr),
       .beat_read(beat_read),
       .beat_buf0(beat_buf0),
@@ -81,12 +84,14 @@ module tb_wr_buf;
       .beat_index1(beat_index1),
       .beat_data0(beat_data0),
       .beat_data1(beat_data1),
+      .beat_corr(beat_corr),
       .beat_uncorr(beat_uncorr)
   );
 
   // REFERENCE CONTENTS
   logic [ROW_W-1:0] expected[4];
   bit [15:0] lost[4][2];  // elements with a double flip, per buffer and half
+  bit [15:0] fixed[4][2];  // elements with a single flip
   bit [15:0] touched[2];
 
   function automatic logic [HALF_W-1:0] random_half();
@@ -156,6 +161,7 @@ module tb_wr_buf;
     second = CODE_W * element + 72 * code_index + ($urandom_range(70) + first % 72 + 1) % 72;
     if (!pair) first = CODE_W * element + $urandom_range(CODE_W - 1);
     flip_bit(buffer, half, first);
+    if (!pair) fixed[buffer][half][element] = 1'b1;
     if (pair) begin
       flip_bit(buffer, half, second);
       lost[buffer][half][element] = 1'b1;
@@ -168,6 +174,7 @@ module tb_wr_buf;
       logic [2*WORD_W-1:0] data;
       bit uncorr;
       bit want_uncorr;
+      bit want_corr;
       @(negedge clk);
       beat_read   = 2'b01 << port;
       beat_buf0   = 2'(buffer);
@@ -180,7 +187,13 @@ module tb_wr_buf;
       data = port == 0 ? beat_data0 : beat_data1;
       uncorr = beat_uncorr[port];
       want_uncorr = |lost[buffer][index/8][2*(index%8)+:2];
+      want_corr = |fixed[buffer][index/8][2*(index%8)+:2];
       checks++;
+      if (beat_corr[port] !== want_corr) begin
+        errors++;
+        $error("buffer %0d beat %0d port %0d: corr %b, expected %b", buffer, index, port,
+               beat_corr[port], want_corr);
+      end
       if (uncorr !== want_uncorr) begin
         errors++;
         $error("buffer %0d beat %0d port %0d: uncorr %b, expected %b", buffer, index, port, uncorr,
@@ -204,6 +217,11 @@ module tb_wr_buf;
       @(negedge clk);
       want_uncorr = |lost[buffer][half];
       checks++;
+      if (proc_corr !== |fixed[buffer][half]) begin
+        errors++;
+        $error("buffer %0d half %0d: corr %b, expected %b", buffer, half, proc_corr,
+               |fixed[buffer][half]);
+      end
       if (proc_uncorr !== want_uncorr) begin
         errors++;
         $error("buffer %0d half %0d: uncorr %b, expected %b", buffer, half, proc_uncorr,
@@ -228,6 +246,7 @@ module tb_wr_buf;
       buffer = $urandom_range(3);
       for (int half = 0; half < 2; half++) begin
         lost[buffer][half] = 16'd0;
+        fixed[buffer][half] = 16'd0;
         touched[half] = 16'd0;
       end
       case (round % 3)
