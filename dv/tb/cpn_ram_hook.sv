@@ -28,6 +28,7 @@ module cpn_ram_hook #(
 
   always @(cpn_tb_pkg::flip_event) begin
     if (cpn_tb_pkg::flip_target == index) begin
+      note_upset(cpn_tb_pkg::flip_word);
       cpn_ram_sp_model.flip_bit(WordW'(cpn_tb_pkg::flip_word), BitW'(cpn_tb_pkg::flip_bit));
       cpn_tb_pkg::flip_outcome = 0;
       watched = cpn_tb_pkg::flip_word;
@@ -63,6 +64,7 @@ module cpn_ram_hook #(
       int position;
       flip_due = 0;
       position = cpn_tb_pkg::write_flip_pair ? $urandom_range(62) : $urandom_range(WIDTH - 1);
+      note_upset(int'(flip_due_word));
       cpn_ram_sp_model.flip_bit(flip_due_word, BitW'(position));
       if (cpn_tb_pkg::write_flip_pair) cpn_ram_sp_model.flip_bit(flip_due_word, BitW'(position + 1));
       cpn_tb_pkg::flip_outcome = 0;
@@ -93,9 +95,71 @@ module cpn_ram_hook #(
       end else begin
         $display("[%0d] fault: %m word %0d written again, older value put back", cpn_tb_pkg::cycle,
                  cpn_tb_pkg::stale_word);
+        note_upset(cpn_tb_pkg::stale_word);
         cpn_ram_sp_model.poke(WordW'(cpn_tb_pkg::stale_word), stale_value);
         cpn_tb_pkg::stale_state = 2;
       end
+    end
+  end
+
+  // UPSET WORDS
+  // After each write the word is compared with its value before the upset,
+  // which tells a write-back of the corrected word from other data.
+  logic [WIDTH-1:0] clean_value[int];
+  bit compare_due;
+  int compare_word;
+
+  function automatic void note_upset(int word);
+    longint key;
+    key = cpn_tb_pkg::ram_key(index, word);
+    if (cpn_tb_pkg::upset_reads.exists(key)) return;
+    clean_value[word] = cpn_ram_sp_model.peek(WordW'(word));
+    cpn_tb_pkg::upset_reads[key] = 0;
+    cpn_tb_pkg::upset_reads_all[key] = 0;
+    cpn_tb_pkg::upset_writes[key] = 0;
+    cpn_tb_pkg::upset_first_read[key] = 0;
+    cpn_tb_pkg::upset_first_write[key] = 0;
+    cpn_tb_pkg::upset_clean[key] = 0;
+    cpn_tb_pkg::upset_live++;
+  endfunction
+
+  always @(posedge clk) begin
+    if (cpn_tb_pkg::upset_live > 0 && en) begin
+      longint key;
+      key = cpn_tb_pkg::ram_key(index, int'(addr));
+      if (cpn_tb_pkg::upset_reads.exists(key)) begin
+        if (we) begin
+          if (cpn_tb_pkg::upset_writes[key] == 0) cpn_tb_pkg::upset_first_write[key] = cpn_tb_pkg::cycle;
+          cpn_tb_pkg::upset_writes[key]++;
+          compare_due = 1;
+          compare_word = int'(addr);
+        end else begin
+          if (cpn_tb_pkg::upset_reads_all[key] == 0) cpn_tb_pkg::upset_first_read[key] = cpn_tb_pkg::cycle;
+          if (cpn_tb_pkg::upset_writes[key] == 0) cpn_tb_pkg::upset_reads[key]++;
+          cpn_tb_pkg::upset_reads_all[key]++;
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (compare_due) begin
+      longint key;
+      compare_due = 0;
+      key = cpn_tb_pkg::ram_key(index, compare_word);
+      if (cpn_tb_pkg::upset_clean.exists(key) && clean_value.exists(compare_word))
+        cpn_tb_pkg::upset_clean[key] = cpn_ram_sp_model.peek(WordW'(compare_word)) === clean_value[compare_word];
+    end
+  end
+
+  // READ LOG
+  always @(posedge clk) begin
+    if (cpn_tb_pkg::read_log_on && en && cpn_tb_pkg::read_log_ram.exists(index)) begin
+      longint key;
+      key = cpn_tb_pkg::ram_key(index, int'(addr));
+      if (we) cpn_tb_pkg::read_log_written[key] = 1;
+      else if (cpn_tb_pkg::read_log.exists(key)) cpn_tb_pkg::read_log[key]++;
+      else cpn_tb_pkg::read_log[key] = 1;
     end
   end
 

@@ -18,6 +18,93 @@ function automatic int register_ram(string path, int depth, int width);
   return ram_path.size() - 1;
 endfunction
 
+function automatic bit contains(string text, string part);
+  if (part.len() > text.len()) return 0;
+  for (int i = 0; i + part.len() <= text.len(); i++) if (text.substr(i, i + part.len() - 1) == part) return 1;
+  return 0;
+endfunction
+
+// UPSET WORDS
+// Followed by the hooks until upset_forget or upset_clear, by ram_key
+int upset_reads[longint];
+int upset_reads_all[longint];
+int upset_writes[longint];
+longint unsigned upset_first_read[longint];  // 0 before the first read
+longint unsigned upset_first_write[longint];
+bit upset_clean[longint];
+int upset_live;
+
+function automatic longint ram_key(int ram, int word);
+  return (longint'(ram) << 32) | longint'(word);
+endfunction
+
+function automatic int key_ram(longint key);
+  return int'(key >>> 32);
+endfunction
+
+function automatic int key_word(longint key);
+  return int'(key & 64'hFFFF_FFFF);
+endfunction
+
+function automatic void upset_forget(int ram, int word);
+  longint key;
+  key = ram_key(ram, word);
+  if (!upset_reads.exists(key)) return;
+  upset_reads.delete(key);
+  upset_reads_all.delete(key);
+  upset_writes.delete(key);
+  upset_first_read.delete(key);
+  upset_first_write.delete(key);
+  upset_clean.delete(key);
+  upset_live--;
+endfunction
+
+function automatic void upset_clear();
+  upset_reads.delete();
+  upset_reads_all.delete();
+  upset_writes.delete();
+  upset_first_read.delete();
+  upset_first_write.delete();
+  upset_clean.delete();
+  upset_live = 0;
+endfunction
+
+// Upset words read before any write, "" for every RAM
+function automatic int upset_words_read(string unit, output int reads);
+  int words;
+  words = 0;
+  reads = 0;
+  foreach (upset_reads[key]) begin
+    if (unit != "" && !contains(ram_path[key_ram(key)], unit)) continue;
+    if (upset_reads[key] > 0) words++;
+    reads += upset_reads[key];
+  end
+  return words;
+endfunction
+
+// First access of each upset word
+function automatic string upset_summary(string unit);
+  int read;
+  int written;
+  int untouched;
+  read = 0;
+  written = 0;
+  untouched = 0;
+  foreach (upset_reads[key]) begin
+    if (unit != "" && !contains(ram_path[key_ram(key)], unit)) continue;
+    if (upset_reads[key] > 0) read++;
+    else if (upset_writes[key] > 0) written++;
+    else untouched++;
+  end
+  return $sformatf("%0d read, %0d overwritten before any read, %0d untouched", read, written, untouched);
+endfunction
+
+// READ LOG
+bit read_log_on;
+bit read_log_ram[int];
+int read_log[longint];
+bit read_log_written[longint];
+
 // FLIP AFTER A WRITE
 // Data that was just written is read later, so a flip placed right after a
 // write reaches the engine. The first armed RAM to write takes the flip.
@@ -70,12 +157,6 @@ longint unsigned ls_forced_cycle;
 int unsigned ls_mismatches;
 longint unsigned ls_mismatch_cycle;
 
-function automatic bit contains(string text, string part);
-  if (part.len() > text.len()) return 0;
-  for (int i = 0; i + part.len() <= text.len(); i++) if (text.substr(i, i + part.len() - 1) == part) return 1;
-  return 0;
-endfunction
-
 // FAULT INJECTOR
 class cpn_fault;
   int unsigned flips;
@@ -120,25 +201,64 @@ class cpn_fault;
     flips++;
   endtask
 
-  // One bit, or two neighbouring bits of one word, in many random words
+  // Many random words, none upset twice, so that each holds one error. A
+  // pair stays under one SECDED code, as in double_flip.
   task upset(string unit, int words, bit pair);
     int chosen[$];
     int ram;
     int word;
     int position;
+    bit taken[longint];
     select(unit, chosen);
     if (chosen.size() == 0) begin
       fail($sformatf("fault injector: no RAM model under a path with '%s'", unit));
       return;
     end
+    foreach (upset_reads[key]) taken[key] = 1;
     repeat (words) begin
-      ram = chosen[$urandom_range(chosen.size()-1)];
-      word = $urandom_range(ram_depth[ram] - 1);
-      position = $urandom_range(ram_width[ram] - 2);
+      do begin
+        ram = chosen[$urandom_range(chosen.size()-1)];
+        word = $urandom_range(ram_depth[ram] - 1);
+      end while (taken.exists(ram_key(ram, word)));
+      taken[ram_key(ram, word)] = 1;
+      position = pair ? $urandom_range(62) : $urandom_range(ram_width[ram] - 1);
       flip(ram, word, position);
       if (pair) flip(ram, word, position + 1);
     end
   endtask
+
+  // READ LOG OF A WINDOW
+  function int start_read_log(string unit);
+    read_log.delete();
+    read_log_written.delete();
+    read_log_ram.delete();
+    foreach (ram_path[i]) if (contains(ram_path[i], unit)) read_log_ram[i] = 1;
+    read_log_on = read_log_ram.num() > 0;
+    return read_log_ram.num();
+  endfunction
+
+  function void stop_read_log();
+    read_log_on = 0;
+  endfunction
+
+  // A word the window read and never wrote: the most read, or a random one
+  // read at least half as often
+  function bit pick_logged(bit most, output int ram, output int word);
+    longint keys[$];
+    longint best;
+    longint frequent[$];
+    foreach (read_log[key]) if (!read_log_written.exists(key)) keys.push_back(key);
+    if (keys.size() == 0) return 0;
+    best = keys[0];
+    foreach (keys[i]) if (read_log[keys[i]] > read_log[best]) best = keys[i];
+    if (!most) begin
+      foreach (keys[i]) if (2 * read_log[keys[i]] >= read_log[best]) frequent.push_back(keys[i]);
+      best = frequent[$urandom_range(frequent.size() - 1)];
+    end
+    ram = key_ram(best);
+    word = key_word(best);
+    return 1;
+  endfunction
 
   // Two neighbouring bits inside the first 64 data bits of a word, which one
   // SECDED code covers whether the codes are packed after the data or beside
@@ -275,6 +395,57 @@ class cpn_request_log;
     int count;
     count = 0;
     foreach (writes[address]) if (writes[address] > 1) count++;
+    return count;
+  endfunction
+endclass
+
+// LINE READS
+// Reads of every line in [lo, hi), counted at the AR of each covering burst
+class cpn_line_reads;
+  virtual cpn_axi_if vifs[2];
+  longint unsigned lo;
+  longint unsigned hi;
+  bit on;
+  int reads[longint unsigned];  // by line address
+  longint unsigned last_cycle[longint unsigned];
+
+  function new(virtual cpn_axi_if m0, virtual cpn_axi_if m1, longint unsigned lo, longint unsigned hi);
+    vifs[0] = m0;
+    vifs[1] = m1;
+    this.lo = lo;
+    this.hi = hi;
+    on = 1;
+  endfunction
+
+  task run();
+    longint unsigned address;
+    forever begin
+      @(posedge vifs[0].clk);
+      foreach (vifs[i]) begin
+        if (on && vifs[i].arvalid && vifs[i].arready) begin
+          for (int beat = 0; beat <= int'(vifs[i].arlen); beat++) begin
+            address = vifs[i].araddr + LINE_BYTES * longint'(beat);
+            if (address < lo || address >= hi) continue;
+            if (reads.exists(address)) reads[address]++;
+            else reads[address] = 1;
+            last_cycle[address] = cycle;
+          end
+        end
+      end
+    end
+  endtask
+
+  // Lines read more than once, the last time after the given cycle
+  function int read_again_after(longint unsigned low, longint unsigned high, longint unsigned after,
+                                output int total);
+    int count;
+    count = 0;
+    total = 0;
+    for (longint unsigned address = low; address < high; address += LINE_BYTES) begin
+      if (!reads.exists(address)) continue;
+      total++;
+      if (reads[address] > 1 && last_cycle[address] > after) count++;
+    end
     return count;
   endfunction
 endclass
