@@ -45,6 +45,23 @@ Failing tests
        after a resync, but the checker assertion ``a_close_open`` of
        ``cpn_chk`` fires: ``cpn_chk`` is asked to close a tile slot that it
        does not hold open after the resync cleared the sequencer.
+   * - ``table_single_many``
+     - A one-bit flip in the table word that a 4 x 2^14 forward batch reads
+       most often (entry 0 or one like it) is corrected on every read and
+       never written back into the table, so the record counts 5,051
+       corrections, one for each read, where the specification counts one.
+   * - ``ecc_single``
+     - The same for the upset table words among its 80 upset words: in the
+       first job one table word read 7 times is counted 7 times, so the record
+       counts 14 corrections for 8 upset words read (expected 8). The upset
+       cbuf words are each read once and counted once.
+   * - ``ecc_double``
+     - After a two-bit cbuf error in an inverse natural 2^14 job (one upset
+       word read, error record kind ECC_UNCORR), the replay of the tile fails
+       its sum check (error record kind NTT_CHECK, retry 1) although it reads
+       no upset word, and a second replay passes. The job ends OK and exact,
+       but the record counts 2 retries and the FIFO holds two records, where
+       one error gives one replay.
    * - ``fault_soak`` seed 11 (outside CI)
      - With ``+SOAK_KINDS=16 +SOAK_JOBS=3`` the primary read beat count is
        flipped in an inverse coset 2^10 job. The release gate answers the
@@ -207,13 +224,18 @@ Weaknesses
   only catch an intermediate error in the first block of a row.
 - Forced lane values at or above p are not injected, because the lane's
   operand-range checker assumes fault-free operands.
-- The CORRECTED count of a record counts every read of an upset tbuf or
-  cbuf word, so one flipped tbuf entry can give hundreds of corrections.
+- The CORRECTED count of a record counts every read of an upset tbuf word,
+  so one flipped table entry can give thousands of corrections, and the
+  corrected word is not written back (``table_single_many``, ``ecc_single``).
+- A two-bit error in a cached table word of an S3 tile is reported with
+  NTT_CHECK beside ECC_UNCORR in the record's flags (``table_double_s3``),
+  while the same error in an on-chip batch shows ECC_UNCORR alone
+  (``table_double_batch``). The specification lets one tile record carry
+  several kinds, so the tests accept the tile check kinds beside
+  ECC_UNCORR.
 - ``fault_soak`` runs without jitter, stalls or reordering so that its clean
   and faulty runs can be compared. ``fault_soak_bp`` adds them but makes no
   cost check.
-- The ``abort`` test fails when the abort meets the job's last data write,
-  where the specification fixes no single outcome.
 - Two bound assertions restate the RTL and cannot fail:
   ``a_move_no_table`` in ``cpn_tbuf_sva`` and ``a_half_free`` in
   ``cpn_cbuf_xr_sva``.

@@ -3,7 +3,6 @@ class cpn_job;
   cpn_desc d;
   cpn_field field;
   bit [7:0] status;
-  bit [7:0] alt_status = 8'hFF;  // a second accepted status, 8'hFF for none
   bit fault;  // a fault was injected, so counters may move
   bit may_mask;  // the fault may have been masked, so a record without a trace is accepted
   longint unsigned extra_cycles;  // allowed for injected errors on top of the job's own limit
@@ -394,10 +393,9 @@ class cpn_env;
     if (status == CPN_ST_OK) jobs_ok++;
     else jobs_failed++;
 
-    if (status != job.status && status != job.alt_status) begin
-      fail($sformatf("record status %0d, expected %0d%s (retries %0d, corrected %0d, flags %h, tile %0d) for %s",
-                     status, job.status, job.alt_status == 8'hFF ? "" : $sformatf(" or %0d", job.alt_status),
-                     retries, corrected, flags, fail_tile, d.show()));
+    if (status != job.status) begin
+      fail($sformatf("record status %0d, expected %0d (retries %0d, corrected %0d, flags %h, tile %0d) for %s",
+                     status, job.status, retries, corrected, flags, fail_tile, d.show()));
     end
     if (tag != expected_tag) fail($sformatf("record tag %h, expected %h for %s", tag, expected_tag, d.show()));
     if (record[CPN_C_PHASE] != phase) fail($sformatf("record phase %0d, expected %0d", record[CPN_C_PHASE], phase));

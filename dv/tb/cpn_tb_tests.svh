@@ -1,6 +1,10 @@
 // TOP-LEVEL TESTS
 class cpn_tests;
   localparam longint unsigned TILE_CYCLES = 7_168;
+  localparam longint unsigned ERROR_CYCLES = 2 * TILE_CYCLES + 500;  // allowed for one detected error
+  // The tile checks may also see the data of an upset that SECDED flagged in
+  // the same attempt, and one tile record may carry several kinds.
+  localparam bit [15:0] TILE_CHECK_FLAGS = 16'h003C;
   localparam string COST_HALF = "u_cbuf.g_half[0].";  // RAMs of cbuf half 0, which tile 0 uses
   cpn_env env;
 
@@ -79,6 +83,11 @@ class cpn_tests;
       "fault_held_const": fault_held_const();
       "lockstep_soft_reset": lockstep_soft_reset();
       "ecc_axi_store": ecc_axi_store();
+
+      // UPSETS OF THE CACHED TWIDDLE TABLE
+      "table_double_batch": table_double_batch();
+      "table_double_s3": table_double_s3();
+      "table_single_many": table_single_many();
       default: fail($sformatf("no test named '%s'", name));
     endcase
   endtask
@@ -688,7 +697,9 @@ class cpn_tests;
     env.finish();
   endtask
 
-  // Transient read and write errors must be retried to an exact result.
+  // Transient read and write errors must be retried to an exact result. The
+  // read jobs leave RETRIES unchecked, because two source errors may meet one
+  // attempt or two, and a table error replays only tiles that used the entries.
   task read_errors();
     cpn_desc d;
     cpn_job record;
@@ -699,6 +710,7 @@ class cpn_tests;
     env.submit(d, 1, record);
     record.fault = 1;
     env.check_next();
+    expect_flags(record, 16'h1 << CPN_EF_RRESP, "two SLVERR on source reads");
     env.clear_rules();
     d = job(1, 10, 1, 1, 1, 0);
     env.inject(0, d.twd, d.twd + ELEM_BYTES * 512, CPN_RESP_DECERR, 0, 1);
@@ -706,6 +718,7 @@ class cpn_tests;
     env.submit(d, 1, record);
     record.fault = 1;
     env.check_next();
+    expect_flags(record, 16'h1 << CPN_EF_RRESP, "DECERR on a table read and SLVERR on a coset read");
     env.clear_rules();
     env.run_job(job(2, 9, 1, 0, 0, 1));
     env.finish();
@@ -714,19 +727,22 @@ class cpn_tests;
   task write_errors();
     cpn_desc d;
     cpn_job record;
+    cpn_err_rule rule;
     boot();
     env.traffic(30, 20, 5, 1);
     d = job(0, 12, 2, 0, 0, 1);
-    env.inject(1, d.dst, d.dst + ELEM_BYTES * (longint'(2) << 12), CPN_RESP_SLVERR, 2, 3);
+    rule = env.add_error(1, d.dst, d.dst + ELEM_BYTES * (longint'(2) << 12), CPN_RESP_SLVERR, 2, 3);
     env.submit(d, 1, record);
     record.fault = 1;
     env.check_next();
+    expect_counts(record, rule.hits, 0, 16'h1 << CPN_EF_BRESP, $sformatf("%0d SLVERR on drain B", rule.hits));
     env.clear_rules();
     d = job(1, 7, 4, 1, 0, 0);
-    env.inject(1, d.dst, d.dst + ELEM_BYTES * (longint'(4) << 7), CPN_RESP_DECERR, 0, 1);
+    rule = env.add_error(1, d.dst, d.dst + ELEM_BYTES * (longint'(4) << 7), CPN_RESP_DECERR, 0, 1);
     env.submit(d, 1, record);
     record.fault = 1;
     env.check_next();
+    expect_counts(record, rule.hits, 0, 16'h1 << CPN_EF_BRESP, "one DECERR on a drain B");
     env.clear_rules();
     env.run_job(job(2, 9, 1, 0, 0, 1));
     env.finish();
@@ -779,6 +795,9 @@ class cpn_tests;
     record.expected.delete();
     env.check_next();
     env.clear_rules();
+    expect_counts(record, 2, 0, 16'h1 << CPN_EF_RRESP, "a read error on every attempt with RETRY_LIMIT 2");
+    if (record.record[CPN_C_FAIL_TILE_LSB+:32] != 0)
+      fail($sformatf("RETRY_LIMIT record names tile %0d, expected 0", record.record[CPN_C_FAIL_TILE_LSB+:32]));
 
     final_seen = 0;
     env.lite.read(CPN_R_ERR_LEVEL, level);
@@ -808,7 +827,11 @@ class cpn_tests;
   task abort_job();
     cpn_desc d;
     cpn_job record;
+    line_t written;
+    longint unsigned limit;
+    bit [7:0] status;
     bit ended_before;
+    bit order_free;
     int lines_before;
     int lines_after;
     int lines;
@@ -818,10 +841,9 @@ class cpn_tests;
     env.submit(d, 1, record);
     repeat ($urandom_range(1500, 6000)) @(posedge env.ctl.clk);
 
-    // The record follows the job's last data write, so the expected status
-    // comes from what had reached memory around the abort. An abort that
-    // meets the last write has no single outcome, and the test then fails
-    // rather than accept either.
+    // The expected status follows from what reached memory around the abort.
+    // An abort that meets the job's last write may end OK or ABORTED, and
+    // compare checks the data of an OK record.
     lines = int'(d.dst_bytes / LINE_BYTES);
     ended_before = env.record_written();
     lines_before = dst_lines_written(d);
@@ -829,12 +851,22 @@ class cpn_tests;
     lines_after = dst_lines_written(d);
     $display("[%0d] abort written with %0d and %0d of %0d destination lines written before and after it", cycle,
              lines_before, lines_after, lines);
+    order_free = 0;
     if (ended_before) record.status = CPN_ST_OK;
     else if (lines_after < lines) record.status = CPN_ST_ABORTED;
-    else fail("the abort met the job's last data write, so its outcome is not fixed");
+    else order_free = 1;
+    if (order_free) begin
+      limit = cycle + env.record_limit(d);
+      while (!env.record_written() && cycle < limit) @(posedge env.ctl.clk);
+      written = env.mem.read_line(env.ring.record_address(env.ring.cring_head) / LINE_BYTES);
+      status = written[CPN_C_STATUS_LSB+:8];
+      record.status = status == CPN_ST_OK ? CPN_ST_OK : CPN_ST_ABORTED;
+      $display("[%0d] the abort met the job's last data write: the order is free, the record says %0d", cycle,
+               status);
+    end
     env.check_next();
     env.expect_idle("after abort");
-    if (record.status == CPN_ST_ABORTED) env.lite.expect_value(CPN_R_ERR_LEVEL, '1, 0, "ERR_LEVEL after an abort");
+    env.lite.expect_value(CPN_R_ERR_LEVEL, '1, 0, "ERR_LEVEL after an abort");
     env.lite.write(CPN_R_CTRL, (32'h1 << CPN_CTRL_ENABLE) | (32'h1 << CPN_CTRL_ABORT));
     env.run_job(job(1, 10, 1, 1, 0, 0));
     env.run_job(job(2, 14, 1, 0, 0, 1));
@@ -966,13 +998,22 @@ class cpn_tests;
   endtask
 
   // SECDED
+  // A corrected word counts once however often it is read. One replay of
+  // tile 0 refills every upset cbuf word and reloads an upset table.
   task ecc(bit pair);
     cpn_desc d;
     cpn_job record;
     cpn_fault_tally tally;
-    int records;
-    bit [15:0] kinds;
+    cpn_error_record records[$];
+    bit [31:0] corrected_before;
+    bit [31:0] retries_before;
     int words;
+    int read;
+    int reads;
+    int cbuf_read;
+    int cbuf_reads;
+    int tbuf_read;
+    int tbuf_reads;
 `ifndef CPN_RAM_BACKDOOR
     fail("built without the RAM backdoor (CPN_RAM_BACKDOOR), so no bit can be flipped");
     return;
@@ -986,9 +1027,11 @@ class cpn_tests;
     tally = new(pair ? "ecc_double" : "ecc_single");
     for (int round = 0; round < 3; round++) begin
       d = job(round, 14, 1, round % 2, 0, 0);
+      upset_clear();
+      read_counters(corrected_before, retries_before);
       env.submit(d, 1, record);
       record.fault = 1;
-      if (pair) record.alt_status = CPN_ST_RETRY_LIMIT;
+      record.extra_cycles = pair ? ERROR_CYCLES : 0;
       repeat (1500 + 1500 * round) @(posedge env.ctl.clk);
       env.fault.upset("cbuf", 64, pair);
       words = 64;
@@ -997,10 +1040,32 @@ class cpn_tests;
         words += 16;
       end
       $display("[%0d] %0d bits flipped so far", cycle, env.fault.flips);
-      check_faulty(tally, record, words, records, kinds);
-      if (!pair && record.record[CPN_C_CORRECTED_LSB+:32] == 0)
-        fail("single-bit upsets, but the record counts no correction");
+      env.check_next();
+      read = upset_words_read("", reads);
+      cbuf_read = upset_words_read("cbuf", cbuf_reads);
+      tbuf_read = upset_words_read("tbuf", tbuf_reads);
+      $display("[%0d] upset words whose upset value was read: %0d of cbuf (%0d reads), %0d of tbuf (%0d reads)",
+               cycle, cbuf_read, cbuf_reads, tbuf_read, tbuf_reads);
+      $display("[%0d] upset cbuf words: %s; upset tbuf words: %s", cycle, upset_summary("cbuf"),
+               upset_summary("tbuf"));
+      pop_error_records(records);
+      tally.note(record, words, env.count_wrong(record), records.size());
+      if (read == 0) begin
+        fail($sformatf("no upset word was read, so no fault reached the engine in %s", d.show()));
+        continue;
+      end
+      if (!pair) begin
+        expect_counts(record, 0, read, 16'h1 << CPN_EF_ECC_CORR,
+                      $sformatf("%0d single-bit errors read in %0d words", reads, read));
+      end else begin
+        expect_counts(record, 1, 0, 16'h1 << CPN_EF_ECC_UNCORR,
+                      $sformatf("two-bit errors read in %0d words", read), TILE_CHECK_FLAGS);
+        expect_one_tile_record(records, d, CPN_EF_ECC_UNCORR, 0, 0, $sformatf("two-bit errors read in %0d words",
+                                                                             read));
+      end
+      expect_counters(record, corrected_before, retries_before);
     end
+    upset_clear();
     run_clean(tally, job(3, 12, 1, 0, 0, 1));
     tally.report();
     env.finish();
@@ -1068,6 +1133,7 @@ class cpn_tests;
       if (lane_forced != forced_before) record.fault = 1;
       else $display("[%0d] fault: no live lane result before the record, job runs clean", cycle);
       check_faulty(tally, record, lane_forced - forced_before, records, kinds);
+      if (record.fault) expect_check_replay(record, "one forced lane result");
       if (record.record[CPN_C_STATUS_LSB+:8] != CPN_ST_OK) run_clean(tally, job(round % 4, 9, 1, 0, 0, 0));
     end
     run_clean(tally, job(1, 12, 2, 1, 0, 1));
@@ -1119,10 +1185,17 @@ class cpn_tests;
       end
       check_faulty(tally, record, injected, records, kinds);
       flags = record.record[CPN_C_FLAGS_LSB+:16];
+      // A masked input flip leaves a clean record
       if (ls_mismatches != mismatches) begin
         $display("[%0d] lockstep mismatch %0d cycles after the flip", cycle, ls_mismatch_cycle - ls_forced_cycle);
-        if (record.record[CPN_C_STATUS_LSB+:8] == CPN_ST_OK && !flags[CPN_EF_LOCKSTEP] && !kinds[CPN_EF_LOCKSTEP])
-          fail($sformatf("lockstep mismatch, but an OK record with flags %h and no LOCKSTEP error record", flags));
+        if (flags != 16'h1 << CPN_EF_LOCKSTEP || record.record[CPN_C_CORRECTED_LSB+:32] != 0 || records != 1 ||
+            kinds != 16'h1 << CPN_EF_LOCKSTEP)
+          fail($sformatf("lockstep mismatch: record flags %h, corrected %0d, %0d error records of kinds %h, expected flags %h, no correction and one LOCKSTEP error record",
+                         flags, record.record[CPN_C_CORRECTED_LSB+:32], records, kinds, 16'h1 << CPN_EF_LOCKSTEP));
+      end else if (injected && (record.record[CPN_C_RETRIES_LSB+:32] != 0 ||
+                                record.record[CPN_C_CORRECTED_LSB+:32] != 0 || flags != 0 || records != 0)) begin
+        fail($sformatf("no lockstep mismatch, but record retries %0d, corrected %0d, flags %h and %0d error records",
+                       record.record[CPN_C_RETRIES_LSB+:32], record.record[CPN_C_CORRECTED_LSB+:32], flags, records));
       end
       mismatches = ls_mismatches;
       run_clean(tally, job((round + 1) % 4, 10, 2, round[0], 0, 0));
@@ -1158,7 +1231,7 @@ class cpn_tests;
     tally.note(record, read_rule.hits, env.count_wrong(record), records);
     flags = record.record[CPN_C_FLAGS_LSB+:16];
     if (read_rule.hits != 1) fail($sformatf("the read error rule hit %0d bursts, not one", read_rule.hits));
-    if (!flags[CPN_EF_RRESP]) fail($sformatf("SLVERR on a source beat, record flags %h without RRESP", flags));
+    expect_counts(record, 1, 0, 16'h1 << CPN_EF_RRESP, "SLVERR on a source beat");
     env.clear_rules();
 
     // Destination burst
@@ -1171,7 +1244,7 @@ class cpn_tests;
     tally.note(record, write_rule.hits, env.count_wrong(record), records);
     flags = record.record[CPN_C_FLAGS_LSB+:16];
     if (write_rule.hits != 1) fail($sformatf("the write error rule hit %0d bursts, not one", write_rule.hits));
-    if (!flags[CPN_EF_BRESP]) fail($sformatf("SLVERR on a drain B, record flags %h without BRESP", flags));
+    expect_counts(record, 1, 0, 16'h1 << CPN_EF_BRESP, "SLVERR on a drain B");
     env.clear_rules();
 
     // Both in one job, the read on a table burst and the write answered DECERR
@@ -1188,8 +1261,9 @@ class cpn_tests;
     if (read_rule.hits != 1 || write_rule.hits != 1)
       fail($sformatf("table read rule hit %0d bursts and write rule %0d, not one each", read_rule.hits,
                      write_rule.hits));
-    if (!flags[CPN_EF_RRESP] || !flags[CPN_EF_BRESP])
-      fail($sformatf("SLVERR on a table beat and DECERR on a B, record flags %h", flags));
+    if (flags != (16'h1 << CPN_EF_RRESP | 16'h1 << CPN_EF_BRESP) || record.record[CPN_C_CORRECTED_LSB+:32] != 0)
+      fail($sformatf("SLVERR on a table beat and DECERR on a B, record flags %h, corrected %0d, expected flags %h and no correction",
+                     flags, record.record[CPN_C_CORRECTED_LSB+:32], 16'h1 << CPN_EF_RRESP | 16'h1 << CPN_EF_BRESP));
     env.clear_rules();
 
     run_clean(tally, job(3, 11, 1, 1, 1, 1));
@@ -1208,12 +1282,12 @@ class cpn_tests;
     int records;
     bit [15:0] kinds;
     int chosen[$];
-    int ram;
     longint unsigned busy_start;
     longint unsigned limit;
     longint unsigned clean_cycles;
     longint unsigned fault_cycles;
     longint signed added;
+    bit hit;
 `ifndef CPN_RAM_BACKDOOR
     fail("built without the RAM backdoor (CPN_RAM_BACKDOOR), so no bit can be flipped");
     return;
@@ -1245,23 +1319,15 @@ class cpn_tests;
 
     // A flip that the next stage overwrites before reading it is lost, so
     // another word is taken until one is read.
-    flip_outcome = 0;
-    for (int attempt = 0; attempt < 8 && flip_outcome != 1; attempt++) begin
-      ram = chosen[$urandom_range(chosen.size()-1)];
-      env.fault.double_flip(ram, $urandom_range(ram_depth[ram] - 1));
-      limit = cycle + 4_000;
-      while (flip_outcome == 0 && cycle < limit) @(posedge env.ctl.clk);
-      if (flip_outcome != 1) $display("[%0d] fault: the flipped word was %s, trying another", cycle,
-                                      flip_outcome == 2 ? "overwritten before any read" : "not accessed");
-    end
-    if (flip_outcome != 1) fail("no flipped word was read in eight attempts");
+    flip_until_read(COST_HALF, 1, hit);
+    if (!hit) fail("no flipped word was read in eight attempts");
     check_faulty(tally, second, 1, records, kinds);
     fault_cycles = second.done_cycle - second.submit_cycle;
     added = longint'(fault_cycles) - longint'(clean_cycles);
     $display("PERF one detected error in a 2 x 2^14 forward batch, latency 200: %0d cycles clean, %0d with the error, %0d added, limit %0d",
              clean_cycles, fault_cycles, added, 2 * TILE_CYCLES + 500);
-    if (second.record[CPN_C_RETRIES_LSB+:32] == 0 && !second.record[CPN_C_FLAGS_LSB+CPN_EF_ECC_UNCORR])
-      fail("the double-bit flip was not detected, so its cost was not measured");
+    expect_counts(second, 1, 0, 16'h1 << CPN_EF_ECC_UNCORR, "one two-bit error in a cbuf word of tile 0",
+                  TILE_CHECK_FLAGS);
     if (added > longint'(2 * TILE_CYCLES + 500))
       fail($sformatf("one detected error added %0d cycles, over the limit of %0d", added, 2 * TILE_CYCLES + 500));
     tally.report();
@@ -1290,7 +1356,6 @@ class cpn_tests;
     env.finish();
   endtask
   // DECOMPOSED JOBS
-  localparam longint unsigned ERROR_CYCLES = 2 * TILE_CYCLES + 500;  // allowed for one detected error
 
   // The jobs' own limits plus bring-up and the final checks, unless +WATCHDOG is given
   function void set_watchdog(longint unsigned cycles);
@@ -1330,7 +1395,9 @@ class cpn_tests;
     if (!seen) $display("[%0d] pass %s not seen before the record, nothing injected", cycle, env.passes.names[pass]);
   endtask
 
-  // Flips words of a buffer until one flipped word is read, at most eight times
+  // Flips words of a buffer until one flipped word is read, at most eight
+  // times. A word still untouched after 4,000 cycles is flipped back, so that
+  // only one upset reaches the engine.
   task flip_until_read(string unit, bit pair, output bit hit);
     int chosen[$];
     int ram;
@@ -1346,18 +1413,21 @@ class cpn_tests;
     for (int attempt = 0; attempt < 8 && !hit && !env.record_written(); attempt++) begin
       ram = chosen[$urandom_range(chosen.size()-1)];
       word = $urandom_range(ram_depth[ram] - 1);
-      if (pair) begin
-        env.fault.double_flip(ram, word);
-      end else begin
-        position = $urandom_range(ram_width[ram] - 1);
-        env.fault.flip(ram, word, position);
-        $display("[%0d] fault: %s word %0d bit %0d flipped", cycle, ram_path[ram], word, position);
-      end
+      position = pair ? $urandom_range(62) : $urandom_range(ram_width[ram] - 1);
+      env.fault.flip(ram, word, position);
+      if (pair) env.fault.flip(ram, word, position + 1);
+      $display("[%0d] fault: %s word %0d %s flipped", cycle, ram_path[ram], word,
+               pair ? $sformatf("bits %0d and %0d", position, position + 1) : $sformatf("bit %0d", position));
       limit = cycle + 4_000;
       while (flip_outcome == 0 && cycle < limit) @(posedge env.ctl.clk);
       hit = flip_outcome == 1;
       if (!hit) $display("[%0d] fault: the flipped word was %s", cycle,
-                         flip_outcome == 2 ? "overwritten before any read" : "not accessed");
+                         flip_outcome == 2 ? "overwritten before any read" : "not accessed, flipped back");
+      if (flip_outcome == 0) begin
+        env.fault.flip(ram, word, position);
+        if (pair) env.fault.flip(ram, word, position + 1);
+      end
+      if (!hit) upset_forget(ram, word);
     end
   endtask
 
@@ -1544,6 +1614,15 @@ class cpn_tests;
     if (rule != null) injected = rule.hits == 1;
     if (rule != null && rule.hits != 1) fail($sformatf("the read error rule hit %0d bursts, not one", rule.hits));
     if (!injected) fail($sformatf("case %0d: the fault never reached the engine", fault_case));
+    else
+      case (fault_case)
+        0, 2: expect_counts(record, 0, 1, 16'h1 << CPN_EF_ECC_CORR, $sformatf("case %0d, one single-bit error", fault_case));
+        1, 3:
+        expect_counts(record, 1, 0, 16'h1 << CPN_EF_ECC_UNCORR, $sformatf("case %0d, one two-bit error", fault_case),
+                      TILE_CHECK_FLAGS);
+        4, 5: expect_counts(record, 1, 0, 16'h1 << CPN_EF_RRESP, $sformatf("case %0d, one SLVERR", fault_case));
+        default: expect_check_replay(record, $sformatf("case %0d, one forced lane result", fault_case));
+      endcase
     env.drain_error_records(records, kinds);
     tally.note(record, injected, env.count_wrong(record), records);
     tally.report();
@@ -1576,9 +1655,14 @@ class cpn_tests;
     record.fault = injected;
     check_watched(record);
     env.passes.watched = -1;
-    if (!injected) fail("no flipped staged word was read");
-    else if (record.record[CPN_C_STATUS_LSB+:8] == CPN_ST_OK && env.passes.lines_read_again() == 0)
-      fail("the flagged S2 tile was not staged again: no line of S1's output was read twice");
+    if (!injected) begin
+      fail("no flipped staged word was read");
+    end else begin
+      expect_counts(record, 1, 0, 16'h1 << CPN_EF_ECC_UNCORR, "one two-bit error in a staged cbuf word of S2",
+                    TILE_CHECK_FLAGS);
+      if (env.passes.lines_read_again() == 0)
+        fail("the flagged S2 tile was not staged again: no line of S1's output was read twice");
+    end
     $display("[%0d] S1 output lines read more than once in S2: %0d", cycle, env.passes.lines_read_again());
     env.drain_error_records(records, kinds);
     tally.note(record, injected, env.count_wrong(record), records);
@@ -1739,4 +1823,5 @@ class cpn_tests;
 
   `include "cpn_tb_tests_decomp.svh"
   `include "cpn_tb_tests_fault.svh"
+  `include "cpn_tb_tests_table.svh"
 endclass

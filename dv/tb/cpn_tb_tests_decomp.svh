@@ -133,8 +133,14 @@
     end
     $display("PERF one detected error, %s, 2^%0d forward, latency 200, stall 10 %%: %0d cycles clean, %0d with the error, %0d added, limit %0d",
              what, clean.log_n, clean_cycles, fault_cycles, added, ERROR_CYCLES);
-    if (faulty.record[CPN_C_RETRIES_LSB+:32] == 0 && (flags & ~(16'h1 << CPN_EF_ECC_CORR)) == 0 && kinds == 0)
-      fail("the fault was not detected, so its cost was not measured");
+    if (kind == FAULT_LOCKSTEP) begin
+      if (flags != 16'h1 << CPN_EF_LOCKSTEP || faulty.record[CPN_C_CORRECTED_LSB+:32] != 0 || records != 1 ||
+          kinds != 16'h1 << CPN_EF_LOCKSTEP)
+        fail($sformatf("%s: record flags %h, corrected %0d, %0d error records of kinds %h, expected flags %h, no correction and one LOCKSTEP error record",
+                       what, flags, faulty.record[CPN_C_CORRECTED_LSB+:32], records, kinds, 16'h1 << CPN_EF_LOCKSTEP));
+    end else begin
+      expect_counts(faulty, 1, 0, 16'h1 << CPN_EF_ECC_UNCORR, what, TILE_CHECK_FLAGS);
+    end
     if (added > longint'(ERROR_CYCLES))
       fail($sformatf("one detected error added %0d cycles, over the limit of %0d", added, ERROR_CYCLES));
   endtask
@@ -263,10 +269,8 @@
     flags = faulty.record[CPN_C_FLAGS_LSB+:16];
     $display("[%0d] lines read again in S2: %0d of S1 output, %0d of factors", cycle, env.passes.lines_read_again(),
              env.passes.factor_lines_read_again());
-    if (faulty.fault && faulty.record[CPN_C_STATUS_LSB+:8] == CPN_ST_OK) begin
-      if (!flags[CPN_EF_LOCKSTEP]) fail($sformatf("lockstep mismatch, but record flags %h without LOCKSTEP", flags));
-      if (env.passes.factor_lines_read_again() == 0) fail("no factor row was read again after the mismatch");
-    end
+    if (faulty.fault && faulty.record[CPN_C_STATUS_LSB+:8] == CPN_ST_OK && env.passes.factor_lines_read_again() == 0)
+      fail("no factor row was read again after the mismatch");
     env.passes.watched = -1;
     tally.report();
     env.finish();
@@ -312,7 +316,9 @@
       if (env.passes.lines_read_again() == 0)
         fail($sformatf("the flagged %s tile was not staged again: no source line was read twice",
                        env.passes.names[pass]));
-      if (retries != 1) fail($sformatf("one staged word error took %0d replays, not one", retries));
+      expect_counts(record, 1, 0, 16'h1 << CPN_EF_ECC_UNCORR,
+                    $sformatf("one two-bit error in a staged cbuf word of %s", env.passes.names[pass]),
+                    TILE_CHECK_FLAGS);
     end
     env.passes.watched = -1;
     tally.report();

@@ -139,9 +139,7 @@
       env.lite.write(CPN_R_CTRL, (32'h1 << CPN_CTRL_ENABLE) | (32'h1 << CPN_CTRL_ABORT));
     end
     env.check_next();
-    if (!record.record[CPN_C_FLAGS_LSB+CPN_EF_RRESP])
-      fail($sformatf("ABORTED record after a replayed SLVERR has flags %h without RRESP",
-                     record.record[CPN_C_FLAGS_LSB+:16]));
+    expect_counts(record, 1, 0, 16'h1 << CPN_EF_RRESP, "abort during the replay after one SLVERR");
     pop_error_records(records);
     check_records(records, d, 1, 1, 0);
     env.expect_idle("after an abort during a replay");
@@ -228,8 +226,7 @@
     if (record.record[CPN_C_RETRIES_LSB+:32] != limit)
       fail($sformatf("RETRY_LIMIT record counts %0d retries, expected %0d", record.record[CPN_C_RETRIES_LSB+:32],
                      limit));
-    if (!record.record[CPN_C_FLAGS_LSB+CPN_EF_RRESP])
-      fail($sformatf("RETRY_LIMIT record flags %h without RRESP", record.record[CPN_C_FLAGS_LSB+:16]));
+    expect_counts(record, limit, 0, 16'h1 << CPN_EF_RRESP, "SLVERR on every attempt of tile 1");
     pop_error_records(records);
     check_records(records, d, 1, limit + 1, 1);
     env.expect_idle("after retry exhaustion");
@@ -302,6 +299,22 @@
     if (fault_case == 1 && record.record[CPN_C_FLAGS_LSB+CPN_EF_ECC_UNCORR]) injected = 1;
     if (!injected) fail($sformatf("case %0d: the fault never reached the engine", fault_case));
     pop_error_records(records);
+
+    // The test does not fix which tile the factor burst of case 2 serves.
+    if (injected) begin
+      if (fault_case == 1) begin
+        expect_counts(record, 1, 0, 16'h1 << CPN_EF_ECC_UNCORR, "case 1, a two-bit error in tile 0's half",
+                      TILE_CHECK_FLAGS);
+        expect_one_tile_record(records, d, CPN_EF_ECC_UNCORR, 0, 0, "case 1, a two-bit error in tile 0's half");
+      end else begin
+        expect_counts(record, 1, 0, 16'h1 << CPN_EF_RRESP, $sformatf("case %0d, one SLVERR", fault_case));
+        if (fault_case == 0) expect_one_tile_record(records, d, CPN_EF_RRESP, 0, 2, "case 0, one SLVERR in tile 2");
+        else if (records.size() != 1 || records[0].kind != CPN_EF_RRESP || records[0].pass != 0 ||
+                 records[0].retry != 0 || records[0].final_record)
+          fail($sformatf("case 2: %0d error records, expected one of kind %0d, pass 0, retry 0, not final",
+                         records.size(), CPN_EF_RRESP));
+      end
+    end
     env.clear_rules();
     env.run_job(job((fault_case + 1) % 4, 14, 1, 1, 1, 1));
     env.finish();
@@ -318,7 +331,9 @@
     int chosen[$];
     longint unsigned row_bytes;
     longint unsigned limit;
-    bit [15:0] flags;
+    longint key;
+    int stale_ram;
+    bit read;
 `ifndef CPN_RAM_BACKDOOR
     fail("built without the RAM backdoor (CPN_RAM_BACKDOOR), so no word can be put back");
     return;
@@ -334,7 +349,9 @@
     row_bytes = ELEM_BYTES << d.log_n;
     set_watchdog(env.record_limit(d) + ERROR_CYCLES + 100_000);
     stale_target = chosen[$urandom_range(chosen.size() - 1)];
+    stale_ram = stale_target;
     stale_word = $urandom_range(ram_depth[stale_target] - 1);
+    upset_clear();
     stale_after = '1;
     stale_state = 0;
     env.submit(d, 1, record);
@@ -350,13 +367,15 @@
     env.check_next();
     if (stale_state != 2) fail($sformatf("the stale word was never put back (state %0d)", stale_state));
     stale_target = -1;
-    flags = record.record[CPN_C_FLAGS_LSB+:16];
-    if (stale_state == 2 && record.record[CPN_C_RETRIES_LSB+:32] == 0 && (flags & ~16'h1) == 0)
-      fail($sformatf("the stale word of tile 0 was not flagged, record flags %h", flags));
-    if (record.record[CPN_C_CORRECTED_LSB+:32] != 0)
-      fail($sformatf("the stale word was taken as a correctable error, record counts %0d corrections",
-                     record.record[CPN_C_CORRECTED_LSB+:32]));
+    key = ram_key(stale_ram, stale_word);
+    read = upset_reads.exists(key) && upset_reads[key] > 0;
     pop_error_records(records);
+    if (stale_state == 2 && !read) fail("the stale word was put back but never read, so the fault never reached the engine");
+    if (stale_state == 2 && read) begin
+      expect_counts(record, 1, 0, 16'h1 << CPN_EF_ECC_UNCORR, "a stale cbuf word of tile 0 read by tile 2",
+                    TILE_CHECK_FLAGS);
+      expect_one_tile_record(records, d, CPN_EF_ECC_UNCORR, 0, 2, "a stale cbuf word of tile 0 read by tile 2");
+    end
     env.run_job(job(1, 12, 2, 1, 0, 1));
     env.finish();
   endtask
@@ -400,11 +419,18 @@
     return 0;
   endfunction
 
-  function void check_lockstep_record(cpn_job record, bit fired);
+  // One LOCKSTEP error record, not final
+  function void check_lockstep_record(cpn_job record, bit fired, cpn_error_record records[$]);
     bit [15:0] flags;
+    if (!fired) return;
     flags = record.record[CPN_C_FLAGS_LSB+:16];
-    if (fired && !flags[CPN_EF_LOCKSTEP])
-      fail($sformatf("primary divergence, record flags %h without LOCKSTEP", flags));
+    if (flags != 16'h1 << CPN_EF_LOCKSTEP || record.record[CPN_C_CORRECTED_LSB+:32] != 0)
+      fail($sformatf("primary divergence, record flags %h, corrected %0d, expected flags %h and no correction", flags,
+                     record.record[CPN_C_CORRECTED_LSB+:32], 16'h1 << CPN_EF_LOCKSTEP));
+    if (records.size() != 1 || records[0].kind != CPN_EF_LOCKSTEP || records[0].final_record ||
+        records[0].tag != record.d.tag || records[0].index != 32'(record.d.ring_index))
+      fail($sformatf("primary divergence: %0d error records%s, expected one LOCKSTEP record of the job, not final",
+                     records.size(), records.size() == 0 ? "" : $sformatf(", the first %s", records[0].show())));
   endfunction
 
   // Write burst address flipped while a drain burst of tile 0 has W beats
@@ -434,10 +460,10 @@
     record.fault = fired;
     env.check_next();
     requests.on = 0;
-    check_lockstep_record(record, fired);
+    pop_error_records(records);
+    check_lockstep_record(record, fired, records);
     if (fired && requests.written_again() == 0) fail("no drain burst was written again after the divergence");
     $display("[%0d] drain bursts written more than once: %0d", cycle, requests.written_again());
-    pop_error_records(records);
     env.expect_idle("after a diverged W stream");
     env.run_job(job(1, 11, 2, 1, 0, 1));
     env.finish();
@@ -482,12 +508,12 @@
       record.fault = fired;
       env.check_next();
       requests.on = 0;
-      check_lockstep_record(record, fired);
+      pop_error_records(records);
+      check_lockstep_record(record, fired, records);
       strays = requests.strays(baseline, kinds[k] == 2, d.src, first);
       if (strays > 0)
         fail($sformatf("%0d %s addresses that the clean run never issued, first %h", strays,
                        kinds[k] == 2 ? "AW" : "AR", first));
-      pop_error_records(records);
       env.expect_idle("after an upset burst address");
     end
     env.finish();
@@ -521,9 +547,9 @@
     env.check_next();
     requests.on = 0;
     env.clear_rules();
-    check_lockstep_record(record, fired);
-    if (fired && requests.written_again() == 0) fail("no burst owed at the mismatch was written again");
     pop_error_records(records);
+    check_lockstep_record(record, fired, records);
+    if (fired && requests.written_again() == 0) fail("no burst owed at the mismatch was written again");
     env.expect_idle("after a mismatch in mid-drain");
     env.run_job(job(2, 12, 2, 1, 1, 0));
     env.finish();
@@ -586,6 +612,10 @@
     if (rule.hits != 1) fail($sformatf("the read error rule hit %0d bursts, not one", rule.hits));
     env.clear_rules();
     pop_error_records(records);
+    if (rule.hits == 1) begin
+      expect_counts(record, 1, 0, 16'h1 << CPN_EF_RRESP, "one DECERR on a late source burst");
+      expect_one_tile_record(records, d, CPN_EF_RRESP, 0, 0, "one DECERR on a late source burst");
+    end
     added = longint'(record.done_cycle - record.submit_cycle) - longint'(clean_cycles);
     $display("PERF one DECERR on a late source burst of a 2^13 inverse coset job, latency 200: %0d cycles clean, %0d added, limit %0d",
              clean_cycles, added, ERROR_CYCLES);
@@ -720,6 +750,7 @@
     $display("[%0d] soak: %s in %s", cycle, soak_kinds[kind], d.show());
     requests.clear();
     requests.on = 1;
+    upset_clear();
     env.submit(d, 1, record);
     record.extra_cycles = ERROR_CYCLES;
     soak_inject(record, kind, clean_cycles, injected, rule);
@@ -740,6 +771,7 @@
     // The primary hook reports its own miss.
     if (!injected && kind != 4) fail($sformatf("%s never reached the engine in %s", soak_kinds[kind], d.show()));
     pop_error_records(records);
+    if (injected) soak_expect(record, kind, records);
     tally.note(record, injected, env.count_wrong(record), records.size());
     env.expect_idle($sformatf("after a soak job with a %s", soak_kinds[kind]));
     if (!cost || !measure || !injected) return;
@@ -750,6 +782,24 @@
       fail($sformatf("one %s added %0d cycles, over the limit of %0d, in %s", soak_kinds[kind], added, ERROR_CYCLES,
                      d.show()));
   endtask
+
+  // Record after one soak fault. A flipped word never read leaves no trace.
+  function void soak_expect(cpn_job record, int kind, cpn_error_record records[$]);
+    int reads;
+    string what;
+    what = {"one ", soak_kinds[kind]};
+    case (kind)
+      0, 1: begin
+        if (upset_words_read("", reads) == 0) expect_counts(record, 0, 0, 16'h0, {what, " that was never read"});
+        else if (kind == 0) expect_counts(record, 0, 1, 16'h1 << CPN_EF_ECC_CORR, what);
+        else expect_counts(record, 1, 0, 16'h1 << CPN_EF_ECC_UNCORR, what, TILE_CHECK_FLAGS);
+      end
+      2: expect_check_replay(record, what);
+      3, 4: check_lockstep_record(record, 1, records);
+      5, 6: expect_counts(record, 1, 0, 16'h1 << CPN_EF_RRESP, what);
+      default: expect_counts(record, 1, 0, 16'h1 << CPN_EF_BRESP, what);
+    endcase
+  endfunction
 
   // Random on-chip jobs of up to 2^13 points, each run clean and then with
   // one fault, kinds taken in a random order (+SOAK_JOBS, +SOAK_KINDS as a
@@ -933,9 +983,9 @@
       if (!pair && (corrected != 1 || retries != 0 || flags != 16'h1 << CPN_EF_ECC_CORR))
         fail($sformatf("one-bit flip in a store under '%s': record corrected %0d, retries %0d, flags %h, expected 1, 0 and ECC_CORR alone",
                        units[round], corrected, retries, flags));
-      if (pair && (retries != 1 || !flags[CPN_EF_ECC_UNCORR]))
-        fail($sformatf("two-bit flip in a store under '%s': record retries %0d, flags %h, expected one replay and ECC_UNCORR",
-                       units[round], retries, flags));
+      if (pair && (retries != 1 || corrected != 0 || (flags & ~TILE_CHECK_FLAGS) != 16'h1 << CPN_EF_ECC_UNCORR))
+        fail($sformatf("two-bit flip in a store under '%s': record retries %0d, corrected %0d, flags %h, expected one replay, no correction and ECC_UNCORR",
+                       units[round], retries, corrected, flags));
       if (pair && (records.size() != 1 || records[0].kind != CPN_EF_ECC_UNCORR || records[0].final_record))
         fail($sformatf("two-bit flip: %0d error records, expected one of kind %0d that is not final",
                        records.size(), CPN_EF_ECC_UNCORR));
