@@ -263,11 +263,14 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        ending FETCH_ERROR with tag 0, then an exact job
    * - ``read_errors``
      - Two SLVERR on source reads, DECERR on a table read and SLVERR on a
-       coset read, each retried to an exact result with a non-zero trace in
-       the record
+       coset read, each retried to an exact result with RRESP alone in the
+       record's flags (the retries are not judged: two source errors may meet
+       one attempt or two, and a table error replays only tiles that used the
+       entries)
    * - ``write_errors``
      - SLVERR and DECERR on destination writes, each written again to an exact
-       result
+       result, with BRESP alone and one retry for each burst answered with an
+       error
    * - ``bresp_refill``
      - A 2^14 batch of three at 200-cycle latency whose SLVERR on tile 0's
        drain burst of elements 224 to 255 is answered 8,000 cycles late, while
@@ -275,14 +278,17 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        BRESP flag and one retry, the reissue.
    * - ``retry_limit``
      - A persistent SLVERR on the source with ``RETRY_LIMIT`` 2 ends
-       RETRY_LIMIT, with error records carrying the tag and a final record with
-       the ring index; then exact jobs
+       RETRY_LIMIT after two retries, with RRESP alone and failing tile 0,
+       error records carrying the tag and a final record with the ring index;
+       then exact jobs
    * - ``abort``
      - ``CTRL.ABORT`` during a 2^14 batch of two. The expected status comes
        from what reached memory: OK if the job's record was written before the
-       abort, ABORTED while destination lines are still unwritten after it
-       (an abort that meets the last data write fails the test). Every burst
-       answered, a second abort while idle has no effect, then exact jobs
+       abort, ABORTED while destination lines are still unwritten after it.
+       An abort that meets the last data write has the specification's
+       order-free outcome: OK or ABORTED, and OK only with exact data. No
+       error record, every burst answered, a second abort while idle has no
+       effect, then exact jobs
    * - ``reset_hard``
      - ``rst_n`` with the memory model's reset during traffic, for 1 to 20
        cycles, an ID read presented in the first cycle after release, register
@@ -301,33 +307,42 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        with ``STATUS.CRING_FULL`` set, until software frees a slot.
    * - ``ecc_single``
      - Single-bit flips in 64 coefficient buffer words and 16 twiddle buffer
-       words during a 2^14 job, three times: OK, exact, corrections counted
+       words during a one-tile 2^14 job, three times, no word upset twice: OK,
+       exact, no retry, ECC_CORR alone, and CORRECTED one for each upset word
+       whose upset value the engine read (a table word once, however often it
+       is read)
    * - ``ecc_double``
-     - Two adjacent bits flipped in each word: exact with retries, or
-       RETRY_LIMIT, never OK with wrong data
+     - Two adjacent bits under one SECDED code flipped in 64 cbuf words of
+       each job and in 16 tbuf words of the last: OK and exact after one
+       replay, ECC_UNCORR in the flags (with at most the tile check kinds),
+       no correction and one error record of kind ECC_UNCORR for tile 0
    * - ``fault_pe``
      - Twelve constrained-random jobs (N of 2^8 and up), each with one lane
        result forced to a wrong value for one cycle, a flipped bit and another
-       value below p in turn. Each injected job must end OK and exact with a
-       trace in its record
+       value below p in turn. Each injected job must end OK and exact after
+       one retry, with only tile check kinds (RESIDUE, RANGE, NTT_CHECK,
+       XPOSE_CHECK) in its flags
    * - ``fault_lockstep``
      - Eight jobs, each with one bit of the shadow's view flipped for one
        cycle at a random point of the job, alternately on the primary outputs
        it compares and on the primary inputs it follows (below). Each
-       injected job must end OK and exact, and a job that saw a mismatch must
-       carry LOCKSTEP in its flags or an error record. Each job is followed by
+       injected job must end OK and exact. A job that saw a mismatch must
+       carry LOCKSTEP alone in its flags and exactly one LOCKSTEP error record,
+       and a masked input flip leaves a clean record. Each job is followed by
        a clean one, which must be exact and raise no mismatch
    * - ``fault_slverr_mid``
      - SLVERR on beat 8 (counting from 0) of a 16-beat source burst, SLVERR on
        the B of one drain burst, then SLVERR on beat 8 of a table burst with
        DECERR on a drain B in the same job. Each rule must hit exactly one
-       burst, and each job ends OK and exact with RRESP or BRESP in its flags
+       burst. The jobs end OK and exact with RRESP alone and one retry, BRESP
+       alone and one retry, and RRESP with BRESP
    * - ``fault_cost``
      - A 2^14 forward batch of two at 200-cycle latency without jitter or
        backpressure, run clean and then again on the same buffers with a
        double-bit flip in one word of cbuf half 0 during tile 0's compute
        (taken again in another word if the first is overwritten before it is
-       read). The error must be detected, and the second run may take at most
+       read, and flipped back if it is untouched). The second run must end
+       with one retry and ECC_UNCORR, and may take at most
        2 x 7,168 + 500 = 14,836 cycles longer (``PERF`` line)
    * - ``perf_tile``
      - One 2^14 forward job with 200-cycle latency and 10 % backpressure,
@@ -366,11 +381,14 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        single-bit tbuf flip in the S2 transpose, a double-bit tbuf flip in the
        T3 transpose, SLVERR in the middle of a tiled read of S1 and of a
        Step 2 factor read, and a forced lane result during the Step 2
-       multiply. Each job ends OK and exact with a trace in its record.
+       multiply. Each job ends OK and exact: a single-bit flip with one
+       correction, ECC_CORR alone and no retry, a double-bit flip with one
+       retry and ECC_UNCORR, an SLVERR with one retry and RRESP alone, and the
+       forced result with one retry and tile check kinds only.
    * - ``decomp_cbuf_double``
-     - A double-bit flip in a cbuf word that S2 staged. OK and exact, and
-       some line of S1's output must be read twice, because the tile is staged
-       again from the pass's source.
+     - A double-bit flip in a cbuf word that S2 staged. OK and exact after one
+       retry with ECC_UNCORR, and some line of S1's output must be read twice,
+       because the tile is staged again from the pass's source.
    * - ``perf_step2``
      - 2^16 forward at 200-cycle latency and 10 % backpressure. Prints the
        cycles of every pass at the ports and where the S2 read stream stops,
@@ -380,7 +398,7 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        then with a double-bit flip in S2, in a staged cbuf word (seed 1, the
        tile is staged again) or in a transposed tbuf word (seed 2, only the
        move and the drain repeat). The added cycles must stay within
-       2 x 7,168 + 500.
+       2 x 7,168 + 500, and the record must show one retry and ECC_UNCORR.
    * - ``fault_cost_ntt_pass``
      - The same measurement with a double-bit flip in a cbuf word of S1
        (seed 1) or S3 (seed 2)
@@ -394,55 +412,67 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        must stay within the limit.
    * - ``xpose_s2_lockstep_reread``
      - A lockstep mismatch late in an S2 drain of a 2^15 job while the next
-       tile stages. The job must end OK and exact with LOCKSTEP in its flags,
-       and some factor row must be read again.
+       tile stages. The job must end OK and exact with LOCKSTEP alone in its
+       flags and one LOCKSTEP error record, and some factor row must be read
+       again.
    * - ``xpose_cbuf_double_restage``
      - A double-bit flip in a staged cbuf word of T0 (an inverse job, whose
        staging multiplies by N^-1) and of T3. The tile must be staged again
-       from the pass's source exactly once, so the record counts one retry.
+       from the pass's source exactly once, so the record counts one retry,
+       with ECC_UNCORR.
    * - ``rollback_abort``
      - ``CTRL.ABORT`` while tile 1, flagged by SLVERR, replays. The record is
-       ABORTED with RRESP among its flags, the ports are balanced and the next
-       jobs are exact.
+       ABORTED with one retry and RRESP alone, the ports are balanced and the
+       next jobs are exact.
    * - ``rollback_rst``, ``rollback_soft_reset``
      - ``rst_n`` or the soft reset while tile 1 replays. Every burst must be
        answered before ``STATUS.RESETTING`` clears, no record is written for
        the stopped job, and the next jobs are exact.
    * - ``rollback_exhaust``
      - ``RETRY_LIMIT`` of 1 or 2 and SLVERR on every attempt of tile 1. The
-       job ends RETRY_LIMIT naming tile 1 with RRESP in its flags, and the
+       job ends RETRY_LIMIT naming tile 1, with as many retries as the limit
+       and RRESP alone in its flags, and the
        record of the tile that ran out of replays carries ``FINAL``.
    * - ``rollback_factor_read``
      - An inverse coset 3 x 2^14 batch, with a fault placed once tile 0
        drains with a coset factor burst open: SLVERR on a later source burst
        (seed 1), two bits in a word of the draining half (seed 2) or SLVERR
-       on the factor burst (seed 3). The job must end OK and exact.
+       on the factor burst (seed 3). The job must end OK and exact after one
+       retry, with RRESP alone (seeds 1 and 3) or ECC_UNCORR (seed 2), and
+       one error record of that kind (for tile 2 with seed 1, tile 0 with
+       seed 2).
    * - ``lockstep_w_order``
      - The primary's write burst address flipped while a drain burst has W
-       beats owed. The record must carry LOCKSTEP and some drain burst must be
-       written again.
+       beats owed. The record must carry LOCKSTEP alone, with one LOCKSTEP
+       error record, and some drain burst must be written again.
    * - ``lockstep_addr_gate``
      - The primary's write, then read, burst address flipped in a 2^12 job.
        Every AW and AR address must be one that a clean run of the same job
-       issued.
+       issued, and each record carries LOCKSTEP alone with one LOCKSTEP error
+       record.
    * - ``lockstep_mid_drain``
      - The primary's sequencer state flipped in mid-drain with W beats and B
        responses owed, B answers on the destination held 400 cycles. The job
-       must end exact with LOCKSTEP in its record, and a burst owed at the
-       mismatch must be written again.
+       must end exact with LOCKSTEP alone in its record and one LOCKSTEP error
+       record, and a burst owed at the mismatch must be written again.
    * - ``fault_soak``
      - Random on-chip jobs of up to 2^13 points, each run clean and then with
        one fault of a kind taken in random order: one-bit and two-bit SRAM
        flips, a forced lane result, shadow and primary divergence, SLVERR and
        DECERR on R and on B. Each must end OK and exact with one response per
-       request, within the added-cycle limit. Seed 1 runs four jobs, and
+       request, within the added-cycle limit, and with the record its fault
+       gives: one correction and ECC_CORR alone for a one-bit flip, one retry
+       and ECC_UNCORR for a two-bit flip (a clean record when the flipped word
+       was never read), one retry and tile check kinds for a forced result,
+       LOCKSTEP alone with one LOCKSTEP error record for a divergence, and one
+       retry with RRESP or BRESP alone for a response error. Seed 1 runs four jobs, and
        seed 2 one 2^15 job whose cost is not measured. ``+SOAK_JOBS`` gives a
        longer run.
    * - ``ecc_stale_tile``
      - A cbuf word of tile 0 put back over tile 2's word in the same half, so
        that position and step match and only the tile differs. The word must
-       be flagged and not corrected, and the job ends OK and exact after a
-       replay.
+       be read, flagged ECC_UNCORR and not corrected, and the job ends OK and
+       exact after one replay, with one error record for tile 2.
    * - ``ecc_axi_store``
      - One-bit (seed 1) and two-bit (seed 2) flips in the landing rows of the
        read engine and in the burst buffers and factor store of the write
@@ -463,7 +493,27 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
    * - ``rollback_cost_late_read``
      - One DECERR on one of the last source bursts of a one-tile 2^13 inverse
        coset job at 200-cycle latency, measured against a clean run. The
-       added cycles must stay within 2 x 7,168 + 500.
+       record shows one retry and RRESP alone, with one error record for tile
+       0, and the added cycles must stay within 2 x 7,168 + 500.
+   * - ``table_double_batch``
+     - Two bits of a cached twiddle table word (a tbuf word that a 64-cycle
+       window of the compute read over and over and never wrote) flipped in
+       the middle of an 8 x 2^14 forward batch. OK and exact, one retry,
+       ECC_UNCORR in the flags (with at most the tile check kinds), one error
+       record of kind ECC_UNCORR, pass 0, retry 0, for the lowest tile whose
+       source is read again, every table line read again after the error, and
+       the word back at its clean value. About 98,000 cycles.
+   * - ``table_double_s3``
+     - The same upset in the S3 row pass of a 2^15 forward job, once S2 has
+       written all its output: OK and exact, one retry, ECC_UNCORR, and one
+       error record of kind ECC_UNCORR, pass 4 (S3), for the S3 tile whose
+       512 KB of S2 output is read again. About 106,000 cycles.
+   * - ``table_single_many``
+     - One bit of the table word read most often during tile 0 of a 4 x 2^14
+       forward batch (entry 0 or one like it), flipped as tile 1 begins, so
+       that tiles 1 to 3 read it thousands of times. OK and exact, CORRECTED
+       exactly 1, no retry, ECC_CORR alone, and the word written back with
+       its clean value. About 58,000 cycles.
 
 Tests that fail at present are listed with their reasons in "Known
 issues".
@@ -478,14 +528,31 @@ the records, the error records popped, the jobs that ended OK and exact, the
 failed jobs and the jobs that ended OK with wrong data. The last count must be
 0 and at least one fault must have been injected, or the test fails. An
 injected job that ends OK must be exact and must leave a trace in its record,
-except where a fault may be masked, as noted below.
+except where a fault may be masked, as noted below. Each test also checks the
+status, retries, corrections, flags and error records that "Errors and
+outcomes" of the interface specification gives for its fault, and accepts no
+second outcome. The one exception is an abort that meets the job's last data
+write, whose order the specification leaves free. When the tile checks
+(RESIDUE, RANGE, NTT_CHECK, XPOSE_CHECK) see the data of an upset that SECDED
+flagged in the same attempt, their kinds may stand beside ECC_UNCORR, because
+one tile record may carry several kinds.
 
 The injector has four mechanisms, all in the testbench and none in the RTL:
 
 - ``cpn_ram_hook``, bound into the RAM model, flips bits of a stored word and
   reports whether the next access to that word reads it or overwrites it. A
   double-bit error is placed in the first 64 bits of a word, so that one SECDED
-  code covers both bits whatever the packing of the codes.
+  code covers both bits whatever the packing of the codes. Every upset word
+  (a flip, a flip after a write, a stale word put back) is also followed until
+  the test forgets it: the reads of the upset value before the first write,
+  every read since the upset, the writes, and whether the word held its value
+  from before the upset after the last write (a write-back of the corrected
+  word). For a window that the test opens, the hook also counts the reads and
+  writes of every word of the RAMs it names, which is how the table tests find
+  words that the compute reads over and over. A word that a test flipped and
+  that stays untouched is flipped back before the next one, and
+  ``ecc_single`` and ``ecc_double`` never upset a word twice, so each upset
+  word holds exactly one error.
 - ``cpn_pe_hook``, bound into every ``cpn_pe_lane``, forces ``lane_x`` or
   ``lane_y`` to a wrong value for exactly one rising edge (forced after a
   falling edge, released after the next). The armed lane fires at its first
@@ -505,7 +572,8 @@ The injector has four mechanisms, all in the testbench and none in the RTL:
   the flip. A flip of ``pri_out`` must raise ``mismatch`` within 8 cycles. A
   flip of ``pri_in`` may be masked when the shadow ignores that bit in that
   cycle, so its job may end clean. Whenever ``mismatch`` rises during a job,
-  a job that ends OK must carry LOCKSTEP in its flags or in an error record.
+  a job that ends OK must carry LOCKSTEP alone in its flags and one LOCKSTEP
+  error record.
 - ``cpn_ls_pri_hook`` flips one bit of a primary register at a falling edge
   once it is live: the read beat count or read burst address in the read
   address unit, the write burst address in the write address unit, or the
