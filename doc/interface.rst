@@ -694,7 +694,7 @@ Errors and outcomes
    * - RRESP SLVERR or DECERR on data
      - Tile replayed
    * - RRESP SLVERR or DECERR on the twiddle table
-     - Table reloaded, and every tile that used the failed entries replayed
+     - Table reloaded, and every tile that used the failed entries replayed. The entries of a failed beat are stored with a code that never decodes, so a tile that reads one also reports ECC_UNCORR
    * - BRESP SLVERR or DECERR
      - The burst is written again from the buffer
    * - Lockstep mismatch
