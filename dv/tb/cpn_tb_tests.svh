@@ -1217,6 +1217,7 @@ class cpn_tests;
     int records;
     bit [15:0] kinds;
     bit [15:0] flags;
+    bit [15:0] expected;
     tally = new("fault_slverr_mid");
     boot();
     env.traffic(30, 20, 5, 1);
@@ -1263,9 +1264,11 @@ class cpn_tests;
     if (read_rule.hits != 1 || write_rule.hits != 1)
       fail($sformatf("table read rule hit %0d bursts and write rule %0d, not one each", read_rule.hits,
                      write_rule.hits));
-    if (flags != (16'h1 << CPN_EF_RRESP | 16'h1 << CPN_EF_BRESP) || record.record[CPN_C_CORRECTED_LSB+:32] != 0)
+    // The tiles read the poisoned entries of the failed table beat before the reload
+    expected = 16'h1 << CPN_EF_RRESP | 16'h1 << CPN_EF_BRESP | 16'h1 << CPN_EF_ECC_UNCORR;
+    if (flags != expected || record.record[CPN_C_CORRECTED_LSB+:32] != 0)
       fail($sformatf("SLVERR on a table beat and DECERR on a B, record flags %h, corrected %0d, expected flags %h and no correction",
-                     flags, record.record[CPN_C_CORRECTED_LSB+:32], 16'h1 << CPN_EF_RRESP | 16'h1 << CPN_EF_BRESP));
+                     flags, record.record[CPN_C_CORRECTED_LSB+:32], expected));
     env.clear_rules();
 
     run_clean(tally, job(3, 11, 1, 1, 1, 1));
