@@ -314,8 +314,8 @@ endmodule
 module tb_lockstep;
 
   localparam integer CYCLES = 20000;
-  localparam integer IN_W = 2443;
-  localparam integer OUT_W = 2199;
+  localparam integer IN_W = 2544;
+  localparam integer OUT_W = 2464;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -329,7 +329,8 @@ module tb_lockstep;
   formal_lockstep #(
       .IN_W  (IN_W),
       .OUT_W (OUT_W),
-      .SHADOW(0)
+      .SHADOW(0),
+      .REQ   (1)
   ) u_harness (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -346,6 +347,8 @@ module tb_lockstep;
   // RELEASE GATE
   logic             agree;
   logic             absorb;
+  logic             ar_match;
+  logic             aw_match;
   logic             eng_arvalid;
   logic             eng_awvalid;
   logic [      3:0] eng_awid;
@@ -355,12 +358,17 @@ module tb_lockstep;
   int               ar_sent;
   int               aw_sent;
   int               aw_dropped;
+  int               ar_dropped;
+  int               req_matched;  // request compares that agreed
+  int               req_refused;  // and that found a forced difference
 
   formal_ls_gate u_gate_harness (
       .clk         (clk),
       .rst_n       (rst_n),
       .agree       (agree),
       .absorb      (absorb),
+      .ar_match    (ar_match),
+      .aw_match    (aw_match),
       .eng_arvalid (eng_arvalid),
       .eng_arid    (eng_awid),
       .eng_arlen   (8'd3),
@@ -385,6 +393,8 @@ module tb_lockstep;
   // The engines keep a request until it is taken.
   always @(negedge clk) begin
     agree = ($urandom_range(0, 9) != 0);
+    ar_match = ($urandom_range(0, 7) != 0);
+    aw_match = ($urandom_range(0, 7) != 0);
     if ($urandom_range(0, 199) == 0) absorb = ~absorb;
     void'(std::randomize(port_bits));
     if (!eng_arvalid || ar_taken) eng_arvalid = $urandom_range(0, 1);
@@ -458,6 +468,12 @@ module tb_lockstep;
     if (rst_n && u_gate_harness.port_arvalid && port_bits[0]) ar_sent <= ar_sent + 1;
     if (rst_n && u_gate_harness.port_awvalid && port_bits[1]) aw_sent <= aw_sent + 1;
     if (rst_n && u_gate_harness.u_gate.drop_take) aw_dropped <= aw_dropped + 1;
+    if (rst_n && u_gate_harness.u_gate.ar_drop) ar_dropped <= ar_dropped + 1;
+    for (int k = 0; k < 4; k++) begin
+      if (rst_n && u_harness.req_match[k]) req_matched <= req_matched + 1;
+      if (rst_n && u_harness.req_out_h3[66*k+65] && !u_harness.req_match[k])
+        req_refused <= req_refused + 1;
+    end
   end
 
   initial begin
@@ -467,8 +483,13 @@ module tb_lockstep;
     ar_sent     = 0;
     aw_sent     = 0;
     aw_dropped  = 0;
+    ar_dropped  = 0;
+    req_matched = 0;
+    req_refused = 0;
     agree       = 1'b0;
     absorb      = 1'b0;
+    ar_match    = 1'b0;
+    aw_match    = 1'b0;
     eng_arvalid = 1'b0;
     eng_awvalid = 1'b0;
     eng_awid    = 4'd0;
@@ -498,20 +519,26 @@ module tb_lockstep;
           "tb_lockstep: no divergence detected (%0d faults, %0d detections)", faults, detections
       );
     else $display("tb_lockstep: finished, %0d faults forced, %0d detections", faults, detections);
-    if (ar_sent == 0 || aw_sent == 0 || aw_dropped == 0)
+    if (ar_sent == 0 || aw_sent == 0 || aw_dropped == 0 || ar_dropped == 0)
       $error(
-          "tb_lockstep: a gate path was never taken (%0d AR, %0d AW sent, %0d AW dropped)",
+          "tb_lockstep: a gate path was never taken (%0d AR, %0d AW sent, %0d AR, %0d AW dropped)",
           ar_sent,
           aw_sent,
+          ar_dropped,
           aw_dropped
       );
     else
       $display(
-          "tb_lockstep: gate let out %0d AR and %0d AW, dropped %0d AW",
+          "tb_lockstep: gate let out %0d AR and %0d AW, dropped %0d AR and %0d AW",
           ar_sent,
           aw_sent,
+          ar_dropped,
           aw_dropped
       );
+    if (req_matched == 0 || req_refused == 0)
+      $error("tb_lockstep: request compare never agreed or never refused (%0d, %0d)", req_matched,
+             req_refused);
+    else $display("tb_lockstep: %0d request compares agreed, %0d refused", req_matched, req_refused);
     if (restarts == 0) $error("tb_lockstep: the resync never restarted a job");
     else $display("tb_lockstep: %0d jobs restarted by the resync", restarts);
     $finish;

@@ -1,14 +1,17 @@
 // Formal harness for the AR and AW release gate of one port.
 
-// The lockstep verdict, the quiesce, both engines and the fabric are free.
-// The engines keep a request until it is taken, as AXI requires. The harness
-// keeps its own record of whether the request now offered has been agreed
-// with by the lockstep after three cycles.
+// The lockstep verdict, the request compares, the quiesce, both engines and
+// the fabric are free. The engines keep a request until it is taken, as AXI
+// requires. The harness keeps its own record of whether the request now
+// offered has been agreed with by the lockstep, and made alike by the shadow,
+// after three cycles.
 module formal_ls_gate (
     input logic       clk,
     input logic       rst_n,
     input logic       agree,
     input logic       absorb,
+    input logic       ar_match,
+    input logic       aw_match,
     input logic       eng_arvalid,
     input logic [3:0] eng_arid,
     input logic [7:0] eng_arlen,
@@ -51,6 +54,8 @@ module formal_ls_gate (
       .rst_n       (rst_n),
       .agree       (agree),
       .absorb      (absorb),
+      .ar_match    (ar_match),
+      .aw_match    (aw_match),
       .eng_arvalid (eng_arvalid),
       .eng_arready (eng_arready),
       .eng_arid    (eng_arid),
@@ -110,15 +115,17 @@ module formal_ls_gate (
 
   // REFERENCE RECORD
   // Cycles the current request has waited, and whether the lockstep agreed
-  // once it had waited three. During a quiesce a read may also leave if the
-  // lockstep agreed when it had waited two.
+  // and the shadow's request matched once it had waited three. During a
+  // quiesce a read whose request matched may also leave if the lockstep agreed
+  // when it had waited two.
   logic [1:0] ar_age;
   logic [1:0] aw_age;
   logic       ar_agreed;
   logic       aw_agreed;
   logic       ar_early;
-  wire        ar_agree_now = eng_arvalid && ar_age == 2'd3 && (agree || (absorb && ar_early));
-  wire        aw_agree_now = eng_awvalid && aw_age == 2'd3 && agree && !absorb;
+  wire        ar_agree_now = eng_arvalid && ar_age == 2'd3 && ar_match &&
+      (agree || (absorb && ar_early));
+  wire        aw_agree_now = eng_awvalid && aw_age == 2'd3 && aw_match && agree && !absorb;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -148,8 +155,9 @@ module formal_ls_gate (
   end
 
   // PROPERTIES
-  // A request reaches the port only after the lockstep agreed with it. A
-  // write held through a mismatch never reaches it.
+  // A request reaches the port only after the lockstep agreed with it and the
+  // shadow made the same request. A write held through a mismatch never
+  // reaches it, and a read that the shadow did not make is answered here.
   a_gate_aw :
   assert property (@(posedge clk) !rst_n || !port_awvalid || aw_agreed || aw_agree_now);
   a_gate_ar :
@@ -158,6 +166,8 @@ module formal_ls_gate (
   assert property (@(posedge clk) !rst_n || !aw_wait_h1 || !u_gate.aw_open_q || port_awvalid);
   a_gate_ar_stable :
   assert property (@(posedge clk) !rst_n || !ar_wait_h1 || !u_gate.ar_open_q || port_arvalid);
+  a_gate_ar_drop :
+  assert property (@(posedge clk) !rst_n || !u_gate.ar_drop || (absorb && !ar_agree_now));
   a_gate_drop_quiet :
   assert property (@(posedge clk) !rst_n || !u_gate.drop_w_q || !port_wvalid);
   a_gate_drop_r_pass :

@@ -2,11 +2,14 @@
 
 // The proof script cuts the shadow units' outputs (shadow_out is a free value in
 // every cycle), so detection holds for any shadow behaviour. Divergence is judged
-// against this harness's own two-cycle history of the primary outputs.
+// against this harness's own two-cycle history of the primary outputs, and the
+// request compare of the release gates against its three-cycle history of the
+// port requests at the bottom of the primary outputs.
 module formal_lockstep #(
-    parameter integer IN_W     = 2503,
-    parameter integer OUT_W    = 2839,
+    parameter integer IN_W     = 2604,
+    parameter integer OUT_W    = 3104,
     parameter integer SHADOW   = 1,
+    parameter integer REQ      = 1,
     parameter integer LANES    = 16,
     parameter integer LOG_TILE = 14
 ) (
@@ -18,6 +21,8 @@ module formal_lockstep #(
 );
 
   localparam integer SETTLE = 3;  // cycles after reset or clear that compare old state
+  localparam integer PORT_REQ_W = 66;  // one AR or AW request: valid, ID, address, length, size, burst
+  localparam integer REQ_W = REQ == 1 ? 4 * PORT_REQ_W : 1;
 
   logic started = 1'b0;
   always @(posedge clk) started <= 1'b1;
@@ -26,11 +31,13 @@ module formal_lockstep #(
 
   wire mismatch;
   wire agree;
+  wire [3:0] req_match;
 
   cpn_ls #(
       .IN_W    (IN_W),
       .OUT_W   (OUT_W),
       .SHADOW  (SHADOW),
+      .REQ     (REQ),
       .LANES   (LANES),
       .WORD_W  (256),
       .LOG_TILE(LOG_TILE)
@@ -40,8 +47,9 @@ module formal_lockstep #(
       .pri_in  (pri_in),
       .pri_out (pri_out),
       .clear   (clear),
-      .mismatch(mismatch),
-      .agree   (agree)
+      .mismatch (mismatch),
+      .agree    (agree),
+      .req_match(req_match)
   );
 
   // REFERENCE HISTORY
@@ -57,6 +65,8 @@ module formal_lockstep #(
   logic             mismatch_h1;
   logic             live_h1;  // out of reset in the previous cycle
   logic             live_h2;
+  logic [REQ_W-1:0] req_out_h3;  // the primary's port requests three back
+  logic [REQ_W-1:0] req_shadow_h1;  // the shadow's one back
 
   wire              armed = (quiet == 2'(SETTLE)) && !clear;
   wire              diverged = armed && (u_ls.shadow_out != out_h2);
@@ -75,6 +85,8 @@ module formal_lockstep #(
       mismatch_h1 <= 1'b0;
       live_h1     <= 1'b0;
       live_h2     <= 1'b0;
+      req_out_h3  <= '0;
+      req_shadow_h1 <= '0;
     end else begin
       out_h1      <= pri_out;
       out_h2      <= out_h1;
@@ -88,6 +100,8 @@ module formal_lockstep #(
       mismatch_h1 <= mismatch;
       live_h1     <= 1'b1;
       live_h2     <= live_h1;
+      req_out_h3  <= out_h2[REQ_W-1:0];
+      req_shadow_h1 <= u_ls.shadow_out[REQ_W-1:0];
     end
   end
 
@@ -108,6 +122,32 @@ module formal_lockstep #(
   a_ls_agree :
   assert property (@(posedge clk) !rst_n || !agree ||
       (equal_h1 && !diverged_h2 && !mismatch_h1 && !clear_h1));
+
+  // A release gate lets a request out only when the shadow made it: each
+  // request compare says exactly that the primary offered a request three
+  // cycles back and the shadow's request of the cycle before was the same,
+  // in every field.
+  generate
+    if (REQ == 1) begin : g_req
+      genvar k;
+      for (k = 0; k < 4; k = k + 1) begin : g_port
+        wire [PORT_REQ_W-1:0] primary = req_out_h3[PORT_REQ_W*k+:PORT_REQ_W];
+        wire [PORT_REQ_W-1:0] shadow = req_shadow_h1[PORT_REQ_W*k+:PORT_REQ_W];
+        a_ls_req_match :
+        assert property (@(posedge clk) !rst_n ||
+            req_match[k] == (primary[PORT_REQ_W-1] && shadow == primary));
+`ifndef FORMAL
+        a_sim_req_match :
+        assert property (@(posedge clk) disable iff (!rst_n) req_match[k] |->
+            $past(pri_out[PORT_REQ_W*k+PORT_REQ_W-1], 3) &&
+            $past(u_ls.shadow_out[PORT_REQ_W*k+:PORT_REQ_W]) == $past(pri_out[PORT_REQ_W*k+:PORT_REQ_W], 3));
+`endif
+      end
+    end else begin : g_no_req
+      a_ls_req_open :
+      assert property (@(posedge clk) !rst_n || req_match == 4'b1111);
+    end
+  endgenerate
 
   // The shadow units see the primary inputs exactly two cycles late.
   generate

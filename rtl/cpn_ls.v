@@ -1,8 +1,10 @@
-// Delayed-lockstep shadow of the sequencer and address generators.
+// Delayed-lockstep shadow of the sequencer, the address generators and the AXI issue paths.
 module cpn_ls #(
     parameter integer IN_W     = 64,
     parameter integer OUT_W    = 64,
-    parameter integer SHADOW   = 0,    // 1 shadow units, 0 delay-line self-test
+    parameter integer SHADOW   = 0,       // 1 shadow units, 0 delay-line self-test
+    // 1: the lowest bits of pri_out are the port requests, as in every shadow build
+    parameter integer REQ      = SHADOW,
     parameter integer LANES    = 16,
     parameter integer WORD_W   = 256,
     parameter integer LOG_TILE = 14
@@ -18,13 +20,18 @@ module cpn_ls #(
 
     input  wire clear,
     output wire mismatch,
-    output wire agree     // no difference up to the primary's cycle three back
+    output wire agree,     // no difference up to the primary's cycle three back
+    output wire [3:0] req_match  // the shadow made the primary's request of three cycles back
 );
 
   localparam integer CHUNKS = (OUT_W + 31) / 32;
   localparam integer SETTLE = 3;  // compares after a clear that still see old state
-  localparam integer ADDR_IN_W = 402;  // read and write block generator inputs
-  localparam integer ADDR_OUT_W = 344 + 2 * LOG_TILE;
+  localparam integer ADDR_IN_W = 503;  // read and write issue path inputs
+  localparam integer ADDR_OUT_W = 609 + 2 * LOG_TILE;
+  // AR of port 0, AR of port 1, AW of port 0 and AW of port 1, from bit 0 up,
+  // each valid, ID, address, length, size and burst, with the fields zero
+  // when it is not valid
+  localparam integer PORT_REQ_W = 66;
 
   // OUTPUT DELAY LINE
   reg [OUT_W-1:0] out_d1_q;
@@ -696,5 +703,33 @@ module cpn_ls #(
   // in chunks and registers it, so that a request waits three cycles and the
   // full compare never reaches the ready inputs of the engines.
   assign agree = agree_q;
+
+  // REQUEST COMPARE
+  // Each port request of the primary, as it stands at its port, is compared
+  // whole with the shadow's and the result is registered: req_match says that
+  // the primary offered a request three cycles back and that the shadow made
+  // the same one. Both sides come straight from registers (the primary's AR
+  // and AW registers through the delay line, the shadow's own), so the
+  // compare is one stage of 66-bit equality.
+  generate
+    if (REQ == 1) begin : g_req
+      reg [3:0] req_match_q;
+      integer r;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          req_match_q <= 4'd0;
+        end else begin
+          for (r = 0; r < 4; r = r + 1) begin
+            req_match_q[r] <= out_d2_q[PORT_REQ_W*r+PORT_REQ_W-1] &
+                (shadow_out[PORT_REQ_W*r+:PORT_REQ_W] == out_d2_q[PORT_REQ_W*r+:PORT_REQ_W]);
+          end
+        end
+      end
+      assign req_match = req_match_q;
+    end else begin : g_no_req
+      // without the requests in pri_out the gates rely on agree alone
+      assign req_match = 4'b1111;
+    end
+  endgenerate
 
 endmodule

@@ -1,20 +1,38 @@
-// Lockstep shadow copies of the read and write block generators.
+// Lockstep shadow copies of the read and write issue paths, block generators to AR and AW.
 module cpn_ls_addr #(
     parameter integer LOG_TILE = 14,
-    parameter integer IN_W     = 402,
-    parameter integer OUT_W    = 372
+    parameter integer IN_W     = 503,
+    parameter integer OUT_W    = 637
 ) (
     input wire clk,
     input wire rst_n,
 
     input wire [IN_W-1:0] pri_in,  // primary inputs, two cycles late
-    output wire [OUT_W-1:0] shadow_out
+    output wire [OUT_W-1:0] shadow_out  // the four AR and AW requests in the lowest bits
 );
+
+  // The shared include declares far more than this unit uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cpn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer RD_REQ_W = 219 + LOG_TILE;
   localparam integer WR_REQ_W = 120 + LOG_TILE;
-  localparam integer RD_WORD_W = LOG_TILE - 5;
   localparam integer WR_WORD_W = LOG_TILE - 1;
+  localparam integer PORT_REQ_W = 66;  // one AR or AW request
+
+  // An AR or AW request as the release gate compares it, fields zero when not valid.
+  function automatic [PORT_REQ_W-1:0] port_request;
+    input valid;
+    input [3:0] id;
+    input [47:0] addr;
+    input [7:0] len;
+    input [2:0] size;
+    input [1:0] burst;
+    begin
+      port_request = {valid, {(PORT_REQ_W - 1) {valid}} & {id, addr, len, size, burst}};
+    end
+  endfunction
 
   // READ INPUTS
   wire [31:0] rd_cfg_batch;
@@ -37,7 +55,9 @@ module cpn_ls_addr #(
   wire [1:0] rd_cmd_id;
   wire rd_df_valid;
   wire [47:0] rd_df_addr;
-  wire rd_req_ready;
+  wire [15:0] rd_free_map0;  // landing slots of the read engine
+  wire [15:0] rd_free_map1;
+  wire [1:0] rd_arready;  // as the engine saw it
 
   // WRITE INPUTS
   wire [31:0] wr_cfg_batch;
@@ -57,6 +77,17 @@ module cpn_ls_addr #(
   wire wr_cmd_xpose;
   wire [1:0] wr_cmd_id;
   wire wr_req_ready;
+  wire wr_take_new;
+  wire wr_take_reissue;
+  wire wr_send_valid;
+  wire wr_record_take;
+  wire [47:0] wr_record_addr;
+  wire [1:0] wr_awready;
+  wire [1:0] wr_bvalid;
+  wire [3:0] wr_bid0;
+  wire [1:0] wr_bresp0;
+  wire [3:0] wr_bid1;
+  wire [1:0] wr_bresp1;
 
   assign {
       rd_cfg_batch,
@@ -79,7 +110,9 @@ module cpn_ls_addr #(
       rd_cmd_id,
       rd_df_valid,
       rd_df_addr,
-      rd_req_ready,
+      rd_free_map0,
+      rd_free_map1,
+      rd_arready,
       wr_cfg_batch,
       wr_cfg_order,
       wr_pass_kind,
@@ -96,33 +129,42 @@ module cpn_ls_addr #(
       wr_cmd_multiply,
       wr_cmd_xpose,
       wr_cmd_id,
-      wr_req_ready
+      wr_req_ready,
+      wr_take_new,
+      wr_take_reissue,
+      wr_send_valid,
+      wr_record_take,
+      wr_record_addr,
+      wr_awready,
+      wr_bvalid,
+      wr_bid0,
+      wr_bresp0,
+      wr_bid1,
+      wr_bresp1
   } = pri_in;
 
-  // READ BLOCK GENERATOR
+  // READ ISSUE PATH
+  // The block generator and both port issuers, with dispatch and page
+  // splits. The landing slots are the primary's, so the AR IDs are picked
+  // again from the same free slots.
   wire rd_cmd_ready;
   wire rd_df_ready;
-  wire rd_req_valid;
-  wire rd_req_live;
-  wire rd_req_last;
-  wire [1:0] rd_req_kind;
-  wire rd_req_stage;
-  wire [1:0] rd_req_mult;
-  wire [47:0] rd_req_addr;
-  wire [47:0] rd_req_addr_next;
-  wire [47:0] rd_req_faddr;
-  wire [47:0] rd_req_faddr_next;
-  wire [4:0] rd_req_beats;
-  wire rd_req_half;
-  wire [RD_WORD_W-1:0] rd_req_word;
-  wire [13:0] rd_req_entry;
-  wire [1:0] rd_req_slot;
-  wire [1:0] rd_req_id;
+  wire rd_req_ready;
+  wire [RD_REQ_W-1:0] rd_req;
   wire rd_busy;
+  wire rd_arvalid[0:1];
+  wire [3:0] rd_arid[0:1];
+  wire [47:0] rd_araddr[0:1];
+  wire [7:0] rd_arlen[0:1];
+  wire [2:0] rd_arsize[0:1];
+  wire [1:0] rd_arburst[0:1];
 
-  cpn_rd_addr #(
-      .LOG_TILE(LOG_TILE)
-  ) u_rd_addr (
+  /* verilator lint_off PINCONNECTEMPTY */
+  cpn_rd_issue #(
+      .LOG_TILE(LOG_TILE),
+      .SLOTS   (CPN_AXI_SLOTS),
+      .LS_REQ_W(RD_REQ_W)
+  ) u_rd_issue (
       .clk(clk),
       .rst_n(rst_n),
       .cfg_batch(rd_cfg_batch),
@@ -147,44 +189,63 @@ module cpn_ls_addr #(
       .df_valid(rd_df_valid),
       .df_ready(rd_df_ready),
       .df_addr(rd_df_addr),
-      .req_valid(rd_req_valid),
-      .req_ready(rd_req_ready),
-      .req_live(rd_req_live),
-      .req_last(rd_req_last),
-      .req_kind(rd_req_kind),
-      .req_stage(rd_req_stage),
-      .req_mult(rd_req_mult),
-      .req_addr(rd_req_addr),
-      .req_addr_next(rd_req_addr_next),
-      .req_faddr(rd_req_faddr),
-      .req_faddr_next(rd_req_faddr_next),
-      .req_beats(rd_req_beats),
-      .req_half(rd_req_half),
-      .req_word(rd_req_word),
-      .req_entry(rd_req_entry),
-      .req_slot(rd_req_slot),
-      .req_id(rd_req_id),
-      .busy(rd_busy)
+      .issue_valid(),
+      .issue_id(),
+      .issue_live(),
+      .issue_last(),
+      .factor_push(),
+      .dispatch_port(),
+      .free_map0(rd_free_map0),
+      .free_map1(rd_free_map1),
+      .fire(),
+      .fire_slot0(),
+      .fire_slot1(),
+      .seg_row0(),
+      .seg_row1(),
+      .seg_offset0(),
+      .seg_offset1(),
+      .seg_head(),
+      .seg_kind0(),
+      .seg_kind1(),
+      .seg_mult0(),
+      .seg_mult1(),
+      .seg_stage(),
+      .seg_row_beats0(),
+      .seg_row_beats1(),
+      .seg_partner0(),
+      .seg_partner1(),
+      .seg_half(),
+      .seg_word0(),
+      .seg_word1(),
+      .seg_entry0(),
+      .seg_entry1(),
+      .seg_slot0(),
+      .seg_slot1(),
+      .seg_id0(),
+      .seg_id1(),
+      .seg_link(),
+      .seg_df(),
+      .seg_fct(),
+      .busy(),
+      .ls_req_ready(rd_req_ready),
+      .ls_req(rd_req),
+      .ls_busy(rd_busy),
+      .m0_arvalid(rd_arvalid[0]),
+      .m0_arready(rd_arready[0]),
+      .m0_arid(rd_arid[0]),
+      .m0_araddr(rd_araddr[0]),
+      .m0_arlen(rd_arlen[0]),
+      .m0_arsize(rd_arsize[0]),
+      .m0_arburst(rd_arburst[0]),
+      .m1_arvalid(rd_arvalid[1]),
+      .m1_arready(rd_arready[1]),
+      .m1_arid(rd_arid[1]),
+      .m1_araddr(rd_araddr[1]),
+      .m1_arlen(rd_arlen[1]),
+      .m1_arsize(rd_arsize[1]),
+      .m1_arburst(rd_arburst[1])
   );
-
-  wire [RD_REQ_W-1:0] rd_req = {
-    rd_req_valid,
-    rd_req_live,
-    rd_req_last,
-    rd_req_kind,
-    rd_req_stage,
-    rd_req_mult,
-    rd_req_addr,
-    rd_req_addr_next,
-    rd_req_faddr,
-    rd_req_faddr_next,
-    rd_req_beats,
-    rd_req_half,
-    rd_req_word,
-    rd_req_entry,
-    rd_req_slot,
-    rd_req_id
-  };
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // WRITE BURST GENERATOR
   wire wr_cmd_ready;
@@ -273,7 +334,68 @@ module cpn_ls_addr #(
     wr_req_select
   };
 
+  // WRITE ISSUE PATH
+  wire aw_valid[0:1];
+  wire [3:0] aw_id[0:1];
+  wire [47:0] aw_addr[0:1];
+  wire [7:0] aw_len[0:1];
+
+  cpn_ls_wr #(
+      .LOG_TILE(LOG_TILE)
+  ) u_wr_issue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req_valid(wr_req_valid),
+      .req_live(wr_req_live),
+      .req_split(wr_req_split),
+      .req_addr(wr_req_addr),
+      .req_addr_next(wr_req_addr_next),
+      .req_beats(wr_req_beats),
+      .take_new(wr_take_new),
+      .take_reissue(wr_take_reissue),
+      .send_valid(wr_send_valid),
+      .record_take(wr_record_take),
+      .record_addr(wr_record_addr),
+      .awready(wr_awready),
+      .bvalid(wr_bvalid),
+      .bid0(wr_bid0),
+      .bresp0(wr_bresp0),
+      .bid1(wr_bid1),
+      .bresp1(wr_bresp1),
+      .m0_awvalid(aw_valid[0]),
+      .m0_awid(aw_id[0]),
+      .m0_awaddr(aw_addr[0]),
+      .m0_awlen(aw_len[0]),
+      .m1_awvalid(aw_valid[1]),
+      .m1_awid(aw_id[1]),
+      .m1_awaddr(aw_addr[1]),
+      .m1_awlen(aw_len[1])
+  );
+
   // OUTPUTS
-  assign shadow_out = {rd_cmd_ready, rd_df_ready, rd_req, rd_busy, wr_cmd_ready, wr_req, wr_busy};
+  // The requests of both ports come last, AR of port 0 lowest, as cpn_ls
+  // expects them.
+  wire [4*PORT_REQ_W-1:0] requests = {
+    port_request(
+        aw_valid[1], aw_id[1], aw_addr[1], aw_len[1], CPN_AXI_SIZE_64B, CPN_AXI_BURST_INCR
+    ),
+    port_request(
+        aw_valid[0], aw_id[0], aw_addr[0], aw_len[0], CPN_AXI_SIZE_64B, CPN_AXI_BURST_INCR
+    ),
+    port_request(rd_arvalid[1], rd_arid[1], rd_araddr[1], rd_arlen[1], rd_arsize[1], rd_arburst[1]),
+    port_request(rd_arvalid[0], rd_arid[0], rd_araddr[0], rd_arlen[0], rd_arsize[0], rd_arburst[0])
+  };
+
+  assign shadow_out = {
+    rd_cmd_ready,
+    rd_df_ready,
+    rd_req_ready,
+    rd_req,
+    rd_busy,
+    wr_cmd_ready,
+    wr_req,
+    wr_busy,
+    requests
+  };
 
 endmodule

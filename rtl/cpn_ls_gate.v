@@ -1,10 +1,12 @@
-// Release gate of one AXI port: AR and AW wait until the lockstep has agreed with them.
+// Release gate of one AXI port: AR and AW wait until the shadow has made the same request.
 module cpn_ls_gate (
     input wire clk,
     input wire rst_n,
 
-    input wire agree,  // the shadow agrees up to the primary's cycle three back
-    input wire absorb, // a mismatch is being quiesced
+    input wire agree,     // the shadow agrees up to the primary's cycle three back
+    input wire absorb,    // a mismatch is being quiesced
+    input wire ar_match,  // the shadow made the AR offered here three cycles back
+    input wire aw_match,  // likewise for the AW
 
     // AR
     input  wire       eng_arvalid,
@@ -57,11 +59,18 @@ module cpn_ls_gate (
   localparam [1:0] HOLD = 2'd3;  // cycles a new request waits for the shadow
 
   // READ REQUESTS
+  // A request is let out once it has waited three cycles, the lockstep agreed
+  // up to the cycle in which it was first offered and the shadow made the
+  // same request (ID, address, length, size and burst) in that cycle. Both
+  // verdicts are registers of cpn_ls. A request offered at the port stays
+  // there until it is taken.
+  //
   // A read held when a mismatch came is let out during the quiesce only if the
-  // lockstep agreed up to the cycle it was made in, because the read engine
-  // can only go idle once its reads are answered. Any other held read is taken
-  // here and answered with zero beats, so a corrupt address or length never
-  // reaches the port. The restarted job reads every tile again.
+  // lockstep agreed up to the cycle before it was made and the shadow made the
+  // same request, because the read engine can only go idle once its reads are
+  // answered. Any other held read is taken here and answered with zero beats,
+  // so a corrupt address or length never reaches the port. The restarted job
+  // reads every tile again.
   reg [1:0] ar_age_q;
   reg ar_open_q;  // offered at the port, not yet taken
   reg ar_clean_q;  // agreed with when two cycles old
@@ -70,8 +79,9 @@ module cpn_ls_gate (
   reg [3:0] drop_rid_q;
 
   wire ar_held = (ar_age_q == HOLD) & ~ar_open_q;
-  wire ar_release = ar_open_q | (ar_held & (agree | (absorb & ar_clean_q)));
-  wire ar_drop = eng_arvalid & ar_held & absorb & ~agree & ~ar_clean_q & ~drop_r_q;
+  wire ar_ok = ar_match & (agree | (absorb & ar_clean_q));
+  wire ar_release = ar_open_q | (ar_held & ar_ok);
+  wire ar_drop = eng_arvalid & ar_held & absorb & ~ar_ok & ~drop_r_q;
   wire r_dropped = drop_r_q & ~port_rvalid & eng_rready;
 
   assign port_arvalid = eng_arvalid & ar_release;
@@ -124,7 +134,7 @@ module cpn_ls_gate (
   reg drop_b_q;  // the dropped burst's response is owed
   reg [3:0] drop_id_q;
 
-  wire aw_release = aw_open_q | ((aw_age_q == HOLD) & agree & ~absorb);
+  wire aw_release = aw_open_q | ((aw_age_q == HOLD) & agree & aw_match & ~absorb);
   wire drop_take = eng_awvalid & absorb & ~aw_open_q & (w_owed_q == 6'd0) & ~drop_w_q & ~drop_b_q;
   wire aw_sent = port_awvalid & port_awready;
   wire w_sent = port_wvalid & port_wready & eng_wlast;

@@ -740,6 +740,11 @@ module cpn_ntt (
   wire ls_wr_cmd_ready;
   wire [LS_WR_REQ_W-1:0] ls_wr_req;
   wire ls_wr_busy;
+  wire [31:0] ls_rd_free_map;
+  wire ls_wr_take_new;
+  wire ls_wr_take_reissue;
+  wire ls_wr_send_valid;
+  wire ls_wr_record_take;
 
   // READ ENGINE
   cpn_rd #(
@@ -818,6 +823,7 @@ module cpn_ntt (
       .ls_df_ready(ls_rd_df_ready),
       .ls_req(ls_rd_req),
       .ls_busy(ls_rd_busy),
+      .ls_free_map(ls_rd_free_map),
       .m0_arvalid(rd_m0_arvalid),
       .m0_arready(rd_m0_arready),
       .m0_arid(m0_arid),
@@ -932,6 +938,10 @@ module cpn_ntt (
       .ls_cmd_ready(ls_wr_cmd_ready),
       .ls_req(ls_wr_req),
       .ls_busy(ls_wr_busy),
+      .ls_take_new(ls_wr_take_new),
+      .ls_take_reissue(ls_wr_take_reissue),
+      .ls_send_valid(ls_wr_send_valid),
+      .ls_record_take(ls_wr_record_take),
       .m0_awvalid(wr_m0_awvalid),
       .m0_awready(wr_m0_awready),
       .m0_awid(m0_awid),
@@ -1211,12 +1221,36 @@ module cpn_ntt (
 
   // LOCKSTEP SHADOW
   // The shadow replays the inputs of the sequencer, the address generators and
-  // the read and write block generators two cycles late. Both concatenations
+  // the read and write issue paths two cycles late. Both concatenations
   // follow the units' port order, so a port change there must be repeated here.
-  localparam integer LS_IN_W = 2503;
-  localparam integer LS_OUT_W = 2839;
+  // The AR and AW requests of both ports, as they stand at the ports, come
+  // last in the outputs, for the release gates.
+  localparam integer LS_IN_W = 2604;
+  localparam integer LS_OUT_W = 3104;
+  localparam integer LS_REQ_W = 66;
   wire [ LS_IN_W-1:0] ls_pri_in;
   wire [LS_OUT_W-1:0] ls_pri_out;
+  wire [         3:0] ls_req_match;
+
+  // An AR or AW request as the gates compare it, fields zero when not valid.
+  function automatic [LS_REQ_W-1:0] port_request;
+    input valid;
+    input [3:0] id;
+    input [47:0] addr;
+    input [7:0] len;
+    input [2:0] size;
+    input [1:0] burst;
+    begin
+      port_request = {valid, {(LS_REQ_W - 1) {valid}} & {id, addr, len, size, burst}};
+    end
+  endfunction
+
+  wire [4*LS_REQ_W-1:0] ls_requests = {
+    port_request(wr_m1_awvalid, m1_awid, m1_awaddr, m1_awlen, m1_awsize, m1_awburst),
+    port_request(wr_m0_awvalid, m0_awid, m0_awaddr, m0_awlen, m0_awsize, m0_awburst),
+    port_request(rd_m1_arvalid, m1_arid, m1_araddr, m1_arlen, m1_arsize, m1_arburst),
+    port_request(rd_m0_arvalid, m0_arid, m0_araddr, m0_arlen, m0_arsize, m0_arburst)
+  };
 
   assign ls_clear = rs_ls_clear;
   assign ls_pri_in = {
@@ -1314,7 +1348,10 @@ module cpn_ntt (
     ls_rd_cmd_id,
     ls_rd_df_valid,
     df_req_addr,
-    ls_rd_req_ready,
+    ls_rd_free_map[15:0],
+    ls_rd_free_map[31:16],
+    rd_m1_arready,
+    rd_m0_arready,
     cfg_batch,
     cfg_order,
     pass_kind,
@@ -1331,7 +1368,20 @@ module cpn_ntt (
     ls_wr_cmd_multiply,
     ls_wr_cmd_xpose,
     ls_wr_cmd_id,
-    ls_wr_req_ready
+    ls_wr_req_ready,
+    ls_wr_take_new,
+    ls_wr_take_reissue,
+    ls_wr_send_valid,
+    ls_wr_record_take,
+    cw_req_addr,
+    wr_m1_awready,
+    wr_m0_awready,
+    wr_m1_bvalid,
+    wr_m0_bvalid,
+    wr_m0_bid,
+    wr_m0_bresp,
+    wr_m1_bid,
+    wr_m1_bresp
   };
   assign ls_pri_out = {
     seq_busy,
@@ -1437,15 +1487,18 @@ module cpn_ntt (
     xc_entry,
     ls_rd_cmd_ready,
     ls_rd_df_ready,
+    ls_rd_req_ready,
     ls_rd_req,
     ls_rd_busy,
     ls_wr_cmd_ready,
     ls_wr_req,
-    ls_wr_busy
+    ls_wr_busy,
+    ls_requests
   };
 
   cpn_ls #(
       .SHADOW(1),
+      .REQ(1),
       .LANES(LANES),
       .WORD_W(WORD_W),
       .LOG_TILE(LOG_TILE),
@@ -1458,7 +1511,8 @@ module cpn_ntt (
       .pri_out(ls_pri_out),
       .clear(ls_clear),
       .mismatch(ls_mismatch),
-      .agree(ls_agree)
+      .agree(ls_agree),
+      .req_match(ls_req_match)
   );
 
   cpn_ls_resync #(
@@ -1519,6 +1573,8 @@ module cpn_ntt (
       .rst_n(rst_n),
       .agree(ls_agree),
       .absorb(rs_absorb),
+      .ar_match(ls_req_match[0]),
+      .aw_match(ls_req_match[2]),
       .eng_arvalid(rd_m0_arvalid),
       .eng_arready(rd_m0_arready),
       .eng_arid(m0_arid),
@@ -1562,6 +1618,8 @@ module cpn_ntt (
       .rst_n(rst_n),
       .agree(ls_agree),
       .absorb(rs_absorb),
+      .ar_match(ls_req_match[1]),
+      .aw_match(ls_req_match[3]),
       .eng_arvalid(rd_m1_arvalid),
       .eng_arready(rd_m1_arready),
       .eng_arid(m1_arid),

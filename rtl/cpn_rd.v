@@ -104,6 +104,7 @@ module cpn_rd #(
     output wire                ls_df_ready,
     output wire [LS_REQ_W-1:0] ls_req,
     output wire                ls_busy,
+    output wire [        31:0] ls_free_map,   // landing slots free, port 1 high
 
     // AXI4 read channels, port 0
     output wire         m0_arvalid,
@@ -204,6 +205,7 @@ module cpn_rd #(
   assign ls_df_valid = df_req_valid & ~df_busy;
   assign ls_cmd_ready = ag_cmd_ready;
   assign ls_df_ready = ag_df_ready;
+  assign ls_free_map = {free_map[1], free_map[0]};
 
   cpn_rd_issue #(
       .LOG_TILE(LOG_TILE),

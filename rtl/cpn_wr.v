@@ -111,6 +111,11 @@ module cpn_wr #(
     output wire                ls_cmd_ready,
     output wire [LS_REQ_W-1:0] ls_req,
     output wire                ls_busy,
+    // when bursts are taken, sent and recorded, to the shadow of the send path
+    output wire                ls_take_new,
+    output wire                ls_take_reissue,
+    output wire                ls_send_valid,
+    output wire                ls_record_take,
 
     // AXI4 write channels, port 0
     output wire         m0_awvalid,
@@ -634,13 +639,20 @@ module cpn_wr #(
   wire [       1:0] w_free_buf;
   wire [       1:0] w_free_index[0:1];
   wire              send_busy;
+  wire              send_valid;
+
+  assign send_valid = b_state[send_ptr] == BS_READY;
+  assign ls_take_new = take_new;
+  assign ls_take_reissue = take_reissue;
+  assign ls_send_valid = send_valid;
+  assign ls_record_take = record_take;
 
   cpn_wr_send #(
       .BEAT_W(BEAT_W)
   ) u_send (
       .clk(clk),
       .rst_n(rst_n),
-      .sd_valid(b_state[send_ptr] == BS_READY),
+      .sd_valid(send_valid),
       .sd_port(b_port[send_ptr]),
       .sd_split(b_split[send_ptr]),
       .sd_buf(send_ptr),
