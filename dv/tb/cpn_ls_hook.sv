@@ -79,16 +79,29 @@ module cpn_ls_pri_hook (
 );
 
   localparam int WrAddrLsb = 75;  // req_addr within cpn_wr_addr.request at LOG_TILE 14
+  localparam logic [1:0] StepD0 = 2'd2;  // first data segment of a port issuer's block
+  localparam logic [2:0] KindDf = 3'd3;  // descriptor fetch block
 
   logic live;
+  logic [1:0] issuer_live;  // a port issuer holds a block whose first data AR is still to come
   int bit_index;
   string name;
 
+  // The issuer and send path upsets flip one of the high address bits, 28 to
+  // 47, so that the upset request lies outside every buffer of the job.
   always_comb begin
+    issuer_live[0] = cpn_ntt.u_rd.u_issue.g_port[0].u_port.pending &&
+        cpn_ntt.u_rd.u_issue.g_port[0].u_port.step_q == StepD0 &&
+        cpn_ntt.u_rd.u_issue.g_port[0].u_port.kind_q != KindDf;
+    issuer_live[1] = cpn_ntt.u_rd.u_issue.g_port[1].u_port.pending &&
+        cpn_ntt.u_rd.u_issue.g_port[1].u_port.step_q == StepD0 &&
+        cpn_ntt.u_rd.u_issue.g_port[1].u_port.kind_q != KindDf;
     case (cpn_tb_pkg::pri_kind)
       0, 1: live = cpn_ntt.u_rd.u_issue.u_addr.req_valid & cpn_ntt.u_rd.u_issue.u_addr.req_live;
       2: live = cpn_ntt.u_wr.u_addr.req_valid & cpn_ntt.u_wr.u_addr.req_live;
       3: live = cpn_ntt.u_seq.busy;
+      4: live = |issuer_live;
+      5: live = cpn_ntt.u_wr.u_send.burst_valid & ~cpn_ntt.u_wr.u_send.send_step;
       default: live = 1'b0;
     endcase
   end
@@ -112,16 +125,73 @@ module cpn_ls_pri_hook (
           cpn_ntt.u_wr.u_addr.request[WrAddrLsb+bit_index] ^= 1'b1;
           name = "u_wr.u_addr.req_addr";
         end
-        default: begin
+        3: begin
           bit_index = $urandom_range(2);
           cpn_ntt.u_seq.state[bit_index] ^= 1'b1;
           name = "u_seq.state";
         end
+        4: begin
+          bit_index = $urandom_range(28, 47);
+          if (issuer_live[0]) begin
+            cpn_ntt.u_rd.u_issue.g_port[0].u_port.addr_q[bit_index] ^= 1'b1;
+            cpn_tb_pkg::pri_wrong_addr = cpn_ntt.u_rd.u_issue.g_port[0].u_port.addr_q;
+            cpn_tb_pkg::pri_wrong_port = 0;
+            name = "u_rd.u_issue.g_port[0].u_port.addr_q";
+          end else begin
+            cpn_ntt.u_rd.u_issue.g_port[1].u_port.addr_q[bit_index] ^= 1'b1;
+            cpn_tb_pkg::pri_wrong_addr = cpn_ntt.u_rd.u_issue.g_port[1].u_port.addr_q;
+            cpn_tb_pkg::pri_wrong_port = 1;
+            name = "u_rd.u_issue.g_port[1].u_port.addr_q";
+          end
+        end
+        default: begin
+          bit_index = $urandom_range(28, 47);
+          cpn_ntt.u_wr.u_send.burst_addr0[bit_index] ^= 1'b1;
+          cpn_tb_pkg::pri_wrong_addr = cpn_ntt.u_wr.u_send.burst_addr0;
+          cpn_tb_pkg::pri_wrong_port = cpn_ntt.u_wr.u_send.burst_port;
+          name = "u_wr.u_send.burst_addr0";
+        end
       endcase
+      cpn_tb_pkg::pri_watch = cpn_tb_pkg::pri_kind >= 4;
+      cpn_tb_pkg::pri_wrong_offered = 0;
+      cpn_tb_pkg::pri_wrong_taken = 0;
       cpn_tb_pkg::pri_armed = 0;
       cpn_tb_pkg::pri_forced++;
       cpn_tb_pkg::pri_forced_cycle = cpn_tb_pkg::cycle;
-      $display("[%0d] fault: primary %s bit %0d flipped", cpn_tb_pkg::cycle, name, bit_index);
+      if (cpn_tb_pkg::pri_kind >= 4)
+        $display("[%0d] fault: primary %s bit %0d flipped, the next request of port %0d goes to %h",
+                 cpn_tb_pkg::cycle, name, bit_index, cpn_tb_pkg::pri_wrong_port, cpn_tb_pkg::pri_wrong_addr);
+      else $display("[%0d] fault: primary %s bit %0d flipped", cpn_tb_pkg::cycle, name, bit_index);
+    end
+  end
+
+  // THE UPSET REQUEST
+  // The engine offers it to the release gate, which must never let it reach
+  // the port.
+  logic [1:0] offered;
+  logic [1:0] taken;
+  always_comb begin
+    if (cpn_tb_pkg::pri_kind == 4) begin
+      offered[0] = cpn_ntt.rd_m0_arvalid && cpn_ntt.m0_araddr == cpn_tb_pkg::pri_wrong_addr[47:0];
+      offered[1] = cpn_ntt.rd_m1_arvalid && cpn_ntt.m1_araddr == cpn_tb_pkg::pri_wrong_addr[47:0];
+      taken[0] = cpn_ntt.m0_arvalid && cpn_ntt.m0_arready && cpn_ntt.m0_araddr == cpn_tb_pkg::pri_wrong_addr[47:0];
+      taken[1] = cpn_ntt.m1_arvalid && cpn_ntt.m1_arready && cpn_ntt.m1_araddr == cpn_tb_pkg::pri_wrong_addr[47:0];
+    end else begin
+      offered[0] = cpn_ntt.wr_m0_awvalid && cpn_ntt.m0_awaddr == cpn_tb_pkg::pri_wrong_addr[47:0];
+      offered[1] = cpn_ntt.wr_m1_awvalid && cpn_ntt.m1_awaddr == cpn_tb_pkg::pri_wrong_addr[47:0];
+      taken[0] = cpn_ntt.m0_awvalid && cpn_ntt.m0_awready && cpn_ntt.m0_awaddr == cpn_tb_pkg::pri_wrong_addr[47:0];
+      taken[1] = cpn_ntt.m1_awvalid && cpn_ntt.m1_awready && cpn_ntt.m1_awaddr == cpn_tb_pkg::pri_wrong_addr[47:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && cpn_tb_pkg::pri_watch) begin
+      if (|offered) cpn_tb_pkg::pri_wrong_offered++;
+      if (|taken) begin
+        cpn_tb_pkg::pri_wrong_taken++;
+        $display("[%0d] fault: the upset request to %h left port %0d", cpn_tb_pkg::cycle,
+                 cpn_tb_pkg::pri_wrong_addr, taken[1]);
+      end
     end
   end
 

@@ -171,6 +171,10 @@ class cpn_axi_port;
     return cycle + longint'(latency) + longint'(jitter > 0 ? $urandom_range(jitter) : 0);
   endfunction
 
+  function int port_index();
+    return name == "port 1" ? 1 : 0;
+  endfunction
+
   // REQUESTS
   function void observe_requests();
     cpn_burst burst;
@@ -188,6 +192,7 @@ class cpn_axi_port;
         burst.err_resp = rules[i].resp;
       end
       mem.check_read(name, burst.address, burst.len + 1);
+      mem.note_request(port_index(), 0, burst.address, burst.len + 1);
       if (read_busy[burst.id]) fail($sformatf("%s: AR reuses ID %0d with a read outstanding", name, burst.id));
       read_busy[burst.id] = 1;
       reads.push_back(burst);
@@ -209,6 +214,7 @@ class cpn_axi_port;
         burst.resp = rules[i].resp;
         burst.delay = rules[i].delay;
       end
+      mem.note_request(port_index(), 1, burst.address, burst.len + 1);
       if (write_busy[burst.id]) fail($sformatf("%s: AW reuses ID %0d with a write outstanding", name, burst.id));
       write_busy[burst.id] = 1;
       writes.push_back(burst);

@@ -50,6 +50,32 @@ class cpn_mem;
       fail($sformatf("%s read %h, a buffer of an invalid descriptor", port, address));
   endfunction
 
+  // REQUEST RECORD
+  // Every AR and AW that the ports accept while record_on is set, in order
+  bit record_on;
+  bit requested_write[$];
+  int requested_port[$];
+  longint unsigned requested_address[$];
+  int requested_beats[$];
+  longint unsigned requested_cycle[$];
+
+  function void note_request(int port, bit write, longint unsigned address, int beats);
+    if (!record_on) return;
+    requested_port.push_back(port);
+    requested_write.push_back(write);
+    requested_address.push_back(address);
+    requested_beats.push_back(beats);
+    requested_cycle.push_back(cycle);
+  endfunction
+
+  function void clear_requests();
+    requested_port.delete();
+    requested_write.delete();
+    requested_address.delete();
+    requested_beats.delete();
+    requested_cycle.delete();
+  endfunction
+
   function void clear_allowed();
     allowed_lo.delete();
     allowed_hi.delete();

@@ -71,6 +71,7 @@ class cpn_tests;
       "rollback_factor_read": rollback_factor_read();
       "lockstep_w_order": lockstep_w_order();
       "lockstep_addr_gate": lockstep_addr_gate();
+      "lockstep_issuer_addr": lockstep_issuer_addr();
       "lockstep_mid_drain": lockstep_mid_drain();
       "fault_soak": fault_soak(0);
       "fault_soak_bp": fault_soak(1);

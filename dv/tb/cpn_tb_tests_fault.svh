@@ -11,7 +11,14 @@
       "SLVERR on B",
       "DECERR on B"
   };
-  string primary_registers[4] = '{"read beat counter", "read burst address", "write burst address", "sequencer state"};
+  string primary_registers[6] = '{
+      "read beat counter",
+      "read burst address",
+      "write burst address",
+      "sequencer state",
+      "read issuer address",
+      "write send address"
+  };
 
   task start_log();
     if (requests != null) return;
@@ -362,7 +369,10 @@
   endtask
 
   // PRIMARY DIVERGENCE
-  task diverge_primary(int kind, longint unsigned wait_cycles, output bit fired);
+  // The upset must raise a mismatch within detect cycles. A port issuer's
+  // block or the send register may wait for a free slot or AW register before
+  // its request is made, so those kinds are given longer.
+  task diverge_primary(int kind, longint unsigned wait_cycles, output bit fired, input int detect = 8);
     int unsigned forced_before;
     int unsigned mismatches;
     longint unsigned armed;
@@ -383,10 +393,10 @@
       return;
     end
     $display("[%0d] primary %s diverged at cycle %0d", cycle, primary_registers[kind], pri_forced_cycle);
-    repeat (8) @(posedge env.ctl.clk);
+    for (int i = 0; i < detect && ls_mismatches == mismatches; i++) @(posedge env.ctl.clk);
     if (ls_mismatches == mismatches)
-      fail($sformatf("primary %s flipped at cycle %0d, no lockstep mismatch within 8 cycles", primary_registers[kind],
-                     pri_forced_cycle));
+      fail($sformatf("primary %s flipped at cycle %0d, no lockstep mismatch within %0d cycles",
+                     primary_registers[kind], pri_forced_cycle, detect));
   endtask
 
   // A drain burst accepted with some of its W beats sent and some owed
@@ -489,6 +499,94 @@
                        kinds[k] == 2 ? "AW" : "AR", first));
       pop_error_records(records);
       env.expect_idle("after an upset burst address");
+    end
+    env.finish();
+  endtask
+
+  // Whether [address, address + bytes) lies inside [base, base + size)
+  function bit inside_buffer(longint unsigned address, longint unsigned bytes, longint unsigned base,
+                             longint unsigned size);
+    return size != 0 && address >= base && address + bytes <= base + size;
+  endfunction
+
+  // Requests recorded by the memory model that lie outside the buffers and
+  // rings the job may read or write; the first one is returned
+  function int outside_job(cpn_desc d, output string first);
+    longint unsigned address;
+    longint unsigned bytes;
+    bit in_job;
+    int count;
+    count = 0;
+    first = "";
+    foreach (env.mem.requested_address[i]) begin
+      address = env.mem.requested_address[i];
+      bytes = LINE_BYTES * longint'(env.mem.requested_beats[i]);
+      if (env.mem.requested_write[i])
+        in_job = inside_buffer(address, bytes, d.dst, d.dst_bytes) ||
+            inside_buffer(address, bytes, d.scr, d.log_n > CPN_LOG_TILE ? ELEM_BYTES << d.log_n : 0) ||
+            inside_buffer(address, bytes, env.ring.cring_base, LINE_BYTES * longint'(env.ring.cring_size()));
+      else
+        in_job = inside_buffer(address, bytes, d.src, d.src_bytes) ||
+            inside_buffer(address, bytes, d.twd, d.twd_bytes) ||
+            inside_buffer(address, bytes, d.cst, d.cst_bytes) ||
+            inside_buffer(address, bytes, d.scr, d.log_n > CPN_LOG_TILE ? ELEM_BYTES << d.log_n : 0) ||
+            inside_buffer(address, bytes, env.ring.dring_base, 2 * LINE_BYTES * longint'(env.ring.dring_size()));
+      if (!in_job) begin
+        if (count == 0)
+          first = $sformatf("%s of %0d beats at %h on port %0d, cycle %0d", env.mem.requested_write[i] ? "AW" : "AR",
+                            env.mem.requested_beats[i], address, env.mem.requested_port[i],
+                            env.mem.requested_cycle[i]);
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // One high address bit of the next AR of a port issuer (after the block
+  // generator), then of the next AW of the send path (after the burst
+  // contexts), flipped in mid-job. The shadow makes the right request, so the
+  // release gate holds the upset one and the mismatch restarts the job: every
+  // AR and AW the memory model sees lies in the job's buffers and rings, the
+  // upset address never reaches a port, and the job ends OK and exact.
+  task lockstep_issuer_addr();
+    cpn_desc d;
+    cpn_job record;
+    cpn_error_record records[$];
+    int kinds[2] = '{4, 5};
+    int strays;
+    string first;
+    bit fired;
+    boot();
+    start_log();
+    env.traffic(40, 20, 10, 1);
+    set_watchdog(1_000_000);
+    foreach (kinds[k]) begin
+      // forward coset 2^13 (its fills read coset factors too), then inverse 2^14 bit-reversed
+      d = k == 0 ? job(0, 13, 2, 0, 1, 0) : job(1, 14, 2, 1, 0, 1);
+      env.mem.clear_requests();
+      env.mem.record_on = 1;
+      env.submit(d, 1, record);
+      record.extra_cycles = ERROR_CYCLES;
+      repeat ($urandom_range(500, 4000)) @(posedge env.ctl.clk);
+      diverge_primary(kinds[k], env.record_limit(d), fired, 2_000);
+      record.fault = fired;
+      env.check_next();
+      env.mem.record_on = 0;
+      pri_watch = 0;
+      check_lockstep_record(record, fired);
+      if (fired && pri_wrong_offered == 0)
+        fail($sformatf("the upset %s to %h never reached the release gate", kinds[k] == 4 ? "AR" : "AW",
+                       pri_wrong_addr));
+      if (pri_wrong_taken != 0)
+        fail($sformatf("the upset %s to %h left the port %0d times", kinds[k] == 4 ? "AR" : "AW", pri_wrong_addr,
+                       pri_wrong_taken));
+      strays = outside_job(d, first);
+      if (strays > 0) fail($sformatf("%0d requests outside the job's buffers, first %s", strays, first));
+      $display("[%0d] %s: upset request to %h held %0d cycles at the gate, %0d requests, all in the job's buffers",
+               cycle, primary_registers[kinds[k]], pri_wrong_addr, pri_wrong_offered,
+               env.mem.requested_address.size());
+      pop_error_records(records);
+      env.expect_idle("after an upset issuer address");
     end
     env.finish();
   endtask
