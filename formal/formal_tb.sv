@@ -314,7 +314,7 @@ endmodule
 module tb_lockstep;
 
   localparam integer CYCLES = 20000;
-  localparam integer IN_W = 2544;
+  localparam integer IN_W = 2546;
   localparam integer OUT_W = 2464;
 
   logic clk = 1'b0;

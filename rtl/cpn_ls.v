@@ -26,7 +26,7 @@ module cpn_ls #(
 
   localparam integer CHUNKS = (OUT_W + 31) / 32;
   localparam integer SETTLE = 3;  // compares after a clear that still see old state
-  localparam integer ADDR_IN_W = 503;  // read and write issue path inputs
+  localparam integer ADDR_IN_W = 505;  // read and write issue path inputs, ending with quiet
   localparam integer ADDR_OUT_W = 609 + 2 * LOG_TILE;
   // AR of port 0, AR of port 1, AW of port 0 and AW of port 1, from bit 0 up,
   // each valid, ID, address, length, size and burst, with the fields zero
@@ -531,6 +531,12 @@ module cpn_ls #(
       );
 
       wire [ADDR_OUT_W-1:0] addr_out;
+      reg clear_d1_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) clear_d1_q <= 1'b0;
+        else clear_d1_q <= clear;
+      end
 
       cpn_ls_addr #(
           .LOG_TILE(LOG_TILE),
@@ -540,6 +546,8 @@ module cpn_ls #(
           .clk(clk),
           .rst_n(shadow_rst_n),
           .pri_in(in_d2_q[ADDR_IN_W-1:0]),
+          .clear_next(clear_d1_q),
+          .quiet_next(in_d1_q[0]),
           .shadow_out(addr_out)
       );
 

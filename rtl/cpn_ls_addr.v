@@ -1,13 +1,15 @@
 // Lockstep shadow copies of the read and write issue paths, block generators to AR and AW.
 module cpn_ls_addr #(
     parameter integer LOG_TILE = 14,
-    parameter integer IN_W     = 503,
+    parameter integer IN_W     = 505,
     parameter integer OUT_W    = 637
 ) (
     input wire clk,
     input wire rst_n,
 
     input wire [IN_W-1:0] pri_in,  // primary inputs, two cycles late
+    input wire clear_next,  // clear of a resync or soft reset, one cycle late
+    input wire quiet_next,  // the primary's issue paths idle, one cycle late
     output wire [OUT_W-1:0] shadow_out  // the four AR and AW requests in the lowest bits
 );
 
@@ -88,6 +90,8 @@ module cpn_ls_addr #(
   wire [1:0] wr_bresp0;
   wire [3:0] wr_bid1;
   wire [1:0] wr_bresp1;
+  wire wr_prefer;
+  wire unused_quiet;  // taken one cycle earlier as quiet_next
 
   assign {
       rd_cfg_batch,
@@ -140,8 +144,23 @@ module cpn_ls_addr #(
       wr_bid0,
       wr_bresp0,
       wr_bid1,
-      wr_bresp1
+      wr_bresp1,
+      wr_prefer,
+      unused_quiet
   } = pri_in;
+
+  // ISSUE PATH RESET
+  // The issue path copies keep slot and queue state across jobs. They are
+  // reset with the clear of a resync or soft reset, in the cycle that sees
+  // the primary at that clear, so that an upset of that state in the shadow
+  // alone does not outlive the restart. The primary's issue paths must be
+  // idle then, or the copies would lose their requests.
+  reg issue_rst_n;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) issue_rst_n <= 1'b0;
+    else issue_rst_n <= ~(clear_next & quiet_next);
+  end
 
   // READ ISSUE PATH
   // The block generator and both port issuers, with dispatch and page
@@ -166,7 +185,7 @@ module cpn_ls_addr #(
       .LS_REQ_W(RD_REQ_W)
   ) u_rd_issue (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(issue_rst_n),
       .cfg_batch(rd_cfg_batch),
       .cfg_order(rd_cfg_order),
       .cfg_twd(rd_cfg_twd),
@@ -344,7 +363,7 @@ module cpn_ls_addr #(
       .LOG_TILE(LOG_TILE)
   ) u_wr_issue (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(issue_rst_n),
       .req_valid(wr_req_valid),
       .req_live(wr_req_live),
       .req_split(wr_req_split),
@@ -355,6 +374,7 @@ module cpn_ls_addr #(
       .take_reissue(wr_take_reissue),
       .send_valid(wr_send_valid),
       .record_take(wr_record_take),
+      .prefer(wr_prefer),
       .record_addr(wr_record_addr),
       .awready(wr_awready),
       .bvalid(wr_bvalid),

@@ -18,6 +18,7 @@ module cpn_ls_wr #(
     input wire        take_reissue,  // a burst to reissue took a buffer
     input wire        send_valid,    // the buffer at the send pointer is ready to send
     input wire        record_take,   // a completion record was taken
+    input wire        prefer,        // port preferred for a new burst
     input wire [47:0] record_addr,
     input wire [ 1:0] awready,       // as the engine saw it, a port each
     input wire [ 1:0] bvalid,        // B channels as the engine saw them
@@ -59,9 +60,9 @@ module cpn_ls_wr #(
   wire send_take;
 
   // PORT AND SLOTS OF A NEW BURST
-  // A take that the shadow could not have made is left out, so the AW it
-  // leads to differs.
-  reg prefer;
+  // The preferred port is the primary's, because either port is correct. A
+  // take that the shadow could not have made is left out, so the AW it leads
+  // to differs.
   wire [1:0] port_has = pick_valid ? (req_split ? pick_two : pick_one) : 2'b00;
   wire new_port = prefer ? port_has[1] : ~port_has[0];
   wire [3:0] new_slot0 = pick_first[new_port];
@@ -70,7 +71,15 @@ module cpn_ls_wr #(
   wire reissue = take_reissue & re_valid;
   wire record_port = ~aw_free[0];
   wire [3:0] record_slot = pick_first[record_port];
-  wire record = record_take & pick_valid & (|aw_free);
+  wire record = record_take & pick_valid & (|aw_free) & pick_one[record_port];
+
+  // B RESPONSES
+  // A response to a slot that the shadow holds free is left out, so that an
+  // upset response reaches neither the slot table nor its checker.
+  wire [15:0] free_map0;
+  wire [15:0] free_map1;
+  wire [1:0] b_held = {~free_map1[bid1], ~free_map0[bid0]};
+  wire [1:0] b_seen = bvalid & b_held;
 
   /* verilator lint_off PINCONNECTEMPTY */
   cpn_wr_slot #(
@@ -79,8 +88,8 @@ module cpn_ls_wr #(
   ) u_slot (
       .clk(clk),
       .rst_n(rst_n),
-      .free_map0(),
-      .free_map1(),
+      .free_map0(free_map0),
+      .free_map1(free_map1),
       .pick_valid(pick_valid),
       .pick_one(pick_one),
       .pick_two(pick_two),
@@ -139,11 +148,11 @@ module cpn_ls_wr #(
       .b_multiply(),
       .b_store0(),
       .b_store1(),
-      .m0_bvalid(bvalid[0]),
+      .m0_bvalid(b_seen[0]),
       .m0_bready(),
       .m0_bid(bid0),
       .m0_bresp(bresp0),
-      .m1_bvalid(bvalid[1]),
+      .m1_bvalid(b_seen[1]),
       .m1_bready(),
       .m1_bid(bid1),
       .m1_bresp(bresp1)
@@ -151,7 +160,8 @@ module cpn_ls_wr #(
   /* verilator lint_on PINCONNECTEMPTY */
 
   // BURST CONTEXTS
-  // Buffers are taken and sent in order, so two pointers follow them.
+  // Buffers are taken and sent in order, so the contexts form a queue whose
+  // pointers need not match the primary's buffer numbers.
   reg [BUFS-1:0] b_port;
   reg [BUFS-1:0] b_split;
   reg [     3:0] b_slot0   [0:BUFS-1];
@@ -176,8 +186,7 @@ module cpn_ls_wr #(
         b_beats0[i]  <= 5'd16;
       end
       alloc_ptr <= 2'd0;
-      send_ptr <= 2'd0;
-      prefer <= 1'b0;
+      send_ptr  <= 2'd0;
     end else begin
       if (reissue) begin
         b_port[alloc_ptr] <= re_index[4];
@@ -188,7 +197,6 @@ module cpn_ls_wr #(
         b_beats0[alloc_ptr] <= re_beats;
         alloc_ptr <= alloc_ptr + 2'd1;
       end else if (take) begin
-        prefer <= ~new_port;
         b_port[alloc_ptr] <= new_port;
         b_split[alloc_ptr] <= req_split;
         b_slot0[alloc_ptr] <= new_slot0;

@@ -745,6 +745,7 @@ module cpn_ntt (
   wire ls_wr_take_reissue;
   wire ls_wr_send_valid;
   wire ls_wr_record_take;
+  wire ls_wr_prefer;
 
   // READ ENGINE
   cpn_rd #(
@@ -942,6 +943,7 @@ module cpn_ntt (
       .ls_take_reissue(ls_wr_take_reissue),
       .ls_send_valid(ls_wr_send_valid),
       .ls_record_take(ls_wr_record_take),
+      .ls_prefer(ls_wr_prefer),
       .m0_awvalid(wr_m0_awvalid),
       .m0_awready(wr_m0_awready),
       .m0_awid(m0_awid),
@@ -1225,7 +1227,7 @@ module cpn_ntt (
   // follow the units' port order, so a port change there must be repeated here.
   // The AR and AW requests of both ports, as they stand at the ports, come
   // last in the outputs, for the release gates.
-  localparam integer LS_IN_W = 2604;
+  localparam integer LS_IN_W = 2606;
   localparam integer LS_OUT_W = 3104;
   localparam integer LS_REQ_W = 66;
   wire [ LS_IN_W-1:0] ls_pri_in;
@@ -1244,6 +1246,11 @@ module cpn_ntt (
       port_request = {valid, {(LS_REQ_W - 1) {valid}} & {id, addr, len, size, burst}};
     end
   endfunction
+
+  // No request is under way or about to start on either issue path, so the
+  // shadow's copies can be reset with a clear.
+  wire ls_issue_quiet = rd_idle & wr_idle & ~rd_cmd_valid & ~df_req_valid & ~wr_cmd_valid &
+      ~cw_req_valid;
 
   wire [4*LS_REQ_W-1:0] ls_requests = {
     port_request(wr_m1_awvalid, m1_awid, m1_awaddr, m1_awlen, m1_awsize, m1_awburst),
@@ -1381,7 +1388,9 @@ module cpn_ntt (
     wr_m0_bid,
     wr_m0_bresp,
     wr_m1_bid,
-    wr_m1_bresp
+    wr_m1_bresp,
+    ls_wr_prefer,
+    ls_issue_quiet
   };
   assign ls_pri_out = {
     seq_busy,

@@ -187,9 +187,12 @@ module cpn_rd_issue #(
   assign dispatch_port = prefer ? ~pi_valid[1] : pi_valid[0];
   assign ag_req_ready  = ~ag_req_live | can_dispatch;
 
+  // The preference returns to port 0 whenever the issue path is idle, so the
+  // lockstep copy, which is reset at a resync, starts the restarted job alike.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) prefer <= 1'b0;
     else if (dispatch) prefer <= ~dispatch_port;
+    else if (!busy) prefer <= 1'b0;
   end
 
   assign factor_push = dispatch & (ag_req_kind == 2'd2);
@@ -276,10 +279,8 @@ module cpn_rd_issue #(
   assign busy = ag_busy | (|pi_valid) | (|ar_valid);
 
   // LOCKSTEP TAP
-  // Fields in the port order of cpn_rd_addr.
-  assign ls_req_ready = ag_req_ready;
-  assign ls_req = {
-    ag_req_valid,
+  // Fields in the port order of cpn_rd_addr, zero while no block is offered.
+  wire [LS_REQ_W-2:0] ls_req_fields = {
     ag_req_live,
     ag_req_last,
     ag_req_kind,
@@ -296,6 +297,9 @@ module cpn_rd_issue #(
     ag_req_slot,
     ag_req_id
   };
+
+  assign ls_req_ready = ag_req_ready;
+  assign ls_req = {ag_req_valid, {(LS_REQ_W - 1) {ag_req_valid}} & ls_req_fields};
   assign ls_busy = ag_busy;
 
   // FLATTENED SEGMENT FIELDS

@@ -116,6 +116,7 @@ module cpn_wr #(
     output wire                ls_take_reissue,
     output wire                ls_send_valid,
     output wire                ls_record_take,
+    output wire                ls_prefer,
 
     // AXI4 write channels, port 0
     output wire         m0_awvalid,
@@ -646,6 +647,7 @@ module cpn_wr #(
   assign ls_take_reissue = take_reissue;
   assign ls_send_valid = send_valid;
   assign ls_record_take = record_take;
+  assign ls_prefer = prefer;
 
   cpn_wr_send #(
       .BEAT_W(BEAT_W)
