@@ -43,7 +43,9 @@ module cpn_ls_hook #(
         forced_out = pri_out ^ (OUT_W'(1) << cpn_tb_pkg::ls_bit);
         force cpn_ls.pri_out = forced_out;
       end else begin
-        cpn_tb_pkg::ls_bit = $urandom_range(IN_W - 1);
+        // +LS_IN_BIT picks the input bit, to upset one followed input on purpose
+        if (!$value$plusargs("LS_IN_BIT=%d", cpn_tb_pkg::ls_bit))
+          cpn_tb_pkg::ls_bit = $urandom_range(IN_W - 1);
         forced_in = pri_in ^ (IN_W'(1) << cpn_tb_pkg::ls_bit);
         force cpn_ls.pri_in = forced_in;
       end
