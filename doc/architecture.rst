@@ -41,7 +41,7 @@ Units
    * - ``cpn_chk``
      - Tile sum identities, input and table range checks, collection of error flags per tile
    * - ``cpn_ls``
-     - Shadow copy of the sequencer and address generators, two cycles behind, compared every cycle
+     - Shadow copy of the sequencer, the address generators and the AR and AW issue paths of both AXI engines, two cycles behind, compared every cycle; release gates that let a request out only once the shadow has made the same one
    * - ``cpn_rb``
      - Tile window, in-order commit gated on checks, replay and retry counting, job failure
 
@@ -415,7 +415,7 @@ Checks and rollback
      - Transpose and placement
      - Tile flagged
    * - Lockstep compare
-     - Sequencer and address generator state
+     - Sequencer and address generator state, AR and AW requests at the ports
      - Quiesce, restart the job
    * - Check bits on held constants
      - p, mu, k and N^-1 of the running job
@@ -466,16 +466,59 @@ are in the tile commit protocol notes.
 
 ``cpn_ls`` runs a second copy of ``cpn_seq`` and ``cpn_agen``, the transpose
 move scheduler included, two cycles behind the primary and compares their
-outputs every cycle. The block generators of ``cpn_rd`` and ``cpn_wr``
-(``cpn_rd_addr`` and ``cpn_wr_addr``) have shadow copies too
-(``cpn_ls_addr``), fed the inputs their engines build for them. The port
-issuers and the write send path are outside the shadow (see "Known issues").
+outputs every cycle. The AR and AW issue paths of ``cpn_rd`` and ``cpn_wr``
+have shadow copies too (``cpn_ls_addr``), from the block generators to the
+requests at the ports:
 
-A release gate on each port (``cpn_ls_gate``) holds every new AR and AW for
-three cycles, because the compare's verdict is registered. The request is let out only when the compare has agreed up to
-the cycle in which it was first offered, and once offered at the port it
-stays there until taken. W beats and B responses of bursts already let out
-pass unchanged.
+- reads: a copy of ``cpn_rd_issue``, that is the block generator, the
+  dispatch to the ports and both port issuers with their page splits and
+  coset factor segments. It takes the chunk commands and descriptor fetches
+  that the read engine builds, the read engine's free landing slots (from
+  which the port issuers pick the AR ID) and the AR ready that the engine
+  saw;
+- writes: a copy of ``cpn_wr_addr`` and of the write issue path
+  (``cpn_ls_wr``): the port and slot choice, a copy of the slot table
+  (``cpn_wr_slot``) that keeps the address and length of every burst for its
+  reissue and frees its slots on the B responses, the four burst contexts,
+  and a copy of the send path (``cpn_wr_send``) with its AW registers. The
+  primary tells it only when a burst or reissue takes a buffer, when the
+  buffer at the send pointer is ready, when a completion record is taken (and
+  its address, from ``cpn_reg``), the AW ready, the B responses and the port
+  it prefers for a new burst, which is free because both ports are correct.
+  ID, address and length of every AW and the port that a full port turns a
+  burst away from are worked out by the shadow.
+
+Each unit takes the primary's own inputs two cycles late, so a fault in one
+copy never reaches the other. The AR and AW requests of both ports, as they
+stand at the ports (valid, ID, address, length, size and burst, the fields
+zeroed when not valid), are compared with the shadow's like every other
+output, so a difference is a lockstep mismatch. What the shadow takes from
+the primary instead of working it out is listed in the known issues.
+
+The issue path copies keep slot and queue state from one job to the next.
+So that an upset of that state in the shadow alone does not outlive a
+resync, they are reset with the clear of a resync or a soft reset, in the
+cycle that sees the primary at the clear, when neither issue path of the
+primary has a request under way or about to start. The read dispatch prefers
+port 0 again whenever the read issue path is idle, so both copies start the
+restarted job alike.
+
+A release gate on each port (``cpn_ls_gate``) holds every new AR and AW
+until the shadow has made the same request. Besides the general verdict
+(``agree``, registered, no difference anywhere up to the cycle three back),
+``cpn_ls`` compares each of the four requests whole with the shadow's and
+registers the result (``req_match``). Both sides of that 66-bit compare come
+straight from registers: the primary's AR and AW registers through the
+two-cycle output delay line, and the shadow's own AR and AW registers. So
+the compare is one stage of equality and sits behind no issuer logic. A
+request first offered in cycle t is compared in cycle t + 2 and its verdict
+is a register in cycle t + 3, so every AR and AW waits three cycles at the
+gate, and four when a port issues back to back, because an issuer loads its
+next request only in the cycle its last one is taken. The request is let out
+only when, three cycles after it was first offered, ``agree`` holds and
+``req_match`` says the shadow made the same request in that cycle. Once
+offered at the port it stays there until taken. W beats and B responses of
+bursts already let out pass unchanged.
 
 On a mismatch ``cpn_ls_resync`` halts the sequencer and waits until no burst
 is outstanding, the sequencer and both AXI engines are idle and 64 further
@@ -485,10 +528,11 @@ constants it kept at the handoff. The job starts again from its first tile,
 not from the last committed one. While the resync waits, the gates treat
 held requests as follows:
 
-- a held read is let out only if the compare agreed when it was one cycle
-  old. Any other held read is taken at the gate and answered with zero data
-  and OKAY in the gaps between the port's own R beats, so the read engine
-  goes idle without a wrong address reaching memory;
+- a held read is let out only if the compare agreed up to the cycle before
+  it was first offered and the shadow made the same request. Any other held
+  read is taken at the gate and answered with zero data and OKAY in the gaps
+  between the port's own R beats, so the read engine goes idle without a
+  wrong address reaching memory;
 - a held write is taken at the gate, its W beats are dropped and it is
   answered OKAY, so the write engine goes idle. The restarted job writes
   every tile again.

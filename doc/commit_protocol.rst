@@ -119,20 +119,24 @@ Lockstep mismatch, quiesce and resync
 -------------------------------------
 
 Every new AR and AW is held at the release gate of its port for three
-cycles and let out only when the lockstep compare has agreed up to the cycle
-in which the request was first offered. The compare's verdict is registered
-in cpn_ls before it reaches the gates, which is why the hold is three cycles. A request that has been offered at the
-port stays there until it is taken. W beats of bursts already let out keep
-flowing, and after a divergence they may carry wrong or reordered data.
+cycles (four when a port issues back to back) and let out only when the
+lockstep compare has agreed up to the cycle in which the request was first
+offered and the shadow made the same request (ID, address, length, size and
+burst) in that cycle. The shadow copies the port issuers and the write send
+path, so the request compared is the one at the port. Both verdicts are
+registered in cpn_ls before they reach the gates, which is why the hold is
+three cycles. A request that has been offered at the port stays there until
+it is taken. W beats of bursts already let out keep flowing, and after a
+divergence they may carry wrong or reordered data.
 
 We restart the whole job on a mismatch:
 
 * cpn_seq is halted. The quiesce takes every R and B and sends the owed W
   beats of every burst already let out.
 * A read held at the gate is let out only if the lockstep agreed with it
-  when it was two cycles old. Any other held read is answered at the gate with
-  zero data and OKAY, so that the read engine goes idle and no wrong address
-  reaches memory.
+  when it was two cycles old and the shadow made the same request. Any other
+  held read is answered at the gate with zero data and OKAY, so that the read
+  engine goes idle and no wrong address reaches memory.
 * Writes held at the gate never reach the port. The gate takes each of them,
   drops its W beats and answers it OKAY, so that the write engine goes idle.
 * The resync waits until no burst is outstanding, the sequencer and both AXI

@@ -158,10 +158,31 @@ holds for any shadow behaviour.
 * ``mismatch`` stays asserted until a clear, drops in the cycle after a
   clear, is low after reset, and only rises two cycles after a divergence.
 * The shadow units receive the primary inputs exactly two cycles late.
+* Each of the four request verdicts of the release gates (``req_match``, AR
+  and AW of both ports) is set exactly when the primary offered a request
+  three cycles back and the shadow's request of the cycle before was the
+  same in every field (valid, ID, address, length, size, burst). The
+  harness keeps its own three-cycle history of the requests at the bottom of
+  the primary outputs and a one-cycle history of the shadow's.
 
 Three more assertions tie the unit's output delay line, settle window and
 chunk flags to the harness history. They hold on their own, and with them
 the property set is inductive at depth 2.
+
+For the release gate (``formal_ls_gate``) the lockstep verdict, the request
+verdicts, the quiesce, both engines and the fabric are free, and the engines
+keep a request until it is taken. The harness keeps its own count of the
+cycles the request now offered has waited.
+
+* An AR or AW reaches the port only if, once it had waited three cycles, the
+  lockstep agreed and the request verdict of its port and direction was set.
+  During a quiesce a read may leave instead if its request verdict was set
+  and the lockstep agreed when it had waited two. A write held through a
+  quiesce never reaches the port.
+* The gate takes and answers a read itself only during a quiesce, and only
+  one that was not agreed in that way.
+* A request let out stays at the port until taken, W beats of a dropped
+  write never reach the port, and R beats from the port pass unchanged.
 
 Configurations and results
 --------------------------
@@ -226,14 +247,24 @@ registers only because Yosys samples clocked assertions through a flop.
      - k = 2
      - pass
    * - ``lockstep ls_t4``
-     - shadow build, T = 4, n = 2^6, 2,028 inputs, 1,583 outputs
+     - shadow build, T = 4, n = 2^6, 2,546 inputs, 2,464 outputs
      - smtbmc bitwuzla
      - k = 2
      - pass
    * - ``lockstep ls_t16``
-     - shadow build, T = 16, n = 2^14, 2,088 inputs, 1,807 outputs
+     - shadow build, T = 16, n = 2^14, 2,606 inputs, 3,104 outputs
      - smtbmc bitwuzla
      - k = 2
+     - pass
+   * - ``lockstep ls_gate``
+     - one port's release gate, verdicts, quiesce, engines and fabric free
+     - smtbmc bitwuzla
+     - k = 3
+     - pass
+   * - ``lockstep ls_resync``
+     - quiesce, restore and handoff of the resync, every input free
+     - smtbmc bitwuzla
+     - k = 4
      - pass
    * - ``commit_gate``
      - 4 slots, retry limit 0 to 15, tiles issued again after a replay
@@ -289,7 +320,8 @@ the lockstep proof at the small size:
   connection, which again lies inside the cut.
 
 The simulator can't run the sequencer at 2^6, so ``tb_lockstep`` runs the
-self-test build with the output width of the T = 4 shadow build (1,583 bits).
+self-test build with the output width of the T = 4 shadow build (2,464 bits),
+the requests at the bottom as in the shadow build.
 
 ``cpn_cbuf`` and ``cpn_tbuf`` as a whole use 256-bit SECDED codes with a
 14-bit position tag. Their bank slices are parameterized and are proven at
@@ -322,8 +354,11 @@ What is not proven
   not the SECDED decode and the move assembly in ``cpn_cbuf_xr``, which the
   transpose unit testbench checks.
 * With the shadow units cut, the lockstep proof covers the compare, the
-  settle window and the input delay line. It does not show that a given fault
-  inside the primary reaches the compared outputs.
+  request verdicts, the settle window and the input delay line. It does not
+  show that a given fault inside the primary reaches the compared outputs,
+  nor that the shadow's issue paths make the same requests as the primary's.
+  The top-level test ``lockstep_issuer_addr`` shows both for an upset address
+  in a port issuer and in the write send path.
 * The window model of ``cpn_rb`` follows the tile commit protocol, not
   ``cpn_seq``. Result, tag, error record and counter contents are not checked.
 * The rule that no tile is issued to a retiring slot is an assumption of the

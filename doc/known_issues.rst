@@ -133,10 +133,44 @@ Missed targets
 Features not built
 ------------------
 
-- The lockstep shadow covers the block generators of ``cpn_rd`` and
-  ``cpn_wr`` but not the port issuers (page splits, factor reads) or the
-  write send path, and the release gate compares the cycle of a request, not
-  its payload. A fault inside those paths is not caught by the lockstep.
+- The lockstep shadow copies the AR and AW issue paths of both engines, and
+  an AR or AW leaves its port only once the shadow has made the same request
+  (valid, ID, address, length, size and burst) in the cycle it was first
+  offered. The copies cover the read block generator, the dispatch to the
+  ports and both port issuers (page splits, coset factor segments, drain
+  factor and descriptor reads, the AR ID pick and the AR registers), and on
+  the write side the burst generator, the port and slot choice, the slot
+  table with its reissue contexts, the burst contexts and the send path with
+  its AW registers, completion records included. ``lockstep_issuer_addr``
+  upsets one address in a port issuer and one in the send path. The
+  following are not covered.
+
+  - The shadow takes the read engine's free landing slots from the primary.
+    A fault that frees a busy landing slot gives the same AR ID in both
+    copies, and that ID can be reused while its read is outstanding.
+  - The segment context that a port issuer hands to the landing rows (head
+    row, beat offset, word, entry) is not compared, only the AR itself. A
+    fault there is left to the SECDED tags and the tile sums.
+  - The write copy takes from the primary the times at which bursts and
+    reissues take a buffer, the buffer at the send pointer is ready and a
+    completion record is taken, together with AW ready, the B responses and
+    the preferred port. A fault that only changes when a burst goes (a buffer
+    sent before it is gathered, for example) is not seen. W beats are not
+    compared.
+  - The issue path copies are reset at the clear of a resync only when the
+    primary's issue paths are idle then. A clear that finds them busy (none
+    is known) leaves an upset of the copies' slot or queue state in place,
+    and every later job would mismatch until the next clear. The reset was
+    tried only with the lockstep tests listed in the verification plan.
+  - The descriptor fetch and completion record addresses come from
+    ``cpn_reg``, which has no shadow, and both copies take them as inputs.
+  - The compare is registered, so an upset of an AR or AW register, or of
+    the port wires, after the request was compared leaves with the request.
+    That window is the three cycles before the request is let out and any
+    cycles it then waits for ready. The compare flags the upset two cycles
+    later and the job is restarted, but the access has reached memory.
+  - A held write whose ID was upset is answered OKAY at the gate with that
+    ID. No test upsets an ID.
 - A lockstep resync restarts the job from its kept descriptor, not from the
   last committed tile, so it can cost up to a whole job. A restore from the
   checkpoint needs a resume input in ``cpn_seq_tile``, ``cpn_seq_pass_xpose``,

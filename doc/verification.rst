@@ -425,6 +425,14 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
      - The primary's write, then read, burst address flipped in a 2^12 job.
        Every AW and AR address must be one that a clean run of the same job
        issued.
+   * - ``lockstep_issuer_addr``
+     - One address bit from 28 to 47 flipped in the primary after the block
+       generators: in a port issuer's block register (the next AR of a
+       forward coset 2 x 2^13 job), then in the send register of the write
+       path (the next AW of an inverse 2 x 2^14 job). The memory model records
+       every AR and AW. The upset request must reach the release gate and
+       never a port, every request must lie in the job's buffers and rings,
+       and each job must end OK and exact with LOCKSTEP in its record.
    * - ``lockstep_mid_drain``
      - The primary's sequencer state flipped in mid-drain with W beats and B
        responses owed, B answers on the destination held 400 cycles. The job

@@ -63,7 +63,8 @@ The RTL is Verilog-2005, module prefix `cpn_`, top level `cpn_ntt`.
   factors (an element not below p is landed as zero and never reaches a
   lane), parity checks of the held constants in the lanes and in the fill
   multiply, and a lockstep shadow of the sequencer, the address generators,
-  the transpose move scheduler and the block generators of both AXI engines.
+  the transpose move scheduler and the AR and AW issue paths of both AXI
+  engines, from the block generators to the requests at the ports.
 - Tile replay up to a programmable retry limit, in every pass (a transpose
   tile is staged again from the pass's source, or only moved and drained
   again when its staged copy is intact), then a failed job with its
@@ -74,12 +75,12 @@ The RTL is Verilog-2005, module prefix `cpn_`, top level `cpn_ntt`.
 - Lockstep resync: after a mismatch the engine quiesces, clears both copies
   of the sequencer and restarts the job from its descriptor, and the job's
   record counts the replays and corrections of every run. Every AR and AW
-  waits three cycles at its port until the registered lockstep verdict,
-  which includes the block generators of both AXI engines, agrees up to the
-  cycle it was first offered in.
+  waits three cycles at its port (four back to back) until the registered
+  lockstep verdict agrees up to the cycle it was first offered in and the
+  shadow has made the same request (ID, address, length, size, burst).
 
-The port issuers and the write send path are outside the lockstep, and a
-resync restarts the whole job. These and every other gap are listed in
+A resync restarts the whole job, and the shadow of the AXI issue paths takes
+some of its inputs from the primary. These and every other gap are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Using it
@@ -119,7 +120,7 @@ are named only in [tools/](tools/README.rst), which also gives their versions.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | One 256-bit lane, ASAP7 slow corner | 533 MHz (1,876 ps) | met with 7 ps to spare by the synthesis estimate, 412,134 cells (measured before the held constant checks were added) | `make synth-lane` |
-| Each unit, ASAP7 slow corner, unit constraints | 533 MHz (1,876 ps) | met by the layout estimate: `cpn_ls` (10 ps to spare), `cpn_wr` (12 ps; -52 ps before repair), the lane-free part of `cpn_pe` (386 ps); missed: `cpn_cbuf` -277 ps, `cpn_chk` -256 ps, `cpn_pe_lane` -240 ps, `cpn_reg` -196 ps, `cpn_seq` -180 ps, `cpn_tbuf` -13 ps; `cpn_rd` met with 5 ps before its 4 KB reads and ECC and was not run again | `make synth-unit-<unit>` (one unit each), `make synth` |
+| Each unit, ASAP7 slow corner, unit constraints | 533 MHz (1,876 ps) | met by the layout estimate: `cpn_ls` (9 ps to spare with the shadow of the AXI issue paths), `cpn_wr` (12 ps; -52 ps before repair), the lane-free part of `cpn_pe` (386 ps); missed: `cpn_cbuf` -277 ps, `cpn_chk` -256 ps, `cpn_pe_lane` -240 ps, `cpn_reg` -196 ps, `cpn_seq` -180 ps, `cpn_tbuf` -13 ps; `cpn_rd` met with 5 ps before its 4 KB reads and ECC and was not run again | `make synth-unit-<unit>` (one unit each), `make synth` |
 | Flop arrays over 4,096 bits | none | none in `cpn_rd`, `cpn_wr` and `cpn_chk` | `make synth-unit-<unit>` |
 | Array time of one 2^14-point tile | 7,168 cycles | stages run at 512 cycles each, 18,737 cycles from doorbell to record for a lone tile | `make test` (`unit agen`, `perf_tile`) |
 | Eight 2^14-point forward NTTs, latency 200, 10 % backpressure | 63,078 cycles | 72,463 cycles (missed) | `make test` (`perf_batch8`) |
