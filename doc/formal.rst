@@ -293,9 +293,11 @@ The testbenches ran with seeds 1 and 2:
        at T = 16, and 529 tile reads through the transpose read slices
      - pass
    * - ``tb_lockstep``
-     - 20,000 cycles with 351 forced divergences and 201
-       mismatches raised. The other divergences fell in a settle window, a
-       clear or a reset.
+     - 20,000 cycles with 334 forced divergences and 190 mismatches raised
+       (the other divergences fell in a settle window, a clear or a reset),
+       19,124 request compares that agreed and 46 that found a forced
+       difference, 3,124 AR and 1,354 AW let out by the gate, 217 AR and 54
+       AW taken and answered by it, and 137 jobs restarted by the resync
      - pass
    * - ``tb_commit_gate``
      - 40,000 cycles with 714 commits, 272 replays, 71 job

@@ -160,8 +160,9 @@ Features not built
   - The issue path copies are reset at the clear of a resync only when the
     primary's issue paths are idle then. A clear that finds them busy (none
     is known) leaves an upset of the copies' slot or queue state in place,
-    and every later job would mismatch until the next clear. The reset was
-    tried only with the lockstep tests listed in the verification plan.
+    and every later job would mismatch until the next clear. Only one such
+    upset is tested (``fault_lockstep`` seed 3, the send-ready input of the
+    write copy). Without the reset its first job ends RETRY_LIMIT.
   - The descriptor fetch and completion record addresses come from
     ``cpn_reg``, which has no shadow, and both copies take them as inputs.
   - The compare is registered, so an upset of an AR or AW register, or of

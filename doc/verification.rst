@@ -316,7 +316,10 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        it compares and on the primary inputs it follows (below). Each
        injected job must end OK and exact, and a job that saw a mismatch must
        carry LOCKSTEP in its flags or an error record. Each job is followed by
-       a clean one, which must be exact and raise no mismatch
+       a clean one, which must be exact and raise no mismatch. Seed 3 flips
+       only the send-ready input of the shadow's write issue path
+       (``+LS_IN_BIT=67``), whose copy must be reset at the resync for the
+       clean jobs to pass
    * - ``fault_slverr_mid``
      - SLVERR on beat 8 (counting from 0) of a 16-beat source burst, SLVERR on
        the B of one drain burst, then SLVERR on beat 8 of a table burst with
