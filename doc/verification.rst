@@ -329,7 +329,10 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        injected job must end OK and exact. A job that saw a mismatch must
        carry LOCKSTEP alone in its flags and exactly one LOCKSTEP error record,
        and a masked input flip leaves a clean record. Each job is followed by
-       a clean one, which must be exact and raise no mismatch
+       a clean one, which must be exact and raise no mismatch. Seed 3 flips
+       only the send-ready input of the shadow's write issue path
+       (``+LS_IN_BIT=67``), whose copy must be reset at the resync for the
+       clean jobs to pass
    * - ``fault_slverr_mid``
      - SLVERR on beat 8 (counting from 0) of a 16-beat source burst, SLVERR on
        the B of one drain burst, then SLVERR on beat 8 of a table burst with
@@ -450,6 +453,14 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        Every AW and AR address must be one that a clean run of the same job
        issued, and each record carries LOCKSTEP alone with one LOCKSTEP error
        record.
+   * - ``lockstep_issuer_addr``
+     - One address bit from 28 to 47 flipped in the primary after the block
+       generators: in a port issuer's block register (the next AR of a
+       forward coset 2 x 2^13 job), then in the send register of the write
+       path (the next AW of an inverse 2 x 2^14 job). The memory model records
+       every AR and AW. The upset request must reach the release gate and
+       never a port, every request must lie in the job's buffers and rings,
+       and each job must end OK and exact with LOCKSTEP in its record.
    * - ``lockstep_mid_drain``
      - The primary's sequencer state flipped in mid-drain with W beats and B
        responses owed, B answers on the destination held 400 cycles. The job
