@@ -514,17 +514,27 @@ module cpn_seq #(
   // for every fill product in flight, or a late product of a squashed tile is
   // summed into the fill check of the replayed tile that now owns the half.
   // The count is not cleared with the engine, because the lanes are not.
+  // A product is counted until it has reached the sums of cpn_chk, 6 cycles
+  // after the lanes for a fill and 8 for staging, because the rewind reopens
+  // the tile there only 3 cycles after the count reaches zero.
   localparam integer FLIGHT_W = 7;
+  localparam integer SUM_TAIL = 8;  // lane output to the staging sum
   wire [1:0] out_dest = pe_out_tag[CPN_PT_DEST_LSB+:2];
   wire fill_issued = fm_req & fm_grant;
   wire fill_landed = pe_out_valid & ((out_dest == CPN_DEST_FILL) | (out_dest == CPN_DEST_STAGE));
+  reg [SUM_TAIL-1:0] fill_tail;
+  wire fill_summed = fill_tail[SUM_TAIL-1];
   reg [FLIGHT_W-1:0] fill_flight;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) fill_flight <= {FLIGHT_W{1'b0}};
-    else
+    if (!rst_n) begin
+      fill_tail   <= {SUM_TAIL{1'b0}};
+      fill_flight <= {FLIGHT_W{1'b0}};
+    end else begin
+      fill_tail <= {fill_tail[SUM_TAIL-2:0], fill_landed};
       fill_flight <= fill_flight + {{(FLIGHT_W - 1) {1'b0}}, fill_issued} -
-          {{(FLIGHT_W - 1) {1'b0}}, fill_landed};
+          {{(FLIGHT_W - 1) {1'b0}}, fill_summed};
+    end
   end
 
   // JOB CONTROL
