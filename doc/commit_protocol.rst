@@ -60,7 +60,8 @@ drain.
   tile replays. Otherwise the job fails (see "Job failure and abort").
 * The replay starts only when every read and write burst of the tile's
   earlier attempt has been answered and none of the tile's results is still
-  in the PE pipeline. R data that arrives for a flagged tile is discarded.
+  in the PE pipeline or on its way into the fill and staging sums of
+  cpn_chk. R data that arrives for a flagged tile is discarded.
   This keeps a late write of the old attempt from landing on top of the new
   one, in memory or in the buffer.
 * A replaying tile takes back every chunk of its half that has passed to a

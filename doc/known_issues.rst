@@ -55,13 +55,6 @@ Failing tests
        first job one table word read 7 times is counted 7 times, so the record
        counts 14 corrections for 8 upset words read (expected 8). The upset
        cbuf words are each read once and counted once.
-   * - ``ecc_double``
-     - After a two-bit cbuf error in an inverse natural 2^14 job (one upset
-       word read, error record kind ECC_UNCORR), the replay of the tile fails
-       its sum check (error record kind NTT_CHECK, retry 1) although it reads
-       no upset word, and a second replay passes. The job ends OK and exact,
-       but the record counts 2 retries and the FIFO holds two records, where
-       one error gives one replay.
    * - ``fault_soak`` seed 11 (outside CI)
      - With ``+SOAK_KINDS=16 +SOAK_JOBS=3`` the primary read beat count is
        flipped in an inverse coset 2^10 job. The release gate answers the
