@@ -512,7 +512,7 @@
       requests.clear();
       requests.on = 1;
       env.submit(d, 1, record);
-        record.extra_cycles = ERROR_CYCLES;
+      record.extra_cycles = ERROR_CYCLES;
       repeat ($urandom_range(200, 3000)) @(posedge env.ctl.clk);
       diverge_primary(kinds[k], env.record_limit(d), fired);
       record.fault = fired;
@@ -599,7 +599,8 @@
       env.check_next();
       env.mem.record_on = 0;
       pri_watch = 0;
-      check_lockstep_record(record, fired);
+      pop_error_records(records);
+      check_lockstep_record(record, fired, records);
       if (fired && pri_wrong_offered == 0)
         fail($sformatf("the upset %s to %h never reached the release gate", kinds[k] == 4 ? "AR" : "AW",
                        pri_wrong_addr));
