@@ -224,6 +224,7 @@ module cpn_seq #(
   reg table_valid;
   reg table_loading;
   reg table_stale;  // a context was written since the load began
+  reg table_damaged;  // a table word failed its code since the load began
   reg [47:0] table_base;
   reg [1:0] table_ctx;
   reg table_dir;
@@ -563,6 +564,7 @@ module cpn_seq #(
       table_valid   <= 1'b0;
       table_loading <= 1'b0;
       table_stale   <= 1'b0;
+      table_damaged <= 1'b0;
       table_base    <= 48'd0;
       table_ctx     <= 2'd0;
       table_dir     <= 1'b0;
@@ -583,10 +585,13 @@ module cpn_seq #(
         corrected <= corrected + 32'd1;
       end
 
-      // table validity
+      // Table validity. An uncorrectable tbuf word marks the table damaged
+      // until the next load begins, so that a load finishing later does not
+      // make it valid: the replay then reloads it like a table read error,
+      // and a later job with KEEP does not take it.
       if (state == ST_RUN && table_loading && table_ok && !tile_start && !tile_rewind) begin
         table_loading <= 1'b0;
-        table_valid   <= ~table_stale;
+        table_valid   <= ~table_stale & ~table_damaged;
       end
       if (stopping) begin
         table_loading <= 1'b0;
@@ -594,6 +599,9 @@ module cpn_seq #(
       if (table_err || tb_ecc_uncorr) begin
         table_loading <= table_loading & ~table_err;
         table_valid   <= 1'b0;
+      end
+      if (tb_ecc_uncorr) begin
+        table_damaged <= 1'b1;
       end
 
       case (state)
@@ -632,6 +640,7 @@ module cpn_seq #(
             end else if (!desc_keep) begin
               table_loading <= 1'b1;
               table_stale   <= 1'b0;
+              table_damaged <= 1'b0;
               table_valid   <= 1'b0;
               table_base    <= desc_twd;
               table_ctx     <= desc_ctx;
@@ -666,6 +675,7 @@ module cpn_seq #(
         ST_NEXT: begin
           table_valid <= 1'b0;
           table_loading <= (pass_kind == CPN_PASS_T0) | (pass_kind == CPN_PASS_S2);
+          table_damaged <= 1'b0;
           table_log_n <= (pass_kind == CPN_PASS_T0) ? (job_log_n >> 1) : ((job_log_n + 5'd1) >> 1);
           if (eng_halt) begin
             state     <= ST_STOP;
@@ -705,6 +715,7 @@ module cpn_seq #(
             tile_rewind <= 1'b1;
             if (!table_valid && !pass_xpose) begin
               table_loading <= 1'b1;
+              table_damaged <= 1'b0;
             end
           end
         end
