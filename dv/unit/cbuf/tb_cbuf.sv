@@ -483,25 +483,37 @@ module tb_cbuf;
     end
   end
 
-  // TABLE WRITE YIELD
-  // Twiddle reads reach the banks a cycle after the port, so the ready must
-  // drop exactly in the cycle after any twiddle read.
+  // TABLE WRITE QUEUES
+  // Table beats wait in per-bank queues and are written in cycles that the
+  // twiddle reads leave free. The ready, a register, leaves out the writes of
+  // its own cycle, so it may only be low when a twiddle read up to three
+  // cycles before, or a scrub up to two cycles before, kept a queue from
+  // writing.
   bit out_of_reset;
-  logic last_tr_valid;
+  logic [2:0] last_tr_valid;
+  logic [1:0] last_scrub;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_of_reset  <= 1'b0;
-      last_tr_valid <= 1'b0;
+      last_tr_valid <= '0;
+      last_scrub    <= '0;
     end else begin
       out_of_reset  <= 1'b1;
-      last_tr_valid <= tr_valid;
+      last_tr_valid <= {last_tr_valid[1:0], tr_valid};
+      last_scrub    <= {last_scrub[0], u_tbuf.scrub_pending};
     end
   end
 
   always @(negedge clk) begin
-    if (out_of_reset && tw_ready !== !last_tr_valid)
-      fail($sformatf("tw_ready %b after a twiddle read %b", tw_ready, last_tr_valid));
+    if (out_of_reset && !tw_ready && last_tr_valid == '0 && last_scrub == '0)
+      fail("tw_ready low with no twiddle read or scrub before it");
+  end
+
+  // Twiddle reads served from a queue
+  int forwards = 0;
+  for (genvar bank = 0; bank < LANES; bank++) begin : g_forward_count
+    always @(posedge clk) if (u_tbuf.g_bank[bank].forward_hit_s2) forwards++;
   end
 
   // RESULT DRIVER
@@ -1053,11 +1065,16 @@ module tb_cbuf;
   endtask
 
   task automatic test_table();
-    // load entries in order while twiddle reads of loaded entries go on
+    int load_start;
+    int load_cycles;
+    // Load entries in order while a twiddle read of a loaded entry goes on
+    // in every cycle: the queues take the beats at full rate.
+    load_start = cycle;
     fork
       begin
         for (int entry = 0; entry < 8192; entry += 2)
         table_write(entry, 1'b0, random_elem(), random_elem());
+        load_cycles = cycle - load_start;
       end
       begin
         for (int burst = 0; burst < 3000; burst++) begin
@@ -1072,6 +1089,32 @@ module tb_cbuf;
         end
       end
     join
+    $display("4096 table beats beside 3000 twiddle reads took %0d cycles", load_cycles);
+    if (load_cycles > 4096 + 128) fail($sformatf("4096 table beats took %0d cycles", load_cycles));
+
+    // Reads of words that are still queued take them from the queue: a read
+    // of another word of the bank goes with each beat, so the beat waits,
+    // and the next read names the new pair.
+    begin
+      int forwards_before = forwards;
+      for (int entry = 0; entry < 1024; entry += 2) begin
+        fork
+          table_write(entry, 1'b0, random_elem(), random_elem());
+          begin
+            tr_valid = 1'b1;
+            for (int lane = 0; lane < LANES; lane++) tr_entry[lane*14+:14] = 14'(entry + 4096);
+            @(negedge clk);
+            for (int lane = 0; lane < LANES; lane++)
+            tr_entry[lane*14+:14] = 14'(lane < 8 ? entry : entry + 1);
+            @(negedge clk);
+            tr_valid = 1'b0;
+          end
+        join
+      end
+      idle(8);
+      $display("%0d twiddle reads took their words from a queue", forwards - forwards_before);
+      if (forwards - forwards_before < 512) fail("queued table words were not read from the queue");
+    end
 
     // broadcast, consecutive entries, small stages and random legal patterns
     for (int trial = 0; trial < 2000; trial++) begin
@@ -1095,19 +1138,47 @@ module tb_cbuf;
     tr_valid = 1'b0;
     idle(8);
 
-    // single flips corrected
+    // A single flip is corrected and counted once, then written back: the
+    // reads right behind the first, whose copies left the bank before the
+    // write, are corrected without a count, and a read after it is clean.
     for (int trial = 0; trial < 100; trial++) begin
       int entry = $urandom_range(8191);
       int bit_index = $urandom_range(287);
+      int repeats = $urandom_range(1, 6);
       backdoor(0, 2, entry % 16, entry / 16, bit_index);
-      table_fault_corr = 1'b1;
+      for (int read = 0; read < repeats; read++) begin
+        table_fault_corr = (read == 0);
+        tr_valid = 1'b1;
+        for (int lane = 0; lane < LANES; lane++) tr_entry[lane*14+:14] = 14'(entry);
+        @(negedge clk);
+      end
+      tr_valid = 1'b0;
+      table_fault_corr = 1'b0;
+      idle(CPN_TB_RD_LAT + 4);
+      if (u_tbuf.scrub_pending) fail($sformatf("scrub of entry %0d still owed", entry));
       tr_valid = 1'b1;
       for (int lane = 0; lane < LANES; lane++) tr_entry[lane*14+:14] = 14'(entry);
       @(negedge clk);
       tr_valid = 1'b0;
-      table_fault_corr = 1'b0;
       idle(CPN_TB_RD_LAT + 1);
-      backdoor(0, 2, entry % 16, entry / 16, bit_index);
+    end
+
+    // Two words flipped and read in one cycle: the cycle counts once, the
+    // lower lane's word is written back, and the other counts again at its
+    // next read and is then written back too.
+    for (int trial = 0; trial < 20; trial++) begin
+      int base = 16 * $urandom_range(511);
+      backdoor(0, 2, 3, base / 16, $urandom_range(287));
+      backdoor(0, 2, 9, base / 16, $urandom_range(287));
+      for (int read = 0; read < 3; read++) begin
+        table_fault_corr = (read < 2);
+        tr_valid = 1'b1;
+        for (int lane = 0; lane < LANES; lane++) tr_entry[lane*14+:14] = 14'(read == 1 ? base + 9 : base + lane);
+        @(negedge clk);
+        tr_valid = 1'b0;
+        table_fault_corr = 1'b0;
+        idle(CPN_TB_RD_LAT + 4);
+      end
     end
 
     // poisoned beats flag every reader

@@ -314,9 +314,17 @@ module tb_xpose;
   int       uncorrectable = 0;
 
   // REQUEST MONITOR
+  // A taken drain read waits in the tbuf queue of two from the next cycle on
+  // while a twiddle read or a transpose write of the cycle before holds the
+  // banks, and its data come CPN_TB_XR_LAT cycles after it leaves.
+  drain_rec drain_queue[$];
+  bit out_of_reset = 1'b0;
+  logic last_tr_valid = 1'b0;
+  logic last_xw_valid = 1'b0;
+
   function automatic void record_drain();
     drain_rec rec = new();
-    rec.due = cycle + CPN_TB_XR_LAT;
+    rec.due = -1;
     rec.addr = xr_addr;
     rec.tag = xr_tag;
     rec.corr = 1'b0;
@@ -331,7 +339,7 @@ module tb_xpose;
       rec.corr |= corr;
       rec.uncorr |= uncorr;
     end
-    drains.push_back(rec);
+    drain_queue.push_back(rec);
   endfunction
 
   function automatic void record_lookup();
@@ -358,12 +366,19 @@ module tb_xpose;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (xr_valid && xr_ready && (xw_valid || tr_valid))
-        fail("drain read taken beside a transpose write or twiddle read");
+      if (out_of_reset && xr_ready !== (drain_queue.size() < 2))
+        fail($sformatf("xr_ready %b with %0d drain reads waiting", xr_ready, drain_queue.size()));
+      if (drain_queue.size() > 0 && !last_tr_valid && !last_xw_valid) begin
+        drain_queue[0].due = cycle + CPN_TB_XR_LAT;
+        drains.push_back(drain_queue.pop_front());
+      end
       if (xr_valid && xr_ready) begin
         record_drain();
         xr_fired <= 1'b1;
       end
+      out_of_reset  <= 1'b1;
+      last_tr_valid <= tr_valid;
+      last_xw_valid <= xw_valid;
       if (tb_xw_valid) record_move();
       if (cb_xw_valid && !xm_busy) fail("transpose write outside a move");
       if (cb_ecc_corr || cb_ecc_uncorr) fail("SECDED flag of the compute or stream read");
