@@ -305,6 +305,18 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
    * - ``ecc_double``
      - Two adjacent bits flipped in each word: exact with retries, or
        RETRY_LIMIT, never OK with wrong data
+   * - ``table_ecc``
+     - Directed twiddle buffer table errors. A two-bit flip in a cached table
+       word while tile 1 of a batch of four computes, and one read while the
+       rest of the table still loads: each job ends OK and exact with one
+       retry, and a job with ``KEEP`` after it is clean. A two-bit flip made
+       between two jobs on one table is found by the second, which has
+       ``KEEP``: it reloads and ends OK with one retry. A one-bit flip in a
+       word that every later stage reads gives ``CORRECTED`` = 1.
+   * - ``table_ecc_pass``
+     - A two-bit flip in a cached table word of S1 (seed 1) or S3 (seed 2) of
+       a 2^15 job: the pass reloads its table, and the job ends OK and exact
+       with one retry
    * - ``fault_pe``
      - Twelve constrained-random jobs (N of 2^8 and up), each with one lane
        result forced to a wrong value for one cycle, a flipped bit and another

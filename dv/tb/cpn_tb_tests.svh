@@ -37,6 +37,8 @@ class cpn_tests;
       "ring_wrap": ring_wrap();
       "ecc_single": ecc(0);
       "ecc_double": ecc(1);
+      "table_ecc": table_ecc();
+      "table_ecc_pass": table_ecc_pass();
       "fault_pe": fault_pe();
       "fault_lockstep": fault_lockstep();
       "fault_slverr_mid": fault_slverr_mid();
@@ -1739,4 +1741,5 @@ class cpn_tests;
 
   `include "cpn_tb_tests_decomp.svh"
   `include "cpn_tb_tests_fault.svh"
+  `include "cpn_tb_tests_table.svh"
 endclass
