@@ -291,6 +291,42 @@ Algorithm 2). The table loads in entry order, entries 0 to 255 first, and a
 stage only starts once the entries it needs are present. The same banks stage
 transpose tiles in the decomposed passes.
 
+A table beat (two entries, one bank pair) is coded at the port with step
+``TABLE`` and its entries and taken at full rate into write queues of two
+coded words per bank. Each queue writes its oldest word in a cycle that no
+transpose write, twiddle read, drain read or scrub takes its bank, so a
+table load that overlaps compute only waits for the banks that the twiddle
+reads hold. ``tw_ready`` is a register, set when every queue has room for
+the next beat without counting the writes of the current cycle, which keeps
+the read and drain valids off it, and low in the cycle after a transpose
+write. A twiddle read of a word that is still queued takes the youngest
+queued copy instead of the bank's data. A read therefore sees every beat taken up to the
+cycle it was offered and none after, which the sequencer relies on when it
+counts a table chunk present from the handshakes of its beats. The queues
+hold coded words only, with the poison of a beat that had an error response
+kept beside its words and applied as they leave. The queues are empty
+whenever a transpose write comes (``a_move_no_queue``).
+
+A single-bit error in a table word is corrected and written back. The first
+corrected lane of a twiddle read names the word, which is held with its
+entry, coded again from the corrected data and written in the first cycle
+its bank is free of moves and reads, ahead of the queues. Until then, and
+for two cycles after it, in which reads sent before the write still reach
+the decoders, corrections of the same word are not counted, so ``CORRECTED``
+grows by one for the upset however often the word is read. A beat for the
+word, or any transpose write, drops the scrub, and a beat for it that the
+read did not see keeps it from being held, so that old data never overwrite
+a newer load. One word is held at a time. The limits this
+leaves on the count are described under "Errors and outcomes" in the
+interface specification. Words of a transpose tile are read once, so they
+are corrected and counted but not written back.
+
+An uncorrectable table word marks the cached table damaged in the
+sequencer until the next load begins. It is not marked valid when a load
+that was under way finishes, so the replay reloads it like a table read
+error (``table_loading`` at the rewind), and a later job with ``KEEP``
+reloads it as well.
+
 Transpose move
 --------------
 
@@ -333,11 +369,15 @@ block writes of that half. The other half keeps its own ports, so the next
 tile can be staged there during a move.
 
 The drain reads 16 consecutive entries a cycle (one per bank) and returns
-them ``CPN_TB_XR_LAT`` = 4 cycles later, decoded against step ``XPOSE``, the
-entry and the tile parity. Twiddle reads and transpose writes are registered
-at the tbuf port and reach the banks a cycle later. A drain read is therefore
-taken only in a cycle in which neither is offered and neither was taken in
-the cycle before.
+them with their tag ``CPN_TB_XR_LAT`` = 4 cycles after it reaches the banks,
+decoded against step ``XPOSE``, the entry and the tile parity. Twiddle reads
+and transpose writes are registered at the tbuf port and reach the banks a
+cycle later. A drain read is taken into a queue of two, so ``xr_ready`` is
+a register and drain reads still go at one a cycle. It reaches the banks from
+the queue in the first cycle after it is taken in which no twiddle read or
+transpose write taken in the cycle before holds them. A drain read sent
+beside the first move of the next tile still reads the old tile, and that
+move flips the tile parity.
 
 SECDED with a position tag
 --------------------------

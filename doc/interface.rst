@@ -712,6 +712,21 @@ Errors and outcomes
    * - ``rst_n``
      - Everything cleared, fabric reset with it
 
+A cached twiddle table word with a single-bit error is written back after
+its first corrected read, and ``CORRECTED`` grows by one for it, with two
+exceptions:
+
+- The twiddle reads of one cycle count at most once. When they correct
+  upset words in more than one bank, the word of the lowest lane is written
+  back, and each other word counts again at its next corrected read and is
+  written back then, unless the second exception applies. The count is one
+  short for each such word that the job does not read again.
+- One word is written back at a time. From the first corrected read of an
+  upset word until two cycles after its write-back, which waits for a cycle
+  in which no twiddle read, transpose write or drain read holds its bank,
+  every corrected read of another upset word counts, and that word is
+  written back at its first corrected read after that time.
+
 A job never ends with status OK unless its destination holds the exact
 result. One detected error may add at most two tile times plus 500 cycles to a
 job, where a tile time is 7,168 cycles.

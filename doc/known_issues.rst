@@ -68,15 +68,17 @@ Missed targets
      - Reason
    * - Eight 2^14-point forward NTTs, ``make test`` (``perf_batch8``)
      - 63,078 cycles
-     - 72,463 cycles
-     - The lanes wait 5,131 cycles for twiddle entries and 3,832 for fill
-       chunks. A tbuf table beat now waits in any cycle after a twiddle
-       read, which closed a 319 ps timing miss in tbuf but slows table loads
-       that overlap compute. The 16 reads of 1 KB that a port keeps open for
-       fills are held well past their 16 beats, because the memory
-       interleaves the beats of every open read. Each AR now waits three
-       cycles at the release gate. The figure was 69,608 cycles before this
-       round.
+     - 68,558 cycles
+     - The lanes wait 3,792 cycles for fill chunks and 1,235 for twiddle
+       entries, the last tile drains for 4,105 and the read slot is held
+       for a fill or drain for 1,542. tbuf no longer holds the table back,
+       because its write queues take the beats nearly at full rate beside
+       the twiddle reads, so the twiddle waits left come from the table's
+       reads, which share the ports with the first tile's fill. The 16
+       reads of 1 KB that a port keeps open for fills are held well past
+       their 16 beats, because the memory interleaves the beats of every
+       open read. Each AR waits three cycles at the release gate. The figure
+       was 72,463 cycles before the tbuf write queues.
    * - One detected error, ``make test`` (``fault_cost_transpose`` seed 1,
        ``xpose_s2_lockstep_reread``, ``fault_soak`` seed 1)
      - 14,836 cycles
@@ -88,10 +90,11 @@ Missed targets
      - see the README
      - Missed by ``cpn_cbuf`` (-277 ps), ``cpn_chk`` (-256 ps), ``cpn_pe_lane``
        (-240 ps at the unit run's effort, ``make synth-lane`` meets),
-       ``cpn_reg`` (-196 ps), ``cpn_seq`` (-180 ps), ``cpn_wr`` (-52 ps before
-       repair, the layout estimate meets with 12 ps) and ``cpn_tbuf``
-       (-13 ps). ``cpn_rd`` met before the 4 KB reads and its ECC were added
-       and was not run again. The cbuf misses are the transpose move's
+       ``cpn_reg`` (-196 ps), ``cpn_seq`` (-180 ps) and ``cpn_wr`` (-52 ps
+       before repair, the layout estimate meets with 12 ps). ``cpn_tbuf``
+       meets with 0.4 ps before repair and 3 ps by the layout estimate.
+       ``cpn_rd`` met before the 4 KB reads and its ECC were added and was
+       not run again. The cbuf misses are the transpose move's
        position to the bank commands (registering it adds a cycle to the
        1,032-cycle move) and the stream write's half to its ready. The
        ``cpn_seq`` misses run from the halt input to the job handshake and
@@ -207,8 +210,21 @@ Weaknesses
   only catch an intermediate error in the first block of a row.
 - Forced lane values at or above p are not injected, because the lane's
   operand-range checker assumes fault-free operands.
-- The CORRECTED count of a record counts every read of an upset tbuf or
-  cbuf word, so one flipped tbuf entry can give hundreds of corrections.
+- ``cpn_tbuf`` meets 533 MHz by 0.4 ps before repair. Its longest paths run
+  from the table beat inputs through the SECDED encoders into the write
+  queues, and from the bank outputs through the queue select into the
+  decoders. A port register for the beat would give the first path a cycle,
+  but the queue select of the twiddle reads would then have to cover it too.
+- The CORRECTED count of a record counts every read of an upset cbuf word
+  or transposed tbuf word, because those are not written back. A cached
+  twiddle table word is written back and counted once, except in the two
+  cases that the specification lists under "Errors and outcomes": upset
+  words in several banks corrected by the twiddle reads of one cycle count
+  once together, and the other words count again at their next read (one
+  short for a word the job does not read again); and while one word's
+  write-back is owed, which can last as long as the twiddle reads keep its
+  bank, every read of another upset word counts. tbuf holds one word for
+  write-back at a time.
 - ``fault_soak`` runs without jitter, stalls or reordering so that its clean
   and faulty runs can be compared. ``fault_soak_bp`` adds them but makes no
   cost check.

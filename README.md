@@ -119,10 +119,10 @@ are named only in [tools/](tools/README.rst), which also gives their versions.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | One 256-bit lane, ASAP7 slow corner | 533 MHz (1,876 ps) | met with 7 ps to spare by the synthesis estimate, 412,134 cells (measured before the held constant checks were added) | `make synth-lane` |
-| Each unit, ASAP7 slow corner, unit constraints | 533 MHz (1,876 ps) | met by the layout estimate: `cpn_ls` (10 ps to spare), `cpn_wr` (12 ps; -52 ps before repair), the lane-free part of `cpn_pe` (386 ps); missed: `cpn_cbuf` -277 ps, `cpn_chk` -256 ps, `cpn_pe_lane` -240 ps, `cpn_reg` -196 ps, `cpn_seq` -180 ps, `cpn_tbuf` -13 ps; `cpn_rd` met with 5 ps before its 4 KB reads and ECC and was not run again | `make synth-unit-<unit>` (one unit each), `make synth` |
+| Each unit, ASAP7 slow corner, unit constraints | 533 MHz (1,876 ps) | met by the layout estimate: `cpn_ls` (10 ps to spare), `cpn_wr` (12 ps; -52 ps before repair), `cpn_tbuf` (3 ps; 0.4 ps before repair), the lane-free part of `cpn_pe` (386 ps); missed: `cpn_cbuf` -277 ps, `cpn_chk` -256 ps, `cpn_pe_lane` -240 ps, `cpn_reg` -196 ps, `cpn_seq` -180 ps; `cpn_rd` met with 5 ps before its 4 KB reads and ECC and was not run again | `make synth-unit-<unit>` (one unit each), `make synth` |
 | Flop arrays over 4,096 bits | none | none in `cpn_rd`, `cpn_wr` and `cpn_chk` | `make synth-unit-<unit>` |
 | Array time of one 2^14-point tile | 7,168 cycles | stages run at 512 cycles each, 18,737 cycles from doorbell to record for a lone tile | `make test` (`unit agen`, `perf_tile`) |
-| Eight 2^14-point forward NTTs, latency 200, 10 % backpressure | 63,078 cycles | 72,463 cycles (missed) | `make test` (`perf_batch8`) |
+| Eight 2^14-point forward NTTs, latency 200, 10 % backpressure | 63,078 cycles | 68,558 cycles (missed) | `make test` (`perf_batch8`) |
 | Step 2 read efficiency, 2^16 forward, latency 200, 10 % backpressure | 85 % | 86.3 % (4,092 KB in 37,933 cycles) | `make test` (`perf_step2`) |
 | Cycles added by one detected error, on-chip job | 14,836 | 7,191 for one read error in `fault_cost`; 2,718 for a DECERR on a late source burst of a one-tile job; 15,220 for a DECERR on R in a 2^11 batch of 4 (missed) | `make test` (`fault_cost`, `rollback_cost_late_read`, `fault_soak` seed 1) |
 | Cycles added by one detected error, decomposed job | 14,836 | 6,984 (S1 cbuf), 9,463 (S3 cbuf), 12,862 (S2 tbuf), 12,814 (T0 tbuf); 15,658 (S2 staging) and 54,902 (a lockstep resync in S2) missed | `make test` (`fault_cost_ntt_pass`, `fault_cost_transpose`, `xpose_replay_overrun`, `xpose_s2_lockstep_reread`) |
