@@ -39,6 +39,12 @@ Failing tests
        first job one table word read 7 times is counted 7 times, so the record
        counts 14 corrections for 8 upset words read (expected 8). The upset
        cbuf words are each read once and counted once.
+   * - ``ecc_stale_tile``
+     - A stale cbuf word of tile 0 read by tile 2 (2^14 forward batch of
+       three) ends OK and exact after one replay, but it is caught by the
+       tile sums (NTT_CHECK, kind 4), not by its code (ECC_UNCORR, kind 1),
+       because the tile parity of the cbuf SECDED tags is not driven yet
+       (see "Features not built").
 
 Missed targets
 --------------
