@@ -5,6 +5,7 @@ import concurrent.futures
 import json
 import os
 import re
+import resource
 import shlex
 import signal
 import subprocess
@@ -16,6 +17,8 @@ from pathlib import Path
 PASS_LINE = re.compile(r"^\s*PASS\b")
 FAIL_LINE = re.compile(r"\b(FAIL|FAILED|ERROR|Error)\b")
 TOP_DUT = "cpn_ntt"
+# The first list is the one of make test, the second that of make regress.
+TOP_LISTS = ("dv/tests/list.txt", "dv/tests/regress.txt")
 
 
 class Test:
@@ -33,6 +36,8 @@ class Test:
         self.seconds = 0.0
         self.log = None
         self.known = None
+        self.source = None
+        self.cpu = 0.0
 
     @property
     def label(self):
@@ -87,17 +92,26 @@ def discover(root):
                               prepare if prepare.exists() else None))
 
     # TOP-LEVEL TESTS
-    test_list = root / "dv" / "tests" / "list.txt"
     prepare = root / "dv" / "tb" / "prepare.py"
-    if test_list.exists():
+    seen = {}
+    for test_list in [root / name for name in TOP_LISTS]:
+        if not test_list.exists():
+            continue
         for line in read_lines(test_list):
             words = shlex.split(line)
             if len(words) < 2 or not words[1].isdigit():
                 problems.append(f"{test_list}: bad line '{line}'")
                 continue
-            tests.append(Test("top", words[0], words[1], "dv/tb/files.f", "tb",
-                              [f"+TEST={words[0]}"] + words[2:], TOP_DUT,
-                              prepare if prepare.exists() else None))
+            key = f"{words[0]}:{words[1]}"
+            if key in seen:
+                problems.append(f"{test_list}: {key} is also in {seen[key]}")
+                continue
+            seen[key] = test_list.relative_to(root)
+            test = Test("top", words[0], words[1], "dv/tb/files.f", "tb",
+                        [f"+TEST={words[0]}"] + words[2:], TOP_DUT,
+                        prepare if prepare.exists() else None)
+            test.source = str(seen[key])
+            tests.append(test)
     return tests, problems
 
 
@@ -111,9 +125,11 @@ def read_known(root):
     return known
 
 
-def select(tests, filters, problems):
+def select(tests, filters, problems, test_list, units):
+    """Without filters, the units and the named list run. A filter finds a test in any list."""
     if not filters:
-        return tests
+        return [test for test in tests if test.source == test_list
+                or (test.kind == "unit" and units)]
     chosen = []
     for item in filters:
         name, _, seed = item.partition(":")
@@ -139,7 +155,8 @@ def judge_log(text):
 
 
 def run_logged(command, cwd, log, timeout, limit):
-    """Returns the exit code, or None after a time-out, and whether the log hit its bound.
+    """Returns the exit code, or None after a time-out, whether the log hit its bound,
+    and the processor seconds (user and system) of the run.
 
     A run whose log reaches the bound is stopped there, because a flood of messages
     only fills the disk before the watchdog ends the run."""
@@ -166,17 +183,27 @@ def run_logged(command, cwd, log, timeout, limit):
                 handle.write(chunk)
                 kept += len(chunk)
 
+        # The run is reaped here rather than by Popen, so that its own rusage is read.
+        usage = {}
+
+        def reap():
+            _, status, rusage = os.wait4(process.pid, 0)
+            usage["code"] = os.waitstatus_to_exitcode(status)
+            usage["cpu"] = rusage.ru_utime + rusage.ru_stime
+
         reader = threading.Thread(target=copy)
+        reaper = threading.Thread(target=reap)
         reader.start()
-        try:
-            code = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
+        reaper.start()
+        reaper.join(timeout)
+        timed_out = reaper.is_alive()
+        if timed_out:
             stop(process)
-            process.wait()
-            code = None
+            reaper.join()
+        process.returncode = usage["code"]
         reader.join()
         process.stdout.close()
-    return code, cut.is_set()
+    return None if timed_out else usage["code"], cut.is_set(), usage["cpu"]
 
 
 def stop(process):
@@ -195,6 +222,9 @@ class Runner:
         self.log_limit = int(args.log_limit * (1 << 20))
         self.built = {}
         self.prepared = {}
+        # Every prepare.py writes the same vectors, so they run one at a time.
+        self.build_lock = threading.Lock()
+        self.prepare_lock = threading.Lock()
 
     def log_path(self, test):
         path = self.out / test.kind / test.name / f"seed{test.seed}.log"
@@ -203,6 +233,10 @@ class Runner:
 
     def build(self, test):
         """Compile check once per file list and top, so a broken build is named as such."""
+        with self.build_lock:
+            return self.build_once(test)
+
+    def build_once(self, test):
         key = test.group
         if key in self.built:
             return self.built[key]
@@ -212,7 +246,8 @@ class Runner:
             command = fill(self.args.sim_build, files=test.files, top=test.top)
             log = self.out / "build" / f"{test.top}-{test.files.replace('/', '_')}.log"
             log.parent.mkdir(parents=True, exist_ok=True)
-            code, cut = run_logged(command, self.root, log, self.args.timeout, self.log_limit)
+            code, cut, _ = run_logged(command, self.root, log, self.args.timeout,
+                                      self.log_limit)
             result = None
             if cut:
                 result = f"compile log passed {self.args.log_limit:g} MB, see {log}"
@@ -226,12 +261,16 @@ class Runner:
     def prepare(self, test):
         if test.prepare is None:
             return None
+        with self.prepare_lock:
+            return self.prepare_once(test)
+
+    def prepare_once(self, test):
         key = str(test.prepare)
         if key not in self.prepared:
             log = self.out / "build" / f"prepare-{test.kind}-{test.name}.log"
             log.parent.mkdir(parents=True, exist_ok=True)
-            code, _ = run_logged([sys.executable, str(test.prepare)], self.root, log,
-                                 self.args.timeout, self.log_limit)
+            code, _, _ = run_logged([sys.executable, str(test.prepare)], self.root, log,
+                                    self.args.timeout, self.log_limit)
             self.prepared[key] = None if code == 0 else f"prepare.py failed, see {log}"
         return self.prepared[key]
 
@@ -259,8 +298,8 @@ class Runner:
             command += fill(self.args.random_state, seed=test.seed, dut=test.dut)
         command += test.plusargs
 
-        returncode, cut = run_logged(command, self.root, test.log, self.args.timeout,
-                                     self.log_limit)
+        returncode, cut, test.cpu = run_logged(command, self.root, test.log, self.args.timeout,
+                                               self.log_limit)
         if cut:
             return ("fail", f"log passed {self.args.log_limit:g} MB, run stopped")
         if returncode is None:
@@ -353,7 +392,7 @@ def report(test, root):
 def main():
     parser = argparse.ArgumentParser(
         description="Runs dv/unit/NAME/ (files.f, top tb_NAME, seeds, plusargs, dut, "
-        "prepare.py) and the lines of dv/tests/list.txt (name seed plusargs) on "
+        "prepare.py) and the lines of a test list (name seed plusargs) on "
         "dv/tb/files.f with top tb and +TEST=name.")
     parser.add_argument("filters", nargs="*", help="NAME or NAME:SEED")
     parser.add_argument("--sim-build", required=True, help="compile check template")
@@ -371,13 +410,16 @@ def main():
     parser.add_argument("--history", help="seconds of earlier runs, read to start the longest "
                         "tests first and updated after this run")
     parser.add_argument("--list", action="store_true", help="list the tests without running them")
+    parser.add_argument("--test-list", default=TOP_LISTS[0], choices=TOP_LISTS,
+                        help="top-level list run without filters; filters search every list")
+    parser.add_argument("--no-units", action="store_true", help="no unit test without filters")
     args = parser.parse_args()
 
     root = Path(args.root).resolve()
-    tests, problems = discover(root)
-    tests = select(tests, args.filters, problems)
+    every, problems = discover(root)
+    tests = select(every, args.filters, problems, args.test_list, not args.no_units)
     known = read_known(root)
-    for test in tests:
+    for test in every:
         for key in (test.name, f"{test.name}:{test.seed}"):
             if key in known:
                 test.known = known[key]
@@ -396,7 +438,9 @@ def main():
         return 1
 
     runner = Runner(args, root)
-    history = read_history(args.history)
+    # On a fresh tree the runs are ordered by the times kept in dv/tests.
+    history = {**read_history(root / "dv" / "tests" / "seconds.json"),
+               **read_history(args.history)}
     finished = run_all(runner, tests, max(1, args.jobs), args.stop_at_failure, history,
                        "{cache}" in args.sim_run)
     if args.history:
@@ -414,7 +458,8 @@ def main():
         Path(args.json).write_text(json.dumps([
             {"kind": test.kind, "name": test.name, "seed": test.seed,
              "status": test.status, "reason": test.reason, "log": str(test.log),
-             "seconds": round(test.seconds, 1), "known": test.known}
+             "seconds": round(test.seconds, 1), "cpu": round(test.cpu, 1),
+             "known": test.known}
             for test in finished], indent=1) + "\n")
 
     print()
@@ -423,16 +468,24 @@ def main():
     for test in regular:
         if test.status != "pass":
             print(f"failed: {test.label}: {test.reason}")
-    listed = [test for test in finished if test.known is not None]
+    listed = [test for test in every if test.known is not None]
     used = {test.name for test in listed} | {f"{t.name}:{t.seed}" for t in listed}
     for name in sorted(set(known) - used):
         if not args.filters:
             print(f"known issue {name} matches no test")
+    elsewhere = [test for test in listed if test not in tests]
+    if elsewhere and not args.filters:
+        print("known issues run by the other list: " +
+              ", ".join(f"{test.name}:{test.seed} ({test.source})" for test in elsewhere))
     now_pass = sum(test.status == "pass" for test in known_tests)
     print(f"known issues: {len(known_tests)} ({len(known_tests) - now_pass} fail, "
           f"{now_pass} now pass)")
     if len(ran) < len(finished):
         print(f"not run after the first failure: {len(finished) - len(ran)}")
+    children = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"processor time: {sum(test.cpu for test in ran):.0f} s in {len(ran)} simulations, "
+          f"{children.ru_utime + children.ru_stime:.0f} s with compile checks and vectors "
+          f"(user and system)")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
