@@ -46,17 +46,41 @@ FORMAT_FILES = $(wildcard rtl/*.v rtl/include/*.vh rtl/sva/*.sv)
 # make coverage is left out for now: the C++ build of the current testbench
 # needs one compiler process of over 11 GB, and it ran out of memory on an
 # eight-core, 23 GB machine. It still runs on its own.
-CI_STEPS := lint test elab formal mutants
+CI_STEPS := vectors lint test elab formal mutants
+
+# STEP SHARES
+# Seconds each step may take on two cores. make ci must end within 75 minutes
+# on a two-core machine and a third of that is kept in hand, so the shares add
+# up to 50 minutes. A machine with more cores only finishes sooner, so the
+# elapsed time of a step is held against its two-core share on any machine.
+CI_SHARE_vectors := 120
+CI_SHARE_lint := 240
+CI_SHARE_test := 1500
+CI_SHARE_elab := 60
+CI_SHARE_formal := 420
+CI_SHARE_mutants := 660
+CI_SHARE := $(shell echo $$(( $(foreach step,$(CI_STEPS),$(CI_SHARE_$(step)) +) 0 )))
+
+.PHONY: vectors regress
 
 ci:
-	@mkdir -p $(BUILD)
-	@$(PYTHON) dv/tb/prepare.py || exit 1; \
-	status=0; \
-	for target in $(CI_STEPS); do \
-	    step=$$(date +%s); \
-	    $(MAKE) --no-print-directory $$target || { status=1; echo "make $$target FAILED"; }; \
-	    echo "make $$target took $$(( $$(date +%s) - step )) s"; \
+	@mkdir -p $(BUILD)/ci
+	@set -o pipefail; TIMEFORMAT='%0R %0U %0S'; \
+	declare -A share=($(foreach step,$(CI_STEPS),[$(step)]=$(CI_SHARE_$(step)))); \
+	status=0; total=0; processor=0; \
+	for step in $(CI_STEPS); do \
+	    { time $(MAKE) --no-print-directory $$step 2>&1 | tee $(BUILD)/ci/$$step.log; } \
+	        2> $(BUILD)/ci/$$step.time || { status=1; echo "make $$step FAILED"; }; \
+	    read wall user system < <(tail -n 1 $(BUILD)/ci/$$step.time); \
+	    total=$$(( total + wall )); processor=$$(( processor + user + system )); \
+	    echo "make $$step took $$wall s of its $${share[$$step]} s," \
+	        "$$(( user + system )) s of processor time"; \
+	    if [ $$wall -gt $${share[$$step]} ]; then \
+	        status=1; echo "make $$step FAILED: $$wall s is over its share of $${share[$$step]} s"; \
+	    fi; \
 	done; \
+	echo "make ci took $$total s of $(CI_SHARE) s, $$processor s of processor time"; \
+	grep -shE '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/ci/test.log | tail -n 1; \
 	exit $$status
 
 # LINT
@@ -109,11 +133,23 @@ lint-slang-unit-%:
 	@$(SLANG_LINT) +incdir+rtl/include -y rtl rtl/$*.v --top $*
 
 # SIMULATION
+# dv/tests/list.txt is the list of make test and CI. The long runs are in
+# dv/tests/regress.txt, which make regress runs without the unit tests.
+REGRESS_TIMEOUT ?= 3600
+RUN_TESTS = $(PYTHON) dv/run_tests.py --sim-build '$(SIM_BUILD)' --sim-run '$(SIM_RUN)' \
+	--random-state '$(SIM_RANDOM_STATE)' --jobs $(JOBS) --log-limit $(TEST_LOG_MB)
+
+vectors:
+	@$(PYTHON) dv/tb/prepare.py
+
 test:
-	@$(PYTHON) dv/run_tests.py --sim-build '$(SIM_BUILD)' --sim-run '$(SIM_RUN)' \
-	    --random-state '$(SIM_RANDOM_STATE)' --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
-	    --log-limit $(TEST_LOG_MB) --out $(BUILD)/test --json $(BUILD)/test/results.json \
+	@$(RUN_TESTS) --timeout $(TEST_TIMEOUT) --out $(BUILD)/test --json $(BUILD)/test/results.json \
 	    --history $(BUILD)/test/seconds.json $(TESTS)
+
+regress:
+	@$(RUN_TESTS) --timeout $(REGRESS_TIMEOUT) --test-list dv/tests/regress.txt --no-units \
+	    --out $(BUILD)/regress --json $(BUILD)/regress/results.json \
+	    --history $(BUILD)/regress/seconds.json $(TESTS)
 
 MUTANT_TABLE ?= dv/mutants/table.md
 
