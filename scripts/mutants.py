@@ -7,8 +7,12 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "dv"))
+import run_tests  # noqa: E402
 
 SURVIVAL_ALLOWED = ("waived", "equivalent")
 MAX_WAIVED = 2
@@ -64,15 +68,12 @@ def copy_tree(root, destination):
         (destination / "build" / "vectors").symlink_to(vectors.resolve())
 
 
-def run_test(tree, test, args, runner_args, stop_at_failure):
+def run_test(tree, test, work, args, runner_args):
     """Runs one test in a tree; returns pass, fail, build, timeout or missing."""
-    work = tree / "build" / test
     results = work / "results.json"
-    command = [sys.executable, str(Path(__file__).resolve().parent.parent / "dv" / "run_tests.py"),
+    command = [sys.executable, run_tests.__file__,
                "--root", str(tree), "--out", str(work / "test"), "--json", str(results),
                "--jobs", "1", "--timeout", str(args.timeout), "--log-limit", str(args.log_limit)]
-    if stop_at_failure:
-        command.append("--stop-at-failure")
     command += runner_args + [test]
     log = work / "mutant.log"
     log.parent.mkdir(parents=True, exist_ok=True)
@@ -90,6 +91,26 @@ def run_test(tree, test, args, runner_args, stop_at_failure):
             reason = next(o["reason"] for o in outcomes if o["status"] == status)
             return status, reason
     return "pass", ""
+
+
+class Baseline:
+    """Each seed that a mutant runs must first pass on the unchanged tree, or no kill
+    would mean anything. A seed runs once, whichever row asks for it first."""
+
+    def __init__(self, root, out, args, runner_args):
+        self.root, self.out, self.args, self.runner_args = root, out, args, runner_args
+        self.lock = threading.Lock()
+        self.runs = {}
+
+    def __call__(self, run):
+        with self.lock:
+            entry = self.runs.setdefault(run, [threading.Lock(), None])
+        with entry[0]:
+            if entry[1] is None:
+                work = self.out / "baseline" / run.replace(":", "-")
+                entry[1] = run_test(self.root, run, work, self.args, self.runner_args)
+                print(f"baseline {run}: {entry[1][0]} {entry[1][1]}".rstrip(), flush=True)
+        return entry[1]
 
 
 def prune(tree, test):
@@ -116,32 +137,49 @@ def apply(mutant, tree):
     return None
 
 
-def run_mutant(mutant, root, out, baseline, args, runner_args):
+def run_mutant(mutant, root, out, seeds, baseline, args, runner_args):
+    """Runs the seeds of the row's test in order, each after its baseline, up to the first
+    that fails."""
     start = time.monotonic()
-    base_status, base_reason = baseline[mutant.test]
-    if base_status != "pass":
-        mutant.result, mutant.detail = "no kill", f"test fails without the mutant: {base_reason}"
+    tree = out / mutant.id
+    copy_tree(root, tree)
+    problem = apply(mutant, tree)
+    if problem:
+        mutant.result, mutant.detail = "stale", problem
+    elif not seeds.get(mutant.test):
+        mutant.result, mutant.detail = "no kill", f"no test {mutant.test}"
     else:
-        tree = out / mutant.id
-        copy_tree(root, tree)
-        problem = apply(mutant, tree)
-        if problem:
-            mutant.result, mutant.detail = "stale", problem
-        else:
-            status, reason = run_test(tree, mutant.test, args, runner_args, True)
-            if status == "fail":
-                mutant.result, mutant.detail = "killed", reason
-            elif status == "pass":
-                mutant.result = "survived"
-            elif status == "build":
-                mutant.result, mutant.detail = "no kill", f"does not build: {reason}"
-            elif status == "timeout":
-                mutant.result, mutant.detail = "no kill", f"time-out: {reason}"
-            else:
-                mutant.result, mutant.detail = "no kill", reason
-        prune(tree, mutant.test)
+        mutant.result = "survived"
+        for seed in seeds[mutant.test]:
+            run = f"{mutant.test}:{seed}"
+            base_status, base_reason = baseline(run)
+            if base_status != "pass":
+                mutant.result = "no kill"
+                mutant.detail = f"{run} fails without the mutant: {base_reason}"
+                break
+            status, reason = run_test(tree, run, tree / "build" / mutant.test, args,
+                                      runner_args)
+            if status == "pass":
+                continue
+            mutant.result, mutant.detail = {
+                "fail": ("killed", f"seed {seed}: {reason}"),
+                "build": ("no kill", f"does not build: {reason}"),
+                "timeout": ("no kill", f"time-out: {reason}"),
+            }.get(status, ("no kill", reason))
+            break
+    prune(tree, mutant.test)
     mutant.seconds = time.monotonic() - start
     return mutant
+
+
+def interleave(rows):
+    """Rows of different tests first, so that parallel rows seldom wait on one baseline."""
+    order = {}
+    for row in rows:
+        order.setdefault(row.test, []).append(row)
+    queues = list(order.values())
+    return [queue[index] for index in range(max(map(len, queues))) for queue in queues
+            if index < len(queue)]
 
 
 def main():
@@ -184,28 +222,17 @@ def main():
         print(f"{prepare.relative_to(root)} failed")
         return 1
 
-    # BASELINE
-    # Each test must pass every seed on the unchanged tree, or no kill would mean anything.
-    # A mutant run stops at its first failing seed.
-    def run_baseline(test):
-        tree = out / "baseline" / test
-        copy_tree(root, tree)
-        outcome = run_test(tree, test, args, runner_args, False)
-        prune(tree, test)
-        return outcome
+    # SEEDS
+    tests, problems = run_tests.discover(root)
+    seeds = {}
+    for test in run_tests.select(tests, [], problems, run_tests.TOP_LISTS[0], True):
+        seeds.setdefault(test.name, []).append(test.seed)
 
-    # A row starts as soon as the baseline of its test is in.
-    tests = sorted({row.test for row in active})
-    baseline = {}
+    # ROWS
+    baseline = Baseline(root, out, args, runner_args)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        checks = {pool.submit(run_baseline, test): test for test in tests}
-        runs = []
-        for future in concurrent.futures.as_completed(checks):
-            test = checks[future]
-            baseline[test] = future.result()
-            print(f"baseline {test}: {baseline[test][0]} {baseline[test][1]}".rstrip(), flush=True)
-            runs += [pool.submit(run_mutant, row, root, out, baseline, args, runner_args)
-                     for row in active if row.test == test]
+        runs = [pool.submit(run_mutant, row, root, out, seeds, baseline, args, runner_args)
+                for row in interleave(active)]
         for future in concurrent.futures.as_completed(runs):
             mutant = future.result()
             print(f"{mutant.id}: {mutant.result} ({mutant.seconds:.0f} s)", flush=True)

@@ -15,8 +15,8 @@ At most two rows are waived.
 |---|---|---|---|---|---|---|---|
 | M01 | pe | rtl/cpn_residue_csa.v | 45 | `if (WORDS == 1)` | `if (!(WORDS == 1))` | pe | active |
 | M02 | seq | rtl/cpn_seq_stage.v | 267 | `if (final_wb)` | `if (!(final_wb))` | sizes_large | active |
-| M03 | seq | rtl/cpn_seq_tile.v | 105 | `5'd11` | `5'd12` | sizes_large | active |
-| M04 | seq | rtl/cpn_seq.v | 623 | `16'd0` | `16'd1` | abort | active |
+| M03 | seq | rtl/cpn_seq_tile.v | 105 | `5'd11` | `5'd12` | transforms | active |
+| M04 | seq | rtl/cpn_seq.v | 623 | `16'd0` | `16'd1` | smoke | active |
 | M05 | reg | rtl/cpn_reg.v | 651 | `16'd0` | `16'd1` | reg | active |
 | M06 | reg | rtl/cpn_reg_cpl.v | 224 | `==` | `!=` | reg | active |
 | M07 | rd | rtl/cpn_rd_order.v | 55 | `6'd1` | `6'd2` | axi | active |
