@@ -85,8 +85,9 @@ resync restarts the whole job. These and every other gap are listed in
 ## Using it
 
 ```
-make ci          # lint, test, elab, formal and mutants: the test command of CI
-make test        # unit and top-level tests, TESTS="smoke pe" picks some
+make ci          # vectors, lint, test, elab, formal and mutants: the test command of CI
+make test        # unit tests and dv/tests/list.txt, TESTS="smoke pe" picks some
+make regress     # the long runs of dv/tests/regress.txt (outside CI)
 make coverage    # line and branch coverage of the RTL in Verilator
 make model       # Murphi models of the tile commit protocol (outside CI)
 make synth       # every unit in ASAP7 at 533 MHz, unit by unit (outside CI)
@@ -123,9 +124,9 @@ are named only in [tools/](tools/README.rst), which also gives their versions.
 | Flop arrays over 4,096 bits | none | none in `cpn_rd`, `cpn_wr` and `cpn_chk` | `make synth-unit-<unit>` |
 | Array time of one 2^14-point tile | 7,168 cycles | stages run at 512 cycles each, 18,737 cycles from doorbell to record for a lone tile | `make test` (`unit agen`, `perf_tile`) |
 | Eight 2^14-point forward NTTs, latency 200, 10 % backpressure | 63,078 cycles | 72,463 cycles (missed) | `make test` (`perf_batch8`) |
-| Step 2 read efficiency, 2^16 forward, latency 200, 10 % backpressure | 85 % | 86.3 % (4,092 KB in 37,933 cycles) | `make test` (`perf_step2`) |
-| Cycles added by one detected error, on-chip job | 14,836 | 7,191 for one read error in `fault_cost`; 2,718 for a DECERR on a late source burst of a one-tile job; 15,220 for a DECERR on R in a 2^11 batch of 4 (missed) | `make test` (`fault_cost`, `rollback_cost_late_read`, `fault_soak` seed 1) |
-| Cycles added by one detected error, decomposed job | 14,836 | 6,984 (S1 cbuf), 9,463 (S3 cbuf), 12,862 (S2 tbuf), 12,814 (T0 tbuf); 15,658 (S2 staging) and 54,902 (a lockstep resync in S2) missed | `make test` (`fault_cost_ntt_pass`, `fault_cost_transpose`, `xpose_replay_overrun`, `xpose_s2_lockstep_reread`) |
+| Step 2 read efficiency, 2^16 forward, latency 200, 10 % backpressure | 85 % | 86.3 % (4,092 KB in 37,933 cycles) | `make regress` (`perf_step2`) |
+| Cycles added by one detected error, on-chip job | 14,836 | 7,191 for one read error in `fault_cost`; 2,718 for a DECERR on a late source burst of a one-tile job; 15,220 for a DECERR on R in a 2^11 batch of 4 (missed) | `make test` (`fault_cost`, `rollback_cost_late_read`), `make regress` (`fault_soak` seed 1) |
+| Cycles added by one detected error, decomposed job | 14,836 | 6,984 (S1 cbuf), 9,463 (S3 cbuf), 12,862 (S2 tbuf), 12,814 (T0 tbuf); 15,658 (S2 staging) and 54,902 (a lockstep resync in S2) missed | `make regress` (`fault_cost_ntt_pass`, `fault_cost_transpose`, `xpose_replay_overrun`, `xpose_s2_lockstep_reread`) |
 | Residue check coverage of stuck-at faults, 64-bit lane | 99 % | 100.00 % on a sample of 2,000 of 289,468 faults, both primes (full list not graded) | `make fault-grade FAULT_SAMPLE=2000` |
 | Line and branch coverage of the RTL | 90 % | not measured on this tree: the Verilator build ran out of memory, and `make coverage` is out of `make ci` (see known issues) | `make coverage` |
 | Decomposed pass addresses, 2^15, 2^16, 2^27 and 2^28 | every burst as specified | 225,280 bursts checked | `make test` (`unit addr`) |
