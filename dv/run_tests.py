@@ -381,7 +381,7 @@ def report(test, root):
     status = words[test.status]
     if test.known is not None:
         status = "known issue now passes" if test.status == "pass" else "known issue (fails)"
-    line = f"{status:<24} {test.label:<40} {test.seconds:7.1f} s"
+    line = f"{status:<24} {test.label:<40} {test.seconds:7.1f} s {test.cpu:7.1f} s cpu"
     if test.status == "build":
         line += f"  {test.reason}"
     elif test.status != "pass":
