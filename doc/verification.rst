@@ -195,8 +195,11 @@ for as long as the script and the seed stay the same.
 Tests
 -----
 
-Tests are listed in ``dv/tests/list.txt`` as ``name seed [plusargs]``. Unless
-a test says otherwise, memory latency is 20 to 50 cycles with jitter, 5 % to
+Tests are listed as ``name seed [plusargs]`` in two files. ``make test`` and
+CI run the unit tests and ``dv/tests/list.txt``, and ``make regress`` runs the
+long runs of ``dv/tests/regress.txt`` (see "Regression list"). A test named
+on the command line, as in ``make test TESTS=perf_step2``, is found in either
+list. Unless a test says otherwise, memory latency is 20 to 50 cycles with jitter, 5 % to
 10 % backpressure, reordering and interleaving, and buffer bases sit at random
 lines inside a 4 KB page, so bursts must be split at page boundaries.
 
@@ -344,8 +347,7 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
      - One constrained-random 2^15 or 2^16 job a seed (direction, coset,
        order, context, tag, garbage in unused fields), fields of 64 to 256 bits
    * - ``decomp_sizes``
-     - 2^17 and 2^18 forward with natural output (outside CI, because one job
-       takes well over three minutes)
+     - 2^17 and 2^18 forward with natural output
    * - ``decomp_max_modulus``
      - The modulus just under 2^256 with every input and coset factor p - 1,
        a 2^15 job forward natural and one inverse coset bit-reversed
@@ -467,6 +469,57 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
 
 Tests that fail at present are listed with their reasons in "Known
 issues".
+
+Regression list
+~~~~~~~~~~~~~~~
+
+CI keeps every feature, every fault kind, decomposed jobs at 2^15 and 2^16
+and every case of the design review whose test is short. The runs below
+left it for ``dv/tests/regress.txt`` to keep ``make ci`` within its time on
+two cores. Known issues among them are reported by ``make regress``, and
+``make test`` names them in its summary.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Runs
+     - Reason
+   * - ``registers`` 5, ``random_jobs`` 2 to 4, ``abort`` 2, ``reset_hard``
+       2, ``reset_soft`` 2, ``fault_pe`` 2, ``fault_lockstep`` 2,
+       ``decomp_random`` 2 to 4
+     - Further seeds. Seed 1 of each stays in CI.
+   * - ``decomp_max_modulus`` 2, ``decomp_inverse_coset`` 2 and 3
+     - Further kinds of job at sizes that CI already runs. CI keeps the
+       largest modulus at 2^15 (seed 1) and inverse coset jobs at 2^15 with
+       natural output and at 2^16 with bit-reversed output (seeds 1 and 4).
+   * - ``decomp_smoke``, ``perf_step2``
+     - A forward 2^15 job written for the coverage run, and the Step 2 read
+       efficiency of a 2^16 job at 200-cycle latency, which takes about four
+       minutes.
+   * - ``xpose_t3_inverse_coset_order`` 1 and 2
+     - A long run of the T3 case of the design review. ``decomp_inverse_coset``
+       checks the same factor order in CI.
+   * - ``decomp_sizes`` 1 and 2
+     - One 2^17 job takes about 5 minutes in the simulator and one 2^18 job
+       about 11.
+   * - ``decomp_faults`` 1 to 6, ``decomp_cbuf_double``,
+       ``xpose_cbuf_double_restage`` 2
+     - Decomposed fault runs of about two minutes each. Every fault kind
+       runs in CI in an on-chip job, the forced product of a plain multiply
+       in ``decomp_faults`` seed 7, and the restage case of the design review
+       in ``xpose_cbuf_double_restage`` seed 1 (T0).
+   * - ``fault_cost_transpose`` 1 and 2, ``fault_cost_ntt_pass`` 1 and 2,
+       ``xpose_replay_overrun``
+     - Each runs a decomposed job clean and again with a fault, three to
+       four minutes. These are the only tests of the transpose replay case of
+       the design review.
+   * - ``xpose_s2_lockstep_reread``
+     - The S2 lockstep case of the design review, a known issue, about
+       three minutes.
+   * - ``fault_soak`` 1, 2 and 11, ``fault_soak_bp``
+     - Soaks. Seeds 1, 2 and 11 are known issues, and seed 11 waits out the
+       record limit.
 
 Fault injection
 ---------------
