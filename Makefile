@@ -53,11 +53,11 @@ CI_STEPS := vectors lint test elab formal mutants
 # on a two-core machine and a third of that is kept in hand, so the shares add
 # up to 50 minutes. A machine with more cores only finishes sooner, so the
 # elapsed time of a step is held against its two-core share on any machine.
-CI_SHARE_vectors := 120
+CI_SHARE_vectors := 90
 CI_SHARE_lint := 240
 CI_SHARE_test := 1500
 CI_SHARE_elab := 60
-CI_SHARE_formal := 420
+CI_SHARE_formal := 450
 CI_SHARE_mutants := 660
 CI_SHARE := $(shell echo $$(( $(foreach step,$(CI_STEPS),$(CI_SHARE_$(step)) +) 0 )))
 
