@@ -638,6 +638,95 @@ CONST_ERROR (a failed check of the held constants) needs a fault inside the
 register file. The unit test of ``cpn_reg`` flips a context word and expects
 it, and no top-level test does yet.
 
+Continuous integration
+----------------------
+
+``make ci`` is the test command of CI. It writes the vectors and then runs
+``make lint``, ``make test``, ``make elab``, ``make formal`` and
+``make mutants`` in turn. For each step it prints the elapsed time against
+the step's share and the processor time (user and system of every process
+the step started), then the totals and the closing line of ``make test``. A
+step that fails or that runs past its share fails ``make ci``, and the
+other steps still run.
+
+CI stops a run at 120 minutes, and a machine may have only two cores. On two
+cores ``make ci`` must end within 75 minutes, and a third of that is kept in
+hand, so the shares add up to 50 minutes. They are the ``CI_SHARE_*``
+variables of the Makefile, in seconds on two cores. A machine with more cores
+finishes each step sooner, so the same shares hold there.
+
+The last measurement ran ``make ci`` with ``JOBS=2`` on two cores
+(``taskset -c 0,1``) of the shared eight-core machine, while other work held
+the load average between 45 and 105 and shared those two cores. The elapsed
+times are therefore far above those of an idle two-core machine, and the
+processor times are the better guide. The estimate for an idle machine takes
+the processor time over two cores for a step that keeps both busy, and the
+longest single run otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 16 16 40
+
+   * - Step
+     - Share (s)
+     - Elapsed (s)
+     - Processor (s)
+     - Idle two-core estimate
+   * - vectors
+     - 90
+     - 49
+     - 26
+     - about 30 s
+   * - lint
+     - 240
+     - 954
+     - 278
+     - about 150 s, bound by the two Verilator runs of the whole engine
+   * - test
+     - 1,500
+     - 3,038
+     - 3,113
+     - 1,000 to 1,600 s. 97 runs (57 top-level), 94 passed and the 3 known
+       issues failed. The processor time of a run here was up to twice that
+       of the same run on a quiet machine.
+   * - elab
+     - 60
+     - 4
+     - 3
+     - under 10 s
+   * - formal
+     - 450
+     - stopped at 500
+     -
+     - 250 to 350 s, bound by the commit gating proof on one core. Run alone
+       on one shared core it passed after 798 s elapsed and 327 s of
+       processor time, and the other 13 tasks took about 70 s of processor
+       time in all.
+   * - mutants
+     - 660
+     - not reached
+     -
+     - about 400 s, from the times of the rows' tests in ``make test``
+
+The run was stopped 500 s into ``make formal`` to keep to the time of the
+measurement. By then the 13 other proof tasks had passed, and the commit
+gating proof was still running. ``make mutants`` was not measured as a step,
+and ``make regress`` has not been run on this tree.
+
+Every run of a testbench compiles it again, at about 5 s of processor time
+for ``tb``. The simulator keeps a compiled image in its cache only for runs
+without the random start state, and every top-level run and unit test uses
+that state, so the cache serves only ``tb_model``. The compile check without
+a run takes well under a second a file list, and ``prepare.py``
+returns at once when the vectors are up to date, so neither is worth
+cutting. Running several short tests in one simulation would need a reset of
+the testbench between them, which it does not have.
+
+``make mutants`` runs each row on its own copy of the tree. A row runs the
+seeds of its test in order and stops at the first that fails, and each seed
+first runs once on the unchanged tree, shared by every row that needs it.
+Rows run in parallel with ``JOBS``.
+
 Settled questions
 -----------------
 
