@@ -195,8 +195,11 @@ for as long as the script and the seed stay the same.
 Tests
 -----
 
-Tests are listed in ``dv/tests/list.txt`` as ``name seed [plusargs]``. Unless
-a test says otherwise, memory latency is 20 to 50 cycles with jitter, 5 % to
+Tests are listed as ``name seed [plusargs]`` in two files. ``make test`` and
+CI run the unit tests and ``dv/tests/list.txt``, and ``make regress`` runs the
+long runs of ``dv/tests/regress.txt`` (see "Regression list"). A test named
+on the command line, as in ``make test TESTS=perf_step2``, is found in either
+list. Unless a test says otherwise, memory latency is 20 to 50 cycles with jitter, 5 % to
 10 % backpressure, reordering and interleaving, and buffer bases sit at random
 lines inside a 4 KB page, so bursts must be split at page boundaries.
 
@@ -374,8 +377,7 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
      - One constrained-random 2^15 or 2^16 job a seed (direction, coset,
        order, context, tag, garbage in unused fields), fields of 64 to 256 bits
    * - ``decomp_sizes``
-     - 2^17 and 2^18 forward with natural output (outside CI, because one job
-       takes well over three minutes)
+     - 2^17 and 2^18 forward with natural output
    * - ``decomp_max_modulus``
      - The modulus just under 2^256 with every input and coset factor p - 1,
        a 2^15 job forward natural and one inverse coset bit-reversed
@@ -545,6 +547,57 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
 Tests that fail at present are listed with their reasons in "Known
 issues".
 
+Regression list
+~~~~~~~~~~~~~~~
+
+CI keeps every feature, every fault kind, decomposed jobs at 2^15 and 2^16
+and every case of the design review whose test is short. The runs below
+left it for ``dv/tests/regress.txt`` to keep ``make ci`` within its time on
+two cores. Known issues among them are reported by ``make regress``, and
+``make test`` names them in its summary.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Runs
+     - Reason
+   * - ``registers`` 5, ``random_jobs`` 2 to 4, ``abort`` 2, ``reset_hard``
+       2, ``reset_soft`` 2, ``fault_pe`` 2, ``fault_lockstep`` 2,
+       ``decomp_random`` 2 to 4
+     - Further seeds. Seed 1 of each stays in CI.
+   * - ``decomp_max_modulus`` 2, ``decomp_inverse_coset`` 2 and 3
+     - Further kinds of job at sizes that CI already runs. CI keeps the
+       largest modulus at 2^15 (seed 1) and inverse coset jobs at 2^15 with
+       natural output and at 2^16 with bit-reversed output (seeds 1 and 4).
+   * - ``decomp_smoke``, ``perf_step2``
+     - A forward 2^15 job written for the coverage run, and the Step 2 read
+       efficiency of a 2^16 job at 200-cycle latency, which takes about four
+       minutes.
+   * - ``xpose_t3_inverse_coset_order`` 1 and 2
+     - A long run of the T3 case of the design review. ``decomp_inverse_coset``
+       checks the same factor order in CI.
+   * - ``decomp_sizes`` 1 and 2
+     - One 2^17 job takes about 5 minutes in the simulator and one 2^18 job
+       about 11.
+   * - ``decomp_faults`` 1 to 6, ``decomp_cbuf_double``,
+       ``xpose_cbuf_double_restage`` 2
+     - Decomposed fault runs of about two minutes each. Every fault kind
+       runs in CI in an on-chip job, the forced product of a plain multiply
+       in ``decomp_faults`` seed 7, and the restage case of the design review
+       in ``xpose_cbuf_double_restage`` seed 1 (T0).
+   * - ``fault_cost_transpose`` 1 and 2, ``fault_cost_ntt_pass`` 1 and 2,
+       ``xpose_replay_overrun``
+     - Each runs a decomposed job clean and again with a fault, three to
+       four minutes. These are the only tests of the transpose replay case of
+       the design review.
+   * - ``xpose_s2_lockstep_reread``
+     - The S2 lockstep case of the design review, a known issue, about
+       three minutes.
+   * - ``fault_soak`` 1, 2 and 11, ``fault_soak_bp``
+     - Soaks. Seeds 1, 2 and 11 are known issues, and seed 11 waits out the
+       record limit.
+
 Fault injection
 ---------------
 
@@ -679,6 +732,95 @@ lines of the log:
 CONST_ERROR (a failed check of the held constants) needs a fault inside the
 register file. The unit test of ``cpn_reg`` flips a context word and expects
 it, and no top-level test does yet.
+
+Continuous integration
+----------------------
+
+``make ci`` is the test command of CI. It writes the vectors and then runs
+``make lint``, ``make test``, ``make elab``, ``make formal`` and
+``make mutants`` in turn. For each step it prints the elapsed time against
+the step's share and the processor time (user and system of every process
+the step started), then the totals and the closing line of ``make test``. A
+step that fails or that runs past its share fails ``make ci``, and the
+other steps still run.
+
+CI stops a run at 120 minutes, and a machine may have only two cores. On two
+cores ``make ci`` must end within 75 minutes, and a third of that is kept in
+hand, so the shares add up to 50 minutes. They are the ``CI_SHARE_*``
+variables of the Makefile, in seconds on two cores. A machine with more cores
+finishes each step sooner, so the same shares hold there.
+
+The last measurement ran ``make ci`` with ``JOBS=2`` on two cores
+(``taskset -c 0,1``) of the shared eight-core machine, while other work held
+the load average between 45 and 105 and shared those two cores. The elapsed
+times are therefore far above those of an idle two-core machine, and the
+processor times are the better guide. The estimate for an idle machine takes
+the processor time over two cores for a step that keeps both busy, and the
+longest single run otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 16 16 40
+
+   * - Step
+     - Share (s)
+     - Elapsed (s)
+     - Processor (s)
+     - Idle two-core estimate
+   * - vectors
+     - 90
+     - 49
+     - 26
+     - about 30 s
+   * - lint
+     - 240
+     - 954
+     - 278
+     - about 150 s, bound by the two Verilator runs of the whole engine
+   * - test
+     - 1,500
+     - 3,038
+     - 3,113
+     - 1,000 to 1,600 s. 97 runs (57 top-level), 94 passed and the 3 known
+       issues failed. The processor time of a run here was up to twice that
+       of the same run on a quiet machine.
+   * - elab
+     - 60
+     - 4
+     - 3
+     - under 10 s
+   * - formal
+     - 450
+     - stopped at 500
+     -
+     - 250 to 350 s, bound by the commit gating proof on one core. Run alone
+       on one shared core it passed after 798 s elapsed and 327 s of
+       processor time, and the other 13 tasks took about 70 s of processor
+       time in all.
+   * - mutants
+     - 660
+     - not reached
+     -
+     - about 400 s, from the times of the rows' tests in ``make test``
+
+The run was stopped 500 s into ``make formal`` to keep to the time of the
+measurement. By then the 13 other proof tasks had passed, and the commit
+gating proof was still running. ``make mutants`` was not measured as a step,
+and ``make regress`` has not been run on this tree.
+
+Every run of a testbench compiles it again, at about 5 s of processor time
+for ``tb``. The simulator keeps a compiled image in its cache only for runs
+without the random start state, and every top-level run and unit test uses
+that state, so the cache serves only ``tb_model``. The compile check without
+a run takes well under a second a file list, and ``prepare.py``
+returns at once when the vectors are up to date, so neither is worth
+cutting. Running several short tests in one simulation would need a reset of
+the testbench between them, which it does not have.
+
+``make mutants`` runs each row on its own copy of the tree. A row runs the
+seeds of its test in order and stops at the first that fails, and each seed
+first runs once on the unchanged tree, shared by every row that needs it.
+Rows run in parallel with ``JOBS``.
 
 Settled questions
 -----------------
