@@ -570,10 +570,8 @@ two cores. Known issues among them are reported by ``make regress``, and
      - Further kinds of job at sizes that CI already runs. CI keeps the
        largest modulus at 2^15 (seed 1) and inverse coset jobs at 2^15 with
        natural output and at 2^16 with bit-reversed output (seeds 1 and 4).
-   * - ``decomp_smoke``, ``perf_step2``
-     - A forward 2^15 job written for the coverage run, and the Step 2 read
-       efficiency of a 2^16 job at 200-cycle latency, which takes about four
-       minutes.
+   * - ``decomp_smoke``
+     - A forward 2^15 job written for the coverage run.
    * - ``xpose_t3_inverse_coset_order`` 1 and 2
      - A long run of the T3 case of the design review. ``decomp_inverse_coset``
        checks the same factor order in CI.
@@ -594,9 +592,13 @@ two cores. Known issues among them are reported by ``make regress``, and
    * - ``xpose_s2_lockstep_reread``
      - The S2 lockstep case of the design review, a known issue, about
        three minutes.
-   * - ``fault_soak`` 1, 2 and 11, ``fault_soak_bp``
-     - Soaks. Seeds 1, 2 and 11 are known issues, and seed 11 waits out the
-       record limit.
+   * - ``fault_soak`` 2 and 11, ``fault_soak_bp``
+     - Further soak seeds, a decomposed soak and the soak with backpressure.
+       Seed 1 stays in CI.
+   * - ``fault_lockstep`` 3, ``ecc_double`` 2, ``table_ecc_pass`` 1 and 2
+     - Further seeds of lockstep and cbuf upsets, and two-bit table upsets in
+       S1 and S3 of a 2^15 job, each a few minutes. ``table_double_s3`` keeps
+       an S3 table upset in CI.
 
 Fault injection
 ---------------
