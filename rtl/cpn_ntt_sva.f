@@ -12,6 +12,7 @@ rtl/sva/cpn_reg_sva.sv
 rtl/sva/cpn_seq_pass_sva.sv
 rtl/sva/cpn_seq_sva.sv
 rtl/sva/cpn_tbuf_sva.sv
+rtl/sva/cpn_tbuf_table_sva.sv
 rtl/sva/cpn_wr_buf_sva.sv
 rtl/sva/cpn_wr_gather_sva.sv
 rtl/sva/cpn_wr_mul_sva.sv

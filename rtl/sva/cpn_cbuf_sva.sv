@@ -41,6 +41,8 @@ module cpn_cbuf_sva #(
     input logic [                   1:0] read_here,
     input logic [                   1:0] wb_here,
     input logic [                   1:0] sw_here,
+    input logic                          xc_bank_valid,  // transpose read phase, from cpn_cbuf_xr
+    input logic                          xc_bank_half,
     input logic                          wb_valid,
     input logic                          wb_take,
     input logic                          wb_next,
@@ -102,6 +104,16 @@ module cpn_cbuf_sva #(
         {read_here[half], wb_here[half], sw_here[half]}
     ))
     else $error("two accesses to the banks of half %0d in one cycle", half);
+
+    // A transpose read phase takes the bank commands of its half ahead of
+    // everything else, so any other access of that cycle would be lost. The
+    // phase is the output of cpn_cbuf_xr, which issues it when the half_free
+    // of this unit says so: a fault on either side shows here.
+    a_xc_alone :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        xc_bank_valid && xc_bank_half == half |-> !read_here[half] && !wb_here[half]
+        && !sw_here[half])
+    else $error("transpose read phase beside another access to the banks of half %0d", half);
   end
 
   // SEQUENCER RULES
@@ -231,6 +243,8 @@ bind cpn_cbuf cpn_cbuf_sva #(
     .read_here  ({g_half[1].read_here, g_half[0].read_here}),
     .wb_here    ({g_half[1].wb_here, g_half[0].wb_here}),
     .sw_here    ({g_half[1].sw_here, g_half[0].sw_here}),
+    .xc_bank_valid(u_xr.bank_valid),
+    .xc_bank_half (u_xr.bank_half),
     .wb_valid   (wb_valid),
     .wb_take    (wb_take),
     .wb_next    (u_wb.valid_w1),

@@ -13,9 +13,7 @@ module cpn_cbuf_xr_sva #(
     input logic [  LANES*LOG_TILE-1:0] xc_entry,
     input logic [                 1:0] pair_state,
     input logic                        pair_half,
-    input logic [                 1:0] half_free,
     input logic                        issue_valid,
-    input logic                        issue_half,
     input logic                        issue_phase,
     input logic [2*LANES*LOG_TILE-1:0] issue_pos
 );
@@ -79,9 +77,8 @@ module cpn_cbuf_xr_sva #(
   ))
   else $error("transpose read phase with two words in one bank");
 
-  a_half_free :
-  assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> half_free[issue_half])
-  else $error("transpose read on a half with compute traffic");
+  // That a phase finds its half free of other accesses is checked in
+  // cpn_cbuf_sva (a_xc_alone), against the accesses of the parent unit.
 
 endmodule
 
@@ -99,9 +96,7 @@ bind cpn_cbuf_xr cpn_cbuf_xr_sva #(
     .xc_entry   (move_entry),
     .pair_state (u_pair.state),
     .pair_half  (u_pair.pair_half),
-    .half_free  (half_free),
     .issue_valid(issue_valid),
-    .issue_half (issue_half),
     .issue_phase(issue_phase),
     .issue_pos  (issue_pos)
 );

@@ -101,10 +101,21 @@ module cpn_pe_sva #(
   else $error("field constants changed with results pending");
 
   // OPERANDS BELOW P
+  // Operands below p come from results below p. A fault injector that forces a
+  // lane result at or above p breaks that assumption for every later operand
+  // of the same tile, in any lane, until the tile is replayed, so it names the
+  // tile's window slot here for that time. Only a fault injector writes
+  // fault_waive, by hierarchical reference; the design has no path to it and
+  // it stays zero outside fault tests. The range check of the lanes
+  // themselves is never waived.
+  logic [3:0] fault_waive;
+  initial fault_waive = '0;
+  wire waived = fault_waive[issue_tag[CPN_PT_SLOT_LSB+:2]];
+
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      wire live = issue_valid & issue_lane_en[lane];
+      wire live = issue_valid & issue_lane_en[lane] & ~waived;
       wire [WORD_W-1:0] mul_a = (issue_src == CPN_SRC_FILL) ? fill_a[lane*WORD_W+:WORD_W] :
                                 (issue_src == CPN_SRC_DRAIN) ? drain_a[lane*WORD_W+:WORD_W] :
                                 cmp_v[lane*WORD_W+:WORD_W];

@@ -95,9 +95,8 @@ module cpn_tbuf_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) !(xw_valid && tr_valid))
   else $error("transpose write and twiddle read in one cycle");
 
-  a_move_no_table :
-  assert property (@(posedge clk) disable iff (!rst_n) last_xw_valid |-> !tw_ready)
-  else $error("table beat taken in the bank cycle of a transpose write");
+  // A table beat lost beside a transpose write shows in its twiddle reads,
+  // which cpn_tbuf_table_sva compares with its own copy of the table.
 
   a_drain_no_table :
   assert property (@(posedge clk) disable iff (!rst_n) xr_issue |-> !(tw_valid && tw_ready))

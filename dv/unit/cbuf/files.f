@@ -22,4 +22,5 @@ rtl/cpn_tbuf.v
 rtl/sva/cpn_cbuf_sva.sv
 rtl/sva/cpn_cbuf_xr_sva.sv
 rtl/sva/cpn_tbuf_sva.sv
+rtl/sva/cpn_tbuf_table_sva.sv
 dv/unit/cbuf/tb_cbuf.sv

@@ -310,10 +310,62 @@ module tb_seq;
   int table_reads[16];
   int stage_reads[16];
   int fill_reads[16];
+  int factor_reads[16];
   int drains[16];
   int xpose_drains[16];
+  int multiplied[16];
   int commits[16];
   int passes[$];
+
+  // THE JOB AS SUBMITTED
+  // Expectations come from the descriptor alone: the passes it needs, and
+  // the drain multiply by the inverse coset factors, which only the job's
+  // last pass applies.
+  bit job_dir, job_coset, job_order;
+  int job_log_n;
+  int job_passes[$];
+
+  function automatic void expected_passes(int log_n, bit order, ref int list[$]);
+    list.delete();
+    if (log_n <= LOG_TILE) list.push_back(CPN_PASS_NTT);
+    else if (order) list = '{CPN_PASS_T0, CPN_PASS_S1, CPN_PASS_S2, CPN_PASS_S3};
+    else list = '{CPN_PASS_T0, CPN_PASS_S1, CPN_PASS_S2, CPN_PASS_S3, CPN_PASS_T3};
+  endfunction
+
+  // The pass under way is the latest one started.
+  function automatic bit expect_multiply();
+    return job_dir && job_coset && passes.size() > 0 && passes.size() == job_passes.size();
+  endfunction
+
+  // Drain chunks of a clean run of a pass, each of which needs one factor read
+  // when the pass multiplies: eight per transpose tile, and for row passes
+  // 2,048 positions each for rows of 2^11 and more, otherwise 1,024 (the last
+  // one partly filled). A tile holds 2^14 positions of whole rows. The
+  // testbench submits one row, so decomposed passes fill every tile.
+  function automatic int chunks_needed(int kind);
+    int len, rows, per_tile, tiles, chunks;
+    if (kind == CPN_PASS_T0 || kind == CPN_PASS_S2 || kind == CPN_PASS_T3)
+      return 8 * (1 << (job_log_n - LOG_TILE));
+    len = (kind == CPN_PASS_NTT) ? job_log_n : (kind == CPN_PASS_S1) ? job_log_n / 2 :
+        (job_log_n + 1) / 2;
+    rows = (kind == CPN_PASS_NTT) ? 1 : 1 << (job_log_n - len);
+    per_tile = 1 << (LOG_TILE - len);
+    tiles = (rows + per_tile - 1) / per_tile;
+    chunks = 0;
+    for (int tile = 0; tile < tiles; tile++) begin
+      int count;
+      count = ((tile == tiles - 1) ? rows - tile * per_tile : per_tile) << len;
+      chunks += (len >= 11) ? count / 2048 : (count + 1023) / 1024;
+    end
+    return chunks;
+  endfunction
+
+  // Factor reads taken and not yet used by the drain command of their chunk
+  typedef struct {
+    int tile;
+    int chunk;
+  } factor_t;
+  factor_t factors_open[$];
 
   always @(posedge clk) begin
     rd_cmd_ready  <= ($urandom_range(0, 3) != 0);
@@ -324,7 +376,13 @@ module tb_seq;
       case (rd_cmd_kind)
         3'd0: fill_reads[pass_kind]++;
         3'd1: table_reads[pass_kind]++;
-        3'd2: ;
+        3'd2: begin
+          factor_reads[pass_kind]++;
+          if (!expect_multiply())
+            fail($sformatf("factor read of tile %0d chunk %0d in pass %0d, which multiplies nothing",
+                           rd_cmd_tile, rd_cmd_chunk, pass_kind));
+          factors_open.push_back('{int'(rd_cmd_tile), int'(rd_cmd_chunk)});
+        end
         CPN_RDK_STAGE: stage_reads[pass_kind]++;
         default: fail($sformatf("read kind %0d in pass %0d", rd_cmd_kind, pass_kind));
       endcase
@@ -343,8 +401,21 @@ module tb_seq;
     if (wr_cmd_valid && wr_cmd_ready) begin
       if (wr_cmd_xpose) xpose_drains[pass_kind]++;
       else drains[pass_kind]++;
-      if (wr_cmd_multiply != pass_drain_mult)
-        fail("drain multiply differs from the pass configuration");
+      if (wr_cmd_multiply !== expect_multiply())
+        fail($sformatf("drain of tile %0d chunk %0d in pass %0d: multiply %b, the job wants %b",
+                       wr_cmd_tile, wr_cmd_chunk, pass_kind, wr_cmd_multiply, expect_multiply()));
+      if (wr_cmd_multiply) multiplied[pass_kind]++;
+      // The factor rows of a multiplied chunk are read before its write command.
+      if (expect_multiply()) begin
+        if (factors_open.size() == 0)
+          fail($sformatf("drain of tile %0d chunk %0d multiplied without a factor read",
+                         wr_cmd_tile, wr_cmd_chunk));
+        else if (factors_open[0].tile != int'(wr_cmd_tile) ||
+                 factors_open[0].chunk != int'(wr_cmd_chunk))
+          fail($sformatf("drain of tile %0d chunk %0d after the factor read of tile %0d chunk %0d",
+                         wr_cmd_tile, wr_cmd_chunk, factors_open[0].tile, factors_open[0].chunk));
+        if (factors_open.size() > 0) void'(factors_open.pop_front());
+      end
       wr_queue.push_back('{0, int'(wr_cmd_tile), int'(wr_cmd_chunk), int'(wr_cmd_slot),
                          cycle + $urandom_range(6, 40)});
     end
@@ -433,16 +504,43 @@ module tb_seq;
       table_reads[k] = 0;
       stage_reads[k] = 0;
       fill_reads[k] = 0;
+      factor_reads[k] = 0;
       drains[k] = 0;
       xpose_drains[k] = 0;
+      multiplied[k] = 0;
       commits[k] = 0;
     end
     passes.delete();
+    factors_open.delete();
+    job_dir = dir;
+    job_coset = coset;
+    job_order = order;
+    job_log_n = log_n;
+    expected_passes(log_n, order, job_passes);
     @(negedge clk);
     job_valid = 1;
     while (!job_ready) @(negedge clk);
     @(negedge clk);
     job_valid = 0;
+  endtask
+
+  // Every factor read is used by its drain, in every job, and a clean run reads
+  // exactly the factors its drains need.
+  task automatic check_factors(bit clean);
+    int last;
+    last = job_passes[$];
+    if (factors_open.size() != 0)
+      fail($sformatf("%0d factor reads never used by a drain", factors_open.size()));
+    foreach (factor_reads[kind]) begin
+      int wanted;
+      wanted = (job_dir && job_coset && kind == last) ? drains[kind] + xpose_drains[kind] : 0;
+      if (factor_reads[kind] != wanted || multiplied[kind] != wanted)
+        fail($sformatf("pass %0d: %0d factor reads and %0d multiplied drains, the drains need %0d",
+                       kind, factor_reads[kind], multiplied[kind], wanted));
+    end
+    if (clean && job_dir && job_coset && factor_reads[last] != chunks_needed(last))
+      fail($sformatf("pass %0d: %0d factor reads, the job needs %0d", last, factor_reads[last],
+                     chunks_needed(last)));
   endtask
 
   task automatic finish_job(output logic [7:0] status, output logic [31:0] job_retries);
@@ -470,6 +568,7 @@ module tb_seq;
     '{CPN_PASS_T0, CPN_PASS_S1, CPN_PASS_S2, CPN_PASS_S3, CPN_PASS_T3};
     if (passes != expect_passes)
       fail($sformatf("L %0d order %0d: passes %p", log_n, order, passes));
+    check_factors(1'b1);
     foreach (expect_passes[i]) begin
       int kind;
       bit xpose;
@@ -486,7 +585,7 @@ module tb_seq;
                fill_reads[kind],
                table_reads[kind]
                ));
-        if (xpose_drains[kind] < 8 * tiles || drains[kind] != 0)
+        if (xpose_drains[kind] != chunks_needed(kind) || drains[kind] != 0)
           fail($sformatf("transpose pass %0d: %0d transposed drains", kind, xpose_drains[kind]));
       end else begin
         if (table_reads[kind] == 0 || stage_reads[kind] != 0 || fill_reads[kind] == 0)
@@ -497,24 +596,45 @@ module tb_seq;
                fill_reads[kind],
                stage_reads[kind]
                ));
-        if (drains[kind] == 0 || xpose_drains[kind] != 0)
-          fail($sformatf("row pass %0d: %0d drains", kind, drains[kind]));
+        if (drains[kind] != chunks_needed(kind) || xpose_drains[kind] != 0)
+          fail($sformatf("row pass %0d: %0d drains, expected %0d", kind, drains[kind],
+                         chunks_needed(kind)));
       end
     end
-    $display("L %0d dir %0d coset %0d order %0d: passes %p, %0d tiles a pass, done at cycle %0d",
-             log_n, dir, coset, order, passes, tiles, cycle);
+    $display("L %0d dir %0d coset %0d order %0d: passes %p, %0d tiles a pass, %0d factor reads, done at cycle %0d",
+             log_n, dir, coset, order, passes, tiles, factor_reads[expect_passes[$]], cycle);
   endtask
 
-  task automatic run_faulty(int kind, int failures, logic [7:0] expect_status, int expect_retries);
+  task automatic run_faulty(int kind, int failures, logic [7:0] expect_status, int expect_retries,
+                            bit dir = 1'b0, bit coset = 1'b0);
     logic [ 7:0] status;
     logic [31:0] job_retries;
     fault_pass = kind;
     fault_left = failures;
-    submit(17, 0, 0, 0);
+    submit(17, dir, coset, 0);
     finish_job(status, job_retries);
     if (status != expect_status || job_retries != 32'(expect_retries))
       fail($sformatf("faults in pass %0d: status %0d, %0d retries", kind, status, job_retries));
+    check_factors(1'b0);
+    if (dir && coset && status == CPN_ST_OK && factor_reads[kind] <= chunks_needed(kind))
+      fail($sformatf("replay in pass %0d: %0d factor reads, no more than a clean run", kind,
+                     factor_reads[kind]));
     fault_left = 0;
+  endtask
+
+  task automatic run_on_chip(int log_n, bit dir, bit coset, bit order);
+    logic [ 7:0] status;
+    logic [31:0] job_retries;
+    submit(log_n, dir, coset, order);
+    finish_job(status, job_retries);
+    if (status != CPN_ST_OK || passes.size() != 1 || passes[0] != CPN_PASS_NTT)
+      fail($sformatf("on-chip job: status %0d passes %p", status, passes));
+    $display("on-chip L %0d dir %0d coset %0d order %0d: %0d drains, %0d factor reads, done at cycle %0d",
+             log_n, dir, coset, order, drains[CPN_PASS_NTT], factor_reads[CPN_PASS_NTT], cycle);
+    if (drains[CPN_PASS_NTT] != chunks_needed(CPN_PASS_NTT))
+      fail($sformatf("on-chip 2^%0d job: %0d drains, expected %0d", log_n, drains[CPN_PASS_NTT],
+                     chunks_needed(CPN_PASS_NTT)));
+    check_factors(1'b1);
   endtask
 
   task automatic wait_pass(int kind, int cycles);
@@ -534,26 +654,28 @@ module tb_seq;
     run_decomposed(17, 1, 1, 1);
     run_decomposed(16, 1, 1, 0);
 
-    // an on-chip job still runs one pass
-    submit(12, 0, 0, 0);
-    finish_job(status, job_retries);
-    if (status != CPN_ST_OK || passes.size() != 1 || passes[0] != CPN_PASS_NTT)
-      fail($sformatf("on-chip job: status %0d passes %p", status, passes));
+    // an on-chip job still runs one pass, and an inverse coset one multiplies its drain
+    run_on_chip(12, 0, 0, 0);
+    run_on_chip(12, 1, 1, 0);
+    run_on_chip(13, 1, 1, 1);
+    run_on_chip(9, 1, 1, 0);
 
     // a replayed tile in S1 and in T3, and retry exhaustion in S2
     run_faulty(CPN_PASS_S1, 1, CPN_ST_OK, 1);
     run_faulty(CPN_PASS_T3, 1, CPN_ST_OK, 1);
+    run_faulty(CPN_PASS_T3, 1, CPN_ST_OK, 1, 1'b1, 1'b1);
     run_faulty(CPN_PASS_S2, 100, CPN_ST_RETRY_LIMIT, 2);
 
     // abort in every pass
     for (int kind = CPN_PASS_T0; kind <= CPN_PASS_T3; kind++) begin
-      submit(16, 0, 0, 0);
+      submit(16, 1, 1, 0);
       wait_pass(kind, $urandom_range(10, 60));
       ctrl_abort = 1;
       @(negedge clk);
       ctrl_abort = 0;
       finish_job(status, job_retries);
       if (status != CPN_ST_ABORTED) fail($sformatf("abort in pass %0d: status %0d", kind, status));
+      check_factors(1'b0);
     end
 
     // soft reset in S3: halt, quiesce, clear, and no record

@@ -26,4 +26,5 @@ rtl/sva/cpn_agen_sva.sv
 rtl/sva/cpn_cbuf_sva.sv
 rtl/sva/cpn_cbuf_xr_sva.sv
 rtl/sva/cpn_tbuf_sva.sv
+rtl/sva/cpn_tbuf_table_sva.sv
 dv/unit/xpose/tb_xpose.sv

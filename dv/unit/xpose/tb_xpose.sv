@@ -340,8 +340,11 @@ module tb_xpose;
     rec.uncorr = 1'b0;
     for (int lane = 0; lane < LANES; lane++) begin
       int entry = tr_entry[lane*14+:14];
+      bit corr;
+      bit uncorr;
+      entry_flags(entry, corr, uncorr);
       rec.expect_data[lane] = tbuf_model[entry];
-      if (tbuf_is_tile[entry] || tbuf_poison[entry]) rec.uncorr = 1'b1;
+      if (tbuf_is_tile[entry] || uncorr) rec.uncorr = 1'b1;
     end
     lookups.push_back(rec);
   endfunction
@@ -364,7 +367,6 @@ module tb_xpose;
         record_drain();
         xr_fired <= 1'b1;
       end
-      if (tb_xw_valid) record_move();
       if (cb_xw_valid && !xm_busy) fail("transpose write outside a move");
       if (cb_ecc_corr || cb_ecc_uncorr) fail("SECDED flag of the compute or stream read");
       if (xc_ecc_corr) xc_corr_seen++;
@@ -383,6 +385,8 @@ module tb_xpose;
         end
         tw_fired <= 1'b1;
       end
+      // A move reaches the banks a cycle after a beat taken in its cycle.
+      if (tb_xw_valid) record_move();
     end
   end
 
@@ -485,6 +489,8 @@ module tb_xpose;
     ->backdoor_go;
     #0;
     tbuf_flips[entry][code]++;
+    // The table checker of tbuf accepts a failed code only from an upset word.
+    u_tbuf.u_tbuf_table_sva.note_upset(entry % LANES, entry / LANES);
   endtask
 
   // STIMULUS
@@ -677,6 +683,46 @@ module tb_xpose;
     for (int entry = 0; entry < 512; entry += 2) table_beat(entry, entry == 100);
     for (int first = 0; first < 512; first += LANES) twiddle_read(first);
     wait_drained();
+
+    // Table words with one upset bit read back corrected, with two as zero
+    // and flagged.
+    for (int k = 0; k < 16; k++) begin
+      int entry = $urandom_range(511);
+      int code = $urandom_range(3);
+      int first = $urandom_range(71);
+      flip_entry_bit(entry, code, first);
+      if (k % 2 == 1) flip_entry_bit(entry, code, (first + 1 + $urandom_range(70)) % 72);
+    end
+    for (int first = 0; first < 512; first += LANES) twiddle_read(first);
+    wait_drained();
+  endtask
+
+  // Table beats offered while a tile is moved in wait for the bank cycles that
+  // the moves leave. Every entry then holds the last beat or move that
+  // reached it, which the twiddle reads compare, here and in
+  // cpn_tbuf_table_sva.
+  task automatic test_table_beside_moves();
+    int beats;
+    bit moving;
+    $display("table beats beside transpose writes");
+    beats = 0;
+    random_tile(tile);
+    moving = 1'b1;
+    fork
+      begin
+        write_tile(tile, 0);
+        moving = 1'b0;
+      end
+      for (int entry = 0; entry < 2048; entry += 2) begin
+        table_beat(entry, 1'b0);
+        if (moving) beats++;
+      end
+    join
+    wait_drained();
+    $display("%0d table beats taken while a tile was moved in", beats);
+    if (beats == 0) fail("no table beat was taken while a tile was moved in");
+    for (int first = 0; first < 2048; first += LANES) twiddle_read(first);
+    wait_drained();
   endtask
 
   elem_t other[ENTRIES];
@@ -805,6 +851,7 @@ module tb_xpose;
     test_drain_ports();
     test_tbuf_faults();
     test_table_between();
+    test_table_beside_moves();
     test_moves();
     test_staged_faults();
     test_move_stop();
