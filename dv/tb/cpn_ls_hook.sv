@@ -78,11 +78,22 @@ module cpn_ls_pri_hook (
     input logic rst_n
 );
 
-  localparam int WrAddrLsb = 75;  // req_addr within cpn_wr_addr.request at LOG_TILE 14
+  // The write request of cpn_wr_addr is one register that drives every
+  // req_* net. Its top holds live, last, id (2), slot (2), half, multiply,
+  // xpose and first, 10 bits, and the 48-bit burst address below them. The
+  // fields under the address take LOG_TILE - 1 bits for the gather word, so
+  // the address is found from the top: the same for every tile size, row
+  // length and pass, where a fixed offset from the bottom is right for one
+  // LOG_TILE only.
+  localparam int WrAddrBelowTop = 10 + 48;
 
   logic live;
   int bit_index;
+  int address_lsb;
   string name;
+  bit check_due;
+  logic [47:0] addr_expected;
+  logic [255:0] rest_expected;  // every other request field, which the flip must leave alone
 
   always_comb begin
     case (cpn_tb_pkg::pri_kind)
@@ -93,6 +104,26 @@ module cpn_ls_pri_hook (
     endcase
   end
 
+  // The request fields other than the address, as one vector
+  function automatic logic [255:0] write_rest();
+    return 256'({cpn_ntt.u_wr.u_addr.req_live, cpn_ntt.u_wr.u_addr.req_last, cpn_ntt.u_wr.u_addr.req_id,
+                  cpn_ntt.u_wr.u_addr.req_slot, cpn_ntt.u_wr.u_addr.req_half,
+                  cpn_ntt.u_wr.u_addr.req_multiply, cpn_ntt.u_wr.u_addr.req_xpose,
+                  cpn_ntt.u_wr.u_addr.req_first, cpn_ntt.u_wr.u_addr.req_addr_next,
+                  cpn_ntt.u_wr.u_addr.req_split, cpn_ntt.u_wr.u_addr.req_beats,
+                  cpn_ntt.u_wr.u_addr.req_word, cpn_ntt.u_wr.u_addr.req_shift,
+                  cpn_ntt.u_wr.u_addr.req_narrow, cpn_ntt.u_wr.u_addr.req_mode,
+                  cpn_ntt.u_wr.u_addr.req_select});
+  endfunction
+
+  function automatic int pick_bit(int top);
+    int lo;
+    int hi;
+    lo = cpn_tb_pkg::pri_bit_lo;
+    hi = cpn_tb_pkg::pri_bit_hi > top ? top : cpn_tb_pkg::pri_bit_hi;
+    return lo > hi ? hi : $urandom_range(hi, lo);
+  endfunction
+
   always @(negedge clk) begin
     if (rst_n && cpn_tb_pkg::pri_armed && cpn_tb_pkg::cycle >= cpn_tb_pkg::pri_after && live) begin
       case (cpn_tb_pkg::pri_kind)
@@ -102,14 +133,22 @@ module cpn_ls_pri_hook (
           name = "u_rd.u_addr.req_beats";
         end
         1: begin
-          bit_index = $urandom_range(47);
+          bit_index = pick_bit(47);
+          cpn_tb_pkg::pri_addr_before = cpn_ntt.u_rd.u_issue.u_addr.req_addr;
           cpn_ntt.u_rd.u_issue.u_addr.req_addr[bit_index] ^= 1'b1;
+          cpn_tb_pkg::pri_addr_after = cpn_tb_pkg::pri_addr_before ^ (64'd1 << bit_index);
           name = "u_rd.u_addr.req_addr";
         end
         2: begin
-          bit_index = $urandom_range(47);
           // The write request fields are nets, so the flip goes to the register behind them.
-          cpn_ntt.u_wr.u_addr.request[WrAddrLsb+bit_index] ^= 1'b1;
+          bit_index = pick_bit(47);
+          address_lsb = $bits(cpn_ntt.u_wr.u_addr.request) - WrAddrBelowTop;
+          cpn_tb_pkg::pri_addr_before = cpn_ntt.u_wr.u_addr.req_addr;
+          addr_expected = cpn_ntt.u_wr.u_addr.req_addr ^ (48'd1 << bit_index);
+          rest_expected = write_rest();
+          cpn_ntt.u_wr.u_addr.request[address_lsb+bit_index] ^= 1'b1;
+          cpn_tb_pkg::pri_addr_after = 64'(addr_expected);
+          check_due = 1;
           name = "u_wr.u_addr.req_addr";
         end
         default: begin
@@ -122,6 +161,19 @@ module cpn_ls_pri_hook (
       cpn_tb_pkg::pri_forced++;
       cpn_tb_pkg::pri_forced_cycle = cpn_tb_pkg::cycle;
       $display("[%0d] fault: primary %s bit %0d flipped", cpn_tb_pkg::cycle, name, bit_index);
+    end
+  end
+
+  // The flipped write request must show the flipped address and every other
+  // field as it was, or the flip landed on another field.
+  always @(posedge clk) begin
+    if (check_due) begin
+      check_due = 0;
+      if (cpn_ntt.u_wr.u_addr.req_addr !== addr_expected || write_rest() !== rest_expected) begin
+        cpn_tb_pkg::pri_misplaced++;
+        $error("primary write address flip: req_addr %h, expected %h, other fields %s", cpn_ntt.u_wr.u_addr.req_addr,
+               addr_expected, write_rest() === rest_expected ? "kept" : "changed");
+      end
     end
   end
 

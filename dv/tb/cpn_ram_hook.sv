@@ -13,14 +13,37 @@ module cpn_ram_hook #(
   localparam int BitW = $clog2(WIDTH);
 
   int index;
+  int tbuf_bank;  // bank of tbuf that this RAM is, or -1
   int watched;  // word of the last flip, -1 for none
   logic [WIDTH-1:0] stale_value;
   bit stale_due;
   bit flip_due;
   logic [WordW-1:0] flip_due_word;
 
+  // The table checker of tbuf accepts a failed code only from an upset word,
+  // so flips in tbuf are reported to it (cpn_tbuf_upset_hook).
+  function automatic int bank_of_tbuf(string path);
+    string key;
+    int value;
+    key = "u_tbuf.g_bank[";
+    for (int i = 0; i + key.len() <= path.len(); i++) begin
+      if (path.substr(i, i + key.len() - 1) == key) begin
+        value = 0;
+        for (int j = i + key.len(); j < path.len() && path[j] >= "0" && path[j] <= "9"; j++)
+          value = 10 * value + (path[j] - "0");
+        return value;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic void report_upset(int word);
+    if (tbuf_bank >= 0) cpn_tb_pkg::tbuf_upsets.push_back('{tbuf_bank, word});
+  endfunction
+
   initial begin
     index = cpn_tb_pkg::register_ram($sformatf("%m"), DEPTH, WIDTH);
+    tbuf_bank = bank_of_tbuf($sformatf("%m"));
     watched = -1;
     stale_due = 0;
     flip_due = 0;
@@ -29,6 +52,7 @@ module cpn_ram_hook #(
   always @(cpn_tb_pkg::flip_event) begin
     if (cpn_tb_pkg::flip_target == index) begin
       cpn_ram_sp_model.flip_bit(WordW'(cpn_tb_pkg::flip_word), BitW'(cpn_tb_pkg::flip_bit));
+      report_upset(cpn_tb_pkg::flip_word);
       cpn_tb_pkg::flip_outcome = 0;
       watched = cpn_tb_pkg::flip_word;
       cpn_tb_pkg::flips_done++;
@@ -65,6 +89,7 @@ module cpn_ram_hook #(
       position = cpn_tb_pkg::write_flip_pair ? $urandom_range(62) : $urandom_range(WIDTH - 1);
       cpn_ram_sp_model.flip_bit(flip_due_word, BitW'(position));
       if (cpn_tb_pkg::write_flip_pair) cpn_ram_sp_model.flip_bit(flip_due_word, BitW'(position + 1));
+      report_upset(int'(flip_due_word));
       cpn_tb_pkg::flip_outcome = 0;
       watched = int'(flip_due_word);
       cpn_tb_pkg::flips_done++;
@@ -94,12 +119,31 @@ module cpn_ram_hook #(
         $display("[%0d] fault: %m word %0d written again, older value put back", cpn_tb_pkg::cycle,
                  cpn_tb_pkg::stale_word);
         cpn_ram_sp_model.poke(WordW'(cpn_tb_pkg::stale_word), stale_value);
+        report_upset(cpn_tb_pkg::stale_word);
         cpn_tb_pkg::stale_state = 2;
       end
     end
   end
 
 endmodule
+
+// Hands the tbuf upsets that the RAM hooks report to the table checker of
+// tbuf, which sits beside this hook.
+module cpn_tbuf_upset_hook (
+    input logic clk
+);
+
+  always @(negedge clk) begin
+    while (cpn_tb_pkg::tbuf_upsets.size() > 0) begin
+      cpn_tb_pkg::upset_t upset;
+      upset = cpn_tb_pkg::tbuf_upsets.pop_front();
+      cpn_tbuf.u_tbuf_table_sva.note_upset(upset.bank, upset.word);
+    end
+  end
+
+endmodule
+
+bind cpn_tbuf cpn_tbuf_upset_hook u_upset_hook (.clk(clk));
 
 bind cpn_ram_sp_model cpn_ram_hook #(
     .DEPTH(DEPTH),

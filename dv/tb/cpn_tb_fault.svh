@@ -18,6 +18,13 @@ function automatic int register_ram(string path, int depth, int width);
   return ram_path.size() - 1;
 endfunction
 
+// Words of tbuf whose bits were changed, for the table checker of tbuf
+typedef struct {
+  int bank;
+  int word;
+} upset_t;
+upset_t tbuf_upsets[$];
+
 // FLIP AFTER A WRITE
 // Data that was just written is read later, so a flip placed right after a
 // write reaches the engine. The first armed RAM to write takes the flip.
@@ -39,21 +46,36 @@ int stale_state;  // 0 waiting to keep, 1 kept, 2 put back
 // live result at the first busy cycle from lane_after on, then disarms.
 string lane_path[$];
 int lane_target = -1;
-int lane_mode;  // 0 one bit flipped, 1 another value, both below p
+int lane_mode;  // 0 one bit flipped, 1 another value, both below p, 2 a value at or above p
 bit lane_products;  // a lone plain multiply (fill or drain factor) may take the fault too
 longint unsigned lane_after;
 int unsigned lane_forced;
 longint unsigned lane_forced_cycle;
 longint unsigned lane_busy_cycles;  // cycles with live results in lane 0
+bit range_waived;  // the operand check of a tile slot is off after a result forced at or above p
 
-// HELD MODULUS
-// The armed lane flips one bit of its held p (lane_p) at the first falling
-// edge from held_after on, then disarms.
+// HELD CONSTANTS OF A LANE
+// The armed lane flips one bit of its held p, mu or k (lane_p, lane_mu,
+// lane_k, by held_kind) at the first falling edge from held_after on, then
+// disarms.
 int held_target = -1;
+int held_kind;  // 0 p, 1 mu, 2 k
 longint unsigned held_after;
 int held_bit;
 int unsigned held_flips;
 longint unsigned held_cycle;
+
+// STAGED CONSTANTS OF THE READ ENGINE
+// cpn_rd_hook clears one set bit of the read engine's staged N^-1 (ninv_q) or
+// of a staged factor row waiting for the fill multiply (fs_factor), by
+// staged_kind, at the first falling edge from staged_after on where a fill
+// multiply is waiting, then disarms. A cleared one keeps the value below p.
+bit staged_armed;
+int staged_kind;  // 1 N^-1, 2 factor row
+longint unsigned staged_after;
+int staged_bit;
+int unsigned staged_flips;
+longint unsigned staged_cycle;
 
 function automatic int register_lane(string path);
   lane_path.push_back(path);
@@ -164,9 +186,18 @@ class cpn_fault;
     lane_target = -1;
   endfunction
 
-  function void arm_held_p(longint unsigned after);
+  // kind 0 p, 1 mu, 2 k
+  function void arm_held(longint unsigned after, int kind);
     held_after = after;
+    held_kind = kind;
     held_target = $urandom_range(lane_path.size() - 1);
+  endfunction
+
+  // kind 1 the staged N^-1, 2 a staged factor row
+  function void arm_staged(longint unsigned after, int kind);
+    staged_after = after;
+    staged_kind = kind;
+    staged_armed = 1;
   endfunction
 
   function void arm_lockstep(longint unsigned after, bit on_out);

@@ -38,6 +38,7 @@ class cpn_tests;
       "ecc_single": ecc(0);
       "ecc_double": ecc(1);
       "fault_pe": fault_pe();
+      "fault_pe_range": fault_pe_range();
       "fault_lockstep": fault_lockstep();
       "fault_slverr_mid": fault_slverr_mid();
       "fault_cost": fault_cost();
@@ -71,6 +72,7 @@ class cpn_tests;
       "rollback_factor_read": rollback_factor_read();
       "lockstep_w_order": lockstep_w_order();
       "lockstep_addr_gate": lockstep_addr_gate();
+      "lockstep_addr_pass": lockstep_addr_pass();
       "lockstep_mid_drain": lockstep_mid_drain();
       "fault_soak": fault_soak(0);
       "fault_soak_bp": fault_soak(1);
@@ -1073,6 +1075,48 @@ class cpn_tests;
     run_clean(tally, job(1, 12, 2, 1, 0, 1));
     tally.report();
     if (tally.jobs_injected < 6) fail($sformatf("only %0d of 12 jobs had a lane result forced", tally.jobs_injected));
+    env.finish();
+  endtask
+
+  // One lane result forced to a value at or above p in each job, ahead of the
+  // lane's range check. The one transient fault must be flagged with RANGE
+  // and its tile replayed once, and the job must end OK and exact.
+  task fault_pe_range();
+    cpn_fault_tally tally;
+    cpn_desc d;
+    cpn_job record;
+    int records;
+    bit [15:0] kinds;
+    bit [15:0] flags;
+    bit [31:0] retries;
+    int unsigned forced_before;
+    longint unsigned limit;
+    if (!hooks_ready()) return;
+    tally = new("fault_pe_range");
+    boot();
+    env.traffic(30, 20, 5, 1);
+    for (int round = 0; round < 2; round++) begin
+      d = job(round, round == 0 ? 10 : 11, 2, round, round, round);
+      env.submit(d, 1, record);
+      record.extra_cycles = ERROR_CYCLES;
+      forced_before = lane_forced;
+      env.fault.arm_lane(cycle + $urandom_range(array_cycles(d) / 2), 2);
+      limit = cycle + env.record_limit(d);
+      while (lane_forced == forced_before && !env.record_written() && cycle < limit) @(posedge env.ctl.clk);
+      env.fault.disarm_lane();
+      if (lane_forced == forced_before) fail($sformatf("no live lane result was forced before the record of %s", d.show()));
+      record.fault = 1;
+      check_faulty(tally, record, lane_forced - forced_before, records, kinds);
+      flags = record.record[CPN_C_FLAGS_LSB+:16];
+      retries = record.record[CPN_C_RETRIES_LSB+:32];
+      if (record.record[CPN_C_STATUS_LSB+:8] != CPN_ST_OK || !flags[CPN_EF_RANGE] || retries != 1)
+        fail($sformatf("lane result at or above p: record status %0d, flags %h, retries %0d, expected OK, RANGE among the flags and one replay",
+                       record.record[CPN_C_STATUS_LSB+:8], flags, retries));
+      if (records != 1) fail($sformatf("%0d error records for one flagged tile, expected one", records));
+      if (range_waived) fail("the tile of the forced result was never replayed, so its operand check stayed off");
+    end
+    run_clean(tally, job(2, 9, 2, 0, 1, 0));
+    tally.report();
     env.finish();
   endtask
 

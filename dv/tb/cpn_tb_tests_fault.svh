@@ -455,7 +455,11 @@
     longint unsigned first;
     int kinds[2] = '{2, 1};
     int strays;
+    int log_n;
+    int batch;
     bit fired;
+    log_n = plusarg("LOG_N", 12);
+    batch = plusarg("BATCH", 4);
     boot();
     start_log();
     baseline = new(env.ports[0].vif, env.ports[1].vif);
@@ -465,7 +469,7 @@
     env.traffic(40, 0, 0, 0);
     set_watchdog(800_000);
     foreach (kinds[k]) begin
-      clean = job(k, 12, 4, k, 0, 1);
+      clean = job(k, log_n, batch, k, 0, 1);
       baseline.clear();
       baseline.on = 1;
       env.run_job(clean);
@@ -476,8 +480,9 @@
       requests.clear();
       requests.on = 1;
       env.submit(d, 1, record);
-        record.extra_cycles = ERROR_CYCLES;
-      repeat ($urandom_range(200, 3000)) @(posedge env.ctl.clk);
+      record.extra_cycles = ERROR_CYCLES;
+      repeat ($urandom_range(200, 200 + array_cycles(d) / 2 < 3000 ? 200 + array_cycles(d) / 2 : 3000))
+        @(posedge env.ctl.clk);
       diverge_primary(kinds[k], env.record_limit(d), fired);
       record.fault = fired;
       env.check_next();
@@ -490,6 +495,50 @@
       pop_error_records(records);
       env.expect_idle("after an upset burst address");
     end
+    env.finish();
+  endtask
+
+  // Write burst address flipped in one pass of a decomposed 2^15 job (+PASS,
+  // 0 T0 to 4 T3, S1 unless given), at an address bit of 32 or above, which
+  // takes the burst outside every area the job may write. The release gate
+  // must hold the upset burst, so its address never reaches AW. A soft reset
+  // then ends the job, which keeps the case short, and the next jobs are exact.
+  task lockstep_addr_pass();
+    cpn_desc d;
+    cpn_job record;
+    int pass;
+    int unsigned misplaced;
+    bit seen;
+    bit fired;
+    pass = plusarg("PASS", cpn_pass_monitor::S1);
+    boot_wide();
+    start_log();
+    env.traffic(40, 0, 0, 0);
+    d = job(0, 15, 1, 0, 0, 0);
+    set_watchdog(env.record_limit(d) + 400_000);
+    submit_watched(d, record);
+    wait_pass(pass, record, seen);
+    if (!seen) abandon($sformatf("pass %s was not seen before the record", env.passes.names[pass]));
+    requests.clear();
+    requests.on = 1;
+    misplaced = pri_misplaced;
+    pri_bit_lo = 32;
+    diverge_primary(2, env.record_limit(d), fired);
+    pri_bit_lo = 0;
+    if (!fired || env.record_written()) abandon("no write burst address was flipped while the job ran");
+    if (env.passes.current != pass)
+      fail($sformatf("the flip came in pass %s, not in %s", env.passes.names[env.passes.current],
+                     env.passes.names[pass]));
+    if (pri_misplaced != misplaced) fail("the flip did not land on the write burst address alone");
+    repeat (400) @(posedge env.ctl.clk);
+    requests.on = 0;
+    if (requests.writes.exists(pri_addr_after))
+      fail($sformatf("the upset write burst went out: AW at %h (flipped from %h)", pri_addr_after, pri_addr_before));
+    $display("[%0d] write burst address %h flipped to %h in pass %s, held at the gate", cycle, pri_addr_before,
+             pri_addr_after, env.passes.names[pass]);
+    soft_reset_clears($sformatf("%0d cycles after the lockstep mismatch", cycle - ls_mismatch_cycle));
+    env.expect_idle("after a write address flip in a decomposed pass");
+    env.run_job(job(2, 10, 4, 1, 1, 0));
     env.finish();
   endtask
 
@@ -801,7 +850,17 @@
   endtask
 
   // HELD CONSTANT UPSET
-  // One bit of one lane's held p flipped once the lanes compute
+  // One bit of one held constant flipped while the job runs, by +CONST: 0 a
+  // lane's held p, 1 its mu, 2 its k (once the lanes compute), 3 the read
+  // engine's staged N^-1 of an inverse job, 4 a staged factor row of a
+  // forward coset job (both while fill multiplies are still to come).
+  //
+  // The interface specification ends a job whose held p, mu, k or N^-1 failed
+  // its check with CONST_ERROR and no retry. It says nothing of a staged
+  // factor row, which is data read from memory rather than a constant of the
+  // job. For that case the test takes what the specification does say: the
+  // job may not end OK with wrong data, so it ends OK and exact with a trace in
+  // its record, or CONST_ERROR as a held constant would.
   task fault_held_const();
     cpn_desc d;
     cpn_job record;
@@ -811,42 +870,72 @@
     longint unsigned limit;
     int unsigned flips_before;
     int finals;
+    int kind;
+    bit staged;
+    bit [7:0] status;
     bit [15:0] flags;
+    bit [31:0] retries;
+    string names[5] = '{"a lane's held p", "a lane's held mu", "a lane's held k", "the staged N^-1",
+                        "a staged factor row"};
     if (!hooks_ready()) return;
+    kind = plusarg("CONST", 0);
+    if (kind < 0 || kind > 4) begin
+      fail($sformatf("+CONST=%0d names no held constant", kind));
+      return;
+    end
+    staged = kind >= 3;
     boot();
     env.traffic(40, 20, 5, 1);
-    d = job($urandom_range(3), 13, 2, $urandom_range(1), 0, $urandom_range(1));
+    // Two tiles, so that fill multiplies of the second follow the flip of a staged value.
+    case (kind)
+      3: d = job($urandom_range(3), 12, 8, 1, $urandom_range(1), $urandom_range(1));
+      4: d = job($urandom_range(3), 12, 8, 0, 1, $urandom_range(1));
+      default: d = job($urandom_range(3), 13, 2, $urandom_range(1), 0, $urandom_range(1));
+    endcase
     set_watchdog(2 * env.record_limit(d));
     env.submit(d, 1, record);
     record.status = CPN_ST_CONST_ERROR;
+    if (kind == 4) record.alt_status = CPN_ST_OK;
     record.fault = 1;
-    busy_start = lane_busy_cycles;
-    busy_wanted = 200 + $urandom_range(2_000);
     limit = cycle + env.record_limit(d);
-    while (lane_busy_cycles - busy_start < busy_wanted && !env.record_written() && cycle < limit)
-      @(posedge env.ctl.clk);
-    flips_before = held_flips;
-    env.fault.arm_held_p(cycle);
-    repeat (2) @(negedge env.ctl.clk);
-    held_target = -1;
-    if (held_flips == flips_before) fail("the held p of no lane was flipped before the record");
-    env.check_next();
-    flags = record.record[CPN_C_FLAGS_LSB+:16];
-    if (!flags[CPN_EF_CONST]) fail($sformatf("held p flipped at cycle %0d, record flags %h without CONST", held_cycle, flags));
-    $display("[%0d] record after the held p flip: retries %0d, flags %h", cycle,
-             record.record[CPN_C_RETRIES_LSB+:32], flags);
-
-    // The final record names the check that ended the job.
-    pop_error_records(records);
-    finals = 0;
-    foreach (records[i])
-    if (records[i].final_record) begin
-      finals++;
-      if (records[i].kind != CPN_EF_CONST || records[i].tag != d.tag || records[i].index != 32'(d.ring_index))
-        fail($sformatf("final error record (%s), expected kind %0d tag %h index %0d", records[i].show(),
-                       CPN_EF_CONST, d.tag, d.ring_index));
+    if (staged) begin
+      flips_before = staged_flips;
+      env.fault.arm_staged(cycle + $urandom_range(100, 600), kind == 3 ? 1 : 2);
+      while (staged_flips == flips_before && !env.record_written() && cycle < limit) @(posedge env.ctl.clk);
+      staged_armed = 0;
+      if (staged_flips == flips_before) fail($sformatf("%s was not flipped before the record", names[kind]));
+    end else begin
+      busy_start = lane_busy_cycles;
+      busy_wanted = 200 + $urandom_range(2_000);
+      while (lane_busy_cycles - busy_start < busy_wanted && !env.record_written() && cycle < limit)
+        @(posedge env.ctl.clk);
+      flips_before = held_flips;
+      env.fault.arm_held(cycle, kind);
+      repeat (2) @(negedge env.ctl.clk);
+      held_target = -1;
+      if (held_flips == flips_before) fail($sformatf("%s was flipped in no lane before the record", names[kind]));
     end
-    if (finals != 1) fail($sformatf("%0d final error records after CONST_ERROR, expected one", finals));
+    env.check_next();
+    status = record.record[CPN_C_STATUS_LSB+:8];
+    flags = record.record[CPN_C_FLAGS_LSB+:16];
+    retries = record.record[CPN_C_RETRIES_LSB+:32];
+    $display("[%0d] record after %s was flipped: status %0d, retries %0d, flags %h", cycle, names[kind], status,
+             retries, flags);
+    pop_error_records(records);
+    if (status == CPN_ST_CONST_ERROR) begin
+      // No retry, and the final record names the check that ended the job.
+      if (!flags[CPN_EF_CONST]) fail($sformatf("%s flipped, record flags %h without CONST", names[kind], flags));
+      if (retries != 0) fail($sformatf("%s flipped: CONST_ERROR after %0d retries, expected none", names[kind], retries));
+      finals = 0;
+      foreach (records[i])
+      if (records[i].final_record) begin
+        finals++;
+        if (records[i].kind != CPN_EF_CONST || records[i].tag != d.tag || records[i].index != 32'(d.ring_index))
+          fail($sformatf("final error record (%s), expected kind %0d tag %h index %0d", records[i].show(),
+                         CPN_EF_CONST, d.tag, d.ring_index));
+      end
+      if (finals != 1) fail($sformatf("%0d final error records after CONST_ERROR, expected one", finals));
+    end
     env.expect_idle("after a held constant upset");
     env.run_job(job($urandom_range(3), 12, 2, 1, 1, 0));
     env.finish();

@@ -10,6 +10,7 @@ dv/tb/cpn_axi_if.sv
 dv/tb/cpn_tb_pkg.sv
 dv/tb/cpn_ram_hook.sv
 dv/tb/cpn_pe_hook.sv
+dv/tb/cpn_rd_hook.sv
 dv/tb/cpn_ls_hook.sv
 dv/tb/cpn_idle_mon.sv
 dv/tb/tb.sv
