@@ -110,7 +110,7 @@ case (see the tile commit and replay protocol, "Cases for simulation").
        checked when loaded and continuously while a job runs. An error fails
        the job or replays it.
      - unit reg (context word flip), fault_lockstep, fault_held_const (a
-       lane's held p)
+       lane's held p, mu and k, the read engine's staged N^-1 and factors)
    * - A reset with AXI traffic outstanding lets old responses into the next
        job.
      - high

@@ -149,9 +149,6 @@ Features not built
   bit 1 of the tile's slot), so the top level ties them to zero. A stale cbuf
   word from an earlier tile at the same position and step is caught by the
   tile sums, not by its code.
-- ``fault_held_const`` flips a lane's held p at the top level. Faults in the
-  other held constants (mu, k, N^-1 and the staged factors of the read
-  engine) are forced only in the unit tests.
 - The write engine's corrections are not counted in the job record, and an
   uncorrectable word there is recorded under the BRESP error kind, because
   ``cpn_chk`` has no write-side ECC inputs.
@@ -181,8 +178,6 @@ Weaknesses
   has not been checked.
 - Every AR and AW waits three cycles at the release gate, and four when
   requests come back to back.
-- The primary divergence hook flips the write address at a bit offset that
-  is right only for 2^14-position tiles.
 - A tbuf ECC error in a transpose pass flags every open tile, so the younger
   tile repeats its move and drain too and the record counts two retries
   (``xpose_replay_overrun``, ``fault_cost_transpose`` seed 2).
@@ -205,8 +200,27 @@ Weaknesses
   fault in the operand select of ``cpn_pe`` changes an operand and its
   residue alike, so only the tile checks can catch it. The sum identities
   only catch an intermediate error in the first block of a row.
-- Forced lane values at or above p are not injected, because the lane's
-  operand-range checker assumes fault-free operands.
+- The operand checker of ``cpn_pe_sva`` assumes operands below p. A lane
+  result forced at or above p is written back and read by other lanes in the
+  next stages of its tile, so ``fault_pe_range`` switches the check off for
+  that tile's window slot from the fault until its replay, not only for the
+  forced lane and the cycles of the fault. The staged N^-1 and factor flips
+  of ``fault_held_const`` clear a set bit, so the value stays below p; a flip
+  that raises a staged value to p or above would need the same waiver for
+  the rest of the job and is not injected.
+- The interface specification does not say what a staged factor row that
+  fails its parity check does. The engine ends the job CONST_ERROR, as for a
+  held constant. ``fault_held_const`` seed 5 accepts that or OK with exact
+  data.
+- ``a_table_word`` of ``cpn_tbuf_table_sva`` does not compare a lane whose
+  entry is written by a beat taken in the cycle of the read, and forgets the
+  table at a reset although the banks keep it.
+- The sequencer unit testbench gives no PE results, so it runs on-chip jobs
+  of 2^9 to 2^13 points only: a job of whole 2^14 rows drains each chunk as
+  its stage 13 lands and hangs there.
+- ``lockstep_addr_pass`` ends the decomposed job with a soft reset after the
+  write address divergence, so the job's restart from its descriptor is not
+  run to its end in that case.
 - The CORRECTED count of a record counts every read of an upset tbuf or
   cbuf word, so one flipped tbuf entry can give hundreds of corrections.
 - ``fault_soak`` runs without jitter, stalls or reordering so that its clean
@@ -214,11 +228,6 @@ Weaknesses
   cost check.
 - The ``abort`` test fails when the abort meets the job's last data write,
   where the specification fixes no single outcome.
-- Two bound assertions restate the RTL and cannot fail:
-  ``a_move_no_table`` in ``cpn_tbuf_sva`` and ``a_half_free`` in
-  ``cpn_cbuf_xr_sva``.
-- The sequencer unit testbench answers drain factor reads without counting
-  them, and compares ``wr_cmd_multiply`` with the signal it is driven from.
 - The lockstep proof at T = 4 builds ``cpn_seq_tile``, which selects count
   bits above a 2^6 tile, and ``cpn_ls`` declares the agen wires at 16-lane
   widths. Both sit inside the proof's cut and are lowered to warnings there.

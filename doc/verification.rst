@@ -310,6 +310,12 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        result forced to a wrong value for one cycle, a flipped bit and another
        value below p in turn. Each injected job must end OK and exact with a
        trace in its record
+   * - ``fault_pe_range``
+     - A 2^10 forward and a 2^11 inverse coset job, each with one lane result
+       forced to a value at or above p ahead of the lane's range check (mode 2
+       above). Each job must end OK and exact with RANGE among its flags, one
+       replay and one error record, and the operand check of the tile's slot
+       must be back on after the replay. A clean job follows
    * - ``fault_lockstep``
      - Eight jobs, each with one bit of the shadow's view flipped for one
        cycle at a random point of the job, alternately on the primary outputs
@@ -422,9 +428,16 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        beats owed. The record must carry LOCKSTEP and some drain burst must be
        written again.
    * - ``lockstep_addr_gate``
-     - The primary's write, then read, burst address flipped in a 2^12 job.
-       Every AW and AR address must be one that a clean run of the same job
-       issued.
+     - The primary's write, then read, burst address flipped in a 2^12 job
+       (seed 1) or in a batch of 128 rows of 2^5 points (seed 2, ``+LOG_N``
+       and ``+BATCH``). Every AW and AR address must be one that a clean run
+       of the same job issued.
+   * - ``lockstep_addr_pass``
+     - The primary's write burst address flipped during T0 of a 2^15 job
+       (``+PASS``), at an address bit of 32 or above, which leaves every area
+       the job may write. The flipped address must never reach AW. A soft
+       reset then ends the job, which keeps the case short, and the next job
+       is exact.
    * - ``lockstep_mid_drain``
      - The primary's sequencer state flipped in mid-drain with W beats and B
        responses owed, B answers on the destination held 400 cycles. The job
@@ -449,9 +462,17 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        engine. A one-bit flip must be corrected and counted once, and a
        two-bit flip must be replayed. Every job ends OK and exact.
    * - ``fault_held_const``
-     - One bit of one lane's held p flipped during a job. The job ends
-       CONST_ERROR with one final record of that kind, and the next job is
-       exact.
+     - One bit of one held constant flipped during a job, by ``+CONST``: a
+       lane's held p (seed 1), mu (seed 2) or k (seed 3) once the lanes
+       compute, the read engine's staged N^-1 of an inverse job (seed 4) or a
+       staged factor row of a forward coset job (seed 5) while fill
+       multiplies are still to come. For p, mu, k and N^-1 the interface
+       specification gives CONST_ERROR and no retry: the record must say
+       CONST_ERROR with the CONST flag and no retry, with one final error
+       record of kind CONST. The specification does not name a staged factor
+       row, so for seed 5 the test takes what it does say, that no job ends OK
+       with wrong data: OK and exact with a trace, or CONST_ERROR as above.
+       The engine gives CONST_ERROR. The next job is exact.
    * - ``lockstep_soft_reset``
      - The primary's sequencer state flipped, and ``CTRL.SOFT_RESET`` written
        a few cycles after the mismatch. The engine ends idle with every burst
@@ -480,26 +501,48 @@ failed jobs and the jobs that ended OK with wrong data. The last count must be
 injected job that ends OK must be exact and must leave a trace in its record,
 except where a fault may be masked, as noted below.
 
-The injector has four mechanisms, all in the testbench and none in the RTL:
+The injector has five mechanisms, all in the testbench and none in the RTL:
 
 - ``cpn_ram_hook``, bound into the RAM model, flips bits of a stored word and
   reports whether the next access to that word reads it or overwrites it. A
   double-bit error is placed in the first 64 bits of a word, so that one SECDED
-  code covers both bits whatever the packing of the codes.
+  code covers both bits whatever the packing of the codes. Words of tbuf that
+  it changes are reported to the table checker of tbuf (below), which accepts
+  a failed code only from such a word or a poisoned beat.
 - ``cpn_pe_hook``, bound into every ``cpn_pe_lane``, forces ``lane_x`` or
   ``lane_y`` to a wrong value for exactly one rising edge (forced after a
   falling edge, released after the next). The armed lane fires at its first
   live result from a given cycle on. A result counts as live when the lane's
   operands were not all zero ``CPN_PE_LAT`` cycles before, with a margin of
-  two cycles each way, because an idle lane has zero operands. The forced
-  value is always below p. A value at or above p would break the PE
-  checker's assertion that operands are below p, which holds only without
-  faults. When a test asks for it, the hook also takes a plain multiply (a
+  two cycles each way, because an idle lane has zero operands. In modes 0
+  and 1 the forced value is below p (a flipped bit, or another value). When a
+  test asks for it, the hook also takes a plain multiply (a
   fill or drain factor, issued with u at 0) on its own and forces its
   product on ``lane_x`` ``CPN_PE_LAT`` cycles after the operands. Butterfly
   results are taken only inside a run of four live cycles, and Step 2 factor
   multiplies arrive two at a time, so the forced Step 2 product of
   ``decomp_faults`` needs this mode.
+
+  Mode 2 forces a value at or above p on the adder output ``lane_x_s3`` or
+  ``lane_y_s3``, ahead of the lane's range check and of the two output
+  registers, so that the range check sees it and the value leaves on
+  ``lane_x`` or ``lane_y`` two cycles later. The operand checker of
+  ``cpn_pe_sva`` (``a_operands_below_p``) assumes operands below p, which
+  holds only while results are below p. The forced value is written back
+  into cbuf and read by other lanes in the next stages of the tile (lanes 12,
+  10 and 2 after a value forced in lane 14, in the first run), so the
+  assumption cannot be switched off for the forced lane and the cycles of the
+  fault alone. The hook switches it off for the tile window slot of the
+  forced result (``fault_waive`` of ``cpn_pe_sva``, which only a fault
+  injector writes) from the fault until ``cpn_rb`` replays that slot, and
+  never touches the lane's range check. Every other slot, and the replay,
+  stays checked.
+
+  The hook also flips one bit of a lane's held p, mu or k for half a cycle.
+- ``cpn_rd_hook``, bound into ``cpn_rd_dlv``, clears one set bit of the read
+  engine's staged N^-1 or of a staged factor row while a fill multiply
+  waits, so that a later multiply uses it. Clearing a one keeps the value
+  below p, so the operand checker needs no waiver for these faults.
 - ``cpn_ls_hook``, bound into ``cpn_ls``, flips one random bit of
   ``pri_out`` or ``pri_in`` for one rising edge. Only the shadow instance sees
   the flip. A flip of ``pri_out`` must raise ``mismatch`` within 8 cycles. A
@@ -510,7 +553,13 @@ The injector has four mechanisms, all in the testbench and none in the RTL:
   once it is live: the read beat count or read burst address in the read
   address unit, the write burst address in the write address unit, or the
   sequencer state. Only the primary is written, and the test expects a
-  mismatch within 8 cycles.
+  mismatch within 8 cycles. The write request of ``cpn_wr_addr`` is one
+  register behind all its fields. The fields under the address take
+  ``LOG_TILE - 1`` bits for the gather word, so the hook finds the address
+  from the top of the register, 58 bits down, which holds for every tile
+  size, row length and pass. At the next rising edge it checks that the
+  request shows the flipped address and every other field unchanged, and
+  fails the test otherwise. A test may narrow the address bits it flips.
 
 Faults are injected only while the job runs (before its record is in
 memory), and a job whose fault did not fire is checked as a clean job.
@@ -575,15 +624,50 @@ lines of the log:
 - the soft reset seen with ``STATUS.RESETTING`` set, and a ring pointer
   write that lands during it;
 - single-bit and double-bit flips in both buffers;
-- forced lane results of both kinds (bit flip, another value below p), on
-  ``lane_x`` and ``lane_y``;
+- forced lane results of all three kinds (bit flip, another value below p,
+  a value at or above p), on ``lane_x`` and ``lane_y``;
 - lockstep flips on compared outputs and on followed inputs, and mismatches
   seen;
 - error responses on a chosen beat of a read burst and on a drain B.
 
 CONST_ERROR (a failed check of the held constants) needs a fault inside the
-register file. The unit test of ``cpn_reg`` flips a context word and expects
-it, and no top-level test does yet.
+engine. The unit test of ``cpn_reg`` flips a context word and expects it,
+and ``fault_held_const`` flips each held constant at the top level.
+
+Checks that must be able to fail
+--------------------------------
+
+A check that restates the RTL it watches cannot fail. The bound checkers of
+``rtl/sva/`` and the unit testbenches compare the design with the ports,
+with another unit's outputs or with a model of their own. The checks below
+replaced ones that restated the RTL:
+
+- ``a_table_word`` of ``cpn_tbuf_table_sva`` keeps its own copy of every
+  table entry from the beats taken at the tw port, forgets an entry that a
+  transpose write overwrites, and compares every twiddle read with it, lane
+  by lane. A word that fails its code goes out as zero with ``ecc_uncorr``,
+  which it accepts only for a poisoned beat or a word that a fault injector
+  upset (``note_upset``). It replaced ``a_move_no_table`` of
+  ``cpn_tbuf_sva``, which checked ``tw_ready`` against the very term that
+  drives it: a beat lost beside a transpose write now shows as a wrong
+  twiddle, wherever the loss comes from. ``tb_xpose`` offers table beats
+  while a tile is moved in, so that they meet the moves.
+- ``a_xc_alone`` of ``cpn_cbuf_sva`` checks that a transpose read phase, as
+  ``cpn_cbuf_xr`` issues it, never meets a compute read, gather, write-back
+  or stream write on the bank commands of its half. It replaced
+  ``a_half_free`` of ``cpn_cbuf_xr_sva``, which compared the issue with the
+  ``half_free`` input that gates it; the new check also sees a wrong
+  ``half_free`` from the parent.
+- The sequencer unit testbench derives the drain multiply from the job it
+  submitted (an inverse coset job multiplies in its last pass only) rather
+  than from ``pass_drain_mult``, counts every drain factor read, pairs each
+  with the drain command of its tile and chunk, and checks that a clean job
+  reads as many as its drain chunks need.
+- ``fault_pe_range`` forces a result at or above p, and ``fault_held_const``
+  flips every held constant, at the top level (above).
+
+Rows M36 and up of ``dv/mutants/table.md`` are one-line faults that only
+these checks catch, chosen by hand to show that they can fail.
 
 Settled questions
 -----------------

@@ -6,6 +6,15 @@ in build/mutants/ and runs the named test there, so the shipped RTL never
 holds a mutant. The rows were drawn by scripts/draw_mutants.py and later draws
 only append rows.
 
+Rows from M36 on were not drawn like the rows above: they were chosen by hand
+to show that checks which replaced checks that could not fail can fail. In the
+test of its row, each one-line fault is caught by that check alone: M36 by
+`a_table_word` (the table model of `cpn_tbuf_table_sva`), M37 by `a_xc_alone`
+of `cpn_cbuf_sva`, M38 by the drain multiply that `tb_seq` derives from the
+job, M39 by its count of drain factor reads, M40 by the RANGE flag that
+`fault_pe_range` expects after a lane result forced at or above p, and M41 by
+the staged N^-1 case of `fault_held_const`.
+
 A row is run once its status is `active`, which it becomes when the tests of
 its unit first pass. A mutant is killed when its test fails. A survivor gets
 a new test, or the row is marked `equivalent:` or `waived:` with the reason.
@@ -43,3 +52,9 @@ At most two rows are waived.
 | M33 | wr | rtl/cpn_wr.v | 782 | `&&` | `\|\|` | addr | active |
 | M34 | wr | rtl/cpn_wr_send.v | 340 | `+ {4'd0, wq_push` | `+ {4'd1, wq_push` | axi | active |
 | M35 | agen | rtl/cpn_agen.v | 112 | `if (stage <= MIDDLE_LAST[STAGE_W-1:0])` | `if (!(stage <= MIDDLE_LAST[STAGE_W-1:0]))` | agen | active |
+| M36 | tbuf | rtl/cpn_tbuf.v | 399 | `= lane_data_s4;` | `= ecc_uncorr ? {(LANES * WORD_W) {1'b0}} : lane_data_s4;` | xpose | active |
+| M37 | cbuf | rtl/cpn_cbuf_xr_pair.v | 44 | `running && half_free[pair_half]` | `running && (half_free[pair_half] \|\| state == PAIR_SECOND)` | xpose | active |
+| M38 | seq | rtl/cpn_seq.v | 776 | `pass_drain_mult;` | `pass_drain_mult & ~pass_xpose;` | seq | active |
+| M39 | seq | rtl/cpn_seq_pass_xpose.v | 122 | `factor_sent & ~(` | `~(` | seq | active |
+| M40 | pe | rtl/cpn_ntt.v | 1143 | `.pe_err_range(pe_err_range)` | `.pe_err_range(16'd0)` | fault_pe_range | active |
+| M41 | rd | rtl/cpn_rd_dlv.v | 250 | `(fm_take && \|factor_bad)` | `(fm_take && 1'b0)` | fault_held_const | active |
