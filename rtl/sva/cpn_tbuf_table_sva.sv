@@ -149,12 +149,12 @@ module cpn_tbuf_table_sva #(
   // Words upset since their read was taken may fail as well.
   logic [LANES-1:0] upset_now;
   always_comb begin
-    for (int lane = 0; lane < LANES; lane++) upset_now[lane] = model_upset[read_entry[0][lane*14+:14]];
+    for (int lane = 0; lane < LANES; lane++)
+    upset_now[lane] = model_upset[read_entry[0][lane*14+:14]];
   end
 
   a_table_word :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tr_rvalid && read_count > 0 |-> lanes_match(
+  assert property (@(posedge clk) disable iff (!rst_n) tr_rvalid && read_count > 0 |-> lanes_match(
       tr_w, ecc_uncorr, read_word[0], read_check[0], read_poison[0], read_upset[0] | upset_now
   ))
   else $error("twiddle read differs from the table word last taken at its entry");
