@@ -701,7 +701,7 @@ Errors and outcomes
      - Bursts finished, both sequencer copies cleared, job restarted from its descriptor, one LOCKSTEP error record whose ``RETRY`` counts the restarts
    * - Lockstep mismatch after ``RETRY_LIMIT`` restarts of the job
      - RETRY_LIMIT record
-   * - Held constant check failure
+   * - Held constant check failure (p, mu, k, N^-1, or a coset or drain factor row staged in the read engine)
      - CONST_ERROR record, no retry
    * - A tile replayed or reissued more than ``RETRY_LIMIT`` times
      - RETRY_LIMIT record and a final error record, next descriptor

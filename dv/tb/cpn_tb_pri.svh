@@ -12,3 +12,8 @@
   bit pri_watch;  // kinds 4 and 5: the upset request is being watched for
   int unsigned pri_wrong_offered;  // cycles the engine offered it to the release gate
   int unsigned pri_wrong_taken;  // times the port took it
+  int unsigned pri_bit_lo = 0;  // address bits the hook may flip (kinds 1 and 2)
+  int unsigned pri_bit_hi = 47;
+  longint unsigned pri_addr_before;  // burst address before and after the flip (kinds 1 and 2)
+  longint unsigned pri_addr_after;
+  int unsigned pri_misplaced;  // flips that did not land on the address alone
