@@ -161,6 +161,7 @@ module cpn_rd #(
   localparam [2:0] RK_DF = 3'd3;
   localparam [2:0] RK_FACTOR = 3'd4;  // coset factors of a fill row
   localparam [1:0] MULT_NONE = 2'd0;
+  localparam [1:0] BK_TABLE = 2'd1;  // beat stage kind of a table row
   localparam [1:0] BK_DF = 2'd3;  // beat stage kind of a descriptor row
 
   integer       i;
@@ -788,7 +789,8 @@ module cpn_rd #(
   // A fill row answers its chunk with its R errors only: an uncorrectable word in it replays
   // the tile through ev_uncorr, so that the record names the ECC error and not the response.
   // Table and factor beats still answer with both, because a poisoned table entry is
-  // reloaded through the chunk's error.
+  // reloaded through the chunk's error. A table row names no tile of its own (slot 0), so its
+  // uncorrectable word is left to the poison that the tile reading the entry meets.
   wire lq_tile = lq_fill | (lq_beat & (lq_kind != BK_DF));
 
   always @(posedge clk or negedge rst_n) begin
@@ -805,7 +807,7 @@ module cpn_rd #(
       ev_fill   <= lq_fill;
       ev_resp   <= lq_tile & (|(lq_err & row_beats));
       ev_corr   <= lq_tile & (|(land_corr & row_beats));
-      ev_uncorr <= lq_tile & (|(land_uncorr & row_beats));
+      ev_uncorr <= lq_tile & ~(lq_beat & (lq_kind == BK_TABLE)) & (|(land_uncorr & row_beats));
     end
   end
 
