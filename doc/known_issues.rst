@@ -29,16 +29,6 @@ Failing tests
      - A lockstep mismatch late in an S2 drain of a 2^15 job ends OK, but the
        resync restarts the whole job from its descriptor, which adds 54,902
        cycles against 14,836.
-   * - ``table_single_many``
-     - A one-bit flip in the table word that a 4 x 2^14 forward batch reads
-       most often (entry 0 or one like it) is corrected on every read and
-       never written back into the table, so the record counts 5,051
-       corrections, one for each read, where the specification counts one.
-   * - ``ecc_single``
-     - The same for the upset table words among its 80 upset words: in the
-       first job one table word read 7 times is counted 7 times, so the record
-       counts 14 corrections for 8 upset words read (expected 8). The upset
-       cbuf words are each read once and counted once.
    * - ``ecc_stale_tile``
      - A stale cbuf word of tile 0 read by tile 2 (2^14 forward batch of
        three) ends OK and exact after one replay, but it is caught by the
@@ -269,6 +259,25 @@ Weaknesses
 - ``lockstep_addr_pass`` ends the decomposed job with a soft reset after the
   write address divergence, so the job's restart from its descriptor is not
   run to its end in that case.
+- Several bound assertions written with the table write queues, the scrub,
+  the drain queue, the release gate compare and the drain multiply discard
+  restate the equations they check and cannot catch a design error:
+  ``a_write_free``, ``a_write_one``, ``a_queue_first_free``,
+  ``a_scrub_first_free``, ``a_scrub_done``, ``a_drain_wait`` and
+  ``a_drain_free`` in ``cpn_tbuf_sva``, ``a_req_match`` in ``cpn_ls_sva``,
+  and ``discard_empty`` and ``new_burst_staged`` in ``cpn_wr_mul_sva``. The
+  checks of these units that carry weight are ``a_scrub_bound``,
+  ``a_move_no_queue``, ``a_xc_alone`` and ``a_table_word``.
+- The shadow's issue paths are reset by a register output (``issue_rst_n`` in
+  ``cpn_ls_addr``), as the shadow itself is (``shadow_rst_n``). Both need
+  recovery and removal timing and a test-mode override.
+- ``cpn_tbuf`` accepts a table queue depth of 1 by its parameter comment, but
+  only depths of 2 and more index the queue correctly. The engine builds 2.
+- The correction backlog of ``cpn_chk`` saturates at 255, and a write burst
+  buffer word is counted again each time its burst is reissued.
+- A tbuf drain read may take a forwarded table word from the write queue. No
+  pass has table beats queued while a transpose tile drains
+  (``a_move_no_queue``), so this is not reached.
 - The lockstep proof at T = 4 builds ``cpn_seq_tile``, which selects count
   bits above a 2^6 tile, and ``cpn_ls`` declares the agen wires at 16-lane
   widths. Both sit inside the proof's cut and are lowered to warnings there.
