@@ -569,6 +569,7 @@ module cpn_reg (
   reg [31:0] tile_retries_q;
   reg [31:0] busy_high_q;  // high half taken when the low half is read
   reg corrected_q;  // corrected-error pulse, one cycle late
+  reg retry_q;  // retry pulse, one cycle late
   wire [63:0] busy_cycles;
 
   always @(posedge clk or negedge rst_n) begin
@@ -577,6 +578,7 @@ module cpn_reg (
       jobs_failed_q <= 32'd0;
       ecc_corrected_q <= 32'd0;
       corrected_q <= 1'b0;
+      retry_q <= 1'b0;
       tile_retries_q <= 32'd0;
       busy_high_q <= 32'd0;
     end else if (clear_q) begin
@@ -584,6 +586,7 @@ module cpn_reg (
       jobs_failed_q <= 32'd0;
       ecc_corrected_q <= 32'd0;
       corrected_q <= 1'b0;
+      retry_q <= 1'b0;
       tile_retries_q <= 32'd0;
       busy_high_q <= 32'd0;
     end else begin
@@ -591,7 +594,8 @@ module cpn_reg (
       if (cpl_done && !cpl_job_ok) jobs_failed_q <= jobs_failed_q + 32'd1;
       corrected_q <= cnt_corrected;
       if (corrected_q) ecc_corrected_q <= ecc_corrected_q + 32'd1;
-      if (cnt_retry) tile_retries_q <= tile_retries_q + 32'd1;
+      retry_q <= cnt_retry;
+      if (retry_q) tile_retries_q <= tile_retries_q + 32'd1;
       if (rd_en && rd_word_addr == CPN_R_BUSY_CYCLES_LO) busy_high_q <= busy_cycles[63:32];
     end
   end

@@ -44,9 +44,16 @@ module cpn_reg_axil (
   `include "cpn_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // Ready is gated by rst_n itself, so that it is low throughout the reset and
-  // high from the first edge after it.
-  wire open_port = rst_n & ~block;
+  // The readies come from registers alone. They are low throughout the reset,
+  // and open_q rises at the first edge after it, so a request offered in the
+  // first cycle after the release is taken at the next edge.
+  reg  open_q;
+  wire open_port = open_q & ~block;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) open_q <= 1'b0;
+    else open_q <= 1'b1;
+  end
 
   // WRITE CHANNELS
   reg aw_full_q;

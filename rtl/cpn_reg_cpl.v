@@ -66,9 +66,9 @@ module cpn_reg_cpl (
   reg [31:0] retries_q;
   reg [31:0] corrected_q;
   reg [63:0] start_q;
-  reg [31:0] cycles_low_q;
-  reg cycles_borrow_q;
-  reg [31:0] now_high_q;
+  reg [16:0] diff0_q;  // low piece of the cycle count and its borrow out
+  reg [50:0] diff_a_q;  // pieces 1 to 3 with no borrow in, each with its borrow out
+  reg [50:0] diff_b_q;  // pieces 1 to 3 with a borrow in
   reg [31:0] fail_tile_q;
   reg [32:0] addr_low_q;
   reg [47:0] addr_q;
@@ -81,8 +81,23 @@ module cpn_reg_cpl (
   wire full = (tail_next == (ring_head & ring_mask));
 
   // RECORD IMAGE
-  // The cycle count is taken when the record is issued, in two 32-bit halves.
-  wire [31:0] cycles_high = now_high_q - start_q[63:32] - {31'd0, cycles_borrow_q};
+  // The cycle count is taken when the record is issued. It is subtracted in
+  // 16-bit pieces, each piece above the lowest both with and without a borrow
+  // in, and the borrows pick the pieces here.
+  reg [63:0] cycles;
+  reg [16:0] piece;
+  reg borrow;
+  integer k;
+  integer j;
+  always @* begin
+    cycles = {48'd0, diff0_q[15:0]};
+    borrow = diff0_q[16];
+    for (k = 0; k < 3; k = k + 1) begin
+      piece = borrow ? diff_b_q[17*k+:17] : diff_a_q[17*k+:17];
+      cycles[16*(k+1)+:16] = piece[15:0];
+      borrow = piece[16];
+    end
+  end
   reg [CPN_CPL_W-1:0] image;
   always @* begin
     image = {CPN_CPL_W{1'b0}};
@@ -92,7 +107,7 @@ module cpn_reg_cpl (
     image[CPN_C_INDEX_LSB+:32] = index_q;
     image[CPN_C_RETRIES_LSB+:32] = retries_q;
     image[CPN_C_CORRECTED_LSB+:32] = corrected_q;
-    image[CPN_C_CYCLES_LSB+:64] = {cycles_high, cycles_low_q};
+    image[CPN_C_CYCLES_LSB+:64] = cycles;
     image[CPN_C_FLAGS_LSB+:CPN_ERRF_W] = flags_q;
     image[CPN_C_FAIL_TILE_LSB+:32] = fail_tile_q;
   end
@@ -111,9 +126,9 @@ module cpn_reg_cpl (
       retries_q <= 32'd0;
       corrected_q <= 32'd0;
       start_q <= 64'd0;
-      cycles_low_q <= 32'd0;
-      cycles_borrow_q <= 1'b0;
-      now_high_q <= 32'd0;
+      diff0_q <= 17'd0;
+      diff_a_q <= 51'd0;
+      diff_b_q <= 51'd0;
       fail_tile_q <= 32'd0;
       addr_low_q <= 33'd0;
       addr_q <= 48'd0;
@@ -129,10 +144,13 @@ module cpn_reg_cpl (
       written_q <= 1'b0;
       job_ok_q <= 1'b0;
     end else begin
-      // The cycle count is taken on every edge, so that its 32-bit subtract
-      // needs no enable. C_ADDR sees the count of the edge that left C_WAIT.
-      {cycles_borrow_q, cycles_low_q} <= {1'b0, now[31:0]} - {1'b0, start_q[31:0]};
-      now_high_q <= now[63:32];
+      // The cycle count is taken on every edge, so that its subtracts need
+      // no enable. C_ADDR sees the count of the edge that left C_WAIT.
+      diff0_q <= {1'b0, now[15:0]} - {1'b0, start_q[15:0]};
+      for (j = 0; j < 3; j = j + 1) begin
+        diff_a_q[17*j+:17] <= {1'b0, now[16*(j+1)+:16]} - {1'b0, start_q[16*(j+1)+:16]};
+        diff_b_q[17*j+:17] <= {1'b0, now[16*(j+1)+:16]} - {1'b0, start_q[16*(j+1)+:16]} - 17'd1;
+      end
       done_q <= 1'b0;
       written_q <= 1'b0;
       case (state_q)

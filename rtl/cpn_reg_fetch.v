@@ -79,6 +79,9 @@ module cpn_reg_fetch (
 
   reg [3:0] state_q;
   reg [15:0] head_q;
+  // head_q + 1, kept a cycle ahead, so that the increment is not chained
+  // behind the last R beat. head_q never changes twice within three cycles.
+  reg [15:0] head_inc_q;
   reg [15:0] index_q;
   reg [32:0] addr_low_q;
   reg [47:0] addr_q;
@@ -189,6 +192,7 @@ module cpn_reg_fetch (
     if (!rst_n) begin
       state_q <= S_IDLE;
       head_q <= 16'd0;
+      head_inc_q <= 16'd1;
       index_q <= 16'd0;
       addr_low_q <= 33'd0;
       addr_q <= 48'd0;
@@ -213,9 +217,11 @@ module cpn_reg_fetch (
     end else if (clear) begin
       state_q <= S_IDLE;
       head_q <= 16'd0;
+      head_inc_q <= 16'd1;
       job_valid_q <= 1'b0;
       decided_q <= 1'b0;
     end else begin
+      head_inc_q <= head_q + 16'd1;
       decided_q <= (beat_take && df_rsp_last && (fetch_err_q || df_rsp_err || !beat_q)) ||
           (state_q == S_DECIDE);
       case (state_q)
@@ -245,7 +251,7 @@ module cpn_reg_fetch (
             beat_q <= ~beat_q;
             fetch_err_q <= fetch_err_q | df_rsp_err;
             if (df_rsp_last) begin
-              head_q <= (head_q + 16'd1) & ring_mask;
+              head_q <= head_inc_q & ring_mask;
               if (fetch_err_q || df_rsp_err || !beat_q) begin
                 status_q <= CPN_ST_FETCH_ERROR;
                 flags_q  <= 16'd1 << CPN_EF_DESC;

@@ -1363,8 +1363,11 @@ module tb_reg;
     rst_n = 1'b1;
     s_arvalid <= 1'b1;
     s_araddr  <= CPN_R_RETRY_LIMIT;
+    // The readies rise at the first edge after the release, so the read
+    // offered in the first cycle is taken at the second edge.
     @(posedge clk);
-    if (!s_arready) fail("read not taken at the first edge after rst_n");
+    @(posedge clk);
+    if (!s_arready) fail("read not taken at the second edge after rst_n");
     while (!s_arready) @(posedge clk);
     s_arvalid <= 1'b0;
     s_rready  <= 1'b1;

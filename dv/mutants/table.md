@@ -17,14 +17,14 @@ At most two rows are waived.
 | M02 | seq | rtl/cpn_seq_stage.v | 267 | `if (final_wb)` | `if (!(final_wb))` | sizes_large | active |
 | M03 | seq | rtl/cpn_seq_tile.v | 105 | `5'd11` | `5'd12` | sizes_large | active |
 | M04 | seq | rtl/cpn_seq.v | 623 | `16'd0` | `16'd1` | abort | active |
-| M05 | reg | rtl/cpn_reg.v | 651 | `16'd0` | `16'd1` | reg | active |
-| M06 | reg | rtl/cpn_reg_cpl.v | 224 | `==` | `!=` | reg | active |
+| M05 | reg | rtl/cpn_reg.v | 655 | `16'd0` | `16'd1` | reg | active |
+| M06 | reg | rtl/cpn_reg_cpl.v | 242 | `==` | `!=` | reg | active |
 | M07 | rd | rtl/cpn_rd_order.v | 55 | `6'd1` | `6'd2` | axi | active |
 | M08 | rd | rtl/cpn_rd_dlv.v | 303 | `if (beat_end)` | `if (!(beat_end))` | axi | active |
 | M09 | seq | rtl/cpn_seq_tile.v | 456 | `32'd0` | `32'd1` | smoke | active |
 | M10 | reg | rtl/cpn_reg.v | 286 | `-` | `+` | reg | active |
 | M11 | seq | rtl/cpn_seq_tile.v | 422 | `1'b0` | `1'b1` | smoke | active |
-| M12 | reg | rtl/cpn_reg_axil.v | 79 | `if (w_take)` | `if (!(w_take))` | reg | active |
+| M12 | reg | rtl/cpn_reg_axil.v | 86 | `if (w_take)` | `if (!(w_take))` | reg | active |
 | M15 | seq | rtl/cpn_seq_tile.v | 609 | `~(` | `(` | bresp_refill | active |
 | M16 | pe | rtl/cpn_barrett.v | 187 | `2'd1` | `2'd2` | pe | active |
 | M17 | chk | rtl/cpn_chk_reduce.v | 54 | `1'b0` | `1'b1` | chk | active |
@@ -38,7 +38,7 @@ At most two rows are waived.
 | M27 | pe | rtl/cpn_pe_lane.v | 353 | `+` | `-` | pe | active |
 | M28 | rd | rtl/cpn_rd.v | 680 | `1'b0` | `1'b1` | axi | active |
 | M30 | wr | rtl/cpn_wr.v | 488 | `~port_has` | `port_has` | axi | active |
-| M31 | reg | rtl/cpn_reg_fetch.v | 339 | `==` | `!=` | reg | active |
+| M31 | reg | rtl/cpn_reg_fetch.v | 345 | `==` | `!=` | reg | active |
 | M32 | seq | rtl/cpn_seq_tile.v | 163 | `33'd1;` | `33'd2;` | seq | active |
 | M33 | wr | rtl/cpn_wr.v | 782 | `&&` | `\|\|` | addr | active |
 | M34 | wr | rtl/cpn_wr_send.v | 340 | `+ {4'd0, wq_push` | `+ {4'd1, wq_push` | axi | active |
