@@ -309,12 +309,17 @@ Lanes 0 to 7 of both moves are read in one cycle and lanes 8 to 15 in the
 next. In each of these cycles every physical bank is asked for at most one
 word, and a bank that two lanes ask for serves both from the same word.
 
-The reorder buffer between the banks and tbuf is two moves deep. The pair
-logic holds the first move until the second arrives, and the assembly holds
-the first phase of a pair (16 elements) and the second phase of the second
-move (8 elements) until they are written. The first move of a pair enters
-tbuf with the second phase and the second move in the next cycle. Without
-stalls a tile takes 1,032 cycles from ``xm_start`` to ``xm_done``.
+A move taken by cbuf is registered before the pair logic, and a second move
+can wait behind it while the half is busy. The bank commands of a read phase
+are registered once more before they reach the banks, so a phase is issued
+against the halves as they will be in the cycle after. The reorder buffer
+between the banks and tbuf is two moves deep. The pair logic holds the first
+move until the second arrives, and the assembly holds the first phase of a
+pair (16 elements) and the second phase of the second move (8 elements) until
+they are written. The first move of a pair enters tbuf with the second phase
+and the second move in the next cycle. Without stalls a tile takes 1,034
+cycles from ``xm_start`` to ``xm_done`` (1,024 moves and
+``CPN_CB_XMOVE_LAT`` = 10).
 
 A flush from ``cpn_seq`` (a stop or a rewind) ends a move early. The
 scheduler stops before the next even move that it has not yet offered, so

@@ -86,20 +86,29 @@ Missed targets
    * - Timing at 533 MHz, ``make synth-unit-<unit>``
      - no failing path
      - see the README
-     - Missed by ``cpn_cbuf`` (-277 ps), ``cpn_chk`` (-256 ps), ``cpn_pe_lane``
-       (-240 ps at the unit run's effort, ``make synth-lane`` meets),
-       ``cpn_reg`` (-196 ps), ``cpn_seq`` (-180 ps), ``cpn_wr`` (-52 ps before
-       repair, the layout estimate meets with 12 ps) and ``cpn_tbuf``
-       (-13 ps). ``cpn_rd`` met before the 4 KB reads and its ECC were added
-       and was not run again. The cbuf misses are the transpose move's
-       position to the bank commands (registering it adds a cycle to the
-       1,032-cycle move) and the stream write's half to its ready. The
-       ``cpn_seq`` misses run from the halt input to the job handshake and
-       through the lane arbiter, whose issue outputs leave in the cycle the
-       cbuf operands reach the PE. ``cpn_reg`` must accept on the first edge
-       after reset, which only a combinational reset term can do. The
-       ``cpn_chk`` misses are the chunk sums, whose operands are selected by
-       the state decode in front of 32-bit adders.
+     - Missed by ``cpn_chk`` (-256 ps), ``cpn_pe_lane`` (-240 ps at the unit
+       run's effort, ``make synth-lane`` meets), ``cpn_seq`` (-180 ps),
+       ``cpn_wr`` (-52 ps before repair, the layout estimate meets with
+       12 ps) and ``cpn_tbuf`` (-13 ps). ``cpn_rd`` met before the 4 KB reads
+       and its ECC were added and was not run again. ``cpn_cbuf`` (8 ps to
+       spare, 15 ps by the layout estimate) and ``cpn_reg`` (10 ps, 30 ps)
+       now meet; they missed by 277 ps and 196 ps. In cbuf the transpose move
+       is registered before the pairing and the bank commands of a read phase
+       once more, so a move takes 1,034 cycles instead of 1,032
+       (``CPN_CB_XMOVE_LAT``); ``sw_ready`` is a register that takes a burst
+       refused in the cycle before once its own half is free, and a new burst
+       only when both halves are free, which held 2,798 of the 4,096 bursts
+       of ``perf_batch8`` for a cycle; the bank commands of a
+       compute read are worked out in its second port stage and those of a
+       gather in a cycle of its own (``CPN_CB_SR_LAT`` 7 to 8). The cpn_reg
+       miss was ``rst_n`` straight to the AXI4-Lite readies. They now come
+       from a register that rises at the first edge after the release, so an
+       access offered in the first cycle after the release is taken at the
+       second edge. The ``cpn_seq`` misses run from the halt input to the job
+       handshake and through the lane arbiter, whose issue outputs leave in
+       the cycle the cbuf operands reach the PE. The ``cpn_chk`` misses are
+       the chunk sums, whose operands are selected by the state decode in
+       front of 32-bit adders.
    * - Line and branch coverage, ``make coverage``
      - 90 % of lines and branches, in CI
      - not measured on this tree, and not in ``make ci``

@@ -119,8 +119,8 @@ module cpn_cbuf #(
   // Results and stream writes are registered at the port and reach the half
   // arbitration a cycle later, compute reads two cycles later. The second
   // compute read stage keeps CPN_CB_RD_LAT even, which the lane arbiter of the
-  // sequencer relies on, and lets sw_ready see the registered compute read
-  // that meets the stream write in the arbitration.
+  // sequencer relies on, and works out the bank commands of the read. sw_ready
+  // and the transpose read issue look at a compute read in its first stage.
   reg                       cr_valid_p;
   reg                       cr_half_p;
   reg                       cr_tile_p;
@@ -203,11 +203,12 @@ module cpn_cbuf #(
   end
 
   // GATHER SLOT
-  // A taken gather is registered here and goes to the banks in the first
-  // cycle that its half is free. Its data come with sr_rvalid. The slot takes
-  // no new gather in the cycle it empties, because a transpose move can reach
-  // the arbitration straight from its port.
+  // A taken gather is registered here. Its bank addresses and enables are
+  // worked out in the next cycle (gather_primed), and it goes to the banks in
+  // the first cycle after that in which its half is free. Its data come with
+  // sr_rvalid. The slot takes no new gather in the cycle it empties.
   reg                  gather_valid;
+  reg                  gather_primed;
   reg                  gather_half;
   reg                  gather_tile;
   reg  [WORD_BITS-1:0] gather_word;
@@ -216,13 +217,18 @@ module cpn_cbuf #(
   reg  [          4:0] gather_step;
   reg  [         15:0] gather_tag;
   wire                 gather_free;
-  wire                 gather_fire = gather_valid && gather_free;
+  wire                 gather_fire = gather_primed && gather_free;
   wire                 sr_fire = sr_valid && sr_ready;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) gather_valid <= 1'b0;
-    else if (sr_fire) gather_valid <= 1'b1;
-    else if (gather_fire) gather_valid <= 1'b0;
+    if (!rst_n) begin
+      gather_valid  <= 1'b0;
+      gather_primed <= 1'b0;
+    end else begin
+      if (sr_fire) gather_valid <= 1'b1;
+      else if (gather_fire) gather_valid <= 1'b0;
+      gather_primed <= gather_valid && !gather_fire;
+    end
   end
 
   always @(posedge clk) begin
@@ -239,7 +245,10 @@ module cpn_cbuf #(
 
   // READ REQUEST
   // A compute read always goes ahead and a gather takes a free cycle. Both
-  // share one read pipeline.
+  // share one read pipeline. The bank addresses and enables of a compute
+  // read are worked out in its second port stage, and those of a gather
+  // while it is primed, so that only a choice between the two meets the
+  // bank commands.
   wire                              wb_valid;
   wire                              wb_half;
   wire                              op_valid = cr_valid_q || gather_fire;
@@ -251,28 +260,75 @@ module cpn_cbuf #(
   wire [                       4:0] op_step = cr_valid_q ? cr_step_q : gather_step;
   wire                              op_tile = cr_valid_q ? cr_tile_q : gather_tile;
   wire [                 BANKS-1:0] op_mask = cr_valid_q ? cr_mask_q : gather_mask;
-  wire [             LOG_BANKS-1:0] op_fold;
-  wire [                       2:0] op_rot;
-  wire [(LOG_BANKS<<LOG_BANKS)-1:0] op_index;
-  wire [          BANKS*ADDR_W-1:0] op_addr;
-  reg  [                 BANKS-1:0] op_bank_en;
+  wire [             LOG_BANKS-1:0] cr_fold_p;
+  wire [                       2:0] cr_rot_p;
+  wire [(LOG_BANKS<<LOG_BANKS)-1:0] cr_index_p;
+  wire [          BANKS*ADDR_W-1:0] cr_addr_p;
+  reg  [                 BANKS-1:0] cr_bank_en_p;
+  reg  [             LOG_BANKS-1:0] cr_fold_q;
+  reg  [                       2:0] cr_rot_q;
+  reg  [          BANKS*ADDR_W-1:0] cr_addr_q;
+  reg  [                 BANKS-1:0] cr_bank_en_q;
+  wire [             LOG_BANKS-1:0] gather_fold;
+  wire [                       2:0] gather_rot;
+  wire [(LOG_BANKS<<LOG_BANKS)-1:0] gather_index;
+  wire [          BANKS*ADDR_W-1:0] gather_addr;
+  reg  [                 BANKS-1:0] gather_bank_en;
+  reg  [             LOG_BANKS-1:0] gather_fold_q;
+  reg  [                       2:0] gather_rot_q;
+  reg  [          BANKS*ADDR_W-1:0] gather_addr_q;
+  reg  [                 BANKS-1:0] gather_bank_en_q;
+  wire [             LOG_BANKS-1:0] op_fold = cr_valid_q ? cr_fold_q : gather_fold_q;
+  wire [                       2:0] op_rot = cr_valid_q ? cr_rot_q : gather_rot_q;
+  wire [          BANKS*ADDR_W-1:0] op_addr = cr_valid_q ? cr_addr_q : gather_addr_q;
+  wire [                 BANKS-1:0] op_bank_en = cr_valid_q ? cr_bank_en_q : gather_bank_en_q;
 
   cpn_cbuf_bank_addr #(
       .LOG_BANKS(LOG_BANKS),
       .WORD_BITS(WORD_BITS)
-  ) u_op_addr (
-      .base (op_base),
-      .shift(op_shift),
-      .fold (op_fold),
-      .rot  (op_rot),
-      .index(op_index),
-      .addr (op_addr)
+  ) u_cr_addr (
+      .base (cr_word_p),
+      .shift(cr_shift_p),
+      .fold (cr_fold_p),
+      .rot  (cr_rot_p),
+      .index(cr_index_p),
+      .addr (cr_addr_p)
+  );
+
+  cpn_cbuf_bank_addr #(
+      .LOG_BANKS(LOG_BANKS),
+      .WORD_BITS(WORD_BITS)
+  ) u_gather_addr (
+      .base (gather_word),
+      .shift(gather_shift),
+      .fold (gather_fold),
+      .rot  (gather_rot),
+      .index(gather_index),
+      .addr (gather_addr)
   );
 
   integer i;
 
   always @* begin
-    for (i = 0; i < BANKS; i = i + 1) op_bank_en[i] = op_mask[op_index[i*LOG_BANKS+:LOG_BANKS]];
+    for (i = 0; i < BANKS; i = i + 1) begin
+      cr_bank_en_p[i]   = cr_mask_p[cr_index_p[i*LOG_BANKS+:LOG_BANKS]];
+      gather_bank_en[i] = gather_mask[gather_index[i*LOG_BANKS+:LOG_BANKS]];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cr_valid_p) begin
+      cr_fold_q    <= cr_fold_p;
+      cr_rot_q     <= cr_rot_p;
+      cr_addr_q    <= cr_addr_p;
+      cr_bank_en_q <= cr_bank_en_p;
+    end
+    if (gather_valid && !gather_primed) begin
+      gather_fold_q    <= gather_fold;
+      gather_rot_q     <= gather_rot;
+      gather_addr_q    <= gather_addr;
+      gather_bank_en_q <= gather_bank_en;
+    end
   end
 
   // HALF ARBITRATION
@@ -287,8 +343,7 @@ module cpn_cbuf #(
   wire wb_valid_next;
   wire wb_half_next;
   wire wb_fill_tap;
-  wire wb_fill_next;
-  reg  running;  // streams are refused in reset and in the cycle after it
+  reg  running;  // gathers are refused in reset and in the cycle after it
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) running <= 1'b0;
@@ -296,17 +351,45 @@ module cpn_cbuf #(
   end
 
   // A transpose read phase takes its half ahead of gathers.
-  wire       xc_bank_valid;
-  wire       xc_bank_half;
+  wire xc_bank_valid;
+  wire xc_bank_half;
   wire [1:0] half_free;
 
-  assign sw_ready = running && !(cr_valid_p && cr_half_p == sw_half) &&
-      !(wb_valid_next && wb_half_next == sw_half) && !wb_fill_next;
+  // sw_ready is a register. It is set for the cycle in which the half of a
+  // taken burst is free in the cycle after, as predicted a cycle ahead from
+  // the compute read port, the result pair that completes and the write-back
+  // waiting. A burst refused in the cycle before is still offered with the
+  // same half (a_sw_stable), so only that half must be free. A burst that
+  // may be new is taken only when both halves are free, and otherwise waits
+  // one cycle for the check of its own half.
+  wire pair_valid;  // result pair complete, a write-back in the next cycle
+  wire pair_half;
+  wire [1:0] pe_dest = pe_tag[CPN_PT_DEST_LSB+:2];
+  wire       fill_pair = pe_valid && pe_tag[CPN_PT_SECOND] &&
+      (pe_dest == CPN_DEST_FILL || pe_dest == CPN_DEST_STAGE);  // fill tap busy in the next cycle
+  wire wb_take_ahead = wb_valid_next && !(cr_valid_p && cr_half_p == wb_half_next);
+  wire wb_busy_ahead = pair_valid || (wb_valid_next && !wb_take_ahead);
+  wire wb_half_ahead = pair_valid ? pair_half : wb_half_next;
+  wire [1:0] sw_free_ahead;
+  reg sw_ready_q;
 
-  assign half_free[0] = !(cr_valid_q && !cr_half_q) && !(wb_take && !wb_half) &&
-      !(sw_valid_p && !sw_half_p);
-  assign half_free[1] = !(cr_valid_q && cr_half_q) && !(wb_take && wb_half) &&
-      !(sw_valid_p && sw_half_p);
+  assign sw_free_ahead[0] = !(cr_valid && !cr_half) && !(wb_busy_ahead && !wb_half_ahead);
+  assign sw_free_ahead[1] = !(cr_valid && cr_half) && !(wb_busy_ahead && wb_half_ahead);
+  assign sw_ready = sw_ready_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sw_ready_q <= 1'b0;
+    else
+      sw_ready_q <= !fill_pair &&
+          ((sw_valid && !sw_ready) ? sw_free_ahead[sw_half] : &sw_free_ahead);
+  end
+
+  // A transpose read phase is issued a cycle before its commands reach the
+  // banks, so it is given the halves as they will be in that cycle.
+  assign half_free[0] = !(cr_valid_p && !cr_half_p) && !(wb_take_ahead && !wb_half_next) &&
+      !(sw_fire && !sw_half);
+  assign half_free[1] = !(cr_valid_p && cr_half_p) && !(wb_take_ahead && wb_half_next) &&
+      !(sw_fire && sw_half);
 
   assign sr_ready = running && !gather_valid;
   assign gather_free = !cr_valid_q && !(wb_valid && wb_half == gather_half) &&
@@ -348,29 +431,30 @@ module cpn_cbuf #(
       .WORD_W  (WORD_W),
       .LOG_TILE(LOG_TILE)
   ) u_wb (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .pe_valid       (pe_valid_p),
-      .pe_tag         (pe_tag_p),
-      .pe_tile        (pe_tile_p),
-      .pe_lane_en     (pe_lane_en_p),
-      .pe_x           (pe_x_p),
-      .pe_y           (pe_y_p),
-      .wb_valid       (wb_valid),
-      .wb_half        (wb_half),
-      .wb_take        (wb_take),
-      .wb_valid_next  (wb_valid_next),
-      .wb_half_next   (wb_half_next),
-      .wb_bank_en     (wb_bank_en),
-      .wb_bank_addr   (wb_bank_addr),
-      .wb_bank_data   (wb_bank_data),
-      .fill_valid     (wb_fill_tap),
-      .fill_valid_next(wb_fill_next),
-      .fill_half      (wb_fill_half),
-      .fill_stage     (wb_fill_stage),
-      .fill_word      (wb_fill_word),
-      .fill_wmask     (wb_fill_wmask),
-      .fill_data      (wb_fill_data)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .pe_valid     (pe_valid_p),
+      .pe_tag       (pe_tag_p),
+      .pe_tile      (pe_tile_p),
+      .pe_lane_en   (pe_lane_en_p),
+      .pe_x         (pe_x_p),
+      .pe_y         (pe_y_p),
+      .wb_valid     (wb_valid),
+      .wb_half      (wb_half),
+      .wb_take      (wb_take),
+      .wb_valid_next(wb_valid_next),
+      .wb_half_next (wb_half_next),
+      .pair_valid   (pair_valid),
+      .pair_half    (pair_half),
+      .wb_bank_en   (wb_bank_en),
+      .wb_bank_addr (wb_bank_addr),
+      .wb_bank_data (wb_bank_data),
+      .fill_valid   (wb_fill_tap),
+      .fill_half    (wb_fill_half),
+      .fill_stage   (wb_fill_stage),
+      .fill_word    (wb_fill_word),
+      .fill_wmask   (wb_fill_wmask),
+      .fill_data    (wb_fill_data)
   );
 
   // FILL TAP

@@ -21,13 +21,14 @@ module cpn_cbuf_wb #(
     input  wire                                            wb_take,
     output wire                                            wb_valid_next,
     output wire                                            wb_half_next,
+    output wire                                            pair_valid,     // a pair completes now
+    output wire                                            pair_half,
     output wire [                             2*LANES-1:0] wb_bank_en,
     output reg  [2*LANES*(LOG_TILE-1-$clog2(2*LANES))-1:0] wb_bank_addr,
     output wire [         2*LANES*(2*WORD_W+WORD_W/4)-1:0] wb_bank_data,
 
     // fill products as written, one cycle before the bank write
     output wire                      fill_valid,
-    output wire                      fill_valid_next,
     output wire                      fill_half,
     output wire                      fill_stage,
     output wire [      LOG_TILE-2:0] fill_word,
@@ -128,7 +129,7 @@ module cpn_cbuf_wb #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_w1 <= 1'b0;
-    else valid_w1 <= arrive_a && tag_second;
+    else valid_w1 <= pair_valid;
   end
 
   always @(posedge clk) begin
@@ -151,11 +152,10 @@ module cpn_cbuf_wb #(
   end
 
   // FILL TAP
-  assign fill_valid      = valid_w1 && fill_w1;
-  assign fill_valid_next = arrive_a && tag_second && tag_fill;
-  assign fill_half       = half_w1;
-  assign fill_stage      = stage_w1;
-  assign fill_word       = base_w1;
+  assign fill_valid = valid_w1 && fill_w1;
+  assign fill_half  = half_w1;
+  assign fill_stage = stage_w1;
+  assign fill_word  = base_w1;
 
   genvar elem;
   genvar part;
@@ -200,6 +200,8 @@ module cpn_cbuf_wb #(
       .dout(slot_code_w1)
   );
 
+  assign pair_valid    = arrive_a && tag_second;
+  assign pair_half     = half_a;
   assign wb_valid_next = valid_w1 || (wb_valid && !wb_take);
   assign wb_half_next  = valid_w1 ? half_w1 : wb_half;
 

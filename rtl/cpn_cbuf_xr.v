@@ -17,7 +17,7 @@ module cpn_cbuf_xr #(
     input  wire [LANES*LOG_TILE-1:0] xc_entry,
 
     // bank commands and data, two cycles apart
-    input  wire [                                     1:0] half_free,
+    input  wire [                                     1:0] half_free,    // in the cycle after
     output wire                                            bank_valid,
     output wire                                            bank_half,
     output wire [                             2*LANES-1:0] bank_en,
@@ -53,11 +53,19 @@ module cpn_cbuf_xr #(
   integer              slot;
   integer              lane;
 
-  // MOVE SKID
-  // xc_ready comes from registers alone. A move that the pairing can't take
-  // in its own cycle, because a compute read or write-back holds the half,
-  // waits in the skid slot.
+  // MOVE QUEUE
+  // A taken move is registered before the pairing, so that the bank commands
+  // start from registers and not from the port. This and the command stage
+  // below add two cycles to a move (CPN_CB_XMOVE_LAT). xc_ready comes from registers alone. A move that
+  // the pairing can't take in its cycle, because a compute read or write-back
+  // holds the half, stays at the head, and one more move waits behind it.
   reg                  running;  // moves are refused in reset and in the cycle after it
+  reg                  head_valid;
+  reg                  head_half;
+  reg                  head_tile;
+  reg                  head_last;
+  reg     [MOVE_W-1:0] head_pos;
+  reg     [MOVE_W-1:0] head_entry;
   reg                  skid_valid;
   reg                  skid_half;
   reg                  skid_tile;
@@ -65,26 +73,37 @@ module cpn_cbuf_xr #(
   reg     [MOVE_W-1:0] skid_pos;
   reg     [MOVE_W-1:0] skid_entry;
   wire                 move_ready;
-  wire                 move_valid = skid_valid || (xc_valid && xc_ready);
-  wire                 move_half = skid_valid ? skid_half : xc_half;
-  wire                 move_tile = skid_valid ? skid_tile : xc_tile;
-  wire                 move_last = skid_valid ? skid_last : xc_last;
-  wire    [MOVE_W-1:0] move_pos = skid_valid ? skid_pos : xc_pos;
-  wire    [MOVE_W-1:0] move_entry = skid_valid ? skid_entry : xc_entry;
+  wire                 move_valid = head_valid;
+  wire                 move_half = head_half;
+  wire                 move_tile = head_tile;
+  wire                 move_last = head_last;
+  wire    [MOVE_W-1:0] move_pos = head_pos;
+  wire    [MOVE_W-1:0] move_entry = head_entry;
+  wire                 xc_fire = xc_valid && xc_ready;
+  wire                 head_load = !head_valid || move_ready;
 
   assign xc_ready = running && !skid_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running    <= 1'b0;
+      head_valid <= 1'b0;
       skid_valid <= 1'b0;
     end else begin
-      running    <= 1'b1;
-      skid_valid <= move_valid && !move_ready;
+      running <= 1'b1;
+      if (head_load) head_valid <= skid_valid || xc_fire;
+      skid_valid <= !head_load && (skid_valid || xc_fire);
     end
   end
 
   always @(posedge clk) begin
+    if (head_load) begin
+      head_half  <= skid_valid ? skid_half : xc_half;
+      head_tile  <= skid_valid ? skid_tile : xc_tile;
+      head_last  <= skid_valid ? skid_last : xc_last;
+      head_pos   <= skid_valid ? skid_pos : xc_pos;
+      head_entry <= skid_valid ? skid_entry : xc_entry;
+    end
     if (!skid_valid) begin
       skid_half  <= xc_half;
       skid_tile  <= xc_tile;
@@ -131,6 +150,9 @@ module cpn_cbuf_xr #(
       .issue_entry(issue_entry)
   );
 
+  wire [BANKS-1:0] issue_bank_en;
+  wire [BANKS*(LOG_TILE-1-LOG_BANKS)-1:0] issue_bank_addr;
+
   cpn_cbuf_xr_bank #(
       .LANES   (LANES),
       .LOG_TILE(LOG_TILE)
@@ -139,12 +161,9 @@ module cpn_cbuf_xr #(
       .pos      (issue_pos),
       .live     (req_live),
       .req_bank (req_bank),
-      .bank_en  (bank_en),
-      .bank_addr(bank_addr)
+      .bank_en  (issue_bank_en),
+      .bank_addr(issue_bank_addr)
   );
-
-  assign bank_valid = issue_valid;
-  assign bank_half  = issue_half;
 
   // PHASE SLOTS
   // Slot {move, k} of phase p carries lane {p, k} of that move.
@@ -158,6 +177,50 @@ module cpn_cbuf_xr #(
       slot_pos_s0[slot*LOG_TILE+:LOG_TILE] = issue_pos[lane*LOG_TILE+:LOG_TILE];
     end
   end
+
+  // COMMAND STAGE
+  // The bank commands of a read phase are registered here and reach the bank
+  // command registers of cbuf in the cycle after the issue, so the pairing
+  // issues against half_free of that cycle.
+  reg                                    valid_c;
+  reg                                    phase_c;
+  reg                                    last_c;
+  reg                                    half_c;
+  reg                                    tile_c;
+  reg [                       BANKS-1:0] bank_en_c;
+  reg [BANKS*(LOG_TILE-1-LOG_BANKS)-1:0] bank_addr_c;
+  reg [             LANES*LOG_BANKS-1:0] slot_bank_c;
+  reg [              LANES*LOG_TILE-1:0] slot_pos_c;
+  reg [                    2*MOVE_W-1:0] entry_c;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_c <= 1'b0;
+      phase_c <= 1'b0;
+      last_c  <= 1'b0;
+    end else begin
+      valid_c <= issue_valid;
+      phase_c <= issue_phase;
+      last_c  <= issue_last;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue_valid) begin
+      half_c      <= issue_half;
+      tile_c      <= issue_tile;
+      bank_en_c   <= issue_bank_en;
+      bank_addr_c <= issue_bank_addr;
+      slot_bank_c <= slot_bank_s0;
+      slot_pos_c  <= slot_pos_s0;
+      entry_c     <= issue_entry;
+    end
+  end
+
+  assign bank_valid = valid_c;
+  assign bank_half  = half_c;
+  assign bank_en    = bank_en_c;
+  assign bank_addr  = bank_addr_c;
 
   // CONTROL PIPELINE
   reg valid_s1;
@@ -205,15 +268,15 @@ module cpn_cbuf_xr #(
       last_s3  <= 1'b0;
       last_s4  <= 1'b0;
     end else begin
-      valid_s1 <= issue_valid;
+      valid_s1 <= valid_c;
       valid_s2 <= valid_s1;
       valid_s3 <= valid_s2;
       valid_s4 <= valid_s3;
-      phase_s1 <= issue_phase;
+      phase_s1 <= phase_c;
       phase_s2 <= phase_s1;
       phase_s3 <= phase_s2;
       phase_s4 <= phase_s3;
-      last_s1  <= issue_last;
+      last_s1  <= last_c;
       last_s2  <= last_s1;
       last_s3  <= last_s2;
       last_s4  <= last_s3;
@@ -221,20 +284,20 @@ module cpn_cbuf_xr #(
   end
 
   always @(posedge clk) begin
-    half_s1      <= issue_half;
+    half_s1      <= half_c;
     half_s2      <= half_s1;
     half_s3      <= half_s2;
     half_s4      <= half_s3;
-    tile_s1      <= issue_tile;
+    tile_s1      <= tile_c;
     tile_s2      <= tile_s1;
     tile_s3      <= tile_s2;
-    slot_bank_s1 <= slot_bank_s0;
+    slot_bank_s1 <= slot_bank_c;
     slot_bank_s2 <= slot_bank_s1;
     slot_bank_s3 <= slot_bank_s2;
-    slot_pos_s1  <= slot_pos_s0;
+    slot_pos_s1  <= slot_pos_c;
     slot_pos_s2  <= slot_pos_s1;
     slot_pos_s3  <= slot_pos_s2;
-    entry_s1     <= issue_entry;
+    entry_s1     <= entry_c;
     entry_s2     <= entry_s1;
     entry_s3     <= entry_s2;
     entry_s4     <= entry_s3;

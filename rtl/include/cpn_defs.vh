@@ -26,8 +26,9 @@ localparam integer CPN_GATHER_WORDS = 32;  // one double-cycle or drain gather
 // FIXED LATENCIES
 localparam integer CPN_CB_RD_LAT = 8;  // compute read command to first lane pair
 localparam integer CPN_TB_RD_LAT = 5;  // twiddle read command to lane data
-localparam integer CPN_CB_SR_LAT = 7;  // stream read command to gather data
+localparam integer CPN_CB_SR_LAT = 8;  // stream read command to gather data
 localparam integer CPN_CB_WB_LAT = 3;  // second result to the first compute read that sees it
+localparam integer CPN_CB_XMOVE_LAT = 10;  // transpose move: xm_start to its last tbuf write, past one a move
 localparam integer CPN_PE_LAT = 30;  // lane input to lane output
 
 // AXI4 MANAGERS

@@ -41,6 +41,7 @@ module cpn_cbuf_sva #(
     input logic [                   1:0] read_here,
     input logic [                   1:0] wb_here,
     input logic [                   1:0] sw_here,
+    input logic [                   1:0] xc_here,
     input logic                          wb_valid,
     input logic                          wb_take,
     input logic                          wb_next,
@@ -96,10 +97,13 @@ module cpn_cbuf_sva #(
   ))
   else $error("two words of one burst in one bank");
 
+  // The stream write and the transpose read are admitted a cycle ahead, by
+  // a prediction of the compute reads and write-backs of the cycle in which
+  // they reach the banks.
   for (genvar half = 0; half < 2; half++) begin : g_half
     a_one_access :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-        {read_here[half], wb_here[half], sw_here[half]}
+        {read_here[half], wb_here[half], sw_here[half], xc_here[half]}
     ))
     else $error("two accesses to the banks of half %0d in one cycle", half);
   end
@@ -231,6 +235,7 @@ bind cpn_cbuf cpn_cbuf_sva #(
     .read_here  ({g_half[1].read_here, g_half[0].read_here}),
     .wb_here    ({g_half[1].wb_here, g_half[0].wb_here}),
     .sw_here    ({g_half[1].sw_here, g_half[0].sw_here}),
+    .xc_here    ({g_half[1].xc_here, g_half[0].xc_here}),
     .wb_valid   (wb_valid),
     .wb_take    (wb_take),
     .wb_next    (u_wb.valid_w1),

@@ -379,13 +379,14 @@ module tb_cbuf;
         return;
       end
       req = gathers_taken.pop_front();
-      if (cycle > req.taken + 1) held_gathers++;
+      if (cycle > req.taken + 2) held_gathers++;
       read_corr = req.fault_corr;
       read_uncorr = req.fault_uncorr;
     end
     rec.stream = stream;
-    // A gather is recorded as it leaves its slot, a cycle after the port.
-    rec.due = cycle + (stream ? CPN_CB_SR_LAT - 1 : CPN_CB_RD_LAT);
+    // A gather is recorded as it leaves its slot, at the earliest two cycles
+    // after the port.
+    rec.due = cycle + (stream ? CPN_CB_SR_LAT - 2 : CPN_CB_RD_LAT);
     rec.half = stream ? req.half : cr_half;
     rec.base = stream ? req.word : cr_word;
     rec.shift = stream ? req.shift : cr_shift;
