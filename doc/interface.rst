@@ -118,9 +118,10 @@ Clock, reset and soft reset
 ``rst_n`` resets the whole engine, registers included. It may only be asserted
 together with the reset of the connected fabric and memory, because the engine
 forgets its outstanding bursts. While ``rst_n`` is low, every ready and valid
-output is low, so no port accepts or offers a transfer. From the first rising
-edge of ``clk`` after ``rst_n`` is released, the AXI4-Lite port accepts
-requests and answers them normally.
+output is low, so no port accepts or offers a transfer. The AXI4-Lite readies
+rise at the first rising edge of ``clk`` after ``rst_n`` is released, so a
+request offered in the first cycle is taken at the second edge and answered
+normally.
 
 A soft reset (``CTRL.SOFT_RESET``) clears the engine without disturbing the
 fabric. It proceeds as follows:
@@ -767,7 +768,7 @@ Ordering
    * - Reads and writes on the two AXI4 ports
      - No order between ports; the engine never relies on one
    * - AXI4-Lite access in the first cycle after a reset ends
-     - Accepted and answered normally
+     - Accepted at the second rising edge after the release and answered normally
    * - AXI4-Lite access while ``rst_n`` is low
      - Not accepted (ready low)
 
