@@ -712,30 +712,16 @@ module tb_xpose;
     wait_drained();
   endtask
 
-  // Table beats offered while a tile is moved in wait for the bank cycles that
-  // the moves leave. Every entry then holds the last beat or move that
-  // reached it, which the twiddle reads compare, here and in
-  // cpn_tbuf_table_sva.
-  task automatic test_table_beside_moves();
-    int beats;
-    bit moving;
-    $display("table beats beside transpose writes");
-    beats = 0;
+  // A table loaded over a moved tile, as a row pass does after a transpose
+  // pass. Table beats never meet a move in the engine (a_move_no_queue), so the
+  // load starts once the move is done. Every entry then holds the last beat,
+  // which the twiddle reads compare, here and in cpn_tbuf_table_sva.
+  task automatic test_table_after_moves();
+    $display("table loaded over a moved tile");
     random_tile(tile);
-    moving = 1'b1;
-    fork
-      begin
-        write_tile(tile, 0);
-        moving = 1'b0;
-      end
-      for (int entry = 0; entry < 2048; entry += 2) begin
-        table_beat(entry, 1'b0);
-        if (moving) beats++;
-      end
-    join
+    write_tile(tile, 0);
+    for (int entry = 0; entry < 2048; entry += 2) table_beat(entry, 1'b0);
     wait_drained();
-    $display("%0d table beats taken while a tile was moved in", beats);
-    if (beats == 0) fail("no table beat was taken while a tile was moved in");
     for (int first = 0; first < 2048; first += LANES) twiddle_read(first);
     wait_drained();
   endtask
@@ -866,7 +852,7 @@ module tb_xpose;
     test_drain_ports();
     test_tbuf_faults();
     test_table_between();
-    test_table_beside_moves();
+    test_table_after_moves();
     test_moves();
     test_staged_faults();
     test_move_stop();
