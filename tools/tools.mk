@@ -3,7 +3,7 @@
 # of one testbench reuses the compiled design kept in {cache}.
 SIM_BUILD = poppy sim --lint-only -f {files} --top {top}
 SIM_RUN = poppy sim -f {files} --top {top} --seed {seed} --cache {cache} --threads 1 \
-	--stop-after-errors 10
+	--build-threads 1 --stop-after-errors 10
 SIM_RANDOM_STATE = --two-state=random:{seed} --two-state-module {dut}
 SIM_VERSION = poppy --version
 
