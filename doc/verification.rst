@@ -613,6 +613,14 @@ two cores. Known issues among them are reported by ``make regress``, and
    * - ``fault_soak`` 2 and 11, ``fault_soak_bp``
      - Further soak seeds, a decomposed soak and the soak with backpressure.
        Seed 1 stays in CI.
+   * - ``table_ecc``, ``decomp_back_to_back``, ``rollback_factor_read`` 2
+       and 3, ``lockstep_addr_gate`` 2, ``fault_held_const`` 2 and 3
+     - Further cases of features that CI runs once, taken out to keep the
+       test step within its share on two cores: table upsets
+       (``table_double_batch``, ``table_single_many``), table reuse across
+       jobs (``table_reuse``), drain factor read errors (seed 1), address
+       flips (seed 1) and held constant flips (p, N^-1 and a staged factor
+       row stay in CI).
    * - ``fault_lockstep`` 3, ``ecc_double`` 2, ``table_ecc_pass`` 1 and 2
      - Further seeds of lockstep and cbuf upsets, and two-bit table upsets in
        S1 and S3 of a 2^15 job, each a few minutes. ``table_double_s3`` keeps
