@@ -49,10 +49,10 @@ Missed targets
      - Reason
    * - Eight 2^14-point forward NTTs, ``make test`` (``perf_batch8``)
      - 63,078 cycles
-     - 68,558 cycles
-     - The lanes wait 3,792 cycles for fill chunks and 1,235 for twiddle
-       entries, the last tile drains for 4,105 and the read slot is held
-       for a fill or drain for 1,542. tbuf no longer holds the table back,
+     - 68,371 cycles
+     - The lanes wait 3,619 cycles for fill chunks and 1,179 for twiddle
+       entries, the last tile drains for 4,192 and the read slot is held
+       for a fill or drain for 1,500. tbuf no longer holds the table back,
        because its write queues take the beats nearly at full rate beside
        the twiddle reads, so the twiddle waits left come from the table's
        reads, which share the ports with the first tile's fill. The 16
