@@ -53,12 +53,12 @@ CI_STEPS := vectors lint test elab formal mutants
 # on a two-core machine and a third of that is kept in hand, so the shares add
 # up to 50 minutes. A machine with more cores only finishes sooner, so the
 # elapsed time of a step is held against its two-core share on any machine.
-CI_SHARE_vectors := 90
-CI_SHARE_lint := 240
-CI_SHARE_test := 1500
-CI_SHARE_elab := 60
-CI_SHARE_formal := 450
-CI_SHARE_mutants := 660
+CI_SHARE_vectors := 45
+CI_SHARE_lint := 150
+CI_SHARE_test := 1850
+CI_SHARE_elab := 15
+CI_SHARE_formal := 260
+CI_SHARE_mutants := 680
 CI_SHARE := $(shell echo $$(( $(foreach step,$(CI_STEPS),$(CI_SHARE_$(step)) +) 0 )))
 
 .PHONY: vectors regress
@@ -235,8 +235,10 @@ formal:
 	@$(MAKE) --no-print-directory -k -j$(FORMAL_CORES) --output-sync=target \
 	    $(addprefix formal-proof-,$(FORMAL_TASKS)) $(addprefix formal-sim-,$(FORMAL_TESTS))
 
+# Each task gets a folder of its own, because tasks of one job that share a
+# prefix also share one status database, and parallel runs raced on it.
 formal-proof-%:
-	@cd formal && sby -f -j 1 --prefix ../$(BUILD)/formal/$(basename $*) \
+	@cd formal && sby -f -j 1 --prefix ../$(BUILD)/formal/$(subst .,/,$*) \
 	    $(basename $*).sby $(patsubst .%,%,$(suffix $*))
 
 formal-sim-%:

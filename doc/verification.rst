@@ -623,8 +623,11 @@ two cores. Known issues among them are reported by ``make regress``, and
        row stay in CI).
    * - ``fault_lockstep`` 3, ``ecc_double`` 2, ``table_ecc_pass`` 1 and 2
      - Further seeds of lockstep and cbuf upsets, and two-bit table upsets in
-       S1 and S3 of a 2^15 job, each a few minutes. ``table_double_s3`` keeps
-       an S3 table upset in CI.
+       S1 and S3 of a 2^15 job, each a few minutes.
+   * - ``table_double_s3``
+     - A two-bit table upset in S3 of a 2^15 job, about 95 s of processor
+       time. CI keeps the table upsets of on-chip jobs, whose reload path the
+       row passes share.
 
 Fault injection
 ---------------
