@@ -628,6 +628,13 @@ two cores. Known issues among them are reported by ``make regress``, and
      - A two-bit table upset in S3 of a 2^15 job, about 95 s of processor
        time. CI keeps the table upsets of on-chip jobs, whose reload path the
        row passes share.
+   * - ``decomp_inverse_coset`` 4, ``lockstep_addr_gate`` 1
+     - An inverse coset 2^16 job with bit-reversed output (146 s of processor
+       time) and the write and read address flips of the design review's
+       release gate case (93 s). CI keeps a 2^16 job (``perf_step2``), inverse
+       coset jobs at 2^15, and the address flips of ``lockstep_issuer_addr``
+       and ``lockstep_addr_pass``, which check that no upset address reaches
+       a port.
 
 Fault injection
 ---------------
@@ -845,13 +852,16 @@ hand, so the shares add up to 50 minutes. They are the ``CI_SHARE_*``
 variables of the Makefile, in seconds on two cores. A machine with more cores
 finishes each step sooner, so the same shares hold there.
 
-The last measurement ran ``make ci`` with ``JOBS=2`` on two cores
-(``taskset -c 0,1``) of the shared eight-core machine, while other work held
-the load average between 45 and 105 and shared those two cores. The elapsed
-times are therefore far above those of an idle two-core machine, and the
-processor times are the better guide. The estimate for an idle machine takes
-the processor time over two cores for a step that keeps both busy, and the
-longest single run otherwise.
+The last complete run was ``.ci/run`` on a clean clone with an empty HOME,
+on six cores (``taskset -c 0-5``) of the eight-core machine while a
+coverage build held the other two. It passed: 101 runs passed with the two
+known issues reported, the 14 proof tasks and three formal testbenches
+passed, and all 36 mutant rows were killed. The list then still held
+``decomp_inverse_coset`` 4 and ``lockstep_addr_gate`` 1, about 240 s of
+processor time, which have since moved to ``make regress``. No complete run
+on two cores was made. The two-core estimate takes the processor time over
+two cores for a step that keeps both busy, and the longest proof for
+``make formal``.
 
 .. list-table::
    :header-rows: 1
@@ -859,49 +869,49 @@ longest single run otherwise.
 
    * - Step
      - Share (s)
-     - Elapsed (s)
+     - Elapsed on six cores (s)
      - Processor (s)
-     - Idle two-core estimate
+     - Two-core estimate
    * - vectors
-     - 90
-     - 49
-     - 26
-     - about 30 s
+     - 40
+     - 30
+     - 30
+     - 30 s, one process
    * - lint
-     - 240
-     - 954
-     - 278
-     - about 150 s, bound by the two Verilator runs of the whole engine
+     - 140
+     - 93
+     - 257
+     - about 130 s
    * - test
-     - 1,500
-     - 3,038
-     - 3,113
-     - 1,000 to 1,600 s. 97 runs (57 top-level), 94 passed and the 3 known
-       issues failed. The processor time of a run here was up to twice that
-       of the same run on a quiet machine.
+     - 1,930
+     - 667
+     - 3,960
+     - about 1,860 s without the two runs moved since. The same list took
+       3,487 s of processor time in an earlier run, so the figure varies
+       by about 15 % with the load beside it
    * - elab
-     - 60
+     - 10
      - 4
-     - 3
+     - 4
      - under 10 s
    * - formal
-     - 450
-     - stopped at 500
-     -
-     - 250 to 350 s, bound by the commit gating proof on one core. Run alone
-       on one shared core it passed after 798 s elapsed and 327 s of
-       processor time, and the other 13 tasks took about 70 s of processor
-       time in all.
+     - 220
+     - 169
+     - 283
+     - about 200 s, bound by the commit gating proof on one core
    * - mutants
      - 660
-     - not reached
-     -
-     - about 400 s, from the times of the rows' tests in ``make test``
+     - 275
+     - 1,297
+     - about 650 s
 
-The run was stopped 500 s into ``make formal`` to keep to the time of the
-measurement. By then the 13 other proof tasks had passed, and the commit
-gating proof was still running. ``make mutants`` was not measured as a step,
-and ``make regress`` has not been run on this tree.
+The estimate for the whole of ``make ci`` on two cores is about 48 minutes,
+inside the 75-minute limit but with less than the third kept in hand that
+the shares aim at, and the test share has about 4 % to spare. An earlier
+measurement on two shared cores under a load average of 45 to 105 (before
+this round's last tests and the one-thread compile) took 3,038 s for
+``make test`` and was stopped in ``make formal``. ``make regress`` has not
+been run on this tree.
 
 Every run of a testbench compiles it again, at about 5 s of processor time
 for ``tb``. The simulator keeps a compiled image in its cache only for runs
