@@ -103,16 +103,16 @@ Missed targets
        92.6 % of branches with ``decomp_smoke`` added (``COV_EXTRA``), and
        91.5 % and 85.5 % on the seven CI tests, with nine functions that only
        size parameters excluded (``dv/coverage_exclusions.txt``).
-   * - CI time, ``.ci/run``
-     - about ten minutes for lint, test and elab, half an hour in all
-     - lint 98 s, test 2,220 s, elab 7 s, formal 1,105 s, mutants 468 s (one
-       run of ``.ci/run`` on a clean clone, eight cores, with the coverage
-       build beside it)
-     - ``make test`` is bound by the total simulation work, mostly decomposed
-       jobs of two to four minutes each, and the coverage build takes several
-       minutes of C++ compilation. The simulator's two-state fast form roughly
-       halves a run, but it is not used because it is not known whether it
-       keeps the four-state check of registers that reset does not set.
+   * - CI time on two cores, ``make ci``
+     - 75 minutes, with a third of it in hand (50 minutes)
+     - about 48 minutes, estimated from the processor time of a complete run
+       on six cores (1,238 s elapsed there); no complete two-core run
+     - ``make test`` is most of it (about 1,860 s on two cores), bound by
+       the simulation of decomposed jobs and fault runs. Each run compiles
+       the testbench again, because the simulator keeps no compiled image
+       for a run from a random start state. The shares leave the test step
+       about 4 % to spare, so a slower two-core machine may fail it on its
+       share while the whole still fits the limit.
    * - Residue check coverage, ``make fault-grade``
      - 99 % of the full fault list
      - 100.00 % on a sample of 2,000 of 289,468 faults (95 % interval 99.57
