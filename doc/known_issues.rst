@@ -287,6 +287,11 @@ Weaknesses
 - A tbuf drain read may take a forwarded table word from the write queue. No
   pass has table beats queued while a transpose tile drains
   (``a_move_no_queue``), so this is not reached.
+- ``cpn_ls_wr`` repeats the slot table, port choice and send register logic
+  of ``cpn_wr`` and ``cpn_wr_send`` as a copy of its own instead of a second
+  instance of the same modules, and the ``port_request`` function stands in
+  both ``cpn_ntt`` and ``cpn_ls_addr``. A fix to one copy must be made in the
+  other by hand.
 - The lockstep proof at T = 4 builds ``cpn_seq_tile``, which selects count
   bits above a 2^6 tile, and ``cpn_ls`` declares the agen wires at 16-lane
   widths. Both sit inside the proof's cut and are lowered to warnings there.
