@@ -125,25 +125,26 @@ mutants:
 
 # COVERAGE
 # Verilator builds the top-level testbench once with line and branch coverage
-# and runs every test of COV_TESTS on that one model. Wide operations stay calls
-# into its runtime (-fno-expand), which took the C++ from 330 MB to 157 MB. The
-# C++ is compiled at -O0, because a lane file took three times as long at -O1.
-# The model runs about 40 cycles a CPU second, so the tests are chosen for short
-# runs. decomp_smoke is the one decomposed job (89,358 cycles, 36 minutes of
-# CPU). It is left out of make ci for its time and added with
-# COV_EXTRA=decomp_smoke, and without it the transpose passes stay uncovered.
+# and runs every test of COV_TESTS on that one model. dv/tb/coverage.vlt gives
+# the testbench, the checkers and the elaboration-only include files no points.
+# -fno-dfg: the DFG pass made each SECDED decoder an OR chain nested 119 deep,
+# which took one g++ past 8 GB; without it no compile needs more than 0.7 GB.
+# Wide operations stay runtime calls (-fno-expand) and functions are split at
+# 2,000 statements, for 135 MB of C++. Hot code is compiled at -O1 and cold code
+# at -O0: about 250 cycles a CPU second, where -O0 gave 45. decomp_smoke is the
+# one decomposed job, and the only one to reach the transpose passes.
 COV_DIR := $(BUILD)/coverage
 COV_MODEL := $(COV_DIR)/obj/Vtb
-COV_OPT ?= -O0
+COV_OPT ?= -O1
 COV_TARGET ?= 90
 COV_EXCLUSIONS ?= dv/coverage_exclusions.txt
 COV_EXTRA ?=
 COV_TESTS ?= model_vs_galois smoke registers:1 bad_desc fetch_error retry_limit write_errors \
-	$(COV_EXTRA)
+	decomp_smoke $(COV_EXTRA)
 COV_TIMEOUT ?= 5400
 VERILATOR_COV := verilator --main --exe --timing --assert --coverage-line \
-	-Wno-fatal -Wno-lint -Wno-style -fno-expand --x-assign fast --x-initial fast \
-	--top-module tb -f dv/tb/files.f
+	-Wno-fatal -Wno-lint -Wno-style -fno-dfg -fno-expand --output-split-cfuncs 2000 \
+	--x-assign fast --x-initial fast dv/tb/coverage.vlt --top-module tb -f dv/tb/files.f
 COV_RUN := $(COV_MODEL) +SEED={seed} +verilator+seed+{seed} +verilator+error+limit+10 \
 	+verilator+coverage+file+$(COV_DIR)/data/{name}-{seed}.dat
 

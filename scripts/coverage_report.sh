@@ -20,8 +20,10 @@ verilator_coverage --annotate "$dir/annotated" --annotate-min 1 "$dir/merged.dat
     > "$dir/annotate.log"
 
 # RTL ONLY
-# The testbench, the RAM model and the bound checkers are left out of the figures.
-# Files that hold only continuous assignments have no coverage points.
+# The testbench, the RAM model and the bound checkers are left out of the figures
+# (dv/tb/coverage.vlt gives them no points). The RTL is rtl/cpn_*.v and the
+# functions of rtl/include. Files that hold only continuous assignments have no
+# coverage points.
 log=$dir/lcov.log
 lcov_options=(--rc branch_coverage=1 --ignore-errors unused,unused,empty,empty)
 verilator_coverage --write-info "$dir/all.info" "$dir/merged.dat"
@@ -60,11 +62,12 @@ awk 'FILENAME == ARGV[1] { first[$1] = first[$1] " " $2; last[$1] = last[$1] " "
     { print }' "$ranges" "$dir/all.info" > "$dir/kept.info"
 echo "coverage: $(wc -l < "$ranges") functions excluded by $exclusions"
 
-lcov "${lcov_options[@]}" --extract "$dir/kept.info" '*rtl/cpn_*.v' --output-file "$dir/rtl.info" \
+lcov "${lcov_options[@]}" --extract "$dir/kept.info" '*rtl/cpn_*.v' '*rtl/include/*.vh' \
+    --output-file "$dir/rtl.info" \
     > "$log" 2>&1 || { cat "$log"; exit 1; }
 
 # FIGURES BY UNIT
-units=$(for file in rtl/cpn_*.v; do basename "$file" .v | cut -d_ -f1-2; done | sort -u)
+units="$(for file in rtl/cpn_*.v; do basename "$file" .v | cut -d_ -f1-2; done | sort -u) include"
 mkdir -p "$dir/units"
 printf '%-12s %-26s %s\n' unit lines branches
 for unit in $units total; do
@@ -72,7 +75,9 @@ for unit in $units total; do
     if [ "$unit" != total ]; then
         info=$dir/units/$unit.info
         rm -f "$info"
-        lcov "${lcov_options[@]}" --extract "$dir/rtl.info" "*rtl/$unit.v" "*rtl/${unit}_*.v" \
+        patterns=("*rtl/$unit.v" "*rtl/${unit}_*.v")
+        [ "$unit" = include ] && patterns=("*rtl/include/*.vh")
+        lcov "${lcov_options[@]}" --extract "$dir/rtl.info" "${patterns[@]}" \
             --output-file "$info" >> "$log" 2>&1 || { cat "$log"; exit 1; }
         if ! grep -q '^SF:' "$info" 2>/dev/null; then
             printf '%-12s %s\n' "$unit" "no coverage points"
