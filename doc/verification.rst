@@ -585,6 +585,202 @@ CONST_ERROR (a failed check of the held constants) needs a fault inside the
 register file. The unit test of ``cpn_reg`` flips a context word and expects
 it, and no top-level test does yet.
 
+Line and branch coverage
+------------------------
+
+``make coverage`` builds the top-level testbench once in Verilator with line
+and branch coverage, runs the tests of ``COV_TESTS`` on that model, merges
+their data and prints line and branch figures of the RTL by unit against the
+90 % target (``scripts/coverage_report.sh``; the annotated source is left in
+``build/coverage/annotated``). The RTL is ``rtl/cpn_*.v`` and the functions of
+``rtl/include``. The testbench, the RAM model and the bound checkers get no
+coverage points (``dv/tb/coverage.vlt``).
+
+The default list is the seven short tests ``model_vs_galois``, ``smoke``,
+``registers`` (seed 1), ``bad_desc``, ``fetch_error``, ``retry_limit`` and
+``write_errors``, and one decomposed job, ``decomp_smoke``, the only one of
+them that reaches the transpose passes, the tiled layouts and the Step 2
+factors. More tests are added with ``COV_EXTRA``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 30
+
+   * - Tests
+     - Lines
+     - Branches
+     - Run
+   * - The seven short tests
+     - 91.0 %
+     - 82.6 %
+     - ``make coverage COV_TESTS="..."``
+   * - The default list (the seven and ``decomp_smoke``)
+     - 95.2 %
+     - 91.7 %
+     - ``make coverage``
+   * - 53 runs of 51 tests (below)
+     - 98.2 %
+     - 96.6 %
+     - ``make coverage COV_EXTRA="..."``
+
+The wider list adds ``reset_soft`` 1, ``reset_hard`` 1, ``abort``,
+``ring_wrap``, ``bad_input``, ``read_errors``, ``bresp_refill``,
+``ecc_single``, ``ecc_double``, ``sizes_small``, ``sizes_large``,
+``transforms``, ``primes``, ``table_ctx_write``, ``table_reuse``,
+``random_jobs`` 4, ``perf_tile``, ``registers`` 5, the four ``lockstep_*``
+tests, ``fault_lockstep`` 1, ``fault_pe`` 2, ``fault_held_const``,
+``rollback_rst``, ``rollback_soft_reset``, ``rollback_abort``,
+``rollback_exhaust``, ``rollback_factor_read`` 1, ``rollback_slverr_tile1``,
+``fault_slverr_mid``, ``fault_cost``, ``decomp_faults`` 1,
+``decomp_bad_input``, ``decomp_cbuf_double``, ``decomp_inverse_coset`` 3,
+``xpose_cbuf_double_restage`` 1, ``ecc_stale_tile``, ``ecc_axi_store`` 1,
+``fault_soak_bp``, ``batches``, ``max_modulus`` and ``buffer_reuse``. Under
+Verilator three of them fail, though they pass in the simulator:
+``fault_pe`` 2 (a ``randomize() with`` on the descriptor shape is not
+solved), and ``decomp_cbuf_double`` and ``xpose_cbuf_double_restage`` 1 (no
+flipped staged word is read). Their coverage up to the failure is counted.
+``ecc_axi_store`` 1, a known issue in the simulator too, stops under
+Verilator with a segmentation fault before its first line and leaves no
+coverage data.
+
+Exclusions
+~~~~~~~~~~
+
+Every exclusion is a whole function, listed with its reason in
+``dv/coverage_exclusions.txt``: 16 functions that only compute localparams at
+elaboration (the tree shapes of the multipliers and residue adders, the bank
+rotation table, the SECDED columns and masks and the cbuf index maps). The
+last two sets sit in include files whose points ``dv/tb/coverage.vlt`` also
+turns off, because Verilator declared about 30,000 of them. No reachable code
+is excluded.
+
+Blocks that no test can reach
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These stay in the figures as misses. They were found among the blocks left
+after the wider list, by reading the RTL:
+
+- ``cpn_chk``: the ``default`` arm of the result engine, whose two-bit state
+  has four named states.
+- The ``default`` arms of the state machines of ``cpn_chk_reduce``,
+  ``cpn_ls_resync``, ``cpn_reg_cpl`` and ``cpn_reg_fetch``: each state
+  register is reset and only ever written with a named state, and no fault
+  hook flips these registers. (The ``cpn_seq`` state is flipped by the
+  lockstep fault hook, so its ``default`` arm is reachable.)
+- ``cpn_rd_addr``: the ``default`` arm of the command kind case. The
+  sequencer issues kinds 0 to 2 and staging (4, low bits 0), never 3.
+- ``cpn_chk_tree``: the one-element arms ``2'b01`` and ``2'b10`` of the pair
+  mask. The fill tree takes one write-mask bit for both elements of a pair
+  and the drain tree's element mask is all ones (``cpn_wr_gather``), so a
+  pair is always both or neither.
+- ``cpn_reg_cnt64``: the carry into the high word, which needs 2^32 counts
+  between two clears (over four billion cycles).
+
+Reachable blocks that the lists miss
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Everything else left after the wider list is reachable and missed: a test
+exists that should reach it but is not in the list or fails under Verilator,
+or the case needs a timing that no test aims at. They are misses, not
+exclusions:
+
+- bit-reversed rows of a decomposed job (``CPN_DST_BITREV_ROWS`` in
+  ``cpn_rd_addr``, ``cpn_wr_addr``, ``cpn_seq_pass`` and
+  ``cpn_bitrev_rows_offset``): decomposed jobs with bit-reversed output, such
+  as ``decomp_inverse_coset`` 2 and 4;
+- uncorrectable transpose-buffer words and write-buffer beats (``cpn_chk``
+  ``xc_ecc_uncorr``, ``cpn_wr`` lost beats, the second staged half of
+  ``cpn_wr_mul``): ``xpose_cbuf_double_restage``, ``decomp_cbuf_double`` and
+  ``ecc_axi_store`` 2, which fail under Verilator;
+- transpose rewinds (``cpn_seq_pass_xpose``) and a stop that cuts a transpose
+  move (``cpn_agen_xpose``): a replay, abort or reset during a transpose pass;
+- a lockstep mismatch past the resync limit (``RS_SPENT`` and its
+  ``RETRY_LIMIT`` status in ``cpn_ls_resync``) and an abort during a resync;
+- a halt, abort, failure or second replay flag in the one-cycle ``ST_NEXT``
+  state or while ``ST_REWIND`` waits (``cpn_seq``);
+- a B error on the completion record write, a halt while the completion ring
+  is full and a completion record on port 1 (``cpn_reg_cpl``, ``cpn_wr``);
+- an error record FIFO overflow (``cpn_reg_efifo``), CONST_ERROR from a flipped
+  context word (``cpn_reg_fetch``, the top-level gap named under cover
+  points), and reads of ``CRING_BASE_HI``, ``ECC_CORRECTED`` and
+  ``BUSY_CYCLES_HI``;
+- a drain read taken with a twiddle beat (``cpn_tbuf`` ``drain_held``), a
+  B error on a drain burst (``cpn_chk``), a residue or range error in a
+  staging multiply, a reduction overflow (``cpn_chk_reduce``), more than 256
+  pending corrections (``cpn_chk``), a stale result of a reopened slot
+  (``cpn_chk``), an error in an earlier row of a fill block (``cpn_rd_dlv``),
+  a write failure in ``cpn_rb``, the lower half of a stored drain factor read
+  back for a reissued burst (``cpn_wr_mul``), a write done for a half that
+  has changed owner (``cpn_seq_tile``), and the waits of ``cpn_reg_fetch`` and
+  ``cpn_seq`` on a busy k computation, the sequencer or a full error FIFO.
+
+Cover points in the coverage lists
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The default list reaches these cover points of the plan: out-of-order and
+interleaved reads, error responses (``fetch_error``, ``retry_limit``,
+``write_errors``), the statuses OK, BAD_DESC, RETRY_LIMIT and FETCH_ERROR,
+and the decomposed passes. The others (BAD_INPUT, BAD_TABLE, ABORTED, every L
+in both directions and orders, ring wrap, soft reset, ECC flips, forced lane
+results, lockstep flips, beat and drain B errors) need the tests of the wider
+list, which runs in about five times the time; ``make test`` reaches all of
+them in the simulator.
+
+Build and run time
+~~~~~~~~~~~~~~~~~~
+
+Measured on the shared eight-core machine, with the build and the runs held
+to two cores (``taskset -c 0,1 make coverage JOBS=2``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Step
+     - Time
+     - Largest process
+   * - Verilator (one process)
+     - 98 s of CPU
+     - 1.26 GB
+   * - C++ compile, two jobs
+     - 688 s of CPU, 431 s with Verilator on two cores
+     - 0.69 GB a compiler
+   * - The seven short tests
+     - 150 s of CPU in all
+     - 0.1 GB
+   * - ``decomp_smoke`` (90,916 cycles)
+     - 330 to 380 s of CPU
+     - 0.1 GB
+   * - ``make coverage`` in all
+     - 14 min, 1,223 s of CPU
+     - 1.26 GB
+
+The model runs about 250 cycles a CPU second. The earlier build of the same
+testbench needed one compiler of over 11 GB, and ran ``decomp_smoke`` in 36
+CPU minutes at -O0. Three settings made the difference:
+
+- ``-fno-dfg``. Verilator's DFG pass rewrote the syndrome compares of every
+  SECDED decoder as one-hot table lookups joined in OR chains nested 119
+  deep. The file that held most of the decoders took one g++ past 8 GB even
+  at -O0; without the pass no compile needs more than 0.7 GB.
+- Hot code at -O1, cold code at -O0. Wide operations stay calls into the
+  runtime (``-fno-expand``), and at -O0 those calls took most of the time: the
+  model ran 45 cycles a second. At -O1 it runs 250; -O2 gave no more.
+  Letting Verilator expand wide operations instead doubles the C++ (234 MB)
+  and runs ``decomp_smoke`` in 207 s, but the build takes longer by as much,
+  so the default list finishes in the same time.
+- ``dv/tb/coverage.vlt`` and ``--output-split-cfuncs 2000``, which took the C++
+  from 187 MB to 135 MB.
+
+The lane (``cpn_pe_lane``) is not built as a hierarchical block, though its
+code is a third of the C++ (Verilator specializes its functions for each of
+the 16 instances). Verilator builds each hierarchical block from the whole
+file list, and the testbench package's ``fork`` ... ``join_none`` needs the
+delay scheduler, which a block (``--lib-create``) refuses with
+``--timing``. The lane's fault hook also reads ``lane_p`` inside the lane,
+which a hierarchical block hides, and ``fault_pe`` and ``fault_held_const``
+need that hook.
+
 Settled questions
 -----------------
 
