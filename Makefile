@@ -43,9 +43,8 @@ FORMAT_FILES = $(wildcard rtl/*.v rtl/include/*.vh rtl/sva/*.sv)
 	coverage-run coverage-report synth synth-lane synth-report fault-grade format format-check mutants clean
 
 # CI
-# make coverage is left out for now: the C++ build of the current testbench
-# needs one compiler process of over 11 GB, and it ran out of memory on an
-# eight-core, 23 GB machine. It still runs on its own.
+# make coverage runs outside make ci: it takes about 14 minutes on two cores,
+# which the 50 minutes of the shares below do not leave.
 CI_STEPS := vectors lint test elab formal mutants
 
 # STEP SHARES

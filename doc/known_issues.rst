@@ -94,15 +94,16 @@ Missed targets
        front of 32-bit adders.
    * - Line and branch coverage, ``make coverage``
      - 90 % of lines and branches, in CI
-     - not measured on this tree, and not in ``make ci``
-     - The Verilator build of the current testbench needs one compiler
-       process of over 11 GB and was killed for lack of memory on the
-       eight-core, 23 GB machine, both beside ``make test`` and alone with
-       four jobs, so ``make coverage`` was taken out of ``make ci``. On the
-       tree before this round's RTL changes it gave 95.5 % of lines and
-       92.6 % of branches with ``decomp_smoke`` added (``COV_EXTRA``), and
-       91.5 % and 85.5 % on the seven CI tests, with nine functions that only
-       size parameters excluded (``dv/coverage_exclusions.txt``).
+     - 95.2 % of lines and 91.7 % of branches, outside CI, on the tree before
+       this round's RTL changes
+     - The build now fits in under 1.3 GB a process, but ``make coverage``
+       takes about 14 minutes on two cores, which the CI budget does not
+       leave, so it runs outside ``make ci``. It was not run again after this
+       round's RTL changes. Under Verilator ``fault_pe`` seed 2 cannot solve a
+       descriptor constraint, ``decomp_cbuf_double`` and
+       ``xpose_cbuf_double_restage`` seed 1 read no flipped staged word, and
+       ``ecc_axi_store`` seed 1 crashes the model, although all four pass in
+       the simulator.
    * - CI time on two cores, ``make ci``
      - 75 minutes, with a third of it in hand (50 minutes)
      - about 48 minutes, estimated from the processor time of a complete run
