@@ -52,9 +52,9 @@ CI_STEPS := vectors lint test elab formal mutants
 # on a two-core machine and a third of that is kept in hand, so the shares add
 # up to 50 minutes. A machine with more cores only finishes sooner, so the
 # elapsed time of a step is held against its two-core share on any machine.
-CI_SHARE_vectors := 40
+CI_SHARE_vectors := 50
 CI_SHARE_lint := 140
-CI_SHARE_test := 1930
+CI_SHARE_test := 1920
 CI_SHARE_elab := 10
 CI_SHARE_formal := 220
 CI_SHARE_mutants := 660

@@ -112,7 +112,7 @@ Missed targets
        the simulation of decomposed jobs and fault runs. Each run compiles
        the testbench again, because the simulator keeps no compiled image
        for a run from a random start state. The shares leave the test step
-       about 4 % to spare, so a slower two-core machine may fail it on its
+       about 3 % to spare, so a slower two-core machine may fail it on its
        share while the whole still fits the limit.
    * - Residue check coverage, ``make fault-grade``
      - 99 % of the full fault list

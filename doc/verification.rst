@@ -873,7 +873,7 @@ two cores for a step that keeps both busy, and the longest proof for
      - Processor (s)
      - Two-core estimate
    * - vectors
-     - 40
+     - 50
      - 30
      - 30
      - 30 s, one process
@@ -883,7 +883,7 @@ two cores for a step that keeps both busy, and the longest proof for
      - 257
      - about 130 s
    * - test
-     - 1,930
+     - 1,920
      - 667
      - 3,960
      - about 1,860 s without the two runs moved since. The same list took
@@ -907,7 +907,7 @@ two cores for a step that keeps both busy, and the longest proof for
 
 The estimate for the whole of ``make ci`` on two cores is about 48 minutes,
 inside the 75-minute limit but with less than the third kept in hand that
-the shares aim at, and the test share has about 4 % to spare. An earlier
+the shares aim at, and the test share has about 3 % to spare. An earlier
 measurement on two shared cores under a load average of 45 to 105 (before
 this round's last tests and the one-thread compile) took 3,038 s for
 ``make test`` and was stopped in ``make formal``. ``make regress`` has not
