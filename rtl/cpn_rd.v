@@ -416,16 +416,17 @@ module cpn_rd #(
   end
 
   // ROW QUEUES
-  wire [5:0] fill_head                                               [0:1];
+  wire [5:0] fill_head[0:1];
   wire [1:0] fill_queued;
-  wire [3:0] table_head                                              [0:1];  // row 0 of the slot
+  wire [3:0] table_head[0:1];  // row 0 of the slot
   wire [1:0] table_queued;
-  reg  [1:0] rf_pop_fill;
-  reg  [1:0] rf_pop_table;
+  reg [1:0] rf_pop_fill;
+  reg [1:0] rf_pop_table;
   wire [4:0] fct_index;
-  wire       fct_queued;
-  reg        fct_pop;
-  wire       fct_present = fct_queued & rw_landed[{fct_index, 2'd0}];
+  wire fct_queued;
+  reg fct_pop;
+  reg [1:0] fct_row;  // next row of the block at the head of the factor queue
+  wire fct_present = fct_queued & rw_landed[{fct_index, fct_row}];
 
   cpn_rd_order u_order (
       .clk(clk),
@@ -465,6 +466,7 @@ module cpn_rd #(
   reg table_rr;
   reg [6:0] launch_index;
   wire [4:0] launch_head = launch_index[6:2];
+  wire launch_close = hd_rows[launch_head] == 3'd1;  // last row of its block
   reg launch_free;
   reg fl_valid;
   reg fl_factor;
@@ -513,11 +515,11 @@ module cpn_rd #(
       launch_free = land_settled[pair_index[6]];
       fl_valid = land_settled[pair_index[6]];
     end else if (fct_present && beat_free && land_settled[fct_index[4]]) begin
-      launch_index = {fct_index, 2'd0};
+      launch_index = {fct_index, fct_row};
       launch_free = 1'b1;
       bl_valid = 1'b1;
       bl_kind = 2'd2;
-      fct_pop = 1'b1;
+      fct_pop = launch_close;
     end else if (|table_ok) begin
       launch_index = table_index[table_pick];
       launch_free = 1'b1;
@@ -592,7 +594,6 @@ module cpn_rd #(
   wire [1:0] beat_done_id;
   wire       beat_done_err;
   wire       dlv_busy;
-  wire       launch_close = hd_rows[launch_head] == 3'd1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -608,6 +609,7 @@ module cpn_rd #(
       df_pending <= 1'b0;
       df_index <= 5'd0;
       df_busy <= 1'b0;
+      fct_row <= 2'd0;
       fill_rr <= 1'b0;
       table_rr <= 1'b0;
       for (i = 0; i < 2 * SLOTS; i = i + 1) begin
@@ -692,6 +694,7 @@ module cpn_rd #(
       end
       if (|rf_pop_fill) fill_rr <= ~fill_pick;
       if (|rf_pop_table) table_rr <= ~table_pick;
+      if (bl_valid && bl_kind == 2'd2) fct_row <= launch_close ? 2'd0 : fct_row + 2'd1;
       if (df_launch) df_pending <= 1'b0;
       if (df_req_valid && df_req_ready) df_busy <= 1'b1;
       if (beat_done && beat_done_kind == 2'd3) df_busy <= 1'b0;
@@ -842,6 +845,7 @@ module cpn_rd #(
       .bl_beats(lq_beats),
       .bl_err(row_err),
       .bl_id(lq_id),
+      .bl_close(lq_close),
       .bl_data(row_data),
       .sw_valid(sw_valid),
       .sw_ready(sw_ready),

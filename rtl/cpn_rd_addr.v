@@ -41,13 +41,13 @@ module cpn_rd_addr #(
     output reg                 req_live,        // zero: nothing to read, bookkeeping only
     output reg                 req_last,        // last block of the chunk
     output reg  [         1:0] req_kind,        // command kind, or 3 for a descriptor
-    output reg                 req_stage,       // transpose staging block
+    output reg                 req_stage,       // whole 4 KB tile row of a transpose pass
     output reg  [         1:0] req_mult,        // fill multiply of the pass
     output reg  [        47:0] req_addr,
     output reg  [        47:0] req_addr_next,   // start of the following 4 KB page
     output reg  [        47:0] req_faddr,       // factors of a fill block
     output reg  [        47:0] req_faddr_next,
-    output reg  [         4:0] req_beats,       // of each 1 KB row, four rows to a staging block
+    output reg  [         4:0] req_beats,       // of each 1 KB row, four rows to a tile row
     output reg                 req_half,
     output reg  [LOG_TILE-6:0] req_word,        // 16-word block of the cbuf half
     output reg  [        13:0] req_entry,       // first table entry
@@ -138,7 +138,8 @@ module cpn_rd_addr #(
 
   // Blocks of a command. Row chunks of 2^10 and shorter rows have 32 blocks, the others 64.
   // Table chunk 0 holds up to 256 entries, chunk c >= 1 holds entries 2^(7+c) to 2^(8+c)-1.
-  // A staging block is a whole 4 KB tile row, 16 to a chunk.
+  // Staging and drain factor blocks of a transpose pass are whole 4 KB tile rows, 16 to a
+  // chunk.
   wire cmd_short = log_clamped <= 4'd10;
   wire        cmd_table_present = (cmd_chunk == 4'd0) |
       ((cmd_chunk <= 4'd5) & ({1'b0, cmd_chunk} + 5'd9 <= {1'b0, log_clamped}));
@@ -172,8 +173,7 @@ module cpn_rd_addr #(
       end
       default: cmd_block_last = 7'd0;
     endcase
-    if (cmd_stage) cmd_block_last = 7'd15;
-    else if (transpose_pass && cmd_kind[1:0] == KIND_FCT) cmd_block_last = 7'd63;
+    if (cmd_stage || (transpose_pass && cmd_kind[1:0] == KIND_FCT)) cmd_block_last = 7'd15;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -252,12 +252,11 @@ module cpn_rd_addr #(
     end
   end
 
-  // A transpose chunk is 16 rows of its 128 x 128 block. Staging takes a row at a time, and
-  // drain factors four blocks of 32 to a row.
+  // A transpose chunk is 16 rows of its 128 x 128 block, taken a row at a time.
   wire [13:0] s1_row_pos = {chunk_q[2:0], s1_block[3:0], 7'd0};
-  wire [13:0] s1_block_pos = {chunk_q[2:0], s1_block[5:0], 5'd0};
+  wire s1_tile_row = s1_stage | (transpose_pass & (s1_kind == KIND_FCT));
   wire [13:0] s1_drain_output;
-  reg  [13:0] s1_pos;
+  reg [13:0] s1_pos;
 
   cpn_drain_chunk u_drain_chunk (
       .log_n(log_q),
@@ -268,8 +267,7 @@ module cpn_rd_addr #(
   );
 
   always @(*) begin
-    if (s1_stage) s1_pos = s1_row_pos;
-    else if (transpose_pass && s1_kind == KIND_FCT) s1_pos = s1_block_pos;
+    if (s1_tile_row) s1_pos = s1_row_pos;
     else if (s1_kind == KIND_FCT) s1_pos = s1_drain_output;
     else s1_pos = fill_position(log_q, chunk_q, s1_block[5:0]);
   end
@@ -345,7 +343,7 @@ module cpn_rd_addr #(
   reg [1:0] s2_kind;
   reg [47:0] s2_base;
   reg [34:0] s2_offset;
-  reg s2_stage;
+  reg s2_tile_row;
   reg [34:0] s2_foffset;
   reg [LOG_TILE-6:0] s2_word;
   reg [13:0] s2_entry;
@@ -361,7 +359,7 @@ module cpn_rd_addr #(
       s2_kind    <= KIND_FILL;
       s2_base    <= 48'd0;
       s2_offset  <= 35'd0;
-      s2_stage <= 1'b0;
+      s2_tile_row <= 1'b0;
       s2_foffset <= 35'd0;
       s2_word    <= {(LOG_TILE - 5) {1'b0}};
       s2_entry   <= 14'd0;
@@ -375,7 +373,7 @@ module cpn_rd_addr #(
       s2_kind    <= s1_kind;
       s2_base    <= s1_base;
       s2_offset  <= s1_offset;
-      s2_stage <= s1_stage;
+      s2_tile_row <= s1_tile_row;
       s2_foffset <= on_chip ? {16'd0, s1_pos & nmask_q, 5'd0} : {s1_source, 5'd0};
       s2_word    <= s1_pos[13:5];
       s2_entry   <= s1_entry;
@@ -397,7 +395,7 @@ module cpn_rd_addr #(
   reg [32:0] s3_flow;
   reg [15:0] s3_high;
   reg [2:0] s3_offset_high;
-  reg s3_stage;
+  reg s3_tile_row;
   reg [2:0] s3_foffset_high;
   reg [LOG_TILE-6:0] s3_word;
   reg [13:0] s3_entry;
@@ -415,7 +413,7 @@ module cpn_rd_addr #(
       s3_flow         <= 33'd0;
       s3_high         <= 16'd0;
       s3_offset_high  <= 3'd0;
-      s3_stage        <= 1'b0;
+      s3_tile_row     <= 1'b0;
       s3_foffset_high <= 3'd0;
       s3_word         <= {(LOG_TILE - 5) {1'b0}};
       s3_entry        <= 14'd0;
@@ -431,7 +429,7 @@ module cpn_rd_addr #(
       s3_flow         <= s2_flow;
       s3_high         <= s2_base[47:32];
       s3_offset_high  <= s2_offset[34:32];
-      s3_stage        <= s2_stage;
+      s3_tile_row     <= s2_tile_row;
       s3_foffset_high <= s2_foffset[34:32];
       s3_word         <= s2_word;
       s3_entry        <= s2_entry;
@@ -483,7 +481,7 @@ module cpn_rd_addr #(
       req_live       <= s3_live;
       req_last       <= s3_last;
       req_kind       <= s3_kind;
-      req_stage      <= s3_stage;
+      req_stage      <= s3_tile_row;
       req_mult       <= s3_mult;
       req_addr       <= {s3_addr_high, s3_low[31:0]};
       req_addr_next  <= {s3_addr_high_next, s3_page_next, 12'd0};

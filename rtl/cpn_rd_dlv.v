@@ -33,6 +33,7 @@ module cpn_rd_dlv #(
     input  wire [          4:0] bl_beats,
     input  wire [         15:0] bl_err,
     input  wire [          1:0] bl_id,
+    input  wire                 bl_close,  // last row of its block
     input  wire [32*WORD_W-1:0] bl_data,
 
     // stream write into cpn_cbuf
@@ -259,6 +260,8 @@ module cpn_rd_dlv #(
   reg  [     15:0] bs_err;
   reg              bs_err_any;
   reg  [      1:0] bs_id;
+  reg              bs_close;
+  reg  [      3:0] bs_owed;  // by chunk entry
   reg  [ROW_W-1:0] bs_data;
 
   wire             beat_take = (tw_valid & tw_ready) | (fct_valid & fct_ready) | df_rsp_valid;
@@ -275,16 +278,22 @@ module cpn_rd_dlv #(
       bs_err         <= 16'd0;
       bs_err_any     <= 1'b0;
       bs_id          <= 2'd0;
+      bs_close       <= 1'b0;
+      bs_owed        <= 4'd0;
       beat_done      <= 1'b0;
       beat_done_kind <= KIND_TABLE;
       beat_done_id   <= 2'd0;
       beat_done_err  <= 1'b0;
     end else begin
-      beat_done <= beat_end;
-      if (beat_end) begin
+      // A drain factor tile row answers once, with its last row, as a fill block does.
+      beat_done <= beat_end & bs_close;
+      if (beat_end && bs_close) begin
         beat_done_kind <= bs_kind;
         beat_done_id   <= bs_id;
-        beat_done_err  <= bs_err_any | bs_err[0];
+        beat_done_err  <= bs_err_any | bs_err[0] | bs_owed[bs_id];
+        bs_owed[bs_id] <= 1'b0;
+      end else if (beat_end && (bs_err_any || bs_err[0])) begin
+        bs_owed[bs_id] <= 1'b1;
       end
 
       if (bl_valid && bl_ready) begin
@@ -295,6 +304,7 @@ module cpn_rd_dlv #(
         bs_err     <= bl_err;
         bs_err_any <= 1'b0;
         bs_id      <= bl_id;
+        bs_close   <= bl_close;
       end else if (beat_take) begin
         bs_entry   <= bs_entry + 14'd2;
         bs_left    <= bs_left - 5'd1;

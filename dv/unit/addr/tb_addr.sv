@@ -498,13 +498,41 @@ module tb_addr;
     expected[addr]++;
   endtask
 
+  // BURST SHAPES
+  // Every run of consecutive elements that a pass moves starts at its area's base offset
+  // within a 4 KB page. A transpose pass moves 4 KB tile rows, each one burst or two cut at
+  // a page boundary. An NTT pass moves 1 KB blocks, each one burst or two cut likewise.
+  function automatic int base_offset(longint unsigned addr);
+    case (addr >> 36)
+      1: return SRC % 4096;
+      2: return SCR % 4096;
+      3: return DST % 4096;
+      4: return TWD % 4096;
+      default: return CST % 4096;
+    endcase
+  endfunction
+
+  function automatic bit shape_ok(longint unsigned addr, int beats, int run);
+    int start = (addr - base_offset(addr)) % run;
+    int page = (addr - start) % 4096;
+    int first = (4096 - page) / 64;
+    if (page + run <= 4096) return start == 0 && beats == run / 64;
+    if (start == 0) return beats == first;
+    return start == 64 * first && beats == run / 64 - first;
+  endfunction
+
   task automatic see_burst(int port, longint unsigned addr, int len, bit write);
     string name = write ? "AW" : "AR";
+    int run = 1024;
+    if (is_transpose(pass_kind) && !write) run = 4096;
     bursts++;
     if (addr % 64 != 0) fail($sformatf("%s %h not 64-byte aligned", name, addr));
     if (len > 63) fail($sformatf("%s %h: AxLEN %0d above 4 KB", name, addr, len));
     if (addr % 4096 + 64 * (len + 1) > 4096)
       fail($sformatf("%s %h: %0d beats cross a 4 KB boundary", name, addr, len + 1));
+    if (!shape_ok(addr, len + 1, run))
+      fail($sformatf("%s %h: %0d beats, not a %0d-byte run or its part at a page boundary",
+                     name, addr, len + 1, run));
     for (int k = 0; k < 2 * (len + 1); k++) seen[addr+32*k]++;
   endtask
 

@@ -29,7 +29,7 @@ At most two rows are waived.
 | M05 | reg | rtl/cpn_reg.v | 655 | `16'd0` | `16'd1` | reg | active |
 | M06 | reg | rtl/cpn_reg_cpl.v | 242 | `==` | `!=` | reg | active |
 | M07 | rd | rtl/cpn_rd_order.v | 55 | `6'd1` | `6'd2` | axi | active |
-| M08 | rd | rtl/cpn_rd_dlv.v | 303 | `if (beat_end)` | `if (!(beat_end))` | axi | active |
+| M08 | rd | rtl/cpn_rd_dlv.v | 313 | `if (beat_end)` | `if (!(beat_end))` | axi | active |
 | M09 | seq | rtl/cpn_seq_tile.v | 456 | `32'd0` | `32'd1` | smoke | active |
 | M10 | reg | rtl/cpn_reg.v | 286 | `-` | `+` | reg | active |
 | M11 | seq | rtl/cpn_seq_tile.v | 422 | `1'b0` | `1'b1` | smoke | active |
@@ -37,15 +37,15 @@ At most two rows are waived.
 | M15 | seq | rtl/cpn_seq_tile.v | 609 | `~(` | `(` | bresp_refill | active |
 | M16 | pe | rtl/cpn_barrett.v | 187 | `2'd1` | `2'd2` | pe | active |
 | M17 | chk | rtl/cpn_chk_reduce.v | 54 | `1'b0` | `1'b1` | chk | active |
-| M19 | rd | rtl/cpn_rd_addr.v | 158 | `7'd7` | `7'd8` | axi | active |
+| M19 | rd | rtl/cpn_rd_addr.v | 159 | `7'd7` | `7'd8` | axi | active |
 | M21 | pe | rtl/cpn_pe_lane.v | 203 | `1'b0` | `1'b1` | pe | active |
 | M22 | pe | rtl/cpn_pe_lane.v | 497 | `~(` | `(` | pe | active |
 | M23 | rd | rtl/cpn_rd_port.v | 111 | `~arvalid` | `arvalid` | axi | active |
-| M24 | rd | rtl/cpn_rd_addr.v | 307 | `5'd0` | `5'd1` | axi | active |
+| M24 | rd | rtl/cpn_rd_addr.v | 305 | `5'd0` | `5'd1` | axi | active |
 | M25 | wr | rtl/cpn_wr.v | 737 | `~record_busy` | `record_busy` | axi | active |
 | M26 | rd | rtl/cpn_axi_chunk.v | 113 | `1'b0` | `1'b1` | axi | active |
 | M27 | pe | rtl/cpn_pe_lane.v | 353 | `+` | `-` | pe | active |
-| M28 | rd | rtl/cpn_rd.v | 691 | `1'b0` | `1'b1` | axi | active |
+| M28 | rd | rtl/cpn_rd.v | 693 | `1'b0` | `1'b1` | axi | active |
 | M30 | wr | rtl/cpn_wr.v | 504 | `~port_has` | `port_has` | axi | active |
 | M31 | reg | rtl/cpn_reg_fetch.v | 345 | `==` | `!=` | reg | active |
 | M32 | seq | rtl/cpn_seq_tile.v | 163 | `33'd1;` | `33'd2;` | seq | active |
@@ -57,4 +57,4 @@ At most two rows are waived.
 | M38 | seq | rtl/cpn_seq.v | 797 | `pass_drain_mult;` | `pass_drain_mult & ~pass_xpose;` | seq | active |
 | M39 | seq | rtl/cpn_seq_pass_xpose.v | 122 | `factor_sent & ~(` | `~(` | seq | active |
 | M40 | pe | rtl/cpn_ntt.v | 1173 | `.pe_err_range(pe_err_range)` | `.pe_err_range(16'd0)` | fault_pe_range | active |
-| M41 | rd | rtl/cpn_rd_dlv.v | 250 | `(fm_take && \|factor_bad)` | `(fm_take && 1'b0)` | fault_held_const | active |
+| M41 | rd | rtl/cpn_rd_dlv.v | 251 | `(fm_take && \|factor_bad)` | `(fm_take && 1'b0)` | fault_held_const | active |
