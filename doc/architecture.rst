@@ -129,7 +129,9 @@ tile function of the interface specification. An NTT pass packs
 consecutive positions of one row, which never straddle a 128-element tile row.
 A transpose pass reads tile (R, C) of its source matrix as 128 tile rows of
 4 KB, one request per row, split only where a row crosses a 4 KB boundary,
-and lands each request as four 1 KB landing rows. It stages the tile into a
+and lands each request as four 1 KB landing rows. The T3 drain factors are
+read in the same way, a tile row of the destination at a time, and their
+four landing rows go to the drain multiply in order. It stages the tile into a
 cbuf half in linear order (position ``128 r + c``), moves it into tbuf
 transposed, and drains tbuf to block (C, R) of its destination matrix in
 1 KB bursts. Transpose tiles are numbered in row-major order over the source's

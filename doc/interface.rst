@@ -104,6 +104,10 @@ AXI4 manager behaviour
 - A burst never crosses a 4 KB boundary. Fills and drains of on-chip jobs use
   1 KB bursts. Descriptor fetches are two beats and completion records one
   beat.
+- In the transpose passes T0, S2 and T3 every read of elements or factors
+  takes one whole tile row of 128 elements (4 KB) in one burst, or in two
+  where the row crosses a 4 KB boundary. The NTT passes S1 and S3 read in
+  1 KB bursts, and every pass writes in 1 KB bursts.
 - W beats are sent in AW order on each port. The engine may send a W beat
   before its AW has been accepted.
 - Every burst is answered exactly once. The engine takes every R beat and

@@ -170,8 +170,12 @@ Features not built
   checkpoint needs a resume input in ``cpn_seq_tile``, ``cpn_seq_pass_xpose``,
   ``cpn_seq_pass`` and ``cpn_rb``, reissue of diverged write bursts from the
   buffer in ``cpn_wr``, and drain sums kept per burst in ``cpn_chk``.
-- Transpose passes read 4 KB tile rows, but the T3 drain factors are read,
-  and every pass writes, in 1 KB bursts.
+- Transpose passes read their elements and factors, the T3 drain factors
+  included, in 4 KB tile rows, but every pass still writes in 1 KB bursts.
+  A 4 KB write needs the write engine's buffers, its drain multiply's factor
+  staging and stores, its gather, slot table, send path and their lockstep
+  copy to hold 64 beats a burst instead of 16, with the buffers and the
+  factor staging in RAM macros.
 - cbuf can fold a tile parity into its SECDED tag, but the tile bits are not
   driven yet (``cpn_agen``, ``cpn_rd_dlv`` and ``cpn_wr_gather`` must supply
   bit 1 of the tile's slot), so the top level ties them to zero. A stale cbuf
