@@ -70,10 +70,15 @@ Missed targets
      - see the README
      - Missed by ``cpn_chk`` (-256 ps), ``cpn_pe_lane`` (-240 ps at the unit
        run's effort, ``make synth-lane`` meets), ``cpn_seq`` (-180 ps),
+       ``cpn_rd`` (-347 ps before repair, -29 ps by the layout estimate)
        and ``cpn_wr`` (-52 ps before repair, the layout estimate meets with
        12 ps). ``cpn_tbuf`` meets with 0.4 ps before repair and 3 ps by the
-       layout estimate. ``cpn_rd`` met before the 4 KB reads
-       and its ECC were added and was not run again. ``cpn_cbuf`` (8 ps to
+       layout estimate. The worst ``cpn_rd`` paths run from the pass
+       configuration inputs, which the unit constraints bring in at half the
+       period, through the position and layout functions of the block
+       generator into its stage 2 offsets, and from the R IDs into the row
+       queues. The tree before the 4 KB drain factor reads gave -349 ps and
+       -28 ps, so those reads did not cause the miss. ``cpn_cbuf`` (8 ps to
        spare, 15 ps by the layout estimate) and ``cpn_reg`` (10 ps, 30 ps)
        now meet; they missed by 277 ps and 196 ps. In cbuf the transpose move
        is registered before the pairing and the bank commands of a read phase
