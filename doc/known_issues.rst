@@ -35,6 +35,11 @@ Failing tests
        tile sums (NTT_CHECK, kind 4), not by its code (ECC_UNCORR, kind 1),
        because the tile parity of the cbuf SECDED tags is not driven yet
        (see "Features not built").
+   * - ``xpose_replay_overrun``
+     - A double-bit tbuf word in the T0 transpose of a 2^16 job ends OK and
+       exact, but it flags every open tile, so the younger tile repeats its
+       move and drain too. The record gives two retries where the test
+       expects one (see "Weaknesses").
 
 Missed targets
 --------------
