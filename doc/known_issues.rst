@@ -215,6 +215,13 @@ Weaknesses
 - During a resync, a held read that the lockstep did not agree with is
   answered at the gate with zero data. A descriptor fetch answered that way
   has not been checked.
+- The 4 KB drain factor reads made T3 of an inverse coset job slower: 29,824
+  instead of 28,420 cycles at the ports at 2^15 (``decomp_inverse_coset``
+  seed 1) and 54,024 instead of 52,886 at 2^16
+  (``xpose_t3_inverse_coset_order`` seed 1). The drain multiply takes the
+  factor rows in order, and we think the cause is that the memory model
+  interleaves the beats of every open read, so the last 1 KB row of a 4 KB
+  read lands long after its first.
 - Every AR and AW waits three cycles at the release gate, and four when
   requests come back to back.
 - A tbuf ECC error in a transpose pass flags every open tile, so the younger
