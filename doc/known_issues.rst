@@ -35,6 +35,11 @@ Failing tests
        tile sums (NTT_CHECK, kind 4), not by its code (ECC_UNCORR, kind 1),
        because the tile parity of the cbuf SECDED tags is not driven yet
        (see "Features not built").
+   * - ``xpose_replay_overrun``
+     - A double-bit tbuf word in the T0 transpose of a 2^16 job ends OK and
+       exact, but it flags every open tile, so the younger tile repeats its
+       move and drain too. The record gives two retries where the test
+       expects one (see "Weaknesses").
 
 Missed targets
 --------------
@@ -70,10 +75,15 @@ Missed targets
      - see the README
      - Missed by ``cpn_chk`` (-256 ps), ``cpn_pe_lane`` (-240 ps at the unit
        run's effort, ``make synth-lane`` meets), ``cpn_seq`` (-180 ps),
+       ``cpn_rd`` (-347 ps before repair, -29 ps by the layout estimate)
        and ``cpn_wr`` (-52 ps before repair, the layout estimate meets with
        12 ps). ``cpn_tbuf`` meets with 0.4 ps before repair and 3 ps by the
-       layout estimate. ``cpn_rd`` met before the 4 KB reads
-       and its ECC were added and was not run again. ``cpn_cbuf`` (8 ps to
+       layout estimate. The worst ``cpn_rd`` paths run from the pass
+       configuration inputs, which the unit constraints bring in at half the
+       period, through the position and layout functions of the block
+       generator into its stage 2 offsets, and from the R IDs into the row
+       queues. The tree before the 4 KB drain factor reads gave -349 ps and
+       -28 ps, so those reads did not cause the miss. ``cpn_cbuf`` (8 ps to
        spare, 15 ps by the layout estimate) and ``cpn_reg`` (10 ps, 30 ps)
        now meet; they missed by 277 ps and 196 ps. In cbuf the transpose move
        is registered before the pairing and the bank commands of a read phase
@@ -170,8 +180,12 @@ Features not built
   checkpoint needs a resume input in ``cpn_seq_tile``, ``cpn_seq_pass_xpose``,
   ``cpn_seq_pass`` and ``cpn_rb``, reissue of diverged write bursts from the
   buffer in ``cpn_wr``, and drain sums kept per burst in ``cpn_chk``.
-- Transpose passes read 4 KB tile rows, but the T3 drain factors are read,
-  and every pass writes, in 1 KB bursts.
+- Transpose passes read their elements and factors, the T3 drain factors
+  included, in 4 KB tile rows, but every pass still writes in 1 KB bursts.
+  A 4 KB write needs the write engine's buffers, its drain multiply's factor
+  staging and stores, its gather, slot table, send path and their lockstep
+  copy to hold 64 beats a burst instead of 16, with the buffers and the
+  factor staging in RAM macros.
 - cbuf can fold a tile parity into its SECDED tag, but the tile bits are not
   driven yet (``cpn_agen``, ``cpn_rd_dlv`` and ``cpn_wr_gather`` must supply
   bit 1 of the tile's slot), so the top level ties them to zero. A stale cbuf
@@ -201,6 +215,13 @@ Weaknesses
 - During a resync, a held read that the lockstep did not agree with is
   answered at the gate with zero data. A descriptor fetch answered that way
   has not been checked.
+- The 4 KB drain factor reads made T3 of an inverse coset job slower: 29,824
+  instead of 28,420 cycles at the ports at 2^15 (``decomp_inverse_coset``
+  seed 1) and 54,024 instead of 52,886 at 2^16
+  (``xpose_t3_inverse_coset_order`` seed 1). The drain multiply takes the
+  factor rows in order, and we think the cause is that the memory model
+  interleaves the beats of every open read, so the last 1 KB row of a 4 KB
+  read lands long after its first.
 - Every AR and AW waits three cycles at the release gate, and four when
   requests come back to back.
 - A tbuf ECC error in a transpose pass flags every open tile, so the younger
