@@ -193,6 +193,7 @@ class cpn_axi_port;
       end
       mem.check_read(name, burst.address, burst.len + 1);
       mem.note_request(port_index(), 0, burst.address, burst.len + 1);
+      if (monitor != null) monitor.note_burst(port_index(), 0, burst.address, burst.len + 1);
       if (read_busy[burst.id]) fail($sformatf("%s: AR reuses ID %0d with a read outstanding", name, burst.id));
       read_busy[burst.id] = 1;
       reads.push_back(burst);
@@ -215,6 +216,7 @@ class cpn_axi_port;
         burst.delay = rules[i].delay;
       end
       mem.note_request(port_index(), 1, burst.address, burst.len + 1);
+      if (monitor != null) monitor.note_burst(port_index(), 1, burst.address, burst.len + 1);
       if (write_busy[burst.id]) fail($sformatf("%s: AW reuses ID %0d with a write outstanding", name, burst.id));
       write_busy[burst.id] = 1;
       writes.push_back(burst);

@@ -59,6 +59,16 @@ class cpn_pass_monitor;
   longint unsigned stop_first;  // cycle of stop_cause[port][0]
   bit stop_trace_on;
 
+  // BURST SHAPES
+  // Every AR and AW of the job while shapes_on is set, checked against the
+  // areas of its passes at the job's end
+  bit shapes_on;
+  int shape_port[$];
+  bit shape_write[$];
+  longint unsigned shape_address[$];
+  int shape_beats[$];
+  longint unsigned shape_cycle[$];
+
   // Areas follow the pass table: natural output writes the destination in
   // T0, S2 and T3, bit-reversed output in S1 and S3.
   function void start(cpn_desc job_desc);
@@ -91,6 +101,136 @@ class cpn_pass_monitor;
     end
     line_reads.delete();
     factor_reads.delete();
+    shape_port.delete();
+    shape_write.delete();
+    shape_address.delete();
+    shape_beats.delete();
+    shape_cycle.delete();
+  endfunction
+
+  function void note_burst(int port, bit write, longint unsigned address, int beats);
+    if (d == null || !shapes_on) return;
+    shape_port.push_back(port);
+    shape_write.push_back(write);
+    shape_address.push_back(address);
+    shape_beats.push_back(beats);
+    shape_cycle.push_back(cycle);
+  endfunction
+
+  // The chunk a data burst must stay in, by area: a 4 KB tile row for the
+  // transpose passes (T0 source reads, S2 and T3 reads of the odd area, Step 2
+  // factors, T3 drain factors of an inverse coset job and every write of the
+  // even area), 1 KB for S1 and S3 (reads of the even area, writes of the odd
+  // area). Table reads, forward coset factors, descriptors and records get 0.
+  function longint unsigned shape_chunk(bit write, longint unsigned address, output longint unsigned base,
+                                        output string what);
+    base = 0;
+    what = "";
+    if (write) begin
+      if (inside_area(address, write_area[T0])) begin
+        base = write_area[T0];
+        what = "T0, S2 or T3 write";
+        return 4096;
+      end
+      if (inside_area(address, write_area[S1])) begin
+        base = write_area[S1];
+        what = "S1 or S3 write";
+        return 1024;
+      end
+      return 0;
+    end
+    if (inside_area(address, read_area[T0])) begin
+      base = read_area[T0];
+      what = "T0 element read";
+      return 4096;
+    end
+    if (inside_area(address, read_area[S2])) begin
+      base = read_area[S2];
+      what = "S2 or T3 element read";
+      return 4096;
+    end
+    if (inside_area(address, read_area[S1])) begin
+      base = read_area[S1];
+      what = "S1 or S3 element read";
+      return 1024;
+    end
+    if (address >= step2_lo && address < step2_hi) begin
+      base = step2_lo;
+      what = "Step 2 factor read";
+      return 4096;
+    end
+    if (d.coset && d.dir && inside_area(address, d.cst)) begin
+      base = d.cst;
+      what = "T3 drain factor read";
+      return 4096;
+    end
+    return 0;
+  endfunction
+
+  // A burst holds part of one chunk and is cut only at a 4 KB page boundary,
+  // so with a 4 KB aligned base a tile row is one burst of 64 beats and an
+  // NTT pass chunk one of 16. No burst crosses a page.
+  function bit shape_ok(int i, output string rule);
+    longint unsigned address;
+    longint unsigned last;
+    longint unsigned chunk;
+    longint unsigned base;
+    longint unsigned start;
+    string what;
+    address = shape_address[i];
+    last = address + LINE_BYTES * longint'(shape_beats[i]);
+    rule = "";
+    if (address / 4096 != (last - 1) / 4096) begin
+      rule = "crosses a 4 KB boundary";
+      return 0;
+    end
+    chunk = shape_chunk(shape_write[i], address, base, what);
+    if (chunk == 0) return 1;
+    start = base + (address - base) / chunk * chunk;
+    if (last > start + chunk || (address != start && address % 4096 != 0) ||
+        (last != start + chunk && last % 4096 != 0)) begin
+      rule = $sformatf("%s, expected the whole %0d-byte chunk at %h, cut only at 4 KB boundaries", what, chunk,
+                       start);
+      return 0;
+    end
+    return 1;
+  endfunction
+
+  function void check_shapes();
+    int broken;
+    int first;
+    int full[2];
+    int parts[2];
+    string rule;
+    string first_rule;
+    longint unsigned base;
+    string what;
+    if (!shapes_on) return;
+    broken = 0;
+    first = -1;
+    full = '{0, 0};
+    parts = '{0, 0};
+    foreach (shape_address[i]) begin
+      if (!shape_ok(i, rule)) begin
+        if (first < 0) begin
+          first = i;
+          first_rule = rule;
+        end
+        broken++;
+      end
+      case (shape_chunk(shape_write[i], shape_address[i], base, what))
+        4096: if (shape_beats[i] == 64) full[1]++; else parts[1]++;
+        1024: if (shape_beats[i] == 16) full[0]++; else parts[0]++;
+        default: ;
+      endcase
+    end
+    $display("bursts of the job: %0d, 4 KB chunks %0d whole and %0d cut, 1 KB chunks %0d whole and %0d cut, %0d out of shape",
+             shape_address.size(), full[1], parts[1], full[0], parts[0], broken);
+    if (shape_address.size() == 0) fail("no burst of the decomposed job was recorded for the shape check");
+    if (broken > 0)
+      fail($sformatf("%0d of %0d bursts out of shape, first %s of %0d beats at %h on port %0d, cycle %0d: %s", broken,
+                     shape_address.size(), shape_write[first] ? "AW" : "AR", shape_beats[first], shape_address[first],
+                     shape_port[first], shape_cycle[first], first_rule));
   endfunction
 
   function bit inside_area(longint unsigned address, longint unsigned base);
