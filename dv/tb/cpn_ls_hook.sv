@@ -93,6 +93,7 @@ module cpn_ls_pri_hook (
 
   logic live;
   logic [1:0] issuer_live;  // a port issuer holds a block whose first data AR is still to come
+  logic [1:0] fetch_live;  // the same for a descriptor fetch block
   int bit_index;
   int address_lsb;
   string name;
@@ -109,12 +110,19 @@ module cpn_ls_pri_hook (
     issuer_live[1] = cpn_ntt.u_rd.u_issue.g_port[1].u_port.pending &&
         cpn_ntt.u_rd.u_issue.g_port[1].u_port.step_q == StepD0 &&
         cpn_ntt.u_rd.u_issue.g_port[1].u_port.kind_q != KindDf;
+    fetch_live[0] = cpn_ntt.u_rd.u_issue.g_port[0].u_port.pending &&
+        cpn_ntt.u_rd.u_issue.g_port[0].u_port.step_q == StepD0 &&
+        cpn_ntt.u_rd.u_issue.g_port[0].u_port.kind_q == KindDf;
+    fetch_live[1] = cpn_ntt.u_rd.u_issue.g_port[1].u_port.pending &&
+        cpn_ntt.u_rd.u_issue.g_port[1].u_port.step_q == StepD0 &&
+        cpn_ntt.u_rd.u_issue.g_port[1].u_port.kind_q == KindDf;
     case (cpn_tb_pkg::pri_kind)
       0, 1: live = cpn_ntt.u_rd.u_issue.u_addr.req_valid & cpn_ntt.u_rd.u_issue.u_addr.req_live;
       2: live = cpn_ntt.u_wr.u_addr.req_valid & cpn_ntt.u_wr.u_addr.req_live;
       3: live = cpn_ntt.u_seq.busy;
       4: live = |issuer_live;
       5: live = cpn_ntt.u_wr.u_send.burst_valid & ~cpn_ntt.u_wr.u_send.send_step;
+      6: live = |fetch_live;
       default: live = 1'b0;
     endcase
   end
@@ -171,9 +179,9 @@ module cpn_ls_pri_hook (
           cpn_ntt.u_seq.state[bit_index] ^= 1'b1;
           name = "u_seq.state";
         end
-        4: begin
+        4, 6: begin
           bit_index = $urandom_range(28, 47);
-          if (issuer_live[0]) begin
+          if (cpn_tb_pkg::pri_kind == 4 ? issuer_live[0] : fetch_live[0]) begin
             cpn_ntt.u_rd.u_issue.g_port[0].u_port.addr_q[bit_index] ^= 1'b1;
             cpn_tb_pkg::pri_wrong_addr = cpn_ntt.u_rd.u_issue.g_port[0].u_port.addr_q;
             cpn_tb_pkg::pri_wrong_port = 0;
@@ -212,7 +220,7 @@ module cpn_ls_pri_hook (
   logic [1:0] offered;
   logic [1:0] taken;
   always_comb begin
-    if (cpn_tb_pkg::pri_kind == 4) begin
+    if (cpn_tb_pkg::pri_kind == 4 || cpn_tb_pkg::pri_kind == 6) begin
       offered[0] = cpn_ntt.rd_m0_arvalid && cpn_ntt.m0_araddr == cpn_tb_pkg::pri_wrong_addr[47:0];
       offered[1] = cpn_ntt.rd_m1_arvalid && cpn_ntt.m1_araddr == cpn_tb_pkg::pri_wrong_addr[47:0];
       taken[0] = cpn_ntt.m0_arvalid && cpn_ntt.m0_arready && cpn_ntt.m0_araddr == cpn_tb_pkg::pri_wrong_addr[47:0];

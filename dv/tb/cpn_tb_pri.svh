@@ -2,14 +2,14 @@
   bit pri_armed;  // set by a test, cleared by the hook when it flips
   // 0 read beat counter, 1 read burst address, 2 write burst address, 3 sequencer state, 4 read
   // issuer address (a port issuer's block, after the block generator), 5 write send address (the
-  // send register, after the burst contexts)
+  // send register, after the burst contexts), 6 descriptor fetch address (a port issuer's fetch block)
   int unsigned pri_kind;
   longint unsigned pri_after;  // earliest cycle of the flip
   int unsigned pri_forced;  // flips applied
   longint unsigned pri_forced_cycle;
-  longint unsigned pri_wrong_addr;  // kinds 4 and 5: the address the upset request carries
+  longint unsigned pri_wrong_addr;  // kinds 4 to 6: the address the upset request carries
   int unsigned pri_wrong_port;
-  bit pri_watch;  // kinds 4 and 5: the upset request is being watched for
+  bit pri_watch;  // kinds 4 to 6: the upset request is being watched for
   int unsigned pri_wrong_offered;  // cycles the engine offered it to the release gate
   int unsigned pri_wrong_taken;  // times the port took it
   int unsigned pri_bit_lo = 0;  // address bits the hook may flip (kinds 1 and 2)

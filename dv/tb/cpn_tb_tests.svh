@@ -79,7 +79,7 @@ class cpn_tests;
       "lockstep_w_order": lockstep_w_order();
       "lockstep_addr_gate": lockstep_addr_gate();
       "lockstep_issuer_addr": lockstep_issuer_addr();
-      "lockstep_addr_pass": lockstep_addr_pass();
+      "lockstep_addr_pass": lockstep_addr_pass(0);
       "lockstep_mid_drain": lockstep_mid_drain();
       "fault_soak": fault_soak(0);
       "fault_soak_bp": fault_soak(1);
@@ -93,6 +93,13 @@ class cpn_tests;
       "table_double_batch": table_double_batch();
       "table_double_s3": table_double_s3();
       "table_single_many": table_single_many();
+
+      // LOCKSTEP RECOVERY COST AND RESYNC CORNERS
+      "lockstep_cost_batch": lockstep_cost_batch();
+      "lockstep_cost_pass": lockstep_cost_pass();
+      "lockstep_addr_pass_end": lockstep_addr_pass(1);
+      "lockstep_fetch_gate": lockstep_fetch_gate();
+      "lockstep_soft_reset_owed": lockstep_soft_reset_owed();
       default: fail($sformatf("no test named '%s'", name));
     endcase
   endtask
@@ -1436,6 +1443,7 @@ class cpn_tests;
   task check_watched(cpn_job record);
     env.check_next();
     env.passes.report(record.submit_cycle);
+    env.passes.check_shapes();
   endtask
 
   // Waits until reads show the pass under way; 0 when the record came first
@@ -1550,6 +1558,7 @@ class cpn_tests;
     env.traffic(30, 20, 5, 1);
     order = plusarg("ORDER", -1);
     budget = 0;
+    env.passes.shapes_on = 1;
     for (int o = 0; o < 2; o++) begin
       if (order >= 0 && o != order) continue;
       d = job(o, plusarg("LOG_N", 15), 1, 1, 1, o);
@@ -1866,10 +1875,12 @@ class cpn_tests;
     foreach (record.expected[j]) record.expected[j] = row[bit_reverse(j, LogN)];
     env.mem.allow(d.dst, d.dst_bytes);
     env.mem.allow(d.scr, d.dst_bytes);
+    env.passes.start(d);
+    env.passes.shapes_on = 1;
     env.ring.push(d, 1);
     record.submit_cycle = env.ring.doorbell_cycle;
     env.pending.push_back(record);
-    env.check_next();
+    check_watched(record);
     env.finish();
   endtask
 
@@ -1877,4 +1888,5 @@ class cpn_tests;
   `include "cpn_tb_tests_fault.svh"
   `include "cpn_tb_tests_table.svh"
   `include "cpn_tb_tests_table_ecc.svh"
+  `include "cpn_tb_tests_resync.svh"
 endclass

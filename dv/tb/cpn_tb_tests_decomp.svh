@@ -2,6 +2,7 @@
   localparam int FAULT_CBUF = 0;  // two bits of a cbuf word
   localparam int FAULT_TBUF = 1;  // two bits of a tbuf word
   localparam int FAULT_LOCKSTEP = 2;  // one compared primary bit, late in a drain
+  localparam int FAULT_LOCKSTEP_MID = 3;  // one compared primary bit, 1,000 to 5,000 cycles into the pass
   localparam longint unsigned XPOSE_TILE_BYTES = ELEM_BYTES * 128 * 128;
 
   // Places one fault of the given kind while the pass runs; 0 when the pass
@@ -9,35 +10,28 @@
   task inject_in_pass(int kind, int pass, cpn_job record, output bit injected);
     bit seen;
     longint unsigned limit;
-    int unsigned forced_before;
-    int unsigned mismatches;
     longint unsigned staged;
     injected = 0;
     wait_pass(pass, record, seen);
     if (!seen) return;
 
-    if (kind == FAULT_LOCKSTEP) begin
+    if (kind == FAULT_LOCKSTEP || kind == FAULT_LOCKSTEP_MID) begin
       limit = cycle + env.record_limit(record.d);
-      while (env.passes.write_bytes[pass] % XPOSE_TILE_BYTES < XPOSE_TILE_BYTES * 7 / 8 &&
-             env.passes.current == pass && !env.record_written() && cycle < limit)
-        @(posedge env.ctl.clk);
+      if (kind == FAULT_LOCKSTEP) begin
+        while (env.passes.write_bytes[pass] % XPOSE_TILE_BYTES < XPOSE_TILE_BYTES * 7 / 8 &&
+               env.passes.current == pass && !env.record_written() && cycle < limit)
+          @(posedge env.ctl.clk);
+      end else begin
+        limit = cycle + $urandom_range(1_000, 5_000);
+        while (env.passes.current == pass && !env.record_written() && cycle < limit) @(posedge env.ctl.clk);
+      end
       if (env.passes.current != pass || env.record_written()) begin
-        $display("[%0d] pass %s ended before a drain was seven eighths done, nothing injected", cycle,
-                 env.passes.names[pass]);
+        $display("[%0d] pass %s ended before the flip was due, nothing injected", cycle, env.passes.names[pass]);
         return;
       end
-      forced_before = ls_forced;
-      mismatches = ls_mismatches;
-      env.fault.arm_lockstep(cycle, 1);
-      repeat (2) @(negedge env.ctl.clk);
-      injected = ls_forced != forced_before;
-      if (!injected) fail("the lockstep hook did not fire");
-      repeat (8) @(posedge env.ctl.clk);
-      if (injected && ls_mismatches == mismatches)
-        fail($sformatf("compared output bit %0d flipped at cycle %0d, no mismatch within 8 cycles", ls_bit,
-                       ls_forced_cycle));
-      $display("[%0d] fault: lockstep bit flipped with %0d KB of %s written", cycle,
-               env.passes.write_bytes[pass] / 1024, env.passes.names[pass]);
+      flip_shadow_output(injected);
+      $display("[%0d] fault: lockstep bit flipped with %0d KB of %s read and %0d KB written", cycle,
+               env.passes.read_bytes[pass] / 1024, env.passes.names[pass], env.passes.write_bytes[pass] / 1024);
       return;
     end
 
@@ -56,6 +50,23 @@
     if (injected && env.passes.current != pass)
       fail($sformatf("the flipped word was read in pass %s, not %s", env.passes.names[env.passes.current],
                      env.passes.names[pass]));
+  endtask
+
+  // One compared output bit of the primary flipped in the shadow's view, which
+  // must raise a mismatch within 8 cycles
+  task flip_shadow_output(output bit injected);
+    int unsigned forced_before;
+    int unsigned mismatches;
+    forced_before = ls_forced;
+    mismatches = ls_mismatches;
+    env.fault.arm_lockstep(cycle, 1);
+    repeat (2) @(negedge env.ctl.clk);
+    injected = ls_forced != forced_before;
+    if (!injected) fail("the lockstep hook did not fire");
+    repeat (8) @(posedge env.ctl.clk);
+    if (injected && ls_mismatches == mismatches)
+      fail($sformatf("compared output bit %0d flipped at cycle %0d, no mismatch within 8 cycles", ls_bit,
+                     ls_forced_cycle));
   endtask
 
   // Two bits of one random word at a time, until a flipped word is read while
@@ -95,6 +106,7 @@
                     output longint signed added);
     cpn_desc d;
     cpn_job first;
+    cpn_error_record entries[$];
     int records;
     bit [15:0] kinds;
     bit injected;
@@ -116,7 +128,14 @@
     inject_in_pass(kind, pass, faulty, injected);
     faulty.fault = injected;
     check_watched(faulty);
-    env.drain_error_records(records, kinds);
+    if (kind == FAULT_LOCKSTEP || kind == FAULT_LOCKSTEP_MID) begin
+      pop_error_records(entries);
+      records = entries.size();
+      kinds = '0;
+      foreach (entries[i]) kinds[entries[i].kind] = 1'b1;
+    end else begin
+      env.drain_error_records(records, kinds);
+    end
     tally.note(faulty, injected, env.count_wrong(faulty), records);
     fault_cycles = faulty.done_cycle - faulty.submit_cycle;
     added = longint'(fault_cycles) - longint'(clean_cycles);
@@ -133,11 +152,8 @@
     end
     $display("PERF one detected error, %s, 2^%0d forward, latency 200, stall 10 %%: %0d cycles clean, %0d with the error, %0d added, limit %0d",
              what, clean.log_n, clean_cycles, fault_cycles, added, ERROR_CYCLES);
-    if (kind == FAULT_LOCKSTEP) begin
-      if (flags != 16'h1 << CPN_EF_LOCKSTEP || faulty.record[CPN_C_CORRECTED_LSB+:32] != 0 || records != 1 ||
-          kinds != 16'h1 << CPN_EF_LOCKSTEP)
-        fail($sformatf("%s: record flags %h, corrected %0d, %0d error records of kinds %h, expected flags %h, no correction and one LOCKSTEP error record",
-                       what, flags, faulty.record[CPN_C_CORRECTED_LSB+:32], records, kinds, 16'h1 << CPN_EF_LOCKSTEP));
+    if (kind == FAULT_LOCKSTEP || kind == FAULT_LOCKSTEP_MID) begin
+      expect_lockstep_entry(faulty, entries, pass + 1, what);
     end else begin
       expect_counts(faulty, 1, 0, 16'h1 << CPN_EF_ECC_UNCORR, what, TILE_CHECK_FLAGS);
     end

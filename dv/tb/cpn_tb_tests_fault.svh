@@ -11,13 +11,14 @@
       "SLVERR on B",
       "DECERR on B"
   };
-  string primary_registers[6] = '{
+  string primary_registers[7] = '{
       "read beat counter",
       "read burst address",
       "write burst address",
       "sequencer state",
       "read issuer address",
-      "write send address"
+      "write send address",
+      "descriptor fetch address"
   };
 
   task start_log();
@@ -626,11 +627,14 @@
   // Write burst address flipped in one pass of a decomposed 2^15 job (+PASS,
   // 0 T0 to 4 T3, S1 unless given), at an address bit of 32 or above, which
   // takes the burst outside every area the job may write. The release gate
-  // must hold the upset burst, so its address never reaches AW. A soft reset
-  // then ends the job, which keeps the case short, and the next jobs are exact.
-  task lockstep_addr_pass();
+  // must hold the upset burst, so its address never reaches AW. Without
+  // to_end a soft reset then ends the job, which keeps the case short, and the
+  // next jobs are exact. With to_end the recovery runs to the job's record,
+  // which must say OK with exact data and one LOCKSTEP error record.
+  task lockstep_addr_pass(bit to_end);
     cpn_desc d;
     cpn_job record;
+    cpn_error_record records[$];
     int pass;
     int unsigned misplaced;
     bit seen;
@@ -642,6 +646,7 @@
     d = job(0, 15, 1, 0, 0, 0);
     set_watchdog(env.record_limit(d) + 400_000);
     submit_watched(d, record);
+    record.extra_cycles = ERROR_CYCLES;
     wait_pass(pass, record, seen);
     if (!seen) abandon($sformatf("pass %s was not seen before the record", env.passes.names[pass]));
     requests.clear();
@@ -655,13 +660,26 @@
       fail($sformatf("the flip came in pass %s, not in %s", env.passes.names[env.passes.current],
                      env.passes.names[pass]));
     if (pri_misplaced != misplaced) fail("the flip did not land on the write burst address alone");
-    repeat (400) @(posedge env.ctl.clk);
+    if (to_end) begin
+      record.fault = 1;
+      check_watched(record);
+    end else begin
+      repeat (400) @(posedge env.ctl.clk);
+    end
     requests.on = 0;
     if (requests.writes.exists(pri_addr_after))
       fail($sformatf("the upset write burst went out: AW at %h (flipped from %h)", pri_addr_after, pri_addr_before));
     $display("[%0d] write burst address %h flipped to %h in pass %s, held at the gate", cycle, pri_addr_before,
              pri_addr_after, env.passes.names[pass]);
-    soft_reset_clears($sformatf("%0d cycles after the lockstep mismatch", cycle - ls_mismatch_cycle));
+    if (to_end) begin
+      // The burst may still belong to the pass before, whose drain overlaps this one's first reads.
+      if (pass > 0 && !env.passes.inside_area(pri_addr_before, env.passes.write_area[pass])) pass--;
+      pop_error_records(records);
+      expect_lockstep_entry(record, records, pass + 1,
+                            $sformatf("write address flip in a %s burst", env.passes.names[pass]));
+    end else begin
+      soft_reset_clears($sformatf("%0d cycles after the lockstep mismatch", cycle - ls_mismatch_cycle));
+    end
     env.expect_idle("after a write address flip in a decomposed pass");
     env.run_job(job(2, 10, 4, 1, 1, 0));
     env.finish();

@@ -1,0 +1,238 @@
+  // LOCKSTEP RECOVERY COST AND RESYNC CORNERS
+
+  // One LOCKSTEP error record of the job, not final, in the given pass (0
+  // on-chip, 1 T0 to 5 T3), and LOCKSTEP alone in the record's flags
+  function void expect_lockstep_entry(cpn_job record, cpn_error_record records[$], int pass, string what);
+    bit [15:0] flags;
+    flags = record.record[CPN_C_FLAGS_LSB+:16];
+    if (flags != 16'h1 << CPN_EF_LOCKSTEP || record.record[CPN_C_CORRECTED_LSB+:32] != 0)
+      fail($sformatf("%s: record flags %h, corrected %0d, expected flags %h and no correction", what, flags,
+                     record.record[CPN_C_CORRECTED_LSB+:32], 16'h1 << CPN_EF_LOCKSTEP));
+    if (records.size() != 1) begin
+      fail($sformatf("%s: %0d error records, expected one LOCKSTEP record", what, records.size()));
+      return;
+    end
+    if (records[0].tag != record.d.tag || records[0].index != 32'(record.d.ring_index) ||
+        records[0].kind != CPN_EF_LOCKSTEP || records[0].pass != 4'(pass) || records[0].final_record)
+      fail($sformatf("%s: error record (%s), expected tag %h kind %0d pass %0d index %0d final 0", what,
+                     records[0].show(), record.d.tag, CPN_EF_LOCKSTEP, pass, record.d.ring_index));
+  endfunction
+
+  // The first AW of the recorded requests from index on that writes inside
+  // [low, high); its index, or -1
+  function int first_write_inside(int from, longint unsigned low, longint unsigned high);
+    for (int i = from; i < env.mem.requested_address.size(); i++)
+      if (env.mem.requested_write[i] && env.mem.requested_address[i] >= low && env.mem.requested_address[i] < high)
+        return i;
+    return -1;
+  endfunction
+
+  // An 8 x 2^14 forward batch at 200 cycles of latency, clean and then again
+  // on the same buffers with one divergence while tile 4 or 5 computes: a
+  // compared output bit in the shadow's view, or with +SIDE=1 the primary's
+  // sequencer state. Tile 3's first drain write marks the start of tile 4.
+  task lockstep_cost_batch();
+    cpn_desc clean;
+    cpn_desc d;
+    cpn_job first;
+    cpn_job second;
+    cpn_error_record records[$];
+    longint unsigned row_bytes;
+    longint unsigned clean_cycles;
+    longint unsigned tile4_start;
+    longint unsigned delay;
+    longint unsigned limit;
+    longint signed added;
+    int scanned;
+    int found;
+    int side;
+    bit injected;
+    if (!hooks_ready()) return;
+    side = plusarg("SIDE", 0);
+    boot();
+    env.traffic(200, 0, 0, 0);
+    clean = job(0, 14, 8, 0, 0, 0);
+    set_watchdog(3 * env.record_limit(clean));
+    env.submit(clean, 1, first);
+    env.check_next();
+    clean_cycles = first.done_cycle - first.submit_cycle;
+
+    // Same buffers and shape, so only the divergence differs
+    d = new clean;
+    d.tag = ~clean.tag;
+    row_bytes = ELEM_BYTES << d.log_n;
+    env.mem.clear_requests();
+    env.mem.record_on = 1;
+    env.submit(d, 1, second);
+    second.extra_cycles = ERROR_CYCLES;
+    limit = cycle + env.record_limit(d);
+    scanned = 0;
+    found = -1;
+    while (found < 0 && !env.record_written() && cycle < limit) begin
+      repeat (16) @(posedge env.ctl.clk);
+      found = first_write_inside(scanned, d.dst + 3 * row_bytes, d.dst + 4 * row_bytes);
+      scanned = env.mem.requested_address.size();
+    end
+    env.mem.record_on = 0;
+    if (found < 0) abandon("no drain write of tile 3 was seen before the record");
+    tile4_start = env.mem.requested_cycle[found];
+    delay = $urandom_range(500, 2 * TILE_CYCLES - 1_000);
+    while (cycle < tile4_start + delay) @(posedge env.ctl.clk);
+    $display("[%0d] divergence due %0d cycles after tile 3's first drain write, in tile %0d", cycle, delay,
+             delay < TILE_CYCLES ? 4 : 5);
+    if (side == 0) begin
+      flip_shadow_output(injected);
+    end else begin
+      diverge_primary(3, env.record_limit(d), injected);
+    end
+    if (!injected || env.record_written()) abandon("no divergence while the batch ran");
+    second.fault = 1;
+    env.check_next();
+    pop_error_records(records);
+    if (records.size() > 0) $display("[%0d] LOCKSTEP record names tile %0d, retry %0d", cycle, records[0].tile,
+                                     records[0].retry);
+    expect_lockstep_entry(second, records, 0, "divergence in tile 4 or 5 of an 8 x 2^14 batch");
+    added = longint'(second.done_cycle - second.submit_cycle) - longint'(clean_cycles);
+    $display("PERF one lockstep mismatch in tile %0d of an 8 x 2^14 forward batch, latency 200: %0d cycles clean, %0d added, limit %0d",
+             delay < TILE_CYCLES ? 4 : 5, clean_cycles, added, ERROR_CYCLES);
+    if (added > longint'(ERROR_CYCLES))
+      fail($sformatf("one lockstep mismatch added %0d cycles, over the limit of %0d", added, ERROR_CYCLES));
+    env.expect_idle("after a lockstep mismatch in a batch");
+    env.finish();
+  endtask
+
+  // One compared output bit flipped in the shadow's view 1,000 to 5,000
+  // cycles into S1 (+PASS=1) or S3 (+PASS=3) of a 2^15 forward job, against a
+  // clean run of the same job
+  task lockstep_cost_pass();
+    cpn_fault_tally tally;
+    cpn_job faulty;
+    longint signed added;
+    int pass;
+    if (!hooks_ready()) return;
+    pass = plusarg("PASS", cpn_pass_monitor::S1);
+    if (pass != cpn_pass_monitor::S1 && pass != cpn_pass_monitor::S3) begin
+      fail($sformatf("+PASS=%0d is not an NTT pass (1 for S1, 3 for S3)", pass));
+      return;
+    end
+    tally = new($sformatf("lockstep_cost_pass %s", env.passes.names[pass]));
+    boot_wide();
+    env.traffic(200, 0, 10, 1);
+    measure_cost($sformatf("lockstep mismatch in %s", env.passes.names[pass]), tally,
+                 job($urandom_range(3), plusarg("LOG_N", 15), 1, 0, 0, 0), FAULT_LOCKSTEP_MID, pass, faulty, added);
+    env.passes.watched = -1;
+    tally.report();
+    env.finish();
+  endtask
+
+  // Two descriptors in the ring. One high address bit of the second one's
+  // fetch is flipped in the primary's port issuer, so the release gate holds
+  // that AR, the lockstep mismatches and the gate answers the held fetch
+  // itself. The upset AR must never leave a port, both jobs must end OK and
+  // exact in ring order, and exactly one LOCKSTEP error record must name one
+  // of them, the job whose record carries LOCKSTEP while the other is clean.
+  task lockstep_fetch_gate();
+    cpn_desc first;
+    cpn_desc second;
+    cpn_job first_record;
+    cpn_job second_record;
+    cpn_job named;
+    cpn_job other;
+    cpn_error_record records[$];
+    longint unsigned slot;
+    longint unsigned limit;
+    longint unsigned flipped;
+    bit fetched;
+    bit fired;
+    boot();
+    env.traffic(40, 20, 10, 1);
+    set_watchdog(1_000_000);
+    first = job(0, 12, 2, 0, 0, 0);
+    second = job(1, 11, 2, 1, 1, 1);
+    env.mem.clear_requests();
+    env.mem.record_on = 1;
+    env.submit(first, 0, first_record);
+    env.submit(second, 1, second_record);
+    first_record.extra_cycles = ERROR_CYCLES;
+    second_record.extra_cycles = ERROR_CYCLES;
+    slot = env.ring.dring_base + 128 * longint'(second.ring_index);
+
+    // The hook is armed once the first fetch has left its port, so that the
+    // flip lands on the second.
+    limit = cycle + 20_000;
+    fetched = 0;
+    while (!fetched && cycle < limit) begin
+      @(posedge env.ctl.clk);
+      foreach (env.mem.requested_address[i])
+        if (!env.mem.requested_write[i] && env.mem.requested_address[i] == slot - 128) fetched = 1;
+    end
+    env.mem.record_on = 0;
+    if (!fetched) abandon("the first descriptor was not fetched");
+    diverge_primary(6, env.record_limit(first) + env.record_limit(second), fired, 2_000);
+    pri_watch = 0;
+    if (!fired) abandon("no descriptor fetch was upset");
+    flipped = pri_wrong_addr ^ slot;
+    if ($countones(flipped) != 1 || flipped[27:0] != 0)
+      fail($sformatf("the upset fetch to %h was not the second descriptor's, at %h", pri_wrong_addr, slot));
+    $display("[%0d] fetch of descriptor %0d upset to %h, held %0d cycles at the gate, %s", cycle, second.ring_index,
+             pri_wrong_addr, pri_wrong_offered, env.record_written() ? "after the first record" : "while job 0 runs");
+    first_record.fault = 1;
+    first_record.may_mask = 1;
+    second_record.fault = 1;
+    second_record.may_mask = 1;
+    env.check_next();
+    env.check_next();
+    if (pri_wrong_offered == 0) fail($sformatf("the upset fetch to %h never reached the release gate", pri_wrong_addr));
+    if (pri_wrong_taken != 0)
+      fail($sformatf("the upset fetch to %h left the port %0d times", pri_wrong_addr, pri_wrong_taken));
+    pop_error_records(records);
+    if (records.size() != 1) begin
+      fail($sformatf("%0d error records after one upset fetch, expected one LOCKSTEP record", records.size()));
+    end else begin
+      named = records[0].index == 32'(second.ring_index) ? second_record : first_record;
+      other = named == first_record ? second_record : first_record;
+      $display("[%0d] the LOCKSTEP record names job %0d (%s)", cycle, named.d.ring_index, records[0].show());
+      expect_lockstep_entry(named, records, 0, "upset descriptor fetch");
+      if (other.record[CPN_C_FLAGS_LSB+:16] != 0 || other.record[CPN_C_RETRIES_LSB+:32] != 0)
+        fail($sformatf("job %0d without the LOCKSTEP record shows flags %h and retries %0d", other.d.ring_index,
+                       other.record[CPN_C_FLAGS_LSB+:16], other.record[CPN_C_RETRIES_LSB+:32]));
+    end
+    env.expect_idle("after an upset descriptor fetch");
+    env.run_job(job(2, 10, 4, 0, 1, 0));
+    env.finish();
+  endtask
+
+  // A soft reset written as soon as a lockstep mismatch is seen, while drain
+  // bursts still owe W beats and B responses (B on the destination held 400
+  // cycles), so the resync and the reset both finish the same bursts. The
+  // engine must end idle with every burst answered once, and the next jobs
+  // are exact.
+  task lockstep_soft_reset_owed();
+    cpn_desc d;
+    cpn_job record;
+    cpn_err_rule slow;
+    longint unsigned limit;
+    int unsigned mismatches;
+    bit injected;
+    boot();
+    env.traffic(40, 20, 20, 1);
+    d = job(1, 14, 3, 0, 0, 1);
+    slow = env.add_error(1, d.dst, d.dst + d.dst_bytes, CPN_RESP_OKAY, 0, -1);
+    slow.delay = 400;
+    set_watchdog(env.record_limit(d) + 400_000);
+    env.submit(d, 1, record);
+    limit = cycle + env.record_limit(d);
+    while (!(w_beats_owed() && b_owed()) && !env.record_written() && cycle < limit) @(posedge env.ctl.clk);
+    if (env.record_written() || cycle >= limit) abandon("no drain with W beats and B responses owed before the record");
+    mismatches = ls_mismatches;
+    flip_shadow_output(injected);
+    if (!injected || ls_mismatches == mismatches) abandon("no lockstep mismatch while the drain was owed");
+    if (!b_owed()) fail("every B was answered before the soft reset could meet the resync");
+    soft_reset_clears($sformatf("%0d cycles after the lockstep mismatch, with B responses owed",
+                                cycle - ls_mismatch_cycle));
+    env.expect_idle("after a soft reset during a resync");
+    mismatches = ls_mismatches;
+    run_next_jobs();
+    if (ls_mismatches != mismatches) fail("lockstep mismatch in the jobs after the soft reset");
+    env.finish();
+  endtask
