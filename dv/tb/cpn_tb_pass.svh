@@ -205,6 +205,7 @@ class cpn_pass_monitor;
     string first_rule;
     longint unsigned base;
     string what;
+    int broken_by[string];
     if (!shapes_on) return;
     broken = 0;
     first = -1;
@@ -223,9 +224,15 @@ class cpn_pass_monitor;
         1024: if (shape_beats[i] == 16) full[0]++; else parts[0]++;
         default: ;
       endcase
+      if (rule != "") begin
+        if (what == "") what = "other";
+        if (broken_by.exists(what)) broken_by[what]++;
+        else broken_by[what] = 1;
+      end
     end
     $display("bursts of the job: %0d, 4 KB chunks %0d whole and %0d cut, 1 KB chunks %0d whole and %0d cut, %0d out of shape",
              shape_address.size(), full[1], parts[1], full[0], parts[0], broken);
+    foreach (broken_by[kind]) $display("bursts out of shape: %0d of %s", broken_by[kind], kind);
     if (shape_address.size() == 0) fail("no burst of the decomposed job was recorded for the shape check");
     if (broken > 0)
       fail($sformatf("%0d of %0d bursts out of shape, first %s of %0d beats at %h on port %0d, cycle %0d: %s", broken,

@@ -1807,6 +1807,7 @@ class cpn_tests;
     elem_t powers[];
     longint unsigned step2;
     int tile;
+    bit misalign;
     boot();
     env.traffic(30, 10, 5, 1);
 
@@ -1849,12 +1850,14 @@ class cpn_tests;
     d.tag = 16'($urandom);
     d.src_bytes = ELEM_BYTES * longint'(Size);
     d.dst_bytes = d.src_bytes;
-    d.src = env.alloc(d.src_bytes);
-    d.dst = env.alloc(d.dst_bytes);
-    d.scr = env.alloc(d.dst_bytes);
+    // +ALIGN=1 puts the bases on 4 KB pages, so that the shape check sees whole tile rows.
+    misalign = plusarg("ALIGN", 0) == 0;
+    d.src = env.alloc(d.src_bytes, misalign);
+    d.dst = env.alloc(d.dst_bytes, misalign);
+    d.scr = env.alloc(d.dst_bytes, misalign);
     step2 = 64'd262144;
     d.twd_bytes = step2 + ELEM_BYTES * longint'(Size);
-    d.twd = env.alloc(d.twd_bytes);
+    d.twd = env.alloc(d.twd_bytes, misalign);
     source = new[Size];
     foreach (source[i]) source[i] = random_below(p);
     env.mem.write_elems(d.src, source);
