@@ -39,7 +39,9 @@ case (see the tile commit and replay protocol, "Cases for simulation").
      - high
      - Stop issuing, finish every accepted burst, then restore from the
        checkpoint. Slot and ID state stay outside the resync.
-     - make model: tile_commit, lockstep_mid_drain
+     - make model: tile_commit, lockstep_mid_drain, lockstep_soft_reset_owed,
+       lockstep_addr_pass_end and lockstep_fetch_gate (both fail, see known
+       issues)
    * - Table validity is never cleared, so a table hit by SLVERR, a transpose,
        a context rewrite or a reused base is used again.
      - high
@@ -83,7 +85,9 @@ case (see the tile commit and replay protocol, "Cases for simulation").
      - medium
      - Tiles drain after compute except the last. A draining tile keeps its
        buffer and check result and reissues only unanswered bursts.
-     - perf_batch8, planned: test_lockstep_drain_cost
+     - perf_batch8, lockstep_cost_batch and lockstep_cost_pass (a mismatch
+       in tile 4 or 5 of a batch, in S1 and in S3, all fail, see known
+       issues), planned: test_lockstep_drain_cost
    * - A transpose tile replay rereads 1 MB and overruns the rollback limit.
      - medium
      - The staged cbuf half is kept until commit, and a clean staging repeats

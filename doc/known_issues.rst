@@ -29,6 +29,43 @@ Failing tests
      - A lockstep mismatch late in an S2 drain of a 2^15 job ends OK, but the
        resync restarts the whole job from its descriptor, which adds 54,902
        cycles against 14,836.
+   * - ``lockstep_cost_batch``
+     - A lockstep mismatch while tile 4 or 5 of an 8 x 2^14 forward batch
+       computes (latency 200) ends OK and exact, but the resync restarts the
+       job from its descriptor. Seed 1 (shadow output bit 8 flipped 2,255
+       cycles after tile 3's first drain write, in tile 4) adds 38,115 cycles
+       against the limit of 14,836. Seed 2 (``+SIDE=1``, primary sequencer
+       state bit 2 flipped at cycle 107,541, 6,344 cycles after tile 3's
+       first drain write) fails ``drain_after_final`` of ``cpn_seq_sva`` in
+       both the primary and the shadow from cycle 118,628 on, after the
+       restart, and the simulator stops at its tenth error.
+   * - ``lockstep_cost_pass``
+     - A lockstep mismatch (shadow output bit 8) in S1 (seed 1, 308 KB into
+       the pass) or S3 (seed 2) of a 2^15 forward job ends OK and exact, but
+       the restart from the descriptor adds 21,747 and 68,152 cycles against
+       14,836, and the LOCKSTEP error record carries ``PASS`` 0 (on-chip
+       job) where the pass was S1 (2) or S3 (4).
+   * - ``lockstep_addr_pass_end``
+     - The write address flip in T0 of a 2^15 job, run to its end, ends OK
+       and exact and the flipped burst never reaches AW, but the LOCKSTEP
+       error record (tag 9003, index 0) carries ``PASS`` 0 where the
+       flipped burst was a T0 write (1).
+   * - ``lockstep_fetch_gate``
+     - The second descriptor's fetch, upset in the primary's port issuer
+       (address bit 42) while job 0 runs, is held at the release gate and
+       answered there with zero data during the resync. The engine then runs
+       that zero descriptor: job 1 (inverse coset 2 x 2^11) ends BAD_DESC
+       with tag 0 and flags 0x1000, with a final DESC error record for index
+       1, instead of OK with its own tag, and is never run. Job 0 restarts
+       and ends OK and exact with its LOCKSTEP record.
+   * - ``decomp_inverse_coset``, ``decomp_smoke``
+     - The burst shape check fails, because the T0, S2 and T3 writes and the
+       T3 drain factor reads still use 1 KB bursts. Seed 1 of
+       ``decomp_inverse_coset`` (bases inside a page) has 4,096 of 12,042
+       bursts out of shape, the first an AW of 16 beats at the destination
+       base. ``decomp_smoke`` seed 2 (bases on 4 KB pages) reads every tile
+       row in one burst of 64 beats, but writes 3,072 bursts of 16 beats.
+       The data of both is exact.
    * - ``ecc_stale_tile``
      - A stale cbuf word of tile 0 read by tile 2 (2^14 forward batch of
        three) ends OK and exact after one replay, but it is caught by the
@@ -61,9 +98,11 @@ Missed targets
        open read. Each AR waits three cycles at the release gate. The figure
        was 72,463 cycles before the tbuf write queues.
    * - One detected error, ``make test`` (``fault_cost_transpose`` seed 1,
-       ``xpose_s2_lockstep_reread``)
+       ``xpose_s2_lockstep_reread``), ``make regress``
+       (``lockstep_cost_batch``, ``lockstep_cost_pass``)
      - 14,836 cycles
-     - 15,658 (S2 staging), 54,902 (lockstep resync)
+     - 15,658 (S2 staging), 54,902 (lockstep resync in S2), 38,115 (tile 4
+       of a batch), 21,747 (S1), 68,152 (S3)
      - See the failing tests above.
    * - Timing at 533 MHz, ``make synth-unit-<unit>``
      - no failing path
@@ -166,12 +205,14 @@ Features not built
   - A held write whose ID was upset is answered OKAY at the gate with that
     ID. No test upsets an ID.
 - A lockstep resync restarts the job from its kept descriptor, not from the
-  last committed tile, so it can cost up to a whole job. A restore from the
+  last committed tile, so it can cost up to a whole job
+  (``lockstep_cost_batch``, ``lockstep_cost_pass``). A restore from the
   checkpoint needs a resume input in ``cpn_seq_tile``, ``cpn_seq_pass_xpose``,
   ``cpn_seq_pass`` and ``cpn_rb``, reissue of diverged write bursts from the
   buffer in ``cpn_wr``, and drain sums kept per burst in ``cpn_chk``.
 - Transpose passes read 4 KB tile rows, but the T3 drain factors are read,
-  and every pass writes, in 1 KB bursts.
+  and every pass writes, in 1 KB bursts, which the burst shape check of
+  ``decomp_inverse_coset`` and ``decomp_smoke`` reports.
 - cbuf can fold a tile parity into its SECDED tag, but the tile bits are not
   driven yet (``cpn_agen``, ``cpn_rd_dlv`` and ``cpn_wr_gather`` must supply
   bit 1 of the tile's slot), so the top level ties them to zero. A stale cbuf
@@ -200,7 +241,17 @@ Weaknesses
   word until then.
 - During a resync, a held read that the lockstep did not agree with is
   answered at the gate with zero data. A descriptor fetch answered that way
-  has not been checked.
+  is run as a descriptor of zeros (``lockstep_fetch_gate`` above).
+- The specification gives no ``TILE`` for a LOCKSTEP error record, and its
+  ``RETRY`` "counts the restarts": the engine writes 1 for the first
+  restart, while the first record of a replayed tile has ``RETRY`` 0. The
+  tests check the tag, kind, pass, index and ``FINAL`` of a LOCKSTEP record
+  and print its tile and retry. Where a mismatch meets the fetch of the next
+  descriptor, the specification does not say which job's record it is, so
+  ``lockstep_fetch_gate`` takes either, with the other job clean.
+- The burst shape check tells passes apart by area only. Reads of the
+  twiddle table and of forward coset factors, for which the specification
+  gives no shape, are checked only for page crossing.
 - Every AR and AW waits three cycles at the release gate, and four when
   requests come back to back.
 - A tbuf ECC error in a transpose pass flags every open tile, so the younger
@@ -266,9 +317,6 @@ Weaknesses
 - The sequencer unit testbench gives no PE results, so it runs on-chip jobs
   of 2^9 to 2^13 points only: a job of whole 2^14 rows drains each chunk as
   its stage 13 lands and hangs there.
-- ``lockstep_addr_pass`` ends the decomposed job with a soft reset after the
-  write address divergence, so the job's restart from its descriptor is not
-  run to its end in that case.
 - Several bound assertions written with the table write queues, the scrub,
   the drain queue, the release gate compare and the drain multiply discard
   restate the equations they check and cannot catch a design error:

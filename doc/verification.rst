@@ -389,7 +389,8 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        a 2^15 job forward natural and one inverse coset bit-reversed
    * - ``decomp_inverse_coset``
      - Inverse coset at 2^15 and 2^16 in both orders, one job a run, which
-       checks that T3 applies factor j to destination element j
+       checks that T3 applies factor j to destination element j, with the
+       burst shape check of "Decomposed jobs at the ports"
    * - ``decomp_back_to_back``
      - Two 2^15 jobs on one twiddle base (the second with KEEP), then a batch
        of 2^8-point rows on the same base with KEEP. Every transpose clears
@@ -425,6 +426,20 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
    * - ``fault_cost_ntt_pass``
      - The same measurement with a double-bit flip in a cbuf word of S1
        (seed 1) or S3 (seed 2)
+   * - ``lockstep_cost_pass``
+     - The same measurement with one compared output bit flipped in the
+       shadow's view 1,000 to 5,000 cycles into S1 (seed 1) or S3 (seed 2).
+       The job must end OK and exact with LOCKSTEP alone in its flags and
+       one LOCKSTEP error record of the job for that pass (``PASS`` 2 or 4),
+       not final, and the added cycles must stay within 2 x 7,168 + 500.
+   * - ``lockstep_cost_batch``
+     - An 8 x 2^14 forward batch at 200-cycle latency without jitter or
+       backpressure, run clean and then again on the same buffers with one
+       divergence while tile 4 or 5 computes (500 to 13,336 cycles after
+       tile 3's first drain write): a compared output bit in the shadow's
+       view (seed 1) or the primary's sequencer state (seed 2,
+       ``+SIDE=1``). OK and exact, LOCKSTEP alone, one LOCKSTEP error record
+       with ``PASS`` 0, and at most 2 x 7,168 + 500 cycles added.
    * - ``xpose_t3_inverse_coset_order``
      - Inverse coset with natural output at 2^16 and 2^15. T3 must multiply
        destination element j by factor j after its transpose. The first wrong
@@ -436,8 +451,8 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
    * - ``xpose_s2_lockstep_reread``
      - A lockstep mismatch late in an S2 drain of a 2^15 job while the next
        tile stages. The job must end OK and exact with LOCKSTEP alone in its
-       flags and one LOCKSTEP error record, and some factor row must be read
-       again.
+       flags and one LOCKSTEP error record for S2 (``PASS`` 3), not final,
+       and some factor row must be read again.
    * - ``xpose_cbuf_double_restage``
      - A double-bit flip in a staged cbuf word of T0 (an inverse job, whose
        staging multiplies by N^-1) and of T3. The tile must be staged again
@@ -488,6 +503,11 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        the job may write. The flipped address must never reach AW. A soft
        reset then ends the job, which keeps the case short, and the next job
        is exact.
+   * - ``lockstep_addr_pass_end``
+     - The same flip in T0, with the recovery run to the job's record. The
+       job must end OK and exact, LOCKSTEP alone in its flags, with one
+       LOCKSTEP error record for the pass whose area the flipped burst
+       writes, and the flipped address must never reach AW.
    * - ``lockstep_mid_drain``
      - The primary's sequencer state flipped in mid-drain with W beats and B
        responses owed, B answers on the destination held 400 cycles. The job
@@ -533,6 +553,21 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
      - The primary's sequencer state flipped, and ``CTRL.SOFT_RESET`` written
        a few cycles after the mismatch. The engine ends idle with every burst
        answered, no record for the stopped job, and the next job is exact.
+   * - ``lockstep_soft_reset_owed``
+     - A compared output bit flipped in the shadow's view while drain bursts
+       of a 3 x 2^14 batch owe W beats and B responses (B on the destination
+       held 400 cycles), and ``CTRL.SOFT_RESET`` written at once, so that
+       the resync and the reset finish the same bursts. Same checks as
+       ``lockstep_soft_reset``.
+   * - ``lockstep_fetch_gate``
+     - Two descriptors queued together. Once the first fetch has left its
+       port, one address bit from 28 to 47 is flipped in the primary's port
+       issuer when it takes the second fetch, so the release gate holds that
+       AR and answers it itself after the mismatch. The upset AR must reach
+       the gate and never a port, both jobs must end OK and exact in ring
+       order, and exactly one LOCKSTEP error record (``PASS`` 0, not final)
+       must name one of them, whose record carries LOCKSTEP alone while the
+       other is clean. A third job follows.
    * - ``fault_soak_bp``
      - The fault soak with latency jitter and backpressure. Jobs must end OK
        and exact with one response per request. It makes no cost check,
@@ -610,6 +645,22 @@ two cores. Known issues among them are reported by ``make regress``, and
    * - ``xpose_s2_lockstep_reread``
      - The S2 lockstep case of the design review, a known issue, about
        three minutes.
+   * - ``lockstep_cost_batch`` 1 and 2, ``lockstep_cost_pass`` 1 and 2,
+       ``lockstep_addr_pass_end``
+     - Each runs a batch of eight tiles or a 2^15 job clean and again with a
+       lockstep mismatch, or a 2^15 job through its recovery, 85 to 175 s
+       of processor time each. CI measures the cost of a divergence in the
+       on-chip jobs of ``fault_soak`` seed 1 and keeps the T0 address flip of
+       ``lockstep_addr_pass``.
+   * - ``lockstep_soft_reset_owed``
+     - 59 s of processor time, which the test step's share does not leave.
+       CI keeps ``lockstep_soft_reset``, whose soft reset also meets a
+       resync.
+   * - ``decomp_smoke`` 2
+     - The burst shape check with every base on a 4 KB page, so that each
+       tile row of a transpose pass must be one burst of 64 beats. CI checks
+       the shapes with bases inside a page in ``decomp_inverse_coset``
+       seed 1.
    * - ``fault_soak`` 2 and 11, ``fault_soak_bp``
      - Further soak seeds, a decomposed soak and the soak with backpressure.
        Seed 1 stays in CI.
@@ -752,6 +803,36 @@ factor beat divided by 128 bytes times the cycles of that window. Only S2
 reads the factors, so this figure rests on the interface specification alone,
 while the pass lines rest on the pass table of the microarchitecture. Fault
 tests use the monitor to inject while a given pass runs.
+
+The monitor can also record every AR and AW of a decomposed job and check
+their shapes at the job's end (``decomp_inverse_coset``, ``decomp_smoke``).
+The address decides the rule, because the transpose passes write the area
+that T0 writes and read the area that S1 writes, while S1 and S3 do the
+opposite:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 16 34
+
+   * - Bursts
+     - Chunk
+     - Passes
+   * - Reads of the source, reads of the area that S1 writes, Step 2
+       factor reads, coset factor reads of an inverse coset job, writes of
+       the area that T0 writes
+     - 4 KB
+     - T0, S2 and T3
+   * - Reads of the area that T0 writes, writes of the area that S1 writes
+     - 1 KB
+     - S1 and S3
+
+Chunks are counted from the area's base. A burst must hold the whole of its
+chunk, and may be cut only at a 4 KB page boundary, so with a 4 KB aligned
+base every tile row is one burst of 64 beats and every NTT pass chunk one of
+16. No burst may cross a page. Table reads, forward coset factor reads,
+descriptor fetches and records are checked for page crossing only. The test
+prints the counts of whole and cut chunks and fails on the first burst out of
+shape, with its address, length, port and cycle.
 
 A decomposed job is given ``60,000 + 2 x (N / 32 x L + R N / 4)`` cycles for
 its record, where ``N / 32 x L`` is its array time at 7,168 cycles a 2^14
