@@ -27,8 +27,11 @@ Failing tests
        error in tbuf (seed 2) passes.
    * - ``xpose_s2_lockstep_reread``
      - A lockstep mismatch late in an S2 drain of a 2^15 job ends OK, but the
-       resync restarts the whole job from its descriptor, which adds 54,902
-       cycles against 14,836.
+       resync restarts the whole job from its descriptor, which adds 54,991
+       cycles against 14,836 (54,902 in an earlier run). The job also pushes
+       two LOCKSTEP error records where one is expected, one with ``PASS`` 0
+       and ``RETRY`` 1 and one for tile 0 of S2 (``PASS`` 3, ``RETRY`` 0),
+       and its record counts one retry.
    * - ``lockstep_cost_batch``
      - A lockstep mismatch while tile 4 or 5 of an 8 x 2^14 forward batch
        computes (latency 200) ends OK and exact, but the resync restarts the
@@ -101,7 +104,7 @@ Missed targets
        ``xpose_s2_lockstep_reread``), ``make regress``
        (``lockstep_cost_batch``, ``lockstep_cost_pass``)
      - 14,836 cycles
-     - 15,658 (S2 staging), 54,902 (lockstep resync in S2), 38,115 (tile 4
+     - 15,658 (S2 staging), 54,991 (lockstep resync in S2), 38,115 (tile 4
        of a batch), 21,747 (S1), 68,152 (S3)
      - See the failing tests above.
    * - Timing at 533 MHz, ``make synth-unit-<unit>``
