@@ -41,7 +41,9 @@ Failing tests
        state bit 2 flipped at cycle 107,541, 6,344 cycles after tile 3's
        first drain write) fails ``drain_after_final`` of ``cpn_seq_sva`` in
        both the primary and the shadow from cycle 118,628 on, after the
-       restart, and the simulator stops at its tenth error.
+       restart, and the simulator stops at its tenth error. Seed 3
+       (``+SIDE=1``, state bit 1, 1,373 cycles after tile 3's first drain
+       write) ends OK and exact with 37,001 cycles added.
    * - ``lockstep_cost_pass``
      - A lockstep mismatch (shadow output bit 8) in S1 (seed 1, 308 KB into
        the pass) or S3 (seed 2) of a 2^15 forward job ends OK and exact, but

@@ -437,7 +437,7 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        backpressure, run clean and then again on the same buffers with one
        divergence while tile 4 or 5 computes (500 to 13,336 cycles after
        tile 3's first drain write): a compared output bit in the shadow's
-       view (seed 1) or the primary's sequencer state (seed 2,
+       view (seed 1) or the primary's sequencer state (seeds 2 and 3,
        ``+SIDE=1``). OK and exact, LOCKSTEP alone, one LOCKSTEP error record
        with ``PASS`` 0, and at most 2 x 7,168 + 500 cycles added.
    * - ``xpose_t3_inverse_coset_order``
@@ -645,7 +645,7 @@ two cores. Known issues among them are reported by ``make regress``, and
    * - ``xpose_s2_lockstep_reread``
      - The S2 lockstep case of the design review, a known issue, about
        three minutes.
-   * - ``lockstep_cost_batch`` 1 and 2, ``lockstep_cost_pass`` 1 and 2,
+   * - ``lockstep_cost_batch`` 1 to 3, ``lockstep_cost_pass`` 1 and 2,
        ``lockstep_addr_pass_end``
      - Each runs a batch of eight tiles or a 2^15 job clean and again with a
        lockstep mismatch, or a 2^15 job through its recovery, 85 to 175 s
@@ -768,15 +768,18 @@ The injector has five mechanisms, all in the testbench and none in the RTL:
   error record.
 - ``cpn_ls_pri_hook`` flips one bit of a primary register at a falling edge
   once it is live: the read beat count or read burst address in the read
-  address unit, the write burst address in the write address unit, or the
-  sequencer state. Only the primary is written, and the test expects a
-  mismatch within 8 cycles. The write request of ``cpn_wr_addr`` is one
-  register behind all its fields. The fields under the address take
-  ``LOG_TILE - 1`` bits for the gather word, so the hook finds the address
-  from the top of the register, 58 bits down, which holds for every tile
-  size, row length and pass. At the next rising edge it checks that the
-  request shows the flipped address and every other field unchanged, and
-  fails the test otherwise. A test may narrow the address bits it flips.
+  address unit, the write burst address in the write address unit, the
+  sequencer state, or a high address bit of a port issuer's next data AR, of
+  its next descriptor fetch or of the write send register. Only the primary
+  is written, and the test expects a mismatch within 8 cycles (2,000 for
+  the issuer and send register, which may wait for a free slot). The write
+  request of ``cpn_wr_addr`` is one register behind all its fields. The
+  fields under the address take ``LOG_TILE - 1`` bits for the gather word,
+  so the hook finds the address from the top of the register, 58 bits down,
+  which holds for every tile size, row length and pass. At the next rising
+  edge it checks that the request shows the flipped address and every other
+  field unchanged, and fails the test otherwise. A test may narrow the
+  address bits it flips.
 
 Faults are injected only while the job runs (before its record is in
 memory), and a job whose fault did not fire is checked as a clean job.
