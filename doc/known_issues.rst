@@ -70,7 +70,10 @@ Failing tests
        bursts out of shape, the first an AW of 16 beats at the destination
        base. ``decomp_smoke`` seed 2 (bases on 4 KB pages) reads every tile
        row in one burst of 64 beats, but writes 3,072 bursts of 16 beats.
-       The data of both is exact.
+       The data of both is exact. Seeds 2 to 4 of ``decomp_inverse_coset``
+       were not run with the check. While it is listed, CI reports seed 1
+       as a known issue, so a wrong result of that job would not fail
+       ``make test`` either.
    * - ``ecc_stale_tile``
      - A stale cbuf word of tile 0 read by tile 2 (2^14 forward batch of
        three) ends OK and exact after one replay, but it is caught by the
