@@ -79,7 +79,7 @@ class cpn_tests;
       "lockstep_w_order": lockstep_w_order();
       "lockstep_addr_gate": lockstep_addr_gate();
       "lockstep_issuer_addr": lockstep_issuer_addr();
-      "lockstep_addr_pass": lockstep_addr_pass();
+      "lockstep_addr_pass": lockstep_addr_pass(0);
       "lockstep_mid_drain": lockstep_mid_drain();
       "fault_soak": fault_soak(0);
       "fault_soak_bp": fault_soak(1);
@@ -93,6 +93,13 @@ class cpn_tests;
       "table_double_batch": table_double_batch();
       "table_double_s3": table_double_s3();
       "table_single_many": table_single_many();
+
+      // LOCKSTEP RECOVERY COST AND RESYNC CORNERS
+      "lockstep_cost_batch": lockstep_cost_batch();
+      "lockstep_cost_pass": lockstep_cost_pass();
+      "lockstep_addr_pass_end": lockstep_addr_pass(1);
+      "lockstep_fetch_gate": lockstep_fetch_gate();
+      "lockstep_soft_reset_owed": lockstep_soft_reset_owed();
       default: fail($sformatf("no test named '%s'", name));
     endcase
   endtask
@@ -1436,6 +1443,7 @@ class cpn_tests;
   task check_watched(cpn_job record);
     env.check_next();
     env.passes.report(record.submit_cycle);
+    env.passes.check_shapes();
   endtask
 
   // Waits until reads show the pass under way; 0 when the record came first
@@ -1550,6 +1558,8 @@ class cpn_tests;
     env.traffic(30, 20, 5, 1);
     order = plusarg("ORDER", -1);
     budget = 0;
+    env.passes.shapes_on = 1;
+    env.passes.shape_write_rows = plusarg("WRITE_ROWS", 0) != 0;
     for (int o = 0; o < 2; o++) begin
       if (order >= 0 && o != order) continue;
       d = job(o, plusarg("LOG_N", 15), 1, 1, 1, o);
@@ -1798,6 +1808,7 @@ class cpn_tests;
     elem_t powers[];
     longint unsigned step2;
     int tile;
+    bit misalign;
     boot();
     env.traffic(30, 10, 5, 1);
 
@@ -1840,12 +1851,14 @@ class cpn_tests;
     d.tag = 16'($urandom);
     d.src_bytes = ELEM_BYTES * longint'(Size);
     d.dst_bytes = d.src_bytes;
-    d.src = env.alloc(d.src_bytes);
-    d.dst = env.alloc(d.dst_bytes);
-    d.scr = env.alloc(d.dst_bytes);
+    // +ALIGN=1 puts the bases on 4 KB pages, so that the shape check sees whole tile rows.
+    misalign = plusarg("ALIGN", 0) == 0;
+    d.src = env.alloc(d.src_bytes, misalign);
+    d.dst = env.alloc(d.dst_bytes, misalign);
+    d.scr = env.alloc(d.dst_bytes, misalign);
     step2 = 64'd262144;
     d.twd_bytes = step2 + ELEM_BYTES * longint'(Size);
-    d.twd = env.alloc(d.twd_bytes);
+    d.twd = env.alloc(d.twd_bytes, misalign);
     source = new[Size];
     foreach (source[i]) source[i] = random_below(p);
     env.mem.write_elems(d.src, source);
@@ -1866,10 +1879,13 @@ class cpn_tests;
     foreach (record.expected[j]) record.expected[j] = row[bit_reverse(j, LogN)];
     env.mem.allow(d.dst, d.dst_bytes);
     env.mem.allow(d.scr, d.dst_bytes);
+    env.passes.start(d);
+    env.passes.shapes_on = 1;
+    env.passes.shape_write_rows = plusarg("WRITE_ROWS", 0) != 0;
     env.ring.push(d, 1);
     record.submit_cycle = env.ring.doorbell_cycle;
     env.pending.push_back(record);
-    env.check_next();
+    check_watched(record);
     env.finish();
   endtask
 
@@ -1877,4 +1893,5 @@ class cpn_tests;
   `include "cpn_tb_tests_fault.svh"
   `include "cpn_tb_tests_table.svh"
   `include "cpn_tb_tests_table_ecc.svh"
+  `include "cpn_tb_tests_resync.svh"
 endclass
