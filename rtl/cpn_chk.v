@@ -118,6 +118,15 @@ module cpn_chk #(
     for (rm = 0; rm < LOG_TILE; rm = rm + 1) row_mask[rm] = (rm < row_log);
   end
 
+  // The fill tap takes the row mask from a register, to keep the row length decode off
+  // the wide fan-out of the row-start pick. The row length is set with the pass, long
+  // before its first fill beat reaches cbuf, which cpn_chk_sva checks.
+  reg [LOG_TILE-1:0] row_mask_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) row_mask_q <= {LOG_TILE{1'b0}};
+    else row_mask_q <= row_mask;
+  end
+
   // SLOT WINDOW
   reg [SLOTS-1:0] open_q;
   reg [SLOTS-1:0] half_q;
@@ -128,16 +137,18 @@ module cpn_chk #(
       (pass_kind == CPN_PASS_T3);
 
   // FILL TAP
-  // Input 0 of a row is the position whose offset in the row is zero.
+  // Input 0 of a row is the position whose offset in the row is zero. Position
+  // 2 word + e starts a row when 2 word and -e agree below the row length, which
+  // needs no add on the tap.
   reg [31:0] fill_mask;
   reg [31:0] fill_first;
-  reg [LOG_TILE-1:0] position;
+  reg [LOG_TILE-1:0] row_offset;
   integer fe;
   always @* begin
     for (fe = 0; fe < 32; fe = fe + 1) begin
-      position = {tap_fill_word, 1'b0} + fe[LOG_TILE-1:0];
+      row_offset = {tap_fill_word, 1'b0} ^ ({LOG_TILE{1'b0}} - fe[LOG_TILE-1:0]);
       fill_mask[fe] = tap_fill_wmask[fe/2];
-      fill_first[fe] = tap_fill_wmask[fe/2] && ((position & row_mask) == {LOG_TILE{1'b0}});
+      fill_first[fe] = tap_fill_wmask[fe/2] && ((row_offset & row_mask_q) == {LOG_TILE{1'b0}});
     end
   end
 
@@ -256,39 +267,52 @@ module cpn_chk #(
       .out_sum(drain_xsum)
   );
 
-  // The end-around carry is taken by choosing between a + b and a + b + 1.
-  function automatic [31:0] add_mod;
-    input [31:0] a;
-    input [31:0] b;
-    reg [32:0] plain;
-    reg [31:0] wrapped;
-    begin
-      plain   = {1'b0, a} + {1'b0, b};
-      wrapped = a + b + 32'd1;
-      add_mod = plain[32] ? wrapped : plain[31:0];
-    end
-  endfunction
-
   reg [31:0] xsum_stage_q[0:SLOTS-1];
   reg [31:0] xsum_drain_q[0:SLOTS-1];
+  wire [31:0] xsum_stage_next[0:SLOTS-1];
+  wire [31:0] xsum_drain_next[0:SLOTS-1];
+
+  genvar xa;
+  generate
+    for (xa = 0; xa < SLOTS; xa = xa + 1) begin : g_xsum
+      cpn_chk_eac u_stage_add (
+          .eac_a  (xsum_stage_q[xa]),
+          .eac_b  (stage_xsum),
+          .eac_sum(xsum_stage_next[xa])
+      );
+
+      cpn_chk_eac u_drain_add (
+          .eac_a  (xsum_drain_q[xa]),
+          .eac_b  (drain_xsum),
+          .eac_sum(xsum_drain_next[xa])
+      );
+    end
+  endgenerate
+
+  // A slot's weighted sums are cleared in the cycle after its open, and a sum that
+  // arrives in that cycle is taken as the first. A sum that arrives in the cycle of the
+  // open is dropped, as is the clear of a staging sum that the open keeps.
+  reg [SLOTS-1:0] xsum_stage_clear_q;
+  reg [SLOTS-1:0] xsum_drain_clear_q;
   integer xs;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      xsum_stage_clear_q <= {SLOTS{1'b0}};
+      xsum_drain_clear_q <= {SLOTS{1'b0}};
       for (xs = 0; xs < SLOTS; xs = xs + 1) begin
         xsum_stage_q[xs] <= 32'd0;
         xsum_drain_q[xs] <= 32'd0;
       end
     end else begin
+      xsum_stage_clear_q <= tree_kill & {SLOTS{!open_keep}};
+      xsum_drain_clear_q <= tree_kill;
       for (xs = 0; xs < SLOTS; xs = xs + 1) begin
-        if (open_valid && open_slot == xs[1:0]) begin
-          if (!open_keep) xsum_stage_q[xs] <= 32'd0;
-          xsum_drain_q[xs] <= 32'd0;
-        end else begin
-          if (stage_xsum_valid && stage_xsum_slot == xs[1:0])
-            xsum_stage_q[xs] <= add_mod(xsum_stage_q[xs], stage_xsum);
-          if (drain_xsum_valid && drain_xsum_slot == xs[1:0])
-            xsum_drain_q[xs] <= add_mod(xsum_drain_q[xs], drain_xsum);
-        end
+        if (stage_xsum_valid && stage_xsum_slot == xs[1:0] && !tree_kill[xs])
+          xsum_stage_q[xs] <= xsum_stage_clear_q[xs] ? stage_xsum : xsum_stage_next[xs];
+        else if (xsum_stage_clear_q[xs]) xsum_stage_q[xs] <= 32'd0;
+        if (drain_xsum_valid && drain_xsum_slot == xs[1:0] && !tree_kill[xs])
+          xsum_drain_q[xs] <= xsum_drain_clear_q[xs] ? drain_xsum : xsum_drain_next[xs];
+        else if (xsum_drain_clear_q[xs]) xsum_drain_q[xs] <= 32'd0;
       end
     end
   end
@@ -299,60 +323,91 @@ module cpn_chk #(
   // slot.
   localparam integer SUM_W = LIMBS * ACC_W;
 
-  reg [SLOTS*SUM_W-1:0] acc_in_q;
-  reg [SLOTS*SUM_W-1:0] acc_in0_q;
-  reg [SLOTS*SUM_W-1:0] acc_out_q;
-  reg [SLOTS*SUM_W-1:0] acc_out0_q;
-
-  function automatic [LIMBS*ACC_W-1:0] add_sum;
-    input [LIMBS*ACC_W-1:0] acc;
-    input [LIMBS*21-1:0] value;
-    integer k;
-    begin
-      for (k = 0; k < LIMBS; k = k + 1) begin
-        add_sum[ACC_W*k+:ACC_W] = acc[ACC_W*k+:ACC_W] + {{(ACC_W - 21) {1'b0}}, value[21*k+:21]};
-      end
-    end
-  endfunction
-
-  function automatic [LIMBS*ACC_W-1:0] add_pick;
-    input [LIMBS*ACC_W-1:0] acc;
-    input [WORD_W-1:0] value;
-    integer k;
-    begin
-      for (k = 0; k < LIMBS; k = k + 1) begin
-        add_pick[ACC_W*k+:ACC_W] = acc[ACC_W*k+:ACC_W] + {{(ACC_W - 16) {1'b0}}, value[16*k+:16]};
-      end
-    end
-  endfunction
-
-  integer s;
+  // A slot's sums are cleared in the cycle after its open. That is exact, because the
+  // trees drop every beat of the slot that they hold at the open, so nothing reaches the
+  // sums in between, and no reduction of the slot starts before the clear.
+  reg [SLOTS-1:0] sum_clear_q;
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      acc_in_q   <= {(SLOTS * SUM_W) {1'b0}};
-      acc_in0_q  <= {(SLOTS * SUM_W) {1'b0}};
-      acc_out_q  <= {(SLOTS * SUM_W) {1'b0}};
-      acc_out0_q <= {(SLOTS * SUM_W) {1'b0}};
-    end else begin
-      for (s = 0; s < SLOTS; s = s + 1) begin
-        if (open_valid && open_slot == s[1:0]) begin
-          acc_in_q[s*SUM_W+:SUM_W]   <= {SUM_W{1'b0}};
-          acc_in0_q[s*SUM_W+:SUM_W]  <= {SUM_W{1'b0}};
-          acc_out_q[s*SUM_W+:SUM_W]  <= {SUM_W{1'b0}};
-          acc_out0_q[s*SUM_W+:SUM_W] <= {SUM_W{1'b0}};
-        end else begin
-          if (fill_sum_valid && fill_sum_slot == s[1:0]) begin
-            acc_in_q[s*SUM_W+:SUM_W]  <= add_sum(acc_in_q[s*SUM_W+:SUM_W], fill_sum);
-            acc_in0_q[s*SUM_W+:SUM_W] <= add_pick(acc_in0_q[s*SUM_W+:SUM_W], fill_pick);
-          end
-          if (drain_sum_valid && drain_sum_slot == s[1:0]) begin
-            acc_out_q[s*SUM_W+:SUM_W]  <= add_sum(acc_out_q[s*SUM_W+:SUM_W], drain_sum);
-            acc_out0_q[s*SUM_W+:SUM_W] <= add_pick(acc_out0_q[s*SUM_W+:SUM_W], drain_pick);
-          end
-        end
-      end
-    end
+    if (!rst_n) sum_clear_q <= {SLOTS{1'b0}};
+    else sum_clear_q <= tree_kill;
   end
+
+  wire [SLOTS*SUM_W-1:0] acc_in;
+  wire [SLOTS*SUM_W-1:0] acc_in0;
+  wire [SLOTS*SUM_W-1:0] acc_out;
+  wire [SLOTS*SUM_W-1:0] acc_out0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // read by the bound checker alone
+  wire [ SLOTS*SUMS-1:0] acc_settled;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  genvar sa;
+  generate
+    for (sa = 0; sa < SLOTS; sa = sa + 1) begin : g_acc
+      localparam [1:0] SLOT = sa;
+      wire fill_hit = fill_sum_valid && fill_sum_slot == SLOT;
+      wire drain_hit = drain_sum_valid && drain_sum_slot == SLOT;
+      wire [SUMS-1:0] settled;
+
+      assign acc_settled[SUMS*sa+:SUMS] = settled;
+
+      cpn_chk_acc #(
+          .LIMBS  (LIMBS),
+          .VALUE_W(21),
+          .ACC_W  (ACC_W)
+      ) u_in (
+          .clk(clk),
+          .rst_n(rst_n),
+          .clear(sum_clear_q[sa]),
+          .add(fill_hit),
+          .value(fill_sum),
+          .sum(acc_in[sa*SUM_W+:SUM_W]),
+          .settled(settled[SUM_IN])
+      );
+
+      cpn_chk_acc #(
+          .LIMBS  (LIMBS),
+          .VALUE_W(16),
+          .ACC_W  (ACC_W)
+      ) u_in0 (
+          .clk(clk),
+          .rst_n(rst_n),
+          .clear(sum_clear_q[sa]),
+          .add(fill_hit),
+          .value(fill_pick),
+          .sum(acc_in0[sa*SUM_W+:SUM_W]),
+          .settled(settled[SUM_IN0])
+      );
+
+      cpn_chk_acc #(
+          .LIMBS  (LIMBS),
+          .VALUE_W(21),
+          .ACC_W  (ACC_W)
+      ) u_out (
+          .clk(clk),
+          .rst_n(rst_n),
+          .clear(sum_clear_q[sa]),
+          .add(drain_hit),
+          .value(drain_sum),
+          .sum(acc_out[sa*SUM_W+:SUM_W]),
+          .settled(settled[SUM_OUT])
+      );
+
+      cpn_chk_acc #(
+          .LIMBS  (LIMBS),
+          .VALUE_W(16),
+          .ACC_W  (ACC_W)
+      ) u_out0 (
+          .clk(clk),
+          .rst_n(rst_n),
+          .clear(sum_clear_q[sa]),
+          .add(drain_hit),
+          .value(drain_pick),
+          .sum(acc_out0[sa*SUM_W+:SUM_W]),
+          .settled(settled[SUM_OUT0])
+      );
+    end
+  endgenerate
 
   // FLAG EVENTS
   reg [15:0] event_flags[0:SLOTS-1];
@@ -463,14 +518,16 @@ module cpn_chk #(
     end
   end
 
+  wire reduce_start = (engine_q == E_START);
+
   // sum = x + y, with x the low 16 bits and y the high bits of every limb
   reg [SUM_W-1:0] run_acc;
   always @* begin
     case (run_sum_q)
-      SUM_IN:  run_acc = acc_in_q[run_slot_q*SUM_W+:SUM_W];
-      SUM_IN0: run_acc = acc_in0_q[run_slot_q*SUM_W+:SUM_W];
-      SUM_OUT: run_acc = acc_out_q[run_slot_q*SUM_W+:SUM_W];
-      default: run_acc = acc_out0_q[run_slot_q*SUM_W+:SUM_W];
+      SUM_IN:  run_acc = acc_in[run_slot_q*SUM_W+:SUM_W];
+      SUM_IN0: run_acc = acc_in0[run_slot_q*SUM_W+:SUM_W];
+      SUM_OUT: run_acc = acc_out[run_slot_q*SUM_W+:SUM_W];
+      default: run_acc = acc_out0[run_slot_q*SUM_W+:SUM_W];
     endcase
   end
   reg [RED_W-1:0] run_x;
@@ -492,7 +549,7 @@ module cpn_chk #(
   ) u_reduce (
       .clk(clk),
       .rst_n(rst_n),
-      .start(engine_q == E_START),
+      .start(reduce_start),
       .start_x(run_x),
       .start_y(run_y),
       .p(cfg_p),
@@ -635,11 +692,12 @@ module cpn_chk #(
   end
 
   // INPUT RANGE
-  // Four elements per cycle are compared with p in 32-bit chunks, and the
+  // Four elements per cycle are compared with p in 16-bit chunks, and the
   // chunk results are combined in the next cycle. Source beats (kind 0) and
   // coset factors (kind 2) are inputs, twiddle beats (kind 1) the table. The
   // factor beats of S2 are Step 2 factors, which belong to the table.
-  localparam integer CHUNKS = WORD_W / 32;
+  localparam integer CHUNK_W = 16;
+  localparam integer CHUNKS = WORD_W / CHUNK_W;
   reg [4*CHUNKS-1:0] beat_lt_q;
   reg [4*CHUNKS-1:0] beat_eq_q;
   reg [3:0] beat_input_q;
@@ -666,8 +724,10 @@ module cpn_chk #(
             ((tap_beat_kind[2*(be/2)+:2] == 2'd1) ||
              (tap_beat_kind[2*(be/2)+:2] == 2'd2 && factor_table));
         for (bc = 0; bc < CHUNKS; bc = bc + 1) begin
-          beat_lt_q[CHUNKS*be+bc] <= tap_beat_data[WORD_W*be+32*bc+:32] < cfg_p[32*bc+:32];
-          beat_eq_q[CHUNKS*be+bc] <= tap_beat_data[WORD_W*be+32*bc+:32] == cfg_p[32*bc+:32];
+          beat_lt_q[CHUNKS*be+bc] <=
+              tap_beat_data[WORD_W*be+CHUNK_W*bc+:CHUNK_W] < cfg_p[CHUNK_W*bc+:CHUNK_W];
+          beat_eq_q[CHUNKS*be+bc] <=
+              tap_beat_data[WORD_W*be+CHUNK_W*bc+:CHUNK_W] == cfg_p[CHUNK_W*bc+:CHUNK_W];
         end
       end
     end
@@ -716,23 +776,50 @@ module cpn_chk #(
   end
 
   // CORRECTED ERROR COUNT
-  // Every buffer read can report in one cycle, so a small backlog spreads the pulses.
-  // The backlog saturates only after 255 double events in excess, which SECDED
-  // corrections never reach in practice.
+  // Every buffer read can report in one cycle, so a backlog spreads the pulses. The
+  // backlog takes the events and moves blocks of 128 to and from a spill count, so that
+  // it saturates only after about 2^23 events in excess of one a cycle. While the spill
+  // count is not zero the backlog holds at least 31, so no pulse is lost.
+  localparam integer SPILL_W = 16;
   reg [7:0] corr_backlog_q;
-  wire [8:0] corr_total = {1'b0, corr_backlog_q} + {8'd0, cb_ecc_corr} + {8'd0, xc_ecc_corr} +
-      {8'd0, tb_ecc_corr} + {8'd0, rd_ecc_corr} + {6'd0, wr_ecc_corr_count};
-  wire [8:0] corr_left = corr_total - 9'd1;
+  reg [SPILL_W-1:0] corr_spill_q;
+  wire [3:0] corr_new = {3'd0, cb_ecc_corr} + {3'd0, xc_ecc_corr} + {3'd0, tb_ecc_corr} +
+      {3'd0, rd_ecc_corr} + {1'd0, wr_ecc_corr_count};
+  wire corr_held = (corr_backlog_q != 8'd0);
+  wire corr_any = corr_held || (corr_new != 4'd0);
+  wire [7:0] backlog_less = corr_backlog_q - 8'd1;
+  wire [3:0] new_less = corr_new - {3'd0, corr_any};
+  wire [7:0] corr_left = corr_held ? backlog_less + {4'd0, corr_new} : {4'd0, new_less};
+
+  // A block moves on the backlog held, not on the events that come in, so that the
+  // spill count is chosen from registers. A cycle brings at most 11 events and gives one
+  // pulse, so a backlog from 240 up ends between 111 and 137 after a block leaves, one
+  // below 32 between 128 and 169 after a block comes back, and any other below 250, so
+  // the backlog never wraps.
+  wire spill_full = &corr_spill_q;
+  wire spill_empty = ~|corr_spill_q;
+  wire spill_up = (corr_backlog_q >= 8'd240) && !spill_full;
+  wire spill_down = (corr_backlog_q < 8'd32) && !spill_empty;
+  wire [SPILL_W-1:0] spill_inc = corr_spill_q + {{(SPILL_W - 1) {1'b0}}, 1'b1};
+  wire [SPILL_W-1:0] spill_dec = corr_spill_q - {{(SPILL_W - 1) {1'b0}}, 1'b1};
 
   reg corr_inc_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       corr_backlog_q <= 8'd0;
+      corr_spill_q   <= {SPILL_W{1'b0}};
       corr_inc_q     <= 1'b0;
     end else begin
-      if (corr_total != 9'd0) corr_backlog_q <= corr_left[8] ? 8'hFF : corr_left[7:0];
-      corr_inc_q <= (corr_total != 9'd0);
+      if (spill_up) corr_spill_q <= spill_inc;
+      else if (spill_down) corr_spill_q <= spill_dec;
+
+      // A block of 128 moves by flipping bit 7, because the backlog stays in range. With
+      // the spill count full, a backlog from 240 up drops the events that come in.
+      if (spill_up || spill_down) corr_backlog_q <= corr_left ^ 8'h80;
+      else if (corr_backlog_q >= 8'd240) corr_backlog_q <= backlog_less;
+      else corr_backlog_q <= corr_left;
+      corr_inc_q <= corr_any;
     end
   end
 

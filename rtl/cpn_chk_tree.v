@@ -20,13 +20,16 @@ module cpn_chk_tree #(
 
   localparam integer LIMBS = WORD_W / 16;
 
+  localparam integer HALF_W = 8;  // limbs are added in two halves up to the last level
+
   // LEVEL 1, 32 TO 16
   // The beat comes straight from a port, so only one add level sits ahead of
-  // the first register. Each pair is added unmasked and the mask then picks
-  // the sum, one element or zero, which keeps the wide mask fan-out off the
-  // adders.
-  reg [LIMBS*17-1:0] level1[0:15];
-  reg [16:0] both;
+  // the first register, and it adds the two bytes of each limb apart. Each pair
+  // is added unmasked and the mask then picks the sum, one element or zero,
+  // which keeps the wide mask fan-out off the adders.
+  reg [LIMBS*18-1:0] level1[0:15];
+  reg [8:0] both_low;
+  reg [8:0] both_high;
   reg [15:0] even;
   reg [15:0] odd;
   reg [WORD_W-1:0] pick;
@@ -37,13 +40,14 @@ module cpn_chk_tree #(
     for (g = 0; g < 16; g = g + 1) begin
       for (l = 0; l < LIMBS; l = l + 1) begin
         even = in_data[(2*g)*WORD_W+16*l+:16];
-        odd  = in_data[(2*g+1)*WORD_W+16*l+:16];
-        both = {1'b0, even} + {1'b0, odd};
+        odd = in_data[(2*g+1)*WORD_W+16*l+:16];
+        both_low = {1'b0, even[HALF_W-1:0]} + {1'b0, odd[HALF_W-1:0]};
+        both_high = {1'b0, even[15:HALF_W]} + {1'b0, odd[15:HALF_W]};
         case (in_mask[2*g+:2])
-          2'b11:   level1[g][17*l+:17] = both;
-          2'b01:   level1[g][17*l+:17] = {1'b0, even};
-          2'b10:   level1[g][17*l+:17] = {1'b0, odd};
-          default: level1[g][17*l+:17] = 17'd0;
+          2'b11:   level1[g][18*l+:18] = {both_high, both_low};
+          2'b01:   level1[g][18*l+:18] = {1'b0, even[15:HALF_W], 1'b0, even[HALF_W-1:0]};
+          2'b10:   level1[g][18*l+:18] = {1'b0, odd[15:HALF_W], 1'b0, odd[HALF_W-1:0]};
+          default: level1[g][18*l+:18] = 18'd0;
         endcase
       end
     end
@@ -51,9 +55,12 @@ module cpn_chk_tree #(
     for (e = 0; e < 32; e = e + 1) pick = pick | ({WORD_W{in_pick[e]}} & in_data[e*WORD_W+:WORD_W]);
   end
 
+  // Only the valid bits are held. The sums and the pick are taken every cycle and read
+  // only beside a valid bit, which keeps the tap valid off the enables of the wide
+  // registers.
   reg s1_valid_q;
   reg [1:0] s1_slot_q;
-  reg [LIMBS*17-1:0] s1_sum_q[0:15];
+  reg [LIMBS*18-1:0] s1_sum_q[0:15];
   reg [WORD_W-1:0] s1_pick_q;
 
   integer i;
@@ -62,36 +69,40 @@ module cpn_chk_tree #(
       s1_valid_q <= 1'b0;
       s1_slot_q  <= 2'd0;
       s1_pick_q  <= {WORD_W{1'b0}};
-      for (i = 0; i < 16; i = i + 1) s1_sum_q[i] <= {LIMBS * 17{1'b0}};
+      for (i = 0; i < 16; i = i + 1) s1_sum_q[i] <= {LIMBS * 18{1'b0}};
     end else begin
       s1_valid_q <= in_valid & ~kill[in_slot];
-      if (in_valid) begin
-        s1_slot_q <= in_slot;
-        s1_pick_q <= pick;
-        for (i = 0; i < 16; i = i + 1) s1_sum_q[i] <= level1[i];
-      end
+      s1_slot_q  <= in_slot;
+      s1_pick_q  <= pick;
+      for (i = 0; i < 16; i = i + 1) s1_sum_q[i] <= level1[i];
     end
   end
 
   // LEVELS 2 AND 3, 16 TO 4
-  reg [LIMBS*19-1:0] level3[0:3];
-  reg [17:0] pair;
-  reg [17:0] pair_next;
+  reg [LIMBS*22-1:0] level3[0:3];
+  reg [9:0] pair_low;
+  reg [9:0] pair_low_next;
+  reg [9:0] pair_high;
+  reg [9:0] pair_high_next;
   integer h;
   integer m;
   always @* begin
     for (h = 0; h < 4; h = h + 1) begin
       for (m = 0; m < LIMBS; m = m + 1) begin
-        pair = {1'b0, s1_sum_q[4*h][17*m+:17]} + {1'b0, s1_sum_q[4*h+1][17*m+:17]};
-        pair_next = {1'b0, s1_sum_q[4*h+2][17*m+:17]} + {1'b0, s1_sum_q[4*h+3][17*m+:17]};
-        level3[h][19*m+:19] = {1'b0, pair} + {1'b0, pair_next};
+        pair_low = {1'b0, s1_sum_q[4*h][18*m+:9]} + {1'b0, s1_sum_q[4*h+1][18*m+:9]};
+        pair_low_next = {1'b0, s1_sum_q[4*h+2][18*m+:9]} + {1'b0, s1_sum_q[4*h+3][18*m+:9]};
+        pair_high = {1'b0, s1_sum_q[4*h][18*m+9+:9]} + {1'b0, s1_sum_q[4*h+1][18*m+9+:9]};
+        pair_high_next = {1'b0, s1_sum_q[4*h+2][18*m+9+:9]} + {1'b0, s1_sum_q[4*h+3][18*m+9+:9]};
+        level3[h][22*m+:22] = {
+          {1'b0, pair_high} + {1'b0, pair_high_next}, {1'b0, pair_low} + {1'b0, pair_low_next}
+        };
       end
     end
   end
 
   reg s2_valid_q;
   reg [1:0] s2_slot_q;
-  reg [LIMBS*19-1:0] s2_sum_q[0:3];
+  reg [LIMBS*22-1:0] s2_sum_q[0:3];
   reg [WORD_W-1:0] s2_pick_q;
 
   integer j;
@@ -100,27 +111,33 @@ module cpn_chk_tree #(
       s2_valid_q <= 1'b0;
       s2_slot_q  <= 2'd0;
       s2_pick_q  <= {WORD_W{1'b0}};
-      for (j = 0; j < 4; j = j + 1) s2_sum_q[j] <= {LIMBS * 19{1'b0}};
+      for (j = 0; j < 4; j = j + 1) s2_sum_q[j] <= {LIMBS * 22{1'b0}};
     end else begin
       s2_valid_q <= s1_valid_q & ~kill[s1_slot_q];
-      if (s1_valid_q) begin
-        s2_slot_q <= s1_slot_q;
-        s2_pick_q <= s1_pick_q;
-        for (j = 0; j < 4; j = j + 1) s2_sum_q[j] <= level3[j];
-      end
+      s2_slot_q  <= s1_slot_q;
+      s2_pick_q  <= s1_pick_q;
+      for (j = 0; j < 4; j = j + 1) s2_sum_q[j] <= level3[j];
     end
   end
 
-  // LEVELS 4 AND 5, 4 TO 1
+  // LEVELS 4 AND 5, 4 TO 1, AND THE HALVES JOINED
   reg [LIMBS*21-1:0] level5;
-  reg [19:0] quad;
-  reg [19:0] quad_next;
+  reg [11:0] quad_low;
+  reg [11:0] quad_low_next;
+  reg [11:0] quad_high;
+  reg [11:0] quad_high_next;
+  reg [12:0] all_low;
+  reg [12:0] all_high;
   integer n;
   always @* begin
     for (n = 0; n < LIMBS; n = n + 1) begin
-      quad = {1'b0, s2_sum_q[0][19*n+:19]} + {1'b0, s2_sum_q[1][19*n+:19]};
-      quad_next = {1'b0, s2_sum_q[2][19*n+:19]} + {1'b0, s2_sum_q[3][19*n+:19]};
-      level5[21*n+:21] = {1'b0, quad} + {1'b0, quad_next};
+      quad_low = {1'b0, s2_sum_q[0][22*n+:11]} + {1'b0, s2_sum_q[1][22*n+:11]};
+      quad_low_next = {1'b0, s2_sum_q[2][22*n+:11]} + {1'b0, s2_sum_q[3][22*n+:11]};
+      quad_high = {1'b0, s2_sum_q[0][22*n+11+:11]} + {1'b0, s2_sum_q[1][22*n+11+:11]};
+      quad_high_next = {1'b0, s2_sum_q[2][22*n+11+:11]} + {1'b0, s2_sum_q[3][22*n+11+:11]};
+      all_low = {1'b0, quad_low} + {1'b0, quad_low_next};
+      all_high = {1'b0, quad_high} + {1'b0, quad_high_next};
+      level5[21*n+:21] = {all_high, {HALF_W{1'b0}}} + {8'd0, all_low};
     end
   end
 
@@ -137,11 +154,9 @@ module cpn_chk_tree #(
       s3_pick_q  <= {WORD_W{1'b0}};
     end else begin
       s3_valid_q <= s2_valid_q & ~kill[s2_slot_q];
-      if (s2_valid_q) begin
-        s3_slot_q <= s2_slot_q;
-        s3_sum_q  <= level5;
-        s3_pick_q <= s2_pick_q;
-      end
+      s3_slot_q  <= s2_slot_q;
+      s3_sum_q   <= level5;
+      s3_pick_q  <= s2_pick_q;
     end
   end
 

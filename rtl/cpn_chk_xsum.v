@@ -72,15 +72,15 @@ module cpn_chk_xsum #(
     for (elem = 0; elem < ELEMS; elem = elem + 1) begin : g_elem
       wire [           31:0] res_sum_s0;
       wire [           31:0] res_carry_s0;
-      wire [           31:0] residue_s2;
-      wire [WEIGHT_W*32-1:0] copies_s2;
+      wire [WEIGHT_W*64-1:0] copies_s2;
       wire [           31:0] copy_sum_s2;
       wire [           31:0] copy_carry_s2;
       reg  [           31:0] res_sum_s1;
       reg  [           31:0] res_carry_s1;
-      reg  [   WEIGHT_W-1:0] weight_s1;
+      reg  [      POS_W-1:0] index_s1;
       reg  [   WEIGHT_W-1:0] weight_s2;
       reg  [           31:0] residue_q2;
+      reg  [            1:0] carries_q2;
       reg  [           63:0] copies_q3;
 
       // residue of the element, carry-save
@@ -95,31 +95,35 @@ module cpn_chk_xsum #(
       always @(posedge clk) begin
         res_sum_s1   <= in_mask[elem] ? res_sum_s0 : 32'd0;
         res_carry_s1 <= in_mask[elem] ? res_carry_s0 : 32'd0;
-        weight_s1    <= {1'b0, in_index[elem*POS_W+:POS_W]} + {{POS_W{1'b0}}, 1'b1};
+        index_s1     <= in_index[elem*POS_W+:POS_W];
       end
 
-      // resolved residue
-      cpn_residue_add u_resolve (
-          .res_sum  (res_sum_s1),
-          .res_carry(res_carry_s1),
-          .res_value(residue_s2)
-      );
+      // The residue is resolved in 16-bit halves only. Their carries out stay apart,
+      // at bit 16 and, because 2^32 is 1 modulo 2^32 - 1, at bit 0. A rotation is a
+      // multiplication modulo 2^32 - 1, so each weight bit rotates both words.
+      wire [16:0] res_low_s1 = {1'b0, res_sum_s1[15:0]} + {1'b0, res_carry_s1[15:0]};
+      wire [16:0] res_high_s1 = {1'b0, res_sum_s1[31:16]} + {1'b0, res_carry_s1[31:16]};
 
       always @(posedge clk) begin
-        residue_q2 <= residue_s2;
-        weight_s2  <= weight_s1;
+        residue_q2 <= {res_high_s1[15:0], res_low_s1[15:0]};
+        carries_q2 <= {res_low_s1[16], res_high_s1[16]};
+        weight_s2  <= {1'b0, index_s1} + {{POS_W{1'b0}}, 1'b1};
       end
+
+      wire [31:0] carry_word_q2 = {15'd0, carries_q2[1], 15'd0, carries_q2[0]};
 
       // weighted copies
       genvar weight_bit;
       for (weight_bit = 0; weight_bit < WEIGHT_W; weight_bit = weight_bit + 1) begin : g_copy
-        assign copies_s2[weight_bit*32+:32] = weight_s2[weight_bit] ? rotate(
+        assign copies_s2[weight_bit*64+:64] = weight_s2[weight_bit] ? {rotate(
+            carry_word_q2, weight_bit
+        ), rotate(
             residue_q2, weight_bit
-        ) : 32'd0;
+        )} : 64'd0;
       end
 
       cpn_residue_csa #(
-          .WORDS(WEIGHT_W)
+          .WORDS(2 * WEIGHT_W)
       ) u_copies (
           .res_words(copies_s2),
           .res_sum  (copy_sum_s2),
@@ -152,10 +156,10 @@ module cpn_chk_xsum #(
     beat_carry_s4 <= beat_carry_s3;
   end
 
-  cpn_residue_add u_beat_add (
-      .res_sum  (beat_sum_s4),
-      .res_carry(beat_carry_s4),
-      .res_value(beat_value_s4)
+  cpn_chk_eac u_beat_add (
+      .eac_a  (beat_sum_s4),
+      .eac_b  (beat_carry_s4),
+      .eac_sum(beat_value_s4)
   );
 
   always @(posedge clk) out_sum <= beat_value_s4;

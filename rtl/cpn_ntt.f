@@ -22,6 +22,8 @@ rtl/cpn_chk.v
 rtl/cpn_chk_xsum.v
 rtl/cpn_chk_reduce.v
 rtl/cpn_chk_tree.v
+rtl/cpn_chk_acc.v
+rtl/cpn_chk_eac.v
 rtl/cpn_drain_chunk.v
 rtl/cpn_ecc_dec.v
 rtl/cpn_ecc_enc.v

@@ -1,5 +1,7 @@
 // Tap, window and result checks of cpn_chk.
-module cpn_chk_sva (
+module cpn_chk_sva #(
+    parameter int LOG_TILE = 14
+) (
     input logic clk,
     input logic rst_n,
 
@@ -17,12 +19,18 @@ module cpn_chk_sva (
     input logic [ 1:0] res_slot,
     input logic        res_restage,
 
-    input logic [31:0] fill_first,
-    input logic        open_half,
-    input logic [ 3:0] open_q,
-    input logic [ 3:0] half_q,
-    input logic [ 3:0] pending_q,
-    input logic [ 3:0] xpose_q
+    input logic [        31:0] fill_first,
+    input logic                fill_take,
+    input logic [LOG_TILE-1:0] row_mask,
+    input logic [LOG_TILE-1:0] row_mask_q,
+    input logic                open_half,
+    input logic [         3:0] open_q,
+    input logic [         3:0] half_q,
+    input logic [         3:0] pending_q,
+    input logic [         3:0] xpose_q,
+    input logic                reduce_start,
+    input logic [         1:0] run_slot_q,
+    input logic [        15:0] acc_settled
 );
 
   default clocking cb @(posedge clk);
@@ -39,6 +47,10 @@ module cpn_chk_sva (
       tap_drain_first & tap_drain_emask
   ));
 
+  // The row starts of a fill beat are found with the row mask of the cycle before.
+  a_fill_row_mask :
+  assert property (fill_take |-> row_mask_q == row_mask);
+
   // A transposed drain beat carries a tbuf entry, not a row-start mask.
   a_xpose_drain_slot :
   assert property (tap_drain_valid && tap_drain_xpose |-> xpose_q[tap_drain_slot]);
@@ -50,6 +62,12 @@ module cpn_chk_sva (
   assert property (open_valid && open_q[open_slot] |-> half_q[open_slot] == open_half);
   a_close_open :
   assert property (close_valid |-> open_q[close_slot]);
+
+  // SUMS
+  // The low-half carries of a slot's sums are added a cycle after the last beat, so
+  // they must all be in before its reduction reads the sums.
+  a_sums_settled :
+  assert property (reduce_start |-> acc_settled[4*run_slot_q+:4] == 4'hF);
 
   // RESULTS
   a_result_closed :
@@ -63,7 +81,9 @@ module cpn_chk_sva (
 
 endmodule
 
-bind cpn_chk cpn_chk_sva u_chk_sva (
+bind cpn_chk cpn_chk_sva #(
+    .LOG_TILE(LOG_TILE)
+) u_chk_sva (
     .clk(clk),
     .rst_n(rst_n),
     .open_valid(open_valid),
@@ -72,6 +92,9 @@ bind cpn_chk cpn_chk_sva u_chk_sva (
     .close_valid(close_valid),
     .close_slot(close_slot),
     .tap_fill_valid(tap_fill_valid),
+    .fill_take(fill_take),
+    .row_mask(row_mask),
+    .row_mask_q(row_mask_q),
     .tap_drain_valid(tap_drain_valid),
     .tap_drain_emask(tap_drain_emask),
     .tap_drain_first(tap_drain_first),
@@ -84,5 +107,8 @@ bind cpn_chk cpn_chk_sva u_chk_sva (
     .open_q(open_q),
     .half_q(half_q),
     .pending_q(pending_q),
-    .xpose_q(xpose_q)
+    .xpose_q(xpose_q),
+    .reduce_start(reduce_start),
+    .run_slot_q(run_slot_q),
+    .acc_settled(acc_settled)
 );

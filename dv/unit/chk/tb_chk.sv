@@ -881,6 +881,14 @@ module tb_chk;
     if (corr_pulses - pulses != events)
       fail($sformatf("%0d corrected pulses, expected %0d", corr_pulses - pulses, events));
 
+    // a burst long enough that the backlog spills past 255
+    pulses = corr_pulses;
+    corrected_burst(1500, events);
+    if (dut.corr_spill_q == 0) fail("the backlog did not spill");
+    wait_cycles(events + 50);
+    if (corr_pulses - pulses != events)
+      fail($sformatf("%0d corrected pulses after a spill, expected %0d", corr_pulses - pulses, events));
+
     wait_cycles(10);
     if (errors == 0) $display("PASS");
     else $error("tb_chk: %0d errors", errors);
