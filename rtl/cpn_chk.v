@@ -267,52 +267,64 @@ module cpn_chk #(
       .out_sum(drain_xsum)
   );
 
+  // The open of a slot reaches its weighted sums a cycle late, to keep the open off the
+  // end-around adders. Each sum is read through a base, which in the cycle after an open
+  // is zero, or the value from before the open when the open keeps the staging sum. The
+  // base always equals the sum as if the open had acted at once, and a sum that arrived
+  // in the cycle of the open is dropped with the register that took it.
   reg [31:0] xsum_stage_q[0:SLOTS-1];
   reg [31:0] xsum_drain_q[0:SLOTS-1];
+  reg [31:0] xsum_stage_last_q[0:SLOTS-1];  // staging base of the cycle before
+  reg [SLOTS-1:0] xsum_stage_clear_q;
+  reg [SLOTS-1:0] xsum_stage_restore_q;
+  reg [SLOTS-1:0] xsum_drain_clear_q;
+  wire [31:0] xsum_stage_base[0:SLOTS-1];
+  wire [31:0] xsum_drain_base[0:SLOTS-1];
   wire [31:0] xsum_stage_next[0:SLOTS-1];
   wire [31:0] xsum_drain_next[0:SLOTS-1];
 
   genvar xa;
   generate
     for (xa = 0; xa < SLOTS; xa = xa + 1) begin : g_xsum
+      assign xsum_stage_base[xa] = xsum_stage_clear_q[xa] ? 32'd0 :
+          xsum_stage_restore_q[xa] ? xsum_stage_last_q[xa] : xsum_stage_q[xa];
+      assign xsum_drain_base[xa] = xsum_drain_clear_q[xa] ? 32'd0 : xsum_drain_q[xa];
+
       cpn_chk_eac u_stage_add (
-          .eac_a  (xsum_stage_q[xa]),
+          .eac_a  (xsum_stage_base[xa]),
           .eac_b  (stage_xsum),
           .eac_sum(xsum_stage_next[xa])
       );
 
       cpn_chk_eac u_drain_add (
-          .eac_a  (xsum_drain_q[xa]),
+          .eac_a  (xsum_drain_base[xa]),
           .eac_b  (drain_xsum),
           .eac_sum(xsum_drain_next[xa])
       );
     end
   endgenerate
 
-  // A slot's weighted sums are cleared in the cycle after its open, and a sum that
-  // arrives in that cycle is taken as the first. A sum that arrives in the cycle of the
-  // open is dropped, as is the clear of a staging sum that the open keeps.
-  reg [SLOTS-1:0] xsum_stage_clear_q;
-  reg [SLOTS-1:0] xsum_drain_clear_q;
   integer xs;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      xsum_stage_clear_q <= {SLOTS{1'b0}};
-      xsum_drain_clear_q <= {SLOTS{1'b0}};
+      xsum_stage_clear_q   <= {SLOTS{1'b0}};
+      xsum_stage_restore_q <= {SLOTS{1'b0}};
+      xsum_drain_clear_q   <= {SLOTS{1'b0}};
       for (xs = 0; xs < SLOTS; xs = xs + 1) begin
-        xsum_stage_q[xs] <= 32'd0;
-        xsum_drain_q[xs] <= 32'd0;
+        xsum_stage_q[xs]      <= 32'd0;
+        xsum_stage_last_q[xs] <= 32'd0;
+        xsum_drain_q[xs]      <= 32'd0;
       end
     end else begin
-      xsum_stage_clear_q <= tree_kill & {SLOTS{!open_keep}};
-      xsum_drain_clear_q <= tree_kill;
+      xsum_stage_clear_q   <= tree_kill & {SLOTS{!open_keep}};
+      xsum_stage_restore_q <= tree_kill & {SLOTS{open_keep}};
+      xsum_drain_clear_q   <= tree_kill;
       for (xs = 0; xs < SLOTS; xs = xs + 1) begin
-        if (stage_xsum_valid && stage_xsum_slot == xs[1:0] && !tree_kill[xs])
-          xsum_stage_q[xs] <= xsum_stage_clear_q[xs] ? stage_xsum : xsum_stage_next[xs];
-        else if (xsum_stage_clear_q[xs]) xsum_stage_q[xs] <= 32'd0;
-        if (drain_xsum_valid && drain_xsum_slot == xs[1:0] && !tree_kill[xs])
-          xsum_drain_q[xs] <= xsum_drain_clear_q[xs] ? drain_xsum : xsum_drain_next[xs];
-        else if (xsum_drain_clear_q[xs]) xsum_drain_q[xs] <= 32'd0;
+        xsum_stage_last_q[xs] <= xsum_stage_base[xs];
+        if (stage_xsum_valid && stage_xsum_slot == xs[1:0]) xsum_stage_q[xs] <= xsum_stage_next[xs];
+        else xsum_stage_q[xs] <= xsum_stage_base[xs];
+        if (drain_xsum_valid && drain_xsum_slot == xs[1:0]) xsum_drain_q[xs] <= xsum_drain_next[xs];
+        else xsum_drain_q[xs] <= xsum_drain_base[xs];
       end
     end
   end
@@ -564,8 +576,8 @@ module cpn_chk #(
   wire ntt_fail = ~identity_a | ~identity_b | overflow_q;
 
   // Both 0 and 2^32 - 1 stand for zero modulo 2^32 - 1.
-  wire [31:0] run_stage_sum = xsum_stage_q[run_slot_q];
-  wire [31:0] run_drain_sum = xsum_drain_q[run_slot_q];
+  wire [31:0] run_stage_sum = xsum_stage_base[run_slot_q];
+  wire [31:0] run_drain_sum = xsum_drain_base[run_slot_q];
   wire xpose_fail = (run_stage_sum != run_drain_sum) &&
       !((&run_stage_sum || ~|run_stage_sum) && (&run_drain_sum || ~|run_drain_sum));
   wire run_xpose = xpose_q[run_slot_q];

@@ -27,7 +27,8 @@ module cpn_chk_tree #(
   // the first register, and it adds the two bytes of each limb apart. Each pair
   // is added unmasked and the mask then picks the sum, one element or zero,
   // which keeps the wide mask fan-out off the adders.
-  reg [LIMBS*18-1:0] level1[0:15];
+  reg [LIMBS*9-1:0] level1_low[0:15];
+  reg [LIMBS*9-1:0] level1_high[0:15];
   reg [8:0] both_low;
   reg [8:0] both_high;
   reg [15:0] even;
@@ -44,10 +45,22 @@ module cpn_chk_tree #(
         both_low = {1'b0, even[HALF_W-1:0]} + {1'b0, odd[HALF_W-1:0]};
         both_high = {1'b0, even[15:HALF_W]} + {1'b0, odd[15:HALF_W]};
         case (in_mask[2*g+:2])
-          2'b11:   level1[g][18*l+:18] = {both_high, both_low};
-          2'b01:   level1[g][18*l+:18] = {1'b0, even[15:HALF_W], 1'b0, even[HALF_W-1:0]};
-          2'b10:   level1[g][18*l+:18] = {1'b0, odd[15:HALF_W], 1'b0, odd[HALF_W-1:0]};
-          default: level1[g][18*l+:18] = 18'd0;
+          2'b11: begin
+            level1_low[g][9*l+:9]  = both_low;
+            level1_high[g][9*l+:9] = both_high;
+          end
+          2'b01: begin
+            level1_low[g][9*l+:9]  = {1'b0, even[HALF_W-1:0]};
+            level1_high[g][9*l+:9] = {1'b0, even[15:HALF_W]};
+          end
+          2'b10: begin
+            level1_low[g][9*l+:9]  = {1'b0, odd[HALF_W-1:0]};
+            level1_high[g][9*l+:9] = {1'b0, odd[15:HALF_W]};
+          end
+          default: begin
+            level1_low[g][9*l+:9]  = 9'd0;
+            level1_high[g][9*l+:9] = 9'd0;
+          end
         endcase
       end
     end
@@ -60,7 +73,8 @@ module cpn_chk_tree #(
   // registers.
   reg s1_valid_q;
   reg [1:0] s1_slot_q;
-  reg [LIMBS*18-1:0] s1_sum_q[0:15];
+  reg [LIMBS*9-1:0] s1_low_q[0:15];
+  reg [LIMBS*9-1:0] s1_high_q[0:15];
   reg [WORD_W-1:0] s1_pick_q;
 
   integer i;
@@ -69,12 +83,18 @@ module cpn_chk_tree #(
       s1_valid_q <= 1'b0;
       s1_slot_q  <= 2'd0;
       s1_pick_q  <= {WORD_W{1'b0}};
-      for (i = 0; i < 16; i = i + 1) s1_sum_q[i] <= {LIMBS * 18{1'b0}};
+      for (i = 0; i < 16; i = i + 1) begin
+        s1_low_q[i]  <= {LIMBS * 9{1'b0}};
+        s1_high_q[i] <= {LIMBS * 9{1'b0}};
+      end
     end else begin
       s1_valid_q <= in_valid & ~kill[in_slot];
       s1_slot_q  <= in_slot;
       s1_pick_q  <= pick;
-      for (i = 0; i < 16; i = i + 1) s1_sum_q[i] <= level1[i];
+      for (i = 0; i < 16; i = i + 1) begin
+        s1_low_q[i]  <= level1_low[i];
+        s1_high_q[i] <= level1_high[i];
+      end
     end
   end
 
@@ -89,10 +109,10 @@ module cpn_chk_tree #(
   always @* begin
     for (h = 0; h < 4; h = h + 1) begin
       for (m = 0; m < LIMBS; m = m + 1) begin
-        pair_low = {1'b0, s1_sum_q[4*h][18*m+:9]} + {1'b0, s1_sum_q[4*h+1][18*m+:9]};
-        pair_low_next = {1'b0, s1_sum_q[4*h+2][18*m+:9]} + {1'b0, s1_sum_q[4*h+3][18*m+:9]};
-        pair_high = {1'b0, s1_sum_q[4*h][18*m+9+:9]} + {1'b0, s1_sum_q[4*h+1][18*m+9+:9]};
-        pair_high_next = {1'b0, s1_sum_q[4*h+2][18*m+9+:9]} + {1'b0, s1_sum_q[4*h+3][18*m+9+:9]};
+        pair_low = {1'b0, s1_low_q[4*h][9*m+:9]} + {1'b0, s1_low_q[4*h+1][9*m+:9]};
+        pair_low_next = {1'b0, s1_low_q[4*h+2][9*m+:9]} + {1'b0, s1_low_q[4*h+3][9*m+:9]};
+        pair_high = {1'b0, s1_high_q[4*h][9*m+:9]} + {1'b0, s1_high_q[4*h+1][9*m+:9]};
+        pair_high_next = {1'b0, s1_high_q[4*h+2][9*m+:9]} + {1'b0, s1_high_q[4*h+3][9*m+:9]};
         level3[h][22*m+:22] = {
           {1'b0, pair_high} + {1'b0, pair_high_next}, {1'b0, pair_low} + {1'b0, pair_low_next}
         };
