@@ -36,7 +36,7 @@ At most two rows are waived.
 | M12 | reg | rtl/cpn_reg_axil.v | 86 | `if (w_take)` | `if (!(w_take))` | reg | active |
 | M15 | seq | rtl/cpn_seq_tile.v | 609 | `~(` | `(` | bresp_refill | active |
 | M16 | pe | rtl/cpn_barrett.v | 187 | `2'd1` | `2'd2` | pe | active |
-| M17 | chk | rtl/cpn_chk_reduce.v | 133 | `1'b0` | `1'b1` | chk | active |
+| M17 | chk | rtl/cpn_chk_reduce.v | 146 | `1'b0` | `1'b1` | chk | active |
 | M19 | rd | rtl/cpn_rd_addr.v | 158 | `7'd7` | `7'd8` | axi | active |
 | M21 | pe | rtl/cpn_pe_lane.v | 203 | `1'b0` | `1'b1` | pe | active |
 | M22 | pe | rtl/cpn_pe_lane.v | 497 | `~(` | `(` | pe | active |
