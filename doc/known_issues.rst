@@ -29,6 +29,9 @@ Failing tests
      - A lockstep mismatch late in an S2 drain of a 2^15 job ends OK, but the
        resync restarts the whole job from its descriptor, which adds 54,902
        cycles against 14,836.
+   * - ``xpose_replay_overrun`` (``make regress``)
+     - A double-bit tbuf word in T0 flags both open tiles, so the record
+       counts two retries against the one expected (see "Weaknesses").
    * - ``ecc_stale_tile``
      - A stale cbuf word of tile 0 read by tile 2 (2^14 forward batch of
        three) ends OK and exact after one replay, but it is caught by the
@@ -68,12 +71,13 @@ Missed targets
    * - Timing at 533 MHz, ``make synth-unit-<unit>``
      - no failing path
      - see the README
-     - Missed by ``cpn_chk`` (-256 ps), ``cpn_pe_lane`` (-240 ps at the unit
+     - Missed by ``cpn_pe_lane`` (-240 ps at the unit
        run's effort, ``make synth-lane`` meets), ``cpn_seq`` (-180 ps),
        and ``cpn_wr`` (-52 ps before repair, the layout estimate meets with
        12 ps). ``cpn_tbuf`` meets with 0.4 ps before repair and 3 ps by the
-       layout estimate. ``cpn_rd`` met before the 4 KB reads
-       and its ECC were added and was not run again. ``cpn_cbuf`` (8 ps to
+       layout estimate. ``cpn_chk`` meets with 86 ps before repair and 1 ps
+       by the layout estimate, where it missed by 256 ps. ``cpn_rd`` met
+       before the 4 KB reads and its ECC were added and was not run again. ``cpn_cbuf`` (8 ps to
        spare, 15 ps by the layout estimate) and ``cpn_reg`` (10 ps, 30 ps)
        now meet; they missed by 277 ps and 196 ps. In cbuf the transpose move
        is registered before the pairing and the bank commands of a read phase
@@ -89,9 +93,12 @@ Missed targets
        access offered in the first cycle after the release is taken at the
        second edge. The ``cpn_seq`` misses run from the halt input to the job
        handshake and through the lane arbiter, whose issue outputs leave in
-       the cycle the cbuf operands reach the PE. The ``cpn_chk`` misses are
-       the chunk sums, whose operands are selected by the state decode in
-       front of 32-bit adders.
+       the cycle the cbuf operands reach the PE. In ``cpn_chk`` no add runs
+       over more than 16 bits in a cycle: the reduction takes its operands
+       from registers set with the step and adds 16-bit chunks, the trees and
+       the tile sums add limb halves and take their carries a cycle later, and
+       the transpose checksums resolve residues in halves. The verdicts come
+       in the same cycles as before.
    * - Line and branch coverage, ``make coverage``
      - 90 % of lines and branches, in CI
      - 95.2 % of lines and 91.7 % of branches, outside CI, on the tree before
@@ -283,8 +290,23 @@ Weaknesses
   recovery and removal timing and a test-mode override.
 - ``cpn_tbuf`` accepts a table queue depth of 1 by its parameter comment, but
   only depths of 2 and more index the queue correctly. The engine builds 2.
-- The correction backlog of ``cpn_chk`` saturates at 255, and a write burst
-  buffer word is counted again each time its burst is reissued.
+- The correction backlog of ``cpn_chk`` moves blocks of 128 to a 16-bit
+  spill count, so it drops events only after about 2^23 in excess of one a
+  cycle. A write burst buffer word is counted again each time its burst is
+  reissued.
+- The transpose checksum pipes of ``cpn_chk`` do not drop the beats that they
+  hold when a slot opens again, unlike the tile sum trees. A staging or
+  drain beat of an old attempt tapped with a replay's open or in the four
+  cycles before it is added to the new attempt's sum, which would fail a
+  clean tile once more. No test aims at that timing.
+- The fill tap of ``cpn_chk`` takes the row mask from a register, so the row
+  length of a pass must be stable in the cycle before each fill beat.
+  ``a_fill_row_mask`` of ``cpn_chk_sva`` checks this in simulation only.
+- Synthesis slacks of ``cpn_chk`` move by tens of picoseconds between runs
+  of nearly the same RTL. The end-around add of a beat's transpose checksum
+  went from +45 ps to -48 ps when only the first tree registers were split
+  into two arrays (it now has a faster adder), so the margin of 86 ps may not
+  hold after further changes.
 - A tbuf drain read may take a forwarded table word from the write queue. No
   pass has table beats queued while a transpose tile drains
   (``a_move_no_queue``), so this is not reached.

@@ -1048,8 +1048,8 @@ exclusions:
   ``BUSY_CYCLES_HI``;
 - a drain read taken with a twiddle beat (``cpn_tbuf`` ``drain_held``), a
   B error on a drain burst (``cpn_chk``), a residue or range error in a
-  staging multiply, a reduction overflow (``cpn_chk_reduce``), more than 256
-  pending corrections (``cpn_chk``), a stale result of a reopened slot
+  staging multiply, a reduction overflow (``cpn_chk_reduce``), a full spill
+  count of pending corrections (``cpn_chk``), a stale result of a reopened slot
   (``cpn_chk``), an error in an earlier row of a fill block (``cpn_rd_dlv``),
   a write failure in ``cpn_rb``, the lower half of a stored drain factor read
   back for a reissued burst (``cpn_wr_mul``), a write done for a half that
