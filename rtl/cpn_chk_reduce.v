@@ -44,9 +44,9 @@ module cpn_chk_reduce #(
   reg carry_in_q;
 
   // CHUNK SUMS
-  // Each 16-bit chunk is added with carry-in 0 and 1 so that the carry between chunks
-  // resolves through a short mux chain in the next cycle. The operands hold through both
-  // phases, so the sums are taken every cycle.
+  // Each 16-bit chunk is added with carry-in 0 and 1 so that the carries between chunks
+  // are resolved in the next cycle. The operands hold through both phases, so the sums
+  // are taken every cycle.
   reg [RED_W-1:0] sum0;
   reg [RED_W-1:0] sum1;
   reg [CHUNKS-1:0] carry0;
