@@ -247,12 +247,12 @@ registers only because Yosys samples clocked assertions through a flop.
      - k = 2
      - pass
    * - ``lockstep ls_t4``
-     - shadow build, T = 4, n = 2^6, 2,546 inputs, 2,464 outputs
+     - shadow build, T = 4, n = 2^6, 2,546 inputs, 2,465 outputs
      - smtbmc bitwuzla
      - k = 2
      - pass
    * - ``lockstep ls_t16``
-     - shadow build, T = 16, n = 2^14, 2,606 inputs, 3,104 outputs
+     - shadow build, T = 16, n = 2^14, 2,606 inputs, 3,105 outputs
      - smtbmc bitwuzla
      - k = 2
      - pass

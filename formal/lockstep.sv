@@ -7,7 +7,7 @@
 // port requests at the bottom of the primary outputs.
 module formal_lockstep #(
     parameter integer IN_W     = 2606,
-    parameter integer OUT_W    = 3104,
+    parameter integer OUT_W    = 3105,
     parameter integer SHADOW   = 1,
     parameter integer REQ      = 1,
     parameter integer LANES    = 16,

@@ -31,6 +31,7 @@ module cpn_agen #(
     // compute read, to cpn_cbuf
     output wire                                     cr_valid,
     output wire                                     cr_half,
+    output wire                                     cr_tile,
     output wire [                     LOG_TILE-2:0] cr_word,
     output wire [             $clog2(LOG_TILE)-1:0] cr_shift,
     output wire [$clog2($clog2(2 * LANES) + 1)-1:0] cr_span,
@@ -278,6 +279,7 @@ module cpn_agen #(
 
   assign cr_valid = issue;
   assign cr_half  = cur_half;
+  assign cr_tile  = cur_slot[1];
   assign cr_word  = cur_word;
   assign cr_shift = cur_shift;
   assign cr_span  = cur_span;

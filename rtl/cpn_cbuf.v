@@ -59,7 +59,6 @@ module cpn_cbuf #(
     input  wire                      xc_valid,
     output wire                      xc_ready,
     input  wire                      xc_half,
-    input  wire                      xc_tile,
     input  wire                      xc_last,
     input  wire [LANES*LOG_TILE-1:0] xc_pos,    // lane l reads logical bank l
     input  wire [LANES*LOG_TILE-1:0] xc_entry,  // tbuf entry of each lane
@@ -106,14 +105,31 @@ module cpn_cbuf #(
   // Every code covers bit 1 of the writer's tile number, and the reader's own
   // bit must match, so a word left by the previous tile of the half fails its
   // code. The bit is taken from the commands and from the slot field of the
-  // result tag. With TILE_TAG 0 every code carries parity 0, for a top level
-  // whose sequencer does not yet drive the command bits.
-  wire                      use_tile = (TILE_TAG != 0);
-  wire                      cr_tile_on = use_tile && cr_tile;
-  wire                      sw_tile_on = use_tile && sw_tile;
-  wire                      sr_tile_on = use_tile && sr_tile;
-  wire                      xc_tile_on = use_tile && xc_tile;
-  wire                      pe_tile_on = use_tile && pe_tag[CPN_PT_SLOT_LSB+1];
+  // result tag. With TILE_TAG 0 every code carries parity 0, for benches that
+  // drive no tile bits.
+  wire use_tile = (TILE_TAG != 0);
+  wire cr_tile_on = use_tile && cr_tile;
+  wire sw_tile_on = use_tile && sw_tile;
+  wire sr_tile_on = use_tile && sr_tile;
+  wire pe_tile_on = use_tile && pe_tag[CPN_PT_SLOT_LSB+1];
+
+  // The move command carries no tile number, so a transpose read expects the
+  // tile bit of the last fill or staging write of its half. That write belongs
+  // to the moved tile, because the next tile of a half is staged only after
+  // the moved tile has committed.
+  wire [1:0] pe_dest_in = pe_tag[CPN_PT_DEST_LSB+:2];
+  wire pe_fill = pe_valid && (pe_dest_in == CPN_DEST_FILL || pe_dest_in == CPN_DEST_STAGE);
+  reg [1:0] fill_tile;
+  wire xc_tile_on = fill_tile[xc_half];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_tile <= 2'b00;
+    end else begin
+      if (sw_valid && sw_ready) fill_tile[sw_half] <= sw_tile_on;
+      if (pe_fill) fill_tile[pe_tag[CPN_PT_HALF]] <= pe_tile_on;
+    end
+  end
 
   // PORT STAGE
   // Results and stream writes are registered at the port and reach the half

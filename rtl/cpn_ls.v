@@ -238,6 +238,7 @@ module cpn_ls #(
       wire [47:0] agen_wb_tag;
       wire agen_cr_valid;
       wire agen_cr_half;
+      wire agen_cr_tile;
       wire [LOG_TILE-2:0] agen_cr_word;
       wire [3:0] agen_cr_shift;
       wire [2:0] agen_cr_span;
@@ -506,6 +507,7 @@ module cpn_ls #(
           .wb_tag(agen_wb_tag),
           .cr_valid(agen_cr_valid),
           .cr_half(agen_cr_half),
+          .cr_tile(agen_cr_tile),
           .cr_word(agen_cr_word),
           .cr_shift(agen_cr_shift),
           .cr_span(agen_cr_span),
@@ -636,6 +638,7 @@ module cpn_ls #(
         agen_wb_busy,
         agen_cr_valid,
         agen_cr_half,
+        agen_cr_tile,
         agen_cr_word,
         agen_cr_shift,
         agen_cr_span,

@@ -256,6 +256,7 @@ module cpn_ntt (
   wire sw_valid;
   wire sw_ready;
   wire sw_half;
+  wire sw_tile;
   wire [CW-1:0] sw_word;
   wire [4:0] sw_step;
   wire [15:0] sw_wmask;
@@ -306,6 +307,7 @@ module cpn_ntt (
   wire sr_valid;
   wire sr_ready;
   wire sr_half;
+  wire sr_tile;
   wire [CW-1:0] sr_word;
   wire [3:0] sr_shift;
   wire [2*LANES-1:0] sr_mask;
@@ -342,6 +344,7 @@ module cpn_ntt (
   wire ag_done;
   wire cr_valid;
   wire cr_half;
+  wire cr_tile;
   wire [CW-1:0] cr_word;
   wire [3:0] cr_shift;
   wire [2:0] cr_span;
@@ -701,6 +704,7 @@ module cpn_ntt (
       .wb_tag(pe_out_tag),
       .cr_valid(cr_valid),
       .cr_half(cr_half),
+      .cr_tile(cr_tile),
       .cr_word(cr_word),
       .cr_shift(cr_shift),
       .cr_span(cr_span),
@@ -799,6 +803,7 @@ module cpn_ntt (
       .sw_valid(sw_valid),
       .sw_ready(sw_ready),
       .sw_half(sw_half),
+      .sw_tile(sw_tile),
       .sw_word(sw_word),
       .sw_step(sw_step),
       .sw_wmask(sw_wmask),
@@ -906,6 +911,7 @@ module cpn_ntt (
       .sr_valid(sr_valid),
       .sr_ready(sr_ready),
       .sr_half(sr_half),
+      .sr_tile(sr_tile),
       .sr_word(sr_word),
       .sr_shift(sr_shift),
       .sr_mask(sr_mask),
@@ -999,13 +1005,14 @@ module cpn_ntt (
   cpn_cbuf #(
       .LANES(LANES),
       .WORD_W(WORD_W),
-      .LOG_TILE(LOG_TILE)
+      .LOG_TILE(LOG_TILE),
+      .TILE_TAG(1)
   ) u_cbuf (
       .clk(clk),
       .rst_n(rst_n),
       .cr_valid(cr_valid),
       .cr_half(cr_half),
-      .cr_tile(1'b0),
+      .cr_tile(cr_tile),
       .cr_word(cr_word),
       .cr_shift(cr_shift),
       .cr_span(cr_span),
@@ -1023,7 +1030,7 @@ module cpn_ntt (
       .sw_valid(sw_valid),
       .sw_ready(sw_ready),
       .sw_half(sw_half),
-      .sw_tile(1'b0),
+      .sw_tile(sw_tile),
       .sw_word(sw_word),
       .sw_step(sw_step),
       .sw_wmask(sw_wmask),
@@ -1031,7 +1038,7 @@ module cpn_ntt (
       .sr_valid(sr_valid),
       .sr_ready(sr_ready),
       .sr_half(sr_half),
-      .sr_tile(1'b0),
+      .sr_tile(sr_tile),
       .sr_word(sr_word),
       .sr_shift(sr_shift),
       .sr_mask(sr_mask),
@@ -1049,7 +1056,6 @@ module cpn_ntt (
       .xc_valid(xc_valid),
       .xc_ready(xc_ready),
       .xc_half(xc_half),
-      .xc_tile(1'b0),
       .xc_last(xc_last),
       .xc_pos(xc_pos),
       .xc_entry(xc_entry),
@@ -1253,7 +1259,7 @@ module cpn_ntt (
   // The AR and AW requests of both ports, as they stand at the ports, come
   // last in the outputs, for the release gates.
   localparam integer LS_IN_W = 2606;
-  localparam integer LS_OUT_W = 3104;
+  localparam integer LS_OUT_W = 3105;
   localparam integer LS_REQ_W = 66;
   wire [ LS_IN_W-1:0] ls_pri_in;
   wire [LS_OUT_W-1:0] ls_pri_out;
@@ -1502,6 +1508,7 @@ module cpn_ntt (
     ag_wb_busy,
     cr_valid,
     cr_half,
+    cr_tile,
     cr_word,
     cr_shift,
     cr_span,

@@ -39,6 +39,7 @@ module cpn_rd_dlv #(
     output wire                 sw_valid,
     input  wire                 sw_ready,
     output wire                 sw_half,
+    output wire                 sw_tile,
     output wire [ LOG_TILE-2:0] sw_word,
     output wire [          4:0] sw_step,
     output wire [         15:0] sw_wmask,
@@ -197,6 +198,7 @@ module cpn_rd_dlv #(
 
   assign sw_valid = fs_sw;
   assign sw_half = fs_half;
+  assign sw_tile = fs_slot[1];
   assign sw_word = {fs_word, 4'd0};
   assign sw_step = fs_stage ? CPN_STEP_STAGING : CPN_STEP_FILL;
   assign sw_wmask = 16'hFFFF;

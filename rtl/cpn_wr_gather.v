@@ -27,6 +27,7 @@ module cpn_wr_gather #(
     output wire                 sr_valid,
     input  wire                 sr_ready,
     output wire                 sr_half,
+    output wire                 sr_tile,
     output wire [ LOG_TILE-2:0] sr_word,
     output wire [          3:0] sr_shift,
     output wire [         31:0] sr_mask,
@@ -109,6 +110,7 @@ module cpn_wr_gather #(
 
   assign sr_valid = sr_valid_q;
   assign sr_half  = sr_half_q;
+  assign sr_tile  = buf_wslot[2*sr_buf_q+1];
   assign sr_word  = sr_word_q;
   assign sr_shift = sr_shift_q;
   assign sr_mask  = {{16{~sr_narrow_q}}, 16'hFFFF};

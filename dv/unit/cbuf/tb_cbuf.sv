@@ -150,7 +150,6 @@ module tb_cbuf;
       .xc_valid       (1'b0),
       .xc_ready       (),
       .xc_half        (1'b0),
-      .xc_tile        (1'b0),
       .xc_last        (1'b0),
       .xc_pos         ('0),
       .xc_entry       ('0),
