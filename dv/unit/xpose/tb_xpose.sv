@@ -67,6 +67,8 @@ module tb_xpose;
   logic                    sw_valid = 1'b0;
   wire                     sw_ready;
   logic                    sw_half = 1'b0;
+  bit                      half_tile[2] = '{1'b0, 1'b0};  // tile parity of each half's staging
+  wire                     sw_tile = half_tile[sw_half];
   logic [    LOG_TILE-2:0] sw_word = '0;
   logic [             4:0] sw_step = '0;
   logic [       LANES-1:0] sw_wmask = '0;
@@ -184,12 +186,14 @@ module tb_xpose;
   cpn_cbuf #(
       .LANES   (LANES),
       .WORD_W  (WORD_W),
-      .LOG_TILE(LOG_TILE)
+      .LOG_TILE(LOG_TILE),
+      .TILE_TAG(1)
   ) u_cbuf (
       .clk            (clk),
       .rst_n          (rst_n),
       .cr_valid       (cr_valid),
       .cr_half        (cr_half),
+      .cr_tile        (1'b0),
       .cr_word        ('0),
       .cr_shift       (4'd0),
       .cr_span        (3'd0),
@@ -207,6 +211,7 @@ module tb_xpose;
       .sw_valid       (sw_valid),
       .sw_ready       (sw_ready),
       .sw_half        (sw_half),
+      .sw_tile        (sw_tile),
       .sw_word        (sw_word),
       .sw_step        (sw_step),
       .sw_wmask       (sw_wmask),
@@ -214,6 +219,7 @@ module tb_xpose;
       .sr_valid       (1'b0),
       .sr_ready       (),
       .sr_half        (1'b0),
+      .sr_tile        (1'b0),
       .sr_word        ('0),
       .sr_shift       (4'd0),
       .sr_mask        ('0),
@@ -257,6 +263,7 @@ module tb_xpose;
   int    tbuf_flips[ENTRIES][4];
   elem_t staged[2][ENTRIES];
   int    staged_flips[2][ENTRIES][4];
+  bit    staged_old[2][ENTRIES];  // left by the tile staged before in the half
 
   function automatic elem_t random_elem();
     elem_t value;
@@ -585,9 +592,14 @@ module tb_xpose;
     tr_valid = 1'b0;
   endtask
 
-  // Stage a tile row by row as 1 KB bursts of 16 words.
-  task automatic stage_tile(bit half, ref elem_t tile[ENTRIES]);
+  // Stage a tile row by row as 1 KB bursts of 16 words. A skipped burst keeps
+  // the words of the tile staged before.
+  task automatic stage_tile(bit half, ref elem_t tile[ENTRIES], input int skipped[$] = {});
     for (int word = 0; word < ENTRIES / 2; word += LANES) begin
+      if (word / LANES inside {skipped}) begin
+        for (int e = 0; e < 2 * LANES; e++) staged_old[half][2*word+e] = 1'b1;
+        continue;
+      end
       sw_valid = 1'b1;
       sw_half  = half;
       sw_word  = 13'(word);
@@ -596,6 +608,7 @@ module tb_xpose;
       for (int e = 0; e < 2 * LANES; e++) begin
         sw_data[e*WORD_W+:WORD_W] = tile[2*word+e];
         staged[half][2*word+e] = tile[2*word+e];
+        staged_old[half][2*word+e] = 1'b0;
         for (int code = 0; code < 4; code++) staged_flips[half][2*word+e][code] = 0;
       end
       sw_fired = 1'b0;
@@ -628,7 +641,7 @@ module tb_xpose;
     if (xm_busy) fail("move still busy after its last write");
     for (int position = 0; position < ENTRIES; position++) begin
       int entry = transposed(position);
-      bit uncorr = 1'b0;
+      bit uncorr = staged_old[half][position];
       for (int code = 0; code < 4; code++) if (staged_flips[half][position][code] >= 2) uncorr = 1'b1;
       tbuf_model[entry]   = staged[half][position];
       tbuf_is_tile[entry] = 1'b1;
@@ -838,7 +851,34 @@ module tb_xpose;
     wait_drained();
   endtask
 
+  // The next tile of a half is staged over all but a few bursts. The words
+  // left from the tile before match in position and step, and the move must
+  // poison them on the tile parity alone, also when it is made again.
+  task automatic test_stale_staged();
+    int skipped[$];
+    int uncorr_before;
+    $display("stale staged words of the tile before");
+    for (int half = 0; half < 2; half++) begin
+      skipped = {};
+      for (int k = 0; k < 3; k++) skipped.push_back($urandom_range(ENTRIES / (2 * LANES) - 1));
+      random_tile(tile);
+      stage_tile(1'(half), tile);
+      half_tile[half] = !half_tile[half];
+      random_tile(other);
+      stage_tile(1'(half), other, skipped);
+      for (int repeat_move = 0; repeat_move < 2; repeat_move++) begin
+        uncorr_before = xc_uncorr_seen;
+        move_tile(1'(half));
+        idle(2);
+        if (xc_uncorr_seen == uncorr_before) fail("no stale staged element reported");
+        drain_all(1'b1, 0);
+        wait_drained();
+      end
+    end
+  endtask
+
   initial begin
+    foreach (staged_old[half, position]) staged_old[half][position] = 1'b0;
     foreach (tbuf_model[i]) begin
       tbuf_model[i]   = '0;
       tbuf_is_tile[i] = 1'b0;
@@ -856,7 +896,8 @@ module tb_xpose;
     test_moves();
     test_staged_faults();
     test_move_stop();
-    if (moves - stopped_moves != 12 * ENTRIES / LANES) fail($sformatf("%0d moves written", moves));
+    test_stale_staged();
+    if (moves - stopped_moves != 16 * ENTRIES / LANES) fail($sformatf("%0d moves written", moves));
 
     if (corrected == 0 || uncorrectable == 0) fail("no corrected or no uncorrectable drain");
     $display("%0d cycles, %0d drains", cycle, drain_count);
