@@ -29,7 +29,7 @@ At most two rows are waived.
 | M05 | reg | rtl/cpn_reg.v | 655 | `16'd0` | `16'd1` | reg | active |
 | M06 | reg | rtl/cpn_reg_cpl.v | 242 | `==` | `!=` | reg | active |
 | M07 | rd | rtl/cpn_rd_order.v | 55 | `6'd1` | `6'd2` | axi | active |
-| M08 | rd | rtl/cpn_rd_dlv.v | 303 | `if (beat_end)` | `if (!(beat_end))` | axi | active |
+| M08 | rd | rtl/cpn_rd_dlv.v | 305 | `if (beat_end)` | `if (!(beat_end))` | axi | active |
 | M09 | seq | rtl/cpn_seq_tile.v | 456 | `32'd0` | `32'd1` | smoke | active |
 | M10 | reg | rtl/cpn_reg.v | 286 | `-` | `+` | reg | active |
 | M11 | seq | rtl/cpn_seq_tile.v | 422 | `1'b0` | `1'b1` | smoke | active |
@@ -42,19 +42,19 @@ At most two rows are waived.
 | M22 | pe | rtl/cpn_pe_lane.v | 497 | `~(` | `(` | pe | active |
 | M23 | rd | rtl/cpn_rd_port.v | 111 | `~arvalid` | `arvalid` | axi | active |
 | M24 | rd | rtl/cpn_rd_addr.v | 307 | `5'd0` | `5'd1` | axi | active |
-| M25 | wr | rtl/cpn_wr.v | 737 | `~record_busy` | `record_busy` | axi | active |
+| M25 | wr | rtl/cpn_wr.v | 739 | `~record_busy` | `record_busy` | axi | active |
 | M26 | rd | rtl/cpn_axi_chunk.v | 113 | `1'b0` | `1'b1` | axi | active |
 | M27 | pe | rtl/cpn_pe_lane.v | 353 | `+` | `-` | pe | active |
-| M28 | rd | rtl/cpn_rd.v | 691 | `1'b0` | `1'b1` | axi | active |
-| M30 | wr | rtl/cpn_wr.v | 504 | `~port_has` | `port_has` | axi | active |
+| M28 | rd | rtl/cpn_rd.v | 692 | `1'b0` | `1'b1` | axi | active |
+| M30 | wr | rtl/cpn_wr.v | 505 | `~port_has` | `port_has` | axi | active |
 | M31 | reg | rtl/cpn_reg_fetch.v | 345 | `==` | `!=` | reg | active |
 | M32 | seq | rtl/cpn_seq_tile.v | 163 | `33'd1;` | `33'd2;` | seq | active |
-| M33 | wr | rtl/cpn_wr.v | 812 | `&&` | `\|\|` | addr | active |
+| M33 | wr | rtl/cpn_wr.v | 814 | `&&` | `\|\|` | addr | active |
 | M34 | wr | rtl/cpn_wr_send.v | 340 | `+ {4'd0, wq_push` | `+ {4'd1, wq_push` | axi | active |
-| M35 | agen | rtl/cpn_agen.v | 112 | `if (stage <= MIDDLE_LAST[STAGE_W-1:0])` | `if (!(stage <= MIDDLE_LAST[STAGE_W-1:0]))` | agen | active |
+| M35 | agen | rtl/cpn_agen.v | 113 | `if (stage <= MIDDLE_LAST[STAGE_W-1:0])` | `if (!(stage <= MIDDLE_LAST[STAGE_W-1:0]))` | agen | active |
 | M36 | tbuf | rtl/cpn_tbuf.v | 632 | `= lane_data_s4;` | `= ecc_uncorr ? {(LANES * WORD_W) {1'b0}} : lane_data_s4;` | xpose | active |
 | M37 | cbuf | rtl/cpn_cbuf_xr_pair.v | 44 | `running && half_free[pair_half]` | `running && (half_free[pair_half] \|\| state == PAIR_SECOND)` | xpose | active |
 | M38 | seq | rtl/cpn_seq.v | 797 | `pass_drain_mult;` | `pass_drain_mult & ~pass_xpose;` | seq | active |
 | M39 | seq | rtl/cpn_seq_pass_xpose.v | 122 | `factor_sent & ~(` | `~(` | seq | active |
-| M40 | pe | rtl/cpn_ntt.v | 1173 | `.pe_err_range(pe_err_range)` | `.pe_err_range(16'd0)` | fault_pe_range | active |
-| M41 | rd | rtl/cpn_rd_dlv.v | 250 | `(fm_take && \|factor_bad)` | `(fm_take && 1'b0)` | fault_held_const | active |
+| M40 | pe | rtl/cpn_ntt.v | 1179 | `.pe_err_range(pe_err_range)` | `.pe_err_range(16'd0)` | fault_pe_range | active |
+| M41 | rd | rtl/cpn_rd_dlv.v | 252 | `(fm_take && \|factor_bad)` | `(fm_take && 1'b0)` | fault_held_const | active |
