@@ -403,12 +403,37 @@ that the sum identities cannot see.
 
 tbuf keeps a tile parity for transpose tiles. It flips with the first move
 after a drain read, because a tile is drained before the next one is moved
-in, and drain reads expect the parity of the tile moved last. cbuf can take
-a tile bit with each command and fold it into its tags (parameter
-``TILE_TAG``), but the sequencer and the AXI engines do not drive those bits
-yet, so the top level ties them to zero and every cbuf code carries tile
-parity 0. A stale cbuf word left by the previous tile of the same half is
-then caught by the sum check, not by its code.
+in, and drain reads expect the parity of the tile moved last.
+
+In cbuf the tile parity is bit 1 of the tile's slot. Bit 0 names the half, so
+the parity tells a tile from the one before it in the same half. Every
+writer and reader takes it from the tile it works for:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Access
+     - Tile parity from
+   * - Compute read (``cr_tile``)
+     - Slot of the stage command in ``cpn_agen``
+   * - Compute and fill results
+     - Slot field of the result tag
+   * - Fill and staging write (``sw_tile``)
+     - Slot of the landing row in ``cpn_rd_dlv``
+   * - Drain gather (``sr_tile``)
+     - Slot of the burst buffer in ``cpn_wr_gather``
+   * - Transpose read
+     - Last fill or staging write of the half, kept in cbuf
+
+The move command names only the half. The last staging write of a half
+always belongs to the moved tile, because the next tile of that half is
+staged only after the moved one has committed. A replay keeps its tile
+number and so its parity. An NTT tile or a restaged transpose tile writes
+every word again before it reads it, and a transpose tile whose staged copy
+is intact is moved again from the words of its first attempt, which pass
+their codes. A word left by the previous tile of the half at the same position and step
+fails its code and is reported ECC_UNCORR (``ecc_stale_tile``).
 
 The landing rows of the read engine and the burst buffers and factor stores
 of the write engine carry the same (72,64) code. The read engine's tag is the

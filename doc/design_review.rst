@@ -25,8 +25,8 @@ case (see the tile commit and replay protocol, "Cases for simulation").
        the reader checks. The identities are no longer claimed to cover
        twiddles.
      - unit cbuf (stale and misaddressed words), ecc_double,
-       ecc_stale_tile (a stale cbuf word, caught by the sum check because
-       cbuf codes carry tile parity 0), planned: test_fault_tag_routing
+       ecc_stale_tile (a stale cbuf word of the previous tile of its half,
+       flagged by its code), planned: test_fault_tag_routing
        (wrong twiddle)
    * - An upset burst address sends an S2 write into S1 output not yet read,
        two cycles before the lockstep sees it.

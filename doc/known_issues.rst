@@ -29,12 +29,6 @@ Failing tests
      - A lockstep mismatch late in an S2 drain of a 2^15 job ends OK, but the
        resync restarts the whole job from its descriptor, which adds 54,902
        cycles against 14,836.
-   * - ``ecc_stale_tile``
-     - A stale cbuf word of tile 0 read by tile 2 (2^14 forward batch of
-       three) ends OK and exact after one replay, but it is caught by the
-       tile sums (NTT_CHECK, kind 4), not by its code (ECC_UNCORR, kind 1),
-       because the tile parity of the cbuf SECDED tags is not driven yet
-       (see "Features not built").
 
 Missed targets
 --------------
@@ -91,7 +85,11 @@ Missed targets
        handshake and through the lane arbiter, whose issue outputs leave in
        the cycle the cbuf operands reach the PE. The ``cpn_chk`` misses are
        the chunk sums, whose operands are selected by the state decode in
-       front of 32-bit adders.
+       front of 32-bit adders. ``cpn_agen`` misses by 55 ps by the layout
+       estimate (71 ps before repair), on the paths from ``hold`` and
+       ``flush`` to the compute read and the command handshake and from the
+       issue pipeline to the twiddle entries. The tree before its compute
+       read tile bit was added missed by 51 ps (59 ps), on the same paths.
    * - Line and branch coverage, ``make coverage``
      - 90 % of lines and branches, in CI
      - 95.2 % of lines and 91.7 % of branches, outside CI, on the tree before
@@ -172,11 +170,6 @@ Features not built
   buffer in ``cpn_wr``, and drain sums kept per burst in ``cpn_chk``.
 - Transpose passes read 4 KB tile rows, but the T3 drain factors are read,
   and every pass writes, in 1 KB bursts.
-- cbuf can fold a tile parity into its SECDED tag, but the tile bits are not
-  driven yet (``cpn_agen``, ``cpn_rd_dlv`` and ``cpn_wr_gather`` must supply
-  bit 1 of the tile's slot), so the top level ties them to zero. A stale cbuf
-  word from an earlier tile at the same position and step is caught by the
-  tile sums, not by its code.
 - ``make synth`` of the whole engine in one run did not fit this machine, so
   it runs unit by unit. ``make pnr``, the equivalence check of a routed
   netlist and the gate-level test from X were not run.
@@ -266,6 +259,17 @@ Weaknesses
 - The sequencer unit testbench gives no PE results, so it runs on-chip jobs
   of 2^9 to 2^13 points only: a job of whole 2^14 rows drains each chunk as
   its stage 13 lands and hangs there.
+- The transpose read of cbuf expects the tile parity of the last fill or
+  staging write of its half, because the move command carries no tile
+  number. A stale staged word is flagged once any write of the moved tile
+  has reached the half, but a tile none of whose staging writes arrive is
+  read against the parity of the tile before it and is left to the
+  transpose checksum.
+- The cbuf tile parity tells a tile only from the tiles next to it in the
+  same half of one pass. The first tile of a half in a pass or job can carry
+  the parity of the last tile of that half before it (tile 0 after a pass or
+  batch of one or two tiles, for example), so a stale word left from there
+  at the same position and step is caught by the tile sums, not by its code.
 - ``lockstep_addr_pass`` ends the decomposed job with a soft reset after the
   write address divergence, so the job's restart from its descriptor is not
   run to its end in that case.
