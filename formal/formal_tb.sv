@@ -315,7 +315,7 @@ module tb_lockstep;
 
   localparam integer CYCLES = 20000;
   localparam integer IN_W = 2546;
-  localparam integer OUT_W = 2464;
+  localparam integer OUT_W = 2465;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
