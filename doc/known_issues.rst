@@ -67,8 +67,8 @@ Missed targets
        and ``cpn_wr`` (-52 ps before repair, the layout estimate meets with
        12 ps). ``cpn_tbuf`` meets with 0.4 ps before repair and 3 ps by the
        layout estimate. ``cpn_rd`` met before the 4 KB reads
-       and its ECC were added and was not run again. ``cpn_cbuf`` (8 ps to
-       spare, 15 ps by the layout estimate) and ``cpn_reg`` (10 ps, 30 ps)
+       and its ECC were added and was not run again. ``cpn_cbuf`` (140 ps to
+       spare, 21 ps by the layout estimate, with the tile parity driven) and ``cpn_reg`` (10 ps, 30 ps)
        now meet; they missed by 277 ps and 196 ps. In cbuf the transpose move
        is registered before the pairing and the bank commands of a read phase
        once more, so a move takes 1,034 cycles instead of 1,032
