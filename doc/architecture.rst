@@ -427,13 +427,14 @@ writer and reader takes it from the tile it works for:
      - Last fill or staging write of the half, kept in cbuf
 
 The move command names only the half. The last staging write of a half
-always belongs to the moved tile, because the next tile of that half is
-staged only after the moved one has committed. A replay keeps its tile
-number and so its parity. An NTT tile or a restaged transpose tile writes
-every word again before it reads it, and a transpose tile whose staged copy
-is intact is moved again from the words of its first attempt, which pass
-their codes. A word left by the previous tile of the half at the same position and step
-fails its code and is reported ECC_UNCORR (``ecc_stale_tile``).
+belongs to the moved tile, because the next tile of that half is staged only
+after the moved one has committed. A replay keeps its tile number and so its
+parity. An NTT tile or a restaged transpose tile writes every word again
+before it reads it, and a transpose tile whose staged copy is intact is moved
+again from the words of its first attempt, which pass their codes. A word
+left by the previous tile of the half at the same position and step fails its
+code and is reported ECC_UNCORR (``ecc_stale_tile``). Tile numbers start at 0
+in every pass, so the parity tells tiles apart only within a pass.
 
 The landing rows of the read engine and the burst buffers and factor stores
 of the write engine carry the same (72,64) code. The read engine's tag is the
