@@ -23,8 +23,13 @@ Failing tests
        200, 10 % backpressure) hits the last tile of the pass. Its verdict
        comes only after its drain, so the wasted drain, the restage of 1 MB
        of S1 output and factors, the move and the drain run one after
-       another and add 15,658 cycles against the limit of 14,836. The same
-       error in tbuf (seed 2) passes.
+       another and add 15,658 cycles against the limit of 14,836.
+   * - ``fault_cost_transpose`` seed 2, ``xpose_replay_overrun``
+     - A two-bit error in a transposed tbuf word (S2 of a 2^15 job, T0 of a
+       2^16 job) ends OK and exact, but the record counts two retries against
+       the one expected, because the tbuf flag reaches every open tile and
+       the younger tile is moved and drained again too (see "Weaknesses").
+       Both runs fail the same way on the tree before the cbuf tile parity.
    * - ``xpose_s2_lockstep_reread``
      - A lockstep mismatch late in an S2 drain of a 2^15 job ends OK, but the
        resync restarts the whole job from its descriptor, which adds 54,902
