@@ -23,8 +23,13 @@ Failing tests
        200, 10 % backpressure) hits the last tile of the pass. Its verdict
        comes only after its drain, so the wasted drain, the restage of 1 MB
        of S1 output and factors, the move and the drain run one after
-       another and add 15,658 cycles against the limit of 14,836. The same
-       error in tbuf (seed 2) passes.
+       another and add 15,658 cycles against the limit of 14,836.
+   * - ``fault_cost_transpose`` seed 2, ``xpose_replay_overrun``
+     - A two-bit error in a transposed tbuf word (S2 of a 2^15 job, T0 of a
+       2^16 job) ends OK and exact, but the record counts two retries against
+       the one expected, because the tbuf flag reaches every open tile and
+       the younger tile is moved and drained again too (see "Weaknesses").
+       Both runs fail the same way on the tree before the cbuf tile parity.
    * - ``xpose_s2_lockstep_reread``
      - A lockstep mismatch late in an S2 drain of a 2^15 job ends OK, but the
        resync restarts the whole job from its descriptor, which adds 54,991
@@ -69,17 +74,6 @@ Failing tests
        ``+WRITE_ROWS=1``, which asks the burst shape check for tile-row
        writes, every tile row is read in one burst of 64 beats, but T0, S2
        and T3 write 3,072 bursts of 16 beats. The data is exact.
-   * - ``ecc_stale_tile``
-     - A stale cbuf word of tile 0 read by tile 2 (2^14 forward batch of
-       three) ends OK and exact after one replay, but it is caught by the
-       tile sums (NTT_CHECK, kind 4), not by its code (ECC_UNCORR, kind 1),
-       because the tile parity of the cbuf SECDED tags is not driven yet
-       (see "Features not built").
-   * - ``xpose_replay_overrun``
-     - A double-bit tbuf word in the T0 transpose of a 2^16 job ends OK and
-       exact, but it flags every open tile, so the younger tile repeats its
-       move and drain too. The record gives two retries where the test
-       expects one (see "Weaknesses").
 
 Missed targets
 --------------
@@ -126,8 +120,8 @@ Missed targets
        period, through the position and layout functions of the block
        generator into its stage 2 offsets, and from the R IDs into the row
        queues. The tree before the 4 KB drain factor reads gave -349 ps and
-       -28 ps, so those reads did not cause the miss. ``cpn_cbuf`` (8 ps to
-       spare, 15 ps by the layout estimate) and ``cpn_reg`` (10 ps, 30 ps)
+       -28 ps, so those reads did not cause the miss. ``cpn_cbuf`` (140 ps to
+       spare, 21 ps by the layout estimate, with the tile parity driven) and ``cpn_reg`` (10 ps, 30 ps)
        now meet; they missed by 277 ps and 196 ps. In cbuf the transpose move
        is registered before the pairing and the bank commands of a read phase
        once more, so a move takes 1,034 cycles instead of 1,032
@@ -148,6 +142,11 @@ Missed targets
        the tile sums add limb halves and take their carries a cycle later, and
        the transpose checksums resolve residues in halves. The verdicts come
        in the same cycles as before.
+       ``cpn_agen`` misses by 55 ps by the layout
+       estimate (71 ps before repair), on the paths from ``hold`` and
+       ``flush`` to the compute read and the command handshake and from the
+       issue pipeline to the twiddle entries. The tree before its compute
+       read tile bit was added missed by 51 ps (59 ps), on the same paths.
    * - Line and branch coverage, ``make coverage``
      - 90 % of lines and branches, in CI
      - 95.2 % of lines and 91.7 % of branches, outside CI, on the tree before
@@ -233,11 +232,6 @@ Features not built
   staging and stores, its gather, slot table, send path and their lockstep
   copy to hold 64 beats a burst instead of 16, with the buffers and the
   factor staging in RAM macros.
-- cbuf can fold a tile parity into its SECDED tag, but the tile bits are not
-  driven yet (``cpn_agen``, ``cpn_rd_dlv`` and ``cpn_wr_gather`` must supply
-  bit 1 of the tile's slot), so the top level ties them to zero. A stale cbuf
-  word from an earlier tile at the same position and step is caught by the
-  tile sums, not by its code.
 - ``make synth`` of the whole engine in one run did not fit this machine, so
   it runs unit by unit. ``make pnr``, the equivalence check of a routed
   netlist and the gate-level test from X were not run.
@@ -344,6 +338,17 @@ Weaknesses
 - The sequencer unit testbench gives no PE results, so it runs on-chip jobs
   of 2^9 to 2^13 points only: a job of whole 2^14 rows drains each chunk as
   its stage 13 lands and hangs there.
+- The transpose read of cbuf expects the tile parity of the last fill or
+  staging write of its half, because the move command carries no tile
+  number. A stale staged word is flagged once any write of the moved tile
+  has reached the half, but a tile none of whose staging writes arrive is
+  read against the parity of the tile before it and is left to the
+  transpose checksum.
+- The cbuf tile parity tells a tile only from the tiles next to it in the
+  same half of one pass. The first tile of a half in a pass or job can carry
+  the parity of the last tile of that half before it (tile 0 after a pass or
+  batch of one or two tiles, for example), so a stale word left from there
+  at the same position and step is caught by the tile sums, not by its code.
 - Several bound assertions written with the table write queues, the scrub,
   the drain queue, the release gate compare and the drain multiply discard
   restate the equations they check and cannot catch a design error:
