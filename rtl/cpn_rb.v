@@ -105,8 +105,9 @@ module cpn_rb (
   // A read error on a fill and an uncorrectable cbuf word replay the tile at once
   // instead of after its drain. An ECC error names only its half, where an older tile
   // may still drain while a younger one computes, so the older one is replayed, which
-  // rewinds both. Transpose tiles and every error seen while a replay waits for its
-  // re-issue are left to the verdict.
+  // rewinds both. A transpose tile takes only the cbuf word, which its move reads and
+  // which makes it stage again. Every error seen while a replay waits for its re-issue
+  // is left to the verdict.
   reg [SLOTS-1:0] row_tile;
   reg [SLOTS-1:0] early_live;
   reg [SLOTS-1:0] rresp_hit;
@@ -131,9 +132,9 @@ module cpn_rb (
     for (e = 0; e < SLOTS; e = e + 1) begin
       row_tile[e] = (pass_q[e] == CPN_PASS_NTT) | (pass_q[e] == CPN_PASS_S1) |
           (pass_q[e] == CPN_PASS_S3);
-      early_live[e] = busy_q[e] & ~passed_q[e] & row_tile[e] & ~(issue & (tile_slot == e[1:0]));
-      rresp_hit[e] = fill_err & (rd_done_slot == e[1:0]) & early_live[e];
-      rd_ecc_hit[e] = rd_ecc_uncorr & (rd_ecc_slot == e[1:0]) & early_live[e];
+      early_live[e] = busy_q[e] & ~passed_q[e] & ~(issue & (tile_slot == e[1:0]));
+      rresp_hit[e] = fill_err & (rd_done_slot == e[1:0]) & early_live[e] & row_tile[e];
+      rd_ecc_hit[e] = rd_ecc_uncorr & (rd_ecc_slot == e[1:0]) & early_live[e] & row_tile[e];
     end
     for (e = 0; e < SLOTS; e = e + 1) begin
       age = e[1:0] - head_slot;
