@@ -375,8 +375,10 @@ module cpn_agen #(
   assign tr_entry = tr_entry_q;
 
   // COMPUTE ISSUE
-  wire [REC_W-1:0] pe_first = rec_tap[DEPTH-1];
-  wire [REC_W-1:0] pe_second = rec_tap[DEPTH];
+  // The issue leaves a cycle ahead of its operands, because the lane arbiter
+  // in cpn_seq registers it once more.
+  wire [REC_W-1:0] pe_first = rec_tap[DEPTH-2];
+  wire [REC_W-1:0] pe_second = rec_tap[DEPTH-1];
   wire pe_use_second = ~pe_first[R_VALID];
   wire [REC_W-1:0] pe_rec = pe_use_second ? pe_second : pe_first;
 

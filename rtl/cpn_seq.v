@@ -219,6 +219,8 @@ module cpn_seq #(
   reg [8:0] job_k_q;
   reg [31:0] job_index_q;
   reg [31:0] corrected;
+  reg [15:0] end_flags_q;
+  reg [31:0] end_retries_q;
 
   // TABLE CACHE
   reg table_valid;
@@ -237,8 +239,12 @@ module cpn_seq #(
       (table_ctx == desc_ctx) & (table_dir == job_desc[CPN_D_DIR]) & (table_log_n >= desc_log_n);
 
   // PASSES
-  wire job_clear = eng_clear | (state == ST_END) & end_ready;
-  wire take_job = (state == ST_IDLE) & ~eng_halt & ~eng_clear & job_valid;
+  reg ready_q;  // idle, and neither halted nor cleared in the cycle before
+  reg end_valid_q;
+  reg end_clear_q;  // the record was taken in the cycle before
+  wire end_take = end_valid_q & end_ready;
+  wire job_clear = eng_clear | end_clear_q;
+  wire take_job = ready_q & job_valid;
   wire desc_decomposed = (desc_log_n > CPN_LOG_TILE[4:0]);
   wire pass_last;
   wire pass_xpose;
@@ -554,6 +560,11 @@ module cpn_seq #(
       replay_tile   <= 32'd0;
       job_start     <= 1'b0;
       tile_rewind   <= 1'b0;
+      ready_q       <= 1'b0;
+      end_valid_q   <= 1'b0;
+      end_clear_q   <= 1'b0;
+      end_flags_q   <= 16'd0;
+      end_retries_q <= 32'd0;
       job_dir       <= 1'b0;
       job_coset     <= 1'b0;
       job_order     <= 1'b0;
@@ -584,14 +595,34 @@ module cpn_seq #(
       stop_halt     <= 1'b0;
       job_start     <= 1'b0;
       tile_rewind   <= 1'b0;
+      ready_q       <= 1'b0;
+      end_valid_q   <= 1'b0;
+      end_clear_q   <= 1'b0;
       corrected     <= 32'd0;
       table_valid   <= 1'b0;
       table_loading <= 1'b0;
     end else begin
-      job_start   <= 1'b0;
+      job_start <= 1'b0;
       tile_rewind <= 1'b0;
 
-      if (chk_corr_inc && state != ST_IDLE) begin
+      // The halt and the job handshake are a register apart, so a halt stops
+      // the next offer, and a job offered in its first cycle is still taken.
+      // The first idle cycle after a record clears the passes and takes no job.
+      ready_q <= ~eng_halt & (state == ST_IDLE) & ~take_job;
+
+      // The record is offered from the second cycle of ST_END, with the flags
+      // and retries registered in the first, so that no input reaches it.
+      end_valid_q <= (state == ST_END) & ~end_take;
+      end_clear_q <= end_take;
+      end_flags_q   <= stop_flags | rb_fail_flags |
+          ((corrected != 32'd0) ? (16'd1 << CPN_EF_ECC_CORR) : 16'd0);
+      end_retries_q <= rb_retries;
+
+      // The count is cleared while idle, not when a job is taken, to keep the
+      // job handshake off its adder.
+      if (state == ST_IDLE) begin
+        corrected <= 32'd0;
+      end else if (chk_corr_inc) begin
         corrected <= corrected + 32'd1;
       end
 
@@ -635,7 +666,6 @@ module cpn_seq #(
             job_mu_q    <= job_mu;
             job_k_q     <= job_k;
             job_index_q <= job_index;
-            corrected   <= 32'd0;
             stop_halt   <= 1'b0;
             stop_status <= CPN_ST_OK;
             stop_flags  <= 16'd0;
@@ -740,7 +770,7 @@ module cpn_seq #(
         end
 
         ST_END: begin
-          if (end_ready) begin
+          if (end_take) begin
             state <= ST_IDLE;
           end
         end
@@ -765,14 +795,13 @@ module cpn_seq #(
 
   // OUTPUTS
   assign busy = (state != ST_IDLE) & (state != ST_HALTED);
-  assign job_ready = (state == ST_IDLE) & ~eng_halt & ~eng_clear;
+  assign job_ready = ready_q;
 
-  assign end_valid = (state == ST_END);
+  assign end_valid = end_valid_q;
   assign end_status = stop_status;
   // An aborted job still reports the error kinds it saw before the abort
-  assign end_flags = stop_flags | rb_fail_flags |
-      ((corrected != 32'd0) ? (16'd1 << CPN_EF_ECC_CORR) : 16'd0);
-  assign end_retries = rb_retries;
+  assign end_flags = end_flags_q;
+  assign end_retries = end_retries_q;
   assign end_corrected = corrected;
   assign end_fail_tile = stop_tile;
 

@@ -284,17 +284,25 @@ module cpn_seq_stage #(
   // other half, the fill of the new tile needs no held reads.
   // The beat restarts with every tile because the lockstep shadow runs two
   // cycles late, and a free-running count would put its holds elsewhere.
+  // The hold is registered to keep the walk and scoreboard decode off the read
+  // issue in cpn_agen, so it follows the stream state a cycle late.
   reg [STREAM_PERIOD_LOG-1:0] beat;
+  reg hold_q;
+  wire beat_restart = clear | restart | tile_begin;
+  wire [STREAM_PERIOD_LOG-1:0] beat_next = beat_restart ? {STREAM_PERIOD_LOG{1'b0}} : beat + 1'b1;
+  wire beat_hold = (beat_next[STREAM_PERIOD_LOG-1:1] == {(STREAM_PERIOD_LOG - 1) {1'b0}});
+  wire stream_wait = (walk_active & in_fill & fill_streaming & (rec_half == walk_half)) |
+      drain_streaming;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beat <= {STREAM_PERIOD_LOG{1'b0}};
-    end else if (clear || restart || tile_begin) begin
-      beat <= {STREAM_PERIOD_LOG{1'b0}};
+      beat   <= {STREAM_PERIOD_LOG{1'b0}};
+      hold_q <= 1'b0;
     end else begin
-      beat <= beat + 1'b1;
+      beat   <= beat_next;
+      hold_q <= beat_hold & stream_wait & ~clear & ~restart;
     end
   end
-  wire beat_hold = (beat[STREAM_PERIOD_LOG-1:1] == {(STREAM_PERIOD_LOG - 1) {1'b0}});
 
   // OUTPUTS
   assign active = walk_active;
@@ -305,8 +313,7 @@ module cpn_seq_stage #(
   assign final_half = rec_half;
   assign agen_slot = rec_slot;
   assign drain_ready = ready_count;
-  assign hold = beat_hold & ((walk_active & in_fill & fill_streaming & (rec_half == walk_half)) |
-      drain_streaming);
+  assign hold = hold_q;
 
   assign ag_cmd_valid = ag_valid_q;
   assign ag_cmd_half = ag_half_q;

@@ -70,18 +70,21 @@ module cpn_agen_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) raw_pop |-> raw_head_valid);
 
   // LANE AND TWIDDLE TIMING
+  // The compute issue leaves a cycle before its operands, for the issue register
+  // of the lane arbiter.
+  localparam int ISSUE_LAT = CPN_CB_RD_LAT - 1;
   lane_cycles :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cr_valid |-> ##CPN_CB_RD_LAT (pe_valid && !pe_tag[CPN_PT_SECOND])
+      cr_valid |-> ##ISSUE_LAT (pe_valid && !pe_tag[CPN_PT_SECOND])
       ##1 (pe_valid && pe_tag[CPN_PT_SECOND]));
   lane_follows_read :
   assert property (@(posedge clk) disable iff (!rst_n) pe_valid && !pe_tag[CPN_PT_SECOND] |-> $past(
-      cr_valid, CPN_CB_RD_LAT
+      cr_valid, ISSUE_LAT
   ));
   twiddle_cycles :
   assert property (@(posedge clk) disable iff (!rst_n) cr_valid |-> ##TW_OFF tr_valid ##1 tr_valid);
   twiddle_before_lane :
-  assert property (@(posedge clk) disable iff (!rst_n) tr_valid |-> ##CPN_TB_RD_LAT pe_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) tr_valid |-> ##(CPN_TB_RD_LAT-1) pe_valid);
   twiddle_banks :
   assert property (@(posedge clk) disable iff (!rst_n) tr_valid |-> banks_clean(tr_entry));
 

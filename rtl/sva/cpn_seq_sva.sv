@@ -53,6 +53,9 @@ module cpn_seq_sva #(
     input logic dm_req,
     input logic dm_grant,
     input logic pe_issue_valid,
+    input logic [47:0] pe_issue_tag,
+    input logic [47:0] fm_tag,
+    input logic [47:0] dm_tag,
     input logic pe_out_valid,
     input logic [47:0] pe_out_tag,
 
@@ -105,15 +108,26 @@ module cpn_seq_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) end_valid |-> rd_idle && wr_idle);
 
   // LANE ISSUE
+  // cpn_agen offers a compute a cycle before it takes the lanes.
+  logic compute_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) compute_q <= 1'b0;
+    else compute_q <= ag_pe_valid;
+  end
+
   one_issue :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(fm_grant && dm_grant) && !(ag_pe_valid && (fm_grant || dm_grant)));
+      !(fm_grant && dm_grant) && !(compute_q && (fm_grant || dm_grant)));
   grant_on_request :
   assert property (@(posedge clk) disable iff (!rst_n)
       (fm_grant |-> fm_req) and (dm_grant |-> dm_req));
   issue_sum :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pe_issue_valid == (ag_pe_valid || fm_grant || dm_grant));
+      pe_issue_valid == (compute_q || fm_grant || dm_grant));
+  // The arbiter makes the tag of a multiply a cycle before the requester shows it.
+  multiply_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fm_grant |-> pe_issue_tag == fm_tag) and (dm_grant |-> pe_issue_tag == dm_tag));
 
   // CHUNK GEOMETRY
   localparam int CW = LOG_TILE - 1;
@@ -443,6 +457,9 @@ bind cpn_seq cpn_seq_sva #(
     .dm_req(dm_req),
     .dm_grant(dm_grant),
     .pe_issue_valid(pe_issue_valid),
+    .pe_issue_tag(pe_issue_tag),
+    .fm_tag(fm_tag),
+    .dm_tag(dm_tag),
     .pe_out_valid(pe_out_valid),
     .pe_out_tag(pe_out_tag),
     .end_valid(end_valid),

@@ -102,19 +102,23 @@ module tb_agen;
   );
 
   // LANE PIPELINE MODEL
-  reg            pipe_valid[0:CPN_PE_LAT-1];
-  reg     [47:0] pipe_tag  [0:CPN_PE_LAT-1];
-  reg     [15:0] pipe_en   [0:CPN_PE_LAT-1];
+  // The issue register of the lane arbiter comes first, so a compute offered
+  // by cpn_agen leaves the lanes CPN_PE_LAT + 1 cycles later.
+  localparam integer PIPE = CPN_PE_LAT + 1;
+  localparam integer TW_LEAD = CPN_TB_RD_LAT - 1;  // twiddle read to compute offer
+  reg            pipe_valid[0:PIPE-1];
+  reg     [47:0] pipe_tag  [0:PIPE-1];
+  reg     [15:0] pipe_en   [0:PIPE-1];
   integer        p;
   initial begin
-    for (p = 0; p < CPN_PE_LAT; p = p + 1) begin
+    for (p = 0; p < PIPE; p = p + 1) begin
       pipe_valid[p] = 1'b0;
       pipe_tag[p]   = '0;
       pipe_en[p]    = '0;
     end
   end
   always @(posedge clk) begin
-    for (p = CPN_PE_LAT - 1; p > 0; p = p - 1) begin
+    for (p = PIPE - 1; p > 0; p = p - 1) begin
       pipe_valid[p] <= pipe_valid[p-1];
       pipe_tag[p]   <= pipe_tag[p-1];
       pipe_en[p]    <= pipe_en[p-1];
@@ -123,9 +127,9 @@ module tb_agen;
     pipe_tag[0]   <= pe_tag;
     pipe_en[0]    <= pe_lane_en;
   end
-  assign wb_valid = pipe_valid[CPN_PE_LAT-1];
-  assign wb_tag   = pipe_tag[CPN_PE_LAT-1];
-  wire [15:0] wb_en = pipe_en[CPN_PE_LAT-1];
+  assign wb_valid = pipe_valid[PIPE-1];
+  assign wb_tag   = pipe_tag[PIPE-1];
+  wire [15:0] wb_en = pipe_en[PIPE-1];
 
   // REFERENCE MODEL
   // Expected stage geometry, written from the bit sets of each stage group.
@@ -329,7 +333,7 @@ module tb_agen;
         second = pe_tag[CPN_PT_SECOND];
         dc_time = q_time[q_rd%QSIZE];
         id = q_cmd[q_rd%QSIZE];
-        if (q_rd >= q_wr || cycle != dc_time + CPN_CB_RD_LAT + second) begin
+        if (q_rd >= q_wr || cycle != dc_time + CPN_CB_RD_LAT - 1 + second) begin
           $error("lane cycle %0d at %0d does not follow its read", second, cycle);
           errors = errors + 1;
         end
@@ -345,8 +349,8 @@ module tb_agen;
           $error("lane tag %h wrong for command %0d", pe_tag, id);
           errors = errors + 1;
         end
-        if (tr_at[(cycle-CPN_TB_RD_LAT)%256] != cycle - CPN_TB_RD_LAT) begin
-          $error("no twiddle read %0d cycles before lane cycle %0d", CPN_TB_RD_LAT, cycle);
+        if (tr_at[(cycle-TW_LEAD)%256] != cycle - TW_LEAD) begin
+          $error("no twiddle read %0d cycles before lane cycle %0d", TW_LEAD, cycle);
           errors = errors + 1;
         end
         for (l = 0; l < LANES; l = l + 1) begin
@@ -369,14 +373,14 @@ module tb_agen;
             seen_cmd[u] = id;
           end
           entry_model = (u % (1 << cmd_l[id])) >> (s + 1);
-          e = tr_data[(cycle-CPN_TB_RD_LAT)%256][l*14+:14];
+          e = tr_data[(cycle-TW_LEAD)%256][l*14+:14];
           if (e != entry_model) begin
             $error("lane %0d twiddle entry %0d, expected %0d (stage %0d, L %0d, u %0d)", l, e,
                    entry_model, cmd_r[id], cmd_l[id], u);
             errors = errors + 1;
           end
           for (m = 0; m < l; m = m + 1) begin
-            e2 = tr_data[(cycle-CPN_TB_RD_LAT)%256][m*14+:14];
+            e2 = tr_data[(cycle-TW_LEAD)%256][m*14+:14];
             if ((e2 % 16) == (e % 16) && e2 != e) begin
               $error("twiddle bank %0d read twice: entries %0d and %0d", e % 16, e, e2);
               errors = errors + 1;
