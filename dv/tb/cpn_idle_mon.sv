@@ -38,7 +38,7 @@ module cpn_idle_mon (
   localparam logic [2:0] StateIdle = 3'd0;
   localparam logic [2:0] StateRun = 3'd1;
   localparam logic [2:0] StateRewind = 3'd3;
-  localparam int Depth = CPN_CB_RD_LAT;  // agen read to the first lane cycle
+  localparam int Depth = CPN_CB_RD_LAT - 1;  // agen read to its compute offer, a cycle before the lanes
 
   idle_cause_e cause;
   idle_cause_e even_cause;  // cause of the last read-phase cycle
