@@ -25,7 +25,7 @@ At most two rows are waived.
 | M01 | pe | rtl/cpn_residue_csa.v | 45 | `if (WORDS == 1)` | `if (!(WORDS == 1))` | pe | active |
 | M02 | seq | rtl/cpn_seq_stage.v | 267 | `if (final_wb)` | `if (!(final_wb))` | sizes_large | active |
 | M03 | seq | rtl/cpn_seq_tile.v | 105 | `5'd11` | `5'd12` | transforms | active |
-| M04 | seq | rtl/cpn_seq.v | 641 | `16'd0` | `16'd1` | smoke | active |
+| M04 | seq | rtl/cpn_seq.v | 671 | `16'd0` | `16'd1` | smoke | active |
 | M05 | reg | rtl/cpn_reg.v | 655 | `16'd0` | `16'd1` | reg | active |
 | M06 | reg | rtl/cpn_reg_cpl.v | 242 | `==` | `!=` | reg | active |
 | M07 | rd | rtl/cpn_rd_order.v | 55 | `6'd1` | `6'd2` | axi | active |
@@ -54,7 +54,7 @@ At most two rows are waived.
 | M35 | agen | rtl/cpn_agen.v | 112 | `if (stage <= MIDDLE_LAST[STAGE_W-1:0])` | `if (!(stage <= MIDDLE_LAST[STAGE_W-1:0]))` | agen | active |
 | M36 | tbuf | rtl/cpn_tbuf.v | 632 | `= lane_data_s4;` | `= ecc_uncorr ? {(LANES * WORD_W) {1'b0}} : lane_data_s4;` | xpose | active |
 | M37 | cbuf | rtl/cpn_cbuf_xr_pair.v | 44 | `running && half_free[pair_half]` | `running && (half_free[pair_half] \|\| state == PAIR_SECOND)` | xpose | active |
-| M38 | seq | rtl/cpn_seq.v | 797 | `pass_drain_mult;` | `pass_drain_mult & ~pass_xpose;` | seq | active |
+| M38 | seq | rtl/cpn_seq.v | 826 | `pass_drain_mult;` | `pass_drain_mult & ~pass_xpose;` | seq | active |
 | M39 | seq | rtl/cpn_seq_pass_xpose.v | 122 | `factor_sent & ~(` | `~(` | seq | active |
 | M40 | pe | rtl/cpn_ntt.v | 1173 | `.pe_err_range(pe_err_range)` | `.pe_err_range(16'd0)` | fault_pe_range | active |
 | M41 | rd | rtl/cpn_rd_dlv.v | 250 | `(fm_take && \|factor_bad)` | `(fm_take && 1'b0)` | fault_held_const | active |
