@@ -52,9 +52,11 @@ A fill read error or an uncorrectable cbuf word of a tile in an NTT pass
 as the error is seen, and the tile issues no further fill or drain bursts and
 no further compute on the PE array. An ECC error names only its cbuf half, so
 the oldest tile of that half without a verdict is replayed, and any younger
-tile is rewound with it. Other flags, transpose tiles and errors that arrive
-while a replay waits for its reissue act at the tile's verdict after its
-drain.
+tile is rewound with it. An uncorrectable cbuf word that the move of a
+transpose tile reads stops that tile at once in the same way, and the tile is
+staged again. Other flags, the other errors of transpose tiles and errors that
+arrive while a replay waits for its reissue act at the tile's verdict after
+its drain.
 
 * When the tile's retry counter is below the limit it is incremented and the
   tile replays. Otherwise the job fails (see "Job failure and abort").

@@ -18,13 +18,16 @@ Failing tests
      - Reason
    * - ``perf_batch8``
      - Misses its cycle limit (see below).
-   * - ``fault_cost_transpose`` seed 1
-     - A double-bit error in a staged cbuf word of S2 (2^15 forward, latency
-       200, 10 % backpressure) hits the last tile of the pass. Its verdict
-       comes only after its drain, so the wasted drain, the restage of 1 MB
-       of S1 output and factors, the move and the drain run one after
-       another and add 15,658 cycles against the limit of 14,836. The same
-       error in tbuf (seed 2) passes.
+   * - ``fault_cost_transpose`` seed 2, ``xpose_replay_overrun``
+     - A double-bit error in a transposed tbuf word of S2 (2^15 forward) or
+       T0 (2^16 forward), at latency 200 and 10 % backpressure, flags every
+       open tile, so the younger tile is moved and drained again too. The
+       job ends OK and exact within the cycle limit, but its record shows two
+       retries where the test expects one.
+   * - ``decomp_faults`` seed 2
+     - Every two-bit cbuf flip during S2 staging lands on a word that is not
+       read before it is flipped back or overwritten, so the fault never
+       reaches the engine.
    * - ``xpose_s2_lockstep_reread``
      - A lockstep mismatch late in an S2 drain of a 2^15 job ends OK, but the
        resync restarts the whole job from its descriptor, which adds 54,902
@@ -60,18 +63,19 @@ Missed targets
        their 16 beats, because the memory interleaves the beats of every
        open read. Each AR waits three cycles at the release gate. The figure
        was 72,463 cycles before the tbuf write queues.
-   * - One detected error, ``make test`` (``fault_cost_transpose`` seed 1,
-       ``xpose_s2_lockstep_reread``)
+   * - One detected error, ``make regress`` (``xpose_s2_lockstep_reread``)
      - 14,836 cycles
-     - 15,658 (S2 staging), 54,902 (lockstep resync)
+     - 54,902 (lockstep resync)
      - See the failing tests above.
    * - Timing at 533 MHz, ``make synth-unit-<unit>``
      - no failing path
      - see the README
      - Missed by ``cpn_chk`` (-256 ps), ``cpn_pe_lane`` (-240 ps at the unit
-       run's effort, ``make synth-lane`` meets), ``cpn_seq`` (-180 ps),
-       and ``cpn_wr`` (-52 ps before repair, the layout estimate meets with
-       12 ps). ``cpn_tbuf`` meets with 0.4 ps before repair and 3 ps by the
+       run's effort, ``make synth-lane`` meets), ``cpn_agen`` (-68 ps by the
+       layout estimate, and -51 ps on the tree before its compute issue
+       moved a cycle earlier, from the ``hold`` and ``flush`` inputs to the
+       cbuf read and transpose move outputs) and ``cpn_wr`` (-52 ps before
+       repair, the layout estimate meets with 12 ps). ``cpn_tbuf`` meets with 0.4 ps before repair and 3 ps by the
        layout estimate. ``cpn_rd`` met before the 4 KB reads
        and its ECC were added and was not run again. ``cpn_cbuf`` (8 ps to
        spare, 15 ps by the layout estimate) and ``cpn_reg`` (10 ps, 30 ps)
@@ -87,9 +91,12 @@ Missed targets
        miss was ``rst_n`` straight to the AXI4-Lite readies. They now come
        from a register that rises at the first edge after the release, so an
        access offered in the first cycle after the release is taken at the
-       second edge. The ``cpn_seq`` misses run from the halt input to the job
-       handshake and through the lane arbiter, whose issue outputs leave in
-       the cycle the cbuf operands reach the PE. The ``cpn_chk`` misses are
+       second edge. ``cpn_seq`` now meets with 30 ps by the layout estimate
+       (it missed by 182 ps) and misses by 94 ps before repair, from the
+       replay slot input to ``replay_tile``. Its lane arbiter registers the
+       issue of the next cycle, with ``cpn_agen`` offering its compute a
+       cycle ahead, and its job handshake, stream hold and end record come
+       from registers. The ``cpn_chk`` misses are
        the chunk sums, whose operands are selected by the state decode in
        front of 32-bit adders.
    * - Line and branch coverage, ``make coverage``
@@ -207,10 +214,21 @@ Weaknesses
   tile repeats its move and drain too and the record counts two retries
   (``xpose_replay_overrun``, ``fault_cost_transpose`` seed 2).
 - A fill read error or an uncorrectable cbuf word replays an NTT tile at
-  once. Other flags, transpose tiles and errors that arrive while a replay
-  waits for its reissue act at the verdict after the drain. A cbuf ECC error
+  once, and so does an uncorrectable cbuf word that the move of a transpose
+  tile reads, which stages the tile again. Other flags, the other errors of
+  transpose tiles and errors that arrive while a replay waits for its
+  reissue act at the verdict after the drain. A cbuf ECC error
   replays the oldest tile of its half without a verdict, so it can rewind a
   draining older tile together with the computing one.
+- The job handshake of ``cpn_seq`` is a register, so a descriptor offered in
+  the first cycle of a halt (a soft reset or a resync) is still taken. It is
+  stopped before its first command. No test aims at that cycle.
+- The lane arbiter grants a multiply a cycle after it sees the request, so
+  it relies on ``cpn_rd`` and ``cpn_wr`` holding a request until it is
+  granted. ``cpn_rd_sva`` asserts this of the fill multiply. Of the drain
+  multiply only the result is checked, by ``grant_on_request`` and
+  ``multiply_tag`` of ``cpn_seq_sva`` in simulation, and no proof covers
+  either.
 - The commit gating proof ties the early error inputs of ``cpn_rb`` to zero,
   so early replays are checked only by ``cpn_rb_sva`` in simulation. It
   assumes that no tile is issued to a slot in the cycle of its commit or the
