@@ -52,7 +52,7 @@ Missed targets
      - Reason
    * - Eight 2^14-point forward NTTs, ``make test`` (``perf_batch8``)
      - 63,078 cycles
-     - 68,371 cycles
+     - 68,372 cycles
      - The lanes wait 3,619 cycles for fill chunks and 1,179 for twiddle
        entries, the last tile drains for 4,192 and the read slot is held
        for a fill or drain for 1,500. tbuf no longer holds the table back,

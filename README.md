@@ -129,8 +129,8 @@ are named only in [tools/](tools/README.rst), which also gives their versions.
 | Each unit, ASAP7 slow corner, unit constraints | 533 MHz (1,876 ps) | met by the layout estimate: `cpn_ls` (9 ps to spare with the shadow of the AXI issue paths), `cpn_wr` (12 ps; -52 ps before repair), `cpn_tbuf` (3 ps; 0.4 ps before repair), `cpn_cbuf` (15 ps; 8 ps before repair), `cpn_reg` (30 ps; 10 ps before repair), `cpn_seq` (30 ps; -94 ps before repair), the lane-free part of `cpn_pe` (386 ps); missed: `cpn_chk` -256 ps, `cpn_pe_lane` -240 ps, `cpn_agen` -68 ps; `cpn_rd` met with 5 ps before its 4 KB reads and ECC and was not run again | `make synth-unit-<unit>` (one unit each), `make synth` |
 | Flop arrays over 4,096 bits | none | none in `cpn_rd`, `cpn_wr` and `cpn_chk` | `make synth-unit-<unit>` |
 | Array time of one 2^14-point tile | 7,168 cycles | stages run at 512 cycles each, 16,894 cycles from doorbell to record for a lone tile | `make test` (`unit agen`, `perf_tile`) |
-| Eight 2^14-point forward NTTs, latency 200, 10 % backpressure | 63,078 cycles | 68,372 cycles (missed): 57,344 compute, 3,619 waiting for fill chunks, 4,192 draining the last tile, 1,179 waiting for twiddle entries, 750 with the read slot held for a fill or drain | `make test` (`perf_batch8`) |
-| Step 2 read efficiency, 2^16 forward, latency 200, 10 % backpressure | 85 % | 89.5 % (4,094 KB in 36,582 cycles) | `make test` (`perf_step2`) |
+| Eight 2^14-point forward NTTs, latency 200, 10 % backpressure | 63,078 cycles | 68,372 cycles (missed): 57,344 compute, 3,619 waiting for fill chunks, 4,192 draining the last tile, 1,179 waiting for twiddle entries, 1,500 with the read slot held for a fill or drain | `make test` (`perf_batch8`) |
+| Step 2 read efficiency, 2^16 forward, latency 200, 10 % backpressure | 85 % | 89.8 % (4,090 KB in 36,458 cycles) | `make test` (`perf_step2`) |
 | Cycles added by one detected error, on-chip job | 14,836 | 8,436 for one read error in `fault_cost`; 4,715 for a DECERR on a late source burst of a one-tile job; 4,952 for a DECERR on R and 11,680 for a forced lane result in `fault_soak` seed 1 | `make test` (`fault_cost`, `rollback_cost_late_read`, `fault_soak` seed 1) |
 | Cycles added by one detected error, decomposed job | 14,836 | 9,674 (S2 staging), 13,226 (S2 tbuf) and 12,342 (T0 tbuf) on this tree, where both tbuf cases end with two retries instead of one; 6,984 (S1 cbuf), 9,463 (S3 cbuf) and 54,902 (a lockstep resync in S2, missed) measured before this round's changes | `make regress` (`fault_cost_ntt_pass`, `fault_cost_transpose`, `xpose_replay_overrun`, `xpose_s2_lockstep_reread`) |
 | Residue check coverage of stuck-at faults, 64-bit lane | 99 % | 100.00 % on a sample of 2,000 of 289,468 faults, both primes (full list not graded) | `make fault-grade FAULT_SAMPLE=2000` |
