@@ -18,12 +18,13 @@ Failing tests
      - Reason
    * - ``perf_batch8``
      - Misses its cycle limit (see below).
-   * - ``fault_cost_transpose`` seed 2, ``xpose_replay_overrun``
-     - A double-bit error in a transposed tbuf word of S2 (2^15 forward) or
-       T0 (2^16 forward), at latency 200 and 10 % backpressure, flags every
-       open tile, so the younger tile is moved and drained again too. The
-       job ends OK and exact within the cycle limit, but its record shows two
-       retries where the test expects one.
+   * - ``fault_cost_transpose`` seed 2, ``xpose_replay_overrun``,
+       ``decomp_faults`` seed 4
+     - A double-bit error in a transposed tbuf word of S2 (2^15 forward), T0
+       (2^16 forward) or T3 (2^15 inverse) flags every open tile, so the
+       younger tile is moved and drained again too. The job ends OK and exact
+       within the cycle limit, but its record shows two retries where the
+       test expects one.
    * - ``decomp_faults`` seed 2
      - Every two-bit cbuf flip during S2 staging lands on a word that is not
        read before it is flipped back or overwritten, so the fault never
@@ -212,7 +213,8 @@ Weaknesses
   requests come back to back.
 - A tbuf ECC error in a transpose pass flags every open tile, so the younger
   tile repeats its move and drain too and the record counts two retries
-  (``xpose_replay_overrun``, ``fault_cost_transpose`` seed 2).
+  (``xpose_replay_overrun``, ``fault_cost_transpose`` seed 2,
+  ``decomp_faults`` seed 4).
 - A fill read error or an uncorrectable cbuf word replays an NTT tile at
   once, and so does an uncorrectable cbuf word that the move of a transpose
   tile reads, which stages the tile again. Other flags, the other errors of
