@@ -94,7 +94,10 @@ Missed targets
        access offered in the first cycle after the release is taken at the
        second edge. ``cpn_seq`` now meets with 30 ps by the layout estimate
        (it missed by 182 ps) and misses by 94 ps before repair, from the
-       replay slot input to ``replay_tile``. Its lane arbiter registers the
+       replay slot input to ``replay_tile``. ``cpn_ls``, which holds a copy
+       of it, meets with 2 ps (14 ps before) and misses by 271 ps before
+       repair, from the pass kind through the oldest tile to
+       ``replay_tile``. Its lane arbiter registers the
        issue of the next cycle, with ``cpn_agen`` offering its compute a
        cycle ahead, and its job handshake, stream hold and end record come
        from registers. The ``cpn_chk`` misses are
