@@ -22,5 +22,6 @@ rtl/sva/cpn_wr_sva.sv
 rtl/sva/cpn_ntt_sva.sv
 rtl/sva/cpn_rb_sva.sv
 rtl/sva/cpn_ls_sva.sv
+rtl/sva/cpn_ls_req_sva.sv
 rtl/sva/cpn_ls_resync_sva.sv
 rtl/sva/cpn_port_sva.sv

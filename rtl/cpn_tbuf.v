@@ -309,13 +309,15 @@ module cpn_tbuf #(
       localparam integer QA_W = (TQ_DEPTH > 1) ? $clog2(TQ_DEPTH) : 1;
       localparam integer QC_W = $clog2(TQ_DEPTH + 1);
       localparam [LOG_BANKS-1:0] BANK_ID = bank;
+      // Slot indices wrap at the depth. A queue of one keeps its head at slot 0.
+      localparam [QA_W-1:0] SLOT_LAST = TQ_DEPTH[QA_W-1:0] - 1'b1;
 
       reg [ELEM_W-1:0] queue_code[0:TQ_DEPTH-1];
       reg [ADDR_W-1:0] queue_addr[0:TQ_DEPTH-1];
       reg [TQ_DEPTH-1:0] queue_poison;  // the beat had an error response
       reg [QA_W-1:0] queue_head;
       reg [QC_W-1:0] queue_count;
-      wire [QA_W-1:0] queue_tail = queue_head + queue_count[QA_W-1:0];
+      wire [QA_W-1:0] queue_tail = (queue_head + queue_count[QA_W-1:0]) & SLOT_LAST;
       wire queue_push = tw_fire && (tw_entry[LOG_BANKS-1:1] == BANK_ID[LOG_BANKS-1:1]);
       wire [  QC_W-1:0] queue_count_next = queue_count + {{(QC_W - 1) {1'b0}}, queue_push} -
           {{(QC_W - 1) {1'b0}}, queue_write[bank]};
@@ -336,7 +338,8 @@ module cpn_tbuf #(
           queue_count <= {QC_W{1'b0}};
         end else begin
           queue_count <= queue_count_next;
-          if (queue_write[bank]) queue_head <= queue_head + {{(QA_W - 1) {1'b0}}, 1'b1};
+          if (queue_write[bank])
+            queue_head <= (queue_head + {{(QA_W - 1) {1'b0}}, 1'b1}) & SLOT_LAST;
         end
       end
 
@@ -411,9 +414,9 @@ module cpn_tbuf #(
         forward_slot = queue_head;
         for (age = 0; age < TQ_DEPTH; age = age + 1) begin
           if (age < queue_count &&
-              queue_addr[queue_head+age[QA_W-1:0]] == read_addr_s0[bank*ADDR_W+:ADDR_W]) begin
+              queue_addr[(queue_head+age[QA_W-1:0])&SLOT_LAST] == read_addr_s0[bank*ADDR_W+:ADDR_W]) begin
             forward_hit  = 1'b1;
-            forward_slot = queue_head + age[QA_W-1:0];
+            forward_slot = (queue_head + age[QA_W-1:0]) & SLOT_LAST;
           end
         end
       end

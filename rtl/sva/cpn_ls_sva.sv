@@ -1,7 +1,6 @@
 // Detection latency and stickiness of the lockstep mismatch.
 module cpn_ls_sva #(
-    parameter integer OUT_W = 64,
-    parameter integer REQ   = 0
+    parameter integer OUT_W = 64
 ) (
     input logic clk,
     input logic rst_n,
@@ -10,11 +9,8 @@ module cpn_ls_sva #(
     input logic             mismatch,
     input logic [OUT_W-1:0] shadow_out,
     input logic [OUT_W-1:0] out_d2_q,
-    input logic             settling,
-    input logic [      3:0] req_match
+    input logic             settling
 );
-
-  localparam integer PORT_REQ_W = 66;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -52,27 +48,10 @@ module cpn_ls_sva #(
   a_cause :
   assert property (disable iff (!rst_n) $rose(mismatch) |-> $past(diverged, 2));
 
-  // REQUEST COMPARE
-  // A release gate's request verdict says exactly that the primary offered a
-  // request two cycles before the compare and the shadow made the same one.
-  generate
-    if (REQ == 1) begin : g_req
-      genvar k;
-      for (k = 0; k < 4; k = k + 1) begin : g_port
-        a_req_match :
-        assert property (disable iff (!rst_n) req_match[k] == $past(
-            out_d2_q[PORT_REQ_W*k+PORT_REQ_W-1] &&
-            shadow_out[PORT_REQ_W*k+:PORT_REQ_W] == out_d2_q[PORT_REQ_W*k+:PORT_REQ_W]
-        ));
-      end
-    end
-  endgenerate
-
 endmodule
 
 bind cpn_ls cpn_ls_sva #(
-    .OUT_W(OUT_W),
-    .REQ  (REQ)
+    .OUT_W(OUT_W)
 ) u_ls_sva (
     .clk(clk),
     .rst_n(rst_n),
@@ -80,6 +59,5 @@ bind cpn_ls cpn_ls_sva #(
     .mismatch(mismatch),
     .shadow_out(shadow_out),
     .out_d2_q(out_d2_q),
-    .settling(settling),
-    .req_match(req_match)
+    .settling(settling)
 );

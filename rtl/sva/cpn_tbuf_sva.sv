@@ -2,7 +2,8 @@
 module cpn_tbuf_sva #(
     parameter int LANES    = 16,
     parameter int WORD_W   = 256,
-    parameter int LOG_TILE = 14
+    parameter int LOG_TILE = 14,
+    parameter int TQ_DEPTH = 2
 ) (
     input logic                              clk,
     input logic                              rst_n,
@@ -19,14 +20,11 @@ module cpn_tbuf_sva #(
     input logic                              xr_ready,
     input logic [LOG_TILE-$clog2(LANES)-1:0] xr_addr,
     input logic [                      15:0] xr_tag,
-    input logic                              xr_issue,       // drain read sent to the banks
-    input logic                              drain_held,     // drain read waiting in its queue
-    input logic [                 LANES-1:0] bank_taken,     // move or read in the bank cycle
-    input logic [                 LANES-1:0] queue_busy,     // table word waiting in the queue
-    input logic [                 LANES-1:0] queue_write,    // queue writes the bank
-    input logic [                 LANES-1:0] scrub_here,     // scrub writes the bank
-    input logic                              scrub_pending,
-    input logic [         $clog2(LANES)-1:0] scrub_bank
+    input logic                              xr_rvalid,
+    input logic [                      15:0] xr_rtag,
+    input logic [                 LANES-1:0] queue_busy,    // table word waiting in the queue
+    input logic [                 LANES-1:0] scrub_here,    // scrub writes the bank
+    input logic                              scrub_pending
 );
 
   localparam int LOG_BANKS = $clog2(LANES);
@@ -61,44 +59,101 @@ module cpn_tbuf_sva #(
     end
   end
 
-  // TABLE AND SCRUB WRITES
-  // Table beats wait in the bank queues, and a queue or the scrub writes only
-  // a bank that no move or read takes in that cycle.
-  a_write_free :
-  assert property (@(posedge clk) disable iff (!rst_n) ((queue_write | scrub_here) & bank_taken) == '0)
-  else $error("table or scrub write and a read or move on one bank in one cycle");
+  // DRAIN QUEUE MODEL
+  // A drain read taken at the port waits for the first bank cycle after it
+  // that no twiddle read or transpose write takes, takes every bank there,
+  // and comes back four cycles later. The checker keeps its own copy of that
+  // queue, filled from the xr port.
+  localparam int DRAIN_SLOTS = 4;
 
-  a_write_one :
-  assert property (@(posedge clk) disable iff (!rst_n) (queue_write & scrub_here) == '0)
-  else $error("table and scrub write on one bank in one cycle");
+  logic [LANES*14-1:0] last_tr_entry;
+  logic [15:0] drain_tag_model[DRAIN_SLOTS];
+  int drain_count_model;
+  int drain_head_model;
+  logic [3:0] drain_sent;  // drain read sent one to four cycles ago
+  logic [15:0] drain_sent_tag[4];
+  wire xr_fire = xr_valid && xr_ready;
+  wire drain_send = drain_count_model > 0 && !last_tr_valid && !last_xw_valid;
 
-  // BOUNDS
-  // A queued table word is written in the first cycle its bank is free of
-  // moves, reads and the scrub, and a held scrub in the first cycle its bank
-  // is free of moves and reads. So neither waits longer than the reads keep
-  // its bank.
-  a_queue_first_free :
+  always_ff @(posedge clk) last_tr_entry <= tr_entry;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_count_model <= 0;
+      drain_head_model  <= 0;
+      drain_sent        <= '0;
+    end else begin
+      drain_count_model <= drain_count_model + int'(xr_fire) - int'(drain_send);
+      if (xr_fire) drain_tag_model[(drain_head_model+drain_count_model)%DRAIN_SLOTS] <= xr_tag;
+      if (drain_send) drain_head_model <= (drain_head_model + 1) % DRAIN_SLOTS;
+      drain_sent <= {drain_sent[2:0], drain_send};
+      drain_sent_tag[0] <= drain_tag_model[drain_head_model];
+      for (int stage = 1; stage < 4; stage++) drain_sent_tag[stage] <= drain_sent_tag[stage-1];
+    end
+  end
+
+  // A drain read is answered exactly when the model sent it, with its tag.
+  a_drain_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (queue_busy & ~bank_taken & ~scrub_here & ~queue_write) == '0)
-  else $error("table word left waiting with its bank free");
+      drain_sent[3] |-> xr_rvalid && xr_rtag == drain_sent_tag[3])
+  else $error("drain read not answered four cycles after the first free bank cycle");
 
-  a_scrub_first_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      scrub_pending && !bank_taken[scrub_bank] |->
-      scrub_here[scrub_bank])
-  else $error("scrub left waiting with its bank free");
+  a_drain_free :
+  assert property (@(posedge clk) disable iff (!rst_n) xr_rvalid |-> drain_sent[3])
+  else $error("drain read answered without a free bank cycle for it");
 
-  a_scrub_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      scrub_pending && !bank_taken[scrub_bank] |=> !scrub_pending)
-  else $error("scrub still held after its write");
+  a_drain_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_count_model <= 2)
+  else $error("more than two drain reads taken and not sent");
+
+  // TABLE WRITE QUEUES
+  // The model counts the words of every bank taken at the tw port and not yet
+  // written, and writes one in each bank cycle that no read, move or scrub
+  // takes. tw_ready must then say exactly whether every bank had room for one
+  // more word in the cycle before. A queue that writes a taken bank drains
+  // early, and one that passes a free cycle drains late, so either shows here.
+  logic [LANES-1:0] model_taken;
+  logic [LANES-1:0] model_push;
+  int model_owed[LANES];
+  logic model_ready;
+  logic model_room;
+
+  always_comb begin
+    model_taken = {LANES{last_xw_valid || drain_send}};
+    if (last_tr_valid) begin
+      for (int lane = 0; lane < LANES; lane++)
+      model_taken[last_tr_entry[lane*14+:LOG_BANKS]] = 1'b1;
+    end
+    model_room = !xw_valid;
+    for (int bank = 0; bank < LANES; bank++) begin
+      model_push[bank] = tw_valid && tw_ready && tw_entry[LOG_BANKS-1:1] == bank[LOG_BANKS-1:1];
+      if (model_owed[bank] + int'(model_push[bank]) >= TQ_DEPTH) model_room = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int bank = 0; bank < LANES; bank++) model_owed[bank] <= 0;
+      model_ready <= 1'b0;
+    end else begin
+      for (int bank = 0; bank < LANES; bank++) begin
+        model_owed[bank] <= model_owed[bank] + int'(model_push[bank]) - int'(model_owed[bank] > 0 &&
+            !model_taken[bank] && !scrub_here[bank]);
+      end
+      model_ready <= model_room;
+    end
+  end
+
+  a_beat_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) tw_ready == model_ready)
+  else $error("tw_ready differs from the room the table queues have by the port traffic");
 
   // A read offered in cycle t is decoded in t + 4 and may be held for a
   // scrub in t + 5, to be written from t + 6. So once no read or move has
   // been offered for eight cycles, no scrub is owed.
   a_scrub_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (!tr_valid && !xw_valid && !xr_valid && !drain_held) [* 8] |-> !scrub_pending)
+      (!tr_valid && !xw_valid && !xr_valid && drain_count_model == 0) [* 8] |-> !scrub_pending)
   else $error("scrub still owed eight cycles after the last read");
 
   // A transpose tile never meets a table word in flight, which would land on it.
@@ -131,16 +186,6 @@ module cpn_tbuf_sva #(
   // A table beat lost beside a transpose write shows in its twiddle reads,
   // which cpn_tbuf_table_sva compares with its own copy of the table.
 
-  // A drain read waits in its queue only while a twiddle read or move holds the banks.
-  a_drain_wait :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      drain_held && !last_tr_valid && !last_xw_valid |-> xr_issue)
-  else $error("drain read left waiting with the banks free");
-
-  a_drain_free :
-  assert property (@(posedge clk) disable iff (!rst_n) xr_issue |-> !last_tr_valid && !last_xw_valid)
-  else $error("drain read sent in the bank cycle of a twiddle read or transpose write");
-
   // HANDSHAKE
   a_xr_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -161,7 +206,8 @@ endmodule
 bind cpn_tbuf cpn_tbuf_sva #(
     .LANES   (LANES),
     .WORD_W  (WORD_W),
-    .LOG_TILE(LOG_TILE)
+    .LOG_TILE(LOG_TILE),
+    .TQ_DEPTH(TQ_DEPTH)
 ) u_tbuf_sva (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -178,12 +224,9 @@ bind cpn_tbuf cpn_tbuf_sva #(
     .xr_ready     (xr_ready),
     .xr_addr      (xr_addr),
     .xr_tag       (xr_tag),
-    .xr_issue     (xr_issue),
-    .drain_held   (drain_held),
-    .bank_taken   (bank_taken),
+    .xr_rvalid    (xr_rvalid),
+    .xr_rtag      (xr_rtag),
     .queue_busy   (queue_busy),
-    .queue_write  (queue_write),
     .scrub_here   (scrub_here),
-    .scrub_pending(scrub_pending),
-    .scrub_bank   (scrub_entry[$clog2(LANES)-1:0])
+    .scrub_pending(scrub_pending)
 );
