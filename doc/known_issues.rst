@@ -269,20 +269,34 @@ Weaknesses
 - ``lockstep_addr_pass`` ends the decomposed job with a soft reset after the
   write address divergence, so the job's restart from its descriptor is not
   run to its end in that case.
-- Several bound assertions written with the table write queues, the scrub,
-  the drain queue, the release gate compare and the drain multiply discard
-  restate the equations they check and cannot catch a design error:
-  ``a_write_free``, ``a_write_one``, ``a_queue_first_free``,
-  ``a_scrub_first_free``, ``a_scrub_done``, ``a_drain_wait`` and
-  ``a_drain_free`` in ``cpn_tbuf_sva``, ``a_req_match`` in ``cpn_ls_sva``,
-  and ``discard_empty`` and ``new_burst_staged`` in ``cpn_wr_mul_sva``. The
-  checks of these units that carry weight are ``a_scrub_bound``,
-  ``a_move_no_queue``, ``a_xc_alone`` and ``a_table_word``.
+- The bound assertions that restated the equations they checked are gone.
+  In ``cpn_tbuf_sva``, ``a_drain_wait`` and ``a_drain_free`` were rewritten
+  against a drain queue model fed from the xr port, and ``a_write_free``,
+  ``a_write_one`` and ``a_queue_first_free`` were replaced by
+  ``a_beat_ready``, which follows the table words owed to each bank from the
+  tw port. ``a_scrub_first_free`` and ``a_scrub_done`` were deleted, because
+  ``a_scrub_bound`` already bounds the scrub against the reads offered at
+  the ports. ``new_burst_staged`` of ``cpn_wr_mul_sva`` became
+  ``a_factor_staged``, which stages the beats seen at the factor port, and
+  ``discard_empty`` was deleted, because that model drops its beats at a
+  discard. ``a_req_match`` left ``cpn_ls_sva`` for ``cpn_ls_req_sva`` and
+  now compares each request let out at an AXI port with the shadow's.
+- A tbuf scrub is checked only to within eight idle cycles
+  (``a_scrub_bound``), not to its first free bank cycle, and
+  ``a_beat_ready`` takes the scrub writes from inside ``cpn_tbuf``
+  (``scrub_here``).
+- No test of the CI list sends a tbuf drain read while a twiddle read or a
+  transpose write holds the banks, so the wait of the drain queue is not
+  exercised there. A drain read sent beside either, or held a cycle longer
+  for either when it was offered at the port, went unnoticed by
+  ``decomp_random``.
+- No test of the CI list stages drain factors or issues a multiply burst
+  while ``cpn_wr_mul`` discards writes: a staging count kept across a
+  discard, or stale factors issued during one, went unnoticed by
+  ``fault_lockstep`` and ``fault_soak``.
 - The shadow's issue paths are reset by a register output (``issue_rst_n`` in
   ``cpn_ls_addr``), as the shadow itself is (``shadow_rst_n``). Both need
   recovery and removal timing and a test-mode override.
-- ``cpn_tbuf`` accepts a table queue depth of 1 by its parameter comment, but
-  only depths of 2 and more index the queue correctly. The engine builds 2.
 - The correction backlog of ``cpn_chk`` saturates at 255, and a write burst
   buffer word is counted again each time its burst is reissued.
 - A tbuf drain read may take a forwarded table word from the write queue. No

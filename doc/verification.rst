@@ -831,6 +831,29 @@ replaced ones that restated the RTL:
   reads as many as its drain chunks need.
 - ``fault_pe_range`` forces a result at or above p, and ``fault_held_const``
   flips every held constant, at the top level (above).
+- ``cpn_tbuf_sva`` keeps its own queue of the drain reads taken at the xr
+  port and sends each in the first bank cycle after it that no twiddle read
+  or transpose write takes. ``a_drain_wait`` and ``a_drain_free`` check that
+  ``xr_rvalid`` and ``xr_rtag`` come exactly four cycles after the model
+  sent a read. ``a_beat_ready`` counts the table words of each bank taken at
+  the tw port and writes one in each bank cycle that no read, move or scrub
+  takes, and checks that ``tw_ready`` says whether every bank had room. A
+  queue that writes a taken bank drains early, and one that misses a free
+  cycle drains late, so both show at ``tw_ready``. These replaced
+  ``a_drain_wait``, ``a_drain_free``, ``a_write_free``, ``a_write_one`` and
+  ``a_queue_first_free``, which were written with the unit's own schedule
+  terms.
+- ``a_factor_staged`` of ``cpn_wr_mul_sva`` stages the beats taken at the
+  factor port itself, drops them at a discard and frees them when a new
+  burst's second half issues. Each new burst outside a discard must find
+  sixteen beats and carry exactly them as its B operands. It replaced
+  ``new_burst_staged`` and ``discard_empty``, which restated the staging
+  count.
+- ``a_req_match`` of ``cpn_ls_req_sva`` compares every AR and AW let out at
+  an AXI port, in its first cycle there, with the request the shadow made in
+  the cycle before. It replaced the check of ``cpn_ls_sva`` that restated
+  the compare register, and also sees a gate that lets a request out
+  without the verdict.
 
 Rows M36 and up of ``dv/mutants/table.md`` are one-line faults that only
 these checks catch, chosen by hand to show that they can fail.

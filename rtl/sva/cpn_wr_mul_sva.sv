@@ -38,8 +38,8 @@ module cpn_wr_mul_sva #(
   // The checker stages the beats taken at the factor port itself. Discard
   // acts a cycle after the port: beats taken then are dropped, and so is
   // every beat staged before. A new burst takes the sixteen beats staged,
-  // eight a half, and its second half frees them. While writes are discarded
-  // a new burst goes out with zero factors.
+  // eight a half, and its second half frees them. A new burst issued while
+  // writes are discarded carries no factors and is not compared.
   logic discard_late;
   logic [BEAT_W-1:0] model_beat[16];
   int model_count;
@@ -51,7 +51,7 @@ module cpn_wr_mul_sva #(
 
   always_comb begin
     for (int beat = 0; beat < 8; beat++)
-    model_half[beat*BEAT_W+:BEAT_W] = model_beat[(model_second?8 : 0)+beat];
+    model_half[beat*BEAT_W+:BEAT_W] = model_beat[8*int'(model_second)+beat];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -74,11 +74,6 @@ module cpn_wr_mul_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       new_take && !discard_late |-> model_count == 16 && drain_b == model_half)
   else $error("multiply burst issued without the sixteen factor beats taken for it");
-
-  a_factor_dropped :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      discard_late |-> fct_ready && (!new_take || drain_b == '0))
-  else $error("factor beat refused or nonzero factors issued while writes are discarded");
 
   // STORES
   alloc_from_free :

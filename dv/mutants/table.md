@@ -15,6 +15,14 @@ job, M39 by its count of drain factor reads, M40 by the RANGE flag that
 `fault_pe_range` expects after a lane result forced at or above p, and M41 by
 the staged N^-1 case of `fault_held_const`.
 
+Rows M42 to M46 were chosen in the same way for the checks that replaced
+bound assertions which restated the RTL. The test of each row fails first on
+that check, which keeps firing until the simulator stops: M42 on
+`a_beat_ready` of `cpn_tbuf_sva`, M43 on its `a_drain_free`, M44 on its
+`a_drain_wait`, M45 on `a_factor_staged` of `cpn_wr_mul_sva` and M46 on
+`a_req_match` of `cpn_ls_req_sva`. Later failures of the same run (a wrong
+result, or the upset read of M46 seen at the port) come after it.
+
 A row is run once its status is `active`, which it becomes when the tests of
 its unit first pass. A mutant is killed when its test fails. A survivor gets
 a new test, or the row is marked `equivalent:` or `waived:` with the reason.
@@ -58,3 +66,8 @@ At most two rows are waived.
 | M39 | seq | rtl/cpn_seq_pass_xpose.v | 122 | `factor_sent & ~(` | `~(` | seq | active |
 | M40 | pe | rtl/cpn_ntt.v | 1173 | `.pe_err_range(pe_err_range)` | `.pe_err_range(16'd0)` | fault_pe_range | active |
 | M41 | rd | rtl/cpn_rd_dlv.v | 250 | `(fm_take && \|factor_bad)` | `(fm_take && 1'b0)` | fault_held_const | active |
+| M42 | tbuf | rtl/cpn_tbuf.v | 333 | `&& !scrub_here[bank];` | `&& !scrub_here[bank] && !tr_valid;` | smoke | active |
+| M43 | tbuf | rtl/cpn_tbuf.v | 109 | `= drain_held && banks_free;` | `= (drain_held \|\| xr_fire) && banks_free;` | decomp_random | active |
+| M44 | tbuf | rtl/cpn_tbuf.v | 106 | `(drain_count != 2'd0);` | `(drain_count == 2'd2);` | decomp_random | active |
+| M45 | wr | rtl/cpn_wr_mul.v | 105 | `fct_count[3:0] == i[3:0]` | `fct_count[2:0] == i[2:0]` | batches | active |
+| M46 | ls | rtl/cpn_ls.v | 731 | `out_d2_q[PORT_REQ_W*r+PORT_REQ_W-1] &` | `out_d2_q[PORT_REQ_W*r+PORT_REQ_W-1] \|` | lockstep_issuer_addr | active |
