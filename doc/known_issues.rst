@@ -297,6 +297,10 @@ Weaknesses
 - The shadow's issue paths are reset by a register output (``issue_rst_n`` in
   ``cpn_ls_addr``), as the shadow itself is (``shadow_rst_n``). Both need
   recovery and removal timing and a test-mode override.
+- With a table queue depth of 1 (``TQ_DEPTH``), ``cpn_tbuf`` takes a table
+  beat only every other cycle. ``tb_cbuf`` expects a beat every cycle and
+  fails at that depth. The engine builds 2 and no list builds 1. With the
+  default set to 1, ``smoke``, ``table_single_many`` and ``tb_xpose`` passed.
 - The correction backlog of ``cpn_chk`` saturates at 255, and a write burst
   buffer word is counted again each time its burst is reissued.
 - A tbuf drain read may take a forwarded table word from the write queue. No
