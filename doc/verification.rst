@@ -855,8 +855,9 @@ replaced ones that restated the RTL:
   the compare register, and also sees a gate that lets a request out
   without the verdict.
 
-Rows M36 and up of ``dv/mutants/table.md`` are one-line faults that only
-these checks catch, chosen by hand to show that they can fail.
+Rows M36 and up of ``dv/mutants/table.md`` are one-line faults chosen by
+hand to show that these checks can fail. M36 to M41 are caught by their
+check alone, and M42 to M46 by their check first.
 
 Continuous integration
 ----------------------
