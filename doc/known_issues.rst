@@ -252,6 +252,11 @@ Weaknesses
   Liberty areas), but it was not taken in, because the models of those
   macros come as SystemVerilog files that the lint and elaboration steps do
   not read yet.
+- The drain multiply of ``cpn_wr_mul`` gathers the 16 factor beats of a
+  burst in ``fct_q``, a register of 8,192 flops, before it writes them to its
+  factor store. That is over the 4,096 bits that any flop store may hold. The
+  synthesis check of flop arrays counts memories only, so it does not report
+  this register.
 - A double-bit word in a write burst buffer still goes out to memory. Its
   tile is flagged and drained again on replay, so memory holds the wrong
   word until then.
@@ -363,20 +368,26 @@ Weaknesses
   the parity of the last tile of that half before it (tile 0 after a pass or
   batch of one or two tiles, for example), so a stale word left from there
   at the same position and step is caught by the tile sums, not by its code.
-- Several bound assertions written with the table write queues, the scrub,
-  the drain queue, the release gate compare and the drain multiply discard
-  restate the equations they check and cannot catch a design error:
-  ``a_write_free``, ``a_write_one``, ``a_queue_first_free``,
-  ``a_scrub_first_free``, ``a_scrub_done``, ``a_drain_wait`` and
-  ``a_drain_free`` in ``cpn_tbuf_sva``, ``a_req_match`` in ``cpn_ls_sva``,
-  and ``discard_empty`` and ``new_burst_staged`` in ``cpn_wr_mul_sva``. The
-  checks of these units that carry weight are ``a_scrub_bound``,
-  ``a_move_no_queue``, ``a_xc_alone`` and ``a_table_word``.
+- A tbuf scrub is checked only to within eight idle cycles
+  (``a_scrub_bound``), not to its first free bank cycle, and
+  ``a_beat_ready`` takes the scrub writes from inside ``cpn_tbuf``
+  (``scrub_here``).
+- No test of the CI list sends a tbuf drain read while a twiddle read or a
+  transpose write holds the banks, so the wait of the drain queue is not
+  exercised there. A drain read sent beside either, or held a cycle longer
+  for either when it was offered at the port, went unnoticed by
+  ``decomp_random``.
+- No test of the CI list stages drain factors or issues a multiply burst
+  while ``cpn_wr_mul`` discards writes: a staging count kept across a
+  discard, or stale factors issued during one, went unnoticed by
+  ``fault_lockstep`` and ``fault_soak``.
 - The shadow's issue paths are reset by a register output (``issue_rst_n`` in
   ``cpn_ls_addr``), as the shadow itself is (``shadow_rst_n``). Both need
   recovery and removal timing and a test-mode override.
-- ``cpn_tbuf`` accepts a table queue depth of 1 by its parameter comment, but
-  only depths of 2 and more index the queue correctly. The engine builds 2.
+- With a table queue depth of 1 (``TQ_DEPTH``), ``cpn_tbuf`` takes a table
+  beat only every other cycle. ``tb_cbuf`` expects a beat every cycle and
+  fails at that depth. The engine builds 2 and no list builds 1. With the
+  default set to 1, ``smoke``, ``table_single_many`` and ``tb_xpose`` passed.
 - The correction backlog of ``cpn_chk`` moves blocks of 128 to a 16-bit
   spill count, so it drops events only after about 2^23 in excess of one a
   cycle. A write burst buffer word is counted again each time its burst is
