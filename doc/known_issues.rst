@@ -254,9 +254,9 @@ Weaknesses
   not read yet.
 - The drain multiply of ``cpn_wr_mul`` gathers the 16 factor beats of a
   burst in ``fct_q``, a register of 8,192 flops, before it writes them to its
-  factor store. That is over the 4,096 bits that any flop store may hold. The
-  synthesis check of flop arrays counts memories only, so it does not report
-  this register.
+  factor store. That is over the 4,096 bits that any flop store may hold.
+  It was found by reading the RTL, and the synthesis summary of ``cpn_wr``
+  was not run again to see how it reports this register.
 - A double-bit word in a write burst buffer still goes out to memory. Its
   tile is flagged and drained again on replay, so memory holds the wrong
   word until then.
