@@ -302,8 +302,9 @@ synth-lane:
 	    -G WORD_W=256 --effort high $(foreach lib,$(MACRO_LIBS),--lib $(lib))
 
 # FAULT GRADING
-# Runs outside CI. FAULT_SAMPLE=0 grades every fault.
-FAULT_SAMPLE ?= 20000
+# Runs outside CI. The full fault list is graded unless FAULT_SAMPLE draws a
+# number of faults at random.
+FAULT_SAMPLE ?= 0
 fault-grade:
 	@command -v yosys >/dev/null || { echo "fault-grade: yosys is missing"; exit 1; }
 	@$(PYTHON) -c 'import kyupy, numba' 2>/dev/null || $(PYTHON) -m pip install --quiet kyupy==0.0.5 numba

@@ -1,6 +1,5 @@
 #!/usr/bin/env python3
 import argparse
-import importlib.util
 import multiprocessing
 import os
 import random
@@ -9,6 +8,7 @@ import sys
 import time
 from collections import Counter
 
+import numba
 import numpy as np
 from kyupy import logic_sim, techlib, verilog
 
@@ -180,6 +180,36 @@ def data_cone(circuit):
     return reach
 
 
+# A fault on a net with a single reader equals a fault on the output of that reader when the
+# value is controlling (or for any value through a buffer or inverter). The pairs are
+# (value on the input, value on the output).
+EQUIVALENT = {'buf': ((0, 0), (1, 1)), 'not': ((0, 1), (1, 0)), 'and': ((0, 0),), 'nand': ((0, 1),),
+              'or': ((1, 1),), 'nor': ((1, 0),)}
+
+
+def collapse(circuit, sites):
+    """Structural equivalence classes of the stem faults, as a map from each fault to its class."""
+    parent = {(net, stuck): (net, stuck) for net, _ in sites for stuck in (0, 1)}
+
+    def root(fault):
+        while parent[fault] != fault:
+            parent[fault] = parent[parent[fault]]
+            fault = parent[fault]
+        return fault
+
+    for net, _ in sites:
+        readers = [line.reader for line in circuit.forks[net].outs if line is not None]
+        if len(readers) != 1 or readers[0].kind not in EQUIVALENT:
+            continue
+        output = readers[0].outs[0].reader.name
+        if (output, 0) not in parent:
+            continue
+        for stuck_in, stuck_out in EQUIVALENT[readers[0].kind]:
+            a, b = root((net, stuck_in)), root((output, stuck_out))
+            parent[a] = b
+    return {fault: root(fault) for fault in parent}
+
+
 def group_of(circuit, registers, net):
     """Hierarchy of the flop that drives a net, or else of the flops it reaches first, two levels deep."""
     driver = circuit.forks[net].ins[0].driver
@@ -247,6 +277,37 @@ def masks(values, good, rows, count):
     return unpack(wrong), unpack(flagged), unpack(residue)
 
 
+def first(mask):
+    return int(np.argmax(mask)) if mask.any() else -1
+
+
+def outcome(wrong, flagged, residue, views):
+    """Wrong patterns, first wrong, first flagged and unflagged wrong patterns for every view."""
+    summary = []
+    for view in views:
+        seen, raised = wrong & view, flagged & view
+        summary.append((int(seen.sum()), first(seen), first(raised), int((seen & ~raised).sum())))
+    return tuple(summary), int((wrong & residue).sum())
+
+
+def schedule_inputs(sim):
+    """For every schedule row, the rows that write its inputs (-1 for a port, a constant or no pin)."""
+    writer = np.full(len(sim.c), -1, dtype=np.int32)
+    writer[sim.c_locs[sim.ops[:, 1]]] = np.arange(len(sim.ops), dtype=np.int32)
+    return writer[sim.c_locs[sim.ops[:, 2:6]]]
+
+
+@numba.njit
+def fanout_cone(inputs, row, cone):
+    cone[:] = False
+    cone[row] = True
+    for index in range(row + 1, len(inputs)):
+        for pin in range(inputs.shape[1]):
+            if inputs[index, pin] >= 0 and cone[inputs[index, pin]]:
+                cone[index] = True
+                break
+
+
 STATE = {}
 
 
@@ -254,27 +315,26 @@ def progress(start, text):
     print(f'[{time.time() - start:.0f} s] {text}', flush=True)
 
 
-def first(mask):
-    return int(np.argmax(mask)) if mask.any() else -1
+def faulty_outputs(site, stuck):
+    """Outputs with one fault, from a rerun of its fanout cone only.
+
+    The cone of the previous fault is rerun as well, which restores its rows to the fault-free values.
+    """
+    sim, inputs, cone, dirty = (STATE[key] for key in ('sim', 'inputs', 'cone', 'dirty'))
+    fanout_cone(inputs, STATE['positions'][STATE['lines'][site]], cone)
+    rows = sim.ops[np.flatnonzero(cone | dirty)]
+    full = np.full(sim.c.shape[-1], 255, dtype=np.uint8)
+    logic_sim._prop_cpu(rows, sim.c_locs, sim.c, STATE['lines'][site], full, stuck)
+    dirty[:] = cone
+    return read_outputs(sim).copy()
 
 
 def grade_chunk(chunk):
-    sim, lines, positions, rows, good = (STATE[key] for key in ('sim', 'lines', 'positions', 'rows', 'good'))
-    count, views = STATE['count'], STATE['views']
-    full = np.full(sim.c.shape[-1], 255, dtype=np.uint8)
-    logic_sim._prop_cpu(sim.ops, sim.c_locs, sim.c, -1, full, 2)
-
-    # Faults go in falling schedule order, so only the ops from the fault site on are redone.
+    good, rows, count, views = (STATE[key] for key in ('good', 'rows', 'count', 'views'))
     results = []
-    for site, stuck in sorted(chunk, key=lambda f: -positions[lines[f[0]]]):
-        position = positions[lines[site]]
-        logic_sim._prop_cpu(sim.ops[position:], sim.c_locs, sim.c, lines[site], full, stuck)
-        wrong, flagged, residue = masks(read_outputs(sim), good, rows, count)
-        outcome = []
-        for view in views:
-            seen, raised = wrong & view, flagged & view
-            outcome.append((int(seen.sum()), first(seen), first(raised), int((seen & ~raised).sum())))
-        results.append((site, stuck, tuple(outcome), int((wrong & residue).sum())))
+    for site, stuck in chunk:
+        values = faulty_outputs(site, stuck)
+        results.append((site, stuck) + outcome(*masks(values, good, rows, count), views))
     return results
 
 
@@ -321,8 +381,6 @@ def main():
     parser.add_argument('--cross', type=int, default=16, help='faults rerun cycle by cycle')
     args = parser.parse_args()
     start = time.time()
-    if importlib.util.find_spec('numba') is None:
-        sys.exit('grade: numba is missing, and the pure-Python fallback of kyupy would take days')
     if args.patterns % (8 * STREAMS):
         sys.exit(f'grade: --patterns must be a multiple of {8 * STREAMS}')
     os.makedirs(args.out, exist_ok=True)
@@ -370,28 +428,52 @@ def main():
     positions = {int(line): row for row, line in enumerate(sim.ops[:, 1])}
     prime_of = np.array([primes.index(p['ctx_p']) for p in patterns])
     views = [np.ones(len(patterns), dtype=bool)] + [prime_of == index for index in range(len(primes))]
-    STATE.update(sim=sim, lines=lines, positions=positions, rows=rows, good=good, count=len(patterns),
-                 patterns=patterns, latency=latency, views=views)
-    # A net outside the fan-in of lane_x and lane_y cannot change a result, so its faults are
+    STATE.update(sim=sim, inputs=schedule_inputs(sim), cone=np.zeros(len(sim.ops), dtype=np.bool_),
+                 dirty=np.zeros(len(sim.ops), dtype=np.bool_), lines=lines, positions=positions, rows=rows,
+                 good=good, count=len(patterns), patterns=patterns, latency=latency, views=views)
+
+    # COLLAPSE
+    # Every class is graded once, on the member nearest the outputs, whose cone is the smallest.
+    classes = collapse(circuit, sites)
+    head = {}
+    for fault, key in classes.items():
+        if key not in head or positions[lines[fault[0]]] > positions[lines[head[key][0]]]:
+            head[key] = fault
+    graded_as = {fault: head[classes[fault]] for fault in faults}
+    # A net outside the fan-in of lane_x and lane_y cannot change a result, so its class is
     # entered as silent without a run.
     reach = data_cone(circuit)
-    blind = [f for f in faults if circuit.forks[f[0]] not in reach]
-    ranked = sorted((f for f in faults if circuit.forks[f[0]] in reach), key=lambda f: -positions[lines[f[0]]])
-    chunks = [ranked[i::args.jobs * 16] for i in range(args.jobs * 16)]
-    progress(start, f'faults: {len(faults)} on {len(sites)} nets, {len(blind)} outside the result cone, '
-             f'{args.jobs} jobs')
+    heads = sorted(set(graded_as.values()))
+    blind = [f for f in heads if circuit.forks[f[0]] not in reach]
+    ranked = [f for f in heads if circuit.forks[f[0]] in reach]
+    # Neighbours in schedule order share most of their cones, and the chunks are shuffled so that
+    # the progress lines give an even rate.
+    ranked.sort(key=lambda f: -positions[lines[f[0]]])
+    size = max(1, min(256, len(ranked) // (args.jobs * 16)))
+    chunks = [ranked[i:i + size] for i in range(0, len(ranked), size)]
+    random.Random(args.seed).shuffle(chunks)
+    parts = len(chunks)
+    progress(start, f'faults: {len(faults)} on {len(sites)} nets in {len(heads)} classes, {len(blind)} classes '
+             f'outside the result cone, {len(ranked)} to simulate, {args.jobs} jobs')
 
+    # FAULT SIMULATION
+    outcomes = {f: (tuple((0, -1, -1, 0) for _ in views), 0) for f in blind}
     with multiprocessing.get_context('fork').Pool(args.jobs) as pool:
-        results = [r for part in pool.imap_unordered(grade_chunk, chunks) for r in part]
-    results += [(site, stuck, tuple((0, -1, -1, 0) for _ in views), 0) for site, stuck in blind]
+        for done, part in enumerate(pool.imap_unordered(grade_chunk, chunks), 1):
+            outcomes.update({(r[0], r[1]): r[2:] for r in part})
+            if done % max(parts // 20, 1) == 0:
+                progress(start, f'{done} of {parts} chunks')
+    results = [fault + outcomes[graded_as[fault]] for fault in faults]
     progress(start, 'fault simulation done')
 
     # CROSS-CHECK CYCLE BY CYCLE
-    # A sample of faults is rerun on the real flops with the patterns streamed, and the wrong and
-    # flagged patterns must agree with the unrolled run exactly.
+    # A sample of faults is rerun on the real flops with the patterns streamed. The wrong and
+    # flagged patterns must agree exactly with a cone run of the same fault, and the outcome with
+    # that of its class. Half of the sample changes an output and was graded through another member.
     changing = [(r[0], r[1]) for r in results if r[2][0][0]]
+    merged = [f for f in changing if graded_as[f] != f] or changing
     pick = random.Random(args.seed + 1)
-    cross = pick.sample(changing, min(args.cross // 2, len(changing)))
+    cross = pick.sample(merged, min(args.cross // 2, len(merged)))
     cross += pick.sample(faults, min(args.cross - len(cross), len(faults)))
     seq_sim = logic_sim.LogicSim(seq_circuit, sims=STREAMS, m=2, strip_forks=True)
     STATE.update(seq_sim=seq_sim, seq_circuit=seq_circuit)
@@ -399,13 +481,15 @@ def main():
         sequential = pool.map(sequential_masks, [(None, None)] + cross)
     mismatches = 0
     for (site, stuck), values in zip([(None, None)] + cross, sequential):
-        expected = good
+        expected = good if site is None else faulty_outputs(site, stuck)
+        unrolled = masks(expected, good, rows, len(patterns))
+        streamed = masks(values, good, rows, len(patterns))
+        same = all((a == b).all() for a, b in zip(unrolled[:2], streamed[:2]))
         if site is not None:
-            logic_sim._prop_cpu(sim.ops, sim.c_locs, sim.c, lines[site], np.full(sim.c.shape[-1], 255, np.uint8), stuck)
-            expected = read_outputs(sim).copy()
-        unrolled = masks(expected, good, rows, len(patterns))[:2]
-        streamed = masks(values, good, rows, len(patterns))[:2]
-        if any((a != b).any() for a, b in zip(unrolled, streamed)):
+            # Classes outside the result cone have no first flag entered, so the class is compared.
+            brief = lambda summary: [(v[0], v[1], v[3], classify(v)) for v in summary]
+            same = same and brief(outcome(*streamed, views)[0]) == brief(outcomes[graded_as[(site, stuck)]][0])
+        if not same:
             mismatches += 1
             print(f'cross-check mismatch: {site} stuck-at-{stuck}')
     if mismatches:
@@ -438,7 +522,8 @@ def main():
         half = z * ((share * (1 - share) + z * z / (4 * changed)) / changed) ** 0.5 / (1 + z * z / changed)
         notes.append(f'sample 95 % interval {100 * (centre - half):.2f} to {100 * (centre + half):.2f} %')
     with open(os.path.join(args.out, 'summary.txt'), 'w') as handle:
-        handle.write(f'# {len(patterns)} patterns, seed {args.seed}, {len(faults)} faults on {len(sites)} nets\n')
+        handle.write(f'# {len(patterns)} patterns, seed {args.seed}, {len(faults)} faults on {len(sites)} nets, '
+                     f'{len(heads)} classes, {len(ranked)} simulated\n')
         for row in [header] + table:
             handle.write(' '.join(f'{v:.3f}' if isinstance(v, float) else str(v) for v in row) + '\n')
         handle.write(''.join(f'# {note}\n' for note in notes))
@@ -446,12 +531,14 @@ def main():
     misses = sorted((r for r in results if classify(r[2][0]) in ('late', 'never')), key=lambda r: r[:2])
     groups = Counter()
     with open(os.path.join(args.out, 'misses.txt'), 'w') as handle:
-        handle.write('net stuck driver group class ' + ' '.join(f'{n}:wrong/first_wrong/first_flag' for n in names) + '\n')
-        for site, stuck, outcome, _ in misses:
+        handle.write('net stuck driver group class graded_as ' +
+                     ' '.join(f'{n}:wrong/first_wrong/first_flag' for n in names) + '\n')
+        for site, stuck, summary, _ in misses:
             group = 'ports' if kinds[site] == 'port' else group_of(circuit, registers, site)
             groups[group] += 1
-            views_text = ' '.join('/'.join(str(v) for v in view[:3]) for view in outcome)
-            handle.write(f'{site} {stuck} {kinds[site]} {group} {classify(outcome[0])} {views_text}\n')
+            views_text = ' '.join('/'.join(str(v) for v in view[:3]) for view in summary)
+            member = '/'.join(str(v) for v in graded_as[(site, stuck)])
+            handle.write(f'{site} {stuck} {kinds[site]} {group} {classify(summary[0])} {member} {views_text}\n')
     with open(os.path.join(args.out, 'summary.txt'), 'a') as handle:
         for group, number in groups.most_common():
             handle.write(f'misses {group} {number}\n')
