@@ -303,14 +303,16 @@ synth-lane:
 
 # FAULT GRADING
 # Runs outside CI. The full fault list is graded unless FAULT_SAMPLE draws a
-# number of faults at random.
+# number of faults at random. FAULT_STOP ends the simulation after that many
+# seconds, and a run cut short fails.
 FAULT_SAMPLE ?= 0
+FAULT_STOP ?= 0
 fault-grade:
 	@command -v yosys >/dev/null || { echo "fault-grade: yosys is missing"; exit 1; }
 	@$(PYTHON) -c 'import kyupy, numba' 2>/dev/null || $(PYTHON) -m pip install --quiet kyupy==0.0.5 numba
 	@mkdir -p $(BUILD)/fault
 	yosys -q -l $(BUILD)/fault/synth.log dv/fault/synth_lane64.ys
-	$(PYTHON) dv/fault/grade.py --jobs $(JOBS) --sample $(FAULT_SAMPLE) --out $(BUILD)/fault
+	$(PYTHON) dv/fault/grade.py --jobs $(JOBS) --sample $(FAULT_SAMPLE) --stop $(FAULT_STOP) --out $(BUILD)/fault
 
 # FORMAT
 format:

@@ -379,6 +379,7 @@ def main():
     parser.add_argument('--jobs', type=int, default=os.cpu_count())
     parser.add_argument('--sample', type=int, default=0, help='faults drawn at random, 0 for all')
     parser.add_argument('--cross', type=int, default=16, help='faults rerun cycle by cycle')
+    parser.add_argument('--stop', type=int, default=0, help='seconds after which no more classes are graded, 0 for none')
     args = parser.parse_args()
     start = time.time()
     if args.patterns % (8 * STREAMS):
@@ -446,10 +447,10 @@ def main():
     heads = sorted(set(graded_as.values()))
     blind = [f for f in heads if circuit.forks[f[0]] not in reach]
     ranked = [f for f in heads if circuit.forks[f[0]] in reach]
-    # Neighbours in schedule order share most of their cones, and the chunks are shuffled so that
-    # the progress lines give an even rate.
+    # Neighbours in schedule order share most of their cones. The chunks are shuffled so that the
+    # progress lines give an even rate and a run cut short by --stop grades a spread of the list.
     ranked.sort(key=lambda f: -positions[lines[f[0]]])
-    size = max(1, min(256, len(ranked) // (args.jobs * 16)))
+    size = max(1, min(64, len(ranked) // (args.jobs * 16)))
     chunks = [ranked[i:i + size] for i in range(0, len(ranked), size)]
     random.Random(args.seed).shuffle(chunks)
     parts = len(chunks)
@@ -461,10 +462,14 @@ def main():
     with multiprocessing.get_context('fork').Pool(args.jobs) as pool:
         for done, part in enumerate(pool.imap_unordered(grade_chunk, chunks), 1):
             outcomes.update({(r[0], r[1]): r[2:] for r in part})
-            if done % max(parts // 20, 1) == 0:
+            if done % max(parts // 50, 1) == 0:
                 progress(start, f'{done} of {parts} chunks')
-    results = [fault + outcomes[graded_as[fault]] for fault in faults]
-    progress(start, 'fault simulation done')
+            if args.stop and time.time() - start > args.stop:
+                pool.terminate()
+                break
+    results = [fault + outcomes[graded_as[fault]] for fault in faults if graded_as[fault] in outcomes]
+    simulated = len(outcomes) - len(blind)
+    progress(start, f'fault simulation done, {simulated} of {len(ranked)} classes simulated')
 
     # CROSS-CHECK CYCLE BY CYCLE
     # A sample of faults is rerun on the real flops with the patterns streamed. The wrong and
@@ -474,7 +479,8 @@ def main():
     merged = [f for f in changing if graded_as[f] != f] or changing
     pick = random.Random(args.seed + 1)
     cross = pick.sample(merged, min(args.cross // 2, len(merged)))
-    cross += pick.sample(faults, min(args.cross - len(cross), len(faults)))
+    graded = [(r[0], r[1]) for r in results]
+    cross += pick.sample(graded, min(args.cross - len(cross), len(graded)))
     seq_sim = logic_sim.LogicSim(seq_circuit, sims=STREAMS, m=2, strip_forks=True)
     STATE.update(seq_sim=seq_sim, seq_circuit=seq_circuit)
     with multiprocessing.get_context('fork').Pool(args.jobs) as pool:
@@ -515,6 +521,8 @@ def main():
     changed, caught = table[0][3], table[0][4]
     residue = sum(1 for r in results if classify(r[2][0]) == 'flagged' and r[3])
     notes = [f'flagged by the residue flag in a wrong pattern {residue}']
+    if len(results) < len(faults):
+        notes.append(f'stopped after {args.stop} s: {len(results)} of {len(faults)} faults graded')
     if args.sample:
         # Wilson score interval, 95 %
         share, z = caught / max(changed, 1), 1.96
@@ -523,7 +531,8 @@ def main():
         notes.append(f'sample 95 % interval {100 * (centre - half):.2f} to {100 * (centre + half):.2f} %')
     with open(os.path.join(args.out, 'summary.txt'), 'w') as handle:
         handle.write(f'# {len(patterns)} patterns, seed {args.seed}, {len(faults)} faults on {len(sites)} nets, '
-                     f'{len(heads)} classes, {len(ranked)} simulated\n')
+                     f'{len(heads)} classes, {len(blind)} outside the result cone, {simulated} of {len(ranked)} '
+                     f'simulated\n')
         for row in [header] + table:
             handle.write(' '.join(f'{v:.3f}' if isinstance(v, float) else str(v) for v in row) + '\n')
         handle.write(''.join(f'# {note}\n' for note in notes))
@@ -544,7 +553,7 @@ def main():
             handle.write(f'misses {group} {number}\n')
         handle.write(f'run_time_s {time.time() - start:.0f}\n')
     print(open(os.path.join(args.out, 'summary.txt')).read(), end='')
-    return 0 if table[0][8] >= 100 * TARGET else 1
+    return 0 if table[0][8] >= 100 * TARGET and len(results) == len(faults) else 1
 
 
 if __name__ == '__main__':
