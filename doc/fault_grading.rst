@@ -98,13 +98,13 @@ Yosys's generic cells. Logic that reaches no output is dropped.
    * - Item
      - Count
    * - Gates (AND, NAND, OR, NOR, XOR, XNOR, NOT, MUX)
-     - 128,023
+     - 143,950
    * - Flops
-     - 15,833
+     - 15,840
    * - Nets (fault sites)
-     - 144,634
+     - 144,734
    * - Stuck-at faults (two per net)
-     - 289,268
+     - 289,468
 
 Yosys merges registers with equal inputs even when they carry a keep
 attribute, so the per-tile operand copies of the residue multipliers become
@@ -126,9 +126,12 @@ therefore grade the unrolled netlist, one pattern per operation, with kyupy's
 bit-parallel logic simulator.
 
 The unrolling is cross-checked on the real flops. The fault-free netlist and
-16 faults (half of them drawn from those that change an output) are run cycle
-by cycle as 64 parallel streams of 32 operations plus 30 drain cycles, and
-the wrong and flagged patterns must match the unrolled run exactly.
+16 faults are run cycle by cycle as 64 parallel streams of 32 operations plus
+30 drain cycles. Half of the faults change an output and were graded through
+another member of their class (see below). The wrong and flagged patterns of
+each must match a run of the same fault on the unrolled netlist exactly, and
+its class must have the same wrong patterns, first wrong pattern, slips and
+outcome.
 
 Patterns:
 
@@ -145,15 +148,14 @@ Patterns:
   on every pattern with both flags low, against a Python model.
 
 The fault list has a stuck-at-0 and a stuck-at-1 fault on the stem of every
-net: gate outputs, flop outputs and the input port bits. Faults are not
-collapsed. The pattern order stands for time, and each fault falls in one of
-four classes.
+net: gate outputs, flop outputs and the input port bits. The pattern order
+stands for time, and each fault falls in one of four outcomes.
 
 .. list-table::
    :header-rows: 1
    :widths: 15 85
 
-   * - Class
+   * - Outcome
      - Meaning
    * - Silent
      - x and y are right in every pattern. A fault in the check logic, the
@@ -171,14 +173,47 @@ never). We also count the faults where some wrong pattern goes unflagged
 ("slips"), and give the same figures per prime, which is closer to a real
 job, since a job runs on one field.
 
+The list is collapsed by structural equivalence before it is simulated. A
+net with a single reader that is a buffer (a flop in the unrolled netlist) or
+an inverter gives both of its faults to the output of that reader. Before an
+AND or NAND it gives its stuck-at-0, and before an OR or NOR its stuck-at-1.
+Equivalent faults leave the same function at every output, so each class is
+simulated once, on its member nearest the outputs, and its outcome is entered
+for every member. The percentages stay percentages of the full list.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Count
+   * - Stuck-at faults
+     - 289,468
+   * - Equivalence classes
+     - 222,964
+   * - Classes outside the fan-in of ``lane_x`` and ``lane_y``, entered as
+       silent without a run
+     - 107,026 (138,294 faults)
+   * - Classes to simulate
+     - 115,938 (151,174 faults)
+
+A class is simulated on all patterns in one pass of kyupy's kernel, which
+takes one fault at a time. The pass reruns only the fanout cone of the fault
+and the cone of the fault before it, which restores that cone to its
+fault-free values. Classes go in schedule order within chunks of 64, so
+neighbouring cones mostly overlap.
+
 Results
 -------
 
-The run graded a uniform random sample of 20,000 of the 289,268 faults
-(seed 1). It took 11.7 minutes with two worker processes on a machine shared
-with other jobs, of which about 2 minutes are netlist reading and compilation
-of the simulator. The fault-free netlist matched the model on all 2,048
-patterns without a flag, and the cycle-by-cycle cross-check agreed.
+``make fault-grade JOBS=2 FAULT_STOP=2580`` graded the full list of 289,468
+faults in 222,964 classes, with all 115,938 classes in the result cone
+simulated on the 2,048 patterns with both primes. It took 43 minutes with two
+worker processes on the shared machine (load average 9 to 22 on eight
+cores), of which 40 minutes were fault simulation, 3 minutes were netlist
+reading, checks and compilation, and 35 s the cross-check. The fault-free
+netlist matched the model on all 2,048 patterns without a flag, the 16
+cross-checked faults agreed cycle by cycle, and the run ended before its stop
+time.
 
 .. list-table::
    :header-rows: 1
@@ -192,41 +227,45 @@ patterns without a flag, and the cycle-by-cycle cross-check agreed.
      - Slips
      - Coverage
    * - Both primes
-     - 11,218
-     - 8,782
-     - 8,782
+     - 161,323
+     - 128,145
+     - 128,145
      - 0
      - 0
-     - 0
+     - 17
      - 100.00 %
    * - p = 2^64 - 2^32 + 1 only
-     - 11,861
-     - 8,139
-     - 8,139
+     - 170,644
+     - 118,824
+     - 118,824
      - 0
      - 0
-     - 0
+     - 16
      - 100.00 %
    * - Random prime only
-     - 11,675
-     - 8,325
-     - 8,325
+     - 168,270
+     - 121,198
+     - 121,198
      - 0
      - 0
-     - 0
+     - 1
      - 100.00 %
 
-The 95 % Wilson interval of the overall figure is 99.96 % to 100.00 %, so the
-requirement of 99 % is met on this sample. In every flagged fault the
-residue flag was raised in a wrong pattern.
+The requirement of 99 % is met on the full list. In every flagged fault the
+residue flag was raised in a wrong pattern. The 17 slips are faults that are
+flagged at or before their first wrong result but leave some later wrong
+results unflagged. A permanent fault of this kind is still reported by the
+tiles it flags, but a tile that holds only its unflagged patterns would pass
+its lane checks. The run does not list the slips by net.
 
 Misses
 ------
 
-The sample holds no miss, so ``build/fault/misses.txt`` has only its head
+The full list holds no miss, so ``build/fault/misses.txt`` has only its head
 line. When there are misses, each line gives the net, the stuck value, the
-driving cell, the submodule of the flops it feeds and, for each pattern set,
-the number of wrong patterns, the first wrong and the first flagged pattern.
+driving cell, the submodule of the flops it feeds, the outcome, the member
+its class was graded on and, for each pattern set, the number of wrong
+patterns, the first wrong and the first flagged pattern.
 
 A 5,000-fault sample graded before the residues moved out of the lane had
 18 misses in two classes, both closed since:
@@ -262,9 +301,7 @@ Faults that can still escape, by argument only:
 Not done
 --------
 
-- The full fault list was not graded, only the sample above. At the rate
-  measured here it takes about 2.2 hours with two worker processes, which did
-  not fit the time we had on a shared machine.
+- The 17 slips are counted but not listed by net.
 - Only stuck-at faults on net stems. Fanout-branch, transition, bridging,
   multiple and transient faults were not simulated.
 - The 256-bit lane was not graded.
@@ -277,14 +314,56 @@ Not done
 - The netlist comes from Yosys with generic cells, not from the ASAP7
   synthesis.
 
+Run time
+--------
+
+We profiled the script on the shared machine (load average 15 to 22 on eight
+cores) before the collapsing and the cone runs went in.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Step
+     - Time
+   * - Netlist read and dead logic removal
+     - 44 s alone, up to 100 s under load
+   * - Pipeline check, simulator build
+     - 10 to 20 s, 5 s
+   * - Compilation of the kyupy kernel by numba, fault-free run
+     - 39 s, 0.08 s
+   * - One fault, old scheme (kernel rerun from the fault site to the end of
+       the schedule, on average 71,000 of 144,734 rows)
+     - 54 ms on one process, 52 ms of it in the kernel and under 1 ms in the
+       output compare and Python
+   * - Cycle-by-cycle cross-check, 17 runs of 62 cycles on two processes
+     - 35 s
+   * - Collapsing
+     - 2.4 s
+
+The kernel costs 0.58 us a row at 256 patterns, 0.61 us at 512 and 0.83 us at
+2,048, so its fixed cost per row dominates and fewer patterns would gain at
+most a factor of 1.4. We kept all 2,048. The kernel takes one fault line a
+pass, so faults cannot share a pass. A class in the result cone has a mean
+cone of 54,000 rows, because most of them lie in the multipliers, whose cone
+holds the rest of the datapath. A class therefore costs 38 to 42 ms on one
+process of the shared machine, 37 ms on average over the full run and up to
+91 ms when the machine was most loaded. Against 151,174 faults at 54 ms, the
+collapsing saves a factor of 1.3 and the cone runs another 1.3. The old scheme
+needed about 2.4 hours with two processes for the full list at the loaded
+rate, not 30 hours, which was the wall time of a 2,000-fault sample scaled up
+with its fixed costs. The new one took 43 minutes.
+
 Running
 -------
 
 ``make fault-grade`` runs outside CI. It synthesizes the netlist into
-``build/fault/lane64.v``, runs the grading on ``FAULT_SAMPLE`` faults
-(20,000 by default, 0 for all) with ``JOBS`` worker processes, and writes
-``build/fault/summary.txt`` and ``build/fault/misses.txt``. It fails if the
-fault-free netlist disagrees with the model or flags, if the pipeline is not
-balanced, if the cycle-by-cycle cross-check disagrees, or if the overall
-coverage is below 99 %. It needs Yosys and the Python packages kyupy (0.0.5,
+``build/fault/lane64.v``, grades the full list (``FAULT_SAMPLE`` draws that
+many faults at random instead) with ``JOBS`` worker processes, and writes
+``build/fault/summary.txt`` and ``build/fault/misses.txt``. ``FAULT_STOP``
+ends the simulation after that many seconds from the start of the script. It
+fails if the fault-free netlist disagrees with the model or flags, if the
+pipeline is not balanced, if the cycle-by-cycle cross-check disagrees, if
+the run was stopped before the end of the list, or if the overall coverage
+is below 99 %. It needs Yosys and the Python packages kyupy (0.0.5,
 whose internal simulation kernel it calls) and numba.

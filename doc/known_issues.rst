@@ -114,14 +114,6 @@ Missed targets
        for a run from a random start state. The shares leave the test step
        about 3 % to spare, so a slower two-core machine may fail it on its
        share while the whole still fits the limit.
-   * - Residue check coverage, ``make fault-grade``
-     - 99 % of the full fault list
-     - 100.00 % on a sample of 2,000 of 289,468 faults (95 % interval 99.57
-       to 100 %), both primes
-     - The full list was not graded. The sample of 2,000 took 14 minutes on
-       four cores of the shared machine, so the full list needs about 30
-       hours of such cores. The last sample of 20,000 (100.00 %) predates the
-       held constant checks of the lane.
 
 Features not built
 ------------------
@@ -224,6 +216,13 @@ Weaknesses
 - The transpose read of cbuf is proved conflict-free at T = 4 only. At
   T = 16 k-induction was undecided and PDR ran 15 minutes without an answer,
   so it is covered by simulation of 12 tiles in ``tb_bank_access``.
+- The residue check coverage of 99 % is met on the full list of the 64-bit
+  lane: ``make fault-grade JOBS=2 FAULT_STOP=2580`` graded all 289,468
+  stem stuck-at faults (222,964 classes, 115,938 of them simulated, 2,048
+  patterns, both primes) in 43 minutes and flagged all 128,145 that change
+  an output, with no miss. 17 of them still leave some later wrong results
+  unflagged (slips), which are not listed by net. Fanout-branch faults, the
+  256-bit lane and the netlist of the ASAP7 synthesis were not graded.
 - Residue checks mod 2^64 - 1 miss errors that are multiples of 2^64 - 1. A
   fault in the operand select of ``cpn_pe`` changes an operand and its
   residue alike, so only the tile checks can catch it. The sum identities

@@ -97,7 +97,7 @@ make coverage    # line and branch coverage of the RTL in Verilator
 make model       # Murphi models of the tile commit protocol (outside CI)
 make synth       # every unit in ASAP7 at 533 MHz, unit by unit (outside CI)
 make synth-lane  # one 256-bit lane in ASAP7 at 533 MHz (outside CI)
-make fault-grade # stuck-at grading of a 64-bit lane (outside CI)
+make fault-grade # stuck-at grading of a 64-bit lane, full list (outside CI, 43 minutes with JOBS=2)
 ```
 
 `.ci/run` installs what the targets need on a fresh machine and runs
@@ -132,7 +132,7 @@ are named only in [tools/](tools/README.rst), which also gives their versions.
 | Step 2 read efficiency, 2^16 forward, latency 200, 10 % backpressure | 85 % | 89.5 % (4,094 KB in 36,582 cycles) | `make test` (`perf_step2`) |
 | Cycles added by one detected error, on-chip job | 14,836 | 8,436 for one read error in `fault_cost`; 4,715 for a DECERR on a late source burst of a one-tile job; 4,952 for a DECERR on R and 11,680 for a forced lane result in `fault_soak` seed 1 | `make test` (`fault_cost`, `rollback_cost_late_read`, `fault_soak` seed 1) |
 | Cycles added by one detected error, decomposed job | 14,836 | 6,984 (S1 cbuf), 9,463 (S3 cbuf), 12,862 (S2 tbuf), 12,814 (T0 tbuf); 15,658 (S2 staging) and 54,902 (a lockstep resync in S2) missed, all measured before this round's changes (`make regress` was not run on this tree) | `make regress` (`fault_cost_ntt_pass`, `fault_cost_transpose`, `xpose_replay_overrun`, `xpose_s2_lockstep_reread`) |
-| Residue check coverage of stuck-at faults, 64-bit lane | 99 % | 100.00 % on a sample of 2,000 of 289,468 faults, both primes (full list not graded) | `make fault-grade FAULT_SAMPLE=2000` |
+| Residue check coverage of stuck-at faults, 64-bit lane | 99 % | 100.00 % of the full list of 289,468 faults (222,964 classes, 2,048 patterns, both primes), no miss, 43 minutes on two processes | `make fault-grade JOBS=2 FAULT_STOP=2580` (did not stop) |
 | Line and branch coverage of the RTL | 90 % | 95.2 % of lines and 91.7 % of branches on the tree before this round's RTL changes (not run again since), with `decomp_smoke` beside seven short tests; outside `make ci` (about 14 minutes on two cores) | `make coverage` |
 | Decomposed pass addresses, 2^15, 2^16, 2^27 and 2^28 | every burst as specified | 225,280 bursts checked | `make test` (`unit addr`) |
 | Tile commit and buffer half models | complete without error | both complete | `make model` |
