@@ -12,6 +12,8 @@ module formal_commit_gate (
     input logic        rst_n,
     input logic [ 3:0] retry_limit,
     input logic        job_start,
+    input logic        job_resume,
+    input logic        hold,
     input logic        tile_valid,
     input logic [ 1:0] tile_slot,
     input logic [31:0] tile_index,
@@ -22,7 +24,8 @@ module formal_commit_gate (
     input logic        sw_err_valid,
     input logic [15:0] sw_err_flags,
     input logic        wr_retry_valid,
-    input logic [ 1:0] wr_retry_slot
+    input logic [ 1:0] wr_retry_slot,
+    input logic [ 3:0] stage_clean
 );
 
   `include "cpn_defs.vh"
@@ -41,47 +44,58 @@ module formal_commit_gate (
   wire         er_valid;
   wire [127:0] er_record;
   wire         retry_inc;
+  wire         ckpt_valid;
+  wire [  3:0] ckpt_pass;
+  wire [ 31:0] ckpt_tile;
+  wire         ckpt_keep;
 
   cpn_rb u_rb (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .retry_limit   (retry_limit),
-      .job_start     (job_start),
-      .job_tag       (16'd0),
-      .job_index     (32'd0),
-      .tile_valid    (tile_valid),
-      .tile_slot     (tile_slot),
-      .tile_index    (tile_index),
-      .tile_pass     (4'd0),
-      .tile_half     (1'b0),
-      .rd_done_valid (1'b0),
-      .rd_done_kind  (3'd0),
-      .rd_done_slot  (2'd0),
-      .rd_done_err   (1'b0),
-      .rd_ecc_uncorr (1'b0),
-      .rd_ecc_slot   (2'd0),
-      .ecc_uncorr    (1'b0),
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .retry_limit    (retry_limit),
+      .job_start      (job_start),
+      .job_resume     (job_resume),
+      .hold           (hold),
+      .job_tag        (16'd0),
+      .job_index      (32'd0),
+      .tile_valid     (tile_valid),
+      .tile_slot      (tile_slot),
+      .tile_index     (tile_index),
+      .tile_pass      (4'd0),
+      .tile_half      (1'b0),
+      .rd_done_valid  (1'b0),
+      .rd_done_kind   (3'd0),
+      .rd_done_slot   (2'd0),
+      .rd_done_err    (1'b0),
+      .rd_ecc_uncorr  (1'b0),
+      .rd_ecc_slot    (2'd0),
+      .ecc_uncorr     (1'b0),
       .ecc_uncorr_half(1'b0),
-      .res_valid     (res_valid),
-      .res_slot      (res_slot),
-      .res_pass      (res_pass),
-      .res_flags     (res_flags),
-      .sw_err_valid  (sw_err_valid),
-      .sw_err_flags  (sw_err_flags),
-      .wr_retry_valid(wr_retry_valid),
-      .wr_retry_slot (wr_retry_slot),
-      .commit_valid  (commit_valid),
-      .commit_slot   (commit_slot),
-      .replay_valid  (replay_valid),
-      .replay_slot   (replay_slot),
-      .fail_valid    (fail_valid),
-      .fail_status   (fail_status),
-      .fail_flags    (fail_flags),
-      .fail_tile     (fail_tile),
-      .retries       (retries),
-      .er_valid      (er_valid),
-      .er_record     (er_record),
-      .retry_inc     (retry_inc)
+      .res_valid      (res_valid),
+      .res_slot       (res_slot),
+      .res_pass       (res_pass),
+      .res_flags      (res_flags),
+      .sw_err_valid   (sw_err_valid),
+      .sw_err_flags   (sw_err_flags),
+      .wr_retry_valid (wr_retry_valid),
+      .wr_retry_slot  (wr_retry_slot),
+      .stage_clean    (stage_clean),
+      .commit_valid   (commit_valid),
+      .commit_slot    (commit_slot),
+      .replay_valid   (replay_valid),
+      .replay_slot    (replay_slot),
+      .fail_valid     (fail_valid),
+      .fail_status    (fail_status),
+      .fail_flags     (fail_flags),
+      .fail_tile      (fail_tile),
+      .retries        (retries),
+      .ckpt_valid     (ckpt_valid),
+      .ckpt_pass      (ckpt_pass),
+      .ckpt_tile      (ckpt_tile),
+      .ckpt_keep      (ckpt_keep),
+      .er_valid       (er_valid),
+      .er_record      (er_record),
+      .retry_inc      (retry_inc)
   );
 
   // WINDOW MODEL
@@ -99,8 +113,14 @@ module formal_commit_gate (
   logic decide_h1;  // a bad result was taken in the previous cycle
   logic [1:0] decide_slot_h1;
   logic started = 1'b0;
+  logic [31:0] index[4];  // tile index of each issued slot
+  logic ckpt_seen;  // a tile committed since the last fresh job start
+  logic [31:0] ckpt_next;  // tile after the last commit
+  logic hold_h1;
 
   wire [1:0] head_slot = order[head];
+  // A lockstep hold takes no verdict and no software error.
+  wire sw_seen = sw_err_valid && !hold;
   wire clean = res_pass && ((res_flags & FAIL_MASK) == 16'd0);
   // The failure decision is visible in the cycle that fail_valid is asserted.
   wire stopped = failed || fail_valid;
@@ -113,14 +133,29 @@ module formal_commit_gate (
       if (tile_valid) rewinding[tile_slot] <= 1'b0;
     end
   end
-  wire taken = res_valid && issued[res_slot] && !passed[res_slot] && !stopped &&
+  wire taken = res_valid && !hold && issued[res_slot] && !passed[res_slot] && !stopped &&
       !(tile_valid && tile_slot == res_slot) && !rewinding[res_slot] &&
       !(replay_valid && replay_slot == res_slot);
   wire head_passed = (count != 3'd0) && passed[head_slot] && !stopped;
-  wire write_charge = wr_retry_valid && !stopped && !sw_err_valid;
+  wire write_charge = wr_retry_valid && !stopped && !sw_seen;
 
   // An issue to the slot whose commit is announced takes a free slot.
   wire reissue = tile_valid && issued[tile_slot] && !(commit_valid && tile_slot == commit_slot);
+
+  // CHECKPOINT MODEL
+  // A commit announced in the cycle of a restored job start still moves the
+  // checkpoint, because cpn_rb moved it a cycle before.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ckpt_seen <= 1'b0;
+      ckpt_next <= 32'd0;
+    end else if (job_start && !job_resume) begin
+      ckpt_seen <= 1'b0;
+    end else if (commit_valid) begin
+      ckpt_seen <= 1'b1;
+      ckpt_next <= index[commit_slot] + 32'd1;
+    end
+  end
 
   // ENVIRONMENT
   always @(posedge clk) started <= 1'b1;
@@ -156,12 +191,15 @@ module formal_commit_gate (
       head_wait      <= 2'd0;
       decide_h1      <= 1'b0;
       decide_slot_h1 <= 2'd0;
+      hold_h1        <= 1'b0;
       for (int s = 0; s < 4; s++) begin
+        index[s]   <= 32'd0;
         order[s]   <= 2'd0;
         replays[s] <= 4'd0;
         charges[s] <= 5'd0;
       end
     end else if (job_start) begin
+      hold_h1   <= 1'b0;
       head      <= 2'd0;
       count     <= 3'd0;
       issued    <= 4'd0;
@@ -172,6 +210,7 @@ module formal_commit_gate (
       head_wait <= 2'd0;
       decide_h1 <= 1'b0;
     end else begin
+      hold_h1 <= hold;
       if (commit_valid) begin
         head                <= head + 2'd1;
         issued[commit_slot] <= 1'b0;
@@ -184,6 +223,7 @@ module formal_commit_gate (
         issued[tile_slot]      <= 1'b1;
         passed[tile_slot]      <= 1'b0;
         replays[tile_slot]     <= 4'd0;
+        index[tile_slot]       <= tile_index;
       end
       count <= count + {2'd0, tile_valid && !reissue} - {2'd0, commit_valid};
       if (replay_valid) begin
@@ -200,13 +240,13 @@ module formal_commit_gate (
               5'(write_charge && wr_retry_slot == 2'(s));
       end
       if (taken && clean) passed[res_slot] <= 1'b1;
-      if (taken && !clean && !sw_err_valid) owed[res_slot] <= 1'b1;
+      if (taken && !clean && !sw_seen) owed[res_slot] <= 1'b1;
       if (fail_valid) begin
         failed <= 1'b1;
         owed   <= 4'd0;
       end
       head_wait      <= (head_passed && !commit_valid) ? head_wait + 2'd1 : 2'd0;
-      decide_h1      <= taken && !clean && !sw_err_valid;
+      decide_h1      <= taken && !clean && !sw_seen;
       decide_slot_h1 <= res_slot;
     end
   end
@@ -244,6 +284,19 @@ module formal_commit_gate (
   a_fail_once :
   assert property (@(posedge clk) !live || !fail_valid || !failed);
 
+  // A hold takes no decision. The checkpoint names the oldest tile in the
+  // window, or with the window empty the tile after the last commit, which a
+  // restored job start keeps. A commit is announced a cycle after the
+  // checkpoint moves, so the check skips that cycle.
+  a_hold_no_replay :
+  assert property (@(posedge clk) !live || !hold_h1 || !replay_valid);
+  a_ckpt_head :
+  assert property (@(posedge clk) !live || commit_valid || count == 3'd0 ||
+      (ckpt_valid && ckpt_tile == index[head_slot]));
+  a_ckpt_commit :
+  assert property (@(posedge clk) !live || commit_valid || count != 3'd0 ||
+      (ckpt_valid == ckpt_seen && (!ckpt_seen || ckpt_tile == ckpt_next)));
+
 `ifndef FORMAL
   // SIMULATION FORMS
   a_sim_commit_order :
@@ -254,7 +307,13 @@ module formal_commit_gate (
       head_passed && !commit_valid |=> commit_valid || !head_passed);
   a_sim_decision :
   assert property (@(posedge clk) disable iff (!rst_n || job_start)
-      taken && !clean && !sw_err_valid |=> replay_valid || fail_valid);
+      taken && !clean && !sw_seen |=> replay_valid || fail_valid);
+  a_sim_ckpt :
+  assert property (@(posedge clk) disable iff (!rst_n || job_start)
+      !commit_valid |-> (count != 3'd0) ? (ckpt_valid && ckpt_tile == index[head_slot]) :
+      (ckpt_valid == ckpt_seen && (!ckpt_seen || ckpt_tile == ckpt_next)));
+  a_sim_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || job_start) hold |=> !replay_valid);
   a_sim_replay_limit :
   assert property (@(posedge clk) disable iff (!rst_n || job_start)
       replay_valid |-> owed[replay_slot] && replays[replay_slot] < retry_limit);

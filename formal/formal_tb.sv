@@ -314,7 +314,7 @@ endmodule
 module tb_lockstep;
 
   localparam integer CYCLES = 20000;
-  localparam integer IN_W = 2546;
+  localparam integer IN_W = 2584;
   localparam integer OUT_W = 2464;
 
   logic clk = 1'b0;
@@ -405,14 +405,14 @@ module tb_lockstep;
   end
 
   // RESYNC
-  logic [   2:0] rs_bits;
+  logic [   3:0] rs_bits;
   logic [   3:0] rs_limit;
   logic          rs_mismatch;
   logic          rs_clear;
   logic          rs_halt;
   logic [   7:0] rs_status;
   logic [1023:0] rs_desc;
-  logic [   5:0] rs_idle_bits;
+  logic [   6:0] rs_idle_bits;
   int            restarts;
 
   formal_ls_resync u_resync_harness (
@@ -442,7 +442,11 @@ module tb_lockstep;
       .job_number       (32'(cycle)),
       .rb_er_valid      (rs_idle_bits[5]),
       .rb_er_record     (128'(cycle)),
-      .rb_fail_flags    (16'(cycle))
+      .rb_fail_flags    (16'(cycle)),
+      .ckpt_valid       (rs_bits[3]),
+      .ckpt_pass        (4'(cycle)),
+      .ckpt_tile        (32'(cycle)),
+      .ckpt_staged      (rs_idle_bits[6])
   );
 
   always @(negedge clk) begin
@@ -452,6 +456,7 @@ module tb_lockstep;
     rs_clear = ($urandom_range(0, 999) == 0);
     rs_halt = ($urandom_range(0, 199) == 0);
     rs_idle_bits = {
+      $urandom_range(0, 1) == 0,
       $urandom_range(0, 1) == 0,
       $urandom_range(0, 4) != 0,
       $urandom_range(0, 4) != 0,
@@ -580,6 +585,8 @@ module tb_commit_gate;
   logic [15:0] sw_err_flags;
   logic        wr_retry_valid;
   logic [ 1:0] wr_retry_slot;
+  logic        job_resume;
+  logic        hold;
 
   formal_commit_gate u_harness (
       .clk           (clk),
@@ -596,7 +603,10 @@ module tb_commit_gate;
       .sw_err_valid  (sw_err_valid),
       .sw_err_flags  (sw_err_flags),
       .wr_retry_valid(wr_retry_valid),
-      .wr_retry_slot (wr_retry_slot)
+      .wr_retry_slot (wr_retry_slot),
+      .job_resume    (job_resume),
+      .hold          (hold),
+      .stage_clean   (4'($urandom))
   );
 
   function automatic logic retiring(input logic [1:0] slot);
@@ -630,12 +640,18 @@ module tb_commit_gate;
     sw_err_flags   = 16'd0;
     wr_retry_valid = 1'b0;
     wr_retry_slot  = 2'd0;
+    job_resume     = 1'b0;
+    hold           = 1'b0;
     @(posedge clk);
     for (cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
       rst_n     = 1'b1;
       job_start = ($urandom_range(0, 499) == 0);
       if (job_start) retry_limit = 4'($urandom_range(0, 3));
+      job_resume = ($urandom_range(0, 1) == 0);
+      // A lockstep hold lasts a few hundred cycles now and then.
+      if (hold) hold = ($urandom_range(0, 199) != 0);
+      else hold = ($urandom_range(0, 1999) == 0);
 
       // Issue to a free slot, or now and then issue a window tile again. A slot
       // takes no issue in the cycle of its commit or the next one.

@@ -32,7 +32,11 @@ module formal_ls_resync #(
     input logic [      31:0] job_number,
     input logic              rb_er_valid,
     input logic [     127:0] rb_er_record,
-    input logic [      15:0] rb_fail_flags
+    input logic [      15:0] rb_fail_flags,
+    input logic              ckpt_valid,
+    input logic [       3:0] ckpt_pass,
+    input logic [      31:0] ckpt_tile,
+    input logic              ckpt_staged
 );
 
   localparam [2:0] RS_IDLE = 3'd0;
@@ -54,6 +58,12 @@ module formal_ls_resync #(
   wire [WORD_W-1:0] seq_job_p;
   wire [  WORD_W:0] seq_job_mu;
   wire [       8:0] seq_job_k;
+  wire              seq_job_resume;
+  wire [       3:0] seq_job_resume_pass;
+  wire [      31:0] seq_job_resume_tile;
+  wire              seq_job_resume_keep;
+  wire              ckpt_keep;
+  wire              ckpt_hold;
   wire              seq_end_ready;
   wire              end_valid;
   wire [       7:0] end_status;
@@ -69,54 +79,64 @@ module formal_ls_resync #(
       .WORD_W(WORD_W),
       .SETTLE(SETTLE)
   ) u_resync (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .retry_limit      (retry_limit),
-      .mismatch         (mismatch),
-      .ctrl_abort       (ctrl_abort),
-      .eng_halt         (eng_halt),
-      .eng_clear        (eng_clear),
-      .seq_abort        (seq_abort),
-      .seq_halt         (seq_halt),
-      .seq_clear        (seq_clear),
-      .ls_clear         (ls_clear),
-      .job_valid        (job_valid),
-      .job_ready        (job_ready),
-      .job_desc         (job_desc),
-      .job_index        (job_index),
-      .job_p            (job_p),
-      .job_mu           (job_mu),
-      .job_k            (job_k),
-      .seq_job_valid    (seq_job_valid),
-      .seq_job_ready    (seq_job_ready),
-      .seq_job_desc     (seq_job_desc),
-      .seq_job_index    (seq_job_index),
-      .seq_job_p        (seq_job_p),
-      .seq_job_mu       (seq_job_mu),
-      .seq_job_k        (seq_job_k),
-      .seq_end_valid    (seq_end_valid),
-      .seq_end_ready    (seq_end_ready),
-      .end_valid        (end_valid),
-      .end_ready        (end_ready),
-      .seq_end_status   (seq_end_status),
-      .end_status       (end_status),
-      .seq_end_retries  (seq_end_retries),
-      .end_retries      (end_retries),
-      .seq_end_corrected(seq_end_corrected),
-      .end_corrected    (end_corrected),
-      .seq_busy         (seq_busy),
-      .rd_idle          (rd_idle),
-      .wr_idle          (wr_idle),
-      .job_tag          (job_tag),
-      .job_number       (job_number),
-      .rb_er_valid      (rb_er_valid),
-      .rb_er_record     (rb_er_record),
-      .er_valid         (er_valid),
-      .er_record        (er_record),
-      .rb_fail_flags    (rb_fail_flags),
-      .fail_flags       (fail_flags),
-      .busy             (busy),
-      .absorb           (absorb)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .retry_limit        (retry_limit),
+      .mismatch           (mismatch),
+      .ctrl_abort         (ctrl_abort),
+      .eng_halt           (eng_halt),
+      .eng_clear          (eng_clear),
+      .seq_abort          (seq_abort),
+      .seq_halt           (seq_halt),
+      .seq_clear          (seq_clear),
+      .ls_clear           (ls_clear),
+      .job_valid          (job_valid),
+      .job_ready          (job_ready),
+      .job_desc           (job_desc),
+      .job_index          (job_index),
+      .job_p              (job_p),
+      .job_mu             (job_mu),
+      .job_k              (job_k),
+      .seq_job_valid      (seq_job_valid),
+      .seq_job_ready      (seq_job_ready),
+      .seq_job_desc       (seq_job_desc),
+      .seq_job_index      (seq_job_index),
+      .seq_job_p          (seq_job_p),
+      .seq_job_mu         (seq_job_mu),
+      .seq_job_k          (seq_job_k),
+      .seq_job_resume     (seq_job_resume),
+      .seq_job_resume_pass(seq_job_resume_pass),
+      .seq_job_resume_tile(seq_job_resume_tile),
+      .seq_job_resume_keep(seq_job_resume_keep),
+      .ckpt_valid         (ckpt_valid),
+      .ckpt_pass          (ckpt_pass),
+      .ckpt_tile          (ckpt_tile),
+      .ckpt_staged        (ckpt_staged),
+      .ckpt_keep          (ckpt_keep),
+      .ckpt_hold          (ckpt_hold),
+      .seq_end_valid      (seq_end_valid),
+      .seq_end_ready      (seq_end_ready),
+      .end_valid          (end_valid),
+      .end_ready          (end_ready),
+      .seq_end_status     (seq_end_status),
+      .end_status         (end_status),
+      .seq_end_retries    (seq_end_retries),
+      .end_retries        (end_retries),
+      .seq_end_corrected  (seq_end_corrected),
+      .end_corrected      (end_corrected),
+      .seq_busy           (seq_busy),
+      .rd_idle            (rd_idle),
+      .wr_idle            (wr_idle),
+      .job_tag            (job_tag),
+      .job_number         (job_number),
+      .rb_er_valid        (rb_er_valid),
+      .rb_er_record       (rb_er_record),
+      .er_valid           (er_valid),
+      .er_record          (er_record),
+      .rb_fail_flags      (rb_fail_flags),
+      .fail_flags         (fail_flags),
+      .busy               (busy),
+      .absorb             (absorb)
   );
 
   logic started = 1'b0;
@@ -131,6 +151,8 @@ module formal_ls_resync #(
   logic [   2:0] state_h1;
   logic          mismatch_idle_h1;
   logic          halt_restart_h1;  // halted while clearing or restarting
+  logic          take_fresh_h1;
+  logic          take_restart_h1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -139,12 +161,17 @@ module formal_ls_resync #(
       state_h1         <= RS_IDLE;
       mismatch_idle_h1 <= 1'b0;
       halt_restart_h1  <= 1'b0;
+      take_fresh_h1    <= 1'b0;
+      take_restart_h1  <= 1'b0;
     end else begin
-      quiet_run        <= !lanes_empty ? 3'd0 : (quiet_run == 3'd7) ? quiet_run : quiet_run + 3'd1;
-      desc_h           <= (job_valid && job_ready) ? job_desc : desc_h;
-      state_h1         <= u_resync.state;
+      quiet_run <= !lanes_empty ? 3'd0 : (quiet_run == 3'd7) ? quiet_run : quiet_run + 3'd1;
+      desc_h <= (job_valid && job_ready) ? job_desc : desc_h;
+      state_h1 <= u_resync.state;
       mismatch_idle_h1 <= mismatch && u_resync.state == RS_IDLE && !eng_clear;
-      halt_restart_h1  <= eng_halt && (u_resync.state == RS_CLEAR || u_resync.state == RS_RESTART);
+      halt_restart_h1 <= eng_halt && (u_resync.state == RS_CLEAR || u_resync.state == RS_RESTART);
+      take_fresh_h1 <= job_valid && job_ready && !eng_clear && !u_resync.start;
+      take_restart_h1  <= u_resync.state == RS_RESTART && seq_job_ready && !eng_clear &&
+          seq_job_resume;
     end
   end
 
@@ -170,6 +197,23 @@ module formal_ls_resync #(
       end_status != ST_OK);
   a_rs_halt_drops_restart :
   assert property (@(posedge clk) !rst_n || !halt_restart_h1 || u_resync.state == RS_IDLE);
+  // The restored job is handed the checkpoint of cpn_rb, and a fresh job
+  // never is. cpn_rb keeps its checkpoint at the start of a restored job
+  // only, and takes no verdict while the copies are restored.
+  a_rs_resume_ckpt :
+  assert property (@(posedge clk) !rst_n || u_resync.state != RS_RESTART ||
+      (seq_job_resume == (ckpt_valid && u_resync.job_resync_q) && seq_job_resume_pass == ckpt_pass &&
+       seq_job_resume_tile == ckpt_tile && seq_job_resume_keep == ckpt_staged));
+  a_rs_resume_restart :
+  assert property (@(posedge clk) !rst_n || !seq_job_resume || u_resync.state == RS_RESTART);
+  a_rs_keep_restored :
+  assert property (@(posedge clk) !rst_n || !take_restart_h1 || ckpt_keep);
+  a_rs_keep_fresh :
+  assert property (@(posedge clk) !rst_n || !take_fresh_h1 || !ckpt_keep);
+  a_rs_hold :
+  assert property (@(posedge clk) !rst_n || !busy || ckpt_hold);
+  a_rs_spent_no_hold :
+  assert property (@(posedge clk) !rst_n || u_resync.state != RS_SPENT || !ckpt_hold);
   a_rs_mismatch_taken :
   assert property (@(posedge clk) !rst_n || !mismatch_idle_h1 || u_resync.state != RS_IDLE);
 
@@ -181,6 +225,9 @@ module formal_ls_resync #(
       {4'd0, quiet_run} + u_resync.settle_q >= 7'(SETTLE + 1));
   a_rs_desc_kept :
   assert property (@(posedge clk) !rst_n || u_resync.desc_q == desc_h);
+  a_rs_resync_flag :
+  assert property (@(posedge clk) !rst_n ||
+      !(u_resync.state == RS_QUIESCE || u_resync.state == RS_SETTLE) || u_resync.job_resync_q);
   a_rs_state_range :
   assert property (@(posedge clk) !rst_n || u_resync.state <= RS_SPENT);
 
@@ -194,6 +241,13 @@ module formal_ls_resync #(
   a_sim_rs_restart_desc :
   assert property (@(posedge clk) disable iff (!rst_n)
       u_resync.state == RS_RESTART |-> seq_job_desc == desc_h);
+  a_sim_rs_resume_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_job_resume |-> u_resync.state == RS_RESTART);
+  a_sim_rs_keep_restored :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_resync.state == RS_RESTART && seq_job_ready && !eng_clear && seq_job_resume |=> ckpt_keep);
+  a_sim_rs_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) busy |-> ckpt_hold);
   a_sim_rs_spent_fails :
   assert property (@(posedge clk) disable iff (!rst_n)
       u_resync.state == RS_SPENT && end_valid |-> end_status != ST_OK);

@@ -80,7 +80,8 @@ module cpn_chk #(
     output wire [ 1:0] res_slot,
     output wire        res_pass,
     output wire [15:0] res_flags,
-    output wire        res_restage, // a staging-side flag was seen for the transpose tile
+    output wire        res_restage,  // a staging-side flag was seen for the transpose tile
+    output wire [ 3:0] stage_clean,  // per slot, no staging-side flag since the open
 
     // software errors that fail the job without retry
     output wire        sw_err_valid,
@@ -741,6 +742,7 @@ module cpn_chk #(
   assign res_slot = res_slot_q;
   assign res_pass = res_pass_q;
   assign res_flags = res_flags_q;
+  assign stage_clean = ~restage_q;
   assign res_restage = res_restage_q;
   assign sw_err_valid = sw_err_valid_q;
   assign sw_err_flags = sw_err_flags_q;

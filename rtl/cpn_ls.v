@@ -97,6 +97,10 @@ module cpn_ls #(
       wire [255:0] seq_job_p;
       wire [256:0] seq_job_mu;
       wire [8:0] seq_job_k;
+      wire seq_job_resume;
+      wire [3:0] seq_job_resume_pass;
+      wire [31:0] seq_job_resume_tile;
+      wire seq_job_resume_keep;
       wire seq_end_valid;
       wire seq_end_ready;
       wire [7:0] seq_end_status;
@@ -272,6 +276,10 @@ module cpn_ls #(
           seq_job_p,
           seq_job_mu,
           seq_job_k,
+          seq_job_resume,
+          seq_job_resume_pass,
+          seq_job_resume_tile,
+          seq_job_resume_keep,
           seq_end_ready,
           seq_rd_cmd_ready,
           seq_rd_done_valid,
@@ -357,6 +365,10 @@ module cpn_ls #(
           .job_p(seq_job_p),
           .job_mu(seq_job_mu),
           .job_k(seq_job_k),
+          .job_resume(seq_job_resume),
+          .job_resume_pass(seq_job_resume_pass),
+          .job_resume_tile(seq_job_resume_tile),
+          .job_resume_keep(seq_job_resume_keep),
           .end_valid(seq_end_valid),
           .end_ready(seq_end_ready),
           .end_status(seq_end_status),

@@ -1,4 +1,4 @@
-// Lockstep resync: quiesce on a mismatch, clear both sequencers and restart the job.
+// Lockstep resync: quiesce on a mismatch, clear both sequencers and restore the job from its checkpoint.
 module cpn_ls_resync #(
     parameter integer WORD_W = 256,
     parameter integer SETTLE = 64    // cycles for results still in the lanes
@@ -35,6 +35,18 @@ module cpn_ls_resync #(
     output wire [WORD_W-1:0] seq_job_p,
     output wire [  WORD_W:0] seq_job_mu,
     output wire [       8:0] seq_job_k,
+    output wire              seq_job_resume,
+    output wire [       3:0] seq_job_resume_pass,
+    output wire [      31:0] seq_job_resume_tile,
+    output wire              seq_job_resume_keep,
+
+    // checkpoint, from cpn_rb
+    input  wire        ckpt_valid,
+    input  wire [ 3:0] ckpt_pass,
+    input  wire [31:0] ckpt_tile,
+    input  wire        ckpt_staged,
+    output wire        ckpt_keep,    // the running job was restored, cpn_rb keeps its checkpoint
+    output wire        ckpt_hold,    // cpn_rb takes no verdict until the copies are restored
 
     // completion record
     input  wire        seq_end_valid,
@@ -76,7 +88,7 @@ module cpn_ls_resync #(
   localparam [2:0] RS_QUIESCE = 3'd1;  // halt and wait for every burst
   localparam [2:0] RS_SETTLE = 3'd2;
   localparam [2:0] RS_CLEAR = 3'd3;
-  localparam [2:0] RS_RESTART = 3'd4;
+  localparam [2:0] RS_RESTART = 3'd4;  // hand over the kept descriptor and the checkpoint
   localparam [2:0] RS_SPENT = 3'd5;  // over the limit, the job fails on its tile flags
 
   reg [2:0] state;
@@ -127,7 +139,7 @@ module cpn_ls_resync #(
         job_resync_q <= 1'b0;
       end
 
-      // An abort during a resync is held for the restarted job.
+      // An abort during a resync is held for the restored job.
       if (ctrl_abort && active) abort_pend_q <= 1'b1;
       else if (!active && seq_busy) abort_pend_q <= 1'b0;
 
@@ -202,7 +214,7 @@ module cpn_ls_resync #(
   end
 
   // EARLIER RUNS
-  // The restarted job begins with zero counts, so the replays and corrections
+  // The restored job begins with zero counts, so the replays and corrections
   // of the cleared runs are kept here and added to its record.
   reg [31:0] retries_q;
   reg [31:0] corrected_q;
@@ -227,7 +239,16 @@ module cpn_ls_resync #(
   assign seq_abort = ctrl_abort | (abort_pend_q & ~active);
 
   // DESCRIPTOR HANDOFF
+  // The restored job begins at the checkpoint of cpn_rb, or at its first pass
+  // when no tile was issued. A job taken in the cycle of a mismatch that found
+  // none open is restarted, because the checkpoint still belongs to the job before.
   assign job_ready = seq_job_ready & ~active;
+  assign seq_job_resume = restart & ckpt_valid & job_resync_q;
+  assign seq_job_resume_pass = ckpt_pass;
+  assign seq_job_resume_tile = ckpt_tile;
+  assign seq_job_resume_keep = ckpt_staged;
+  assign ckpt_keep = job_resync_q;
+  assign ckpt_hold = start | active;
   assign seq_job_valid = restart | (job_valid & ~active);
   assign seq_job_desc = restart ? desc_q : job_desc;
   assign seq_job_index = restart ? index_q : job_index;
@@ -247,7 +268,7 @@ module cpn_ls_resync #(
   assign end_corrected = corrected_q + seq_end_corrected;
 
   // ERROR RECORDS
-  // The restarted job clears the window's records and flags, so the resync
+  // The restored job clears the window's records and flags, so the resync
   // keeps its own LOCKSTEP flag and pushes its record between those of cpn_rb.
   reg [CPN_ER_W-1:0] record;
   always @* begin

@@ -152,6 +152,17 @@ module cpn_ntt (
   wire [255:0] rs_job_p;
   wire [256:0] rs_job_mu;
   wire [8:0] rs_job_k;
+  wire rs_job_resume;
+  wire [3:0] rs_job_resume_pass;
+  wire [31:0] rs_job_resume_tile;
+  wire rs_job_resume_keep;
+  wire rb_ckpt_keep;
+  wire [3:0] chk_stage_clean;
+  wire rb_ckpt_valid;
+  wire [3:0] rb_ckpt_pass;
+  wire [31:0] rb_ckpt_tile;
+  wire rs_ckpt_keep;
+  wire rs_ckpt_hold;
   wire seq_end_valid;
   wire [7:0] seq_end_status;
   wire [31:0] seq_end_retries;
@@ -534,6 +545,10 @@ module cpn_ntt (
       .job_p(rs_job_p),
       .job_mu(rs_job_mu),
       .job_k(rs_job_k),
+      .job_resume(rs_job_resume),
+      .job_resume_pass(rs_job_resume_pass),
+      .job_resume_tile(rs_job_resume_tile),
+      .job_resume_keep(rs_job_resume_keep),
       .end_valid(seq_end_valid),
       .end_ready(rs_end_ready),
       .end_status(seq_end_status),
@@ -1198,6 +1213,7 @@ module cpn_ntt (
       .res_pass(res_pass),
       .res_flags(res_flags),
       .res_restage(res_restage),
+      .stage_clean(chk_stage_clean),
       .sw_err_valid(sw_err_valid),
       .sw_err_flags(sw_err_flags),
       .corr_inc(chk_corr_inc)
@@ -1209,6 +1225,8 @@ module cpn_ntt (
       .rst_n(rst_n),
       .retry_limit(retry_limit),
       .job_start(rb_job_start),
+      .job_resume(rs_ckpt_keep),
+      .hold(rs_ckpt_hold),
       .job_tag(cfg_tag),
       .job_index(cfg_index),
       .tile_valid(rb_tile_valid),
@@ -1232,6 +1250,7 @@ module cpn_ntt (
       .sw_err_flags(job_err_flags),
       .wr_retry_valid(wr_retry_valid),
       .wr_retry_slot(wr_retry_slot),
+      .stage_clean(chk_stage_clean),
       .commit_valid(rb_commit_valid),
       .commit_slot(rb_commit_slot),
       .replay_valid(rb_replay_valid),
@@ -1241,6 +1260,10 @@ module cpn_ntt (
       .fail_flags(rb_fail_flags),
       .fail_tile(rb_fail_tile),
       .retries(rb_retries),
+      .ckpt_valid(rb_ckpt_valid),
+      .ckpt_pass(rb_ckpt_pass),
+      .ckpt_tile(rb_ckpt_tile),
+      .ckpt_keep(rb_ckpt_keep),
       .er_valid(rb_er_valid),
       .er_record(rb_er_record),
       .retry_inc(rb_retry_inc)
@@ -1252,7 +1275,7 @@ module cpn_ntt (
   // follow the units' port order, so a port change there must be repeated here.
   // The AR and AW requests of both ports, as they stand at the ports, come
   // last in the outputs, for the release gates.
-  localparam integer LS_IN_W = 2606;
+  localparam integer LS_IN_W = 2644;
   localparam integer LS_OUT_W = 3104;
   localparam integer LS_REQ_W = 66;
   wire [ LS_IN_W-1:0] ls_pri_in;
@@ -1296,6 +1319,10 @@ module cpn_ntt (
     rs_job_p,
     rs_job_mu,
     rs_job_k,
+    rs_job_resume,
+    rs_job_resume_pass,
+    rs_job_resume_tile,
+    rs_job_resume_keep,
     rs_end_ready,
     rd_cmd_ready,
     rd_done_valid,
@@ -1577,6 +1604,16 @@ module cpn_ntt (
       .seq_job_p(rs_job_p),
       .seq_job_mu(rs_job_mu),
       .seq_job_k(rs_job_k),
+      .seq_job_resume(rs_job_resume),
+      .seq_job_resume_pass(rs_job_resume_pass),
+      .seq_job_resume_tile(rs_job_resume_tile),
+      .seq_job_resume_keep(rs_job_resume_keep),
+      .ckpt_valid(rb_ckpt_valid),
+      .ckpt_pass(rb_ckpt_pass),
+      .ckpt_tile(rb_ckpt_tile),
+      .ckpt_staged(rb_ckpt_keep),
+      .ckpt_keep(rs_ckpt_keep),
+      .ckpt_hold(rs_ckpt_hold),
       .seq_end_valid(seq_end_valid),
       .seq_end_ready(rs_end_ready),
       .end_valid(end_valid),

@@ -7,6 +7,8 @@ module cpn_rb (
 
     // job and tile issue, from cpn_seq
     input wire        job_start,
+    input wire        job_resume,  // the job restarts from the checkpoint, which is kept
+    input wire        hold,        // lockstep quiesce: no verdict, error or reissue is taken
     input wire [15:0] job_tag,
     input wire [31:0] job_index,
     input wire        tile_valid,
@@ -34,6 +36,7 @@ module cpn_rb (
     input wire [15:0] sw_err_flags,
     input wire        wr_retry_valid,  // a drain burst reissued after a BRESP error
     input wire [ 1:0] wr_retry_slot,
+    input wire [ 3:0] stage_clean,     // per slot, no staging-side flag since the open
 
     // decisions, to cpn_seq
     output wire        commit_valid,
@@ -45,6 +48,12 @@ module cpn_rb (
     output wire [15:0] fail_flags,    // error kinds seen in the job so far
     output wire [31:0] fail_tile,
     output wire [31:0] retries,
+
+    // checkpoint, to the lockstep resync
+    output wire        ckpt_valid,  // a tile of the job was issued or committed
+    output wire [ 3:0] ckpt_pass,
+    output wire [31:0] ckpt_tile,   // oldest uncommitted tile of ckpt_pass
+    output wire        ckpt_keep,   // that transpose tile is staged whole and clean
 
     // error records, to cpn_reg
     output wire         er_valid,
@@ -60,6 +69,7 @@ module cpn_rb (
   localparam integer SLOTS = 4;
   localparam [15:0] FAIL_MASK = ~(16'd1 << CPN_EF_ECC_CORR);
   localparam [2:0] RDK_FILL = 3'd0;
+  localparam [3:0] STAGE_CHUNKS = 4'd8;
 
   // WINDOW STATE
   reg [SLOTS-1:0] busy_q;  // issued, not committed
@@ -75,8 +85,13 @@ module cpn_rb (
   reg [SLOTS-1:0] half_q;
   reg [SLOTS-1:0] rewinding_q;  // replayed, not yet issued again
   reg [SLOTS-1:0] retiring_q[0:1];  // committed, still in the window of cpn_seq
+  reg ckpt_valid_q;  // a tile of the job has committed
+  reg [3:0] ckpt_pass_q;
+  reg [31:0] ckpt_tile_q;  // tile after the last commit
+  reg [3:0] staged_q[0:SLOTS-1];  // staging chunks answered before a hold
 
   wire [1:0] head_slot = order_q[head_q];
+  wire head_open = busy_q[head_slot];
   wire head_ready = busy_q[head_slot] & passed_q[head_slot] & ~failed_q;
 
   // ISSUE AND COMMIT
@@ -92,12 +107,12 @@ module cpn_rb (
   // RESULT DECISION
   // A result that meets a re-issue of its own slot belongs to the old attempt, and so
   // does the result of a tile replayed before its verdict.
-  wire res_take = res_valid & busy_q[res_slot] & ~passed_q[res_slot] & ~failed_q &
+  wire res_take = res_valid & ~hold & busy_q[res_slot] & ~passed_q[res_slot] & ~failed_q &
       ~rewinding_q[res_slot] & ~(issue & (tile_slot == res_slot));
   wire res_ok = res_take & res_pass & ~|(res_flags & FAIL_MASK);
   wire res_bad = res_take & ~res_ok;
   wire can_retry = (tries_q[res_slot] < retry_limit);
-  wire sw_take = sw_err_valid & ~failed_q;
+  wire sw_take = sw_err_valid & ~hold & ~failed_q;
   wire do_replay = res_bad & can_retry & ~sw_take;
   wire do_fail_retry = res_bad & ~can_retry & ~sw_take;
 
@@ -121,6 +136,8 @@ module cpn_rb (
   reg early_any;
   wire rewind_wait = |rewinding_q;
   wire fill_err = rd_done_valid & rd_done_err & (rd_done_kind == RDK_FILL);
+  wire stage_done = rd_done_valid & ~rd_done_err & ~hold & (rd_done_kind == CPN_RDK_STAGE) &
+      (staged_q[rd_done_slot] != STAGE_CHUNKS);
   integer e;
   always @* begin
     ecc_hit = {SLOTS{1'b0}};
@@ -150,7 +167,7 @@ module cpn_rb (
     end
   end
 
-  wire early_take = early_any & ~rewind_wait & ~failed_q & ~sw_take & ~res_bad;
+  wire early_take = early_any & ~hold & ~rewind_wait & ~failed_q & ~sw_take & ~res_bad;
   wire early_retry = (tries_q[early_slot] < retry_limit);
   wire early_replay = early_take & early_retry;
   wire early_fail = early_take & ~early_retry;
@@ -263,12 +280,16 @@ module cpn_rb (
       for (s = 0; s < SLOTS; s = s + 1) begin
         tile_q[s] <= 32'd0;
         pass_q[s] <= 4'd0;
+        staged_q[s] <= 4'd0;
         tries_q[s] <= 4'd0;
         order_q[s] <= 2'd0;
         wr_pend_q[s] <= 5'd0;
       end
       wr_final_q <= {SLOTS{1'b0}};
       retry_pend_q <= 3'd0;
+      ckpt_valid_q <= 1'b0;
+      ckpt_pass_q <= 4'd0;
+      ckpt_tile_q <= 32'd0;
       commit_valid_q <= 1'b0;
       commit_slot_q <= 2'd0;
       replay_valid_q <= 1'b0;
@@ -301,6 +322,7 @@ module cpn_rb (
       rresp_q <= {SLOTS{1'b0}};
       ecc_q <= {SLOTS{1'b0}};
       for (s = 0; s < SLOTS; s = s + 1) wr_pend_q[s] <= 5'd0;
+      if (!job_resume) ckpt_valid_q <= 1'b0;
     end else begin
       // commit the oldest tile once it has passed
       commit_valid_q <= head_commit;
@@ -309,6 +331,9 @@ module cpn_rb (
         busy_q[head_slot] <= 1'b0;
         passed_q[head_slot] <= 1'b0;
         head_q <= head_q + 2'd1;
+        ckpt_valid_q <= 1'b1;
+        ckpt_pass_q <= pass_q[head_slot];
+        ckpt_tile_q <= tile_q[head_slot] + 32'd1;
       end
       retiring_q[0] <= head_commit ? (4'd1 << head_slot) : {SLOTS{1'b0}};
       retiring_q[1] <= retiring_q[0];
@@ -319,6 +344,7 @@ module cpn_rb (
       // tile, so it restarts the tile in place and keeps its retry count and
       // its place in the window.
       if (issue) begin
+        staged_q[tile_slot] <= 4'd0;
         passed_q[tile_slot] <= 1'b0;
         half_q[tile_slot] <= tile_half;
         rewinding_q[tile_slot] <= 1'b0;
@@ -330,6 +356,12 @@ module cpn_rb (
           order_q[tail_q] <= tile_slot;
           tail_q <= tail_q + 2'd1;
         end
+      end
+
+      // A staging chunk answered once the mismatch is seen may be one that the
+      // release gate answered with zero beats, so it does not count.
+      if (stage_done && !(issue && tile_slot == rd_done_slot)) begin
+        staged_q[rd_done_slot] <= staged_q[rd_done_slot] + 4'd1;
       end
 
       // results
@@ -392,5 +424,18 @@ module cpn_rb (
   assign er_valid = er_valid_q;
   assign er_record = er_record_q;
   assign retry_inc = retry_inc_q;
+  // CHECKPOINT
+  // The oldest tile in the window is the oldest uncommitted one. With none
+  // issued, the tile after the last commit is, which may lie at the end of its
+  // pass. A transpose tile keeps its staged half when all of its staging
+  // chunks were answered before the mismatch and no staging-side flag was
+  // seen, so it is only moved and drained again.
+  wire head_xpose = (pass_q[head_slot] == CPN_PASS_T0) | (pass_q[head_slot] == CPN_PASS_S2) |
+      (pass_q[head_slot] == CPN_PASS_T3);
+  assign ckpt_valid = head_open | ckpt_valid_q;
+  assign ckpt_pass = head_open ? pass_q[head_slot] : ckpt_pass_q;
+  assign ckpt_tile = head_open ? tile_q[head_slot] : ckpt_tile_q;
+  assign ckpt_keep = head_open & head_xpose & ~rewinding_q[head_slot] &
+      (staged_q[head_slot] == STAGE_CHUNKS) & stage_clean[head_slot];
 
 endmodule

@@ -22,6 +22,10 @@ module cpn_seq #(
     input  wire [ 255:0] job_p,
     input  wire [ 256:0] job_mu,
     input  wire [   8:0] job_k,
+    input  wire          job_resume,       // restore from the checkpoint of cpn_rb
+    input  wire [   3:0] job_resume_pass,
+    input  wire [  31:0] job_resume_tile,
+    input  wire          job_resume_keep,
 
     // job end, to cpn_reg
     output wire        end_valid,
@@ -242,6 +246,8 @@ module cpn_seq #(
   wire desc_decomposed = (desc_log_n > CPN_LOG_TILE[4:0]);
   wire pass_last;
   wire pass_xpose;
+  wire [31:0] pass_first_tile;
+  wire pass_first_keep;
 
   cpn_seq_pass u_pass (
       .clk(clk),
@@ -249,6 +255,10 @@ module cpn_seq #(
       .clear(job_clear),
       .job_begin(take_job),
       .job_begin_log_n(desc_log_n),
+      .job_resume(job_resume),
+      .job_resume_pass(job_resume_pass),
+      .job_resume_tile(job_resume_tile),
+      .job_resume_keep(job_resume_keep),
       .advance(state == ST_NEXT),
       .job_dir(job_dir),
       .job_coset(job_coset),
@@ -259,6 +269,8 @@ module cpn_seq #(
       .job_dst(job_dst),
       .pass_start(pass_start),
       .pass_kind(pass_kind),
+      .pass_first_tile(pass_first_tile),
+      .pass_first_keep(pass_first_keep),
       .pass_src(pass_src),
       .pass_dst(pass_dst),
       .pass_log_cols(pass_log_cols),
@@ -317,6 +329,7 @@ module cpn_seq #(
       .rst_n(rst_n),
       .clear(tile_clear),
       .start(tile_start),
+      .start_tile(pass_first_tile),
       .log_n(pass_log_cols),
       .batch(pass_rows),
       .drain_mul(pass_drain_mult),
@@ -408,6 +421,8 @@ module cpn_seq #(
       .rst_n(rst_n),
       .clear(tile_clear),
       .start(pass_start & pass_xpose),
+      .start_tile(pass_first_tile[15:0]),
+      .start_keep(pass_first_keep),
       .log_cols(pass_log_cols),
       .log_rows(pass_log_rows),
       .drain_mult(pass_drain_mult),
@@ -641,7 +656,18 @@ module cpn_seq #(
             stop_flags  <= 16'd0;
             stop_tile   <= 32'd0;
             // A decomposed job loads its tables at S1 and S3, after T0.
-            if (desc_decomposed) begin
+            // A restore into S1 or S3 loads the pass's table here.
+            if (desc_decomposed && job_resume &&
+                (job_resume_pass == CPN_PASS_S1 || job_resume_pass == CPN_PASS_S3)) begin
+              table_loading <= 1'b1;
+              table_damaged <= 1'b0;
+              table_valid <= 1'b0;
+              table_base <= desc_twd;
+              table_ctx <= desc_ctx;
+              table_dir <= job_desc[CPN_D_DIR];
+              table_log_n   <= (job_resume_pass == CPN_PASS_S1) ? (desc_log_n >> 1) :
+                  ((desc_log_n + 5'd1) >> 1);
+            end else if (desc_decomposed) begin
               table_loading <= 1'b0;
               table_valid   <= 1'b0;
               table_base    <= desc_twd;

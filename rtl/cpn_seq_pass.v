@@ -4,10 +4,14 @@ module cpn_seq_pass (
     input wire rst_n,
 
     // job control
-    input wire       clear,
-    input wire       job_begin,        // job taken, first pass follows
-    input wire [4:0] job_begin_log_n,
-    input wire       advance,          // current pass done, start the next one
+    input wire        clear,
+    input wire        job_begin,        // job taken, first pass follows
+    input wire [ 4:0] job_begin_log_n,
+    input wire        job_resume,       // begin at a checkpoint instead of the first pass
+    input wire [ 3:0] job_resume_pass,
+    input wire [31:0] job_resume_tile,
+    input wire        job_resume_keep,  // the transpose tile at the checkpoint keeps its staging
+    input wire        advance,          // current pass done, start the next one
 
     // job fields, held by the job control
     input wire        job_dir,
@@ -21,6 +25,8 @@ module cpn_seq_pass (
     // pass configuration
     output wire        pass_start,
     output wire [ 3:0] pass_kind,
+    output wire [31:0] pass_first_tile,
+    output wire        pass_first_keep,
     output wire [47:0] pass_src,
     output wire [47:0] pass_dst,
     output wire [ 4:0] pass_log_cols,
@@ -40,6 +46,8 @@ module cpn_seq_pass (
 
   reg [3:0] kind_q;
   reg start_q;
+  reg [31:0] first_tile_q;
+  reg first_keep_q;
 
   // NEXT PASS
   reg [3:0] kind_next;
@@ -55,17 +63,29 @@ module cpn_seq_pass (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      kind_q  <= CPN_PASS_NTT;
-      start_q <= 1'b0;
+      kind_q       <= CPN_PASS_NTT;
+      start_q      <= 1'b0;
+      first_tile_q <= 32'd0;
+      first_keep_q <= 1'b0;
     end else if (clear) begin
-      kind_q  <= CPN_PASS_NTT;
-      start_q <= 1'b0;
+      kind_q       <= CPN_PASS_NTT;
+      start_q      <= 1'b0;
+      first_tile_q <= 32'd0;
+      first_keep_q <= 1'b0;
     end else begin
       start_q <= job_begin | advance;
-      if (job_begin) begin
-        kind_q <= (job_begin_log_n > CPN_LOG_TILE[4:0]) ? CPN_PASS_T0 : CPN_PASS_NTT;
+      if (job_begin && job_resume) begin
+        kind_q       <= job_resume_pass;
+        first_tile_q <= job_resume_tile;
+        first_keep_q <= job_resume_keep;
+      end else if (job_begin) begin
+        kind_q       <= (job_begin_log_n > CPN_LOG_TILE[4:0]) ? CPN_PASS_T0 : CPN_PASS_NTT;
+        first_tile_q <= 32'd0;
+        first_keep_q <= 1'b0;
       end else if (advance) begin
-        kind_q <= kind_next;
+        kind_q       <= kind_next;
+        first_tile_q <= 32'd0;
+        first_keep_q <= 1'b0;
       end
     end
   end
@@ -92,6 +112,8 @@ module cpn_seq_pass (
 
   assign pass_start = start_q;
   assign pass_kind = kind_q;
+  assign pass_first_tile = first_tile_q;
+  assign pass_first_keep = first_keep_q;
   assign pass_src = from_src ? job_src : to_dst ? job_scr : job_dst;
   assign pass_dst = to_dst ? job_dst : job_scr;
   assign pass_log_cols = on_chip ? job_log_n : n1_cols ? log_n1 : log_n2;

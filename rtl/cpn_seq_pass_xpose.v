@@ -6,6 +6,8 @@ module cpn_seq_pass_xpose (
     // pass, from the job control
     input  wire        clear,
     input  wire        start,
+    input  wire [15:0] start_tile,   // 0, or the oldest uncommitted tile of a restore
+    input  wire        start_keep,   // that tile is staged, move and drain it only
     input  wire [ 4:0] log_cols,
     input  wire [ 4:0] log_rows,
     input  wire        drain_mult,
@@ -200,9 +202,9 @@ module cpn_seq_pass_xpose (
       // pass start
       if (start) begin
         tile_total   <= {{(TILE_W - 1) {1'b0}}, 1'b1} << log_tiles;
-        stage_tile   <= {TILE_W{1'b0}};
-        xfer_tile    <= {TILE_W{1'b0}};
-        commit_tile  <= {TILE_W{1'b0}};
+        stage_tile   <= start_tile;
+        xfer_tile    <= start_tile;
+        commit_tile  <= start_tile;
         stage_active <= 1'b0;
         restage      <= 4'd0;
         xfer_state   <= XF_IDLE;
@@ -210,6 +212,17 @@ module cpn_seq_pass_xpose (
         for (h = 0; h < 2; h = h + 1) begin
           staged[h] <= 8'd0;
         end
+      end
+
+      // A restored tile that kept its staged half is reopened with its staging
+      // sum, like a replay that keeps it.
+      if (start && start_keep) begin
+        stage_tile               <= start_tile + {{(TILE_W - 1) {1'b0}}, 1'b1};
+        staged[start_tile[0]]    <= 8'hFF;
+        restage[start_tile[1:0]] <= 1'b1;
+        open_q                   <= 1'b1;
+        open_keep_q              <= 1'b1;
+        open_tile_q              <= start_tile;
       end
 
       // Restart after a replay, with every burst answered and no move running.

@@ -7,7 +7,8 @@ module cpn_seq_tile #(
 
     // job, from the job control
     input  wire        clear,        // drop all tile state
-    input  wire        start,        // job geometry valid, begin at tile 0
+    input  wire        start,        // job geometry valid, begin at start_tile
+    input  wire [31:0] start_tile,   // 0, or the oldest uncommitted tile of a restore
     input  wire [ 4:0] log_n,
     input  wire [31:0] batch,
     input  wire        drain_mul,    // inverse coset factors on the drain
@@ -451,11 +452,11 @@ module cpn_seq_tile #(
         table_present   <= 6'd0;
         table_bad       <= 1'b0;
         first_fill_sent <= 1'b0;
-        fill_tile       <= 32'd0;
-        comp_tile       <= 32'd0;
-        drain_tile      <= 32'd0;
-        commit_tile     <= 32'd0;
-        comp_started    <= 32'd0;
+        fill_tile       <= start_tile;
+        comp_tile       <= start_tile;
+        drain_tile      <= start_tile;
+        commit_tile     <= start_tile;
+        comp_started    <= start_tile;
       end
 
       // Restart after a replay, with every burst answered. Only the walks at
@@ -673,7 +674,9 @@ module cpn_seq_tile #(
   );
 
   // OUTPUTS
-  assign finished        = (tile_total != 32'd0) & (commit_tile == tile_total);
+  // A restore at the end of a pass still loads its table, and the pass ends
+  // only after that, so that no table read is left behind it.
+  assign finished        = (tile_total != 32'd0) & (commit_tile == tile_total) & ~table_active;
   assign quiet           = ~rd_valid_q & ~wr_valid_q & ~write_owed & (ag_wb_busy == 2'b00);
   assign table_ok        = ~table_active & ~table_bad;
   assign table_err       = table_bad;

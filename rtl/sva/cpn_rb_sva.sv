@@ -4,6 +4,8 @@ module cpn_rb_sva (
     input logic rst_n,
 
     input logic        job_start,
+    input logic        job_resume,
+    input logic        hold,
     input logic        tile_valid,
     input logic [ 1:0] tile_slot,
     input logic [31:0] tile_index,
@@ -29,7 +31,9 @@ module cpn_rb_sva (
     input logic        fail_valid,
     input logic [15:0] fail_flags,
     input logic        er_valid,
-    input logic        retry_inc
+    input logic        retry_inc,
+    input logic        ckpt_valid,
+    input logic [31:0] ckpt_tile
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -66,7 +70,9 @@ module cpn_rb_sva (
   // A result in the cycle of fail_valid comes after the job's failure and is
   // ignored by the unit, so the model must not expect a decision for it.
   // A result of a tile replayed before its verdict belongs to the old attempt.
-  wire taken = res_valid && issued[res_slot] && !passed[res_slot] && !failed && !fail_valid &&
+  // A lockstep hold takes no verdict and no software error.
+  wire sw_seen = sw_err_valid && !hold;
+  wire taken = res_valid && !hold && issued[res_slot] && !passed[res_slot] && !failed && !fail_valid &&
       !(issue && tile_slot == res_slot) && !rewinding[res_slot] &&
       !(replay_valid && replay_slot == res_slot);
   wire fill_err = rd_done_valid && rd_done_err && rd_done_kind == 3'd0;
@@ -138,7 +144,7 @@ module cpn_rb_sva (
   assert property (replay_valid |-> owed[replay_slot] || (early_seen[replay_slot] &&
                    !passed[replay_slot]));
   a_decision_made :
-  assert property (taken && !clean && !sw_err_valid |=> replay_valid || fail_valid);
+  assert property (taken && !clean && !sw_seen |=> replay_valid || fail_valid);
   a_fail_once :
   assert property (fail_valid |-> !failed);
 
@@ -161,8 +167,34 @@ module cpn_rb_sva (
 
   // BRESP REISSUES
   a_bresp_flagged :
-  assert property (wr_retry_valid && !failed && !fail_valid && !sw_err_valid |=>
+  assert property (wr_retry_valid && !failed && !fail_valid && !sw_seen |=>
                    fail_flags[CPN_EF_BRESP]);
+
+  // CHECKPOINT
+  // The oldest tile of the window, or with none the tile after the last
+  // commit, which a restored job keeps. The checkpoint moves a cycle before
+  // commit_valid, so that cycle is skipped.
+  logic ckpt_seen;
+  logic [31:0] ckpt_next;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ckpt_seen <= 1'b0;
+      ckpt_next <= 32'd0;
+    end else if (job_start && !job_resume) begin
+      ckpt_seen <= 1'b0;
+    end else if (commit_valid) begin
+      ckpt_seen <= 1'b1;
+      ckpt_next <= index[commit_slot] + 32'd1;
+    end
+  end
+
+  a_ckpt_head :
+  assert property (!commit_valid && count != 3'd0 |-> ckpt_valid && ckpt_tile == index[order[head]]);
+  a_ckpt_commit :
+  assert property (!commit_valid && count == 3'd0 |->
+                   ckpt_valid == ckpt_seen && (!ckpt_seen || ckpt_tile == ckpt_next));
+  a_hold_no_replay :
+  assert property (hold |=> !replay_valid);
 
   // EVENTS
   a_retry_counted :
@@ -176,6 +208,8 @@ bind cpn_rb cpn_rb_sva u_rb_sva (
     .clk(clk),
     .rst_n(rst_n),
     .job_start(job_start),
+    .job_resume(job_resume),
+    .hold(hold),
     .tile_valid(tile_valid),
     .tile_slot(tile_slot),
     .tile_index(tile_index),
@@ -201,5 +235,7 @@ bind cpn_rb cpn_rb_sva u_rb_sva (
     .fail_valid(fail_valid),
     .fail_flags(fail_flags),
     .er_valid(er_valid),
-    .retry_inc(retry_inc)
+    .retry_inc(retry_inc),
+    .ckpt_valid(ckpt_valid),
+    .ckpt_tile(ckpt_tile)
 );
