@@ -130,6 +130,7 @@ module tb_chk;
       .res_pass(res_pass),
       .res_flags(res_flags),
       .res_restage(res_restage),
+      .stage_clean(),
       .sw_err_valid(sw_err_valid),
       .sw_err_flags(sw_err_flags),
       .corr_inc(corr_inc)
