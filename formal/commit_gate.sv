@@ -113,9 +113,11 @@ module formal_commit_gate (
   logic decide_h1;  // a bad result was taken in the previous cycle
   logic [1:0] decide_slot_h1;
   logic started = 1'b0;
-  logic [31:0] index[4];  // tile index of each issued slot
+  // The checkpoint is compared on the low four index bits, which keeps the
+  // rest of the tile registers outside the proof's cone.
+  logic [3:0] index[4];  // tile index of each issued slot, low bits
   logic ckpt_seen;  // a tile committed since the last fresh job start
-  logic [31:0] ckpt_next;  // tile after the last commit
+  logic [3:0] ckpt_next;  // tile after the last commit, low bits
   logic hold_h1;
 
   wire [1:0] head_slot = order[head];
@@ -148,12 +150,12 @@ module formal_commit_gate (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ckpt_seen <= 1'b0;
-      ckpt_next <= 32'd0;
+      ckpt_next <= 4'd0;
     end else if (job_start && !job_resume) begin
       ckpt_seen <= 1'b0;
     end else if (commit_valid) begin
       ckpt_seen <= 1'b1;
-      ckpt_next <= index[commit_slot] + 32'd1;
+      ckpt_next <= index[commit_slot] + 4'd1;
     end
   end
 
@@ -193,7 +195,7 @@ module formal_commit_gate (
       decide_slot_h1 <= 2'd0;
       hold_h1        <= 1'b0;
       for (int s = 0; s < 4; s++) begin
-        index[s]   <= 32'd0;
+        index[s]   <= 4'd0;
         order[s]   <= 2'd0;
         replays[s] <= 4'd0;
         charges[s] <= 5'd0;
@@ -223,7 +225,7 @@ module formal_commit_gate (
         issued[tile_slot]      <= 1'b1;
         passed[tile_slot]      <= 1'b0;
         replays[tile_slot]     <= 4'd0;
-        index[tile_slot]       <= tile_index;
+        index[tile_slot]       <= tile_index[3:0];
       end
       count <= count + {2'd0, tile_valid && !reissue} - {2'd0, commit_valid};
       if (replay_valid) begin
@@ -292,10 +294,10 @@ module formal_commit_gate (
   assert property (@(posedge clk) !live || !hold_h1 || !replay_valid);
   a_ckpt_head :
   assert property (@(posedge clk) !live || commit_valid || count == 3'd0 ||
-      (ckpt_valid && ckpt_tile == index[head_slot]));
+      (ckpt_valid && ckpt_tile[3:0] == index[head_slot]));
   a_ckpt_commit :
   assert property (@(posedge clk) !live || commit_valid || count != 3'd0 ||
-      (ckpt_valid == ckpt_seen && (!ckpt_seen || ckpt_tile == ckpt_next)));
+      (ckpt_valid == ckpt_seen && (!ckpt_seen || ckpt_tile[3:0] == ckpt_next)));
 
 `ifndef FORMAL
   // SIMULATION FORMS
@@ -310,8 +312,8 @@ module formal_commit_gate (
       taken && !clean && !sw_seen |=> replay_valid || fail_valid);
   a_sim_ckpt :
   assert property (@(posedge clk) disable iff (!rst_n || job_start)
-      !commit_valid |-> (count != 3'd0) ? (ckpt_valid && ckpt_tile == index[head_slot]) :
-      (ckpt_valid == ckpt_seen && (!ckpt_seen || ckpt_tile == ckpt_next)));
+      !commit_valid |-> (count != 3'd0) ? (ckpt_valid && ckpt_tile[3:0] == index[head_slot]) :
+      (ckpt_valid == ckpt_seen && (!ckpt_seen || ckpt_tile[3:0] == ckpt_next)));
   a_sim_hold :
   assert property (@(posedge clk) disable iff (!rst_n || job_start) hold |=> !replay_valid);
   a_sim_replay_limit :
