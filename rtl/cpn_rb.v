@@ -89,6 +89,7 @@ module cpn_rb (
   reg [3:0] ckpt_pass_q;
   reg [31:0] ckpt_tile_q;  // tile after the last commit
   reg [3:0] staged_q[0:SLOTS-1];  // staging chunks answered before a hold
+  reg sw_held_q;  // a software error came during a hold
 
   wire [1:0] head_slot = order_q[head_q];
   wire head_open = busy_q[head_slot];
@@ -290,6 +291,7 @@ module cpn_rb (
       ckpt_valid_q <= 1'b0;
       ckpt_pass_q <= 4'd0;
       ckpt_tile_q <= 32'd0;
+      sw_held_q <= 1'b0;
       commit_valid_q <= 1'b0;
       commit_slot_q <= 2'd0;
       replay_valid_q <= 1'b0;
@@ -323,6 +325,7 @@ module cpn_rb (
       ecc_q <= {SLOTS{1'b0}};
       for (s = 0; s < SLOTS; s = s + 1) wr_pend_q[s] <= 5'd0;
       if (!job_resume) ckpt_valid_q <= 1'b0;
+      sw_held_q <= 1'b0;
     end else begin
       // commit the oldest tile once it has passed
       commit_valid_q <= head_commit;
@@ -363,6 +366,10 @@ module cpn_rb (
       if (stage_done && !(issue && tile_slot == rd_done_slot)) begin
         staged_q[rd_done_slot] <= staged_q[rd_done_slot] + 4'd1;
       end
+
+      // A software error dropped by the hold may belong to a staging beat
+      // answered just before it, so no tile is kept through the restore.
+      if (sw_err_valid && hold) sw_held_q <= 1'b1;
 
       // results
       if (res_ok) passed_q[res_slot] <= 1'b1;
@@ -436,6 +443,6 @@ module cpn_rb (
   assign ckpt_pass = head_open ? pass_q[head_slot] : ckpt_pass_q;
   assign ckpt_tile = head_open ? tile_q[head_slot] : ckpt_tile_q;
   assign ckpt_keep = head_open & head_xpose & ~rewinding_q[head_slot] &
-      (staged_q[head_slot] == STAGE_CHUNKS) & stage_clean[head_slot];
+      (staged_q[head_slot] == STAGE_CHUNKS) & stage_clean[head_slot] & ~sw_held_q;
 
 endmodule
