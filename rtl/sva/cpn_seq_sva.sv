@@ -9,6 +9,7 @@ module cpn_seq_sva #(
     input logic [ 4:0] cfg_log_n,
     input logic [31:0] cfg_batch,
     input logic        rb_job_start,
+    input logic [15:0] first_tile,    // first tile of the pass, after a restore the checkpoint
     input logic        rewind,
     input logic [15:0] rewind_tile,
     input logic [ 1:0] oldest_tile,
@@ -314,9 +315,11 @@ module cpn_seq_sva #(
   // Last tile whose drain chunk d of half h was answered.
   logic [15:0] answered    [2][16];
   logic        answered_any[2][16];
+  logic [15:0] first_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      first_q <= '0;
       for (int h = 0; h < 2; h++)
       for (int d = 0; d < 16; d++) begin
         answered[h][d] <= '0;
@@ -324,6 +327,7 @@ module cpn_seq_sva #(
       end
     end else if (eng_clear || rb_job_start) begin
       for (int h = 0; h < 2; h++) for (int d = 0; d < 16; d++) answered_any[h][d] <= 1'b0;
+      first_q <= rb_job_start ? first_tile : 16'd0;
     end else if (wr_done_valid) begin
       answered[wr_done_tile[0]][wr_done_chunk] <= wr_done_tile;
       answered_any[wr_done_tile[0]][wr_done_chunk] <= 1'b1;
@@ -342,7 +346,8 @@ module cpn_seq_sva #(
                                       logic half);
     logic [15:0] mask;
     mask = overlap(chunk, log_n);
-    if (tile < 16'd2) return 1'b1;
+    // Tiles before the first tile of a restored pass have committed.
+    if (tile < first_q + 16'd2) return 1'b1;
     // After a replay the previous occupant of the half may be the tile itself.
     for (int d = 0; d < 16; d++) begin
       if (mask[d] && !(answered_any[half][d] && answered[half][d] >= tile - 16'd2)) return 1'b0;
@@ -403,6 +408,7 @@ bind cpn_seq cpn_seq_sva #(
     .cfg_log_n(pass_log_cols),
     .cfg_batch(pass_rows),
     .rb_job_start(pass_start),
+    .first_tile(pass_first_tile[15:0]),
     .rewind(tile_rewind),
     .rewind_tile(replay_tile[15:0]),
     .oldest_tile(oldest_tile[1:0]),
