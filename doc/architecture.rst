@@ -466,7 +466,7 @@ Checks and rollback
      - Tile flagged
    * - Lockstep compare
      - Sequencer and address generator state, AR and AW requests at the ports
-     - Quiesce, restart the job
+     - Quiesce, restore from the checkpoint
    * - Check bits on held constants
      - p, mu, k and N^-1 of the running job
      - Job fails with CONST_ERROR
@@ -551,7 +551,7 @@ resync, they are reset with the clear of a resync or a soft reset, in the
 cycle that sees the primary at the clear, when neither issue path of the
 primary has a request under way or about to start. The read dispatch prefers
 port 0 again whenever the read issue path is idle, so both copies start the
-restarted job alike.
+restored job alike.
 
 A release gate on each port (``cpn_ls_gate``) holds every new AR and AW
 until the shadow has made the same request. Besides the general verdict
@@ -573,10 +573,15 @@ bursts already let out pass unchanged.
 On a mismatch ``cpn_ls_resync`` halts the sequencer and waits until no burst
 is outstanding, the sequencer and both AXI engines are idle and 64 further
 cycles have passed, so that results still in the lanes are gone. It then
-clears both sequencer copies and restarts the job from the descriptor and
-constants it kept at the handoff. The job starts again from its first tile,
-not from the last committed one. While the resync waits, the gates treat
-held requests as follows:
+clears both sequencer copies and hands the job over again from the
+descriptor and constants it kept at the handoff, together with the
+checkpoint of ``cpn_rb``: the pass and tile of the oldest uncommitted tile.
+Both copies resume there, so committed tiles and finished passes are not run
+again. A transpose tile at the checkpoint whose staging was answered whole
+and clean before the mismatch keeps its staged half and is only moved and
+drained again. ``cpn_rb`` takes no verdict from the mismatch until the
+restore, so the tiles flagged by the mismatch are neither replayed nor
+counted. While the resync waits, the gates treat held requests as follows:
 
 - a held read is let out only if the compare agreed up to the cycle before
   it was first offered and the shadow made the same request. Any other held
@@ -584,14 +589,14 @@ held requests as follows:
   between the port's own R beats, so the read engine goes idle without a
   wrong address reaching memory;
 - a held write is taken at the gate, its W beats are dropped and it is
-  answered OKAY, so the write engine goes idle. The restarted job writes
-  every tile again. While writes are dropped (the gates' absorb), the drain
+  answered OKAY, so the write engine goes idle. The restored job writes
+  every uncommitted tile again. While writes are dropped (the gates' absorb), the drain
   multiply of ``cpn_wr`` discards its staged factors and issues without
   them, because a diverged factor read can bring more rows than any burst
-  uses, and no staged row of the cleared run is left for the restart.
+  uses, and no staged row of the cleared run is left for the restore.
 
 Each resync pushes one LOCKSTEP error record and sets LOCKSTEP in the job's
-flags. A job may resync up to ``RETRY_LIMIT`` times. After that the mismatch
+flags. A job may be restored up to ``RETRY_LIMIT`` times. After that the mismatch
 stays asserted, its tiles are flagged until the job fails, writes held at
 the gate are still dropped, and a job that would end OK ends RETRY_LIMIT.
 The properties of both units are stated in the proof tasks ``ls_gate`` and

@@ -130,7 +130,7 @@ three cycles. A request that has been offered at the port stays there until
 it is taken. W beats of bursts already let out keep flowing, and after a
 divergence they may carry wrong or reordered data.
 
-We restart the whole job on a mismatch:
+We restore both copies from the checkpoint of cpn_rb on a mismatch:
 
 * cpn_seq is halted. The quiesce takes every R and B and sends the owed W
   beats of every burst already let out.
@@ -144,7 +144,7 @@ We restart the whole job on a mismatch:
   and drops every factor beat, empties its staging and issues its bursts with
   zero factors instead of waiting. A factor read that diverged may bring more
   or fewer rows than the bursts use, and no staged row of the cleared run is
-  left for the restarted job.
+  left for the restored job.
 * A sequencer halted by the quiesce has no job, so cpn_chk makes no verdict,
   but its tile walkers keep their state until they are cleared and can still
   close a tile whose drain was answered. cpn_chk therefore keeps its window
@@ -153,26 +153,40 @@ We restart the whole job on a mismatch:
 * The resync waits until no burst is outstanding, the sequencer and both AXI
   engines are idle, and then 64 more cycles for results still in the lanes.
   If the engine turns busy again in that time, the wait starts over.
+* From the mismatch until the copies are restored, cpn_rb takes no verdict,
+  early error or software error, so no tile passes or is replayed and no
+  retry is counted. Tiles that passed before it still commit.
 * Both sequencer copies are cleared, and the job is handed to cpn_seq again
   from the descriptor, ring index and constants kept at its first handoff.
   The fetch may already hold the next descriptor and the context may have
-  been rewritten, which is why they are kept. The job starts again from its
-  first pass and tile and writes every tile again.
+  been rewritten, which is why they are kept. With it goes the checkpoint:
+  the pass and tile of the oldest tile in the window of cpn_rb, or, with
+  none issued, the pass and tile after the last commit. Both copies resume
+  there, at the oldest uncommitted tile of the pass, and every uncommitted
+  tile is replayed from its fill or staging. A restore at the end of a pass
+  loads that pass's table, if it has one, and moves on to the next pass.
+* A transpose tile at the checkpoint keeps its staged half when cpn_rb saw
+  all eight of its staging chunks answered without error before the mismatch
+  and cpn_chk saw no staging-side flag for its slot. It is reopened with its
+  staging sum and only moved and drained again. Its W beats of the cleared
+  run may have diverged, so its whole drain is written again. The count of
+  staged chunks in cpn_rb ignores chunks answered after the mismatch,
+  because the gate may have answered them with zero data.
 * While the resync runs, the register block hands over no descriptor and sees
   no completion record.
 * Each resync pushes one error record of kind LOCKSTEP (``RETRY`` counts the
   resyncs of the job) and sets LOCKSTEP in the job's completion flags, because
-  the restarted job clears the window's own records and flags. The replays
+  the restored job clears the window's own records and flags. The replays
   and corrections of every cleared run are kept and added to the completion
-  record.
+  record. The restore itself is not counted as a replay.
 * Resyncs are counted per job against ``RETRY_LIMIT``. Past the limit no
   resync is started. The mismatch stays asserted, so the job's tiles are
   flagged until it fails on its tile flags, writes held at the gate are still
   dropped, and a job that would end OK ends RETRY_LIMIT instead. Both copies
   are cleared once its record has been taken.
-* An abort written during a resync is held and applied to the restarted job.
-  A soft reset that halts the sequencer while the resync clears or restarts
-  drops the restart, so the resync ends idle after its quiesce and the job
+* An abort written during a resync is held and applied to the restored job.
+  A soft reset that halts the sequencer while the resync clears or restores
+  drops the restore, so the resync ends idle after its quiesce and the job
   writes no record (``lockstep_soft_reset``). No test covers an abort during
   a resync.
 
@@ -180,8 +194,9 @@ Difference from the planned resync
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The protocol models and the design review assumed a resync that restores
-both copies from the last committed tile instead of restarting the job. That
-plan is not built. It would keep the committed tiles and add these rules:
+both copies from the last committed tile and keeps a draining tile. The
+restore is built, but a draining row tile (on-chip, S1 or S3) is replayed
+from its fill instead of kept. Keeping it would add these rules:
 
 * every write burst that sent a W beat at or after the diverging cycle, and
   every burst with beats owed at the mismatch, is reissued from the buffer
@@ -190,16 +205,14 @@ plan is not built. It would keep the committed tiles and add these rules:
 * the drain sums of a tile with resent bursts are restored to their value at
   the start of its first resent burst (cpn_chk would keep the sums at every
   drain burst boundary younger than the lockstep latency);
-* job, pass, commit pointer and window are restored from a checkpoint, while
-  slot and ID state, the per-chunk B tracking and the W sequencer stay
-  outside the resync;
-* tiles whose fill or compute was under way replay from the fill without a
-  retry charge, a draining tile keeps its buffer and check result and
-  reissues its unanswered and resent bursts, and a twiddle table load under
-  way restarts from its first entry.
+* the draining tile keeps its buffer and check result and reissues its
+  unanswered and resent bursts, while slot and ID state, the per-chunk B
+  tracking and the W sequencer stay outside the resync.
 
-The restart repeats all the work done before the mismatch, so its cost
-grows with the job and can exceed the limit for one detected error.
+The restore repeats the uncommitted tiles, so its cost is bounded by the
+lifetime of the oldest of them. For a row tile that is its fill, compute and
+drain, which can exceed the limit for one detected error when the mismatch
+comes late in the drain (see the known issues).
 
 Job failure and abort
 ---------------------

@@ -134,6 +134,11 @@ Commit gating (``formal_commit_gate``):
 * Replays and drain bursts reissued after a BRESP error together never charge
   a tile more than ``retry_limit`` times unless the job fails.
 * The job fails at most once.
+* While a lockstep hold is asserted no replay is decided.
+* The checkpoint names the oldest tile of the window, or with the window
+  empty the tile after the last commit, and a job start keeps it only when
+  it is a restore. The harness compares the low four bits of the tile index,
+  which keeps the other bits of the tile registers outside the proof.
 
 The environment issues tiles to free slots, at most four, never in the cycle
 of a job start, and changes ``retry_limit`` only with a job start. A slot
@@ -144,7 +149,8 @@ after ``commit_valid``. ``cpn_rb`` ignores an issue in those cycles, and
 decided in the job, any other tile of the window may also be issued again to
 its own slot, which covers the rewind of ``cpn_seq``. The tile then commits
 only after the verdict of its new attempt. Write reissues name an issued
-tile. Results, flags and software errors are free. The early error inputs of
+tile. Results, flags, software errors, the hold and the restore flag of a
+job start are free. The early error inputs of
 ``cpn_rb`` (fill read errors and uncorrectable cbuf words) are tied to zero,
 so early replays are checked only by ``cpn_rb_sva`` in simulation.
 
@@ -183,6 +189,18 @@ cycles the request now offered has waited.
   one that was not agreed in that way.
 * A request let out stays at the port until taken, W beats of a dropped
   write never reach the port, and R beats from the port pass unchanged.
+
+For the resync (``formal_ls_resync``) every input is free, the checkpoint of
+``cpn_rb`` included.
+
+* While the copies are restored the register block takes no descriptor and
+  sees no record, the sequencer is halted, and the handoff comes only after
+  the engine has been quiet for the settle time.
+* The handoff carries the kept descriptor and, when the job took part in the
+  resync, the checkpoint unchanged. A fresh job never carries a checkpoint.
+* ``cpn_rb`` is told to keep its checkpoint at the start of a restored job
+  and to drop it at the start of a fresh one, and it is held from the
+  mismatch until the restore, but not once the job is past its limit.
 
 Configurations and results
 --------------------------
@@ -247,12 +265,12 @@ registers only because Yosys samples clocked assertions through a flop.
      - k = 2
      - pass
    * - ``lockstep ls_t4``
-     - shadow build, T = 4, n = 2^6, 2,546 inputs, 2,464 outputs
+     - shadow build, T = 4, n = 2^6, 2,584 inputs, 2,464 outputs
      - smtbmc bitwuzla
      - k = 2
      - pass
    * - ``lockstep ls_t16``
-     - shadow build, T = 16, n = 2^14, 2,606 inputs, 3,104 outputs
+     - shadow build, T = 16, n = 2^14, 2,644 inputs, 3,104 outputs
      - smtbmc bitwuzla
      - k = 2
      - pass
@@ -293,16 +311,17 @@ The testbenches ran with seeds 1 and 2:
        at T = 16, and 529 tile reads through the transpose read slices
      - pass
    * - ``tb_lockstep``
-     - 20,000 cycles with 334 forced divergences and 190 mismatches raised
+     - 20,000 cycles with 333 forced divergences and 189 mismatches raised
        (the other divergences fell in a settle window, a clear or a reset),
-       19,124 request compares that agreed and 46 that found a forced
-       difference, 3,124 AR and 1,354 AW let out by the gate, 217 AR and 54
-       AW taken and answered by it, and 137 jobs restarted by the resync
+       18,998 request compares that agreed and 29 that found a forced
+       difference, 3,134 AR and 1,410 AW let out by the gate, 211 AR and 43
+       AW taken and answered by it, and 153 jobs handed over again by the
+       resync
      - pass
    * - ``tb_commit_gate``
-     - 40,000 cycles with 714 commits, 272 replays, 71 job
-       failures and 180 re-issues of a tile in the cycle it would have
-       committed
+     - 40,000 cycles with 332 commits, 144 replays, 50 job
+       failures and 57 re-issues of a tile in the cycle it would have
+       committed, with lockstep holds of about 200 cycles now and then
      - pass
 
 Sizes

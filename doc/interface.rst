@@ -699,8 +699,8 @@ Errors and outcomes
    * - BRESP SLVERR or DECERR
      - The burst is written again from the buffer
    * - Lockstep mismatch
-     - Bursts finished, both sequencer copies cleared, job restarted from its descriptor, one LOCKSTEP error record whose ``RETRY`` counts the restarts
-   * - Lockstep mismatch after ``RETRY_LIMIT`` restarts of the job
+     - Bursts finished, both sequencer copies cleared and restored from the last checkpoint, every uncommitted tile replayed (see below), one LOCKSTEP error record whose ``RETRY`` counts the restores of the job
+   * - Lockstep mismatch after ``RETRY_LIMIT`` restores of the job
      - RETRY_LIMIT record
    * - Held constant check failure (p, mu, k, N^-1, or a coset or drain factor row staged in the read engine)
      - CONST_ERROR record, no retry
@@ -712,6 +712,15 @@ Errors and outcomes
      - No record for the running job, engine cleared as described above
    * - ``rst_n``
      - Everything cleared, fabric reset with it
+
+A lockstep restore resumes the job at the oldest uncommitted tile of its
+current pass, or at the start of the next pass when every tile of the
+current one has committed. Committed tiles and completed passes are not run
+again. A transpose tile whose staging reads were all answered before the
+mismatch, with no staging-side error, keeps its staged copy and is only
+moved and drained again. Tiles replayed by a restore count neither in
+``RETRIES`` and ``TILE_RETRIES`` nor against their ``RETRY_LIMIT``, and push
+no error record of their own.
 
 A cached twiddle table word with a single-bit error is written back after
 its first corrected read, and ``CORRECTED`` grows by one for it, with two

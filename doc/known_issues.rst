@@ -25,10 +25,6 @@ Failing tests
        of S1 output and factors, the move and the drain run one after
        another and add 15,658 cycles against the limit of 14,836. The same
        error in tbuf (seed 2) passes.
-   * - ``xpose_s2_lockstep_reread``
-     - A lockstep mismatch late in an S2 drain of a 2^15 job ends OK, but the
-       resync restarts the whole job from its descriptor, which adds 54,902
-       cycles against 14,836.
    * - ``ecc_stale_tile``
      - A stale cbuf word of tile 0 read by tile 2 (2^14 forward batch of
        three) ends OK and exact after one replay, but it is caught by the
@@ -60,11 +56,20 @@ Missed targets
        their 16 beats, because the memory interleaves the beats of every
        open read. Each AR waits three cycles at the release gate. The figure
        was 72,463 cycles before the tbuf write queues.
-   * - One detected error, ``make test`` (``fault_cost_transpose`` seed 1,
-       ``xpose_s2_lockstep_reread``)
+   * - One detected error, ``make test`` (``fault_cost_transpose`` seed 1)
      - 14,836 cycles
-     - 15,658 (S2 staging), 54,902 (lockstep resync)
+     - 15,658 (S2 staging)
      - See the failing tests above.
+   * - One lockstep mismatch in a row pass, latency 200, 10 % backpressure,
+       measured with the lockstep hook of ``fault_lockstep`` (no test in the
+       lists measures it yet)
+     - 14,836 cycles
+     - 8 x 2^14 batch with the flip at 30 %, 50 % and 75 % of the clean
+       job: 15,160, 12,995 and 17,210. 2^15 late in a drain of S1: 14,497,
+       of S3: 14,926
+     - The restore replays the draining tile from its fill, so it loses the
+       whole life of that tile (see "Features not built"). Every run ended
+       OK and exact with one LOCKSTEP record.
    * - Timing at 533 MHz, ``make synth-unit-<unit>``
      - no failing path
      - see the README
@@ -162,14 +167,19 @@ Features not built
     the port wires, after the request was compared leaves with the request.
     That window is the three cycles before the request is let out and any
     cycles it then waits for ready. The compare flags the upset two cycles
-    later and the job is restarted, but the access has reached memory.
+    later and the job is restored from its checkpoint, but the access has
+    reached memory. The restore writes only the uncommitted tiles again, so
+    a write that escaped onto a committed tile or onto the output of an
+    earlier pass is not repaired (a restart from the descriptor repaired
+    both).
   - A held write whose ID was upset is answered OKAY at the gate with that
     ID. No test upsets an ID.
-- A lockstep resync restarts the job from its kept descriptor, not from the
-  last committed tile, so it can cost up to a whole job. A restore from the
-  checkpoint needs a resume input in ``cpn_seq_tile``, ``cpn_seq_pass_xpose``,
-  ``cpn_seq_pass`` and ``cpn_rb``, reissue of diverged write bursts from the
-  buffer in ``cpn_wr``, and drain sums kept per burst in ``cpn_chk``.
+- A lockstep restore replays every uncommitted row tile (on-chip, S1 and S3)
+  from its fill. A row tile in its drain does not keep its buffer and check
+  result, which would need reissue of the diverged write bursts from the
+  buffer in ``cpn_wr`` and drain sums kept per burst in ``cpn_chk``. A
+  mismatch late in a drain therefore costs the tile's whole fill, compute and
+  drain again (see "Missed targets").
 - Transpose passes read 4 KB tile rows, but the T3 drain factors are read,
   and every pass writes, in 1 KB bursts.
 - cbuf can fold a tile parity into its SECDED tag, but the tile bits are not
@@ -201,6 +211,18 @@ Weaknesses
 - During a resync, a held read that the lockstep did not agree with is
   answered at the gate with zero data. A descriptor fetch answered that way
   has not been checked.
+- From a mismatch until the restore, ``cpn_rb`` takes no verdict and no
+  software error. A bad input, table entry or held constant reported in that
+  time is found again only because the replay reads it again. A transpose
+  tile is kept through a restore only when ``cpn_chk`` saw no staging-side
+  flag for its slot and no software error came during the hold. Whether its
+  staging was answered whole is counted in ``cpn_rb`` from the read engine's
+  chunk answers by slot.
+- A restore whose checkpoint lies at the end of an S1 or S3 pass, or of an
+  on-chip job, loads that pass's twiddle table once more before it moves on,
+  because the tile walker starts every row pass with its table.
+- No test restores a job more than once, restores in T0 or T3, or keeps a
+  transpose tile whose staging saw a flag.
 - Every AR and AW waits three cycles at the release gate, and four when
   requests come back to back.
 - A tbuf ECC error in a transpose pass flags every open tile, so the younger
@@ -267,7 +289,7 @@ Weaknesses
   of 2^9 to 2^13 points only: a job of whole 2^14 rows drains each chunk as
   its stage 13 lands and hangs there.
 - ``lockstep_addr_pass`` ends the decomposed job with a soft reset after the
-  write address divergence, so the job's restart from its descriptor is not
+  write address divergence, so the job's restore from its checkpoint is not
   run to its end in that case.
 - Several bound assertions written with the table write queues, the scrub,
   the drain queue, the release gate compare and the drain multiply discard

@@ -608,8 +608,7 @@ two cores. Known issues among them are reported by ``make regress``, and
        four minutes. These are the only tests of the transpose replay case of
        the design review.
    * - ``xpose_s2_lockstep_reread``
-     - The S2 lockstep case of the design review, a known issue, about
-       three minutes.
+     - The S2 lockstep case of the design review, about three minutes.
    * - ``fault_soak`` 2 and 11, ``fault_soak_bp``
      - Further soak seeds, a decomposed soak and the soak with backpressure.
        Seed 1 stays in CI.

@@ -77,14 +77,18 @@ The RTL is Verilog-2005, module prefix `cpn_`, top level `cpn_ntt`.
   before the tile is replayed. Corrections and uncorrectable words in the
   AXI engines' stores are counted and reported as ECC errors in the record.
 - Lockstep resync: after a mismatch the engine quiesces, clears both copies
-  of the sequencer and restarts the job from its descriptor, and the job's
-  record counts the replays and corrections of every run. Every AR and AW
+  of the sequencer and restores them from the rollback checkpoint, so the job
+  resumes at the oldest uncommitted tile of its pass. A transpose tile whose
+  staging was answered whole and clean keeps it and is only moved and
+  drained again. The job's record counts the replays and corrections of
+  every run. Every AR and AW
   waits three cycles at its port (four back to back) until the registered
   lockstep verdict agrees up to the cycle it was first offered in and the
   shadow has made the same request (ID, address, length, size, burst).
 
-A resync restarts the whole job, and the shadow of the AXI issue paths takes
-some of its inputs from the primary. These and every other gap are listed in
+A restore replays a draining row tile from its fill, and the shadow of the
+AXI issue paths takes some of its inputs from the primary. These and every
+other gap are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Using it
@@ -130,8 +134,8 @@ are named only in [tools/](tools/README.rst), which also gives their versions.
 | Array time of one 2^14-point tile | 7,168 cycles | stages run at 512 cycles each, 16,894 cycles from doorbell to record for a lone tile | `make test` (`unit agen`, `perf_tile`) |
 | Eight 2^14-point forward NTTs, latency 200, 10 % backpressure | 63,078 cycles | 68,371 cycles (missed): 57,344 compute, 3,619 waiting for fill chunks, 4,192 draining the last tile, 1,179 waiting for twiddle entries, 1,500 with the read slot held for a fill or drain | `make test` (`perf_batch8`) |
 | Step 2 read efficiency, 2^16 forward, latency 200, 10 % backpressure | 85 % | 89.5 % (4,094 KB in 36,582 cycles) | `make test` (`perf_step2`) |
-| Cycles added by one detected error, on-chip job | 14,836 | 8,436 for one read error in `fault_cost`; 4,715 for a DECERR on a late source burst of a one-tile job; 4,952 for a DECERR on R and 11,680 for a forced lane result in `fault_soak` seed 1 | `make test` (`fault_cost`, `rollback_cost_late_read`, `fault_soak` seed 1) |
-| Cycles added by one detected error, decomposed job | 14,836 | 6,984 (S1 cbuf), 9,463 (S3 cbuf), 12,862 (S2 tbuf), 12,814 (T0 tbuf); 15,658 (S2 staging) and 54,902 (a lockstep resync in S2) missed, all measured before this round's changes (`make regress` was not run on this tree) | `make regress` (`fault_cost_ntt_pass`, `fault_cost_transpose`, `xpose_replay_overrun`, `xpose_s2_lockstep_reread`) |
+| Cycles added by one detected error, on-chip job | 14,836 | 8,436 for one read error in `fault_cost`; 4,715 for a DECERR on a late source burst of a one-tile job; 4,952 for a DECERR on R and 11,680 for a forced lane result in `fault_soak` seed 1; a lockstep restore in a batch of eight 2^14 tiles adds 12,995 to 17,210 (missed, measured with the lockstep hook outside the test lists) | `make test` (`fault_cost`, `rollback_cost_late_read`, `fault_soak` seed 1) |
+| Cycles added by one detected error, decomposed job | 14,836 | 6,984 (S1 cbuf), 9,463 (S3 cbuf), 12,862 (S2 tbuf), 12,814 (T0 tbuf) and 15,658 (S2 staging, missed), measured before this round's changes (`make regress` was not run on this tree); a lockstep restore late in a drain adds 8,432 in S2, 14,497 in S1 and 14,926 in S3 (missed; S1 and S3 measured with the lockstep hook outside the test lists) | `make regress` (`fault_cost_ntt_pass`, `fault_cost_transpose`, `xpose_replay_overrun`, `xpose_s2_lockstep_reread`) |
 | Residue check coverage of stuck-at faults, 64-bit lane | 99 % | 100.00 % on a sample of 2,000 of 289,468 faults, both primes (full list not graded) | `make fault-grade FAULT_SAMPLE=2000` |
 | Line and branch coverage of the RTL | 90 % | 95.2 % of lines and 91.7 % of branches on the tree before this round's RTL changes (not run again since), with `decomp_smoke` beside seven short tests; outside `make ci` (about 14 minutes on two cores) | `make coverage` |
 | Decomposed pass addresses, 2^15, 2^16, 2^27 and 2^28 | every burst as specified | 225,280 bursts checked | `make test` (`unit addr`) |
