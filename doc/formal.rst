@@ -294,7 +294,10 @@ registers only because Yosys samples clocked assertions through a flop.
 jobs one task at a time on the second. It took 330 s of wall clock and 175 s
 of processor time (user and system) while the shared 8-core machine ran at a
 load average of about 45, so the processor time is the better guide to an
-idle 2-core machine.
+idle 2-core machine. That run predates the checkpoint properties of the
+commit gating proof. Run alone on the shared machine, the proof took 233 s of
+processor time before them and 331 s with them (``make formal`` as a whole
+was not run again).
 
 The testbenches ran with seeds 1 and 2:
 
