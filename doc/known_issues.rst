@@ -29,13 +29,6 @@ Failing tests
      - Every two-bit cbuf flip during S2 staging lands on a word that is not
        read before it is flipped back or overwritten, so the fault never
        reaches the engine.
-   * - ``xpose_s2_lockstep_reread``
-     - A lockstep mismatch late in an S2 drain of a 2^15 job ends OK, but the
-       resync restarts the whole job from its descriptor, which adds 54,991
-       cycles against 14,836 (54,902 in an earlier run). The job also pushes
-       two LOCKSTEP error records where one is expected, one with ``PASS`` 0
-       and ``RETRY`` 1 and one for tile 0 of S2 (``PASS`` 3, ``RETRY`` 0),
-       and its record counts one retry.
    * - ``lockstep_cost_batch``
      - A lockstep mismatch while tile 4 or 5 of an 8 x 2^14 forward batch
        computes (latency 200) ends OK and exact, but the resync restarts the
@@ -104,6 +97,16 @@ Missed targets
      - 54,991 (lockstep resync in S2), 38,115 (tile 4 of a batch), 21,747
        (S1), 68,152 (S3)
      - See the failing tests above.
+   * - One lockstep mismatch in a row pass, latency 200, 10 % backpressure,
+       measured with the lockstep hook of ``fault_lockstep`` (no test in the
+       lists measures it yet)
+     - 14,836 cycles
+     - 8 x 2^14 batch with the flip at 30 %, 50 % and 75 % of the clean
+       job: 15,160, 12,995 and 17,210. 2^15 late in a drain of S1: 14,497,
+       of S3: 14,926
+     - The restore replays the draining tile from its fill, so it loses the
+       whole life of that tile (see "Features not built"). Every run ended
+       OK and exact with one LOCKSTEP record.
    * - Timing at 533 MHz, ``make synth-unit-<unit>``
      - no failing path
      - see the README
@@ -211,15 +214,19 @@ Features not built
     the port wires, after the request was compared leaves with the request.
     That window is the three cycles before the request is let out and any
     cycles it then waits for ready. The compare flags the upset two cycles
-    later and the job is restarted, but the access has reached memory.
+    later and the job is restored from its checkpoint, but the access has
+    reached memory. The restore writes only the uncommitted tiles again, so
+    a write that escaped onto a committed tile or onto the output of an
+    earlier pass is not repaired (a restart from the descriptor repaired
+    both).
   - A held write whose ID was upset is answered OKAY at the gate with that
     ID. No test upsets an ID.
-- A lockstep resync restarts the job from its kept descriptor, not from the
-  last committed tile, so it can cost up to a whole job
-  (``lockstep_cost_batch``, ``lockstep_cost_pass``). A restore from the
-  checkpoint needs a resume input in ``cpn_seq_tile``, ``cpn_seq_pass_xpose``,
-  ``cpn_seq_pass`` and ``cpn_rb``, reissue of diverged write bursts from the
-  buffer in ``cpn_wr``, and drain sums kept per burst in ``cpn_chk``.
+- A lockstep restore replays every uncommitted row tile (on-chip, S1 and S3)
+  from its fill. A row tile in its drain does not keep its buffer and check
+  result, which would need reissue of the diverged write bursts from the
+  buffer in ``cpn_wr`` and drain sums kept per burst in ``cpn_chk``. A
+  mismatch late in a drain therefore costs the tile's whole fill, compute and
+  drain again (see "Missed targets").
 - Transpose passes read their elements and factors, the T3 drain factors
   included, in 4 KB tile rows, but every pass still writes in 1 KB bursts.
   A 4 KB write needs the write engine's buffers, its drain multiply's factor
@@ -272,6 +279,18 @@ Weaknesses
   factor rows in order, and we think the cause is that the memory model
   interleaves the beats of every open read, so the last 1 KB row of a 4 KB
   read lands long after its first.
+- From a mismatch until the restore, ``cpn_rb`` takes no verdict and no
+  software error. A bad input, table entry or held constant reported in that
+  time is found again only because the replay reads it again. A transpose
+  tile is kept through a restore only when ``cpn_chk`` saw no staging-side
+  flag for its slot and no software error came during the hold. Whether its
+  staging was answered whole is counted in ``cpn_rb`` from the read engine's
+  chunk answers by slot.
+- A restore whose checkpoint lies at the end of an S1 or S3 pass, or of an
+  on-chip job, loads that pass's twiddle table once more before it moves on,
+  because the tile walker starts every row pass with its table.
+- No test restores a job more than once, restores in T0 or T3, or keeps a
+  transpose tile whose staging saw a flag.
 - Every AR and AW waits three cycles at the release gate, and four when
   requests come back to back.
 - A tbuf ECC error in a transpose pass flags every open tile, so the younger

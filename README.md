@@ -78,14 +78,18 @@ The RTL is Verilog-2005, module prefix `cpn_`, top level `cpn_ntt`.
   before the tile is replayed. Corrections and uncorrectable words in the
   AXI engines' stores are counted and reported as ECC errors in the record.
 - Lockstep resync: after a mismatch the engine quiesces, clears both copies
-  of the sequencer and restarts the job from its descriptor, and the job's
-  record counts the replays and corrections of every run. Every AR and AW
+  of the sequencer and restores them from the rollback checkpoint, so the job
+  resumes at the oldest uncommitted tile of its pass. A transpose tile whose
+  staging was answered whole and clean keeps it and is only moved and
+  drained again. The job's record counts the replays and corrections of
+  every run. Every AR and AW
   waits three cycles at its port (four back to back) until the registered
   lockstep verdict agrees up to the cycle it was first offered in and the
   shadow has made the same request (ID, address, length, size, burst).
 
-A resync restarts the whole job, and the shadow of the AXI issue paths takes
-some of its inputs from the primary. These and every other gap are listed in
+A restore replays a draining row tile from its fill, and the shadow of the
+AXI issue paths takes some of its inputs from the primary. These and every
+other gap are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Using it
