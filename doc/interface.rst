@@ -703,7 +703,7 @@ Errors and outcomes
    * - BRESP SLVERR or DECERR
      - The burst is written again from the buffer
    * - Lockstep mismatch
-     - Bursts finished, both sequencer copies cleared and restored from the last checkpoint, every uncommitted tile replayed (see below), one LOCKSTEP error record whose ``RETRY`` counts the restores of the job
+     - Bursts finished, both sequencer copies cleared and restored from the last checkpoint, every uncommitted tile replayed (see below), one LOCKSTEP error record whose ``PASS`` and ``TILE`` name the tile the job resumes at and whose ``RETRY`` counts the restores of the job
    * - Lockstep mismatch after ``RETRY_LIMIT`` restores of the job
      - RETRY_LIMIT record
    * - Held constant check failure (p, mu, k, N^-1, or a coset or drain factor row staged in the read engine)

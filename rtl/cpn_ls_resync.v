@@ -98,6 +98,8 @@ module cpn_ls_resync #(
   reg abort_pend_q;
   reg job_resync_q;
   reg [1:0] record_pend_q;  // LOCKSTEP records not yet pushed
+  reg [3:0] record_pass_q;  // checkpoint at the mismatch
+  reg [31:0] record_tile_q;
 
   wire active = (state != RS_IDLE) & (state != RS_SPENT);
   wire restart = (state == RS_RESTART);
@@ -268,6 +270,16 @@ module cpn_ls_resync #(
   assign end_corrected = corrected_q + seq_end_corrected;
 
   // ERROR RECORDS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_pass_q <= 4'd0;
+      record_tile_q <= 32'd0;
+    end else if (start) begin
+      record_pass_q <= ckpt_pass;
+      record_tile_q <= ckpt_tile;
+    end
+  end
+
   // The restored job clears the window's records and flags, so the resync
   // keeps its own LOCKSTEP flag and pushes its record between those of cpn_rb.
   reg [CPN_ER_W-1:0] record;
@@ -276,6 +288,8 @@ module cpn_ls_resync #(
     record[CPN_E_TAG_LSB+:16] = job_tag;
     record[CPN_E_INDEX_LSB+:32] = job_number;
     record[CPN_E_KIND_LSB+:4] = CPN_EF_LOCKSTEP[3:0];
+    record[CPN_E_PASS_LSB+:4] = record_pass_q;
+    record[CPN_E_TILE_LSB+:32] = record_tile_q;
     record[CPN_E_RETRY_LSB+:8] = {4'd0, count_q};
   end
 
