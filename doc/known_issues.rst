@@ -30,28 +30,14 @@ Failing tests
        read before it is flipped back or overwritten, so the fault never
        reaches the engine.
    * - ``lockstep_cost_batch``
-     - A lockstep mismatch while tile 4 or 5 of an 8 x 2^14 forward batch
-       computes (latency 200) ends OK and exact, but the resync restarts the
-       job from its descriptor. Seed 1 (shadow output bit 8 flipped 2,255
-       cycles after tile 3's first drain write, in tile 4) adds 38,115 cycles
-       against the limit of 14,836. Seed 2 (``+SIDE=1``, primary sequencer
-       state bit 2 flipped at cycle 107,541, 6,344 cycles after tile 3's
-       first drain write) fails ``drain_after_final`` of ``cpn_seq_sva`` in
-       both the primary and the shadow from cycle 118,628 on, after the
-       restart, and the simulator stops at its tenth error. Seed 3
-       (``+SIDE=1``, state bit 1, 1,373 cycles after tile 3's first drain
-       write) ends OK and exact with 37,001 cycles added.
-   * - ``lockstep_cost_pass``
-     - A lockstep mismatch (shadow output bit 8) in S1 (seed 1, 308 KB into
-       the pass) or S3 (seed 2) of a 2^15 forward job ends OK and exact, but
-       the restart from the descriptor adds 21,747 and 68,152 cycles against
-       14,836, and the LOCKSTEP error record carries ``PASS`` 0 (on-chip
-       job) where the pass was S1 (2) or S3 (4).
-   * - ``lockstep_addr_pass_end``
-     - The write address flip in T0 of a 2^15 job, run to its end, ends OK
-       and exact and the flipped burst never reaches AW, but the LOCKSTEP
-       error record (tag 9003, index 0) carries ``PASS`` 0 where the
-       flipped burst was a T0 write (1).
+     - A lockstep mismatch while tile 4 of an 8 x 2^14 forward batch
+       computes (latency 200) ends OK and exact, but the restore replays the
+       draining tile from its fill (see "Features not built"). Seed 1 adds
+       16,516 cycles and seed 3 (``+SIDE=1``, primary sequencer state bit 1)
+       15,368 against the limit of 14,836. Seed 2 (``+SIDE=1``, primary
+       sequencer state bit 2) fails ``drain_after_final`` of
+       ``cpn_seq_sva`` in both the primary and the shadow after the restore,
+       and the simulator stops at its tenth error.
    * - ``lockstep_fetch_gate``
      - The second descriptor's fetch, upset in the primary's port issuer
        (address bit 42) while job 0 runs, is held at the release gate and
@@ -91,11 +77,9 @@ Missed targets
        their 16 beats, because the memory interleaves the beats of every
        open read. Each AR waits three cycles at the release gate. The figure
        was 72,463 cycles before the tbuf write queues.
-   * - One detected error, ``make regress`` (``xpose_s2_lockstep_reread``,
-       ``lockstep_cost_batch``, ``lockstep_cost_pass``)
+   * - One detected error, ``make regress`` (``lockstep_cost_batch``)
      - 14,836 cycles
-     - 54,991 (lockstep resync in S2), 38,115 (tile 4 of a batch), 21,747
-       (S1), 68,152 (S3)
+     - 16,516 and 15,368 (lockstep restore in tile 4 of a batch)
      - See the failing tests above.
    * - One lockstep mismatch in a row pass, latency 200, 10 % backpressure,
        measured with the lockstep hook of ``fault_lockstep`` (no test in the
@@ -262,13 +246,13 @@ Weaknesses
 - During a resync, a held read that the lockstep did not agree with is
   answered at the gate with zero data. A descriptor fetch answered that way
   is run as a descriptor of zeros (``lockstep_fetch_gate`` above).
-- The specification gives no ``TILE`` for a LOCKSTEP error record, and its
-  ``RETRY`` "counts the restarts": the engine writes 1 for the first
-  restart, while the first record of a replayed tile has ``RETRY`` 0. The
-  tests check the tag, kind, pass, index and ``FINAL`` of a LOCKSTEP record
-  and print its tile and retry. Where a mismatch meets the fetch of the next
-  descriptor, the specification does not say which job's record it is, so
-  ``lockstep_fetch_gate`` takes either, with the other job clean.
+- A LOCKSTEP error record counts restores in ``RETRY``, so the first has 1,
+  while the first record of a replayed tile has 0. Its ``PASS`` and ``TILE``
+  name the tile the job resumes at. The tests check the tag, kind, pass,
+  index and ``FINAL`` of a LOCKSTEP record and print its tile and retry.
+  Where a mismatch meets the fetch of the next descriptor, the specification
+  does not say which job's record it is, so ``lockstep_fetch_gate`` takes
+  either, with the other job clean.
 - The burst shape check tells passes apart by area only. Reads of the
   twiddle table and of forward coset factors, for which the specification
   gives no shape, are checked only for page crossing.
