@@ -53,6 +53,16 @@ Failing tests
        writes, every tile row is read in one burst of 64 beats, but T0, S2
        and T3 write 3,072 bursts of 16 beats. The data is exact.
 
+   * - ``ecc_single``
+     - The third job reads 29 upset cbuf words once each, and its record
+       gives 28 corrections where the specification counts every read of an
+       upset word. cbuf reports one correction an access (an OR over its 32
+       words), so we think two of the words now meet in one access, which
+       the trace does not confirm yet. The same flips passed before the lane
+       arbiter issued a cycle ahead, which moved the reads. A count of the
+       corrected words of an access must reach the correction backlog of
+       ``cpn_chk``, whose bounds assume at most 15 events a cycle.
+
 Missed targets
 --------------
 
