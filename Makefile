@@ -68,7 +68,8 @@ ci:
 	declare -A share=($(foreach step,$(CI_STEPS),[$(step)]=$(CI_SHARE_$(step)))); \
 	status=0; total=0; processor=0; \
 	for step in $(CI_STEPS); do \
-	    { time $(MAKE) --no-print-directory $$step 2>&1 | tee $(BUILD)/ci/$$step.log; } \
+	    { time $(MAKE) --no-print-directory $$step MUTANT_BASELINE=$(BUILD)/test/results.json 2>&1 \
+	        | tee $(BUILD)/ci/$$step.log; } \
 	        2> $(BUILD)/ci/$$step.time || { status=1; echo "make $$step FAILED"; }; \
 	    read wall user system < <(tail -n 1 $(BUILD)/ci/$$step.time); \
 	    total=$$(( total + wall )); processor=$$(( processor + user + system )); \
@@ -155,6 +156,7 @@ MUTANT_TABLE ?= dv/mutants/table.md
 mutants:
 	@$(PYTHON) scripts/mutants.py --table $(MUTANT_TABLE) --out $(BUILD)/mutants \
 	    --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --log-limit $(TEST_LOG_MB) \
+	    $(if $(MUTANT_BASELINE),--baseline-results $(MUTANT_BASELINE)) \
 	    -- --sim-build '$(SIM_BUILD)' \
 	    --sim-run '$(SIM_RUN)' --random-state '$(SIM_RANDOM_STATE)'
 

@@ -1038,7 +1038,11 @@ the testbench between them, which it does not have.
 ``make mutants`` runs each row on its own copy of the tree. A row runs the
 seeds of its test in order and stops at the first that fails, and each seed
 first runs once on the unchanged tree, shared by every row that needs it.
-Rows run in parallel with ``JOBS``.
+Rows run in parallel with ``JOBS``. In ``make ci`` a seed that passed in the
+test step of the same run serves as its own baseline, because both steps run
+on the same tree. The results of that step are used only when they are newer
+than every file under ``rtl``, ``dv``, ``formal`` and ``tools``, and
+``make mutants`` on its own runs every baseline.
 
 Line and branch coverage
 ------------------------

@@ -97,10 +97,10 @@ class Baseline:
     """Each seed that a mutant runs must first pass on the unchanged tree, or no kill
     would mean anything. A seed runs once, whichever row asks for it first."""
 
-    def __init__(self, root, out, args, runner_args):
+    def __init__(self, root, out, args, runner_args, passed=()):
         self.root, self.out, self.args, self.runner_args = root, out, args, runner_args
         self.lock = threading.Lock()
-        self.runs = {}
+        self.runs = {run: [threading.Lock(), ("pass", "")] for run in passed}
 
     def __call__(self, run):
         with self.lock:
@@ -111,6 +111,25 @@ class Baseline:
                 entry[1] = run_test(self.root, run, work, self.args, self.runner_args)
                 print(f"baseline {run}: {entry[1][0]} {entry[1][1]}".rstrip(), flush=True)
         return entry[1]
+
+
+def earlier_passes(root, path):
+    """Runs that passed in a test step on this very tree. The results must be newer than
+    every file of the tree that a run reads, or they are not used."""
+    if not path:
+        return set()
+    results = Path(path)
+    if not results.exists():
+        print(f"{path} is missing, so every baseline runs here")
+        return set()
+    made = results.stat().st_mtime
+    sources = [file for folder in ("rtl", "dv", "formal", "tools") if (root / folder).exists()
+               for file in (root / folder).rglob("*") if file.is_file()]
+    if any(file.stat().st_mtime > made for file in sources):
+        print(f"{path} is older than the tree, so every baseline runs here")
+        return set()
+    return {f"{outcome['name']}:{outcome['seed']}" for outcome in json.loads(results.read_text())
+            if outcome["status"] == "pass"}
 
 
 def prune(tree, test):
@@ -192,6 +211,8 @@ def main():
     parser.add_argument("--timeout", type=float, default=900.0)
     parser.add_argument("--log-limit", type=float, default=4.0, help="MB of log a run")
     parser.add_argument("--root", default=".")
+    parser.add_argument("--baseline-results", default="",
+                        help="results.json of a test step on this tree; its passes count as baselines")
     parser.add_argument("runner_args", nargs=argparse.REMAINDER)
     args = parser.parse_args()
     runner_args = [word for word in args.runner_args if word != "--"]
@@ -229,7 +250,10 @@ def main():
         seeds.setdefault(test.name, []).append(test.seed)
 
     # ROWS
-    baseline = Baseline(root, out, args, runner_args)
+    passed = earlier_passes(root, args.baseline_results)
+    if passed:
+        print(f"{len(passed)} runs passed in {args.baseline_results} on this tree and serve as baselines")
+    baseline = Baseline(root, out, args, runner_args, passed)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         runs = [pool.submit(run_mutant, row, root, out, seeds, baseline, args, runner_args)
                 for row in interleave(active)]
