@@ -703,7 +703,7 @@ Errors and outcomes
    * - BRESP SLVERR or DECERR
      - The burst is written again from the buffer
    * - Lockstep mismatch
-     - Bursts finished, both sequencer copies cleared and restored from the last checkpoint, every uncommitted tile replayed (see below), one LOCKSTEP error record whose ``RETRY`` counts the restores of the job
+     - Bursts finished, both sequencer copies cleared and restored from the last checkpoint with every uncommitted tile replayed, or restarted from the descriptor for a mismatch in a port request (see below), one LOCKSTEP error record whose ``RETRY`` counts the restores of the job
    * - Lockstep mismatch after ``RETRY_LIMIT`` restores of the job
      - RETRY_LIMIT record
    * - Held constant check failure (p, mu, k, N^-1, or a coset or drain factor row staged in the read engine)
@@ -725,6 +725,17 @@ mismatch, with no staging-side error, keeps its staged copy and is only
 moved and drained again. Tiles replayed by a restore count neither in
 ``RETRIES`` and ``TILE_RETRIES`` nor against their ``RETRY_LIMIT``, and push
 no error record of their own.
+
+A mismatch whose first difference lies in an AR or AW request of a port
+(valid, ID, address, length, size or burst) restarts the job from its
+descriptor instead, and every pass is run again. The request compare is
+registered, so a request upset after its compare may already have left the
+port, and its write may have landed on a committed tile or on the output of
+an earlier pass. The restart counts as a restore in ``RETRY``.
+
+A descriptor fetch or completion record write that is outstanding during a
+resync is made again once the resync is over, because the release gate may
+have answered it without reaching memory.
 
 A cached twiddle table word with a single-bit error is written back after
 its first corrected read, and ``CORRECTED`` grows by one for it, with two

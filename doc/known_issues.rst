@@ -52,14 +52,6 @@ Failing tests
        and exact and the flipped burst never reaches AW, but the LOCKSTEP
        error record (tag 9003, index 0) carries ``PASS`` 0 where the
        flipped burst was a T0 write (1).
-   * - ``lockstep_fetch_gate``
-     - The second descriptor's fetch, upset in the primary's port issuer
-       (address bit 42) while job 0 runs, is held at the release gate and
-       answered there with zero data during the resync. The engine then runs
-       that zero descriptor: job 1 (inverse coset 2 x 2^11) ends BAD_DESC
-       with tag 0 and flags 0x1000, with a final DESC error record for index
-       1, instead of OK with its own tag, and is never run. Job 0 restarts
-       and ends OK and exact with its LOCKSTEP record.
    * - ``decomp_smoke`` seed 2
      - The transpose passes do not write whole 4 KB tile rows yet (see
        "Features not built"). With every base on a 4 KB page and
@@ -214,11 +206,14 @@ Features not built
     the port wires, after the request was compared leaves with the request.
     That window is the three cycles before the request is let out and any
     cycles it then waits for ready. The compare flags the upset two cycles
-    later and the job is restored from its checkpoint, but the access has
-    reached memory. The restore writes only the uncommitted tiles again, so
-    a write that escaped onto a committed tile or onto the output of an
-    earlier pass is not repaired (a restart from the descriptor repaired
-    both).
+    later, and because the first difference lies in a port request the job
+    is restarted from its descriptor, which writes every pass again
+    (``lockstep_escaped_write``). The choice is coarse: every mismatch
+    that first shows in a port request restarts the job, also an upset
+    request that the gate held back, so such a mismatch late in a long job
+    costs the whole run so far, well over the one-error limit. An upset of
+    an AR or AW that waits for ready also changes it while it is offered,
+    which breaks the AXI rule that a request is stable until taken.
   - A held write whose ID was upset is answered OKAY at the gate with that
     ID. No test upsets an ID.
 - A lockstep restore replays every uncommitted row tile (on-chip, S1 and S3)
@@ -260,8 +255,13 @@ Weaknesses
   tile is flagged and drained again on replay, so memory holds the wrong
   word until then.
 - During a resync, a held read that the lockstep did not agree with is
-  answered at the gate with zero data. A descriptor fetch answered that way
-  is run as a descriptor of zeros (``lockstep_fetch_gate`` above).
+  answered at the gate with zero data, and a held write is dropped and
+  answered OKAY. A descriptor fetch outstanding while a mismatch stands, and
+  a completion record write outstanding during a resync, are made again
+  afterwards. A record write of the job before that is held while the next
+  job is over its ``RETRY_LIMIT`` (the mismatch then stands until that job's
+  record is taken) is still dropped, so the record is lost while ``DONE`` is
+  set. This was found by reading the RTL and no test reaches it.
 - The specification gives no ``TILE`` for a LOCKSTEP error record, and its
   ``RETRY`` "counts the restarts": the engine writes 1 for the first
   restart, while the first record of a replayed tile has ``RETRY`` 0. The

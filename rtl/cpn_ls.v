@@ -20,6 +20,7 @@ module cpn_ls #(
 
     input  wire clear,
     output wire mismatch,
+    output wire mismatch_req,  // the first difference lay in a port request
     output wire agree,     // no difference up to the primary's cycle three back
     output wire [3:0] req_match  // the shadow made the primary's request of three cycles back
 );
@@ -32,6 +33,8 @@ module cpn_ls #(
   // each valid, ID, address, length, size and burst, with the fields zero
   // when it is not valid
   localparam integer PORT_REQ_W = 66;
+  localparam integer REQ_CHUNKS = 4 * PORT_REQ_W / 32;  // chunks holding port requests alone
+  localparam integer REQ_TAIL_W = 4 * PORT_REQ_W - 32 * REQ_CHUNKS;
 
   // OUTPUT DELAY LINE
   reg [OUT_W-1:0] out_d1_q;
@@ -704,22 +707,33 @@ module cpn_ls #(
     for (c = 0; c < CHUNKS; c = c + 1) chunk_diff[c] = |difference[32*c+:32];
   end
 
+  wire req_tail_diff;  // set in REQUEST COMPARE
+  wire req_diff;
+  reg  req_tail_diff_q;
+  reg  mismatch_req_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chunk_diff_q <= {CHUNKS{1'b0}};
       settle_q <= {SETTLE{1'b1}};
       mismatch_q <= 1'b0;
       agree_q <= 1'b0;
+      req_tail_diff_q <= 1'b0;
+      mismatch_req_q <= 1'b0;
     end else begin
       settle_q <= {settle_q[SETTLE-2:0], clear};
       agree_q <= ~settling & ~mismatch_q & ~(|chunk_diff_q) & ~(|chunk_diff);
       chunk_diff_q <= {CHUNKS{~settling}} & chunk_diff;
+      req_tail_diff_q <= ~settling & req_tail_diff;
       if (clear) mismatch_q <= 1'b0;
       else if (|chunk_diff_q) mismatch_q <= 1'b1;
+      if (clear) mismatch_req_q <= 1'b0;
+      else if (!mismatch_q) mismatch_req_q <= req_diff;
     end
   end
 
   assign mismatch = mismatch_q;
+  assign mismatch_req = mismatch_req_q;
 
   // RELEASE GATE
   // The verdict takes the compare of the current cycle before it is combined
@@ -749,9 +763,16 @@ module cpn_ls #(
         end
       end
       assign req_match = req_match_q;
+
+      // The port requests fill the lowest chunks and part of the next, whose
+      // request bits are compared on their own.
+      assign req_tail_diff = |difference[32*REQ_CHUNKS+:REQ_TAIL_W];
+      assign req_diff = (|chunk_diff_q[REQ_CHUNKS-1:0]) | req_tail_diff_q;
     end else begin : g_no_req
       // without the requests in pri_out the gates rely on agree alone
       assign req_match = 4'b1111;
+      assign req_tail_diff = 1'b0;
+      assign req_diff = 1'b0;
     end
   endgenerate
 

@@ -1,4 +1,4 @@
-// Lockstep resync: quiesce on a mismatch, clear both sequencers and restore the job from its checkpoint.
+// Lockstep resync: quiesce on a mismatch, clear both sequencers and restore or restart the job.
 module cpn_ls_resync #(
     parameter integer WORD_W = 256,
     parameter integer SETTLE = 64    // cycles for results still in the lanes
@@ -8,6 +8,7 @@ module cpn_ls_resync #(
 
     input wire [3:0] retry_limit,
     input wire       mismatch,
+    input wire       mismatch_req, // the mismatch lay in a port request
 
     // control from the register block
     input  wire ctrl_abort,
@@ -97,6 +98,7 @@ module cpn_ls_resync #(
   reg [3:0] count_q;  // resyncs of the running job
   reg abort_pend_q;
   reg job_resync_q;
+  reg whole_q;  // the last resync restarts the job from its descriptor
   reg [1:0] record_pend_q;  // LOCKSTEP records not yet pushed
 
   wire active = (state != RS_IDLE) & (state != RS_SPENT);
@@ -118,6 +120,7 @@ module cpn_ls_resync #(
       count_q <= 4'd0;
       abort_pend_q <= 1'b0;
       job_resync_q <= 1'b0;
+      whole_q <= 1'b0;
       record_pend_q <= 2'd0;
     end else if (eng_clear) begin
       state <= RS_IDLE;
@@ -125,6 +128,7 @@ module cpn_ls_resync #(
       count_q <= 4'd0;
       abort_pend_q <= 1'b0;
       job_resync_q <= 1'b0;
+      whole_q <= 1'b0;
       record_pend_q <= 2'd0;
     end else begin
       record_pend_q <= record_pend_q + {1'b0, start} - {1'b0, record_emit};
@@ -134,6 +138,7 @@ module cpn_ls_resync #(
         job_open_q <= 1'b1;
         count_q <= 4'd0;
         job_resync_q <= 1'b0;
+        whole_q <= 1'b0;
       end else if (end_take) begin
         job_open_q   <= 1'b0;
         job_resync_q <= 1'b0;
@@ -149,6 +154,7 @@ module cpn_ls_resync #(
             state <= RS_QUIESCE;
             count_q <= count_q + 4'd1;
             job_resync_q <= 1'b1;
+            whole_q <= mismatch_req;
           end else if (mismatch) begin
             state <= job_open_q ? RS_SPENT : RS_CLEAR;
           end
@@ -242,12 +248,17 @@ module cpn_ls_resync #(
   // The restored job begins at the checkpoint of cpn_rb, or at its first pass
   // when no tile was issued. A job taken in the cycle of a mismatch that found
   // none open is restarted, because the checkpoint still belongs to the job before.
+  //
+  // A mismatch in a port request restarts the job from its descriptor instead.
+  // The compare is registered, so an AR or AW upset after its compare has
+  // already left the gate, and its write may have landed on a committed tile
+  // or an earlier pass's output, which only a full run writes again.
   assign job_ready = seq_job_ready & ~active;
-  assign seq_job_resume = restart & ckpt_valid & job_resync_q;
+  assign seq_job_resume = restart & ckpt_valid & job_resync_q & ~whole_q;
   assign seq_job_resume_pass = ckpt_pass;
   assign seq_job_resume_tile = ckpt_tile;
   assign seq_job_resume_keep = ckpt_staged;
-  assign ckpt_keep = job_resync_q;
+  assign ckpt_keep = job_resync_q & ~whole_q;
   assign ckpt_hold = start | active;
   assign seq_job_valid = restart | (job_valid & ~active);
   assign seq_job_desc = restart ? desc_q : job_desc;

@@ -460,6 +460,7 @@ module cpn_ntt (
   wire wr_retry_valid;
   wire [1:0] wr_retry_slot;
   wire ls_mismatch;
+  wire ls_mismatch_req;
   wire ls_clear;
 
   // REGISTERS
@@ -491,6 +492,8 @@ module cpn_ntt (
       .eng_halt(eng_halt),
       .eng_clear(eng_clear),
       .eng_idle(eng_idle),
+      .ls_mismatch(ls_mismatch),
+      .ls_resync(rs_busy),
       .retry_limit(retry_limit),
       .ctx_written(ctx_written),
       .df_req_valid(df_req_valid),
@@ -1579,6 +1582,7 @@ module cpn_ntt (
       .pri_out(ls_pri_out),
       .clear(ls_clear),
       .mismatch(ls_mismatch),
+      .mismatch_req(ls_mismatch_req),
       .agree(ls_agree),
       .req_match(ls_req_match)
   );
@@ -1590,6 +1594,7 @@ module cpn_ntt (
       .rst_n(rst_n),
       .retry_limit(retry_limit),
       .mismatch(ls_mismatch),
+      .mismatch_req(ls_mismatch_req),
       .ctrl_abort(ctrl_abort),
       .eng_halt(eng_halt),
       .eng_clear(eng_clear),

@@ -35,10 +35,12 @@ module cpn_reg (
     output wire irq_error,
 
     // engine control
-    output wire       ctrl_abort,  // one-cycle request
-    output wire       eng_halt,    // stop taking new work
-    output wire       eng_clear,   // synchronous clear of engine state
-    input  wire       eng_idle,    // no job and no burst outstanding
+    output wire       ctrl_abort,   // one-cycle request
+    output wire       eng_halt,     // stop taking new work
+    output wire       eng_clear,    // synchronous clear of engine state
+    input  wire       eng_idle,     // no job and no burst outstanding
+    input  wire       ls_mismatch,  // held reads may be answered with zeros at the gate
+    input  wire       ls_resync,    // held writes may be dropped at the gate
     output wire [3:0] retry_limit,
 
     // context writes, to the twiddle table cache
@@ -410,6 +412,7 @@ module cpn_reg (
       .clear(clear_q),
       .enable(enable_q),
       .halt(resetting_q),
+      .resync(ls_mismatch),
       .ring_base(dring_base),
       .ring_mask(dring_mask),
       .ring_tail(dring_tail_q),
@@ -476,6 +479,7 @@ module cpn_reg (
       .rst_n(rst_n),
       .clear(clear_q),
       .halt(resetting_q),
+      .resync(ls_resync),
       .ring_base(cring_base),
       .ring_mask(cring_mask),
       .ring_head(cring_head_q),

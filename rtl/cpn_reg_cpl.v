@@ -5,6 +5,7 @@ module cpn_reg_cpl (
 
     input wire clear,
     input wire halt,
+    input wire resync,  // held writes may be dropped at the release gate
     input wire [47:0] ring_base,
     input wire [15:0] ring_mask,
     input wire [15:0] ring_head,  // software consumer index
@@ -76,6 +77,7 @@ module cpn_reg_cpl (
   reg done_q;
   reg written_q;
   reg job_ok_q;
+  reg void_q;  // the write overlapped a resync and may have been dropped
 
   wire [15:0] tail_next = (tail_q + 16'd1) & ring_mask;
   wire full = (tail_next == (ring_head & ring_mask));
@@ -136,6 +138,7 @@ module cpn_reg_cpl (
       done_q <= 1'b0;
       written_q <= 1'b0;
       job_ok_q <= 1'b0;
+      void_q <= 1'b0;
     end else if (clear) begin
       state_q <= C_IDLE;
       tail_q <= 16'd0;
@@ -143,6 +146,7 @@ module cpn_reg_cpl (
       done_q <= 1'b0;
       written_q <= 1'b0;
       job_ok_q <= 1'b0;
+      void_q <= 1'b0;
     end else begin
       // The cycle count is taken on every edge, so that its subtracts need
       // no enable. C_ADDR sees the count of the edge that left C_WAIT.
@@ -153,6 +157,7 @@ module cpn_reg_cpl (
       end
       done_q <= 1'b0;
       written_q <= 1'b0;
+      void_q <= (void_q | resync) & ((state_q == C_REQ) | (state_q == C_RSP)) & ~cw_rsp_valid;
       case (state_q)
         C_IDLE: begin
           if (rec_load) begin
@@ -171,7 +176,7 @@ module cpn_reg_cpl (
         C_WAIT: begin
           if (halt) begin
             state_q <= C_IDLE;
-          end else if (!full) begin
+          end else if (!full && !resync) begin
             addr_low_q <= {1'b0, ring_base[31:0]} + {11'd0, tail_q & ring_mask, 6'd0};
             state_q <= C_ADDR;
           end
@@ -187,8 +192,12 @@ module cpn_reg_cpl (
           if (cw_req_ready) state_q <= C_RSP;
         end
 
+        // A write that overlapped a resync is made again once it is over,
+        // because the gate drops a held write and answers it OKAY.
         C_RSP: begin
-          if (cw_rsp_valid) begin
+          if (cw_rsp_valid && (void_q || resync)) begin
+            state_q <= C_WAIT;
+          end else if (cw_rsp_valid) begin
             job_ok_q <= (status_q == CPN_ST_OK);
             tail_q   <= tail_next;
             if (tail_next == 16'd0) phase_q <= ~phase_q;

@@ -6,6 +6,7 @@ module cpn_reg_fetch (
     input wire clear,
     input wire enable,
     input wire halt,
+    input wire resync,  // held reads may be answered with zeros at the release gate
     input wire [47:0] ring_base,
     input wire [15:0] ring_mask,
     input wire [15:0] ring_tail,
@@ -103,6 +104,7 @@ module cpn_reg_fetch (
   reg [7:0] status_q;
   reg [15:0] flags_q;
   reg decided_q;
+  reg void_q;  // the fetch overlapped a resync, its data may be gate zeros
 
 
   // DESCRIPTOR FIELDS
@@ -185,7 +187,8 @@ module cpn_reg_fetch (
 
   // SEQUENCE
   wire ring_empty = ((head_q & ring_mask) == (ring_tail & ring_mask));
-  wire start = enable & ~halt & ~ring_empty;
+  wire start = enable & ~halt & ~resync & ~ring_empty;
+  wire void_now = void_q | resync;
   wire beat_take = df_rsp_valid & (state_q == S_RSP);
 
   always @(posedge clk or negedge rst_n) begin
@@ -214,16 +217,19 @@ module cpn_reg_fetch (
       status_q <= CPN_ST_OK;
       flags_q <= 16'd0;
       decided_q <= 1'b0;
+      void_q <= 1'b0;
     end else if (clear) begin
       state_q <= S_IDLE;
       head_q <= 16'd0;
       head_inc_q <= 16'd1;
       job_valid_q <= 1'b0;
       decided_q <= 1'b0;
+      void_q <= 1'b0;
     end else begin
       head_inc_q <= head_q + 16'd1;
-      decided_q <= (beat_take && df_rsp_last && (fetch_err_q || df_rsp_err || !beat_q)) ||
+      decided_q <= (beat_take && df_rsp_last && !void_now && (fetch_err_q || df_rsp_err || !beat_q)) ||
           (state_q == S_DECIDE);
+      void_q <= void_now & ((state_q == S_REQ) | (state_q == S_RSP)) & ~(beat_take & df_rsp_last);
       case (state_q)
         S_IDLE: begin
           if (start) begin
@@ -250,7 +256,12 @@ module cpn_reg_fetch (
             else desc_q[511:0] <= df_rsp_data;
             beat_q <= ~beat_q;
             fetch_err_q <= fetch_err_q | df_rsp_err;
-            if (df_rsp_last) begin
+            // A fetch that overlapped a resync is made again from the same
+            // ring entry once the resync is over, because the gate may have
+            // answered it with zeros.
+            if (df_rsp_last && void_now) begin
+              state_q <= S_IDLE;
+            end else if (df_rsp_last) begin
               head_q <= head_inc_q & ring_mask;
               if (fetch_err_q || df_rsp_err || !beat_q) begin
                 status_q <= CPN_ST_FETCH_ERROR;

@@ -100,6 +100,9 @@ module cpn_ls_pri_hook (
   bit check_due;
   logic [47:0] addr_expected;
   logic [255:0] rest_expected;  // every other request field, which the flip must leave alone
+  logic [1:0] aw_waiting;  // an AW stood at the port unanswered at the last rising edge
+  logic [1:0] escape_live;  // a newly released AW is taken at the next rising edge
+  bit escape_forced;
 
   // The issuer and send path upsets flip one of the high address bits, 28 to
   // 47, so that the upset request lies outside every buffer of the job.
@@ -116,6 +119,10 @@ module cpn_ls_pri_hook (
     fetch_live[1] = cpn_ntt.u_rd.u_issue.g_port[1].u_port.pending &&
         cpn_ntt.u_rd.u_issue.g_port[1].u_port.step_q == StepD0 &&
         cpn_ntt.u_rd.u_issue.g_port[1].u_port.kind_q == KindDf;
+    escape_live[0] = cpn_ntt.m0_awvalid && cpn_ntt.m0_awready && !aw_waiting[0] &&
+        cpn_ntt.m0_awaddr >= cpn_tb_pkg::pri_escape_lo[47:0] && cpn_ntt.m0_awaddr < cpn_tb_pkg::pri_escape_hi[47:0];
+    escape_live[1] = cpn_ntt.m1_awvalid && cpn_ntt.m1_awready && !aw_waiting[1] &&
+        cpn_ntt.m1_awaddr >= cpn_tb_pkg::pri_escape_lo[47:0] && cpn_ntt.m1_awaddr < cpn_tb_pkg::pri_escape_hi[47:0];
     case (cpn_tb_pkg::pri_kind)
       0, 1: live = cpn_ntt.u_rd.u_issue.u_addr.req_valid & cpn_ntt.u_rd.u_issue.u_addr.req_live;
       2: live = cpn_ntt.u_wr.u_addr.req_valid & cpn_ntt.u_wr.u_addr.req_live;
@@ -123,6 +130,7 @@ module cpn_ls_pri_hook (
       4: live = |issuer_live;
       5: live = cpn_ntt.u_wr.u_send.burst_valid & ~cpn_ntt.u_wr.u_send.send_step;
       6: live = |fetch_live;
+      7: live = |escape_live;
       default: live = 1'b0;
     endcase
   end
@@ -147,7 +155,23 @@ module cpn_ls_pri_hook (
     return lo > hi ? hi : $urandom_range(hi, lo);
   endfunction
 
+  // ESCAPED WRITE
+  // An AW that the gate has just let out, and that the port takes at the next
+  // rising edge, is sent elsewhere for that one edge. Its compare is over, so
+  // the write reaches memory and the lockstep sees the port change two cycles
+  // later. Only a request that did not wait at the port is taken, so the
+  // address is stable for the AXI checker.
+  always @(posedge clk) begin
+    aw_waiting[0] <= cpn_ntt.m0_awvalid && !cpn_ntt.m0_awready;
+    aw_waiting[1] <= cpn_ntt.m1_awvalid && !cpn_ntt.m1_awready;
+  end
+
   always @(negedge clk) begin
+    if (escape_forced) begin
+      if (cpn_tb_pkg::pri_wrong_port == 0) release cpn_ntt.m0_awaddr;
+      else release cpn_ntt.m1_awaddr;
+      escape_forced = 0;
+    end
     if (rst_n && cpn_tb_pkg::pri_armed && cpn_tb_pkg::cycle >= cpn_tb_pkg::pri_after && live) begin
       case (cpn_tb_pkg::pri_kind)
         0: begin
@@ -193,6 +217,22 @@ module cpn_ls_pri_hook (
             name = "u_rd.u_issue.g_port[1].u_port.addr_q";
           end
         end
+        7: begin
+          bit_index = 0;
+          cpn_tb_pkg::pri_wrong_addr = cpn_tb_pkg::pri_escape_to;
+          if (escape_live[0]) begin
+            cpn_tb_pkg::pri_escape_from = cpn_ntt.m0_awaddr;
+            force cpn_ntt.m0_awaddr = cpn_tb_pkg::pri_escape_to[47:0];
+            cpn_tb_pkg::pri_wrong_port = 0;
+            name = "m0_awaddr";
+          end else begin
+            cpn_tb_pkg::pri_escape_from = cpn_ntt.m1_awaddr;
+            force cpn_ntt.m1_awaddr = cpn_tb_pkg::pri_escape_to[47:0];
+            cpn_tb_pkg::pri_wrong_port = 1;
+            name = "m1_awaddr";
+          end
+          escape_forced = 1;
+        end
         default: begin
           bit_index = $urandom_range(28, 47);
           cpn_ntt.u_wr.u_send.burst_addr0[bit_index] ^= 1'b1;
@@ -201,13 +241,16 @@ module cpn_ls_pri_hook (
           name = "u_wr.u_send.burst_addr0";
         end
       endcase
-      cpn_tb_pkg::pri_watch = cpn_tb_pkg::pri_kind >= 4;
+      cpn_tb_pkg::pri_watch = cpn_tb_pkg::pri_kind >= 4 && cpn_tb_pkg::pri_kind <= 6;
       cpn_tb_pkg::pri_wrong_offered = 0;
-      cpn_tb_pkg::pri_wrong_taken = 0;
+      cpn_tb_pkg::pri_wrong_taken = cpn_tb_pkg::pri_kind == 7;
       cpn_tb_pkg::pri_armed = 0;
       cpn_tb_pkg::pri_forced++;
       cpn_tb_pkg::pri_forced_cycle = cpn_tb_pkg::cycle;
-      if (cpn_tb_pkg::pri_kind >= 4)
+      if (cpn_tb_pkg::pri_kind == 7)
+        $display("[%0d] fault: primary %s after release, the AW to %h goes to %h", cpn_tb_pkg::cycle, name,
+                 cpn_tb_pkg::pri_escape_from, cpn_tb_pkg::pri_escape_to);
+      else if (cpn_tb_pkg::pri_kind >= 4)
         $display("[%0d] fault: primary %s bit %0d flipped, the next request of port %0d goes to %h",
                  cpn_tb_pkg::cycle, name, bit_index, cpn_tb_pkg::pri_wrong_port, cpn_tb_pkg::pri_wrong_addr);
       else $display("[%0d] fault: primary %s bit %0d flipped", cpn_tb_pkg::cycle, name, bit_index);

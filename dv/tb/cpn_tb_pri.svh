@@ -2,7 +2,8 @@
   bit pri_armed;  // set by a test, cleared by the hook when it flips
   // 0 read beat counter, 1 read burst address, 2 write burst address, 3 sequencer state, 4 read
   // issuer address (a port issuer's block, after the block generator), 5 write send address (the
-  // send register, after the burst contexts), 6 descriptor fetch address (a port issuer's fetch block)
+  // send register, after the burst contexts), 6 descriptor fetch address (a port issuer's fetch block),
+  // 7 port AW address after the release gate (the AW leaves with the upset address)
   int unsigned pri_kind;
   longint unsigned pri_after;  // earliest cycle of the flip
   int unsigned pri_forced;  // flips applied
@@ -17,3 +18,7 @@
   longint unsigned pri_addr_before;  // burst address before and after the flip (kinds 1 and 2)
   longint unsigned pri_addr_after;
   int unsigned pri_misplaced;  // flips that did not land on the address alone
+  longint unsigned pri_escape_lo;  // kind 7: an AW in [lo, hi) is sent to pri_escape_to
+  longint unsigned pri_escape_hi;
+  longint unsigned pri_escape_to;
+  longint unsigned pri_escape_from;  // kind 7: the address the escaped AW had

@@ -79,6 +79,7 @@ class cpn_tests;
       "lockstep_w_order": lockstep_w_order();
       "lockstep_addr_gate": lockstep_addr_gate();
       "lockstep_issuer_addr": lockstep_issuer_addr();
+      "lockstep_escaped_write": lockstep_escaped_write();
       "lockstep_addr_pass": lockstep_addr_pass(0);
       "lockstep_mid_drain": lockstep_mid_drain();
       "fault_soak": fault_soak(0);

@@ -11,14 +11,15 @@
       "SLVERR on B",
       "DECERR on B"
   };
-  string primary_registers[7] = '{
+  string primary_registers[8] = '{
       "read beat counter",
       "read burst address",
       "write burst address",
       "sequencer state",
       "read issuer address",
       "write send address",
-      "descriptor fetch address"
+      "descriptor fetch address",
+      "port AW address"
   };
 
   task start_log();
@@ -621,6 +622,39 @@
       pop_error_records(records);
       env.expect_idle("after an upset issuer address");
     end
+    env.finish();
+  endtask
+
+  // A drain AW of tile 1 of a two-tile job leaves its port with the address
+  // of tile 0's first burst, after its compare, so the write lands on a
+  // committed tile. The mismatch lies in a port request, so the job must be
+  // run again from its descriptor and end OK and exact with one LOCKSTEP record.
+  task lockstep_escaped_write();
+    cpn_desc d;
+    cpn_job record;
+    cpn_error_record records[$];
+    bit fired;
+    boot();
+    start_log();
+    env.traffic(40, 0, 0, 0);
+    d = job(0, 14, 2, 0, 0, 0);
+    set_watchdog(env.record_limit(d) + 400_000);
+    env.submit(d, 1, record);
+    record.extra_cycles = ERROR_CYCLES;
+    pri_escape_lo = d.dst + d.dst_bytes * 3 / 4;
+    pri_escape_hi = d.dst + d.dst_bytes;
+    pri_escape_to = d.dst;
+    diverge_primary(7, env.record_limit(d), fired);
+    if (!fired || env.record_written()) abandon("no drain AW of tile 1 was sent elsewhere while the job ran");
+    if (pri_wrong_taken != 1) fail("the escaped AW was not taken by its port");
+    $display("[%0d] AW to %h left port %0d for %h, lockstep mismatch at cycle %0d", cycle, pri_escape_from,
+             pri_wrong_port, pri_escape_to, ls_mismatch_cycle);
+    record.fault = fired;
+    env.check_next();
+    pop_error_records(records);
+    check_lockstep_record(record, fired, records);
+    env.expect_idle("after an escaped write");
+    env.run_job(job(1, 10, 4, 1, 1, 0));
     env.finish();
   endtask
 
