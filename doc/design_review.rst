@@ -40,7 +40,7 @@ case (see the tile commit and replay protocol, "Cases for simulation").
      - Stop issuing, finish every accepted burst, then restore from the
        checkpoint. Slot and ID state stay outside the resync.
      - make model: tile_commit, lockstep_mid_drain, lockstep_soft_reset_owed,
-       lockstep_addr_pass_end and lockstep_fetch_gate (both fail, see known
+       lockstep_fetch_gate and lockstep_addr_pass_end (fails, see known
        issues)
    * - Table validity is never cleared, so a table hit by SLVERR, a transpose,
        a context rewrite or a reused base is used again.

@@ -497,6 +497,12 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        every AR and AW. The upset request must reach the release gate and
        never a port, every request must lie in the job's buffers and rings,
        and each job must end OK and exact with LOCKSTEP in its record.
+   * - ``lockstep_escaped_write``
+     - A drain AW in the last quarter of tile 1 of a forward 2 x 2^14 job,
+       let out by the release gate and taken at once, is forced for that
+       one edge to the same burst of tile 0, which has committed. The
+       escape must be taken by the port, and the job must end OK and exact
+       with LOCKSTEP alone in its record and one LOCKSTEP error record.
    * - ``lockstep_addr_pass``
      - The primary's write burst address flipped during T0 of a 2^15 job
        (``+PASS``), at an address bit of 32 or above, which leaves every area

@@ -10,6 +10,7 @@ module formal_ls_resync #(
     input logic              rst_n,
     input logic [       3:0] retry_limit,
     input logic              mismatch,
+    input logic              mismatch_req,
     input logic              ctrl_abort,
     input logic              eng_halt,
     input logic              eng_clear,
@@ -83,6 +84,7 @@ module formal_ls_resync #(
       .rst_n              (rst_n),
       .retry_limit        (retry_limit),
       .mismatch           (mismatch),
+      .mismatch_req       (mismatch_req),
       .ctrl_abort         (ctrl_abort),
       .eng_halt           (eng_halt),
       .eng_clear          (eng_clear),
@@ -153,6 +155,7 @@ module formal_ls_resync #(
   logic          halt_restart_h1;  // halted while clearing or restarting
   logic          take_fresh_h1;
   logic          take_restart_h1;
+  logic          req_h;  // the last resync began on a port request mismatch
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -163,7 +166,11 @@ module formal_ls_resync #(
       halt_restart_h1  <= 1'b0;
       take_fresh_h1    <= 1'b0;
       take_restart_h1  <= 1'b0;
+      req_h            <= 1'b0;
     end else begin
+      if (eng_clear) req_h <= 1'b0;
+      else if (u_resync.start) req_h <= mismatch_req;
+      else if (job_valid && job_ready) req_h <= 1'b0;
       quiet_run <= !lanes_empty ? 3'd0 : (quiet_run == 3'd7) ? quiet_run : quiet_run + 3'd1;
       desc_h <= (job_valid && job_ready) ? job_desc : desc_h;
       state_h1 <= u_resync.state;
@@ -202,8 +209,15 @@ module formal_ls_resync #(
   // only, and takes no verdict while the copies are restored.
   a_rs_resume_ckpt :
   assert property (@(posedge clk) !rst_n || u_resync.state != RS_RESTART ||
-      (seq_job_resume == (ckpt_valid && u_resync.job_resync_q) && seq_job_resume_pass == ckpt_pass &&
+      (seq_job_resume == (ckpt_valid && u_resync.job_resync_q && !req_h) && seq_job_resume_pass == ckpt_pass &&
        seq_job_resume_tile == ckpt_tile && seq_job_resume_keep == ckpt_staged));
+  // A resync that began on a port request mismatch restarts the job from its
+  // descriptor, and cpn_rb drops the checkpoint.
+  a_rs_whole_kept :
+  assert property (@(posedge clk) !rst_n || u_resync.whole_q == req_h);
+  a_rs_whole_restart :
+  assert property (@(posedge clk) !rst_n || u_resync.state != RS_RESTART || !req_h ||
+      (!seq_job_resume && !ckpt_keep));
   a_rs_resume_restart :
   assert property (@(posedge clk) !rst_n || !seq_job_resume || u_resync.state == RS_RESTART);
   a_rs_keep_restored :

@@ -170,6 +170,7 @@ module cpn_ls_pri_hook (
     if (escape_forced) begin
       if (cpn_tb_pkg::pri_wrong_port == 0) release cpn_ntt.m0_awaddr;
       else release cpn_ntt.m1_awaddr;
+      $asserton(0, cpn_ntt.u_ls_req_sva);
       escape_forced = 0;
     end
     if (rst_n && cpn_tb_pkg::pri_armed && cpn_tb_pkg::cycle >= cpn_tb_pkg::pri_after && live) begin
@@ -218,19 +219,24 @@ module cpn_ls_pri_hook (
           end
         end
         7: begin
+          // The request checker at the ports sees the upset too, which is the
+          // point of the case, so it is off for that one edge.
           bit_index = 0;
-          cpn_tb_pkg::pri_wrong_addr = cpn_tb_pkg::pri_escape_to;
+          $assertoff(0, cpn_ntt.u_ls_req_sva);
           if (escape_live[0]) begin
             cpn_tb_pkg::pri_escape_from = cpn_ntt.m0_awaddr;
+            cpn_tb_pkg::pri_escape_to = cpn_tb_pkg::pri_escape_from - cpn_tb_pkg::pri_escape_back;
             force cpn_ntt.m0_awaddr = cpn_tb_pkg::pri_escape_to[47:0];
             cpn_tb_pkg::pri_wrong_port = 0;
             name = "m0_awaddr";
           end else begin
             cpn_tb_pkg::pri_escape_from = cpn_ntt.m1_awaddr;
+            cpn_tb_pkg::pri_escape_to = cpn_tb_pkg::pri_escape_from - cpn_tb_pkg::pri_escape_back;
             force cpn_ntt.m1_awaddr = cpn_tb_pkg::pri_escape_to[47:0];
             cpn_tb_pkg::pri_wrong_port = 1;
             name = "m1_awaddr";
           end
+          cpn_tb_pkg::pri_wrong_addr = cpn_tb_pkg::pri_escape_to;
           escape_forced = 1;
         end
         default: begin

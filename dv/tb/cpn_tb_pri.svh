@@ -18,7 +18,8 @@
   longint unsigned pri_addr_before;  // burst address before and after the flip (kinds 1 and 2)
   longint unsigned pri_addr_after;
   int unsigned pri_misplaced;  // flips that did not land on the address alone
-  longint unsigned pri_escape_lo;  // kind 7: an AW in [lo, hi) is sent to pri_escape_to
+  longint unsigned pri_escape_lo;  // kind 7: an AW in [lo, hi) is sent pri_escape_back bytes lower
   longint unsigned pri_escape_hi;
+  longint unsigned pri_escape_back;
+  longint unsigned pri_escape_from;  // kind 7: the address the escaped AW had and got
   longint unsigned pri_escape_to;
-  longint unsigned pri_escape_from;  // kind 7: the address the escaped AW had

@@ -625,9 +625,9 @@
     env.finish();
   endtask
 
-  // A drain AW of tile 1 of a two-tile job leaves its port with the address
-  // of tile 0's first burst, after its compare, so the write lands on a
-  // committed tile. The mismatch lies in a port request, so the job must be
+  // A drain AW in the last quarter of tile 1 of a two-tile job leaves its
+  // port with the address of the same burst of tile 0, after its compare, so
+  // the write lands on a committed tile. The mismatch lies in a port request, so the job must be
   // run again from its descriptor and end OK and exact with one LOCKSTEP record.
   task lockstep_escaped_write();
     cpn_desc d;
@@ -643,7 +643,7 @@
     record.extra_cycles = ERROR_CYCLES;
     pri_escape_lo = d.dst + d.dst_bytes * 3 / 4;
     pri_escape_hi = d.dst + d.dst_bytes;
-    pri_escape_to = d.dst;
+    pri_escape_back = d.dst_bytes / 2;
     diverge_primary(7, env.record_limit(d), fired);
     if (!fired || env.record_written()) abandon("no drain AW of tile 1 was sent elsewhere while the job ran");
     if (pri_wrong_taken != 1) fail("the escaped AW was not taken by its port");
