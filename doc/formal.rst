@@ -197,7 +197,9 @@ For the resync (``formal_ls_resync``) every input is free, the checkpoint of
   sees no record, the sequencer is halted, and the handoff comes only after
   the engine has been quiet for the settle time.
 * The handoff carries the kept descriptor and, when the job took part in the
-  resync, the checkpoint unchanged. A fresh job never carries a checkpoint.
+  resync, the checkpoint unchanged. A fresh job never carries a checkpoint,
+  and neither does a job whose resync began on a port request mismatch,
+  for which ``cpn_rb`` drops its checkpoint.
 * ``cpn_rb`` is told to keep its checkpoint at the start of a restored job
   and to drop it at the start of a fresh one, and it is held from the
   mismatch until the restore, but not once the job is past its limit.

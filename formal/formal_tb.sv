@@ -408,6 +408,7 @@ module tb_lockstep;
   logic [   3:0] rs_bits;
   logic [   3:0] rs_limit;
   logic          rs_mismatch;
+  logic          rs_mismatch_req;
   logic          rs_clear;
   logic          rs_halt;
   logic [   7:0] rs_status;
@@ -420,6 +421,7 @@ module tb_lockstep;
       .rst_n            (rst_n),
       .retry_limit      (rs_limit),
       .mismatch         (rs_mismatch),
+      .mismatch_req     (rs_mismatch_req),
       .ctrl_abort       (rs_bits[0]),
       .eng_halt         (rs_halt),
       .eng_clear        (rs_clear),
@@ -453,6 +455,7 @@ module tb_lockstep;
     void'(std::randomize(rs_bits, rs_status, rs_desc));
     rs_limit = 4'($urandom_range(0, 3));
     rs_mismatch = ($urandom_range(0, 29) == 0);
+    rs_mismatch_req = ($urandom_range(0, 3) == 0);
     rs_clear = ($urandom_range(0, 999) == 0);
     rs_halt = ($urandom_range(0, 199) == 0);
     rs_idle_bits = {
@@ -541,9 +544,13 @@ module tb_lockstep;
           aw_dropped
       );
     if (req_matched == 0 || req_refused == 0)
-      $error("tb_lockstep: request compare never agreed or never refused (%0d, %0d)", req_matched,
-             req_refused);
-    else $display("tb_lockstep: %0d request compares agreed, %0d refused", req_matched, req_refused);
+      $error(
+          "tb_lockstep: request compare never agreed or never refused (%0d, %0d)",
+          req_matched,
+          req_refused
+      );
+    else
+      $display("tb_lockstep: %0d request compares agreed, %0d refused", req_matched, req_refused);
     if (restarts == 0) $error("tb_lockstep: the resync never restarted a job");
     else $display("tb_lockstep: %0d jobs restarted by the resync", restarts);
     $finish;
@@ -662,8 +669,9 @@ module tb_commit_gate;
 
       // Now and then issue the tile that is about to commit again.
       reopen_head = ($urandom_range(0, 3) == 0);
-      if (reopen_head && !job_start && u_harness.rewound && u_harness.u_rb.head_ready &&
-          !retiring(u_harness.u_rb.head_slot)) begin
+      if (reopen_head && !job_start && u_harness.rewound && u_harness.u_rb.head_ready && !retiring(
+              u_harness.u_rb.head_slot
+          )) begin
         tile_valid = 1'b1;
         tile_slot  = u_harness.u_rb.head_slot;
       end
