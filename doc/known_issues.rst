@@ -99,6 +99,14 @@ Missed targets
      - The restore replays the draining tile from its fill, so it loses the
        whole life of that tile (see "Features not built"). Every run ended
        OK and exact with one LOCKSTEP record.
+   * - One lockstep mismatch in a port request, ``make regress``
+       (``lockstep_escaped_write``, a forward 2 x 2^14 job)
+     - 14,836 cycles
+     - 35,085 cycles for the job, whose mismatch came 14,945 cycles after
+       it was started
+     - The mismatch restarts the job from its descriptor, so everything
+       done before it is done again. With the checkpoint restore the same
+       job took 29,677 cycles but ended OK with 32 wrong elements.
    * - Timing at 533 MHz, ``make synth-unit-<unit>``
      - no failing path
      - see the README
