@@ -81,7 +81,9 @@ The RTL is Verilog-2005, module prefix `cpn_`, top level `cpn_ntt`.
   of the sequencer and restores them from the rollback checkpoint, so the job
   resumes at the oldest uncommitted tile of its pass. A transpose tile whose
   staging was answered whole and clean keeps it and is only moved and
-  drained again. The job's record counts the replays and corrections of
+  drained again. A mismatch in a port request restarts the job from its
+  descriptor instead, because such a request may already have left its
+  port. The job's record counts the replays and corrections of
   every run. Every AR and AW
   waits three cycles at its port (four back to back) until the registered
   lockstep verdict agrees up to the cycle it was first offered in and the
