@@ -52,6 +52,14 @@ Failing tests
        and exact and the flipped burst never reaches AW, but the LOCKSTEP
        error record (tag 9003, index 0) carries ``PASS`` 0 where the
        flipped burst was a T0 write (1).
+   * - ``xpose_s2_lockstep_reread``
+     - The flip of shadow output bit 8 late in an S2 drain of a 2^15 forward
+       job lands on a field of port 0's AR in the compare, so it counts as a
+       mismatch in a port request and the job restarts from its descriptor.
+       The job ends OK and exact, but 54,818 cycles are added against the
+       limit of 14,836, and the LOCKSTEP error record carries ``PASS`` 0
+       where the pass was S2 (3). The upset was in the shadow's view and no
+       request could escape, but the compare cannot tell the two apart.
    * - ``decomp_smoke`` seed 2
      - The transpose passes do not write whole 4 KB tile rows yet (see
        "Features not built"). With every base on a 4 KB page and
@@ -86,7 +94,7 @@ Missed targets
    * - One detected error, ``make regress`` (``xpose_s2_lockstep_reread``,
        ``lockstep_cost_batch``, ``lockstep_cost_pass``)
      - 14,836 cycles
-     - 54,991 (lockstep resync in S2), 38,115 (tile 4 of a batch), 21,747
+     - 54,818 (lockstep restart in S2), 38,115 (tile 4 of a batch), 21,747
        (S1), 68,152 (S3)
      - See the failing tests above.
    * - One lockstep mismatch in a row pass, latency 200, 10 % backpressure,

@@ -81,6 +81,8 @@ module tb_reg;
       .eng_halt(eng_halt),
       .eng_clear(eng_clear),
       .eng_idle(eng_idle),
+      .ls_mismatch(1'b0),
+      .ls_resync(1'b0),
       .retry_limit(retry_limit),
       .ctx_written(ctx_written),
       .df_req_valid(df_req_valid),
