@@ -33,8 +33,6 @@ module cpn_ls #(
   // each valid, ID, address, length, size and burst, with the fields zero
   // when it is not valid
   localparam integer PORT_REQ_W = 66;
-  localparam integer REQ_CHUNKS = 4 * PORT_REQ_W / 32;  // chunks holding port requests alone
-  localparam integer REQ_TAIL_W = 4 * PORT_REQ_W - 32 * REQ_CHUNKS;
 
   // OUTPUT DELAY LINE
   reg [OUT_W-1:0] out_d1_q;
@@ -707,9 +705,7 @@ module cpn_ls #(
     for (c = 0; c < CHUNKS; c = c + 1) chunk_diff[c] = |difference[32*c+:32];
   end
 
-  wire req_tail_diff;  // set in REQUEST COMPARE
   wire req_diff;
-  reg  req_tail_diff_q;
   reg  mismatch_req_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -718,13 +714,11 @@ module cpn_ls #(
       settle_q <= {SETTLE{1'b1}};
       mismatch_q <= 1'b0;
       agree_q <= 1'b0;
-      req_tail_diff_q <= 1'b0;
       mismatch_req_q <= 1'b0;
     end else begin
       settle_q <= {settle_q[SETTLE-2:0], clear};
       agree_q <= ~settling & ~mismatch_q & ~(|chunk_diff_q) & ~(|chunk_diff);
       chunk_diff_q <= {CHUNKS{~settling}} & chunk_diff;
-      req_tail_diff_q <= ~settling & req_tail_diff;
       if (clear) mismatch_q <= 1'b0;
       else if (|chunk_diff_q) mismatch_q <= 1'b1;
       if (clear) mismatch_req_q <= 1'b0;
@@ -764,15 +758,28 @@ module cpn_ls #(
       end
       assign req_match = req_match_q;
 
-      // The port requests fill the lowest chunks and part of the next, whose
-      // request bits are compared on their own.
-      assign req_tail_diff = |difference[32*REQ_CHUNKS+:REQ_TAIL_W];
-      assign req_diff = (|chunk_diff_q[REQ_CHUNKS-1:0]) | req_tail_diff_q;
+      // A request can have left its port with a wrong field only where the
+      // primary offered one, so a difference counts here only in a slot whose
+      // primary request is valid. A shadow upset in an idle slot is restored
+      // from the checkpoint like any other.
+      reg escaped_q;
+      reg [3:0] slot_escape;
+      integer slot;
+      always @* begin
+        for (slot = 0; slot < 4; slot = slot + 1) begin
+          slot_escape[slot] = out_d2_q[PORT_REQ_W*slot+PORT_REQ_W-1] &
+              (|difference[PORT_REQ_W*slot+:PORT_REQ_W]);
+        end
+      end
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) escaped_q <= 1'b0;
+        else escaped_q <= ~settling & (|slot_escape);
+      end
+      assign req_diff = escaped_q;
     end else begin : g_no_req
       // without the requests in pri_out the gates rely on agree alone
       assign req_match = 4'b1111;
-      assign req_tail_diff = 1'b0;
-      assign req_diff = 1'b0;
+      assign req_diff  = 1'b0;
     end
   endgenerate
 
