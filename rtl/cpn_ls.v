@@ -20,6 +20,7 @@ module cpn_ls #(
 
     input  wire clear,
     output wire mismatch,
+    output wire mismatch_req,  // the first difference lay in a port request
     output wire agree,     // no difference up to the primary's cycle three back
     output wire [3:0] req_match  // the shadow made the primary's request of three cycles back
 );
@@ -704,22 +705,29 @@ module cpn_ls #(
     for (c = 0; c < CHUNKS; c = c + 1) chunk_diff[c] = |difference[32*c+:32];
   end
 
+  wire req_diff;
+  reg  mismatch_req_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chunk_diff_q <= {CHUNKS{1'b0}};
       settle_q <= {SETTLE{1'b1}};
       mismatch_q <= 1'b0;
       agree_q <= 1'b0;
+      mismatch_req_q <= 1'b0;
     end else begin
       settle_q <= {settle_q[SETTLE-2:0], clear};
       agree_q <= ~settling & ~mismatch_q & ~(|chunk_diff_q) & ~(|chunk_diff);
       chunk_diff_q <= {CHUNKS{~settling}} & chunk_diff;
       if (clear) mismatch_q <= 1'b0;
       else if (|chunk_diff_q) mismatch_q <= 1'b1;
+      if (clear) mismatch_req_q <= 1'b0;
+      else if (!mismatch_q) mismatch_req_q <= req_diff;
     end
   end
 
   assign mismatch = mismatch_q;
+  assign mismatch_req = mismatch_req_q;
 
   // RELEASE GATE
   // The verdict takes the compare of the current cycle before it is combined
@@ -749,9 +757,29 @@ module cpn_ls #(
         end
       end
       assign req_match = req_match_q;
+
+      // A request can have left its port with a wrong field only where the
+      // primary offered one, so a difference counts here only in a slot whose
+      // primary request is valid. A shadow upset in an idle slot is restored
+      // from the checkpoint like any other.
+      reg escaped_q;
+      reg [3:0] slot_escape;
+      integer slot;
+      always @* begin
+        for (slot = 0; slot < 4; slot = slot + 1) begin
+          slot_escape[slot] = out_d2_q[PORT_REQ_W*slot+PORT_REQ_W-1] &
+              (|difference[PORT_REQ_W*slot+:PORT_REQ_W]);
+        end
+      end
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) escaped_q <= 1'b0;
+        else escaped_q <= ~settling & (|slot_escape);
+      end
+      assign req_diff = escaped_q;
     end else begin : g_no_req
       // without the requests in pri_out the gates rely on agree alone
       assign req_match = 4'b1111;
+      assign req_diff  = 1'b0;
     end
   endgenerate
 
