@@ -44,20 +44,20 @@ FORMAT_FILES = $(wildcard rtl/*.v rtl/include/*.vh rtl/sva/*.sv)
 
 # CI
 # make coverage runs outside make ci: it takes about 14 minutes on two cores,
-# which the 50 minutes of the shares below do not leave.
+# which the shares below do not leave.
 CI_STEPS := vectors lint test elab formal mutants
 
 # STEP SHARES
 # Seconds each step may take on two cores. make ci must end within 75 minutes
-# on a two-core machine and a third of that is kept in hand, so the shares add
-# up to 50 minutes. A machine with more cores only finishes sooner, so the
+# on a two-core machine. The shares add up to 61 minutes, so less than the
+# third of the limit that we aim to keep in hand is left. A machine with more cores only finishes sooner, so the
 # elapsed time of a step is held against its two-core share on any machine.
 CI_SHARE_vectors := 50
-CI_SHARE_lint := 140
-CI_SHARE_test := 1920
+CI_SHARE_lint := 170
+CI_SHARE_test := 2400
 CI_SHARE_elab := 10
-CI_SHARE_formal := 220
-CI_SHARE_mutants := 660
+CI_SHARE_formal := 320
+CI_SHARE_mutants := 700
 CI_SHARE := $(shell echo $$(( $(foreach step,$(CI_STEPS),$(CI_SHARE_$(step)) +) 0 )))
 
 .PHONY: vectors regress

@@ -662,6 +662,14 @@ two cores. Known issues among them are reported by ``make regress``, and
      - 59 s of processor time, which the test step's share does not leave.
        CI keeps ``lockstep_soft_reset``, whose soft reset also meets a
        resync.
+   * - ``max_modulus``, ``rollback_cost_late_read``
+     - 95 s and 70 s of processor time, taken out when the test step passed
+       its share on two cores. CI keeps the largest modulus in
+       ``decomp_max_modulus`` and measures on-chip error costs in
+       ``fault_cost`` and ``fault_soak`` seed 1.
+   * - ``lockstep_escaped_write``
+     - About 120 s of processor time. CI keeps the upset port issuer address
+       of ``lockstep_issuer_addr``.
    * - ``decomp_smoke`` 2
      - The burst shape check with every base on a 4 KB page and
        ``+WRITE_ROWS=1``, so that each tile row of a transpose pass must be
