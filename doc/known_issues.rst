@@ -37,7 +37,10 @@ Failing tests
        15,368 against the limit of 14,836. Seed 2 (``+SIDE=1``, primary
        sequencer state bit 2) fails ``drain_after_final`` of
        ``cpn_seq_sva`` in both the primary and the shadow after the restore,
-       and the simulator stops at its tenth error.
+       and the simulator stops at its tenth error. Run on past the errors,
+       the job ends OK and exact with 11,783 cycles added and the assertion
+       fails 16 times. Whether the checker's count of final results or the
+       drain itself is wrong after the restore was not found.
    * - ``decomp_smoke`` seed 2
      - The transpose passes do not write whole 4 KB tile rows yet (see
        "Features not built"). With every base on a 4 KB page and
