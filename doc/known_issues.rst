@@ -163,14 +163,15 @@ Missed targets
        the simulator.
    * - CI time on two cores, ``make ci``
      - 75 minutes, with a third of it in hand (50 minutes)
-     - about 48 minutes, estimated from the processor time of a complete run
-       on six cores (1,238 s elapsed there); no complete two-core run
-     - ``make test`` is most of it (about 1,860 s on two cores), bound by
-       the simulation of decomposed jobs and fault runs. Each run compiles
-       the testbench again, because the simulator keeps no compiled image
-       for a run from a random start state. The shares leave the test step
-       about 3 % to spare, so a slower two-core machine may fail it on its
-       share while the whole still fits the limit.
+     - 62 minutes measured on two cores of a loaded machine, on the tree
+       before the last merges; about 57 minutes expected for the tree as
+       landed, whose step shares add up to 61 minutes
+     - ``make test`` is most of it (about 2,300 s on two cores), bound by
+       the simulation of decomposed jobs and fault runs, and it grew by
+       about 700 s of processor time with this round's tests and RTL. Each
+       run compiles the testbench again, because the simulator keeps no
+       compiled image for a run from a random start state. The figures are
+       in "Continuous integration" of the verification notes.
 
 Features not built
 ------------------
