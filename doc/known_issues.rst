@@ -435,6 +435,8 @@ Weaknesses
 - A tbuf drain read may take a forwarded table word from the write queue. No
   pass has table beats queued while a transpose tile drains
   (``a_move_no_queue``), so this is not reached.
+- The parallel prefix of group carries is written twice, in ``cpn_chk_eac``
+  and ``cpn_chk_reduce``, instead of once in a module of its own.
 - ``cpn_ls_wr`` repeats the slot table, port choice and send register logic
   of ``cpn_wr`` and ``cpn_wr_send`` as a copy of its own instead of a second
   instance of the same modules, and the ``port_request`` function stands in
