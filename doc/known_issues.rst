@@ -151,12 +151,12 @@ Missed targets
        in the same cycles as before.
    * - Line and branch coverage, ``make coverage``
      - 90 % of lines and branches, in CI
-     - 95.2 % of lines and 91.7 % of branches, outside CI, on the tree before
-       this round's RTL changes
+     - 95.2 % of lines and 91.7 % of branches, outside CI, on a tree two rounds
+       of RTL changes old
      - The build now fits in under 1.3 GB a process, but ``make coverage``
        takes about 14 minutes on two cores, which the CI budget does not
-       leave, so it runs outside ``make ci``. It was not run again after this
-       round's RTL changes. Under Verilator ``fault_pe`` seed 2 cannot solve a
+       leave, so it runs outside ``make ci``. It was not run again after the last
+       two rounds of RTL changes. Under Verilator ``fault_pe`` seed 2 cannot solve a
        descriptor constraint, ``decomp_cbuf_double`` and
        ``xpose_cbuf_double_restage`` seed 1 read no flipped staged word, and
        ``ecc_axi_store`` seed 1 crashes the model, although all four pass in
@@ -240,9 +240,8 @@ Features not built
 - ``make synth`` of the whole engine in one run did not fit this machine, so
   it runs unit by unit. ``make pnr``, the equivalence check of a routed
   netlist and the gate-level test from X were not run.
-- ``decomp_sizes`` (2^17 and 2^18) runs outside CI. It was run once, before
-  this round's changes: both jobs ended OK and exact, in 262,180 and 495,529
-  cycles.
+- ``decomp_sizes`` (2^17 and 2^18) runs outside CI. It was run once, two rounds of
+  changes ago: both jobs ended OK and exact, in 262,180 and 495,529 cycles.
 
 Weaknesses
 ----------
