@@ -977,7 +977,8 @@ CI stops a run at 120 minutes, and a machine may have only two cores. On two
 cores ``make ci`` must end within 75 minutes, and we aim to keep a third of
 that in hand (50 minutes). The shares are the ``CI_SHARE_*`` variables of the
 Makefile, in seconds on two cores. They were set from the two-core
-measurement below and add up to 61 minutes, so the third in hand is not kept.
+measurements below and add up to about 61 minutes, so the third in hand is
+not kept.
 A machine with more cores finishes each step sooner, so the same shares hold
 there.
 
@@ -1007,7 +1008,7 @@ issues, apart from ``ecc_single``, which is now listed too.
      - 40
      - one process
    * - lint
-     - 170
+     - 200
      - 155
      - 292
      -
@@ -1035,7 +1036,7 @@ issues, apart from ``ecc_single``, which is now listed too.
      - each row's baseline ran again here; ``make ci`` now takes the passes
        of its test step as baselines
    * - total
-     - 3,650
+     - 3,680
      - 3,736 (62 minutes)
      - 7,193
      -
