@@ -165,7 +165,7 @@ Missed targets
      - 75 minutes, with a third of it in hand (50 minutes)
      - 62 minutes measured on two cores of a loaded machine, on the tree
        before the last merges; about 57 minutes expected for the tree as
-       landed, whose step shares add up to about 61 minutes
+       landed, whose step shares add up to about 64 minutes
      - ``make test`` is most of it (about 2,300 s on two cores), bound by
        the simulation of decomposed jobs and fault runs, and it grew by
        about 700 s of processor time with this round's tests and RTL. Each

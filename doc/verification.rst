@@ -977,7 +977,7 @@ CI stops a run at 120 minutes, and a machine may have only two cores. On two
 cores ``make ci`` must end within 75 minutes, and we aim to keep a third of
 that in hand (50 minutes). The shares are the ``CI_SHARE_*`` variables of the
 Makefile, in seconds on two cores. They were set from the two-core
-measurements below and add up to about 61 minutes, so the third in hand is
+measurements below and add up to about 64 minutes, so the third in hand is
 not kept.
 A machine with more cores finishes each step sooner, so the same shares hold
 there.
@@ -1024,11 +1024,11 @@ issues, apart from ``ecc_single``, which is now listed too.
      - 4
      -
    * - formal
-     - 320
+     - 450
      - 139
      - 242
-     - the commit gating proof has grown since, to about 200 to 330 s of
-       processor time on one core
+     - the commit gating proof has grown since and alone took 313 s of the
+       step in the six-core run below
    * - mutants
      - 700
      - 1,028
@@ -1036,7 +1036,7 @@ issues, apart from ``ecc_single``, which is now listed too.
      - each row's baseline ran again here; ``make ci`` now takes the passes
        of its test step as baselines
    * - total
-     - 3,680
+     - 3,810
      - 3,736 (62 minutes)
      - 7,193
      -

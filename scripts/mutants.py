@@ -123,8 +123,10 @@ def earlier_passes(root, path):
         print(f"{path} is missing, so every baseline runs here")
         return set()
     made = results.stat().st_mtime
+    # Python's byte-code caches are written by this script itself and do not count.
     sources = [file for folder in ("rtl", "dv", "formal", "tools") if (root / folder).exists()
-               for file in (root / folder).rglob("*") if file.is_file()]
+               for file in (root / folder).rglob("*")
+               if file.is_file() and "__pycache__" not in file.parts]
     if any(file.stat().st_mtime > made for file in sources):
         print(f"{path} is older than the tree, so every baseline runs here")
         return set()
