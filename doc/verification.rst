@@ -1043,7 +1043,20 @@ issues, apart from ``ecc_single``, which is now listed too.
 
 We expect about 57 minutes on two cores for the tree as landed, inside the
 75-minute limit but with less than a third of it in hand. No two-core run of
-that tree was made. FINAL_RUN_PLACEHOLDER
+that tree was made: a run of it on two cores beside the six-core run below
+was stopped after its lint step (176 s) and 30 test runs, because it could
+not end before the landing.
+
+The tree as landed passed a complete ``.ci/run`` on a clean clone with an
+empty HOME on six cores (``taskset -c 0-5``) of the eight-core machine, with
+other runs on the remaining two: vectors 31 s, lint 108 s, test 1,459 s
+(8,598 s of processor time, 98 runs passed, and the CI list's two known
+issues reported), elab 5 s, formal 313 s (441 s), mutants 485 s (2,757 s,
+41 of 41 rows killed), 2,401 s in all. In that run the mutant baselines still
+ran again, because the runner's byte-code cache under ``dv`` made the test
+step's results look older than the tree, and ``make mutants`` now leaves
+such caches out. The lint and formal shares were raised after it, from the
+two-core lint of 176 s and the formal step of this run.
 
 Every run of a testbench compiles it again, at about 5 s of processor time
 for ``tb``. The simulator keeps a compiled image in its cache only for runs
