@@ -57,6 +57,18 @@ Failing tests
        arbiter issued a cycle ahead, which moved the reads. A count of the
        corrected words of an access must reach the correction backlog of
        ``cpn_chk``, whose bounds assume at most 15 events a cycle.
+   * - ``fault_soak`` seed 11 (``make regress``)
+     - The primary's read beat counter (bit 1 of ``req_beats`` in the read
+       block generator) is upset in job 5, an inverse coset 2^10 job. We
+       expect that upset to reach a request the primary offers and so to
+       restart the job from its descriptor, which the log does not show. The
+       engine then writes no completion record for it within
+       78,932 cycles and the test stops. A LOCKSTEP error record for the job
+       comes later. The same run passed on the tree before the restart after
+       a port request mismatch and the repeat of fetches and record writes
+       held at the gate, so one of those two changes causes the hang, which
+       was found in the last ``make regress`` before the landing and not
+       looked into.
 
 Missed targets
 --------------
