@@ -1068,8 +1068,11 @@ issues reported), elab 5 s, formal 313 s (441 s), mutants 485 s (2,757 s,
 41 of 41 rows killed), 2,401 s in all. In that run the mutant baselines still
 ran again, because the runner's byte-code cache under ``dv`` made the test
 step's results look older than the tree, and ``make mutants`` now leaves
-such caches out. The lint and formal shares were raised after it, from the
-two-core lint of 176 s and the formal step of this run.
+such caches out. Run again on the same tree with that fix, ``make mutants``
+took 284 s and 1,464 s of processor time on six cores, with 98 runs of the
+test step as baselines, and killed the same 41 rows. The lint and formal
+shares were raised after it, from the two-core lint of 176 s and the formal
+step of this run.
 
 Every run of a testbench compiles it again, at about 5 s of processor time
 for ``tb``. The simulator keeps a compiled image in its cache only for runs
