@@ -617,10 +617,11 @@ two cores. Known issues among them are reported by ``make regress``, and
 
 The last ``make regress`` on the tree as landed ran on two cores beside the
 CI runs and was stopped at the landing, with ``decomp_sizes`` left to the
-end. Of the 60 other runs, 14 had ended: ``registers`` 5, ``fault_soak_bp``,
+end. Of the 60 other runs, 15 had ended: ``registers`` 5, ``fault_soak_bp``,
 ``fault_soak`` 2, ``fault_lockstep`` 3, ``ecc_double`` 2,
 ``table_ecc_pass`` 1 and 2, ``table_ecc``, ``rollback_factor_read`` 2 and 3,
-``lockstep_addr_gate`` 2 and ``fault_held_const`` 2 and 3 passed, and
+``lockstep_addr_gate`` 2, ``fault_held_const`` 2 and 3 and
+``table_double_s3`` passed, and
 ``fault_soak`` 11 failed (listed in the known issues). The other runs of the
 list, ``decomp_sizes`` among them, were not run on this tree. The lockstep
 cost tests, ``ecc_stale_tile``, ``fault_cost_transpose``,
