@@ -1,0 +1,17 @@
+rtl/cpn_cbuf_xnet.v
+rtl/cpn_cbuf_lane_perm.v
+rtl/cpn_cbuf_bank_perm.v
+rtl/cpn_cbuf_bank_addr.v
+rtl/cpn_cbuf_lane_pos.v
+rtl/cpn_cbuf_rd.v
+rtl/cpn_cbuf_wb.v
+rtl/cpn_cbuf_sw.v
+rtl/cpn_cbuf_xr_bank.v
+rtl/cpn_cbuf_xr_pair.v
+rtl/cpn_cbuf_xr.v
+rtl/cpn_cbuf.v
+rtl/cpn_tbuf.v
+rtl/sva/cpn_cbuf_sva.sv
+rtl/sva/cpn_cbuf_xr_sva.sv
+rtl/sva/cpn_tbuf_sva.sv
+rtl/sva/cpn_tbuf_table_sva.sv
