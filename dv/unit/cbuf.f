@@ -1,3 +1,4 @@
++incdir+dv/unit
 rtl/cpn_cbuf_xnet.v
 rtl/cpn_cbuf_lane_perm.v
 rtl/cpn_cbuf_bank_perm.v

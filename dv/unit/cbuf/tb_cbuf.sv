@@ -84,18 +84,6 @@ module tb_cbuf;
   wire                       ecc_uncorr;
   wire                       ecc_uncorr_half;
 
-  logic                      tw_valid = 1'b0;
-  wire                       tw_ready;
-  logic [              13:0] tw_entry = '0;
-  logic                      tw_poison = 1'b0;
-  logic [      2*WORD_W-1:0] tw_data = '0;
-  logic                      tr_valid = 1'b0;
-  logic [      LANES*14-1:0] tr_entry = '0;
-  wire                       tr_rvalid;
-  wire  [  LANES*WORD_W-1:0] tr_w;
-  wire                       tb_ecc_corr;
-  wire                       tb_ecc_uncorr;
-
   // tile parity that each half is on, as the sequencer would give it
   bit                        half_tile[2] = '{1'b0, 1'b0};
   wire                       cr_tile = half_tile[cr_half];
@@ -173,35 +161,20 @@ module tb_cbuf;
       .xc_ecc_half    ()
   );
 
-  cpn_tbuf #(
-      .LANES (LANES),
-      .WORD_W(WORD_W)
-  ) u_tbuf (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .tw_valid  (tw_valid),
-      .tw_ready  (tw_ready),
-      .tw_entry  (tw_entry),
-      .tw_poison (tw_poison),
-      .tw_data   (tw_data),
-      .tr_valid  (tr_valid),
-      .tr_entry  (tr_entry),
-      .tr_rvalid (tr_rvalid),
-      .tr_w      (tr_w),
-      .xw_valid  (1'b0),
-      .xw_entry  ('0),
-      .xw_poison ('0),
-      .xw_data   ('0),
-      .xr_valid  (1'b0),
-      .xr_ready  (),
-      .xr_addr   ('0),
-      .xr_tag    ('0),
-      .xr_rvalid (),
-      .xr_rtag   (),
-      .xr_data   (),
-      .ecc_corr  (tb_ecc_corr),
-      .ecc_uncorr(tb_ecc_uncorr)
-  );
+  // The transpose ports of tbuf stay idle.
+  wire                       xw_valid = 1'b0;
+  wire  [      LANES*14-1:0] xw_entry = '0;
+  wire  [         LANES-1:0] xw_poison = '0;
+  wire  [  LANES*WORD_W-1:0] xw_data = '0;
+  wire                       xr_valid = 1'b0;
+  wire                       xr_ready;
+  wire  [      LOG_TILE-5:0] xr_addr = '0;
+  wire  [              15:0] xr_tag = '0;
+  wire                       xr_rvalid;
+  wire  [              15:0] xr_rtag;
+  wire  [  LANES*WORD_W-1:0] xr_data;
+
+  `include "tb_tbuf.svh"
 
   // REFERENCE MODEL
   // Positions follow the lead's definition directly: the local index {k, e},
