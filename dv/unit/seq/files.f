@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/unit
 rtl/cpn_seq_arb.v
 rtl/cpn_seq_stage.v
 rtl/cpn_seq_tile.v

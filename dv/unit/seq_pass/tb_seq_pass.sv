@@ -85,20 +85,27 @@ module tb_seq_pass;
   logic [ 2:0] rd_done_chunk = 0;
   wire xm_start, xm_half;
   logic xm_busy = 0, xm_done = 0;
-  wire open_valid, open_half, open_keep, close_valid, tile_valid;
-  wire [1:0] open_slot, close_slot, tile_slot;
-  wire [31:0] tile_index;
+  wire open_valid, open_half, open_keep, close_valid, rb_tile_valid;
+  wire [1:0] open_slot, close_slot, rb_tile_slot;
+  wire [31:0] rb_tile_index;
   wire [81:0] loop_state;
   logic res_valid = 0, res_pass = 0, res_restage = 0;
   logic [1:0] res_slot = 0;
   logic [15:0] res_flags = 0;
   logic rb_job_start = 0;
-  wire commit_valid, replay_valid, fail_valid, er_valid, retry_inc;
-  wire [1:0] commit_slot, replay_slot;
-  wire [ 7:0] fail_status;
-  wire [15:0] fail_flags;
-  wire [31:0] fail_tile, retries;
-  wire [127:0] er_record;
+
+  // RETRY BUFFER INPUTS
+  wire [ 3:0] rb_retry_limit = 4'd3;
+  wire [15:0] rb_job_tag = 16'h5A5A;
+  wire [31:0] rb_job_index = 32'd0;
+  wire [ 3:0] rb_tile_pass = CPN_PASS_T0;
+  wire rb_tile_half = 1'b0;
+  wire rb_rd_done_valid = 1'b0;
+  wire [2:0] rb_rd_done_kind = 3'd0;
+  wire [1:0] rb_rd_done_slot = 2'd0;
+  wire rb_rd_done_err = 1'b0;
+
+  `include "tb_rb.svh"
 
   cpn_seq_pass_xpose u_xpose (
       .clk(clk),
@@ -143,63 +150,14 @@ module tb_seq_pass;
       .chk_open_keep(open_keep),
       .chk_close_valid(close_valid),
       .chk_close_slot(close_slot),
-      .rb_tile_valid(tile_valid),
-      .rb_tile_slot(tile_slot),
-      .rb_tile_index(tile_index),
+      .rb_tile_valid(rb_tile_valid),
+      .rb_tile_slot(rb_tile_slot),
+      .rb_tile_index(rb_tile_index),
       .rb_commit_valid(commit_valid),
       .res_valid(res_valid),
       .res_slot(res_slot),
       .res_restage(res_restage),
       .loop_state(loop_state)
-  );
-
-  cpn_rb u_rb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .retry_limit(4'd3),
-      .job_start(rb_job_start),
-      .job_resume(1'b0),
-      .hold(1'b0),
-      .job_tag(16'h5A5A),
-      .job_index(32'd0),
-      .tile_valid(tile_valid),
-      .tile_slot(tile_slot),
-      .tile_index(tile_index),
-      .tile_pass(CPN_PASS_T0),
-      .tile_half(1'b0),
-      .rd_done_valid(1'b0),
-      .rd_done_kind(3'd0),
-      .rd_done_slot(2'd0),
-      .rd_done_err(1'b0),
-      .rd_ecc_uncorr(1'b0),
-      .rd_ecc_slot(2'd0),
-      .ecc_uncorr(1'b0),
-      .ecc_uncorr_half(1'b0),
-      .res_valid(res_valid),
-      .res_slot(res_slot),
-      .res_pass(res_pass),
-      .res_flags(res_flags),
-      .sw_err_valid(1'b0),
-      .sw_err_flags(16'd0),
-      .wr_retry_valid(1'b0),
-      .wr_retry_slot(2'd0),
-      .stage_clean(4'd0),
-      .commit_valid(commit_valid),
-      .commit_slot(commit_slot),
-      .replay_valid(replay_valid),
-      .replay_slot(replay_slot),
-      .fail_valid(fail_valid),
-      .fail_status(fail_status),
-      .fail_flags(fail_flags),
-      .fail_tile(fail_tile),
-      .retries(retries),
-      .ckpt_valid(),
-      .ckpt_pass(),
-      .ckpt_tile(),
-      .ckpt_keep(),
-      .er_valid(er_valid),
-      .er_record(er_record),
-      .retry_inc(retry_inc)
   );
 
   // PASS ORDER
@@ -424,9 +382,9 @@ module tb_seq_pass;
   int open_tile[4];
   always @(posedge clk) begin
     if (open_valid) begin
-      open_tile[open_slot] = int'(tile_index);
+      open_tile[open_slot] = int'(rb_tile_index);
       if (open_keep)
-        reopen_keep[tile_index] = reopen_keep.exists(tile_index) ? reopen_keep[tile_index] + 1 : 1;
+        reopen_keep[rb_tile_index] = reopen_keep.exists(rb_tile_index) ? reopen_keep[rb_tile_index] + 1 : 1;
     end
     if (commit_valid) commits++;
   end
