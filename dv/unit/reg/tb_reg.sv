@@ -776,6 +776,21 @@ module tb_reg;
   // Reads and writes of every register, with strobes and unmapped offsets.
   task automatic test_access();
     logic [31:0] v;
+    logic [11:0] masked[5] = '{
+        CPN_R_IRQ_ENABLE,
+        CPN_R_DRING_BASE_LO,
+        CPN_R_DRING_BASE_HI,
+        CPN_R_CRING_BASE_LO,
+        CPN_R_CRING_BASE_HI
+    };
+    logic [31:0] masks[5] = '{32'h3, 32'hFFFF_FFC0, 32'hFFFF, 32'hFFFF_FFC0, 32'hFFFF};
+    string masked_names[5] = '{
+        "IRQ_ENABLE",
+        "DRING_BASE_LO",
+        "DRING_BASE_HI",
+        "CRING_BASE_LO",
+        "CRING_BASE_HI"
+    };
     logic [11:0] unmapped[] = '{
         12'h018,
         12'h01C,
@@ -819,21 +834,11 @@ module tb_reg;
       axi_write(CPN_R_RETRY_LIMIT, v);
       expect_reg(CPN_R_RETRY_LIMIT, v & 32'hF, "RETRY_LIMIT");
       if (retry_limit != v[3:0]) fail("retry_limit port");
-      v = $urandom;
-      axi_write(CPN_R_IRQ_ENABLE, v);
-      expect_reg(CPN_R_IRQ_ENABLE, v & 32'h3, "IRQ_ENABLE");
-      v = $urandom;
-      axi_write(CPN_R_DRING_BASE_LO, v);
-      expect_reg(CPN_R_DRING_BASE_LO, v & 32'hFFFF_FFC0, "DRING_BASE_LO");
-      v = $urandom;
-      axi_write(CPN_R_DRING_BASE_HI, v);
-      expect_reg(CPN_R_DRING_BASE_HI, v & 32'hFFFF, "DRING_BASE_HI");
-      v = $urandom;
-      axi_write(CPN_R_CRING_BASE_LO, v);
-      expect_reg(CPN_R_CRING_BASE_LO, v & 32'hFFFF_FFC0, "CRING_BASE_LO");
-      v = $urandom;
-      axi_write(CPN_R_CRING_BASE_HI, v);
-      expect_reg(CPN_R_CRING_BASE_HI, v & 32'hFFFF, "CRING_BASE_HI");
+      foreach (masked[k]) begin
+        v = $urandom;
+        axi_write(masked[k], v);
+        expect_reg(masked[k], v & masks[k], masked_names[k]);
+      end
     end
 
     // byte strobes
