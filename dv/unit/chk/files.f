@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/unit
 rtl/cpn_chk_tree.v
 rtl/cpn_chk_acc.v
 rtl/cpn_chk_eac.v

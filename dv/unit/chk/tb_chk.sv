@@ -5,21 +5,10 @@ module tb_chk;
   localparam int W = 256;
   localparam int LOG_TILE = 14;
   localparam int WATCHDOG = 2000000;
-
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  always #1 clk = ~clk;
-
-  int errors = 0;
+  localparam string TB_NAME = "tb_chk";
   localparam int ERROR_LIMIT = 10;
-  int cycle = 0;
-  always @(posedge clk) cycle <= cycle + 1;
 
-  task automatic fail(input string what);
-    errors++;
-    $error("tb_chk: %s (cycle %0d)", what, cycle);
-    if (errors >= ERROR_LIMIT) $fatal(1, "stopped at %0d errors", errors);
-  endtask
+  `include "tb_common.svh"
 
   initial begin
     repeat (WATCHDOG) @(posedge clk);

@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/unit
 rtl/cpn_reg_axil.v
 rtl/cpn_reg_ctx.v
 rtl/cpn_reg_cnt64.v

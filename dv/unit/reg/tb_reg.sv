@@ -5,15 +5,10 @@ module tb_reg;
   localparam int WATCHDOG = 400000;
   localparam logic [47:0] DBASE = 48'h0000_1234_0000;
   localparam logic [47:0] CBASE = 48'h0000_5678_0040;
-
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  always #1 clk = ~clk;
-
-  int errors = 0;
+  localparam string TB_NAME = "tb_reg";
   localparam int ERROR_LIMIT = 10;
-  int cycle = 0;
-  always @(posedge clk) cycle <= cycle + 1;
+
+  `include "tb_common.svh"
 
   // DUT PORTS
   logic s_awvalid = 0, s_wvalid = 0, s_bready = 0, s_arvalid = 0, s_rready = 0;
@@ -117,13 +112,6 @@ module tb_reg;
       .cnt_corrected(cnt_corrected),
       .cnt_retry(cnt_retry)
   );
-
-
-  task automatic fail(input string what);
-    errors++;
-    $error("tb_reg: %s (cycle %0d)", what, cycle);
-    if (errors >= ERROR_LIMIT) $fatal(1, "stopped at %0d errors", errors);
-  endtask
 
   // WATCHDOG
   initial begin

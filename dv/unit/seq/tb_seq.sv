@@ -6,19 +6,10 @@ module tb_seq;
   localparam int W = 256;
   localparam int LOG_TILE = 14;
   localparam int WATCHDOG = 1000000;
+  localparam string TB_NAME = "tb_seq";
+  localparam int ERROR_LIMIT = 0;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  always #1 clk = ~clk;
-
-  int errors = 0;
-  int cycle = 0;
-  always @(posedge clk) cycle <= cycle + 1;
-
-  task automatic fail(input string what);
-    errors++;
-    $error("tb_seq: %s (cycle %0d)", what, cycle);
-  endtask
+  `include "tb_common.svh"
 
   initial begin
     repeat (WATCHDOG) @(posedge clk);

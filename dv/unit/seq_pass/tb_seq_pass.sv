@@ -3,19 +3,10 @@ module tb_seq_pass;
   `include "cpn_defs.vh"
 
   localparam int WATCHDOG = 400000;
+  localparam string TB_NAME = "tb_seq_pass";
+  localparam int ERROR_LIMIT = 0;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  always #1 clk = ~clk;
-
-  int errors = 0;
-  int cycle = 0;
-  always @(posedge clk) cycle <= cycle + 1;
-
-  task automatic fail(input string what);
-    errors++;
-    $error("tb_seq_pass: %s (cycle %0d)", what, cycle);
-  endtask
+  `include "tb_common.svh"
 
   initial begin
     repeat (WATCHDOG) @(posedge clk);
