@@ -105,24 +105,23 @@ module tb_axi;
 
   // CHUNK NUMBERING
   // Chunk bits of a tile position, MSB first, as the numbering defines them per row size.
-  function automatic int fill_chunk_of(int p);
+  // Fill and drain chunks differ only in one low bit, for rows of 2^14 and 2^12.
+  function automatic int chunk_of(int p, bit drain);
     case (cfg_log_n)
-      14: return (p >> 5) & 7;
+      14: return (p >> (drain ? 6 : 5)) & 7;
       13: return (((p >> 13) & 1) << 2) | ((p >> 6) & 3);
-      12: return (((p >> 12) & 3) << 1) | ((p >> 7) & 1);
+      12: return (((p >> 12) & 3) << 1) | ((p >> (drain ? 6 : 7)) & 1);
       11: return (p >> 11) & 7;
       default: return (p >> 10) & 15;
     endcase
   endfunction
 
+  function automatic int fill_chunk_of(int p);
+    return chunk_of(p, 1'b0);
+  endfunction
+
   function automatic int drain_chunk_of(int p);
-    case (cfg_log_n)
-      14: return (p >> 6) & 7;
-      13: return (((p >> 13) & 1) << 2) | ((p >> 6) & 3);
-      12: return (((p >> 12) & 3) << 1) | ((p >> 6) & 1);
-      11: return (p >> 11) & 7;
-      default: return (p >> 10) & 15;
-    endcase
+    return chunk_of(p, 1'b1);
   endfunction
 
   function automatic int table_chunk_of(int entry);
