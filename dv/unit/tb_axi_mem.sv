@@ -65,27 +65,19 @@ module tb_axi_mem #(
   int last_rid = -1;
   bit b_record;
 
-  function automatic int pick_read();
-    int choices[$];
-    for (int i = 0; i < rq.size(); i++) begin
-      bit older = 0;
-      for (int j = 0; j < i; j++) if (rq[j].id == rq[i].id) older = 1;
-      if (!older && rq[i].ready <= cycle) choices.push_back(i);
-    end
-    if (choices.size() == 0) return -1;
-    return choices[$urandom_range(choices.size()-1)];
-  endfunction
-
-  function automatic int pick_b();
-    int choices[$];
-    for (int i = 0; i < bq.size(); i++) begin
-      bit older = 0;
-      for (int j = 0; j < i; j++) if (bq[j].id == bq[i].id) older = 1;
-      if (!older && bq[i].ready <= cycle) choices.push_back(i);
-    end
-    if (choices.size() == 0) return -1;
-    return choices[$urandom_range(choices.size()-1)];
-  endfunction
+  // One of the due entries that are the oldest of their ID, at random
+  class picker #(type T = burst_t);
+    static function automatic int pick(ref T queue[$], input longint now);
+      int choices[$];
+      for (int i = 0; i < queue.size(); i++) begin
+        bit older = 0;
+        for (int j = 0; j < i; j++) if (queue[j].id == queue[i].id) older = 1;
+        if (!older && queue[i].ready <= now) choices.push_back(i);
+      end
+      if (choices.size() == 0) return -1;
+      return choices[$urandom_range(choices.size()-1)];
+    endfunction
+  endclass
 
   assign empty = (rq.size() == 0) && (wq.size() == 0) && (bq.size() == 0) && !rvalid && !bvalid;
 
@@ -159,7 +151,7 @@ module tb_axi_mem #(
 
       // read data, interleaved across IDs
       if (!rvalid || rready) begin
-        automatic int k = pick_read();
+        automatic int k = picker#(burst_t)::pick(rq, cycle);
         if (rvalid && rready && rlast) r_last_count[PORT]++;
         if (k >= 0) begin
           automatic bit fail = ($urandom_range(99) < r_err_pct);
@@ -181,7 +173,7 @@ module tb_axi_mem #(
 
       // write responses, out of order across IDs
       if (!bvalid || bready) begin
-        automatic int k = pick_b();
+        automatic int k = picker#(resp_t)::pick(bq, cycle);
         if (bvalid && bready) begin
           b_count[PORT]++;
           if (!b_record) data_writes_open--;
