@@ -13,26 +13,11 @@ module tb_cbuf;
   localparam int ELEM_W = 288;
   localparam int UNWRITTEN = 31;  // model step of a position holding start-up garbage
   localparam int CYCLE_LIMIT = 400000;
+  localparam int ERROR_LIMIT = 10;
 
   typedef logic [WORD_W-1:0] elem_t;
 
-  // CLOCK, RESET, WATCHDOG
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  int   cycle = 0;
-  int   errors = 0;
-  localparam int ERROR_LIMIT = 10;
-  int   checks = 0;
-
-  always #5 clk = ~clk;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > CYCLE_LIMIT) begin
-      $error("watchdog: no end after %0d cycles", CYCLE_LIMIT);
-      $finish;
-    end
-  end
+  `include "tb_clock.svh"
 
   // DUT PORTS
   logic                      cr_valid = 1'b0;

@@ -17,22 +17,7 @@ module tb_xpose;
 
   typedef logic [WORD_W-1:0] elem_t;
 
-  // CLOCK, RESET, WATCHDOG
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  int   cycle = 0;
-  int   errors = 0;
-  int   checks = 0;
-
-  always #5 clk = ~clk;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > CYCLE_LIMIT) begin
-      $error("watchdog: no end after %0d cycles", CYCLE_LIMIT);
-      $finish;
-    end
-  end
+  `include "tb_clock.svh"
 
   task automatic fail(string message);
     errors++;
