@@ -57,18 +57,6 @@ Failing tests
        arbiter issued a cycle ahead, which moved the reads. A count of the
        corrected words of an access must reach the correction backlog of
        ``cpn_chk``, whose bounds assume at most 15 events a cycle.
-   * - ``fault_soak`` seed 11 (``make regress``)
-     - The primary's read beat counter (bit 1 of ``req_beats`` in the read
-       block generator) is upset in job 5, an inverse coset 2^10 job. We
-       expect that upset to reach a request the primary offers and so to
-       restart the job from its descriptor, which the log does not show. The
-       engine then writes no completion record for it within
-       78,932 cycles and the test stops. A LOCKSTEP error record for the job
-       comes later. The same run passed on the tree before the restart after
-       a port request mismatch and the repeat of fetches and record writes
-       held at the gate, so one of those two changes causes the hang, which
-       was found in the last ``make regress`` before the landing and not
-       looked into.
 
 Missed targets
 --------------
@@ -205,7 +193,12 @@ Features not built
     copies, and that ID can be reused while its read is outstanding.
   - The segment context that a port issuer hands to the landing rows (head
     row, beat offset, word, entry) is not compared, only the AR itself. A
-    fault there is left to the SECDED tags and the tile sums.
+    fault there is left to the SECDED tags and the tile sums. An upset of
+    the row beat count in the landing rows themselves is not seen at all,
+    and a count above 16 holds its landing slot for good, so the resync that
+    follows never finds the read engine idle. The port issuer takes a count
+    outside 1 to 16 from the block generator as 16 for that reason, which
+    covers the upsets that the compare flags.
   - The write copy takes from the primary the times at which bursts and
     reissues take a buffer, the buffer at the send pointer is ready and a
     completion record is taken, together with AW ready, the B responses and

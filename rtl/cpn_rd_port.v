@@ -166,6 +166,12 @@ module cpn_rd_port #(
   assign seg_df = (step_q == STEP_D0) & (kind_q == RK_DF);
   assign seg_fct = (step_q == STEP_D0) & (kind_q == RK_FCT);
 
+  // A row holds 16 beats and a block asks for 2, 8 or 16 of each. A count
+  // outside that, from an upset in the block generator, is taken as 16,
+  // because a row that can never land holds its slot and the engine never goes
+  // idle for the lockstep resync.
+  wire [4:0] load_row_beats = (load_beats[4] || load_beats == 5'd0) ? 5'd16 : load_beats;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending <= 1'b0;
@@ -211,8 +217,8 @@ module cpn_rd_port #(
         addr_next_q <= load_addr_next;
         faddr_q <= load_faddr;
         faddr_next_q <= load_faddr_next;
-        beats_q <= load_stage ? 7'd64 : {2'd0, load_beats};
-        row_beats_q <= load_beats;
+        beats_q <= load_stage ? 7'd64 : {2'd0, load_row_beats};
+        row_beats_q <= load_row_beats;
         half_q <= load_half;
         word_q <= load_word;
         entry_q <= load_entry;
