@@ -170,9 +170,14 @@ holds for any shadow behaviour.
   same in every field (valid, ID, address, length, size, burst). The
   harness keeps its own three-cycle history of the requests at the bottom of
   the primary outputs and a one-cycle history of the shadow's.
+* A mismatch asks for a restart from the descriptor (``mismatch_req``)
+  exactly when its first divergence lay in the request of a port whose gate
+  let a request out (a free ``port_valid`` input) in the compared cycle or
+  in one of the two after it, and the choice holds until the clear. Without
+  requests in the outputs it never asks.
 
-Three more assertions tie the unit's output delay line, settle window and
-chunk flags to the harness history. They hold on their own, and with them
+Four more assertions tie the unit's output delay line, settle window, chunk
+flags and request window to the harness history. They hold on their own, and with them
 the property set is inductive at depth 2.
 
 For the release gate (``formal_ls_gate``) the lockstep verdict, the request

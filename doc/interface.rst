@@ -703,7 +703,7 @@ Errors and outcomes
    * - BRESP SLVERR or DECERR
      - The burst is written again from the buffer
    * - Lockstep mismatch
-     - Bursts finished, both sequencer copies cleared and restored from the last checkpoint with every uncommitted tile replayed, or restarted from the descriptor for a mismatch in a port request that the primary offers (see below), one LOCKSTEP error record whose ``PASS`` and ``TILE`` name the tile the job resumes at and whose ``RETRY`` counts the restores of the job
+     - Bursts finished, both sequencer copies cleared and restored from the last checkpoint with every uncommitted tile replayed, or restarted from the descriptor for a mismatch in a port request that may have left its port (see below), one LOCKSTEP error record whose ``PASS`` and ``TILE`` name the tile the job resumes at and whose ``RETRY`` counts the restores of the job
    * - Lockstep mismatch after ``RETRY_LIMIT`` restores of the job
      - RETRY_LIMIT record
    * - Held constant check failure (p, mu, k, N^-1, or a coset or drain factor row staged in the read engine)
@@ -726,14 +726,16 @@ moved and drained again. Tiles replayed by a restore count neither in
 ``RETRIES`` and ``TILE_RETRIES`` nor against their ``RETRY_LIMIT``, and push
 no error record of their own.
 
-A mismatch whose first difference lies in an AR or AW request that the
-primary offers at a port (valid, ID, address, length, size or burst)
-restarts the job from its descriptor instead, and every pass is run again. A
-difference in a request field where the primary offers no request is
-restored from the checkpoint like any other. The request compare is
-registered, so a request upset after its compare may already have left the
-port, and its write may have landed on a committed tile or on the output of
-an earlier pass. The restart counts as a restore in ``RETRY``.
+A mismatch whose first difference lies in the AR or AW request of a port
+(valid, ID, address, length, size or burst) restarts the job from its
+descriptor instead when the release gate let that port's request out in the
+compared cycle or in one of the two cycles after it, and every pass is run
+again. The request compare is registered, so a request upset after its
+compare may already have left the port, and its write may have landed on a
+committed tile or on the output of an earlier pass. A difference in a
+request that the gate held through those three cycles, from either copy,
+never reached the port, and the job is restored from the checkpoint like
+any other. The restart counts as a restore in ``RETRY``.
 
 A descriptor fetch or completion record write that is outstanding during a
 resync is made again once the resync is over, because the release gate may

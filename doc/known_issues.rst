@@ -96,14 +96,17 @@ Missed targets
      - The restore replays the draining tile from its fill, so it loses the
        whole life of that tile (see "Features not built"). Every run ended
        OK and exact with one LOCKSTEP record.
-   * - One lockstep mismatch in a port request, ``make regress``
-       (``lockstep_escaped_write``, a forward 2 x 2^14 job)
+   * - One lockstep mismatch in a port request that the gate let out,
+       ``make regress`` (``lockstep_escaped_write``, a forward 2 x 2^14 job)
      - 14,836 cycles
      - 35,085 cycles for the job, whose mismatch came 14,945 cycles after
        it was started
      - The mismatch restarts the job from its descriptor, so everything
        done before it is done again. With the checkpoint restore the same
-       job took 29,677 cycles but ended OK with 32 wrong elements.
+       job took 29,677 cycles but ended OK with 32 wrong elements. A
+       mismatch in a request that the gate held is restored and meets the
+       limit (``lockstep_held_request``: 13,270 and 12,765 cycles added
+       four fifths into the same job).
    * - Timing at 533 MHz, ``make synth-unit-<unit>``
      - no failing path
      - see the README
@@ -217,15 +220,15 @@ Features not built
     the port wires, after the request was compared leaves with the request.
     That window is the three cycles before the request is let out and any
     cycles it then waits for ready. The compare flags the upset two cycles
-    later, and because the first difference lies in a port request the job
-    is restarted from its descriptor, which writes every pass again
-    (``lockstep_escaped_write``). The choice is coarse: every mismatch
-    that first shows in a request field where the primary offers a request
-    restarts the job, also an upset of the shadow's copy or a request that
-    the gate held back, so such a mismatch late in a long job costs the
-    whole run so far, well over the one-error limit. A difference in the
-    field of a port where the primary offers nothing is restored from the
-    checkpoint. An upset of
+    later, and because the first difference lies in a request that the gate
+    let out in that window, the job is restarted from its descriptor, which
+    writes every pass again (``lockstep_escaped_write``). A difference in a
+    request that the gate held throughout is restored from the checkpoint
+    (``lockstep_held_request``). The restart cannot tell which copy was
+    upset, so a shadow upset of a request already let out, whose primary
+    copy was right, also restarts the job, and such a mismatch late in a
+    long job costs the whole run so far, well over the one-error limit. An
+    upset of
     an AR or AW that waits for ready also changes it while it is offered,
     which breaks the AXI rule that a request is stable until taken.
   - A held write whose ID was upset is answered OKAY at the gate with that

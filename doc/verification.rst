@@ -503,6 +503,15 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        one edge to the same burst of tile 0, which has committed. The
        escape must be taken by the port, and the job must end OK and exact
        with LOCKSTEP alone in its record and one LOCKSTEP error record.
+   * - ``lockstep_held_request``
+     - A forward 2 x 2^14 job at 200 cycles of latency, run clean and then
+       again with one AW address bit from 28 to 47 flipped four fifths into
+       the job, in the cycle the AW is first offered: in the shadow's AW
+       register (seed 1) or in the primary's send register (seed 2,
+       ``+SIDE=1``). The gate holds the request in both, so the mismatch must
+       be restored from the checkpoint and never restart the job, the upset
+       AW must never leave its port, and the job must end OK and exact with
+       one LOCKSTEP error record and at most the one-error limit added.
    * - ``lockstep_addr_pass``
      - The primary's write burst address flipped during T0 of a 2^15 job
        (``+PASS``), at an address bit of 32 or above, which leaves every area
@@ -684,6 +693,9 @@ built, with the results given there.
    * - ``lockstep_escaped_write``
      - About 120 s of processor time. CI keeps the upset port issuer address
        of ``lockstep_issuer_addr``.
+   * - ``lockstep_held_request`` 1 and 2
+     - About 140 s of processor time each. CI keeps the held upsets of
+       ``lockstep_issuer_addr``, which are restored too but not measured.
    * - ``decomp_smoke`` 2
      - The burst shape check with every base on a 4 KB page and
        ``+WRITE_ROWS=1``, so that each tile row of a transpose pass must be

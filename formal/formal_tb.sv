@@ -324,6 +324,7 @@ module tb_lockstep;
 
   logic [ IN_W-1:0] pri_in;
   logic [OUT_W-1:0] pri_out;
+  logic [      3:0] port_valid;
   logic             clear;
 
   formal_lockstep #(
@@ -332,11 +333,12 @@ module tb_lockstep;
       .SHADOW(0),
       .REQ   (1)
   ) u_harness (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .pri_in (pri_in),
-      .pri_out(pri_out),
-      .clear  (clear)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .pri_in    (pri_in),
+      .pri_out   (pri_out),
+      .port_valid(port_valid),
+      .clear     (clear)
   );
 
   int               cycle;
@@ -507,12 +509,13 @@ module tb_lockstep;
     clear       = 1'b0;
     pri_in      = '0;
     pri_out     = '0;
+    port_valid  = '0;
     @(posedge clk);
     for (cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
       rst_n = ($urandom_range(0, 4999) != 0);
       clear = ($urandom_range(0, 39) == 0);
-      void'(std::randomize(pri_in, pri_out));
+      void'(std::randomize(pri_in, pri_out, port_valid));
       if ($urandom_range(0, 59) == 0) begin
         fault_mask = OUT_W'(1) << $urandom_range(0, OUT_W - 1);
         force u_harness.u_ls.g_self_test.copy_d2_q = u_harness.out_h2 ^ fault_mask;

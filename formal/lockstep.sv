@@ -17,6 +17,7 @@ module formal_lockstep #(
     input logic             rst_n,
     input logic [ IN_W-1:0] pri_in,
     input logic [OUT_W-1:0] pri_out,
+    input logic [      3:0] port_valid,
     input logic             clear
 );
 
@@ -30,6 +31,7 @@ module formal_lockstep #(
   assume property (@(posedge clk) started || !rst_n);
 
   wire mismatch;
+  wire mismatch_req;
   wire agree;
   wire [3:0] req_match;
 
@@ -46,8 +48,10 @@ module formal_lockstep #(
       .rst_n   (rst_n),
       .pri_in  (pri_in),
       .pri_out (pri_out),
+      .port_valid(port_valid),
       .clear   (clear),
       .mismatch (mismatch),
+      .mismatch_req(mismatch_req),
       .agree    (agree),
       .req_match(req_match)
   );
@@ -143,9 +147,50 @@ module formal_lockstep #(
             $past(u_ls.shadow_out[PORT_REQ_W*k+:PORT_REQ_W]) == $past(pri_out[PORT_REQ_W*k+:PORT_REQ_W], 3));
 `endif
       end
+
+      // A mismatch restarts the job exactly when its first difference lay in
+      // a request slot that a gate let out in the compared cycle or in one of
+      // the two after it.
+      logic [3:0] slot_div_h1;
+      logic [3:0] sent_h1;
+      logic [3:0] sent_h2;
+      logic [3:0] sent_h3;
+      logic       restart_h2;
+      logic       mismatch_req_h1;
+      wire        restart_h1 = |(slot_div_h1 & (sent_h1 | sent_h2 | sent_h3));
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          slot_div_h1     <= '0;
+          sent_h1         <= '0;
+          sent_h2         <= '0;
+          sent_h3         <= '0;
+          restart_h2      <= 1'b0;
+          mismatch_req_h1 <= 1'b0;
+        end else begin
+          for (int s = 0; s < 4; s++)
+            slot_div_h1[s] <= armed &&
+                (u_ls.shadow_out[PORT_REQ_W*s+:PORT_REQ_W] != out_h2[PORT_REQ_W*s+:PORT_REQ_W]);
+          sent_h1         <= port_valid;
+          sent_h2         <= sent_h1;
+          sent_h3         <= sent_h2;
+          restart_h2      <= restart_h1;
+          mismatch_req_h1 <= mismatch_req;
+        end
+      end
+      a_ls_restart :
+      assert property (@(posedge clk) !rst_n || !mismatch || mismatch_h1 || mismatch_req == restart_h2);
+      a_ls_restart_kept :
+      assert property (@(posedge clk) !rst_n || !mismatch || !mismatch_h1 || clear_h1 ||
+          mismatch_req == mismatch_req_h1);
+      a_ls_restart_state :
+      assert property (@(posedge clk) !rst_n || (u_ls.g_req.slot_diff_q == slot_div_h1 &&
+          u_ls.g_req.sent_d1_q == sent_h1 && u_ls.g_req.sent_d2_q == sent_h2 &&
+          u_ls.g_req.sent_q == (sent_h1 | sent_h2 | sent_h3)));
     end else begin : g_no_req
       a_ls_req_open :
       assert property (@(posedge clk) !rst_n || req_match == 4'b1111);
+      a_ls_no_restart :
+      assert property (@(posedge clk) !rst_n || !mismatch_req);
     end
   endgenerate
 

@@ -18,6 +18,7 @@ module cpn_ls #(
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [OUT_W-1:0] pri_out, // primary outputs, this cycle
 
+    input  wire [3:0] port_valid,  // the four requests as let out by the gates, this cycle
     input  wire clear,
     output wire mismatch,
     output wire mismatch_req,  // the first difference lay in a port request
@@ -758,26 +759,35 @@ module cpn_ls #(
       end
       assign req_match = req_match_q;
 
-      // A request can have left its port with a wrong field only where the
-      // primary offered one, so a difference counts here only in a slot whose
-      // primary request is valid. A shadow upset in an idle slot is restored
-      // from the checkpoint like any other.
-      reg escaped_q;
-      reg [3:0] slot_escape;
+      // A request that differs can have left its port only if the gate let
+      // its slot out in the compared cycle or in one of the two after it,
+      // because the verdicts close the gate three cycles after that cycle. A
+      // difference in a slot held at the gate throughout, from either copy,
+      // is restored from the checkpoint, and the held request is dropped.
+      reg [3:0] slot_diff_q;
+      reg [3:0] sent_d1_q;
+      reg [3:0] sent_d2_q;
+      reg [3:0] sent_q;  // let out in the compared cycle or the two after it
       integer slot;
-      always @* begin
-        for (slot = 0; slot < 4; slot = slot + 1) begin
-          slot_escape[slot] = out_d2_q[PORT_REQ_W*slot+PORT_REQ_W-1] &
-              (|difference[PORT_REQ_W*slot+:PORT_REQ_W]);
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          slot_diff_q <= 4'd0;
+          sent_d1_q <= 4'd0;
+          sent_d2_q <= 4'd0;
+          sent_q <= 4'd0;
+        end else begin
+          for (slot = 0; slot < 4; slot = slot + 1) begin
+            slot_diff_q[slot] <= ~settling & (|difference[PORT_REQ_W*slot+:PORT_REQ_W]);
+          end
+          sent_d1_q <= port_valid;
+          sent_d2_q <= sent_d1_q;
+          sent_q <= port_valid | sent_d1_q | sent_d2_q;
         end
       end
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) escaped_q <= 1'b0;
-        else escaped_q <= ~settling & (|slot_escape);
-      end
-      assign req_diff = escaped_q;
+      assign req_diff = |(slot_diff_q & sent_q);
     end else begin : g_no_req
       // without the requests in pri_out the gates rely on agree alone
+      wire unused_port_valid = |port_valid;
       assign req_match = 4'b1111;
       assign req_diff  = 1'b0;
     end

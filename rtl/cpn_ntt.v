@@ -1580,6 +1580,7 @@ module cpn_ntt (
       .rst_n(rst_n),
       .pri_in(ls_pri_in),
       .pri_out(ls_pri_out),
+      .port_valid({m1_awvalid, m0_awvalid, m1_arvalid, m0_arvalid}),
       .clear(ls_clear),
       .mismatch(ls_mismatch),
       .mismatch_req(ls_mismatch_req),

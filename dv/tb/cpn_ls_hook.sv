@@ -103,6 +103,8 @@ module cpn_ls_pri_hook (
   logic [1:0] aw_waiting;  // an AW stood at the port unanswered at the last rising edge
   logic [1:0] escape_live;  // a newly released AW is taken at the next rising edge
   bit escape_forced;
+  logic [1:0] shadow_aw_before;  // the shadow's AW registers were valid at the last rising edge
+  logic [1:0] shadow_aw_new;  // and are first offered in this cycle
 
   // The issuer and send path upsets flip one of the high address bits, 28 to
   // 47, so that the upset request lies outside every buffer of the job.
@@ -121,6 +123,8 @@ module cpn_ls_pri_hook (
         cpn_ntt.u_rd.u_issue.g_port[1].u_port.kind_q == KindDf;
     escape_live[0] = cpn_ntt.m0_awvalid && cpn_ntt.m0_awready && !aw_waiting[0] &&
         cpn_ntt.m0_awaddr >= cpn_tb_pkg::pri_escape_lo[47:0] && cpn_ntt.m0_awaddr < cpn_tb_pkg::pri_escape_hi[47:0];
+    shadow_aw_new[0] = cpn_ntt.u_ls.g_units.u_addr.u_wr_issue.u_send.aw_valid[0] && !shadow_aw_before[0];
+    shadow_aw_new[1] = cpn_ntt.u_ls.g_units.u_addr.u_wr_issue.u_send.aw_valid[1] && !shadow_aw_before[1];
     escape_live[1] = cpn_ntt.m1_awvalid && cpn_ntt.m1_awready && !aw_waiting[1] &&
         cpn_ntt.m1_awaddr >= cpn_tb_pkg::pri_escape_lo[47:0] && cpn_ntt.m1_awaddr < cpn_tb_pkg::pri_escape_hi[47:0];
     case (cpn_tb_pkg::pri_kind)
@@ -131,6 +135,7 @@ module cpn_ls_pri_hook (
       5: live = cpn_ntt.u_wr.u_send.burst_valid & ~cpn_ntt.u_wr.u_send.send_step;
       6: live = |fetch_live;
       7: live = |escape_live;
+      8: live = |shadow_aw_new;
       default: live = 1'b0;
     endcase
   end
@@ -164,6 +169,16 @@ module cpn_ls_pri_hook (
   always @(posedge clk) begin
     aw_waiting[0] <= cpn_ntt.m0_awvalid && !cpn_ntt.m0_awready;
     aw_waiting[1] <= cpn_ntt.m1_awvalid && !cpn_ntt.m1_awready;
+    shadow_aw_before[0] <= cpn_ntt.u_ls.g_units.u_addr.u_wr_issue.u_send.aw_valid[0];
+    shadow_aw_before[1] <= cpn_ntt.u_ls.g_units.u_addr.u_wr_issue.u_send.aw_valid[1];
+  end
+
+  // RESYNC CHOICE
+  always @(posedge clk) begin
+    if (rst_n && cpn_ntt.u_ls_resync.start) begin
+      if (cpn_ntt.ls_mismatch_req) cpn_tb_pkg::ls_restarts++;
+      else cpn_tb_pkg::ls_restores++;
+    end
   end
 
   always @(negedge clk) begin
@@ -239,6 +254,13 @@ module cpn_ls_pri_hook (
           cpn_tb_pkg::pri_wrong_addr = cpn_tb_pkg::pri_escape_to;
           escape_forced = 1;
         end
+        8: begin
+          bit_index = $urandom_range(28, 47);
+          cpn_tb_pkg::pri_wrong_port = shadow_aw_new[0] ? 0 : 1;
+          cpn_ntt.u_ls.g_units.u_addr.u_wr_issue.u_send.aw_addr[cpn_tb_pkg::pri_wrong_port][bit_index] ^= 1'b1;
+          cpn_tb_pkg::pri_wrong_addr = cpn_ntt.u_ls.g_units.u_addr.u_wr_issue.u_send.aw_addr[cpn_tb_pkg::pri_wrong_port];
+          name = "shadow u_send.aw_addr";
+        end
         default: begin
           bit_index = $urandom_range(28, 47);
           cpn_ntt.u_wr.u_send.burst_addr0[bit_index] ^= 1'b1;
@@ -256,6 +278,9 @@ module cpn_ls_pri_hook (
       if (cpn_tb_pkg::pri_kind == 7)
         $display("[%0d] fault: primary %s after release, the AW to %h goes to %h", cpn_tb_pkg::cycle, name,
                  cpn_tb_pkg::pri_escape_from, cpn_tb_pkg::pri_escape_to);
+      else if (cpn_tb_pkg::pri_kind == 8)
+        $display("[%0d] fault: %s bit %0d flipped in the AW first offered at port %0d, now to %h",
+                 cpn_tb_pkg::cycle, name, bit_index, cpn_tb_pkg::pri_wrong_port, cpn_tb_pkg::pri_wrong_addr);
       else if (cpn_tb_pkg::pri_kind >= 4)
         $display("[%0d] fault: primary %s bit %0d flipped, the next request of port %0d goes to %h",
                  cpn_tb_pkg::cycle, name, bit_index, cpn_tb_pkg::pri_wrong_port, cpn_tb_pkg::pri_wrong_addr);

@@ -3,7 +3,8 @@
   // 0 read beat counter, 1 read burst address, 2 write burst address, 3 sequencer state, 4 read
   // issuer address (a port issuer's block, after the block generator), 5 write send address (the
   // send register, after the burst contexts), 6 descriptor fetch address (a port issuer's fetch block),
-  // 7 port AW address after the release gate (the AW leaves with the upset address)
+  // 7 port AW address after the release gate (the AW leaves with the upset address), 8 the shadow's
+  // AW register in the cycle its AW is first offered
   int unsigned pri_kind;
   longint unsigned pri_after;  // earliest cycle of the flip
   int unsigned pri_forced;  // flips applied
@@ -23,3 +24,5 @@
   longint unsigned pri_escape_back;
   longint unsigned pri_escape_from;  // kind 7: the address the escaped AW had and got
   longint unsigned pri_escape_to;
+  int unsigned ls_restores;  // resyncs that restored the checkpoint
+  int unsigned ls_restarts;  // and that restarted the job from its descriptor

@@ -80,6 +80,7 @@ class cpn_tests;
       "lockstep_addr_gate": lockstep_addr_gate();
       "lockstep_issuer_addr": lockstep_issuer_addr();
       "lockstep_escaped_write": lockstep_escaped_write();
+      "lockstep_held_request": lockstep_held_request();
       "lockstep_addr_pass": lockstep_addr_pass(0);
       "lockstep_mid_drain": lockstep_mid_drain();
       "fault_soak": fault_soak(0);

@@ -11,7 +11,7 @@
       "SLVERR on B",
       "DECERR on B"
   };
-  string primary_registers[8] = '{
+  string primary_registers[9] = '{
       "read beat counter",
       "read burst address",
       "write burst address",
@@ -19,7 +19,8 @@
       "read issuer address",
       "write send address",
       "descriptor fetch address",
-      "port AW address"
+      "port AW address",
+      "shadow AW address"
   };
 
   task start_log();
@@ -413,7 +414,8 @@
                      primary_registers[kind], armed, pri_forced));
       return;
     end
-    $display("[%0d] primary %s diverged at cycle %0d", cycle, primary_registers[kind], pri_forced_cycle);
+    $display("[%0d] %s%s diverged at cycle %0d", cycle, kind == 8 ? "" : "primary ", primary_registers[kind],
+             pri_forced_cycle);
     for (int i = 0; i < detect && ls_mismatches == mismatches; i++) @(posedge env.ctl.clk);
     if (ls_mismatches == mismatches)
       fail($sformatf("primary %s flipped at cycle %0d, no lockstep mismatch within %0d cycles",
@@ -578,7 +580,7 @@
   // One high address bit of the next AR of a port issuer (after the block
   // generator), then of the next AW of the send path (after the burst
   // contexts), flipped in mid-job. The shadow makes the right request, so the
-  // release gate holds the upset one and the mismatch restarts the job: every
+  // release gate holds the upset one and the job is restored: every
   // AR and AW the memory model sees lies in the job's buffers and rings, the
   // upset address never reaches a port, and the job ends OK and exact.
   task lockstep_issuer_addr();

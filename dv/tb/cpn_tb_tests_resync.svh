@@ -101,6 +101,63 @@
     env.finish();
   endtask
 
+  // A 2 x 2^14 forward job at 200 cycles of latency, clean and then again on
+  // the same buffers with one AW address bit upset late in the job, in the
+  // cycle the AW is first offered: in the shadow's AW register (+SIDE=0), or
+  // in the primary's send register (+SIDE=1), so that the gate holds the upset
+  // AW. Neither request can have left its port, so the job must be restored
+  // from its checkpoint, not restarted from its descriptor, and end OK and
+  // exact within the one-error limit.
+  task lockstep_held_request();
+    cpn_desc clean;
+    cpn_desc d;
+    cpn_job first;
+    cpn_job second;
+    cpn_error_record records[$];
+    longint unsigned clean_cycles;
+    longint signed added;
+    int unsigned restores;
+    int unsigned restarts;
+    int side;
+    bit fired;
+    if (!hooks_ready()) return;
+    side = plusarg("SIDE", 0);
+    boot();
+    env.traffic(200, 0, 0, 0);
+    clean = job(0, 14, 2, 0, 0, 0);
+    set_watchdog(4 * env.record_limit(clean));
+    env.submit(clean, 1, first);
+    env.check_next();
+    clean_cycles = first.done_cycle - first.submit_cycle;
+
+    d = new clean;
+    d.tag = ~clean.tag;
+    restores = ls_restores;
+    restarts = ls_restarts;
+    env.submit(d, 1, second);
+    second.extra_cycles = ERROR_CYCLES;
+    while (cycle < second.submit_cycle + clean_cycles * 4 / 5 && !env.record_written()) @(posedge env.ctl.clk);
+    diverge_primary(side == 0 ? 8 : 5, env.record_limit(d), fired);
+    if (!fired || env.record_written()) abandon("no AW was upset while the job ran");
+    second.fault = 1;
+    env.check_next();
+    pri_watch = 0;
+    if (side == 1 && pri_wrong_taken != 0)
+      fail($sformatf("the upset AW to %h left its port %0d times", pri_wrong_addr, pri_wrong_taken));
+    pop_error_records(records);
+    check_lockstep_record(second, fired, records);
+    if (ls_restores - restores != 1 || ls_restarts != restarts)
+      fail($sformatf("%s: %0d restores and %0d restarts, expected one restore from the checkpoint",
+                     primary_registers[side == 0 ? 8 : 5], ls_restores - restores, ls_restarts - restarts));
+    added = longint'(second.done_cycle - second.submit_cycle) - longint'(clean_cycles);
+    $display("PERF one %s upset held at the gate, four fifths into a 2 x 2^14 forward job, latency 200: %0d cycles clean, %0d added, limit %0d",
+             primary_registers[side == 0 ? 8 : 5], clean_cycles, added, ERROR_CYCLES);
+    if (added > longint'(ERROR_CYCLES))
+      fail($sformatf("one held request upset added %0d cycles, over the limit of %0d", added, ERROR_CYCLES));
+    env.expect_idle("after an upset request held at the gate");
+    env.finish();
+  endtask
+
   // One compared output bit flipped in the shadow's view 1,000 to 5,000
   // cycles into S1 (+PASS=1) or S3 (+PASS=3) of a 2^15 forward job, against a
   // clean run of the same job
