@@ -281,13 +281,18 @@ module cpn_ls_resync #(
   assign end_corrected = corrected_q + seq_end_corrected;
 
   // ERROR RECORDS
+  // A restart resumes at the first tile of the job's first pass, T0 for a
+  // decomposed job.
+  wire desc_decomposed = desc_q[CPN_D_LOGN_LSB+:CPN_D_LOGN_W] > CPN_LOG_TILE[CPN_D_LOGN_W-1:0];
+  wire [3:0] first_pass = desc_decomposed ? CPN_PASS_T0 : CPN_PASS_NTT;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       record_pass_q <= 4'd0;
       record_tile_q <= 32'd0;
     end else if (start) begin
-      record_pass_q <= ckpt_pass;
-      record_tile_q <= ckpt_tile;
+      record_pass_q <= mismatch_req ? first_pass : ckpt_pass;
+      record_tile_q <= mismatch_req ? 32'd0 : ckpt_tile;
     end
   end
 

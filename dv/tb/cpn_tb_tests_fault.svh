@@ -655,6 +655,9 @@
     env.check_next();
     pop_error_records(records);
     check_lockstep_record(record, fired, records);
+    if (records.size() == 1 && (records[0].pass != 0 || records[0].tile != 0))
+      fail($sformatf("the job restarts from its descriptor, but its LOCKSTEP record names pass %0d tile %0d",
+                     records[0].pass, records[0].tile));
     env.expect_idle("after an escaped write");
     env.run_job(job(1, 10, 4, 1, 1, 0));
     env.finish();
