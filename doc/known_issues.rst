@@ -57,18 +57,6 @@ Failing tests
        arbiter issued a cycle ahead, which moved the reads. A count of the
        corrected words of an access must reach the correction backlog of
        ``cpn_chk``, whose bounds assume at most 15 events a cycle.
-   * - ``fault_soak`` seed 11 (``make regress``)
-     - The primary's read beat counter (bit 1 of ``req_beats`` in the read
-       block generator) is upset in job 5, an inverse coset 2^10 job. We
-       expect that upset to reach a request the primary offers and so to
-       restart the job from its descriptor, which the log does not show. The
-       engine then writes no completion record for it within
-       78,932 cycles and the test stops. A LOCKSTEP error record for the job
-       comes later. The same run passed on the tree before the restart after
-       a port request mismatch and the repeat of fetches and record writes
-       held at the gate, so one of those two changes causes the hang, which
-       was found in the last ``make regress`` before the landing and not
-       looked into.
 
 Missed targets
 --------------
@@ -108,14 +96,17 @@ Missed targets
      - The restore replays the draining tile from its fill, so it loses the
        whole life of that tile (see "Features not built"). Every run ended
        OK and exact with one LOCKSTEP record.
-   * - One lockstep mismatch in a port request, ``make regress``
-       (``lockstep_escaped_write``, a forward 2 x 2^14 job)
+   * - One lockstep mismatch in a port request that the gate let out,
+       ``make regress`` (``lockstep_escaped_write``, a forward 2 x 2^14 job)
      - 14,836 cycles
      - 35,085 cycles for the job, whose mismatch came 14,945 cycles after
        it was started
      - The mismatch restarts the job from its descriptor, so everything
        done before it is done again. With the checkpoint restore the same
-       job took 29,677 cycles but ended OK with 32 wrong elements.
+       job took 29,677 cycles but ended OK with 32 wrong elements. A
+       mismatch in a request that the gate held is restored and meets the
+       limit (``lockstep_held_request``: 13,270 and 12,765 cycles added
+       four fifths into the same job).
    * - Timing at 533 MHz, ``make synth-unit-<unit>``
      - no failing path
      - see the README
@@ -205,7 +196,12 @@ Features not built
     copies, and that ID can be reused while its read is outstanding.
   - The segment context that a port issuer hands to the landing rows (head
     row, beat offset, word, entry) is not compared, only the AR itself. A
-    fault there is left to the SECDED tags and the tile sums.
+    fault there is left to the SECDED tags and the tile sums. An upset of
+    the row beat count in the landing rows themselves is not seen at all,
+    and a count above 16 holds its landing slot for good, so the resync that
+    follows never finds the read engine idle. The port issuer takes a count
+    outside 1 to 16 from the block generator as 16 for that reason, which
+    covers the upsets that the compare flags.
   - The write copy takes from the primary the times at which bursts and
     reissues take a buffer, the buffer at the send pointer is ready and a
     completion record is taken, together with AW ready, the B responses and
@@ -224,15 +220,15 @@ Features not built
     the port wires, after the request was compared leaves with the request.
     That window is the three cycles before the request is let out and any
     cycles it then waits for ready. The compare flags the upset two cycles
-    later, and because the first difference lies in a port request the job
-    is restarted from its descriptor, which writes every pass again
-    (``lockstep_escaped_write``). The choice is coarse: every mismatch
-    that first shows in a request field where the primary offers a request
-    restarts the job, also an upset of the shadow's copy or a request that
-    the gate held back, so such a mismatch late in a long job costs the
-    whole run so far, well over the one-error limit. A difference in the
-    field of a port where the primary offers nothing is restored from the
-    checkpoint. An upset of
+    later, and because the first difference lies in a request that the gate
+    let out in that window, the job is restarted from its descriptor, which
+    writes every pass again (``lockstep_escaped_write``). A difference in a
+    request that the gate held throughout is restored from the checkpoint
+    (``lockstep_held_request``). The restart cannot tell which copy was
+    upset, so a shadow upset of a request already let out, whose primary
+    copy was right, also restarts the job, and such a mismatch late in a
+    long job costs the whole run so far, well over the one-error limit. An
+    upset of
     an AR or AW that waits for ready also changes it while it is offered,
     which breaks the AXI rule that a request is stable until taken.
   - A held write whose ID was upset is answered OKAY at the gate with that
