@@ -159,7 +159,7 @@ mutants:
 	    --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --log-limit $(TEST_LOG_MB) \
 	    $(if $(MUTANT_BASELINE),--baseline-results $(MUTANT_BASELINE)) \
 	    -- --sim-build '$(SIM_BUILD)' \
-	    --sim-run '$(SIM_RUN)' --random-state '$(SIM_RANDOM_STATE)'
+	    --sim-run '$(MUTANT_SIM_RUN)' --random-state '$(SIM_RANDOM_STATE)'
 
 # COVERAGE
 # Verilator builds the top-level testbench once with line and branch coverage
