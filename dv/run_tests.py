@@ -335,7 +335,8 @@ def run_all(runner, tests, jobs, stop_at_failure, history, cached):
     """Run the longest tests first, by the seconds of an earlier run.
 
     A test without a time is taken as long. Where runs share a cache, the shortest
-    test of each testbench runs ahead of the others, so that it fills the cache."""
+    test of each testbench runs ahead of the others, so that it fills the cache. Runs
+    from a random start state keep nothing there, so they do not wait."""
     def expected(test):
         return history.get(test.label, float("inf"))
 
@@ -345,7 +346,7 @@ def run_all(runner, tests, jobs, stop_at_failure, history, cached):
     ready = []
     waiting = {}
     for key, members in groups.items():
-        leader = min(members, key=expected) if cached else None
+        leader = min(members, key=expected) if cached(members[0]) else None
         ready += [test for test in members if leader in (None, test)]
         waiting[key] = [test for test in members if leader not in (None, test)]
     finished = []
@@ -441,8 +442,10 @@ def main():
     # On a fresh tree the runs are ordered by the times kept in dv/tests.
     history = {**read_history(root / "dv" / "tests" / "seconds.json"),
                **read_history(args.history)}
-    finished = run_all(runner, tests, max(1, args.jobs), args.stop_at_failure, history,
-                       "{cache}" in args.sim_run)
+    def cached(test):
+        return "{cache}" in args.sim_run and not (args.random_state and test.dut != "none")
+
+    finished = run_all(runner, tests, max(1, args.jobs), args.stop_at_failure, history, cached)
     if args.history:
         write_history(args.history, history, finished)
     finished.sort(key=lambda test: (test.kind, test.name, int(test.seed)))
