@@ -6,7 +6,9 @@ module tb_axi;
 
   localparam int W = 256;
   localparam int TILE = 16384;
-  localparam longint WATCHDOG = 3_000_000;
+  // The longest seed passes in about 180,000 cycles. A hung mutant runs to the
+  // watchdog, so it is kept near five times that.
+  localparam longint WATCHDOG = 1_000_000;
 
   logic   clk = 1'b0;
   logic   rst_n = 1'b0;
