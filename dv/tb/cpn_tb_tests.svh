@@ -1130,12 +1130,14 @@ class cpn_tests;
     bit [15:0] kinds;
     int unsigned forced_before;
     longint unsigned limit;
+    int rounds;
     if (!hooks_ready()) return;
     tally = new("fault_pe");
+    rounds = plusarg("ROUNDS", 12);
     boot();
     env.traffic($urandom_range(20, 60), 20, 5, 1);
     shape = new();
-    for (int round = 0; round < 12; round++) begin
+    for (int round = 0; round < rounds; round++) begin
       if (!shape.randomize() with {log_n >= 8;}) fail("descriptor randomization failed");
       d = job(shape.ctx, shape.log_n, shape.batch, shape.dir, shape.coset, shape.order);
       d.tag = shape.tag;
@@ -1153,7 +1155,8 @@ class cpn_tests;
     end
     run_clean(tally, job(1, 12, 2, 1, 0, 1));
     tally.report();
-    if (tally.jobs_injected < 6) fail($sformatf("only %0d of 12 jobs had a lane result forced", tally.jobs_injected));
+    if (tally.jobs_injected < rounds / 2)
+      fail($sformatf("only %0d of %0d jobs had a lane result forced", tally.jobs_injected, rounds));
     env.finish();
   endtask
 
@@ -1215,11 +1218,13 @@ class cpn_tests;
     bit [15:0] flags;
     int log_sizes[4] = '{14, 12, 10, 13};
     int batches[4] = '{1, 2, 8, 1};
+    int rounds;
     if (!hooks_ready()) return;
     tally = new("fault_lockstep");
+    rounds = plusarg("ROUNDS", 8);
     boot();
     env.traffic(30, 20, 5, 1);
-    for (int round = 0; round < 8; round++) begin
+    for (int round = 0; round < rounds; round++) begin
       on_out = round % 2 == 0;
       d = job(round % 4, log_sizes[round%4], batches[round%4], round[1], round[2], round[0]);
       env.submit(d, 1, record);
