@@ -22,6 +22,7 @@ class Mutant:
     def __init__(self, cells):
         self.id, self.unit, self.file, line, old, new, self.test, self.status = cells
         self.line = int(line)
+        self.runs = [word for word in re.split(r"[\s,]+", self.test) if word]
         self.old = unquote(old)
         self.new = unquote(new)
         self.result = None
@@ -134,16 +135,29 @@ def earlier_passes(root, path):
             if outcome["status"] == "pass"}
 
 
-def prune(tree, test):
-    """Keeps only the logs of a finished run, in build/TEST/."""
+def prune(tree, kept):
+    """Keeps only the logs of the finished runs, in build/TEST/."""
     build = tree / "build"
+    keep = {build} | {build / name for name in kept}
     for path in list(tree.iterdir()) + (list(build.iterdir()) if build.exists() else []):
-        if path in (build, build / test):
+        if path in keep:
             continue
         if path.is_dir() and not path.is_symlink():
             shutil.rmtree(path)
         else:
             path.unlink()
+
+
+def expand(runs, seeds):
+    """The runs of a row in order: a bare name stands for every seed of that test in CI,
+    NAME:SEED for that seed alone. Returns the runs and the first entry that is not in CI."""
+    expanded = []
+    for run in runs:
+        name, _, seed = run.partition(":")
+        if name not in seeds or (seed and seed not in seeds[name]):
+            return expanded, run
+        expanded += [f"{name}:{seed}"] if seed else [f"{name}:{each}" for each in seeds[name]]
+    return expanded, None
 
 
 def apply(mutant, tree):
@@ -159,48 +173,50 @@ def apply(mutant, tree):
 
 
 def run_mutant(mutant, root, out, seeds, baseline, args, runner_args):
-    """Runs the seeds of the row's test in order, each after its baseline, up to the first
-    that fails."""
+    """Runs the row's runs in order, each after its baseline, up to the first that fails."""
     start = time.monotonic()
     tree = out / mutant.id
     copy_tree(root, tree)
     problem = apply(mutant, tree)
+    runs, missing = expand(mutant.runs, seeds)
     if problem:
         mutant.result, mutant.detail = "stale", problem
-    elif not seeds.get(mutant.test):
-        mutant.result, mutant.detail = "no kill", f"no test {mutant.test}"
+    elif missing or not runs:
+        mutant.result, mutant.detail = "no kill", f"{missing or mutant.test} is no run of CI"
     else:
         mutant.result = "survived"
-        for seed in seeds[mutant.test]:
-            run = f"{mutant.test}:{seed}"
+        for run in runs:
             base_status, base_reason = baseline(run)
             if base_status != "pass":
                 mutant.result = "no kill"
                 mutant.detail = f"{run} fails without the mutant: {base_reason}"
                 break
-            status, reason = run_test(tree, run, tree / "build" / mutant.test, args,
-                                      runner_args)
+            name = run.partition(":")[0]
+            status, reason = run_test(tree, run, tree / "build" / name, args, runner_args)
             if status == "pass":
                 continue
             mutant.result, mutant.detail = {
-                "fail": ("killed", f"seed {seed}: {reason}"),
+                "fail": ("killed", f"{run}: {reason}"),
                 "build": ("no kill", f"does not build: {reason}"),
                 "timeout": ("no kill", f"time-out: {reason}"),
             }.get(status, ("no kill", reason))
             break
-    prune(tree, mutant.test)
+    prune(tree, {run.partition(":")[0] for run in runs})
     mutant.seconds = time.monotonic() - start
     return mutant
 
 
-def interleave(rows):
-    """Rows of different tests first, so that parallel rows seldom wait on one baseline."""
-    order = {}
-    for row in rows:
-        order.setdefault(row.test, []).append(row)
-    queues = list(order.values())
-    return [queue[index] for index in range(max(map(len, queues))) for queue in queues
-            if index < len(queue)]
+def longest_first(rows, seeds, history):
+    """Rows by the seconds of their first run in an earlier test step, longest first, so
+    that the parallel rows end together. A run without a time is taken as long."""
+    def expected(row):
+        runs, _ = expand(row.runs[:1], seeds)
+        if not runs:
+            return float("inf")
+        name, _, seed = runs[0].partition(":")
+        times = [history.get(f"{kind} {name} seed {seed}") for kind in ("top", "unit")]
+        return max([value for value in times if value is not None], default=float("inf"))
+    return sorted(rows, key=expected, reverse=True)
 
 
 def main():
@@ -257,8 +273,9 @@ def main():
         print(f"{len(passed)} runs passed in {args.baseline_results} on this tree and serve as baselines")
     baseline = Baseline(root, out, args, runner_args, passed)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        history = run_tests.read_history(root / "dv" / "tests" / "seconds.json")
         runs = [pool.submit(run_mutant, row, root, out, seeds, baseline, args, runner_args)
-                for row in interleave(active)]
+                for row in longest_first(active, seeds, history)]
         for future in concurrent.futures.as_completed(runs):
             mutant = future.result()
             print(f"{mutant.id}: {mutant.result} ({mutant.seconds:.0f} s)", flush=True)
