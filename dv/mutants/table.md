@@ -17,14 +17,18 @@ the staged N^-1 case of `fault_held_const`.
 
 Rows M42 to M46 were chosen in the same way for the checks that replaced
 bound assertions which restated the RTL. The test of each row fails first on
-that check, which keeps firing until the simulator stops: M42 on
-`a_beat_ready` of `cpn_tbuf_sva`, M43 on its `a_drain_free`, M44 on its
-`a_drain_wait`, M45 on `a_factor_staged` of `cpn_wr_mul_sva` and M46 on
-`a_req_match` of `cpn_ls_req_sva`. Later failures of the same run (a wrong
-result, or the upset read of M46 seen at the port) come after it.
+that check, where the mutant run ends: M42 on `a_beat_ready` of
+`cpn_tbuf_sva`, M43 on its `a_drain_free`, M44 on its `a_drain_wait`, M45 on
+`a_factor_staged` of `cpn_wr_mul_sva` and M46 on `a_req_match` of
+`cpn_ls_req_sva`. A run of the same test that goes on past its first error
+fails later too (a wrong result, or the upset read of M46 seen at the port).
 
 A row is run once its status is `active`, which it becomes when the tests of
-its unit first pass. A mutant is killed when its test fails. A survivor gets
+its unit first pass. The test cell names the runs of a row in the order they
+are tried, the cheapest run known to kill the row first: a test name stands
+for each of its seeds in CI, and `test:seed` for one. A mutant is killed when
+one of these runs fails, and the row stops there. Each run ends at its first
+error, and a build error or a time-out is never a kill. A survivor gets
 a new test, or the row is marked `equivalent:` or `waived:` with the reason.
 At most two rows are waived.
 
@@ -33,14 +37,14 @@ At most two rows are waived.
 | M01 | pe | rtl/cpn_residue_csa.v | 45 | `if (WORDS == 1)` | `if (!(WORDS == 1))` | pe | active |
 | M02 | seq | rtl/cpn_seq_stage.v | 267 | `if (final_wb)` | `if (!(final_wb))` | sizes_large | active |
 | M03 | seq | rtl/cpn_seq_tile.v | 106 | `5'd11` | `5'd12` | transforms | active |
-| M04 | seq | rtl/cpn_seq.v | 686 | `16'd0` | `16'd1` | smoke | active |
+| M04 | seq | rtl/cpn_seq.v | 686 | `16'd0` | `16'd1` | fetch_error | active |
 | M05 | reg | rtl/cpn_reg.v | 659 | `16'd0` | `16'd1` | reg | active |
 | M06 | reg | rtl/cpn_reg_cpl.v | 251 | `==` | `!=` | reg | active |
 | M07 | rd | rtl/cpn_rd_order.v | 55 | `6'd1` | `6'd2` | axi | active |
 | M08 | rd | rtl/cpn_rd_dlv.v | 315 | `if (beat_end)` | `if (!(beat_end))` | axi | active |
-| M09 | seq | rtl/cpn_seq_tile.v | 457 | `start_tile;` | `start_tile + 32'd1;` | smoke | active |
+| M09 | seq | rtl/cpn_seq_tile.v | 457 | `start_tile;` | `start_tile + 32'd1;` | seq | active |
 | M10 | reg | rtl/cpn_reg.v | 288 | `-` | `+` | reg | active |
-| M11 | seq | rtl/cpn_seq_tile.v | 422 | `1'b0` | `1'b1` | smoke | active |
+| M11 | seq | rtl/cpn_seq_tile.v | 422 | `1'b0` | `1'b1` | seq | active |
 | M12 | reg | rtl/cpn_reg_axil.v | 86 | `if (w_take)` | `if (!(w_take))` | reg | active |
 | M15 | seq | rtl/cpn_seq_tile.v | 610 | `~(` | `(` | bresp_refill | active |
 | M16 | pe | rtl/cpn_barrett.v | 187 | `2'd1` | `2'd2` | pe | active |
@@ -65,9 +69,9 @@ At most two rows are waived.
 | M38 | seq | rtl/cpn_seq.v | 852 | `pass_drain_mult;` | `pass_drain_mult & ~pass_xpose;` | seq | active |
 | M39 | seq | rtl/cpn_seq_pass_xpose.v | 124 | `factor_sent & ~(` | `~(` | seq | active |
 | M40 | pe | rtl/cpn_ntt.v | 1197 | `.pe_err_range(pe_err_range)` | `.pe_err_range(16'd0)` | fault_pe_range | active |
-| M41 | rd | rtl/cpn_rd_dlv.v | 253 | `(fm_take && \|factor_bad)` | `(fm_take && 1'b0)` | fault_held_const | active |
+| M41 | rd | rtl/cpn_rd_dlv.v | 253 | `(fm_take && \|factor_bad)` | `(fm_take && 1'b0)` | fault_held_const:4 | active |
 | M42 | tbuf | rtl/cpn_tbuf.v | 333 | `&& !scrub_here[bank];` | `&& !scrub_here[bank] && !tr_valid;` | smoke | active |
 | M43 | tbuf | rtl/cpn_tbuf.v | 109 | `= drain_held && banks_free;` | `= (drain_held \|\| xr_fire) && banks_free;` | decomp_random | active |
 | M44 | tbuf | rtl/cpn_tbuf.v | 106 | `(drain_count != 2'd0);` | `(drain_count == 2'd2);` | decomp_random | active |
-| M45 | wr | rtl/cpn_wr_mul.v | 105 | `fct_count[3:0] == i[3:0]` | `fct_count[2:0] == i[2:0]` | transforms | active |
+| M45 | wr | rtl/cpn_wr_mul.v | 105 | `fct_count[3:0] == i[3:0]` | `fct_count[2:0] == i[2:0]` | axi | active |
 | M46 | ls | rtl/cpn_ls.v | 754 | `out_d2_q[PORT_REQ_W*r+PORT_REQ_W-1] &` | `out_d2_q[PORT_REQ_W*r+PORT_REQ_W-1] \|` | lockstep_issuer_addr | active |
