@@ -208,15 +208,24 @@ def run_mutant(mutant, root, out, seeds, baseline, args, runner_args):
 
 def longest_first(rows, seeds, history):
     """Rows by the seconds of their first run in an earlier test step, longest first, so
-    that the parallel rows end together. A run without a time is taken as long."""
-    def expected(row):
+    that the parallel rows end together. A run without a time is taken as long. Rows that
+    start with the same run are spread out, so that parallel rows seldom wait on one
+    baseline."""
+    def first(row):
         runs, _ = expand(row.runs[:1], seeds)
-        if not runs:
-            return float("inf")
-        name, _, seed = runs[0].partition(":")
+        return runs[0] if runs else row.test
+
+    def expected(run):
+        name, _, seed = run.partition(":")
         times = [history.get(f"{kind} {name} seed {seed}") for kind in ("top", "unit")]
         return max([value for value in times if value is not None], default=float("inf"))
-    return sorted(rows, key=expected, reverse=True)
+
+    queues = {}
+    for row in rows:
+        queues.setdefault(first(row), []).append(row)
+    order = sorted(queues, key=expected, reverse=True)
+    return [queues[run][index] for index in range(max(map(len, queues.values())))
+            for run in order if index < len(queues[run])]
 
 
 def main():
