@@ -336,7 +336,9 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        result forced to a wrong value for one cycle, a flipped bit and another
        value below p in turn. Each injected job must end OK and exact after
        one retry, with only tile check kinds (RESIDUE, RANGE, NTT_CHECK,
-       XPOSE_CHECK) in its flags
+       XPOSE_CHECK) in its flags. Seed 1 runs the first six jobs
+       (``+ROUNDS=6``), and at least half of the jobs must have had a result
+       forced
    * - ``fault_pe_range``
      - A 2^10 forward and a 2^11 inverse coset job, each with one lane result
        forced to a value at or above p ahead of the lane's range check (mode 2
@@ -353,7 +355,9 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        a clean one, which must be exact and raise no mismatch. Seed 3 flips
        only the send-ready input of the shadow's write issue path
        (``+LS_IN_BIT=67``), whose copy must be reset at the resync for the
-       clean jobs to pass
+       clean jobs to pass. Seed 1 runs the first four jobs (``+ROUNDS=4``),
+       one of each size, two flips on outputs and two on inputs, and no
+       coset job
    * - ``fault_slverr_mid``
      - SLVERR on beat 8 (counting from 0) of a 16-beat source burst, SLVERR on
        the B of one drain burst, then SLVERR on beat 8 of a table burst with
@@ -637,8 +641,11 @@ built, with the results given there.
      - Reason
    * - ``registers`` 5, ``random_jobs`` 2 to 4, ``abort`` 2, ``reset_hard``
        2, ``reset_soft`` 2, ``fault_pe`` 2, ``fault_lockstep`` 2,
-       ``decomp_random`` 2 to 4
-     - Further seeds. Seed 1 of each stays in CI.
+       ``decomp_random`` 1 to 4
+     - Further seeds. Seed 1 of each stays in CI, with fewer rounds for
+       ``fault_pe`` and ``fault_lockstep``. For ``decomp_random`` CI runs
+       seed 7, a 2^15 job, in place of seed 1, a 2^16 job that took 158 s
+       of processor time, because ``perf_step2`` keeps a 2^16 job in CI.
    * - ``decomp_max_modulus`` 2, ``decomp_inverse_coset`` 2 and 3
      - Further kinds of job at sizes that CI already runs. CI keeps the
        largest modulus at 2^15 (seed 1) and inverse coset jobs at 2^15 with
@@ -681,6 +688,13 @@ built, with the results given there.
        its share on two cores. CI keeps the largest modulus in
        ``decomp_max_modulus`` and measures on-chip error costs in
        ``fault_cost`` and ``fault_soak`` seed 1.
+   * - ``perf_tile``, ``rollback_slverr_tile1``
+     - 53 s and 73 s of processor time, taken out to bring ``make ci``
+       towards 50 minutes on two cores. ``perf_tile`` prints the cycles of
+       one 2^14 job and has no limit, and CI keeps the limit of
+       ``perf_batch8``. ``fault_slverr_mid`` replays a tile whose source
+       burst had an SLVERR to an exact result, and the other rollback tests
+       start from the same fault on tile 1.
    * - ``lockstep_escaped_write``
      - About 120 s of processor time. CI keeps the upset port issuer address
        of ``lockstep_issuer_addr``.
@@ -990,108 +1004,166 @@ other steps still run.
 CI stops a run at 120 minutes, and a machine may have only two cores. On two
 cores ``make ci`` must end within 75 minutes, and we aim to keep a third of
 that in hand (50 minutes). The shares are the ``CI_SHARE_*`` variables of the
-Makefile, in seconds on two cores. They were set from the two-core
-measurements below and add up to about 64 minutes, so the third in hand is
-not kept.
-A machine with more cores finishes each step sooner, so the same shares hold
-there.
-
-``.ci/run`` was run once on two cores (``taskset -c 0-1``) on a clean clone
-with an empty HOME, on the tree before the lockstep restore, the restart
-after a port request mismatch, the fetch repeat and the mutant baselines
-taken from the test step were merged. Other work ran on the remaining six
-cores, and some of it (lint, proofs, fault grading) was not held off cores 0
-and 1, so the figures are on the high side. Under the shares of that time
-(50 minutes in all) the run failed its lint and test shares and
-``make mutants`` ran past its own, but every step itself passed: 41 of 41
-mutant rows were killed and the test step's only failures were listed known
-issues, apart from ``ecc_single``, which is now listed too.
+Makefile, in seconds on two cores. We expect about 51 minutes for this tree,
+and the shares, with their margins, add up to about 56 minutes, so the third
+in hand is still not kept. A machine with more cores finishes each step
+sooner, so the same shares hold there.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 12 18 18 36
+   :widths: 14 10 16 16 44
 
    * - Step
-     - Share now (s)
+     - Share (s)
      - Two cores, elapsed (s)
      - Processor (s)
-     - Note
+     - Source
    * - vectors
      - 50
      - 40
      - 40
-     - one process
+     - two-core ``.ci/run`` on an earlier tree
    * - lint
      - 200
-     - 155
-     - 292
-     -
+     - 176
+     - about 300
+     - two-core runs on earlier trees (155 s and 176 s)
    * - test
-     - 2,400
-     - 2,370
-     - 4,649
-     - ``max_modulus`` and ``rollback_cost_late_read`` (165 s of
-       processor time) have left the list since
+     - 2,250
+     - about 2,130
+     - about 4,180
+     - estimate for this tree, below
    * - elab
      - 10
      - 4
      - 4
-     -
+     - two-core ``.ci/run`` on an earlier tree
    * - formal
      - 450
-     - 139
-     - 242
-     - the commit gating proof has grown since and alone took 313 s of the
-       step in the six-core run below
+     - about 320
+     - about 440
+     - estimate: the commit gating proof alone took 313 s of the six-core
+       run below, and the step took 139 s on two cores before it grew
    * - mutants
-     - 700
-     - 1,028
-     - 1,966
-     - each row's baseline ran again here; ``make ci`` now takes the passes
-       of its test step as baselines
+     - 420
+     - about 370
+     - about 700
+     - estimate for this tree, below
    * - total
-     - 3,810
-     - 3,736 (62 minutes)
-     - 7,193
+     - 3,380 (56 minutes)
+     - about 3,040 (51 minutes)
+     -
      -
 
-We expect about 57 minutes on two cores for the tree as landed, inside the
-75-minute limit but with less than a third of it in hand. No two-core run of
-that tree was made: a run of it on two cores beside the six-core run below
-was stopped after its lint step (176 s) and 30 test runs, because it could
-not end before the landing.
+No complete two-core run of this tree was made. ``make test JOBS=2`` was
+started once on two cores (``taskset -c 6,7``) while other work kept the
+load average of the eight-core machine near 20. Each simulation got about
+40 % of a core (``perf_step2`` took 325 s for 138 s of processor time), so
+the step would have taken well over an hour, and it was stopped after 488 s
+and two runs. The test figure above is the processor time of the last
+two-core test step (4,649 s for 102 runs, on the tree a few merges ago)
+less the runs that have left the list, with the shortened runs measured or
+scaled by their cycles, and half of it as the elapsed time. The mutant
+figure is made the same way from the rows of the last two-core run, each
+with its new first run and its stop at the first error, and with the
+baselines taken from the test step as in ``make ci``.
 
-The tree as landed passed a complete ``.ci/run`` on a clean clone with an
-empty HOME on six cores (``taskset -c 0-5``) of the eight-core machine, with
-other runs on the remaining two: vectors 31 s, lint 108 s, test 1,459 s
-(8,598 s of processor time, 98 runs passed, and the CI list's two known
-issues reported), elab 5 s, formal 313 s (441 s), mutants 485 s (2,757 s,
-41 of 41 rows killed), 2,401 s in all. In that run the mutant baselines still
-ran again, because the runner's byte-code cache under ``dv`` made the test
-step's results look older than the tree, and ``make mutants`` now leaves
-such caches out. Run again on the same tree with that fix, ``make mutants``
-took 284 s and 1,464 s of processor time on six cores, with 98 runs of the
-test step as baselines, and killed the same 41 rows. The lint and formal
-shares were raised after it, from the two-core lint of 176 s and the formal
-step of this run.
+The changed runs were run on their own (``make test JOBS=2
+TESTS="fault_lockstep:1 fault_pe:1 axi"``, 14 runs passed) under the same
+load. ``fault_pe`` seed 1 took 51,429 cycles where twelve rounds took
+102,264, and ``fault_lockstep`` seed 1 66,087 where eight took 141,275, but
+their processor times (119.6 s and 147.8 s) were higher than those of the
+full counts in the last two-core step, so on that load a run took about
+twice its usual processor time for its cycles. ``decomp_random`` seed 7
+passed in the stopped run (181 s of processor time). ``make mutants JOBS=2``
+was then run once on two cores (``taskset -c 6,7``) with those 14 passes
+as baselines, so the other baselines ran in it too.
+
+The test step was cut in these ways, none of which changes what a test
+checks:
+
+- ``fault_pe`` seed 1 runs six of its twelve rounds and ``fault_lockstep``
+  seed 1 four of its eight (``+ROUNDS``), which run the same first jobs as
+  the full count. The further seeds in the regression list keep the full
+  count.
+- ``decomp_random`` runs seed 7, a 2^15 job of 107,388 cycles, in place of
+  seed 1, a 2^16 job of 186,884 cycles, which moved to the regression list.
+  ``perf_step2`` keeps a 2^16 job in CI.
+- ``perf_tile`` and ``rollback_slverr_tile1`` moved to the regression list
+  (see "Regression list").
+- Runs start longest first by ``dv/tests/seconds.json``, which now holds
+  the seconds of the last two-core test step, so the two jobs end close
+  together. Runs from a random start state no longer wait for the shortest
+  run of their testbench, which filled a cache that they do not use.
 
 Every run of a testbench compiles it again, at about 5 s of processor time
 for ``tb``. The simulator keeps a compiled image in its cache only for runs
 without the random start state, and every top-level run and unit test uses
-that state, so the cache serves only ``tb_model``. The compile check without
-a run takes well under a second a file list, and ``prepare.py``
-returns at once when the vectors are up to date, so neither is worth
-cutting. Running several short tests in one simulation would need a reset of
+that state, so the cache serves only ``tb_model``. That compile is most of
+the cost of the shortest runs (``registers`` takes about 10 s of processor
+time for 1,188 cycles), and it stays as long as every run starts from a
+random state. The compile check without a run takes well under a second a
+file list, and ``prepare.py`` returns at once when the vectors are up to
+date. Running several short tests in one simulation would need a reset of
 the testbench between them, which it does not have.
 
-``make mutants`` runs each row on its own copy of the tree. A row runs the
-seeds of its test in order and stops at the first that fails, and each seed
-first runs once on the unchanged tree, shared by every row that needs it.
-Rows run in parallel with ``JOBS``. In ``make ci`` a seed that passed in the
-test step of the same run serves as its own baseline, because both steps run
-on the same tree. The results of that step are used only when they are newer
-than every file under ``rtl``, ``dv``, ``formal`` and ``tools``, and
+``make mutants`` runs each row on its own copy of the tree. The test cell of
+a row names its runs in order, the cheapest known killing run first, and the
+row stops at its first kill. Each run first runs once on the unchanged tree
+as its baseline, shared by every row that needs it, and a mutant run ends at
+its first error, since one failed check is a kill. A kill must come from a
+failed check, an assertion or a testbench watchdog: a build error or the
+runner's time-out is no kill. Rows run in parallel with ``JOBS``, longest
+first by the seconds of their first run, and rows that start with the same
+run are spread apart, so that they seldom wait on one baseline. In ``make ci`` a run that passed in
+the test step of the same run serves as its own baseline, because both steps
+run on the same tree. The results of that step are used only when they are
+newer than every file under ``rtl``, ``dv``, ``formal`` and ``tools``, and
 ``make mutants`` on its own runs every baseline.
+
+The cheapest killing runs were found by running rows against other tests of
+the CI list and the unit tests:
+
+- M04 is killed by ``fetch_error`` (15 s of processor time) in place of
+  ``smoke`` (31 s), with the same first error, a clean job whose record
+  carries a flag.
+- M09 and M11 are killed by the ``seq`` unit test in about 2 s, where
+  ``smoke`` took 49 s and 12 s.
+- M41 names ``fault_held_const`` seed 4, the staged N^-1 case it was chosen
+  for, so seed 1 no longer passes ahead of it.
+- M45 is killed by the ``axi`` unit test in 9 s, where ``transforms`` took
+  34 s, and fails first on ``a_factor_staged`` there too.
+- The watchdog of the ``axi`` unit testbench was cut from 3,000,000 to
+  1,000,000 cycles (its longest seed passes in about 180,000), so the hung
+  runs of M08 and M25 end three times sooner, and M23 ends at its assertion
+  in the first cycles.
+- M43 and M44 stay with ``decomp_random``: the ``xpose`` unit test kills
+  both within 4 s, but its own drain checks fail before the
+  ``a_drain_free`` and ``a_drain_wait`` checks that the rows were chosen
+  for. M42 stays with ``smoke`` (``xpose`` did not kill it), M02 with
+  ``sizes_large`` (``perf_tile`` killed it at about the
+  same cost), M03 with ``transforms`` (``perf_tile``, ``smoke`` and ``seq``
+  did not kill it), M15 with ``bresp_refill`` (``seq`` did not) and M46
+  with ``lockstep_issuer_addr`` (``lockstep_addr_pass`` did not kill it and
+  ``lockstep_fetch_gate`` took longer).
+
+The last complete ``.ci/run`` on two cores (``taskset -c 0-1``), on a clean
+clone with an empty HOME and on the tree before the lockstep restore, the
+restart after a port request mismatch, the fetch repeat and the mutant
+baselines taken from the test step were merged, took 3,736 s (62 minutes):
+vectors 40 s, lint 155 s, test 2,370 s (4,649 s of processor time), elab
+4 s, formal 139 s and mutants 1,028 s (1,966 s, each baseline run again).
+Every step itself passed, with 41 of 41 rows killed and only known issues
+failing in the test step, but lint, test and mutants ran past the shares of
+that time. Other work ran on the remaining six cores and some of it was not
+held off cores 0 and 1. The tree
+that landed after it passed a complete ``.ci/run`` on six cores
+(``taskset -c 0-5``) with other runs on the remaining two: vectors 31 s,
+lint 108 s, test 1,459 s (8,598 s of processor time, 98 runs passed, and
+the CI list's two known issues reported), elab 5 s, formal 313 s (441 s)
+and mutants 485 s (2,757 s, 41 of 41 rows killed), 2,401 s in all. Run again
+on the same tree with the test step's passes as baselines, ``make mutants``
+took 284 s and 1,464 s of processor time on six cores.
 
 Line and branch coverage
 ------------------------
