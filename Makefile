@@ -58,7 +58,7 @@ CI_SHARE_lint := 200
 CI_SHARE_test := 2250
 CI_SHARE_elab := 10
 CI_SHARE_formal := 450
-CI_SHARE_mutants := 420
+CI_SHARE_mutants := 400
 CI_SHARE := $(shell echo $$(( $(foreach step,$(CI_STEPS),$(CI_SHARE_$(step)) +) 0 )))
 
 .PHONY: vectors regress

@@ -175,16 +175,15 @@ Missed targets
        the simulator.
    * - CI time on two cores, ``make ci``
      - 75 minutes, with a third of it in hand (50 minutes)
-     - Missed: about 51 minutes expected on two cores for this tree, and the
-       step shares, with their margins, add up to about 56 minutes. The
-       figure is an estimate, because the machine was too loaded for a
+     - Missed: the step shares, with their margins, add up to about 56
+       minutes. About 50 minutes are expected on two cores for this tree,
+       but only as an estimate, because the machine was too loaded for a
        complete two-core run.
      - ``make test`` is most of it (about 2,100 s on two cores), bound by
        the simulation of decomposed jobs and fault runs. Each run compiles
        the testbench again, because the simulator keeps no compiled image
-       for a run from a random start state. Shares that add up to 50 minutes
-       would take about 700 s more of processor time out of the CI list,
-       which only moving tests that check cases of their own would give.
+       for a run from a random start state. The shares can come down to
+       50 minutes once a complete two-core run confirms the estimate.
        The figures are in "Continuous integration" of the verification
        notes.
 

@@ -1004,9 +1004,9 @@ other steps still run.
 CI stops a run at 120 minutes, and a machine may have only two cores. On two
 cores ``make ci`` must end within 75 minutes, and we aim to keep a third of
 that in hand (50 minutes). The shares are the ``CI_SHARE_*`` variables of the
-Makefile, in seconds on two cores. We expect about 51 minutes for this tree,
-and the shares, with their margins, add up to about 56 minutes, so the third
-in hand is still not kept. A machine with more cores finishes each step
+Makefile, in seconds on two cores. We expect about 50 minutes for this tree,
+but that figure is an estimate, and the shares, with their margins, add up
+to about 56 minutes, so the 50-minute aim is still missed. A machine with more cores finishes each step
 sooner, so the same shares hold there.
 
 .. list-table::
@@ -1045,13 +1045,13 @@ sooner, so the same shares hold there.
      - estimate: the commit gating proof alone took 313 s of the six-core
        run below, and the step took 139 s on two cores before it grew
    * - mutants
-     - 420
-     - about 370
-     - about 700
+     - 400
+     - about 320
+     - about 620
      - estimate for this tree, below
    * - total
-     - 3,380 (56 minutes)
-     - about 3,040 (51 minutes)
+     - 3,360 (56 minutes)
+     - about 2,990 (50 minutes)
      -
      -
 
@@ -1064,9 +1064,9 @@ and two runs. The test figure above is the processor time of the last
 two-core test step (4,649 s for 102 runs, on the tree a few merges ago)
 less the runs that have left the list, with the shortened runs measured or
 scaled by their cycles, and half of it as the elapsed time. The mutant
-figure is made the same way from the rows of the last two-core run, each
-with its new first run and its stop at the first error, and with the
-baselines taken from the test step as in ``make ci``.
+figure is made the same way from the rows of the last two-core run and of
+the run below, each with its new first run and its stop at the first error,
+and with the baselines taken from the test step as in ``make ci``.
 
 The changed runs were run on their own (``make test JOBS=2
 TESTS="fault_lockstep:1 fault_pe:1 axi"``, 14 runs passed) under the same
@@ -1077,7 +1077,12 @@ full counts in the last two-core step, so on that load a run took about
 twice its usual processor time for its cycles. ``decomp_random`` seed 7
 passed in the stopped run (181 s of processor time). ``make mutants JOBS=2``
 was then run once on two cores (``taskset -c 6,7``) with those 14 passes
-as baselines, so the other baselines ran in it too.
+as baselines, so the other baselines ran in it too. It killed 41 of 41 rows
+in 1,647 s and 1,895 s of processor time, of which the baselines took
+1,103 s and the mutant runs 746 s. Ending at the first error, M46 took
+20.6 s of processor time where it had taken 89 s, and M23 1.4 s where it had
+run 55 s to the watchdog. With the shorter watchdog the hung runs of M08 and
+M25 took 20.6 s and 33.5 s, where they had taken 60 s each.
 
 The test step was cut in these ways, none of which changes what a test
 checks:
