@@ -1006,8 +1006,8 @@ cores ``make ci`` must end within 75 minutes, and we aim to keep a third of
 that in hand (50 minutes). The shares are the ``CI_SHARE_*`` variables of the
 Makefile, in seconds on two cores. We expect about 50 minutes for this tree,
 but that figure is an estimate, and the shares, with their margins, add up
-to about 56 minutes, so the 50-minute aim is still missed. A machine with more cores finishes each step
-sooner, so the same shares hold there.
+to about 56 minutes, so the 50-minute aim is still missed. A machine with
+more cores finishes each step sooner, so the same shares hold there.
 
 .. list-table::
    :header-rows: 1
