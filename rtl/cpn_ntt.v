@@ -750,9 +750,11 @@ module cpn_ntt (
   // LOCKSTEP TAPS OF THE BLOCK GENERATORS
   localparam integer LS_RD_REQ_W = 219 + LOG_TILE;
   localparam integer LS_WR_REQ_W = 120 + LOG_TILE;
-  wire ls_rd_cmd_valid;
+  wire ls_rd_cmd_room;
   wire [1:0] ls_rd_cmd_id;
-  wire ls_rd_df_valid;
+  wire ls_rd_df_free;
+  wire ls_rd_cmd_valid = rd_cmd_valid & ls_rd_cmd_room;
+  wire ls_rd_df_valid = df_req_valid & ls_rd_df_free;
   wire ls_rd_req_ready;
   wire ls_rd_cmd_ready;
   wire ls_rd_df_ready;
@@ -852,9 +854,9 @@ module cpn_ntt (
       .ev_corr(rd_ev_corr),
       .ev_uncorr(rd_ev_uncorr),
       .idle(rd_idle),
-      .ls_cmd_valid(ls_rd_cmd_valid),
+      .ls_cmd_room(ls_rd_cmd_room),
       .ls_cmd_id(ls_rd_cmd_id),
-      .ls_df_valid(ls_rd_df_valid),
+      .ls_df_free(ls_rd_df_free),
       .ls_req_ready(ls_rd_req_ready),
       .ls_cmd_ready(ls_rd_cmd_ready),
       .ls_df_ready(ls_rd_df_ready),

@@ -104,9 +104,9 @@ module cpn_rd #(
     output wire idle,
 
     // block generation, to the lockstep shadow
-    output wire                ls_cmd_valid,
+    output wire                ls_cmd_room,   // a chunk command may be taken
     output wire [         1:0] ls_cmd_id,
-    output wire                ls_df_valid,
+    output wire                ls_df_free,    // a descriptor fetch may be taken
     output wire                ls_req_ready,
     output wire                ls_cmd_ready,
     output wire                ls_df_ready,
@@ -210,9 +210,11 @@ module cpn_rd #(
   assign df_req_ready = ag_df_ready & ~df_busy;
 
   // LOCKSTEP TAP
-  assign ls_cmd_valid = cmd_valid & ck_room;
+  // The gates of the request valids go out on their own, and the shadow's
+  // valids are formed outside, so that no input runs straight to an output.
+  assign ls_cmd_room = ck_room;
   assign ls_cmd_id = ck_tail;
-  assign ls_df_valid = df_req_valid & ~df_busy;
+  assign ls_df_free = ~df_busy;
   assign ls_cmd_ready = ag_cmd_ready;
   assign ls_df_ready = ag_df_ready;
   assign ls_free_map = {free_map[1], free_map[0]};

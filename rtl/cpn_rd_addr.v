@@ -105,6 +105,18 @@ module cpn_rd_addr #(
   reg  [29:0] total_q;
   reg  [47:0] factor_base_q;
 
+  // Pass configuration as of the command. Stage 1 works from these registers
+  // because the layout functions are too deep for an input path.
+  reg         on_chip_q;
+  reg         transpose_q;
+  reg         reversed_q;
+  reg         src_tiled_q;
+  reg  [ 1:0] dst_mode_q;
+  reg  [ 4:0] log_cols_q;
+  reg  [ 4:0] log_rows_q;
+  reg  [15:0] tile_row_q;
+  reg  [15:0] tile_column_q;
+
   wire        advance;
   reg         s1_valid;
   wire        idle_front = ~active & ~s1_valid;
@@ -196,6 +208,15 @@ module cpn_rd_addr #(
       total_big_q     <= 1'b0;
       total_q         <= 30'd0;
       factor_base_q   <= 48'd0;
+      on_chip_q       <= 1'b0;
+      transpose_q     <= 1'b0;
+      reversed_q      <= 1'b0;
+      src_tiled_q     <= 1'b0;
+      dst_mode_q      <= 2'd0;
+      log_cols_q      <= 5'd0;
+      log_rows_q      <= 5'd0;
+      tile_row_q      <= 16'd0;
+      tile_column_q   <= 16'd0;
     end else if (take_cmd | take_df) begin
       active          <= 1'b1;
       kind_q          <= take_cmd ? (cmd_stage ? KIND_FILL : cmd_kind[1:0]) : KIND_DF;
@@ -215,6 +236,15 @@ module cpn_rd_addr #(
       total_big_q     <= ~on_chip | (|total_full[45:30]);
       total_q         <= total_full[29:0];
       factor_base_q   <= (pass_fill_mult == CPN_MULT_STEP2) ? step2_base : cfg_cst;
+      on_chip_q       <= on_chip;
+      transpose_q     <= transpose_pass;
+      reversed_q      <= drain_reversed;
+      src_tiled_q     <= pass_src_tiled;
+      dst_mode_q      <= pass_dst_mode;
+      log_cols_q      <= pass_log_cols;
+      log_rows_q      <= pass_log_rows;
+      tile_row_q      <= cmd_tile >> (pass_log_cols - 5'd7);
+      tile_column_q   <= cmd_tile & ~(16'hFFFF << (pass_log_cols - 5'd7));
     end else if (active && advance) begin
       block_q <= block_q + 7'd1;
       if (block_q == block_last_q) active <= 1'b0;
@@ -254,13 +284,13 @@ module cpn_rd_addr #(
 
   // A transpose chunk is 16 rows of its 128 x 128 block, taken a row at a time.
   wire [13:0] s1_row_pos = {chunk_q[2:0], s1_block[3:0], 7'd0};
-  wire s1_tile_row = s1_stage | (transpose_pass & (s1_kind == KIND_FCT));
+  wire s1_tile_row = s1_stage | (transpose_q & (s1_kind == KIND_FCT));
   wire [13:0] s1_drain_output;
   reg [13:0] s1_pos;
 
   cpn_drain_chunk u_drain_chunk (
       .log_n(log_q),
-      .reversed(drain_reversed),
+      .reversed(reversed_q),
       .chunk(chunk_q),
       .block(s1_block[5:0]),
       .first_output(s1_drain_output)
@@ -273,9 +303,6 @@ module cpn_rd_addr #(
   end
 
   // Transpose tile t is block (t >> (log_cols - 7), t mod 2^(log_cols - 7)) of the source.
-  wire [15:0] column_tiles = ~(16'hFFFF << (pass_log_cols - 5'd7));
-  wire [15:0] tile_row = tile_q >> (pass_log_cols - 5'd7);
-  wire [15:0] tile_column = tile_q & column_tiles;
   wire [29:0] s1_element = {tile_q, s1_pos};
   wire s1_element_live = total_big_q | (s1_element < total_q);
 
@@ -284,20 +311,19 @@ module cpn_rd_addr #(
   reg [29:0] s1_source;
   always @(*) begin
     if (s1_stage)
-      s1_source = cpn_block_offset(tile_row, tile_column, s1_pos, pass_log_cols, pass_src_tiled);
-    else if (pass_src_tiled) s1_source = cpn_tiled_offset(s1_element, pass_log_cols);
+      s1_source = cpn_block_offset(tile_row_q, tile_column_q, s1_pos, log_cols_q, src_tiled_q);
+    else if (src_tiled_q) s1_source = cpn_tiled_offset(s1_element, log_cols_q);
     else s1_source = s1_element;
   end
 
   reg [29:0] s1_factor;
   always @(*) begin
-    if (on_chip) s1_factor = {16'd0, s1_pos & nmask_q};
-    else if (transpose_pass)
-      s1_factor = cpn_block_offset(tile_column, tile_row, s1_pos, pass_log_rows, 1'b0);
-    else if (pass_dst_mode == CPN_DST_BITREV_ROWS)
-      s1_factor = cpn_bitrev_rows_offset(s1_element, pass_log_cols, pass_log_rows);
-    else if (pass_dst_mode == CPN_DST_TILED)
-      s1_factor = cpn_tiled_offset(s1_element, pass_log_cols);
+    if (on_chip_q) s1_factor = {16'd0, s1_pos & nmask_q};
+    else if (transpose_q)
+      s1_factor = cpn_block_offset(tile_column_q, tile_row_q, s1_pos, log_rows_q, 1'b0);
+    else if (dst_mode_q == CPN_DST_BITREV_ROWS)
+      s1_factor = cpn_bitrev_rows_offset(s1_element, log_cols_q, log_rows_q);
+    else if (dst_mode_q == CPN_DST_TILED) s1_factor = cpn_tiled_offset(s1_element, log_cols_q);
     else s1_factor = s1_element;
   end
 
@@ -374,7 +400,7 @@ module cpn_rd_addr #(
       s2_base    <= s1_base;
       s2_offset  <= s1_offset;
       s2_tile_row <= s1_tile_row;
-      s2_foffset <= on_chip ? {16'd0, s1_pos & nmask_q, 5'd0} : {s1_source, 5'd0};
+      s2_foffset <= on_chip_q ? {16'd0, s1_pos & nmask_q, 5'd0} : {s1_source, 5'd0};
       s2_word    <= s1_pos[13:5];
       s2_entry   <= s1_entry;
     end

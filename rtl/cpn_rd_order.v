@@ -76,24 +76,50 @@ module cpn_rd_order (
   // DRAIN FACTOR ORDER
   // The port queue also holds the two requests still in the issuers, so it is deeper than
   // the 32 slots.
-  reg  [63:0] fo_mem;
-  reg  [ 5:0] fo_wp;
-  reg  [ 5:0] fo_rp;
-  reg  [ 6:0] fo_count;
-  reg  [ 3:0] fq_mem                    [0:31];
-  reg  [ 3:0] fq_wp                     [ 0:1];
-  reg  [ 3:0] fq_rp                     [ 0:1];
-  reg  [ 4:0] fq_count                  [ 0:1];
-  wire        head_port = fo_mem[fo_rp];
+  reg [63:0] fo_mem;
+  reg [ 5:0] fo_wp;
+  reg [ 5:0] fo_rp;
+  reg [ 6:0] fo_count;
+  reg [ 3:0] fq_mem      [0:31];
+  reg [ 3:0] fq_wp       [ 0:1];
+  reg [ 3:0] fq_rp       [ 0:1];
+  reg [ 4:0] fq_count    [ 0:1];
+  reg        head_port;
+  reg [ 3:0] head_row;
+  reg        head_queued;
 
-  assign fct_index  = {head_port, fq_mem[{head_port, fq_rp[head_port]}]};
-  assign fct_queued = (fo_count != 7'd0) & (fq_count[head_port] != 5'd0);
+  assign fct_index  = {head_port, head_row};
+  assign fct_queued = head_queued;
+
+  // NEXT HEAD
+  // The head of the oldest factor request is registered because its two queue
+  // reads lay on the path into the landing store address. A write into the
+  // entry that becomes the head is taken from the write port.
+  reg [3:0] fq_rp_next[0:1];
+  reg [4:0] fq_count_next[0:1];
+  wire [5:0] fo_rp_next = fo_rp + {5'd0, fct_pop};
+  wire [6:0] fo_count_next = fo_count + {6'd0, fo_push} - {6'd0, fct_pop};
+  wire head_port_next = (fo_push && fo_wp == fo_rp_next) ? fo_port : fo_mem[fo_rp_next];
+  wire [3:0] head_rp_next = fq_rp_next[head_port_next];
+  wire [3:0] fq_row_next = head_port_next ? fq_row1 : fq_row0;
+  wire head_write = fq_push[head_port_next] && fq_wp[head_port_next] == head_rp_next;
+  wire [3:0] head_row_next = head_write ? fq_row_next : fq_mem[{head_port_next, head_rp_next}];
+
+  always @(*) begin
+    for (i = 0; i < 2; i = i + 1) begin
+      fq_rp_next[i] = fq_rp[i] + {3'd0, fct_pop && head_port == i[0]};
+      fq_count_next[i] = fq_count[i] + {4'd0, fq_push[i]} - {4'd0, fct_pop && head_port == i[0]};
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fo_wp <= 6'd0;
       fo_rp <= 6'd0;
       fo_count <= 7'd0;
+      head_port <= 1'b0;
+      head_row <= 4'd0;
+      head_queued <= 1'b0;
       for (i = 0; i < 2; i = i + 1) begin
         fq_wp[i] <= 4'd0;
         fq_rp[i] <= 4'd0;
@@ -101,12 +127,15 @@ module cpn_rd_order (
       end
     end else begin
       if (fo_push) fo_wp <= fo_wp + 6'd1;
-      if (fct_pop) fo_rp <= fo_rp + 6'd1;
-      fo_count <= fo_count + {6'd0, fo_push} - {6'd0, fct_pop};
+      fo_rp <= fo_rp_next;
+      fo_count <= fo_count_next;
+      head_port <= head_port_next;
+      head_row <= head_row_next;
+      head_queued <= (fo_count_next != 7'd0) & (fq_count_next[head_port_next] != 5'd0);
       for (i = 0; i < 2; i = i + 1) begin
         if (fq_push[i]) fq_wp[i] <= fq_wp[i] + 4'd1;
-        if (fct_pop && head_port == i[0]) fq_rp[i] <= fq_rp[i] + 4'd1;
-        fq_count[i] <= fq_count[i] + {4'd0, fq_push[i]} - {4'd0, fct_pop && head_port == i[0]};
+        fq_rp[i] <= fq_rp_next[i];
+        fq_count[i] <= fq_count_next[i];
       end
     end
   end
