@@ -80,6 +80,7 @@ module cpn_agen #(
   localparam integer DEPTH = CPN_CB_RD_LAT;
   localparam integer TW_OFF = CPN_CB_RD_LAT - CPN_TB_RD_LAT;
   localparam [0:0] READ_PHASE = 1'b0;  // reads on even cycles after reset
+  localparam [0:0] DECIDE_PHASE = ~READ_PHASE;
   localparam [LOG_TILE:0] FULL_COUNT = 1 << LOG_TILE;
 
   // Stage groups. Stages before EDGE_STAGE vary the top WIN word bits, EDGE_STAGE
@@ -219,13 +220,16 @@ module cpn_agen #(
   end
 
   // ISSUE
+  // A read is decided in the cycle before its slot and leaves from registers,
+  // so that hold and flush reach no output in the cycle they arrive. A hold or
+  // flush therefore acts on the read slot after the cycle it is seen in. A
+  // command taken during a flush is dropped with the stage in progress.
   wire raw_hazard;
   wire raw_full;
-  wire issue = cur_active & (phase == READ_PHASE) & ~hold & ~flush & ~raw_hazard & ~raw_full;
+  wire issue = cur_active & (phase == DECIDE_PHASE) & ~hold & ~flush & ~raw_hazard & ~raw_full;
   wire take = cmd_ready & cmd_valid;
 
-  assign cmd_ready = ~flush & (~cur_active | (issue & last));
-  assign done      = issue & last;
+  assign cmd_ready = ~cur_active;
 
   wire [STAGE_W-1:0] cmd_shift = stage_shift(cmd_stage);
   wire [CW-1:0] cmd_window = {{(CW - WIN) {1'b0}}, {WIN{1'b1}}} << cmd_shift;
@@ -277,14 +281,55 @@ module cpn_agen #(
     end
   end
 
-  assign cr_valid = issue;
-  assign cr_half  = cur_half;
-  assign cr_tile  = cur_slot[1];
-  assign cr_word  = cur_word;
-  assign cr_shift = cur_shift;
-  assign cr_span  = cur_span;
-  assign cr_step  = cur_step;
-  assign cr_mask  = cur_mask;
+  // READ REGISTERS
+  reg               cr_valid_q;
+  reg               cr_half_q;
+  reg               cr_tile_q;
+  reg [     CW-1:0] cr_word_q;
+  reg [STAGE_W-1:0] cr_shift_q;
+  reg [ SPAN_W-1:0] cr_span_q;
+  reg [        4:0] cr_step_q;
+  reg [  WORDS-1:0] cr_mask_q;
+  reg [     CW-1:0] cr_window_q;
+  reg               done_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cr_valid_q  <= 1'b0;
+      cr_half_q   <= 1'b0;
+      cr_tile_q   <= 1'b0;
+      cr_word_q   <= {CW{1'b0}};
+      cr_shift_q  <= {STAGE_W{1'b0}};
+      cr_span_q   <= {SPAN_W{1'b0}};
+      cr_step_q   <= 5'd0;
+      cr_mask_q   <= {WORDS{1'b0}};
+      cr_window_q <= {CW{1'b0}};
+      done_q      <= 1'b0;
+    end else begin
+      cr_valid_q <= issue;
+      done_q     <= issue & last;
+      if (issue) begin
+        cr_half_q   <= cur_half;
+        cr_tile_q   <= cur_slot[1];
+        cr_word_q   <= cur_word;
+        cr_shift_q  <= cur_shift;
+        cr_span_q   <= cur_span;
+        cr_step_q   <= cur_step;
+        cr_mask_q   <= cur_mask;
+        cr_window_q <= cur_window;
+      end
+    end
+  end
+
+  assign cr_valid = cr_valid_q;
+  assign cr_half  = cr_half_q;
+  assign cr_tile  = cr_tile_q;
+  assign cr_word  = cr_word_q;
+  assign cr_shift = cr_shift_q;
+  assign cr_span  = cr_span_q;
+  assign cr_step  = cr_step_q;
+  assign cr_mask  = cr_mask_q;
+  assign done     = done_q;
 
   // RAW GUARD
   wire wb_retire = wb_valid & (wb_tag[CPN_PT_DEST_LSB+:2] == CPN_DEST_CBUF) & wb_tag[CPN_PT_SECOND];
@@ -296,10 +341,10 @@ module cpn_agen #(
   ) u_raw (
       .clk(clk),
       .rst_n(rst_n),
-      .push(issue),
-      .push_half(cur_half),
-      .push_word(cur_word),
-      .push_window(cur_window),
+      .push(cr_valid_q),
+      .push_half(cr_half_q),
+      .push_word(cr_word_q),
+      .push_window(cr_window_q),
       .retire(wb_retire),
       .probe_half(cur_half),
       .probe_word(cur_word),
@@ -339,10 +384,11 @@ module cpn_agen #(
   end
 
   // TWIDDLE READ
-  // The first lane cycle reads at TW_OFF after the coefficient read and the
-  // second one cycle later, so a record is never in both taps.
-  wire [REC_W-1:0] tw_first = rec_tap[TW_OFF-1];
-  wire [REC_W-1:0] tw_second = rec_tap[TW_OFF];
+  // The record enters the pipeline a cycle before its read. The first lane
+  // cycle reads at TW_OFF after the coefficient read and the second one cycle
+  // later, so a record is never in both taps.
+  wire [REC_W-1:0] tw_first = rec_tap[TW_OFF];
+  wire [REC_W-1:0] tw_second = rec_tap[TW_OFF+1];
   wire tw_use_second = ~tw_first[R_VALID];
   wire [CW-1:0] tw_word = tw_use_second ? tw_second[R_WORD+:CW] : tw_first[R_WORD+:CW];
   wire [STAGE_W-1:0] tw_shift = tw_use_second ? tw_second[R_SHIFT+:STAGE_W] : tw_first[R_SHIFT+:STAGE_W];
@@ -379,8 +425,8 @@ module cpn_agen #(
   // COMPUTE ISSUE
   // The issue leaves a cycle ahead of its operands, because the lane arbiter
   // in cpn_seq registers it once more.
-  wire [REC_W-1:0] pe_first = rec_tap[DEPTH-2];
-  wire [REC_W-1:0] pe_second = rec_tap[DEPTH-1];
+  wire [REC_W-1:0] pe_first = rec_tap[DEPTH-1];
+  wire [REC_W-1:0] pe_second = rec_tap[DEPTH];
   wire pe_use_second = ~pe_first[R_VALID];
   wire [REC_W-1:0] pe_rec = pe_use_second ? pe_second : pe_first;
 
@@ -436,9 +482,21 @@ module cpn_agen #(
   wire [LANES*MOVE_ADDR_W-1:0] move_dst_addr;
   reg                          move_busy_q;
   reg                          move_half_q;
+  reg                          move_done_q;
   reg  [                  3:0] move_inflight;  // taken by cbuf, not yet written into tbuf
   wire                         move_running;
   wire                         move_taken = xc_valid & xc_ready;
+  reg                          move_stop_q;  // flush of the cycle before
+
+  // The scheduler stops on the registered flush, so that the flush input does
+  // not reach xc_valid. A flushed move may then take one more pair of moves.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      move_stop_q <= 1'b0;
+    end else begin
+      move_stop_q <= flush;
+    end
+  end
 
   cpn_agen_xpose #(
       .LOG_LANES(LOG_LANES),
@@ -447,7 +505,7 @@ module cpn_agen #(
       .clk     (clk),
       .rst_n   (rst_n),
       .start   (xm_start),
-      .stop    (flush),
+      .stop    (move_stop_q),
       .busy    (move_running),
       .valid   (xc_valid),
       .ready   (xc_ready),
@@ -472,19 +530,22 @@ module cpn_agen #(
     end
   endgenerate
 
-  // A move stays busy until its last write reaches tbuf. A move cut short by
-  // a flush has no last write, so it ends when its writes have all landed.
+  // A move stays busy until the cycle after its last write reached tbuf, in
+  // which the registered done goes out. A move cut short by a flush has no
+  // last write, so it ends when its writes have all landed.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       move_busy_q   <= 1'b0;
       move_half_q   <= 1'b0;
+      move_done_q   <= 1'b0;
       move_inflight <= 4'd0;
     end else begin
       move_inflight <= move_inflight + {3'd0, move_taken} - {3'd0, xw_valid};
+      move_done_q   <= move_busy_q && xw_valid && xw_last;
       if (xm_start && !move_busy_q) begin
         move_busy_q <= 1'b1;
         move_half_q <= xm_half;
-      end else if (xw_valid && xw_last) begin
+      end else if (move_done_q) begin
         move_busy_q <= 1'b0;
       end else if (!move_running && move_inflight == 4'd0) begin
         move_busy_q <= 1'b0;
@@ -494,6 +555,6 @@ module cpn_agen #(
 
   assign xc_half = move_half_q;
   assign xm_busy = move_busy_q;
-  assign xm_done = move_busy_q && xw_valid && xw_last;
+  assign xm_done = move_done_q;
 
 endmodule

@@ -16,7 +16,7 @@ module cpn_agen_raw #(
     // second lane cycle of a compute double-cycle left the pipeline
     input wire retire,
 
-    // next double-cycle to issue
+    // next double-cycle to issue, decided a cycle before its read
     input  wire                probe_half,
     input  wire [LOG_TILE-2:0] probe_word,
     input  wire [LOG_TILE-2:0] probe_window,
@@ -85,20 +85,22 @@ module cpn_agen_raw #(
 
   // OVERLAP
   // Two double-cycles share a word when their base words agree on every bit
-  // that neither window varies.
-  reg [SIZE-1:0] overlap;
-  reg [     1:0] half_busy;
+  // that neither window varies. The probe is made a cycle before the read, so
+  // the entry that pops in this cycle no longer counts.
+  wire [SIZE-1:0] leaving = {{(SIZE - 1) {1'b0}}, pop} << read_ptr;
+  reg  [SIZE-1:0] overlap;
+  reg  [     1:0] half_busy;
   always @(*) begin
     half_busy = 2'b00;
     for (i = 0; i < SIZE; i = i + 1) begin
-      overlap[i] = entry_valid[i] && (entry_half[i] == probe_half) &&
+      overlap[i] = entry_valid[i] && !leaving[i] && (entry_half[i] == probe_half) &&
           (((entry_word[i] ^ probe_word) & ~(entry_window[i] | probe_window)) == {CW{1'b0}});
       half_busy[entry_half[i]] = half_busy[entry_half[i]] | entry_valid[i];
     end
   end
 
   assign hazard = |overlap;
-  assign full   = entry_valid[write_ptr];
+  assign full   = entry_valid[write_ptr] & ~leaving[write_ptr];
   assign busy   = half_busy;
 
 endmodule

@@ -38,10 +38,11 @@ module cpn_idle_mon (
   localparam logic [2:0] StateIdle = 3'd0;
   localparam logic [2:0] StateRun = 3'd1;
   localparam logic [2:0] StateRewind = 3'd3;
-  localparam int Depth = CPN_CB_RD_LAT - 1;  // agen read to its compute offer, a cycle before the lanes
+  // agen read decision to its compute offer, a cycle before the lanes
+  localparam int Depth = CPN_CB_RD_LAT;
 
   idle_cause_e cause;
-  idle_cause_e even_cause;  // cause of the last read-phase cycle
+  idle_cause_e odd_cause;  // cause of the last decision cycle, before a read slot
   idle_cause_e delayed[Depth];
   bit issued_before;
   bit job_begun;
@@ -49,7 +50,7 @@ module cpn_idle_mon (
   initial begin
     issued_before = 0;
     job_begun = 0;
-    even_cause = IDLE_OTHER;
+    odd_cause = IDLE_OTHER;
     foreach (delayed[i]) delayed[i] = IDLE_OTHER;
   end
 
@@ -58,12 +59,13 @@ module cpn_idle_mon (
     return IDLE_FILL;
   endfunction
 
-  // CAUSE AT THE AGEN READ
+  // CAUSE AT THE AGEN READ DECISION
+  // A read is decided on an odd cycle and leaves on the even one after it.
   always_comb begin
-    if (agen_issue || (issued_before && agen_phase)) begin
+    if (agen_issue || (issued_before && !agen_phase)) begin
       cause = IDLE_COMPUTE;
     end else if (agen_active) begin
-      if (agen_phase) cause = even_cause;
+      if (!agen_phase) cause = odd_cause;
       else if (arb_hold) cause = IDLE_MULTIPLY;
       else if (stream_hold) cause = IDLE_STREAM;
       else if (raw_hazard || raw_full) cause = IDLE_RAW;
@@ -95,7 +97,7 @@ module cpn_idle_mon (
       issued_before = 0;
     end else begin
       issued_before = agen_issue;
-      if (!agen_phase) even_cause = cause;
+      if (agen_phase) odd_cause = cause;
       if (tile_start) job_begun = 1;
       if (idle_trace_on) begin
         if (lanes_compute) idle_trace.push_back(IDLE_COMPUTE);

@@ -52,8 +52,9 @@ module cpn_agen_sva #(
   endfunction
 
   // READS
+  // A read is decided in the cycle before it leaves.
   read_held :
-  assert property (@(posedge clk) disable iff (!rst_n) cr_valid |-> !hold && !flush);
+  assert property (@(posedge clk) disable iff (!rst_n) cr_valid |-> $past(!hold && !flush));
   read_phase :
   assert property (@(posedge clk) disable iff (!rst_n) cr_valid |-> phase == 1'b0);
   read_spacing :
@@ -65,7 +66,9 @@ module cpn_agen_sva #(
 
   // RAW GUARD
   raw_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) cr_valid |-> !raw_hazard && !raw_full);
+  assert property (@(posedge clk) disable iff (!rst_n) cr_valid |-> $past(
+      !raw_hazard && !raw_full
+  ));
   raw_pop_tracked :
   assert property (@(posedge clk) disable iff (!rst_n) raw_pop |-> raw_head_valid);
 
@@ -101,8 +104,9 @@ module cpn_agen_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) flush [* MOVE_STOP] |-> !xm_busy);
 
   // COMMAND HANDSHAKE
-  cmd_flush_only :
-  assert property (@(posedge clk) disable iff (!rst_n) flush |-> !cmd_ready);
+  // A command taken during a flush is dropped, and no stage runs on after one.
+  cmd_flush_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |=> cmd_ready && !cr_valid);
 
 endmodule
 

@@ -222,6 +222,9 @@ module tb_agen;
   integer accepted = 0;  // command handshakes
   integer arm_first = 0;
   integer first_read = -1;
+  reg held_before = 1'b0;  // hold or flush in the cycle before, when a read is decided
+
+  always @(posedge clk) held_before <= hold || flush;
 
   // MONITOR
   always @(posedge clk) begin
@@ -256,8 +259,8 @@ module tb_agen;
           $error("read on odd cycle %0d", cycle);
           errors = errors + 1;
         end
-        if (hold || flush) begin
-          $error("read while held at cycle %0d", cycle);
+        if (held_before) begin
+          $error("read after a hold or flush at cycle %0d", cycle);
           errors = errors + 1;
         end
         id = issue_head;

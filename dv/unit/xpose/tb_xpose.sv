@@ -12,7 +12,8 @@ module tb_xpose;
   localparam int SIDE = 128;
   localparam int TB_ADDR_W = LOG_TILE - 4;
   localparam int CYCLE_LIMIT = 400000;
-  localparam int MOVE_EXTRA = CPN_CB_XMOVE_LAT;  // start to the last write entering tbuf, past one a cycle
+  // start to the registered done after the last write entering tbuf, past one a cycle
+  localparam int MOVE_EXTRA = CPN_CB_XMOVE_LAT + 1;
   localparam int MOVE_STOP = 16;  // flush to the end of a move
 
   typedef logic [WORD_W-1:0] elem_t;

@@ -59,7 +59,7 @@ At most two rows are waived.
 | M32 | seq | rtl/cpn_seq_tile.v | 164 | `33'd1;` | `33'd2;` | seq | active |
 | M33 | wr | rtl/cpn_wr.v | 814 | `&&` | `\|\|` | addr | active |
 | M34 | wr | rtl/cpn_wr_send.v | 340 | `+ {4'd0, wq_push` | `+ {4'd1, wq_push` | axi | active |
-| M35 | agen | rtl/cpn_agen.v | 113 | `if (stage <= MIDDLE_LAST[STAGE_W-1:0])` | `if (!(stage <= MIDDLE_LAST[STAGE_W-1:0]))` | agen | active |
+| M35 | agen | rtl/cpn_agen.v | 114 | `if (stage <= MIDDLE_LAST[STAGE_W-1:0])` | `if (!(stage <= MIDDLE_LAST[STAGE_W-1:0]))` | agen | active |
 | M36 | tbuf | rtl/cpn_tbuf.v | 635 | `= lane_data_s4;` | `= ecc_uncorr ? {(LANES * WORD_W) {1'b0}} : lane_data_s4;` | xpose | active |
 | M37 | cbuf | rtl/cpn_cbuf_xr_pair.v | 44 | `running && half_free[pair_half]` | `running && (half_free[pair_half] \|\| state == PAIR_SECOND)` | xpose | active |
 | M38 | seq | rtl/cpn_seq.v | 852 | `pass_drain_mult;` | `pass_drain_mult & ~pass_xpose;` | seq | active |
