@@ -277,6 +277,13 @@ Between the banks and the lanes sits an XOR network of five 2:1 mux levels
 followed by a stage-controlled rotation, so that both words of every butterfly
 pair reach a fixed lane pair in every stage. Write-back applies the inverse.
 
+Compute reads leave ``cpn_agen`` on even cycles. Each read is decided on the
+odd cycle before and sent from registers, so the hold of the lane arbiter or
+the stream walk and the flush act on the read slot that follows the cycle in
+which they are seen. A hold of two cycles therefore takes exactly one read
+slot. The read-after-write guard is probed on the decision cycle and leaves
+out the entry that retires in that cycle.
+
 Fill and drain access 16 or 32 words at a time. Fill and drain of one 2^14
 tile take 4,096 cycles each at 128 bytes a cycle, so they share a half chunk by
 chunk: a fill chunk is written once every overlapping drain chunk of the
@@ -355,12 +362,13 @@ between the banks and tbuf is two moves deep. The pair logic holds the first
 move until the second arrives, and the assembly holds the first phase of a
 pair (16 elements) and the second phase of the second move (8 elements) until
 they are written. The first move of a pair enters tbuf with the second phase
-and the second move in the next cycle. Without stalls a tile takes 1,034
-cycles from ``xm_start`` to ``xm_done`` (1,024 moves and
-``CPN_CB_XMOVE_LAT`` = 10).
+and the second move in the next cycle. Without stalls a tile takes 1,035
+cycles from ``xm_start`` to ``xm_done`` (1,024 moves,
+``CPN_CB_XMOVE_LAT`` = 10 and a cycle for the ``xm_done`` register).
 
 A flush from ``cpn_seq`` (a stop or a rewind) ends a move early. The
-scheduler stops before the next even move that it has not yet offered, so
+scheduler sees the flush a cycle late, from a register, and stops before the
+next even move that it has not yet offered, so
 the pair logic never holds half a pair, and ``xm_busy`` falls once every move
 taken by cbuf has been written into tbuf. Such a move gives no ``xm_done``.
 The transpose loop then returns to idle and moves the tile again after a

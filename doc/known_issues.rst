@@ -83,10 +83,15 @@ Missed targets
      - Reason
    * - Eight 2^14-point forward NTTs, ``make test`` (``perf_batch8``)
      - 63,078 cycles
-     - 68,372 cycles
-     - The lanes wait 3,619 cycles for fill chunks and 1,179 for twiddle
-       entries, the last tile drains for 4,192 and the read slot is held
-       for a fill or drain for 1,500. tbuf no longer holds the table back,
+     - 68,418 cycles
+     - The lanes wait 3,689 cycles for fill chunks and 1,161 for twiddle
+       entries, the last tile drains for 4,171, the read slot is held
+       for a fill or drain for 1,512 and the read-after-write guard holds
+       reads for 256. The tree before the compute reads were decided a cycle
+       early took 68,372 cycles (fill chunks 3,619, twiddle entries 1,179,
+       last drain 4,192, read slot 1,500), so those 46 cycles come from a
+       hold acting one read slot later and from stage commands taken on odd
+       cycles. tbuf no longer holds the table back,
        because its write queues take the beats nearly at full rate beside
        the twiddle reads, so the twiddle waits left come from the table's
        reads, which share the ports with the first tile's fill. The 16
@@ -120,20 +125,32 @@ Missed targets
      - no failing path
      - see the README
      - Missed by ``cpn_pe_lane`` (-240 ps at the unit
-       run's effort, ``make synth-lane`` meets), ``cpn_agen`` (-68 ps by the
-       layout estimate, and -51 ps on the tree before its compute issue
-       moved a cycle earlier, from the ``hold`` and ``flush`` inputs to the
-       cbuf read and transpose move outputs), ``cpn_rd`` (-347 ps before
-       repair, -29 ps by the layout estimate) and ``cpn_wr`` (-52 ps before
-       repair, the layout estimate meets with 12 ps). ``cpn_tbuf`` meets with
+       run's effort, ``make synth-lane`` meets) and ``cpn_wr`` (-52 ps before
+       repair, the layout estimate meets with 12 ps). ``cpn_agen`` now meets
+       with 7 ps by the layout estimate and 25 ps before repair, where it
+       missed by 59 ps from the ``hold`` and ``flush`` inputs to the cbuf
+       read and transpose move outputs. It decides each compute read in the
+       cycle before the read slot and sends it from registers, together with
+       ``done``, and the transpose scheduler stops on the flush of the cycle
+       before. A hold or flush therefore acts on the read slot that follows
+       the cycle it is seen in, a stage command offered during a flush is
+       taken and dropped, a command taken on an odd cycle while the
+       generator is idle starts two cycles later than before, and
+       ``xm_done`` comes a cycle after the last tbuf write, so a move now
+       takes 1,035 cycles from ``xm_start`` to ``xm_done``. The tightest ``cpn_agen`` path is now the live mask of
+       the next read. ``cpn_rd`` now meets with 53 ps by the layout
+       estimate (-29 ps before) and misses by 410 ps before repair (-347 ps
+       before), from the R IDs through the beat placement into the row
+       queue counts. Its block generator takes the pass configuration and
+       the tile row and column into registers with each command, the head of
+       the drain factor order is registered, and the lockstep valids of the
+       chunk command and the descriptor fetch are formed outside the unit,
+       none of which changes a cycle. ``cpn_ls`` with both changes meets with
+       15 ps by the layout estimate and misses by 209 ps before repair, in
+       its copy of the sequencer. ``cpn_tbuf`` meets with
        0.4 ps before repair and 3 ps by the layout estimate. ``cpn_chk`` meets
        with 86 ps before repair and 1 ps by the layout estimate, where it
-       missed by 256 ps. The worst ``cpn_rd`` paths run from the pass
-       configuration inputs, which the unit constraints bring in at half the
-       period, through the position and layout functions of the block
-       generator into its stage 2 offsets, and from the R IDs into the row
-       queues. The tree before the 4 KB drain factor reads gave -349 ps and
-       -28 ps, so those reads did not cause the miss. ``cpn_cbuf`` (140 ps to
+       missed by 256 ps. ``cpn_cbuf`` (140 ps to
        spare, 21 ps by the layout estimate, with the tile parity driven) and ``cpn_reg`` (10 ps, 30 ps)
        now meet; they missed by 277 ps and 196 ps. In cbuf the transpose move
        is registered before the pairing and the bank commands of a read phase
