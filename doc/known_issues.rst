@@ -57,6 +57,14 @@ Failing tests
        arbiter issued a cycle ahead, which moved the reads. A count of the
        corrected words of an access must reach the correction backlog of
        ``cpn_chk``, whose bounds assume at most 15 events a cycle.
+   * - ``decomp_inverse_coset`` seeds 2 and 4
+     - The burst shape check of the testbench takes every coset factor read
+       of an inverse job for a T3 drain factor read and expects whole 4 KB
+       tile rows. These two seeds ask for bit-reversed output (2^15 and
+       2^16), which has no T3, and S3 reads its drain factors in 1 KB blocks
+       in destination order, so 1,024 and 2,048 bursts are reported out of
+       shape. Only the shape check fails, and the tree before the timing
+       changes of ``cpn_agen`` and ``cpn_rd`` fails in the same way.
    * - ``fault_soak`` seed 11 (``make regress``)
      - The primary's read beat counter (bit 1 of ``req_beats`` in the read
        block generator) is upset in job 5, an inverse coset 2^10 job. We
