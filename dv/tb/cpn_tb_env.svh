@@ -420,8 +420,9 @@ class cpn_env;
       CPN_ST_ABORTED:
       if (!job.fault && (retries != 0 || corrected != 0 || flags != 0))
         fail($sformatf("clean aborted job reports retries %0d, corrected %0d, flags %h for %s", retries, corrected, flags, d.show()));
+      // Restores of the job do not count in RETRIES.
       CPN_ST_RETRY_LIMIT:
-      if (retries < retry_limit) fail($sformatf("RETRY_LIMIT record after %0d retries, limit %0d", retries, retry_limit));
+      if (!flags[CPN_EF_LOCKSTEP] && retries < retry_limit) fail($sformatf("RETRY_LIMIT record after %0d retries, limit %0d", retries, retry_limit));
       default: ;
     endcase
     $display("[%0d] job %0d %s: status %0d, %0d cycles (record %0d), retries %0d, corrected %0d, flags %h",

@@ -521,3 +521,85 @@ class cpn_error_record;
                      index, final_record);
   endfunction
 endclass
+
+// WRITE ANSWERS
+// Lines in [lo, hi) written by a burst that was answered OKAY at a port
+// since start, and how many of each block of block_bytes from lo are whole.
+// A tile is committed only once every B of it is OKAY, so whole blocks of
+// tile size count the tiles that may have committed.
+class cpn_write_answers;
+  virtual cpn_axi_if vifs[2];
+  longint unsigned lo;
+  longint unsigned hi;
+  longint unsigned block_bytes;
+  bit on;
+  bit arm_when_whole;  // arm the lockstep hook in the cycle the last line is answered
+  longint unsigned armed_cycle;
+  bit answered[longint unsigned];  // by line address
+  int whole_lines[int];  // answered lines by block
+  longint unsigned last_cycle;  // of the last answer inside the area
+  longint unsigned issued_address[2][16];
+  int issued_beats[2][16];
+
+  function new(virtual cpn_axi_if m0, virtual cpn_axi_if m1);
+    vifs[0] = m0;
+    vifs[1] = m1;
+  endfunction
+
+  function void start(longint unsigned lo, longint unsigned hi, longint unsigned block_bytes);
+    this.lo = lo;
+    this.hi = hi;
+    this.block_bytes = block_bytes;
+    answered.delete();
+    whole_lines.delete();
+    last_cycle = 0;
+    on = 1;
+  endfunction
+
+  // The B of an ID is taken before an AW that reuses it in the same cycle.
+  task run();
+    longint unsigned address;
+    int block;
+    forever begin
+      @(posedge vifs[0].clk);
+      foreach (vifs[i]) begin
+        if (on && vifs[i].rst_n && vifs[i].bvalid && vifs[i].bready && !vifs[i].bresp[1]) begin
+          for (int beat = 0; beat < issued_beats[i][vifs[i].bid]; beat++) begin
+            address = issued_address[i][vifs[i].bid] + LINE_BYTES * longint'(beat);
+            if (address < lo || address >= hi || answered.exists(address)) continue;
+            answered[address] = 1;
+            block = int'((address - lo) / block_bytes);
+            if (whole_lines.exists(block)) whole_lines[block]++;
+            else whole_lines[block] = 1;
+            last_cycle = cycle;
+          end
+        end
+        if (vifs[i].awvalid && vifs[i].awready) begin
+          issued_address[i][vifs[i].awid] = vifs[i].awaddr;
+          issued_beats[i][vifs[i].awid] = int'(vifs[i].awlen) + 1;
+        end
+      end
+
+      // The hook then fires at the next falling edge, ahead of any request
+      // that the engine makes in answer to this B.
+      if (arm_when_whole && all_answered()) begin
+        ls_on_out = 1;
+        ls_after = cycle;
+        ls_armed = 1;
+        arm_when_whole = 0;
+        armed_cycle = cycle;
+      end
+    end
+  endtask
+
+  function int whole_blocks();
+    int count;
+    count = 0;
+    foreach (whole_lines[block]) if (longint'(whole_lines[block]) * LINE_BYTES >= block_bytes) count++;
+    return count;
+  endfunction
+
+  function bit all_answered();
+    return longint'(answered.num()) * LINE_BYTES >= hi - lo;
+  endfunction
+endclass

@@ -101,6 +101,13 @@ class cpn_tests;
       "lockstep_addr_pass_end": lockstep_addr_pass(1);
       "lockstep_fetch_gate": lockstep_fetch_gate();
       "lockstep_soft_reset_owed": lockstep_soft_reset_owed();
+
+      // LOCKSTEP RESTORES: REPEATS, TRANSPOSE PASSES, INTERRUPTS AND HELD RECORDS
+      "lockstep_restore_twice": lockstep_restore_twice();
+      "lockstep_restore_xpose": lockstep_restore_xpose();
+      "lockstep_xpose_flagged": lockstep_xpose_flagged();
+      "lockstep_restore_break": lockstep_restore_break();
+      "lockstep_record_held_limit": lockstep_record_held_limit();
       default: fail($sformatf("no test named '%s'", name));
     endcase
   endtask
@@ -1895,4 +1902,5 @@ class cpn_tests;
   `include "cpn_tb_tests_table.svh"
   `include "cpn_tb_tests_table_ecc.svh"
   `include "cpn_tb_tests_resync.svh"
+  `include "cpn_tb_tests_restore.svh"
 endclass
