@@ -574,6 +574,49 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        order, and exactly one LOCKSTEP error record (``PASS`` 0, not final)
        must name one of them, whose record carries LOCKSTEP alone while the
        other is clean. A third job follows.
+   * - ``lockstep_restore_twice``
+     - A 4 x 2^14 forward batch at 200-cycle latency, clean and then with a
+       compared output bit flipped in the shadow's view 15 to 35 % into the
+       run and again once the tile that the first restore resumed at has
+       been written back whole. OK and exact, LOCKSTEP alone in the flags, no
+       retry, and two LOCKSTEP error records (pass 0, not final) with
+       ``RETRY`` 1 and 2, each naming the tile whose writes were not all
+       answered OKAY at the ports when it was pushed. The two restores may
+       add at most 2 x (2 x 7,168 + 500) cycles.
+   * - ``lockstep_restore_xpose``
+     - A 2^15 forward job at 200-cycle latency and 10 % backpressure, clean
+       and then with one compared output bit flipped inside T0 (seed 1, 500
+       to 3,000 cycles after its first read) or T3 (seed 2, once every S3
+       write has been answered). OK and exact within one error's cycles, and
+       one LOCKSTEP record whose ``PASS`` and ``TILE`` give the first tile of
+       the pass that was not written back whole when the record was pushed.
+   * - ``lockstep_xpose_flagged``
+     - Two bits of a staged cbuf word flipped in T0 of a 2^15 inverse job
+       (seed 1) or T3 of a forward one (seed 2), and a compared output bit
+       flipped in the shadow's view as soon as the move has read the word
+       (``+GAP`` cycles later), before the tile's verdict. OK and exact
+       within two errors' cycles of a clean run, one LOCKSTEP record, and at
+       most the one replay of the flag with its tile record. The
+       specification does not say whether the flagged attempt counts once
+       the restore has discarded it.
+   * - ``lockstep_restore_break``
+     - A compared output bit flipped in the shadow's view while tile 1 of a
+       3 x 2^14 batch computes. Once the restore is over and the resumed
+       tile reads its source again, ``CTRL.ABORT`` (seed 1), a soft reset
+       (seed 2) or ``rst_n`` (seed 3). The abort must end ABORTED with
+       LOCKSTEP in the flags and the one LOCKSTEP record. Each case ends idle
+       with every burst answered once, and the next jobs are exact.
+   * - ``lockstep_record_held_limit``
+     - A 2 x 2^10 job whose record write is answered 3,000 cycles late, and a
+       2 x 2^11 inverse job behind it whose shadow view is upset every 64
+       cycles from its first read, so that it runs over ``RETRY_LIMIT`` (0, or
+       1 in seed 2) while the first record's B is owed. The first record must
+       be in memory, OK and clean, before ``irq_done`` rises and after its B,
+       and the second job ends RETRY_LIMIT with one LOCKSTEP record a restore
+       and one final record. Seeds 3 and 4 (``+AIM=1``) run a clean pair
+       first and begin the upsets ``+GAP`` cycles before the first record's
+       AW left its port there, while it waits at the release gate. Either
+       job may then take the mismatch, with the other OK and clean.
    * - ``fault_soak_bp``
      - The fault soak with latency jitter and backpressure. Jobs must end OK
        and exact with one response per request. It makes no cost check,

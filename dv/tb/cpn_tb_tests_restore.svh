@@ -123,7 +123,8 @@
   // backpressure, clean and then with a compared output bit flipped in the
   // shadow's view inside T0 (+PASS=0, 500 to 3,000 cycles after its first
   // read) or T3 (+PASS=4, once every write of S3 has been answered, so that
-  // no S3 tile is left to resume at). The record must name the pass and the
+  // no S3 tile is left to resume at), and with +LATE=1 up to 6,000 cycles
+  // after the pass's first write. The record must name the pass and the
   // tile that the job resumes at: the first tile of the pass whose writes
   // were not all answered OKAY when the record was pushed.
   task lockstep_restore_xpose();
@@ -184,6 +185,11 @@
       while (!prior.all_answered() && !env.record_written() && cycle < limit) @(posedge env.ctl.clk);
       $display("[%0d] every S3 write answered, %0d of %0d T3 tiles written back", cycle, area.whole_blocks(), tiles);
       repeat ($urandom_range(0, 500)) @(posedge env.ctl.clk);
+    end
+    // +LATE=1 waits for the pass's first write as well, so that a tile may have committed.
+    if (plusarg("LATE", 0) != 0) begin
+      while (env.passes.write_bytes[pass] == 0 && !env.record_written() && cycle < limit) @(posedge env.ctl.clk);
+      repeat ($urandom_range(0, 6_000)) @(posedge env.ctl.clk);
     end
     if (env.record_written() || env.passes.current != pass || area.whole_blocks() >= tiles)
       abandon($sformatf("%s had ended before the mismatch was due", env.passes.names[pass]));
@@ -382,15 +388,20 @@
     env.finish();
   endtask
 
-  // RECORD WRITE OWED WHILE THE NEXT JOB FAILS
-  // A 2 x 2^12 job whose completion record write is answered 3,000 cycles
-  // late, and a 2 x 2^13 inverse job behind it. From the second job's first
-  // read on, while the first record's B is still owed, the shadow's view is
-  // upset every 64 cycles, so the second job runs over its RETRY_LIMIT
+  // RECORD WRITE MET BY THE NEXT JOB'S FAILURE
+  // A 2 x 2^10 job whose completion record write is answered 3,000 cycles
+  // late, and a 2 x 2^11 inverse job behind it. The shadow's view is upset
+  // every 64 cycles from the second job's first read on, while the first
+  // record's B is still owed, so the second job runs over its RETRY_LIMIT
   // (+LIMIT, 0 unless given) of restores. The first record must reach memory
   // OK and clean, IRQ_STATUS.DONE must not rise before its B, and the second
   // job must end RETRY_LIMIT with one LOCKSTEP record a restore and a final
   // one.
+  // With +AIM=1 a clean pair of the same shapes is run first, and the upsets
+  // begin +GAP cycles before the first record's AW left its port in that run,
+  // while it waits at the release gate. The specification does not say which
+  // job a mismatch there belongs to, so either may end RETRY_LIMIT, with the
+  // other OK and clean.
   task lockstep_record_held_limit();
     cpn_write_answers record_answer;
     cpn_write_answers data_answers;
@@ -399,25 +410,52 @@
     cpn_desc second;
     cpn_job first_record;
     cpn_job second_record;
+    cpn_job failing;
     cpn_err_rule slow;
     cpn_error_record records[$];
+    line_t record;
     longint unsigned limit;
     longint unsigned slot_address;
+    longint unsigned due;
+    longint unsigned lead;
     int slot;
     int restores;
     int lockstep_records;
     int finals;
     int flips;
+    bit aim;
     bit phase;
     bit second_phase;
     if (!hooks_ready()) return;
     restores = plusarg("LIMIT", 0);
+    aim = plusarg("AIM", 0) != 0;
     boot();
     env.traffic(40, 0, 0, 0);
     env.set_retry_limit(restores);
-    first = job(0, 12, 2, 0, 0, 0);
-    second = job(1, 13, 2, 1, 0, 1);
-    set_watchdog(env.record_limit(first) + env.record_limit(second) + 200_000);
+    set_watchdog(600_000);
+    lead = 0;
+    if (aim) begin
+      first = job(0, 10, 2, 0, 0, 0);
+      second = job(1, 11, 2, 1, 0, 1);
+      slot_address = env.ring.record_address(env.ring.cring_head);
+      data_answers = start_answers(first.dst, first.dst + first.dst_bytes, first.dst_bytes);
+      env.mem.clear_requests();
+      env.mem.record_on = 1;
+      env.submit(first, 0, first_record);
+      env.submit(second, 1, second_record);
+      env.check_next();
+      env.check_next();
+      env.mem.record_on = 0;
+      data_answers.on = 0;
+      lead = record_aw_cycle(slot_address) - data_answers.last_cycle;
+      $display("[%0d] clean pair: the first record's AW left %0d cycles after the last data B", cycle, lead);
+
+      // The last record's B must be in before IRQ_STATUS is cleared.
+      env.wait_ports_idle(20_000, "after the clean pair");
+    end
+
+    first = job(0, 10, 2, 0, 0, 0);
+    second = job(1, 11, 2, 1, 0, 1);
     env.lite.write(CPN_R_IRQ_STATUS, 32'h3);
     slot = env.ring.cring_head;
     phase = env.ring.phase;
@@ -436,20 +474,21 @@
     env.submit(first, 0, first_record);
     env.submit(second, 1, second_record);
     first_record.submit_cycle = second_record.submit_cycle;
-    second_record.status = CPN_ST_RETRY_LIMIT;
-    second_record.fault = 1;
     limit = cycle + env.record_limit(first) + env.record_limit(second);
 
-    while (lines.reads.num() == 0 && cycle < limit) @(posedge env.ctl.clk);
-    $display("[%0d] first read of the second job; last data B of the first at cycle %0d, its record AW %s, record %s, its B %s",
-             cycle, data_answers.last_cycle,
-             record_aw_cycle(slot_address) != 0 ? $sformatf("at cycle %0d", record_aw_cycle(slot_address)) : "not seen",
-             slot_written(slot, phase) ? "in memory" : "not in memory",
-             record_answer.answered.num() != 0 ? "given" : "owed");
-    env.mem.record_on = 0;
-    if (lines.reads.num() == 0) abandon("the second job read nothing");
-    if (record_answer.answered.num() != 0)
-      abandon("the first record's B came before the second job read, so its restores cannot meet the owed write");
+    if (aim) begin
+      while (!data_answers.all_answered() && cycle < limit) @(posedge env.ctl.clk);
+      due = data_answers.last_cycle + lead - longint'(plusarg("GAP", 2));
+      while (cycle < due) @(posedge env.ctl.clk);
+      if (record_aw_cycle(slot_address) != 0) abandon("the first record's AW had left its port before the upset");
+    end else begin
+      while (lines.reads.num() == 0 && cycle < limit) @(posedge env.ctl.clk);
+      if (lines.reads.num() == 0) abandon("the second job read nothing");
+      if (record_answer.answered.num() != 0)
+        abandon("the first record's B came before the second job read, so its restores cannot meet the owed write");
+    end
+    $display("[%0d] upsets begin; last data B of the first job at cycle %0d, second job %s", cycle,
+             data_answers.last_cycle, lines.reads.num() == 0 ? "not reading" : "reading");
 
     flips = 0;
     while (!slot_written((slot + 1) % env.ring.cring_size(), second_phase) && cycle < limit) begin
@@ -459,20 +498,28 @@
       repeat (62) @(posedge env.ctl.clk);
     end
     env.fault.disarm_lockstep();
-    $display("[%0d] %0d shadow upsets, %0d mismatches, first record B %s", cycle, flips, ls_mismatches,
+    env.mem.record_on = 0;
+    $display("[%0d] %0d shadow upsets, %0d mismatches, first record AW %s, its B %s", cycle, flips, ls_mismatches,
+             record_aw_cycle(slot_address) != 0 ? $sformatf("at cycle %0d", record_aw_cycle(slot_address)) : "not seen",
              record_answer.answered.num() != 0 ? $sformatf("at cycle %0d", record_answer.last_cycle) : "owed");
 
+    // The job that took the mismatch is the one whose record failed.
+    failing = second_record;
+    record = env.mem.read_line(slot_address / LINE_BYTES);
+    if (aim && record[CPN_C_PHASE] == phase && record[CPN_C_STATUS_LSB+:8] != CPN_ST_OK) failing = first_record;
+    failing.status = CPN_ST_RETRY_LIMIT;
+    failing.fault = 1;
     env.check_next();
     env.check_next();
     pop_error_records(records);
-    expect_counts(second_record, 0, 0, 16'h1 << CPN_EF_LOCKSTEP, "second job over its RETRY_LIMIT of restores");
+    expect_counts(failing, 0, 0, 16'h1 << CPN_EF_LOCKSTEP, "job over its RETRY_LIMIT of restores");
     lockstep_records = 0;
     finals = 0;
     foreach (records[i]) begin
-      if (records[i].tag != second.tag || records[i].index != 32'(second.ring_index) ||
+      if (records[i].tag != failing.d.tag || records[i].index != 32'(failing.d.ring_index) ||
           records[i].kind != CPN_EF_LOCKSTEP)
         fail($sformatf("error record (%s), expected LOCKSTEP records of job %0d (tag %h) only", records[i].show(),
-                       second.ring_index, second.tag));
+                       failing.d.ring_index, failing.d.tag));
       else if (records[i].final_record) finals++;
       else if (records[i].retry != 8'(lockstep_records + 1))
         fail($sformatf("error record (%s), expected retry %0d", records[i].show(), lockstep_records + 1));
@@ -481,10 +528,10 @@
     if (lockstep_records != restores || finals != 1)
       fail($sformatf("%0d LOCKSTEP restore records and %0d final records, expected %0d and one", lockstep_records,
                      finals, restores));
-    env.expect_idle("after a record write owed while the next job ran over its limit");
+    env.expect_idle("after a record write met by the next job's failure");
     env.clear_rules();
     env.set_retry_limit(CPN_RETRY_LIMIT_RESET);
-    run_next_jobs();
+    env.run_job(job(2, 10, 4, 0, 1, 0));
     env.finish();
   endtask
 
