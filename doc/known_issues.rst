@@ -70,6 +70,28 @@ Failing tests
        was found in the last ``make regress`` before the landing and not
        looked into.
 
+   * - ``lockstep_record_held_limit`` seeds 3 and 4 (``make regress``)
+     - Two forward 2 x 2^10 and inverse 2 x 2^11 jobs, ``RETRY_LIMIT`` 0,
+       with the first job's record B held 3,000 cycles. The shadow upsets
+       begin 4 (seed 3) or 6 (seed 4) cycles before the first record's AW
+       left its port in a clean run of the same pair. The second job takes
+       the mismatch and ends RETRY_LIMIT with its final LOCKSTEP record, but
+       the first record's AW never leaves a port, and ``irq_done`` rises 16
+       cycles after the first upset (cycle 11,474 of seed 3, 11,516 of seed
+       4) with no record in memory. ``CRING_TAIL`` advances past the lost
+       record. This is the dropped record of "Weaknesses".
+
+   * - ``lockstep_record_held_limit`` seed 2 (``make regress``)
+     - With ``RETRY_LIMIT`` 1 and the shadow view of an inverse 2 x 2^11 job
+       upset every 64 cycles from its first read, the job ends RETRY_LIMIT
+       after three mismatches instead of two. Its record gives ``RETRIES`` 1
+       where restores do not count, and its error records are LOCKSTEP with
+       ``RETRY`` 1, LOCKSTEP with ``RETRY`` 0 (not final) and a final
+       LOCKSTEP record with ``RETRY`` 1, where the specification gives one
+       record a restore (``RETRY`` 1) and the final one. We think the second
+       mismatch was taken as a tile error of the replay rather than as a
+       second restore. The first job's record is kept.
+
 Missed targets
 --------------
 
@@ -281,7 +303,9 @@ Weaknesses
   afterwards. A record write of the job before that is held while the next
   job is over its ``RETRY_LIMIT`` (the mismatch then stands until that job's
   record is taken) is still dropped, so the record is lost while ``DONE`` is
-  set. This was found by reading the RTL and no test reaches it.
+  set (``lockstep_record_held_limit`` seeds 3 and 4). A record write whose
+  AW has left its port and whose B is owed while the next job fails is kept
+  (seeds 1 and 2).
 - A LOCKSTEP error record counts restores in ``RETRY``, so the first has 1,
   while the first record of a replayed tile has 0. Its ``PASS`` and ``TILE``
   name the tile the job resumes at. The tests check the tag, kind, pass,
