@@ -333,8 +333,17 @@ Weaknesses
 - A restore whose checkpoint lies at the end of an S1 or S3 pass, or of an
   on-chip job, loads that pass's twiddle table once more before it moves on,
   because the tile walker starts every row pass with its table.
-- No test restores a job more than once, restores in T0 or T3, or keeps a
-  transpose tile whose staging saw a flag.
+- Two restores in one batch, restores in T0 and T3 and the restore of a
+  transpose tile whose staged word was flagged a few cycles before run only
+  in ``make regress`` (``lockstep_restore_twice``,
+  ``lockstep_restore_xpose``, ``lockstep_xpose_flagged``). No test restores
+  a decomposed job twice. ``lockstep_xpose_flagged`` checks the outcome, not
+  that the flagged tile is staged again, although both of its runs read the
+  tile's 512 KB again. The tests take the resume tile from the writes
+  answered OKAY at the ports when the LOCKSTEP record is pushed, which is a
+  few cycles after the mismatch and before the owed bursts are finished, so
+  a tile whose last B arrives in between would be named wrongly by the
+  test.
 - Every AR and AW waits three cycles at the release gate, and four when
   requests come back to back.
 - A tbuf ECC error in a transpose pass flags every open tile, so the younger

@@ -587,7 +587,8 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
      - A 2^15 forward job at 200-cycle latency and 10 % backpressure, clean
        and then with one compared output bit flipped inside T0 (seed 1, 500
        to 3,000 cycles after its first read) or T3 (seed 2, once every S3
-       write has been answered). OK and exact within one error's cycles, and
+       write has been answered), and in seeds 3 and 4 (``+LATE=1``) up to
+       6,000 cycles after the pass's first write. OK and exact within one error's cycles, and
        one LOCKSTEP record whose ``PASS`` and ``TILE`` give the first tile of
        the pass that was not written back whole when the record was pushed.
    * - ``lockstep_xpose_flagged``
@@ -595,8 +596,9 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        (seed 1) or T3 of a forward one (seed 2), and a compared output bit
        flipped in the shadow's view as soon as the move has read the word
        (``+GAP`` cycles later), before the tile's verdict. OK and exact
-       within two errors' cycles of a clean run, one LOCKSTEP record, and at
-       most the one replay of the flag with its tile record. The
+       within two errors' cycles of a clean run, one LOCKSTEP record, at
+       most the one replay of the flag with its tile record, and the kind of
+       every error record in the record's flags. The
        specification does not say whether the flagged attempt counts once
        the restore has discarded it.
    * - ``lockstep_restore_break``
@@ -758,6 +760,14 @@ built, with the results given there.
        coset jobs at 2^15, and the address flips of ``lockstep_issuer_addr``
        and ``lockstep_addr_pass``, which check that no upset address reaches
        a port.
+   * - ``lockstep_restore_twice``, ``lockstep_restore_xpose`` 1 to 4,
+       ``lockstep_xpose_flagged`` 1 and 2, ``lockstep_restore_break`` 1 to 3,
+       ``lockstep_record_held_limit`` 1 to 4
+     - 75 to 190 s of processor time each, and none of them fits the test
+       step's share. CI keeps one restore a job in ``fault_lockstep``, the
+       soft reset during a resync of ``lockstep_soft_reset`` and the aborts
+       and resets during a tile replay of ``rollback_abort``,
+       ``rollback_soft_reset`` and ``rollback_rst``.
 
 Fault injection
 ---------------

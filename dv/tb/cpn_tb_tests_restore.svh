@@ -233,7 +233,8 @@
   // flipped in the shadow's view +GAP cycles after the move read the word,
   // before the tile's verdict. The specification fixes the outcome, OK and
   // exact with one LOCKSTEP record, but not whether the flagged attempt is
-  // counted, so the record may show at most the one replay of the flag.
+  // counted, so the record may show at most the one replay of the flag. The
+  // kind of every error record pushed must stand in the record's flags.
   task lockstep_xpose_flagged();
     cpn_desc clean;
     cpn_desc d;
@@ -288,6 +289,9 @@
       if (records[i].tag != d.tag || records[i].index != 32'(d.ring_index) || records[i].final_record)
         fail($sformatf("error record (%s), expected one of tag %h index %0d, not final", records[i].show(), d.tag,
                        d.ring_index));
+      if (!flags[records[i].kind])
+        fail($sformatf("error record of kind %0d (%s), but the record's flags %h lack that kind", records[i].kind,
+                       records[i].show(), flags));
       if (records[i].kind == CPN_EF_LOCKSTEP) lockstep_records++;
       else tile_records++;
     end
