@@ -92,6 +92,16 @@ Failing tests
        mismatch was taken as a tile error of the replay rather than as a
        second restore. The first job's record is kept.
 
+   * - ``lockstep_xpose_flagged`` seed 2 (``make regress``)
+     - Two bits of a staged cbuf word of T3 tile 1 (2^15 forward, latency
+       30) flipped, read by the move at cycle 168,941, and a lockstep
+       mismatch 6 cycles later. The job ends OK and exact within the limit,
+       with a tile record of kind ECC_UNCORR (pass 5, tile 1, retry 0), a
+       LOCKSTEP record (pass 5, tile 1, retry 1) and ``RETRIES`` 1, but the
+       record's ``FLAGS`` give 0x0040, LOCKSTEP alone, where ECC_UNCORR was
+       seen too. The same case in T0 of an inverse job (seed 1) gives
+       0x0042.
+
 Missed targets
 --------------
 

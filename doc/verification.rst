@@ -588,7 +588,7 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        and then with one compared output bit flipped inside T0 (seed 1, 500
        to 3,000 cycles after its first read) or T3 (seed 2, once every S3
        write has been answered), and in seeds 3 and 4 (``+LATE=1``) up to
-       6,000 cycles after the pass's first write. OK and exact within one error's cycles, and
+       1,000 cycles after the pass's first tile has been written back whole. OK and exact within one error's cycles, and
        one LOCKSTEP record whose ``PASS`` and ``TILE`` give the first tile of
        the pass that was not written back whole when the record was pushed.
    * - ``lockstep_xpose_flagged``

@@ -123,8 +123,8 @@
   // backpressure, clean and then with a compared output bit flipped in the
   // shadow's view inside T0 (+PASS=0, 500 to 3,000 cycles after its first
   // read) or T3 (+PASS=4, once every write of S3 has been answered, so that
-  // no S3 tile is left to resume at), and with +LATE=1 up to 6,000 cycles
-  // after the pass's first write. The record must name the pass and the
+  // no S3 tile is left to resume at), and with +LATE=1 up to 1,000 cycles
+  // after the pass's first tile is written back whole. The record must name the pass and the
   // tile that the job resumes at: the first tile of the pass whose writes
   // were not all answered OKAY when the record was pushed.
   task lockstep_restore_xpose();
@@ -186,10 +186,10 @@
       $display("[%0d] every S3 write answered, %0d of %0d T3 tiles written back", cycle, area.whole_blocks(), tiles);
       repeat ($urandom_range(0, 500)) @(posedge env.ctl.clk);
     end
-    // +LATE=1 waits for the pass's first write as well, so that a tile may have committed.
+    // +LATE=1 waits until the pass's first tile is written back whole, so that the job resumes at its second.
     if (plusarg("LATE", 0) != 0) begin
-      while (env.passes.write_bytes[pass] == 0 && !env.record_written() && cycle < limit) @(posedge env.ctl.clk);
-      repeat ($urandom_range(0, 6_000)) @(posedge env.ctl.clk);
+      while (area.whole_blocks() == 0 && !env.record_written() && cycle < limit) @(posedge env.ctl.clk);
+      repeat ($urandom_range(0, 1_000)) @(posedge env.ctl.clk);
     end
     if (env.record_written() || env.passes.current != pass || area.whole_blocks() >= tiles)
       abandon($sformatf("%s had ended before the mismatch was due", env.passes.names[pass]));
