@@ -71,8 +71,9 @@ Failing tests
        looked into.
 
    * - ``lockstep_record_held_limit`` seeds 3 and 4 (``make regress``)
-     - Two forward 2 x 2^10 and inverse 2 x 2^11 jobs, ``RETRY_LIMIT`` 0,
-       with the first job's record B held 3,000 cycles. The shadow upsets
+     - A forward 2 x 2^10 job and an inverse 2 x 2^11 job behind it,
+       ``RETRY_LIMIT`` 0, with the B of the first job's record held 3,000
+       cycles. The shadow upsets
        begin 4 (seed 3) or 6 (seed 4) cycles before the first record's AW
        left its port in a clean run of the same pair. The second job takes
        the mismatch and ends RETRY_LIMIT with its final LOCKSTEP record, but

@@ -124,9 +124,10 @@
   // shadow's view inside T0 (+PASS=0, 500 to 3,000 cycles after its first
   // read) or T3 (+PASS=4, once every write of S3 has been answered, so that
   // no S3 tile is left to resume at), and with +LATE=1 up to 1,000 cycles
-  // after the pass's first tile is written back whole. The record must name the pass and the
-  // tile that the job resumes at: the first tile of the pass whose writes
-  // were not all answered OKAY when the record was pushed.
+  // after the first tile of the pass is written back whole. The record must
+  // name the pass and the tile that the job resumes at: the first tile of
+  // the pass whose writes were not all answered OKAY when the record was
+  // pushed.
   task lockstep_restore_xpose();
     cpn_write_answers area;
     cpn_write_answers prior;
@@ -186,7 +187,8 @@
       $display("[%0d] every S3 write answered, %0d of %0d T3 tiles written back", cycle, area.whole_blocks(), tiles);
       repeat ($urandom_range(0, 500)) @(posedge env.ctl.clk);
     end
-    // +LATE=1 waits until the pass's first tile is written back whole, so that the job resumes at its second.
+    // +LATE=1 waits until the first tile of the pass is written back whole,
+    // so that the job resumes at its second.
     if (plusarg("LATE", 0) != 0) begin
       while (area.whole_blocks() == 0 && !env.record_written() && cycle < limit) @(posedge env.ctl.clk);
       repeat ($urandom_range(0, 1_000)) @(posedge env.ctl.clk);
