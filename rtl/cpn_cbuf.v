@@ -79,13 +79,16 @@ module cpn_cbuf #(
     output reg [2*LANES*WORD_W-1:0] tap_fill_data,
 
     // SECDED results
-    output wire ecc_corr,
-    output wire ecc_corr_half,
-    output wire ecc_uncorr,
-    output wire ecc_uncorr_half,
-    output wire xc_ecc_corr,      // transpose read of the staged half
-    output wire xc_ecc_uncorr,
-    output wire xc_ecc_half
+    output wire                         ecc_corr,
+    output wire                         ecc_corr_half,
+    output wire                         ecc_uncorr,
+    output wire                         ecc_uncorr_half,
+    output wire                         xc_ecc_corr,       // transpose read of the staged half
+    output wire                         xc_ecc_uncorr,
+    output wire                         xc_ecc_half,
+    // corrected words of each read, a cycle after the flags
+    output wire [$clog2(4*LANES+1)-1:0] ecc_corr_count,
+    output wire [  $clog2(LANES+1)-1:0] xc_ecc_corr_count
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -505,30 +508,31 @@ module cpn_cbuf #(
       .WORD_W  (WORD_W),
       .LOG_TILE(LOG_TILE)
   ) u_xr (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .xc_valid   (xc_valid),
-      .xc_ready   (xc_ready),
-      .xc_half    (xc_half),
-      .xc_tile    (xc_tile_on),
-      .xc_last    (xc_last),
-      .xc_pos     (xc_pos),
-      .xc_entry   (xc_entry),
-      .half_free  (half_free),
-      .bank_valid (xc_bank_valid),
-      .bank_half  (xc_bank_half),
-      .bank_en    (xc_bank_en),
-      .bank_addr  (xc_bank_addr),
-      .half0_rdata(bank_rdata[0+:BANKS*CODE_W]),
-      .half1_rdata(bank_rdata[BANKS*CODE_W+:BANKS*CODE_W]),
-      .xw_valid   (xw_valid),
-      .xw_last    (xw_last),
-      .xw_entry   (xw_entry),
-      .xw_poison  (xw_poison),
-      .xw_data    (xw_data),
-      .ecc_corr   (xc_ecc_corr),
-      .ecc_uncorr (xc_ecc_uncorr),
-      .ecc_half   (xc_ecc_half)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .xc_valid      (xc_valid),
+      .xc_ready      (xc_ready),
+      .xc_half       (xc_half),
+      .xc_tile       (xc_tile_on),
+      .xc_last       (xc_last),
+      .xc_pos        (xc_pos),
+      .xc_entry      (xc_entry),
+      .half_free     (half_free),
+      .bank_valid    (xc_bank_valid),
+      .bank_half     (xc_bank_half),
+      .bank_en       (xc_bank_en),
+      .bank_addr     (xc_bank_addr),
+      .half0_rdata   (bank_rdata[0+:BANKS*CODE_W]),
+      .half1_rdata   (bank_rdata[BANKS*CODE_W+:BANKS*CODE_W]),
+      .xw_valid      (xw_valid),
+      .xw_last       (xw_last),
+      .xw_entry      (xw_entry),
+      .xw_poison     (xw_poison),
+      .xw_data       (xw_data),
+      .ecc_corr      (xc_ecc_corr),
+      .ecc_uncorr    (xc_ecc_uncorr),
+      .ecc_half      (xc_ecc_half),
+      .ecc_corr_count(xc_ecc_corr_count)
   );
 
   // BANK COMMANDS AND BANKS
@@ -614,7 +618,8 @@ module cpn_cbuf #(
       .ecc_corr       (ecc_corr),
       .ecc_corr_half  (ecc_corr_half),
       .ecc_uncorr     (ecc_uncorr),
-      .ecc_uncorr_half(ecc_uncorr_half)
+      .ecc_uncorr_half(ecc_uncorr_half),
+      .ecc_corr_count (ecc_corr_count)
   );
 
 endmodule

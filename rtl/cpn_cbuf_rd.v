@@ -37,10 +37,11 @@ module cpn_cbuf_rd #(
     output reg [4*LANES*WORD_W-1:0] sr_data,
 
     // SECDED results
-    output reg ecc_corr,
-    output reg ecc_corr_half,
-    output reg ecc_uncorr,
-    output reg ecc_uncorr_half
+    output reg                         ecc_corr,
+    output reg                         ecc_corr_half,
+    output reg                         ecc_uncorr,
+    output reg                         ecc_uncorr_half,
+    output reg [$clog2(4*LANES+1)-1:0] ecc_corr_count    // corrected words, a cycle after ecc_corr
 );
 
   localparam integer BANKS = 2 * LANES;
@@ -279,6 +280,29 @@ module cpn_cbuf_rd #(
       ecc_uncorr     <= valid_s5 && |(lane_uncorr_s5 & lane_live_s5);
     end
   end
+
+  // CORRECTION COUNT
+  // Every corrected word of an access counts. The words are counted a cycle
+  // after the decoders to keep the count tree out of their stage.
+  reg  [          ELEMS-1:0] corr_words_s6;
+  wire [$clog2(ELEMS+1)-1:0] corr_words_count;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corr_words_s6  <= {ELEMS{1'b0}};
+      ecc_corr_count <= {$clog2(ELEMS + 1) {1'b0}};
+    end else begin
+      corr_words_s6  <= valid_s5 ? lane_corr_s5 & lane_live_s5 : {ELEMS{1'b0}};
+      ecc_corr_count <= corr_words_count;
+    end
+  end
+
+  cpn_ones #(
+      .LOG_W($clog2(ELEMS))
+  ) u_corr_ones (
+      .bits (corr_words_s6),
+      .count(corr_words_count)
+  );
 
   // Lane element {role, cycle, lane}: role 0 is u, role 1 is v. A gather
   // decodes with span 0, where lane element {e, k} is element e of word k.

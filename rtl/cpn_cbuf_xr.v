@@ -33,9 +33,10 @@ module cpn_cbuf_xr #(
     output reg [  LANES*WORD_W-1:0] xw_data,
 
     // SECDED results of the staged half
-    output reg ecc_corr,
-    output reg ecc_uncorr,
-    output reg ecc_half
+    output reg                       ecc_corr,
+    output reg                       ecc_uncorr,
+    output reg                       ecc_half,
+    output reg [$clog2(LANES+1)-1:0] ecc_corr_count  // corrected words, a cycle after ecc_corr
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -403,5 +404,26 @@ module cpn_cbuf_xr #(
       ecc_half   <= half_s4;
     end
   end
+
+  // Every corrected word of a read counts, a cycle after the decoders.
+  reg  [          LANES-1:0] corr_words_s5;
+  wire [$clog2(LANES+1)-1:0] corr_words_count;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corr_words_s5  <= {LANES{1'b0}};
+      ecc_corr_count <= {$clog2(LANES + 1) {1'b0}};
+    end else begin
+      corr_words_s5  <= valid_s4 ? slot_corr_s4 : {LANES{1'b0}};
+      ecc_corr_count <= corr_words_count;
+    end
+  end
+
+  cpn_ones #(
+      .LOG_W($clog2(LANES))
+  ) u_corr_ones (
+      .bits (corr_words_s5),
+      .count(corr_words_count)
+  );
 
 endmodule

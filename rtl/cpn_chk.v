@@ -60,6 +60,10 @@ module cpn_chk #(
     input wire        xc_ecc_half,
     input wire        tb_ecc_corr,
     input wire        tb_ecc_uncorr,
+    // corrected words of each read, a cycle after the flags
+    input wire [ 6:0] cb_ecc_corr_count,
+    input wire [ 4:0] xc_ecc_corr_count,
+    input wire [ 4:0] tb_ecc_corr_count,
     input wire        ls_mismatch,
     // landing rows of a tile, from cpn_rd
     input wire [ 1:0] rd_ev_slot,
@@ -790,29 +794,37 @@ module cpn_chk #(
 
   // CORRECTED ERROR COUNT
   // Every buffer read can report in one cycle, so a backlog spreads the pulses. The
-  // backlog takes the events and moves blocks of 128 to and from a spill count, so that
-  // it saturates only after about 2^23 events in excess of one a cycle. While the spill
-  // count is not zero the backlog holds at least 31, so no pulse is lost.
+  // events of a cycle are summed into a register first. The backlog takes them and
+  // moves blocks of 256 to and from a spill count, so that it saturates only after
+  // about 2^24 events in excess of one a cycle. While the spill count is not zero the
+  // backlog holds at least 31, so no pulse is lost.
   localparam integer SPILL_W = 16;
-  reg [7:0] corr_backlog_q;
+  reg [6:0] corr_new;  // at most 64 + 16 + 16 + 1 + 7
+  reg [8:0] corr_backlog_q;
   reg [SPILL_W-1:0] corr_spill_q;
-  wire [3:0] corr_new = {3'd0, cb_ecc_corr} + {3'd0, xc_ecc_corr} + {3'd0, tb_ecc_corr} +
-      {3'd0, rd_ecc_corr} + {1'd0, wr_ecc_corr_count};
-  wire corr_held = (corr_backlog_q != 8'd0);
-  wire corr_any = corr_held || (corr_new != 4'd0);
-  wire [7:0] backlog_less = corr_backlog_q - 8'd1;
-  wire [3:0] new_less = corr_new - {3'd0, corr_any};
-  wire [7:0] corr_left = corr_held ? backlog_less + {4'd0, corr_new} : {4'd0, new_less};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) corr_new <= 7'd0;
+    else
+      corr_new <= cb_ecc_corr_count + {2'd0, xc_ecc_corr_count} + {2'd0, tb_ecc_corr_count} +
+          {6'd0, rd_ecc_corr} + {4'd0, wr_ecc_corr_count};
+  end
+
+  wire corr_held = (corr_backlog_q != 9'd0);
+  wire corr_any = corr_held || (corr_new != 7'd0);
+  wire [8:0] backlog_less = corr_backlog_q - 9'd1;
+  wire [6:0] new_less = corr_new - {6'd0, corr_any};
+  wire [8:0] corr_left = corr_held ? backlog_less + {2'd0, corr_new} : {2'd0, new_less};
 
   // A block moves on the backlog held, not on the events that come in, so that the
-  // spill count is chosen from registers. A cycle brings at most 11 events and gives one
-  // pulse, so a backlog from 240 up ends between 111 and 137 after a block leaves, one
-  // below 32 between 128 and 169 after a block comes back, and any other below 250, so
-  // the backlog never wraps.
+  // spill count is chosen from registers. A cycle brings at most 104 events and gives
+  // one pulse, so the backlog stays below 391. A backlog from 288 up ends between 31
+  // and 237 after a block leaves, one below 32 between 256 and 390 after a block comes
+  // back, and the sum before a block leaves stays below 494, so the backlog never wraps.
   wire spill_full = &corr_spill_q;
   wire spill_empty = ~|corr_spill_q;
-  wire spill_up = (corr_backlog_q >= 8'd240) && !spill_full;
-  wire spill_down = (corr_backlog_q < 8'd32) && !spill_empty;
+  wire spill_up = (corr_backlog_q >= 9'd288) && !spill_full;
+  wire spill_down = (corr_backlog_q < 9'd32) && !spill_empty;
   wire [SPILL_W-1:0] spill_inc = corr_spill_q + {{(SPILL_W - 1) {1'b0}}, 1'b1};
   wire [SPILL_W-1:0] spill_dec = corr_spill_q - {{(SPILL_W - 1) {1'b0}}, 1'b1};
 
@@ -820,17 +832,17 @@ module cpn_chk #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      corr_backlog_q <= 8'd0;
+      corr_backlog_q <= 9'd0;
       corr_spill_q   <= {SPILL_W{1'b0}};
       corr_inc_q     <= 1'b0;
     end else begin
       if (spill_up) corr_spill_q <= spill_inc;
       else if (spill_down) corr_spill_q <= spill_dec;
 
-      // A block of 128 moves by flipping bit 7, because the backlog stays in range. With
-      // the spill count full, a backlog from 240 up drops the events that come in.
-      if (spill_up || spill_down) corr_backlog_q <= corr_left ^ 8'h80;
-      else if (corr_backlog_q >= 8'd240) corr_backlog_q <= backlog_less;
+      // A block of 256 moves by flipping bit 8, because the backlog stays in range. With
+      // the spill count full, a backlog from 288 up drops the events that come in.
+      if (spill_up || spill_down) corr_backlog_q <= corr_left ^ 9'h100;
+      else if (corr_backlog_q >= 9'd288) corr_backlog_q <= backlog_less;
       else corr_backlog_q <= corr_left;
       corr_inc_q <= corr_any;
     end

@@ -34,6 +34,7 @@ rtl/cpn_ls_gate.v
 rtl/cpn_ls_wr.v
 rtl/cpn_mul_csa.v
 rtl/cpn_mul_kara.v
+rtl/cpn_ones.v
 rtl/cpn_ntt.v
 rtl/cpn_pe.v
 rtl/cpn_pe_addsub.v

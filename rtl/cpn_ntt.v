@@ -389,6 +389,9 @@ module cpn_ntt (
   wire cb_ecc_uncorr_half;
   wire tb_ecc_corr;
   wire tb_ecc_uncorr;
+  wire [6:0] cb_ecc_corr_count;
+  wire [4:0] xc_ecc_corr_count;
+  wire [4:0] tb_ecc_corr_count;
   wire pe_issue_valid;
   wire [1:0] pe_issue_src;
   wire pe_issue_op;
@@ -1088,7 +1091,9 @@ module cpn_ntt (
       .ecc_uncorr_half(cb_ecc_uncorr_half),
       .xc_ecc_corr(xc_ecc_corr),
       .xc_ecc_uncorr(xc_ecc_uncorr),
-      .xc_ecc_half(xc_ecc_half)
+      .xc_ecc_half(xc_ecc_half),
+      .ecc_corr_count(cb_ecc_corr_count),
+      .xc_ecc_corr_count(xc_ecc_corr_count)
   );
 
   // TWIDDLE BUFFER
@@ -1119,7 +1124,8 @@ module cpn_ntt (
       .xr_rtag(xr_rtag),
       .xr_data(xr_data),
       .ecc_corr(tb_ecc_corr),
-      .ecc_uncorr(tb_ecc_uncorr)
+      .ecc_uncorr(tb_ecc_uncorr),
+      .ecc_corr_count(tb_ecc_corr_count)
   );
 
   // BUTTERFLY LANES
@@ -1205,6 +1211,9 @@ module cpn_ntt (
       .xc_ecc_half(xc_ecc_half),
       .tb_ecc_corr(tb_ecc_corr),
       .tb_ecc_uncorr(tb_ecc_uncorr),
+      .cb_ecc_corr_count(cb_ecc_corr_count),
+      .xc_ecc_corr_count(xc_ecc_corr_count),
+      .tb_ecc_corr_count(tb_ecc_corr_count),
       .ls_mismatch(ls_mismatch),
       .rd_ev_slot(rd_ev_slot),
       .rd_ev_resp(rd_ev_resp),

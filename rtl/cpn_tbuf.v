@@ -38,7 +38,8 @@ module cpn_tbuf #(
 
     // SECDED results
     output reg ecc_corr,
-    output reg ecc_uncorr
+    output reg ecc_uncorr,
+    output reg [$clog2(LANES+1)-1:0] ecc_corr_count  // corrections to count, a cycle after ecc_corr
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -616,6 +617,31 @@ module cpn_tbuf #(
       ecc_uncorr <= valid_s3 && |lane_uncorr_s3;
     end
   end
+
+  // Every corrected word of a drain read counts, and a twiddle read counts
+  // once. The words are counted a cycle after the decoders.
+  reg  [          LANES-1:0] corr_words_s4;
+  reg                        corr_table_s4;
+  wire [$clog2(LANES+1)-1:0] corr_words_count;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corr_words_s4  <= {LANES{1'b0}};
+      corr_table_s4  <= 1'b0;
+      ecc_corr_count <= {$clog2(LANES + 1) {1'b0}};
+    end else begin
+      corr_words_s4  <= (valid_s3 && drain_s3) ? lane_counted_s3 : {LANES{1'b0}};
+      corr_table_s4  <= table_s3 && |lane_counted_s3;
+      ecc_corr_count <= corr_words_count | {{($clog2(LANES + 1) - 1) {1'b0}}, corr_table_s4};
+    end
+  end
+
+  cpn_ones #(
+      .LOG_W(LOG_BANKS)
+  ) u_corr_ones (
+      .bits (corr_words_s4),
+      .count(corr_words_count)
+  );
 
   // A word that failed its code goes out as zero to keep the PE operands
   // below p, and the flag replays the tile.

@@ -30,7 +30,10 @@ module cpn_chk_sva #(
     input logic [         3:0] xpose_q,
     input logic                reduce_start,
     input logic [         1:0] run_slot_q,
-    input logic [        15:0] acc_settled
+    input logic [        15:0] acc_settled,
+    input logic [         6:0] corr_new,
+    input logic [         8:0] corr_backlog_q,
+    input logic [        15:0] corr_spill_q
 );
 
   default clocking cb @(posedge clk);
@@ -79,6 +82,14 @@ module cpn_chk_sva #(
   a_result_once :
   assert property (res_valid |=> !(res_valid && res_slot == $past(res_slot)));
 
+  // CORRECTED ERROR COUNT
+  a_corr_events :
+  assert property (corr_new <= 7'd104);
+  a_backlog_bound :
+  assert property (corr_backlog_q <= 9'd390);
+  a_backlog_spill :
+  assert property (corr_spill_q != 16'd0 |-> corr_backlog_q >= 9'd31);
+
 endmodule
 
 bind cpn_chk cpn_chk_sva #(
@@ -110,5 +121,8 @@ bind cpn_chk cpn_chk_sva #(
     .xpose_q(xpose_q),
     .reduce_start(reduce_start),
     .run_slot_q(run_slot_q),
-    .acc_settled(acc_settled)
+    .acc_settled(acc_settled),
+    .corr_new(corr_new),
+    .corr_backlog_q(corr_backlog_q),
+    .corr_spill_q(corr_spill_q)
 );

@@ -6,6 +6,7 @@ rtl/cpn_secded_dec.v
 rtl/cpn_ecc_enc.v
 rtl/cpn_ecc_dec.v
 rtl/cpn_ram_sp.v
+rtl/cpn_ones.v
 rtl/cpn_cbuf_xnet.v
 rtl/cpn_cbuf_lane_perm.v
 rtl/cpn_cbuf_bank_perm.v

@@ -1,4 +1,5 @@
 +incdir+rtl/include
+rtl/cpn_ones.v
 rtl/cpn_chk_tree.v
 rtl/cpn_chk_acc.v
 rtl/cpn_chk_eac.v

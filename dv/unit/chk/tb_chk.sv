@@ -55,6 +55,8 @@ module tb_chk;
   logic pe_err_const = 0;
   logic cb_ecc_corr = 0, cb_ecc_corr_half = 0, cb_ecc_uncorr = 0, cb_ecc_uncorr_half = 0;
   logic tb_ecc_corr = 0, tb_ecc_uncorr = 0, ls_mismatch = 0;
+  logic [6:0] cb_ecc_corr_count = 0;
+  logic [4:0] xc_ecc_corr_count = 0, tb_ecc_corr_count = 0;
   logic clear = 0;
   logic rd_ev_resp = 0, rd_ev_corr = 0, rd_ev_uncorr = 0, rd_ecc_corr = 0;
   logic [1:0] rd_ev_slot = 0;
@@ -113,6 +115,9 @@ module tb_chk;
       .xc_ecc_half(xc_ecc_half),
       .tb_ecc_corr(tb_ecc_corr),
       .tb_ecc_uncorr(tb_ecc_uncorr),
+      .cb_ecc_corr_count(cb_ecc_corr_count),
+      .xc_ecc_corr_count(xc_ecc_corr_count),
+      .tb_ecc_corr_count(tb_ecc_corr_count),
       .ls_mismatch(ls_mismatch),
       .rd_ev_slot(rd_ev_slot),
       .rd_ev_resp(rd_ev_resp),
@@ -533,25 +538,27 @@ module tb_chk;
   int corr_pulses = 0;
   always @(posedge clk) if (corr_inc && rst_n) corr_pulses++;
 
-  task automatic corrected_burst(input int cycles, output int events);
+  // Counts of corrected words, mostly of one word a source, or the most that each
+  // source can give in a cycle when full is set.
+  task automatic corrected_burst(input int cycles, output int events, input bit full = 0);
     events = 0;
     for (int i = 0; i < cycles; i++) begin
-      automatic bit a = $urandom_range(0, 1);
-      automatic bit b = $urandom_range(0, 2) == 0;
-      automatic bit c = $urandom_range(0, 3) == 0;
-      automatic bit d = $urandom_range(0, 3) == 0;
-      automatic int e = ($urandom_range(0, 2) == 0) ? $urandom_range(1, 4) : 0;
-      cb_ecc_corr <= a;
-      tb_ecc_corr <= b;
-      xc_ecc_corr <= c;
+      automatic int a = full ? 64 : ($urandom_range(0, 7) == 0) ? $urandom_range(2, 64) : $urandom_range(0, 1);
+      automatic int b = full ? 16 : ($urandom_range(0, 2) == 0) ? $urandom_range(1, 2) : 0;
+      automatic int c = full ? 16 : ($urandom_range(0, 3) == 0) ? $urandom_range(1, 16) : 0;
+      automatic bit d = full || $urandom_range(0, 3) == 0;
+      automatic int e = full ? 7 : ($urandom_range(0, 2) == 0) ? $urandom_range(1, 4) : 0;
+      cb_ecc_corr_count <= 7'(a);
+      tb_ecc_corr_count <= 5'(b);
+      xc_ecc_corr_count <= 5'(c);
       rd_ecc_corr <= d;
       wr_ecc_corr_count <= 3'(e);
       events += a + b + c + d + e;
       @(posedge clk);
     end
-    cb_ecc_corr <= 1'b0;
-    tb_ecc_corr <= 1'b0;
-    xc_ecc_corr <= 1'b0;
+    cb_ecc_corr_count <= 7'd0;
+    tb_ecc_corr_count <= 5'd0;
+    xc_ecc_corr_count <= 5'd0;
     rd_ecc_corr <= 1'b0;
     wr_ecc_corr_count <= 3'd0;
   endtask
@@ -875,20 +882,30 @@ module tb_chk;
     wait_cycles(5);
     if (sw_seen == pulses) fail("no constant error seen");
 
-    // corrected error pulses, two sources at once
+    // corrected error pulses, several sources at once
     pulses = corr_pulses;
-    corrected_burst(200, events);
-    wait_cycles(600);
+    corrected_burst(20, events);
+    wait_cycles(events + 50);
     if (corr_pulses - pulses != events)
       fail($sformatf("%0d corrected pulses, expected %0d", corr_pulses - pulses, events));
 
-    // a burst long enough that the backlog spills past 255
+    // a burst long enough that the backlog spills past 287
     pulses = corr_pulses;
-    corrected_burst(1500, events);
+    corrected_burst(300, events);
     if (dut.corr_spill_q == 0) fail("the backlog did not spill");
     wait_cycles(events + 50);
     if (corr_pulses - pulses != events)
       fail($sformatf("%0d corrected pulses after a spill, expected %0d", corr_pulses - pulses, events));
+
+    // every source at its most, in a short burst and in one that spills
+    for (int cycles = 1; cycles <= 60; cycles += 59) begin
+      pulses = corr_pulses;
+      corrected_burst(cycles, events, 1);
+      wait_cycles(events + 50);
+      if (corr_pulses - pulses != events)
+        fail($sformatf("%0d corrected pulses after %0d full cycles, expected %0d", corr_pulses - pulses,
+                       cycles, events));
+    end
 
     wait_cycles(10);
     if (errors == 0) $display("PASS");

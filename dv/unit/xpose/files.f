@@ -6,6 +6,7 @@ rtl/cpn_secded_dec.v
 rtl/cpn_ecc_enc.v
 rtl/cpn_ecc_dec.v
 rtl/cpn_ram_sp.v
+rtl/cpn_ones.v
 rtl/cpn_agen.v
 rtl/cpn_agen_raw.v
 rtl/cpn_agen_xpose.v
