@@ -60,6 +60,8 @@ module cpn_chk #(
     input wire        xc_ecc_half,
     input wire        tb_ecc_corr,
     input wire        tb_ecc_uncorr,
+    input wire        tb_ecc_drain,        // the tbuf flags are those of a drain read
+    input wire [ 1:0] tb_ecc_slot,         // tile slot of that drain read
     // corrected words of each read, a cycle after the flags
     input wire [ 6:0] cb_ecc_corr_count,
     input wire [ 4:0] xc_ecc_corr_count,
@@ -441,8 +443,10 @@ module cpn_chk #(
       if (cb_ecc_corr && half_q[f] == cb_ecc_corr_half) event_flags[f][CPN_EF_ECC_CORR] = 1'b1;
       if (xc_ecc_uncorr && half_q[f] == xc_ecc_half) event_flags[f][CPN_EF_ECC_UNCORR] = 1'b1;
       if (xc_ecc_corr && half_q[f] == xc_ecc_half) event_flags[f][CPN_EF_ECC_CORR] = 1'b1;
-      if (tb_ecc_uncorr) event_flags[f][CPN_EF_ECC_UNCORR] = 1'b1;
-      if (tb_ecc_corr) event_flags[f][CPN_EF_ECC_CORR] = 1'b1;
+      if (tb_ecc_uncorr && (!tb_ecc_drain || tb_ecc_slot == f[1:0]))
+        event_flags[f][CPN_EF_ECC_UNCORR] = 1'b1;
+      if (tb_ecc_corr && (!tb_ecc_drain || tb_ecc_slot == f[1:0]))
+        event_flags[f][CPN_EF_ECC_CORR] = 1'b1;
       if (ls_mismatch) event_flags[f][CPN_EF_LOCKSTEP] = 1'b1;
       if (rd_ev_resp && rd_ev_slot == f[1:0]) event_flags[f][CPN_EF_RRESP] = 1'b1;
       if (rd_ev_uncorr && rd_ev_slot == f[1:0]) event_flags[f][CPN_EF_ECC_UNCORR] = 1'b1;

@@ -1211,6 +1211,8 @@ module cpn_ntt (
       .xc_ecc_half(xc_ecc_half),
       .tb_ecc_corr(tb_ecc_corr),
       .tb_ecc_uncorr(tb_ecc_uncorr),
+      .tb_ecc_drain(xr_rvalid),
+      .tb_ecc_slot(xr_rtag[13:12]),
       .cb_ecc_corr_count(cb_ecc_corr_count),
       .xc_ecc_corr_count(xc_ecc_corr_count),
       .tb_ecc_corr_count(tb_ecc_corr_count),

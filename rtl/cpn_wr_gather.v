@@ -124,6 +124,11 @@ module cpn_wr_gather #(
   wire [8:0] xt_block;
   wire [ROW_W-1:0] xt_data;
   wire xget_busy;
+  wire [15:0] xget_tag;
+  wire unused_xget_tag = |xget_tag[15:12];
+
+  // The tile slot rides in the tag so that a tbuf error flags its own tile.
+  assign xr_tag = {2'd0, buf_wslot[2*xget_tag[1:0]+:2], xget_tag[11:0]};
 
   cpn_wr_xget #(
       .WORD_W(WORD_W)
@@ -137,7 +142,7 @@ module cpn_wr_gather #(
       .xr_valid(xr_valid),
       .xr_ready(xr_ready),
       .xr_addr(xr_addr),
-      .xr_tag(xr_tag),
+      .xr_tag(xget_tag),
       .xr_rvalid(xr_rvalid),
       .xr_rtag(xr_rtag),
       .xr_data(xr_data),

@@ -31,6 +31,10 @@ module cpn_chk_sva #(
     input logic                reduce_start,
     input logic [         1:0] run_slot_q,
     input logic [        15:0] acc_settled,
+    input logic                tb_ecc_corr,
+    input logic                tb_ecc_uncorr,
+    input logic                tb_ecc_drain,
+    input logic [         1:0] tb_ecc_slot,
     input logic [         6:0] corr_new,
     input logic [         8:0] corr_backlog_q,
     input logic [        15:0] corr_spill_q
@@ -82,6 +86,12 @@ module cpn_chk_sva #(
   a_result_once :
   assert property (res_valid |=> !(res_valid && res_slot == $past(res_slot)));
 
+  // FLAG ROUTING
+  // A tbuf drain read belongs to a transpose tile that is still open.
+  a_tbuf_drain_slot :
+  assert property ((tb_ecc_corr || tb_ecc_uncorr) && tb_ecc_drain |-> open_q[tb_ecc_slot] &&
+                   xpose_q[tb_ecc_slot]);
+
   // CORRECTED ERROR COUNT
   a_corr_events :
   assert property (corr_new <= 7'd104);
@@ -122,6 +132,10 @@ bind cpn_chk cpn_chk_sva #(
     .reduce_start(reduce_start),
     .run_slot_q(run_slot_q),
     .acc_settled(acc_settled),
+    .tb_ecc_corr(tb_ecc_corr),
+    .tb_ecc_uncorr(tb_ecc_uncorr),
+    .tb_ecc_drain(tb_ecc_drain),
+    .tb_ecc_slot(tb_ecc_slot),
     .corr_new(corr_new),
     .corr_backlog_q(corr_backlog_q),
     .corr_spill_q(corr_spill_q)

@@ -54,7 +54,8 @@ module tb_chk;
   logic [15:0] pe_err_residue = 0, pe_err_range = 0;
   logic pe_err_const = 0;
   logic cb_ecc_corr = 0, cb_ecc_corr_half = 0, cb_ecc_uncorr = 0, cb_ecc_uncorr_half = 0;
-  logic tb_ecc_corr = 0, tb_ecc_uncorr = 0, ls_mismatch = 0;
+  logic tb_ecc_corr = 0, tb_ecc_uncorr = 0, tb_ecc_drain = 0, ls_mismatch = 0;
+  logic [1:0] tb_ecc_slot = 0;
   logic [6:0] cb_ecc_corr_count = 0;
   logic [4:0] xc_ecc_corr_count = 0, tb_ecc_corr_count = 0;
   logic clear = 0;
@@ -115,6 +116,8 @@ module tb_chk;
       .xc_ecc_half(xc_ecc_half),
       .tb_ecc_corr(tb_ecc_corr),
       .tb_ecc_uncorr(tb_ecc_uncorr),
+      .tb_ecc_drain(tb_ecc_drain),
+      .tb_ecc_slot(tb_ecc_slot),
       .cb_ecc_corr_count(cb_ecc_corr_count),
       .xc_ecc_corr_count(xc_ecc_corr_count),
       .tb_ecc_corr_count(tb_ecc_corr_count),
@@ -674,6 +677,8 @@ module tb_chk;
       end
       4: begin
         tb_ecc_uncorr <= 1'b1;
+        tb_ecc_drain  <= 1'b1;
+        tb_ecc_slot   <= slot;
         expect_flags[CPN_EF_ECC_UNCORR] = 1'b1;
       end
       5: begin
@@ -698,7 +703,7 @@ module tb_chk;
       default: ;
     endcase
     @(posedge clk);
-    {cb_ecc_uncorr, xc_ecc_corr, rd_ev_resp, rd_ev_uncorr, tb_ecc_uncorr} <= '0;
+    {cb_ecc_uncorr, xc_ecc_corr, rd_ev_resp, rd_ev_uncorr, tb_ecc_uncorr, tb_ecc_drain} <= '0;
     wr_ecc_uncorr_slot <= 4'd0;
     tap_beat_valid <= 2'b00;
     @(posedge clk);
@@ -842,9 +847,17 @@ module tb_chk;
         run_xtile(2'd3, 1'b1, 2, 1);
       end
     join
+    // a tbuf drain read error flags its own tile only
+    fork
+      run_xtile(2'd0, 1'b0, 0, 0);
+      begin
+        wait_cycles($urandom_range(0, 200));
+        run_xtile(2'd1, 1'b1, 0, 4);
+      end
+    join
     pass_kind <= CPN_PASS_NTT;
     @(posedge clk);
-    if (xtiles != 16) fail($sformatf("%0d transpose tiles checked", xtiles));
+    if (xtiles != 18) fail($sformatf("%0d transpose tiles checked", xtiles));
 
     // A sequencer halted for a lockstep resync has no job but can still close a tile whose
     // drain was answered. The window holds the tile until the clear, and no verdict comes
