@@ -18,13 +18,6 @@ Failing tests
      - Reason
    * - ``perf_batch8``
      - Misses its cycle limit (see below).
-   * - ``fault_cost_transpose`` seed 2, ``xpose_replay_overrun``,
-       ``decomp_faults`` seed 4
-     - A double-bit error in a transposed tbuf word of S2 (2^15 forward), T0
-       (2^16 forward) or T3 (2^15 inverse) flags every open tile, so the
-       younger tile is moved and drained again too. The job ends OK and exact
-       within the cycle limit, but its record shows two retries where the
-       test expects one.
    * - ``decomp_faults`` seed 2
      - Every two-bit cbuf flip during S2 staging lands on a word that is not
        read before it is flipped back or overwritten, so the fault never
@@ -48,15 +41,6 @@ Failing tests
        writes, every tile row is read in one burst of 64 beats, but T0, S2
        and T3 write 3,072 bursts of 16 beats. The data is exact.
 
-   * - ``ecc_single``
-     - The third job reads 29 upset cbuf words once each, and its record
-       gives 28 corrections where the specification counts every read of an
-       upset word. cbuf reports one correction an access (an OR over its 32
-       words), so we think two of the words now meet in one access, which
-       the trace does not confirm yet. The same flips passed before the lane
-       arbiter issued a cycle ahead, which moved the reads. A count of the
-       corrected words of an access must reach the correction backlog of
-       ``cpn_chk``, whose bounds assume at most 15 events a cycle.
    * - ``fault_soak`` seed 11 (``make regress``)
      - The primary's read beat counter (bit 1 of ``req_beats`` in the read
        block generator) is upset in job 5, an inverse coset 2^10 job. We
@@ -126,15 +110,17 @@ Missed targets
        cbuf read and transpose move outputs), ``cpn_rd`` (-347 ps before
        repair, -29 ps by the layout estimate) and ``cpn_wr`` (-52 ps before
        repair, the layout estimate meets with 12 ps). ``cpn_tbuf`` meets with
-       0.4 ps before repair and 3 ps by the layout estimate. ``cpn_chk`` meets
-       with 86 ps before repair and 1 ps by the layout estimate, where it
-       missed by 256 ps. The worst ``cpn_rd`` paths run from the pass
+       7 ps by the layout estimate and misses by 49 ps before repair (it met
+       with 0.4 ps before the count of corrected words), from the queue
+       forward of a bank into a decoder. ``cpn_chk`` meets with 49 ps before
+       repair and 33 ps by the layout estimate, where it missed by 256 ps. The worst ``cpn_rd`` paths run from the pass
        configuration inputs, which the unit constraints bring in at half the
        period, through the position and layout functions of the block
        generator into its stage 2 offsets, and from the R IDs into the row
        queues. The tree before the 4 KB drain factor reads gave -349 ps and
-       -28 ps, so those reads did not cause the miss. ``cpn_cbuf`` (140 ps to
-       spare, 21 ps by the layout estimate, with the tile parity driven) and ``cpn_reg`` (10 ps, 30 ps)
+       -28 ps, so those reads did not cause the miss. ``cpn_cbuf`` (91 ps to
+       spare, 2 ps by the layout estimate, from a transpose read position
+       into a decoder) and ``cpn_reg`` (10 ps, 30 ps)
        now meet; they missed by 277 ps and 196 ps. In cbuf the transpose move
        is registered before the pairing and the bank commands of a read phase
        once more, so a move takes 1,034 cycles instead of 1,032
@@ -313,10 +299,6 @@ Weaknesses
   transpose tile whose staging saw a flag.
 - Every AR and AW waits three cycles at the release gate, and four when
   requests come back to back.
-- A tbuf ECC error in a transpose pass flags every open tile, so the younger
-  tile repeats its move and drain too and the record counts two retries
-  (``xpose_replay_overrun``, ``fault_cost_transpose`` seed 2,
-  ``decomp_faults`` seed 4).
 - A fill read error or an uncorrectable cbuf word replays an NTT tile at
   once, and so does an uncorrectable cbuf word that the move of a transpose
   tile reads, which stages the tile again. Other flags, the other errors of
@@ -357,7 +339,7 @@ Weaknesses
   fault in the operand select of ``cpn_pe`` changes an operand and its
   residue alike, so only the tile checks can catch it. The sum identities
   only catch an intermediate error in the first block of a row.
-- ``cpn_tbuf`` meets 533 MHz by 0.4 ps before repair. Its longest paths run
+- ``cpn_tbuf`` misses 533 MHz by 49 ps before repair. Its longest paths run
   from the table beat inputs through the SECDED encoders into the write
   queues, and from the bank outputs through the queue select into the
   decoders. A port register for the beat would give the first path a cycle,
@@ -426,8 +408,8 @@ Weaknesses
   beat only every other cycle. ``tb_cbuf`` expects a beat every cycle and
   fails at that depth. The engine builds 2 and no list builds 1. With the
   default set to 1, ``smoke``, ``table_single_many`` and ``tb_xpose`` passed.
-- The correction backlog of ``cpn_chk`` moves blocks of 128 to a 16-bit
-  spill count, so it drops events only after about 2^23 in excess of one a
+- The correction backlog of ``cpn_chk`` moves blocks of 256 to a 16-bit
+  spill count, so it drops events only after about 2^24 in excess of one a
   cycle. A write burst buffer word is counted again each time its burst is
   reissued.
 - The transpose checksum pipes of ``cpn_chk`` do not drop the beats that they
@@ -441,7 +423,7 @@ Weaknesses
 - Synthesis slacks of ``cpn_chk`` move by tens of picoseconds between runs
   of nearly the same RTL. The end-around add of a beat's transpose checksum
   went from +45 ps to -48 ps when only the first tree registers were split
-  into two arrays (it now has a faster adder), so the margin of 86 ps may not
+  into two arrays (it now has a faster adder), so the margin of 49 ps may not
   hold after further changes.
 - A tbuf drain read may take a forwarded table word from the write queue. No
   pass has table beats queued while a transpose tile drains
