@@ -18,10 +18,6 @@ Failing tests
      - Reason
    * - ``perf_batch8``
      - Misses its cycle limit (see below).
-   * - ``decomp_faults`` seed 2
-     - Every two-bit cbuf flip during S2 staging lands on a word that is not
-       read before it is flipped back or overwritten, so the fault never
-       reaches the engine.
    * - ``lockstep_cost_batch``
      - A lockstep mismatch while tile 4 of an 8 x 2^14 forward batch
        computes (latency 200) ends OK and exact, but the restore replays the

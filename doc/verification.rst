@@ -401,7 +401,8 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        element at or above p ends the next one BAD_INPUT
    * - ``decomp_faults``
      - One transient fault in a 2^15 job, one case a run: a single-bit cbuf
-       flip during T0 staging, a double-bit cbuf flip during S2 staging, a
+       flip during T0 staging, a double-bit cbuf flip during S2 staging (in
+       a word just after its staging write, so that its move reads it), a
        single-bit tbuf flip in the S2 transpose, a double-bit tbuf flip in the
        T3 transpose, SLVERR in the middle of a tiled read of S1 and of a
        Step 2 factor read, and a forced lane result during the Step 2

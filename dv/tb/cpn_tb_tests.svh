@@ -1655,7 +1655,11 @@ class cpn_tests;
         wait_pass(fault_case == 0 ? cpn_pass_monitor::T0 : fault_case == 3 ? cpn_pass_monitor::T3 :
                   cpn_pass_monitor::S2, record, seen);
         repeat ($urandom_range(200, 2000)) @(posedge env.ctl.clk);
-        if (seen) flip_until_read(fault_case == 0 || fault_case == 1 ? "cbuf" : "tbuf", fault_case % 2, injected);
+        // A staged cbuf word is written and then read once by its move, so a
+        // random word is nearly always written before it is read. The two-bit
+        // case flips a word just after its staging write instead.
+        if (seen && fault_case == 1) flip_after_write("cbuf", 1, cpn_pass_monitor::S2, injected);
+        else if (seen) flip_until_read(fault_case == 0 ? "cbuf" : "tbuf", fault_case % 2, injected);
       end
       6: begin
         wait_pass(cpn_pass_monitor::S2, record, seen);

@@ -100,6 +100,32 @@
     end
   endtask
 
+  // A word flipped just after one of its writes in the pass, tried again at
+  // most eight times while the flipped word is written again before any read.
+  // A staged word is read by the move of its tile, so the flip reaches the
+  // engine unless the pass ends first.
+  task flip_after_write(string unit, bit pair, int pass, output bit hit);
+    hit = 0;
+    for (int attempt = 0; attempt < 8 && !hit && env.passes.current == pass && !env.record_written(); attempt++) begin
+      flip_outcome = 0;
+      if (env.fault.arm_write_flip(unit, pair) == 0) begin
+        fail($sformatf("fault injector: no RAM model under a path with '%s'", unit));
+        return;
+      end
+      while (write_flip_on && env.passes.current == pass && !env.record_written()) @(posedge env.ctl.clk);
+      if (write_flip_on) begin
+        write_flip_on = 0;
+        $display("[%0d] fault: no %s write left in the pass to flip after", cycle, unit);
+        return;
+      end
+      @(negedge env.ctl.clk);
+      while (flip_outcome == 0 && !env.record_written()) @(posedge env.ctl.clk);
+      hit = flip_outcome == 1;
+      $display("[%0d] fault: the word flipped after its write was %s", cycle,
+               hit ? "then read" : flip_outcome == 2 ? "overwritten before any read" : "never accessed");
+    end
+  endtask
+
   // Runs the job clean, then again on the same buffers with one fault in the
   // pass, and prints the cycles that the fault added against the limit.
   task measure_cost(string what, cpn_fault_tally tally, cpn_desc clean, int kind, int pass, output cpn_job faulty,
