@@ -356,6 +356,14 @@ Weaknesses
   (``table_double_batch``). The specification lets one tile record carry
   several kinds, so the tests accept the tile check kinds beside
   ECC_UNCORR.
+- A two-bit error in a transposed tbuf word goes out as zero and also fails
+  the transpose checksum of its tile, so the record shows XPOSE_CHECK beside
+  ECC_UNCORR (flags 0x0022 in ``fault_cost_transpose`` seed 2,
+  ``xpose_replay_overrun`` and ``decomp_faults`` seed 4), with one retry.
+- The corrected words of a cbuf read are counted by 256-bit element,
+  each under its own code, so a cbuf bank word whose two elements both hold a
+  single-bit error counts twice. The fault tests upset one bit a bank word
+  and do not reach that case.
 - ``fault_soak`` runs without jitter, stalls or reordering so that its clean
   and faulty runs can be compared. ``fault_soak_bp`` adds them but makes no
   cost check.

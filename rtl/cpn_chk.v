@@ -803,22 +803,22 @@ module cpn_chk #(
   // about 2^24 events in excess of one a cycle. While the spill count is not zero the
   // backlog holds at least 31, so no pulse is lost.
   localparam integer SPILL_W = 16;
-  reg [6:0] corr_new;  // at most 64 + 16 + 16 + 1 + 7
+  reg [6:0] corr_new_q;  // at most 64 + 16 + 16 + 1 + 7
   reg [8:0] corr_backlog_q;
   reg [SPILL_W-1:0] corr_spill_q;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) corr_new <= 7'd0;
+    if (!rst_n) corr_new_q <= 7'd0;
     else
-      corr_new <= cb_ecc_corr_count + {2'd0, xc_ecc_corr_count} + {2'd0, tb_ecc_corr_count} +
+      corr_new_q <= cb_ecc_corr_count + {2'd0, xc_ecc_corr_count} + {2'd0, tb_ecc_corr_count} +
           {6'd0, rd_ecc_corr} + {4'd0, wr_ecc_corr_count};
   end
 
   wire corr_held = (corr_backlog_q != 9'd0);
-  wire corr_any = corr_held || (corr_new != 7'd0);
+  wire corr_any = corr_held || (corr_new_q != 7'd0);
   wire [8:0] backlog_less = corr_backlog_q - 9'd1;
-  wire [6:0] new_less = corr_new - {6'd0, corr_any};
-  wire [8:0] corr_left = corr_held ? backlog_less + {2'd0, corr_new} : {2'd0, new_less};
+  wire [6:0] new_less = corr_new_q - {6'd0, corr_any};
+  wire [8:0] corr_left = corr_held ? backlog_less + {2'd0, corr_new_q} : {2'd0, new_less};
 
   // A block moves on the backlog held, not on the events that come in, so that the
   // spill count is chosen from registers. A cycle brings at most 104 events and gives

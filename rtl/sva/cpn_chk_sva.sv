@@ -35,7 +35,7 @@ module cpn_chk_sva #(
     input logic                tb_ecc_uncorr,
     input logic                tb_ecc_drain,
     input logic [         1:0] tb_ecc_slot,
-    input logic [         6:0] corr_new,
+    input logic [         6:0] corr_new_q,
     input logic [         8:0] corr_backlog_q,
     input logic [        15:0] corr_spill_q
 );
@@ -94,7 +94,7 @@ module cpn_chk_sva #(
 
   // CORRECTED ERROR COUNT
   a_corr_events :
-  assert property (corr_new <= 7'd104);
+  assert property (corr_new_q <= 7'd104);
   a_backlog_bound :
   assert property (corr_backlog_q <= 9'd390);
   a_backlog_spill :
@@ -136,7 +136,7 @@ bind cpn_chk cpn_chk_sva #(
     .tb_ecc_uncorr(tb_ecc_uncorr),
     .tb_ecc_drain(tb_ecc_drain),
     .tb_ecc_slot(tb_ecc_slot),
-    .corr_new(corr_new),
+    .corr_new_q(corr_new_q),
     .corr_backlog_q(corr_backlog_q),
     .corr_spill_q(corr_spill_q)
 );
