@@ -18,17 +18,6 @@ Failing tests
      - Reason
    * - ``perf_batch8``
      - Misses its cycle limit (see below).
-   * - ``fault_cost_transpose`` seed 2, ``xpose_replay_overrun``,
-       ``decomp_faults`` seed 4
-     - A double-bit error in a transposed tbuf word of S2 (2^15 forward), T0
-       (2^16 forward) or T3 (2^15 inverse) flags every open tile, so the
-       younger tile is moved and drained again too. The job ends OK and exact
-       within the cycle limit, but its record shows two retries where the
-       test expects one.
-   * - ``decomp_faults`` seed 2
-     - Every two-bit cbuf flip during S2 staging lands on a word that is not
-       read before it is flipped back or overwritten, so the fault never
-       reaches the engine.
    * - ``lockstep_cost_batch``
      - A lockstep mismatch while tile 4 of an 8 x 2^14 forward batch
        computes (latency 200) ends OK and exact, but the restore replays the
@@ -48,15 +37,6 @@ Failing tests
        writes, every tile row is read in one burst of 64 beats, but T0, S2
        and T3 write 3,072 bursts of 16 beats. The data is exact.
 
-   * - ``ecc_single``
-     - The third job reads 29 upset cbuf words once each, and its record
-       gives 28 corrections where the specification counts every read of an
-       upset word. cbuf reports one correction an access (an OR over its 32
-       words), so we think two of the words now meet in one access, which
-       the trace does not confirm yet. The same flips passed before the lane
-       arbiter issued a cycle ahead, which moved the reads. A count of the
-       corrected words of an access must reach the correction backlog of
-       ``cpn_chk``, whose bounds assume at most 15 events a cycle.
    * - ``decomp_inverse_coset`` seeds 2 and 4
      - The burst shape check of the testbench takes every coset factor read
        of an inverse job for a T3 drain factor read and expects whole 4 KB
@@ -180,10 +160,12 @@ Missed targets
        none of which changes a cycle. ``cpn_ls`` with both changes meets with
        15 ps by the layout estimate and misses by 209 ps before repair, in
        its copy of the sequencer. ``cpn_tbuf`` meets with
-       0.4 ps before repair and 3 ps by the layout estimate. ``cpn_chk`` meets
-       with 86 ps before repair and 1 ps by the layout estimate, where it
-       missed by 256 ps. ``cpn_cbuf`` (140 ps to
-       spare, 21 ps by the layout estimate, with the tile parity driven) and ``cpn_reg`` (10 ps, 30 ps)
+       7 ps by the layout estimate and misses by 49 ps before repair (it met
+       with 0.4 ps before the count of corrected words), from the queue
+       forward of a bank into a decoder. ``cpn_chk`` meets with 49 ps before
+       repair and 33 ps by the layout estimate, where it missed by 256 ps.
+       ``cpn_cbuf`` (91 ps to spare, 2 ps by the layout estimate, from a
+       transpose read position into a decoder) and ``cpn_reg`` (10 ps, 30 ps)
        now meet; they missed by 277 ps and 196 ps. In cbuf the transpose move
        is registered before the pairing and the bank commands of a read phase
        once more, so a move takes 1,034 cycles instead of 1,032
@@ -380,10 +362,6 @@ Weaknesses
   test.
 - Every AR and AW waits three cycles at the release gate, and four when
   requests come back to back.
-- A tbuf ECC error in a transpose pass flags every open tile, so the younger
-  tile repeats its move and drain too and the record counts two retries
-  (``xpose_replay_overrun``, ``fault_cost_transpose`` seed 2,
-  ``decomp_faults`` seed 4).
 - A fill read error or an uncorrectable cbuf word replays an NTT tile at
   once, and so does an uncorrectable cbuf word that the move of a transpose
   tile reads, which stages the tile again. Other flags, the other errors of
@@ -424,7 +402,7 @@ Weaknesses
   fault in the operand select of ``cpn_pe`` changes an operand and its
   residue alike, so only the tile checks can catch it. The sum identities
   only catch an intermediate error in the first block of a row.
-- ``cpn_tbuf`` meets 533 MHz by 0.4 ps before repair. Its longest paths run
+- ``cpn_tbuf`` misses 533 MHz by 49 ps before repair. Its longest paths run
   from the table beat inputs through the SECDED encoders into the write
   queues, and from the bank outputs through the queue select into the
   decoders. A port register for the beat would give the first path a cycle,
@@ -445,6 +423,14 @@ Weaknesses
   (``table_double_batch``). The specification lets one tile record carry
   several kinds, so the tests accept the tile check kinds beside
   ECC_UNCORR.
+- A two-bit error in a transposed tbuf word goes out as zero and also fails
+  the transpose checksum of its tile, so the record shows XPOSE_CHECK beside
+  ECC_UNCORR (flags 0x0022 in ``fault_cost_transpose`` seed 2,
+  ``xpose_replay_overrun`` and ``decomp_faults`` seed 4), with one retry.
+- The corrected words of a cbuf read are counted by 256-bit element,
+  each under its own code, so a cbuf bank word whose two elements both hold a
+  single-bit error counts twice. The fault tests upset one bit a bank word
+  and do not reach that case.
 - ``fault_soak`` runs without jitter, stalls or reordering so that its clean
   and faulty runs can be compared. ``fault_soak_bp`` adds them but makes no
   cost check.
@@ -493,8 +479,8 @@ Weaknesses
   beat only every other cycle. ``tb_cbuf`` expects a beat every cycle and
   fails at that depth. The engine builds 2 and no list builds 1. With the
   default set to 1, ``smoke``, ``table_single_many`` and ``tb_xpose`` passed.
-- The correction backlog of ``cpn_chk`` moves blocks of 128 to a 16-bit
-  spill count, so it drops events only after about 2^23 in excess of one a
+- The correction backlog of ``cpn_chk`` moves blocks of 256 to a 16-bit
+  spill count, so it drops events only after about 2^24 in excess of one a
   cycle. A write burst buffer word is counted again each time its burst is
   reissued.
 - The transpose checksum pipes of ``cpn_chk`` do not drop the beats that they
@@ -508,7 +494,7 @@ Weaknesses
 - Synthesis slacks of ``cpn_chk`` move by tens of picoseconds between runs
   of nearly the same RTL. The end-around add of a beat's transpose checksum
   went from +45 ps to -48 ps when only the first tree registers were split
-  into two arrays (it now has a faster adder), so the margin of 86 ps may not
+  into two arrays (it now has a faster adder), so the margin of 49 ps may not
   hold after further changes.
 - A tbuf drain read may take a forwarded table word from the write queue. No
   pass has table beats queued while a transpose tile drains

@@ -5,3 +5,4 @@ rtl/cpn_secded_enc.v
 rtl/cpn_secded_dec.v
 rtl/cpn_ecc_enc.v
 rtl/cpn_ecc_dec.v
+rtl/cpn_ones.v

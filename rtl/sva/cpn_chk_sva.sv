@@ -30,7 +30,14 @@ module cpn_chk_sva #(
     input logic [         3:0] xpose_q,
     input logic                reduce_start,
     input logic [         1:0] run_slot_q,
-    input logic [        15:0] acc_settled
+    input logic [        15:0] acc_settled,
+    input logic                tb_ecc_corr,
+    input logic                tb_ecc_uncorr,
+    input logic                tb_ecc_drain,
+    input logic [         1:0] tb_ecc_slot,
+    input logic [         6:0] corr_new_q,
+    input logic [         8:0] corr_backlog_q,
+    input logic [        15:0] corr_spill_q
 );
 
   default clocking cb @(posedge clk);
@@ -79,6 +86,20 @@ module cpn_chk_sva #(
   a_result_once :
   assert property (res_valid |=> !(res_valid && res_slot == $past(res_slot)));
 
+  // FLAG ROUTING
+  // A tbuf drain read belongs to a transpose tile that is still open.
+  a_tbuf_drain_slot :
+  assert property ((tb_ecc_corr || tb_ecc_uncorr) && tb_ecc_drain |-> open_q[tb_ecc_slot] &&
+                   xpose_q[tb_ecc_slot]);
+
+  // CORRECTED ERROR COUNT
+  a_corr_events :
+  assert property (corr_new_q <= 7'd104);
+  a_backlog_bound :
+  assert property (corr_backlog_q <= 9'd390);
+  a_backlog_spill :
+  assert property (corr_spill_q != 16'd0 |-> corr_backlog_q >= 9'd31);
+
 endmodule
 
 bind cpn_chk cpn_chk_sva #(
@@ -110,5 +131,12 @@ bind cpn_chk cpn_chk_sva #(
     .xpose_q(xpose_q),
     .reduce_start(reduce_start),
     .run_slot_q(run_slot_q),
-    .acc_settled(acc_settled)
+    .acc_settled(acc_settled),
+    .tb_ecc_corr(tb_ecc_corr),
+    .tb_ecc_uncorr(tb_ecc_uncorr),
+    .tb_ecc_drain(tb_ecc_drain),
+    .tb_ecc_slot(tb_ecc_slot),
+    .corr_new_q(corr_new_q),
+    .corr_backlog_q(corr_backlog_q),
+    .corr_spill_q(corr_spill_q)
 );

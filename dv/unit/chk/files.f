@@ -1,5 +1,6 @@
 +incdir+rtl/include
 +incdir+dv/unit
+rtl/cpn_ones.v
 rtl/cpn_chk_tree.v
 rtl/cpn_chk_acc.v
 rtl/cpn_chk_eac.v
