@@ -854,7 +854,10 @@ module cpn_seq #(
   assign ag_cmd_log_n = pass_log_cols;
   assign ag_hold = arb_hold | stream_hold;
   // A replay lets cpn_agen finish a stage of a tile older than the replayed one.
-  assign ag_flush = stopping & ~((state == ST_REWIND) & ag_keep);
+  // Every state that runs no stage flushes, not only the stops. An upset from
+  // ST_RUN to ST_IDLE drops busy, so the resync would clear and restore the
+  // copies while the stage in cpn_agen still wrote into the restored half.
+  assign ag_flush = ~((state == ST_RUN) | (state == ST_NEXT) | ((state == ST_REWIND) & ag_keep));
 
   assign rb_job_start = job_start;
   assign ls_state = {state, xp_loop_state};

@@ -62,7 +62,8 @@ module cpn_seq_sva #(
 
     input logic end_valid,
     input logic end_ready,
-    input logic [7:0] end_status
+    input logic [7:0] end_status,
+    input logic busy
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -107,6 +108,9 @@ module cpn_seq_sva #(
   ));
   end_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) end_valid |-> rd_idle && wr_idle);
+  // The resync takes a sequencer that is not busy as quiet, so cpn_agen must not run a stage.
+  idle_flushes :
+  assert property (@(posedge clk) disable iff (!rst_n) !busy |-> ag_flush);
 
   // LANE ISSUE
   // cpn_agen offers a compute a cycle before it takes the lanes.
@@ -470,5 +474,6 @@ bind cpn_seq cpn_seq_sva #(
     .pe_out_tag(pe_out_tag),
     .end_valid(end_valid),
     .end_ready(end_ready),
-    .end_status(end_status)
+    .end_status(end_status),
+    .busy(busy)
 );
