@@ -25,7 +25,11 @@ module formal_commit_gate (
     input logic [15:0] sw_err_flags,
     input logic        wr_retry_valid,
     input logic [ 1:0] wr_retry_slot,
-    input logic [ 3:0] stage_clean
+    input logic [ 3:0] stage_clean,
+    input logic        fill_cmd_valid,
+    input logic [ 1:0] fill_cmd_slot,
+    input logic        drain_cmd_valid,
+    input logic [ 1:0] drain_cmd_slot
 );
 
   `include "cpn_defs.vh"
@@ -63,6 +67,10 @@ module formal_commit_gate (
       .tile_index     (tile_index),
       .tile_pass      (4'd0),
       .tile_half      (1'b0),
+      .fill_cmd_valid (fill_cmd_valid),
+      .fill_cmd_slot  (fill_cmd_slot),
+      .drain_cmd_valid(drain_cmd_valid),
+      .drain_cmd_slot (drain_cmd_slot),
       .rd_done_valid  (1'b0),
       .rd_done_kind   (3'd0),
       .rd_done_slot   (2'd0),
@@ -156,6 +164,29 @@ module formal_commit_gate (
     end else if (commit_valid) begin
       ckpt_seen <= 1'b1;
       ckpt_next <= index[commit_slot] + 4'd1;
+    end
+  end
+
+  // KEPT HALF MODEL
+  // Every tile here is a row tile. Its half holds its results from its first
+  // drain command on, until the tile two behind it sends a fill command. A
+  // replay of that tile does not take its writes back.
+  logic [3:0] drained;
+  logic [3:0] refilled;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drained  <= 4'd0;
+      refilled <= 4'd0;
+    end else if (job_start) begin
+      drained  <= 4'd0;
+      refilled <= 4'd0;
+    end else begin
+      for (int s = 0; s < 4; s++) begin
+        if (tile_valid && tile_slot == 2'(s)) drained[s] <= 1'b0;
+        else if (drain_cmd_valid && drain_cmd_slot == 2'(s)) drained[s] <= 1'b1;
+        if (fill_cmd_valid && fill_cmd_slot == 2'(s)) refilled[s] <= 1'b1;
+        else if (tile_valid && !reissue && tile_slot == 2'(s)) refilled[s] <= 1'b0;
+      end
     end
   end
 
@@ -299,6 +330,17 @@ module formal_commit_gate (
   assert property (@(posedge clk) !live || commit_valid || count != 3'd0 ||
       (ckpt_valid == ckpt_seen && (!ckpt_seen || ckpt_tile[3:0] == ckpt_next)));
 
+  // The checkpoint keeps only an open row tile whose half still holds its
+  // results, whose staging side was clean and which waits for no replay.
+  wire [1:0] head_shared = head_slot ^ 2'd2;
+  wire kept_intact = drained[head_slot] && !(issued[head_shared] && refilled[head_shared]) &&
+      stage_clean[head_slot] && !rewinding[head_slot];
+  a_keep_open :
+  assert property (@(posedge clk) !live || commit_valid || count != 3'd0 || !ckpt_keep);
+  a_keep_intact :
+  assert property (@(posedge clk) !live || commit_valid || count == 3'd0 || !ckpt_keep ||
+      kept_intact);
+
 `ifndef FORMAL
   // SIMULATION FORMS
   a_sim_commit_order :
@@ -314,6 +356,9 @@ module formal_commit_gate (
   assert property (@(posedge clk) disable iff (!rst_n || job_start)
       !commit_valid |-> (count != 3'd0) ? (ckpt_valid && ckpt_tile[3:0] == index[head_slot]) :
       (ckpt_valid == ckpt_seen && (!ckpt_seen || ckpt_tile[3:0] == ckpt_next)));
+  a_sim_keep :
+  assert property (@(posedge clk) disable iff (!rst_n || job_start)
+      ckpt_keep && !commit_valid |-> count != 3'd0 && kept_intact);
   a_sim_hold :
   assert property (@(posedge clk) disable iff (!rst_n || job_start) hold |=> !replay_valid);
   a_sim_replay_limit :

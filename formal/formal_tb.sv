@@ -596,24 +596,28 @@ module tb_commit_gate;
   logic        hold;
 
   formal_commit_gate u_harness (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .retry_limit   (retry_limit),
-      .job_start     (job_start),
-      .tile_valid    (tile_valid),
-      .tile_slot     (tile_slot),
-      .tile_index    (tile_index),
-      .res_valid     (res_valid),
-      .res_slot      (res_slot),
-      .res_pass      (res_pass),
-      .res_flags     (res_flags),
-      .sw_err_valid  (sw_err_valid),
-      .sw_err_flags  (sw_err_flags),
-      .wr_retry_valid(wr_retry_valid),
-      .wr_retry_slot (wr_retry_slot),
-      .job_resume    (job_resume),
-      .hold          (hold),
-      .stage_clean   (4'($urandom))
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .retry_limit    (retry_limit),
+      .job_start      (job_start),
+      .tile_valid     (tile_valid),
+      .tile_slot      (tile_slot),
+      .tile_index     (tile_index),
+      .res_valid      (res_valid),
+      .res_slot       (res_slot),
+      .res_pass       (res_pass),
+      .res_flags      (res_flags),
+      .sw_err_valid   (sw_err_valid),
+      .sw_err_flags   (sw_err_flags),
+      .wr_retry_valid (wr_retry_valid),
+      .wr_retry_slot  (wr_retry_slot),
+      .job_resume     (job_resume),
+      .hold           (hold),
+      .stage_clean    (4'($urandom)),
+      .fill_cmd_valid (($urandom % 8) == 0),
+      .fill_cmd_slot  (2'($urandom)),
+      .drain_cmd_valid(($urandom % 8) == 0),
+      .drain_cmd_slot (2'($urandom))
   );
 
   function automatic logic retiring(input logic [1:0] slot);

@@ -16,7 +16,7 @@ module cpn_chk #(
     input wire       open_valid,
     input wire [1:0] open_slot,
     input wire       open_half,
-    input wire       open_keep,    // reopened for a move only, staging sum kept
+    input wire       open_keep,    // reopened for a drain only, staging or fill sums kept
     input wire       close_valid,  // every drain burst of the slot answered
     input wire [1:0] close_slot,
 
@@ -338,11 +338,18 @@ module cpn_chk #(
 
   // A slot's sums are cleared in the cycle after its open. That is exact, because the
   // trees drop every beat of the slot that they hold at the open, so nothing reaches the
-  // sums in between, and no reduction of the slot starts before the clear.
+  // sums in between, and no reduction of the slot starts before the clear. An open that
+  // keeps the half leaves the fill sums, so a row tile is checked against its own inputs.
   reg [SLOTS-1:0] sum_clear_q;
+  reg [SLOTS-1:0] fill_clear_q;
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) sum_clear_q <= {SLOTS{1'b0}};
-    else sum_clear_q <= tree_kill;
+    if (!rst_n) begin
+      sum_clear_q  <= {SLOTS{1'b0}};
+      fill_clear_q <= {SLOTS{1'b0}};
+    end else begin
+      sum_clear_q  <= tree_kill;
+      fill_clear_q <= tree_kill & {SLOTS{!open_keep}};
+    end
   end
 
   wire [SLOTS*SUM_W-1:0] acc_in;
@@ -371,7 +378,7 @@ module cpn_chk #(
       ) u_in (
           .clk(clk),
           .rst_n(rst_n),
-          .clear(sum_clear_q[sa]),
+          .clear(fill_clear_q[sa]),
           .add(fill_hit),
           .value(fill_sum),
           .sum(acc_in[sa*SUM_W+:SUM_W]),
@@ -385,7 +392,7 @@ module cpn_chk #(
       ) u_in0 (
           .clk(clk),
           .rst_n(rst_n),
-          .clear(sum_clear_q[sa]),
+          .clear(fill_clear_q[sa]),
           .add(fill_hit),
           .value(fill_pick),
           .sum(acc_in0[sa*SUM_W+:SUM_W]),
@@ -595,6 +602,9 @@ module cpn_chk #(
       ({15'd0, ntt_fail && !run_xpose} << CPN_EF_NTT_CHECK) |
       ({15'd0, xpose_fail && run_xpose} << CPN_EF_XPOSE_CHECK);
 
+  localparam [15:0] KEEP_FLAGS = ~(16'd1 << CPN_EF_LOCKSTEP);
+  wire row_keep = open_keep & ~pass_xpose;
+
   integer t;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -623,9 +633,11 @@ module cpn_chk #(
     end else begin
       res_valid_q <= 1'b0;
 
+      // A row tile opened for its drain alone keeps the flags of its fill and
+      // compute, less the lockstep flag of the mismatch that restored it.
       for (t = 0; t < SLOTS; t = t + 1) begin
         if (open_valid && open_slot == t[1:0]) begin
-          flags_q[t]   <= event_flags[t];
+          flags_q[t]   <= event_flags[t] | (flags_q[t] & KEEP_FLAGS & {16{row_keep}});
           restage_q[t] <= stage_events[t];
         end else if (open_q[t]) begin
           flags_q[t]   <= flags_q[t] | event_flags[t];

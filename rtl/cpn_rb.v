@@ -7,8 +7,8 @@ module cpn_rb (
 
     // job and tile issue, from cpn_seq
     input wire        job_start,
-    input wire        job_resume,  // the job restarts from the checkpoint, which is kept
-    input wire        hold,        // lockstep quiesce: no verdict, error or reissue is taken
+    input wire        job_resume,       // the job restarts from the checkpoint, which is kept
+    input wire        hold,             // lockstep quiesce: no verdict, error or reissue is taken
     input wire [15:0] job_tag,
     input wire [31:0] job_index,
     input wire        tile_valid,
@@ -16,6 +16,10 @@ module cpn_rb (
     input wire [31:0] tile_index,
     input wire [ 3:0] tile_pass,
     input wire        tile_half,
+    input wire        fill_cmd_valid,   // a fill read command was taken
+    input wire [ 1:0] fill_cmd_slot,
+    input wire        drain_cmd_valid,  // a drain write command was taken
+    input wire [ 1:0] drain_cmd_slot,
 
     // errors known before the verdict, from cpn_rd and cpn_cbuf
     input wire       rd_done_valid,
@@ -53,7 +57,7 @@ module cpn_rb (
     output wire        ckpt_valid,  // a tile of the job was issued or committed
     output wire [ 3:0] ckpt_pass,
     output wire [31:0] ckpt_tile,   // oldest uncommitted tile of ckpt_pass
-    output wire        ckpt_keep,   // that transpose tile is staged whole and clean
+    output wire        ckpt_keep,   // that tile keeps its buffer half and is only drained again
 
     // error records, to cpn_reg
     output wire         er_valid,
@@ -89,6 +93,8 @@ module cpn_rb (
   reg [3:0] ckpt_pass_q;
   reg [31:0] ckpt_tile_q;  // tile after the last commit
   reg [3:0] staged_q[0:SLOTS-1];  // staging chunks answered before a hold
+  reg [SLOTS-1:0] computed_q;  // a drain command was taken since the issue
+  reg [SLOTS-1:0] refill_q;  // a fill command was taken since the first issue
   reg sw_held_q;  // a software error came during a hold
 
   wire [1:0] head_slot = order_q[head_q];
@@ -279,6 +285,8 @@ module cpn_rb (
       retiring_q[1] <= {SLOTS{1'b0}};
       rresp_q <= {SLOTS{1'b0}};
       ecc_q <= {SLOTS{1'b0}};
+      computed_q <= {SLOTS{1'b0}};
+      refill_q <= {SLOTS{1'b0}};
       for (s = 0; s < SLOTS; s = s + 1) begin
         tile_q[s] <= 32'd0;
         pass_q[s] <= 4'd0;
@@ -324,6 +332,8 @@ module cpn_rb (
       retiring_q[1] <= {SLOTS{1'b0}};
       rresp_q <= {SLOTS{1'b0}};
       ecc_q <= {SLOTS{1'b0}};
+      computed_q <= {SLOTS{1'b0}};
+      refill_q <= {SLOTS{1'b0}};
       for (s = 0; s < SLOTS; s = s + 1) wr_pend_q[s] <= 5'd0;
       if (!job_resume) ckpt_valid_q <= 1'b0;
       sw_held_q <= 1'b0;
@@ -361,6 +371,17 @@ module cpn_rb (
           tail_q <= tail_q + 2'd1;
         end
       end
+
+      // A row tile whose drain has begun has ended its compute. Its half stays
+      // intact until the tile two behind it, which shares the half, takes a
+      // fill command. A replay of that tile does not undo its fill writes, so
+      // only a first issue clears the mark.
+      if (issue) computed_q[tile_slot] <= 1'b0;
+      if (drain_cmd_valid && !(issue && tile_slot == drain_cmd_slot)) begin
+        computed_q[drain_cmd_slot] <= 1'b1;
+      end
+      if (issue && !reissue) refill_q[tile_slot] <= 1'b0;
+      if (fill_cmd_valid) refill_q[fill_cmd_slot] <= 1'b1;
 
       // A staging chunk answered once the mismatch is seen may be one that the
       // release gate answered with zero beats, so it does not count.
@@ -437,13 +458,19 @@ module cpn_rb (
   // issued, the tile after the last commit is, which may lie at the end of its
   // pass. A transpose tile keeps its staged half when all of its staging
   // chunks were answered before the mismatch and no staging-side flag was
-  // seen, so it is only moved and drained again.
+  // seen, so it is only moved and drained again. A row tile keeps its computed
+  // half when its drain had begun, no fill of the tile two behind it was sent
+  // and no staging-side flag was seen, so it is only drained again.
   wire head_xpose = (pass_q[head_slot] == CPN_PASS_T0) | (pass_q[head_slot] == CPN_PASS_S2) |
       (pass_q[head_slot] == CPN_PASS_T3);
+  wire [1:0] head_shared = head_slot ^ 2'd2;  // slot of the next tile in the same half
+  wire head_staged = head_xpose & (staged_q[head_slot] == STAGE_CHUNKS);
+  wire head_computed = row_tile[head_slot] & computed_q[head_slot] &
+      ~(busy_q[head_shared] & refill_q[head_shared]);
   assign ckpt_valid = head_open | ckpt_valid_q;
   assign ckpt_pass = head_open ? pass_q[head_slot] : ckpt_pass_q;
   assign ckpt_tile = head_open ? tile_q[head_slot] : ckpt_tile_q;
-  assign ckpt_keep = head_open & head_xpose & ~rewinding_q[head_slot] &
-      (staged_q[head_slot] == STAGE_CHUNKS) & stage_clean[head_slot] & ~sw_held_q;
+  assign ckpt_keep = head_open & (head_staged | head_computed) & ~rewinding_q[head_slot] &
+      stage_clean[head_slot] & ~sw_held_q;
 
 endmodule

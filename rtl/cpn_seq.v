@@ -231,6 +231,7 @@ module cpn_seq #(
   reg table_loading;
   reg table_stale;  // a context was written since the load began
   reg table_damaged;  // a table word failed its code since the load began
+  reg table_kept;  // the table was valid at the last clear
   reg [47:0] table_base;
   reg [1:0] table_ctx;
   reg table_dir;
@@ -239,8 +240,11 @@ module cpn_seq #(
   wire [47:0] desc_twd = job_desc[CPN_D_TWD_LSB+:48];
   wire [1:0] desc_ctx = job_desc[CPN_D_CTX_LSB+:CPN_D_CTX_W];
   wire [4:0] desc_log_n = job_desc[CPN_D_LOGN_LSB+:CPN_D_LOGN_W];
-  wire desc_keep = job_desc[CPN_D_KEEP] & table_valid & (table_base == desc_twd) &
-      (table_ctx == desc_ctx) & (table_dir == job_desc[CPN_D_DIR]) & (table_log_n >= desc_log_n);
+  wire table_match = (table_base == desc_twd) & (table_ctx == desc_ctx) &
+      (table_dir == job_desc[CPN_D_DIR]) & (table_log_n >= desc_log_n);
+  wire desc_keep = job_desc[CPN_D_KEEP] & table_valid & table_match;
+  // A job restored after a resync clear takes the table it had, because tbuf keeps it.
+  wire resume_keep = job_resume & table_kept & table_match;
 
   // PASSES
   reg ready_q;  // idle, and neither halted nor cleared in the cycle before
@@ -322,6 +326,7 @@ module cpn_seq #(
   wire ntt_open_valid;
   wire [1:0] ntt_open_slot;
   wire ntt_open_half;
+  wire ntt_open_keep;
   wire ntt_close_valid;
   wire [1:0] ntt_close_slot;
   wire ntt_tile_valid;
@@ -336,6 +341,7 @@ module cpn_seq #(
       .clear(tile_clear),
       .start(tile_start),
       .start_tile(pass_first_tile),
+      .start_keep(pass_first_keep),
       .log_n(pass_log_cols),
       .batch(pass_rows),
       .drain_mul(pass_drain_mult),
@@ -388,6 +394,7 @@ module cpn_seq #(
       .chk_open_valid(ntt_open_valid),
       .chk_open_slot(ntt_open_slot),
       .chk_open_half(ntt_open_half),
+      .chk_open_keep(ntt_open_keep),
       .chk_close_valid(ntt_close_valid),
       .chk_close_slot(ntt_close_slot),
       .rb_tile_valid(ntt_tile_valid),
@@ -497,7 +504,7 @@ module cpn_seq #(
   assign chk_open_valid = pass_xpose ? xp_open_valid : ntt_open_valid;
   assign chk_open_slot = pass_xpose ? xp_open_slot : ntt_open_slot;
   assign chk_open_half = pass_xpose ? xp_open_half : ntt_open_half;
-  assign chk_open_keep = pass_xpose & xp_open_keep;
+  assign chk_open_keep = pass_xpose ? xp_open_keep : ntt_open_keep;
   assign chk_close_valid = pass_xpose ? xp_close_valid : ntt_close_valid;
   assign chk_close_slot = pass_xpose ? xp_close_slot : ntt_close_slot;
   assign rb_tile_valid = pass_xpose ? xp_tile_valid : ntt_tile_valid;
@@ -601,6 +608,7 @@ module cpn_seq #(
       table_loading <= 1'b0;
       table_stale   <= 1'b0;
       table_damaged <= 1'b0;
+      table_kept    <= 1'b0;
       table_base    <= 48'd0;
       table_ctx     <= 2'd0;
       table_dir     <= 1'b0;
@@ -616,6 +624,7 @@ module cpn_seq #(
       corrected     <= 32'd0;
       table_valid   <= 1'b0;
       table_loading <= 1'b0;
+      table_kept    <= table_valid & ~table_loading & ~ctx_written & ~tb_ecc_uncorr;
     end else begin
       job_start <= 1'b0;
       tile_rewind <= 1'b0;
@@ -658,6 +667,7 @@ module cpn_seq #(
       end
       if (tb_ecc_uncorr) begin
         table_damaged <= 1'b1;
+        table_kept    <= 1'b0;
       end
 
       case (state)
@@ -685,6 +695,7 @@ module cpn_seq #(
             stop_status <= CPN_ST_OK;
             stop_flags  <= 16'd0;
             stop_tile   <= 32'd0;
+            table_kept  <= 1'b0;
             // A decomposed job loads its tables at S1 and S3, after T0.
             // A restore into S1 or S3 loads the pass's table here.
             if (desc_decomposed && job_resume &&
@@ -703,6 +714,8 @@ module cpn_seq #(
               table_base    <= desc_twd;
               table_ctx     <= desc_ctx;
               table_dir     <= job_desc[CPN_D_DIR];
+            end else if (resume_keep) begin
+              table_valid <= 1'b1;
             end else if (!desc_keep) begin
               table_loading <= 1'b1;
               table_stale   <= 1'b0;
@@ -815,6 +828,7 @@ module cpn_seq #(
       if (ctx_written) begin
         table_valid <= 1'b0;
         table_stale <= 1'b1;
+        table_kept  <= 1'b0;
       end
     end
   end

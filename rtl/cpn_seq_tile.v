@@ -9,6 +9,7 @@ module cpn_seq_tile #(
     input  wire        clear,        // drop all tile state
     input  wire        start,        // job geometry valid, begin at start_tile
     input  wire [31:0] start_tile,   // 0, or the oldest uncommitted tile of a restore
+    input  wire        start_keep,   // start_tile has its results in its half, drain it only
     input  wire [ 4:0] log_n,
     input  wire [31:0] batch,
     input  wire        drain_mul,    // inverse coset factors on the drain
@@ -77,6 +78,7 @@ module cpn_seq_tile #(
     output wire        chk_open_valid,
     output wire [ 1:0] chk_open_slot,
     output wire        chk_open_half,
+    output wire        chk_open_keep,
     output wire        chk_close_valid,
     output wire [ 1:0] chk_close_slot,
     output wire        rb_tile_valid,
@@ -218,7 +220,8 @@ module cpn_seq_tile #(
   reg [4:0] fill_chunks;
   wire [0:0] fill_half = fill_tile[0];
   wire [LOG_TILE:0] fill_count = tile_count(fill_tile, job_batch, job_log_n, tile_total);
-  wire fill_begin = run & ~fill_active & (fill_tile < tile_total) &
+  reg keep_pending;  // start_tile is to be drained only, decided in the cycle after the start
+  wire fill_begin = run & ~keep_pending & ~fill_active & (fill_tile < tile_total) &
       (fill_tile < comp_started + 32'd2) & (fill_tile < commit_tile + 32'd4);
   wire fill_clear = ((drain_wait[fill_half] & overlap_mask(fill_chunk, job_log_n)) == 16'd0);
   wire fill_want = run & fill_active & fill_clear;
@@ -301,6 +304,7 @@ module cpn_seq_tile #(
   reg open_q;
   reg [1:0] open_slot_q;
   reg open_half_q;
+  reg open_keep_q;
   reg [31:0] open_index_q;
   reg close_q;
   reg [1:0] close_slot_q;
@@ -308,6 +312,8 @@ module cpn_seq_tile #(
   wire [3:0] cur_drain_chunk = drain_chunk(drain_index, job_log_n);
   wire drain_step = drain_active & (factor_sent | ~job_drain_mul | (pick_factor & rd_free)) &
       (write_sent | wr_load);
+  // The last tile of whole 2^14 rows drains while it computes, so it is filled again.
+  wire keep_drain = keep_pending & ~(job_stream & comp_last);
   wire done_fill = rd_done_valid & (rd_done_kind == KIND_FILL);
   wire done_table = rd_done_valid & (rd_done_kind == KIND_TABLE);
   wire [0:0] wr_done_half = wr_done_tile[0];
@@ -393,9 +399,11 @@ module cpn_seq_tile #(
       open_q          <= 1'b0;
       open_slot_q     <= 2'd0;
       open_half_q     <= 1'b0;
+      open_keep_q     <= 1'b0;
       open_index_q    <= 32'd0;
       close_q         <= 1'b0;
       close_slot_q    <= 2'd0;
+      keep_pending    <= 1'b0;
       for (h = 0; h < 2; h = h + 1) begin
         drain_wait[h]  <= 16'd0;
         drain_owner[h] <= 2'd0;
@@ -426,7 +434,9 @@ module cpn_seq_tile #(
       rd_valid_q      <= 1'b0;
       wr_valid_q      <= 1'b0;
       open_q          <= 1'b0;
+      open_keep_q     <= 1'b0;
       close_q         <= 1'b0;
+      keep_pending    <= 1'b0;
       for (h = 0; h < 2; h = h + 1) begin
         drain_wait[h] <= 16'd0;
         present[h]    <= 16'd0;
@@ -436,8 +446,10 @@ module cpn_seq_tile #(
         drain_left[h] <= 5'd0;
       end
     end else begin
-      open_q  <= 1'b0;
-      close_q <= 1'b0;
+      open_q       <= 1'b0;
+      open_keep_q  <= 1'b0;
+      close_q      <= 1'b0;
+      keep_pending <= start & start_keep;
 
       // job start
       if (start) begin
@@ -457,6 +469,22 @@ module cpn_seq_tile #(
         drain_tile      <= start_tile;
         commit_tile     <= start_tile;
         comp_started    <= start_tile;
+      end
+
+      // A kept tile enters the window with its half computed. The walks go on
+      // from the tile after it, and its half waits on its drain as after a fill.
+      if (keep_drain) begin
+        fill_tile              <= comp_tile + 32'd1;
+        comp_tile              <= comp_tile + 32'd1;
+        comp_started           <= comp_tile + 32'd1;
+        last_issued[comp_half] <= 1'b1;
+        drain_wait[comp_half]  <= chunk_set(live_chunks(comp_count, job_log_n));
+        drain_owner[comp_half] <= comp_tile[1:0];
+        open_q                 <= 1'b1;
+        open_slot_q            <= comp_tile[1:0];
+        open_half_q            <= comp_tile[0];
+        open_keep_q            <= 1'b1;
+        open_index_q           <= comp_tile;
       end
 
       // Restart after a replay, with every burst answered. Only the walks at
@@ -698,6 +726,7 @@ module cpn_seq_tile #(
   assign chk_open_valid  = open_q;
   assign chk_open_slot   = open_slot_q;
   assign chk_open_half   = open_half_q;
+  assign chk_open_keep   = open_keep_q;
   assign rb_tile_valid   = open_q;
   assign rb_tile_slot    = open_slot_q;
   assign rb_tile_index   = open_index_q;

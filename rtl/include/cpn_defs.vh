@@ -138,6 +138,7 @@ localparam [1:0] CPN_MULT_NINV = 2'd1;
 localparam [1:0] CPN_MULT_COSET = 2'd2;
 localparam [1:0] CPN_MULT_STEP2 = 2'd3;
 localparam integer CPN_STEP2_OFFSET = 262144;  // Step 2 factors after the twiddle table
+localparam [2:0] CPN_RDK_FILL = 3'd0;  // read command kind, fill chunk of a row tile
 localparam [2:0] CPN_RDK_STAGE = 3'd4;  // read command kind, transpose tile staging
 localparam integer CPN_TB_XR_LAT = 4;  // transposed drain read to data
 

@@ -13,6 +13,9 @@ module cpn_seq_sva #(
     input logic        rewind,
     input logic [15:0] rewind_tile,
     input logic [ 1:0] oldest_tile,
+    input logic        open_keep,     // a restored tile enters the window computed
+    input logic        open_half,
+    input logic [15:0] open_tile,
 
     input logic        rd_cmd_valid,
     input logic        rd_cmd_ready,
@@ -245,7 +248,8 @@ module cpn_seq_sva #(
   // Every stage-13 double-cycle of a drain chunk must have left the lanes
   // before the chunk is handed to the write engine, and none may follow.
   // A rewind forgets only the counts of the replayed tile and younger ones,
-  // because an older tile goes on draining.
+  // because an older tile goes on draining. A tile kept through a restore
+  // computed its half before the clear, so its counts are taken as whole.
   logic [ 5:0] final_seen  [2][16];
   logic [ 1:0] final_slot  [2][16];
   logic [31:0] final_at    [2][16];
@@ -279,6 +283,12 @@ module cpn_seq_sva #(
         final_at[pe_out_tag[CPN_PT_HALF]][final_chunk] <= now;
       end
       if (wr_cmd_valid && wr_cmd_ready) final_seen[wr_cmd_half][wr_cmd_chunk] <= '0;
+      if (open_keep) begin
+        for (int d = 0; d < 16; d++) begin
+          final_seen[open_half][d] <= 6'(final_cycles(open_tile, 4'(d)));
+          final_slot[open_half][d] <= open_tile[1:0];
+        end
+      end
     end
   end
 
@@ -430,6 +440,9 @@ bind cpn_seq cpn_seq_sva #(
     .rewind(tile_rewind),
     .rewind_tile(replay_tile[15:0]),
     .oldest_tile(oldest_tile[1:0]),
+    .open_keep(ntt_open_keep),
+    .open_half(ntt_open_half),
+    .open_tile(ntt_tile_index[15:0]),
     .rd_cmd_valid(ntt_rd_valid),
     .rd_cmd_ready(rd_cmd_ready),
     .rd_cmd_kind(ntt_rd_kind),
