@@ -293,6 +293,16 @@ module cpn_ls_pri_hook (
     end
   end
 
+  // A row tile that a restore resumes at its drain
+  always @(posedge clk) begin
+    if (rst_n && cpn_ntt.u_seq.chk_open_valid && cpn_ntt.u_seq.chk_open_keep &&
+        !cpn_ntt.u_seq.pass_xpose) begin
+      cpn_tb_pkg::row_keeps++;
+      $display("[%0d] restore keeps row tile %0d for its drain", cpn_tb_pkg::cycle,
+               cpn_ntt.u_seq.rb_tile_index);
+    end
+  end
+
   // The flipped write request must show the flipped address and every other
   // field as it was, or the flip landed on another field.
   always @(posedge clk) begin

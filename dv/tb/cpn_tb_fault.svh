@@ -184,6 +184,7 @@ int unsigned ls_forced;
 longint unsigned ls_forced_cycle;
 int unsigned ls_mismatches;
 longint unsigned ls_mismatch_cycle;
+int unsigned row_keeps;  // row tiles reopened for their drain alone after a restore
 
 // FAULT INJECTOR
 class cpn_fault;

@@ -101,6 +101,7 @@ class cpn_tests;
       "lockstep_addr_pass_end": lockstep_addr_pass(1);
       "lockstep_fetch_gate": lockstep_fetch_gate();
       "lockstep_soft_reset_owed": lockstep_soft_reset_owed();
+      "lockstep_keep_drain": lockstep_keep_drain();
       default: fail($sformatf("no test named '%s'", name));
     endcase
   endtask

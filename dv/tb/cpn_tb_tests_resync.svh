@@ -236,3 +236,66 @@
     if (ls_mismatches != mismatches) fail("lockstep mismatch in the jobs after the soft reset");
     env.finish();
   endtask
+
+  // Two tiles of four 2^12-point rows. The primary's sequencer state is upset
+  // early in tile 0's drain, so the restore must keep tile 0's computed half
+  // and only drain it again, writing every burst again. With +FLIP=1 two bits
+  // of the first cbuf word read after that are flipped, which the drain must
+  // flag: tile 0 is then replayed from its fill, and the record carries
+  // LOCKSTEP and ECC_UNCORR with one retry.
+  task lockstep_keep_drain();
+    cpn_desc d;
+    cpn_job record;
+    cpn_error_record records[$];
+    longint unsigned limit;
+    int unsigned keeps;
+    bit [15:0] flags;
+    bit [15:0] want;
+    bit fired;
+    bit flip;
+    flip = plusarg("FLIP", 0);
+    boot();
+    start_log();
+    env.traffic(40, 0, 0, 1);
+    d = job(0, 12, 8, 0, 0, 0);
+    set_watchdog(2 * env.record_limit(d) + ERROR_CYCLES);
+    requests.clear();
+    requests.on = 1;
+    env.submit(d, 1, record);
+    record.extra_cycles = ERROR_CYCLES;
+    limit = cycle + env.record_limit(d);
+    while (!(w_beats_owed() && b_owed()) && !env.record_written() && cycle < limit) @(posedge env.ctl.clk);
+    if (env.record_written() || cycle >= limit) abandon("no drain with W beats and B responses owed before the record");
+    keeps = row_keeps;
+    diverge_primary(3, 1_000, fired);
+    if (!fired) abandon("the primary sequencer state was not upset while tile 0 drained");
+    record.fault = 1;
+    while (row_keeps == keeps && !env.record_written() && cycle < limit) @(posedge env.ctl.clk);
+    if (row_keeps != keeps + 1) fail($sformatf("%0d row tiles kept by the restore, expected tile 0", row_keeps - keeps));
+    if (flip) begin
+      if (env.fault.arm_read_flip(COST_HALF, 1) == 0) fail("fault injector: no cbuf RAM model");
+      while (read_flip_on && !env.record_written() && cycle < limit) @(posedge env.ctl.clk);
+      if (read_flip_on) begin
+        read_flip_on = 0;
+        fail("no cbuf word was read after the restore");
+      end
+    end
+    env.check_next();
+    requests.on = 0;
+    pop_error_records(records);
+    flags = record.record[CPN_C_FLAGS_LSB+:16];
+    want = (16'h1 << CPN_EF_LOCKSTEP) | (flip ? 16'h1 << CPN_EF_ECC_UNCORR : 16'h0);
+    if (flags != want || record.record[CPN_C_RETRIES_LSB+:32] != 32'(flip))
+      fail($sformatf("record flags %h and %0d retries, expected flags %h and %0d", flags,
+                     record.record[CPN_C_RETRIES_LSB+:32], want, flip));
+    if (records.size() != 1 + int'(flip))
+      fail($sformatf("%0d error records, expected %0d", records.size(), 1 + int'(flip)));
+    foreach (records[i]) begin
+      if (records[i].final_record || records[i].pass != 4'd0 ||
+          !(records[i].kind == CPN_EF_LOCKSTEP || (flip && records[i].kind == CPN_EF_ECC_UNCORR && records[i].tile == 0)))
+        fail($sformatf("error record (%s)", records[i].show()));
+    end
+    if (requests.written_again() == 0) fail("no burst of the kept tile was written again");
+    env.expect_idle("after a restore that kept a computed tile");
+    env.finish();
+  endtask
