@@ -607,7 +607,9 @@ checkpoint of ``cpn_rb``: the pass and tile of the oldest uncommitted tile.
 Both copies resume there, so committed tiles and finished passes are not run
 again. A transpose tile at the checkpoint whose staging was answered whole
 and clean before the mismatch keeps its staged half and is only moved and
-drained again. ``cpn_rb`` takes no verdict from the mismatch until the
+drained again, and a row tile whose drain had begun keeps its computed half
+and is only drained again while the next tile of its half has sent no fill.
+``cpn_rb`` takes no verdict from the mismatch until the
 restore, so the tiles flagged by the mismatch are neither replayed nor
 counted. While the resync waits, the gates treat held requests as follows:
 

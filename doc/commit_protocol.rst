@@ -165,8 +165,10 @@ We restore both copies from the checkpoint of cpn_rb on a mismatch:
   the pass and tile of the oldest tile in the window of cpn_rb, or, with
   none issued, the pass and tile after the last commit. Both copies resume
   there, at the oldest uncommitted tile of the pass, and every uncommitted
-  tile is replayed from its fill or staging. A restore at the end of a pass
-  loads that pass's table, if it has one, and moves on to the next pass.
+  tile other than a kept one (below) is replayed from its fill or staging. A
+  restore at the end of a pass loads that pass's table, if it has one, and
+  moves on to the next pass. An on-chip job whose twiddle table was valid at
+  the clear keeps it, because tbuf is not cleared, and loads none.
 * A transpose tile at the checkpoint keeps its staged half when cpn_rb saw
   all eight of its staging chunks answered without error before the mismatch
   and cpn_chk saw no staging-side flag for its slot. It is reopened with its
@@ -174,6 +176,17 @@ We restore both copies from the checkpoint of cpn_rb on a mismatch:
   run may have diverged, so its whole drain is written again. The count of
   staged chunks in cpn_rb ignores chunks answered after the mismatch,
   because the gate may have answered them with zero data.
+* A row tile at the checkpoint keeps its computed half when cpn_rb saw a
+  drain command of its slot, no fill command of the tile two behind it
+  (the next tile of the same half) and no staging-side flag of its slot
+  before the restore. A drain command means that the last stage was written
+  back. The tile is reopened with ``chk_open_keep``, so cpn_chk keeps its
+  fill sums and its flags other than LOCKSTEP and starts its drain sums from
+  zero, and the sequencer resumes it at its drain, with every burst written
+  again and the walks going on from the next tile. The last tile of whole
+  2^14 rows drains while it computes, so it is filled again. The re-drained
+  tile passes only if its drain matches its fill sums, and a word of the
+  kept half that fails its code flags it like any cbuf word.
 * While the resync runs, the register block hands over no descriptor and sees
   no completion record.
 * Each resync pushes one error record of kind LOCKSTEP (``RETRY`` counts the
@@ -197,8 +210,10 @@ Difference from the planned resync
 
 The protocol models and the design review assumed a resync that restores
 both copies from the last committed tile and keeps a draining tile. The
-restore is built, but a draining row tile (on-chip, S1 or S3) is replayed
-from its fill instead of kept. Keeping it would add these rules:
+restore is built, and a draining row tile (on-chip, S1 or S3) is kept only
+while the next tile of its half has sent no fill. After that it is replayed
+from its fill, because that fill overwrites the chunks whose drain was
+answered. Keeping it then as well would add these rules:
 
 * every write burst that sent a W beat at or after the diverging cycle, and
   every burst with beats owed at the mismatch, is reissued from the buffer
@@ -212,9 +227,9 @@ from its fill instead of kept. Keeping it would add these rules:
   tracking and the W sequencer stay outside the resync.
 
 The restore repeats the uncommitted tiles, so its cost is bounded by the
-lifetime of the oldest of them. For a row tile that is its fill, compute and
-drain, which can exceed the limit for one detected error when the mismatch
-comes late in the drain (see the known issues).
+lifetime of the oldest of them. For a row tile that is not kept that is its
+fill, compute and drain, which can exceed the limit for one detected error
+when the mismatch comes late in the drain (see the known issues).
 
 Job failure and abort
 ---------------------

@@ -84,10 +84,12 @@ case (see the tile commit and replay protocol, "Cases for simulation").
        flag on a draining tile costs about 14,500 cycles.
      - medium
      - Tiles drain after compute except the last. A draining tile keeps its
-       buffer and check result and reissues only unanswered bursts.
-     - perf_batch8, lockstep_cost_batch and lockstep_cost_pass (a mismatch
-       in tile 4 or 5 of a batch, in S1 and in S3, all fail, see known
-       issues), planned: test_lockstep_drain_cost
+       buffer and fill sums and is drained again, with every burst, while
+       the next tile of its half has sent no fill. Later it is replayed from
+       its fill (see known issues).
+     - perf_batch8 (fails, see known issues), lockstep_cost_batch,
+       lockstep_cost_pass (a mismatch in tile 4 or 5 of a batch, in S1 and
+       in S3) and lockstep_keep_drain
    * - A transpose tile replay rereads 1 MB and overruns the rollback limit.
      - medium
      - The staged cbuf half is kept until commit, and a clean staging repeats

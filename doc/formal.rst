@@ -135,6 +135,10 @@ Commit gating (``formal_commit_gate``):
   a tile more than ``retry_limit`` times unless the job fails.
 * The job fails at most once.
 * While a lockstep hold is asserted no replay is decided.
+* The checkpoint keeps a tile only while the window holds one, and a row
+  tile only when a drain command of its slot came after its last issue, no
+  fill command of the slot two behind it came since that tile's first issue,
+  its staging side is clean and it waits for no replay.
 * The checkpoint names the oldest tile of the window, or with the window
   empty the tile after the last commit, and a job start keeps it only when
   it is a restore. The harness compares the low four bits of the tile index,
@@ -149,8 +153,9 @@ after ``commit_valid``. ``cpn_rb`` ignores an issue in those cycles, and
 decided in the job, any other tile of the window may also be issued again to
 its own slot, which covers the rewind of ``cpn_seq``. The tile then commits
 only after the verdict of its new attempt. Write reissues name an issued
-tile. Results, flags, software errors, the hold and the restore flag of a
-job start are free. The early error inputs of
+tile. Results, flags, software errors, the hold, the restore flag of a
+job start and the fill and drain commands are free, and every tile is a row
+tile. The early error inputs of
 ``cpn_rb`` (fill read errors and uncorrectable cbuf words) are tied to zero,
 so early replays are checked only by ``cpn_rb_sva`` in simulation.
 
@@ -298,8 +303,9 @@ of processor time (user and system) while the shared 8-core machine ran at a
 load average of about 45, so the processor time is the better guide to an
 idle 2-core machine. That run predates the checkpoint properties of the
 commit gating proof. Run alone on the shared machine, the proof took 233 s of
-processor time before them and 331 s with them (``make formal`` as a whole
-was not run again).
+processor time before them and 331 s with them, and 290 s with the
+properties of the kept row tile (``make formal`` as a whole was not run
+again).
 
 The testbenches ran with seeds 1 and 2:
 

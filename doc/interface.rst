@@ -703,7 +703,7 @@ Errors and outcomes
    * - BRESP SLVERR or DECERR
      - The burst is written again from the buffer
    * - Lockstep mismatch
-     - Bursts finished, both sequencer copies cleared and restored from the last checkpoint with every uncommitted tile replayed, or restarted from the descriptor for a mismatch in a port request that the primary offers (see below), one LOCKSTEP error record whose ``PASS`` and ``TILE`` name the tile the job resumes at and whose ``RETRY`` counts the restores of the job
+     - Bursts finished, both sequencer copies cleared and restored from the last checkpoint with every uncommitted tile replayed or kept (see below), or restarted from the descriptor for a mismatch in a port request that the primary offers (see below), one LOCKSTEP error record whose ``PASS`` and ``TILE`` name the tile the job resumes at and whose ``RETRY`` counts the restores of the job
    * - Lockstep mismatch after ``RETRY_LIMIT`` restores of the job
      - RETRY_LIMIT record
    * - Held constant check failure (p, mu, k, N^-1, or a coset or drain factor row staged in the read engine)
@@ -722,7 +722,11 @@ current pass, or at the start of the next pass when every tile of the
 current one has committed. Committed tiles and completed passes are not run
 again. A transpose tile whose staging reads were all answered before the
 mismatch, with no staging-side error, keeps its staged copy and is only
-moved and drained again. Tiles replayed by a restore count neither in
+moved and drained again. A row tile whose drain had begun keeps its computed
+half and is only drained again, with every burst written again, as long as
+the next tile of the same half had sent no fill command and no staging-side
+error was seen. The last tile of a pass of whole 2^14-point rows is not kept.
+Tiles replayed by a restore count neither in
 ``RETRIES`` and ``TILE_RETRIES`` nor against their ``RETRY_LIMIT``, and push
 no error record of their own.
 

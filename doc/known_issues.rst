@@ -29,18 +29,6 @@ Failing tests
      - Every two-bit cbuf flip during S2 staging lands on a word that is not
        read before it is flipped back or overwritten, so the fault never
        reaches the engine.
-   * - ``lockstep_cost_batch``
-     - A lockstep mismatch while tile 4 of an 8 x 2^14 forward batch
-       computes (latency 200) ends OK and exact, but the restore replays the
-       draining tile from its fill (see "Features not built"). Seed 1 adds
-       16,516 cycles and seed 3 (``+SIDE=1``, primary sequencer state bit 1)
-       15,368 against the limit of 14,836. Seed 2 (``+SIDE=1``, primary
-       sequencer state bit 2) fails ``drain_after_final`` of
-       ``cpn_seq_sva`` in both the primary and the shadow after the restore,
-       and the simulator stops at its tenth error. Run on past the errors,
-       the job ends OK and exact with 11,783 cycles added and the assertion
-       fails 16 times. Whether the checker's count of final results or the
-       drain itself is wrong after the restore was not found.
    * - ``decomp_smoke`` seed 2
      - The transpose passes do not write whole 4 KB tile rows yet (see
        "Features not built"). With every base on a 4 KB page and
@@ -94,20 +82,17 @@ Missed targets
        their 16 beats, because the memory interleaves the beats of every
        open read. Each AR waits three cycles at the release gate. The figure
        was 72,463 cycles before the tbuf write queues.
-   * - One detected error, ``make regress`` (``lockstep_cost_batch``)
-     - 14,836 cycles
-     - 16,516 and 15,368 (lockstep restore in tile 4 of a batch)
-     - See the failing tests above.
    * - One lockstep mismatch in a row pass, latency 200, 10 % backpressure,
        measured with the lockstep hook of ``fault_lockstep`` (no test in the
        lists measures it yet)
      - 14,836 cycles
      - 8 x 2^14 batch with the flip at 30 %, 50 % and 75 % of the clean
        job: 15,160, 12,995 and 17,210. 2^15 late in a drain of S1: 14,497,
-       of S3: 14,926
-     - The restore replays the draining tile from its fill, so it loses the
-       whole life of that tile (see "Features not built"). Every run ended
-       OK and exact with one LOCKSTEP record.
+       of S3: 14,926. Measured before the restore kept the twiddle table and
+       a computed tile, and not measured again.
+     - A mismatch late in a drain still replays the draining tile from its
+       fill (see "Features not built"), so it loses the whole life of that
+       tile. Every run ended OK and exact with one LOCKSTEP record.
    * - One lockstep mismatch in a port request, ``make regress``
        (``lockstep_escaped_write``, a forward 2 x 2^14 job)
      - 14,836 cycles
@@ -124,11 +109,15 @@ Missed targets
        layout estimate, and -51 ps on the tree before its compute issue
        moved a cycle earlier, from the ``hold`` and ``flush`` inputs to the
        cbuf read and transpose move outputs), ``cpn_rd`` (-347 ps before
-       repair, -29 ps by the layout estimate) and ``cpn_wr`` (-52 ps before
+       repair, -29 ps by the layout estimate), ``cpn_rb`` (-52 ps by the
+       layout estimate and -53 ps on the tree before the kept row tile, from
+       the ``stage_clean`` input to the ``ckpt_keep`` output, which the unit
+       constraints give half a period each) and ``cpn_wr`` (-52 ps before
        repair, the layout estimate meets with 12 ps). ``cpn_tbuf`` meets with
        0.4 ps before repair and 3 ps by the layout estimate. ``cpn_chk`` meets
-       with 86 ps before repair and 1 ps by the layout estimate, where it
-       missed by 256 ps. The worst ``cpn_rd`` paths run from the pass
+       with 24 ps by the layout estimate and misses by 33 ps before repair
+       (86 ps to spare and 1 ps on the tree before the kept row tile), where
+       it missed by 256 ps. The worst ``cpn_rd`` paths run from the pass
        configuration inputs, which the unit constraints bring in at half the
        period, through the position and layout functions of the block
        generator into its stage 2 offsets, and from the R IDs into the row
@@ -147,12 +136,12 @@ Missed targets
        miss was ``rst_n`` straight to the AXI4-Lite readies. They now come
        from a register that rises at the first edge after the release, so an
        access offered in the first cycle after the release is taken at the
-       second edge. ``cpn_seq`` now meets with 30 ps by the layout estimate
-       (it missed by 182 ps) and misses by 94 ps before repair, from the
-       replay slot input to ``replay_tile``. ``cpn_ls``, which holds a copy
-       of it, meets with 2 ps (14 ps before) and misses by 271 ps before
-       repair, from the pass kind through the oldest tile to
-       ``replay_tile``. Its lane arbiter registers the
+       second edge. ``cpn_seq`` now meets with 23 ps by the layout estimate
+       (it missed by 182 ps, and met with 30 ps before the kept row tile) and
+       misses by 118 ps before repair, from ``replay_tile`` through the kept
+       stage of a rewind to ``ag_flush``. ``cpn_ls``, which holds a copy of
+       it, meets with 11 ps and misses by 197 ps before repair, from the pass
+       kind to the transpose loop state. Its lane arbiter registers the
        issue of the next cycle, with ``cpn_agen`` offering its compute a
        cycle ahead, and its job handshake, stream hold and end record come
        from registers. In ``cpn_chk`` no add runs
@@ -237,12 +226,25 @@ Features not built
     which breaks the AXI rule that a request is stable until taken.
   - A held write whose ID was upset is answered OKAY at the gate with that
     ID. No test upsets an ID.
-- A lockstep restore replays every uncommitted row tile (on-chip, S1 and S3)
-  from its fill. A row tile in its drain does not keep its buffer and check
-  result, which would need reissue of the diverged write bursts from the
-  buffer in ``cpn_wr`` and drain sums kept per burst in ``cpn_chk``. A
-  mismatch late in a drain therefore costs the tile's whole fill, compute and
-  drain again (see "Missed targets").
+- A lockstep restore keeps a draining row tile (on-chip, S1 and S3) only
+  while its half is intact, that is until the next tile of the same half
+  sends its first fill command. In an 8 x 2^14 batch at latency 200 that
+  command goes out 1,400 to 1,800 cycles after the tile's first drain write,
+  because the fill waits only for the drain chunks it overwrites. A later
+  mismatch replays the tile from its fill, which costs its whole fill,
+  compute and drain again (see "Missed targets"). Keeping it then would need
+  the answered chunks' drain sums kept and only the unanswered bursts
+  written again, or the next fill held until the commit, which would slow
+  every batch.
+- A row tile kept through a restore keeps every flag of its slot except
+  LOCKSTEP, also the drain-side flags of the cleared run (a BRESP error or a
+  burst buffer ECC error, for example), so such a tile is drained and then
+  replayed from its fill. No test flags a tile before a restore.
+- The twiddle table is kept through a resync clear when it was valid, and
+  the restored on-chip job uses it without a load. The choice is made by
+  each sequencer copy from its own validity, so an upset of that bit in one
+  copy only shows as a mismatch of the table reads after the restore, and
+  the job then ends RETRY_LIMIT once its resyncs are spent.
 - Transpose passes read their elements and factors, the T3 drain factors
   included, in 4 KB tile rows, but every pass still writes in 1 KB bursts.
   A 4 KB write needs the write engine's buffers, its drain multiply's factor

@@ -440,6 +440,16 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        view (seed 1) or the primary's sequencer state (seeds 2 and 3,
        ``+SIDE=1``). OK and exact, LOCKSTEP alone, one LOCKSTEP error record
        with ``PASS`` 0, and at most 2 x 7,168 + 500 cycles added.
+   * - ``lockstep_keep_drain``
+     - Four tiles of four 2^12-point rows at 40-cycle latency, with the
+       primary's sequencer state upset while tile 0 drains with W beats and
+       B responses owed, before tile 2 fills into the same half. The restore
+       must keep tile 0 for its drain alone, and some burst must be written
+       again. OK and exact, LOCKSTEP alone and
+       one LOCKSTEP record (seed 1). With ``+FLIP=1`` (seed 2) two bits of
+       the first word read from tile 0's half after the restore are flipped,
+       so the record must carry LOCKSTEP and ECC_UNCORR with one retry, and
+       an ECC_UNCORR record must name tile 0.
    * - ``xpose_t3_inverse_coset_order``
      - Inverse coset with natural output at 2^16 and 2^15. T3 must multiply
        destination element j by factor j after its transpose. The first wrong
@@ -668,10 +678,14 @@ built, with the results given there.
    * - ``lockstep_cost_batch`` 1 to 3, ``lockstep_cost_pass`` 1 and 2,
        ``lockstep_addr_pass_end``
      - Each runs a batch of eight tiles or a 2^15 job clean and again with a
-       lockstep mismatch, or a 2^15 job through its recovery, 85 to 175 s
+       lockstep mismatch, or a 2^15 job through its recovery, 85 to 210 s
        of processor time each. CI measures the cost of a divergence in the
        on-chip jobs of ``fault_soak`` seed 1 and keeps the T0 address flip of
        ``lockstep_addr_pass``.
+   * - ``lockstep_keep_drain`` 1 and 2
+     - 112 s and 117 s of processor time, which the test step's share does
+       not leave. No test of the CI list is known to keep a computed row
+       tile.
    * - ``lockstep_soft_reset_owed``
      - 59 s of processor time, which the test step's share does not leave.
        CI keeps ``lockstep_soft_reset``, whose soft reset also meets a

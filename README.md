@@ -81,7 +81,8 @@ The RTL is Verilog-2005, module prefix `cpn_`, top level `cpn_ntt`.
   of the sequencer and restores them from the rollback checkpoint, so the job
   resumes at the oldest uncommitted tile of its pass. A transpose tile whose
   staging was answered whole and clean keeps it and is only moved and
-  drained again. A mismatch in a request that the primary offers at a port restarts the
+  drained again, and so does a row tile whose drain had begun, while the
+  next tile of its half has sent no fill. A mismatch in a request that the primary offers at a port restarts the
   job from its descriptor instead, because such a request may already have
   left its port. The job's record counts the replays and corrections of
   every run. Every AR and AW
@@ -89,8 +90,9 @@ The RTL is Verilog-2005, module prefix `cpn_`, top level `cpn_ntt`.
   lockstep verdict agrees up to the cycle it was first offered in and the
   shadow has made the same request (ID, address, length, size, burst).
 
-A restore replays a draining row tile from its fill, and the shadow of the
-AXI issue paths takes some of its inputs from the primary. These and every
+A restore replays a draining row tile from its fill once the next tile of its
+half has begun to fill, and the shadow of the AXI issue paths takes some of
+its inputs from the primary. These and every
 other gap are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
 
@@ -132,12 +134,12 @@ are named only in [tools/](tools/README.rst), which also gives their versions.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | One 256-bit lane, ASAP7 slow corner | 533 MHz (1,876 ps) | met with 7 ps to spare by the synthesis estimate, 412,134 cells (measured before the held constant checks were added) | `make synth-lane` |
-| Each unit, ASAP7 slow corner, unit constraints | 533 MHz (1,876 ps) | met by the layout estimate: `cpn_ls` (2 ps to spare with the shadow of the AXI issue paths; -271 ps before repair), `cpn_wr` (12 ps; -52 ps before repair), `cpn_tbuf` (3 ps; 0.4 ps before repair), `cpn_cbuf` (21 ps; 140 ps before repair), `cpn_reg` (30 ps; 10 ps before repair), `cpn_chk` (1 ps; 86 ps before repair), `cpn_seq` (30 ps; -94 ps before repair), the lane-free part of `cpn_pe` (386 ps); missed: `cpn_pe_lane` -240 ps, `cpn_agen` -68 ps by the layout estimate, `cpn_rd` -29 ps by the layout estimate (-347 ps before repair) | `make synth-unit-<unit>` (one unit each), `make synth` |
+| Each unit, ASAP7 slow corner, unit constraints | 533 MHz (1,876 ps) | met by the layout estimate: `cpn_ls` (11 ps to spare with the shadow of the AXI issue paths; -197 ps before repair), `cpn_wr` (12 ps; -52 ps before repair), `cpn_tbuf` (3 ps; 0.4 ps before repair), `cpn_cbuf` (21 ps; 140 ps before repair), `cpn_reg` (30 ps; 10 ps before repair), `cpn_chk` (24 ps; -33 ps before repair), `cpn_seq` (23 ps; -118 ps before repair), the lane-free part of `cpn_pe` (386 ps); missed: `cpn_pe_lane` -240 ps, `cpn_agen` -68 ps by the layout estimate, `cpn_rb` -52 ps by the layout estimate (-53 ps on the tree before the kept row tile), `cpn_rd` -29 ps by the layout estimate (-347 ps before repair) | `make synth-unit-<unit>` (one unit each), `make synth` |
 | Flop arrays over 4,096 bits | none | none reported in `cpn_rd`, `cpn_wr` and `cpn_chk`; reading the RTL found the 8,192-flop factor gather register of the write engine's drain multiply (listed in the known issues) | `make synth-unit-<unit>` |
 | Array time of one 2^14-point tile | 7,168 cycles | stages run at 512 cycles each, 16,894 cycles from doorbell to record for a lone tile | `make test` (`unit agen`, `perf_tile`) |
 | Eight 2^14-point forward NTTs, latency 200, 10 % backpressure | 63,078 cycles | 68,372 cycles (missed): 57,344 compute, 3,619 waiting for fill chunks, 4,192 draining the last tile, 1,179 waiting for twiddle entries, 1,500 with the read slot held for a fill or drain | `make test` (`perf_batch8`) |
 | Step 2 read efficiency, 2^16 forward, latency 200, 10 % backpressure | 85 % | 89.8 % (4,090 KB in 36,458 cycles) | `make test` (`perf_step2`) |
-| Cycles added by one detected error, on-chip job | 14,836 | 8,436 for one read error in `fault_cost`; 4,715 for a DECERR on a late source burst of a one-tile job; 4,952 for a DECERR on R and 11,680 for a forced lane result in `fault_soak` seed 1; 16,516 and 15,368 for a lockstep restore in tile 4 of an 8-tile batch (missed) | `make test` (`fault_cost`, `fault_soak` seed 1), `make regress` (`rollback_cost_late_read`, `lockstep_cost_batch`) |
+| Cycles added by one detected error, on-chip job | 14,836 | 8,436 for one read error in `fault_cost`; 4,715 for a DECERR on a late source burst of a one-tile job; 4,952 for a DECERR on R and 11,680 for a forced lane result in `fault_soak` seed 1; 14,166, 11,781 and 13,084 for a lockstep restore in tile 4 of an 8-tile batch (seeds 1 to 3, 11,781 measured before the restore kept the twiddle table) | `make test` (`fault_cost`, `fault_soak` seed 1), `make regress` (`rollback_cost_late_read`, `lockstep_cost_batch`) |
 | Cycles added by one detected error, decomposed job | 14,836 | 9,674 (S2 staging), 13,226 (S2 tbuf) and 12,342 (T0 tbuf) on this tree, where both tbuf cases end with two retries instead of one; 6,984 (S1 cbuf) and 9,463 (S3 cbuf) measured before this round's changes; 7,959 (a lockstep restore late in an S2 drain), 3,914 (S1) and 5,949 (S3) | `make regress` (`fault_cost_ntt_pass`, `fault_cost_transpose`, `xpose_replay_overrun`, `xpose_s2_lockstep_reread`, `lockstep_cost_pass`) |
 | Residue check coverage of stuck-at faults, 64-bit lane | 99 % | 100.00 % of the full list of 289,468 faults (222,964 classes, 2,048 patterns, both primes), no miss, 43 minutes on two processes | `make fault-grade JOBS=2 FAULT_STOP=2580` (did not stop) |
 | Line and branch coverage of the RTL | 90 % | 95.2 % of lines and 91.7 % of branches on a tree two rounds of RTL changes old (not run again since), with `decomp_smoke` beside seven short tests; outside `make ci` (about 14 minutes on two cores) | `make coverage` |
