@@ -139,7 +139,7 @@ are named only in [tools/](tools/README.rst), which also gives their versions.
 | Array time of one 2^14-point tile | 7,168 cycles | stages run at 512 cycles each, 16,894 cycles from doorbell to record for a lone tile | `make test` (`unit agen`, `perf_tile`) |
 | Eight 2^14-point forward NTTs, latency 200, 10 % backpressure | 63,078 cycles | 68,372 cycles (missed): 57,344 compute, 3,619 waiting for fill chunks, 4,192 draining the last tile, 1,179 waiting for twiddle entries, 1,500 with the read slot held for a fill or drain | `make test` (`perf_batch8`) |
 | Step 2 read efficiency, 2^16 forward, latency 200, 10 % backpressure | 85 % | 89.8 % (4,090 KB in 36,458 cycles) | `make test` (`perf_step2`) |
-| Cycles added by one detected error, on-chip job | 14,836 | 8,436 for one read error in `fault_cost`; 4,715 for a DECERR on a late source burst of a one-tile job; 4,952 for a DECERR on R and 11,680 for a forced lane result in `fault_soak` seed 1; 14,166, 11,781 and 13,084 for a lockstep restore in tile 4 of an 8-tile batch (seeds 1 to 3, 11,781 measured before the restore kept the twiddle table) | `make test` (`fault_cost`, `fault_soak` seed 1), `make regress` (`rollback_cost_late_read`, `lockstep_cost_batch`) |
+| Cycles added by one detected error, on-chip job | 14,836 | 8,436 for one read error in `fault_cost`; 4,715 for a DECERR on a late source burst of a one-tile job; 4,952 for a DECERR on R and 11,680 for a forced lane result in `fault_soak` seed 1; 14,166, 9,493 and 13,084 for a lockstep restore in tile 4 of an 8-tile batch (seeds 1 to 3) | `make test` (`fault_cost`, `fault_soak` seed 1), `make regress` (`rollback_cost_late_read`, `lockstep_cost_batch`) |
 | Cycles added by one detected error, decomposed job | 14,836 | 9,674 (S2 staging), 13,226 (S2 tbuf) and 12,342 (T0 tbuf) on this tree, where both tbuf cases end with two retries instead of one; 6,984 (S1 cbuf) and 9,463 (S3 cbuf) measured before this round's changes; 7,959 (a lockstep restore late in an S2 drain), 3,914 (S1) and 5,949 (S3) | `make regress` (`fault_cost_ntt_pass`, `fault_cost_transpose`, `xpose_replay_overrun`, `xpose_s2_lockstep_reread`, `lockstep_cost_pass`) |
 | Residue check coverage of stuck-at faults, 64-bit lane | 99 % | 100.00 % of the full list of 289,468 faults (222,964 classes, 2,048 patterns, both primes), no miss, 43 minutes on two processes | `make fault-grade JOBS=2 FAULT_STOP=2580` (did not stop) |
 | Line and branch coverage of the RTL | 90 % | 95.2 % of lines and 91.7 % of branches on a tree two rounds of RTL changes old (not run again since), with `decomp_smoke` beside seven short tests; outside `make ci` (about 14 minutes on two cores) | `make coverage` |
