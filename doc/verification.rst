@@ -683,7 +683,7 @@ built, with the results given there.
        on-chip jobs of ``fault_soak`` seed 1 and keeps the T0 address flip of
        ``lockstep_addr_pass``.
    * - ``lockstep_keep_drain`` 1 and 2
-     - 112 s and 117 s of processor time, which the test step's share does
+     - 96 s and 90 s of processor time, which the test step's share does
        not leave. No test of the CI list is known to keep a computed row
        tile.
    * - ``lockstep_soft_reset_owed``

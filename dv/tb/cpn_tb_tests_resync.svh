@@ -237,9 +237,10 @@
     env.finish();
   endtask
 
-  // Two tiles of four 2^12-point rows. The primary's sequencer state is upset
-  // early in tile 0's drain, so the restore must keep tile 0's computed half
-  // and only drain it again, writing every burst again. With +FLIP=1 two bits
+  // Four tiles of four 2^12-point rows. The primary's sequencer state is upset
+  // early in tile 0's drain, before tile 2 sends a fill into the same half, so
+  // the restore must keep tile 0's computed half and only drain it again,
+  // writing every burst again, and tile 2 must then fill behind that drain. With +FLIP=1 two bits
   // of the first cbuf word read after that are flipped, which the drain must
   // flag: tile 0 is then replayed from its fill, and the record carries
   // LOCKSTEP and ECC_UNCORR with one retry.
@@ -257,7 +258,7 @@
     boot();
     start_log();
     env.traffic(40, 0, 0, 1);
-    d = job(0, 12, 8, 0, 0, 0);
+    d = job(0, 12, 16, 0, 0, 0);
     set_watchdog(2 * env.record_limit(d) + ERROR_CYCLES);
     requests.clear();
     requests.on = 1;
