@@ -684,8 +684,9 @@ built, with the results given there.
        ``lockstep_addr_pass``.
    * - ``lockstep_keep_drain`` 1 and 2
      - 96 s and 90 s of processor time, which the test step's share does
-       not leave. No test of the CI list is known to keep a computed row
-       tile.
+       not leave. In the CI list ``lockstep_mid_drain`` and
+       ``lockstep_w_order`` keep a computed row tile too, with no fault in
+       its half.
    * - ``lockstep_soft_reset_owed``
      - 59 s of processor time, which the test step's share does not leave.
        CI keeps ``lockstep_soft_reset``, whose soft reset also meets a
