@@ -109,6 +109,7 @@ class cpn_tests;
       "lockstep_xpose_flagged": lockstep_xpose_flagged();
       "lockstep_restore_break": lockstep_restore_break();
       "lockstep_record_held_limit": lockstep_record_held_limit();
+      "lockstep_keep_drain": lockstep_keep_drain();
       default: fail($sformatf("no test named '%s'", name));
     endcase
   endtask

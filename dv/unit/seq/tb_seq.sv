@@ -101,6 +101,10 @@ module tb_seq;
   wire [2:0] rb_rd_done_kind = rd_done_kind;
   wire [1:0] rb_rd_done_slot = rd_done_slot;
   wire rb_rd_done_err = rd_done_err;
+  wire rb_fill_cmd_valid = rd_cmd_valid & rd_cmd_ready & (rd_cmd_kind == 3'd0);
+  wire [1:0] rb_fill_cmd_slot = rd_cmd_slot;
+  wire rb_drain_cmd_valid = wr_cmd_valid & wr_cmd_ready;
+  wire [1:0] rb_drain_cmd_slot = wr_cmd_slot;
 
   `include "tb_rb.svh"
 

@@ -95,6 +95,10 @@ module tb_seq_pass;
   wire [2:0] rb_rd_done_kind = 3'd0;
   wire [1:0] rb_rd_done_slot = 2'd0;
   wire rb_rd_done_err = 1'b0;
+  wire rb_fill_cmd_valid = 1'b0;
+  wire [1:0] rb_fill_cmd_slot = 2'd0;
+  wire rb_drain_cmd_valid = wr_cmd_valid & wr_cmd_ready;
+  wire [1:0] rb_drain_cmd_slot = wr_cmd_slot;
 
   `include "tb_rb.svh"
 
