@@ -140,8 +140,11 @@ tile grid, and S2 of an odd L walks only the n2 / 128 tile columns that exist.
 Staging uses the fill path: the block write into cbuf with step tag
 ``STAGING``, and the fill multiply for the T0 coset or N^-1 factor and the S2
 factor. The T3 inverse coset factor is applied by the drain multiply after the
-transpose, with factors in destination order. tbuf holds no table after a
-transpose pass, so S1 and S3 load theirs again.
+transpose, with factors in destination order. The drain multiply writes
+the factors of a burst into that burst's factor store as they arrive, eight
+beats (half a burst) at a time, and a new burst reads its factors from the
+store in the same way as a reissue. tbuf holds no table after a transpose
+pass, so S1 and S3 load theirs again.
 
 Pass sequencer
 ~~~~~~~~~~~~~~

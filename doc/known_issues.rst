@@ -124,8 +124,12 @@ Missed targets
        layout estimate, and -51 ps on the tree before its compute issue
        moved a cycle earlier, from the ``hold`` and ``flush`` inputs to the
        cbuf read and transpose move outputs), ``cpn_rd`` (-347 ps before
-       repair, -29 ps by the layout estimate) and ``cpn_wr`` (-52 ps before
-       repair, the layout estimate meets with 12 ps). ``cpn_tbuf`` meets with
+       repair, -29 ps by the layout estimate) and ``cpn_wr`` (-116 ps before
+       repair in ``cpn_wr_addr``, -39 ps by the layout estimate on the path
+       from the input ``cw_req_valid`` straight to the output
+       ``ls_record_take``, which the unit constraints leave no time; the
+       tree before the drain multiply wrote its factors into the store gave
+       -288 ps and -41 ps). ``cpn_tbuf`` meets with
        0.4 ps before repair and 3 ps by the layout estimate. ``cpn_chk`` meets
        with 86 ps before repair and 1 ps by the layout estimate, where it
        missed by 256 ps. The worst ``cpn_rd`` paths run from the pass
@@ -266,11 +270,11 @@ Weaknesses
   Liberty areas), but it was not taken in, because the models of those
   macros come as SystemVerilog files that the lint and elaboration steps do
   not read yet.
-- The drain multiply of ``cpn_wr_mul`` gathers the 16 factor beats of a
-  burst in ``fct_q``, a register of 8,192 flops, before it writes them to its
-  factor store. That is over the 4,096 bits that any flop store may hold.
-  It was found by reading the RTL, and the synthesis summary of ``cpn_wr``
-  was not run again to see how it reports this register.
+- The synthesis summary of ``cpn_wr`` still lists three register variables
+  over 4,096 bits. They are pipeline registers of the 16-lane datapath, not
+  stores: the gathered cbuf row ``u_gather.row_data`` (8,192 flops) and the
+  coded halves ``u_buf.upper_q`` and ``u_buf.pe_data_q`` (4,608 each) on their
+  way into the burst buffers.
 - A double-bit word in a write burst buffer still goes out to memory. Its
   tile is flagged and drained again on replay, so memory holds the wrong
   word until then.
@@ -298,7 +302,12 @@ Weaknesses
   (``xpose_t3_inverse_coset_order`` seed 1). The drain multiply takes the
   factor rows in order, and we think the cause is that the memory model
   interleaves the beats of every open read, so the last 1 KB row of a 4 KB
-  read lands long after its first.
+  read lands long after its first. On the present tree T3 takes 29,955
+  and 55,477 cycles at the ports. Writing the factors into the store as they
+  arrive, which lets the factors of up to four bursts be taken ahead of the
+  multiply, saved 123 and 593 cycles of that pass. A burst that waits for
+  its factors now asks for the lanes four cycles after its last factor beat
+  is taken instead of one.
 - From a mismatch until the restore, ``cpn_rb`` takes no verdict and no
   software error. A bad input, table entry or held constant reported in that
   time is found again only because the replay reads it again. A transpose

@@ -542,10 +542,10 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        read engine and in the burst buffers and factor store of the write
        engine. A one-bit flip must be corrected, counted once and flagged
        ECC_CORR, and a two-bit flip must be replayed once with one ECC_UNCORR
-       error record and no response error. The factor store is read only by
-       a reissue, so its job also gets one SLVERR on B and the store word that
-       the reissue reads is flipped just before the read, which adds the
-       reissue's retry, BRESP flag and record. Every job ends OK and exact.
+       error record and no response error. In the factor store job the
+       first store word that a multiply burst reads is flipped just before the
+       read, and one SLVERR on B adds a reissue that reads the store again,
+       with its retry, BRESP flag and record. Every job ends OK and exact.
    * - ``fault_held_const``
      - One bit of one held constant flipped during a job, by ``+CONST``: a
        lane's held p (seed 1), mu (seed 2) or k (seed 3) once the lanes
@@ -960,12 +960,13 @@ replaced ones that restated the RTL:
   ``a_drain_wait``, ``a_drain_free``, ``a_write_free``, ``a_write_one`` and
   ``a_queue_first_free``, which were written with the unit's own schedule
   terms.
-- ``a_factor_staged`` of ``cpn_wr_mul_sva`` stages the beats taken at the
-  factor port itself, drops them at a discard and frees them when a new
-  burst's second half issues. Each new burst outside a discard must find
-  sixteen beats and carry exactly them as its B operands. It replaced
-  ``new_burst_staged`` and ``discard_empty``, which restated the staging
-  count.
+- ``a_factor_staged`` of ``cpn_wr_mul_sva`` keeps the beats taken at the
+  factor port itself, drops them at a discard and moves past sixteen of them
+  when a new burst's second half issues. Each new burst outside a discard
+  must find sixteen beats and carry exactly the next sixteen as its B
+  operands. ``a_store_order`` checks that a new burst issues from the
+  oldest store allocated to a new burst. They replaced ``new_burst_staged``
+  and ``discard_empty``, which restated the staging count.
 - ``a_req_match`` of ``cpn_ls_req_sva`` compares every AR and AW let out at
   an AXI port, in its first cycle there, with the request the shadow made in
   the cycle before. It replaced the check of ``cpn_ls_sva`` that restated

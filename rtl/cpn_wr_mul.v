@@ -1,4 +1,4 @@
-// Drain multiply: factor staging, PE issue per burst and factor stores kept for reissues.
+// Drain multiply: factor staging, PE issue per burst and the factor store of every burst.
 module cpn_wr_mul #(
     parameter integer WORD_W     = 256,
     parameter integer STORE_BITS = 2
@@ -57,7 +57,6 @@ module cpn_wr_mul #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer STORES = 1 << STORE_BITS;
-  localparam integer ROW_W = 32 * WORD_W;
   localparam integer HALF_W = 16 * WORD_W;
   localparam integer BEAT_W = 2 * WORD_W;
   localparam integer CODE_W = WORD_W + 32;
@@ -66,11 +65,28 @@ module cpn_wr_mul #(
   integer i;
 
   // FACTOR STAGING
-  reg [ROW_W-1:0] fct_q;
-  reg [4:0] fct_count;
+  // Beats are staged a half of a burst at a time and each half is written to the store of its
+  // burst, so a new burst reads its factors from the store like a reissue. Stores are filled
+  // in the order their new bursts were allocated, which is the order the factors come in.
+  reg [HALF_W-1:0] fct_stage;
+  reg [3:0] fct_count;  // beat of the burst being staged
+  reg fct_row;  // a half staged and not yet written
+  reg fct_row_upper;
+  reg [STORE_BITS-1:0] fct_row_store;
+  reg [STORE_BITS-1:0] fq_store[0:3];  // stores of new bursts, in order
+  reg [2:0] fq_tail;
+  reg [2:0] fq_take;  // burst whose beats are being taken
+  reg [2:0] fq_done;  // first burst without both halves stored
+  reg fq_lower_done;  // lower half of that burst stored
+  reg [2:0] fq_head;  // burst at the processing pointer
   reg dm_second;
   wire fetched;  // lower half held, upper half out of the decoders this cycle
   wire dm_take = dm_req & dm_grant;
+  wire st_read;
+  reg st_read_q;
+  wire fct_row_write = fct_row & ~st_read_q;
+  wire fct_take;
+  wire new_done;
 
   // While discard is high, factor beats are taken and dropped and the staging stays empty,
   // so no factor of a dropped run is left for a later burst. A new multiply burst then
@@ -82,29 +98,68 @@ module cpn_wr_mul #(
     else discard_q <= discard;
   end
 
-  assign fct_ready = discard_q | (fct_count != 5'd16);
-  wire st_ready;
-  assign dm_req = proc_valid & fetched &
-      (proc_reissue ? st_ready : (discard_q | (fct_count == 5'd16)));
-  assign proc_done = dm_take & dm_second;
+  // A beat for the first slot may come in the cycle its staged half is written.
+  assign fct_ready = discard_q | ((fq_take != fq_tail) & (~fct_row | fct_row_write));
+  assign fct_take  = fct_valid & fct_ready & ~discard_q;
+  assign new_done  = proc_done & ~proc_reissue;
+  wire [2:0] fq_head_next = fq_head + {2'd0, new_done};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fct_count <= 5'd0;
+      fct_count <= 4'd0;
+      fct_row <= 1'b0;
+      fct_row_upper <= 1'b0;
+      fct_row_store <= {STORE_BITS{1'b0}};
+      for (i = 0; i < 4; i = i + 1) fq_store[i] <= {STORE_BITS{1'b0}};
+      fq_tail <= 3'd0;
+      fq_take <= 3'd0;
+      fq_done <= 3'd0;
+      fq_lower_done <= 1'b0;
+      fq_head <= 3'd0;
       dm_second <= 1'b0;
     end else begin
-      if (fct_valid && fct_ready) fct_count <= fct_count + 5'd1;
+      if (alloc_take) begin
+        fq_store[fq_tail[1:0]] <= alloc_store;
+        fq_tail <= fq_tail + 3'd1;
+      end
       if (dm_take) dm_second <= ~dm_second;
-      if (proc_done && !proc_reissue) fct_count <= 5'd0;
-      if (discard_q) fct_count <= 5'd0;
+      fq_head <= fq_head_next;
+
+      if (fct_row_write) begin
+        fct_row <= 1'b0;
+        fq_lower_done <= ~fct_row_upper;
+        if (fct_row_upper) fq_done <= fq_done + 3'd1;
+      end
+      if (fct_take) begin
+        fct_count <= fct_count + 4'd1;
+        if (fct_count[2:0] == 3'd7) begin
+          fct_row <= 1'b1;
+          fct_row_upper <= fct_count[3];
+          fct_row_store <= fq_store[fq_take[1:0]];
+        end
+        if (fct_count == 4'd15) fq_take <= fq_take + 3'd1;
+      end
+
+      if (discard_q) begin
+        fct_count <= 4'd0;
+        fct_row <= 1'b0;
+        fq_take <= fq_head_next;
+        fq_done <= fq_head_next;
+        fq_lower_done <= 1'b0;
+      end
     end
   end
 
   always @(posedge clk) begin
-    for (i = 0; i < 16; i = i + 1)
-    if (fct_valid && fct_ready && !discard_q && fct_count[3:0] == i[3:0])
-      fct_q[i*BEAT_W+:BEAT_W] <= fct_data;
+    for (i = 0; i < 8; i = i + 1)
+    if (fct_take && fct_count[2:0] == i[2:0]) fct_stage[i*BEAT_W+:BEAT_W] <= fct_data;
   end
+
+  // A new burst reads a half once it is stored. No new burst is read while writes are
+  // discarded, and one that was being read starts again from its lower half.
+  wire              head_upper_stored = fq_done != fq_head;
+  wire              head_lower_stored = head_upper_stored | fq_lower_done;
+  wire              new_flush = discard_q & ~proc_reissue;
 
   // OPERAND READS
   // The buffer is read until the lower half lands in proc_low, then the upper half is read
@@ -148,12 +203,14 @@ module cpn_wr_mul #(
   assign proc_half = proc_low_valid;
   assign fetched   = proc_data_valid & proc_data_upper;
 
+  wire st_ready;
+  assign dm_req = proc_valid & fetched & (st_ready | new_flush);
+  assign proc_done = dm_take & dm_second;
+
   // FACTOR STORES
   // A store counts the segments of its burst still waiting for a final B response.
   reg [1:0] st_refs[0:STORES-1];
   reg [STORES-1:0] st_free;
-  wire [HALF_W-1:0] fct_half = discard_q ? {HALF_W{1'b0}} :
-      dm_second ? fct_q[ROW_W-1:HALF_W] : fct_q[HALF_W-1:0];
 
   always @(*) begin
     alloc_store = {STORE_BITS{1'b0}};
@@ -166,7 +223,7 @@ module cpn_wr_mul #(
   assign alloc_ok = |st_free;
   // Staged factors count as work, so that factor rows left behind by a drain that was never
   // written keep the engine from reporting idle.
-  assign busy = ~(&st_free) | (fct_count != 5'd0);
+  assign busy = ~(&st_free) | (fct_count != 4'd0) | fct_row;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -182,31 +239,24 @@ module cpn_wr_mul #(
   end
 
   // STORE ACCESS
-  // The store pins take no grant, to meet timing. Factors of a new burst go in a cycle after
-  // each half issues, while fct_q still holds them. A reissue reads the lower half until it
-  // lands in st_low, then reads the upper half every cycle until both halves have issued.
-  reg                   st_write;
-  reg                   st_write_half;
-  reg  [STORE_BITS-1:0] st_write_store;
-  reg                   st_read_q;
-  reg                   st_read_upper_q;
-  reg                   st_data_valid;
-  reg                   st_data_upper;
-  reg                   st_low_valid;
-  reg                   st_low_corr;
-  reg                   st_low_uncorr;
-  reg  [    HALF_W-1:0] st_low;
-  wire [    HALF_W-1:0] st_data;
-  wire                  st_corr;
-  wire                  st_uncorr;
-  wire                  st_read = proc_valid & proc_reissue & ~st_write;
-  wire                  st_low_land = st_data_valid & ~st_data_upper;
+  // The store pins take no grant, to meet timing. A staged half is written in a cycle after
+  // no read, which keeps the address select on two flops, and a run of reads is never cut.
+  // A burst reads the lower half until it lands in st_low, then reads the upper half every
+  // cycle until both halves have issued.
+  reg               st_read_upper_q;
+  reg               st_data_valid;
+  reg               st_data_upper;
+  reg               st_low_valid;
+  reg               st_low_corr;
+  reg               st_low_uncorr;
+  reg  [HALF_W-1:0] st_low;
+  wire [HALF_W-1:0] st_data;
+  wire              st_corr;
+  wire              st_uncorr;
+  wire              st_low_land = st_data_valid & ~st_data_upper;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      st_write        <= 1'b0;
-      st_write_half   <= 1'b0;
-      st_write_store  <= {STORE_BITS{1'b0}};
       st_read_q       <= 1'b0;
       st_read_upper_q <= 1'b0;
       st_data_valid   <= 1'b0;
@@ -215,14 +265,11 @@ module cpn_wr_mul #(
       st_low_corr     <= 1'b0;
       st_low_uncorr   <= 1'b0;
     end else begin
-      st_write        <= dm_take & ~proc_reissue;
-      st_write_half   <= dm_second;
-      st_write_store  <= proc_store;
       st_read_q       <= st_read & ~proc_done;
       st_read_upper_q <= st_low_valid;
-      st_data_valid   <= st_read_q & ~proc_done;
+      st_data_valid   <= st_read_q & ~proc_done & ~new_flush;
       st_data_upper   <= st_read_upper_q;
-      if (proc_done) st_low_valid <= 1'b0;
+      if (proc_done || new_flush) st_low_valid <= 1'b0;
       else if (st_low_land) st_low_valid <= 1'b1;
       if (st_low_land) st_low_corr <= st_corr;
       if (st_low_land) st_low_uncorr <= st_uncorr;
@@ -233,10 +280,11 @@ module cpn_wr_mul #(
     if (st_low_land) st_low <= st_data;
   end
 
+  assign st_read = proc_valid & ~fct_row_write &
+      (proc_reissue | (~discard_q & (st_low_valid ? head_upper_stored : head_lower_stored)));
   assign st_ready = st_data_valid & st_data_upper;
 
   // STORE CODES
-  wire [HALF_W-1:0] st_wdata = st_write_half ? fct_q[ROW_W-1:HALF_W] : fct_q[HALF_W-1:0];
   wire [HALF_CODE_W-1:0] st_wcode;
   wire [HALF_CODE_W-1:0] st_rcode;
   wire [15:0] st_element_uncorr;
@@ -248,9 +296,9 @@ module cpn_wr_mul #(
       localparam [13:0] POS = element;
 
       cpn_ecc_enc u_enc (
-          .data(st_wdata[WORD_W*element+:WORD_W]),
+          .data(fct_stage[WORD_W*element+:WORD_W]),
           .tile(1'b0),
-          .half(st_write_half),
+          .half(fct_row_upper),
           .pos (POS),
           .step(5'd0),
           .code(st_wcode[CODE_W*element+:CODE_W])
@@ -278,9 +326,9 @@ module cpn_wr_mul #(
       .WIDTH(HALF_CODE_W)
   ) u_store (
       .clk  (clk),
-      .en   (st_write | st_read),
-      .we   (st_write),
-      .addr (st_write ? {st_write_store, st_write_half} : {proc_store, st_low_valid}),
+      .en   (fct_row_write | st_read),
+      .we   (fct_row_write),
+      .addr (fct_row_write ? {fct_row_store, fct_row_upper} : {proc_store, st_low_valid}),
       .wdata(st_wcode),
       .rdata(st_rcode)
   );
@@ -288,12 +336,12 @@ module cpn_wr_mul #(
   // PE ISSUE
   assign dm_lane_en = 16'hFFFF;
   assign drain_a = dm_second ? proc_data : proc_low;
-  assign drain_b = proc_reissue ? (dm_second ? st_data : st_low) : fct_half;
+  assign drain_b = new_flush ? {HALF_W{1'b0}} : dm_second ? st_data : st_low;
   // Both are judged as the half issues, once a half however often it was read.
-  assign proc_bad = dm_take & (dm_second ? proc_uncorr | (proc_reissue & st_uncorr) :
-      proc_low_uncorr | (proc_reissue & st_low_uncorr));
+  assign proc_bad = dm_take & (dm_second ? proc_uncorr | (~new_flush & st_uncorr) :
+      proc_low_uncorr | (~new_flush & st_low_uncorr));
   assign proc_fixed = {
-    dm_take & proc_reissue & (dm_second ? st_corr : st_low_corr),
+    dm_take & ~new_flush & (dm_second ? st_corr : st_low_corr),
     dm_take & (dm_second ? proc_corr : proc_low_corr)
   };
 

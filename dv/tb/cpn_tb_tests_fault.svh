@@ -1163,9 +1163,9 @@
     end
   endtask
 
-  // The factor store is read only when a drain burst is written again after
-  // an error response, so one B of the job is answered SLVERR and the store
-  // word that the reissue reads first is flipped just before that read.
+  // Every multiply burst reads its factors from the factor store, and the
+  // first word read after arming is flipped just before that read. One B of
+  // the job is answered SLVERR, so that a reissue reads the store as well.
   task reissue_flip(cpn_job record, string unit, bit pair, output bit armed);
     longint unsigned limit;
     int bursts;

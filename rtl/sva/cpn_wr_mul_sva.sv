@@ -5,7 +5,10 @@ module cpn_wr_mul_sva #(
 ) (
     input logic                       clk,
     input logic                       rst_n,
-    input logic [                4:0] fct_count,
+    input logic [                2:0] fq_tail,
+    input logic [                2:0] fq_take,
+    input logic [                2:0] fq_done,
+    input logic [                2:0] fq_head,
     input logic                       discard,
     input logic                       fct_valid,
     input logic                       fct_ready,
@@ -18,6 +21,7 @@ module cpn_wr_mul_sva #(
     input logic [     STORE_BITS-1:0] proc_store,
     input logic                       alloc_take,
     input logic                       alloc_ok,
+    input logic [     STORE_BITS-1:0] alloc_store,
     input logic [(1<<STORE_BITS)-1:0] st_free,
     input logic                       release0,
     input logic [     STORE_BITS-1:0] release_store0,
@@ -28,52 +32,78 @@ module cpn_wr_mul_sva #(
   localparam int BEAT_W = 2 * WORD_W;
 
   // STAGING
+  // Every queued burst holds a buffer, and bursts are taken, stored and issued in order.
+  wire [2:0] queued = fq_tail - fq_head;
+  wire [2:0] taking = fq_take - fq_head;
+  wire [2:0] stored = fq_done - fq_head;
   staging_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) fct_count <= 5'd16);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queued <= 3'd4 && taking <= queued && stored <= taking);
   halves_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       dm_req && dm_grant && !dm_second |=> dm_req && dm_second);
 
   // FACTOR MODEL
-  // The checker stages the beats taken at the factor port itself. Discard
+  // The checker keeps the beats taken at the factor port itself. Discard
   // acts a cycle after the port: beats taken then are dropped, and so is
-  // every beat staged before. A new burst takes the sixteen beats staged,
-  // eight a half, and its second half frees them. A new burst issued while
-  // writes are discarded carries no factors and is not compared.
+  // every beat kept before. A new burst takes the next sixteen beats, eight
+  // a half, and its second half moves past them. A new burst issued while
+  // writes are discarded carries no factors and is not compared. The stores
+  // of new bursts are kept in allocation order, and a new burst must issue
+  // from the oldest.
+  localparam int MODEL_BEATS = 64;
   logic discard_late;
-  logic [BEAT_W-1:0] model_beat[16];
-  int model_count;
+  logic [BEAT_W-1:0] model_beat[MODEL_BEATS];
+  int model_in;
+  int model_out;
   logic model_second;
   logic [16*WORD_W-1:0] model_half;
+  logic [STORE_BITS-1:0] model_store[$];
   wire fct_take = fct_valid && fct_ready;
   wire burst_take = dm_req && dm_grant;
   wire new_take = burst_take && !proc_reissue;
 
   always_comb begin
     for (int beat = 0; beat < 8; beat++)
-    model_half[beat*BEAT_W+:BEAT_W] = model_beat[8*int'(model_second)+beat];
+    model_half[beat*BEAT_W+:BEAT_W] = model_beat[(model_out+8*int'(model_second)+beat)%MODEL_BEATS];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       discard_late <= 1'b0;
-      model_count  <= 0;
+      model_in     <= 0;
+      model_out    <= 0;
       model_second <= 1'b0;
+      model_store.delete();
     end else begin
       discard_late <= discard;
       if (burst_take) model_second <= !model_second;
-      if (fct_take && model_count < 16) begin
-        model_beat[model_count] <= fct_data;
-        model_count <= model_count + 1;
+      if (fct_take && !discard_late) begin
+        model_beat[model_in%MODEL_BEATS] <= fct_data;
+        model_in <= model_in + 1;
       end
-      if (new_take && model_second || discard_late) model_count <= 0;
+      if (new_take && model_second) begin
+        model_out <= model_out + 16;
+        if (model_store.size() != 0) void'(model_store.pop_front());
+      end
+      if (discard_late) begin
+        model_in  <= 0;
+        model_out <= 0;
+      end
+      if (alloc_take) model_store.push_back(alloc_store);
     end
   end
 
+  factors_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) model_in - model_out <= MODEL_BEATS);
   a_factor_staged :
   assert property (@(posedge clk) disable iff (!rst_n)
-      new_take && !discard_late |-> model_count == 16 && drain_b == model_half)
+      new_take && !discard_late |-> model_in - model_out >= 16 && drain_b == model_half)
   else $error("multiply burst issued without the sixteen factor beats taken for it");
+  a_store_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      new_take |-> model_store.size() != 0 && proc_store == model_store[0])
+  else $error("new multiply burst issued from a store other than the oldest allocated");
 
   // STORES
   alloc_from_free :
@@ -93,7 +123,10 @@ bind cpn_wr_mul cpn_wr_mul_sva #(
 ) u_cpn_wr_mul_sva (
     .clk(clk),
     .rst_n(rst_n),
-    .fct_count(fct_count),
+    .fq_tail(fq_tail),
+    .fq_take(fq_take),
+    .fq_done(fq_done),
+    .fq_head(fq_head),
     .discard(discard),
     .fct_valid(fct_valid),
     .fct_ready(fct_ready),
@@ -106,6 +139,7 @@ bind cpn_wr_mul cpn_wr_mul_sva #(
     .proc_store(proc_store),
     .alloc_take(alloc_take),
     .alloc_ok(alloc_ok),
+    .alloc_store(alloc_store),
     .st_free(st_free),
     .release0(release0),
     .release_store0(release_store0),

@@ -132,8 +132,8 @@ are named only in [tools/](tools/README.rst), which also gives their versions.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | One 256-bit lane, ASAP7 slow corner | 533 MHz (1,876 ps) | met with 7 ps to spare by the synthesis estimate, 412,134 cells (measured before the held constant checks were added) | `make synth-lane` |
-| Each unit, ASAP7 slow corner, unit constraints | 533 MHz (1,876 ps) | met by the layout estimate: `cpn_ls` (2 ps to spare with the shadow of the AXI issue paths; -271 ps before repair), `cpn_wr` (12 ps; -52 ps before repair), `cpn_tbuf` (3 ps; 0.4 ps before repair), `cpn_cbuf` (21 ps; 140 ps before repair), `cpn_reg` (30 ps; 10 ps before repair), `cpn_chk` (1 ps; 86 ps before repair), `cpn_seq` (30 ps; -94 ps before repair), the lane-free part of `cpn_pe` (386 ps); missed: `cpn_pe_lane` -240 ps, `cpn_agen` -68 ps by the layout estimate, `cpn_rd` -29 ps by the layout estimate (-347 ps before repair) | `make synth-unit-<unit>` (one unit each), `make synth` |
-| Flop arrays over 4,096 bits | none | none reported in `cpn_rd`, `cpn_wr` and `cpn_chk`; reading the RTL found the 8,192-flop factor gather register of the write engine's drain multiply (listed in the known issues) | `make synth-unit-<unit>` |
+| Each unit, ASAP7 slow corner, unit constraints | 533 MHz (1,876 ps) | met by the layout estimate: `cpn_ls` (2 ps to spare with the shadow of the AXI issue paths; -271 ps before repair), `cpn_tbuf` (3 ps; 0.4 ps before repair), `cpn_cbuf` (21 ps; 140 ps before repair), `cpn_reg` (30 ps; 10 ps before repair), `cpn_chk` (1 ps; 86 ps before repair), `cpn_seq` (30 ps; -94 ps before repair), the lane-free part of `cpn_pe` (386 ps); missed: `cpn_pe_lane` -240 ps, `cpn_agen` -68 ps by the layout estimate, `cpn_rd` -29 ps by the layout estimate (-347 ps before repair), `cpn_wr` -39 ps by the layout estimate (-116 ps before repair) on the path from `cw_req_valid` straight to the port `ls_record_take` | `make synth-unit-<unit>` (one unit each), `make synth` |
+| Flop arrays over 4,096 bits | none | none reported in `cpn_rd` and `cpn_chk`; `cpn_wr` reports three pipeline registers of its datapath (listed in the known issues) | `make synth-unit-<unit>` |
 | Array time of one 2^14-point tile | 7,168 cycles | stages run at 512 cycles each, 16,894 cycles from doorbell to record for a lone tile | `make test` (`unit agen`, `perf_tile`) |
 | Eight 2^14-point forward NTTs, latency 200, 10 % backpressure | 63,078 cycles | 68,372 cycles (missed): 57,344 compute, 3,619 waiting for fill chunks, 4,192 draining the last tile, 1,179 waiting for twiddle entries, 1,500 with the read slot held for a fill or drain | `make test` (`perf_batch8`) |
 | Step 2 read efficiency, 2^16 forward, latency 200, 10 % backpressure | 85 % | 89.8 % (4,090 KB in 36,458 cycles) | `make test` (`perf_step2`) |
