@@ -964,7 +964,7 @@ replaced ones that restated the RTL:
   factor port itself, drops them at a discard and moves past sixteen of them
   when a new burst's second half issues. Each new burst outside a discard
   must find sixteen beats and carry exactly the next sixteen as its B
-  operands. ``a_store_order`` checks that a new burst issues from the
+  operands, except in a half whose store read was uncorrectable. ``a_store_order`` checks that a new burst issues from the
   oldest store allocated to a new burst. They replaced ``new_burst_staged``
   and ``discard_empty``, which restated the staging count.
 - ``a_req_match`` of ``cpn_ls_req_sva`` compares every AR and AW let out at

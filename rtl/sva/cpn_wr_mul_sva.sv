@@ -17,6 +17,8 @@ module cpn_wr_mul_sva #(
     input logic                       dm_grant,
     input logic                       dm_second,
     input logic [      16*WORD_W-1:0] drain_b,
+    input logic                       st_uncorr,
+    input logic                       st_low_uncorr,
     input logic                       proc_reissue,
     input logic [     STORE_BITS-1:0] proc_store,
     input logic                       alloc_take,
@@ -48,9 +50,10 @@ module cpn_wr_mul_sva #(
   // acts a cycle after the port: beats taken then are dropped, and so is
   // every beat kept before. A new burst takes the next sixteen beats, eight
   // a half, and its second half moves past them. A new burst issued while
-  // writes are discarded carries no factors and is not compared. The stores
-  // of new bursts are kept in allocation order, and a new burst must issue
-  // from the oldest.
+  // writes are discarded carries no factors and is not compared, and neither
+  // is a half whose store read was uncorrectable, which the unit reports and
+  // sends out as read. The stores of new bursts are kept in allocation
+  // order, and a new burst must issue from the oldest.
   localparam int MODEL_BEATS = 64;
   logic discard_late;
   logic [BEAT_W-1:0] model_beat[MODEL_BEATS];
@@ -98,7 +101,8 @@ module cpn_wr_mul_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) model_in - model_out <= MODEL_BEATS);
   a_factor_staged :
   assert property (@(posedge clk) disable iff (!rst_n)
-      new_take && !discard_late |-> model_in - model_out >= 16 && drain_b == model_half)
+      new_take && !discard_late |-> model_in - model_out >= 16 &&
+      (drain_b == model_half || (model_second ? st_uncorr : st_low_uncorr)))
   else $error("multiply burst issued without the sixteen factor beats taken for it");
   a_store_order :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -135,6 +139,8 @@ bind cpn_wr_mul cpn_wr_mul_sva #(
     .dm_grant(dm_grant),
     .dm_second(dm_second),
     .drain_b(drain_b),
+    .st_uncorr(st_uncorr),
+    .st_low_uncorr(st_low_uncorr),
     .proc_reissue(proc_reissue),
     .proc_store(proc_store),
     .alloc_take(alloc_take),
