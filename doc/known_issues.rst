@@ -305,9 +305,13 @@ Weaknesses
   read lands long after its first. On the present tree T3 takes 29,955
   and 55,477 cycles at the ports. Writing the factors into the store as they
   arrive, which lets the factors of up to four bursts be taken ahead of the
-  multiply, saved 123 and 593 cycles of that pass. A burst that waits for
-  its factors now asks for the lanes four cycles after its last factor beat
-  is taken instead of one.
+  multiply, saved 123 and 593 cycles of that pass, and 504 in
+  ``xpose_t3_inverse_coset_order`` seed 2 (29,137 cycles). It cost 454 in
+  the 2^16 inverse coset job of ``decomp_random`` seed 1 (58,677 instead of
+  58,223 cycles), which was not looked into. A burst that waits for its
+  factors now asks for the lanes four cycles after its last factor beat is
+  taken instead of one, factor beats are taken only for a burst that holds a
+  buffer, and a staged half waits for a cycle without a store read.
 - From a mismatch until the restore, ``cpn_rb`` takes no verdict and no
   software error. A bad input, table entry or held constant reported in that
   time is found again only because the replay reads it again. A transpose
