@@ -122,8 +122,12 @@ Missed targets
      - no failing path
      - see the README
      - Missed by ``cpn_pe_lane`` (-240 ps at the unit
-       run's effort, ``make synth-lane`` meets) and ``cpn_wr`` (-52 ps before
-       repair, the layout estimate meets with 12 ps). ``cpn_agen`` now meets
+       run's effort, ``make synth-lane`` meets) and ``cpn_wr`` (-116 ps before
+       repair in ``cpn_wr_addr``, -39 ps by the layout estimate on the path
+       from the input ``cw_req_valid`` straight to the output
+       ``ls_record_take``, which the unit constraints leave no time; the
+       tree before the drain multiply wrote its factors into the store gave
+       -288 ps and -41 ps). ``cpn_agen`` now meets
        with 7 ps by the layout estimate and 25 ps before repair, where it
        missed by 59 ps from the ``hold`` and ``flush`` inputs to the cbuf
        read and transpose move outputs. It decides each compute read in the
@@ -305,11 +309,11 @@ Weaknesses
   Liberty areas), but it was not taken in, because the models of those
   macros come as SystemVerilog files that the lint and elaboration steps do
   not read yet.
-- The drain multiply of ``cpn_wr_mul`` gathers the 16 factor beats of a
-  burst in ``fct_q``, a register of 8,192 flops, before it writes them to its
-  factor store. That is over the 4,096 bits that any flop store may hold.
-  It was found by reading the RTL, and the synthesis summary of ``cpn_wr``
-  was not run again to see how it reports this register.
+- The synthesis summary of ``cpn_wr`` still lists three register variables
+  over 4,096 bits. They are pipeline registers of the 16-lane datapath, not
+  stores: the gathered cbuf row ``u_gather.row_data`` (8,192 flops) and the
+  coded halves ``u_buf.upper_q`` and ``u_buf.pe_data_q`` (4,608 each) on their
+  way into the burst buffers.
 - A double-bit word in a write burst buffer still goes out to memory. Its
   tile is flagged and drained again on replay, so memory holds the wrong
   word until then.
@@ -339,7 +343,16 @@ Weaknesses
   (``xpose_t3_inverse_coset_order`` seed 1). The drain multiply takes the
   factor rows in order, and we think the cause is that the memory model
   interleaves the beats of every open read, so the last 1 KB row of a 4 KB
-  read lands long after its first.
+  read lands long after its first. On the present tree T3 takes 29,955
+  and 55,477 cycles at the ports. Writing the factors into the store as they
+  arrive, which lets the factors of up to four bursts be taken ahead of the
+  multiply, saved 123 and 593 cycles of that pass, and 504 in
+  ``xpose_t3_inverse_coset_order`` seed 2 (29,137 cycles). It cost 454 in
+  the 2^16 inverse coset job of ``decomp_random`` seed 1 (58,677 instead of
+  58,223 cycles), which was not looked into. A burst that waits for its
+  factors now asks for the lanes four cycles after its last factor beat is
+  taken instead of one, factor beats are taken only for a burst that holds a
+  buffer, and a staged half waits for a cycle without a store read.
 - From a mismatch until the restore, ``cpn_rb`` takes no verdict and no
   software error. A bad input, table entry or held constant reported in that
   time is found again only because the replay reads it again. A transpose
