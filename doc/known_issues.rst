@@ -25,15 +25,6 @@ Failing tests
        writes, every tile row is read in one burst of 64 beats, but T0, S2
        and T3 write 3,072 bursts of 16 beats. The data is exact.
 
-   * - ``decomp_inverse_coset`` seeds 2 and 4
-     - The burst shape check of the testbench takes every coset factor read
-       of an inverse job for a T3 drain factor read and expects whole 4 KB
-       tile rows. These two seeds ask for bit-reversed output (2^15 and
-       2^16), which has no T3, and S3 reads its drain factors in 1 KB blocks
-       in destination order, so 1,024 and 2,048 bursts are reported out of
-       shape. Only the shape check fails, and the tree before the timing
-       changes of ``cpn_agen`` and ``cpn_rd`` fails in the same way.
-
    * - ``lockstep_record_held_limit`` seeds 3 and 4 (``make regress``)
      - A forward 2 x 2^10 job and an inverse 2 x 2^11 job behind it,
        ``RETRY_LIMIT`` 0, with the B of the first job's record held 3,000

@@ -121,7 +121,8 @@ class cpn_pass_monitor;
   // The chunk a data burst must stay in, by area: a 4 KB tile row for the
   // reads of the transpose passes (T0 source reads, S2 and T3 reads of the odd
   // area, Step 2 factors, T3 drain factors of an inverse coset job), 1 KB for
-  // every write and for S1 and S3 reads (reads of the even area). The
+  // every write and for S1 and S3 reads (reads of the even area, and the drain
+  // factors of a bit-reversed inverse coset job, which has no T3). The
   // specification has every pass write 1 KB bursts. +WRITE_ROWS=1 asks for
   // whole tile rows on the writes of the even area (T0, S2 and T3) instead,
   // which the engine does not build yet. Table reads, forward coset factors,
@@ -165,6 +166,10 @@ class cpn_pass_monitor;
     end
     if (d.coset && d.dir && inside_area(address, d.cst)) begin
       base = d.cst;
+      if (last_pass == S3) begin
+        what = "S3 drain factor read";
+        return 1024;
+      end
       what = "T3 drain factor read";
       return 4096;
     end
