@@ -14,6 +14,7 @@ module formal_commit_gate (
     input logic        job_start,
     input logic        job_resume,
     input logic        hold,
+    input logic        spent,
     input logic        tile_valid,
     input logic [ 1:0] tile_slot,
     input logic [31:0] tile_index,
@@ -56,6 +57,7 @@ module formal_commit_gate (
       .job_start      (job_start),
       .job_resume     (job_resume),
       .hold           (hold),
+      .spent          (spent),
       .job_tag        (16'd0),
       .job_index      (32'd0),
       .tile_valid     (tile_valid),
@@ -119,6 +121,7 @@ module formal_commit_gate (
   logic ckpt_seen;  // a tile committed since the last fresh job start
   logic [3:0] ckpt_next;  // tile after the last commit, low bits
   logic hold_h1;
+  logic spent_h1;
 
   wire [1:0] head_slot = order[head];
   // A lockstep hold takes no verdict and no software error.
@@ -194,6 +197,7 @@ module formal_commit_gate (
       decide_h1      <= 1'b0;
       decide_slot_h1 <= 2'd0;
       hold_h1        <= 1'b0;
+      spent_h1       <= 1'b0;
       for (int s = 0; s < 4; s++) begin
         index[s]   <= 4'd0;
         order[s]   <= 2'd0;
@@ -202,6 +206,7 @@ module formal_commit_gate (
       end
     end else if (job_start) begin
       hold_h1   <= 1'b0;
+      spent_h1  <= 1'b0;
       head      <= 2'd0;
       count     <= 3'd0;
       issued    <= 4'd0;
@@ -212,7 +217,8 @@ module formal_commit_gate (
       head_wait <= 2'd0;
       decide_h1 <= 1'b0;
     end else begin
-      hold_h1 <= hold;
+      hold_h1  <= hold;
+      spent_h1 <= spent;
       if (commit_valid) begin
         head                <= head + 2'd1;
         issued[commit_slot] <= 1'b0;
@@ -292,6 +298,11 @@ module formal_commit_gate (
   // checkpoint moves, so the check skips that cycle.
   a_hold_no_replay :
   assert property (@(posedge clk) !live || !hold_h1 || !replay_valid);
+
+  // A job over its limit of lockstep restores replays no tile, so a bad result
+  // fails it at once.
+  a_spent_no_replay :
+  assert property (@(posedge clk) !live || !spent_h1 || !replay_valid);
   a_ckpt_head :
   assert property (@(posedge clk) !live || commit_valid || count == 3'd0 ||
       (ckpt_valid && ckpt_tile[3:0] == index[head_slot]));
@@ -316,6 +327,8 @@ module formal_commit_gate (
       (ckpt_valid == ckpt_seen && (!ckpt_seen || ckpt_tile[3:0] == ckpt_next)));
   a_sim_hold :
   assert property (@(posedge clk) disable iff (!rst_n || job_start) hold |=> !replay_valid);
+  a_sim_spent :
+  assert property (@(posedge clk) disable iff (!rst_n || job_start) spent |=> !replay_valid);
   a_sim_replay_limit :
   assert property (@(posedge clk) disable iff (!rst_n || job_start)
       replay_valid |-> owed[replay_slot] && replays[replay_slot] < retry_limit);

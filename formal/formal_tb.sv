@@ -597,6 +597,7 @@ module tb_commit_gate;
   logic [ 1:0] wr_retry_slot;
   logic        job_resume;
   logic        hold;
+  logic        spent;
 
   formal_commit_gate u_harness (
       .clk           (clk),
@@ -616,6 +617,7 @@ module tb_commit_gate;
       .wr_retry_slot (wr_retry_slot),
       .job_resume    (job_resume),
       .hold          (hold),
+      .spent         (spent),
       .stage_clean   (4'($urandom))
   );
 
@@ -652,6 +654,7 @@ module tb_commit_gate;
     wr_retry_slot  = 2'd0;
     job_resume     = 1'b0;
     hold           = 1'b0;
+    spent          = 1'b0;
     @(posedge clk);
     for (cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
@@ -662,6 +665,8 @@ module tb_commit_gate;
       // A lockstep hold lasts a few hundred cycles now and then.
       if (hold) hold = ($urandom_range(0, 199) != 0);
       else hold = ($urandom_range(0, 1999) == 0);
+      if (job_start) spent = 1'b0;
+      else if (!spent) spent = ($urandom_range(0, 4999) == 0);
 
       // Issue to a free slot, or now and then issue a window tile again. A slot
       // takes no issue in the cycle of its commit or the next one.

@@ -240,8 +240,7 @@ module formal_ls_resync #(
   a_rs_desc_kept :
   assert property (@(posedge clk) !rst_n || u_resync.desc_q == desc_h);
   a_rs_resync_flag :
-  assert property (@(posedge clk) !rst_n ||
-      !(u_resync.state == RS_QUIESCE || u_resync.state == RS_SETTLE) || u_resync.job_resync_q);
+  assert property (@(posedge clk) !rst_n || !u_resync.job_resync_q || u_resync.count_q != 4'd0);
   a_rs_state_range :
   assert property (@(posedge clk) !rst_n || u_resync.state <= RS_SPENT);
 

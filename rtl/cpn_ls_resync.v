@@ -158,10 +158,13 @@ module cpn_ls_resync #(
             job_resync_q <= 1'b1;
             whole_q <= mismatch_req;
           end else if (mismatch) begin
-            state <= job_open_q ? RS_SPENT : RS_CLEAR;
+            state <= job_open_q ? RS_SPENT : RS_QUIESCE;
           end
         end
 
+        // A mismatch with no job open is quiesced as well, because a record
+        // write or descriptor read may be held at the gate, and the shadow
+        // would never make it again after the clear.
         RS_QUIESCE: begin
           settle_q <= SETTLE[6:0];
           if (lanes_empty) state <= RS_SETTLE;
@@ -222,21 +225,26 @@ module cpn_ls_resync #(
   end
 
   // EARLIER RUNS
-  // The restored job begins with zero counts, so the replays and corrections
-  // of the cleared runs are kept here and added to its record.
+  // The restored job begins with zero counts and flags, so the replays,
+  // corrections and error kinds of the cleared runs are kept here and added
+  // to its record.
   reg [31:0] retries_q;
   reg [31:0] corrected_q;
+  reg [15:0] flags_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       retries_q   <= 32'd0;
       corrected_q <= 32'd0;
+      flags_q     <= 16'd0;
     end else if (eng_clear || take_fresh) begin
       retries_q   <= 32'd0;
       corrected_q <= 32'd0;
+      flags_q     <= 16'd0;
     end else if (state == RS_CLEAR && job_open_q) begin
       retries_q   <= end_retries;
       corrected_q <= end_corrected;
+      flags_q     <= fail_flags;
     end
   end
 
@@ -296,8 +304,8 @@ module cpn_ls_resync #(
     end
   end
 
-  // The restored job clears the window's records and flags, so the resync
-  // keeps its own LOCKSTEP flag and pushes its record between those of cpn_rb.
+  // The restored job clears the window's records, so the resync pushes its
+  // own LOCKSTEP record between those of cpn_rb.
   reg [CPN_ER_W-1:0] record;
   always @* begin
     record = {CPN_ER_W{1'b0}};
@@ -311,7 +319,7 @@ module cpn_ls_resync #(
 
   assign er_valid = rb_er_valid | record_emit;
   assign er_record = rb_er_valid ? rb_er_record : record;
-  assign fail_flags = rb_fail_flags | (job_resync_q ? (16'd1 << CPN_EF_LOCKSTEP) : 16'd0);
+  assign fail_flags = flags_q | rb_fail_flags | (job_resync_q ? (16'd1 << CPN_EF_LOCKSTEP) : 16'd0);
 
   assign busy = active;
   assign absorb = (state == RS_QUIESCE) | (state == RS_SETTLE) | (state == RS_SPENT);

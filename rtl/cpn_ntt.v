@@ -174,6 +174,11 @@ module cpn_ntt (
   wire rs_absorb;
   wire ls_agree;
 
+  // A job over its limit of restores is failed without a resync while the gate
+  // still drops its held writes, so the record writer and cpn_rb see that too.
+  wire rs_spent = rs_absorb & ~rs_busy;
+  wire rs_dropping = rs_busy | rs_absorb;
+
   // RELEASE GATE
   wire rd_m0_arvalid;
   wire rd_m0_arready;
@@ -493,7 +498,7 @@ module cpn_ntt (
       .eng_clear(eng_clear),
       .eng_idle(eng_idle),
       .ls_mismatch(ls_mismatch),
-      .ls_resync(rs_busy),
+      .ls_resync(rs_dropping),
       .retry_limit(retry_limit),
       .ctx_written(ctx_written),
       .df_req_valid(df_req_valid),
@@ -1238,6 +1243,7 @@ module cpn_ntt (
       .job_start(rb_job_start),
       .job_resume(rs_ckpt_keep),
       .hold(rs_ckpt_hold),
+      .spent(rs_spent),
       .job_tag(cfg_tag),
       .job_index(cfg_index),
       .tile_valid(rb_tile_valid),

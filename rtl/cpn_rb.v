@@ -9,6 +9,7 @@ module cpn_rb (
     input wire        job_start,
     input wire        job_resume,  // the job restarts from the checkpoint, which is kept
     input wire        hold,        // lockstep quiesce: no verdict, error or reissue is taken
+    input wire        spent,       // over the limit of lockstep restores, a flagged tile fails
     input wire [15:0] job_tag,
     input wire [31:0] job_index,
     input wire        tile_valid,
@@ -112,7 +113,7 @@ module cpn_rb (
       ~rewinding_q[res_slot] & ~(issue & (tile_slot == res_slot));
   wire res_ok = res_take & res_pass & ~|(res_flags & FAIL_MASK);
   wire res_bad = res_take & ~res_ok;
-  wire can_retry = (tries_q[res_slot] < retry_limit);
+  wire can_retry = (tries_q[res_slot] < retry_limit) & ~spent;
   wire sw_take = sw_err_valid & ~hold & ~failed_q;
   wire do_replay = res_bad & can_retry & ~sw_take;
   wire do_fail_retry = res_bad & ~can_retry & ~sw_take;
@@ -170,7 +171,7 @@ module cpn_rb (
   end
 
   wire early_take = early_any & ~hold & ~rewind_wait & ~failed_q & ~sw_take & ~res_bad;
-  wire early_retry = (tries_q[early_slot] < retry_limit);
+  wire early_retry = (tries_q[early_slot] < retry_limit) & ~spent;
   wire early_replay = early_take & early_retry;
   wire early_fail = early_take & ~early_retry;
   wire [15:0] early_flags = ({15'd0, ecc_q[early_slot]} << CPN_EF_ECC_UNCORR) |

@@ -320,6 +320,7 @@ module cpn_reg (
   // The sequencer takes its copies of the constants at the handoff, and the
   // check bits that go with them are taken on the same edge.
   reg inflight_q;
+  reg end_held_q;  // a sequencer end waits for the record writer
   reg [15:0] run_tag_q;
   reg [31:0] run_index_q;
   reg [17:0] run_par_q;
@@ -416,7 +417,7 @@ module cpn_reg (
       .ring_base(dring_base),
       .ring_mask(dring_mask),
       .ring_tail(dring_tail_q),
-      .job_allow(~inflight_q),
+      .job_allow(~inflight_q & ~end_held_q),
       .ring_head(dring_head),
 
       .holding(fetch_holding),
@@ -467,11 +468,52 @@ module cpn_reg (
   wire cpl_er_valid;
   wire cpl_er_ready;
   wire [127:0] cpl_er_record;
-  wire seq_load = end_valid & cpl_idle & ~resetting_q;
-  wire local_load = fetch_end_valid & cpl_idle & ~resetting_q & ~inflight_q & ~end_valid;
+
+  // An end that finds the writer busy is held here. A job over its limit of
+  // lockstep restores can only be cleared once its end is taken, while the
+  // record before it waits for that clear to be written again.
+  reg [7:0] held_status_q;
+  reg [15:0] held_flags_q;
+  reg [31:0] held_retries_q;
+  reg [31:0] held_corrected_q;
+  reg [31:0] held_fail_tile_q;
+  wire end_hold = end_valid & ~end_held_q & ~cpl_idle & ~resetting_q;
+  wire seq_load = (end_held_q | end_valid) & cpl_idle & ~resetting_q;
+  wire local_load = fetch_end_valid & cpl_idle & ~resetting_q & ~inflight_q & ~end_valid &
+      ~end_held_q;
   wire rec_load = seq_load | local_load;
 
-  assign end_ready = resetting_q | cpl_idle;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_held_q <= 1'b0;
+      held_status_q <= 8'd0;
+      held_flags_q <= 16'd0;
+      held_retries_q <= 32'd0;
+      held_corrected_q <= 32'd0;
+      held_fail_tile_q <= 32'd0;
+    end else if (clear_q || resetting_q) begin
+      end_held_q <= 1'b0;
+    end else begin
+      if (end_hold) begin
+        end_held_q <= 1'b1;
+        held_status_q <= end_status;
+        held_flags_q <= end_flags;
+        held_retries_q <= end_retries;
+        held_corrected_q <= end_corrected;
+        held_fail_tile_q <= end_fail_tile;
+      end else if (cpl_idle) begin
+        end_held_q <= 1'b0;
+      end
+    end
+  end
+
+  wire [ 7:0] seq_status = end_held_q ? held_status_q : end_status;
+  wire [15:0] seq_flags = end_held_q ? held_flags_q : end_flags;
+  wire [31:0] seq_retries = end_held_q ? held_retries_q : end_retries;
+  wire [31:0] seq_corrected = end_held_q ? held_corrected_q : end_corrected;
+  wire [31:0] seq_fail_tile = end_held_q ? held_fail_tile_q : end_fail_tile;
+
+  assign end_ready = resetting_q | ~end_held_q;
   assign fetch_end_ready = local_load;
 
   cpn_reg_cpl u_cpl (
@@ -488,15 +530,15 @@ module cpn_reg (
       .idle(cpl_idle),
       .quiet(cpl_quiet),
       .rec_load(rec_load),
-      .rec_status(seq_load ? end_status : fetch_end_status),
-      .rec_flags(seq_load ? end_flags : fetch_end_flags),
+      .rec_status(seq_load ? seq_status : fetch_end_status),
+      .rec_flags(seq_load ? seq_flags : fetch_end_flags),
       .rec_tag(seq_load ? run_tag_q : fetch_end_tag),
       .rec_index(seq_load ? run_index_q : {16'd0, fetch_end_index}),
-      .rec_retries(seq_load ? end_retries : 32'd0),
-      .rec_corrected(seq_load ? end_corrected : 32'd0),
+      .rec_retries(seq_load ? seq_retries : 32'd0),
+      .rec_corrected(seq_load ? seq_corrected : 32'd0),
       .rec_start(seq_load ? run_start_q : hold_start_q),
       .now(now),
-      .rec_fail_tile(seq_load ? end_fail_tile : 32'd0),
+      .rec_fail_tile(seq_load ? seq_fail_tile : 32'd0),
       .cw_req_valid(cw_req_valid),
       .cw_req_ready(cw_req_ready),
       .cw_req_addr(cw_req_addr),
@@ -566,7 +608,7 @@ module cpn_reg (
 
   // COUNTERS
   // A job runs from its validation until its record has been written.
-  wire job_running = fetch_holding | inflight_q | ~cpl_idle;
+  wire job_running = fetch_holding | inflight_q | end_held_q | ~cpl_idle;
   reg [31:0] jobs_ok_q;
   reg [31:0] jobs_failed_q;
   reg [31:0] ecc_corrected_q;

@@ -13,6 +13,7 @@
       .job_start(rb_job_start),
       .job_resume(1'b0),
       .hold(1'b0),
+      .spent(1'b0),
       .job_tag(rb_job_tag),
       .job_index(rb_job_index),
       .tile_valid(rb_tile_valid),
