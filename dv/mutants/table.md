@@ -38,7 +38,7 @@ At most two rows are waived.
 | M02 | seq | rtl/cpn_seq_stage.v | 267 | `if (final_wb)` | `if (!(final_wb))` | sizes_large | active |
 | M03 | seq | rtl/cpn_seq_tile.v | 106 | `5'd11` | `5'd12` | transforms | active |
 | M04 | seq | rtl/cpn_seq.v | 686 | `16'd0` | `16'd1` | fetch_error | active |
-| M05 | reg | rtl/cpn_reg.v | 659 | `16'd0` | `16'd1` | reg | active |
+| M05 | reg | rtl/cpn_reg.v | 701 | `16'd0` | `16'd1` | reg | active |
 | M06 | reg | rtl/cpn_reg_cpl.v | 251 | `==` | `!=` | reg | active |
 | M07 | rd | rtl/cpn_rd_order.v | 55 | `6'd1` | `6'd2` | axi | active |
 | M08 | rd | rtl/cpn_rd_dlv.v | 315 | `if (beat_end)` | `if (!(beat_end))` | axi | active |
