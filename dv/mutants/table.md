@@ -68,7 +68,7 @@ At most two rows are waived.
 | M37 | cbuf | rtl/cpn_cbuf_xr_pair.v | 44 | `running && half_free[pair_half]` | `running && (half_free[pair_half] \|\| state == PAIR_SECOND)` | xpose | active |
 | M38 | seq | rtl/cpn_seq.v | 852 | `pass_drain_mult;` | `pass_drain_mult & ~pass_xpose;` | seq | active |
 | M39 | seq | rtl/cpn_seq_pass_xpose.v | 124 | `factor_sent & ~(` | `~(` | seq | active |
-| M40 | pe | rtl/cpn_ntt.v | 1199 | `.pe_err_range(pe_err_range)` | `.pe_err_range(16'd0)` | fault_pe_range | active |
+| M40 | pe | rtl/cpn_ntt.v | 1204 | `.pe_err_range(pe_err_range)` | `.pe_err_range(16'd0)` | fault_pe_range | active |
 | M41 | rd | rtl/cpn_rd_dlv.v | 253 | `(fm_take && \|factor_bad)` | `(fm_take && 1'b0)` | fault_held_const:4 | active |
 | M42 | tbuf | rtl/cpn_tbuf.v | 333 | `&& !scrub_here[bank];` | `&& !scrub_here[bank] && !tr_valid;` | smoke | active |
 | M43 | tbuf | rtl/cpn_tbuf.v | 109 | `= drain_held && banks_free;` | `= (drain_held \|\| xr_fire) && banks_free;` | decomp_random | active |
