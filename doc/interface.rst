@@ -705,7 +705,7 @@ Errors and outcomes
    * - Lockstep mismatch
      - Bursts finished, both sequencer copies cleared and restored from the last checkpoint with every uncommitted tile replayed, or restarted from the descriptor for a mismatch in a port request that may have left its port (see below), one LOCKSTEP error record whose ``PASS`` and ``TILE`` name the tile the job resumes at and whose ``RETRY`` counts the restores of the job
    * - Lockstep mismatch after ``RETRY_LIMIT`` restores of the job
-     - RETRY_LIMIT record
+     - RETRY_LIMIT record and a final error record, with no tile replayed
    * - Held constant check failure (p, mu, k, N^-1, or a coset or drain factor row staged in the read engine)
      - CONST_ERROR record, no retry
    * - A tile replayed or reissued more than ``RETRY_LIMIT`` times
@@ -739,7 +739,9 @@ any other. The restart counts as a restore in ``RETRY``.
 
 A descriptor fetch or completion record write that is outstanding during a
 resync is made again once the resync is over, because the release gate may
-have answered it without reaching memory.
+have answered it without reaching memory. The same holds while a job over
+its ``RETRY_LIMIT`` of restores is failed and for a mismatch with no job
+open, which is quiesced like a restore but restores nothing.
 
 A cached twiddle table word with a single-bit error is written back after
 its first corrected read, and ``CORRECTED`` grows by one for it, with two

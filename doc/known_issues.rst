@@ -66,39 +66,6 @@ Failing tests
        shape. Only the shape check fails, and the tree before the timing
        changes of ``cpn_agen`` and ``cpn_rd`` fails in the same way.
 
-   * - ``lockstep_record_held_limit`` seeds 3 and 4 (``make regress``)
-     - A forward 2 x 2^10 job and an inverse 2 x 2^11 job behind it,
-       ``RETRY_LIMIT`` 0, with the B of the first job's record held 3,000
-       cycles. The shadow upsets
-       begin 4 (seed 3) or 6 (seed 4) cycles before the first record's AW
-       left its port in a clean run of the same pair. The second job takes
-       the mismatch and ends RETRY_LIMIT with its final LOCKSTEP record, but
-       the first record's AW never leaves a port, and ``irq_done`` rises 16
-       cycles after the first upset (cycle 11,474 of seed 3, 11,516 of seed
-       4) with no record in memory. ``CRING_TAIL`` advances past the lost
-       record. This is the dropped record of "Weaknesses".
-
-   * - ``lockstep_record_held_limit`` seed 2 (``make regress``)
-     - With ``RETRY_LIMIT`` 1 and the shadow view of an inverse 2 x 2^11 job
-       upset every 64 cycles from its first read, the job ends RETRY_LIMIT
-       after three mismatches instead of two. Its record gives ``RETRIES`` 1
-       where restores do not count, and its error records are LOCKSTEP with
-       ``RETRY`` 1, LOCKSTEP with ``RETRY`` 0 (not final) and a final
-       LOCKSTEP record with ``RETRY`` 1, where the specification gives one
-       record a restore (``RETRY`` 1) and the final one. We think the second
-       mismatch was taken as a tile error of the replay rather than as a
-       second restore. The first job's record is kept.
-
-   * - ``lockstep_xpose_flagged`` seed 2 (``make regress``)
-     - Two bits of a staged cbuf word of T3 tile 1 (2^15 forward, latency
-       30) flipped, read by the move at cycle 168,941, and a lockstep
-       mismatch 6 cycles later. The job ends OK and exact within the limit,
-       with a tile record of kind ECC_UNCORR (pass 5, tile 1, retry 0), a
-       LOCKSTEP record (pass 5, tile 1, retry 1) and ``RETRIES`` 1, but the
-       record's ``FLAGS`` give 0x0040, LOCKSTEP alone, where ECC_UNCORR was
-       seen too. The same case in T0 of an inverse job (seed 1) gives
-       0x0042.
-
 Missed targets
 --------------
 
@@ -334,12 +301,15 @@ Weaknesses
   answered at the gate with zero data, and a held write is dropped and
   answered OKAY. A descriptor fetch outstanding while a mismatch stands, and
   a completion record write outstanding during a resync, are made again
-  afterwards. A record write of the job before that is held while the next
-  job is over its ``RETRY_LIMIT`` (the mismatch then stands until that job's
-  record is taken) is still dropped, so the record is lost while ``DONE`` is
-  set (``lockstep_record_held_limit`` seeds 3 and 4). A record write whose
-  AW has left its port and whose B is owed while the next job fails is kept
-  (seeds 1 and 2).
+  afterwards. The same holds while a job over its ``RETRY_LIMIT`` of
+  restores is failed, when the gate drops held writes without a resync, and
+  the end of that job is then held in the register block until the record
+  before it has been written again. A record write met by a mismatch with
+  no job open is dropped and made again too, because the clear that
+  follows would leave the shadow without the request
+  (``lockstep_record_held_limit``). Seeds 3 and 4 aim at the release gate
+  window by the cycles of a clean run of the same jobs, so they may miss it
+  after a timing change.
 - A LOCKSTEP error record counts restores in ``RETRY``, so the first has 1,
   while the first record of a replayed tile has 0. Its ``PASS`` and ``TILE``
   name the tile the job resumes at. The tests check the tag, kind, pass,
