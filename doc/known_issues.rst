@@ -150,8 +150,11 @@ Missed targets
        0.4 ps before repair and 3 ps by the layout estimate. ``cpn_chk`` meets
        with 86 ps before repair and 1 ps by the layout estimate, where it
        missed by 256 ps. ``cpn_cbuf`` (140 ps to
-       spare, 21 ps by the layout estimate, with the tile parity driven) and ``cpn_reg`` (10 ps, 30 ps)
-       now meet; they missed by 277 ps and 196 ps. In cbuf the transpose move
+       spare, 21 ps by the layout estimate, with the tile parity driven) now
+       meets, where it missed by 277 ps. ``cpn_reg`` meets with 5 ps by the
+       layout estimate and misses by 26 ps before repair, from the error
+       record input to the error FIFO. The tree before the held sequencer
+       end gave 19 ps by the layout estimate in the same run. In cbuf the transpose move
        is registered before the pairing and the bank commands of a read phase
        once more, so a move takes 1,034 cycles instead of 1,032
        (``CPN_CB_XMOVE_LAT``); ``sw_ready`` is a register that takes a burst

@@ -133,7 +133,7 @@ are named only in [tools/](tools/README.rst), which also gives their versions.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | One 256-bit lane, ASAP7 slow corner | 533 MHz (1,876 ps) | met with 7 ps to spare by the synthesis estimate, 412,134 cells (measured before the held constant checks were added) | `make synth-lane` |
-| Each unit, ASAP7 slow corner, unit constraints | 533 MHz (1,876 ps) | met by the layout estimate: `cpn_agen` (7 ps; 25 ps before repair), `cpn_rd` (53 ps; -410 ps before repair), `cpn_ls` (15 ps with the shadow of the AXI issue paths; -209 ps before repair), `cpn_wr` (12 ps; -52 ps before repair), `cpn_tbuf` (3 ps; 0.4 ps before repair), `cpn_cbuf` (21 ps; 140 ps before repair), `cpn_reg` (30 ps; 10 ps before repair), `cpn_chk` (1 ps; 86 ps before repair), `cpn_seq` (30 ps; -94 ps before repair), the lane-free part of `cpn_pe` (386 ps); missed: `cpn_pe_lane` -240 ps | `make synth-unit-<unit>` (one unit each), `make synth` |
+| Each unit, ASAP7 slow corner, unit constraints | 533 MHz (1,876 ps) | met by the layout estimate: `cpn_agen` (7 ps; 25 ps before repair), `cpn_rd` (53 ps; -410 ps before repair), `cpn_ls` (15 ps with the shadow of the AXI issue paths; -209 ps before repair), `cpn_wr` (12 ps; -52 ps before repair), `cpn_tbuf` (3 ps; 0.4 ps before repair), `cpn_cbuf` (21 ps; 140 ps before repair), `cpn_reg` (5 ps; -26 ps before repair), `cpn_chk` (1 ps; 86 ps before repair), `cpn_seq` (30 ps; -94 ps before repair), the lane-free part of `cpn_pe` (386 ps); missed: `cpn_pe_lane` -240 ps | `make synth-unit-<unit>` (one unit each), `make synth` |
 | Flop arrays over 4,096 bits | none | none reported in `cpn_rd`, `cpn_wr` and `cpn_chk`; reading the RTL found the 8,192-flop factor gather register of the write engine's drain multiply (listed in the known issues) | `make synth-unit-<unit>` |
 | Array time of one 2^14-point tile | 7,168 cycles | stages run at 512 cycles each, 16,913 cycles from doorbell to record for a lone tile | `make test` (`unit agen`, `perf_tile`) |
 | Eight 2^14-point forward NTTs, latency 200, 10 % backpressure | 63,078 cycles | 68,418 cycles (missed): 57,344 compute, 3,689 waiting for fill chunks, 4,171 draining the last tile, 1,161 waiting for twiddle entries, 1,512 with the read slot held for a fill or drain, 256 held by the read-after-write guard | `make test` (`perf_batch8`) |
