@@ -30,7 +30,8 @@ module cpn_reg_sva (
     input logic          cw_req_ready,
     input logic [  47:0] cw_req_addr,
     input logic [ 511:0] cw_req_data,
-    input logic          inflight_q
+    input logic          inflight_q,
+    input logic          end_held_q
 );
 
   default clocking cb @(posedge clk);
@@ -78,6 +79,9 @@ module cpn_reg_sva (
   assert property ($rose(job_valid) |-> !eng_halt);
   a_job_single :
   assert property (job_valid |-> !inflight_q);
+  // The run tag, index and start stay for a held end, so no job is handed over.
+  a_job_after_held_end :
+  assert property (job_valid |-> !end_held_q);
 
   // CONTROL PULSES
   a_clear_pulse :
@@ -120,5 +124,6 @@ bind cpn_reg cpn_reg_sva u_reg_sva (
     .cw_req_ready(cw_req_ready),
     .cw_req_addr(cw_req_addr),
     .cw_req_data(cw_req_data),
-    .inflight_q(inflight_q)
+    .inflight_q(inflight_q),
+    .end_held_q(end_held_q)
 );
