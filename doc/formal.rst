@@ -134,7 +134,8 @@ Commit gating (``formal_commit_gate``):
 * Replays and drain bursts reissued after a BRESP error together never charge
   a tile more than ``retry_limit`` times unless the job fails.
 * The job fails at most once.
-* While a lockstep hold is asserted no replay is decided.
+* While a lockstep hold is asserted no replay is decided, and none is while
+  the job is past its limit of lockstep restores.
 * The checkpoint names the oldest tile of the window, or with the window
   empty the tile after the last commit, and a job start keeps it only when
   it is a restore. The harness compares the low four bits of the tile index,
