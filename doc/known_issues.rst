@@ -154,7 +154,9 @@ Missed targets
        meets, where it missed by 277 ps. ``cpn_reg`` meets with 5 ps by the
        layout estimate and misses by 26 ps before repair, from the error
        record input to the error FIFO. The tree before the held sequencer
-       end gave 19 ps by the layout estimate in the same run. In cbuf the transpose move
+       end gave 19 ps by the layout estimate in the same run. ``cpn_rb``
+       misses by 50 ps by the layout estimate, and by 53 ps without the
+       check of a job past its lockstep restores. In cbuf the transpose move
        is registered before the pairing and the bank commands of a read phase
        once more, so a move takes 1,034 cycles instead of 1,032
        (``CPN_CB_XMOVE_LAT``); ``sw_ready`` is a register that takes a burst
