@@ -134,7 +134,8 @@ Commit gating (``formal_commit_gate``):
 * Replays and drain bursts reissued after a BRESP error together never charge
   a tile more than ``retry_limit`` times unless the job fails.
 * The job fails at most once.
-* While a lockstep hold is asserted no replay is decided.
+* While a lockstep hold is asserted no replay is decided, and none is while
+  the job is past its limit of lockstep restores.
 * The checkpoint keeps a tile only while the window holds one, and a row
   tile only when a drain command of its slot came after its last issue, no
   fill command of the slot two behind it came since that tile's first issue,

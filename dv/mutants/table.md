@@ -38,7 +38,7 @@ At most two rows are waived.
 | M02 | seq | rtl/cpn_seq_stage.v | 267 | `if (final_wb)` | `if (!(final_wb))` | sizes_large | active |
 | M03 | seq | rtl/cpn_seq_tile.v | 108 | `5'd11` | `5'd12` | transforms | active |
 | M04 | seq | rtl/cpn_seq.v | 696 | `16'd0` | `16'd1` | fetch_error | active |
-| M05 | reg | rtl/cpn_reg.v | 659 | `16'd0` | `16'd1` | reg | active |
+| M05 | reg | rtl/cpn_reg.v | 701 | `16'd0` | `16'd1` | reg | active |
 | M06 | reg | rtl/cpn_reg_cpl.v | 251 | `==` | `!=` | reg | active |
 | M07 | rd | rtl/cpn_rd_order.v | 55 | `6'd1` | `6'd2` | axi | active |
 | M08 | rd | rtl/cpn_rd_dlv.v | 315 | `if (beat_end)` | `if (!(beat_end))` | axi | active |
@@ -68,7 +68,7 @@ At most two rows are waived.
 | M37 | cbuf | rtl/cpn_cbuf_xr_pair.v | 44 | `running && half_free[pair_half]` | `running && (half_free[pair_half] \|\| state == PAIR_SECOND)` | xpose | active |
 | M38 | seq | rtl/cpn_seq.v | 866 | `pass_drain_mult;` | `pass_drain_mult & ~pass_xpose;` | seq | active |
 | M39 | seq | rtl/cpn_seq_pass_xpose.v | 124 | `factor_sent & ~(` | `~(` | seq | active |
-| M40 | pe | rtl/cpn_ntt.v | 1205 | `.pe_err_range(pe_err_range)` | `.pe_err_range(16'd0)` | fault_pe_range | active |
+| M40 | pe | rtl/cpn_ntt.v | 1210 | `.pe_err_range(pe_err_range)` | `.pe_err_range(16'd0)` | fault_pe_range | active |
 | M41 | rd | rtl/cpn_rd_dlv.v | 253 | `(fm_take && \|factor_bad)` | `(fm_take && 1'b0)` | fault_held_const:4 | active |
 | M42 | tbuf | rtl/cpn_tbuf.v | 334 | `&& !scrub_here[bank];` | `&& !scrub_here[bank] && !tr_valid;` | smoke | active |
 | M43 | tbuf | rtl/cpn_tbuf.v | 110 | `= drain_held && banks_free;` | `= (drain_held \|\| xr_fire) && banks_free;` | decomp_random | active |
