@@ -154,9 +154,22 @@ module cpn_seq_stage #(
       rec_half      <= 1'b0;
       rec_slot      <= 2'd0;
     end else if (clear) begin
-      walk_active <= 1'b0;
-      ag_valid_q  <= 1'b0;
-      rec_final   <= 1'b0;
+      // The command fields and the record of the taken command are cleared as
+      // well. The lockstep compare sees the fields while no command is
+      // offered, and the copies differ in them after a restore, because
+      // cpn_agen takes and drops commands while it is flushed.
+      walk_active   <= 1'b0;
+      ag_valid_q    <= 1'b0;
+      ag_half_q     <= 1'b0;
+      ag_stage_q    <= 4'd0;
+      ag_count_q    <= {(LOG_TILE + 1) {1'b0}};
+      ag_slot_q     <= 2'd0;
+      ag_fix_mask_q <= {CW{1'b0}};
+      ag_fix_word_q <= {CW{1'b0}};
+      ag_final_q    <= 1'b0;
+      rec_final     <= 1'b0;
+      rec_half      <= 1'b0;
+      rec_slot      <= 2'd0;
     end else begin
       if (tile_begin) begin
         walk_active  <= 1'b1;
