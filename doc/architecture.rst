@@ -592,6 +592,12 @@ primary has a request under way or about to start. The read dispatch prefers
 port 0 again whenever the read issue path is idle, so both copies start the
 restored job alike.
 
+The same clear zeroes the fields of the stage command that the sequencer
+offers to ``cpn_agen``, not only its valid. ``cpn_agen`` takes and drops a
+command offered during a flush, so after an upset of the primary the shadow
+sequencer goes on loading stages that the primary never loads, and the
+compare sees the command fields while no command is offered.
+
 A release gate on each port (``cpn_ls_gate``) holds every new AR and AW
 until the shadow has made the same request. Besides the general verdict
 (``agree``, registered, no difference anywhere up to the cycle three back),
