@@ -154,10 +154,11 @@ module cpn_seq_stage #(
       rec_half      <= 1'b0;
       rec_slot      <= 2'd0;
     end else if (clear) begin
-      // The command fields and the record of the taken command are cleared as
-      // well. The lockstep compare sees the fields while no command is
-      // offered, and the copies differ in them after a restore, because
-      // cpn_agen takes and drops commands while it is flushed.
+      // The command fields are cleared too. The lockstep compare sees them
+      // while no command is offered, and the copies differ in them after a
+      // restore, because cpn_agen takes and drops commands while it is
+      // flushed. The slot and half of the taken command are kept, because
+      // clearing them cost the flush decode of a rewind its margin at 533 MHz.
       walk_active   <= 1'b0;
       ag_valid_q    <= 1'b0;
       ag_half_q     <= 1'b0;
@@ -168,8 +169,6 @@ module cpn_seq_stage #(
       ag_fix_word_q <= {CW{1'b0}};
       ag_final_q    <= 1'b0;
       rec_final     <= 1'b0;
-      rec_half      <= 1'b0;
-      rec_slot      <= 2'd0;
     end else begin
       if (tile_begin) begin
         walk_active  <= 1'b1;

@@ -35,7 +35,7 @@ At most two rows are waived.
 | id | unit | file | line | old | new | test | status |
 |---|---|---|---|---|---|---|---|
 | M01 | pe | rtl/cpn_residue_csa.v | 45 | `if (WORDS == 1)` | `if (!(WORDS == 1))` | pe | active |
-| M02 | seq | rtl/cpn_seq_stage.v | 280 | `if (final_wb)` | `if (!(final_wb))` | sizes_large | active |
+| M02 | seq | rtl/cpn_seq_stage.v | 279 | `if (final_wb)` | `if (!(final_wb))` | sizes_large | active |
 | M03 | seq | rtl/cpn_seq_tile.v | 108 | `5'd11` | `5'd12` | transforms | active |
 | M04 | seq | rtl/cpn_seq.v | 696 | `16'd0` | `16'd1` | fetch_error | active |
 | M05 | reg | rtl/cpn_reg.v | 659 | `16'd0` | `16'd1` | reg | active |
