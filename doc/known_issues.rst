@@ -365,6 +365,19 @@ Weaknesses
   few cycles after the mismatch and before the owed bursts are finished, so
   a tile whose last B arrives in between would be named wrongly by the
   test.
+- The clear of a restore zeroes the stage command of ``cpn_seq_stage`` but
+  keeps the slot and half of the last command that ``cpn_agen`` took,
+  because clearing them cost the rewind flush decode of ``cpn_seq`` its
+  23 ps. ``cpn_agen`` takes and drops a command offered during a flush, so
+  after an upset of the primary the copies can hold different slots there.
+  A rewind before the first stage command of the restored job (a kept row
+  tile whose drain fails, for example) would then flush in one copy only and
+  cost a second restore. No test reaches this.
+- The lockstep compare sees the fields of every sequencer command and
+  window event also while its valid is low, and a clear does not zero all
+  of them. A field that only the diverged copy loaded before a restore
+  gives a mismatch after every restore, as the stage command did in
+  ``lockstep_mid_drain``. Only the stage command is zeroed by the clear.
 - Every AR and AW waits three cycles at the release gate, and four when
   requests come back to back.
 - A fill read error or an uncorrectable cbuf word replays an NTT tile at
