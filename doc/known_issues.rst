@@ -163,10 +163,12 @@ Missed targets
        access offered in the first cycle after the release is taken at the
        second edge. ``cpn_seq`` now meets with 23 ps by the layout estimate
        (it missed by 182 ps, and met with 30 ps before the kept row tile) and
-       misses by 118 ps before repair, from ``replay_tile`` through the kept
-       stage of a rewind to ``ag_flush``. ``cpn_ls``, which holds a copy of
-       it, meets with 11 ps and misses by 197 ps before repair, from the pass
-       kind to the transpose loop state. Its lane arbiter registers the
+       misses by 122 ps before repair, from the input ``chk_corr_inc`` to
+       the corrected count. Its tightest path by the layout estimate runs
+       from ``replay_tile`` through the kept stage of a rewind to
+       ``ag_flush``. ``cpn_ls``, which holds a copy of it, meets with 10 ps
+       and misses by 219 ps before repair, from the row length of the tile
+       walk to the fill chunks of the stage walk. Its lane arbiter registers the
        issue of the next cycle, with ``cpn_agen`` offering its compute a
        cycle ahead, and its job handshake, stream hold and end record come
        from registers. In ``cpn_chk`` no add runs
