@@ -711,10 +711,11 @@ built, with the results given there.
        ``fault_pe`` and ``fault_lockstep``. For ``decomp_random`` CI runs
        seed 7, a 2^15 job, in place of seed 1, a 2^16 job that took 158 s
        of processor time, because ``perf_step2`` keeps a 2^16 job in CI.
-   * - ``decomp_max_modulus`` 2, ``decomp_inverse_coset`` 2 and 3
+   * - ``decomp_max_modulus`` 2, ``decomp_inverse_coset`` 2 to 4
      - Further kinds of job at sizes that CI already runs. CI keeps the
-       largest modulus at 2^15 (seed 1) and inverse coset jobs at 2^15 with
-       natural output and at 2^16 with bit-reversed output (seeds 1 and 4).
+       largest modulus at 2^15 (seed 1) and an inverse coset job at 2^15
+       with natural output (seed 1). Bit-reversed inverse coset jobs (seeds
+       2 and 4, 2^15 and 2^16) run only here.
    * - ``decomp_smoke``
      - A forward 2^15 job written for the coverage run.
    * - ``xpose_t3_inverse_coset_order`` 1 and 2
