@@ -107,15 +107,17 @@ Missed targets
        chunk command and the descriptor fetch are formed outside the unit,
        none of which changes a cycle. ``cpn_ls`` with both changes meets with
        15 ps by the layout estimate and misses by 209 ps before repair, in
-       its copy of the sequencer. ``cpn_rb`` misses by 50 ps by the layout
-       estimate (52 ps without the check of a job past its lockstep restores,
-       53 ps on the tree before the kept row tile), from the ``stage_clean``
+       its copy of the sequencer. ``cpn_rb`` misses by 52 ps by the layout
+       estimate and before repair (53 ps on the tree before the kept row
+       tile), from the ``stage_clean``
        input to the ``ckpt_keep`` output, which the unit constraints give half
        a period each. ``cpn_tbuf`` meets with
        7 ps by the layout estimate and misses by 49 ps before repair (it met
        with 0.4 ps before the count of corrected words), from the queue
-       forward of a bank into a decoder. ``cpn_chk`` meets with 24 ps by the layout
-       estimate and misses by 33 ps before repair, where it missed by 256 ps.
+       forward of a bank into a decoder. ``cpn_chk`` meets with 4 ps by the layout
+       estimate and misses by 13 ps before repair, where it missed by 256 ps.
+       Its two changes of this round gave 33 ps and 24 ps each on its own
+       tree, so its margin is now thin.
        ``cpn_cbuf`` (91 ps to spare, 2 ps by the layout estimate, from a
        transpose read position into a decoder) now meets, where it missed by
        277 ps. ``cpn_reg`` meets with 5 ps by the
