@@ -117,7 +117,9 @@ Missed targets
        forward of a bank into a decoder. ``cpn_chk`` meets with 4 ps by the layout
        estimate and misses by 13 ps before repair, where it missed by 256 ps.
        Its two changes of this round gave 33 ps and 24 ps each on its own
-       tree, so its margin is now thin.
+       tree, so its margin is now thin. These two units were synthesized
+       again on the merged tree, and the other figures here come from the
+       tree of the change that last touched each unit.
        ``cpn_cbuf`` (91 ps to spare, 2 ps by the layout estimate, from a
        transpose read position into a decoder) now meets, where it missed by
        277 ps. ``cpn_reg`` meets with 5 ps by the
