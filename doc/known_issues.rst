@@ -18,6 +18,27 @@ Failing tests
      - Reason
    * - ``perf_batch8``
      - Misses its cycle limit (see below).
+   * - ``lockstep_cost_batch`` seed 2 (``make regress``)
+     - The primary sequencer state (bit 2) is upset while tile 4 of an
+       8 x 2^14 forward batch computes. On the merged tree every restore is
+       followed by another mismatch, and after four LOCKSTEP records the job
+       ends RETRY_LIMIT. The same seed passed on the tree of the kept row
+       tile alone, with 9,493 cycles added. ``lockstep_mid_drain`` failed
+       the same way on the merged tree until the clear of a resync also
+       zeroed the fields of the sequencer's stage command, so we think
+       another compared field is left different by the clear, but it was
+       not found before the landing.
+   * - ``lockstep_cost_pass`` seed 1 (``make regress``)
+     - A one-cycle flip of bit 8 of the primary outputs as compared, in S1
+       of a 2^15 forward job, now restarts the job from its descriptor, so
+       its LOCKSTEP record names pass 1 and tile 0 and the error adds
+       21,798 cycles against the limit of 14,836. It was restored with
+       3,914 cycles added before the restart rule took the requests the
+       gate lets out in the compared cycle and the two after it. We think
+       the bit lies in a port request slot where another request, compared
+       in its own cycle, left the port within those two cycles, which the
+       rule takes for an escape although that request was not the one that
+       differed. Not confirmed before the landing.
    * - ``decomp_smoke`` seed 2
      - The transpose passes do not write whole 4 KB tile rows yet (see
        "Features not built"). With every base on a 4 KB page and
