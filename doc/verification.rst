@@ -684,19 +684,14 @@ left it for ``dv/tests/regress.txt`` to keep ``make ci`` within its time on
 two cores. Known issues among them are reported by ``make regress``, and
 ``make test`` names them in its summary.
 
-The last ``make regress`` on the tree as landed ran on two cores beside the
-CI runs and was stopped at the landing, with ``decomp_sizes`` left to the
-end. Of the 60 other runs, 15 had ended: ``registers`` 5, ``fault_soak_bp``,
-``fault_soak`` 2, ``fault_lockstep`` 3, ``ecc_double`` 2,
-``table_ecc_pass`` 1 and 2, ``table_ecc``, ``rollback_factor_read`` 2 and 3,
-``lockstep_addr_gate`` 2, ``fault_held_const`` 2 and 3 and
-``table_double_s3`` passed, and
-``fault_soak`` 11 failed (listed in the known issues). The other runs of the
-list, ``decomp_sizes`` among them, were not run on this tree. The lockstep
-cost tests, ``ecc_stale_tile``, ``fault_cost_transpose``,
-``xpose_s2_lockstep_reread``, ``lockstep_escaped_write`` and the other runs
-named in the known issues were run on the merged branches while they were
-built, with the results given there.
+The last ``make regress`` ran on the tree as landed, on six cores beside
+other work, and took 13,837 s of processor time for its 83 runs. 80 passed,
+``decomp_smoke`` seed 2 failed as a listed known issue, and
+``lockstep_cost_batch`` seed 2 and ``lockstep_cost_pass`` seed 1 failed.
+Both of those passed on the branches that built the kept row tile and the
+new restart rule, and fail on the merged tree, so they are listed in the
+known issues. ``decomp_sizes`` passed at 2^17 and 2^18 (169.6 s and
+368.0 s of processor time).
 
 .. list-table::
    :header-rows: 1
