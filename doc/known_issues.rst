@@ -29,16 +29,18 @@ Failing tests
        another compared field is left different by the clear, but it was
        not found before the landing.
    * - ``lockstep_cost_pass`` seed 1 (``make regress``)
-     - A one-cycle flip of bit 8 of the primary outputs as compared, in S1
-       of a 2^15 forward job, now restarts the job from its descriptor, so
-       its LOCKSTEP record names pass 1 and tile 0 and the error adds
-       21,798 cycles against the limit of 14,836. It was restored with
-       3,914 cycles added before the restart rule took the requests the
-       gate lets out in the compared cycle and the two after it. We think
-       the bit lies in a port request slot where another request, compared
-       in its own cycle, left the port within those two cycles, which the
-       rule takes for an escape although that request was not the one that
-       differed. Not confirmed before the landing.
+     - The lockstep hook flips bit 8 of the primary outputs as compared, in
+       S1 of a 2^15 forward job. That bit is bit 3 of the length of the AR
+       that port 0 offers, and the gate lets that AR out in the next cycle,
+       because its own compare two cycles before agreed. The lockstep cannot
+       tell this from an upset of the real AR register after its compare, so
+       it restarts the job from its descriptor, as both the old and the new
+       restart rule do. The restart runs T0 again and adds 21,798 cycles
+       against the limit of 14,836. The run that passed on the branch of the
+       kept row tile flipped another bit (bit 670), because the hook's draws
+       moved when a process was added to the testbench. A restart that
+       resumes at a checkpoint before the request's pass, instead of at T0,
+       would be needed to meet the limit.
    * - ``decomp_smoke`` seed 2
      - The transpose passes do not write whole 4 KB tile rows yet (see
        "Features not built"). With every base on a 4 KB page and
@@ -492,6 +494,10 @@ Weaknesses
   while ``cpn_wr_mul`` discards writes: a staging count kept across a
   discard, or stale factors issued during one, went unnoticed by
   ``fault_lockstep`` and ``fault_soak``.
+- The lockstep hook picks its bit from the simulator's random stream, so
+  the fault that a seed of ``lockstep_cost_pass`` and the other hook tests
+  injects changes when a process is added to the testbench. A figure from
+  one tree and the same seed on another may come from different faults.
 - The shadow's issue paths are reset by a register output (``issue_rst_n`` in
   ``cpn_ls_addr``), as the shadow itself is (``shadow_rst_n``). Both need
   recovery and removal timing and a test-mode override.
