@@ -20,14 +20,17 @@ Failing tests
      - Misses its cycle limit (see below).
    * - ``lockstep_cost_batch`` seed 2 (``make regress``)
      - The primary sequencer state (bit 2) is upset while tile 4 of an
-       8 x 2^14 forward batch computes. On the merged tree every restore is
-       followed by another mismatch, and after four LOCKSTEP records the job
-       ends RETRY_LIMIT. The same seed passed on the tree of the kept row
-       tile alone, with 9,493 cycles added. ``lockstep_mid_drain`` failed
-       the same way on the merged tree until the clear of a resync also
-       zeroed the fields of the sequencer's stage command, so we think
-       another compared field is left different by the clear, but it was
-       not found before the landing.
+       8 x 2^14 forward batch computes, so the primary halts a cycle before
+       the shadow, which takes one more stage command (the first stage of
+       tile 5). The clear of the resync leaves ``rec_half`` and ``rec_slot``
+       of ``cpn_seq_stage`` as they were, and they differ between the copies
+       until the next stage command is taken. They drive the stream hold and
+       the flush of ``cpn_agen``, which are compared, so every restore is
+       followed by another mismatch and the job ends RETRY_LIMIT after four
+       LOCKSTEP records. A fix that zeroes them, and the read and write
+       command fields, a cycle after the clear passed this seed (9,493 cycles
+       added) with ``cpn_seq`` still meeting 533 MHz, but it came after the
+       final CI run of this tree and is not in it.
    * - ``lockstep_cost_pass`` seed 1 (``make regress``)
      - The lockstep hook flips bit 8 of the primary outputs as compared, in
        S1 of a 2^15 forward job. That bit is bit 3 of the length of the AR
