@@ -1133,6 +1133,17 @@ more cores finishes each step sooner, so the same shares hold there.
      -
      -
 
+The last complete ``.ci/run`` of the tree as landed ran on a clean clone
+with an empty ``HOME`` on all eight cores (``JOBS`` 8) beside two other
+simulations, and passed: vectors 29 s, lint 130 s, test 983 s (97 runs
+passed and ``perf_batch8`` failed as a listed known issue, 6,400 s of
+processor time), elab 5 s, formal 259 s and mutants MUTANT_S. A two-core
+run of the same tree (``taskset -c 0,1``) was started first and stopped
+after 36 minutes of its test step with 26 of 98 runs done, because its
+simulations waited for a machine-wide limit on concurrent simulations that
+other work held, so that run gave no two-core figure. The two-core figures
+in the table are therefore still those of earlier trees and estimates.
+
 No complete two-core run of this tree was made. ``make test JOBS=2`` was
 started once on two cores (``taskset -c 6,7``) while other work kept the
 load average of the eight-core machine near 20. Each simulation got about
