@@ -197,7 +197,7 @@ Missed targets
        minutes. About 50 minutes are expected on two cores for this tree,
        but only as an estimate. No complete two-core run of the tree as
        landed was made (one was stopped when other work on the machine held
-       its simulations back), and the eight-core run took 24 minutes.
+       its simulations back), and the eight-core run took 25 minutes.
      - ``make test`` is most of it (about 2,100 s on two cores), bound by
        the simulation of decomposed jobs and fault runs. Each run compiles
        the testbench again, because the simulator keeps no compiled image

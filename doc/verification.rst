@@ -1137,7 +1137,7 @@ The last complete ``.ci/run`` of the tree as landed ran on a clean clone
 with an empty ``HOME`` on all eight cores (``JOBS`` 8) beside two other
 simulations, and passed: vectors 29 s, lint 130 s, test 983 s (97 runs
 passed and ``perf_batch8`` failed as a listed known issue, 6,400 s of
-processor time), elab 5 s, formal 259 s and mutants MUTANT_S. A two-core
+processor time), elab 5 s, formal 259 s and mutants 86 s (41 of 41 rows killed), 1,492 s in all. A two-core
 run of the same tree (``taskset -c 0,1``) was started first and stopped
 after 36 minutes of its test step with 26 of 98 runs done, because its
 simulations waited for a machine-wide limit on concurrent simulations that
