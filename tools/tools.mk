@@ -4,7 +4,7 @@
 SIM_BUILD = poppy sim --lint-only -f {files} --top {top}
 SIM_RUN = poppy sim -f {files} --top {top} --seed {seed} --cache {cache} --threads 1 \
 	--build-threads 1 --stop-after-errors 10
-SIM_RANDOM_STATE = --two-state=random:{seed} --two-state-module {dut}
+SIM_RANDOM_STATE = --two-state=random:{seed} --two-state-module {dut} --two-state-fast
 # A mutant run ends at its first error, which is all that a kill needs.
 MUTANT_SIM_RUN = $(subst --stop-after-errors 10,--stop-after-errors 1,$(SIM_RUN))
 SIM_VERSION = poppy --version
