@@ -19,6 +19,9 @@ FAIL_LINE = re.compile(r"\b(FAIL|FAILED|ERROR|Error)\b")
 TOP_DUT = "cpn_ntt"
 # The first list is the one of make test, the second that of make regress.
 TOP_LISTS = ("dv/tests/list.txt", "dv/tests/regress.txt")
+# A list line with this word runs in four states from unknown values, with no
+# random start state, so that reset must set every control output.
+FOUR_STATE = "--four-state"
 
 
 class Test:
@@ -107,8 +110,10 @@ def discover(root):
                 problems.append(f"{test_list}: {key} is also in {seen[key]}")
                 continue
             seen[key] = test_list.relative_to(root)
+            plusargs = [word for word in words[2:] if word != FOUR_STATE]
+            dut = "none" if FOUR_STATE in words[2:] else TOP_DUT
             test = Test("top", words[0], words[1], "dv/tb/files.f", "tb",
-                        [f"+TEST={words[0]}"] + words[2:], TOP_DUT,
+                        [f"+TEST={words[0]}"] + plusargs, dut,
                         prepare if prepare.exists() else None)
             test.source = str(seen[key])
             tests.append(test)
@@ -154,7 +159,7 @@ def judge_log(text):
     return None
 
 
-def run_logged(command, cwd, log, timeout, limit):
+def run_logged(command, cwd, log, timeout, limit, cpu=None):
     """Returns the exit code, or None after a time-out, whether the log hit its bound,
     and the processor seconds (user and system) of the run.
 
@@ -166,7 +171,9 @@ def run_logged(command, cwd, log, timeout, limit):
         process = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE,
                                    stderr=subprocess.STDOUT,
                                    stdin=subprocess.DEVNULL,
-                                   start_new_session=True)
+                                   start_new_session=True,
+                                   preexec_fn=None if cpu is None else
+                                   lambda: os.sched_setaffinity(0, {cpu}))
         cut = threading.Event()
 
         def copy():
@@ -225,6 +232,13 @@ class Runner:
         # Every prepare.py writes the same vectors, so they run one at a time.
         self.build_lock = threading.Lock()
         self.prepare_lock = threading.Lock()
+        # Where the runs fill every CPU, each run keeps to a CPU of its own. The
+        # simulator otherwise spreads its helper threads over every CPU it may
+        # use, and on two cores with two runs those threads cost processor time
+        # without shortening either run.
+        cpus = sorted(os.sched_getaffinity(0))
+        self.free_cpus = cpus if args.jobs >= len(cpus) > 0 else []
+        self.cpu_lock = threading.Lock()
 
     def log_path(self, test):
         path = self.out / test.kind / test.name / f"seed{test.seed}.log"
@@ -277,11 +291,18 @@ class Runner:
     def run(self, test):
         start = time.monotonic()
         test.log = self.log_path(test)
-        test.status, test.reason = self.execute(test)
+        with self.cpu_lock:
+            cpu = self.free_cpus.pop(0) if self.free_cpus else None
+        try:
+            test.status, test.reason = self.execute(test, cpu)
+        finally:
+            if cpu is not None:
+                with self.cpu_lock:
+                    self.free_cpus.append(cpu)
         test.seconds = time.monotonic() - start
         return test
 
-    def execute(self, test):
+    def execute(self, test, cpu=None):
         problem = self.build(test)
         if problem:
             return ("build", problem)
@@ -299,7 +320,7 @@ class Runner:
         command += test.plusargs
 
         returncode, cut, test.cpu = run_logged(command, self.root, test.log, self.args.timeout,
-                                               self.log_limit)
+                                               self.log_limit, cpu)
         if cut:
             return ("fail", f"log passed {self.args.log_limit:g} MB, run stopped")
         if returncode is None:
@@ -342,11 +363,11 @@ def run_all(runner, tests, jobs, stop_at_failure, history, cached):
 
     groups = {}
     for test in tests:
-        groups.setdefault(test.group, []).append(test)
+        groups.setdefault(test.group + (cached(test),), []).append(test)
     ready = []
     waiting = {}
     for key, members in groups.items():
-        leader = min(members, key=expected) if cached(members[0]) else None
+        leader = min(members, key=expected) if key[-1] else None
         ready += [test for test in members if leader in (None, test)]
         waiting[key] = [test for test in members if leader not in (None, test)]
     finished = []
@@ -363,7 +384,7 @@ def run_all(runner, tests, jobs, stop_at_failure, history, cached):
                 test = future.result()
                 finished.append(test)
                 report(test, runner.root)
-                ready += waiting.pop(test.group, [])
+                ready += waiting.pop(test.group + (cached(test),), [])
                 stopped = stopped or (stop_at_failure and test.status != "pass")
 
     for test in ready + [test for rest in waiting.values() for test in rest]:
@@ -427,7 +448,9 @@ def main():
     if args.list:
         for test in tests:
             known = f"  (known issue: {test.known})" if test.known is not None else ""
-            print(f"{test.label:<40} {test.files} {test.top} {shlex.join(test.plusargs)}{known}")
+            state = "  (four states)" if test.dut == "none" else ""
+            print(f"{test.label:<40} {test.files} {test.top} {shlex.join(test.plusargs)}"
+                  f"{state}{known}")
         for problem in problems:
             print(f"problem: {problem}")
         return 1 if problems else 0

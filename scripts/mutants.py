@@ -3,6 +3,7 @@
 import argparse
 import concurrent.futures
 import json
+import os
 import re
 import shutil
 import subprocess
@@ -69,6 +70,28 @@ def copy_tree(root, destination):
         (destination / "build" / "vectors").symlink_to(vectors.resolve())
 
 
+class Processors:
+    """Where the rows fill every CPU, each test run keeps to a CPU of its own, as the
+    runs of dv/run_tests.py do."""
+
+    def __init__(self, jobs):
+        cpus = sorted(os.sched_getaffinity(0))
+        self.free = cpus if jobs >= len(cpus) > 0 else []
+        self.lock = threading.Lock()
+
+    def take(self):
+        with self.lock:
+            return self.free.pop(0) if self.free else None
+
+    def give(self, cpu):
+        if cpu is not None:
+            with self.lock:
+                self.free.append(cpu)
+
+
+PROCESSORS = Processors(1)
+
+
 def run_test(tree, test, work, args, runner_args):
     """Runs one test in a tree; returns pass, fail, build, timeout or missing."""
     results = work / "results.json"
@@ -79,9 +102,15 @@ def run_test(tree, test, work, args, runner_args):
     log = work / "mutant.log"
     log.parent.mkdir(parents=True, exist_ok=True)
     results.unlink(missing_ok=True)
-    with open(log, "w") as handle:
-        subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT,
-                       stdin=subprocess.DEVNULL)
+    cpu = PROCESSORS.take()
+    try:
+        with open(log, "w") as handle:
+            subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT,
+                           stdin=subprocess.DEVNULL,
+                           preexec_fn=None if cpu is None else
+                           lambda: os.sched_setaffinity(0, {cpu}))
+    finally:
+        PROCESSORS.give(cpu)
     shutil.rmtree(work / "test" / "cache", ignore_errors=True)
     if not results.exists():
         return "missing", f"no such test, see {log}"
@@ -243,6 +272,8 @@ def main():
     parser.add_argument("runner_args", nargs=argparse.REMAINDER)
     args = parser.parse_args()
     runner_args = [word for word in args.runner_args if word != "--"]
+    global PROCESSORS
+    PROCESSORS = Processors(max(1, args.jobs))
 
     root = Path(args.root).resolve()
     out = Path(args.out).resolve()
