@@ -49,16 +49,17 @@ CI_STEPS := vectors lint test elab formal mutants
 
 # STEP SHARES
 # Seconds each step may take on two cores. make ci must end within 75 minutes
-# on a two-core machine. The shares add up to about 56 minutes, so less than
-# the third of the limit that we aim to keep in hand is left. A machine with
+# on a two-core machine. The shares add up to under 63 minutes, so that a
+# sixth of the limit stays outside them, and the test share leaves room for
+# about five more top-level runs of 100 s of processor time. A machine with
 # more cores only finishes sooner, so the elapsed time of a step is held
 # against its two-core share on any machine.
 CI_SHARE_vectors := 50
 CI_SHARE_lint := 200
-CI_SHARE_test := 2250
+CI_SHARE_test := 2600
 CI_SHARE_elab := 10
 CI_SHARE_formal := 450
-CI_SHARE_mutants := 400
+CI_SHARE_mutants := 450
 CI_SHARE := $(shell echo $$(( $(foreach step,$(CI_STEPS),$(CI_SHARE_$(step)) +) 0 )))
 
 .PHONY: vectors regress

@@ -719,12 +719,12 @@ known issues. ``decomp_sizes`` passed at 2^17 and 2^18 (169.6 s and
    * - ``decomp_sizes`` 1 and 2
      - One 2^17 job takes about 5 minutes in the simulator and one 2^18 job
        about 11.
-   * - ``decomp_faults`` 1 to 6, ``decomp_cbuf_double``,
+   * - ``decomp_faults`` 1 to 7, ``decomp_cbuf_double``,
        ``xpose_cbuf_double_restage`` 2
      - Decomposed fault runs of about two minutes each. Every fault kind
-       runs in CI in an on-chip job, the forced product of a plain multiply
-       in ``decomp_faults`` seed 7, and the restage case of the design review
-       in ``xpose_cbuf_double_restage`` seed 1 (T0).
+       runs in CI in an on-chip job, and a decomposed job meets a fault in
+       the restage case of the design review, ``xpose_cbuf_double_restage``
+       seed 1 (T0).
    * - ``fault_cost_transpose`` 1 and 2, ``fault_cost_ntt_pass`` 1 and 2,
        ``xpose_replay_overrun``
      - Each runs a decomposed job clean and again with a fault, three to
@@ -780,10 +780,21 @@ known issues. ``decomp_sizes`` passed at 2^17 and 2^18 (169.6 s and
        and 3, ``lockstep_addr_gate`` 2, ``fault_held_const`` 2 and 3
      - Further cases of features that CI runs once, taken out to keep the
        test step within its share on two cores: table upsets
-       (``table_double_batch``, ``table_single_many``), table reuse across
-       jobs (``table_reuse``), drain factor read errors (seed 1), address
-       flips (seed 1) and held constant flips (p, N^-1 and a staged factor
-       row stay in CI).
+       (``table_single_many``), table reuse across jobs (``table_reuse``),
+       address flips (``lockstep_addr_pass``) and held constant flips (p and
+       N^-1 stay in CI).
+   * - ``table_double_batch``, ``ecc_axi_store`` 2, ``decomp_faults`` 7,
+       ``rollback_factor_read`` 1, ``fault_held_const`` 5
+     - Taken out to bring the test step within its share on two cores. On
+       the last measurement before they left (two CPUs, every run on a CPU
+       of its own) each passed, in 190.6 s, 159.0 s, 104.7 s, 95.6 s and
+       35.3 s of processor time. CI keeps a one-bit upset of a cached table
+       word (``table_single_many``), two-bit upsets in the coefficient
+       buffer (``ecc_double``, ``ecc_stale_tile``,
+       ``xpose_cbuf_double_restage``) and the one-bit store upsets of
+       ``ecc_axi_store`` seed 1. Drain factor read errors, the forced
+       product of a decomposed pass and a staged factor row flip now run
+       only here.
    * - ``fault_lockstep`` 3, ``ecc_double`` 2, ``table_ecc_pass`` 1 and 2
      - Further seeds of lockstep and cbuf upsets, and two-bit table upsets in
        S1 and S3 of a 2^15 job, each a few minutes.
@@ -970,13 +981,32 @@ a coset table. Each injected error adds 2 x 7,168 + 500 cycles.
 Random start state and resets
 -----------------------------
 
-Every top-level run starts the design from random register contents (the
-simulator's two-state random initialization, on the design module only),
-drawn from the run's seed, so a separate random-start test would repeat
-``random_jobs`` exactly. The
-testbench itself never relies on initial values of the design: ``rst_n``
-falls 1 time unit into the run, so the asynchronous reset sees an edge, and
-the reset assertions start only after the first clock edge in reset.
+Every unit test and every top-level run but one starts the design module
+from random register and memory contents, drawn from the run's seed by the
+simulator's two-state mode, so a separate random-start test would repeat
+``random_jobs`` exactly. ``smoke`` seed 2 runs in four states instead, with
+every register of the design unknown until reset sets it. The two catch
+different faults, as we found with one reset removed at a time on a copy of
+the tree:
+
+- A register that reset leaves alone, and whose value reaches a checked
+  result, fails a random-start run for most seeds. With the low half of the
+  busy cycle counter unreset, ``registers`` failed at seeds 1 and 3, where
+  the four-state run passed, because the testbench reads registers into
+  two-state variables and an unknown reads as 0 there.
+- Control state that reset leaves unknown, and that reaches a port, fails
+  the four-state run at once, because the port assertions refuse unknown
+  handshake signals. With the soft reset state of ``cpn_reg`` unreset, the
+  four-state ``smoke`` failed 115 ns into the run (``a_known`` of the
+  register port), where the random-start runs passed at seeds 1 and 2,
+  because either value of that bit recovers at the first idle cycle.
+
+An unknown value that reaches the testbench only through data, such as a
+register read, is not caught in four states, because the testbench holds it in
+a two-state variable. The testbench itself never relies on initial values of the design:
+``rst_n`` falls 1 time unit into the run, so the asynchronous reset sees an
+edge, and the reset assertions start only after the first clock edge in
+reset.
 
 Each reset is tested alone in mid-traffic (``reset_hard``, ``reset_soft``,
 ``abort``), each with a register access in the first cycle after it ends, the
