@@ -51,7 +51,7 @@ CI_STEPS := vectors lint test elab formal mutants
 # Seconds each step may take on two cores. make ci must end within 75 minutes
 # on a two-core machine. The shares add up to under 63 minutes, so that a
 # sixth of the limit stays outside them, and the test share leaves room for
-# about five more top-level runs of 100 s of processor time. A machine with
+# about eight more top-level runs of 100 s of processor time. A machine with
 # more cores only finishes sooner, so the elapsed time of a step is held
 # against its two-core share on any machine.
 CI_SHARE_vectors := 50

@@ -539,3 +539,13 @@ Weaknesses
 - The lockstep proof at T = 4 builds ``cpn_seq_tile``, which selects count
   bits above a 2^6 tile, and ``cpn_ls`` declares the agen wires at 16-lane
   widths. Both sit inside the proof's cut and are lowered to warnings there.
+- The testbench reads registers into two-state variables, so in the
+  four-state run of ``smoke`` an unknown register value reads as 0 and
+  passes. Only the random-start runs find a data register that reset leaves
+  alone (see the verification plan, "Random start state and resets").
+- The runs that left CI for its time on two cores (``table_double_batch``,
+  ``ecc_axi_store`` seed 2, ``decomp_faults`` seed 7, ``rollback_factor_read``
+  seed 1 and ``fault_held_const`` seed 5) are the only directed runs of a
+  two-bit upset of a cached table word, two-bit upsets of the AXI engines'
+  stores, a forced product in a decomposed pass, a drain factor read error and
+  a staged factor row flip. They run under ``make regress`` only.

@@ -981,32 +981,33 @@ a coset table. Each injected error adds 2 x 7,168 + 500 cycles.
 Random start state and resets
 -----------------------------
 
-Every unit test and every top-level run but one starts the design module
-from random register and memory contents, drawn from the run's seed by the
-simulator's two-state mode, so a separate random-start test would repeat
-``random_jobs`` exactly. ``smoke`` seed 2 runs in four states instead, with
-every register of the design unknown until reset sets it. The two catch
-different faults, as we found with one reset removed at a time on a copy of
-the tree:
+Every unit test of a design module and every top-level run but one starts
+the design module from random register and memory contents, drawn from the
+run's seed by the simulator's two-state mode, so a separate random-start
+test would repeat ``random_jobs`` exactly. ``smoke`` seed 2 runs in four
+states instead, with every register of the design unknown until reset sets
+it. The two catch different faults, as we found with one reset removed at a
+time on a copy of the tree:
 
 - A register that reset leaves alone, and whose value reaches a checked
-  result, fails a random-start run for most seeds. With the low half of the
-  busy cycle counter unreset, ``registers`` failed at seeds 1 and 3, where
-  the four-state run passed, because the testbench reads registers into
-  two-state variables and an unknown reads as 0 there.
+  result, fails a random-start run for nearly every seed. With the low half
+  of the busy cycle counter unreset, ``registers`` failed at seeds 1 and 3,
+  where the four-state run passed, because the testbench reads registers
+  into two-state variables and an unknown reads as 0 there.
 - Control state that reset leaves unknown, and that reaches a port, fails
   the four-state run at once, because the port assertions refuse unknown
   handshake signals. With the soft reset state of ``cpn_reg`` unreset, the
   four-state ``smoke`` failed 115 ns into the run (``a_known`` of the
-  register port), where the random-start runs passed at seeds 1 and 2,
-  because either value of that bit recovers at the first idle cycle.
+  register port), where the random-start runs passed (seeds 1 and 2). By the
+  RTL, a set bit there is cleared at the first idle cycle, so neither random
+  value shows.
 
 An unknown value that reaches the testbench only through data, such as a
-register read, is not caught in four states, because the testbench holds it in
-a two-state variable. The testbench itself never relies on initial values of the design:
-``rst_n`` falls 1 time unit into the run, so the asynchronous reset sees an
-edge, and the reset assertions start only after the first clock edge in
-reset.
+register read, is not caught in four states, because the testbench holds it
+in a two-state variable. The testbench itself never relies on initial values
+of the design: ``rst_n`` falls 1 time unit into the run, so the asynchronous
+reset sees an edge, and the reset assertions start only after the first
+clock edge in reset.
 
 Each reset is tested alone in mid-traffic (``reset_hard``, ``reset_soft``,
 ``abort``), each with a register access in the first cycle after it ends, the
@@ -1110,126 +1111,101 @@ step that fails or that runs past its share fails ``make ci``, and the
 other steps still run.
 
 CI stops a run at 120 minutes, and a machine may have only two cores. On two
-cores ``make ci`` must end within 75 minutes, and we aim to keep a third of
-that in hand (50 minutes). The shares are the ``CI_SHARE_*`` variables of the
-Makefile, in seconds on two cores. We expect about 50 minutes for this tree,
-but that figure is an estimate, and the shares, with their margins, add up
-to about 56 minutes, so the 50-minute aim is still missed. A machine with
-more cores finishes each step sooner, so the same shares hold there.
+cores ``make ci`` must end within 75 minutes. The shares are the
+``CI_SHARE_*`` variables of the Makefile, in seconds on two cores. They add up
+to 3,760 s (63 minutes), so that a sixth of the limit stays outside them for
+the tests still to come, and the test share leaves room for new runs as
+well. A machine with more cores finishes each step sooner,
+so the same shares hold there.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 10 16 16 44
+   :widths: 16 14 20 20
 
    * - Step
      - Share (s)
      - Two cores, elapsed (s)
      - Processor (s)
-     - Source
    * - vectors
      - 50
-     - 40
-     - 40
-     - two-core ``.ci/run`` on an earlier tree
+     - 20
+     - 19
    * - lint
      - 200
-     - 176
-     - about 300
-     - two-core runs on earlier trees (155 s and 176 s)
+     - 154
+     - 172
    * - test
-     - 2,250
-     - about 2,130
-     - about 4,180
-     - estimate for this tree, below
+     - 2,600
+     - 1,949
+     - 3,101
    * - elab
      - 10
-     - 4
-     - 4
-     - two-core ``.ci/run`` on an earlier tree
+     - 3
+     - 2
    * - formal
      - 450
-     - about 320
-     - about 440
-     - estimate: the commit gating proof alone took 313 s of the six-core
-       run below, and the step took 139 s on two cores before it grew
+     - 258
+     - 305
    * - mutants
-     - 400
-     - about 320
-     - about 620
-     - estimate for this tree, below
+     - 450
+     - 184
+     - 354
    * - total
-     - 3,360 (56 minutes)
-     - about 2,990 (50 minutes)
-     -
-     -
+     - 3,760 (63 minutes)
+     - 2,568 (43 minutes)
+     - 3,953
 
-The last complete ``.ci/run`` of the tree as landed ran on a clean clone
-with an empty ``HOME`` on all eight cores (``JOBS`` 8) beside two other
-simulations, and passed: vectors 29 s, lint 130 s, test 983 s (97 runs
-passed and ``perf_batch8`` failed as a listed known issue, 6,400 s of
-processor time), elab 5 s, formal 259 s and mutants 86 s (41 of 41 rows killed), 1,492 s in all. A two-core
-run of the same tree (``taskset -c 0,1``) was started first and stopped
-after 36 minutes of its test step with 26 of 98 runs done, because its
-simulations waited for a machine-wide limit on concurrent simulations that
-other work held, so that run gave no two-core figure. The two-core figures
-in the table are therefore still those of earlier trees and estimates.
+The figures are those of one ``.ci/run`` on 2026-12-21, on a clean clone of
+commit 8b3aea0 with an empty ``HOME``, with every process held to CPUs 0 and
+1 (``taskset -c 0,1``), so that ``nproc`` gave 2. It passed in 2,568 s, 32
+minutes inside the limit. The test step ran 94 simulations: 93 passed and
+``perf_batch8`` failed as a listed known issue. Every row of the mutant
+table was killed (41 of 41), with the test step's passes as baselines. Other
+work ran on the remaining six cores, and one lint run among it was not held
+off CPUs 0 and 1, so the top-level runs took 1.27 times their processor time
+on average, and the test step took 1,949 s where its processor time alone
+gives about 1,550 s.
 
-No complete two-core run of this tree was made. ``make test JOBS=2`` was
-started once on two cores (``taskset -c 6,7``) while other work kept the
-load average of the eight-core machine near 20. Each simulation got about
-40 % of a core (``perf_step2`` took 325 s for 138 s of processor time), so
-the step would have taken well over an hour, and it was stopped after 488 s
-and two runs. The test figure above is the processor time of the last
-two-core test step (4,649 s for 102 runs, on the tree a few merges ago)
-less the runs that have left the list, with the shortened runs measured or
-scaled by their cycles, and half of it as the elapsed time. The mutant
-figure is made the same way from the rows of the last two-core run and of
-the run below, each with its new first run and its stop at the first error,
-and with the baselines taken from the test step as in ``make ci``.
+Up to 15 simulations ran at once on the machine during the run. Sampled
+every 30 s, each of them was running, and none stood waiting, so we found no
+machine-wide limit on concurrent simulations.
 
-The changed runs were run on their own (``make test JOBS=2
-TESTS="fault_lockstep:1 fault_pe:1 axi"``, 14 runs passed) under the same
-load. ``fault_pe`` seed 1 took 51,429 cycles where twelve rounds took
-102,264, and ``fault_lockstep`` seed 1 66,087 where eight took 141,275, but
-their processor times (119.6 s and 147.8 s) were higher than those of the
-full counts in the last two-core step, so on that load a run took about
-twice its usual processor time for its cycles. ``decomp_random`` seed 7
-passed in the stopped run (181 s of processor time). ``make mutants JOBS=2``
-was then run once on two cores (``taskset -c 6,7``) with those 14 passes
-as baselines, so the other baselines ran in it too. It killed 41 of 41 rows
-in 1,647 s and 1,895 s of processor time, of which the baselines took
-1,103 s and the mutant runs 746 s. Ending at the first error, M46 took
-20.6 s of processor time where it had taken 89 s, and M23 1.4 s where it had
-run 55 s to the watchdog. With the shorter watchdog the hung runs of M08 and
-M25 took 20.6 s and 33.5 s, where they had taken 60 s each.
+The test step's share leaves 650 s for new runs. A top-level run of 100 s of
+processor time adds 50 to 65 s to the step on two cores, so about eight more
+such runs fit in it. Beyond the shares, 12 minutes of the limit stay in
+hand.
 
-The test step was cut in these ways, none of which changes what a test
-checks:
+Processor time of a run
+~~~~~~~~~~~~~~~~~~~~~~~
 
-- ``fault_pe`` seed 1 runs six of its twelve rounds and ``fault_lockstep``
-  seed 1 four of its eight (``+ROUNDS``), which run the same first jobs as
-  the full count. The further seeds in the regression list keep the full
-  count.
-- ``decomp_random`` runs seed 7, a 2^15 job of 107,388 cycles, in place of
-  seed 1, a 2^16 job of 186,884 cycles, which moved to the regression list.
-  ``perf_step2`` keeps a 2^16 job in CI.
-- ``perf_tile`` and ``rollback_slverr_tile1`` moved to the regression list
-  (see "Regression list").
-- Runs start longest first by ``dv/tests/seconds.json``, which now holds
-  the seconds of the last two-core test step, so the two jobs end close
-  together. Runs from a random start state no longer wait for the shortest
-  run of their testbench, which filled a cache that they do not use.
+On two cores the test step takes about half of its processor time, so that
+figure is the one to budget. The two-core run before these changes took
+9,125 s of processor time for 97 passing runs of the test step, and each
+top-level run took 1.5 to 3.8 times the seconds of an earlier run on a larger
+machine. Three changes brought it down:
 
-Every run of a testbench compiles it again, at about 5 s of processor time
-for ``tb``. The simulator keeps a compiled image in its cache only for runs
-without the random start state, and every top-level run and unit test uses
-that state, so the cache serves only ``tb_model``. That compile is most of
-the cost of the shortest runs (``registers`` takes about 10 s of processor
-time for 1,188 cycles), and it stays as long as every run starts from a
-random state. The compile check without a run takes well under a second a
-file list, and ``prepare.py`` returns at once when the vectors are up to
-date. Running several short tests in one simulation would need a reset of
-the testbench between them, which it does not have.
+- The random start state uses the simulator's fast form, which draws the same
+  start state without a second compile of the design (see the tools README).
+- Where the runs fill every CPU, each run keeps to a CPU of its own. A run
+  otherwise spreads over every CPU that it may use, and on two cores the
+  two runs took processor time from each other without ending sooner.
+- Five runs left the CI list for the regression list, and ``fault_pe`` seed 1
+  runs three of its twelve rounds (39 s in place of 71 s) and
+  ``fault_lockstep`` seed 1 two of its eight (53 s in place of 89 s).
+
+With the first two changes, the list before the third took 3,696 s of
+processor time for 95 runs, measured in two halves at two runs each, one
+half on CPUs 0 and 1 and the other on CPUs 2 and 3 beside other work. The
+load of the machine differed between the two measurements, so the share of
+each change in the saving is not known.
+
+We looked at two more ways to save time and took neither. The simulator's batch
+command cost more than separate runs (see the tools README). Several short
+cases in one simulation would save the compile and start of a run, a few
+seconds each. ``registers`` takes 3 to 6 s of processor time in all, so by
+that estimate the twenty shortest top-level runs together would save about a
+minute. It needs a hard reset of the testbench between cases, which the
+testbench does not have, so we kept one case a run.
 
 ``make mutants`` runs each row on its own copy of the tree. The test cell of
 a row names its runs in order, the cheapest known killing run first, and the
@@ -1243,7 +1219,8 @@ run are spread apart, so that they seldom wait on one baseline. In ``make ci`` a
 the test step of the same run serves as its own baseline, because both steps
 run on the same tree. The results of that step are used only when they are
 newer than every file under ``rtl``, ``dv``, ``formal`` and ``tools``, and
-``make mutants`` on its own runs every baseline.
+``make mutants`` on its own runs every baseline. Where the rows fill every
+CPU, each test run keeps to a CPU of its own, as in ``make test``.
 
 The cheapest killing runs were found by running rows against other tests of
 the CI list and the unit tests:
@@ -1270,24 +1247,6 @@ the CI list and the unit tests:
   did not kill it), M15 with ``bresp_refill`` (``seq`` did not) and M46
   with ``lockstep_issuer_addr`` (``lockstep_addr_pass`` did not kill it and
   ``lockstep_fetch_gate`` took longer).
-
-The last complete ``.ci/run`` on two cores (``taskset -c 0-1``), on a clean
-clone with an empty HOME and on the tree before the lockstep restore, the
-restart after a port request mismatch, the fetch repeat and the mutant
-baselines taken from the test step were merged, took 3,736 s (62 minutes):
-vectors 40 s, lint 155 s, test 2,370 s (4,649 s of processor time), elab
-4 s, formal 139 s and mutants 1,028 s (1,966 s, each baseline run again).
-Every step itself passed, with 41 of 41 rows killed and only known issues
-failing in the test step, but lint, test and mutants ran past the shares of
-that time. Other work ran on the remaining six cores and some of it was not
-held off cores 0 and 1. The tree
-that landed after it passed a complete ``.ci/run`` on six cores
-(``taskset -c 0-5``) with other runs on the remaining two: vectors 31 s,
-lint 108 s, test 1,459 s (8,598 s of processor time, 98 runs passed, and
-the CI list's two known issues reported), elab 5 s, formal 313 s (441 s)
-and mutants 485 s (2,757 s, 41 of 41 rows killed), 2,401 s in all. Run again
-on the same tree with the test step's passes as baselines, ``make mutants``
-took 284 s and 1,464 s of processor time on six cores.
 
 Line and branch coverage
 ------------------------
