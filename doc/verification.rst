@@ -336,8 +336,8 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        result forced to a wrong value for one cycle, a flipped bit and another
        value below p in turn. Each injected job must end OK and exact after
        one retry, with only tile check kinds (RESIDUE, RANGE, NTT_CHECK,
-       XPOSE_CHECK) in its flags. Seed 1 runs the first six jobs
-       (``+ROUNDS=6``), and at least half of the jobs must have had a result
+       XPOSE_CHECK) in its flags. Seed 1 runs the first three jobs
+       (``+ROUNDS=3``), and at least half of the jobs must have had a result
        forced
    * - ``fault_pe_range``
      - A 2^10 forward and a 2^11 inverse coset job, each with one lane result
@@ -355,9 +355,10 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        a clean one, which must be exact and raise no mismatch. Seed 3 flips
        only the send-ready input of the shadow's write issue path
        (``+LS_IN_BIT=67``), whose copy must be reset at the resync for the
-       clean jobs to pass. Seed 1 runs the first four jobs (``+ROUNDS=4``),
-       one of each size, two flips on outputs and two on inputs, and no
-       coset job
+       clean jobs to pass. Seed 1 runs the first two jobs (``+ROUNDS=2``),
+       a 2^14 forward job with a flip on the outputs that the lockstep flags
+       and a 2^12 forward job with a flip on the inputs, each followed by its
+       clean job
    * - ``fault_slverr_mid``
      - SLVERR on beat 8 (counting from 0) of a 16-beat source burst, SLVERR on
        the B of one drain burst, then SLVERR on beat 8 of a table burst with
