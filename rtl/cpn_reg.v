@@ -190,6 +190,7 @@ module cpn_reg (
   reg [4:0] dring_log_q;
   reg [47:6] cring_base_q;
   reg [4:0] cring_log_q;
+  reg [3:0] ring_cfg_par_q;  // parity of the four ring base and size registers
 
   wire [15:0] dring_mask = log_mask(dring_log_q);
   wire [15:0] cring_mask = log_mask(cring_log_q);
@@ -213,24 +214,37 @@ module cpn_reg (
       dring_log_q <= 5'd1;
       cring_base_q <= 42'd0;
       cring_log_q <= 5'd1;
+      ring_cfg_par_q <= 4'b1010;
     end else begin
       if (wr_at(wr_en, wr_word_addr, CPN_R_CTRL) && wr_strb[0])
         enable_q <= wr_data[CPN_CTRL_ENABLE];
       if (wr_at(wr_en, wr_word_addr, CPN_R_RETRY_LIMIT) && wr_strb[0])
         retry_limit_q <= wr_data[3:0];
       if (wr_at(wr_en, wr_word_addr, CPN_R_IRQ_ENABLE) && wr_strb[0]) irq_enable_q <= wr_data[1:0];
-      if (wr_at(wr_en, wr_word_addr, CPN_R_DRING_BASE_LO))
+      if (wr_at(wr_en, wr_word_addr, CPN_R_DRING_BASE_LO)) begin
         dring_base_q[31:6] <= dring_low_new[31:6];
-      if (wr_at(wr_en, wr_word_addr, CPN_R_DRING_BASE_HI))
+        ring_cfg_par_q[0]  <= ^{dring_low_new[31:6], dring_base_q[47:32]};
+      end
+      if (wr_at(wr_en, wr_word_addr, CPN_R_DRING_BASE_HI)) begin
         dring_base_q[47:32] <= dring_high_new[15:0];
-      if (wr_at(wr_en, wr_word_addr, CPN_R_DRING_LOG_SIZE) && wr_strb[0])
+        ring_cfg_par_q[0]   <= ^{dring_base_q[31:6], dring_high_new[15:0]};
+      end
+      if (wr_at(wr_en, wr_word_addr, CPN_R_DRING_LOG_SIZE) && wr_strb[0]) begin
         dring_log_q <= clamp_log(wr_data[4:0]);
-      if (wr_at(wr_en, wr_word_addr, CPN_R_CRING_BASE_LO))
+        ring_cfg_par_q[1] <= ^clamp_log(wr_data[4:0]);
+      end
+      if (wr_at(wr_en, wr_word_addr, CPN_R_CRING_BASE_LO)) begin
         cring_base_q[31:6] <= cring_low_new[31:6];
-      if (wr_at(wr_en, wr_word_addr, CPN_R_CRING_BASE_HI))
+        ring_cfg_par_q[2]  <= ^{cring_low_new[31:6], cring_base_q[47:32]};
+      end
+      if (wr_at(wr_en, wr_word_addr, CPN_R_CRING_BASE_HI)) begin
         cring_base_q[47:32] <= cring_high_new[15:0];
-      if (wr_at(wr_en, wr_word_addr, CPN_R_CRING_LOG_SIZE) && wr_strb[0])
+        ring_cfg_par_q[2]   <= ^{cring_base_q[31:6], cring_high_new[15:0]};
+      end
+      if (wr_at(wr_en, wr_word_addr, CPN_R_CRING_LOG_SIZE) && wr_strb[0]) begin
         cring_log_q <= clamp_log(wr_data[4:0]);
+        ring_cfg_par_q[3] <= ^clamp_log(wr_data[4:0]);
+      end
     end
   end
 
@@ -259,27 +273,54 @@ module cpn_reg (
   // SOFTWARE RING POINTERS
   reg [15:0] dring_tail_q;
   reg [15:0] cring_head_q;
+  reg [1:0] ring_ptr_par_q;  // parity of dring_tail_q and cring_head_q
   /* verilator lint_off UNUSEDSIGNAL */
   // merged bus words, wider than the pointers they update
   wire [31:0] dring_tail_new = merge({16'd0, dring_tail_q}, wr_data, wr_mask);
   wire [31:0] cring_head_new = merge({16'd0, cring_head_q}, wr_data, wr_mask);
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [15:0] dring_tail_next = dring_tail_new[15:0] & dring_mask;
+  wire [15:0] cring_head_next = cring_head_new[15:0] & cring_mask;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dring_tail_q <= 16'd0;
-      cring_head_q <= 16'd0;
+      dring_tail_q   <= 16'd0;
+      cring_head_q   <= 16'd0;
+      ring_ptr_par_q <= 2'd0;
     end else if (clear_q) begin
-      dring_tail_q <= 16'd0;
-      cring_head_q <= 16'd0;
+      dring_tail_q   <= 16'd0;
+      cring_head_q   <= 16'd0;
+      ring_ptr_par_q <= 2'd0;
     end else begin
       if (wr_at(wr_en, wr_word_addr, CPN_R_DRING_TAIL) && live_wr) begin
-        dring_tail_q <= dring_tail_new[15:0] & dring_mask;
+        dring_tail_q <= dring_tail_next;
+        ring_ptr_par_q[0] <= ^dring_tail_next;
       end
       if (wr_at(wr_en, wr_word_addr, CPN_R_CRING_HEAD) && live_wr) begin
-        cring_head_q <= cring_head_new[15:0] & cring_mask;
+        cring_head_q <= cring_head_next;
+        ring_ptr_par_q[1] <= ^cring_head_next;
       end
     end
+  end
+
+  // RING STATE CHECK
+  // The ring registers, the engine's ring pointers and the addresses made
+  // from them cannot be repaired, so a failed check stops the engine until it
+  // is reset. The clear of a soft reset ends the stop, and a base or size
+  // register that still fails its check stops the engine again.
+  reg fatal_q;
+  wire fetch_ptr_err;
+  wire cpl_ptr_err;
+  wire ring_cfg_err = |(ring_cfg_par_q ^{^cring_log_q, ^cring_base_q, ^dring_log_q, ^dring_base_q});
+  wire ring_ptr_err = |(ring_ptr_par_q ^{^cring_head_q, ^dring_tail_q});
+  wire fatal_set = ring_cfg_err | ring_ptr_err | fetch_ptr_err | cpl_ptr_err;
+  wire stop = resetting_q | fatal_q;
+  wire stop_now = stop | fatal_set;  // for the units that offer requests
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fatal_q <= 1'b0;
+    else if (clear_q) fatal_q <= 1'b0;
+    else if (fatal_set) fatal_q <= 1'b1;
   end
 
   // FIELD CONTEXTS
@@ -324,6 +365,8 @@ module cpn_reg (
   reg [15:0] run_tag_q;
   reg [31:0] run_index_q;
   reg [17:0] run_par_q;
+  reg run_desc_bad_q;  // the running job's descriptor failed its check at the handoff
+  wire fetch_desc_upset;
   reg [7:0] run_ninv_par_q;
   reg [7:0] ninv_par;
   wire [17:0] fetch_job_par;
@@ -351,19 +394,23 @@ module cpn_reg (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      inflight_q  <= 1'b0;
-      run_tag_q   <= 16'd0;
+      inflight_q <= 1'b0;
+      run_tag_q <= 16'd0;
       run_index_q <= 32'd0;
+      run_desc_bad_q <= 1'b0;
     end else if (clear_q) begin
       inflight_q <= 1'b0;
+      run_desc_bad_q <= 1'b0;
     end else begin
       if (handoff) begin
-        inflight_q  <= 1'b1;
-        run_tag_q   <= job_desc[CPN_D_TAG_LSB+:CPN_D_TAG_W];
+        inflight_q <= 1'b1;
+        run_tag_q <= job_desc[CPN_D_TAG_LSB+:CPN_D_TAG_W];
         run_index_q <= job_index;
+        run_desc_bad_q <= 1'b0;
       end else if (seq_end_take) begin
         inflight_q <= 1'b0;
       end
+      if (fetch_desc_upset) run_desc_bad_q <= 1'b1;
     end
   end
 
@@ -412,7 +459,7 @@ module cpn_reg (
       .rst_n(rst_n),
       .clear(clear_q),
       .enable(enable_q),
-      .halt(resetting_q),
+      .halt(stop_now),
       .resync(ls_mismatch),
       .ring_base(dring_base),
       .ring_mask(dring_mask),
@@ -423,6 +470,8 @@ module cpn_reg (
       .holding(fetch_holding),
       .decided(fetch_decided),
       .quiet(fetch_quiet),
+      .ptr_err(fetch_ptr_err),
+      .desc_upset(fetch_desc_upset),
       .df_req_valid(df_req_valid),
       .df_req_ready(df_req_ready),
       .df_req_addr(df_req_addr),
@@ -457,8 +506,8 @@ module cpn_reg (
   );
 
   // COMPLETION RECORDS
-  // Ends from the sequencer are taken and dropped while resetting, because the
-  // clear discards the ring pointers that their records would use.
+  // Ends from the sequencer are taken and dropped while resetting or stopped,
+  // because the clear discards the ring pointers that their records would use.
   wire cpl_idle;
   wire [15:0] cring_tail;
   wire cring_full;
@@ -477,10 +526,9 @@ module cpn_reg (
   reg [31:0] held_retries_q;
   reg [31:0] held_corrected_q;
   reg [31:0] held_fail_tile_q;
-  wire end_hold = end_valid & ~end_held_q & ~cpl_idle & ~resetting_q;
-  wire seq_load = (end_held_q | end_valid) & cpl_idle & ~resetting_q;
-  wire local_load = fetch_end_valid & cpl_idle & ~resetting_q & ~inflight_q & ~end_valid &
-      ~end_held_q;
+  wire end_hold = end_valid & ~end_held_q & ~cpl_idle & ~stop;
+  wire seq_load = (end_held_q | end_valid) & cpl_idle & ~stop;
+  wire local_load = fetch_end_valid & cpl_idle & ~stop & ~inflight_q & ~end_valid & ~end_held_q;
   wire rec_load = seq_load | local_load;
 
   always @(posedge clk or negedge rst_n) begin
@@ -491,7 +539,7 @@ module cpn_reg (
       held_retries_q <= 32'd0;
       held_corrected_q <= 32'd0;
       held_fail_tile_q <= 32'd0;
-    end else if (clear_q || resetting_q) begin
+    end else if (clear_q || stop) begin
       end_held_q <= 1'b0;
     end else begin
       if (end_hold) begin
@@ -507,20 +555,25 @@ module cpn_reg (
     end
   end
 
-  wire [ 7:0] seq_status = end_held_q ? held_status_q : end_status;
-  wire [15:0] seq_flags = end_held_q ? held_flags_q : end_flags;
+  // A job whose descriptor failed its check at the handoff was aborted at
+  // once, and ends DESC_ERROR with tag 0 whatever the sequencer reports.
+  wire [ 7:0] seq_status = run_desc_bad_q ? CPN_ST_DESC_ERROR :
+      end_held_q ? held_status_q : end_status;
+  wire [15:0] seq_flags = (end_held_q ? held_flags_q : end_flags) |
+      ({15'd0, run_desc_bad_q} << CPN_EF_DESC);
+  wire [15:0] seq_tag = run_desc_bad_q ? 16'd0 : run_tag_q;
   wire [31:0] seq_retries = end_held_q ? held_retries_q : end_retries;
   wire [31:0] seq_corrected = end_held_q ? held_corrected_q : end_corrected;
   wire [31:0] seq_fail_tile = end_held_q ? held_fail_tile_q : end_fail_tile;
 
-  assign end_ready = resetting_q | ~end_held_q;
+  assign end_ready = stop | ~end_held_q;
   assign fetch_end_ready = local_load;
 
   cpn_reg_cpl u_cpl (
       .clk(clk),
       .rst_n(rst_n),
       .clear(clear_q),
-      .halt(resetting_q),
+      .halt(stop_now),
       .resync(ls_resync),
       .ring_base(cring_base),
       .ring_mask(cring_mask),
@@ -529,10 +582,11 @@ module cpn_reg (
       .ring_full(cring_full),
       .idle(cpl_idle),
       .quiet(cpl_quiet),
+      .ptr_err(cpl_ptr_err),
       .rec_load(rec_load),
       .rec_status(seq_load ? seq_status : fetch_end_status),
       .rec_flags(seq_load ? seq_flags : fetch_end_flags),
-      .rec_tag(seq_load ? run_tag_q : fetch_end_tag),
+      .rec_tag(seq_load ? seq_tag : fetch_end_tag),
       .rec_index(seq_load ? run_index_q : {16'd0, fetch_end_index}),
       .rec_retries(seq_load ? seq_retries : 32'd0),
       .rec_corrected(seq_load ? seq_corrected : 32'd0),
@@ -568,7 +622,8 @@ module cpn_reg (
   cpn_reg_efifo #(
       .DEPTH(CPN_ERR_FIFO_DEPTH),
       .WIDTH(CPN_ER_W),
-      .PTR_W(4)
+      .PTR_W(4),
+      .MARK (CPN_E_CORRUPT)
   ) u_efifo (
       .clk(clk),
       .rst_n(rst_n),
@@ -587,7 +642,7 @@ module cpn_reg (
   reg irq_error_q;
   wire [1:0] irq_set;
   assign irq_set[CPN_IRQ_DONE]  = cpl_written;
-  assign irq_set[CPN_IRQ_ERROR] = (cpl_done & ~cpl_job_ok) | er_push;
+  assign irq_set[CPN_IRQ_ERROR] = (cpl_done & ~cpl_job_ok) | er_push | (fatal_set & ~fatal_q);
   wire [1:0] irq_w1c = wr_at(wr_en, wr_word_addr, CPN_R_IRQ_STATUS) ? wr_ones[1:0] : 2'd0;
 
   always @(posedge clk or negedge rst_n) begin
@@ -658,23 +713,27 @@ module cpn_reg (
   reg abort_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) abort_q <= 1'b0;
-    else abort_q <= wr_at(wr_en, wr_word_addr, CPN_R_CTRL) && wr_ones[CPN_CTRL_ABORT] && inflight_q;
+    else
+      abort_q <= ((wr_at(
+          wr_en, wr_word_addr, CPN_R_CTRL
+      ) && wr_ones[CPN_CTRL_ABORT]) || fetch_desc_upset) && inflight_q;
   end
 
   assign ctrl_abort = abort_q;
-  assign eng_halt = resetting_q;
+  assign eng_halt = stop;
   assign eng_clear = clear_q;
   assign retry_limit = retry_limit_q;
 
   // STATUS
   wire [31:0] status_word;
-  assign status_word[CPN_STAT_BUSY] = job_running;
+  assign status_word[CPN_STAT_BUSY] = job_running & ~fatal_q;
   assign status_word[CPN_STAT_RESETTING] = resetting_q;
   assign status_word[CPN_STAT_ERR_PENDING] = (er_level != 5'd0);
   assign status_word[CPN_STAT_ERR_OVERFLOW] = er_overflow;
   assign status_word[CPN_STAT_CRING_FULL] = cring_full;
   assign status_word[CPN_STAT_FETCH_STOPPED] = ~enable_q & ~job_running;
-  assign status_word[31:6] = 26'd0;
+  assign status_word[CPN_STAT_FATAL] = fatal_q;
+  assign status_word[31:7] = 25'd0;
 
   // READ MUX
   always @* begin

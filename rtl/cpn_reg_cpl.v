@@ -4,7 +4,7 @@ module cpn_reg_cpl (
     input wire rst_n,
 
     input wire clear,
-    input wire halt,
+    input wire halt,  // soft reset or ring state error
     input wire resync,  // held writes may be dropped at the release gate
     input wire [47:0] ring_base,
     input wire [15:0] ring_mask,
@@ -13,6 +13,7 @@ module cpn_reg_cpl (
     output wire ring_full,
     output wire idle,
     output wire quiet,  // no record write owed
+    output wire ptr_err,  // the ring pointer copies disagree
 
     // record to write
     input wire        rec_load,
@@ -56,10 +57,11 @@ module cpn_reg_cpl (
   localparam [2:0] C_REQ = 3'd3;
   localparam [2:0] C_RSP = 3'd4;
   localparam [2:0] C_PUSH = 3'd5;
+  localparam [2:0] C_CHECK = 3'd6;
+
+  localparam integer COPIES = 3;
 
   reg [2:0] state_q;
-  reg [15:0] tail_q;
-  reg phase_q;
   reg [7:0] status_q;
   reg [15:0] flags_q;
   reg [15:0] tag_q;
@@ -71,16 +73,74 @@ module cpn_reg_cpl (
   reg [50:0] diff_a_q;  // pieces 1 to 3 with no borrow in, each with its borrow out
   reg [50:0] diff_b_q;  // pieces 1 to 3 with a borrow in
   reg [31:0] fail_tile_q;
-  reg [32:0] addr_low_q;
-  reg [47:0] addr_q;
   reg [CPN_CPL_W-1:0] data_q;
   reg done_q;
   reg written_q;
   reg job_ok_q;
   reg void_q;  // the write overlapped a resync and may have been dropped
 
-  wire [15:0] tail_next = (tail_q + 16'd1) & ring_mask;
+  wire [15:0] tail_vote;
+  wire phase_vote;
+  wire [47:0] addr_vote;
+  wire [15:0] tail_next = (tail_vote + 16'd1) & ring_mask;
   wire full = (tail_next == (ring_head & ring_mask));
+  wire write_ok = (state_q == C_RSP) & cw_rsp_valid & ~void_q & ~resync;
+
+  // RING POINTER COPIES
+  // Three copies run the same steps, each from its own registers. They are
+  // voted where they are used, so a single upset never reaches the record
+  // write, and any difference between them stops the engine.
+  wire [16*COPIES-1:0] tail_all;
+  wire [COPIES-1:0] phase_all;
+  wire [48*COPIES-1:0] addr_all;
+  wire [COPIES-1:0] copy_differs;
+
+  genvar c;
+  generate
+    for (c = 0; c < COPIES; c = c + 1) begin : g_copy
+      // Synthesis joins equal registers, so the copies carry keep.
+      (* keep *) reg [15:0] tail_q;
+      (* keep *) reg phase_q;
+      (* keep *) reg [32:0] addr_low_q;
+      (* keep *) reg [47:0] addr_q;
+      wire [15:0] tail_inc = (tail_q + 16'd1) & ring_mask;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          tail_q <= 16'd0;
+          phase_q <= 1'b1;
+          addr_low_q <= 33'd0;
+          addr_q <= 48'd0;
+        end else if (clear) begin
+          tail_q  <= 16'd0;
+          phase_q <= 1'b1;
+        end else begin
+          if ((state_q == C_WAIT) && !halt && !full && !resync)
+            addr_low_q <= {1'b0, ring_base[31:0]} + {11'd0, tail_q & ring_mask, 6'd0};
+          if (state_q == C_ADDR)
+            addr_q <= {ring_base[47:32] + {15'd0, addr_low_q[32]}, addr_low_q[31:0]};
+          if (write_ok) begin
+            tail_q <= tail_inc;
+            if (tail_inc == 16'd0) phase_q <= ~phase_q;
+          end
+        end
+      end
+
+      assign tail_all[16*c+:16] = tail_q;
+      assign phase_all[c] = phase_q;
+      assign addr_all[48*c+:48] = addr_q;
+      assign copy_differs[c] = |{tail_q ^ tail_all[15:0], phase_q ^ phase_all[0],
+                                 addr_low_q ^ g_copy[0].addr_low_q, addr_q ^ addr_all[47:0]};
+    end
+  endgenerate
+
+  assign tail_vote = (tail_all[15:0] & tail_all[31:16]) | (tail_all[15:0] & tail_all[47:32]) |
+      (tail_all[31:16] & tail_all[47:32]);
+  assign phase_vote = (phase_all[0] & phase_all[1]) | (phase_all[0] & phase_all[2]) |
+      (phase_all[1] & phase_all[2]);
+  assign addr_vote = (addr_all[47:0] & addr_all[95:48]) | (addr_all[47:0] & addr_all[143:96]) |
+      (addr_all[95:48] & addr_all[143:96]);
+  assign ptr_err = |copy_differs;
 
   // RECORD IMAGE
   // The cycle count is taken when the record is issued. It is subtracted in
@@ -105,7 +165,7 @@ module cpn_reg_cpl (
     image = {CPN_CPL_W{1'b0}};
     image[CPN_C_TAG_LSB+:16] = tag_q;
     image[CPN_C_STATUS_LSB+:CPN_C_STATUS_W] = status_q;
-    image[CPN_C_PHASE] = phase_q;
+    image[CPN_C_PHASE] = phase_vote;
     image[CPN_C_INDEX_LSB+:32] = index_q;
     image[CPN_C_RETRIES_LSB+:32] = retries_q;
     image[CPN_C_CORRECTED_LSB+:32] = corrected_q;
@@ -119,8 +179,6 @@ module cpn_reg_cpl (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= C_IDLE;
-      tail_q <= 16'd0;
-      phase_q <= 1'b1;
       status_q <= 8'd0;
       flags_q <= 16'd0;
       tag_q <= 16'd0;
@@ -132,8 +190,6 @@ module cpn_reg_cpl (
       diff_a_q <= 51'd0;
       diff_b_q <= 51'd0;
       fail_tile_q <= 32'd0;
-      addr_low_q <= 33'd0;
-      addr_q <= 48'd0;
       data_q <= {CPN_CPL_W{1'b0}};
       done_q <= 1'b0;
       written_q <= 1'b0;
@@ -141,8 +197,6 @@ module cpn_reg_cpl (
       void_q <= 1'b0;
     end else if (clear) begin
       state_q <= C_IDLE;
-      tail_q <= 16'd0;
-      phase_q <= 1'b1;
       done_q <= 1'b0;
       written_q <= 1'b0;
       job_ok_q <= 1'b0;
@@ -177,15 +231,19 @@ module cpn_reg_cpl (
           if (halt) begin
             state_q <= C_IDLE;
           end else if (!full && !resync) begin
-            addr_low_q <= {1'b0, ring_base[31:0]} + {11'd0, tail_q & ring_mask, 6'd0};
             state_q <= C_ADDR;
           end
         end
 
         C_ADDR: begin
-          addr_q  <= {ring_base[47:32] + {15'd0, addr_low_q[32]}, addr_low_q[31:0]};
           data_q  <= image;
-          state_q <= C_REQ;
+          state_q <= C_CHECK;
+        end
+
+        // The write waits a cycle, so that every check of the state its
+        // address was made from has been seen before it is offered.
+        C_CHECK: begin
+          state_q <= (halt || ptr_err) ? C_IDLE : C_REQ;
         end
 
         C_REQ: begin
@@ -199,8 +257,6 @@ module cpn_reg_cpl (
             state_q <= C_WAIT;
           end else if (cw_rsp_valid) begin
             job_ok_q <= (status_q == CPN_ST_OK);
-            tail_q   <= tail_next;
-            if (tail_next == 16'd0) phase_q <= ~phase_q;
             if (cw_rsp_err) begin
               state_q <= C_PUSH;
             end else begin
@@ -235,13 +291,13 @@ module cpn_reg_cpl (
   end
 
   // OUTPUTS
-  assign ring_tail = tail_q;
+  assign ring_tail = tail_vote;
   assign ring_full = full;
   assign idle = (state_q == C_IDLE);
   assign quiet = (state_q != C_REQ) && (state_q != C_RSP) && (state_q != C_PUSH);
 
   assign cw_req_valid = (state_q == C_REQ);
-  assign cw_req_addr = addr_q;
+  assign cw_req_addr = addr_vote;
   assign cw_req_data = data_q;
 
   assign done = done_q;

@@ -5,7 +5,7 @@ module cpn_reg_fetch (
 
     input wire clear,
     input wire enable,
-    input wire halt,
+    input wire halt,  // soft reset or ring state error
     input wire resync,  // held reads may be answered with zeros at the release gate
     input wire [47:0] ring_base,
     input wire [15:0] ring_mask,
@@ -13,9 +13,11 @@ module cpn_reg_fetch (
     input wire job_allow,  // no job in the sequencer
     output wire [15:0] ring_head,
 
-    output wire holding,  // a validated or failed descriptor waits here
-    output wire decided,  // one cycle, the descriptor has been judged
-    output wire quiet,    // no fetch burst owed
+    output wire holding,    // a validated or failed descriptor waits here
+    output wire decided,    // one cycle, the descriptor has been judged
+    output wire quiet,      // no fetch burst owed
+    output wire ptr_err,    // the ring pointer copies disagree
+    output wire desc_upset, // one cycle, the descriptor just handed over failed its check
 
     // descriptor fetch, through cpn_rd
     output wire         df_req_valid,
@@ -74,21 +76,22 @@ module cpn_reg_fetch (
   localparam [3:0] S_JOB = 4'd7;
   localparam [3:0] S_PUSH = 4'd8;
   localparam [3:0] S_END = 4'd9;
+  localparam [3:0] S_VERIFY = 4'd10;
+  localparam [3:0] S_GIVEN = 4'd11;
+  localparam [3:0] S_GIVEN_PUSH = 4'd12;
 
   localparam integer CHUNKS = CPN_WORD_W / 32;
   localparam integer ADDRS = 5;
+  localparam integer DESC_WORDS = CPN_DESC_W / 32;
+  localparam integer BEAT_WORDS = DESC_WORDS / 2;
+  localparam integer COPIES = 3;
 
   reg [3:0] state_q;
-  reg [15:0] head_q;
-  // head_q + 1, kept a cycle ahead, so that the increment is not chained
-  // behind the last R beat. head_q never changes twice within three cycles.
-  reg [15:0] head_inc_q;
-  reg [15:0] index_q;
-  reg [32:0] addr_low_q;
-  reg [47:0] addr_q;
   reg beat_q;
   reg fetch_err_q;
   reg [CPN_DESC_W-1:0] desc_q;
+  reg [DESC_WORDS-1:0] desc_par_q;  // word parity, taken from the R beats
+  reg desc_err_q;
   reg [CPN_WORD_W-1:0] p_q;
   reg [CPN_MU_W-1:0] mu_q;
   reg [CPN_K_W-1:0] k_q;
@@ -186,22 +189,95 @@ module cpn_reg_fetch (
   wire bad_const = par_err_q;
 
   // SEQUENCE
-  wire ring_empty = ((head_q & ring_mask) == (ring_tail & ring_mask));
+  wire [15:0] head_vote;
+  wire [15:0] index_vote;
+  wire [47:0] addr_vote;
+  wire ring_empty = ((head_vote & ring_mask) == (ring_tail & ring_mask));
   wire start = enable & ~halt & ~resync & ~ring_empty;
   wire void_now = void_q | resync;
   wire beat_take = df_rsp_valid & (state_q == S_RSP);
+  wire head_advance = beat_take & df_rsp_last & ~void_now;
+
+  // RING POINTER COPIES
+  // Three copies run the same steps, each from its own registers. They are
+  // voted where they are used, so a single upset never reaches the fetch
+  // request, and any difference between them stops the engine.
+  wire [16*COPIES-1:0] head_all;
+  wire [16*COPIES-1:0] index_all;
+  wire [48*COPIES-1:0] addr_all;
+  wire [COPIES-1:0] copy_differs;
+
+  genvar c;
+  generate
+    for (c = 0; c < COPIES; c = c + 1) begin : g_copy
+      // Synthesis joins equal registers, so the copies carry keep.
+      (* keep *)reg [15:0] head_q;
+      // head_q + 1, kept a cycle ahead, so that the increment is not chained
+      // behind the last R beat. head_q never changes twice within three cycles.
+      (* keep *)reg [15:0] head_inc_q;
+      (* keep *)reg [15:0] index_q;
+      (* keep *)reg [32:0] addr_low_q;
+      (* keep *)reg [47:0] addr_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          head_q <= 16'd0;
+          head_inc_q <= 16'd1;
+          index_q <= 16'd0;
+          addr_low_q <= 33'd0;
+          addr_q <= 48'd0;
+        end else if (clear) begin
+          head_q <= 16'd0;
+          head_inc_q <= 16'd1;
+        end else begin
+          head_inc_q <= head_q + 16'd1;
+          if ((state_q == S_IDLE) && start) begin
+            addr_low_q <= {1'b0, ring_base[31:0]} + {10'd0, head_q & ring_mask, 7'd0};
+            index_q <= head_q & ring_mask;
+          end
+          if (state_q == S_ADDR)
+            addr_q <= {ring_base[47:32] + {15'd0, addr_low_q[32]}, addr_low_q[31:0]};
+          if (head_advance) head_q <= head_inc_q & ring_mask;
+        end
+      end
+
+      assign head_all[16*c+:16] = head_q;
+      assign index_all[16*c+:16] = index_q;
+      assign addr_all[48*c+:48] = addr_q;
+      assign copy_differs[c] = |{head_q ^ head_all[15:0], head_inc_q ^ g_copy[0].head_inc_q,
+                                 index_q ^ index_all[15:0], addr_low_q ^ g_copy[0].addr_low_q,
+                                 addr_q ^ addr_all[47:0]};
+    end
+  endgenerate
+
+  assign head_vote = (head_all[15:0] & head_all[31:16]) | (head_all[15:0] & head_all[47:32]) |
+      (head_all[31:16] & head_all[47:32]);
+  assign index_vote = (index_all[15:0] & index_all[31:16]) | (index_all[15:0] & index_all[47:32]) |
+      (index_all[31:16] & index_all[47:32]);
+  assign addr_vote = (addr_all[47:0] & addr_all[95:48]) | (addr_all[47:0] & addr_all[143:96]) |
+      (addr_all[95:48] & addr_all[143:96]);
+  assign ptr_err = |copy_differs;
+
+  // DESCRIPTOR CHECK
+  // The check is registered, so it judges the value of the cycle before. The
+  // descriptor stays put for a cycle after its handoff, which is when the
+  // value that the sequencer took is judged.
+  reg [BEAT_WORDS-1:0] beat_par;
+  reg [DESC_WORDS-1:0] desc_par_now;
+  integer pb;
+  always @* begin
+    for (pb = 0; pb < BEAT_WORDS; pb = pb + 1) beat_par[pb] = ^df_rsp_data[32*pb+:32];
+    for (pb = 0; pb < DESC_WORDS; pb = pb + 1) desc_par_now[pb] = ^desc_q[32*pb+:32];
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= S_IDLE;
-      head_q <= 16'd0;
-      head_inc_q <= 16'd1;
-      index_q <= 16'd0;
-      addr_low_q <= 33'd0;
-      addr_q <= 48'd0;
       beat_q <= 1'b0;
       fetch_err_q <= 1'b0;
       desc_q <= {CPN_DESC_W{1'b0}};
+      desc_par_q <= {DESC_WORDS{1'b0}};
+      desc_err_q <= 1'b0;
       p_q <= {CPN_WORD_W{1'b0}};
       mu_q <= {CPN_MU_W{1'b0}};
       k_q <= {CPN_K_W{1'b0}};
@@ -220,30 +296,30 @@ module cpn_reg_fetch (
       void_q <= 1'b0;
     end else if (clear) begin
       state_q <= S_IDLE;
-      head_q <= 16'd0;
-      head_inc_q <= 16'd1;
       job_valid_q <= 1'b0;
       decided_q <= 1'b0;
       void_q <= 1'b0;
+      desc_err_q <= 1'b0;
     end else begin
-      head_inc_q <= head_q + 16'd1;
+      desc_err_q <= |(desc_par_now ^ desc_par_q);
       decided_q <= (beat_take && df_rsp_last && !void_now && (fetch_err_q || df_rsp_err || !beat_q)) ||
           (state_q == S_DECIDE);
       void_q <= void_now & ((state_q == S_REQ) | (state_q == S_RSP)) & ~(beat_take & df_rsp_last);
       case (state_q)
         S_IDLE: begin
-          if (start) begin
-            addr_low_q <= {1'b0, ring_base[31:0]} + {10'd0, head_q & ring_mask, 7'd0};
-            index_q <= head_q & ring_mask;
-            state_q <= S_ADDR;
-          end
+          if (start) state_q <= S_ADDR;
         end
 
         S_ADDR: begin
-          addr_q <= {ring_base[47:32] + {15'd0, addr_low_q[32]}, addr_low_q[31:0]};
           beat_q <= 1'b0;
           fetch_err_q <= 1'b0;
-          state_q <= S_REQ;
+          state_q <= S_VERIFY;
+        end
+
+        // The request waits a cycle, so that every check of the state its
+        // address was made from has been seen before it is offered.
+        S_VERIFY: begin
+          state_q <= (halt || ptr_err) ? S_IDLE : S_REQ;
         end
 
         S_REQ: begin
@@ -252,8 +328,13 @@ module cpn_reg_fetch (
 
         S_RSP: begin
           if (beat_take) begin
-            if (beat_q) desc_q[CPN_DESC_W-1:512] <= df_rsp_data;
-            else desc_q[511:0] <= df_rsp_data;
+            if (beat_q) begin
+              desc_q[CPN_DESC_W-1:512] <= df_rsp_data;
+              desc_par_q[DESC_WORDS-1:BEAT_WORDS] <= beat_par;
+            end else begin
+              desc_q[511:0] <= df_rsp_data;
+              desc_par_q[BEAT_WORDS-1:0] <= beat_par;
+            end
             beat_q <= ~beat_q;
             fetch_err_q <= fetch_err_q | df_rsp_err;
             // A fetch that overlapped a resync is made again from the same
@@ -262,7 +343,6 @@ module cpn_reg_fetch (
             if (df_rsp_last && void_now) begin
               state_q <= S_IDLE;
             end else if (df_rsp_last) begin
-              head_q <= head_inc_q & ring_mask;
               if (fetch_err_q || df_rsp_err || !beat_q) begin
                 status_q <= CPN_ST_FETCH_ERROR;
                 flags_q  <= 16'd1 << CPN_EF_DESC;
@@ -296,7 +376,11 @@ module cpn_reg_fetch (
         end
 
         S_DECIDE: begin
-          if (bad_desc || bad_const) begin
+          if (desc_err_q) begin
+            status_q <= CPN_ST_DESC_ERROR;
+            flags_q  <= 16'd1 << CPN_EF_DESC;
+            state_q  <= S_PUSH;
+          end else if (bad_desc || bad_const) begin
             status_q <= bad_const ? CPN_ST_CONST_ERROR : CPN_ST_BAD_DESC;
             flags_q  <= ({15'd0, bad_desc} << CPN_EF_DESC) | ({15'd0, bad_const} << CPN_EF_CONST);
             state_q  <= S_PUSH;
@@ -311,11 +395,32 @@ module cpn_reg_fetch (
         // completion records leave in descriptor order.
         S_JOB: begin
           if (!job_valid_q) begin
-            if (job_allow && !halt) job_valid_q <= 1'b1;
+            if (desc_err_q) begin
+              status_q <= CPN_ST_DESC_ERROR;
+              flags_q  <= 16'd1 << CPN_EF_DESC;
+              state_q  <= S_PUSH;
+            end else if (job_allow && !halt) begin
+              job_valid_q <= 1'b1;
+            end
           end else if (job_ready) begin
             job_valid_q <= 1'b0;
+            state_q <= S_GIVEN;
+          end
+        end
+
+        // The sequencer has the job, and cpn_reg aborts it on desc_upset.
+        S_GIVEN: begin
+          if (desc_err_q) begin
+            status_q <= CPN_ST_DESC_ERROR;
+            flags_q  <= 16'd1 << CPN_EF_DESC;
+            state_q  <= S_GIVEN_PUSH;
+          end else begin
             state_q <= S_IDLE;
           end
+        end
+
+        S_GIVEN_PUSH: begin
+          if (er_ready) state_q <= S_IDLE;
         end
 
         S_PUSH: begin
@@ -334,7 +439,10 @@ module cpn_reg_fetch (
   // ERROR RECORD
   wire [3:0] er_kind = flags_q[CPN_EF_CONST] ? CPN_EF_CONST[3:0] : CPN_EF_DESC[3:0];
 
-  wire [15:0] record_tag = (status_q == CPN_ST_FETCH_ERROR) ? 16'd0 : desc_tag;
+  // The tag of a descriptor that could not be read, or that failed its
+  // check, is not trusted.
+  wire [15:0] record_tag = ((status_q == CPN_ST_FETCH_ERROR) || (status_q == CPN_ST_DESC_ERROR)) ?
+      16'd0 : desc_tag;
 
   reg [CPN_ER_W-1:0] record;
   always @* begin
@@ -342,25 +450,25 @@ module cpn_reg_fetch (
     record[CPN_E_TAG_LSB+:16] = record_tag;
     record[CPN_E_KIND_LSB+:4] = er_kind;
     record[CPN_E_PASS_LSB+:4] = CPN_PASS_NTT;
-    record[CPN_E_INDEX_LSB+:32] = {16'd0, index_q};
+    record[CPN_E_INDEX_LSB+:32] = {16'd0, index_vote};
     record[CPN_E_FINAL] = 1'b1;
   end
 
   // OUTPUTS
-  assign ring_head = head_q;
+  assign ring_head = head_vote;
 
   assign holding = (state_q == S_JOB) || (state_q == S_PUSH) || (state_q == S_END);
   assign decided = decided_q;
   assign quiet = (state_q != S_REQ) && (state_q != S_RSP);
 
   assign df_req_valid = (state_q == S_REQ);
-  assign df_req_addr = addr_q;
+  assign df_req_addr = addr_vote;
 
   assign snap_ctx = desc_ctx;
 
   assign job_valid = job_valid_q;
   assign job_desc = desc_q;
-  assign job_index = {16'd0, index_q};
+  assign job_index = {16'd0, index_vote};
   assign job_p = p_q;
   assign job_mu = mu_q;
   assign job_k = k_q;
@@ -370,9 +478,10 @@ module cpn_reg_fetch (
   assign end_status = status_q;
   assign end_flags = flags_q;
   assign end_tag = record_tag;
-  assign end_index = index_q;
+  assign end_index = index_vote;
 
-  assign er_valid = (state_q == S_PUSH);
+  assign er_valid = (state_q == S_PUSH) || (state_q == S_GIVEN_PUSH);
+  assign desc_upset = (state_q == S_GIVEN) && desc_err_q;
   assign er_record = record;
 
 endmodule

@@ -93,6 +93,7 @@ localparam [7:0] CPN_ST_RETRY_LIMIT = 8'd4;
 localparam [7:0] CPN_ST_ABORTED = 8'd5;
 localparam [7:0] CPN_ST_FETCH_ERROR = 8'd6;  // descriptor read not OKAY
 localparam [7:0] CPN_ST_CONST_ERROR = 8'd7;  // held p, mu, k or N^-1 failed its check
+localparam [7:0] CPN_ST_DESC_ERROR = 8'd8;  // held descriptor failed its check
 
 // ERROR FLAG BITS, COMPLETION RECORD AND ERROR RECORD
 localparam integer CPN_ERRF_W = 16;
@@ -119,6 +120,7 @@ localparam integer CPN_E_RETRY_LSB = 24;
 localparam integer CPN_E_TILE_LSB = 32;
 localparam integer CPN_E_INDEX_LSB = 64;
 localparam integer CPN_E_FINAL = 96;  // record ends the job
+localparam integer CPN_E_CORRUPT = 97;  // record failed its check in the FIFO
 localparam integer CPN_ERR_FIFO_DEPTH = 16;
 
 // PASSES
@@ -220,6 +222,7 @@ localparam integer CPN_STAT_ERR_PENDING = 2;
 localparam integer CPN_STAT_ERR_OVERFLOW = 3;
 localparam integer CPN_STAT_CRING_FULL = 4;
 localparam integer CPN_STAT_FETCH_STOPPED = 5;
+localparam integer CPN_STAT_FATAL = 6;  // ring state failed its check
 localparam integer CPN_IRQ_DONE = 0;
 localparam integer CPN_IRQ_ERROR = 1;
 localparam [3:0] CPN_RETRY_LIMIT_RESET = 4'd3;

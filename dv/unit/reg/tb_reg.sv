@@ -663,7 +663,7 @@ module tb_reg;
     if (exp_q.size() != 0) begin
       $display(
           "tb_reg: fetch state %0d, record state %0d, job_valid %0b, seq_busy %0b, head %0d, tail %0d",
-          dut.u_fetch.state_q, dut.u_cpl.state_q, job_valid, seq_busy, dut.u_fetch.head_q,
+          dut.u_fetch.state_q, dut.u_cpl.state_q, job_valid, seq_busy, dut.u_fetch.ring_head,
           dut.dring_tail_q);
       fail($sformatf("%0d records missing", exp_q.size()));
     end
