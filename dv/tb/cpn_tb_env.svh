@@ -388,7 +388,7 @@ class cpn_env;
     cycles = record[CPN_C_CYCLES_LSB+:64];
     flags = record[CPN_C_FLAGS_LSB+:16];
     fail_tile = record[CPN_C_FAIL_TILE_LSB+:32];
-    expected_tag = job.status == CPN_ST_FETCH_ERROR ? 16'd0 : d.tag;
+    expected_tag = (job.status == CPN_ST_FETCH_ERROR || job.status == CPN_ST_DESC_ERROR) ? 16'd0 : d.tag;
     jobs_checked++;
     if (status == CPN_ST_OK) jobs_ok++;
     else jobs_failed++;

@@ -44,6 +44,7 @@ package cpn_tb_pkg;
   `include "cpn_tb_ring.svh"
   `include "cpn_tb_fault.svh"
   `include "cpn_tb_pri.svh"
+  `include "cpn_tb_reg.svh"
   `include "cpn_tb_idle.svh"
   `include "cpn_tb_env.svh"
   `include "cpn_tb_tally.svh"

@@ -1,0 +1,82 @@
+`ifdef CPN_FAULT_HOOKS
+// REGISTER BLOCK UPSETS
+// Flips one bit of the register of cpn_reg that reg_kind names, at the first
+// falling edge from reg_after on where that register is live, so that the
+// design holds the flipped bit at the next rising edge. The hook then disarms.
+module cpn_reg_hook (
+    input logic clk,
+    input logic rst_n
+);
+
+  localparam logic [3:0] FetchJob = 4'd7;  // S_JOB of cpn_reg_fetch
+  localparam int DescWaiting = 0;
+  localparam int DescTaken = 1;
+  localparam int FetchHead = 2;
+  localparam int RecordTail = 3;
+  localparam int DringTail = 4;
+  localparam int FifoRecord = 5;
+  localparam int FifoPointer = 6;
+
+  string name;
+  bit live;
+
+  always_comb begin
+    case (cpn_tb_pkg::reg_kind)
+      DescWaiting:
+      live = cpn_reg.u_fetch.state_q == FetchJob && !cpn_reg.u_fetch.job_valid_q && cpn_reg.inflight_q;
+      DescTaken: live = cpn_reg.job_valid && cpn_reg.job_ready;
+      FifoRecord, FifoPointer: live = cpn_reg.er_level != 0;
+      default: live = 1'b1;
+    endcase
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && cpn_tb_pkg::reg_armed && cpn_tb_pkg::cycle >= cpn_tb_pkg::reg_after && live) begin
+      case (cpn_tb_pkg::reg_kind)
+        DescWaiting, DescTaken: begin
+          cpn_reg.u_fetch.desc_q[cpn_tb_pkg::reg_bit] ^= 1'b1;
+          name = "u_fetch.desc_q";
+        end
+        FetchHead: begin
+          case (cpn_tb_pkg::reg_copy)
+            0: cpn_reg.u_fetch.g_copy[0].head_q[cpn_tb_pkg::reg_bit] ^= 1'b1;
+            1: cpn_reg.u_fetch.g_copy[1].head_q[cpn_tb_pkg::reg_bit] ^= 1'b1;
+            default: cpn_reg.u_fetch.g_copy[2].head_q[cpn_tb_pkg::reg_bit] ^= 1'b1;
+          endcase
+          name = $sformatf("u_fetch.g_copy[%0d].head_q", cpn_tb_pkg::reg_copy);
+        end
+        RecordTail: begin
+          case (cpn_tb_pkg::reg_copy)
+            0: cpn_reg.u_cpl.g_copy[0].tail_q[cpn_tb_pkg::reg_bit] ^= 1'b1;
+            1: cpn_reg.u_cpl.g_copy[1].tail_q[cpn_tb_pkg::reg_bit] ^= 1'b1;
+            default: cpn_reg.u_cpl.g_copy[2].tail_q[cpn_tb_pkg::reg_bit] ^= 1'b1;
+          endcase
+          name = $sformatf("u_cpl.g_copy[%0d].tail_q", cpn_tb_pkg::reg_copy);
+        end
+        DringTail: begin
+          cpn_reg.dring_tail_q[cpn_tb_pkg::reg_bit] ^= 1'b1;
+          name = "dring_tail_q";
+        end
+        FifoRecord: begin
+          cpn_reg.u_efifo.slot_q[cpn_reg.u_efifo.rd_ptr_q][cpn_tb_pkg::reg_bit] ^= 1'b1;
+          name = $sformatf("u_efifo.slot_q[%0d]", cpn_reg.u_efifo.rd_ptr_q);
+        end
+        default: begin
+          cpn_reg.u_efifo.rd_ptr_q[cpn_tb_pkg::reg_bit] ^= 1'b1;
+          name = "u_efifo.rd_ptr_q";
+        end
+      endcase
+      cpn_tb_pkg::reg_armed = 0;
+      cpn_tb_pkg::reg_flips++;
+      cpn_tb_pkg::reg_cycle = cpn_tb_pkg::cycle;
+      $display("[%0d] fault: %m flips %s bit %0d", cpn_tb_pkg::cycle, name, cpn_tb_pkg::reg_bit);
+    end
+  end
+
+endmodule
+
+bind cpn_reg cpn_reg_hook u_fault_hook (
+    .clk  (clk),
+    .rst_n(rst_n)
+);
+`endif

@@ -1,0 +1,216 @@
+  // JOB STATE OF THE REGISTER BLOCK
+  // Each test flips one register of cpn_reg through cpn_reg_hook and expects
+  // the outcome that the specification gives for it.
+  task arm_reg(int kind, int copy, int bit_index, longint unsigned after, string what);
+    reg_kind = kind;
+    reg_copy = copy;
+    reg_bit = bit_index;
+    reg_after = after;
+    reg_armed = 1;
+    $display("[%0d] armed: %s, bit %0d", cycle, what, bit_index);
+  endtask
+
+  task wait_reg_flip(int unsigned flips_before, longint unsigned limit, string what);
+    while (reg_flips == flips_before && cycle < limit) @(posedge env.ctl.clk);
+    reg_armed = 0;
+    if (reg_flips == flips_before) abandon($sformatf("%s was never flipped", what));
+  endtask
+
+  // The oldest error record, with CORRUPT, and popped
+  task pop_raw_record(output bit [127:0] record);
+    bit [31:0] word;
+    for (int w = 0; w < 4; w++) begin
+      env.lite.read(CPN_R_ERR_W0 + 12'(4 * w), word);
+      record[32*w+:32] = word;
+    end
+    env.lite.write(CPN_R_ERR_POP, 32'd1);
+  endtask
+
+  function bit [127:0] final_desc_record(bit [15:0] tag, int ring_index);
+    bit [127:0] record;
+    record = '0;
+    record[CPN_E_TAG_LSB+:16] = tag;
+    record[CPN_E_KIND_LSB+:4] = 4'(CPN_EF_DESC);
+    record[CPN_E_PASS_LSB+:4] = CPN_PASS_NTT;
+    record[CPN_E_INDEX_LSB+:32] = 32'(ring_index);
+    record[CPN_E_FINAL] = 1'b1;
+    return record;
+  endfunction
+
+  // A held descriptor upset while it waits behind a running job (+DESC=0), or
+  // in the cycle in which the sequencer takes it (+DESC=1). The job ends
+  // DESC_ERROR with tag 0 and writes nothing, and the next job is exact.
+  task reg_desc_upset();
+    cpn_desc first;
+    cpn_desc upset;
+    cpn_job first_record;
+    cpn_job record;
+    bit [127:0] error_record;
+    bit [31:0] level;
+    bit [15:0] flags;
+    int unsigned flips_before;
+    int kind;
+    int bit_index;
+    if (!hooks_ready()) return;
+    kind = plusarg("DESC", 0);
+    if (kind < 0 || kind > 1) begin
+      fail($sformatf("+DESC=%0d names no descriptor upset", kind));
+      return;
+    end
+    boot();
+    env.traffic(30, 20, 5, 1);
+    first = job(0, 12, 2, 0, 0, 0);
+    upset = job(1, 10, 1, $urandom_range(1), 0, $urandom_range(1));
+    set_watchdog(env.record_limit(first) + env.record_limit(upset) + 200_000);
+    env.submit(first, 1, first_record);
+    env.submit(upset, 1, record);
+    record.status = CPN_ST_DESC_ERROR;
+    record.fault = 1;
+    record.expected.delete();
+
+    // A flipped destination bit would send the job's writes 2^bit bytes away.
+    bit_index = CPN_D_DST_LSB + $urandom_range(12, 40);
+    flips_before = reg_flips;
+    arm_reg(kind, 0, bit_index, cycle + 500, kind == 0 ? "the descriptor waiting behind a job" :
+            "the descriptor in its handoff");
+    env.check_next();
+    wait_reg_flip(flips_before, cycle + env.record_limit(upset), "the held descriptor");
+    env.check_next();
+    flags = record.record[CPN_C_FLAGS_LSB+:16];
+    if (flags != (16'h1 << CPN_EF_DESC)) fail($sformatf("DESC_ERROR record flags %h, expected DESC alone", flags));
+    if (record.record[CPN_C_RETRIES_LSB+:32] != 0) fail("DESC_ERROR record with retries");
+    if (dst_lines_written(upset) != 0)
+      fail($sformatf("%0d destination lines written by the job whose descriptor failed its check",
+                     dst_lines_written(upset)));
+
+    env.lite.read(CPN_R_ERR_LEVEL, level);
+    if (level != 1) fail($sformatf("ERR_LEVEL %0d after the descriptor upset, expected one final record", level));
+    if (level != 0) begin
+      pop_raw_record(error_record);
+      if (error_record != final_desc_record(16'd0, upset.ring_index))
+        fail($sformatf("error record %h, expected %h", error_record, final_desc_record(16'd0, upset.ring_index)));
+    end
+    env.lite.expect_value(CPN_R_STATUS, 32'h1 << CPN_STAT_FATAL, 0, "STATUS.FATAL after a descriptor upset");
+    env.expect_idle("after a descriptor upset");
+    run_next_jobs();
+    env.finish();
+  endtask
+
+  // One copy of a ring pointer, or the DRING_TAIL register, upset in mid-job
+  // (+RING=0 fetch head copy, 1 record tail copy, 2 DRING_TAIL). The engine
+  // stops with STATUS.FATAL and the error interrupt, answers every burst,
+  // fetches nothing more and writes no record, and after a soft reset the next
+  // jobs are exact.
+  task reg_ring_upset();
+    cpn_desc d;
+    cpn_job record;
+    bit [31:0] status;
+    bit [31:0] head_before;
+    bit [31:0] head_after;
+    int unsigned flips_before;
+    int kind;
+    longint unsigned limit;
+    string names[3] = '{"a fetch head copy", "a record tail copy", "DRING_TAIL"};
+    if (!hooks_ready()) return;
+    kind = plusarg("RING", 0);
+    if (kind < 0 || kind > 2) begin
+      fail($sformatf("+RING=%0d names no ring pointer", kind));
+      return;
+    end
+    boot();
+    start_log();
+    env.traffic(30, 20, 5, 1);
+    env.lite.write(CPN_R_IRQ_ENABLE, 32'h1 << CPN_IRQ_ERROR);
+    d = job(0, 14, 2, 0, 0, 0);
+    set_watchdog(env.record_limit(d) + 600_000);
+    env.submit(d, 1, record);
+    repeat ($urandom_range(2_000, 8_000)) @(posedge env.ctl.clk);
+    if (env.record_written()) abandon("the job ended before the upset");
+
+    flips_before = reg_flips;
+    arm_reg(kind + 2, $urandom_range(2), $urandom_range(env.ring.dring_log - 1), cycle, names[kind]);
+    wait_reg_flip(flips_before, cycle + 100, names[kind]);
+    repeat (4) @(posedge env.ctl.clk);
+    env.lite.read(CPN_R_STATUS, status);
+    if (!status[CPN_STAT_FATAL]) fail($sformatf("STATUS %h without FATAL after %s was upset", status, names[kind]));
+    if (status[CPN_STAT_BUSY]) fail($sformatf("STATUS %h with BUSY while FATAL is set", status));
+    env.lite.expect_value(CPN_R_IRQ_STATUS, 32'h1 << CPN_IRQ_ERROR, 32'h1 << CPN_IRQ_ERROR,
+                          "IRQ_STATUS.ERROR after a ring pointer upset");
+    if (!env.ctl.irq_error) fail("irq_error low after a ring pointer upset with ERROR enabled");
+
+    // Nothing more is fetched, and the running job writes no record.
+    env.lite.read(CPN_R_DRING_HEAD, head_before);
+    env.submit_one(job(1, 8, 1, 0, 0, 0));
+    env.wait_ports_idle(200_000, "in the fatal state");
+    foreach (env.ports[i]) env.ports[i].check_balanced("in the fatal state");
+    limit = cycle + 5_000;
+    while (cycle < limit) @(posedge env.ctl.clk);
+    env.lite.read(CPN_R_DRING_HEAD, head_after);
+    if (head_after != head_before) fail($sformatf("DRING_HEAD moved from %0d to %0d in the fatal state", head_before,
+                                                   head_after));
+    if (env.record_written()) fail("a completion record was written in the fatal state");
+    env.lite.expect_value(CPN_R_STATUS, 32'h1 << CPN_STAT_FATAL, 32'h1 << CPN_STAT_FATAL, "FATAL stays set");
+
+    soft_reset_clears($sformatf("%0d cycles after %s was upset", cycle - reg_cycle, names[kind]));
+    env.lite.expect_value(CPN_R_STATUS, 32'h1 << CPN_STAT_FATAL, 0, "STATUS.FATAL after the soft reset");
+    env.lite.write(CPN_R_IRQ_ENABLE, 32'd0);
+    run_next_jobs();
+    env.finish();
+  endtask
+
+  // An error record upset in the FIFO (+RECORD=0 one bit of the oldest
+  // record, 1 the read pointer). The record read is marked CORRUPT, and a
+  // pointer upset also sets ERR_OVERFLOW, until the soft reset clears both.
+  task reg_record_upset();
+    cpn_desc bad[2];
+    bit [127:0] expected[2];
+    bit [127:0] record;
+    int unsigned flips_before;
+    int kind;
+    if (!hooks_ready()) return;
+    kind = plusarg("RECORD", 0);
+    if (kind < 0 || kind > 1) begin
+      fail($sformatf("+RECORD=%0d names no record upset", kind));
+      return;
+    end
+    boot();
+    env.traffic(20, 10, 5, 1);
+    // Two invalid descriptors each push one final record.
+    foreach (bad[i]) begin
+      bad[i] = job(i, 6, 1, 0, 0, 0);
+      bad[i].log_n = 4;
+      env.submit_one(bad[i]);
+    end
+    env.check_all();
+    foreach (bad[i]) expected[i] = final_desc_record(bad[i].tag, bad[i].ring_index);
+    env.lite.expect_value(CPN_R_ERR_LEVEL, '1, 2, "ERR_LEVEL after two invalid descriptors");
+
+    flips_before = reg_flips;
+    if (kind == 0) arm_reg(5, 0, $urandom_range(CPN_ER_W - 1), cycle, "the oldest error record");
+    else arm_reg(6, 0, $urandom_range(3), cycle, "the error FIFO read pointer");
+    wait_reg_flip(flips_before, cycle + 100, "the error FIFO");
+
+    pop_raw_record(record);
+    if (!record[CPN_E_CORRUPT]) fail($sformatf("upset error record %h read without CORRUPT", record));
+    if (kind == 0) begin
+      env.lite.expect_value(CPN_R_STATUS, 32'h1 << CPN_STAT_ERR_OVERFLOW, 0, "ERR_OVERFLOW after a record upset");
+      pop_raw_record(record);
+      if (record != expected[1]) fail($sformatf("second error record %h, expected %h", record, expected[1]));
+    end else begin
+      env.lite.expect_value(CPN_R_STATUS, 32'h1 << CPN_STAT_ERR_OVERFLOW, 32'h1 << CPN_STAT_ERR_OVERFLOW,
+                            "ERR_OVERFLOW after a read pointer upset");
+      pop_raw_record(record);
+      if (!record[CPN_E_CORRUPT]) fail($sformatf("record %h read after a pointer upset without CORRUPT", record));
+      soft_reset_clears("after the error FIFO pointer upset");
+      env.lite.expect_value(CPN_R_STATUS, 32'h1 << CPN_STAT_ERR_OVERFLOW, 0, "ERR_OVERFLOW after the soft reset");
+      env.submit_one(bad[0]);
+      env.check_all();
+      pop_raw_record(record);
+      if (record != final_desc_record(bad[0].tag, bad[0].ring_index))
+        fail($sformatf("error record %h after the soft reset, expected %h", record,
+                       final_desc_record(bad[0].tag, bad[0].ring_index)));
+    end
+    env.lite.expect_value(CPN_R_ERR_LEVEL, '1, 0, "ERR_LEVEL after the records were read");
+    env.run_job(job(2, 9, 1, 1, 0, 1));
+    env.finish();
+  endtask
