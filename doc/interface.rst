@@ -140,8 +140,8 @@ fabric. It proceeds as follows:
 
 The clear sets the ring pointers (``DRING_HEAD``, ``DRING_TAIL``, ``CRING_HEAD``,
 ``CRING_TAIL``) to 0 and the completion phase to 1, clears the counters, the
-error record FIFO, ``STATUS.ERR_OVERFLOW``, ``IRQ_STATUS`` and the cached
-twiddle table. It keeps ``CTRL.ENABLE``, ``RETRY_LIMIT``, ``IRQ_ENABLE``, the
+error record FIFO, ``STATUS.ERR_OVERFLOW``, ``STATUS.FATAL``, ``IRQ_STATUS`` and
+the cached twiddle table. It keeps ``CTRL.ENABLE``, ``RETRY_LIMIT``, ``IRQ_ENABLE``, the
 ring bases and sizes and the four field contexts. The AXI4-Lite port keeps
 answering during a soft reset. Writes to the four ring pointers while
 ``STATUS.RESETTING`` is 1 are ignored, and every other write takes effect.
@@ -184,7 +184,7 @@ and takes AW and W in either order.
      - ``STATUS``
      - RO
      - 0
-     - Bit 0 ``BUSY`` (a job runs), bit 1 ``RESETTING``, bit 2 ``ERR_PENDING`` (FIFO not empty), bit 3 ``ERR_OVERFLOW`` (sticky until soft reset), bit 4 ``CRING_FULL``, bit 5 ``FETCH_STOPPED`` (``ENABLE`` is 0 and no job runs)
+     - Bit 0 ``BUSY`` (a job runs, 0 while ``FATAL`` is set), bit 1 ``RESETTING``, bit 2 ``ERR_PENDING`` (FIFO not empty), bit 3 ``ERR_OVERFLOW`` (sticky until soft reset), bit 4 ``CRING_FULL``, bit 5 ``FETCH_STOPPED`` (``ENABLE`` is 0 and no job runs), bit 6 ``FATAL`` (the ring state failed its check, sticky until soft reset, see Ring state errors)
    * - 0x00C
      - ``RETRY_LIMIT``
      - RW
@@ -326,8 +326,11 @@ Field contexts
 Four contexts (0 to 3) each hold a modulus. Software loads ``p`` (odd,
 ``3 <= p < 2^256``) and ``mu = floor(4^k / p)``, which has ``k + 1`` bits, and
 then sets ``CTX_VALID``. The engine derives ``k`` and does not check that
-``p`` is prime or that ``mu`` is right. Every context word is stored with a
-check bit. A job copies its context when its descriptor is validated, and a
+``p`` is prime or that ``mu`` is right. Every context word and ``CTX_K`` are
+stored with a check bit, which is compared when a descriptor that uses the
+context is validated. A failed compare ends that job with CONST_ERROR, and
+because the context keeps the upset word, every later job on it ends the same
+way until software writes the context again. A job copies its context when its descriptor is validated, and a
 later write to the context does not affect that job. Because any write to
 ``CTX_P`` or ``CTX_MU`` clears ``CTX_VALID``, a job never sees half of a
 rewrite: it sees the old values, the new ones, or an invalid context.
@@ -416,6 +419,15 @@ An invalid descriptor reads and writes no memory other than its completion
 record. If either beat of the descriptor fetch returns an error response, the
 job ends with status FETCH_ERROR and a completion record whose tag is 0.
 
+The engine keeps a check bit for every 32-bit word of a fetched descriptor and
+checks the words from the fetch until the cycle after the sequencer has taken
+the job. A descriptor that fails the check ends its job with status
+DESC_ERROR, tag 0 in the completion record and in its final error record, and
+the next descriptor runs. A failure found before the handoff reads and writes
+no memory. One found in the handoff cycle aborts the job in the next cycle,
+before it has written any memory. The job is not fetched again, because
+software may already have reused the slot once ``DRING_HEAD`` passed it.
+
 Completion ring and record
 --------------------------
 
@@ -495,6 +507,9 @@ order.
    * - 7
      - CONST_ERROR
      - The job's copy of p, mu, k or N^-1 failed its check
+   * - 8
+     - DESC_ERROR
+     - The descriptor failed its check while the engine held it; the record's tag is 0
 
 Only status OK says anything about the destination. After any other status the
 destination and scratch contents are undefined, but the engine has written no
@@ -545,7 +560,7 @@ memory outside the job's destination, its scratch and the completion record.
      - The job's held constants failed their check
    * - 12
      - DESC
-     - The descriptor was invalid or could not be fetched
+     - The descriptor was invalid, could not be fetched or failed its check
 
 Error record FIFO
 ~~~~~~~~~~~~~~~~~
@@ -556,6 +571,13 @@ status other than OK or ABORTED, and one final record for every completion
 record write that fails. When a flagged tile has no replay left, its own
 record ends the job and carries ``FINAL``. The FIFO holds 16 records. A record that
 finds the FIFO full is dropped and sets ``STATUS.ERR_OVERFLOW``.
+
+Every record is stored with a check bit for each 32-bit word, and the FIFO
+pointers and ``ERR_LEVEL`` carry a check bit each. A record that fails its
+check is read with ``CORRUPT`` set, and its other fields must not be trusted.
+When a pointer or ``ERR_LEVEL`` fails its check, records may have been lost or
+be shown twice, so ``STATUS.ERR_OVERFLOW`` is set and every record read until
+the next soft reset carries ``CORRUPT``.
 
 .. list-table::
    :header-rows: 1
@@ -585,7 +607,10 @@ finds the FIFO full is dropped and sets ``STATUS.ERR_OVERFLOW``.
    * - 96
      - ``FINAL``
      - The record ends the job
-   * - 127:97
+   * - 97
+     - ``CORRUPT``
+     - The record failed its check in the FIFO
+   * - 127:98
      - reserved
      - 0
 
@@ -594,8 +619,8 @@ Interrupts
 
 ``IRQ_STATUS.DONE`` is set when a completion record has been written (its B
 response was OKAY). ``IRQ_STATUS.ERROR`` is set when a record with a status
-other than OK is written, when an error record is pushed, and when a
-completion record write itself fails. A completion record write that fails is
+other than OK is written, when an error record is pushed, when a
+completion record write itself fails and when ``STATUS.FATAL`` is set. A completion record write that fails is
 not retried. ``CRING_TAIL`` still advances, ``IRQ_STATUS.DONE`` is not set,
 and a final error record of kind BRESP is pushed.
 
@@ -708,6 +733,14 @@ Errors and outcomes
      - RETRY_LIMIT record and a final error record, with no tile replayed
    * - Held constant check failure (p, mu, k, N^-1, or a coset or drain factor row staged in the read engine)
      - CONST_ERROR record, no retry
+   * - Field context word or ``CTX_K`` check failure
+     - CONST_ERROR record for each job that uses the context, until software writes the context again
+   * - Held descriptor check failure
+     - DESC_ERROR record with tag 0 and a final error record of kind DESC with tag 0, no retry, next descriptor
+   * - Ring register, ring pointer or ring address check failure
+     - ``STATUS.FATAL``, the engine stops until a reset (see Ring state errors)
+   * - Error record or error FIFO pointer check failure
+     - Record read with ``CORRUPT``, and ``STATUS.ERR_OVERFLOW`` for a pointer
    * - A tile replayed or reissued more than ``RETRY_LIMIT`` times
      - RETRY_LIMIT record and a final error record, next descriptor
    * - ``CTRL.ABORT``
@@ -740,6 +773,29 @@ committed tile or on the output of an earlier pass. A difference in a
 request that the gate held through those three cycles, from either copy,
 never reached the port, and the job is restored from the checkpoint like
 any other. The restart counts as a restore in ``RETRY``.
+
+Ring state errors
+~~~~~~~~~~~~~~~~~
+
+The ring registers (``DRING_BASE``, ``DRING_LOG_SIZE``, ``DRING_TAIL``,
+``CRING_BASE``, ``CRING_LOG_SIZE``, ``CRING_HEAD``) carry a check bit each. The
+engine's own ring pointers (``DRING_HEAD``, ``CRING_TAIL``, the completion
+phase and the fetch index) and the fetch and record addresses made from them
+are held in three copies, which are voted where they are used and compared on
+every cycle. A fetch or record write is offered only after every check of the
+state its address was made from has passed, and an upset of one copy while the
+request waits is outvoted.
+
+None of this state can be repaired, so a failed check sets ``STATUS.FATAL`` and
+``IRQ_STATUS.ERROR``, and the engine stops as for a soft reset. It fetches no
+further descriptor, the running job stops and writes no completion record, a
+descriptor that was fetched is dropped, and every accepted burst is finished,
+including a fetch or record write that was offered before the check failed.
+The engine then stays idle, with ``STATUS.BUSY`` at 0, until software writes
+``CTRL.SOFT_RESET`` (or asserts ``rst_n``). The clear of the soft reset clears
+``FATAL``. A ring base or size register that still fails its check sets
+``FATAL`` again, so software should write the ring registers before the soft
+reset.
 
 A descriptor fetch or completion record write that is outstanding during a
 resync is made again once the resync is over, because the release gate may

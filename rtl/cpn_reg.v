@@ -366,6 +366,7 @@ module cpn_reg (
   reg [31:0] run_index_q;
   reg [17:0] run_par_q;
   reg run_desc_bad_q;  // the running job's descriptor failed its check at the handoff
+  reg [1:0] run_rec_par_q;  // parity of run_tag_q and run_index_q
   wire fetch_desc_upset;
   reg [7:0] run_ninv_par_q;
   reg [7:0] ninv_par;
@@ -398,6 +399,7 @@ module cpn_reg (
       run_tag_q <= 16'd0;
       run_index_q <= 32'd0;
       run_desc_bad_q <= 1'b0;
+      run_rec_par_q <= 2'd0;
     end else if (clear_q) begin
       inflight_q <= 1'b0;
       run_desc_bad_q <= 1'b0;
@@ -407,6 +409,7 @@ module cpn_reg (
         run_tag_q <= job_desc[CPN_D_TAG_LSB+:CPN_D_TAG_W];
         run_index_q <= job_index;
         run_desc_bad_q <= 1'b0;
+        run_rec_par_q <= {^job_index, ^job_desc[CPN_D_TAG_LSB+:CPN_D_TAG_W]};
       end else if (seq_end_take) begin
         inflight_q <= 1'b0;
       end
@@ -526,6 +529,8 @@ module cpn_reg (
   reg [31:0] held_retries_q;
   reg [31:0] held_corrected_q;
   reg [31:0] held_fail_tile_q;
+  reg [4:0] held_par_q;  // parity of the held status, flags, retries, corrected and tile
+  wire [4:0] end_par = {^end_fail_tile, ^end_corrected, ^end_retries, ^end_flags, ^end_status};
   wire end_hold = end_valid & ~end_held_q & ~cpl_idle & ~stop;
   wire seq_load = (end_held_q | end_valid) & cpl_idle & ~stop;
   wire local_load = fetch_end_valid & cpl_idle & ~stop & ~inflight_q & ~end_valid & ~end_held_q;
@@ -539,6 +544,7 @@ module cpn_reg (
       held_retries_q <= 32'd0;
       held_corrected_q <= 32'd0;
       held_fail_tile_q <= 32'd0;
+      held_par_q <= 5'd0;
     end else if (clear_q || stop) begin
       end_held_q <= 1'b0;
     end else begin
@@ -549,6 +555,7 @@ module cpn_reg (
         held_retries_q <= end_retries;
         held_corrected_q <= end_corrected;
         held_fail_tile_q <= end_fail_tile;
+        held_par_q <= end_par;
       end else if (cpl_idle) begin
         end_held_q <= 1'b0;
       end
@@ -562,6 +569,27 @@ module cpn_reg (
   wire [15:0] seq_flags = (end_held_q ? held_flags_q : end_flags) |
       ({15'd0, run_desc_bad_q} << CPN_EF_DESC);
   wire [15:0] seq_tag = run_desc_bad_q ? 16'd0 : run_tag_q;
+
+  // RECORD CHECK BITS
+  // Each field's parity comes from where the field was taken in, so that the
+  // record writer can check its copy. A job that ends in the fetch never ends
+  // OK, so a fetch status of OK is given a parity that fails.
+  wire [4:0] seq_end_par = end_held_q ? held_par_q : end_par;
+  wire [15:0] seq_base_flags = end_held_q ? held_flags_q : end_flags;
+  wire [6:0] seq_rec_par = {
+    seq_end_par[4:2],
+    run_rec_par_q[1],
+    run_rec_par_q[0] & ~run_desc_bad_q,
+    seq_end_par[1] ^ (run_desc_bad_q & ~seq_base_flags[CPN_EF_DESC]),
+    run_desc_bad_q ? ^CPN_ST_DESC_ERROR : seq_end_par[0]
+  };
+  wire [6:0] local_rec_par = {
+    3'd0,
+    ^fetch_end_index,
+    ^fetch_end_tag,
+    ^fetch_end_flags,
+    ^fetch_end_status ^ (fetch_end_status == CPN_ST_OK)
+  };
   wire [31:0] seq_retries = end_held_q ? held_retries_q : end_retries;
   wire [31:0] seq_corrected = end_held_q ? held_corrected_q : end_corrected;
   wire [31:0] seq_fail_tile = end_held_q ? held_fail_tile_q : end_fail_tile;
@@ -593,6 +621,7 @@ module cpn_reg (
       .rec_start(seq_load ? run_start_q : hold_start_q),
       .now(now),
       .rec_fail_tile(seq_load ? seq_fail_tile : 32'd0),
+      .rec_par(seq_load ? seq_rec_par : local_rec_par),
       .cw_req_valid(cw_req_valid),
       .cw_req_ready(cw_req_ready),
       .cw_req_addr(cw_req_addr),
@@ -609,8 +638,21 @@ module cpn_reg (
 
   // ERROR RECORD FIFO
   // Records from cpn_rb have no ready, so they always win the single push port.
+  // The check bits of each record are taken ahead of the choice, which is late.
+  function automatic [3:0] record_parity;
+    input [127:0] record;
+    integer w;
+    begin
+      for (w = 0; w < 4; w = w + 1) record_parity[w] = ^record[32*w+:32];
+    end
+  endfunction
+
   wire er_push = er_valid | cpl_er_valid | fetch_er_valid;
   wire [127:0] er_push_data = er_valid ? er_record : cpl_er_valid ? cpl_er_record : fetch_er_record;
+  wire [3:0] rb_er_par = record_parity(er_record);
+  wire [3:0] cpl_er_par = record_parity(cpl_er_record);
+  wire [3:0] fetch_er_par = record_parity(fetch_er_record);
+  wire [3:0] er_push_par = er_valid ? rb_er_par : cpl_er_valid ? cpl_er_par : fetch_er_par;
   wire er_pop = wr_at(wr_en, wr_word_addr, CPN_R_ERR_POP) && (|wr_strb);
   wire [127:0] er_head;
   wire [4:0] er_level;
@@ -630,6 +672,7 @@ module cpn_reg (
       .clear(clear_q),
       .push(er_push),
       .push_data(er_push_data),
+      .push_par(er_push_par),
       .pop(er_pop),
       .head(er_head),
       .level(er_level),

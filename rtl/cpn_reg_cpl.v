@@ -16,16 +16,17 @@ module cpn_reg_cpl (
     output wire ptr_err,  // the ring pointer copies disagree
 
     // record to write
-    input wire        rec_load,
-    input wire [ 7:0] rec_status,
+    input wire rec_load,
+    input wire [7:0] rec_status,
     input wire [15:0] rec_flags,
     input wire [15:0] rec_tag,
     input wire [31:0] rec_index,
     input wire [31:0] rec_retries,
     input wire [31:0] rec_corrected,
-    input wire [63:0] rec_start,      // cycle stamp of the validation
+    input wire [63:0] rec_start,  // cycle stamp of the validation
     input wire [63:0] now,
     input wire [31:0] rec_fail_tile,
+    input wire [6:0] rec_par,  // parity of status, flags, tag, index, retries, corrected, tile
 
     // completion record, through cpn_wr
     output wire         cw_req_valid,
@@ -61,6 +62,18 @@ module cpn_reg_cpl (
 
   localparam integer COPIES = 3;
 
+  // RECORD FIELDS, THE BITS OF A RECORD THAT ARE NOT ALWAYS ZERO
+  localparam integer F_TAG = 0;
+  localparam integer F_STATUS = 16;
+  localparam integer F_PHASE = 24;
+  localparam integer F_INDEX = 25;
+  localparam integer F_RETRIES = 57;
+  localparam integer F_CORRECTED = 89;
+  localparam integer F_CYCLES = 121;
+  localparam integer F_FLAGS = 185;
+  localparam integer F_TILE = 201;
+  localparam integer FIELDS_W = 233;
+
   reg [2:0] state_q;
   reg [7:0] status_q;
   reg [15:0] flags_q;
@@ -73,7 +86,7 @@ module cpn_reg_cpl (
   reg [50:0] diff_a_q;  // pieces 1 to 3 with no borrow in, each with its borrow out
   reg [50:0] diff_b_q;  // pieces 1 to 3 with a borrow in
   reg [31:0] fail_tile_q;
-  reg [CPN_CPL_W-1:0] data_q;
+  reg [6:0] rec_par_q;
   reg done_q;
   reg written_q;
   reg job_ok_q;
@@ -160,18 +173,62 @@ module cpn_reg_cpl (
       borrow = piece[16];
     end
   end
+
+  // RECORD CHECK
+  // The fields are checked as the image is made. A record that fails is
+  // written RECORD_ERROR, with its phase and cycle count alone, because none
+  // of its other fields can be trusted.
+  wire [6:0] held_par = {
+    ^fail_tile_q, ^corrected_q, ^retries_q, ^index_q, ^tag_q, ^flags_q, ^status_q
+  };
+  wire held_bad = |(held_par ^ rec_par_q);
+  reg [FIELDS_W-1:0] fields;
+  always @* begin
+    fields = {FIELDS_W{1'b0}};
+    if (held_bad) begin
+      fields[F_STATUS+:8] = CPN_ST_RECORD_ERROR;
+    end else begin
+      fields[F_TAG+:16] = tag_q;
+      fields[F_STATUS+:8] = status_q;
+      fields[F_INDEX+:32] = index_q;
+      fields[F_RETRIES+:32] = retries_q;
+      fields[F_CORRECTED+:32] = corrected_q;
+      fields[F_FLAGS+:16] = flags_q;
+      fields[F_TILE+:32] = fail_tile_q;
+    end
+    fields[F_PHASE] = phase_vote;
+    fields[F_CYCLES+:64] = cycles;
+  end
+
+  // The image is held in three voted copies, so a single upset never
+  // reaches the record write.
+  wire [FIELDS_W*COPIES-1:0] fields_all;
+  generate
+    for (c = 0; c < COPIES; c = c + 1) begin : g_image
+      (* keep *) reg [FIELDS_W-1:0] fields_q;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) fields_q <= {FIELDS_W{1'b0}};
+        else if (!clear && state_q == C_ADDR) fields_q <= fields;
+      end
+      assign fields_all[FIELDS_W*c+:FIELDS_W] = fields_q;
+    end
+  endgenerate
+  wire [FIELDS_W-1:0] fields_vote = (fields_all[0+:FIELDS_W] & fields_all[FIELDS_W+:FIELDS_W]) |
+      (fields_all[0+:FIELDS_W] & fields_all[2*FIELDS_W+:FIELDS_W]) |
+      (fields_all[FIELDS_W+:FIELDS_W] & fields_all[2*FIELDS_W+:FIELDS_W]);
+
   reg [CPN_CPL_W-1:0] image;
   always @* begin
     image = {CPN_CPL_W{1'b0}};
-    image[CPN_C_TAG_LSB+:16] = tag_q;
-    image[CPN_C_STATUS_LSB+:CPN_C_STATUS_W] = status_q;
-    image[CPN_C_PHASE] = phase_vote;
-    image[CPN_C_INDEX_LSB+:32] = index_q;
-    image[CPN_C_RETRIES_LSB+:32] = retries_q;
-    image[CPN_C_CORRECTED_LSB+:32] = corrected_q;
-    image[CPN_C_CYCLES_LSB+:64] = cycles;
-    image[CPN_C_FLAGS_LSB+:CPN_ERRF_W] = flags_q;
-    image[CPN_C_FAIL_TILE_LSB+:32] = fail_tile_q;
+    image[CPN_C_TAG_LSB+:16] = fields_vote[F_TAG+:16];
+    image[CPN_C_STATUS_LSB+:CPN_C_STATUS_W] = fields_vote[F_STATUS+:8];
+    image[CPN_C_PHASE] = fields_vote[F_PHASE];
+    image[CPN_C_INDEX_LSB+:32] = fields_vote[F_INDEX+:32];
+    image[CPN_C_RETRIES_LSB+:32] = fields_vote[F_RETRIES+:32];
+    image[CPN_C_CORRECTED_LSB+:32] = fields_vote[F_CORRECTED+:32];
+    image[CPN_C_CYCLES_LSB+:64] = fields_vote[F_CYCLES+:64];
+    image[CPN_C_FLAGS_LSB+:CPN_ERRF_W] = fields_vote[F_FLAGS+:16];
+    image[CPN_C_FAIL_TILE_LSB+:32] = fields_vote[F_TILE+:32];
   end
 
   // SEQUENCE
@@ -190,7 +247,7 @@ module cpn_reg_cpl (
       diff_a_q <= 51'd0;
       diff_b_q <= 51'd0;
       fail_tile_q <= 32'd0;
-      data_q <= {CPN_CPL_W{1'b0}};
+      rec_par_q <= 7'd0;
       done_q <= 1'b0;
       written_q <= 1'b0;
       job_ok_q <= 1'b0;
@@ -223,6 +280,7 @@ module cpn_reg_cpl (
             corrected_q <= rec_corrected;
             start_q <= rec_start;
             fail_tile_q <= rec_fail_tile;
+            rec_par_q <= rec_par;
             state_q <= C_WAIT;
           end
         end
@@ -236,7 +294,6 @@ module cpn_reg_cpl (
         end
 
         C_ADDR: begin
-          data_q  <= image;
           state_q <= C_CHECK;
         end
 
@@ -256,7 +313,7 @@ module cpn_reg_cpl (
           if (cw_rsp_valid && (void_q || resync)) begin
             state_q <= C_WAIT;
           end else if (cw_rsp_valid) begin
-            job_ok_q <= (status_q == CPN_ST_OK);
+            job_ok_q <= (fields_vote[F_STATUS+:8] == CPN_ST_OK);
             if (cw_rsp_err) begin
               state_q <= C_PUSH;
             end else begin
@@ -298,7 +355,7 @@ module cpn_reg_cpl (
 
   assign cw_req_valid = (state_q == C_REQ);
   assign cw_req_addr = addr_vote;
-  assign cw_req_data = data_q;
+  assign cw_req_data = image;
 
   assign done = done_q;
   assign written = written_q;

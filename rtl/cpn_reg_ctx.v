@@ -42,7 +42,9 @@ module cpn_reg_ctx (
   reg [P_WORDS-1:0] p_par_q[0:CTXS-1];
   reg [31:0] mu_q[0:CTXS*(MU_WORDS-1)-1];
   reg mu_top_q[0:CTXS-1];  // bit 256
-  reg [MU_WORDS-1:0] mu_par_q[0:CTXS-1];
+  // The check bit of the one-bit top word of mu equals that bit, and keep
+  // stops synthesis from joining the two.
+  (* keep *) reg [MU_WORDS-1:0] mu_par_q[0:CTXS-1];
   reg [CPN_K_W-1:0] k_q[0:CTXS-1];
   reg k_par_q[0:CTXS-1];
   reg valid_q[0:CTXS-1];

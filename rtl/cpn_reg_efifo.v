@@ -10,9 +10,10 @@ module cpn_reg_efifo #(
 
     input wire clear,
 
-    input wire             push,
-    input wire [WIDTH-1:0] push_data,
-    input wire             pop,
+    input wire                  push,
+    input wire [     WIDTH-1:0] push_data,
+    input wire [WIDTH / 32-1:0] push_par,   // word parity of push_data
+    input wire                  pop,
 
     output wire [WIDTH-1:0] head,     // oldest record, zero when empty
     output wire [  PTR_W:0] level,
@@ -82,12 +83,6 @@ module cpn_reg_efifo #(
   end
 
   // STORAGE
-  reg [WORDS-1:0] push_par;
-  integer w;
-  always @* begin
-    for (w = 0; w < WORDS; w = w + 1) push_par[w] = ^push_data[32*w+:32];
-  end
-
   integer i;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -104,9 +99,9 @@ module cpn_reg_efifo #(
   // HEAD CHECK
   wire [WIDTH-1:0] head_data = slot_q[rd_ptr_q];
   reg [WORDS-1:0] head_par;
-  integer v;
+  integer w;
   always @* begin
-    for (v = 0; v < WORDS; v = v + 1) head_par[v] = ^head_data[32*v+:32];
+    for (w = 0; w < WORDS; w = w + 1) head_par[w] = ^head_data[32*w+:32];
   end
   wire head_bad = (|(head_par ^ slot_par_q[rd_ptr_q])) | order_bad_q | order_bad_now;
 

@@ -79,6 +79,7 @@ module cpn_reg_fetch (
   localparam [3:0] S_VERIFY = 4'd10;
   localparam [3:0] S_GIVEN = 4'd11;
   localparam [3:0] S_GIVEN_PUSH = 4'd12;
+  localparam [3:0] S_ADDR_HIGH = 4'd13;
 
   localparam integer CHUNKS = CPN_WORD_W / 32;
   localparam integer ADDRS = 5;
@@ -95,7 +96,7 @@ module cpn_reg_fetch (
   reg [CPN_WORD_W-1:0] p_q;
   reg [CPN_MU_W-1:0] mu_q;
   reg [CPN_K_W-1:0] k_q;
-  reg [17:0] par_q;
+  (* keep *) reg [17:0] par_q;  // kept apart from mu_q[256], which bit 16 equals
   reg ctx_valid_q;
   reg [CHUNKS-1:0] ninv_lt_q;
   reg [CHUNKS-1:0] ninv_eq_q;
@@ -231,11 +232,9 @@ module cpn_reg_fetch (
           head_inc_q <= 16'd1;
         end else begin
           head_inc_q <= head_q + 16'd1;
-          if ((state_q == S_IDLE) && start) begin
-            addr_low_q <= {1'b0, ring_base[31:0]} + {10'd0, head_q & ring_mask, 7'd0};
-            index_q <= head_q & ring_mask;
-          end
-          if (state_q == S_ADDR)
+          if ((state_q == S_IDLE) && start) index_q <= head_q & ring_mask;
+          if (state_q == S_ADDR) addr_low_q <= {1'b0, ring_base[31:0]} + {10'd0, index_q, 7'd0};
+          if (state_q == S_ADDR_HIGH)
             addr_q <= {ring_base[47:32] + {15'd0, addr_low_q[32]}, addr_low_q[31:0]};
           if (head_advance) head_q <= head_inc_q & ring_mask;
         end
@@ -311,6 +310,10 @@ module cpn_reg_fetch (
         end
 
         S_ADDR: begin
+          state_q <= S_ADDR_HIGH;
+        end
+
+        S_ADDR_HIGH: begin
           beat_q <= 1'b0;
           fetch_err_q <= 1'b0;
           state_q <= S_VERIFY;

@@ -57,6 +57,7 @@
 #define CPN_STAT_ERR_OVERFLOW (1u << 3)
 #define CPN_STAT_CRING_FULL (1u << 4)
 #define CPN_STAT_FETCH_STOPPED (1u << 5)
+#define CPN_STAT_FATAL (1u << 6) /* ring state failed its check, until soft reset */
 
 /* IRQ_STATUS AND IRQ_ENABLE */
 #define CPN_IRQ_DONE (1u << 0)
@@ -137,11 +138,14 @@ struct cpn_cpl {
 /* COMPLETION STATUS */
 #define CPN_ST_OK 0u
 #define CPN_ST_BAD_DESC 1u
-#define CPN_ST_BAD_INPUT 2u /* input not below p */
-#define CPN_ST_BAD_TABLE 3u /* twiddle or coset factor not below p */
+#define CPN_ST_BAD_INPUT 2u /* input or coset factor not below p */
+#define CPN_ST_BAD_TABLE 3u /* twiddle entry not below p */
 #define CPN_ST_RETRY_LIMIT 4u
 #define CPN_ST_ABORTED 5u
 #define CPN_ST_FETCH_ERROR 6u /* descriptor read not OKAY */
+#define CPN_ST_CONST_ERROR 7u /* held p, mu, k or N^-1 failed its check */
+#define CPN_ST_DESC_ERROR 8u /* held descriptor failed its check, tag 0 */
+#define CPN_ST_RECORD_ERROR 9u /* completion record failed its check, tag and index 0 */
 
 /* ERROR FLAG BITS, COMPLETION RECORD AND ERROR RECORD */
 #define CPN_EF_ECC_CORR 0u
@@ -166,6 +170,7 @@ struct cpn_cpl {
 #define CPN_E_TILE_LSB 32u
 #define CPN_E_INDEX_LSB 64u
 #define CPN_E_FINAL 96u /* record ends the job */
+#define CPN_E_CORRUPT 97u /* record failed its check in the FIFO */
 
 /* PASSES */
 #define CPN_PASS_NTT 0u

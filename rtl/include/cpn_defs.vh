@@ -94,6 +94,7 @@ localparam [7:0] CPN_ST_ABORTED = 8'd5;
 localparam [7:0] CPN_ST_FETCH_ERROR = 8'd6;  // descriptor read not OKAY
 localparam [7:0] CPN_ST_CONST_ERROR = 8'd7;  // held p, mu, k or N^-1 failed its check
 localparam [7:0] CPN_ST_DESC_ERROR = 8'd8;  // held descriptor failed its check
+localparam [7:0] CPN_ST_RECORD_ERROR = 8'd9;  // completion record failed its check
 
 // ERROR FLAG BITS, COMPLETION RECORD AND ERROR RECORD
 localparam integer CPN_ERRF_W = 16;

@@ -31,7 +31,8 @@ module cpn_reg_sva (
     input logic [  47:0] cw_req_addr,
     input logic [ 511:0] cw_req_data,
     input logic          inflight_q,
-    input logic          end_held_q
+    input logic          end_held_q,
+    input logic          fatal_q
 );
 
   default clocking cb @(posedge clk);
@@ -83,6 +84,14 @@ module cpn_reg_sva (
   a_job_after_held_end :
   assert property (job_valid |-> !end_held_q);
 
+  // RING STATE ERRORS
+  a_fatal_halts :
+  assert property (fatal_q |-> eng_halt);
+  a_fatal_until_clear :
+  assert property (fatal_q && !eng_clear |=> fatal_q);
+  a_fatal_no_job :
+  assert property (fatal_q |-> !$rose(job_valid));
+
   // CONTROL PULSES
   a_clear_pulse :
   assert property (eng_clear |=> !eng_clear);
@@ -125,5 +134,6 @@ bind cpn_reg cpn_reg_sva u_reg_sva (
     .cw_req_addr(cw_req_addr),
     .cw_req_data(cw_req_data),
     .inflight_q(inflight_q),
-    .end_held_q(end_held_q)
+    .end_held_q(end_held_q),
+    .fatal_q(fatal_q)
 );

@@ -1322,6 +1322,50 @@ module tb_reg;
   endtask
 
   // rst_n in the middle of traffic, then an access in the first cycle after it.
+  // An error record upset in the FIFO is read with CORRUPT set.
+  task automatic test_record_check();
+    logic [127:0] r = {$urandom, $urandom, $urandom, $urandom} & ~(128'h3 << CPN_E_FINAL);
+    int flip = $urandom_range(0, 127);
+    logic [31:0] v;
+    expect_reg(CPN_R_ERR_LEVEL, 0, "before the record check");
+    er_valid  <= 1'b1;
+    er_record <= r;
+    @(posedge clk);
+    er_valid <= 1'b0;
+    @(negedge clk);
+    dut.u_efifo.slot_q[dut.u_efifo.rd_ptr_q][flip] = ~dut.u_efifo.slot_q[dut.u_efifo.rd_ptr_q][flip];
+    r[flip] = ~r[flip];
+    r[CPN_E_CORRUPT] = 1'b1;
+    for (int w = 0; w < 4; w++) begin
+      axi_read(CPN_R_ERR_W0 + 12'(4 * w), v);
+      if (v !== r[32*w+:32]) fail($sformatf("upset record word %0d: %08h, expected %08h", w, v, r[32*w+:32]));
+    end
+    axi_write(CPN_R_ERR_POP, 1);
+    expect_reg(CPN_R_ERR_LEVEL, 0, "after the upset record");
+    axi_write(CPN_R_IRQ_STATUS, 3);
+  endtask
+
+  // One copy of the fetch head upset with the engine idle: FATAL, the error
+  // interrupt and the halt follow, and only the soft reset after ends them.
+  task automatic test_ring_check();
+    logic [31:0] v;
+    int copy = $urandom_range(0, 2);
+    @(negedge clk);
+    case (copy)
+      0: dut.u_fetch.g_copy[0].head_q[0] = ~dut.u_fetch.g_copy[0].head_q[0];
+      1: dut.u_fetch.g_copy[1].head_q[0] = ~dut.u_fetch.g_copy[1].head_q[0];
+      default: dut.u_fetch.g_copy[2].head_q[0] = ~dut.u_fetch.g_copy[2].head_q[0];
+    endcase
+    wait_cycles(3);
+    if (!eng_halt) fail("no halt after a head copy upset");
+    axi_read(CPN_R_STATUS, v);
+    if (!v[CPN_STAT_FATAL] || v[CPN_STAT_BUSY]) fail($sformatf("STATUS %08h after a head copy upset", v));
+    axi_read(CPN_R_IRQ_STATUS, v);
+    if (!v[CPN_IRQ_ERROR]) fail("IRQ_STATUS.ERROR not set by a head copy upset");
+    wait_cycles(50);
+    if (!eng_halt) fail("the halt of a ring state error ended without a reset");
+  endtask
+
   task automatic test_hard_reset();
     logic [31:0] v;
     rsp_slow = 1;
@@ -1404,6 +1448,7 @@ module tb_reg;
     check_error_fifo();
     test_irq();
     test_error_fifo();
+    test_record_check();
     test_counters();
     test_record_write_error();
     test_const_error();
@@ -1416,9 +1461,11 @@ module tb_reg;
     test_soft_reset();
     consumer_on = 0;
     wait_cycles(100);
+    test_ring_check();
     axi_write(CPN_R_CTRL, 32'h5);
     wait (!eng_halt);
     wait_cycles(10);
+    expect_reg(CPN_R_STATUS, 32'd0, "STATUS after the soft reset that ends FATAL");
     exp_tail = 0;
     exp_phase = 1;
     dr_tail = 0;
