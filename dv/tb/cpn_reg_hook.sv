@@ -9,6 +9,8 @@ module cpn_reg_hook (
 );
 
   localparam logic [3:0] FetchJob = 4'd7;  // S_JOB of cpn_reg_fetch
+  localparam logic [2:0] RecordWait = 3'd1;  // C_WAIT of cpn_reg_cpl
+  localparam logic [2:0] RecordRequest = 3'd3;  // C_REQ of cpn_reg_cpl
   localparam int DescWaiting = 0;
   localparam int DescTaken = 1;
   localparam int FetchHead = 2;
@@ -16,6 +18,8 @@ module cpn_reg_hook (
   localparam int DringTail = 4;
   localparam int FifoRecord = 5;
   localparam int FifoPointer = 6;
+  localparam int RecordStatus = 7;
+  localparam int RecordImage = 8;
 
   string name;
   bit live;
@@ -26,6 +30,8 @@ module cpn_reg_hook (
       live = cpn_reg.u_fetch.state_q == FetchJob && !cpn_reg.u_fetch.job_valid_q && cpn_reg.inflight_q;
       DescTaken: live = cpn_reg.job_valid && cpn_reg.job_ready;
       FifoRecord, FifoPointer: live = cpn_reg.er_level != 0;
+      RecordStatus: live = cpn_reg.u_cpl.state_q == RecordWait;
+      RecordImage: live = cpn_reg.u_cpl.state_q == RecordRequest;
       default: live = 1'b1;
     endcase
   end
@@ -61,9 +67,21 @@ module cpn_reg_hook (
           cpn_reg.u_efifo.slot_q[cpn_reg.u_efifo.rd_ptr_q][cpn_tb_pkg::reg_bit] ^= 1'b1;
           name = $sformatf("u_efifo.slot_q[%0d]", cpn_reg.u_efifo.rd_ptr_q);
         end
-        default: begin
+        FifoPointer: begin
           cpn_reg.u_efifo.rd_ptr_q[cpn_tb_pkg::reg_bit] ^= 1'b1;
           name = "u_efifo.rd_ptr_q";
+        end
+        RecordStatus: begin
+          cpn_reg.u_cpl.status_q[cpn_tb_pkg::reg_bit] ^= 1'b1;
+          name = "u_cpl.status_q";
+        end
+        default: begin
+          case (cpn_tb_pkg::reg_copy)
+            0: cpn_reg.u_cpl.g_image[0].fields_q[cpn_tb_pkg::reg_bit] ^= 1'b1;
+            1: cpn_reg.u_cpl.g_image[1].fields_q[cpn_tb_pkg::reg_bit] ^= 1'b1;
+            default: cpn_reg.u_cpl.g_image[2].fields_q[cpn_tb_pkg::reg_bit] ^= 1'b1;
+          endcase
+          name = $sformatf("u_cpl.g_image[%0d].fields_q", cpn_tb_pkg::reg_copy);
         end
       endcase
       cpn_tb_pkg::reg_armed = 0;

@@ -388,7 +388,8 @@ class cpn_env;
     cycles = record[CPN_C_CYCLES_LSB+:64];
     flags = record[CPN_C_FLAGS_LSB+:16];
     fail_tile = record[CPN_C_FAIL_TILE_LSB+:32];
-    expected_tag = (job.status == CPN_ST_FETCH_ERROR || job.status == CPN_ST_DESC_ERROR) ? 16'd0 : d.tag;
+    expected_tag = (job.status == CPN_ST_FETCH_ERROR || job.status == CPN_ST_DESC_ERROR ||
+                    job.status == CPN_ST_RECORD_ERROR) ? 16'd0 : d.tag;
     jobs_checked++;
     if (status == CPN_ST_OK) jobs_ok++;
     else jobs_failed++;
@@ -399,7 +400,9 @@ class cpn_env;
     end
     if (tag != expected_tag) fail($sformatf("record tag %h, expected %h for %s", tag, expected_tag, d.show()));
     if (record[CPN_C_PHASE] != phase) fail($sformatf("record phase %0d, expected %0d", record[CPN_C_PHASE], phase));
-    if (index != 32'(d.ring_index)) fail($sformatf("record index %0d, expected %0d for %s", index, d.ring_index, d.show()));
+    // A record that failed its check carries no index.
+    if (index != (job.status == CPN_ST_RECORD_ERROR ? 32'd0 : 32'(d.ring_index)))
+      fail($sformatf("record index %0d, expected %0d for %s", index, d.ring_index, d.show()));
     if (record[31:25] != 0 || record[223:208] != 0 || record[511:256] != 0)
       fail($sformatf("record reserved bits set: %h", record));
     if (cycles == 0) fail($sformatf("record cycle count is 0 for %s", d.show()));

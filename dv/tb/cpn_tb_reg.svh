@@ -4,7 +4,8 @@
 // reg_after on where it is live, then disarms.
 bit reg_armed;
 int reg_kind;  // 0 waiting descriptor, 1 descriptor in its handoff, 2 fetch head, 3 record tail,
-               // 4 DRING_TAIL, 5 error record at the FIFO head, 6 FIFO read pointer
+               // 4 DRING_TAIL, 5 error record at the FIFO head, 6 FIFO read pointer,
+               // 7 record status held for its write, 8 record image copy
 int reg_copy;
 int reg_bit;
 longint unsigned reg_after;

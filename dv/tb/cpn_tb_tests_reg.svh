@@ -161,6 +161,9 @@
   // An error record upset in the FIFO (+RECORD=0 one bit of the oldest
   // record, 1 the read pointer). The record read is marked CORRUPT, and a
   // pointer upset also sets ERR_OVERFLOW, until the soft reset clears both.
+  // A completion record upset on its way to memory (+RECORD=2 its status
+  // held for the write, 3 one copy of its image while the write is offered):
+  // the first is written RECORD_ERROR, the second is outvoted.
   task reg_record_upset();
     cpn_desc bad[2];
     bit [127:0] expected[2];
@@ -169,12 +172,16 @@
     int kind;
     if (!hooks_ready()) return;
     kind = plusarg("RECORD", 0);
-    if (kind < 0 || kind > 1) begin
+    if (kind < 0 || kind > 3) begin
       fail($sformatf("+RECORD=%0d names no record upset", kind));
       return;
     end
     boot();
     env.traffic(20, 10, 5, 1);
+    if (kind >= 2) begin
+      completion_record_upset(kind == 3);
+      return;
+    end
     // Two invalid descriptors each push one final record.
     foreach (bad[i]) begin
       bad[i] = job(i, 6, 1, 0, 0, 0);
@@ -212,5 +219,43 @@
     end
     env.lite.expect_value(CPN_R_ERR_LEVEL, '1, 0, "ERR_LEVEL after the records were read");
     env.run_job(job(2, 9, 1, 1, 0, 1));
+    env.finish();
+  endtask
+
+  task completion_record_upset(bit image);
+    cpn_desc d;
+    cpn_job record;
+    bit [31:0] level;
+    bit [31:0] irq;
+    longint unsigned limit;
+    int unsigned flips_before;
+    d = job(1, 9, 2, $urandom_range(1), 0, $urandom_range(1));
+    env.submit(d, 1, record);
+    flips_before = reg_flips;
+    if (image) begin
+      arm_reg(8, $urandom_range(2), $urandom_range(232), cycle, "a copy of the completion record image");
+    end else begin
+      arm_reg(7, 0, $urandom_range(7), cycle, "the completion record status");
+      record.status = CPN_ST_RECORD_ERROR;
+      record.fault = 1;
+      record.expected.delete();
+    end
+    env.check_next();
+    wait_reg_flip(flips_before, cycle + 100, "the completion record");
+    if (!image) begin
+      if (record.record[CPN_C_FLAGS_LSB+:16] != 0 || record.record[CPN_C_RETRIES_LSB+:32] != 0 ||
+          record.record[CPN_C_CORRECTED_LSB+:32] != 0 || record.record[CPN_C_FAIL_TILE_LSB+:32] != 0)
+        fail($sformatf("RECORD_ERROR record with fields set: %h", record.record[255:0]));
+      // The interrupt follows the record's B response, which comes after the
+      // record is seen in memory.
+      limit = cycle + 2_000;
+      env.lite.read(CPN_R_IRQ_STATUS, irq);
+      while (!irq[CPN_IRQ_ERROR] && cycle < limit) env.lite.read(CPN_R_IRQ_STATUS, irq);
+      if (!irq[CPN_IRQ_ERROR]) fail("IRQ_STATUS.ERROR not set 2,000 cycles after a RECORD_ERROR record");
+    end
+    env.lite.read(CPN_R_ERR_LEVEL, level);
+    if (level != 0) fail($sformatf("ERR_LEVEL %0d after a completion record upset, expected 0", level));
+    env.lite.expect_value(CPN_R_STATUS, 32'h1 << CPN_STAT_FATAL, 0, "STATUS.FATAL after a completion record upset");
+    env.run_job(job(2, 10, 1, 1, 1, 0));
     env.finish();
   endtask
