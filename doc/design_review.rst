@@ -145,3 +145,25 @@ case (see the tile commit and replay protocol, "Cases for simulation").
        in tbuf or later repeat just the transpose and drain.
      - make model: tile_commit (RESTAGE_ON_CBUF), decomp_cbuf_double,
        xpose_cbuf_double_restage (T0 and T3)
+   * - The job state that the shadow does not copy has no check: the
+       descriptor held from its fetch to its handoff, the ring registers,
+       the ring pointers and the fetch and record addresses made from them,
+       the error record FIFO and the completion record on its way to
+       memory. One upset sends a fetch or a record write to a wrong
+       address, runs a job with a wrong destination, shows a wrong or stale
+       error record as good, or writes OK for a failed job.
+     - high
+     - The held descriptor carries word parity, and a failure ends its job
+       DESC_ERROR, aborted at once where the sequencer has taken it. The
+       ring pointers and addresses are held in three voted copies and the
+       ring registers carry parity, and a failure stops the engine with
+       ``STATUS.FATAL`` until a reset. Error records carry word parity and
+       the FIFO pointers parity, and a failure marks the record
+       ``CORRUPT``. The fields of a completion record carry check bits up to
+       the record image, which is held in three voted copies, and a failure
+       writes the record RECORD_ERROR.
+     - reg_desc_upset (seed 1 waiting, seed 2 in the handoff),
+       reg_ring_upset (seeds 1 to 3: a fetch head copy, a record tail
+       copy, ``DRING_TAIL``), reg_record_upset (seed 1 an error record,
+       seed 2 the FIFO read pointer, seed 3 a completion record status,
+       seed 4 a copy of its image), unit reg

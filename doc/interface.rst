@@ -423,9 +423,10 @@ The engine keeps a check bit for every 32-bit word of a fetched descriptor and
 checks the words from the fetch until the cycle after the sequencer has taken
 the job. A descriptor that fails the check ends its job with status
 DESC_ERROR, tag 0 in the completion record and in its final error record, and
-the next descriptor runs. A failure found before the handoff reads and writes
-no memory. One found in the handoff cycle aborts the job in the next cycle,
-before it has written any memory. The job is not fetched again, because
+the next descriptor runs. A failure found before the handoff reads no data
+and writes no memory other than the completion record. One found in the
+handoff cycle aborts the job in the next cycle, before it has written any
+memory, and its bursts are finished as for ``CTRL.ABORT``. The job is not fetched again, because
 software may already have reused the slot once ``DRING_HEAD`` passed it.
 
 Completion ring and record
@@ -437,6 +438,17 @@ descriptor the engine writes one record at ``CRING_TAIL`` and then advances
 equal to ``CRING_HEAD``. The engine then waits, with ``STATUS.CRING_FULL`` set,
 until software advances ``CRING_HEAD``. Records are written in descriptor
 order.
+
+The status, flags, tag, index, retries, corrected count and failing tile of
+a record carry check bits from where the engine takes them to where the
+record is made, and the record is then held in three voted copies until it
+is written. A job that the engine ends before the sequencer takes it
+(BAD_DESC, FETCH_ERROR, CONST_ERROR or DESC_ERROR) is never written OK. A record whose fields fail their check is written with status
+RECORD_ERROR, its phase and its cycle count, and every other field 0, and no
+error record is pushed for it. Because records are written in descriptor
+order, its slot tells software which descriptor it answers. The job's
+destination is undefined after such a record, as after any other status but
+OK.
 
 .. list-table::
    :header-rows: 1
@@ -510,6 +522,9 @@ order.
    * - 8
      - DESC_ERROR
      - The descriptor failed its check while the engine held it; the record's tag is 0
+   * - 9
+     - RECORD_ERROR
+     - The record failed its check before it was written; every field but ``PHASE`` and ``CYCLES`` is 0
 
 Only status OK says anything about the destination. After any other status the
 destination and scratch contents are undefined, but the engine has written no
@@ -567,7 +582,7 @@ Error record FIFO
 
 The engine pushes an error record for every flagged tile, whether it is then
 replayed or fails the job, one final record for every job that ends with a
-status other than OK or ABORTED, and one final record for every completion
+status other than OK, ABORTED or RECORD_ERROR, and one final record for every completion
 record write that fails. When a flagged tile has no replay left, its own
 record ends the job and carries ``FINAL``. The FIFO holds 16 records. A record that
 finds the FIFO full is dropped and sets ``STATUS.ERR_OVERFLOW``.
@@ -741,6 +756,8 @@ Errors and outcomes
      - ``STATUS.FATAL``, the engine stops until a reset (see Ring state errors)
    * - Error record or error FIFO pointer check failure
      - Record read with ``CORRUPT``, and ``STATUS.ERR_OVERFLOW`` for a pointer
+   * - Completion record check failure before its write
+     - RECORD_ERROR record, no error record, next descriptor
    * - A tile replayed or reissued more than ``RETRY_LIMIT`` times
      - RETRY_LIMIT record and a final error record, next descriptor
    * - ``CTRL.ABORT``

@@ -148,10 +148,14 @@ Missed targets
        tree of the change that last touched each unit.
        ``cpn_cbuf`` (91 ps to spare, 2 ps by the layout estimate, from a
        transpose read position into a decoder) now meets, where it missed by
-       277 ps. ``cpn_reg`` meets with 5 ps by the
-       layout estimate and misses by 26 ps before repair, from the error
-       record input to the error FIFO. The tree before the held sequencer
-       end gave 19 ps by the layout estimate in the same run. In cbuf the transpose move
+       277 ps. ``cpn_reg`` meets with 4 ps by the layout estimate
+       (``make synth-unit-cpn_reg``), from the AXI4-Lite write address to
+       the top bit of a context's mu, and with 16 ps before repair, from the
+       error record input to the error FIFO. The check bits of an error
+       record are taken ahead of the choice between the three record
+       sources, off that late input path, and the fetch address is added in
+       a cycle after the masked ring index. The check of the error record at
+       the FIFO head is read with 13 ps to spare. In cbuf the transpose move
        is registered before the pairing and the bank commands of a read phase
        once more, so a move takes 1,034 cycles instead of 1,032
        (``CPN_CB_XMOVE_LAT``); ``sw_ready`` is a register that takes a burst
@@ -246,6 +250,9 @@ Features not built
     write copy). Without the reset its first job ends RETRY_LIMIT.
   - The descriptor fetch and completion record addresses come from
     ``cpn_reg``, which has no shadow, and both copies take them as inputs.
+    ``cpn_reg`` holds them, and the ring pointers they are made from, in
+    three voted copies, and a difference stops the engine with
+    ``STATUS.FATAL``.
   - The compare is registered, so an upset of an AR or AW register, or of
     the port wires, after the request was compared leaves with the request.
     That window is the three cycles before the request is let out and any
@@ -297,6 +304,50 @@ Features not built
 Weaknesses
 ----------
 
+- The cycle count of a completion record is not checked: the cycle stamps
+  of the job's validation and the differences taken from them are single
+  registers, so an upset gives a wrong ``CYCLES`` in an otherwise good
+  record. ``JOBS_OK`` and ``JOBS_FAILED`` follow the voted status of the
+  record that was written.
+- A job that the fetch ends itself (BAD_DESC, FETCH_ERROR, CONST_ERROR,
+  DESC_ERROR) takes its status and flags from single registers of the
+  fetch. A status that an upset turns into OK fails its check and is
+  written RECORD_ERROR, but an upset to another failing status or in the
+  flags is written as it is. Its tag comes from the held descriptor, whose
+  check is not acted on once the job has been judged.
+- ``reg_record_upset`` upsets the status held by the record writer and one
+  copy of the record image. The tag and index of the running job and the
+  held sequencer end carry the same check bits, but no test upsets them.
+- Error records are checked from their push into the FIFO on. The
+  registers a record is made from before the push (the tag and index that
+  the fetch and the record writer keep, and every record of ``cpn_rb``)
+  have no check of their own, apart from the parity of the held descriptor
+  and the voted fetch index.
+- A field context derives ``CTX_K`` in a three-stage pipeline and takes its
+  check bit from the derived value, so an upset in that pipeline gives a
+  wrong k with a good check bit. ``CTX_VALID`` has no check bit. An upset
+  that sets it lets a job run on a context whose loading software had not
+  finished, and one that clears it ends the next job on that context
+  BAD_DESC. The words of p and mu and their check bits are compared when a
+  descriptor that uses the context is validated (``fault_held_const``
+  covers the copies held in the lanes, and the unit test ``reg`` a
+  context word).
+- The voted copies of the ring pointers and of the completion record
+  image, and the check bit of the one-bit top word of mu, rely on
+  ``(* keep *)``. Without it synthesis joins equal registers, which left
+  one copy of most pointer bits and joined the mu check bit with the bit
+  it checks (``registers.txt`` of
+  ``make synth-unit-cpn_reg``). A flow that drops the attribute loses
+  these checks without a warning.
+- A soft reset keeps the ring base and size registers, so one that failed
+  its check sets ``STATUS.FATAL`` again right after the clear until
+  software writes it. ``reg_ring_upset`` upsets a pointer copy and
+  ``DRING_TAIL``, not a base or size register, and no test upsets an
+  address copy while its request waits for ready, which the vote covers.
+- A descriptor that fails its check in the handoff cycle relies on the
+  abort, one cycle after the handoff, stopping the job before its first
+  write. No job writes that early, and ``reg_desc_upset`` seed 2 checks
+  that no destination line is written.
 - The AXI engines' stores use 256-word macros: the read engine's 64-word
   landing banks take 128 macros and the write engine's stores of 2 to 16
   words take 90. A mapping of stores up to 64 words onto
