@@ -125,8 +125,11 @@ module cpn_reg_cpl (
           addr_low_q <= 33'd0;
           addr_q <= 48'd0;
         end else if (clear) begin
-          tail_q  <= 16'd0;
+          // every register of the copy, so that the clear also ends a difference
+          tail_q <= 16'd0;
           phase_q <= 1'b1;
+          addr_low_q <= 33'd0;
+          addr_q <= 48'd0;
         end else begin
           if ((state_q == C_WAIT) && !halt && !full && !resync)
             addr_low_q <= {1'b0, ring_base[31:0]} + {11'd0, tail_q & ring_mask, 6'd0};

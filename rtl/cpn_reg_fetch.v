@@ -228,8 +228,12 @@ module cpn_reg_fetch (
           addr_low_q <= 33'd0;
           addr_q <= 48'd0;
         end else if (clear) begin
+          // every register of the copy, so that the clear also ends a difference
           head_q <= 16'd0;
           head_inc_q <= 16'd1;
+          index_q <= 16'd0;
+          addr_low_q <= 33'd0;
+          addr_q <= 48'd0;
         end else begin
           head_inc_q <= head_q + 16'd1;
           if ((state_q == S_IDLE) && start) index_q <= head_q & ring_mask;

@@ -39,7 +39,7 @@ At most two rows are waived.
 | M03 | seq | rtl/cpn_seq_tile.v | 108 | `5'd11` | `5'd12` | transforms | active |
 | M04 | seq | rtl/cpn_seq.v | 696 | `16'd0` | `16'd1` | fetch_error | active |
 | M05 | reg | rtl/cpn_reg.v | 803 | `16'd0` | `16'd1` | reg | active |
-| M06 | reg | rtl/cpn_reg_cpl.v | 364 | `==` | `!=` | reg | active |
+| M06 | reg | rtl/cpn_reg_cpl.v | 367 | `==` | `!=` | reg | active |
 | M07 | rd | rtl/cpn_rd_order.v | 55 | `6'd1` | `6'd2` | axi | active |
 | M08 | rd | rtl/cpn_rd_dlv.v | 315 | `if (beat_end)` | `if (!(beat_end))` | axi | active |
 | M09 | seq | rtl/cpn_seq_tile.v | 469 | `start_tile;` | `start_tile + 32'd1;` | seq | active |
@@ -59,7 +59,7 @@ At most two rows are waived.
 | M27 | pe | rtl/cpn_pe_lane.v | 353 | `+` | `-` | pe | active |
 | M28 | rd | rtl/cpn_rd.v | 696 | `1'b0` | `1'b1` | axi | active |
 | M30 | wr | rtl/cpn_wr.v | 505 | `~port_has` | `port_has` | axi | active |
-| M31 | reg | rtl/cpn_reg_fetch.v | 467 | `==` | `!=` | reg | active |
+| M31 | reg | rtl/cpn_reg_fetch.v | 471 | `==` | `!=` | reg | active |
 | M32 | seq | rtl/cpn_seq_tile.v | 166 | `33'd1;` | `33'd2;` | seq | active |
 | M33 | wr | rtl/cpn_wr.v | 814 | `&&` | `\|\|` | addr | active |
 | M34 | wr | rtl/cpn_wr_send.v | 340 | `+ {4'd0, wq_push` | `+ {4'd1, wq_push` | axi | active |
