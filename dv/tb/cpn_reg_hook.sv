@@ -20,6 +20,9 @@ module cpn_reg_hook (
   localparam int FifoPointer = 6;
   localparam int RecordStatus = 7;
   localparam int RecordImage = 8;
+  localparam int RecordAddress = 9;
+  localparam int CringBase = 10;
+  localparam int RunTag = 11;
 
   string name;
   bit live;
@@ -31,7 +34,8 @@ module cpn_reg_hook (
       DescTaken: live = cpn_reg.job_valid && cpn_reg.job_ready;
       FifoRecord, FifoPointer: live = cpn_reg.er_level != 0;
       RecordStatus: live = cpn_reg.u_cpl.state_q == RecordWait;
-      RecordImage: live = cpn_reg.u_cpl.state_q == RecordRequest;
+      RecordImage, RecordAddress: live = cpn_reg.u_cpl.state_q == RecordRequest;
+      RunTag: live = cpn_reg.inflight_q;
       default: live = 1'b1;
     endcase
   end
@@ -74,6 +78,22 @@ module cpn_reg_hook (
         RecordStatus: begin
           cpn_reg.u_cpl.status_q[cpn_tb_pkg::reg_bit] ^= 1'b1;
           name = "u_cpl.status_q";
+        end
+        RecordAddress: begin
+          case (cpn_tb_pkg::reg_copy)
+            0: cpn_reg.u_cpl.g_copy[0].addr_q[cpn_tb_pkg::reg_bit] ^= 1'b1;
+            1: cpn_reg.u_cpl.g_copy[1].addr_q[cpn_tb_pkg::reg_bit] ^= 1'b1;
+            default: cpn_reg.u_cpl.g_copy[2].addr_q[cpn_tb_pkg::reg_bit] ^= 1'b1;
+          endcase
+          name = $sformatf("u_cpl.g_copy[%0d].addr_q", cpn_tb_pkg::reg_copy);
+        end
+        CringBase: begin
+          cpn_reg.cring_base_q[cpn_tb_pkg::reg_bit] ^= 1'b1;
+          name = "cring_base_q";
+        end
+        RunTag: begin
+          cpn_reg.run_tag_q[cpn_tb_pkg::reg_bit] ^= 1'b1;
+          name = "run_tag_q";
         end
         default: begin
           case (cpn_tb_pkg::reg_copy)

@@ -5,7 +5,8 @@
 bit reg_armed;
 int reg_kind;  // 0 waiting descriptor, 1 descriptor in its handoff, 2 fetch head, 3 record tail,
                // 4 DRING_TAIL, 5 error record at the FIFO head, 6 FIFO read pointer,
-               // 7 record status held for its write, 8 record image copy
+               // 7 record status held for its write, 8 record image copy,
+               // 9 record address copy, 10 CRING_BASE, 11 tag of the running job
 int reg_copy;
 int reg_bit;
 longint unsigned reg_after;

@@ -97,10 +97,13 @@
   endtask
 
   // One copy of a ring pointer, or the DRING_TAIL register, upset in mid-job
-  // (+RING=0 fetch head copy, 1 record tail copy, 2 DRING_TAIL). The engine
-  // stops with STATUS.FATAL and the error interrupt, answers every burst,
-  // fetches nothing more and writes no record, and after a soft reset the next
-  // jobs are exact.
+  // (+RING=0 fetch head copy, 1 record tail copy, 2 DRING_TAIL, 4
+  // CRING_BASE). The engine stops with STATUS.FATAL and the error interrupt,
+  // answers every burst, fetches nothing more and writes no record, and after
+  // a soft reset the next jobs are exact. CRING_BASE is written again before
+  // the soft reset, which keeps it. +RING=3 upsets one copy of the record
+  // address while the write is offered: the record is written where it
+  // belongs, and the engine stops after it.
   task reg_ring_upset();
     cpn_desc d;
     cpn_job record;
@@ -110,10 +113,11 @@
     int unsigned flips_before;
     int kind;
     longint unsigned limit;
-    string names[3] = '{"a fetch head copy", "a record tail copy", "DRING_TAIL"};
+    string names[5] = '{"a fetch head copy", "a record tail copy", "DRING_TAIL", "a record address copy",
+                        "CRING_BASE"};
     if (!hooks_ready()) return;
     kind = plusarg("RING", 0);
-    if (kind < 0 || kind > 2) begin
+    if (kind < 0 || kind > 4) begin
       fail($sformatf("+RING=%0d names no ring pointer", kind));
       return;
     end
@@ -124,12 +128,18 @@
     d = job(0, 14, 2, 0, 0, 0);
     set_watchdog(env.record_limit(d) + 600_000);
     env.submit(d, 1, record);
-    repeat ($urandom_range(2_000, 8_000)) @(posedge env.ctl.clk);
-    if (env.record_written()) abandon("the job ended before the upset");
-
     flips_before = reg_flips;
-    arm_reg(kind + 2, $urandom_range(2), $urandom_range(env.ring.dring_log - 1), cycle, names[kind]);
-    wait_reg_flip(flips_before, cycle + 100, names[kind]);
+    if (kind == 3) begin
+      arm_reg(9, $urandom_range(2), $urandom_range(6, 47), cycle, names[kind]);
+      env.check_next();
+      wait_reg_flip(flips_before, cycle + 100, names[kind]);
+    end else begin
+      repeat ($urandom_range(2_000, 8_000)) @(posedge env.ctl.clk);
+      if (env.record_written()) abandon("the job ended before the upset");
+      if (kind == 4) arm_reg(10, 0, $urandom_range(6, 47), cycle, names[kind]);
+      else arm_reg(kind + 2, $urandom_range(2), $urandom_range(env.ring.dring_log - 1), cycle, names[kind]);
+      wait_reg_flip(flips_before, cycle + 100, names[kind]);
+    end
     repeat (4) @(posedge env.ctl.clk);
     env.lite.read(CPN_R_STATUS, status);
     if (!status[CPN_STAT_FATAL]) fail($sformatf("STATUS %h without FATAL after %s was upset", status, names[kind]));
@@ -150,6 +160,10 @@
                                                    head_after));
     if (env.record_written()) fail("a completion record was written in the fatal state");
     env.lite.expect_value(CPN_R_STATUS, 32'h1 << CPN_STAT_FATAL, 32'h1 << CPN_STAT_FATAL, "FATAL stays set");
+    if (kind == 4) begin
+      env.lite.write(CPN_R_CRING_BASE_LO, env.ring.cring_base[31:0]);
+      env.lite.write(CPN_R_CRING_BASE_HI, 32'(env.ring.cring_base >> 32));
+    end
 
     soft_reset_clears($sformatf("%0d cycles after %s was upset", cycle - reg_cycle, names[kind]));
     env.lite.expect_value(CPN_R_STATUS, 32'h1 << CPN_STAT_FATAL, 0, "STATUS.FATAL after the soft reset");
@@ -164,6 +178,7 @@
   // A completion record upset on its way to memory (+RECORD=2 its status
   // held for the write, 3 one copy of its image while the write is offered):
   // the first is written RECORD_ERROR, the second is outvoted.
+  // +RECORD=4 upsets the tag of the running job, which must end RECORD_ERROR.
   task reg_record_upset();
     cpn_desc bad[2];
     bit [127:0] expected[2];
@@ -172,14 +187,14 @@
     int kind;
     if (!hooks_ready()) return;
     kind = plusarg("RECORD", 0);
-    if (kind < 0 || kind > 3) begin
+    if (kind < 0 || kind > 4) begin
       fail($sformatf("+RECORD=%0d names no record upset", kind));
       return;
     end
     boot();
     env.traffic(20, 10, 5, 1);
     if (kind >= 2) begin
-      completion_record_upset(kind == 3);
+      completion_record_upset(kind - 2);
       return;
     end
     // Two invalid descriptors each push one final record.
@@ -222,7 +237,7 @@
     env.finish();
   endtask
 
-  task completion_record_upset(bit image);
+  task completion_record_upset(int where);
     cpn_desc d;
     cpn_job record;
     bit [31:0] level;
@@ -232,17 +247,19 @@
     d = job(1, 9, 2, $urandom_range(1), 0, $urandom_range(1));
     env.submit(d, 1, record);
     flips_before = reg_flips;
-    if (image) begin
-      arm_reg(8, $urandom_range(2), $urandom_range(232), cycle, "a copy of the completion record image");
-    end else begin
-      arm_reg(7, 0, $urandom_range(7), cycle, "the completion record status");
+    case (where)
+      0: arm_reg(7, 0, $urandom_range(7), cycle, "the completion record status");
+      1: arm_reg(8, $urandom_range(2), $urandom_range(232), cycle, "a copy of the completion record image");
+      default: arm_reg(11, 0, $urandom_range(15), cycle + 200, "the tag of the running job");
+    endcase
+    if (where != 1) begin
       record.status = CPN_ST_RECORD_ERROR;
       record.fault = 1;
       record.expected.delete();
     end
     env.check_next();
     wait_reg_flip(flips_before, cycle + 100, "the completion record");
-    if (!image) begin
+    if (where != 1) begin
       if (record.record[CPN_C_FLAGS_LSB+:16] != 0 || record.record[CPN_C_RETRIES_LSB+:32] != 0 ||
           record.record[CPN_C_CORRECTED_LSB+:32] != 0 || record.record[CPN_C_FAIL_TILE_LSB+:32] != 0)
         fail($sformatf("RECORD_ERROR record with fields set: %h", record.record[255:0]));
