@@ -163,7 +163,8 @@ case (see the tile commit and replay protocol, "Cases for simulation").
        the record image, which is held in three voted copies, and a failure
        writes the record RECORD_ERROR.
      - reg_desc_upset (seed 1 waiting, seed 2 in the handoff),
-       reg_ring_upset (seeds 1 to 3: a fetch head copy, a record tail
-       copy, ``DRING_TAIL``), reg_record_upset (seed 1 an error record,
-       seed 2 the FIFO read pointer, seed 3 a completion record status,
-       seed 4 a copy of its image), unit reg
+       reg_ring_upset (seeds 1 to 5: a fetch head copy, a record tail
+       copy, ``DRING_TAIL``, a record address copy, ``CRING_BASE``),
+       reg_record_upset (seed 1 an error record, seed 2 the FIFO read
+       pointer, seed 3 a completion record status, seed 4 a copy of its
+       image, seed 5 the running job's tag), unit reg

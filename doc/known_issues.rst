@@ -148,14 +148,15 @@ Missed targets
        tree of the change that last touched each unit.
        ``cpn_cbuf`` (91 ps to spare, 2 ps by the layout estimate, from a
        transpose read position into a decoder) now meets, where it missed by
-       277 ps. ``cpn_reg`` meets with 4 ps by the layout estimate
-       (``make synth-unit-cpn_reg``), from the AXI4-Lite write address to
-       the top bit of a context's mu, and with 16 ps before repair, from the
-       error record input to the error FIFO. The check bits of an error
-       record are taken ahead of the choice between the three record
-       sources, off that late input path, and the fetch address is added in
-       a cycle after the masked ring index. The check of the error record at
-       the FIFO head is read with 13 ps to spare. In cbuf the transpose move
+       277 ps. ``cpn_reg`` meets with 5 ps by the layout estimate
+       (``make synth-unit-cpn_reg``), from the soft reset clear to the busy
+       cycle count, and misses by 25 ps before repair, from the error record
+       input to the error FIFO, as it did (5 ps and 26 ps) before the checks
+       of its job state. The check bits of an error record are taken ahead
+       of the choice between the three record sources, off that late input
+       path, and the fetch address is added in a cycle after the masked ring
+       index. Intermediate trees of this change gave 3 to 44 ps by the layout
+       estimate. In cbuf the transpose move
        is registered before the pairing and the bank commands of a read phase
        once more, so a move takes 1,034 cycles instead of 1,032
        (``CPN_CB_XMOVE_LAT``); ``sw_ready`` is a register that takes a burst
@@ -315,9 +316,10 @@ Weaknesses
   written RECORD_ERROR, but an upset to another failing status or in the
   flags is written as it is. Its tag comes from the held descriptor, whose
   check is not acted on once the job has been judged.
-- ``reg_record_upset`` upsets the status held by the record writer and one
-  copy of the record image. The tag and index of the running job and the
-  held sequencer end carry the same check bits, but no test upsets them.
+- ``reg_record_upset`` upsets the status held by the record writer, one
+  copy of the record image and the tag of the running job. The index of
+  the running job and the held sequencer end carry the same check bits,
+  but no test upsets them.
 - Error records are checked from their push into the FIFO on. The
   registers a record is made from before the push (the tag and index that
   the fetch and the record writer keep, and every record of ``cpn_rb``)
@@ -341,9 +343,9 @@ Weaknesses
   these checks without a warning.
 - A soft reset keeps the ring base and size registers, so one that failed
   its check sets ``STATUS.FATAL`` again right after the clear until
-  software writes it. ``reg_ring_upset`` upsets a pointer copy and
-  ``DRING_TAIL``, not a base or size register, and no test upsets an
-  address copy while its request waits for ready, which the vote covers.
+  software writes it. ``reg_ring_upset`` seed 5 writes ``CRING_BASE``
+  before its soft reset, and no test runs the soft reset first. No test
+  upsets a fetch address copy or a ring size register.
 - A descriptor that fails its check in the handoff cycle relies on the
   abort, one cycle after the handoff, stopping the job before its first
   write. No job writes that early, and ``reg_desc_upset`` seed 2 checks

@@ -607,12 +607,15 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        before it and the two after it are exact.
    * - ``reg_ring_upset``
      - One copy of the fetch head (seed 1), one copy of the record tail
-       (seed 2) or ``DRING_TAIL`` (seed 3) flipped in mid-job. ``STATUS``
-       must show ``FATAL`` without ``BUSY`` within a few cycles, with
-       ``IRQ_STATUS.ERROR`` and ``irq_error`` up. Every burst is answered
-       once, a descriptor rung after the upset is not fetched, and no
-       record is written. After a soft reset ``FATAL`` is clear and two
-       jobs are exact.
+       (seed 2), ``DRING_TAIL`` (seed 3) or ``CRING_BASE`` (seed 5) flipped
+       in mid-job. ``STATUS`` must show ``FATAL`` without ``BUSY`` within a
+       few cycles, with ``IRQ_STATUS.ERROR`` and ``irq_error`` up. Every
+       burst is answered once, a descriptor rung after the upset is not
+       fetched, and no record is written. Software writes ``CRING_BASE``
+       again (seed 5), and after a soft reset ``FATAL`` is clear and two
+       jobs are exact. Seed 4 flips one copy of the record address while
+       the record write is offered: the record must be exact and in its
+       slot, and the engine stops after it like the others.
    * - ``reg_record_upset``
      - One bit of the oldest of two error records (seed 1) or of the FIFO
        read pointer (seed 2) flipped. The record read next must carry
@@ -621,8 +624,9 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        after which a new record is exact. Seed 3 flips the status that the
        record writer holds for its write, and the record must say
        RECORD_ERROR with its other fields 0, ``IRQ_STATUS.ERROR`` set and
-       no error record. Seed 4 flips one copy of the record image while the
-       write is offered, and the job must end OK and exact.
+       no error record, and seed 5 flips the tag of the running job, with
+       the same outcome. Seed 4 flips one copy of the record image while
+       the write is offered, and the job must end OK and exact.
    * - ``lockstep_restore_twice``
      - A 4 x 2^14 forward batch at 200-cycle latency, clean and then with a
        compared output bit flipped in the shadow's view 15 to 35 % into the
@@ -798,8 +802,8 @@ known issues. ``decomp_sizes`` passed at 2^17 and 2^18 (169.6 s and
        read and written in one burst of 64 beats. CI checks
        the shapes with bases inside a page in ``decomp_inverse_coset``
        seed 1.
-   * - ``reg_desc_upset`` 1 and 2, ``reg_ring_upset`` 2 and 3,
-       ``reg_record_upset`` 1 to 4
+   * - ``reg_desc_upset`` 1 and 2, ``reg_ring_upset`` 2 to 5,
+       ``reg_record_upset`` 1 to 5
      - The job state cases of the register block, 13 to 55 s of processor
        time each. CI keeps ``reg_ring_upset`` seed 1, the fatal state.
    * - ``fault_soak`` 2 and 11, ``fault_soak_bp``
@@ -934,8 +938,9 @@ The injector has five mechanisms, all in the testbench and none in the RTL:
   while it waits behind a running job or in the cycle its handoff is taken,
   one copy of the fetch head or the record tail, ``DRING_TAIL``, the oldest
   error record or the read pointer of the error FIFO, the status that the
-  record writer holds for its write, or one copy of the record image while
-  the write is offered.
+  record writer holds for its write, one copy of the record image or of the
+  record address while the write is offered, ``CRING_BASE``, or the tag of
+  the running job.
 
 Faults are injected only while the job runs (before its record is in
 memory), and a job whose fault did not fire is checked as a clean job.
