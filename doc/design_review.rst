@@ -5,8 +5,13 @@ The architecture was reviewed before any design work by reviewers who had no
 part in it and were given only the requirements and the plan. They worked
 concrete cases through it step by step, recomputed its budgets and reported
 only faults they could show with a failing case. The plan was fixed for every
-finding, and a second review of the fixed plan added the last six rows. Where
-a test does not exist yet the row says "planned" with the name it will have.
+finding, and a second review of the fixed plan added the six rows from the
+reissued write kept from a diverged primary to the transpose replay that
+rereads a corrupted staged word. A third review, of the release gate, the
+position guards and the transpose write bursts, added the five rows from the
+withdrawn port request on. The last four rows are cases of the same plan
+change that had no review finding of their own. Where a test does not exist
+yet the row says "planned" with the name it will have.
 "make model" rows name the model and the rule whose removal reproduces the
 case (see the tile commit and replay protocol, "Cases for simulation").
 
@@ -26,8 +31,10 @@ case (see the tile commit and replay protocol, "Cases for simulation").
        twiddles.
      - unit cbuf (stale and misaddressed words), ecc_double,
        ecc_stale_tile (a stale cbuf word of the previous tile of its half,
-       flagged by its code), planned: test_fault_tag_routing
-       (wrong twiddle)
+       flagged by its code), ecc_twiddle_routing (a cached twiddle word
+       moved to another entry's place with the code of its own entry),
+       planned: test_fault_tag_routing (a wrong twiddle at the lane inputs,
+       after the tbuf decoder)
    * - An upset burst address sends an S2 write into S1 output not yet read,
        two cycles before the lockstep sees it.
      - high
@@ -145,3 +152,79 @@ case (see the tile commit and replay protocol, "Cases for simulation").
        in tbuf or later repeat just the transpose and drain.
      - make model: tile_commit (RESTAGE_ON_CBUF), decomp_cbuf_double,
        xpose_cbuf_double_restage (T0 and T3)
+   * - A gate that withdraws a request upset while it waits for ready breaks
+       AXI and can leave W beats for the next AW, and an address bit that
+       flips in the handshake cycle reaches the pins before any compare.
+     - high
+     - The request is compared before VALID rises, then held in a
+       triplicated register voted bit by bit at the port and never
+       withdrawn. The payload taken at the handshake is compared the next
+       cycle as a backstop. A backstop mismatch drops a read's data and
+       flags its tile, and fails the job for a write with the address that
+       went out. Every other mismatch is restored from the checkpoint.
+     - lockstep_gate_copy, lockstep_gate_backstop, lockstep_held_id
+   * - An upset that marks a free write slot busy in one copy gives the next
+       AW another ID than the shadow's, no B frees the slot, and every
+       request after each restore mismatches again.
+     - high
+     - The shadow works out its own free slots, and both copies' slot and
+       ID state is reset to all-free at the end of every quiesce, when
+       nothing is outstanding. Descriptor fetches and record writes are
+       compared like any request.
+     - lockstep_slot_free
+   * - An upset read pointer of a factor staging multiplies coefficient i by
+       factor i + 1 for the rest of the row. Every multiply and both tile
+       identities hold, so the job ends OK and wrong.
+     - high
+     - Every factor is tagged with its element index from the AR that was
+       issued and checked at the multiply against the index that the
+       coefficient's control expects.
+     - factor_pointer with +PASS= S2, T0 (forward coset fill) and T3
+       (inverse coset drain)
+   * - A flip in the R data register ahead of the landing encoder is encoded
+       as good data, and a flip in a W data register after the last decoder
+       is written with B OKAY.
+     - high
+     - R data is encoded before its first register. W data keeps its code up
+       to the last register before the pins, where it is checked. A beat that
+       fails still goes out, and its tile is flagged and replayed.
+     - port_rdata_upset, port_wdata_upset
+   * - A memory that returns a factor burst whole ahead of an older
+       coefficient burst fills the factor staging and stalls R, so the
+       coefficient burst never arrives. A quiesce in T3 that stops the drain
+       multiply with factor bursts owed stalls the same way.
+     - high
+     - Landing space for every read is reserved when its AR is issued. During
+       a quiesce, R beats that have no consumer are accepted and dropped.
+     - order_reverse_t3, lockstep_t3_factor_owed (seed 1 ends exact but
+       over the one-error limit, see known issues), fault_soak (the reverse
+       order and a divergence with drain factors owed)
+   * - An upset of the segment context that a port issuer hands to the
+       landing rows puts a burst in the wrong place, and an upset of a row's
+       beat count goes unseen and can hold its slot for good.
+     - high
+     - Landing rows are tagged from the AR that was issued and checked at
+       the fill against the element index that the consumer expects. No
+       upset count can hold a slot for good.
+     - land_context_upset, land_count_upset
+   * - A W beat from the wrong burst buffer, or a burst sent before it is
+       gathered, passes the drain sums, which are taken at the gather.
+     - high
+     - Every W beat is checked as it leaves against the burst its AW named
+       (buffer, beat and tile slot). A failed beat flags its tile.
+     - wbeat_check
+   * - An upset of the held descriptor, a ring pointer or the error record
+       being written goes unseen, because the shadow does not copy them.
+     - high
+     - Each carries parity or a second copy. A ring pointer that fails its
+       check stops descriptor fetches, raises the error interrupt and leaves
+       the engine idle with every request answered until software resets
+       it.
+     - reg_desc_upset, reg_ring_upset, reg_record_upset
+   * - An upset of the kept twiddle table's validity bit in one sequencer
+       copy makes the copies disagree on whether the restored job loads the
+       table, so every restore mismatches and the job ends RETRY_LIMIT.
+     - high
+     - The bit is compared, or the table is reloaded after a restore in
+       which the copies disagree.
+     - lockstep_table_valid

@@ -44,6 +44,26 @@ Failing tests
        moved when a process was added to the testbench. A restart that
        resumes at a checkpoint before the request's pass, instead of at T0,
        would be needed to meet the limit.
+   * - ``lockstep_t3_factor_owed`` seed 1 (``make regress``)
+     - The lockstep hook flips bit 8 of the primary outputs as compared for
+       one cycle, 17,944 cycles into T3 of a 2^15 inverse coset job with
+       natural output (context 3, latency 200, no backpressure), while a
+       factor burst is open. The quiesce does not hang, the job is restored
+       at T3 tile 0 (one LOCKSTEP record, ``PASS`` 5) and ends OK and exact,
+       but T3 reads 3,003 KB against 2,048 KB in the clean run, and 17,275
+       cycles are added against the limit of 14,836.
+   * - ``ecc_stale_twiddle`` seed 1 (``make regress``)
+     - Entry 2 of a 2 x 2^12 forward job's cached table (context 0) is put
+       back in tbuf bank 2, word 0, after a 4 x 2^11 forward job of context
+       1 (tag da0c) has loaded its own entry 2 there. The engine takes the
+       stale word without a flag. The run stops on the tbuf table checker
+       (``a_table_word``, "twiddle read differs from the table word last
+       taken at its entry"). Run on with assertions that do not stop it, the
+       job ends OK with a clean record, and the first wrong value is
+       destination element 1: 0x...130306edac55e975edc3f774f474eccd69d90a0e4ac0d74cc1
+       expected, 0x...8b7a832b012323a8e136a65aee1cee7a7f5afb3d82b9f9b5
+       written, with 4,088 of 8,192 elements wrong. This is a job that
+       completes OK with wrong data.
    * - ``decomp_smoke`` seed 2
      - The transpose passes do not write whole 4 KB tile rows yet (see
        "Features not built"). With every base on a 4 KB page and
@@ -296,6 +316,21 @@ Features not built
 
 Weaknesses
 ----------
+
+- A one-cycle flip of bit 8 of the primary outputs as compared (bit 3 of
+  the length of the AR that port 0 offers, see ``lockstep_cost_pass``
+  above) raised no lockstep mismatch when it came about 190 cycles after
+  the doorbell of a 2 x 2^10 inverse coset job with natural output. The job
+  ended OK and exact with a clean record. The fault soak and the lockstep
+  hook expect a mismatch from every flip of the compared outputs, and the
+  specification does not say whether a request field is compared while its
+  valid is low. This was seen in a trial draw of the fault soak (seed 1
+  before its draws were rearranged) and no kept run reproduces it.
+- A cached twiddle word of an earlier table load at the same entry has the
+  same position and step tag as the current one, so its code cannot tell
+  it from the right word, and ``ecc_stale_twiddle`` shows the job ending OK
+  with wrong data. A write of tbuf that is lost during a table load (an
+  upset write enable or address) leaves such a word.
 
 - The AXI engines' stores use 256-word macros: the read engine's 64-word
   landing banks take 128 macros and the write engine's stores of 2 to 16

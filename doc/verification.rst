@@ -98,6 +98,20 @@ engine against it as it serves each request:
   beat the rule names, with random data on that beat. A rule can be limited to
   bursts of one length.
 
+Due bursts are answered across IDs in random order with read data
+interleaved, or in issue order. A third return order, set by
+``+MEM_ORDER=reverse`` or the port's ``reverse`` field, returns each read
+burst whole and answers the newest due burst first, for R and for B. AXI
+keeps the order of one ID, so a burst never overtakes an older open burst of
+its own ID. The engine never has two bursts of one ID open on a port and
+direction, so in practice every due burst may overtake every older one. The
+order can starve the oldest burst for as long as newer ones come due, which
+AXI allows. The model notes each read burst that it starts ahead of an older
+open one, with the start address of the oldest, so that a test can show that
+the order reached the case it aims at. When a test waits in vain for a
+record, the model lists the last handshake of each channel and every open
+burst with its beats.
+
 In a fabric reset (``rst_n`` low) the model drops every open burst and clears
 its counts, because the specification lets ``rst_n`` assert only together with
 the fabric's reset. A soft reset leaves the model running, so every burst
@@ -459,6 +473,39 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
      - Inverse coset with natural output at 2^16 and 2^15. T3 must multiply
        destination element j by factor j after its transpose. The first wrong
        elements are printed with the factor they carry.
+   * - ``order_reverse_t3``
+     - An inverse coset 2^15 job with natural output (seed 2 at 2^16) under
+       the reverse return order, at 60-cycle latency. T3 reads element rows
+       and factor rows, and on a port a factor row issued after an element
+       row comes back first. OK and exact, no hang, one response per request,
+       no interleaved read data, and at least one T3 factor row returned
+       ahead of an older element row of its port, or the case was not run.
+   * - ``lockstep_t3_factor_owed``
+     - The same job at 200-cycle latency without jitter or backpressure, run
+       clean and then again on the same buffers with one compared output bit
+       flipped in the shadow's view at a random point of the first half of
+       T3 at which a factor burst is open, so that the quiesce meets factor
+       beats that no drain multiply will take. The burst must still be open
+       when the hook fires. OK and exact, LOCKSTEP alone, one LOCKSTEP error
+       record with ``PASS`` 5 (T3), and at most 2 x 7,168 + 500 cycles added.
+       Seed 2 runs under the reverse return order.
+   * - ``ecc_twiddle_routing``
+     - A cached twiddle word copied, code and all, over the word of another
+       entry while the tile of a 2 x 2^13 forward job computes: entry 3 over
+       entry 2 (another bank, seed 1) or entry 18 over entry 2 (the same
+       bank, seed 2, ``+CASE=1``). The word is right for its own entry, so
+       only the position tag can flag it. The moved word must be read, and
+       the job must end OK and exact with one retry, ECC_UNCORR (with at most
+       the tile check kinds), one ECC_UNCORR error record for pass 0, and the
+       table read again from its base.
+   * - ``ecc_stale_twiddle``
+     - Entry 2 of a 2 x 2^12 forward job's cached table (tbuf bank 2, word
+       0) put back after a 4 x 2^11 job of another context has loaded its
+       own entry 2 over it. The code is right for the entry and for a table
+       load, and only the table differs. The word must be read, and the
+       second job must end OK and exact with one retry, ECC_UNCORR (with at
+       most the tile check kinds) and one ECC_UNCORR error record for tile
+       0.
    * - ``xpose_replay_overrun``
      - A double-bit tbuf flip in the T0 transpose of a 2^16 job. The staging
        was clean, so no source line may be read twice, and the added cycles
@@ -553,9 +600,16 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        and ECC_UNCORR for a two-bit flip (a clean record when the flipped word
        was never read), one retry and tile check kinds for a forced result,
        LOCKSTEP alone with one LOCKSTEP error record for a divergence, and one
-       retry with RRESP or BRESP alone for a response error. Seed 1 runs four jobs, and
-       seed 2 one 2^15 job whose cost is not measured. ``+SOAK_JOBS`` gives a
-       longer run.
+       retry with RRESP or BRESP alone for a response error. A tenth kind
+       flips a compared output bit in the shadow's view while a drain factor
+       burst is open. It runs in one more job, an inverse coset one, after
+       the drawn jobs, so that their draws stay as they were, and with
+       ``+SOAK_DECOMP=2`` in a 2^15 inverse coset job with natural output,
+       timed in T3. Each job draws, from a random stream of its own, whether
+       the memory uses the reverse return order for both its runs
+       (``+SOAK_ORDER=0`` never, ``1`` always). Seed 1 runs four drawn jobs
+       and the fifth, and seed 2 one 2^15 job whose cost is not measured.
+       ``+SOAK_JOBS`` gives a longer run.
    * - ``ecc_stale_tile``
      - A cbuf word of tile 0 put back over tile 2's word in the same half, so
        that position and step match and only the tile differs. The word must
@@ -773,9 +827,20 @@ known issues. ``decomp_sizes`` passed at 2^17 and 2^18 (169.6 s and
        read and written in one burst of 64 beats. CI checks
        the shapes with bases inside a page in ``decomp_inverse_coset``
        seed 1.
-   * - ``fault_soak`` 2 and 11, ``fault_soak_bp``
-     - Further soak seeds, a decomposed soak and the soak with backpressure.
-       Seed 1 stays in CI.
+   * - ``fault_soak`` 2 to 5 and 11, ``fault_soak_bp`` 1 and 2
+     - Further soak seeds, decomposed soaks (seed 4 a divergence in T3 with
+       factor bursts owed) and the soak with backpressure. Seed 3 draws
+       twelve jobs and seed 5 eight under the reverse return order. Seed 1
+       stays in CI.
+   * - ``order_reverse_t3`` 1 to 3, ``lockstep_t3_factor_owed`` 1 and 2
+     - A 2^15 or 2^16 job each, run twice in ``lockstep_t3_factor_owed``,
+       150 to 200 s of processor time at 2^15. CI keeps the reverse return
+       order and the divergence with drain factors owed in the on-chip jobs
+       of ``fault_soak`` seed 1.
+   * - ``ecc_twiddle_routing`` 2, ``ecc_stale_twiddle``
+     - The moved word of the same bank (83 s of processor time) and the
+       stale table word. CI keeps the moved word of another bank in
+       ``ecc_twiddle_routing`` seed 1.
    * - ``table_ecc``, ``decomp_back_to_back``, ``rollback_factor_read`` 2
        and 3, ``lockstep_addr_gate`` 2, ``fault_held_const`` 2 and 3
      - Further cases of features that CI runs once, taken out to keep the
@@ -844,7 +909,10 @@ The injector has five mechanisms, all in the testbench and none in the RTL:
   word holds exactly one error.
   Words of tbuf that it changes are also reported to the table checker of
   tbuf (below), which accepts a failed code only from such a word or a
-  poisoned beat.
+  poisoned beat. The hook can also copy a whole word, code and all, from one
+  RAM over a word of another of the same width, which stands for a routing
+  or address fault that puts a good word in the wrong place. The copied word
+  is followed like a flip.
 - ``cpn_pe_hook``, bound into every ``cpn_pe_lane``, forces ``lane_x`` or
   ``lane_y`` to a wrong value for exactly one rising edge (forced after a
   falling edge, released after the next). The armed lane fires at its first
@@ -1480,6 +1548,9 @@ These cases have no test yet.
      - A bit flips in the job's copy of N^-1 in the middle of an inverse job.
        The job must not end OK with wrong data.
    * - ``test_fault_tag_routing``
-     - A wrong twiddle forced at the lane inputs. It must be flagged and the
-       job must end exact. The stale cbuf word is covered by
+     - A wrong twiddle forced at the lane inputs, after the tbuf decoder. It
+       must be flagged and the job must end exact. It needs a force inside
+       the RTL, between the tbuf read and the lanes, because no port or
+       RAM hook reaches that path. A misplaced word in tbuf is covered by
+       ``ecc_twiddle_routing`` and the stale cbuf word by
        ``ecc_stale_tile``.

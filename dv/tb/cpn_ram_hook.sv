@@ -62,6 +62,27 @@ module cpn_ram_hook #(
     end
   end
 
+  always @(cpn_tb_pkg::copy_take_event) begin
+    if (cpn_tb_pkg::copy_from_ram == index) begin
+      cpn_tb_pkg::copy_value = 8192'(cpn_ram_sp_model.peek(WordW'(cpn_tb_pkg::copy_from_word)));
+      cpn_tb_pkg::copy_state = 1;
+    end
+  end
+
+  always @(cpn_tb_pkg::copy_put_event) begin
+    if (cpn_tb_pkg::copy_to_ram == index) begin
+      note_upset(cpn_tb_pkg::copy_to_word);
+      cpn_ram_sp_model.poke(WordW'(cpn_tb_pkg::copy_to_word), WIDTH'(cpn_tb_pkg::copy_value));
+      report_upset(cpn_tb_pkg::copy_to_word);
+      cpn_tb_pkg::flip_outcome = 0;
+      watched = cpn_tb_pkg::copy_to_word;
+      cpn_tb_pkg::flips_done++;
+      cpn_tb_pkg::copy_state = 2;
+    end else begin
+      watched = -1;
+    end
+  end
+
   // First access to the flipped word: a read sees the error, a write erases it.
   always @(posedge clk) begin
     if (watched >= 0 && en && addr == WordW'(watched)) begin

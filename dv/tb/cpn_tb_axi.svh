@@ -59,6 +59,7 @@ class cpn_axi_port;
   int jitter = 8;
   int stall_pct = 0;  // ready low and response bubbles, percent of cycles
   bit reorder = 1;  // answer across IDs in any order and interleave read data
+  bit reverse;  // rounds of due bursts, newest first, each read burst whole, over reorder (+MEM_ORDER=reverse)
   cpn_err_rule rules[$];
   cpn_pass_monitor monitor;
 
@@ -71,6 +72,8 @@ class cpn_axi_port;
   bit write_busy[16];
   cpn_burst r_current;
   cpn_burst b_current;
+  cpn_burst r_round[$];  // reverse order: bursts of the current round still to answer, newest first
+  cpn_burst b_round[$];
   bit r_on;
   bit b_on;
 
@@ -83,11 +86,26 @@ class cpn_axi_port;
   int unsigned errors_sent;
   int unsigned max_reads_open;
   int unsigned max_writes_open;
+  longint unsigned last_ar;  // cycle of the last handshake on each channel
+  longint unsigned last_r;
+  longint unsigned last_aw;
+  longint unsigned last_w;
+  longint unsigned last_b;
+
+  // Read bursts started ahead of an older open one, while note_ahead is set
+  bit note_ahead;
+  longint unsigned ahead_address[$];
+  longint unsigned ahead_of[$];  // start address of the oldest open read at the time
 
   function new(string name, virtual cpn_axi_if vif, cpn_mem mem);
+    string order;
     this.name = name;
     this.vif = vif;
     this.mem = mem;
+    if ($value$plusargs("MEM_ORDER=%s", order)) begin
+      if (order == "reverse") reverse = 1;
+      else fail($sformatf("+MEM_ORDER=%s is not a return order (reverse)", order));
+    end
     clear();
   endfunction
 
@@ -101,8 +119,15 @@ class cpn_axi_port;
     foreach (write_busy[i]) write_busy[i] = 0;
     r_current = null;
     b_current = null;
+    r_round.delete();
+    b_round.delete();
     r_on = 0;
     b_on = 0;
+  endfunction
+
+  function void clear_ahead();
+    ahead_address.delete();
+    ahead_of.delete();
   endfunction
 
   function void clear_counts();
@@ -124,6 +149,22 @@ class cpn_axi_port;
     if (ar_count != r_done_count || aw_count != b_count || open_bursts() != 0)
       fail($sformatf("%s %s: requests not answered exactly once (AR %0d, R bursts %0d, AW %0d, B %0d, open %0d, stray W beats %0d)",
                      name, where, ar_count, r_done_count, aw_count, b_count, open_bursts(), w_data.size()));
+  endfunction
+
+  // Last activity and every open burst, for a run that hangs
+  function void show_open();
+    $display("[%0d] %s: last AR %0d, R %0d, AW %0d, W %0d, B %0d; rvalid %0d rready %0d, arvalid %0d, awvalid %0d, wvalid %0d",
+             cycle, name, last_ar, last_r, last_aw, last_w, last_b, vif.rvalid, vif.rready, vif.arvalid, vif.awvalid,
+             vif.wvalid);
+    foreach (reads[i])
+      $display("[%0d] %s: read ID %0d at %h, %0d of %0d beats taken, due %0d%s", cycle, name, reads[i].id,
+               reads[i].address, reads[i].beat, reads[i].len + 1, reads[i].due, reads[i] == r_current ? ", on R" : "");
+    foreach (writes[i])
+      $display("[%0d] %s: write ID %0d at %h, %0d of %0d W beats", cycle, name, writes[i].id, writes[i].address,
+               writes[i].beat, writes[i].len + 1);
+    foreach (answers[i])
+      $display("[%0d] %s: write ID %0d at %h waits for its B", cycle, name, answers[i].id, answers[i].address);
+    if (w_data.size() > 0) $display("[%0d] %s: %0d W beats without an AW", cycle, name, w_data.size());
   endfunction
 
   task run();
@@ -179,6 +220,7 @@ class cpn_axi_port;
   function void observe_requests();
     cpn_burst burst;
     if (vif.arvalid && vif.arready) begin
+      last_ar = cycle;
       burst = new();
       burst.id = vif.arid;
       burst.address = vif.araddr;
@@ -203,6 +245,7 @@ class cpn_axi_port;
     end
 
     if (vif.awvalid && vif.awready) begin
+      last_aw = cycle;
       burst = new();
       burst.id = vif.awid;
       burst.address = vif.awaddr;
@@ -226,6 +269,7 @@ class cpn_axi_port;
     end
 
     if (vif.wvalid && vif.wready) begin
+      last_w = cycle;
       w_data.push_back(vif.wdata);
       w_last.push_back(vif.wlast);
     end
@@ -268,6 +312,7 @@ class cpn_axi_port;
   // RESPONSES TAKEN
   function void observe_responses();
     if (r_on && vif.rready) begin
+      last_r = cycle;
       if (monitor != null) monitor.read_beat(r_current.address + LINE_BYTES * longint'(r_current.beat));
       r_current.beat++;
       if (r_current.beat > r_current.len) begin
@@ -282,6 +327,7 @@ class cpn_axi_port;
       r_on = 0;
     end
     if (b_on && vif.bready) begin
+      last_b = cycle;
       foreach (answers[i])
       if (answers[i] == b_current) begin
         answers.delete(i);
@@ -299,6 +345,22 @@ class cpn_axi_port;
     vif.wready <= !stall();
   endtask
 
+  // REVERSE ORDER
+  // A round takes every due burst whose ID has no older burst open, newest
+  // first, and the next round starts once it is used up, so a burst issued
+  // during a round waits for the next one and none is starved. AXI keeps
+  // the order of one ID, so only bursts of different IDs overtake.
+  function void start_round(ref cpn_burst bursts[$], ref cpn_burst round[$]);
+    bit older_same_id;
+    round.delete();
+    for (int i = bursts.size() - 1; i >= 0; i--) begin
+      if (bursts[i].due > cycle) continue;
+      older_same_id = 0;
+      for (int j = 0; j < i; j++) if (bursts[j].id == bursts[i].id) older_same_id = 1;
+      if (!older_same_id) round.push_back(bursts[i]);
+    end
+  endfunction
+
   // READ DATA
   task drive_read();
     cpn_burst choice;
@@ -306,14 +368,34 @@ class cpn_axi_port;
     line_t data;
     bit [1:0] resp;
     if (r_on) return;
-    foreach (reads[i]) if (reads[i].due <= cycle) candidates.push_back(i);
-    if (candidates.size() == 0 || stall()) begin
-      vif.rvalid <= 1'b0;
-      return;
+    if (reverse) begin
+      if (r_current != null && r_current.beat > 0 && r_current.beat <= r_current.len) begin
+        choice = r_current;
+      end else begin
+        if (r_round.size() == 0) start_round(reads, r_round);
+        if (r_round.size() > 0) choice = r_round[0];
+      end
+      if (choice == null || stall()) begin
+        vif.rvalid <= 1'b0;
+        return;
+      end
+      if (r_round.size() > 0 && choice == r_round[0]) void'(r_round.pop_front());
+    end else begin
+      foreach (reads[i]) if (reads[i].due <= cycle) candidates.push_back(i);
+      if (candidates.size() == 0 || stall()) begin
+        vif.rvalid <= 1'b0;
+        return;
+      end
+      if (reorder) choice = reads[candidates[$urandom_range(candidates.size()-1)]];
+      else choice = reads[candidates[0]];
     end
-    if (reorder) choice = reads[candidates[$urandom_range(candidates.size()-1)]];
-    else choice = reads[candidates[0]];
-    if (choice != reads[0] && choice.beat == 0) out_of_order++;
+    if (choice != reads[0] && choice.beat == 0) begin
+      out_of_order++;
+      if (note_ahead) begin
+        ahead_address.push_back(choice.address);
+        ahead_of.push_back(reads[0].address);
+      end
+    end
     if (r_current != null && r_current != choice && r_current.beat > 0 && r_current.beat <= r_current.len)
       interleaved++;
     r_current = choice;
@@ -337,13 +419,23 @@ class cpn_axi_port;
     cpn_burst choice;
     int candidates[$];
     if (b_on) return;
-    foreach (answers[i]) if (answers[i].due <= cycle) candidates.push_back(i);
-    if (candidates.size() == 0 || stall()) begin
-      vif.bvalid <= 1'b0;
-      return;
+    if (reverse) begin
+      if (b_round.size() == 0) start_round(answers, b_round);
+      if (b_round.size() > 0) choice = b_round[0];
+      if (choice == null || stall()) begin
+        vif.bvalid <= 1'b0;
+        return;
+      end
+      void'(b_round.pop_front());
+    end else begin
+      foreach (answers[i]) if (answers[i].due <= cycle) candidates.push_back(i);
+      if (candidates.size() == 0 || stall()) begin
+        vif.bvalid <= 1'b0;
+        return;
+      end
+      if (reorder) choice = answers[candidates[$urandom_range(candidates.size()-1)]];
+      else choice = answers[candidates[0]];
     end
-    if (reorder) choice = answers[candidates[$urandom_range(candidates.size()-1)]];
-    else choice = answers[candidates[0]];
     if (choice != answers[0]) out_of_order++;
     if (choice.resp != CPN_RESP_OKAY) errors_sent++;
     b_current = choice;

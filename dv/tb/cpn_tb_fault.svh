@@ -134,6 +134,19 @@ int stale_word;
 longint unsigned stale_after = '1;
 int stale_state;  // 0 waiting to keep, 1 kept, 2 put back
 
+// MISPLACED WORD
+// The word at copy_from_word of RAM copy_from_ram, code and all, is written
+// over the word at copy_to_word of RAM copy_to_ram, as if routing had put
+// it in the wrong place. The two RAMs must have the same width.
+int copy_from_ram = -1;
+int copy_from_word;
+int copy_to_ram = -1;
+int copy_to_word;
+logic [8191:0] copy_value;  // wide enough for every RAM model
+int copy_state;  // 1 taken, 2 written
+event copy_take_event;
+event copy_put_event;
+
 // LANE OUTPUT HOOKS
 // Each butterfly lane has a bound cpn_pe_hook. The armed lane overwrites one
 // live result at the first busy cycle from lane_after on, then disarms.
@@ -237,6 +250,21 @@ class cpn_fault;
     ->flip_event;
     wait (flips_done != previous);
     flips++;
+  endtask
+
+  task copy_word(int from_ram, int from_word, int to_ram, int to_word);
+    copy_from_ram = from_ram;
+    copy_from_word = from_word;
+    copy_to_ram = to_ram;
+    copy_to_word = to_word;
+    copy_state = 0;
+    ->copy_take_event;
+    wait (copy_state == 1);
+    ->copy_put_event;
+    wait (copy_state == 2);
+    flips++;
+    $display("[%0d] fault: %s word %0d written over %s word %0d", cycle, ram_path[from_ram], from_word,
+             ram_path[to_ram], to_word);
   endtask
 
   // Many random words, none upset twice, so that each holds one error. A

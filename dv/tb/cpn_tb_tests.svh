@@ -110,6 +110,8 @@ class cpn_tests;
       "lockstep_restore_break": lockstep_restore_break();
       "lockstep_record_held_limit": lockstep_record_held_limit();
       "lockstep_keep_drain": lockstep_keep_drain();
+      "order_reverse_t3", "lockstep_t3_factor_owed", "ecc_twiddle_routing", "ecc_stale_twiddle":
+      run_order(name);
       default: fail($sformatf("no test named '%s'", name));
     endcase
   endtask
@@ -1914,4 +1916,5 @@ class cpn_tests;
   `include "cpn_tb_tests_table_ecc.svh"
   `include "cpn_tb_tests_resync.svh"
   `include "cpn_tb_tests_restore.svh"
+  `include "cpn_tb_tests_order.svh"
 endclass

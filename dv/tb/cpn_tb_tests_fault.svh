@@ -1,6 +1,6 @@
   // ROLLBACK AND FAULT TESTS
   cpn_request_log requests;
-  string soak_kinds[9] = '{
+  string soak_kinds[10] = '{
       "one-bit SRAM flip",
       "two-bit SRAM flip",
       "forced lane result",
@@ -9,7 +9,8 @@
       "SLVERR on R",
       "DECERR on R",
       "SLVERR on B",
-      "DECERR on B"
+      "DECERR on B",
+      "shadow divergence with drain factors owed"
   };
   string primary_registers[9] = '{
       "read beat counter",
@@ -896,6 +897,18 @@
     while (cycle < due && !env.record_written()) @(posedge env.ctl.clk);
     if (env.record_written()) return;
     case (kind)
+      9: begin
+        while (!(factor_read_open(d) && (d.log_n <= CPN_LOG_TILE || env.passes.current == cpn_pass_monitor::T3)) &&
+               !env.record_written() && cycle < limit)
+          @(posedge env.ctl.clk);
+        if (env.record_written() || cycle >= limit) return;
+        count_before = ls_forced;
+        env.fault.arm_lockstep(cycle, 1);
+        repeat (2) @(negedge env.ctl.clk);
+        env.fault.disarm_lockstep();
+        injected = ls_forced != count_before;
+        if (injected && !factor_read_open(d)) fail("the drain factor burst closed before the shadow diverged");
+      end
       0, 1: begin
         void'(env.fault.arm_write_flip(on_table ? "tbuf" : "cbuf", kind == 1));
         while (write_flip_on && !env.record_written() && cycle < limit) @(posedge env.ctl.clk);
@@ -926,7 +939,7 @@
   endtask
 
   // measure runs the job clean first, for its phases and, with cost, its time
-  task soak_job(cpn_fault_tally tally, cpn_desc clean, int kind, bit measure, bit cost);
+  task soak_job(cpn_fault_tally tally, cpn_desc clean, int kind, bit measure, bit cost, bit reverse);
     cpn_desc d;
     cpn_job first;
     cpn_job record;
@@ -936,6 +949,7 @@
     longint signed added;
     bit injected;
     clean_cycles = env.record_limit(clean) / 3;
+    foreach (env.ports[i]) env.ports[i].reverse = reverse;
     clean_reads = '{0, 0};
     clean_writes = '{0, 0};
     requests.floor = clean.src;
@@ -952,10 +966,11 @@
     end else begin
       d = clean;
     end
-    $display("[%0d] soak: %s in %s", cycle, soak_kinds[kind], d.show());
+    $display("[%0d] soak: %s in %s%s", cycle, soak_kinds[kind], d.show(), reverse ? ", newest burst first" : "");
     requests.clear();
     requests.on = 1;
     upset_clear();
+    if (d.log_n > CPN_LOG_TILE) env.passes.start(d);
     env.submit(d, 1, record);
     record.extra_cycles = ERROR_CYCLES;
     soak_inject(record, kind, clean_cycles, injected, rule);
@@ -1000,16 +1015,28 @@
         else expect_counts(record, 1, 0, 16'h1 << CPN_EF_ECC_UNCORR, what, TILE_CHECK_FLAGS);
       end
       2: expect_check_replay(record, what);
-      3, 4: check_lockstep_record(record, 1, records);
+      3, 4, 9: check_lockstep_record(record, 1, records);
       5, 6: expect_counts(record, 1, 0, 16'h1 << CPN_EF_RRESP, what);
       default: expect_counts(record, 1, 0, 16'h1 << CPN_EF_BRESP, what);
     endcase
   endfunction
 
+  // One bit of a stream of its own, which leaves the thread's draws alone
+  function bit draw_order(inout int seed);
+    int value;
+    value = $random(seed);
+    return value[16];
+  endfunction
+
   // Random on-chip jobs of up to 2^13 points, each run clean and then with
   // one fault, kinds taken in a random order (+SOAK_JOBS, +SOAK_KINDS as a
-  // mask of soak_kinds). +SOAK_DECOMP adds a 2^15 job with a fault, whose
-  // cost is not measured.
+  // mask of soak_kinds). A divergence with drain factors owed runs in one
+  // more inverse coset job after them, so that the draws of the others stay
+  // as they were. +SOAK_DECOMP=1 adds a 2^15 job with a fault, whose cost is
+  // not measured, and +SOAK_DECOMP=2 a 2^15 inverse coset job with natural
+  // output whose divergence is timed in T3. Each job draws, from a stream of
+  // its own, whether the memory returns the newest burst first, each read
+  // burst whole (+SOAK_ORDER=0 never, 1 always).
   // With jitter and backpressure (fault_soak_bp) a clean run does not take
   // the same time as the faulty one, so that variant makes no cost check. It
   // still checks the destination against the model and one response per
@@ -1022,20 +1049,26 @@
     int log_n;
     int rows;
     int kind;
-    bit [8:0] kinds;
+    int decomposed;
+    int order_choice;
+    int order_seed;
+    bit [9:0] kinds;
     if (!hooks_ready()) return;
     tally = new(jitter ? "fault_soak_bp" : "fault_soak");
     jobs = plusarg("SOAK_JOBS", 4);
-    kinds = 9'(plusarg("SOAK_KINDS", 'h1FF));
-    if (kinds == 0) begin
-      fail("+SOAK_KINDS selects no fault kind");
+    kinds = 10'(plusarg("SOAK_KINDS", 'h3FF));
+    decomposed = plusarg("SOAK_DECOMP", 0);
+    order_choice = plusarg("SOAK_ORDER", -1);
+    order_seed = int'(run_seed);
+    if (kinds[8:0] == 0 && (jobs > 0 || decomposed == 1)) begin
+      fail("+SOAK_KINDS selects none of the first nine fault kinds, which the drawn jobs need");
       return;
     end
     boot_wide();
     start_log();
     if (jitter) env.traffic($urandom_range(20, 200), $urandom_range(10, 60), 10, 1);
     else env.traffic($urandom_range(20, 200), 0, 0, 0);
-    set_watchdog(longint'(jobs) * 120_000 + (plusarg("SOAK_DECOMP", 0) != 0 ? 500_000 : 0));
+    set_watchdog(longint'(jobs + kinds[9]) * 120_000 + (decomposed != 0 ? 500_000 : 0));
     for (int j = 0; j < jobs; j++) begin
       if (order.size() == 0)
         for (int k = 0; k < 9; k++) if (kinds[k]) order.insert($urandom_range(order.size()), k);
@@ -1043,13 +1076,22 @@
       log_n = $urandom_range(8, 13);
       rows = 1 << $urandom_range(13 - log_n > 3 ? 3 : 13 - log_n);
       d = job($urandom_range(3), log_n, rows, $urandom_range(1), $urandom_range(1), $urandom_range(1));
-      soak_job(tally, d, kind, 1, !jitter);
+      soak_job(tally, d, kind, 1, !jitter, order_choice < 0 ? draw_order(order_seed) : order_choice != 0);
     end
-    if (plusarg("SOAK_DECOMP", 0) != 0) begin
+    if (kinds[9] && jobs > 0) begin
+      log_n = $urandom_range(8, 13);
+      rows = 1 << $urandom_range(13 - log_n > 3 ? 3 : 13 - log_n);
+      d = job($urandom_range(3), log_n, rows, 1, 1, $urandom_range(1));
+      soak_job(tally, d, 9, 1, !jitter, order_choice < 0 ? draw_order(order_seed) : order_choice != 0);
+    end
+    if (decomposed == 2) begin
+      d = job($urandom_range(3), 15, 1, 1, 1, 0);
+      soak_job(tally, d, 9, 0, 0, order_choice < 0 ? draw_order(order_seed) : order_choice != 0);
+    end else if (decomposed != 0) begin
       d = job($urandom_range(3), 15, 1, $urandom_range(1), $urandom_range(1), $urandom_range(1));
       kind = $urandom_range(8);
       while (!kinds[kind]) kind = $urandom_range(8);
-      soak_job(tally, d, kind, 0, 0);
+      soak_job(tally, d, kind, 0, 0, order_choice < 0 ? draw_order(order_seed) : order_choice != 0);
     end
     tally.report();
     env.finish();
