@@ -59,11 +59,13 @@ Failing tests
        stale word without a flag. The run stops on the tbuf table checker
        (``a_table_word``, "twiddle read differs from the table word last
        taken at its entry"). Run on with assertions that do not stop it, the
-       job ends OK with a clean record, and the first wrong value is
-       destination element 1: 0x...130306edac55e975edc3f774f474eccd69d90a0e4ac0d74cc1
-       expected, 0x...8b7a832b012323a8e136a65aee1cee7a7f5afb3d82b9f9b5
-       written, with 4,088 of 8,192 elements wrong. This is a job that
-       completes OK with wrong data.
+       job ends OK with a clean record. The first wrong value is destination
+       element 1, which holds
+       ``8b7a832b012323a8e136a65aee1cee7a7f5afb3d82b9f9b5`` (hex, leading
+       zeros dropped) where the model gives
+       ``130306edac55e975edc3f774f474eccd69d90a0e4ac0d74cc1``, and 4,088 of
+       8,192 elements are wrong. This is a job that completes OK with wrong
+       data.
    * - ``decomp_smoke`` seed 2
      - The transpose passes do not write whole 4 KB tile rows yet (see
        "Features not built"). With every base on a 4 KB page and
