@@ -101,12 +101,15 @@ engine against it as it serves each request:
 Due bursts are answered across IDs in random order with read data
 interleaved, or in issue order. A third return order, set by
 ``+MEM_ORDER=reverse`` or the port's ``reverse`` field, returns each read
-burst whole and answers the newest due burst first, for R and for B. AXI
-keeps the order of one ID, so a burst never overtakes an older open burst of
-its own ID. The engine never has two bursts of one ID open on a port and
-direction, so in practice every due burst may overtake every older one. The
-order can starve the oldest burst for as long as newer ones come due, which
-AXI allows. The model notes each read burst that it starts ahead of an older
+burst whole and answers bursts in rounds, for R and for B. A round takes
+every burst that is due when the previous round is used up and answers them
+newest first. A burst that comes due during a round waits for the next one,
+so none is starved. We first answered the newest due burst at every choice,
+but in T3 the engine keeps issuing element rows, so a factor row was never
+the newest and never overtook an element row. AXI keeps the order of one
+ID, so a burst never overtakes an older open burst of its own ID. The engine
+never has two bursts of one ID open on a port and direction, so in practice
+every due burst may overtake every older one. The model notes each read burst that it starts ahead of an older
 open one, with the start address of the oldest, so that a test can show that
 the order reached the case it aims at. When a test waits in vain for a
 record, the model lists the last handshake of each channel and every open
@@ -838,7 +841,7 @@ known issues. ``decomp_sizes`` passed at 2^17 and 2^18 (169.6 s and
        order and the divergence with drain factors owed in the on-chip jobs
        of ``fault_soak`` seed 1.
    * - ``ecc_twiddle_routing`` 2, ``ecc_stale_twiddle``
-     - The moved word of the same bank (83 s of processor time) and the
+     - The moved word of the same bank (78 s of processor time) and the
        stale table word. CI keeps the moved word of another bank in
        ``ecc_twiddle_routing`` seed 1.
    * - ``table_ecc``, ``decomp_back_to_back``, ``rollback_factor_read`` 2

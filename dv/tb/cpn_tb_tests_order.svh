@@ -77,9 +77,10 @@
   endfunction
 
   // An inverse coset job with natural output (+LOG_N, 15 by default) under a
-  // memory that returns each read burst whole, the newest first. T3 reads
-  // its drain factors beside the element rows, so factor bursts overtake
-  // element bursts that were issued before them.
+  // memory that returns each read burst whole, in rounds of due bursts taken
+  // newest first (+LATENCY, 60 by default). T3 reads its drain factors
+  // beside the element rows, so factor bursts overtake element bursts that
+  // were issued before them.
   task order_reverse_t3();
     cpn_desc d;
     cpn_job record;
