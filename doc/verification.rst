@@ -837,7 +837,8 @@ known issues. ``decomp_sizes`` passed at 2^17 and 2^18 (169.6 s and
        stays in CI.
    * - ``order_reverse_t3`` 1 to 3, ``lockstep_t3_factor_owed`` 1 and 2
      - A 2^15 or 2^16 job each, run twice in ``lockstep_t3_factor_owed``,
-       150 to 200 s of processor time at 2^15. CI keeps the reverse return
+       125 to 200 s of processor time at 2^15 and 650 s for
+       ``order_reverse_t3`` seed 2 at 2^16 and 200-cycle latency. CI keeps the reverse return
        order and the divergence with drain factors owed in the on-chip jobs
        of ``fault_soak`` seed 1.
    * - ``ecc_twiddle_routing`` 2, ``ecc_stale_twiddle``

@@ -957,6 +957,7 @@
       requests.clear();
       requests.on = 1;
       env.submit(clean, 1, first);
+      wait_or_show(first);
       env.check_next();
       requests.on = 0;
       note_phases(first);
@@ -979,6 +980,7 @@
     // A flipped word that a replay overwrites before any read leaves no trace,
     // so the record is judged after the job, once the hook knows.
     record.may_mask = kind <= 1;
+    wait_or_show(record);
     env.check_next();
     requests.on = 0;
     if (kind <= 1 && injected && flip_outcome == 1 && record.record[CPN_C_RETRIES_LSB+:32] == 0 &&
