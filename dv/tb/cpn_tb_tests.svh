@@ -113,6 +113,8 @@ class cpn_tests;
       "reg_desc_upset": reg_desc_upset();
       "reg_ring_upset": reg_ring_upset();
       "reg_record_upset": reg_record_upset();
+      "order_reverse_t3", "lockstep_t3_factor_owed", "ecc_twiddle_routing", "ecc_stale_twiddle":
+      run_order(name);
       default: fail($sformatf("no test named '%s'", name));
     endcase
   endtask
@@ -1918,4 +1920,5 @@ class cpn_tests;
   `include "cpn_tb_tests_resync.svh"
   `include "cpn_tb_tests_restore.svh"
   `include "cpn_tb_tests_reg.svh"
+  `include "cpn_tb_tests_order.svh"
 endclass
