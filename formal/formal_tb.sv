@@ -324,7 +324,6 @@ module tb_lockstep;
 
   logic [ IN_W-1:0] pri_in;
   logic [OUT_W-1:0] pri_out;
-  logic [      3:0] port_valid;
   logic             clear;
 
   formal_lockstep #(
@@ -337,7 +336,6 @@ module tb_lockstep;
       .rst_n     (rst_n),
       .pri_in    (pri_in),
       .pri_out   (pri_out),
-      .port_valid(port_valid),
       .clear     (clear)
   );
 
@@ -353,7 +351,12 @@ module tb_lockstep;
   logic             aw_match;
   logic             eng_arvalid;
   logic             eng_awvalid;
+  logic [     64:0] eng_ar;
+  logic [     64:0] eng_aw;
   logic [      3:0] eng_awid;
+  logic [     65:0] shadow_ar;
+  logic [     65:0] shadow_aw;
+  logic [      1:0] same_bits;
   logic [      9:0] port_bits;
   logic             ar_taken;
   logic             aw_taken;
@@ -371,9 +374,12 @@ module tb_lockstep;
       .absorb      (absorb),
       .ar_match    (ar_match),
       .aw_match    (aw_match),
+      .ar_same     (same_bits[0]),
+      .aw_same     (same_bits[1]),
+      .shadow_ar   (shadow_ar),
+      .shadow_aw   (shadow_aw),
       .eng_arvalid (eng_arvalid),
-      .eng_arid    (eng_awid),
-      .eng_arlen   (8'd3),
+      .eng_ar      (eng_ar),
       .port_arready(port_bits[0]),
       .port_rvalid (port_bits[9]),
       .port_rid    (eng_awid),
@@ -381,7 +387,7 @@ module tb_lockstep;
       .port_rlast  (port_bits[3]),
       .eng_rready  (port_bits[8]),
       .eng_awvalid (eng_awvalid),
-      .eng_awid    (eng_awid),
+      .eng_aw      (eng_aw),
       .port_awready(port_bits[1]),
       .eng_wvalid  (port_bits[2]),
       .eng_wlast   (port_bits[3]),
@@ -399,10 +405,22 @@ module tb_lockstep;
     aw_match = ($urandom_range(0, 7) != 0);
     if ($urandom_range(0, 199) == 0) absorb = ~absorb;
     void'(std::randomize(port_bits));
-    if (!eng_arvalid || ar_taken) eng_arvalid = $urandom_range(0, 1);
+    // The shadow mostly makes the request that the gate let out, so the
+    // backstop rarely finds a difference.
+    same_bits = 2'b11;
+    shadow_ar = {1'b1, u_gate_harness.u_gate.u_ar.sent[64:0]};
+    shadow_aw = {1'b1, u_gate_harness.u_gate.u_aw.sent[64:0]};
+    if ($urandom_range(0, 99) == 0) shadow_ar[$urandom_range(0, 65)] ^= 1'b1;
+    if ($urandom_range(0, 99) == 0) shadow_aw[$urandom_range(0, 65)] ^= 1'b1;
+    if (!eng_arvalid || ar_taken) begin
+      eng_arvalid = $urandom_range(0, 1);
+      eng_ar = {$urandom, $urandom, $urandom};
+      eng_ar[12:5] = 8'd3;
+    end
     if (!eng_awvalid || aw_taken) begin
       eng_awvalid = $urandom_range(0, 1);
       eng_awid = 4'($urandom);
+      eng_aw = {eng_awid, 61'({$urandom, $urandom})};
     end
   end
 
@@ -410,7 +428,7 @@ module tb_lockstep;
   logic [   3:0] rs_bits;
   logic [   3:0] rs_limit;
   logic          rs_mismatch;
-  logic          rs_mismatch_req;
+  logic          rs_escape;
   logic          rs_clear;
   logic          rs_halt;
   logic [   7:0] rs_status;
@@ -423,7 +441,8 @@ module tb_lockstep;
       .rst_n            (rst_n),
       .retry_limit      (rs_limit),
       .mismatch         (rs_mismatch),
-      .mismatch_req     (rs_mismatch_req),
+      .escape           (rs_escape),
+      .escape_addr      (48'(cycle)),
       .ctrl_abort       (rs_bits[0]),
       .eng_halt         (rs_halt),
       .eng_clear        (rs_clear),
@@ -457,7 +476,7 @@ module tb_lockstep;
     void'(std::randomize(rs_bits, rs_status, rs_desc));
     rs_limit = 4'($urandom_range(0, 3));
     rs_mismatch = ($urandom_range(0, 29) == 0);
-    rs_mismatch_req = ($urandom_range(0, 3) == 0);
+    rs_escape = ($urandom_range(0, 299) == 0);
     rs_clear = ($urandom_range(0, 999) == 0);
     rs_halt = ($urandom_range(0, 199) == 0);
     rs_idle_bits = {
@@ -481,7 +500,7 @@ module tb_lockstep;
     if (rst_n && u_gate_harness.u_gate.ar_drop) ar_dropped <= ar_dropped + 1;
     for (int k = 0; k < 4; k++) begin
       if (rst_n && u_harness.req_match[k]) req_matched <= req_matched + 1;
-      if (rst_n && u_harness.req_out_h3[66*k+65] && !u_harness.req_match[k])
+      if (rst_n && u_harness.out_h2[66*k+65] && !u_harness.req_match[k])
         req_refused <= req_refused + 1;
     end
   end
@@ -503,19 +522,23 @@ module tb_lockstep;
     eng_arvalid = 1'b0;
     eng_awvalid = 1'b0;
     eng_awid    = 4'd0;
+    eng_ar      = '0;
+    eng_aw      = '0;
+    shadow_ar   = '0;
+    shadow_aw   = '0;
+    same_bits   = 2'b11;
     ar_taken    = 1'b0;
     aw_taken    = 1'b0;
     restarts    = 0;
     clear       = 1'b0;
     pri_in      = '0;
     pri_out     = '0;
-    port_valid  = '0;
     @(posedge clk);
     for (cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
       rst_n = ($urandom_range(0, 4999) != 0);
       clear = ($urandom_range(0, 39) == 0);
-      void'(std::randomize(pri_in, pri_out, port_valid));
+      void'(std::randomize(pri_in, pri_out));
       if ($urandom_range(0, 59) == 0) begin
         fault_mask = OUT_W'(1) << $urandom_range(0, OUT_W - 1);
         force u_harness.u_ls.g_self_test.copy_d2_q = u_harness.out_h2 ^ fault_mask;
@@ -554,8 +577,8 @@ module tb_lockstep;
       );
     else
       $display("tb_lockstep: %0d request compares agreed, %0d refused", req_matched, req_refused);
-    if (restarts == 0) $error("tb_lockstep: the resync never restarted a job");
-    else $display("tb_lockstep: %0d jobs restarted by the resync", restarts);
+    if (restarts == 0) $error("tb_lockstep: the resync never handed a job back");
+    else $display("tb_lockstep: %0d jobs handed back by the resync", restarts);
     $finish;
   end
 

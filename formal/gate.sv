@@ -1,53 +1,61 @@
 // Formal harness for the AR and AW release gate of one port.
 
-// The lockstep verdict, the request compares, the quiesce, both engines and
-// the fabric are free. The engines keep a request until it is taken, as AXI
-// requires. The harness keeps its own record of whether the request now
-// offered has been agreed with by the lockstep, and made alike by the shadow,
-// after three cycles.
+// The lockstep verdict, the request compares, the shadow's requests, the
+// quiesce, both engines and the fabric are free. The engines keep a request,
+// unchanged, until it is taken, as AXI requires. The harness keeps its own
+// record of how long the request now offered has waited and whether the
+// lockstep agreed with it and the shadow made it alike once it had waited two
+// cycles.
 module formal_ls_gate (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       agree,
-    input logic       absorb,
-    input logic       ar_match,
-    input logic       aw_match,
-    input logic       eng_arvalid,
-    input logic [3:0] eng_arid,
-    input logic [7:0] eng_arlen,
-    input logic       port_arready,
-    input logic       port_rvalid,
-    input logic [3:0] port_rid,
-    input logic [1:0] port_rresp,
-    input logic       port_rlast,
-    input logic       eng_rready,
-    input logic       eng_awvalid,
-    input logic [3:0] eng_awid,
-    input logic       port_awready,
-    input logic       eng_wvalid,
-    input logic       eng_wlast,
-    input logic       port_wready,
-    input logic       port_bvalid,
-    input logic [3:0] port_bid,
-    input logic [1:0] port_bresp,
-    input logic       eng_bready
+    input logic        clk,
+    input logic        rst_n,
+    input logic        agree,
+    input logic        absorb,
+    input logic        ar_match,
+    input logic        aw_match,
+    input logic        ar_same,
+    input logic        aw_same,
+    input logic [65:0] shadow_ar,
+    input logic [65:0] shadow_aw,
+    input logic        eng_arvalid,
+    input logic [64:0] eng_ar,
+    input logic        port_arready,
+    input logic        port_rvalid,
+    input logic [ 3:0] port_rid,
+    input logic [ 1:0] port_rresp,
+    input logic        port_rlast,
+    input logic        eng_rready,
+    input logic        eng_awvalid,
+    input logic [64:0] eng_aw,
+    input logic        port_awready,
+    input logic        eng_wvalid,
+    input logic        eng_wlast,
+    input logic        port_wready,
+    input logic        port_bvalid,
+    input logic [ 3:0] port_bid,
+    input logic [ 1:0] port_bresp,
+    input logic        eng_bready
 );
 
-  wire       eng_arready;
-  wire       port_arvalid;
-  wire       port_rready;
-  wire       eng_rvalid;
-  wire [3:0] eng_rid;
-  wire [1:0] eng_rresp;
-  wire       eng_rlast;
-  wire       eng_awready;
-  wire       port_awvalid;
-  wire       eng_wready;
-  wire       port_wvalid;
-  wire       port_bready;
-  wire       eng_bvalid;
-  wire [3:0] eng_bid;
-  wire [1:0] eng_bresp;
+  wire        eng_arready;
+  wire        port_arvalid;
+  wire [64:0] port_ar;
+  wire        port_rready;
+  wire        eng_rvalid;
+  wire [ 3:0] eng_rid;
+  wire [ 1:0] eng_rresp;
+  wire        eng_rlast;
+  wire        eng_awready;
+  wire        port_awvalid;
+  wire [64:0] port_aw;
+  wire        eng_wready;
+  wire        port_wvalid;
+  wire        port_bready;
+  wire        eng_bvalid;
+  wire [ 3:0] eng_bid;
+  wire [ 1:0] eng_bresp;
+  wire        escape;
+  wire [47:0] escape_addr;
 
   cpn_ls_gate u_gate (
       .clk         (clk),
@@ -56,12 +64,24 @@ module formal_ls_gate (
       .absorb      (absorb),
       .ar_match    (ar_match),
       .aw_match    (aw_match),
+      .ar_same     (ar_same),
+      .aw_same     (aw_same),
+      .shadow_ar   (shadow_ar),
+      .shadow_aw   (shadow_aw),
       .eng_arvalid (eng_arvalid),
       .eng_arready (eng_arready),
-      .eng_arid    (eng_arid),
-      .eng_arlen   (eng_arlen),
+      .eng_arid    (eng_ar[64:61]),
+      .eng_araddr  (eng_ar[60:13]),
+      .eng_arlen   (eng_ar[12:5]),
+      .eng_arsize  (eng_ar[4:2]),
+      .eng_arburst (eng_ar[1:0]),
       .port_arvalid(port_arvalid),
       .port_arready(port_arready),
+      .port_arid   (port_ar[64:61]),
+      .port_araddr (port_ar[60:13]),
+      .port_arlen  (port_ar[12:5]),
+      .port_arsize (port_ar[4:2]),
+      .port_arburst(port_ar[1:0]),
       .port_rvalid (port_rvalid),
       .port_rready (port_rready),
       .port_rid    (port_rid),
@@ -76,9 +96,18 @@ module formal_ls_gate (
       .eng_rlast   (eng_rlast),
       .eng_awvalid (eng_awvalid),
       .eng_awready (eng_awready),
-      .eng_awid    (eng_awid),
+      .eng_awid    (eng_aw[64:61]),
+      .eng_awaddr  (eng_aw[60:13]),
+      .eng_awlen   (eng_aw[12:5]),
+      .eng_awsize  (eng_aw[4:2]),
+      .eng_awburst (eng_aw[1:0]),
       .port_awvalid(port_awvalid),
       .port_awready(port_awready),
+      .port_awid   (port_aw[64:61]),
+      .port_awaddr (port_aw[60:13]),
+      .port_awlen  (port_aw[12:5]),
+      .port_awsize (port_aw[4:2]),
+      .port_awburst(port_aw[1:0]),
       .eng_wvalid  (eng_wvalid),
       .eng_wready  (eng_wready),
       .eng_wlast   (eng_wlast),
@@ -91,7 +120,9 @@ module formal_ls_gate (
       .eng_bvalid  (eng_bvalid),
       .eng_bready  (eng_bready),
       .eng_bid     (eng_bid),
-      .eng_bresp   (eng_bresp)
+      .eng_bresp   (eng_bresp),
+      .escape      (escape),
+      .escape_addr (escape_addr)
   );
 
   logic started = 1'b0;
@@ -102,98 +133,119 @@ module formal_ls_gate (
   // ENGINES
   logic ar_wait_h1;
   logic aw_wait_h1;
-  logic [3:0] awid_h1;
+  logic [64:0] ar_h1;
+  logic [64:0] aw_h1;
+  logic port_ar_open_h1;
+  logic port_aw_open_h1;
+  logic [64:0] port_ar_h1;
+  logic [64:0] port_aw_h1;
   always @(posedge clk) begin
     ar_wait_h1 <= rst_n && eng_arvalid && !eng_arready;
     aw_wait_h1 <= rst_n && eng_awvalid && !eng_awready;
-    awid_h1    <= eng_awid;
+    ar_h1 <= eng_ar;
+    aw_h1 <= eng_aw;
+    port_ar_open_h1 <= rst_n && port_arvalid && !port_arready;
+    port_aw_open_h1 <= rst_n && port_awvalid && !port_awready;
+    port_ar_h1 <= port_ar;
+    port_aw_h1 <= port_aw;
   end
   u_ar_held :
-  assume property (@(posedge clk) !rst_n || !ar_wait_h1 || eng_arvalid);
+  assume property (@(posedge clk) !rst_n || !ar_wait_h1 || (eng_arvalid && eng_ar == ar_h1));
   u_aw_held :
-  assume property (@(posedge clk) !rst_n || !aw_wait_h1 || (eng_awvalid && eng_awid == awid_h1));
+  assume property (@(posedge clk) !rst_n || !aw_wait_h1 || (eng_awvalid && eng_aw == aw_h1));
 
   // REFERENCE RECORD
-  // Cycles the current request has waited, and whether the lockstep agreed
-  // and the shadow's request matched once it had waited three. During a
-  // quiesce a read whose request matched may also leave if the lockstep agreed
-  // when it had waited two.
+  // Cycles the current request has waited, and whether it was agreed with
+  // once it had waited two. During a quiesce a read may also leave if the
+  // lockstep agreed when it had waited two.
   logic [1:0] ar_age;
   logic [1:0] aw_age;
-  logic       ar_agreed;
-  logic       aw_agreed;
   logic       ar_early;
-  wire        ar_agree_now = eng_arvalid && ar_age == 2'd3 && ar_match &&
-      (agree || (absorb && ar_early));
-  wire        aw_agree_now = eng_awvalid && aw_age == 2'd3 && aw_match && agree && !absorb;
+  logic       ar_agreed_h1;
+  logic       aw_agreed_h1;
+  wire        ar_early_now = (ar_age == 2'd2) ? agree : ar_early;
+  wire        ar_agree_now = eng_arvalid && ar_age[1] && ar_match && (agree || (absorb && ar_early_now));
+  wire        aw_agree_now = eng_awvalid && aw_age[1] && aw_match && agree && !absorb;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ar_age    <= 2'd0;
-      aw_age    <= 2'd0;
-      ar_agreed <= 1'b0;
-      aw_agreed <= 1'b0;
-      ar_early  <= 1'b0;
+      ar_age       <= 2'd0;
+      aw_age       <= 2'd0;
+      ar_early     <= 1'b0;
+      ar_agreed_h1 <= 1'b0;
+      aw_agreed_h1 <= 1'b0;
     end else begin
+      ar_agreed_h1 <= ar_agree_now;
+      aw_agreed_h1 <= aw_agree_now;
       if (!eng_arvalid || eng_arready) begin
-        ar_age    <= 2'd0;
-        ar_agreed <= 1'b0;
-        ar_early  <= 1'b0;
+        ar_age   <= 2'd0;
+        ar_early <= 1'b0;
       end else begin
         if (ar_age != 2'd3) ar_age <= ar_age + 2'd1;
-        if (ar_agree_now) ar_agreed <= 1'b1;
         if (ar_age == 2'd2) ar_early <= agree;
       end
-      if (!eng_awvalid || eng_awready) begin
-        aw_age    <= 2'd0;
-        aw_agreed <= 1'b0;
-      end else begin
-        if (aw_age != 2'd3) aw_age <= aw_age + 2'd1;
-        if (aw_agree_now) aw_agreed <= 1'b1;
-      end
+      if (!eng_awvalid || eng_awready) aw_age <= 2'd0;
+      else if (aw_age != 2'd3) aw_age <= aw_age + 2'd1;
     end
   end
 
   // PROPERTIES
-  // A request reaches the port only after the lockstep agreed with it and the
-  // shadow made the same request. A write held through a mismatch never
-  // reaches it, and a read that the shadow did not make is answered here.
-  a_gate_aw :
-  assert property (@(posedge clk) !rst_n || !port_awvalid || aw_agreed || aw_agree_now);
+  // VALID rises only in the cycle after the request was agreed with, never
+  // drops before ready, and the payload offered is the request the engine
+  // made, unchanged while it waits.
   a_gate_ar :
-  assert property (@(posedge clk) !rst_n || !port_arvalid || ar_agreed || ar_agree_now);
-  a_gate_aw_stable :
-  assert property (@(posedge clk) !rst_n || !aw_wait_h1 || !u_gate.aw_open_q || port_awvalid);
+  assert property (@(posedge clk) !rst_n || !port_arvalid || port_ar_open_h1 || ar_agreed_h1);
+  a_gate_aw :
+  assert property (@(posedge clk) !rst_n || !port_awvalid || port_aw_open_h1 || aw_agreed_h1);
   a_gate_ar_stable :
-  assert property (@(posedge clk) !rst_n || !ar_wait_h1 || !u_gate.ar_open_q || port_arvalid);
+  assert property (@(posedge clk) !rst_n || !port_ar_open_h1 || (port_arvalid && port_ar == port_ar_h1));
+  a_gate_aw_stable :
+  assert property (@(posedge clk) !rst_n || !port_aw_open_h1 || (port_awvalid && port_aw == port_aw_h1));
+  a_gate_ar_payload :
+  assert property (@(posedge clk) !rst_n || !port_arvalid || (eng_arvalid && port_ar == eng_ar));
+  a_gate_aw_payload :
+  assert property (@(posedge clk) !rst_n || !port_awvalid || (eng_awvalid && port_aw == eng_aw));
   a_gate_ar_drop :
   assert property (@(posedge clk) !rst_n || !u_gate.ar_drop || (absorb && !ar_agree_now));
+  a_gate_aw_drop :
+  assert property (@(posedge clk) !rst_n || !u_gate.drop_take || absorb);
   a_gate_drop_quiet :
   assert property (@(posedge clk) !rst_n || !u_gate.drop_w_q || !port_wvalid);
   a_gate_drop_r_pass :
-  assert property (@(posedge clk) !rst_n || !port_rvalid || (eng_rvalid && eng_rid == port_rid &&
-                                                             eng_rresp == port_rresp && eng_rlast == port_rlast));
+  assert property (@(posedge clk) !rst_n || !port_rvalid || u_gate.swallow_hit ||
+      (eng_rvalid && eng_rid == port_rid && eng_rresp == port_rresp && eng_rlast == port_rlast));
 
   // STATE INVARIANTS
-  a_gate_ar_age :
-  assert property (@(posedge clk) !rst_n || u_gate.ar_age_q == ar_age);
-  a_gate_aw_age :
-  assert property (@(posedge clk) !rst_n || u_gate.aw_age_q == aw_age);
-  a_gate_ar_clean :
-  assert property (@(posedge clk) !rst_n || u_gate.ar_clean_q == ar_early);
-  a_gate_ar_open :
-  assert property (@(posedge clk) !rst_n || !u_gate.ar_open_q || ar_agreed);
-  a_gate_aw_open :
-  assert property (@(posedge clk) !rst_n || !u_gate.aw_open_q || aw_agreed);
+  // With no upset the three copies agree, and the held request follows the
+  // engine's.
+  a_gate_copies :
+  assert property (@(posedge clk) !rst_n || (u_gate.u_ar.copy0_q == u_gate.u_ar.copy1_q &&
+      u_gate.u_ar.copy1_q == u_gate.u_ar.copy2_q && u_gate.u_aw.copy0_q == u_gate.u_aw.copy1_q &&
+      u_gate.u_aw.copy1_q == u_gate.u_aw.copy2_q));
+  a_gate_ar_held :
+  assert property (@(posedge clk) !rst_n || (u_gate.u_ar.v_held ?
+      (eng_arvalid && u_gate.u_ar.v_fields == eng_ar && u_gate.u_ar.v_age == ar_age &&
+       ar_age != 2'd0 && u_gate.u_ar.clean == ar_early_now) :
+      (!u_gate.u_ar.v_valid && (!eng_arvalid || ar_age == 2'd0))));
+  a_gate_aw_held :
+  assert property (@(posedge clk) !rst_n || (u_gate.u_aw.v_held ?
+      (eng_awvalid && u_gate.u_aw.v_fields == eng_aw && u_gate.u_aw.v_age == aw_age && aw_age != 2'd0) :
+      (!u_gate.u_aw.v_valid && (!eng_awvalid || aw_age == 2'd0))));
 
 `ifndef FORMAL
   // SIMULATION FORMS
   a_sim_gate_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) port_awvalid |-> aw_agreed || aw_agree_now);
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(port_awvalid) |-> aw_agreed_h1);
   a_sim_gate_ar :
-  assert property (@(posedge clk) disable iff (!rst_n) port_arvalid |-> ar_agreed || ar_agree_now);
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(port_arvalid) |-> ar_agreed_h1);
+  a_sim_gate_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) port_arvalid && !port_arready |=>
+      port_arvalid && $stable(port_ar));
   a_sim_gate_aw_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) port_awvalid && !port_awready |=> port_awvalid);
+  assert property (@(posedge clk) disable iff (!rst_n) port_awvalid && !port_awready |=>
+      port_awvalid && $stable(port_aw));
+  a_sim_gate_aw_payload :
+  assert property (@(posedge clk) disable iff (!rst_n) port_awvalid |-> eng_awvalid && port_aw == eng_aw);
   a_sim_gate_drop_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) u_gate.drop_w_q |-> !port_wvalid);
 `endif

@@ -3,8 +3,8 @@
 // The proof script cuts the shadow units' outputs (shadow_out is a free value in
 // every cycle), so detection holds for any shadow behaviour. Divergence is judged
 // against this harness's own two-cycle history of the primary outputs, and the
-// request compare of the release gates against its three-cycle history of the
-// port requests at the bottom of the primary outputs.
+// request compare of the release gates against the same history of the port
+// requests at the bottom of the primary outputs.
 module formal_lockstep #(
     parameter integer IN_W     = 2644,
     parameter integer OUT_W    = 3105,
@@ -17,7 +17,6 @@ module formal_lockstep #(
     input logic             rst_n,
     input logic [ IN_W-1:0] pri_in,
     input logic [OUT_W-1:0] pri_out,
-    input logic [      3:0] port_valid,
     input logic             clear
 );
 
@@ -31,9 +30,10 @@ module formal_lockstep #(
   assume property (@(posedge clk) started || !rst_n);
 
   wire mismatch;
-  wire mismatch_req;
   wire agree;
   wire [3:0] req_match;
+  wire [3:0] req_same;
+  wire [4*PORT_REQ_W-1:0] shadow_req;
 
   cpn_ls #(
       .IN_W    (IN_W),
@@ -48,12 +48,12 @@ module formal_lockstep #(
       .rst_n   (rst_n),
       .pri_in  (pri_in),
       .pri_out (pri_out),
-      .port_valid(port_valid),
       .clear   (clear),
       .mismatch (mismatch),
-      .mismatch_req(mismatch_req),
       .agree    (agree),
-      .req_match(req_match)
+      .req_match(req_match),
+      .req_same (req_same),
+      .shadow_req(shadow_req)
   );
 
   // REFERENCE HISTORY
@@ -127,70 +127,33 @@ module formal_lockstep #(
   assert property (@(posedge clk) !rst_n || !agree ||
       (equal_h1 && !diverged_h2 && !mismatch_h1 && !clear_h1));
 
-  // A release gate lets a request out only when the shadow made it: each
-  // request compare says exactly that the primary offered a request three
-  // cycles back and the shadow's request of the cycle before was the same,
-  // in every field.
+  // A release gate offers a request only when the shadow made it: each
+  // request compare says exactly that the primary offered a request two
+  // cycles back and that the shadow's request now is the same, in every
+  // field. The backstop of the gates reads the shadow's requests as they are.
   generate
     if (REQ == 1) begin : g_req
       genvar k;
       for (k = 0; k < 4; k = k + 1) begin : g_port
-        wire [PORT_REQ_W-1:0] primary = req_out_h3[PORT_REQ_W*k+:PORT_REQ_W];
-        wire [PORT_REQ_W-1:0] shadow = req_shadow_h1[PORT_REQ_W*k+:PORT_REQ_W];
+        wire [PORT_REQ_W-1:0] primary = out_h2[PORT_REQ_W*k+:PORT_REQ_W];
+        wire [PORT_REQ_W-1:0] shadow = u_ls.shadow_out[PORT_REQ_W*k+:PORT_REQ_W];
         a_ls_req_match :
         assert property (@(posedge clk) !rst_n ||
             req_match[k] == (primary[PORT_REQ_W-1] && shadow == primary));
+        a_ls_req_same :
+        assert property (@(posedge clk) !rst_n || req_same[k] == (shadow == primary));
 `ifndef FORMAL
         a_sim_req_match :
         assert property (@(posedge clk) disable iff (!rst_n) req_match[k] |->
-            $past(pri_out[PORT_REQ_W*k+PORT_REQ_W-1], 3) &&
-            $past(u_ls.shadow_out[PORT_REQ_W*k+:PORT_REQ_W]) == $past(pri_out[PORT_REQ_W*k+:PORT_REQ_W], 3));
+            $past(pri_out[PORT_REQ_W*k+PORT_REQ_W-1], 2) &&
+            u_ls.shadow_out[PORT_REQ_W*k+:PORT_REQ_W] == $past(pri_out[PORT_REQ_W*k+:PORT_REQ_W], 2));
 `endif
       end
-
-      // A mismatch restarts the job exactly when its first difference lay in
-      // a request slot that a gate let out in the compared cycle or in one of
-      // the two after it.
-      logic [3:0] slot_div_h1;
-      logic [3:0] sent_h1;
-      logic [3:0] sent_h2;
-      logic [3:0] sent_h3;
-      logic       restart_h2;
-      logic       mismatch_req_h1;
-      wire        restart_h1 = |(slot_div_h1 & (sent_h1 | sent_h2 | sent_h3));
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          slot_div_h1     <= '0;
-          sent_h1         <= '0;
-          sent_h2         <= '0;
-          sent_h3         <= '0;
-          restart_h2      <= 1'b0;
-          mismatch_req_h1 <= 1'b0;
-        end else begin
-          for (int s = 0; s < 4; s++)
-            slot_div_h1[s] <= armed &&
-                (u_ls.shadow_out[PORT_REQ_W*s+:PORT_REQ_W] != out_h2[PORT_REQ_W*s+:PORT_REQ_W]);
-          sent_h1         <= port_valid;
-          sent_h2         <= sent_h1;
-          sent_h3         <= sent_h2;
-          restart_h2      <= restart_h1;
-          mismatch_req_h1 <= mismatch_req;
-        end
-      end
-      a_ls_restart :
-      assert property (@(posedge clk) !rst_n || !mismatch || mismatch_h1 || mismatch_req == restart_h2);
-      a_ls_restart_kept :
-      assert property (@(posedge clk) !rst_n || !mismatch || !mismatch_h1 || clear_h1 ||
-          mismatch_req == mismatch_req_h1);
-      a_ls_restart_state :
-      assert property (@(posedge clk) !rst_n || (u_ls.g_req.slot_diff_q == slot_div_h1 &&
-          u_ls.g_req.sent_d1_q == sent_h1 && u_ls.g_req.sent_d2_q == sent_h2 &&
-          u_ls.g_req.sent_q == (sent_h1 | sent_h2 | sent_h3)));
+      a_ls_shadow_req :
+      assert property (@(posedge clk) !rst_n || shadow_req == u_ls.shadow_out[4*PORT_REQ_W-1:0]);
     end else begin : g_no_req
       a_ls_req_open :
-      assert property (@(posedge clk) !rst_n || req_match == 4'b1111);
-      a_ls_no_restart :
-      assert property (@(posedge clk) !rst_n || !mismatch_req);
+      assert property (@(posedge clk) !rst_n || (req_match == 4'b1111 && req_same == 4'b1111));
     end
   endgenerate
 

@@ -10,7 +10,8 @@ module formal_ls_resync #(
     input logic              rst_n,
     input logic [       3:0] retry_limit,
     input logic              mismatch,
-    input logic              mismatch_req,
+    input logic              escape,
+    input logic [      47:0] escape_addr,
     input logic              ctrl_abort,
     input logic              eng_halt,
     input logic              eng_clear,
@@ -47,6 +48,7 @@ module formal_ls_resync #(
   localparam [2:0] RS_RESTART = 3'd4;
   localparam [2:0] RS_SPENT = 3'd5;
   localparam [7:0] ST_OK = 8'd0;
+  localparam [7:0] ST_ESCAPED = 8'd8;
 
   wire              seq_abort;
   wire              seq_halt;
@@ -84,7 +86,8 @@ module formal_ls_resync #(
       .rst_n              (rst_n),
       .retry_limit        (retry_limit),
       .mismatch           (mismatch),
-      .mismatch_req       (mismatch_req),
+      .escape             (escape),
+      .escape_addr        (escape_addr),
       .ctrl_abort         (ctrl_abort),
       .eng_halt           (eng_halt),
       .eng_clear          (eng_clear),
@@ -155,7 +158,7 @@ module formal_ls_resync #(
   logic          halt_restart_h1;  // halted while clearing or restarting
   logic          take_fresh_h1;
   logic          take_restart_h1;
-  logic          req_h;  // the last resync began on a port request mismatch
+  logic          escaped_h;  // a write of the open job left different
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -166,11 +169,10 @@ module formal_ls_resync #(
       halt_restart_h1  <= 1'b0;
       take_fresh_h1    <= 1'b0;
       take_restart_h1  <= 1'b0;
-      req_h            <= 1'b0;
+      escaped_h        <= 1'b0;
     end else begin
-      if (eng_clear) req_h <= 1'b0;
-      else if (u_resync.start) req_h <= mismatch_req;
-      else if (job_valid && job_ready) req_h <= 1'b0;
+      if (eng_clear || (job_valid && job_ready) || (seq_end_valid && seq_end_ready)) escaped_h <= 1'b0;
+      else if (escape && u_resync.job_open_q) escaped_h <= 1'b1;
       quiet_run <= !lanes_empty ? 3'd0 : (quiet_run == 3'd7) ? quiet_run : quiet_run + 3'd1;
       desc_h <= (job_valid && job_ready) ? job_desc : desc_h;
       state_h1 <= u_resync.state;
@@ -209,15 +211,14 @@ module formal_ls_resync #(
   // only, and takes no verdict while the copies are restored.
   a_rs_resume_ckpt :
   assert property (@(posedge clk) !rst_n || u_resync.state != RS_RESTART ||
-      (seq_job_resume == (ckpt_valid && u_resync.job_resync_q && !req_h) && seq_job_resume_pass == ckpt_pass &&
+      (seq_job_resume == (ckpt_valid && u_resync.job_resync_q) && seq_job_resume_pass == ckpt_pass &&
        seq_job_resume_tile == ckpt_tile && seq_job_resume_keep == ckpt_staged));
-  // A resync that began on a port request mismatch restarts the job from its
-  // descriptor, and cpn_rb drops the checkpoint.
-  a_rs_whole_kept :
-  assert property (@(posedge clk) !rst_n || u_resync.whole_q == req_h);
-  a_rs_whole_restart :
-  assert property (@(posedge clk) !rst_n || u_resync.state != RS_RESTART || !req_h ||
-      (!seq_job_resume && !ckpt_keep));
+  // A job one of whose writes left different from the shadow's never ends
+  // with any status but ESCAPED.
+  a_rs_escaped_kept :
+  assert property (@(posedge clk) !rst_n || u_resync.escaped_q == escaped_h);
+  a_rs_escaped_fails :
+  assert property (@(posedge clk) !rst_n || !escaped_h || !end_valid || end_status == ST_ESCAPED);
   a_rs_resume_restart :
   assert property (@(posedge clk) !rst_n || !seq_job_resume || u_resync.state == RS_RESTART);
   a_rs_keep_restored :
@@ -261,6 +262,8 @@ module formal_ls_resync #(
       u_resync.state == RS_RESTART && seq_job_ready && !eng_clear && seq_job_resume |=> ckpt_keep);
   a_sim_rs_hold :
   assert property (@(posedge clk) disable iff (!rst_n) busy |-> ckpt_hold);
+  a_sim_rs_escaped_fails :
+  assert property (@(posedge clk) disable iff (!rst_n) escaped_h && end_valid |-> end_status == ST_ESCAPED);
   a_sim_rs_spent_fails :
   assert property (@(posedge clk) disable iff (!rst_n)
       u_resync.state == RS_SPENT && end_valid |-> end_status != ST_OK);

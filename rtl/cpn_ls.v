@@ -18,12 +18,12 @@ module cpn_ls #(
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [OUT_W-1:0] pri_out, // primary outputs, this cycle
 
-    input  wire [3:0] port_valid,  // the four requests as let out by the gates, this cycle
     input  wire clear,
     output wire mismatch,
-    output wire mismatch_req,  // the first difference lay in a port request
     output wire agree,     // no difference up to the primary's cycle three back
-    output wire [3:0] req_match  // the shadow made the primary's request of three cycles back
+    output wire [3:0] req_match,  // the shadow makes the primary's request of two cycles back
+    output wire [3:0] req_same,  // no difference in a request slot in this cycle's compare
+    output wire [4*66-1:0] shadow_req  // the shadow's requests in this cycle
 );
 
   localparam integer CHUNKS = (OUT_W + 31) / 32;
@@ -706,29 +706,22 @@ module cpn_ls #(
     for (c = 0; c < CHUNKS; c = c + 1) chunk_diff[c] = |difference[32*c+:32];
   end
 
-  wire req_diff;
-  reg  mismatch_req_q;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chunk_diff_q <= {CHUNKS{1'b0}};
       settle_q <= {SETTLE{1'b1}};
       mismatch_q <= 1'b0;
       agree_q <= 1'b0;
-      mismatch_req_q <= 1'b0;
     end else begin
       settle_q <= {settle_q[SETTLE-2:0], clear};
       agree_q <= ~settling & ~mismatch_q & ~(|chunk_diff_q) & ~(|chunk_diff);
       chunk_diff_q <= {CHUNKS{~settling}} & chunk_diff;
       if (clear) mismatch_q <= 1'b0;
       else if (|chunk_diff_q) mismatch_q <= 1'b1;
-      if (clear) mismatch_req_q <= 1'b0;
-      else if (!mismatch_q) mismatch_req_q <= req_diff;
     end
   end
 
   assign mismatch = mismatch_q;
-  assign mismatch_req = mismatch_req_q;
 
   // RELEASE GATE
   // The verdict takes the compare of the current cycle before it is combined
@@ -737,59 +730,32 @@ module cpn_ls #(
   assign agree = agree_q;
 
   // REQUEST COMPARE
-  // Each port request of the primary, as it stands at its port, is compared
-  // whole with the shadow's and the result is registered: req_match says that
-  // the primary offered a request three cycles back and that the shadow made
-  // the same one. Both sides come straight from registers (the primary's AR
-  // and AW registers through the delay line, the shadow's own), so the
-  // compare is one stage of 66-bit equality.
+  // Each port request of the primary, as the engine offers it, is compared
+  // whole with the shadow's. req_match says that the primary offered a
+  // request two cycles back and that the shadow makes the same one now. Both
+  // sides come straight from registers (the primary's AR and AW registers
+  // through the delay line, the shadow's own), so the compare is one stage of
+  // 66-bit equality, and the gates register its verdict in their VALID.
   generate
     if (REQ == 1) begin : g_req
-      reg [3:0] req_match_q;
+      reg [3:0] req_match_c;
+      reg [3:0] req_same_c;
       integer r;
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          req_match_q <= 4'd0;
-        end else begin
-          for (r = 0; r < 4; r = r + 1) begin
-            req_match_q[r] <= out_d2_q[PORT_REQ_W*r+PORT_REQ_W-1] &
-                (shadow_out[PORT_REQ_W*r+:PORT_REQ_W] == out_d2_q[PORT_REQ_W*r+:PORT_REQ_W]);
-          end
+      always @* begin
+        for (r = 0; r < 4; r = r + 1) begin
+          req_same_c[r] = shadow_out[PORT_REQ_W*r+:PORT_REQ_W] == out_d2_q[PORT_REQ_W*r+:PORT_REQ_W];
+          req_match_c[r] = out_d2_q[PORT_REQ_W*r+PORT_REQ_W-1] &
+              (shadow_out[PORT_REQ_W*r+:PORT_REQ_W] == out_d2_q[PORT_REQ_W*r+:PORT_REQ_W]);
         end
       end
-      assign req_match = req_match_q;
-
-      // A request that differs can have left its port only if the gate let
-      // its slot out in the compared cycle or in one of the two after it,
-      // because the verdicts close the gate three cycles after that cycle. A
-      // difference in a slot held at the gate throughout, from either copy,
-      // is restored from the checkpoint, and the held request is dropped.
-      reg [3:0] slot_diff_q;
-      reg [3:0] sent_d1_q;
-      reg [3:0] sent_d2_q;
-      reg [3:0] sent_q;  // let out in the compared cycle or the two after it
-      integer slot;
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          slot_diff_q <= 4'd0;
-          sent_d1_q <= 4'd0;
-          sent_d2_q <= 4'd0;
-          sent_q <= 4'd0;
-        end else begin
-          for (slot = 0; slot < 4; slot = slot + 1) begin
-            slot_diff_q[slot] <= ~settling & (|difference[PORT_REQ_W*slot+:PORT_REQ_W]);
-          end
-          sent_d1_q <= port_valid;
-          sent_d2_q <= sent_d1_q;
-          sent_q <= port_valid | sent_d1_q | sent_d2_q;
-        end
-      end
-      assign req_diff = |(slot_diff_q & sent_q);
+      assign req_match  = req_match_c;
+      assign req_same   = req_same_c;
+      assign shadow_req = shadow_out[4*PORT_REQ_W-1:0];
     end else begin : g_no_req
       // without the requests in pri_out the gates rely on agree alone
-      wire unused_port_valid = |port_valid;
-      assign req_match = 4'b1111;
-      assign req_diff  = 1'b0;
+      assign req_match  = 4'b1111;
+      assign req_same   = 4'b1111;
+      assign shadow_req = {(4 * PORT_REQ_W) {1'b0}};
     end
   endgenerate
 

@@ -3,18 +3,30 @@ module cpn_ls_gate (
     input wire clk,
     input wire rst_n,
 
-    input wire agree,     // the shadow agrees up to the primary's cycle three back
-    input wire absorb,    // a mismatch is being quiesced
-    input wire ar_match,  // the shadow made the AR offered here three cycles back
-    input wire aw_match,  // likewise for the AW
+    input wire        agree,      // the shadow agrees up to the primary's cycle three back
+    input wire        absorb,     // a mismatch is being quiesced
+    input wire        ar_match,   // the shadow made the AR that the primary offered two cycles back
+    input wire        aw_match,   // likewise for the AW
+    input wire        ar_same,    // the compare of this cycle finds the AR slot alike
+    input wire        aw_same,
+    input wire [65:0] shadow_ar,  // the shadow's AR and AW in this cycle, valid on top
+    input wire [65:0] shadow_aw,
 
     // AR
-    input  wire       eng_arvalid,
-    output wire       eng_arready,
-    input  wire [3:0] eng_arid,
-    input  wire [7:0] eng_arlen,
-    output wire       port_arvalid,
-    input  wire       port_arready,
+    input  wire        eng_arvalid,
+    output wire        eng_arready,
+    input  wire [ 3:0] eng_arid,
+    input  wire [47:0] eng_araddr,
+    input  wire [ 7:0] eng_arlen,
+    input  wire [ 2:0] eng_arsize,
+    input  wire [ 1:0] eng_arburst,
+    output wire        port_arvalid,
+    input  wire        port_arready,
+    output wire [ 3:0] port_arid,
+    output wire [47:0] port_araddr,
+    output wire [ 7:0] port_arlen,
+    output wire [ 2:0] port_arsize,
+    output wire [ 1:0] port_arburst,
 
     // R
     input  wire         port_rvalid,
@@ -31,11 +43,20 @@ module cpn_ls_gate (
     output wire         eng_rlast,
 
     // AW
-    input  wire       eng_awvalid,
-    output wire       eng_awready,
-    input  wire [3:0] eng_awid,
-    output wire       port_awvalid,
-    input  wire       port_awready,
+    input  wire        eng_awvalid,
+    output wire        eng_awready,
+    input  wire [ 3:0] eng_awid,
+    input  wire [47:0] eng_awaddr,
+    input  wire [ 7:0] eng_awlen,
+    input  wire [ 2:0] eng_awsize,
+    input  wire [ 1:0] eng_awburst,
+    output wire        port_awvalid,
+    input  wire        port_awready,
+    output wire [ 3:0] port_awid,
+    output wire [47:0] port_awaddr,
+    output wire [ 7:0] port_awlen,
+    output wire [ 2:0] port_awsize,
+    output wire [ 1:0] port_awburst,
 
     // W
     input  wire eng_wvalid,
@@ -52,121 +73,245 @@ module cpn_ls_gate (
     output wire       eng_bvalid,
     input  wire       eng_bready,
     output wire [3:0] eng_bid,
-    output wire [1:0] eng_bresp
+    output wire [1:0] eng_bresp,
+
+    // backstop
+    output wire        escape,      // a write left that differs from the shadow's
+    output wire [47:0] escape_addr  // its address as it left
 );
 
   localparam [1:0] RESP_OKAY = 2'b00;
-  localparam [1:0] HOLD = 2'd3;  // cycles a new request waits for the shadow
+  localparam [1:0] RESP_SLVERR = 2'b10;
+  localparam integer FIELDS_W = 65;
 
   // READ REQUESTS
-  // A request is let out once it has waited three cycles, the lockstep agreed
-  // up to the cycle in which it was first offered and the shadow made the
-  // same request (ID, address, length, size and burst) in that cycle. Both
-  // verdicts are registers of cpn_ls. A request offered at the port stays
-  // there until it is taken.
+  // An AR is captured in the cycle after the engine first offers it and is
+  // offered at the port one cycle after the shadow was seen to make the same
+  // request, which the shadow does two cycles late. The lockstep must also
+  // have agreed up to the cycle before the primary made it, because a request
+  // is a register made from that cycle's state. A request offered at the port
+  // stays there, unchanged, until it is taken.
   //
   // A read held when a mismatch came is let out during the quiesce only if the
   // lockstep agreed up to the cycle before it was made and the shadow made the
   // same request, because the read engine can only go idle once its reads are
   // answered. Any other held read is taken here and answered with zero beats,
-  // so a corrupt address or length never reaches the port. The restarted job
-  // reads every tile again.
-  reg [1:0] ar_age_q;
-  reg ar_open_q;  // offered at the port, not yet taken
-  reg ar_clean_q;  // agreed with when two cycles old
+  // so a corrupt address or length never reaches the port. The restored job
+  // reads those tiles again.
+  wire ar_waiting;
+  wire ar_ripe;
+  wire ar_clean;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [FIELDS_W-1:0] ar_sent;  // the ID alone is used
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire ar_escape;
   reg drop_r_q;  // zero beats of a dropped read are being sent
   reg [7:0] drop_left_q;  // beats after the current one
   reg [3:0] drop_rid_q;
 
-  wire ar_held = (ar_age_q == HOLD) & ~ar_open_q;
-  wire ar_ok = ar_match & (agree | (absorb & ar_clean_q));
-  wire ar_release = ar_open_q | (ar_held & ar_ok);
-  wire ar_drop = eng_arvalid & ar_held & absorb & ~ar_ok & ~drop_r_q;
-  wire r_dropped = drop_r_q & ~port_rvalid & eng_rready;
+  wire ar_ok = ar_match & (agree | (absorb & ar_clean));
+  wire ar_drop = ar_waiting & ar_ripe & absorb & ~ar_ok & ~drop_r_q;
 
-  assign port_arvalid = eng_arvalid & ar_release;
-  assign eng_arready  = (port_arready & port_arvalid) | ar_drop;
+  cpn_ls_hold #(
+      .FIELDS_W(FIELDS_W)
+  ) u_ar (
+      .clk(clk),
+      .rst_n(rst_n),
+      .eng_valid(eng_arvalid),
+      .eng_ready(eng_arready),
+      .eng_fields({eng_arid, eng_araddr, eng_arlen, eng_arsize, eng_arburst}),
+      .port_valid(port_arvalid),
+      .port_ready(port_arready),
+      .port_fields({port_arid, port_araddr, port_arlen, port_arsize, port_arburst}),
+      .agree(agree),
+      .release_ok(ar_ok),
+      .drop(ar_drop),
+      .waiting(ar_waiting),
+      .ripe(ar_ripe),
+      .clean(ar_clean),
+      .shadow_req(shadow_ar),
+      .req_same(ar_same),
+      .sent_fields(ar_sent),
+      .escape(ar_escape)
+  );
+
+  // READ BACKSTOP
+  // A read that left different from the shadow's has its beats taken from the
+  // port and dropped, up to the last beat of its ID, and the engine is given
+  // the shadow's read instead, as SLVERR beats of zeros, so its tile is
+  // flagged and replayed. The first beat can come in the cycle of the
+  // compare, so the verdict itself closes the path.
+  reg swallow_q;
+  reg [3:0] swallow_id_q;
+  reg fill_q;
+  reg [7:0] fill_left_q;
+  reg [3:0] fill_rid_q;
+
+  wire [3:0] sent_arid = ar_sent[FIELDS_W-1-:4];
+  wire swallow_now = swallow_q | ar_escape;
+  wire [3:0] swallow_id = swallow_q ? swallow_id_q : sent_arid;
+  wire swallow_hit = swallow_now & port_rvalid & (port_rid == swallow_id);
+  wire swallow_end = swallow_hit & eng_rready & port_rlast;
+  wire r_gap = ~port_rvalid & eng_rready;
+  wire r_dropped = drop_r_q & r_gap;
+  wire r_filled = fill_q & ~drop_r_q & r_gap;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ar_age_q    <= 2'd0;
-      ar_open_q   <= 1'b0;
-      ar_clean_q  <= 1'b0;
-      drop_r_q    <= 1'b0;
-      drop_left_q <= 8'd0;
-      drop_rid_q  <= 4'd0;
+      drop_r_q     <= 1'b0;
+      drop_left_q  <= 8'd0;
+      drop_rid_q   <= 4'd0;
+      swallow_q    <= 1'b0;
+      swallow_id_q <= 4'd0;
+      fill_q       <= 1'b0;
+      fill_left_q  <= 8'd0;
+      fill_rid_q   <= 4'd0;
     end else begin
-      ar_open_q <= port_arvalid & ~port_arready;
-      if (!eng_arvalid || eng_arready) ar_age_q <= 2'd0;
-      else if (ar_age_q != HOLD) ar_age_q <= ar_age_q + 2'd1;
-      if (!eng_arvalid || eng_arready) ar_clean_q <= 1'b0;
-      else if (ar_age_q == HOLD - 2'd1) ar_clean_q <= agree;
-
       // dropped read
       if (ar_drop) begin
         drop_r_q    <= 1'b1;
-        drop_left_q <= eng_arlen;
-        drop_rid_q  <= eng_arid;
+        drop_left_q <= port_arlen;
+        drop_rid_q  <= port_arid;
       end else if (r_dropped) begin
         drop_r_q    <= drop_left_q != 8'd0;
         drop_left_q <= drop_left_q - 8'd1;
+      end
+
+      // read that left different
+      if (ar_escape && !swallow_q) begin
+        swallow_q    <= ~swallow_end;
+        swallow_id_q <= sent_arid;
+      end else if (swallow_end) begin
+        swallow_q <= 1'b0;
+      end
+      if (ar_escape && !fill_q) begin
+        fill_q      <= shadow_ar[FIELDS_W];
+        fill_left_q <= shadow_ar[12:5];
+        fill_rid_q  <= shadow_ar[FIELDS_W-1-:4];
+      end else if (r_filled) begin
+        fill_q      <= fill_left_q != 8'd0;
+        fill_left_q <= fill_left_q - 8'd1;
       end
     end
   end
 
   // R
-  // Port beats go first, and the zero beats of a dropped read fill the gaps.
+  // Port beats go first, and the beats of a dropped read, then those of a read
+  // that left different, fill the gaps.
   assign port_rready = eng_rready;
-  assign eng_rvalid = port_rvalid | drop_r_q;
-  assign eng_rid = port_rvalid ? port_rid : drop_rid_q;
+  assign eng_rvalid = port_rvalid ? ~swallow_hit : (drop_r_q | fill_q);
+  assign eng_rid = port_rvalid ? port_rid : (drop_r_q ? drop_rid_q : fill_rid_q);
   assign eng_rdata = port_rvalid ? port_rdata : 512'd0;
-  assign eng_rresp = port_rvalid ? port_rresp : RESP_OKAY;
-  assign eng_rlast = port_rvalid ? port_rlast : (drop_left_q == 8'd0);
+  assign eng_rresp = port_rvalid ? port_rresp : (drop_r_q ? RESP_OKAY : RESP_SLVERR);
+  assign eng_rlast = port_rvalid ? port_rlast : (drop_r_q ? drop_left_q == 8'd0 : fill_left_q == 8'd0);
 
   // WRITE REQUESTS
   // A write held at a mismatch never reaches the port. During the quiesce it
-  // is taken here, its beats are dropped and it is answered OKAY, so the write
-  // engine goes idle. The restored job writes every tile again.
-  reg [1:0] aw_age_q;
-  reg aw_open_q;
+  // is taken here once the shadow's copy has had time to be offered, its beats
+  // are dropped and it is answered OKAY, so the write engine goes idle. When
+  // the shadow's ID differs from the held one, either ID may be the one the
+  // write engine gave the burst, so both are answered, and no slot stays
+  // busy. The restored job writes those tiles again.
+  wire aw_waiting;
+  wire aw_ripe;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire aw_clean;  // writes are never let out during a quiesce
+  wire [FIELDS_W-1:0] aw_sent;  // the ID and the address are used
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire aw_escape;
   reg [5:0] w_owed_q;  // bursts let out whose last beat has not been sent
   reg drop_w_q;  // beats of a dropped burst are being taken
   reg drop_b_q;  // the dropped burst's response is owed
+  reg drop_b2_q;  // and one for the shadow's ID
   reg [3:0] drop_id_q;
+  reg [3:0] drop_id2_q;
+  reg drop_two_q;
 
-  wire aw_release = aw_open_q | ((aw_age_q == HOLD) & agree & aw_match & ~absorb);
-  wire drop_take = eng_awvalid & absorb & ~aw_open_q & (w_owed_q == 6'd0) & ~drop_w_q & ~drop_b_q;
-  wire aw_sent = port_awvalid & port_awready;
+  wire aw_ok = aw_match & agree & ~absorb;
+  wire drop_take = aw_waiting & aw_ripe & absorb & (w_owed_q == 6'd0) & ~drop_w_q & ~drop_b_q & ~drop_b2_q;
+  wire aw_sent_now = port_awvalid & port_awready;
   wire w_sent = port_wvalid & port_wready & eng_wlast;
   wire w_dropped = drop_w_q & eng_wvalid & eng_wlast;
-  wire b_made = drop_b_q & ~port_bvalid & eng_bready;
+  wire b_gap = ~port_bvalid & eng_bready;
+  wire b_made = drop_b_q & b_gap;
+  wire b2_made = drop_b2_q & ~drop_b_q & b_gap;
+  wire [3:0] shadow_awid = shadow_aw[FIELDS_W-1-:4];
 
-  assign port_awvalid = eng_awvalid & aw_release;
-  assign eng_awready  = aw_sent | drop_take;
+  cpn_ls_hold #(
+      .FIELDS_W(FIELDS_W)
+  ) u_aw (
+      .clk(clk),
+      .rst_n(rst_n),
+      .eng_valid(eng_awvalid),
+      .eng_ready(eng_awready),
+      .eng_fields({eng_awid, eng_awaddr, eng_awlen, eng_awsize, eng_awburst}),
+      .port_valid(port_awvalid),
+      .port_ready(port_awready),
+      .port_fields({port_awid, port_awaddr, port_awlen, port_awsize, port_awburst}),
+      .agree(agree),
+      .release_ok(aw_ok),
+      .drop(drop_take),
+      .waiting(aw_waiting),
+      .ripe(aw_ripe),
+      .clean(aw_clean),
+      .shadow_req(shadow_aw),
+      .req_same(aw_same),
+      .sent_fields(aw_sent),
+      .escape(aw_escape)
+  );
+
+  // WRITE BACKSTOP
+  // A write that left different fails the job. When its ID differs from the
+  // shadow's, its B response is passed on with the shadow's ID, so the slot
+  // that the write engine gave the burst is the one freed.
+  reg remap_q;
+  reg [3:0] remap_from_q;
+  reg [3:0] remap_to_q;
+  wire [3:0] sent_awid = aw_sent[FIELDS_W-1-:4];
+  wire remap_new = aw_escape & ~remap_q & shadow_aw[FIELDS_W] & (shadow_awid != sent_awid);
+  wire remap_now = remap_q | remap_new;
+  wire [3:0] remap_from = remap_q ? remap_from_q : sent_awid;
+  wire [3:0] remap_to = remap_q ? remap_to_q : shadow_awid;
+  wire remap_hit = remap_now & port_bvalid & (port_bid == remap_from);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      aw_age_q  <= 2'd0;
-      aw_open_q <= 1'b0;
-      w_owed_q  <= 6'd0;
-      drop_w_q  <= 1'b0;
-      drop_b_q  <= 1'b0;
-      drop_id_q <= 4'd0;
+      w_owed_q     <= 6'd0;
+      drop_w_q     <= 1'b0;
+      drop_b_q     <= 1'b0;
+      drop_b2_q    <= 1'b0;
+      drop_id_q    <= 4'd0;
+      drop_id2_q   <= 4'd0;
+      drop_two_q   <= 1'b0;
+      remap_q      <= 1'b0;
+      remap_from_q <= 4'd0;
+      remap_to_q   <= 4'd0;
     end else begin
-      aw_open_q <= port_awvalid & ~port_awready;
-      if (!eng_awvalid || eng_awready) aw_age_q <= 2'd0;
-      else if (aw_age_q != HOLD) aw_age_q <= aw_age_q + 2'd1;
-      w_owed_q <= w_owed_q + {5'd0, aw_sent} - {5'd0, w_sent};
+      w_owed_q <= w_owed_q + {5'd0, aw_sent_now} - {5'd0, w_sent};
 
       // dropped burst
       if (drop_take) begin
-        drop_w_q  <= 1'b1;
-        drop_id_q <= eng_awid;
+        drop_w_q   <= 1'b1;
+        drop_id_q  <= port_awid;
+        drop_id2_q <= shadow_awid;
+        drop_two_q <= shadow_aw[FIELDS_W] & (shadow_awid != port_awid);
       end else if (w_dropped) begin
-        drop_w_q <= 1'b0;
-        drop_b_q <= 1'b1;
+        drop_w_q  <= 1'b0;
+        drop_b_q  <= 1'b1;
+        drop_b2_q <= drop_two_q;
       end else if (b_made) begin
         drop_b_q <= 1'b0;
+      end else if (b2_made) begin
+        drop_b2_q <= 1'b0;
+      end
+
+      // write that left different
+      if (remap_new) begin
+        remap_q      <= ~(remap_hit & eng_bready);
+        remap_from_q <= sent_awid;
+        remap_to_q   <= shadow_awid;
+      end else if (remap_hit && eng_bready) begin
+        remap_q <= 1'b0;
       end
     end
   end
@@ -176,8 +321,11 @@ module cpn_ls_gate (
   assign eng_wready = drop_w_q | port_wready;
 
   assign port_bready = eng_bready;
-  assign eng_bvalid = port_bvalid | drop_b_q;
-  assign eng_bid = port_bvalid ? port_bid : drop_id_q;
+  assign eng_bvalid = port_bvalid | drop_b_q | drop_b2_q;
+  assign eng_bid = port_bvalid ? (remap_hit ? remap_to : port_bid) : (drop_b_q ? drop_id_q : drop_id2_q);
   assign eng_bresp = port_bvalid ? port_bresp : RESP_OKAY;
+
+  assign escape = aw_escape;
+  assign escape_addr = aw_sent[FIELDS_W-5-:48];
 
 endmodule

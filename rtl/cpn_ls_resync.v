@@ -1,4 +1,4 @@
-// Lockstep resync: quiesce on a mismatch, clear both sequencers and restore or restart the job.
+// Lockstep resync: quiesce on a mismatch, clear both sequencers and restore the job.
 module cpn_ls_resync #(
     parameter integer WORD_W = 256,
     parameter integer SETTLE = 64    // cycles for results still in the lanes
@@ -6,9 +6,10 @@ module cpn_ls_resync #(
     input wire clk,
     input wire rst_n,
 
-    input wire [3:0] retry_limit,
-    input wire       mismatch,
-    input wire       mismatch_req, // the mismatch lay in a port request
+    input wire [ 3:0] retry_limit,
+    input wire        mismatch,
+    input wire        escape,       // a write left a port different from the shadow's
+    input wire [47:0] escape_addr,
 
     // control from the register block
     input  wire ctrl_abort,
@@ -98,7 +99,9 @@ module cpn_ls_resync #(
   reg [3:0] count_q;  // resyncs of the running job
   reg abort_pend_q;
   reg job_resync_q;
-  reg whole_q;  // the last resync restarts the job from its descriptor
+  reg escaped_q;  // a write of the running job left different
+  reg escape_pend_q;  // its record is not yet pushed
+  reg [47:0] escape_addr_q;
   reg [1:0] record_pend_q;  // LOCKSTEP records not yet pushed
   reg [3:0] record_pass_q;  // checkpoint at the mismatch
   reg [31:0] record_tile_q;
@@ -112,6 +115,7 @@ module cpn_ls_resync #(
   wire can_resync = count_q < retry_limit;
   wire start = (state == RS_IDLE) & mismatch & job_open_q & can_resync;
   wire record_emit = (record_pend_q != 2'd0) & ~rb_er_valid;
+  wire escape_emit = escape_pend_q & ~rb_er_valid & ~record_emit;
 
   // RESYNC CONTROL
   always @(posedge clk or negedge rst_n) begin
@@ -122,7 +126,9 @@ module cpn_ls_resync #(
       count_q <= 4'd0;
       abort_pend_q <= 1'b0;
       job_resync_q <= 1'b0;
-      whole_q <= 1'b0;
+      escaped_q <= 1'b0;
+      escape_pend_q <= 1'b0;
+      escape_addr_q <= 48'd0;
       record_pend_q <= 2'd0;
     end else if (eng_clear) begin
       state <= RS_IDLE;
@@ -130,24 +136,38 @@ module cpn_ls_resync #(
       count_q <= 4'd0;
       abort_pend_q <= 1'b0;
       job_resync_q <= 1'b0;
-      whole_q <= 1'b0;
+      escaped_q <= 1'b0;
+      escape_pend_q <= 1'b0;
       record_pend_q <= 2'd0;
     end else begin
       record_pend_q <= record_pend_q + {1'b0, start} - {1'b0, record_emit};
+
+      // A write that left different is recorded once, with its address, and
+      // ends the job as an abort would.
+      if (escape && !escape_pend_q) begin
+        escape_pend_q <= 1'b1;
+        escape_addr_q <= escape_addr;
+      end else if (escape_emit) begin
+        escape_pend_q <= 1'b0;
+      end
 
       // job bookkeeping
       if (take_fresh) begin
         job_open_q <= 1'b1;
         count_q <= 4'd0;
         job_resync_q <= 1'b0;
-        whole_q <= 1'b0;
+        escaped_q <= 1'b0;
       end else if (end_take) begin
-        job_open_q   <= 1'b0;
+        job_open_q <= 1'b0;
         job_resync_q <= 1'b0;
+        escaped_q <= 1'b0;
+      end else if (escape && job_open_q) begin
+        escaped_q <= 1'b1;
       end
 
       // An abort during a resync is held for the restored job.
-      if (ctrl_abort && active) abort_pend_q <= 1'b1;
+      if ((ctrl_abort && active) || (escape && job_open_q && seq_busy && !seq_end_valid))
+        abort_pend_q <= 1'b1;
       else if (!active && seq_busy) abort_pend_q <= 1'b0;
 
       case (state)
@@ -156,7 +176,6 @@ module cpn_ls_resync #(
             state <= RS_QUIESCE;
             count_q <= count_q + 4'd1;
             job_resync_q <= 1'b1;
-            whole_q <= mismatch_req;
           end else if (mismatch) begin
             state <= job_open_q ? RS_SPENT : RS_QUIESCE;
           end
@@ -257,18 +276,15 @@ module cpn_ls_resync #(
   // DESCRIPTOR HANDOFF
   // The restored job begins at the checkpoint of cpn_rb, or at its first pass
   // when no tile was issued. A job taken in the cycle of a mismatch that found
-  // none open is restarted, because the checkpoint still belongs to the job before.
-  //
-  // A mismatch in a port request restarts the job from its descriptor instead.
-  // The compare is registered, so an AR or AW upset after its compare has
-  // already left the gate, and its write may have landed on a committed tile
-  // or an earlier pass's output, which only a full run writes again.
+  // none open is restarted, because the checkpoint still belongs to the job
+  // before. A request reaches a port only as it was compared, so no mismatch
+  // needs more than the checkpoint.
   assign job_ready = seq_job_ready & ~active;
-  assign seq_job_resume = restart & ckpt_valid & job_resync_q & ~whole_q;
+  assign seq_job_resume = restart & ckpt_valid & job_resync_q;
   assign seq_job_resume_pass = ckpt_pass;
   assign seq_job_resume_tile = ckpt_tile;
   assign seq_job_resume_keep = ckpt_staged;
-  assign ckpt_keep = job_resync_q & ~whole_q;
+  assign ckpt_keep = job_resync_q;
   assign ckpt_hold = start | active;
   assign seq_job_valid = restart | (job_valid & ~active);
   assign seq_job_desc = restart ? desc_q : job_desc;
@@ -284,23 +300,18 @@ module cpn_ls_resync #(
   // Writes of a job over the limit are dropped at the gate, so such a job
   // never ends OK even when no tile was left to flag.
   wire spent_ok = (state == RS_SPENT) & (seq_end_status == CPN_ST_OK);
-  assign end_status = spent_ok ? CPN_ST_RETRY_LIMIT : seq_end_status;
+  assign end_status = escaped_q ? CPN_ST_ESCAPED : spent_ok ? CPN_ST_RETRY_LIMIT : seq_end_status;
   assign end_retries = retries_q + seq_end_retries;
   assign end_corrected = corrected_q + seq_end_corrected;
 
   // ERROR RECORDS
-  // A restart resumes at the first tile of the job's first pass, T0 for a
-  // decomposed job.
-  wire desc_decomposed = desc_q[CPN_D_LOGN_LSB+:CPN_D_LOGN_W] > CPN_LOG_TILE[CPN_D_LOGN_W-1:0];
-  wire [3:0] first_pass = desc_decomposed ? CPN_PASS_T0 : CPN_PASS_NTT;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       record_pass_q <= 4'd0;
       record_tile_q <= 32'd0;
     end else if (start) begin
-      record_pass_q <= mismatch_req ? first_pass : ckpt_pass;
-      record_tile_q <= mismatch_req ? 32'd0 : ckpt_tile;
+      record_pass_q <= ckpt_pass;
+      record_tile_q <= ckpt_tile;
     end
   end
 
@@ -317,8 +328,23 @@ module cpn_ls_resync #(
     record[CPN_E_RETRY_LSB+:8] = {4'd0, count_q};
   end
 
-  assign er_valid = rb_er_valid | record_emit;
-  assign er_record = rb_er_valid ? rb_er_record : record;
+  // The record of a write that left different gives its address in place of
+  // the tile, the top 16 bits in the reserved field.
+  reg [CPN_ER_W-1:0] escape_record;
+  always @* begin
+    escape_record = {CPN_ER_W{1'b0}};
+    escape_record[CPN_E_TAG_LSB+:16] = job_tag;
+    escape_record[CPN_E_INDEX_LSB+:32] = job_number;
+    escape_record[CPN_E_KIND_LSB+:4] = CPN_EF_LOCKSTEP[3:0];
+    escape_record[CPN_E_RETRY_LSB+:8] = {4'd0, count_q};
+    escape_record[CPN_E_TILE_LSB+:32] = escape_addr_q[31:0];
+    escape_record[CPN_E_ADDR_HI_LSB+:16] = escape_addr_q[47:32];
+    escape_record[CPN_E_FINAL] = 1'b1;
+    escape_record[CPN_E_ESCAPED] = 1'b1;
+  end
+
+  assign er_valid = rb_er_valid | record_emit | escape_emit;
+  assign er_record = rb_er_valid ? rb_er_record : record_emit ? record : escape_record;
   assign fail_flags = flags_q | rb_fail_flags | (job_resync_q ? (16'd1 << CPN_EF_LOCKSTEP) : 16'd0);
 
   assign busy = active;

@@ -31,6 +31,7 @@ rtl/cpn_ls.v
 rtl/cpn_ls_addr.v
 rtl/cpn_ls_resync.v
 rtl/cpn_ls_gate.v
+rtl/cpn_ls_hold.v
 rtl/cpn_ls_wr.v
 rtl/cpn_mul_csa.v
 rtl/cpn_mul_kara.v

@@ -182,8 +182,18 @@ module cpn_ntt (
   // RELEASE GATE
   wire rd_m0_arvalid;
   wire rd_m0_arready;
+  wire [3:0] rd_m0_arid;
+  wire [47:0] rd_m0_araddr;
+  wire [7:0] rd_m0_arlen;
+  wire [2:0] rd_m0_arsize;
+  wire [1:0] rd_m0_arburst;
   wire rd_m1_arvalid;
   wire rd_m1_arready;
+  wire [3:0] rd_m1_arid;
+  wire [47:0] rd_m1_araddr;
+  wire [7:0] rd_m1_arlen;
+  wire [2:0] rd_m1_arsize;
+  wire [1:0] rd_m1_arburst;
   wire rd_m0_rvalid;
   wire rd_m0_rready;
   wire [3:0] rd_m0_rid;
@@ -198,6 +208,11 @@ module cpn_ntt (
   wire rd_m1_rlast;
   wire wr_m0_awvalid;
   wire wr_m0_awready;
+  wire [3:0] wr_m0_awid;
+  wire [47:0] wr_m0_awaddr;
+  wire [7:0] wr_m0_awlen;
+  wire [2:0] wr_m0_awsize;
+  wire [1:0] wr_m0_awburst;
   wire wr_m0_wvalid;
   wire wr_m0_wready;
   wire wr_m0_bvalid;
@@ -206,6 +221,11 @@ module cpn_ntt (
   wire [1:0] wr_m0_bresp;
   wire wr_m1_awvalid;
   wire wr_m1_awready;
+  wire [3:0] wr_m1_awid;
+  wire [47:0] wr_m1_awaddr;
+  wire [7:0] wr_m1_awlen;
+  wire [2:0] wr_m1_awsize;
+  wire [1:0] wr_m1_awburst;
   wire wr_m1_wvalid;
   wire wr_m1_wready;
   wire wr_m1_bvalid;
@@ -468,7 +488,6 @@ module cpn_ntt (
   wire wr_retry_valid;
   wire [1:0] wr_retry_slot;
   wire ls_mismatch;
-  wire ls_mismatch_req;
   wire ls_clear;
 
   // REGISTERS
@@ -873,11 +892,11 @@ module cpn_ntt (
       .ls_free_map(ls_rd_free_map),
       .m0_arvalid(rd_m0_arvalid),
       .m0_arready(rd_m0_arready),
-      .m0_arid(m0_arid),
-      .m0_araddr(m0_araddr),
-      .m0_arlen(m0_arlen),
-      .m0_arsize(m0_arsize),
-      .m0_arburst(m0_arburst),
+      .m0_arid(rd_m0_arid),
+      .m0_araddr(rd_m0_araddr),
+      .m0_arlen(rd_m0_arlen),
+      .m0_arsize(rd_m0_arsize),
+      .m0_arburst(rd_m0_arburst),
       .m0_rvalid(rd_m0_rvalid),
       .m0_rready(rd_m0_rready),
       .m0_rid(rd_m0_rid),
@@ -886,11 +905,11 @@ module cpn_ntt (
       .m0_rlast(rd_m0_rlast),
       .m1_arvalid(rd_m1_arvalid),
       .m1_arready(rd_m1_arready),
-      .m1_arid(m1_arid),
-      .m1_araddr(m1_araddr),
-      .m1_arlen(m1_arlen),
-      .m1_arsize(m1_arsize),
-      .m1_arburst(m1_arburst),
+      .m1_arid(rd_m1_arid),
+      .m1_araddr(rd_m1_araddr),
+      .m1_arlen(rd_m1_arlen),
+      .m1_arsize(rd_m1_arsize),
+      .m1_arburst(rd_m1_arburst),
       .m1_rvalid(rd_m1_rvalid),
       .m1_rready(rd_m1_rready),
       .m1_rid(rd_m1_rid),
@@ -997,11 +1016,11 @@ module cpn_ntt (
       .ls_prefer(ls_wr_prefer),
       .m0_awvalid(wr_m0_awvalid),
       .m0_awready(wr_m0_awready),
-      .m0_awid(m0_awid),
-      .m0_awaddr(m0_awaddr),
-      .m0_awlen(m0_awlen),
-      .m0_awsize(m0_awsize),
-      .m0_awburst(m0_awburst),
+      .m0_awid(wr_m0_awid),
+      .m0_awaddr(wr_m0_awaddr),
+      .m0_awlen(wr_m0_awlen),
+      .m0_awsize(wr_m0_awsize),
+      .m0_awburst(wr_m0_awburst),
       .m0_wvalid(wr_m0_wvalid),
       .m0_wready(wr_m0_wready),
       .m0_wdata(m0_wdata),
@@ -1013,11 +1032,11 @@ module cpn_ntt (
       .m0_bresp(wr_m0_bresp),
       .m1_awvalid(wr_m1_awvalid),
       .m1_awready(wr_m1_awready),
-      .m1_awid(m1_awid),
-      .m1_awaddr(m1_awaddr),
-      .m1_awlen(m1_awlen),
-      .m1_awsize(m1_awsize),
-      .m1_awburst(m1_awburst),
+      .m1_awid(wr_m1_awid),
+      .m1_awaddr(wr_m1_awaddr),
+      .m1_awlen(wr_m1_awlen),
+      .m1_awsize(wr_m1_awsize),
+      .m1_awburst(wr_m1_awburst),
       .m1_wvalid(wr_m1_wvalid),
       .m1_wready(wr_m1_wready),
       .m1_wdata(m1_wdata),
@@ -1310,11 +1329,18 @@ module cpn_ntt (
   localparam integer LS_IN_W = 2644;
   localparam integer LS_OUT_W = 3105;
   localparam integer LS_REQ_W = 66;
-  wire [ LS_IN_W-1:0] ls_pri_in;
-  wire [LS_OUT_W-1:0] ls_pri_out;
-  wire [         3:0] ls_req_match;
+  wire [   LS_IN_W-1:0] ls_pri_in;
+  wire [  LS_OUT_W-1:0] ls_pri_out;
+  wire [           3:0] ls_req_match;
+  wire [           3:0] ls_req_same;
+  wire [4*LS_REQ_W-1:0] ls_shadow_req;
+  wire                  gate0_escape;
+  wire [          47:0] gate0_escape_addr;
+  wire                  gate1_escape;
+  wire [          47:0] gate1_escape_addr;
 
-  // An AR or AW request as the gates compare it, fields zero when not valid.
+  // An AR or AW request as the engines offer it to the gates, fields zero when
+  // not valid.
   function automatic [LS_REQ_W-1:0] port_request;
     input valid;
     input [3:0] id;
@@ -1333,10 +1359,10 @@ module cpn_ntt (
       ~cw_req_valid;
 
   wire [4*LS_REQ_W-1:0] ls_requests = {
-    port_request(wr_m1_awvalid, m1_awid, m1_awaddr, m1_awlen, m1_awsize, m1_awburst),
-    port_request(wr_m0_awvalid, m0_awid, m0_awaddr, m0_awlen, m0_awsize, m0_awburst),
-    port_request(rd_m1_arvalid, m1_arid, m1_araddr, m1_arlen, m1_arsize, m1_arburst),
-    port_request(rd_m0_arvalid, m0_arid, m0_araddr, m0_arlen, m0_arsize, m0_arburst)
+    port_request(wr_m1_awvalid, wr_m1_awid, wr_m1_awaddr, wr_m1_awlen, wr_m1_awsize, wr_m1_awburst),
+    port_request(wr_m0_awvalid, wr_m0_awid, wr_m0_awaddr, wr_m0_awlen, wr_m0_awsize, wr_m0_awburst),
+    port_request(rd_m1_arvalid, rd_m1_arid, rd_m1_araddr, rd_m1_arlen, rd_m1_arsize, rd_m1_arburst),
+    port_request(rd_m0_arvalid, rd_m0_arid, rd_m0_araddr, rd_m0_arlen, rd_m0_arsize, rd_m0_arburst)
   };
 
   assign ls_clear = rs_ls_clear;
@@ -1603,12 +1629,12 @@ module cpn_ntt (
       .rst_n(rst_n),
       .pri_in(ls_pri_in),
       .pri_out(ls_pri_out),
-      .port_valid({m1_awvalid, m0_awvalid, m1_arvalid, m0_arvalid}),
       .clear(ls_clear),
       .mismatch(ls_mismatch),
-      .mismatch_req(ls_mismatch_req),
       .agree(ls_agree),
-      .req_match(ls_req_match)
+      .req_match(ls_req_match),
+      .req_same(ls_req_same),
+      .shadow_req(ls_shadow_req)
   );
 
   cpn_ls_resync #(
@@ -1618,7 +1644,8 @@ module cpn_ntt (
       .rst_n(rst_n),
       .retry_limit(retry_limit),
       .mismatch(ls_mismatch),
-      .mismatch_req(ls_mismatch_req),
+      .escape(gate0_escape | gate1_escape),
+      .escape_addr(gate0_escape ? gate0_escape_addr : gate1_escape_addr),
       .ctrl_abort(ctrl_abort),
       .eng_halt(eng_halt),
       .eng_clear(eng_clear),
@@ -1682,12 +1709,24 @@ module cpn_ntt (
       .absorb(rs_absorb),
       .ar_match(ls_req_match[0]),
       .aw_match(ls_req_match[2]),
+      .ar_same(ls_req_same[0]),
+      .aw_same(ls_req_same[2]),
+      .shadow_ar(ls_shadow_req[LS_REQ_W*0+:LS_REQ_W]),
+      .shadow_aw(ls_shadow_req[LS_REQ_W*2+:LS_REQ_W]),
       .eng_arvalid(rd_m0_arvalid),
       .eng_arready(rd_m0_arready),
-      .eng_arid(m0_arid),
-      .eng_arlen(m0_arlen),
+      .eng_arid(rd_m0_arid),
+      .eng_araddr(rd_m0_araddr),
+      .eng_arlen(rd_m0_arlen),
+      .eng_arsize(rd_m0_arsize),
+      .eng_arburst(rd_m0_arburst),
       .port_arvalid(m0_arvalid),
       .port_arready(m0_arready),
+      .port_arid(m0_arid),
+      .port_araddr(m0_araddr),
+      .port_arlen(m0_arlen),
+      .port_arsize(m0_arsize),
+      .port_arburst(m0_arburst),
       .port_rvalid(m0_rvalid),
       .port_rready(m0_rready),
       .port_rid(m0_rid),
@@ -1702,9 +1741,18 @@ module cpn_ntt (
       .eng_rlast(rd_m0_rlast),
       .eng_awvalid(wr_m0_awvalid),
       .eng_awready(wr_m0_awready),
-      .eng_awid(m0_awid),
+      .eng_awid(wr_m0_awid),
+      .eng_awaddr(wr_m0_awaddr),
+      .eng_awlen(wr_m0_awlen),
+      .eng_awsize(wr_m0_awsize),
+      .eng_awburst(wr_m0_awburst),
       .port_awvalid(m0_awvalid),
       .port_awready(m0_awready),
+      .port_awid(m0_awid),
+      .port_awaddr(m0_awaddr),
+      .port_awlen(m0_awlen),
+      .port_awsize(m0_awsize),
+      .port_awburst(m0_awburst),
       .eng_wvalid(wr_m0_wvalid),
       .eng_wready(wr_m0_wready),
       .eng_wlast(m0_wlast),
@@ -1717,7 +1765,9 @@ module cpn_ntt (
       .eng_bvalid(wr_m0_bvalid),
       .eng_bready(wr_m0_bready),
       .eng_bid(wr_m0_bid),
-      .eng_bresp(wr_m0_bresp)
+      .eng_bresp(wr_m0_bresp),
+      .escape(gate0_escape),
+      .escape_addr(gate0_escape_addr)
   );
 
   cpn_ls_gate u_gate1 (
@@ -1727,12 +1777,24 @@ module cpn_ntt (
       .absorb(rs_absorb),
       .ar_match(ls_req_match[1]),
       .aw_match(ls_req_match[3]),
+      .ar_same(ls_req_same[1]),
+      .aw_same(ls_req_same[3]),
+      .shadow_ar(ls_shadow_req[LS_REQ_W*1+:LS_REQ_W]),
+      .shadow_aw(ls_shadow_req[LS_REQ_W*3+:LS_REQ_W]),
       .eng_arvalid(rd_m1_arvalid),
       .eng_arready(rd_m1_arready),
-      .eng_arid(m1_arid),
-      .eng_arlen(m1_arlen),
+      .eng_arid(rd_m1_arid),
+      .eng_araddr(rd_m1_araddr),
+      .eng_arlen(rd_m1_arlen),
+      .eng_arsize(rd_m1_arsize),
+      .eng_arburst(rd_m1_arburst),
       .port_arvalid(m1_arvalid),
       .port_arready(m1_arready),
+      .port_arid(m1_arid),
+      .port_araddr(m1_araddr),
+      .port_arlen(m1_arlen),
+      .port_arsize(m1_arsize),
+      .port_arburst(m1_arburst),
       .port_rvalid(m1_rvalid),
       .port_rready(m1_rready),
       .port_rid(m1_rid),
@@ -1747,9 +1809,18 @@ module cpn_ntt (
       .eng_rlast(rd_m1_rlast),
       .eng_awvalid(wr_m1_awvalid),
       .eng_awready(wr_m1_awready),
-      .eng_awid(m1_awid),
+      .eng_awid(wr_m1_awid),
+      .eng_awaddr(wr_m1_awaddr),
+      .eng_awlen(wr_m1_awlen),
+      .eng_awsize(wr_m1_awsize),
+      .eng_awburst(wr_m1_awburst),
       .port_awvalid(m1_awvalid),
       .port_awready(m1_awready),
+      .port_awid(m1_awid),
+      .port_awaddr(m1_awaddr),
+      .port_awlen(m1_awlen),
+      .port_awsize(m1_awsize),
+      .port_awburst(m1_awburst),
       .eng_wvalid(wr_m1_wvalid),
       .eng_wready(wr_m1_wready),
       .eng_wlast(m1_wlast),
@@ -1762,7 +1833,9 @@ module cpn_ntt (
       .eng_bvalid(wr_m1_bvalid),
       .eng_bready(wr_m1_bready),
       .eng_bid(wr_m1_bid),
-      .eng_bresp(wr_m1_bresp)
+      .eng_bresp(wr_m1_bresp),
+      .escape(gate1_escape),
+      .escape_addr(gate1_escape_addr)
   );
 
 endmodule

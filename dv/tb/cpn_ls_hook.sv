@@ -100,9 +100,7 @@ module cpn_ls_pri_hook (
   bit check_due;
   logic [47:0] addr_expected;
   logic [255:0] rest_expected;  // every other request field, which the flip must leave alone
-  logic [1:0] aw_waiting;  // an AW stood at the port unanswered at the last rising edge
   logic [1:0] escape_live;  // a newly released AW is taken at the next rising edge
-  bit escape_forced;
   logic [1:0] shadow_aw_before;  // the shadow's AW registers were valid at the last rising edge
   logic [1:0] shadow_aw_new;  // and are first offered in this cycle
 
@@ -121,12 +119,12 @@ module cpn_ls_pri_hook (
     fetch_live[1] = cpn_ntt.u_rd.u_issue.g_port[1].u_port.pending &&
         cpn_ntt.u_rd.u_issue.g_port[1].u_port.step_q == StepD0 &&
         cpn_ntt.u_rd.u_issue.g_port[1].u_port.kind_q == KindDf;
-    escape_live[0] = cpn_ntt.m0_awvalid && cpn_ntt.m0_awready && !aw_waiting[0] &&
-        cpn_ntt.m0_awaddr >= cpn_tb_pkg::pri_escape_lo[47:0] && cpn_ntt.m0_awaddr < cpn_tb_pkg::pri_escape_hi[47:0];
+    escape_live[0] = cpn_ntt.u_gate0.aw_waiting && cpn_ntt.wr_m0_awvalid &&
+        cpn_ntt.wr_m0_awaddr >= cpn_tb_pkg::pri_escape_lo[47:0] && cpn_ntt.wr_m0_awaddr < cpn_tb_pkg::pri_escape_hi[47:0];
     shadow_aw_new[0] = cpn_ntt.u_ls.g_units.u_addr.u_wr_issue.u_send.aw_valid[0] && !shadow_aw_before[0];
     shadow_aw_new[1] = cpn_ntt.u_ls.g_units.u_addr.u_wr_issue.u_send.aw_valid[1] && !shadow_aw_before[1];
-    escape_live[1] = cpn_ntt.m1_awvalid && cpn_ntt.m1_awready && !aw_waiting[1] &&
-        cpn_ntt.m1_awaddr >= cpn_tb_pkg::pri_escape_lo[47:0] && cpn_ntt.m1_awaddr < cpn_tb_pkg::pri_escape_hi[47:0];
+    escape_live[1] = cpn_ntt.u_gate1.aw_waiting && cpn_ntt.wr_m1_awvalid &&
+        cpn_ntt.wr_m1_awaddr >= cpn_tb_pkg::pri_escape_lo[47:0] && cpn_ntt.wr_m1_awaddr < cpn_tb_pkg::pri_escape_hi[47:0];
     case (cpn_tb_pkg::pri_kind)
       0, 1: live = cpn_ntt.u_rd.u_issue.u_addr.req_valid & cpn_ntt.u_rd.u_issue.u_addr.req_live;
       2: live = cpn_ntt.u_wr.u_addr.req_valid & cpn_ntt.u_wr.u_addr.req_live;
@@ -161,14 +159,11 @@ module cpn_ls_pri_hook (
   endfunction
 
   // ESCAPED WRITE
-  // An AW that the gate has just let out, and that the port takes at the next
-  // rising edge, is sent elsewhere for that one edge. Its compare is over, so
-  // the write reaches memory and the lockstep sees the port change two cycles
-  // later. Only a request that did not wait at the port is taken, so the
-  // address is stable for the AXI checker.
+  // The AW register of the write engine is sent elsewhere while the gate holds
+  // its copy of the request, after that copy was taken. The gate offers its
+  // own copy, so the upset address must never reach the port, and the
+  // lockstep sees the engine's register differ two cycles later.
   always @(posedge clk) begin
-    aw_waiting[0] <= cpn_ntt.m0_awvalid && !cpn_ntt.m0_awready;
-    aw_waiting[1] <= cpn_ntt.m1_awvalid && !cpn_ntt.m1_awready;
     shadow_aw_before[0] <= cpn_ntt.u_ls.g_units.u_addr.u_wr_issue.u_send.aw_valid[0];
     shadow_aw_before[1] <= cpn_ntt.u_ls.g_units.u_addr.u_wr_issue.u_send.aw_valid[1];
   end
@@ -176,18 +171,11 @@ module cpn_ls_pri_hook (
   // RESYNC CHOICE
   always @(posedge clk) begin
     if (rst_n && cpn_ntt.u_ls_resync.start) begin
-      if (cpn_ntt.ls_mismatch_req) cpn_tb_pkg::ls_restarts++;
-      else cpn_tb_pkg::ls_restores++;
+      cpn_tb_pkg::ls_restores++;
     end
   end
 
   always @(negedge clk) begin
-    if (escape_forced) begin
-      if (cpn_tb_pkg::pri_wrong_port == 0) release cpn_ntt.m0_awaddr;
-      else release cpn_ntt.m1_awaddr;
-      $asserton(0, cpn_ntt.u_ls_req_sva);
-      escape_forced = 0;
-    end
     if (rst_n && cpn_tb_pkg::pri_armed && cpn_tb_pkg::cycle >= cpn_tb_pkg::pri_after && live) begin
       case (cpn_tb_pkg::pri_kind)
         0: begin
@@ -234,25 +222,13 @@ module cpn_ls_pri_hook (
           end
         end
         7: begin
-          // The request checker at the ports sees the upset too, which is the
-          // point of the case, so it is off for that one edge.
           bit_index = 0;
-          $assertoff(0, cpn_ntt.u_ls_req_sva);
-          if (escape_live[0]) begin
-            cpn_tb_pkg::pri_escape_from = cpn_ntt.m0_awaddr;
-            cpn_tb_pkg::pri_escape_to = cpn_tb_pkg::pri_escape_from - cpn_tb_pkg::pri_escape_back;
-            force cpn_ntt.m0_awaddr = cpn_tb_pkg::pri_escape_to[47:0];
-            cpn_tb_pkg::pri_wrong_port = 0;
-            name = "m0_awaddr";
-          end else begin
-            cpn_tb_pkg::pri_escape_from = cpn_ntt.m1_awaddr;
-            cpn_tb_pkg::pri_escape_to = cpn_tb_pkg::pri_escape_from - cpn_tb_pkg::pri_escape_back;
-            force cpn_ntt.m1_awaddr = cpn_tb_pkg::pri_escape_to[47:0];
-            cpn_tb_pkg::pri_wrong_port = 1;
-            name = "m1_awaddr";
-          end
+          cpn_tb_pkg::pri_wrong_port = escape_live[0] ? 0 : 1;
+          cpn_tb_pkg::pri_escape_from = cpn_ntt.u_wr.u_send.aw_addr[cpn_tb_pkg::pri_wrong_port];
+          cpn_tb_pkg::pri_escape_to = cpn_tb_pkg::pri_escape_from - cpn_tb_pkg::pri_escape_back;
+          cpn_ntt.u_wr.u_send.aw_addr[cpn_tb_pkg::pri_wrong_port] = cpn_tb_pkg::pri_escape_to[47:0];
           cpn_tb_pkg::pri_wrong_addr = cpn_tb_pkg::pri_escape_to;
-          escape_forced = 1;
+          name = "u_wr.u_send.aw_addr";
         end
         8: begin
           bit_index = $urandom_range(28, 47);
@@ -269,14 +245,14 @@ module cpn_ls_pri_hook (
           name = "u_wr.u_send.burst_addr0";
         end
       endcase
-      cpn_tb_pkg::pri_watch = cpn_tb_pkg::pri_kind >= 4 && cpn_tb_pkg::pri_kind <= 6;
+      cpn_tb_pkg::pri_watch = cpn_tb_pkg::pri_kind >= 4 && cpn_tb_pkg::pri_kind <= 7;
       cpn_tb_pkg::pri_wrong_offered = 0;
-      cpn_tb_pkg::pri_wrong_taken = cpn_tb_pkg::pri_kind == 7;
+      cpn_tb_pkg::pri_wrong_taken = 0;
       cpn_tb_pkg::pri_armed = 0;
       cpn_tb_pkg::pri_forced++;
       cpn_tb_pkg::pri_forced_cycle = cpn_tb_pkg::cycle;
       if (cpn_tb_pkg::pri_kind == 7)
-        $display("[%0d] fault: primary %s after release, the AW to %h goes to %h", cpn_tb_pkg::cycle, name,
+        $display("[%0d] fault: primary %s held at the gate, the AW to %h now goes to %h", cpn_tb_pkg::cycle, name,
                  cpn_tb_pkg::pri_escape_from, cpn_tb_pkg::pri_escape_to);
       else if (cpn_tb_pkg::pri_kind == 8)
         $display("[%0d] fault: %s bit %0d flipped in the AW first offered at port %0d, now to %h",
@@ -295,13 +271,13 @@ module cpn_ls_pri_hook (
   logic [1:0] taken;
   always_comb begin
     if (cpn_tb_pkg::pri_kind == 4 || cpn_tb_pkg::pri_kind == 6) begin
-      offered[0] = cpn_ntt.rd_m0_arvalid && cpn_ntt.m0_araddr == cpn_tb_pkg::pri_wrong_addr[47:0];
-      offered[1] = cpn_ntt.rd_m1_arvalid && cpn_ntt.m1_araddr == cpn_tb_pkg::pri_wrong_addr[47:0];
+      offered[0] = cpn_ntt.rd_m0_arvalid && cpn_ntt.rd_m0_araddr == cpn_tb_pkg::pri_wrong_addr[47:0];
+      offered[1] = cpn_ntt.rd_m1_arvalid && cpn_ntt.rd_m1_araddr == cpn_tb_pkg::pri_wrong_addr[47:0];
       taken[0] = cpn_ntt.m0_arvalid && cpn_ntt.m0_arready && cpn_ntt.m0_araddr == cpn_tb_pkg::pri_wrong_addr[47:0];
       taken[1] = cpn_ntt.m1_arvalid && cpn_ntt.m1_arready && cpn_ntt.m1_araddr == cpn_tb_pkg::pri_wrong_addr[47:0];
     end else begin
-      offered[0] = cpn_ntt.wr_m0_awvalid && cpn_ntt.m0_awaddr == cpn_tb_pkg::pri_wrong_addr[47:0];
-      offered[1] = cpn_ntt.wr_m1_awvalid && cpn_ntt.m1_awaddr == cpn_tb_pkg::pri_wrong_addr[47:0];
+      offered[0] = cpn_ntt.wr_m0_awvalid && cpn_ntt.wr_m0_awaddr == cpn_tb_pkg::pri_wrong_addr[47:0];
+      offered[1] = cpn_ntt.wr_m1_awvalid && cpn_ntt.wr_m1_awaddr == cpn_tb_pkg::pri_wrong_addr[47:0];
       taken[0] = cpn_ntt.m0_awvalid && cpn_ntt.m0_awready && cpn_ntt.m0_awaddr == cpn_tb_pkg::pri_wrong_addr[47:0];
       taken[1] = cpn_ntt.m1_awvalid && cpn_ntt.m1_awready && cpn_ntt.m1_awaddr == cpn_tb_pkg::pri_wrong_addr[47:0];
     end
@@ -344,6 +320,110 @@ module cpn_ls_pri_hook (
 endmodule
 
 bind cpn_ntt cpn_ls_pri_hook u_pri_hook (
+    .clk  (clk),
+    .rst_n(rst_n)
+);
+// RELEASE GATE COPIES
+// One or two copies of the triplicated AR or AW register of a gate are upset
+// at a falling edge, while the port waits for ready or in the cycle it takes
+// the request. The flipped bit is an address bit, chosen so that the address
+// stays in the range the test gives. Two copies are upset only in the first
+// cycle of a request, so the AXI checker sees one value, and the request
+// checker, which the upset defeats on purpose, is off for that edge.
+module cpn_ls_gate_hook (
+    input logic clk,
+    input logic rst_n
+);
+
+  localparam int AddrLsb = 13;  // address bits above burst, size and length in a copy
+
+  logic [3:0] offered_before;  // AR 0, AR 1, AW 0, AW 1 offered at the last rising edge
+  logic [3:0] valid;
+  logic [3:0] ready;
+  logic [47:0] address[4];
+  bit checker_off;
+  int slot;
+  int flip;
+
+  always_comb begin
+    valid = {cpn_ntt.m1_awvalid, cpn_ntt.m0_awvalid, cpn_ntt.m1_arvalid, cpn_ntt.m0_arvalid};
+    ready = {cpn_ntt.m1_awready, cpn_ntt.m0_awready, cpn_ntt.m1_arready, cpn_ntt.m0_arready};
+    address[0] = cpn_ntt.m0_araddr;
+    address[1] = cpn_ntt.m1_araddr;
+    address[2] = cpn_ntt.m0_awaddr;
+    address[3] = cpn_ntt.m1_awaddr;
+  end
+
+  always @(posedge clk) offered_before <= valid;
+
+  // The first address bit from 12 up whose flip keeps the address in range, or -1
+  function automatic int pick(logic [47:0] from);
+    for (int b = 12; b < 48; b++) begin
+      longint unsigned to = 64'(from ^ (48'd1 << b));
+      if (to >= cpn_tb_pkg::gate_to_lo && to < cpn_tb_pkg::gate_to_hi) return b;
+    end
+    return -1;
+  endfunction
+
+  task automatic upset(int which, int copy, int position);
+    case ({which[1:0], copy[1:0]})
+      4'b00_00: cpn_ntt.u_gate0.u_ar.copy0_q[position] ^= 1'b1;
+      4'b00_01: cpn_ntt.u_gate0.u_ar.copy1_q[position] ^= 1'b1;
+      4'b00_10: cpn_ntt.u_gate0.u_ar.copy2_q[position] ^= 1'b1;
+      4'b01_00: cpn_ntt.u_gate1.u_ar.copy0_q[position] ^= 1'b1;
+      4'b01_01: cpn_ntt.u_gate1.u_ar.copy1_q[position] ^= 1'b1;
+      4'b01_10: cpn_ntt.u_gate1.u_ar.copy2_q[position] ^= 1'b1;
+      4'b10_00: cpn_ntt.u_gate0.u_aw.copy0_q[position] ^= 1'b1;
+      4'b10_01: cpn_ntt.u_gate0.u_aw.copy1_q[position] ^= 1'b1;
+      4'b10_10: cpn_ntt.u_gate0.u_aw.copy2_q[position] ^= 1'b1;
+      4'b11_00: cpn_ntt.u_gate1.u_aw.copy0_q[position] ^= 1'b1;
+      4'b11_01: cpn_ntt.u_gate1.u_aw.copy1_q[position] ^= 1'b1;
+      default:  cpn_ntt.u_gate1.u_aw.copy2_q[position] ^= 1'b1;
+    endcase
+  endtask
+
+  always @(negedge clk) begin
+    if (checker_off) begin
+      $asserton(0, cpn_ntt.u_ls_req_sva);
+      checker_off = 0;
+    end
+    if (rst_n && cpn_tb_pkg::gate_armed) begin
+      for (int port = 0; port < 2; port++) begin
+        slot = 2 * cpn_tb_pkg::gate_channel + port;
+        if (cpn_tb_pkg::gate_armed && valid[slot] && address[slot] >= cpn_tb_pkg::gate_lo[47:0] &&
+            address[slot] < cpn_tb_pkg::gate_hi[47:0] &&
+            (cpn_tb_pkg::gate_at_handshake ? ready[slot] : !ready[slot]) &&
+            (cpn_tb_pkg::gate_copies == 1 || !offered_before[slot])) begin
+          flip = pick(address[slot]);
+          if (flip >= 0) begin
+            if (cpn_tb_pkg::gate_copies == 2) begin
+              $assertoff(0, cpn_ntt.u_ls_req_sva);
+              checker_off = 1;
+              upset(slot, 0, AddrLsb + flip);
+              upset(slot, 1, AddrLsb + flip);
+            end else begin
+              upset(slot, cpn_tb_pkg::gate_copy, AddrLsb + flip);
+            end
+            cpn_tb_pkg::gate_port = port;
+            cpn_tb_pkg::gate_bit = flip;
+            cpn_tb_pkg::gate_addr_before = 64'(address[slot]);
+            cpn_tb_pkg::gate_addr_after = 64'(address[slot] ^ (48'd1 << flip));
+            cpn_tb_pkg::gate_armed = 0;
+            cpn_tb_pkg::gate_forced++;
+            $display("[%0d] fault: %s of port %0d, address bit %0d flipped in %0s %s, %h to %h", cpn_tb_pkg::cycle,
+                     cpn_tb_pkg::gate_channel == 0 ? "AR" : "AW", port, flip,
+                     cpn_tb_pkg::gate_copies == 2 ? "copies 0 and 1" : $sformatf("copy %0d", cpn_tb_pkg::gate_copy),
+                     cpn_tb_pkg::gate_at_handshake ? "as it is taken" : "while it waits for ready",
+                     address[slot], address[slot] ^ (48'd1 << flip));
+          end
+        end
+      end
+    end
+  end
+
+endmodule
+
+bind cpn_ntt cpn_ls_gate_hook u_gate_hook (
     .clk  (clk),
     .rst_n(rst_n)
 );

@@ -3,7 +3,7 @@
   // 0 read beat counter, 1 read burst address, 2 write burst address, 3 sequencer state, 4 read
   // issuer address (a port issuer's block, after the block generator), 5 write send address (the
   // send register, after the burst contexts), 6 descriptor fetch address (a port issuer's fetch block),
-  // 7 port AW address after the release gate (the AW leaves with the upset address), 8 the shadow's
+  // 7 the write engine's AW address while the release gate holds its copy, 8 the shadow's
   // AW register in the cycle its AW is first offered
   int unsigned pri_kind;
   longint unsigned pri_after;  // earliest cycle of the flip
@@ -25,4 +25,20 @@
   longint unsigned pri_escape_from;  // kind 7: the address the escaped AW had and got
   longint unsigned pri_escape_to;
   int unsigned ls_restores;  // resyncs that restored the checkpoint
-  int unsigned ls_restarts;  // and that restarted the job from its descriptor
+
+  // RELEASE GATE COPIES
+  bit gate_armed;  // set by a test, cleared by the hook when it flips
+  int unsigned gate_channel;  // 0 AR, 1 AW
+  int unsigned gate_copies;  // copies of the request register upset, 1 or 2
+  int unsigned gate_copy;  // with one copy, which (0 to 2)
+  bit gate_at_handshake;  // in the cycle the port takes the request, else while it waits for ready
+  longint unsigned gate_lo;  // only a request whose address lies in [lo, hi)
+  longint unsigned gate_hi;
+  longint unsigned gate_to_lo;  // the address bit flipped keeps it in [to_lo, to_hi)
+  longint unsigned gate_to_hi;
+  int unsigned gate_forced;
+  int unsigned gate_port;
+  int unsigned gate_bit;
+  longint unsigned gate_addr_before;
+  longint unsigned gate_addr_after;
+  int unsigned gate_id_port;  // lockstep_held_id: the port whose held AW had its ID upset

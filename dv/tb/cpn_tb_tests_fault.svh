@@ -19,7 +19,7 @@
       "read issuer address",
       "write send address",
       "descriptor fetch address",
-      "port AW address",
+      "write engine AW address at the gate",
       "shadow AW address"
   };
 
@@ -627,38 +627,51 @@
     env.finish();
   endtask
 
-  // A drain AW in the last quarter of tile 1 of a two-tile job leaves its
-  // port with the address of the same burst of tile 0, after its compare, so
-  // the write lands on a committed tile. The mismatch lies in a port request, so the job must be
-  // run again from its descriptor and end OK and exact with one LOCKSTEP record.
+  // A drain AW in the last quarter of tile 1 of a two-tile job has the address
+  // of the same burst of tile 0 written into the write engine's AW register
+  // while the release gate holds its own copy, after the compare. The gate
+  // offers the compared copy, so the upset address never reaches a port, and
+  // the job is restored from its checkpoint: it must end OK and exact with one
+  // LOCKSTEP record, within the one-error limit of a clean run.
   task lockstep_escaped_write();
+    cpn_desc clean;
     cpn_desc d;
+    cpn_job first;
     cpn_job record;
     cpn_error_record records[$];
+    longint signed added;
     bit fired;
     boot();
     start_log();
     env.traffic(40, 0, 0, 0);
-    d = job(0, 14, 2, 0, 0, 0);
-    set_watchdog(env.record_limit(d) + 400_000);
+    clean = job(0, 14, 2, 0, 0, 0);
+    set_watchdog(3 * env.record_limit(clean) + 400_000);
+    env.submit(clean, 1, first);
+    env.check_next();
+
+    d = new clean;
+    d.tag = ~clean.tag;
     env.submit(d, 1, record);
     record.extra_cycles = ERROR_CYCLES;
     pri_escape_lo = d.dst + d.dst_bytes * 3 / 4;
     pri_escape_hi = d.dst + d.dst_bytes;
     pri_escape_back = d.dst_bytes / 2;
     diverge_primary(7, env.record_limit(d), fired);
-    if (!fired || env.record_written()) abandon("no drain AW of tile 1 was sent elsewhere while the job ran");
-    if (pri_wrong_taken != 1) fail("the escaped AW was not taken by its port");
-    $display("[%0d] AW to %h left port %0d for %h, lockstep mismatch at cycle %0d", cycle, pri_escape_from,
-             pri_wrong_port, pri_escape_to, ls_mismatch_cycle);
+    if (!fired || env.record_written()) abandon("no drain AW of tile 1 was upset while the job ran");
     record.fault = fired;
     env.check_next();
+    pri_watch = 0;
+    if (pri_wrong_taken != 0) fail($sformatf("the upset AW to %h left port %0d", pri_wrong_addr, pri_wrong_port));
+    $display("[%0d] AW to %h upset to %h at the gate of port %0d, lockstep mismatch at cycle %0d", cycle,
+             pri_escape_from, pri_escape_to, pri_wrong_port, ls_mismatch_cycle);
     pop_error_records(records);
     check_lockstep_record(record, fired, records);
-    if (records.size() == 1 && (records[0].pass != 0 || records[0].tile != 0))
-      fail($sformatf("the job restarts from its descriptor, but its LOCKSTEP record names pass %0d tile %0d",
-                     records[0].pass, records[0].tile));
-    env.expect_idle("after an escaped write");
+    added = longint'(record.done_cycle - record.submit_cycle) - longint'(first.done_cycle - first.submit_cycle);
+    $display("PERF one AW register upset at the gate, last quarter of a 2 x 2^14 forward job, latency 40: %0d cycles added, limit %0d",
+             added, ERROR_CYCLES);
+    if (added > longint'(ERROR_CYCLES))
+      fail($sformatf("one AW register upset added %0d cycles, over the limit of %0d", added, ERROR_CYCLES));
+    env.expect_idle("after an AW register upset at the gate");
     env.run_job(job(1, 10, 4, 1, 1, 0));
     env.finish();
   endtask

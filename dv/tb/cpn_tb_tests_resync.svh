@@ -117,7 +117,6 @@
     longint unsigned clean_cycles;
     longint signed added;
     int unsigned restores;
-    int unsigned restarts;
     int side;
     bit fired;
     if (!hooks_ready()) return;
@@ -133,7 +132,6 @@
     d = new clean;
     d.tag = ~clean.tag;
     restores = ls_restores;
-    restarts = ls_restarts;
     env.submit(d, 1, second);
     second.extra_cycles = ERROR_CYCLES;
     while (cycle < second.submit_cycle + clean_cycles * 4 / 5 && !env.record_written()) @(posedge env.ctl.clk);
@@ -146,9 +144,9 @@
       fail($sformatf("the upset AW to %h left its port %0d times", pri_wrong_addr, pri_wrong_taken));
     pop_error_records(records);
     check_lockstep_record(second, fired, records);
-    if (ls_restores - restores != 1 || ls_restarts != restarts)
-      fail($sformatf("%s: %0d restores and %0d restarts, expected one restore from the checkpoint",
-                     primary_registers[side == 0 ? 8 : 5], ls_restores - restores, ls_restarts - restarts));
+    if (ls_restores - restores != 1)
+      fail($sformatf("%s: %0d restores, expected one restore from the checkpoint",
+                     primary_registers[side == 0 ? 8 : 5], ls_restores - restores));
     added = longint'(second.done_cycle - second.submit_cycle) - longint'(clean_cycles);
     $display("PERF one %s upset held at the gate, four fifths into a 2 x 2^14 forward job, latency 200: %0d cycles clean, %0d added, limit %0d",
              primary_registers[side == 0 ? 8 : 5], clean_cycles, added, ERROR_CYCLES);

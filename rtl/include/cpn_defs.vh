@@ -93,6 +93,7 @@ localparam [7:0] CPN_ST_RETRY_LIMIT = 8'd4;
 localparam [7:0] CPN_ST_ABORTED = 8'd5;
 localparam [7:0] CPN_ST_FETCH_ERROR = 8'd6;  // descriptor read not OKAY
 localparam [7:0] CPN_ST_CONST_ERROR = 8'd7;  // held p, mu, k or N^-1 failed its check
+localparam [7:0] CPN_ST_ESCAPED = 8'd8;  // a write left a port different from the shadow's
 
 // ERROR FLAG BITS, COMPLETION RECORD AND ERROR RECORD
 localparam integer CPN_ERRF_W = 16;
@@ -119,6 +120,8 @@ localparam integer CPN_E_RETRY_LSB = 24;
 localparam integer CPN_E_TILE_LSB = 32;
 localparam integer CPN_E_INDEX_LSB = 64;
 localparam integer CPN_E_FINAL = 96;  // record ends the job
+localparam integer CPN_E_ESCAPED = 97;  // TILE and ADDR_HI give the address of a write that left
+localparam integer CPN_E_ADDR_HI_LSB = 112;
 localparam integer CPN_ERR_FIFO_DEPTH = 16;
 
 // PASSES

@@ -74,4 +74,4 @@ At most two rows are waived.
 | M43 | tbuf | rtl/cpn_tbuf.v | 110 | `= drain_held && banks_free;` | `= (drain_held \|\| xr_fire) && banks_free;` | decomp_random | active |
 | M44 | tbuf | rtl/cpn_tbuf.v | 107 | `(drain_count != 2'd0);` | `(drain_count == 2'd2);` | decomp_random | active |
 | M45 | wr | rtl/cpn_wr_mul.v | 155 | `fct_count[2:0] == i[2:0]` | `fct_count[1:0] == i[1:0]` | transforms | active |
-| M46 | ls | rtl/cpn_ls.v | 755 | `out_d2_q[PORT_REQ_W*r+PORT_REQ_W-1] &` | `out_d2_q[PORT_REQ_W*r+PORT_REQ_W-1] \|` | lockstep_issuer_addr | active |
+| M46 | ls | rtl/cpn_ls.v | 747 | `out_d2_q[PORT_REQ_W*r+PORT_REQ_W-1] &` | `out_d2_q[PORT_REQ_W*r+PORT_REQ_W-1] \|` | lockstep_issuer_addr | active |
