@@ -599,21 +599,34 @@ sequencer goes on loading stages that the primary never loads, and the
 compare sees the command fields while no command is offered.
 
 A release gate on each port (``cpn_ls_gate``) holds every new AR and AW
-until the shadow has made the same request. Besides the general verdict
-(``agree``, registered, no difference anywhere up to the cycle three back),
-``cpn_ls`` compares each of the four requests whole with the shadow's and
-registers the result (``req_match``). Both sides of that 66-bit compare come
-straight from registers: the primary's AR and AW registers through the
-two-cycle output delay line, and the shadow's own AR and AW registers. So
-the compare is one stage of equality and sits behind no issuer logic. A
-request first offered in cycle t is compared in cycle t + 2 and its verdict
-is a register in cycle t + 3, so every AR and AW waits three cycles at the
-gate, and four when a port issues back to back, because an issuer loads its
-next request only in the cycle its last one is taken. The request is let out
-only when, three cycles after it was first offered, ``agree`` holds and
-``req_match`` says the shadow made the same request in that cycle. Once
-offered at the port it stays there until taken. W beats and B responses of
+until the shadow has made the same request. The gate takes a copy of the
+request in the cycle after the engine first offers it, into three registers
+(``cpn_ls_hold``) that are voted bit by bit and drive the port, VALID
+included. Besides the general verdict (``agree``, registered, no difference
+anywhere up to the cycle three back), ``cpn_ls`` compares each of the four
+requests whole with the shadow's (``req_match``). Both sides of that 66-bit
+compare come straight from registers: the primary's AR and AW registers
+through the two-cycle output delay line, and the shadow's own AR and AW
+registers. A request first offered in cycle t is compared in cycle t + 2,
+and the gate registers the verdict in its VALID, so every AR and AW waits
+three cycles at the gate, and four when a port issues back to back, because
+an issuer loads its next request only in the cycle its last one is taken.
+The hold cannot be shorter while VALID is a register, because the shadow's
+copy of the request exists only from t + 2. Once offered at the port the
+request and VALID stay unchanged until taken, and an upset copy is outvoted
+and written over in the next cycle. An upset of the engine's own AR or AW
+register after the copy was taken changes nothing at the port, and the
+lockstep restores it like any other mismatch. W beats and B responses of
 bursts already let out pass unchanged.
+
+As a backstop the gate captures the request that the port takes, again in
+three copies, and compares it in the next cycle with the shadow's request,
+which is still offered then. A difference that the request compare of
+``cpn_ls`` does not also show takes two upsets of the gate's copies. A read
+that left different is answered to the read engine as the shadow's read,
+with every beat SLVERR, so its tile is replayed. A write that left different
+may have landed outside the job, so the resync aborts the job, which ends
+ESCAPED with a final error record that gives the address that went out.
 
 On a mismatch ``cpn_ls_resync`` halts the sequencer and waits until no burst
 is outstanding, the sequencer and both AXI engines are idle and 64 further
@@ -635,8 +648,11 @@ counted. While the resync waits, the gates treat held requests as follows:
   read is taken at the gate and answered with zero data and OKAY in the gaps
   between the port's own R beats, so the read engine goes idle without a
   wrong address reaching memory;
-- a held write is taken at the gate, its W beats are dropped and it is
-  answered OKAY, so the write engine goes idle. The restored job writes
+- a held write is taken at the gate once the shadow's copy has been
+  offered, its W beats are dropped and it is answered OKAY, so the write
+  engine goes idle. When the shadow's AW differs in its ID, the write is
+  answered with both IDs, because either can be the slot that the write
+  engine gave it and no slot may stay busy. The restored job writes
   every uncommitted tile again. While writes are dropped (the gates' absorb), the drain
   multiply of ``cpn_wr`` discards its staged factors and issues without
   them, because a diverged factor read can bring more rows than any burst

@@ -5,8 +5,9 @@ The architecture was reviewed before any design work by reviewers who had no
 part in it and were given only the requirements and the plan. They worked
 concrete cases through it step by step, recomputed its budgets and reported
 only faults they could show with a failing case. The plan was fixed for every
-finding, and a second review of the fixed plan added the last six rows. Where
-a test does not exist yet the row says "planned" with the name it will have.
+finding. A second review of the fixed plan added six rows, and a review of
+the release gate added the last four. Where a test does not exist yet the
+row says "planned" with the name it will have.
 "make model" rows name the model and the rule whose removal reproduces the
 case (see the tile commit and replay protocol, "Cases for simulation").
 
@@ -145,3 +146,34 @@ case (see the tile commit and replay protocol, "Cases for simulation").
        in tbuf or later repeat just the transpose and drain.
      - make model: tile_commit (RESTAGE_ON_CBUF), decomp_cbuf_double,
        xpose_cbuf_double_restage (T0 and T3)
+   * - Withdrawing a request breaks AXI, and an address bit that flips late
+       in the handshake cycle reaches the pins before a compare can stop it.
+     - high
+     - The gate compares the request before VALID rises and then holds VALID
+       and the request in three registers voted at the port, never
+       withdrawn. The request taken is captured and compared with the
+       shadow's in the next cycle as a backstop.
+     - lockstep_gate_copy, lockstep_gate_backstop, proof task ls_gate
+   * - Slot and ID state drifts between the copies, and no restore repairs
+       it.
+     - high
+     - Both copies' slot and ID state are reset to all-free at the end of
+       every quiesce. A held write with an upset ID is answered with the
+       IDs of both copies, so no slot stays busy through the quiesce.
+     - lockstep_held_id, planned: lockstep_slot_free
+   * - An AR or AW register upset after its compare leaves the port, and the
+       restart from the descriptor can write over the job's source or
+       another job's memory.
+     - high
+     - The port is driven by the gate's copy of the compared request, so
+       every mismatch is restored from the checkpoint and the restart is
+       gone. A write that leaves different all the same (two upsets) fails
+       the job ESCAPED with its address.
+     - lockstep_escaped_write, lockstep_cost_pass seed 1,
+       lockstep_gate_backstop seed 2
+   * - The twiddle table kept through a restore is chosen by each sequencer
+       copy from its own validity bit, so an upset of that bit in one copy
+       ends the job RETRY_LIMIT.
+     - medium
+     - None yet (see known issues).
+     - planned: lockstep_table_valid

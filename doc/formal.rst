@@ -172,34 +172,35 @@ holds for any shadow behaviour.
 * The shadow units receive the primary inputs exactly two cycles late.
 * Each of the four request verdicts of the release gates (``req_match``, AR
   and AW of both ports) is set exactly when the primary offered a request
-  three cycles back and the shadow's request of the cycle before was the
-  same in every field (valid, ID, address, length, size, burst). The
-  harness keeps its own three-cycle history of the requests at the bottom of
-  the primary outputs and a one-cycle history of the shadow's.
-* A mismatch asks for a restart from the descriptor (``mismatch_req``)
-  exactly when its first divergence lay in the request of a port whose gate
-  let a request out (a free ``port_valid`` input) in the compared cycle or
-  in one of the two after it, and the choice holds until the clear. Without
-  requests in the outputs it never asks.
+  two cycles back and the shadow's request now is the same in every field
+  (valid, ID, address, length, size, burst), and ``req_same`` exactly when
+  the two are equal. The harness keeps its own two-cycle history of the
+  requests at the bottom of the primary outputs.
 
-Four more assertions tie the unit's output delay line, settle window, chunk
-flags and request window to the harness history. They hold on their own, and with them
+Three more assertions tie the unit's output delay line, settle window and
+chunk flags to the harness history. They hold on their own, and with them
 the property set is inductive at depth 2.
 
 For the release gate (``formal_ls_gate``) the lockstep verdict, the request
-verdicts, the quiesce, both engines and the fabric are free, and the engines
-keep a request until it is taken. The harness keeps its own count of the
-cycles the request now offered has waited.
+verdicts, the shadow's requests, the quiesce, both engines and the fabric
+are free, and the engines keep a request, unchanged, until it is taken. The
+harness keeps its own count of the cycles the request now offered has
+waited.
 
-* An AR or AW reaches the port only if, once it had waited three cycles, the
-  lockstep agreed and the request verdict of its port and direction was set.
-  During a quiesce a read may leave instead if its request verdict was set
-  and the lockstep agreed when it had waited two. A write held through a
+* VALID rises at a port only in the cycle after the request, having waited
+  two cycles, was agreed with by the lockstep and its request verdict was
+  set. During a quiesce a read may leave instead if its request verdict was
+  set and the lockstep agreed when it had waited two. A write held through a
   quiesce never reaches the port.
+* VALID never drops before ready, the request offered never changes while it
+  waits, and it equals the request that the engine made and the lockstep
+  compared.
 * The gate takes and answers a read itself only during a quiesce, and only
-  one that was not agreed in that way.
-* A request let out stays at the port until taken, W beats of a dropped
-  write never reach the port, and R beats from the port pass unchanged.
+  one that was not agreed in that way, and a write only during a quiesce.
+* W beats of a dropped write never reach the port, and R beats from the port
+  pass unchanged unless they belong to a read that left different.
+* With no upset the three copies of each request register are equal, and a
+  held request follows the engine's.
 
 For the resync (``formal_ls_resync``) every input is free, the checkpoint of
 ``cpn_rb`` included.
@@ -208,9 +209,9 @@ For the resync (``formal_ls_resync``) every input is free, the checkpoint of
   sees no record, the sequencer is halted, and the handoff comes only after
   the engine has been quiet for the settle time.
 * The handoff carries the kept descriptor and, when the job took part in the
-  resync, the checkpoint unchanged. A fresh job never carries a checkpoint,
-  and neither does a job whose resync began on a port request mismatch,
-  for which ``cpn_rb`` drops its checkpoint.
+  resync, the checkpoint unchanged. A fresh job never carries a checkpoint.
+* A job one of whose writes left a port different from the shadow's ends
+  with status ESCAPED and no other.
 * ``cpn_rb`` is told to keep its checkpoint at the start of a restored job
   and to drop it at the start of a fresh one, and it is held from the
   mismatch until the restore, but not once the job is past its limit.

@@ -495,10 +495,15 @@ order.
    * - 7
      - CONST_ERROR
      - The job's copy of p, mu, k or N^-1 failed its check
+   * - 8
+     - ESCAPED
+     - A write left a port different from the request that both sequencer copies made (see "Errors and outcomes")
 
 Only status OK says anything about the destination. After any other status the
 destination and scratch contents are undefined, but the engine has written no
-memory outside the job's destination, its scratch and the completion record.
+memory outside the job's destination, its scratch and the completion record,
+except after ESCAPED, whose error record gives the one address that may have
+been written outside them.
 
 .. list-table:: Error flags (record ``FLAGS`` and error record ``KIND``)
    :header-rows: 1
@@ -585,9 +590,15 @@ finds the FIFO full is dropped and sets ``STATUS.ERR_OVERFLOW``.
    * - 96
      - ``FINAL``
      - The record ends the job
-   * - 127:97
+   * - 97
+     - ``ESCAPED``
+     - The record is the final record of an ESCAPED job. ``TILE`` holds bits 31:0 and ``ADDR_HI`` bits 47:32 of the address of the write that left, and ``PASS`` is 0
+   * - 111:98
      - reserved
      - 0
+   * - 127:112
+     - ``ADDR_HI``
+     - Bits 47:32 of the escaped write's address, 0 in other records
 
 Interrupts
 ~~~~~~~~~~
@@ -703,7 +714,11 @@ Errors and outcomes
    * - BRESP SLVERR or DECERR
      - The burst is written again from the buffer
    * - Lockstep mismatch
-     - Bursts finished, both sequencer copies cleared and restored from the last checkpoint with every uncommitted tile replayed or kept (see below), or restarted from the descriptor for a mismatch in a port request that may have left its port (see below), one LOCKSTEP error record whose ``PASS`` and ``TILE`` name the tile the job resumes at and whose ``RETRY`` counts the restores of the job
+     - Bursts finished, both sequencer copies cleared and restored from the last checkpoint with every uncommitted tile replayed or kept (see below), one LOCKSTEP error record whose ``PASS`` and ``TILE`` name the tile the job resumes at and whose ``RETRY`` counts the restores of the job
+   * - A read leaves a port different from the shadow's request, seen only by the backstop of the release gate
+     - Its beats are dropped and the engine is answered with the shadow's read as SLVERR beats, so the tile is replayed as for an RRESP error (a descriptor fetch ends FETCH_ERROR)
+   * - A write leaves a port different from the shadow's request, seen only by the backstop of the release gate
+     - The job is stopped as by ``CTRL.ABORT`` and ends ESCAPED with a final LOCKSTEP error record that gives the address that went out
    * - Lockstep mismatch after ``RETRY_LIMIT`` restores of the job
      - RETRY_LIMIT record and a final error record, with no tile replayed
    * - Held constant check failure (p, mu, k, N^-1, or a coset or drain factor row staged in the read engine)
@@ -730,16 +745,23 @@ Tiles replayed by a restore count neither in
 ``RETRIES`` and ``TILE_RETRIES`` nor against their ``RETRY_LIMIT``, and push
 no error record of their own.
 
-A mismatch whose first difference lies in the AR or AW request of a port
-(valid, ID, address, length, size or burst) restarts the job from its
-descriptor instead when the release gate let that port's request out in the
-compared cycle or in one of the two cycles after it, and every pass is run
-again. The request compare is registered, so a request upset after its
-compare may already have left the port, and its write may have landed on a
-committed tile or on the output of an earlier pass. A difference in a
-request that the gate held through those three cycles, from either copy,
-never reached the port, and the job is restored from the checkpoint like
-any other. The restart counts as a restore in ``RETRY``.
+Every AR and AW passes a release gate before its port. The gate takes a copy
+of the request in the cycle after the engine first offers it and holds it in
+three registers, which are voted bit by bit at the port. Two cycles after the
+primary made the request, the shadow makes its own, and the gate raises VALID
+in the next cycle only if the two are equal in every field (ID, address,
+length, size and burst) and the lockstep agreed up to the cycle before the
+primary made it. A request therefore waits three cycles at the gate. Once
+VALID is high, the request and VALID stay unchanged until the port takes it,
+and an upset of one copy is outvoted and written over in the next cycle.
+
+A request reaches a port only as it was compared, so every lockstep mismatch
+is restored from the checkpoint, also one that lies in a request that has
+already left. As a backstop, the gate captures the request that the port
+takes and compares it in the next cycle with the shadow's. A difference that
+only this compare finds takes two upsets of the same bit in two copies, and
+memory outside the job may have been written. Such a read is answered as
+described in the table above, and such a write ends the job ESCAPED.
 
 A descriptor fetch or completion record write that is outstanding during a
 resync is made again once the resync is over, because the release gate may

@@ -31,19 +31,6 @@ Failing tests
        command fields, a cycle after the clear passed this seed (9,493 cycles
        added) with ``cpn_seq`` still meeting 533 MHz, but it came after the
        final CI run of this tree and is not in it.
-   * - ``lockstep_cost_pass`` seed 1 (``make regress``)
-     - The lockstep hook flips bit 8 of the primary outputs as compared, in
-       S1 of a 2^15 forward job. That bit is bit 3 of the length of the AR
-       that port 0 offers, and the gate lets that AR out in the next cycle,
-       because its own compare two cycles before agreed. The lockstep cannot
-       tell this from an upset of the real AR register after its compare, so
-       it restarts the job from its descriptor, as both the old and the new
-       restart rule do. The restart runs T0 again and adds 21,798 cycles
-       against the limit of 14,836. The run that passed on the branch of the
-       kept row tile flipped another bit (bit 670), because the hook's draws
-       moved when a process was added to the testbench. A restart that
-       resumes at a checkpoint before the request's pass, instead of at T0,
-       would be needed to meet the limit.
    * - ``decomp_smoke`` seed 2
      - The transpose passes do not write whole 4 KB tile rows yet (see
        "Features not built"). With every base on a 4 KB page and
@@ -92,17 +79,6 @@ Missed targets
      - A mismatch late in a drain still replays the draining tile from its
        fill (see "Features not built"), so it loses the whole life of that
        tile. Every run ended OK and exact with one LOCKSTEP record.
-   * - One lockstep mismatch in a port request that the gate let out,
-       ``make regress`` (``lockstep_escaped_write``, a forward 2 x 2^14 job)
-     - 14,836 cycles
-     - 35,085 cycles for the job, whose mismatch came 14,945 cycles after
-       it was started
-     - The mismatch restarts the job from its descriptor, so everything
-       done before it is done again. With the checkpoint restore the same
-       job took 29,677 cycles but ended OK with 32 wrong elements. A
-       mismatch in a request that the gate held is restored and meets the
-       limit (``lockstep_held_request``: 13,270 and 12,765 cycles added
-       four fifths into the same job).
    * - Timing at 533 MHz, ``make synth-unit-<unit>``
      - no failing path
      - see the README
@@ -246,23 +222,28 @@ Features not built
     write copy). Without the reset its first job ends RETRY_LIMIT.
   - The descriptor fetch and completion record addresses come from
     ``cpn_reg``, which has no shadow, and both copies take them as inputs.
-  - The compare is registered, so an upset of an AR or AW register, or of
-    the port wires, after the request was compared leaves with the request.
-    That window is the three cycles before the request is let out and any
-    cycles it then waits for ready. The compare flags the upset two cycles
-    later, and because the first difference lies in a request that the gate
-    let out in that window, the job is restarted from its descriptor, which
-    writes every pass again (``lockstep_escaped_write``). A difference in a
-    request that the gate held throughout is restored from the checkpoint
-    (``lockstep_held_request``). The restart cannot tell which copy was
-    upset, so a shadow upset of a request already let out, whose primary
-    copy was right, also restarts the job, and such a mismatch late in a
-    long job costs the whole run so far, well over the one-error limit. An
-    upset of
-    an AR or AW that waits for ready also changes it while it is offered,
-    which breaks the AXI rule that a request is stable until taken.
-  - A held write whose ID was upset is answered OKAY at the gate with that
-    ID. No test upsets an ID.
+  - The backstop of the release gate, which sees a request that left a port
+    different from the shadow's (two upsets of the same bit in two copies of
+    the gate's register), handles a different address fully. It does not
+    handle every other field. A write whose length left different sends the
+    engine's own number of W beats, so the port sees too few or too many. A
+    read or write whose ID left different as the ID of a burst still
+    outstanding takes that burst's beats or B response first. A VALID that
+    two upsets raise sends a stale request, and one that two upsets drop
+    withdraws it. A completion record write that leaves different pushes the
+    error record but cannot fail a job. The read backstop flags the tile as
+    RRESP, not LOCKSTEP, and on a descriptor fetch it ends the job
+    FETCH_ERROR. No test covers these cases beyond a flipped address
+    (``lockstep_gate_backstop``).
+  - A held write that the gate answers during a quiesce is answered with the
+    ID of its copy at the gate and, when the shadow's AW differs in its ID,
+    with the shadow's ID as well, because either can be the slot the write
+    engine gave the burst (``lockstep_held_id``). The extra answer can free a
+    slot whose burst is still outstanding at the port, before that burst's
+    B response comes. This relies on the restore writing every burst of a
+    kept tile again and on the slot and ID state being reset at the end of
+    the quiesce. A held read that the gate answers is answered with the
+    held ID only.
 - A lockstep restore keeps a draining row tile (on-chip, S1 and S3) only
   while its half is intact, that is until the next tile of the same half
   sends its first fill command. In an 8 x 2^14 batch at latency 200 that

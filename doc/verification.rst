@@ -513,11 +513,33 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        never a port, every request must lie in the job's buffers and rings,
        and each job must end OK and exact with LOCKSTEP in its record.
    * - ``lockstep_escaped_write``
-     - A drain AW in the last quarter of tile 1 of a forward 2 x 2^14 job,
-       let out by the release gate and taken at once, is forced for that
-       one edge to the same burst of tile 0, which has committed. The
-       escape must be taken by the port, and the job must end OK and exact
-       with LOCKSTEP alone in its record and one LOCKSTEP error record.
+     - A forward 2 x 2^14 job, run clean and then again with the write
+       engine's AW register of a drain burst in the last quarter of tile 1
+       sent to the same burst of tile 0 while the release gate holds its
+       copy. The upset address must never reach a port, and the job must end
+       OK and exact with LOCKSTEP alone in its record, one LOCKSTEP error
+       record and at most 14,836 cycles added.
+   * - ``lockstep_gate_copy``
+     - Each of the three copies of the AR and AW registers of the release
+       gates is upset in turn, while the request waits for ready (30 %
+       stalls) and in the cycle the port takes it, in one forward
+       2 x 2^14 job with the AXI checkers on. The job must end OK and exact
+       with no mismatch, flag, retry or error record.
+   * - ``lockstep_gate_backstop``
+     - The same address bit of two copies of a gate register is flipped in
+       the first cycle in which the port takes the request, so the request
+       leaves different and only the backstop sees it: an AR of the source
+       (seed 1, the job must end OK and exact with RRESP alone and one RRESP
+       error record) or an AW of the destination (seed 2, the job must end
+       ESCAPED with one final LOCKSTEP error record that gives the address
+       that went out). No lockstep mismatch may come, and the next job must
+       be exact.
+   * - ``lockstep_held_id``
+     - An ID bit of the write engine's AW register is flipped in the cycle
+       the AW is first offered, so the gate holds a write whose ID differs
+       from the shadow's and answers it itself during the quiesce. The job
+       must end OK and exact with one LOCKSTEP error record, and the next job
+       must be clean.
    * - ``lockstep_held_request``
      - A forward 2 x 2^14 job at 200 cycles of latency, run clean and then
        again with one AW address bit from 28 to 47 flipped four fifths into

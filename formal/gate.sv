@@ -212,7 +212,7 @@ module formal_ls_gate (
   a_gate_drop_quiet :
   assert property (@(posedge clk) !rst_n || !u_gate.drop_w_q || !port_wvalid);
   a_gate_drop_r_pass :
-  assert property (@(posedge clk) !rst_n || !port_rvalid || u_gate.swallow_hit ||
+  assert property (@(posedge clk) !rst_n || !port_rvalid || u_gate.bad_hit ||
       (eng_rvalid && eng_rid == port_rid && eng_rresp == port_rresp && eng_rlast == port_rlast));
 
   // STATE INVARIANTS

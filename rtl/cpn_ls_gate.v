@@ -136,36 +136,47 @@ module cpn_ls_gate (
   );
 
   // READ BACKSTOP
-  // A read that left different from the shadow's has its beats taken from the
-  // port and dropped, up to the last beat of its ID, and the engine is given
-  // the shadow's read instead, as SLVERR beats of zeros, so its tile is
-  // flagged and replayed. The first beat can come in the cycle of the
-  // compare, so the verdict itself closes the path.
-  reg swallow_q;
-  reg [3:0] swallow_id_q;
-  reg fill_q;
-  reg [7:0] fill_left_q;
-  reg [3:0] fill_rid_q;
+  // A read that left different from the shadow's is answered to the engine as
+  // the shadow's read: each beat that the port returns for it is passed on
+  // as SLVERR with the shadow's ID, so its tile is flagged and replayed. The
+  // engine gets exactly the number of beats it expects, padded with zero
+  // SLVERR beats after the port's last or cut short, and its last beat comes
+  // no earlier than the port's, so the engine never reuses the ID early. The
+  // first beat can come in the cycle of the compare, so the verdict itself
+  // opens the path.
+  reg bad_q;  // a read that left different is being answered
+  reg [3:0] bad_port_id_q;  // its ID at the port
+  reg bad_port_open_q;  // the port still owes beats of it
+  reg [3:0] bad_eng_id_q;  // the shadow's ID, which the engine expects
+  reg bad_eng_open_q;  // the engine still expects beats
+  reg [7:0] bad_left_q;  // engine beats after the current one
 
-  wire [3:0] sent_arid = ar_sent[FIELDS_W-1-:4];
-  wire swallow_now = swallow_q | ar_escape;
-  wire [3:0] swallow_id = swallow_q ? swallow_id_q : sent_arid;
-  wire swallow_hit = swallow_now & port_rvalid & (port_rid == swallow_id);
-  wire swallow_end = swallow_hit & eng_rready & port_rlast;
-  wire r_gap = ~port_rvalid & eng_rready;
-  wire r_dropped = drop_r_q & r_gap;
-  wire r_filled = fill_q & ~drop_r_q & r_gap;
+  wire bad_start = ar_escape & ~bad_q;
+  wire [3:0] bad_port_id = bad_q ? bad_port_id_q : ar_sent[FIELDS_W-1-:4];
+  wire bad_port_open = bad_q ? bad_port_open_q : 1'b1;
+  wire [3:0] bad_eng_id = bad_q ? bad_eng_id_q : shadow_ar[FIELDS_W-1-:4];
+  wire bad_eng_open = bad_q ? bad_eng_open_q : shadow_ar[FIELDS_W];
+  wire [7:0] bad_left = bad_q ? bad_left_q : shadow_ar[12:5];
+  wire bad_active = bad_q | bad_start;
+  wire bad_hit = bad_active & bad_port_open & port_rvalid & (port_rid == bad_port_id);
+  wire bad_pad = bad_active & ~bad_port_open & bad_eng_open & ~port_rvalid & ~drop_r_q;
+  wire bad_port_take = bad_hit & eng_rready;
+  wire bad_eng_take = ((bad_hit & bad_eng_open) | bad_pad) & eng_rready;
+  wire bad_port_open_next = bad_port_open & ~(bad_port_take & port_rlast);
+  wire bad_eng_open_next = bad_eng_open & ~(bad_eng_take & (bad_left == 8'd0));
+  wire r_dropped = drop_r_q & ~port_rvalid & eng_rready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drop_r_q     <= 1'b0;
-      drop_left_q  <= 8'd0;
-      drop_rid_q   <= 4'd0;
-      swallow_q    <= 1'b0;
-      swallow_id_q <= 4'd0;
-      fill_q       <= 1'b0;
-      fill_left_q  <= 8'd0;
-      fill_rid_q   <= 4'd0;
+      drop_r_q        <= 1'b0;
+      drop_left_q     <= 8'd0;
+      drop_rid_q      <= 4'd0;
+      bad_q           <= 1'b0;
+      bad_port_id_q   <= 4'd0;
+      bad_port_open_q <= 1'b0;
+      bad_eng_id_q    <= 4'd0;
+      bad_eng_open_q  <= 1'b0;
+      bad_left_q      <= 8'd0;
     end else begin
       // dropped read
       if (ar_drop) begin
@@ -178,32 +189,27 @@ module cpn_ls_gate (
       end
 
       // read that left different
-      if (ar_escape && !swallow_q) begin
-        swallow_q    <= ~swallow_end;
-        swallow_id_q <= sent_arid;
-      end else if (swallow_end) begin
-        swallow_q <= 1'b0;
-      end
-      if (ar_escape && !fill_q) begin
-        fill_q      <= shadow_ar[FIELDS_W];
-        fill_left_q <= shadow_ar[12:5];
-        fill_rid_q  <= shadow_ar[FIELDS_W-1-:4];
-      end else if (r_filled) begin
-        fill_q      <= fill_left_q != 8'd0;
-        fill_left_q <= fill_left_q - 8'd1;
+      if (bad_active) begin
+        bad_q           <= bad_port_open_next | bad_eng_open_next;
+        bad_port_id_q   <= bad_port_id;
+        bad_port_open_q <= bad_port_open_next;
+        bad_eng_id_q    <= bad_eng_id;
+        bad_eng_open_q  <= bad_eng_open_next;
+        bad_left_q      <= bad_left - {7'd0, bad_eng_take};
       end
     end
   end
 
   // R
-  // Port beats go first, and the beats of a dropped read, then those of a read
-  // that left different, fill the gaps.
+  // Port beats go first, and the beats of a dropped read, then the padding of
+  // a read that left different, fill the gaps.
   assign port_rready = eng_rready;
-  assign eng_rvalid = port_rvalid ? ~swallow_hit : (drop_r_q | fill_q);
-  assign eng_rid = port_rvalid ? port_rid : (drop_r_q ? drop_rid_q : fill_rid_q);
+  assign eng_rvalid = port_rvalid ? (~bad_hit | bad_eng_open) : (drop_r_q | bad_pad);
+  assign eng_rid = bad_hit | (~port_rvalid & ~drop_r_q) ? bad_eng_id : port_rvalid ? port_rid : drop_rid_q;
   assign eng_rdata = port_rvalid ? port_rdata : 512'd0;
-  assign eng_rresp = port_rvalid ? port_rresp : (drop_r_q ? RESP_OKAY : RESP_SLVERR);
-  assign eng_rlast = port_rvalid ? port_rlast : (drop_r_q ? drop_left_q == 8'd0 : fill_left_q == 8'd0);
+  assign eng_rresp = bad_hit | (~port_rvalid & ~drop_r_q) ? RESP_SLVERR : port_rvalid ? port_rresp : RESP_OKAY;
+  assign eng_rlast = bad_hit | (~port_rvalid & ~drop_r_q) ? bad_left == 8'd0 :
+      port_rvalid ? port_rlast : drop_left_q == 8'd0;
 
   // WRITE REQUESTS
   // A write held at a mismatch never reaches the port. During the quiesce it

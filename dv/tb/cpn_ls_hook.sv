@@ -387,7 +387,26 @@ module cpn_ls_gate_hook (
       $asserton(0, cpn_ntt.u_ls_req_sva);
       checker_off = 0;
     end
-    if (rst_n && cpn_tb_pkg::gate_armed) begin
+    // Held write ID: the write engine's AW ID register is upset in the cycle
+    // its AW is first offered, so the gate's copies take the upset ID and hold
+    // the request.
+    if (rst_n && cpn_tb_pkg::gate_armed && cpn_tb_pkg::gate_channel == 2) begin
+      for (int port = 0; port < 2; port++) begin
+        if (cpn_tb_pkg::gate_armed && (port == 0 ? cpn_ntt.wr_m0_awvalid && !cpn_ntt.u_gate0.u_aw.v_held :
+                                       cpn_ntt.wr_m1_awvalid && !cpn_ntt.u_gate1.u_aw.v_held)) begin
+          flip = $urandom_range(3);
+          cpn_tb_pkg::gate_addr_before = port == 0 ? cpn_ntt.wr_m0_awaddr : cpn_ntt.wr_m1_awaddr;
+          cpn_ntt.u_wr.u_send.aw_id[port][flip] ^= 1'b1;
+          cpn_tb_pkg::gate_id_port = port;
+          cpn_tb_pkg::gate_bit = flip;
+          cpn_tb_pkg::gate_armed = 0;
+          cpn_tb_pkg::gate_forced++;
+          $display("[%0d] fault: ID bit %0d of the AW to %h flipped in the write engine as port %0d first offers it",
+                   cpn_tb_pkg::cycle, flip, cpn_tb_pkg::gate_addr_before, port);
+        end
+      end
+    end
+    if (rst_n && cpn_tb_pkg::gate_armed && cpn_tb_pkg::gate_channel < 2) begin
       for (int port = 0; port < 2; port++) begin
         slot = 2 * cpn_tb_pkg::gate_channel + port;
         if (cpn_tb_pkg::gate_armed && valid[slot] && address[slot] >= cpn_tb_pkg::gate_lo[47:0] &&

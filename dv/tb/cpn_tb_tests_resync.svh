@@ -355,3 +355,176 @@
     env.expect_idle("after a restore that kept a computed tile");
     env.finish();
   endtask
+
+  // Arms the gate hook and waits for its flip, up to wait_cycles or the record
+  task upset_gate(int channel, int copies, int copy, bit at_handshake, longint unsigned lo, longint unsigned hi,
+                  longint unsigned to_lo, longint unsigned to_hi, longint unsigned wait_cycles, output bit fired);
+    int unsigned forced_before;
+    longint unsigned limit;
+    forced_before = gate_forced;
+    gate_channel = channel;
+    gate_copies = copies;
+    gate_copy = copy;
+    gate_at_handshake = at_handshake;
+    gate_lo = lo;
+    gate_hi = hi;
+    gate_to_lo = to_lo;
+    gate_to_hi = to_hi;
+    gate_armed = 1;
+    limit = cycle + wait_cycles;
+    while (gate_forced == forced_before && !env.record_written() && cycle < limit) @(posedge env.ctl.clk);
+    gate_armed = 0;
+    fired = gate_forced != forced_before;
+  endtask
+
+  // Error records of the FIFO, raw, oldest first
+  task pop_error_words(output bit [127:0] words[$]);
+    bit [31:0] level;
+    bit [31:0] word[4];
+    words.delete();
+    env.lite.read(CPN_R_ERR_LEVEL, level);
+    repeat (level) begin
+      env.lite.read(CPN_R_ERR_W0, word[0]);
+      env.lite.read(CPN_R_ERR_W1, word[1]);
+      env.lite.read(CPN_R_ERR_W2, word[2]);
+      env.lite.read(CPN_R_ERR_W3, word[3]);
+      env.lite.write(CPN_R_ERR_POP, 32'd1);
+      words.push_back({word[3], word[2], word[1], word[0]});
+    end
+  endtask
+
+  // Each copy of the AR and AW registers of the release gates upset in turn,
+  // while the request waits for ready (30 % stalls hold it) and in the cycle
+  // the port takes it, in one 2 x 2^14 forward job with the AXI checkers on.
+  // One copy is always outvoted, so the job must end OK and exact with no
+  // trace at all: no mismatch, flag, retry or error record.
+  task lockstep_gate_copy();
+    cpn_desc d;
+    cpn_job record;
+    cpn_error_record records[$];
+    int unsigned mismatches;
+    int unsigned upsets;
+    bit fired;
+    if (!hooks_ready()) return;
+    boot();
+    start_log();
+    env.traffic(40, 10, 30, 1);
+    d = job(0, 14, 2, 0, 0, 0);
+    set_watchdog(2 * env.record_limit(d));
+    mismatches = ls_mismatches;
+    upsets = 0;
+    env.submit(d, 1, record);
+    for (int channel = 0; channel < 2; channel++)
+      for (int handshake = 0; handshake < 2; handshake++)
+        for (int copy = 0; copy < 3; copy++) begin
+          if (channel == 0)
+            upset_gate(0, 1, copy, handshake, d.src, d.src + d.src_bytes, d.src, d.src + d.src_bytes, 20_000, fired);
+          else
+            upset_gate(1, 1, copy, handshake, d.dst, d.dst + d.dst_bytes, d.dst, d.dst + d.dst_bytes, 20_000, fired);
+          if (!fired) fail($sformatf("no %s of the job to upset copy %0d of %s", channel == 0 ? "AR" : "AW", copy,
+                                     handshake ? "in its handshake cycle" : "while it waits for ready"));
+          else upsets++;
+          repeat (8) @(posedge env.ctl.clk);
+        end
+    env.check_next();
+    pop_error_records(records);
+    if (records.size() != 0) fail($sformatf("%0d error records after single copy upsets, expected none", records.size()));
+    if (ls_mismatches != mismatches)
+      fail($sformatf("%0d lockstep mismatches after single copy upsets, expected none", ls_mismatches - mismatches));
+    $display("[%0d] %0d single copy upsets of the gate registers, job OK and exact", cycle, upsets);
+    env.expect_idle("after single copy upsets at the gates");
+    env.finish();
+  endtask
+
+  // Two copies of an AR (+CASE=0) or AW (+CASE=1) register of a release gate
+  // upset alike in the cycle the port takes the request, so the request
+  // leaves with one address bit flipped and only the backstop can see it. The
+  // read's data is dropped and its tile replayed, so the job ends OK and
+  // exact, flagged RRESP. The write fails the job with status ESCAPED and a
+  // final LOCKSTEP error record that gives the address that went out. The
+  // next job is exact either way.
+  task lockstep_gate_backstop();
+    cpn_desc d;
+    cpn_job record;
+    bit [127:0] words[$];
+    bit [47:0] address;
+    bit [15:0] flags;
+    int unsigned mismatches;
+    int which;
+    bit fired;
+    if (!hooks_ready()) return;
+    which = plusarg("CASE", 0);
+    boot();
+    start_log();
+    env.traffic(40, 10, 10, 1);
+    d = job(0, 14, 1, 0, 0, 0);
+    set_watchdog(3 * env.record_limit(d));
+    mismatches = ls_mismatches;
+    env.submit(d, 1, record);
+    record.extra_cycles = ERROR_CYCLES;
+    repeat ($urandom_range(200, 2000)) @(posedge env.ctl.clk);
+    if (which == 0)
+      upset_gate(0, 2, 0, 1, d.src, d.src + d.src_bytes, d.src, d.src + d.src_bytes, env.record_limit(d), fired);
+    else upset_gate(1, 2, 0, 1, d.dst, d.dst + d.dst_bytes, d.dst, d.dst + d.dst_bytes, env.record_limit(d), fired);
+    if (!fired || env.record_written()) abandon("no request was upset while the job ran");
+    record.fault = 1;
+    if (which == 1) begin
+      record.status = CPN_ST_ESCAPED;
+      record.expected.delete();
+    end
+    env.check_next();
+    if (ls_mismatches != mismatches)
+      fail($sformatf("%0d lockstep mismatches, expected none: only the backstop can see the upset",
+                     ls_mismatches - mismatches));
+    pop_error_words(words);
+    flags = record.record[CPN_C_FLAGS_LSB+:16];
+    if (which == 0) begin
+      if (flags != 16'h1 << CPN_EF_RRESP)
+        fail($sformatf("read left different: record flags %h, expected RRESP alone", flags));
+      if (words.size() != 1 || words[0][CPN_E_KIND_LSB+:4] != CPN_EF_RRESP || words[0][CPN_E_FINAL])
+        fail($sformatf("read left different: %0d error records, expected one RRESP record, not final", words.size()));
+    end else begin
+      if (words.size() != 1) begin
+        fail($sformatf("write left different: %0d error records, expected one", words.size()));
+      end else begin
+        address = {words[0][CPN_E_ADDR_HI_LSB+:16], words[0][CPN_E_TILE_LSB+:32]};
+        if (words[0][CPN_E_KIND_LSB+:4] != CPN_EF_LOCKSTEP || !words[0][CPN_E_FINAL] || !words[0][CPN_E_ESCAPED] ||
+            words[0][CPN_E_TAG_LSB+:16] != d.tag || 64'(address) != gate_addr_after)
+          fail($sformatf("write left different: error record %h, expected a final LOCKSTEP record of tag %h with address %h",
+                         words[0], d.tag, gate_addr_after));
+        else $display("[%0d] error record gives the address that went out, %h", cycle, address);
+      end
+    end
+    env.expect_idle("after a request that only the backstop saw");
+    env.run_job(job(1, 12, 2, 1, 0, 1));
+    env.finish();
+  endtask
+
+  // The write engine's AW ID is upset in the cycle its AW is first offered,
+  // so the gate holds a write whose ID differs from the shadow's and answers
+  // it itself during the quiesce. The job must end OK and exact after one
+  // restore, every AXI request is answered once, and the next job is clean.
+  task lockstep_held_id();
+    cpn_desc d;
+    cpn_job record;
+    cpn_error_record records[$];
+    bit fired;
+    if (!hooks_ready()) return;
+    boot();
+    start_log();
+    env.traffic(40, 10, 10, 1);
+    d = job(0, 14, 2, 0, 0, 0);
+    set_watchdog(3 * env.record_limit(d));
+    env.submit(d, 1, record);
+    record.extra_cycles = ERROR_CYCLES;
+    repeat ($urandom_range(12_000, 16_000)) @(posedge env.ctl.clk);
+    upset_gate(2, 1, 0, 0, 0, 0, 0, 0, env.record_limit(d), fired);
+    if (!fired || env.record_written()) abandon("no AW ID was upset while the job ran");
+    record.fault = 1;
+    env.check_next();
+    pop_error_records(records);
+    check_lockstep_record(record, fired, records);
+    env.expect_idle("after a held write with an upset ID");
+    env.run_job(job(1, 12, 2, 1, 0, 1));
+    env.finish();
+  endtask
