@@ -650,13 +650,20 @@ counted. While the resync waits, the gates treat held requests as follows:
   wrong address reaching memory;
 - a held write is taken at the gate once the shadow's copy has been
   offered, its W beats are dropped and it is answered OKAY, so the write
-  engine goes idle. When the shadow's AW differs in its ID, the write is
-  answered with both IDs, because either can be the slot that the write
-  engine gave it and no slot may stay busy. The restored job writes
+  engine goes idle. When its ID is that of a burst still outstanding at the
+  port, the ID was upset, because the write engine never gives an ID in use
+  to a new burst, and the shadow's ID is answered instead, so no other
+  burst's slot is freed. The restored job writes
   every uncommitted tile again. While writes are dropped (the gates' absorb), the drain
   multiply of ``cpn_wr`` discards its staged factors and issues without
   them, because a diverged factor read can bring more rows than any burst
   uses, and no staged row of the cleared run is left for the restore.
+
+Each sequencer copy decides from its own table validity whether the restored
+job keeps the twiddle table. ``cpn_ls`` compares the two validity bits on
+their own, and when they differed since the last clear, the resync's clear
+drops the table in both copies (through their context-write input), so the
+restored job loads it again.
 
 Each resync pushes one LOCKSTEP error record and sets LOCKSTEP in the job's
 flags. A job may be restored up to ``RETRY_LIMIT`` times. After that the mismatch

@@ -158,8 +158,10 @@ case (see the tile commit and replay protocol, "Cases for simulation").
        it.
      - high
      - Both copies' slot and ID state are reset to all-free at the end of
-       every quiesce. A held write with an upset ID is answered with the
-       IDs of both copies, so no slot stays busy through the quiesce.
+       every quiesce. A held write whose ID is that of a burst outstanding
+       at the port is answered with the shadow's ID, so no other burst's
+       slot is freed (see known issues for an upset ID that no burst
+       holds).
      - lockstep_held_id, planned: lockstep_slot_free
    * - An AR or AW register upset after its compare leaves the port, and the
        restart from the descriptor can write over the job's source or
@@ -175,5 +177,7 @@ case (see the tile commit and replay protocol, "Cases for simulation").
        copy from its own validity bit, so an upset of that bit in one copy
        ends the job RETRY_LIMIT.
      - medium
-     - None yet (see known issues).
-     - planned: lockstep_table_valid
+     - The copies' validity bits are compared, and a resync clear after they
+       differed drops the table in both copies, so the restored job loads
+       it again.
+     - lockstep_table_valid

@@ -31,6 +31,16 @@ Failing tests
        command fields, a cycle after the clear passed this seed (9,493 cycles
        added) with ``cpn_seq`` still meeting 533 MHz, but it came after the
        final CI run of this tree and is not in it.
+   * - ``lockstep_held_id`` seed 1 (``make regress``)
+     - ID bit 0 of the write engine's AW register is flipped in the cycle the
+       AW is first offered, so the gate's copy takes the upset ID and holds
+       the write, which the gate answers during the quiesce. The upset ID is
+       held by no burst at the port, so the gate answers with it: the write
+       engine's slot of that ID is free (``b_on_busy_slot`` of its slot
+       checker fails), the burst's own slot stays busy and the quiesce never
+       ends, so the job gets no completion record. The gate cannot tell this
+       from an upset of the shadow's ID without the write engine's own slot
+       of the burst (see "Features not built").
    * - ``decomp_smoke`` seed 2
      - The transpose passes do not write whole 4 KB tile rows yet (see
        "Features not built"). With every base on a 4 KB page and
@@ -236,14 +246,14 @@ Features not built
     FETCH_ERROR. No test covers these cases beyond a flipped address
     (``lockstep_gate_backstop``).
   - A held write that the gate answers during a quiesce is answered with the
-    ID of its copy at the gate and, when the shadow's AW differs in its ID,
-    with the shadow's ID as well, because either can be the slot the write
-    engine gave the burst (``lockstep_held_id``). The extra answer can free a
-    slot whose burst is still outstanding at the port, before that burst's
-    B response comes. This relies on the restore writing every burst of a
-    kept tile again and on the slot and ID state being reset at the end of
-    the quiesce. A held read that the gate answers is answered with the
-    held ID only.
+    ID of its copy at the gate, or with the shadow's ID when its own is that
+    of a burst still outstanding at the port (``lockstep_held_id``). An ID
+    upset in the write engine's AW register in the cycle the AW is first
+    offered, to an ID that no burst holds at the port, is answered with the
+    upset ID: the slot that the write engine gave the burst then stays busy
+    and the quiesce never ends. Telling the two copies apart there needs the
+    write engine's own slot of the burst. A held read that the gate answers
+    is answered with the held ID only.
 - A lockstep restore keeps a draining row tile (on-chip, S1 and S3) only
   while its half is intact, that is until the next tile of the same half
   sends its first fill command. In an 8 x 2^14 batch at latency 200 that
@@ -258,11 +268,14 @@ Features not built
   LOCKSTEP, also the drain-side flags of the cleared run (a BRESP error or a
   burst buffer ECC error, for example), so such a tile is drained and then
   replayed from its fill. No test flags a tile before a restore.
-- The twiddle table is kept through a resync clear when it was valid, and
-  the restored on-chip job uses it without a load. The choice is made by
-  each sequencer copy from its own validity, so an upset of that bit in one
-  copy only shows as a mismatch of the table reads after the restore, and
-  the job then ends RETRY_LIMIT once its resyncs are spent.
+- The twiddle table is kept through a resync clear when it was valid. The
+  copies' validity bits are compared on their own, and a difference since
+  the last clear drops the table in both copies at the next resync clear
+  (``lockstep_table_valid``). The bit that records the choice at the clear
+  (``table_kept``) is not compared, so an upset of it between the clear and
+  the restored job's start, a window of a few cycles, still ends the job
+  RETRY_LIMIT. The difference alone raises no mismatch: it shows when a job
+  uses the table or at the next restore.
 - Transpose passes read their elements and factors, the T3 drain factors
   included, in 4 KB tile rows, but every pass still writes in 1 KB bursts.
   A 4 KB write needs the write engine's buffers, its drain multiply's factor

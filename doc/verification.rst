@@ -540,6 +540,12 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        from the shadow's and answers it itself during the quiesce. The job
        must end OK and exact with one LOCKSTEP error record, and the next job
        must be clean.
+   * - ``lockstep_table_valid``
+     - The primary sequencer's table validity bit is cleared once the table
+       of a forward 2 x 2^14 job has loaded, and a compared output is
+       flipped 2,000 cycles later unless the difference has raised a
+       mismatch by then. The restore must reload the table in both copies:
+       the job must end OK and exact with one LOCKSTEP error record.
    * - ``lockstep_held_request``
      - A forward 2 x 2^14 job at 200 cycles of latency, run clean and then
        again with one AW address bit from 28 to 47 flipped four fifths into
@@ -784,8 +790,14 @@ known issues. ``decomp_sizes`` passed at 2^17 and 2^18 (169.6 s and
        burst had an SLVERR to an exact result, and the other rollback tests
        start from the same fault on tile 1.
    * - ``lockstep_escaped_write``
-     - About 120 s of processor time. CI keeps the upset port issuer address
-       of ``lockstep_issuer_addr``.
+     - About 45 s of processor time (a clean and an upset run of the same
+       job). CI keeps the upset port issuer address of
+       ``lockstep_issuer_addr``.
+   * - ``lockstep_gate_copy``, ``lockstep_gate_backstop`` 1,
+       ``lockstep_held_id``, ``lockstep_table_valid``
+     - 66 s, 69 s, 98 s and 64 s of processor time. CI keeps the write case
+       of the backstop (``lockstep_gate_backstop`` seed 2, 45 s), the
+       shortest of them.
    * - ``lockstep_held_request`` 1 and 2
      - About 140 s of processor time each. CI keeps the held upsets of
        ``lockstep_issuer_addr``, which are restored too but not measured.

@@ -336,6 +336,7 @@ module tb_lockstep;
       .rst_n     (rst_n),
       .pri_in    (pri_in),
       .pri_out   (pri_out),
+      .pri_table (pri_out[0]),
       .clear     (clear)
   );
 

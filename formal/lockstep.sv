@@ -17,6 +17,7 @@ module formal_lockstep #(
     input logic             rst_n,
     input logic [ IN_W-1:0] pri_in,
     input logic [OUT_W-1:0] pri_out,
+    input logic             pri_table,
     input logic             clear
 );
 
@@ -30,6 +31,7 @@ module formal_lockstep #(
   assume property (@(posedge clk) started || !rst_n);
 
   wire mismatch;
+  wire table_split;
   wire agree;
   wire [3:0] req_match;
   wire [3:0] req_same;
@@ -48,8 +50,10 @@ module formal_lockstep #(
       .rst_n   (rst_n),
       .pri_in  (pri_in),
       .pri_out (pri_out),
+      .pri_table(pri_table),
       .clear   (clear),
       .mismatch (mismatch),
+      .table_split(table_split),
       .agree    (agree),
       .req_match(req_match),
       .req_same (req_same),
@@ -115,6 +119,8 @@ module formal_lockstep #(
   assert property (@(posedge clk) !rst_n || !diverged_h2 || clear_h1 || mismatch);
   a_ls_sticky :
   assert property (@(posedge clk) !rst_n || !live_h1 || !mismatch_h1 || clear_h1 || mismatch);
+  a_ls_table_cleared :
+  assert property (@(posedge clk) !rst_n || !clear_h1 || !table_split);
   a_ls_cleared :
   assert property (@(posedge clk) !rst_n || !clear_h1 || !mismatch);
   a_ls_cause :
@@ -186,6 +192,8 @@ module formal_lockstep #(
   assert property (@(posedge clk) disable iff (!rst_n) diverged && !clear ##1 !clear |-> ##[0:1] mismatch);
   a_sim_sticky :
   assert property (@(posedge clk) disable iff (!rst_n) mismatch && !clear |=> mismatch);
+  a_sim_table_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) clear |=> !table_split);
   a_sim_cleared :
   assert property (@(posedge clk) disable iff (!rst_n) clear |=> !mismatch);
   a_sim_cause :

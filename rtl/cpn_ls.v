@@ -18,9 +18,11 @@ module cpn_ls #(
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [OUT_W-1:0] pri_out, // primary outputs, this cycle
 
-    input  wire clear,
+    input wire pri_table,  // the primary's twiddle table is valid, this cycle
+    input wire clear,
     output wire mismatch,
-    output wire agree,     // no difference up to the primary's cycle three back
+    output wire table_split,  // the copies' table validity differed since the last clear
+    output wire agree,  // no difference up to the primary's cycle three back
     output wire [3:0] req_match,  // the shadow makes the primary's request of two cycles back
     output wire [3:0] req_same,  // no difference in a request slot in this cycle's compare
     output wire [4*66-1:0] shadow_req  // the shadow's requests in this cycle
@@ -38,19 +40,26 @@ module cpn_ls #(
   // OUTPUT DELAY LINE
   reg [OUT_W-1:0] out_d1_q;
   reg [OUT_W-1:0] out_d2_q;
+  reg table_d1_q;
+  reg table_d2_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_d1_q <= {OUT_W{1'b0}};
-      out_d2_q <= {OUT_W{1'b0}};
+      out_d1_q   <= {OUT_W{1'b0}};
+      out_d2_q   <= {OUT_W{1'b0}};
+      table_d1_q <= 1'b0;
+      table_d2_q <= 1'b0;
     end else begin
-      out_d1_q <= pri_out;
-      out_d2_q <= out_d1_q;
+      out_d1_q   <= pri_out;
+      out_d2_q   <= out_d1_q;
+      table_d1_q <= pri_table;
+      table_d2_q <= table_d1_q;
     end
   end
 
   // SHADOW
   wire [OUT_W-1:0] shadow_out;
+  wire shadow_table;
 
   generate
     if (SHADOW == 1) begin : g_units
@@ -224,6 +233,7 @@ module cpn_ls #(
       wire [1:0] seq_res_slot;
       wire seq_res_restage;
       wire [84:0] seq_ls_state;
+      wire seq_table_held;
       wire seq_chk_corr_inc;
       wire seq_tb_ecc_uncorr;
       wire seq_ls_mismatch;
@@ -493,6 +503,7 @@ module cpn_ls #(
           .res_slot(seq_res_slot),
           .res_restage(seq_res_restage),
           .ls_state(seq_ls_state),
+          .table_held(seq_table_held),
           .chk_corr_inc(seq_chk_corr_inc),
           .tb_ecc_uncorr(seq_tb_ecc_uncorr),
           .ls_mismatch(seq_ls_mismatch)
@@ -566,6 +577,8 @@ module cpn_ls #(
           .quiet_next(in_d1_q[0]),
           .shadow_out(addr_out)
       );
+
+      assign shadow_table = seq_table_held;
 
       assign shadow_out = {
         seq_busy,
@@ -686,7 +699,8 @@ module cpn_ls #(
           copy_d2_q <= copy_d1_q;
         end
       end
-      assign shadow_out = copy_d2_q;
+      assign shadow_out   = copy_d2_q;
+      assign shadow_table = table_d2_q;
     end
   endgenerate
 
@@ -722,6 +736,21 @@ module cpn_ls #(
   end
 
   assign mismatch = mismatch_q;
+
+  // TABLE VALIDITY
+  // Each copy decides from its own validity bit whether a restored job loads
+  // the twiddle table. The bits are compared on their own, and a difference
+  // since the last clear makes the resync's clear drop the table in both
+  // copies, so the restored job loads it again. The bit is not in the
+  // compared outputs, because a difference only matters at a restore or
+  // when a job uses the table, and either shows it there.
+  reg table_split_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) table_split_q <= 1'b0;
+    else if (clear) table_split_q <= 1'b0;
+    else if (!settling && (shadow_table != table_d2_q)) table_split_q <= 1'b1;
+  end
+  assign table_split = table_split_q;
 
   // RELEASE GATE
   // The verdict takes the compare of the current cycle before it is combined

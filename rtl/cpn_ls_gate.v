@@ -214,10 +214,11 @@ module cpn_ls_gate (
   // WRITE REQUESTS
   // A write held at a mismatch never reaches the port. During the quiesce it
   // is taken here once the shadow's copy has had time to be offered, its beats
-  // are dropped and it is answered OKAY, so the write engine goes idle. When
-  // the shadow's ID differs from the held one, either ID may be the one the
-  // write engine gave the burst, so both are answered, and no slot stays
-  // busy. The restored job writes those tiles again.
+  // are dropped and it is answered OKAY, so the write engine goes idle. The
+  // restored job writes those tiles again. An upset ID must not free another
+  // burst's slot: when the held ID is that of a burst still outstanding at
+  // the port, the write engine cannot have given it to this burst, and the
+  // shadow's ID is answered instead.
   wire aw_waiting;
   wire aw_ripe;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -228,20 +229,20 @@ module cpn_ls_gate (
   reg [5:0] w_owed_q;  // bursts let out whose last beat has not been sent
   reg drop_w_q;  // beats of a dropped burst are being taken
   reg drop_b_q;  // the dropped burst's response is owed
-  reg drop_b2_q;  // and one for the shadow's ID
   reg [3:0] drop_id_q;
-  reg [3:0] drop_id2_q;
-  reg drop_two_q;
+  reg [15:0] aw_out_q;  // IDs let out at the port and not yet answered
 
   wire aw_ok = aw_match & agree & ~absorb;
-  wire drop_take = aw_waiting & aw_ripe & absorb & (w_owed_q == 6'd0) & ~drop_w_q & ~drop_b_q & ~drop_b2_q;
+  wire drop_take = aw_waiting & aw_ripe & absorb & (w_owed_q == 6'd0) & ~drop_w_q & ~drop_b_q;
   wire aw_sent_now = port_awvalid & port_awready;
   wire w_sent = port_wvalid & port_wready & eng_wlast;
   wire w_dropped = drop_w_q & eng_wvalid & eng_wlast;
   wire b_gap = ~port_bvalid & eng_bready;
   wire b_made = drop_b_q & b_gap;
-  wire b2_made = drop_b2_q & ~drop_b_q & b_gap;
   wire [3:0] shadow_awid = shadow_aw[FIELDS_W-1-:4];
+  wire drop_shadow_id = shadow_aw[FIELDS_W] & (shadow_awid != port_awid) & aw_out_q[port_awid];
+  wire [15:0] aw_out_set = {15'd0, aw_sent_now} << port_awid;
+  wire [15:0] aw_out_clear = {15'd0, port_bvalid & port_bready} << port_bid;
 
   cpn_ls_hold #(
       .FIELDS_W(FIELDS_W)
@@ -285,30 +286,24 @@ module cpn_ls_gate (
       w_owed_q     <= 6'd0;
       drop_w_q     <= 1'b0;
       drop_b_q     <= 1'b0;
-      drop_b2_q    <= 1'b0;
       drop_id_q    <= 4'd0;
-      drop_id2_q   <= 4'd0;
-      drop_two_q   <= 1'b0;
+      aw_out_q     <= 16'd0;
       remap_q      <= 1'b0;
       remap_from_q <= 4'd0;
       remap_to_q   <= 4'd0;
     end else begin
       w_owed_q <= w_owed_q + {5'd0, aw_sent_now} - {5'd0, w_sent};
+      aw_out_q <= (aw_out_q & ~aw_out_clear) | aw_out_set;
 
       // dropped burst
       if (drop_take) begin
-        drop_w_q   <= 1'b1;
-        drop_id_q  <= port_awid;
-        drop_id2_q <= shadow_awid;
-        drop_two_q <= shadow_aw[FIELDS_W] & (shadow_awid != port_awid);
+        drop_w_q  <= 1'b1;
+        drop_id_q <= drop_shadow_id ? shadow_awid : port_awid;
       end else if (w_dropped) begin
-        drop_w_q  <= 1'b0;
-        drop_b_q  <= 1'b1;
-        drop_b2_q <= drop_two_q;
+        drop_w_q <= 1'b0;
+        drop_b_q <= 1'b1;
       end else if (b_made) begin
         drop_b_q <= 1'b0;
-      end else if (b2_made) begin
-        drop_b2_q <= 1'b0;
       end
 
       // write that left different
@@ -327,8 +322,8 @@ module cpn_ls_gate (
   assign eng_wready = drop_w_q | port_wready;
 
   assign port_bready = eng_bready;
-  assign eng_bvalid = port_bvalid | drop_b_q | drop_b2_q;
-  assign eng_bid = port_bvalid ? (remap_hit ? remap_to : port_bid) : (drop_b_q ? drop_id_q : drop_id2_q);
+  assign eng_bvalid = port_bvalid | drop_b_q;
+  assign eng_bid = port_bvalid ? (remap_hit ? remap_to : port_bid) : drop_id_q;
   assign eng_bresp = port_bvalid ? port_bresp : RESP_OKAY;
 
   assign escape = aw_escape;

@@ -173,6 +173,12 @@ module cpn_ntt (
   wire [15:0] rs_fail_flags;
   wire rs_absorb;
   wire ls_agree;
+  wire seq_table_held;
+  wire ls_table_split;
+
+  // A resync clear after the copies' table validity differed drops the table
+  // in both, so the restored job loads it again.
+  wire seq_ctx_written = ctx_written | (rs_clear & ls_table_split);
 
   // A job over its limit of restores is failed without a resync while the gate
   // still drops its held writes, so the record writer and cpn_rb see that too.
@@ -569,7 +575,7 @@ module cpn_ntt (
       .ctrl_abort(rs_abort),
       .eng_halt(rs_halt),
       .eng_clear(rs_clear),
-      .ctx_written(ctx_written),
+      .ctx_written(seq_ctx_written),
       .busy(seq_busy),
       .job_valid(rs_job_valid),
       .job_ready(seq_job_ready),
@@ -703,6 +709,7 @@ module cpn_ntt (
       .res_slot(res_slot),
       .res_restage(res_restage),
       .ls_state(seq_ls_state),
+      .table_held(seq_table_held),
       .chk_corr_inc(chk_corr_inc),
       .tb_ecc_uncorr(tb_ecc_uncorr),
       .ls_mismatch(ls_mismatch)
@@ -1370,7 +1377,7 @@ module cpn_ntt (
     rs_abort,
     rs_halt,
     rs_clear,
-    ctx_written,
+    seq_ctx_written,
     rs_job_valid,
     rs_job_desc,
     rs_job_index,
@@ -1629,8 +1636,10 @@ module cpn_ntt (
       .rst_n(rst_n),
       .pri_in(ls_pri_in),
       .pri_out(ls_pri_out),
+      .pri_table(seq_table_held),
       .clear(ls_clear),
       .mismatch(ls_mismatch),
+      .table_split(ls_table_split),
       .agree(ls_agree),
       .req_match(ls_req_match),
       .req_same(ls_req_same),

@@ -174,6 +174,7 @@ module cpn_seq #(
     input  wire [ 1:0] res_slot,
     input  wire        res_restage,
     output wire [84:0] ls_state,         // pass and transpose loop state, compared by the shadow
+    output wire        table_held,       // the twiddle table is valid
     input  wire        chk_corr_inc,
     input  wire        tb_ecc_uncorr,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -875,6 +876,7 @@ module cpn_seq #(
 
   assign rb_job_start = job_start;
   assign ls_state = {state, xp_loop_state};
+  assign table_held = table_valid;
   assign rb_tile_pass = pass_kind;
 
 endmodule

@@ -406,6 +406,14 @@ module cpn_ls_gate_hook (
         end
       end
     end
+    // Table validity: the primary sequencer's bit is cleared while it is set,
+    // so the copies disagree on whether the table is valid.
+    if (rst_n && cpn_tb_pkg::gate_armed && cpn_tb_pkg::gate_channel == 3 && cpn_ntt.u_seq.table_valid) begin
+      cpn_ntt.u_seq.table_valid = 1'b0;
+      cpn_tb_pkg::gate_armed = 0;
+      cpn_tb_pkg::gate_forced++;
+      $display("[%0d] fault: primary u_seq.table_valid cleared", cpn_tb_pkg::cycle);
+    end
     if (rst_n && cpn_tb_pkg::gate_armed && cpn_tb_pkg::gate_channel < 2) begin
       for (int port = 0; port < 2; port++) begin
         slot = 2 * cpn_tb_pkg::gate_channel + port;

@@ -28,7 +28,7 @@
 
   // RELEASE GATE COPIES
   bit gate_armed;  // set by a test, cleared by the hook when it flips
-  int unsigned gate_channel;  // 0 AR, 1 AW, 2 the write engine's AW ID as it is first offered
+  int unsigned gate_channel;  // 0 AR, 1 AW, 2 the write engine's AW ID as it is first offered, 3 table validity
   int unsigned gate_copies;  // copies of the request register upset, 1 or 2
   int unsigned gate_copy;  // with one copy, which (0 to 2)
   bit gate_at_handshake;  // in the cycle the port takes the request, else while it waits for ready

@@ -84,6 +84,7 @@ class cpn_tests;
       "lockstep_gate_copy": lockstep_gate_copy();
       "lockstep_gate_backstop": lockstep_gate_backstop();
       "lockstep_held_id": lockstep_held_id();
+      "lockstep_table_valid": lockstep_table_valid();
       "lockstep_addr_pass": lockstep_addr_pass(0);
       "lockstep_mid_drain": lockstep_mid_drain();
       "fault_soak": fault_soak(0);

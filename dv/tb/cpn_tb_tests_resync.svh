@@ -528,3 +528,37 @@
     env.run_job(job(1, 12, 2, 1, 0, 1));
     env.finish();
   endtask
+
+  // The primary sequencer's table validity bit is cleared in mid-job, after
+  // the table has loaded, so the copies disagree on it. A mismatch follows
+  // (from the table itself, or from a compared output flipped 2,000 cycles
+  // later), and the restore must reload the table in both copies: the job
+  // must end OK and exact with one LOCKSTEP error record.
+  task lockstep_table_valid();
+    cpn_desc d;
+    cpn_job record;
+    cpn_error_record records[$];
+    int unsigned mismatches;
+    bit fired;
+    bit injected;
+    if (!hooks_ready()) return;
+    boot();
+    start_log();
+    env.traffic(40, 0, 0, 0);
+    d = job(0, 14, 2, 0, 0, 0);
+    set_watchdog(3 * env.record_limit(d));
+    env.submit(d, 1, record);
+    record.extra_cycles = ERROR_CYCLES;
+    repeat (4_000) @(posedge env.ctl.clk);
+    mismatches = ls_mismatches;
+    upset_gate(3, 1, 0, 0, 0, 0, 0, 0, env.record_limit(d), fired);
+    if (!fired || env.record_written()) abandon("the table was never valid while the job ran");
+    repeat (2_000) @(posedge env.ctl.clk);
+    if (ls_mismatches == mismatches && !env.record_written()) flip_shadow_output(injected);
+    record.fault = 1;
+    env.check_next();
+    pop_error_records(records);
+    check_lockstep_record(record, fired, records);
+    env.expect_idle("after an upset of the table validity");
+    env.finish();
+  endtask
