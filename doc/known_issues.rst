@@ -291,6 +291,17 @@ Features not built
 Weaknesses
 ----------
 
+- The backstop of a read that left different takes effect in the cycle of
+  its compare, because the first R beat may come then, so the shadow's
+  request reaches the R signals to the read engine through a 66-bit compare
+  with no register between. Synthesized alone under the unit constraints
+  (``make synth-unit-cpn_ls_gate``, half the period outside each port), the
+  release gate misses by 249 ps on that through path (from ``shadow_ar`` to
+  ``eng_rid``), where the gate before it missed by 122 ps on its own through
+  paths (from ``agree`` to ``eng_arready``). Its register paths meet with
+  875 ps, and the top level, which holds the gates and times the AXI ports
+  with their delays, meets with 251 ps before repair and 6 ps by the
+  layout estimate (``make synth-unit-cpn_ntt``).
 - The AXI engines' stores use 256-word macros: the read engine's 64-word
   landing banks take 128 macros and the write engine's stores of 2 to 16
   words take 90. A mapping of stores up to 64 words onto
