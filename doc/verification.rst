@@ -790,7 +790,7 @@ known issues. ``decomp_sizes`` passed at 2^17 and 2^18 (169.6 s and
        burst had an SLVERR to an exact result, and the other rollback tests
        start from the same fault on tile 1.
    * - ``lockstep_escaped_write``
-     - About 45 s of processor time (a clean and an upset run of the same
+     - About 80 s of processor time (a clean and an upset run of the same
        job). CI keeps the upset port issuer address of
        ``lockstep_issuer_addr``.
    * - ``lockstep_gate_copy``, ``lockstep_gate_backstop`` 1,
