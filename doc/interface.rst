@@ -716,7 +716,7 @@ Errors and outcomes
    * - Lockstep mismatch
      - Bursts finished, both sequencer copies cleared and restored from the last checkpoint with every uncommitted tile replayed or kept (see below), one LOCKSTEP error record whose ``PASS`` and ``TILE`` name the tile the job resumes at and whose ``RETRY`` counts the restores of the job
    * - A read leaves a port different from the shadow's request, seen only by the backstop of the release gate
-     - Its beats are dropped and the engine is answered with the shadow's read as SLVERR beats, so the tile is replayed as for an RRESP error (a descriptor fetch ends FETCH_ERROR)
+     - Its beats reach the read engine as SLVERR beats of the shadow's read, padded or cut to that read's length, so its data is never used and the tile is replayed as for an RRESP error (a descriptor fetch ends FETCH_ERROR)
    * - A write leaves a port different from the shadow's request, seen only by the backstop of the release gate
      - The job is stopped as by ``CTRL.ABORT`` and ends ESCAPED with a final LOCKSTEP error record that gives the address that went out
    * - Lockstep mismatch after ``RETRY_LIMIT`` restores of the job
