@@ -8,10 +8,11 @@ only faults they could show with a failing case. The plan was fixed for every
 finding, and a second review of the fixed plan added the six rows from the
 reissued write kept from a diverged primary to the transpose replay that
 rereads a corrupted staged word. A third review, of the release gate, the
-position guards and the transpose write bursts, added the five rows from the
-withdrawn port request on. The last four rows are cases of the same plan
-change that had no review finding of their own. Where a test does not exist
-yet the row says "planned" with the name it will have.
+position guards and the transpose write bursts, added the rows of the
+release gate, slot state, factor positions, port data registers and return
+order. The other rows after them are cases of the same plan change that had
+no review finding of their own. Where a test does not exist yet the row
+says "planned" with the name it will have.
 "make model" rows name the model and the rule whose removal reproduces the
 case (see the tile commit and replay protocol, "Cases for simulation").
 
@@ -176,26 +177,40 @@ case (see the tile commit and replay protocol, "Cases for simulation").
        reg_record_upset (seed 1 an error record, seed 2 the FIFO read
        pointer, seed 3 a completion record status, seed 4 a copy of its
        image, seed 5 the running job's tag), unit reg
-   * - A gate that withdraws a request upset while it waits for ready breaks
-       AXI and can leave W beats for the next AW, and an address bit that
-       flips in the handshake cycle reaches the pins before any compare.
+   * - Withdrawing a request breaks AXI, and an address bit that flips late
+       in the handshake cycle reaches the pins before a compare can stop it.
      - high
-     - The request is compared before VALID rises, then held in a
-       triplicated register voted bit by bit at the port and never
-       withdrawn. The payload taken at the handshake is compared the next
-       cycle as a backstop. A backstop mismatch drops a read's data and
-       flags its tile, and fails the job for a write with the address that
-       went out. Every other mismatch is restored from the checkpoint.
-     - lockstep_gate_copy, lockstep_gate_backstop, lockstep_held_id
-   * - An upset that marks a free write slot busy in one copy gives the next
-       AW another ID than the shadow's, no B frees the slot, and every
-       request after each restore mismatches again.
+     - The gate compares the request before VALID rises and then holds VALID
+       and the request in three registers voted at the port, never
+       withdrawn. The request taken is captured and compared with the
+       shadow's in the next cycle as a backstop.
+     - lockstep_gate_copy, lockstep_gate_backstop, proof task ls_gate
+   * - Slot and ID state drifts between the copies, and no restore repairs
+       it.
      - high
-     - The shadow works out its own free slots, and both copies' slot and
-       ID state is reset to all-free at the end of every quiesce, when
-       nothing is outstanding. Descriptor fetches and record writes are
-       compared like any request.
-     - lockstep_slot_free
+     - Both copies' slot and ID state are reset to all-free at the end of
+       every quiesce. A held write whose ID is that of a burst outstanding
+       at the port is answered with the shadow's ID, so no other burst's
+       slot is freed (see known issues for an upset ID that no burst
+       holds).
+     - lockstep_held_id, planned: lockstep_slot_free
+   * - An AR or AW register upset after its compare leaves the port, and the
+       restart from the descriptor can write over the job's source or
+       another job's memory.
+     - high
+     - The port is driven by the gate's copy of the compared request, so
+       every mismatch is restored from the checkpoint and the restart is
+       gone. A write that leaves different all the same (two upsets) fails
+       the job ESCAPED with its address.
+     - lockstep_escaped_write, lockstep_cost_pass seed 1,
+       lockstep_gate_backstop seed 2
+   * - The twiddle table kept through a restore is chosen by each sequencer
+       copy from its own validity bit, so an upset of that bit in one copy
+       ends the job RETRY_LIMIT.
+     - medium
+     - The copies' validity bits are compared, and a resync clear after they
+       differed drops the table in both copies, so the restored job loads
+       it again.
    * - An upset read pointer of a factor staging multiplies coefficient i by
        factor i + 1 for the rest of the row. Every multiply and both tile
        identities hold, so the job ends OK and wrong.
@@ -237,10 +252,4 @@ case (see the tile commit and replay protocol, "Cases for simulation").
      - Every W beat is checked as it leaves against the burst its AW named
        (buffer, beat and tile slot). A failed beat flags its tile.
      - wbeat_check
-   * - An upset of the kept twiddle table's validity bit in one sequencer
-       copy makes the copies disagree on whether the restored job loads the
-       table, so every restore mismatches and the job ends RETRY_LIMIT.
-     - high
-     - The bit is compared, or the table is reloaded after a restore in
-       which the copies disagree.
      - lockstep_table_valid

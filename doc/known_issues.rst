@@ -31,19 +31,6 @@ Failing tests
        command fields, a cycle after the clear passed this seed (9,493 cycles
        added) with ``cpn_seq`` still meeting 533 MHz, but it came after the
        final CI run of this tree and is not in it.
-   * - ``lockstep_cost_pass`` seed 1 (``make regress``)
-     - The lockstep hook flips bit 8 of the primary outputs as compared, in
-       S1 of a 2^15 forward job. That bit is bit 3 of the length of the AR
-       that port 0 offers, and the gate lets that AR out in the next cycle,
-       because its own compare two cycles before agreed. The lockstep cannot
-       tell this from an upset of the real AR register after its compare, so
-       it restarts the job from its descriptor, as both the old and the new
-       restart rule do. The restart runs T0 again and adds 21,798 cycles
-       against the limit of 14,836. The run that passed on the branch of the
-       kept row tile flipped another bit (bit 670), because the hook's draws
-       moved when a process was added to the testbench. A restart that
-       resumes at a checkpoint before the request's pass, instead of at T0,
-       would be needed to meet the limit.
    * - ``lockstep_t3_factor_owed`` seed 1 (``make regress``)
      - The lockstep hook flips bit 8 of the primary outputs as compared for
        one cycle, 17,944 cycles into T3 of a 2^15 inverse coset job with
@@ -66,6 +53,16 @@ Failing tests
        ``130306edac55e975edc3f774f474eccd69d90a0e4ac0d74cc1``, and 4,088 of
        8,192 elements are wrong. This is a job that completes OK with wrong
        data.
+   * - ``lockstep_held_id`` seed 1 (``make regress``)
+     - ID bit 0 of the write engine's AW register is flipped in the cycle the
+       AW is first offered, so the gate's copy takes the upset ID and holds
+       the write, which the gate answers during the quiesce. The upset ID is
+       held by no burst at the port, so the gate answers with it: the write
+       engine's slot of that ID is free (``b_on_busy_slot`` of its slot
+       checker fails), the burst's own slot stays busy and the quiesce never
+       ends, so the job gets no completion record. The gate cannot tell this
+       from an upset of the shadow's ID without the write engine's own slot
+       of the burst (see "Features not built").
    * - ``decomp_smoke`` seed 2
      - The transpose passes do not write whole 4 KB tile rows yet (see
        "Features not built"). With every base on a 4 KB page and
@@ -114,17 +111,6 @@ Missed targets
      - A mismatch late in a drain still replays the draining tile from its
        fill (see "Features not built"), so it loses the whole life of that
        tile. Every run ended OK and exact with one LOCKSTEP record.
-   * - One lockstep mismatch in a port request that the gate let out,
-       ``make regress`` (``lockstep_escaped_write``, a forward 2 x 2^14 job)
-     - 14,836 cycles
-     - 35,085 cycles for the job, whose mismatch came 14,945 cycles after
-       it was started
-     - The mismatch restarts the job from its descriptor, so everything
-       done before it is done again. With the checkpoint restore the same
-       job took 29,677 cycles but ended OK with 32 wrong elements. A
-       mismatch in a request that the gate held is restored and meets the
-       limit (``lockstep_held_request``: 13,270 and 12,765 cycles added
-       four fifths into the same job).
    * - Timing at 533 MHz, ``make synth-unit-<unit>``
      - no failing path
      - see the README
@@ -276,23 +262,28 @@ Features not built
     ``cpn_reg`` holds them, and the ring pointers they are made from, in
     three voted copies, and a difference stops the engine with
     ``STATUS.FATAL``.
-  - The compare is registered, so an upset of an AR or AW register, or of
-    the port wires, after the request was compared leaves with the request.
-    That window is the three cycles before the request is let out and any
-    cycles it then waits for ready. The compare flags the upset two cycles
-    later, and because the first difference lies in a request that the gate
-    let out in that window, the job is restarted from its descriptor, which
-    writes every pass again (``lockstep_escaped_write``). A difference in a
-    request that the gate held throughout is restored from the checkpoint
-    (``lockstep_held_request``). The restart cannot tell which copy was
-    upset, so a shadow upset of a request already let out, whose primary
-    copy was right, also restarts the job, and such a mismatch late in a
-    long job costs the whole run so far, well over the one-error limit. An
-    upset of
-    an AR or AW that waits for ready also changes it while it is offered,
-    which breaks the AXI rule that a request is stable until taken.
-  - A held write whose ID was upset is answered OKAY at the gate with that
-    ID. No test upsets an ID.
+  - The backstop of the release gate, which sees a request that left a port
+    different from the shadow's (two upsets of the same bit in two copies of
+    the gate's register), handles a different address fully. It does not
+    handle every other field. A write whose length left different sends the
+    engine's own number of W beats, so the port sees too few or too many. A
+    read or write whose ID left different as the ID of a burst still
+    outstanding takes that burst's beats or B response first. A VALID that
+    two upsets raise sends a stale request, and one that two upsets drop
+    withdraws it. A completion record write that leaves different pushes the
+    error record but cannot fail a job. The read backstop flags the tile as
+    RRESP, not LOCKSTEP, and on a descriptor fetch it ends the job
+    FETCH_ERROR. No test covers these cases beyond a flipped address
+    (``lockstep_gate_backstop``).
+  - A held write that the gate answers during a quiesce is answered with the
+    ID of its copy at the gate, or with the shadow's ID when its own is that
+    of a burst still outstanding at the port (``lockstep_held_id``). An ID
+    upset in the write engine's AW register in the cycle the AW is first
+    offered, to an ID that no burst holds at the port, is answered with the
+    upset ID: the slot that the write engine gave the burst then stays busy
+    and the quiesce never ends. Telling the two copies apart there needs the
+    write engine's own slot of the burst. A held read that the gate answers
+    is answered with the held ID only.
 - A lockstep restore keeps a draining row tile (on-chip, S1 and S3) only
   while its half is intact, that is until the next tile of the same half
   sends its first fill command. In an 8 x 2^14 batch at latency 200 that
@@ -307,11 +298,14 @@ Features not built
   LOCKSTEP, also the drain-side flags of the cleared run (a BRESP error or a
   burst buffer ECC error, for example), so such a tile is drained and then
   replayed from its fill. No test flags a tile before a restore.
-- The twiddle table is kept through a resync clear when it was valid, and
-  the restored on-chip job uses it without a load. The choice is made by
-  each sequencer copy from its own validity, so an upset of that bit in one
-  copy only shows as a mismatch of the table reads after the restore, and
-  the job then ends RETRY_LIMIT once its resyncs are spent.
+- The twiddle table is kept through a resync clear when it was valid. The
+  copies' validity bits are compared on their own, and a difference since
+  the last clear drops the table in both copies at the next resync clear
+  (``lockstep_table_valid``). The bit that records the choice at the clear
+  (``table_kept``) is not compared, so an upset of it between the clear and
+  the restored job's start, a window of a few cycles, still ends the job
+  RETRY_LIMIT. The difference alone raises no mismatch: it shows when a job
+  uses the table or at the next restore.
 - Transpose passes read their elements and factors, the T3 drain factors
   included, in 4 KB tile rows, but every pass still writes in 1 KB bursts.
   A 4 KB write needs the write engine's buffers, its drain multiply's factor
@@ -373,8 +367,7 @@ Weaknesses
   write. No job writes that early, and ``reg_desc_upset`` seed 2 checks
   that no destination line is written.
 - A one-cycle flip of bit 8 of the primary outputs as compared (bit 3 of
-  the length of the AR that port 0 offers, see ``lockstep_cost_pass``
-  above) raised no lockstep mismatch when it came about 190 cycles after
+  the length of the AR that port 0 offers) raised no lockstep mismatch when it came about 190 cycles after
   the doorbell of a 2 x 2^10 inverse coset job with natural output. The job
   ended OK and exact with a clean record. The fault soak and the lockstep
   hook expect a mismatch from every flip of the compared outputs, and the
@@ -386,7 +379,17 @@ Weaknesses
   it from the right word, and ``ecc_stale_twiddle`` shows the job ending OK
   with wrong data. A write of tbuf that is lost during a table load (an
   upset write enable or address) leaves such a word.
-
+- The backstop of a read that left different takes effect in the cycle of
+  its compare, because the first R beat may come then, so the shadow's
+  request reaches the R signals to the read engine through a 66-bit compare
+  with no register between. Synthesized alone under the unit constraints
+  (``make synth-unit-cpn_ls_gate``, half the period outside each port), the
+  release gate misses by 249 ps on that through path (from ``shadow_ar`` to
+  ``eng_rid``), where the gate before it missed by 122 ps on its own through
+  paths (from ``agree`` to ``eng_arready``). Its register paths meet with
+  875 ps, and the top level, which holds the gates and times the AXI ports
+  with their delays, meets with 251 ps before repair and 6 ps by the
+  layout estimate (``make synth-unit-cpn_ntt``).
 - The AXI engines' stores use 256-word macros: the read engine's 64-word
   landing banks take 128 macros and the write engine's stores of 2 to 16
   words take 90. A mapping of stores up to 64 words onto

@@ -564,11 +564,39 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        never a port, every request must lie in the job's buffers and rings,
        and each job must end OK and exact with LOCKSTEP in its record.
    * - ``lockstep_escaped_write``
-     - A drain AW in the last quarter of tile 1 of a forward 2 x 2^14 job,
-       let out by the release gate and taken at once, is forced for that
-       one edge to the same burst of tile 0, which has committed. The
-       escape must be taken by the port, and the job must end OK and exact
-       with LOCKSTEP alone in its record and one LOCKSTEP error record.
+     - A forward 2 x 2^14 job, run clean and then again with the write
+       engine's AW register of a drain burst in the last quarter of tile 1
+       sent to the same burst of tile 0 while the release gate holds its
+       copy. The upset address must never reach a port, and the job must end
+       OK and exact with LOCKSTEP alone in its record, one LOCKSTEP error
+       record and at most 14,836 cycles added.
+   * - ``lockstep_gate_copy``
+     - Each of the three copies of the AR and AW registers of the release
+       gates is upset in turn, while the request waits for ready (30 %
+       stalls) and in the cycle the port takes it, in one forward
+       2 x 2^14 job with the AXI checkers on. The job must end OK and exact
+       with no mismatch, flag, retry or error record.
+   * - ``lockstep_gate_backstop``
+     - The same address bit of two copies of a gate register is flipped in
+       the first cycle in which the port takes the request, so the request
+       leaves different and only the backstop sees it: an AR of the source
+       (seed 1, the job must end OK and exact with RRESP alone and one RRESP
+       error record) or an AW of the destination (seed 2, the job must end
+       ESCAPED with one final LOCKSTEP error record that gives the address
+       that went out). No lockstep mismatch may come, and the next job must
+       be exact.
+   * - ``lockstep_held_id``
+     - An ID bit of the write engine's AW register is flipped in the cycle
+       the AW is first offered, so the gate holds a write whose ID differs
+       from the shadow's and answers it itself during the quiesce. The job
+       must end OK and exact with one LOCKSTEP error record, and the next job
+       must be clean.
+   * - ``lockstep_table_valid``
+     - The primary sequencer's table validity bit is cleared once the table
+       of a forward 2 x 2^14 job has loaded, and a compared output is
+       flipped 2,000 cycles later unless the difference has raised a
+       mismatch by then. The restore must reload the table in both copies:
+       the job must end OK and exact with one LOCKSTEP error record.
    * - ``lockstep_held_request``
      - A forward 2 x 2^14 job at 200 cycles of latency, run clean and then
        again with one AW address bit from 28 to 47 flipped four fifths into
@@ -849,8 +877,14 @@ known issues. ``decomp_sizes`` passed at 2^17 and 2^18 (169.6 s and
        burst had an SLVERR to an exact result, and the other rollback tests
        start from the same fault on tile 1.
    * - ``lockstep_escaped_write``
-     - About 120 s of processor time. CI keeps the upset port issuer address
-       of ``lockstep_issuer_addr``.
+     - About 80 s of processor time (a clean and an upset run of the same
+       job). CI keeps the upset port issuer address of
+       ``lockstep_issuer_addr``.
+   * - ``lockstep_gate_copy``, ``lockstep_gate_backstop`` 1,
+       ``lockstep_held_id``, ``lockstep_table_valid``
+     - 66 s, 69 s, 98 s and 64 s of processor time. CI keeps the write case
+       of the backstop (``lockstep_gate_backstop`` seed 2, 45 s), the
+       shortest of them.
    * - ``lockstep_held_request`` 1 and 2
      - About 140 s of processor time each. CI keeps the held upsets of
        ``lockstep_issuer_addr``, which are restored too but not measured.

@@ -18,12 +18,14 @@ module cpn_ls #(
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [OUT_W-1:0] pri_out, // primary outputs, this cycle
 
-    input  wire [3:0] port_valid,  // the four requests as let out by the gates, this cycle
-    input  wire clear,
+    input wire pri_table,  // the primary's twiddle table is valid, this cycle
+    input wire clear,
     output wire mismatch,
-    output wire mismatch_req,  // the first difference lay in a port request
-    output wire agree,     // no difference up to the primary's cycle three back
-    output wire [3:0] req_match  // the shadow made the primary's request of three cycles back
+    output wire table_split,  // the copies' table validity differed since the last clear
+    output wire agree,  // no difference up to the primary's cycle three back
+    output wire [3:0] req_match,  // the shadow makes the primary's request of two cycles back
+    output wire [3:0] req_same,  // no difference in a request slot in this cycle's compare
+    output wire [4*66-1:0] shadow_req  // the shadow's requests in this cycle
 );
 
   localparam integer CHUNKS = (OUT_W + 31) / 32;
@@ -38,19 +40,26 @@ module cpn_ls #(
   // OUTPUT DELAY LINE
   reg [OUT_W-1:0] out_d1_q;
   reg [OUT_W-1:0] out_d2_q;
+  reg table_d1_q;
+  reg table_d2_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_d1_q <= {OUT_W{1'b0}};
-      out_d2_q <= {OUT_W{1'b0}};
+      out_d1_q   <= {OUT_W{1'b0}};
+      out_d2_q   <= {OUT_W{1'b0}};
+      table_d1_q <= 1'b0;
+      table_d2_q <= 1'b0;
     end else begin
-      out_d1_q <= pri_out;
-      out_d2_q <= out_d1_q;
+      out_d1_q   <= pri_out;
+      out_d2_q   <= out_d1_q;
+      table_d1_q <= pri_table;
+      table_d2_q <= table_d1_q;
     end
   end
 
   // SHADOW
   wire [OUT_W-1:0] shadow_out;
+  wire shadow_table;
 
   generate
     if (SHADOW == 1) begin : g_units
@@ -224,6 +233,7 @@ module cpn_ls #(
       wire [1:0] seq_res_slot;
       wire seq_res_restage;
       wire [84:0] seq_ls_state;
+      wire seq_table_held;
       wire seq_chk_corr_inc;
       wire seq_tb_ecc_uncorr;
       wire seq_ls_mismatch;
@@ -493,6 +503,7 @@ module cpn_ls #(
           .res_slot(seq_res_slot),
           .res_restage(seq_res_restage),
           .ls_state(seq_ls_state),
+          .table_held(seq_table_held),
           .chk_corr_inc(seq_chk_corr_inc),
           .tb_ecc_uncorr(seq_tb_ecc_uncorr),
           .ls_mismatch(seq_ls_mismatch)
@@ -566,6 +577,8 @@ module cpn_ls #(
           .quiet_next(in_d1_q[0]),
           .shadow_out(addr_out)
       );
+
+      assign shadow_table = seq_table_held;
 
       assign shadow_out = {
         seq_busy,
@@ -686,7 +699,8 @@ module cpn_ls #(
           copy_d2_q <= copy_d1_q;
         end
       end
-      assign shadow_out = copy_d2_q;
+      assign shadow_out   = copy_d2_q;
+      assign shadow_table = table_d2_q;
     end
   endgenerate
 
@@ -706,29 +720,37 @@ module cpn_ls #(
     for (c = 0; c < CHUNKS; c = c + 1) chunk_diff[c] = |difference[32*c+:32];
   end
 
-  wire req_diff;
-  reg  mismatch_req_q;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chunk_diff_q <= {CHUNKS{1'b0}};
       settle_q <= {SETTLE{1'b1}};
       mismatch_q <= 1'b0;
       agree_q <= 1'b0;
-      mismatch_req_q <= 1'b0;
     end else begin
       settle_q <= {settle_q[SETTLE-2:0], clear};
       agree_q <= ~settling & ~mismatch_q & ~(|chunk_diff_q) & ~(|chunk_diff);
       chunk_diff_q <= {CHUNKS{~settling}} & chunk_diff;
       if (clear) mismatch_q <= 1'b0;
       else if (|chunk_diff_q) mismatch_q <= 1'b1;
-      if (clear) mismatch_req_q <= 1'b0;
-      else if (!mismatch_q) mismatch_req_q <= req_diff;
     end
   end
 
   assign mismatch = mismatch_q;
-  assign mismatch_req = mismatch_req_q;
+
+  // TABLE VALIDITY
+  // Each copy decides from its own validity bit whether a restored job loads
+  // the twiddle table. The bits are compared on their own, and a difference
+  // since the last clear makes the resync's clear drop the table in both
+  // copies, so the restored job loads it again. The bit is not in the
+  // compared outputs, because a difference only matters at a restore or
+  // when a job uses the table, and either shows it there.
+  reg table_split_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) table_split_q <= 1'b0;
+    else if (clear) table_split_q <= 1'b0;
+    else if (!settling && (shadow_table != table_d2_q)) table_split_q <= 1'b1;
+  end
+  assign table_split = table_split_q;
 
   // RELEASE GATE
   // The verdict takes the compare of the current cycle before it is combined
@@ -737,59 +759,32 @@ module cpn_ls #(
   assign agree = agree_q;
 
   // REQUEST COMPARE
-  // Each port request of the primary, as it stands at its port, is compared
-  // whole with the shadow's and the result is registered: req_match says that
-  // the primary offered a request three cycles back and that the shadow made
-  // the same one. Both sides come straight from registers (the primary's AR
-  // and AW registers through the delay line, the shadow's own), so the
-  // compare is one stage of 66-bit equality.
+  // Each port request of the primary, as the engine offers it, is compared
+  // whole with the shadow's. req_match says that the primary offered a
+  // request two cycles back and that the shadow makes the same one now. Both
+  // sides come straight from registers (the primary's AR and AW registers
+  // through the delay line, the shadow's own), so the compare is one stage of
+  // 66-bit equality, and the gates register its verdict in their VALID.
   generate
     if (REQ == 1) begin : g_req
-      reg [3:0] req_match_q;
+      reg [3:0] req_match_c;
+      reg [3:0] req_same_c;
       integer r;
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          req_match_q <= 4'd0;
-        end else begin
-          for (r = 0; r < 4; r = r + 1) begin
-            req_match_q[r] <= out_d2_q[PORT_REQ_W*r+PORT_REQ_W-1] &
-                (shadow_out[PORT_REQ_W*r+:PORT_REQ_W] == out_d2_q[PORT_REQ_W*r+:PORT_REQ_W]);
-          end
+      always @* begin
+        for (r = 0; r < 4; r = r + 1) begin
+          req_same_c[r] = shadow_out[PORT_REQ_W*r+:PORT_REQ_W] == out_d2_q[PORT_REQ_W*r+:PORT_REQ_W];
+          req_match_c[r] = out_d2_q[PORT_REQ_W*r+PORT_REQ_W-1] &
+              (shadow_out[PORT_REQ_W*r+:PORT_REQ_W] == out_d2_q[PORT_REQ_W*r+:PORT_REQ_W]);
         end
       end
-      assign req_match = req_match_q;
-
-      // A request that differs can have left its port only if the gate let
-      // its slot out in the compared cycle or in one of the two after it,
-      // because the verdicts close the gate three cycles after that cycle. A
-      // difference in a slot held at the gate throughout, from either copy,
-      // is restored from the checkpoint, and the held request is dropped.
-      reg [3:0] slot_diff_q;
-      reg [3:0] sent_d1_q;
-      reg [3:0] sent_d2_q;
-      reg [3:0] sent_q;  // let out in the compared cycle or the two after it
-      integer slot;
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          slot_diff_q <= 4'd0;
-          sent_d1_q <= 4'd0;
-          sent_d2_q <= 4'd0;
-          sent_q <= 4'd0;
-        end else begin
-          for (slot = 0; slot < 4; slot = slot + 1) begin
-            slot_diff_q[slot] <= ~settling & (|difference[PORT_REQ_W*slot+:PORT_REQ_W]);
-          end
-          sent_d1_q <= port_valid;
-          sent_d2_q <= sent_d1_q;
-          sent_q <= port_valid | sent_d1_q | sent_d2_q;
-        end
-      end
-      assign req_diff = |(slot_diff_q & sent_q);
+      assign req_match  = req_match_c;
+      assign req_same   = req_same_c;
+      assign shadow_req = shadow_out[4*PORT_REQ_W-1:0];
     end else begin : g_no_req
       // without the requests in pri_out the gates rely on agree alone
-      wire unused_port_valid = |port_valid;
-      assign req_match = 4'b1111;
-      assign req_diff  = 1'b0;
+      assign req_match  = 4'b1111;
+      assign req_same   = 4'b1111;
+      assign shadow_req = {(4 * PORT_REQ_W) {1'b0}};
     end
   endgenerate
 

@@ -146,6 +146,7 @@ struct cpn_cpl {
 #define CPN_ST_CONST_ERROR 7u /* held p, mu, k or N^-1 failed its check */
 #define CPN_ST_DESC_ERROR 8u /* held descriptor failed its check, tag 0 */
 #define CPN_ST_RECORD_ERROR 9u /* completion record failed its check, tag and index 0 */
+#define CPN_ST_ESCAPED 10u /* a write left a port different from the shadow's */
 
 /* ERROR FLAG BITS, COMPLETION RECORD AND ERROR RECORD */
 #define CPN_EF_ECC_CORR 0u
@@ -171,6 +172,8 @@ struct cpn_cpl {
 #define CPN_E_INDEX_LSB 64u
 #define CPN_E_FINAL 96u /* record ends the job */
 #define CPN_E_CORRUPT 97u /* record failed its check in the FIFO */
+#define CPN_E_ESCAPED 98u /* TILE and ADDR_HI give the address of a write that left */
+#define CPN_E_ADDR_HI_LSB 112u
 
 /* PASSES */
 #define CPN_PASS_NTT 0u
