@@ -18,19 +18,6 @@ Failing tests
      - Reason
    * - ``perf_batch8``
      - Misses its cycle limit (see below).
-   * - ``lockstep_cost_batch`` seed 2 (``make regress``)
-     - The primary sequencer state (bit 2) is upset while tile 4 of an
-       8 x 2^14 forward batch computes, so the primary halts a cycle before
-       the shadow, which takes one more stage command (the first stage of
-       tile 5). The clear of the resync leaves ``rec_half`` and ``rec_slot``
-       of ``cpn_seq_stage`` as they were, and they differ between the copies
-       until the next stage command is taken. They drive the stream hold and
-       the flush of ``cpn_agen``, which are compared, so every restore is
-       followed by another mismatch and the job ends RETRY_LIMIT after four
-       LOCKSTEP records. A fix that zeroes them, and the read and write
-       command fields, a cycle after the clear passed this seed (9,493 cycles
-       added) with ``cpn_seq`` still meeting 533 MHz, but it came after the
-       final CI run of this tree and is not in it.
    * - ``lockstep_cost_pass`` seed 1 (``make regress``)
      - The lockstep hook flips bit 8 of the primary outputs as compared, in
        S1 of a 2^15 forward job. That bit is bit 3 of the length of the AR
@@ -373,19 +360,23 @@ Weaknesses
   few cycles after the mismatch and before the owed bursts are finished, so
   a tile whose last B arrives in between would be named wrongly by the
   test.
-- The clear of a restore zeroes the stage command of ``cpn_seq_stage`` but
-  keeps the slot and half of the last command that ``cpn_agen`` took,
-  because clearing them cost the rewind flush decode of ``cpn_seq`` its
-  23 ps. ``cpn_agen`` takes and drops a command offered during a flush, so
-  after an upset of the primary the copies can hold different slots there.
-  A rewind before the first stage command of the restored job (a kept row
-  tile whose drain fails, for example) would then flush in one copy only and
-  cost a second restore. No test reaches this.
+- The clear of a restore zeroes the stage command of ``cpn_seq_stage`` at
+  once, but the slot and half of the last command that ``cpn_agen`` took,
+  and the fields of the read and drain commands of ``cpn_seq_tile``, only in
+  the cycle after it, because clearing them with the clear cost the rewind
+  flush decode of ``cpn_seq`` its margin at 533 MHz. Until then the copies
+  can differ there after an upset of the primary, because ``cpn_agen``
+  takes and drops a command offered during a flush. No command is offered
+  in that cycle, so the compare, which runs two cycles late in the shadow,
+  sees both copies zeroed before they resume (``lockstep_cost_batch``
+  seed 2, where they differed).
 - The lockstep compare sees the fields of every sequencer command and
   window event also while its valid is low, and a clear does not zero all
   of them. A field that only the diverged copy loaded before a restore
   gives a mismatch after every restore, as the stage command did in
-  ``lockstep_mid_drain``. Only the stage command is zeroed by the clear.
+  ``lockstep_mid_drain``. The clear zeroes the stage, read and drain
+  commands and the slot and half of the taken stage command, but not the
+  fields of the window events (open and close slot, half and tile index).
 - Every AR and AW waits three cycles at the release gate, and four when
   requests come back to back.
 - A fill read error or an uncorrectable cbuf word replays an NTT tile at

@@ -127,6 +127,7 @@ module cpn_seq_stage #(
   reg rec_final;  // command in cpn_agen is the final one of its tile
   reg rec_half;
   reg [1:0] rec_slot;
+  reg clear_q;  // the clear was in the cycle before
   wire ag_free = ~ag_valid_q | ag_cmd_ready;
   wire load = ag_free & run & ~restart & walk_active & stage_ready & chunk_ok;
 
@@ -153,12 +154,15 @@ module cpn_seq_stage #(
       rec_final     <= 1'b0;
       rec_half      <= 1'b0;
       rec_slot      <= 2'd0;
+      clear_q       <= 1'b0;
     end else if (clear) begin
       // The command fields are cleared too. The lockstep compare sees them
       // while no command is offered, and the copies differ in them after a
       // restore, because cpn_agen takes and drops commands while it is
-      // flushed. The slot and half of the taken command are kept, because
-      // clearing them cost the flush decode of a rewind its margin at 533 MHz.
+      // flushed. The slot and half of the taken command are zeroed a cycle
+      // later, because clearing them here cost the flush decode of a rewind
+      // its margin at 533 MHz.
+      clear_q       <= 1'b1;
       walk_active   <= 1'b0;
       ag_valid_q    <= 1'b0;
       ag_half_q     <= 1'b0;
@@ -170,6 +174,12 @@ module cpn_seq_stage #(
       ag_final_q    <= 1'b0;
       rec_final     <= 1'b0;
     end else begin
+      clear_q <= 1'b0;
+      if (clear_q) begin
+        rec_half <= 1'b0;
+        rec_slot <= 2'd0;
+      end
+
       if (tile_begin) begin
         walk_active  <= 1'b1;
         walk_started <= 1'b0;

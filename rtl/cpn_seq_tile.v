@@ -272,6 +272,7 @@ module cpn_seq_tile #(
   reg rd_half_q;
   reg [1:0] rd_slot_q;
   wire rd_free = ~rd_valid_q | rd_cmd_ready;
+  reg clear_q;  // the clear was in the cycle before
 
   wire table_first = table_active & (table_next == 3'd0) & (table_next < table_total);
   wire factor_want = drain_active & drain_go & job_drain_mul & ~factor_sent;
@@ -404,6 +405,7 @@ module cpn_seq_tile #(
       close_q         <= 1'b0;
       close_slot_q    <= 2'd0;
       keep_pending    <= 1'b0;
+      clear_q         <= 1'b0;
       for (h = 0; h < 2; h = h + 1) begin
         drain_wait[h]  <= 16'd0;
         drain_owner[h] <= 2'd0;
@@ -437,6 +439,7 @@ module cpn_seq_tile #(
       open_keep_q     <= 1'b0;
       close_q         <= 1'b0;
       keep_pending    <= 1'b0;
+      clear_q         <= 1'b1;
       for (h = 0; h < 2; h = h + 1) begin
         drain_wait[h] <= 16'd0;
         present[h]    <= 16'd0;
@@ -450,6 +453,22 @@ module cpn_seq_tile #(
       open_keep_q  <= 1'b0;
       close_q      <= 1'b0;
       keep_pending <= start & start_keep;
+      clear_q      <= 1'b0;
+
+      // The command fields are zeroed a cycle after a clear, because the
+      // lockstep compare sees them while no command is offered. A command
+      // loaded in that cycle wins.
+      if (clear_q) begin
+        rd_kind_q  <= 2'd0;
+        rd_tile_q  <= 16'd0;
+        rd_chunk_q <= 4'd0;
+        rd_half_q  <= 1'b0;
+        rd_slot_q  <= 2'd0;
+        wr_tile_q  <= 16'd0;
+        wr_chunk_q <= 4'd0;
+        wr_half_q  <= 1'b0;
+        wr_slot_q  <= 2'd0;
+      end
 
       // job start
       if (start) begin

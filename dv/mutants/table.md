@@ -35,18 +35,18 @@ At most two rows are waived.
 | id | unit | file | line | old | new | test | status |
 |---|---|---|---|---|---|---|---|
 | M01 | pe | rtl/cpn_residue_csa.v | 45 | `if (WORDS == 1)` | `if (!(WORDS == 1))` | pe | active |
-| M02 | seq | rtl/cpn_seq_stage.v | 279 | `if (final_wb)` | `if (!(final_wb))` | sizes_large | active |
+| M02 | seq | rtl/cpn_seq_stage.v | 289 | `if (final_wb)` | `if (!(final_wb))` | sizes_large | active |
 | M03 | seq | rtl/cpn_seq_tile.v | 108 | `5'd11` | `5'd12` | transforms | active |
 | M04 | seq | rtl/cpn_seq.v | 696 | `16'd0` | `16'd1` | fetch_error | active |
 | M05 | reg | rtl/cpn_reg.v | 701 | `16'd0` | `16'd1` | reg | active |
 | M06 | reg | rtl/cpn_reg_cpl.v | 251 | `==` | `!=` | reg | active |
 | M07 | rd | rtl/cpn_rd_order.v | 55 | `6'd1` | `6'd2` | axi | active |
 | M08 | rd | rtl/cpn_rd_dlv.v | 315 | `if (beat_end)` | `if (!(beat_end))` | axi | active |
-| M09 | seq | rtl/cpn_seq_tile.v | 469 | `start_tile;` | `start_tile + 32'd1;` | seq | active |
+| M09 | seq | rtl/cpn_seq_tile.v | 488 | `start_tile;` | `start_tile + 32'd1;` | seq | active |
 | M10 | reg | rtl/cpn_reg.v | 288 | `-` | `+` | reg | active |
-| M11 | seq | rtl/cpn_seq_tile.v | 430 | `1'b0` | `1'b1` | seq | active |
+| M11 | seq | rtl/cpn_seq_tile.v | 432 | `1'b0` | `1'b1` | seq | active |
 | M12 | reg | rtl/cpn_reg_axil.v | 86 | `if (w_take)` | `if (!(w_take))` | reg | active |
-| M15 | seq | rtl/cpn_seq_tile.v | 638 | `~(` | `(` | bresp_refill | active |
+| M15 | seq | rtl/cpn_seq_tile.v | 657 | `~(` | `(` | bresp_refill | active |
 | M16 | pe | rtl/cpn_barrett.v | 187 | `2'd1` | `2'd2` | pe | active |
 | M17 | chk | rtl/cpn_chk_reduce.v | 146 | `1'b0` | `1'b1` | chk | active |
 | M19 | rd | rtl/cpn_rd_addr.v | 171 | `7'd7` | `7'd8` | axi | active |
