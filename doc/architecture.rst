@@ -137,6 +137,13 @@ transposed, and drains tbuf to block (C, R) of its destination matrix in
 1 KB bursts. Transpose tiles are numbered in row-major order over the source's
 tile grid, and S2 of an odd L walks only the n2 / 128 tile columns that exist.
 
+The transpose passes read 4 KB tile rows but write 1 KB bursts, like the NTT
+passes. Sixteen outstanding 1 KB writes on each port cover the 200-cycle
+memory latency at the full write rate of T0 and T3, so a longer write burst
+would not make them faster. Keeping the write at 16 beats keeps the write
+engine's burst buffers, the factor staging of its drain multiply and their
+lockstep copy at 16 beats a burst.
+
 Staging uses the fill path: the block write into cbuf with step tag
 ``STAGING``, and the fill multiply for the T0 coset or N^-1 factor and the S2
 factor. The T3 inverse coset factor is applied by the drain multiply after the

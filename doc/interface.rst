@@ -107,7 +107,10 @@ AXI4 manager behaviour
 - In the transpose passes T0, S2 and T3 every read of elements or factors
   takes one whole tile row of 128 elements (4 KB) in one burst, or in two
   where the row crosses a 4 KB boundary. The NTT passes S1 and S3 read in
-  1 KB bursts, and every pass writes in 1 KB bursts.
+  1 KB bursts.
+- Every pass writes in 1 KB bursts of 16 beats, the transpose passes
+  included, so a 4 KB tile row of T0, S2 or T3 is written as four bursts.
+  A write burst is cut only where it would cross a 4 KB boundary.
 - W beats are sent in AW order on each port. The engine may send a W beat
   before its AW has been accepted.
 - Every burst is answered exactly once. The engine takes every R beat and

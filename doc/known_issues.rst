@@ -31,12 +31,6 @@ Failing tests
        moved when a process was added to the testbench. A restart that
        resumes at a checkpoint before the request's pass, instead of at T0,
        would be needed to meet the limit.
-   * - ``decomp_smoke`` seed 2
-     - The transpose passes do not write whole 4 KB tile rows yet (see
-       "Features not built"). With every base on a 4 KB page and
-       ``+WRITE_ROWS=1``, which asks the burst shape check for tile-row
-       writes, every tile row is read in one burst of 64 beats, but T0, S2
-       and T3 write 3,072 bursts of 16 beats. The data is exact.
 
 
 Missed targets
@@ -269,12 +263,6 @@ Features not built
   each sequencer copy from its own validity, so an upset of that bit in one
   copy only shows as a mismatch of the table reads after the restore, and
   the job then ends RETRY_LIMIT once its resyncs are spent.
-- Transpose passes read their elements and factors, the T3 drain factors
-  included, in 4 KB tile rows, but every pass still writes in 1 KB bursts.
-  A 4 KB write needs the write engine's buffers, its drain multiply's factor
-  staging and stores, its gather, slot table, send path and their lockstep
-  copy to hold 64 beats a burst instead of 16, with the buffers and the
-  factor staging in RAM macros.
 - ``make synth`` of the whole engine in one run did not fit this machine, so
   it runs unit by unit. ``make pnr``, the equivalence check of a routed
   netlist and the gate-level test from X were not run.

@@ -768,9 +768,9 @@ known issues. ``decomp_sizes`` passed at 2^17 and 2^18 (169.6 s and
      - About 140 s of processor time each. CI keeps the held upsets of
        ``lockstep_issuer_addr``, which are restored too but not measured.
    * - ``decomp_smoke`` 2
-     - The burst shape check with every base on a 4 KB page and
-       ``+WRITE_ROWS=1``, so that each tile row of a transpose pass must be
-       read and written in one burst of 64 beats. CI checks
+     - The burst shape check with every base on a 4 KB page, so that each
+       tile row of a transpose pass must be read in one burst of 64 beats
+       and every write must be one whole 1 KB burst of 16 beats. CI checks
        the shapes with bases inside a page in ``decomp_inverse_coset``
        seed 1.
    * - ``fault_soak`` 2 and 11, ``fault_soak_bp``
@@ -945,7 +945,7 @@ opposite:
      - 4 KB
      - T0, S2 and T3
    * - Writes of the area that T0 writes
-     - 1 KB (4 KB with ``+WRITE_ROWS=1``)
+     - 1 KB
      - T0, S2 and T3
    * - Reads of the area that T0 writes, writes of the area that S1 writes
      - 1 KB
@@ -954,9 +954,7 @@ opposite:
 Chunks are counted from the area's base. A burst must hold the whole of its
 chunk, and may be cut only at a 4 KB page boundary, so with a 4 KB aligned
 base every tile row read is one burst of 64 beats and every NTT pass chunk one
-of 16. The interface specification has every pass write 1 KB bursts, so the
-tile-row writes that ``+WRITE_ROWS=1`` asks for are a listed known issue
-until the write engine builds them. No burst may cross a page. Table reads, forward coset factor reads,
+of 16, and so is every write. No burst may cross a page. Table reads, forward coset factor reads,
 descriptor fetches and records are checked for page crossing only. The test
 prints the counts of whole and cut chunks and fails on the first burst out of
 shape, with its address, length, port and cycle.

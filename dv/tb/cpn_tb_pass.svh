@@ -63,7 +63,6 @@ class cpn_pass_monitor;
   // Every AR and AW of the job while shapes_on is set, checked against the
   // areas of its passes at the job's end
   bit shapes_on;
-  bit shape_write_rows;  // +WRITE_ROWS=1: transpose writes as whole 4 KB tile rows
   int shape_port[$];
   bit shape_write[$];
   longint unsigned shape_address[$];
@@ -122,11 +121,8 @@ class cpn_pass_monitor;
   // reads of the transpose passes (T0 source reads, S2 and T3 reads of the odd
   // area, Step 2 factors, T3 drain factors of an inverse coset job), 1 KB for
   // every write and for S1 and S3 reads (reads of the even area, and the drain
-  // factors of a bit-reversed inverse coset job, which has no T3). The
-  // specification has every pass write 1 KB bursts. +WRITE_ROWS=1 asks for
-  // whole tile rows on the writes of the even area (T0, S2 and T3) instead,
-  // which the engine does not build yet. Table reads, forward coset factors,
-  // descriptors and records get 0.
+  // factors of a bit-reversed inverse coset job, which has no T3). Table
+  // reads, forward coset factors, descriptors and records get 0.
   function longint unsigned shape_chunk(bit write, longint unsigned address, output longint unsigned base,
                                         output string what);
     base = 0;
@@ -135,7 +131,7 @@ class cpn_pass_monitor;
       if (inside_area(address, write_area[T0])) begin
         base = write_area[T0];
         what = "T0, S2 or T3 write";
-        return shape_write_rows ? 4096 : 1024;
+        return 1024;
       end
       if (inside_area(address, write_area[S1])) begin
         base = write_area[S1];

@@ -1574,7 +1574,6 @@ class cpn_tests;
     order = plusarg("ORDER", -1);
     budget = 0;
     env.passes.shapes_on = 1;
-    env.passes.shape_write_rows = plusarg("WRITE_ROWS", 0) != 0;
     for (int o = 0; o < 2; o++) begin
       if (order >= 0 && o != order) continue;
       d = job(o, plusarg("LOG_N", 15), 1, 1, 1, o);
@@ -1900,7 +1899,6 @@ class cpn_tests;
     env.mem.allow(d.scr, d.dst_bytes);
     env.passes.start(d);
     env.passes.shapes_on = 1;
-    env.passes.shape_write_rows = plusarg("WRITE_ROWS", 0) != 0;
     env.ring.push(d, 1);
     record.submit_cycle = env.ring.doorbell_cycle;
     env.pending.push_back(record);

@@ -53,7 +53,7 @@ The RTL is Verilog-2005, module prefix `cpn_`, top level `cpn_ntt`.
   done and error interrupts, abort and soft reset.
 - Two AXI4 managers with 16 outstanding bursts per port and direction,
   out-of-order responses and interleaved read data. Transpose passes read
-  one 4 KB tile row per request.
+  one 4 KB tile row per request and, like every pass, write in 1 KB bursts.
 - Error detection: SECDED (72,64) with a non-stored tag of position, step,
   buffer half and tile parity in both buffers (a tag mismatch is never
   corrected), SECDED on the landing rows of the read engine and on
