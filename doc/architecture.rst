@@ -282,7 +282,8 @@ consecutive word bits that include the stage's span bit:
      - 0 to 5
 
 These sets keep stages 0 to 5 inside fill chunks and stages 8 to 13 inside
-drain chunks, which is what lets the first and last tile of a job stream.
+drain chunks, which is what lets the first tile of a job stream in and its
+last two tiles stream out.
 Between the banks and the lanes sits an XOR network of five 2:1 mux levels
 followed by a stage-controlled rotation, so that both words of every butterfly
 pair reach a fixed lane pair in every stage. Write-back applies the inverse.
@@ -298,6 +299,33 @@ Fill and drain access 16 or 32 words at a time. Fill and drain of one 2^14
 tile take 4,096 cycles each at 128 bytes a cycle, so they share a half chunk by
 chunk: a fill chunk is written once every overlapping drain chunk of the
 previous tile in that half has been answered OKAY.
+
+Batch edges
+~~~~~~~~~~~
+
+A batch of whole 2^14 rows keeps the lanes busy in the middle, where one tile
+computes while the other half drains the tile before it and fills the tile
+after it. The lanes wait only at the two edges.
+
+- The first tile runs stages 0 to 5 on each fill chunk as it settles, so its
+  compute starts after one chunk instead of the whole tile. The first 256
+  table entries are read ahead of its fill and the rest of the table behind
+  it. The second tile's fill follows the table, so the second tile also
+  waits for its chunks.
+- The last two tiles run stages 8 to 13 drain chunk by drain chunk, and each
+  drain chunk is written once its stage 13 has landed. The second to last
+  tile therefore starts its drain while it still computes, so that the write
+  ports are free for the last tile when its first drain chunk is ready.
+  Earlier tiles drain whole after their compute, because a drain on the
+  computing half takes one read slot in eight from the compute.
+- A restore keeps the second to last tile only once its compute has ended,
+  because its drain begins before that, and never keeps the last tile. A
+  tile that is not kept is filled and computed again. Each sequencer copy
+  keeps the end of that compute in a bit that the resync clear leaves as it
+  is, because the restored job needs it.
+
+The cycles spent at the edges are budgeted by cause in the verification
+plan ("Batch cycle budget").
 
 Twiddle buffer
 --------------
@@ -671,5 +699,6 @@ Timing budget
      - 14 stages x 512 cycles = 7,168 cycles
    * - Batch of eight 2^14 tiles
      - 57,344 cycles of compute, plus streamed first fill and last drain
+       (see "Batch edges")
    * - RAMs
      - cbuf 64 banks of 256 x 576, tbuf 16 banks of 1,024 x 288, single-port macros

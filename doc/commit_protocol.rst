@@ -113,8 +113,9 @@ the state of every drain chunk (not read, answered, OKAY, to reissue).
 * A stage reads a position only after the previous stage's write of that
   position has left the pipeline (the RAW guard). This also holds across the
   stage groups, from stage 5 to 6 and from stage 7 to 8.
-* A drain chunk of the last tile of a job is read once stages 8 to 13 have
-  written it back. Other tiles drain after their whole compute.
+* A drain chunk of the last two tiles of a pass of whole 2^14-point rows is
+  read once stages 8 to 13 have written it back. Other tiles drain after
+  their whole compute.
 * The drain sums give their verdict with the last drain read of the tile,
   within a fixed latency that is shorter than any B response.
 
@@ -183,8 +184,9 @@ We restore both copies from the checkpoint of cpn_rb on a mismatch:
   back. The tile is reopened with ``chk_open_keep``, so cpn_chk keeps its
   fill sums and its flags other than LOCKSTEP and starts its drain sums from
   zero, and the sequencer resumes it at its drain, with every burst written
-  again and the walks going on from the next tile. The last tile of whole
-  2^14 rows drains while it computes, so it is filled again. The re-drained
+  again and the walks going on from the next tile. The last two tiles of
+  whole 2^14 rows drain while they compute, so the last one is filled again,
+  and so is the one before it unless its compute had ended. The re-drained
   tile passes only if its drain matches its fill sums, and a word of the
   kept half that fails its code flags it like any cbuf word.
 * While the resync runs, the register block hands over no descriptor and sees

@@ -728,7 +728,8 @@ mismatch, with no staging-side error, keeps its staged copy and is only
 moved and drained again. A row tile whose drain had begun keeps its computed
 half and is only drained again, with every burst written again, as long as
 the next tile of the same half had sent no fill command and no staging-side
-error was seen. The last tile of a pass of whole 2^14-point rows is not kept.
+error was seen. The last tile of a pass of whole 2^14-point rows is not
+kept, and the tile before it only once its compute had ended.
 Tiles replayed by a restore count neither in
 ``RETRIES`` and ``TILE_RETRIES`` nor against their ``RETRY_LIMIT``, and push
 no error record of their own.

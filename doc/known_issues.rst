@@ -46,33 +46,40 @@ Missed targets
      - Reason
    * - Eight 2^14-point forward NTTs, ``make test`` (``perf_batch8``)
      - 63,078 cycles
-     - 68,418 cycles
+     - 67,700 cycles (68,418 before the second to last tile drained chunk
+       by chunk)
      - The lanes wait 3,689 cycles for fill chunks and 1,161 for twiddle
-       entries, the last tile drains for 4,171, the read slot is held
-       for a fill or drain for 1,512 and the read-after-write guard holds
-       reads for 256. The tree before the compute reads were decided a cycle
-       early took 68,372 cycles (fill chunks 3,619, twiddle entries 1,179,
-       last drain 4,192, read slot 1,500), so those 46 cycles come from a
-       hold acting one read slot later and from stage commands taken on odd
-       cycles. tbuf no longer holds the table back,
-       because its write queues take the beats nearly at full rate beside
-       the twiddle reads, so the twiddle waits left come from the table's
-       reads, which share the ports with the first tile's fill. The 16
-       reads of 1 KB that a port keeps open for fills are held well past
-       their 16 beats, because the memory interleaves the beats of every
-       open read. Each AR waits three cycles at the release gate. The figure
-       was 72,463 cycles before the tbuf write queues.
-   * - One lockstep mismatch in a row pass, latency 200, 10 % backpressure,
-       measured with the lockstep hook of ``fault_lockstep`` (no test in the
-       lists measures it yet)
+       entries, the last tile drains for 3,143, the read slot is held for a
+       fill or drain for 1,822 and the read-after-write guard holds reads
+       for 256 (budgets and trace in the verification plan, "Batch cycle
+       budget"). The remaining causes lie in the AXI engines. The table's
+       rows pass the read engine's beat stage at about 54 bytes a cycle, and
+       their ARs go ahead of the next fill chunk's, so the second tile's fill
+       starts about 4,000 cycles after the first tile's. The write ports
+       reach 16 open writes each and then idle for B responses, so a drain
+       chunk takes 650 to 950 cycles instead of 570, and the last tile's
+       drain cannot keep pace with its stages. Fill reads lose 10 % more
+       where the memory interleaves the beats of all 16 open reads. Each
+       AR and AW also waits three cycles at the release gate.
+   * - One lockstep mismatch late in a drain of an NTT pass, ``make
+       regress`` (``lockstep_cost_pass``)
      - 14,836 cycles
-     - 8 x 2^14 batch with the flip at 30 %, 50 % and 75 % of the clean
-       job: 15,160, 12,995 and 17,210. 2^15 late in a drain of S1: 14,497,
-       of S3: 14,926. Measured before the restore kept the twiddle table and
-       a computed tile, and not measured again.
-     - A mismatch late in a drain still replays the draining tile from its
-       fill (see "Features not built"), so it loses the whole life of that
-       tile. Every run ended OK and exact with one LOCKSTEP record.
+     - 2^15 late in a drain of S1: 14,497, of S3: 14,926, measured with
+       the lockstep hook of ``fault_lockstep`` at 10 % backpressure before
+       the restore kept the twiddle table and a computed tile, and not
+       measured again. In an 8 x 2^14 batch without backpressure
+       (``lockstep_cost_batch`` seeds 4 to 7) a mismatch at 30, 50, 75 and
+       88 % adds 4,963, 4,758, 5,679 and 5,955 cycles. The earlier figures
+       of 15,160, 12,995 and 17,210 at 30, 50 and 75 % were taken with 10 %
+       backpressure, before the kept tile.
+     - A restore keeps a draining row tile only until the next tile of its
+       half sends its first fill, so a mismatch late in a drain can still
+       replay the draining tile from its fill and lose its whole life (see
+       "Features not built"). Keeping the drain sums of the answered chunks
+       and writing only the bursts not yet answered needs the tile sums of
+       ``cpn_chk`` and the write engine, and was not built. Holding the next
+       fill until the commit would cost the batch about 1,600 cycles a tile
+       at the present write rate.
    * - One lockstep mismatch in a port request that the gate let out,
        ``make regress`` (``lockstep_escaped_write``, a forward 2 x 2^14 job)
      - 14,836 cycles
@@ -258,6 +265,12 @@ Features not built
   LOCKSTEP, also the drain-side flags of the cleared run (a BRESP error or a
   burst buffer ECC error, for example), so such a tile is drained and then
   replayed from its fill. No test flags a tile before a restore.
+- Whether the second to last tile of a batch of whole 2^14 rows had ended
+  its compute is kept through a resync clear (``stream_computed`` in
+  ``cpn_seq_tile``), because that tile drains while it computes and may be
+  kept only after its compute. Each copy keeps its own bit, so an upset of
+  it in one copy shows only as a mismatch after the restore, as for the
+  kept table below.
 - The twiddle table is kept through a resync clear when it was valid, and
   the restored on-chip job uses it without a load. The choice is made by
   each sequencer copy from its own validity, so an upset of that bit in one

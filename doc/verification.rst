@@ -379,7 +379,7 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
      - Eight 2^14 forward rows in one descriptor, 200-cycle latency, 10 %
        backpressure, fails above 63,078 cycles from doorbell to record. The
        ``PERF`` lines also count the cycles in which the lanes issue no
-       compute, by cause.
+       compute, by cause, beside the budgets of "Batch cycle budget".
    * - ``rollback_slverr_tile1``
      - A 2^14 x 4 inverse job with bit-reversed output and SLVERR on one
        source burst of tile 1: OK and exact, RRESP in the flags
@@ -443,8 +443,11 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        divergence while tile 4 or 5 computes (500 to 13,336 cycles after
        tile 3's first drain write): a compared output bit in the shadow's
        view (seed 1) or the primary's sequencer state (seeds 2 and 3,
-       ``+SIDE=1``). OK and exact, LOCKSTEP alone, one LOCKSTEP error record
-       with ``PASS`` 0, and at most 2 x 7,168 + 500 cycles added.
+       ``+SIDE=1``). Seeds 4 to 7 flip a compared bit at 30, 50, 75 and 88 %
+       of the clean run instead (``+AT``). The last of them falls after the
+       second to last tile's compute, while it drains. OK and exact,
+       LOCKSTEP alone, one LOCKSTEP error record with ``PASS`` 0, and at most
+       2 x 7,168 + 500 cycles added.
    * - ``lockstep_keep_drain``
      - Four tiles of four 2^12-point rows at 40-cycle latency, with the
        primary's sequencer state upset while tile 0 drains with W beats and
@@ -733,12 +736,13 @@ known issues. ``decomp_sizes`` passed at 2^17 and 2^18 (169.6 s and
    * - ``xpose_s2_lockstep_reread``
      - The S2 lockstep case of the design review, a known issue, about
        three minutes.
-   * - ``lockstep_cost_batch`` 1 to 3, ``lockstep_cost_pass`` 1 and 2,
-       ``lockstep_addr_pass_end``
+   * - ``lockstep_cost_batch`` 1 to 3 and 5 to 7, ``lockstep_cost_pass`` 1
+       and 2, ``lockstep_addr_pass_end``
      - Each runs a batch of eight tiles or a 2^15 job clean and again with a
        lockstep mismatch, or a 2^15 job through its recovery, 85 to 210 s
-       of processor time each. CI measures the cost of a divergence in the
-       on-chip jobs of ``fault_soak`` seed 1 and keeps the T0 address flip of
+       of processor time each. CI measures the cost of a divergence at 30 %
+       of the batch (``lockstep_cost_batch`` seed 4) and in the on-chip jobs
+       of ``fault_soak`` seed 1, and keeps the T0 address flip of
        ``lockstep_addr_pass``.
    * - ``lockstep_keep_drain`` 1 and 2
      - 96 s and 90 s of processor time, which the test step's share does
@@ -907,6 +911,82 @@ memory), and a job whose fault did not fire is checked as a clean job.
 Job time is measured from the cycle of the doorbell write to the cycle in
 which the memory stores the completion record, and the record's own
 ``CYCLES`` field is printed beside it.
+
+Batch cycle budget
+------------------
+
+``perf_batch8`` must finish eight 2^14-point forward rows within 63,078
+cycles at 200-cycle latency and 10 % backpressure, which leaves 5,734 cycles
+beside the 57,344 of compute. The idle monitor (``cpn_idle_mon``) gives every
+lane cycle without a compute issue one cause, and the test prints each count
+beside its budget below and the total beside what the limit leaves. Only the
+limit fails the test. The budgets add up to 5,400 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 10 12 50
+
+   * - Cause
+     - Budget
+     - Measured
+     - Covers
+   * - Waiting for fill chunks
+     - 1,900
+     - 3,689
+     - The first tile's first chunk and the chunks that stages 0 to 5 of
+       the first two tiles overtake
+   * - Last tile draining
+     - 1,900
+     - 3,143
+     - Drain chunks of the last tile written after its last stage, and
+       their B responses
+   * - Read slot held for a fill or drain
+     - 600
+     - 1,822
+     - Fill of the first tile and drain of the last two, which share the
+       computing half
+   * - Waiting for twiddle entries
+     - 300
+     - 1,161
+     - Table entries that the first tile's stages 9 to 13 need
+   * - Read-after-write guard
+     - 300
+     - 256
+     - Stage changes, about 32 cycles a tile
+   * - Descriptor fetch and job start
+     - 250
+     - 236
+     - Doorbell to the first table read
+   * - Record write and job end
+     - 50
+     - 5
+     -
+   * - Other causes
+     - 100
+     - 44
+     -
+
+The measured column is ``perf_batch8`` seed 1 in ``make test`` on the
+present tree, 67,700 cycles in all. A trace of the first and last tiles with
+the ports counted over windows of 500 cycles gave these causes:
+
+- Fill reads run at 83 to 90 % of the ports while 16 reads are open on each,
+  and drop to about 60 % in windows where the memory interleaves the beats
+  of all 16. Each 64 KB fill chunk takes about 630 cycles instead of 570.
+- Table chunks 1 to 5 (248 KB) follow the first tile's fill and move at
+  0.84 beats a cycle over both ports (about 54 bytes a cycle) for about
+  4,000 cycles. Their rows pass one at a time through the read engine's beat
+  stage, which waits a few cycles between rows, and their ARs go out before
+  the next fill chunk's, so the second tile's fill begins about 4,000
+  cycles after the first tile's ends. The first tile waits 700 cycles for
+  chunk 5 at stage 13, and the second tile then waits for its chunks.
+- Drain chunks take 650 to 950 cycles instead of 570. In about half of the
+  500-cycle windows both ports hold 16 writes open and the W channel idles
+  for 40 % of the cycles, waiting for B responses.
+- The second to last tile used to drain only after its compute, which kept
+  the write ports busy until the last tile's drain was due. It now drains
+  chunk by chunk too, which saved 1,028 cycles of the last drain and cost
+  310 cycles of held read slots.
 
 Decomposed jobs at the ports
 ----------------------------

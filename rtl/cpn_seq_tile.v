@@ -161,6 +161,8 @@ module cpn_seq_tile #(
   reg               job_drain_mul;
   reg  [       2:0] table_total;
   reg               job_stream;  // whole 2^14 rows: edge stages on chunks
+  reg  [      31:0] stream_tile;  // second to last tile, drained while it computes
+  reg               stream_computed;  // its compute ended, kept through a clear
 
   wire [       3:0] row_shift = LOG_TILE[3:0] - log_n[3:0];  // log2 rows a tile
   wire [      32:0] batch_round = {1'b0, batch} + ({33'd1} << row_shift) - 33'd1;
@@ -240,6 +242,8 @@ module cpn_seq_tile #(
       ((comp_tile < fill_tile) & comp_all_present & ~comp_filling);
   wire comp_begin = run & ~comp_active & ~last_issued[comp_half] & comp_fill_ok;
   wire comp_last = (comp_tile == tile_total - 32'd1);
+  wire comp_stream = job_stream & (comp_tile == stream_tile);
+  wire comp_tail = (job_stream & comp_last) | comp_stream;
   wire comp_consume;
   wire comp_finish;
   wire final_done;
@@ -254,12 +258,18 @@ module cpn_seq_tile #(
   reg write_sent;
   wire [0:0] drain_half = drain_tile[0];
   wire [LOG_TILE:0] drain_count = tile_count(drain_tile, job_batch, job_log_n, tile_total);
-  // The last whole-row tile drains each chunk once its stage 13 has landed.
-  wire drain_stream = job_stream & (drain_tile == tile_total - 32'd1);
+  // The last two whole-row tiles drain each chunk once its stage 13 has
+  // landed, so that the drain of the second to last one is under way when
+  // the last one computes. The landed chunks are counted for the walk in
+  // progress only, so a tile whose walk has moved on drains once computed.
+  reg [1:0] ready_slot;  // tile slot whose stage 13 chunks drain_ready counts
+  wire drain_stream = job_stream & ((drain_tile == tile_total - 32'd1) |
+      (drain_tile == stream_tile));
   wire drain_begin = run & ~drain_active & (((drain_tile < comp_tile) &
       (computed[drain_half] | drain_stream)) | (drain_stream & (drain_tile == comp_tile) &
       comp_active));
-  wire drain_go = ~drain_stream | (drain_index < drain_ready);
+  wire drain_go = ~drain_stream | computed[drain_half] |
+      ((ready_slot == drain_tile[1:0]) & (drain_index < drain_ready));
   wire drain_streaming = drain_active & drain_stream & ~last_issued[drain_half] &
       ((drain_index != 4'd0) | write_sent);
   reg [4:0] drain_left[0:3];
@@ -313,8 +323,9 @@ module cpn_seq_tile #(
   wire [3:0] cur_drain_chunk = drain_chunk(drain_index, job_log_n);
   wire drain_step = drain_active & (factor_sent | ~job_drain_mul | (pick_factor & rd_free)) &
       (write_sent | wr_load);
-  // The last tile of whole 2^14 rows drains while it computes, so it is filled again.
-  wire keep_drain = keep_pending & ~(job_stream & comp_last);
+  // The last two tiles of whole 2^14 rows drain while they compute, so they
+  // are filled again, unless the second to last one had ended its compute.
+  wire keep_drain = keep_pending & ~(job_stream & comp_last) & ~(comp_stream & ~stream_computed);
   wire done_fill = rd_done_valid & (rd_done_kind == KIND_FILL);
   wire done_table = rd_done_valid & (rd_done_kind == KIND_TABLE);
   wire [0:0] wr_done_half = wr_done_tile[0];
@@ -366,6 +377,9 @@ module cpn_seq_tile #(
       job_drain_mul   <= 1'b0;
       table_total     <= 3'd0;
       job_stream      <= 1'b0;
+      stream_tile     <= 32'd0;
+      stream_computed <= 1'b0;
+      ready_slot      <= 2'd0;
       fill_tile       <= 32'd0;
       comp_tile       <= 32'd0;
       drain_tile      <= 32'd0;
@@ -472,12 +486,14 @@ module cpn_seq_tile #(
 
       // job start
       if (start) begin
-        job_log_n       <= log_n;
-        job_batch       <= batch[LOG_TILE:0];
-        tile_total      <= tile_round[31:0];
-        job_drain_mul   <= drain_mul;
-        table_total     <= table_chunks(log_n);
-        job_stream      <= (log_n == LOG_TILE[4:0]);
+        job_log_n     <= log_n;
+        job_batch     <= batch[LOG_TILE:0];
+        tile_total    <= tile_round[31:0];
+        job_drain_mul <= drain_mul;
+        table_total   <= table_chunks(log_n);
+        job_stream    <= (log_n == LOG_TILE[4:0]);
+        stream_tile   <= batch - 32'd2;  // whole rows, one a tile
+        if (!start_keep) stream_computed <= 1'b0;
         table_active    <= table_load;
         table_next      <= 3'd0;
         table_present   <= 6'd0;
@@ -609,6 +625,8 @@ module cpn_seq_tile #(
       // compute begins, and its settled chunks are consumed once no stage needs them
       if (comp_begin && !rewind) begin
         comp_started <= comp_tile + 32'd1;
+        ready_slot   <= comp_tile[1:0];
+        if (comp_stream) stream_computed <= 1'b0;
       end
       if (comp_consume && !rewind) begin
         present[comp_half] <= 16'd0;
@@ -618,6 +636,7 @@ module cpn_seq_tile #(
       end
       if (final_done) begin
         last_issued[final_half] <= 1'b1;
+        if (job_stream && comp_last && (final_half == stream_tile[0])) stream_computed <= 1'b1;
       end
 
       // drain
@@ -687,7 +706,7 @@ module cpn_seq_tile #(
       .flush(ag_flush),
       .tile_begin(comp_begin & ~rewind),
       .fill_chunked(job_stream),
-      .drain_chunked(job_stream & comp_last),
+      .drain_chunked(comp_tail),
       .tile_half(comp_half),
       .tile_slot(comp_tile[1:0]),
       .tile_count(comp_count),

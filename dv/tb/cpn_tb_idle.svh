@@ -41,8 +41,27 @@ function automatic void idle_trace_start();
   idle_trace_on = 1;
 endfunction
 
-// Cycles of each cause in [first, last), printed one line a cause.
-function automatic void idle_trace_report(longint unsigned first, longint unsigned last);
+// Lane cycles a cause may take in the batch of eight 2^14 tiles, from the
+// cycle budget of the verification plan. Their sum stays within the limit.
+function automatic longint unsigned idle_batch_budget(idle_cause_e cause);
+  case (cause)
+    IDLE_COMPUTE: return 57_344;
+    IDLE_FILL: return 1_900;
+    IDLE_TABLE: return 300;
+    IDLE_RAW: return 300;
+    IDLE_MULTIPLY: return 0;
+    IDLE_STREAM: return 600;
+    IDLE_HALF: return 0;
+    IDLE_START: return 250;
+    IDLE_LAST_DRAIN: return 1_900;
+    IDLE_END: return 50;
+    default: return 100;
+  endcase
+endfunction
+
+// Cycles of each cause in [first, last), printed one line a cause, with the
+// batch budget beside them when budgets is set.
+function automatic void idle_trace_report(longint unsigned first, longint unsigned last, bit budgets = 0);
   longint unsigned counts[IDLE_CAUSES];
   longint unsigned index;
   idle_trace_on = 0;
@@ -59,6 +78,7 @@ function automatic void idle_trace_report(longint unsigned first, longint unsign
   for (int cause = 0; cause < IDLE_CAUSES; cause++) begin
     string name = idle_cause_name(idle_cause_e'(cause));
     while (name.len() < 40) name = {name, " "};
-    $display("PERF   %s %8d", name, counts[cause]);
+    if (budgets) $display("PERF   %s %8d   budget %8d", name, counts[cause], idle_batch_budget(idle_cause_e'(cause)));
+    else $display("PERF   %s %8d", name, counts[cause]);
   end
 endfunction

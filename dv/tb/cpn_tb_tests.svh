@@ -1424,7 +1424,10 @@ class cpn_tests;
              rows, taken, record.record[CPN_C_CYCLES_LSB+:64], limit);
     $display("PERF lane cycles by cause, %0d in all, %0d of them compute at %0d a tile:", taken,
              longint'(rows) * TILE_CYCLES, TILE_CYCLES);
-    idle_trace_report(record.submit_cycle, record.done_cycle);
+    idle_trace_report(record.submit_cycle, record.done_cycle, rows == 8);
+    if (limit != 0)
+      $display("PERF lane cycles without compute: %0d, the limit leaves %0d", taken - longint'(rows) * TILE_CYCLES,
+               limit - longint'(rows) * TILE_CYCLES);
     if (limit != 0 && taken > limit)
       fail($sformatf("batch of %0d tiles took %0d cycles, over the limit of %0d", rows, taken, limit));
     env.finish();

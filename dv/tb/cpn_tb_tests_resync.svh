@@ -28,9 +28,10 @@
   endfunction
 
   // An 8 x 2^14 forward batch at 200 cycles of latency, clean and then again
-  // on the same buffers with one divergence while tile 4 or 5 computes: a
-  // compared output bit in the shadow's view, or with +SIDE=1 the primary's
-  // sequencer state. Tile 3's first drain write marks the start of tile 4.
+  // on the same buffers with one divergence while tile 4 or 5 computes, or
+  // with +AT=P at P % of the clean run: a compared output bit in the shadow's
+  // view, or with +SIDE=1 the primary's sequencer state. Tile 3's first drain
+  // write marks the start of tile 4.
   task lockstep_cost_batch();
     cpn_desc clean;
     cpn_desc d;
@@ -46,9 +47,12 @@
     int scanned;
     int found;
     int side;
+    int at;
+    string where;
     bit injected;
     if (!hooks_ready()) return;
     side = plusarg("SIDE", 0);
+    at = plusarg("AT", 0);
     boot();
     env.traffic(200, 0, 0, 0);
     clean = job(0, 14, 8, 0, 0, 0);
@@ -77,9 +81,16 @@
     if (found < 0) abandon("no drain write of tile 3 was seen before the record");
     tile4_start = env.mem.requested_cycle[found];
     delay = $urandom_range(500, 2 * TILE_CYCLES - 1_000);
-    while (cycle < tile4_start + delay) @(posedge env.ctl.clk);
-    $display("[%0d] divergence due %0d cycles after tile 3's first drain write, in tile %0d", cycle, delay,
-             delay < TILE_CYCLES ? 4 : 5);
+    if (at > 0) begin
+      where = $sformatf("at %0d %% of", at);
+      while (cycle < second.submit_cycle + clean_cycles * at / 100) @(posedge env.ctl.clk);
+      $display("[%0d] divergence due at %0d %% of the clean run", cycle, at);
+    end else begin
+      where = $sformatf("in tile %0d of", delay < TILE_CYCLES ? 4 : 5);
+      while (cycle < tile4_start + delay) @(posedge env.ctl.clk);
+      $display("[%0d] divergence due %0d cycles after tile 3's first drain write, in tile %0d", cycle, delay,
+               delay < TILE_CYCLES ? 4 : 5);
+    end
     if (side == 0) begin
       flip_shadow_output(injected);
     end else begin
@@ -91,10 +102,10 @@
     pop_error_records(records);
     if (records.size() > 0) $display("[%0d] LOCKSTEP record names tile %0d, retry %0d", cycle, records[0].tile,
                                      records[0].retry);
-    expect_lockstep_entry(second, records, 0, "divergence in tile 4 or 5 of an 8 x 2^14 batch");
+    expect_lockstep_entry(second, records, 0, {"divergence ", where, " an 8 x 2^14 batch"});
     added = longint'(second.done_cycle - second.submit_cycle) - longint'(clean_cycles);
-    $display("PERF one lockstep mismatch in tile %0d of an 8 x 2^14 forward batch, latency 200: %0d cycles clean, %0d added, limit %0d",
-             delay < TILE_CYCLES ? 4 : 5, clean_cycles, added, ERROR_CYCLES);
+    $display("PERF one lockstep mismatch %s an 8 x 2^14 forward batch, latency 200: %0d cycles clean, %0d added, limit %0d",
+             where, clean_cycles, added, ERROR_CYCLES);
     if (added > longint'(ERROR_CYCLES))
       fail($sformatf("one lockstep mismatch added %0d cycles, over the limit of %0d", added, ERROR_CYCLES));
     env.expect_idle("after a lockstep mismatch in a batch");

@@ -42,11 +42,11 @@ At most two rows are waived.
 | M06 | reg | rtl/cpn_reg_cpl.v | 251 | `==` | `!=` | reg | active |
 | M07 | rd | rtl/cpn_rd_order.v | 55 | `6'd1` | `6'd2` | axi | active |
 | M08 | rd | rtl/cpn_rd_dlv.v | 315 | `if (beat_end)` | `if (!(beat_end))` | axi | active |
-| M09 | seq | rtl/cpn_seq_tile.v | 488 | `start_tile;` | `start_tile + 32'd1;` | seq | active |
+| M09 | seq | rtl/cpn_seq_tile.v | 504 | `start_tile;` | `start_tile + 32'd1;` | seq | active |
 | M10 | reg | rtl/cpn_reg.v | 288 | `-` | `+` | reg | active |
-| M11 | seq | rtl/cpn_seq_tile.v | 432 | `1'b0` | `1'b1` | seq | active |
+| M11 | seq | rtl/cpn_seq_tile.v | 446 | `1'b0` | `1'b1` | seq | active |
 | M12 | reg | rtl/cpn_reg_axil.v | 86 | `if (w_take)` | `if (!(w_take))` | reg | active |
-| M15 | seq | rtl/cpn_seq_tile.v | 657 | `~(` | `(` | bresp_refill | active |
+| M15 | seq | rtl/cpn_seq_tile.v | 676 | `~(` | `(` | bresp_refill | active |
 | M16 | pe | rtl/cpn_barrett.v | 187 | `2'd1` | `2'd2` | pe | active |
 | M17 | chk | rtl/cpn_chk_reduce.v | 146 | `1'b0` | `1'b1` | chk | active |
 | M19 | rd | rtl/cpn_rd_addr.v | 171 | `7'd7` | `7'd8` | axi | active |
@@ -60,7 +60,7 @@ At most two rows are waived.
 | M28 | rd | rtl/cpn_rd.v | 696 | `1'b0` | `1'b1` | axi | active |
 | M30 | wr | rtl/cpn_wr.v | 505 | `~port_has` | `port_has` | axi | active |
 | M31 | reg | rtl/cpn_reg_fetch.v | 356 | `==` | `!=` | reg | active |
-| M32 | seq | rtl/cpn_seq_tile.v | 166 | `33'd1;` | `33'd2;` | seq | active |
+| M32 | seq | rtl/cpn_seq_tile.v | 168 | `33'd1;` | `33'd2;` | seq | active |
 | M33 | wr | rtl/cpn_wr.v | 814 | `&&` | `\|\|` | addr | active |
 | M34 | wr | rtl/cpn_wr_send.v | 340 | `+ {4'd0, wq_push` | `+ {4'd1, wq_push` | axi | active |
 | M35 | agen | rtl/cpn_agen.v | 114 | `if (stage <= MIDDLE_LAST[STAGE_W-1:0])` | `if (!(stage <= MIDDLE_LAST[STAGE_W-1:0]))` | agen | active |
