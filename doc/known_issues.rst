@@ -56,11 +56,11 @@ Missed targets
        rows pass the read engine's beat stage at about 54 bytes a cycle, and
        their ARs go ahead of the next fill chunk's, so the second tile's fill
        starts about 4,000 cycles after the first tile's. The write ports
-       reach 16 open writes each and then idle for B responses, so a drain
-       chunk takes 650 to 950 cycles instead of 570, and the last tile's
-       drain cannot keep pace with its stages. Fill reads lose 10 % more
-       where the memory interleaves the beats of all 16 open reads. Each
-       AR and AW also waits three cycles at the release gate.
+       often hold 16 open writes each and then offer no W beat in 40 % of
+       the cycles, so a drain chunk takes 650 to 950 cycles instead of 570,
+       and the last tile's drain cannot keep pace with its stages. Fill
+       chunks take about 630 cycles instead of 570. Each AR and AW also
+       waits three cycles at the release gate.
    * - One lockstep mismatch late in a drain of an NTT pass, ``make
        regress`` (``lockstep_cost_pass``)
      - 14,836 cycles

@@ -970,19 +970,21 @@ The measured column is ``perf_batch8`` seed 1 in ``make test`` on the
 present tree, 67,700 cycles in all. A trace of the first and last tiles with
 the ports counted over windows of 500 cycles gave these causes:
 
-- Fill reads run at 83 to 90 % of the ports while 16 reads are open on each,
-  and drop to about 60 % in windows where the memory interleaves the beats
-  of all 16. Each 64 KB fill chunk takes about 630 cycles instead of 570.
+- Fill reads run at 87 to 91 % of the ports in most windows and drop to
+  about 60 % in some, with 16 reads open on each port throughout. Each 64 KB
+  fill chunk takes about 630 cycles instead of 570.
 - Table chunks 1 to 5 (248 KB) follow the first tile's fill and move at
   0.84 beats a cycle over both ports (about 54 bytes a cycle) for about
-  4,000 cycles. Their rows pass one at a time through the read engine's beat
-  stage, which waits a few cycles between rows, and their ARs go out before
-  the next fill chunk's, so the second tile's fill begins about 4,000
-  cycles after the first tile's ends. The first tile waits 700 cycles for
+  4,000 cycles, with 6 to 10 reads open a port. Their rows pass one at a
+  time through the read engine's beat stage, which takes a new row only
+  after the last beat of the one before has left, and their ARs go out
+  before the next fill chunk's, so the second tile's fill begins about
+  4,000 cycles after the first tile's ends. The first tile waits 700 cycles for
   chunk 5 at stage 13, and the second tile then waits for its chunks.
 - Drain chunks take 650 to 950 cycles instead of 570. In about half of the
-  500-cycle windows both ports hold 16 writes open and the W channel idles
-  for 40 % of the cycles, waiting for B responses.
+  500-cycle windows both ports hold 16 writes open and offer no W beat in
+  40 % of the cycles. In the others fewer than 16 are open and W moves in
+  84 % of the cycles.
 - The second to last tile used to drain only after its compute, which kept
   the write ports busy until the last tile's drain was due. It now drains
   chunk by chunk too, which saved 1,028 cycles of the last drain and cost
