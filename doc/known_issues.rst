@@ -67,7 +67,10 @@ Missed targets
      - 2^15 late in a drain of S1: 14,497, of S3: 14,926, measured with
        the lockstep hook of ``fault_lockstep`` at 10 % backpressure before
        the restore kept the twiddle table and a computed tile, and not
-       measured again. In an 8 x 2^14 batch without backpressure
+       measured again. ``lockstep_cost_pass`` seed 2, whose flip falls 1,000
+       to 5,000 cycles into S3 and not necessarily late in a drain, adds
+       5,556, and seed 1 restarts the job (see "Failing tests"). In an
+       8 x 2^14 batch without backpressure
        (``lockstep_cost_batch`` seeds 4 to 7) a mismatch at 30, 50, 75 and
        88 % adds 4,963, 4,758, 5,679 and 5,955 cycles. The earlier figures
        of 15,160, 12,995 and 17,210 at 30, 50 and 75 % were taken with 10 %
