@@ -1188,8 +1188,8 @@ more cores finishes each step sooner, so the same shares hold there.
      - two-core runs on earlier trees (155 s and 176 s)
    * - test
      - 2,250
-     - about 2,130
-     - about 4,180
+     - about 2,185
+     - about 4,290
      - estimate for this tree, below
    * - elab
      - 10
@@ -1209,7 +1209,7 @@ more cores finishes each step sooner, so the same shares hold there.
      - estimate for this tree, below
    * - total
      - 3,360 (56 minutes)
-     - about 2,990 (50 minutes)
+     - about 3,045 (51 minutes)
      -
      -
 
@@ -1236,6 +1236,9 @@ scaled by their cycles, and half of it as the elapsed time. The mutant
 figure is made the same way from the rows of the last two-core run and of
 the run below, each with its new first run and its stop at the first error,
 and with the baselines taken from the test step as in ``make ci``.
+``lockstep_cost_batch`` seed 4 joined the list after that estimate, with
+108.5 s of processor time on a loaded six-core share, which the test
+figures above include as about 110 s.
 
 The changed runs were run on their own (``make test JOBS=2
 TESTS="fault_lockstep:1 fault_pe:1 axi"``, 14 runs passed) under the same
