@@ -107,7 +107,10 @@ AXI4 manager behaviour
 - In the transpose passes T0, S2 and T3 every read of elements or factors
   takes one whole tile row of 128 elements (4 KB) in one burst, or in two
   where the row crosses a 4 KB boundary. The NTT passes S1 and S3 read in
-  1 KB bursts, and every pass writes in 1 KB bursts.
+  1 KB bursts.
+- Every pass writes in 1 KB bursts of 16 beats, the transpose passes
+  included, so a 4 KB tile row of T0, S2 or T3 is written as four bursts.
+  A write burst is cut only where it would cross a 4 KB boundary.
 - W beats are sent in AW order on each port. The engine may send a W beat
   before its AW has been accepted.
 - Every burst is answered exactly once. The engine takes every R beat and
@@ -790,7 +793,8 @@ mismatch, with no staging-side error, keeps its staged copy and is only
 moved and drained again. A row tile whose drain had begun keeps its computed
 half and is only drained again, with every burst written again, as long as
 the next tile of the same half had sent no fill command and no staging-side
-error was seen. The last tile of a pass of whole 2^14-point rows is not kept.
+error was seen. The last tile of a pass of whole 2^14-point rows is not
+kept, and the tile before it only once its compute had ended.
 Tiles replayed by a restore count neither in
 ``RETRIES`` and ``TILE_RETRIES`` nor against their ``RETRY_LIMIT``, and push
 no error record of their own.

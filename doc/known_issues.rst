@@ -18,19 +18,6 @@ Failing tests
      - Reason
    * - ``perf_batch8``
      - Misses its cycle limit (see below).
-   * - ``lockstep_cost_batch`` seed 2 (``make regress``)
-     - The primary sequencer state (bit 2) is upset while tile 4 of an
-       8 x 2^14 forward batch computes, so the primary halts a cycle before
-       the shadow, which takes one more stage command (the first stage of
-       tile 5). The clear of the resync leaves ``rec_half`` and ``rec_slot``
-       of ``cpn_seq_stage`` as they were, and they differ between the copies
-       until the next stage command is taken. They drive the stream hold and
-       the flush of ``cpn_agen``, which are compared, so every restore is
-       followed by another mismatch and the job ends RETRY_LIMIT after four
-       LOCKSTEP records. A fix that zeroes them, and the read and write
-       command fields, a cycle after the clear passed this seed (9,493 cycles
-       added) with ``cpn_seq`` still meeting 533 MHz, but it came after the
-       final CI run of this tree and is not in it.
    * - ``lockstep_t3_factor_owed`` seed 1 (``make regress``)
      - The lockstep hook flips bit 8 of the primary outputs as compared for
        one cycle, 17,944 cycles into T3 of a 2^15 inverse coset job with
@@ -63,12 +50,6 @@ Failing tests
        ends, so the job gets no completion record. The gate cannot tell this
        from an upset of the shadow's ID without the write engine's own slot
        of the burst (see "Features not built").
-   * - ``decomp_smoke`` seed 2
-     - The transpose passes do not write whole 4 KB tile rows yet (see
-       "Features not built"). With every base on a 4 KB page and
-       ``+WRITE_ROWS=1``, which asks the burst shape check for tile-row
-       writes, every tile row is read in one burst of 64 beats, but T0, S2
-       and T3 write 3,072 bursts of 16 beats. The data is exact.
 
 
 Missed targets
@@ -84,33 +65,43 @@ Missed targets
      - Reason
    * - Eight 2^14-point forward NTTs, ``make test`` (``perf_batch8``)
      - 63,078 cycles
-     - 68,418 cycles
+     - 67,700 cycles (68,418 before the second to last tile drained chunk
+       by chunk)
      - The lanes wait 3,689 cycles for fill chunks and 1,161 for twiddle
-       entries, the last tile drains for 4,171, the read slot is held
-       for a fill or drain for 1,512 and the read-after-write guard holds
-       reads for 256. The tree before the compute reads were decided a cycle
-       early took 68,372 cycles (fill chunks 3,619, twiddle entries 1,179,
-       last drain 4,192, read slot 1,500), so those 46 cycles come from a
-       hold acting one read slot later and from stage commands taken on odd
-       cycles. tbuf no longer holds the table back,
-       because its write queues take the beats nearly at full rate beside
-       the twiddle reads, so the twiddle waits left come from the table's
-       reads, which share the ports with the first tile's fill. The 16
-       reads of 1 KB that a port keeps open for fills are held well past
-       their 16 beats, because the memory interleaves the beats of every
-       open read. Each AR waits three cycles at the release gate. The figure
-       was 72,463 cycles before the tbuf write queues.
-   * - One lockstep mismatch in a row pass, latency 200, 10 % backpressure,
-       measured with the lockstep hook of ``fault_lockstep`` (no test in the
-       lists measures it yet)
+       entries, the last tile drains for 3,143, the read slot is held for a
+       fill or drain for 1,822 and the read-after-write guard holds reads
+       for 256 (budgets and trace in the verification plan, "Batch cycle
+       budget"). The remaining causes lie in the AXI engines. The table's
+       rows pass the read engine's beat stage at about 54 bytes a cycle, and
+       their ARs go ahead of the next fill chunk's, so the second tile's fill
+       starts about 4,000 cycles after the first tile's. The write ports
+       often hold 16 open writes each and then offer no W beat in 40 % of
+       the cycles, so a drain chunk takes 650 to 950 cycles instead of 570,
+       and the last tile's drain cannot keep pace with its stages. Fill
+       chunks take about 630 cycles instead of 570. Each AR and AW also
+       waits three cycles at the release gate.
+   * - One lockstep mismatch late in a drain of an NTT pass, ``make
+       regress`` (``lockstep_cost_pass``)
      - 14,836 cycles
-     - 8 x 2^14 batch with the flip at 30 %, 50 % and 75 % of the clean
-       job: 15,160, 12,995 and 17,210. 2^15 late in a drain of S1: 14,497,
-       of S3: 14,926. Measured before the restore kept the twiddle table and
-       a computed tile, and not measured again.
-     - A mismatch late in a drain still replays the draining tile from its
-       fill (see "Features not built"), so it loses the whole life of that
-       tile. Every run ended OK and exact with one LOCKSTEP record.
+     - 2^15 late in a drain of S1: 14,497, of S3: 14,926, measured with
+       the lockstep hook of ``fault_lockstep`` at 10 % backpressure before
+       the restore kept the twiddle table and a computed tile, and not
+       measured again. ``lockstep_cost_pass`` seed 2, whose flip falls 1,000
+       to 5,000 cycles into S3 and not necessarily late in a drain, adds
+       5,556, and seed 1, a flip in S1, 4,044. In an
+       8 x 2^14 batch without backpressure
+       (``lockstep_cost_batch`` seeds 4 to 7) a mismatch at 30, 50, 75 and
+       88 % adds 4,963, 4,758, 5,679 and 5,955 cycles. The earlier figures
+       of 15,160, 12,995 and 17,210 at 30, 50 and 75 % were taken with 10 %
+       backpressure, before the kept tile.
+     - A restore keeps a draining row tile only until the next tile of its
+       half sends its first fill, so a mismatch late in a drain can still
+       replay the draining tile from its fill and lose its whole life (see
+       "Features not built"). Keeping the drain sums of the answered chunks
+       and writing only the bursts not yet answered needs the tile sums of
+       ``cpn_chk`` and the write engine, and was not built. Holding the next
+       fill until the commit would cost the batch about 1,600 cycles a tile
+       at the present write rate.
    * - Timing at 533 MHz, ``make synth-unit-<unit>``
      - no failing path
      - see the README
@@ -306,12 +297,12 @@ Features not built
   the restored job's start, a window of a few cycles, still ends the job
   RETRY_LIMIT. The difference alone raises no mismatch: it shows when a job
   uses the table or at the next restore.
-- Transpose passes read their elements and factors, the T3 drain factors
-  included, in 4 KB tile rows, but every pass still writes in 1 KB bursts.
-  A 4 KB write needs the write engine's buffers, its drain multiply's factor
-  staging and stores, its gather, slot table, send path and their lockstep
-  copy to hold 64 beats a burst instead of 16, with the buffers and the
-  factor staging in RAM macros.
+- Whether the second to last tile of a batch of whole 2^14 rows had ended
+  its compute is kept through a resync clear (``stream_computed`` in
+  ``cpn_seq_tile``), because that tile drains while it computes and may be
+  kept only after its compute. Each copy keeps its own bit, so an upset of
+  it in one copy shows only as a mismatch after the restore, as for the
+  kept table below.
 - ``make synth`` of the whole engine in one run did not fit this machine, so
   it runs unit by unit. ``make pnr``, the equivalence check of a routed
   netlist and the gate-level test from X were not run.
@@ -466,19 +457,23 @@ Weaknesses
   few cycles after the mismatch and before the owed bursts are finished, so
   a tile whose last B arrives in between would be named wrongly by the
   test.
-- The clear of a restore zeroes the stage command of ``cpn_seq_stage`` but
-  keeps the slot and half of the last command that ``cpn_agen`` took,
-  because clearing them cost the rewind flush decode of ``cpn_seq`` its
-  23 ps. ``cpn_agen`` takes and drops a command offered during a flush, so
-  after an upset of the primary the copies can hold different slots there.
-  A rewind before the first stage command of the restored job (a kept row
-  tile whose drain fails, for example) would then flush in one copy only and
-  cost a second restore. No test reaches this.
+- The clear of a restore zeroes the stage command of ``cpn_seq_stage`` at
+  once, but the slot and half of the last command that ``cpn_agen`` took,
+  and the fields of the read and drain commands of ``cpn_seq_tile``, only in
+  the cycle after it, because clearing them with the clear cost the rewind
+  flush decode of ``cpn_seq`` its margin at 533 MHz. Until then the copies
+  can differ there after an upset of the primary, because ``cpn_agen``
+  takes and drops a command offered during a flush. No command is offered
+  in that cycle, so the compare, which runs two cycles late in the shadow,
+  sees both copies zeroed before they resume (``lockstep_cost_batch``
+  seed 2, where they differed).
 - The lockstep compare sees the fields of every sequencer command and
   window event also while its valid is low, and a clear does not zero all
   of them. A field that only the diverged copy loaded before a restore
   gives a mismatch after every restore, as the stage command did in
-  ``lockstep_mid_drain``. Only the stage command is zeroed by the clear.
+  ``lockstep_mid_drain``. The clear zeroes the stage, read and drain
+  commands and the slot and half of the taken stage command, but not the
+  fields of the window events (open and close slot, half and tile index).
 - Every AR and AW waits three cycles at the release gate, and four when
   requests come back to back.
 - A fill read error or an uncorrectable cbuf word replays an NTT tile at

@@ -1433,7 +1433,10 @@ class cpn_tests;
              rows, taken, record.record[CPN_C_CYCLES_LSB+:64], limit);
     $display("PERF lane cycles by cause, %0d in all, %0d of them compute at %0d a tile:", taken,
              longint'(rows) * TILE_CYCLES, TILE_CYCLES);
-    idle_trace_report(record.submit_cycle, record.done_cycle);
+    idle_trace_report(record.submit_cycle, record.done_cycle, rows == 8);
+    if (limit != 0)
+      $display("PERF lane cycles without compute: %0d, the limit leaves %0d", taken - longint'(rows) * TILE_CYCLES,
+               limit - longint'(rows) * TILE_CYCLES);
     if (limit != 0 && taken > limit)
       fail($sformatf("batch of %0d tiles took %0d cycles, over the limit of %0d", rows, taken, limit));
     env.finish();
@@ -1583,7 +1586,6 @@ class cpn_tests;
     order = plusarg("ORDER", -1);
     budget = 0;
     env.passes.shapes_on = 1;
-    env.passes.shape_write_rows = plusarg("WRITE_ROWS", 0) != 0;
     for (int o = 0; o < 2; o++) begin
       if (order >= 0 && o != order) continue;
       d = job(o, plusarg("LOG_N", 15), 1, 1, 1, o);
@@ -1909,7 +1911,6 @@ class cpn_tests;
     env.mem.allow(d.scr, d.dst_bytes);
     env.passes.start(d);
     env.passes.shapes_on = 1;
-    env.passes.shape_write_rows = plusarg("WRITE_ROWS", 0) != 0;
     env.ring.push(d, 1);
     record.submit_cycle = env.ring.doorbell_cycle;
     env.pending.push_back(record);
