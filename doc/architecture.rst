@@ -452,7 +452,12 @@ in every pass, so the parity tells tiles apart only within a pass.
 The landing rows of the read engine and the burst buffers and factor stores
 of the write engine carry the same (72,64) code. The read engine's tag is the
 row, beat and port, and the write engine's is the RAM half and the element
-position. A single-bit error is corrected, counted in ``CORRECTED`` and
+position. The read engine codes each R beat at the pins, without a tag, and
+the landing store adds the check bits of its tag to those that came with the
+beat, so an upset of the input or beat registers is met by the landing
+decoder like an upset landing word. The range screen reads the input
+registers, so an element whose code fails there is landed unscreened and
+tapped as zero, and its parity is taken from its check bits. A single-bit error is corrected, counted in ``CORRECTED`` and
 flagged ECC_CORR on its tile. An uncorrectable landing word has its beat
 zeroed and flags its tile slot ECC_UNCORR: in a fill row it replays the tile
 at once through ``cpn_rb``, and in a table or drain factor row it also

@@ -145,3 +145,10 @@ case (see the tile commit and replay protocol, "Cases for simulation").
        in tbuf or later repeat just the transpose and drain.
      - make model: tile_commit (RESTAGE_ON_CBUF), decomp_cbuf_double,
        xpose_cbuf_double_restage (T0 and T3)
+   * - A flip in an R data register ahead of the landing encoder is encoded
+       as if it were right and passes every later check.
+     - high
+     - R data is coded at the pins, and the landing store adds its tag to
+       those check bits instead of coding the data again.
+     - port_rdata_upset (input and beat registers, one bit in seed 1, two
+       bits in seed 2)

@@ -692,6 +692,10 @@ Errors and outcomes
      - Corrected, counted once and written back into the table, job continues. ``CORRECTED`` grows by one for each upset word, however often the word is read
    * - Two-bit error, stale or misplaced buffer word
      - Tile replayed
+   * - Single-bit error in a registered R beat, data or check bits
+     - Corrected when its landing row is read, counted once in ``CORRECTED``, job continues
+   * - Two-bit error in one 64-bit code of a registered R beat
+     - As a two-bit error of the landing word: tile replayed, a table entry reloaded, or a descriptor beat taken as a fetch error response
    * - Two-bit error in a cached twiddle table word
      - Table cleared and reloaded before the tile is replayed. The replay counts once in ``RETRIES``, and the job ends OK with exact data
    * - Residue, range or sum check failure in a tile

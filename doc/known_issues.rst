@@ -310,6 +310,18 @@ Weaknesses
   stores: the gathered cbuf row ``u_gather.row_data`` (8,192 flops) and the
   coded halves ``u_buf.upper_q`` and ``u_buf.pe_data_q`` (4,608 each) on their
   way into the burst buffers.
+- Between the R pins and the landing rows, the read engine keeps three kinds
+  of register without a code: the parity bit of each element, the range
+  verdicts and the tap copy of the beat. None can end a job OK with wrong
+  data. An upset parity bit fails a coset or drain factor row with
+  CONST_ERROR, an upset tap register can end a job BAD_INPUT or BAD_TABLE,
+  and an upset verdict register lands a good element as a zero whose code
+  never decodes, so its tile is replayed (a descriptor beat ends as a fetch
+  error). Only the data and check bits are upset by ``port_rdata_upset``.
+- An element whose code fails in the read engine's input registers skips the
+  range screen and the tap. If it is also not below p, which takes an upset
+  and a software error together, it reaches the lanes, whose range check
+  flags the tile, and the job ends BAD_INPUT only on the replay.
 - A double-bit word in a write burst buffer still goes out to memory. Its
   tile is flagged and drained again on replay, so memory holds the wrong
   word until then.

@@ -570,6 +570,13 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        first store word that a multiply burst reads is flipped just before the
        read, and one SLVERR on B adds a reissue that reads the store again,
        with its retry, BRESP flag and record. Every job ends OK and exact.
+   * - ``port_rdata_upset``
+     - One bit (seed 1) or two bits of one code (seed 2) flipped in a fill or
+       coset factor beat held in the read engine's input registers, and in a
+       second job in its beat registers. A one-bit flip must be corrected
+       when the landing row is read, counted once and flagged ECC_CORR, and a
+       two-bit flip must be replayed once with one ECC_UNCORR error record.
+       Both jobs end OK and exact.
    * - ``fault_held_const``
      - One bit of one held constant flipped during a job, by ``+CONST``: a
        lane's held p (seed 1), mu (seed 2) or k (seed 3) once the lanes

@@ -155,6 +155,7 @@ module cpn_rd #(
   localparam integer ROW_W = 32 * WORD_W;
   localparam integer BEAT_W = 2 * WORD_W;
   localparam integer WORD_BW = LOG_TILE - 5;
+  localparam integer CHECK_W = BEAT_W / 8;  // SECDED check bits of a beat
 
   // row kinds
   localparam [2:0] RK_FILL = 3'd0;
@@ -335,6 +336,7 @@ module cpn_rd #(
   wire [        1:0] r_last;
   wire [        3:0] r_id       [        0:1];
   wire [ BEAT_W-1:0] r_data     [        0:1];
+  wire [CHECK_W-1:0] r_check    [        0:1];
   wire [        1:0] r_parity   [        0:1];
   wire [        1:0] r_resp     [        0:1];
   reg  [        4:0] r_head     [        0:1];  // head slot of each registered beat
@@ -368,6 +370,8 @@ module cpn_rd #(
       .r_resp1(r_resp[1]),
       .r_data0(r_data[0]),
       .r_data1(r_data[1]),
+      .r_check0(r_check[0]),
+      .r_check1(r_check[1]),
       .r_parity0(r_parity[0]),
       .r_parity1(r_parity[1]),
       .row_kind0(hd_kind[r_head[0]]),
@@ -551,13 +555,15 @@ module cpn_rd #(
   // LANDING DATA
   // A beat answered SLVERR or DECERR lands as zeros, so that undefined data never reaches a
   // multiplier. Its tile is flagged through done_err, and a table beat in error stays poisoned.
-  wire [BEAT_W-1:0] land_wdata0 = r_data[0] & {BEAT_W{r_resp[0] == CPN_RESP_OKAY}};
-  wire [BEAT_W-1:0] land_wdata1 = r_data[1] & {BEAT_W{r_resp[1] == CPN_RESP_OKAY}};
-  wire [       1:0] land_wside0 = r_parity[0] & {2{r_resp[0] == CPN_RESP_OKAY}};
-  wire [       1:0] land_wside1 = r_parity[1] & {2{r_resp[1] == CPN_RESP_OKAY}};
-  wire [      31:0] land_parity;
-  wire [      15:0] land_uncorr;
-  wire [      15:0] land_corr;
+  wire [ BEAT_W-1:0] land_wdata0 = r_data[0] & {BEAT_W{r_resp[0] == CPN_RESP_OKAY}};
+  wire [ BEAT_W-1:0] land_wdata1 = r_data[1] & {BEAT_W{r_resp[1] == CPN_RESP_OKAY}};
+  wire [CHECK_W-1:0] land_wcheck0 = r_check[0] & {CHECK_W{r_resp[0] == CPN_RESP_OKAY}};
+  wire [CHECK_W-1:0] land_wcheck1 = r_check[1] & {CHECK_W{r_resp[1] == CPN_RESP_OKAY}};
+  wire [        1:0] land_wside0 = r_parity[0] & {2{r_resp[0] == CPN_RESP_OKAY}};
+  wire [        1:0] land_wside1 = r_parity[1] & {2{r_resp[1] == CPN_RESP_OKAY}};
+  wire [       31:0] land_parity;
+  wire [       15:0] land_uncorr;
+  wire [       15:0] land_corr;
 
   // LANDING STORE
   cpn_rd_land #(
@@ -572,11 +578,13 @@ module cpn_rd #(
       .w0_row(r_row_index[0][5:0]),
       .w0_beat(r_beat[0][3:0]),
       .w0_data(land_wdata0),
+      .w0_check(land_wcheck0),
       .w0_side(land_wside0),
       .w1_valid(r_valid[1]),
       .w1_row(r_row_index[1][5:0]),
       .w1_beat(r_beat[1][3:0]),
       .w1_data(land_wdata1),
+      .w1_check(land_wcheck1),
       .w1_side(land_wside1),
       .settled(land_settled),
       .rd_valid(launch_free),

@@ -25,16 +25,18 @@ module cpn_rd_beat #(
     input  wire              m1_rlast,
 
     // registered beats, a port each, with every element not below p replaced by zero
-    output reg  [       1:0] r_valid,
-    output reg  [       1:0] r_last,
-    output reg  [       3:0] r_id0,
-    output reg  [       3:0] r_id1,
-    output reg  [       1:0] r_resp0,
-    output reg  [       1:0] r_resp1,
-    output wire [BEAT_W-1:0] r_data0,
-    output wire [BEAT_W-1:0] r_data1,
-    output wire [       1:0] r_parity0,  // a parity bit for each element
-    output wire [       1:0] r_parity1,
+    output reg  [         1:0] r_valid,
+    output reg  [         1:0] r_last,
+    output reg  [         3:0] r_id0,
+    output reg  [         3:0] r_id1,
+    output reg  [         1:0] r_resp0,
+    output reg  [         1:0] r_resp1,
+    output wire [  BEAT_W-1:0] r_data0,
+    output wire [  BEAT_W-1:0] r_data1,
+    output wire [BEAT_W/8-1:0] r_check0,   // SECDED check bits of each 64 bits, untagged
+    output wire [BEAT_W/8-1:0] r_check1,
+    output wire [         1:0] r_parity0,  // a parity bit for each element
+    output wire [         1:0] r_parity1,
 
     // landing row kind and tile slot of each registered beat
     input wire [2:0] row_kind0,
@@ -59,17 +61,22 @@ module cpn_rd_beat #(
   localparam [2:0] RK_DF = 3'd3;
   localparam integer WORD_W = BEAT_W / 2;
   localparam integer CHUNKS = WORD_W / 32;
+  localparam integer CODES = BEAT_W / 64;  // SECDED codes of a beat
+  localparam integer CHECK_W = 8 * CODES;
+  localparam [7:0] POISON = 8'h03;  // check bits of a screened zero, an even syndrome
 
   // INPUT REGISTERS
-  reg [       1:0] rready_q;
-  reg [       1:0] in_valid;
-  reg [       1:0] in_last;
-  reg [       3:0] in_id0;
-  reg [       3:0] in_id1;
-  reg [       1:0] in_resp0;
-  reg [       1:0] in_resp1;
-  reg [BEAT_W-1:0] in_data0;
-  reg [BEAT_W-1:0] in_data1;
+  reg [        1:0] rready_q;
+  reg [        1:0] in_valid;
+  reg [        1:0] in_last;
+  reg [        3:0] in_id0;
+  reg [        3:0] in_id1;
+  reg [        1:0] in_resp0;
+  reg [        1:0] in_resp1;
+  reg [ BEAT_W-1:0] in_data0;
+  reg [ BEAT_W-1:0] in_data1;
+  reg [CHECK_W-1:0] in_check0;
+  reg [CHECK_W-1:0] in_check1;
 
   assign m0_rready = rready_q[0];
   assign m1_rready = rready_q[1];
@@ -94,26 +101,107 @@ module cpn_rd_beat #(
     end
   end
 
+  // PIN ENCODE
+  // The beat is coded at the pins, so that an upset of any data register up to the landing
+  // rows is corrected or flagged by the landing decoder. The code has no tag here, and the
+  // landing store adds the tag of the place it writes.
+  wire [CHECK_W-1:0] pin_check0;
+  wire [CHECK_W-1:0] pin_check1;
+
+  genvar code;
+  generate
+    for (code = 0; code < CODES; code = code + 1) begin : g_pin_enc
+      // Only the check bits of each code are kept.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [71:0] code0;
+      wire [71:0] code1;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      cpn_secded_enc u_enc0 (
+          .data(m0_rdata[64*code+:64]),
+          .tag (7'd0),
+          .code(code0)
+      );
+
+      cpn_secded_enc u_enc1 (
+          .data(m1_rdata[64*code+:64]),
+          .tag (7'd0),
+          .code(code1)
+      );
+
+      assign pin_check0[8*code+:8] = code0[71:64];
+      assign pin_check1[8*code+:8] = code1[71:64];
+    end
+  endgenerate
+
   always @(posedge clk) begin
-    in_data0 <= m0_rdata;
-    in_data1 <= m1_rdata;
+    in_data0  <= m0_rdata;
+    in_data1  <= m1_rdata;
+    in_check0 <= pin_check0;
+    in_check1 <= pin_check1;
+  end
+
+  // INPUT CHECK
+  // The range compare below reads the input registers, so an upset there can change its
+  // verdict. An element whose code fails here is therefore landed as it is, for the landing
+  // decoder to correct, and is left out of the tap. Its parity is taken from the check bits,
+  // which sum to the data parity because every data column of the code has odd weight, and a
+  // lone check bit in error is taken back out.
+  wire [ 2*BEAT_W-1:0] in_data = {in_data1, in_data0};
+  wire [2*CHECK_W-1:0] in_check = {in_check1, in_check0};
+  wire [  2*CODES-1:0] in_bad;  // syndrome not zero
+  wire [  2*CODES-1:0] in_check_bad;  // one check bit in error
+
+  generate
+    for (code = 0; code < 2 * CODES; code = code + 1) begin : g_in_chk
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [71:0] recoded;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [ 7:0] syndrome = recoded[71:64] ^ in_check[8*code+:8];
+
+      cpn_secded_enc u_enc (
+          .data(in_data[64*code+:64]),
+          .tag (7'd0),
+          .code(recoded)
+      );
+
+      assign in_bad[code] = |syndrome;
+      assign in_check_bad[code] = (syndrome != 8'd0) && ((syndrome & (syndrome - 8'd1)) == 8'd0);
+    end
+  endgenerate
+
+  reg [3:0] in_err_q;  // of each element
+  reg [3:0] parity_q;
+  reg [2*CHECK_W-1:0] check_q;
+  reg [2*BEAT_W-1:0] tap_beat_q;
+
+  integer e;
+  always @(posedge clk) begin
+    for (e = 0; e < 4; e = e + 1) begin
+      in_err_q[e] <= |in_bad[4*e+:4];
+      parity_q[e] <= (^in_check[32*e+:32]) ^ (^in_check_bad[4*e+:4]);
+    end
+    check_q <= in_check;
+    tap_beat_q <= in_data;
   end
 
   // RANGE SCREEN
   // The compare is cut into 32-bit chunks registered with the beat, and the verdict of each
   // element is taken a cycle later. An element not below p is landed as zero so that it never
-  // reaches a lane, while the tap keeps the beat as received for the job verdict.
-  wire    [2*BEAT_W-1:0] in_data = {in_data1, in_data0};
-  reg     [4*CHUNKS-1:0] chunk_lt_q;
-  reg     [4*CHUNKS-1:0] chunk_eq_q;
-  reg     [         1:0] raw_q;
-  reg     [2*BEAT_W-1:0] beat_q;
-  reg     [         3:0] below_p;
-  reg     [2*BEAT_W-1:0] screened;
-  reg     [         3:0] parity;
+  // reaches a lane, while the tap keeps the beat as received for the job verdict. The zero is
+  // stored with check bits that never decode, because an upset verdict register would
+  // otherwise replace a good element by a zero that passes every later check.
+  reg     [ 4*CHUNKS-1:0] chunk_lt_q;
+  reg     [ 4*CHUNKS-1:0] chunk_eq_q;
+  reg     [          1:0] raw_q;
+  reg     [ 2*BEAT_W-1:0] beat_q;
+  reg     [          3:0] below_p;
+  reg     [ 2*BEAT_W-1:0] screened;
+  reg     [2*CHECK_W-1:0] screened_check;
+  reg     [          3:0] keep;
+  reg     [          3:0] parity;
 
-  integer                e;
-  integer                c;
+  integer                 c;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chunk_lt_q <= {4 * CHUNKS{1'b0}};
@@ -136,8 +224,10 @@ module cpn_rd_beat #(
       for (c = 0; c < CHUNKS; c = c + 1) begin
         if (!chunk_eq_q[CHUNKS*e+c]) below_p[e] = chunk_lt_q[CHUNKS*e+c];
       end
-      screened[WORD_W*e+:WORD_W] = beat_q[WORD_W*e+:WORD_W] & {WORD_W{below_p[e] | raw_q[e/2]}};
-      parity[e] = (^beat_q[WORD_W*e+:WORD_W]) & (below_p[e] | raw_q[e/2]);
+      keep[e] = below_p[e] | raw_q[e/2] | in_err_q[e];
+      screened[WORD_W*e+:WORD_W] = beat_q[WORD_W*e+:WORD_W] & {WORD_W{keep[e]}};
+      screened_check[32*e+:32] = keep[e] ? check_q[32*e+:32] : {4{POISON}};
+      parity[e] = parity_q[e] & keep[e];
     end
   end
 
@@ -166,6 +256,8 @@ module cpn_rd_beat #(
 
   assign r_data0   = screened[BEAT_W-1:0];
   assign r_data1   = screened[2*BEAT_W-1:BEAT_W];
+  assign r_check0  = screened_check[CHECK_W-1:0];
+  assign r_check1  = screened_check[2*CHECK_W-1:CHECK_W];
   assign r_parity0 = parity[1:0];
   assign r_parity1 = parity[3:2];
 
@@ -204,9 +296,19 @@ module cpn_rd_beat #(
     end
   end
 
+  // The tap reads its own copy of the input registers, so that an upset of the beat registers
+  // never reaches the job verdict, and an element that failed its code is tapped as zero.
+  reg [2*BEAT_W-1:0] tap_screened;
+
+  always @(*) begin
+    for (e = 0; e < 4; e = e + 1) begin
+      tap_screened[WORD_W*e+:WORD_W] = tap_beat_q[WORD_W*e+:WORD_W] & {WORD_W{~in_err_q[e]}};
+    end
+  end
+
   always @(posedge clk) begin
-    tap_data_q[0] <= beat_q[BEAT_W-1:0];
-    tap_data_q[1] <= beat_q[2*BEAT_W-1:BEAT_W];
+    tap_data_q[0] <= tap_screened[BEAT_W-1:0];
+    tap_data_q[1] <= tap_screened[2*BEAT_W-1:BEAT_W];
   end
 
   assign tap_kind = {tap_kind_q[1], tap_kind_q[0]};

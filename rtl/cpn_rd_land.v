@@ -13,11 +13,13 @@ module cpn_rd_land #(
     input wire [ $clog2(ROWS)-1:0] w0_row,
     input wire [$clog2(BEATS)-1:0] w0_beat,
     input wire [       BEAT_W-1:0] w0_data,
+    input wire [     BEAT_W/8-1:0] w0_check,  // untagged SECDED check bits, from the pins
     input wire [       SIDE_W-1:0] w0_side,
     input wire                     w1_valid,
     input wire [ $clog2(ROWS)-1:0] w1_row,
     input wire [$clog2(BEATS)-1:0] w1_beat,
     input wire [       BEAT_W-1:0] w1_data,
+    input wire [     BEAT_W/8-1:0] w1_check,
     input wire [       SIDE_W-1:0] w1_side,
 
     // every beat given to the port so far is in its banks
@@ -60,6 +62,7 @@ module cpn_rd_land #(
   wire [      ROW_IW-1:0] w_row                          [             0:1];
   wire [     BEAT_IW-1:0] w_beat                         [             0:1];
   wire [      BEAT_W-1:0] w_data                         [             0:1];
+  wire [    BEAT_W/8-1:0] w_check                        [             0:1];
   wire [      SIDE_W-1:0] w_side                         [             0:1];
   wire [      CODE_W-1:0] w_code                         [             0:1];
   wire [BEATS*CODE_W-1:0] port_code                      [             0:1];
@@ -67,31 +70,48 @@ module cpn_rd_land #(
   reg                     rd_port_q;
   reg  [      ROW_IW-1:0] rd_row_q;
 
-  assign w_row[0]  = w0_row;
-  assign w_row[1]  = w1_row;
-  assign w_beat[0] = w0_beat;
-  assign w_beat[1] = w1_beat;
-  assign w_data[0] = w0_data;
-  assign w_data[1] = w1_data;
-  assign w_side[0] = w0_side;
-  assign w_side[1] = w1_side;
+  assign w_row[0]   = w0_row;
+  assign w_row[1]   = w1_row;
+  assign w_beat[0]  = w0_beat;
+  assign w_beat[1]  = w1_beat;
+  assign w_data[0]  = w0_data;
+  assign w_data[1]  = w1_data;
+  assign w_check[0] = w0_check;
+  assign w_check[1] = w1_check;
+  assign w_side[0]  = w0_side;
+  assign w_side[1]  = w1_side;
 
   genvar port;
   genvar beat;
   genvar elem;
+  genvar code;
   generate
     for (port = 0; port < 2; port = port + 1) begin : g_port
 
-      // ENCODE
+      // TAG
+      // The code is linear, so the check bits of the tag alone are added to those that came
+      // with the beat, and the data is never encoded again.
       for (elem = 0; elem < ELEMS; elem = elem + 1) begin : g_enc
+        // Only the check bits of the tag code are used.
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [287:0] tag_code;
+        /* verilator lint_on UNUSEDSIGNAL */
+
         cpn_ecc_enc u_enc (
-            .data(w_data[port][CPN_WORD_W*elem+:CPN_WORD_W]),
+            .data(256'd0),
             .tile(1'b0),
             .half(port[0]),
             .pos (tag_pos(w_row[port], w_beat[port], elem[ELEM_IW-1:0])),
             .step(CPN_STEP_FILL),
-            .code(w_code[port][288*elem+:288])
+            .code(tag_code)
         );
+
+        for (code = 0; code < 4; code = code + 1) begin : g_code
+          assign w_code[port][288*elem+72*code+:72] = {
+            tag_code[72*code+64+:8] ^ w_check[port][32*elem+8*code+:8],
+            w_data[port][CPN_WORD_W*elem+64*code+:64]
+          };
+        end
       end
 
       // HOLD REGISTER

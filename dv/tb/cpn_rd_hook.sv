@@ -61,3 +61,74 @@ bind cpn_rd_dlv cpn_rd_hook #(
     .rst_n(rst_n)
 );
 `endif
+`ifdef CPN_FAULT_HOOKS
+// R DATA REGISTERS
+// Flips data or check bits of a registered R beat of a fill row or of its
+// coset factors, in the input registers (in_data, in_check) or the beat
+// registers (beat_q, check_q) of cpn_rd_beat. A pair stays inside one
+// 72-bit code, so the landing decoder cannot correct it.
+module cpn_rd_port_hook (
+    input logic clk,
+    input logic rst_n
+);
+
+  localparam logic [2:0] RowFill = 3'd0;
+  localparam logic [2:0] RowFactor = 3'd4;
+
+  int port;
+  int code;
+  int first;
+  logic [2:0] kind;
+
+  function automatic bit wanted(logic [2:0] row_kind);
+    return row_kind == RowFill || row_kind == RowFactor;
+  endfunction
+
+  // Bit i of a code: data bits 0 to 63, then the eight check bits.
+  task automatic flip(int stage, int beat_port, int code_index, int position);
+    if (position < 64) begin
+      if (stage == 1) cpn_rd.u_beat.beat_q[512*beat_port+64*code_index+position] ^= 1'b1;
+      else if (beat_port == 1) cpn_rd.u_beat.in_data1[64*code_index+position] ^= 1'b1;
+      else cpn_rd.u_beat.in_data0[64*code_index+position] ^= 1'b1;
+    end else begin
+      if (stage == 1) cpn_rd.u_beat.check_q[64*beat_port+8*code_index+position-64] ^= 1'b1;
+      else if (beat_port == 1) cpn_rd.u_beat.in_check1[8*code_index+position-64] ^= 1'b1;
+      else cpn_rd.u_beat.in_check0[8*code_index+position-64] ^= 1'b1;
+    end
+  endtask
+
+  always @(negedge clk) begin
+    if (rst_n && cpn_tb_pkg::rdata_armed && cpn_tb_pkg::cycle >= cpn_tb_pkg::rdata_after) begin
+      port = $urandom_range(1);
+      if (cpn_tb_pkg::rdata_stage == 1) begin
+        if (!cpn_rd.u_beat.r_valid[port]) port = 1 - port;
+        kind = port == 1 ? cpn_rd.u_beat.row_kind1 : cpn_rd.u_beat.row_kind0;
+        if (!cpn_rd.u_beat.r_valid[port]) kind = 3'd7;
+      end else begin
+        if (!cpn_rd.u_beat.in_valid[port]) port = 1 - port;
+        kind = cpn_rd.hd_kind[{port[0], cpn_rd.sc_row[{port[0], port == 1 ? cpn_rd.u_beat.in_id1 : cpn_rd.u_beat.in_id0}]}];
+        if (!cpn_rd.u_beat.in_valid[port]) kind = 3'd7;
+      end
+      if (wanted(kind)) begin
+        code = $urandom_range(7);
+        first = $urandom_range(cpn_tb_pkg::rdata_pair ? 70 : 71);
+        flip(cpn_tb_pkg::rdata_stage, port, code, first);
+        if (cpn_tb_pkg::rdata_pair) flip(cpn_tb_pkg::rdata_stage, port, code, first + 1);
+        cpn_tb_pkg::rdata_armed = 0;
+        cpn_tb_pkg::rdata_flips++;
+        cpn_tb_pkg::rdata_cycle = cpn_tb_pkg::cycle;
+        $display("[%0d] fault: %s of code %0d flipped in the %s registers of port %0d (%s row) under %m",
+                 cpn_tb_pkg::cycle, cpn_tb_pkg::rdata_pair ? $sformatf("bits %0d and %0d", first, first + 1) :
+                 $sformatf("bit %0d", first), code, cpn_tb_pkg::rdata_stage == 1 ? "beat" : "input", port,
+                 kind == RowFill ? "fill" : "factor");
+      end
+    end
+  end
+
+endmodule
+
+bind cpn_rd cpn_rd_port_hook u_port_hook (
+    .clk  (clk),
+    .rst_n(rst_n)
+);
+`endif

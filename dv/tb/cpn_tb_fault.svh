@@ -170,6 +170,18 @@ int staged_bit;
 int unsigned staged_flips;
 longint unsigned staged_cycle;
 
+// R DATA REGISTERS OF THE READ ENGINE
+// cpn_rd_port_hook flips one bit, or two bits of one SECDED code (rdata_pair),
+// of a fill or coset factor beat in the read engine's input registers
+// (rdata_stage 0) or beat registers (1), at the first falling edge from
+// rdata_after on where such a beat is held, then disarms.
+bit rdata_armed;
+int rdata_stage;
+bit rdata_pair;
+longint unsigned rdata_after;
+int unsigned rdata_flips;
+longint unsigned rdata_cycle;
+
 function automatic int register_lane(string path);
   lane_path.push_back(path);
   return lane_path.size() - 1;
