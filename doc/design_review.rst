@@ -152,3 +152,14 @@ case (see the tile commit and replay protocol, "Cases for simulation").
        those check bits instead of coding the data again.
      - port_rdata_upset (input and beat registers, one bit in seed 1, two
        bits in seed 2)
+   * - An upset free slot bit of the read engine reuses an outstanding AR ID
+       in both copies, or holds a slot that no response frees, so that every
+       later request mismatches or the engine never goes idle.
+     - high
+     - The shadow keeps its own free slot map, set free by the primary's
+       release events. The primary takes a slot only while nothing is owed on
+       it by two counts and no row of it waits, goes idle by a vote of the
+       free bit and the two counts, and both maps are set free at the end of
+       every quiesce.
+     - lockstep_slot_free (read side: primary and shadow, busy to free and
+       free to busy)

@@ -751,6 +751,17 @@ have answered it without reaching memory. The same holds while a job over
 its ``RETRY_LIMIT`` of restores is failed and for a mismatch with no job
 open, which is quiesced like a restore but restores nothing.
 
+The AR ID of a read names its landing slot in the read engine, and both
+copies of the read issue path keep their own map of free slots. A slot is set
+free when its last beat or row is taken, and both maps are set free at the
+end of every quiesce, once no read is owed. An upset that marks a free slot
+busy in either copy, or frees a busy slot in the shadow, gives the two copies
+different AR IDs and is restored like any other mismatch. An upset that frees
+a busy slot in the primary has no effect and is not counted, because the
+primary takes a slot only while no burst or row of it is owed, as two counts
+of its own and its row count show. The slot then becomes free at its usual
+time.
+
 A cached twiddle table word with a single-bit error is written back after
 its first corrected read, and ``CORRECTED`` grows by one for it, with two
 exceptions:

@@ -221,9 +221,6 @@ Features not built
   upsets one address in a port issuer and one in the send path. The
   following are not covered.
 
-  - The shadow takes the read engine's free landing slots from the primary.
-    A fault that frees a busy landing slot gives the same AR ID in both
-    copies, and that ID can be reused while its read is outstanding.
   - The segment context that a port issuer hands to the landing rows (head
     row, beat offset, word, entry) is not compared, only the AR itself. A
     fault there is left to the SECDED tags and the tile sums. An upset of
@@ -239,8 +236,10 @@ Features not built
     sent before it is gathered, for example) is not seen. W beats are not
     compared.
   - The issue path copies are reset at the clear of a resync only when the
-    primary's issue paths are idle then. A clear that finds them busy (none
-    is known) leaves an upset of the copies' slot or queue state in place,
+    primary's issue paths are idle then. The read engine's free slot maps
+    are left out of this reset, because both are set free at the end of
+    every quiesce. A clear that finds the copies busy (none is known)
+    leaves an upset of their slot or queue state in place,
     and every later job would mismatch until the next clear. Only one such
     upset is tested (``fault_lockstep`` seed 3, the send-ready input of the
     write copy). Without the reset its first job ends RETRY_LIMIT.
@@ -318,6 +317,13 @@ Weaknesses
   and an upset verdict register lands a good element as a zero whose code
   never decodes, so its tile is replayed (a descriptor beat ends as a fetch
   error). Only the data and check bits are upset by ``port_rdata_upset``.
+- The read engine's slot state outside the free slot maps is not compared or
+  counted twice. The segment context and beat counts are left to the landing
+  codes and the tile sums, and the chunk table is not cleared at the end of a
+  quiesce. An upset that frees a busy slot in the primary is masked by the
+  owed counts and the rows waiting, but an upset of the row count of a head
+  slot (``hd_rows``) to zero makes the slot free too early, and one to any
+  other value holds the slot until the next quiesce.
 - An element whose code fails in the read engine's input registers skips the
   range screen and the tap. If it is also not below p, which takes an upset
   and a software error together, it reaches the lanes, whose range check

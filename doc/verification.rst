@@ -577,6 +577,14 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        when the landing row is read, counted once and flagged ECC_CORR, and a
        two-bit flip must be replayed once with one ECC_UNCORR error record.
        Both jobs end OK and exact.
+   * - ``lockstep_slot_free``
+     - One free slot bit of the read engine flipped in mid-job, in the
+       primary (seeds 1 and 2) or in the lockstep shadow (seeds 3 and 4), a
+       busy slot freed (seeds 1 and 3) or a free slot marked busy (seeds 2
+       and 4). A busy slot freed in the primary must be masked, with a clean
+       record and no restore. Every other case must end OK and exact after
+       one restore, with one LOCKSTEP error record, and the next job must be
+       clean.
    * - ``fault_held_const``
      - One bit of one held constant flipped during a job, by ``+CONST``: a
        lane's held p (seed 1), mu (seed 2) or k (seed 3) once the lanes

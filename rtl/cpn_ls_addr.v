@@ -57,8 +57,8 @@ module cpn_ls_addr #(
   wire [1:0] rd_cmd_id;
   wire rd_df_valid;
   wire [47:0] rd_df_addr;
-  wire [15:0] rd_free_map0;  // landing slots of the read engine
-  wire [15:0] rd_free_map1;
+  wire [15:0] rd_release0;  // landing slots the read engine sets free
+  wire [15:0] rd_release1;
   wire [1:0] rd_arready;  // as the engine saw it
 
   // WRITE INPUTS
@@ -114,8 +114,8 @@ module cpn_ls_addr #(
       rd_cmd_id,
       rd_df_valid,
       rd_df_addr,
-      rd_free_map0,
-      rd_free_map1,
+      rd_release0,
+      rd_release1,
       rd_arready,
       wr_cfg_batch,
       wr_cfg_order,
@@ -164,8 +164,36 @@ module cpn_ls_addr #(
 
   // READ ISSUE PATH
   // The block generator and both port issuers, with dispatch and page
-  // splits. The landing slots are the primary's, so the AR IDs are picked
-  // again from the same free slots.
+  // splits. The copy takes its landing slots itself and sets them free when
+  // the primary does, so a slot upset in either copy gives a different AR
+  // ID. A clear of the primary frees every slot in both.
+  wire [1:0] rd_fire;
+  wire [3:0] rd_fire_slot[0:1];
+  reg [15:0] rd_free_map[0:1];
+  wire [15:0] rd_release[0:1];
+  reg [15:0] rd_taken[0:1];
+  integer port;
+
+  assign rd_release[0] = rd_release0;
+  assign rd_release[1] = rd_release1;
+
+  always @(*) begin
+    for (port = 0; port < 2; port = port + 1) begin
+      rd_taken[port] = {15'd0, rd_fire[port]} << rd_fire_slot[port];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_free_map[0] <= 16'hFFFF;
+      rd_free_map[1] <= 16'hFFFF;
+    end else begin
+      for (port = 0; port < 2; port = port + 1) begin
+        rd_free_map[port] <= (rd_free_map[port] & ~rd_taken[port]) | rd_release[port];
+      end
+    end
+  end
+
   wire rd_cmd_ready;
   wire rd_df_ready;
   wire rd_req_ready;
@@ -214,11 +242,11 @@ module cpn_ls_addr #(
       .issue_last(),
       .factor_push(),
       .dispatch_port(),
-      .free_map0(rd_free_map0),
-      .free_map1(rd_free_map1),
-      .fire(),
-      .fire_slot0(),
-      .fire_slot1(),
+      .free_map0(rd_free_map[0]),
+      .free_map1(rd_free_map[1]),
+      .fire(rd_fire),
+      .fire_slot0(rd_fire_slot[0]),
+      .fire_slot1(rd_fire_slot[1]),
       .seg_row0(),
       .seg_row1(),
       .seg_offset0(),

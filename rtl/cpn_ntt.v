@@ -780,7 +780,7 @@ module cpn_ntt (
   wire ls_wr_cmd_ready;
   wire [LS_WR_REQ_W-1:0] ls_wr_req;
   wire ls_wr_busy;
-  wire [31:0] ls_rd_free_map;
+  wire [31:0] ls_rd_release;
   wire ls_wr_take_new;
   wire ls_wr_take_reissue;
   wire ls_wr_send_valid;
@@ -861,6 +861,7 @@ module cpn_ntt (
       .ev_resp(rd_ev_resp),
       .ev_corr(rd_ev_corr),
       .ev_uncorr(rd_ev_uncorr),
+      .slot_clear(rs_clear),
       .idle(rd_idle),
       .ls_cmd_room(ls_rd_cmd_room),
       .ls_cmd_id(ls_rd_cmd_id),
@@ -870,7 +871,7 @@ module cpn_ntt (
       .ls_df_ready(ls_rd_df_ready),
       .ls_req(ls_rd_req),
       .ls_busy(ls_rd_busy),
-      .ls_free_map(ls_rd_free_map),
+      .ls_release(ls_rd_release),
       .m0_arvalid(rd_m0_arvalid),
       .m0_arready(rd_m0_arready),
       .m0_arid(m0_arid),
@@ -1439,8 +1440,8 @@ module cpn_ntt (
     ls_rd_cmd_id,
     ls_rd_df_valid,
     df_req_addr,
-    ls_rd_free_map[15:0],
-    ls_rd_free_map[31:16],
+    ls_rd_release[15:0],
+    ls_rd_release[31:16],
     rd_m1_arready,
     rd_m0_arready,
     cfg_batch,

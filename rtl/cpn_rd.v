@@ -100,6 +100,9 @@ module cpn_rd #(
     output reg       ev_corr,   // a landing word of the row was corrected
     output reg       ev_uncorr, // a landing word of the row was uncorrectable
 
+    // end of a quiesce: every landing slot is set free if nothing is owed
+    input wire slot_clear,
+
     // no read burst outstanding
     output wire idle,
 
@@ -112,7 +115,7 @@ module cpn_rd #(
     output wire                ls_df_ready,
     output wire [LS_REQ_W-1:0] ls_req,
     output wire                ls_busy,
-    output wire [        31:0] ls_free_map,   // landing slots free, port 1 high
+    output wire [        31:0] ls_release,    // landing slots set free this cycle, port 1 high
 
     // AXI4 read channels, port 0
     output wire         m0_arvalid,
@@ -210,6 +213,15 @@ module cpn_rd #(
 
   assign df_req_ready = ag_df_ready & ~df_busy;
 
+  // SLOT RELEASE
+  // Both copies of the issue path keep their own free slot maps, and the shadow's is set free
+  // from these events. A clear frees every slot in both.
+  reg  [2*SLOTS-1:0] release_map;
+  reg  [  SLOTS-1:0] pick_map                          [0:1];  // free slots that may be taken
+  reg  [2*SLOTS-1:0] release_q;
+  reg  [  SLOTS-1:0] fire_taken                        [0:1];
+  wire               slot_free_all = slot_clear & idle;
+
   // LOCKSTEP TAP
   // The gates of the request valids go out on their own, and the shadow's
   // valids are formed outside, so that no input runs straight to an output.
@@ -218,7 +230,7 @@ module cpn_rd #(
   assign ls_df_free = ~df_busy;
   assign ls_cmd_ready = ag_cmd_ready;
   assign ls_df_ready = ag_df_ready;
-  assign ls_free_map = {free_map[1], free_map[0]};
+  assign ls_release = release_q;
 
   cpn_rd_issue #(
       .LOG_TILE(LOG_TILE),
@@ -255,8 +267,8 @@ module cpn_rd #(
       .issue_last(issue_last),
       .factor_push(factor_push),
       .dispatch_port(dispatch_port),
-      .free_map0(free_map[0]),
-      .free_map1(free_map[1]),
+      .free_map0(pick_map[0]),
+      .free_map1(pick_map[1]),
       .fire(fire),
       .fire_slot0(fire_slot[0]),
       .fire_slot1(fire_slot[1]),
@@ -646,7 +658,6 @@ module cpn_rd #(
       // allocation
       for (i = 0; i < 2; i = i + 1) begin
         if (fire[i]) begin
-          free_map[i][fire_slot[i]] <= 1'b0;
           raw_map[i][fire_slot[i]] <= seg_kind[i] == RK_DF;
           sc_row[{i[0], fire_slot[i]}] <= seg_row[i];
           sc_offset[{i[0], fire_slot[i]}] <= seg_offset[i];
@@ -689,13 +700,11 @@ module cpn_rd #(
           if (r_resp[i] != CPN_RESP_OKAY) rw_err[r_row_index[i]][r_beat[i][3:0]] <= 1'b1;
           if (r_landed[i]) rw_landed[r_row_index[i]] <= 1'b1;
         end
-        if (r_tail_free[i]) free_map[i][r_id[i]] <= 1'b1;
       end
 
       // launches
       if (launch_free) begin
         hd_rows[launch_head] <= hd_rows[launch_head] - 3'd1;
-        if (launch_close) free_map[launch_head[4]][launch_head[3:0]] <= 1'b1;
       end
       if (pair_start) begin
         pair_pending <= 1'b1;
@@ -709,6 +718,90 @@ module cpn_rd #(
       if (df_launch) df_pending <= 1'b0;
       if (df_req_valid && df_req_ready) df_busy <= 1'b1;
       if (beat_done && beat_done_kind == 2'd3) df_busy <= 1'b0;
+
+      // released slots, a cycle late
+      free_map[0] <= (free_map[0] & ~fire_taken[0]) | release_q[SLOTS-1:0];
+      free_map[1] <= (free_map[1] & ~fire_taken[1]) | release_q[2*SLOTS-1:SLOTS];
+
+      // quiesce end
+      if (slot_free_all) begin
+        raw_map[0] <= {SLOTS{1'b0}};
+        raw_map[1] <= {SLOTS{1'b0}};
+        for (i = 0; i < 2 * SLOTS; i = i + 1) hd_rows[i] <= 3'd0;
+      end
+    end
+  end
+
+  // A slot is set free from a register, which the shadow takes as it is, because the launch
+  // decision comes too late in the cycle to leave the unit.
+  always @(*) begin
+    release_map = {2 * SLOTS{slot_free_all}};
+    for (i = 0; i < 2; i = i + 1) begin
+      if (r_tail_free[i]) release_map[{i[0], r_id[i]}] = 1'b1;
+      fire_taken[i] = {{(SLOTS - 1) {1'b0}}, fire[i]} << fire_slot[i];
+    end
+    if (launch_free && launch_close) release_map[launch_head] = 1'b1;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) release_q <= {2 * SLOTS{1'b0}};
+    else release_q <= release_map;
+  end
+
+  // OWED BURSTS
+  // Two counts of the bursts owed on each slot, raised when a segment takes the slot and
+  // lowered by its last beat. A slot holds the engine busy while two of its free bit and its
+  // counts say so, so that no single upset of them holds a quiesce for good or ends one
+  // early. A slot is taken only while its bit is free, nothing is owed on it and no row of it
+  // waits or is being set free, so that an upset free bit never reuses a slot whose beats or
+  // rows are still to come, and takes it no earlier than the shadow.
+  reg [1:0] owed_a[0:2*SLOTS-1];
+  reg [1:0] owed_b[0:2*SLOTS-1];
+  reg [2*SLOTS-1:0] owed_up;
+  reg [2*SLOTS-1:0] owed_down;
+  reg [2*SLOTS-1:0] slot_busy;
+  reg [2*SLOTS-1:0] owed_none_a;
+  reg [2*SLOTS-1:0] owed_none_b;
+  reg [1:0] last_q;  // last beats, taken back a cycle late to spare the R ID path
+  reg [3:0] last_id_q[0:1];
+
+  always @(*) begin
+    for (k = 0; k < 2 * SLOTS; k = k + 1) begin
+      owed_up[k] = fire_taken[k/SLOTS][k%SLOTS];
+      owed_down[k] = last_q[k/SLOTS] & (last_id_q[k/SLOTS] == k[3:0]);
+      owed_none_a[k] = owed_a[k] == 2'd0;
+      owed_none_b[k] = owed_b[k] == 2'd0;
+      slot_busy[k] = (~free_map[k/SLOTS][k%SLOTS] & ~owed_none_a[k]) |
+          (~free_map[k/SLOTS][k%SLOTS] & ~owed_none_b[k]) | (~owed_none_a[k] & ~owed_none_b[k]);
+      pick_map[k/SLOTS][k%SLOTS] = free_map[k/SLOTS][k%SLOTS] & owed_none_a[k] & owed_none_b[k] &
+          (hd_rows[k] == 3'd0) & ~release_q[k];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_q <= 2'b00;
+      last_id_q[0] <= 4'd0;
+      last_id_q[1] <= 4'd0;
+      for (k = 0; k < 2 * SLOTS; k = k + 1) begin
+        owed_a[k] <= 2'd0;
+        owed_b[k] <= 2'd0;
+      end
+    end else begin
+      last_q <= r_valid & r_last;
+      last_id_q[0] <= r_id[0];
+      last_id_q[1] <= r_id[1];
+      for (k = 0; k < 2 * SLOTS; k = k + 1) begin
+        if (slot_free_all) begin
+          owed_a[k] <= 2'd0;
+          owed_b[k] <= 2'd0;
+        end else begin
+          if (owed_up[k] && !owed_down[k] && owed_a[k] != 2'd3) owed_a[k] <= owed_a[k] + 2'd1;
+          if (!owed_up[k] && owed_down[k] && !owed_none_a[k]) owed_a[k] <= owed_a[k] - 2'd1;
+          if (owed_up[k] && !owed_down[k] && owed_b[k] != 2'd3) owed_b[k] <= owed_b[k] + 2'd1;
+          if (!owed_up[k] && owed_down[k] && !owed_none_b[k]) owed_b[k] <= owed_b[k] - 2'd1;
+        end
+      end
     end
   end
 
@@ -928,8 +1021,10 @@ module cpn_rd #(
   );
 
   // IDLE
-  assign idle = (&free_map[0]) & (&free_map[1]) & ~issue_busy & ~ck_busy & ~dlv_busy &
-      ~pair_pending & ~df_busy & ~(|r_valid) & ~rq_fill & ~rq_beat & ~lq_fill & ~lq_beat &
-      (&land_settled);
+  // Landed rows wait in the row queues or for a partner row whose burst is owed, so the owed
+  // slots and the queues cover every row not yet read.
+  assign idle = ~(|slot_busy) & ~(|fill_queued) & ~(|table_queued) & ~fct_queued &
+      ~df_pending & ~issue_busy & ~ck_busy & ~dlv_busy & ~pair_pending & ~df_busy &
+      ~(|r_valid) & ~rq_fill & ~rq_beat & ~lq_fill & ~lq_beat & (&land_settled);
 
 endmodule

@@ -132,3 +132,92 @@ bind cpn_rd cpn_rd_port_hook u_port_hook (
     .rst_n(rst_n)
 );
 `endif
+`ifdef CPN_FAULT_HOOKS
+// FREE LANDING SLOTS
+// Flips one bit of a free slot map, a sticky upset of slot state: in the
+// primary (free_map of cpn_rd) or in the shadow (rd_free_map of
+// cpn_ls_addr).
+package cpn_rd_slot_pick;
+  // The slot to flip for the case, or -1 where the map does not allow it.
+  function automatic int target(logic [15:0] map, int slot_case);
+    int lowest_free;
+    lowest_free = 16;
+    for (int s = 15; s >= 0; s--) if (map[s]) lowest_free = s;
+    if (slot_case == 1) return lowest_free < 16 ? lowest_free : -1;
+    for (int s = lowest_free - 1; s >= 0; s--) if (!map[s]) return s;
+    return -1;
+  endfunction
+endpackage
+
+module cpn_rd_slot_hook (
+    input logic clk,
+    input logic rst_n
+);
+
+  int port;
+  int target;
+
+  always @(negedge clk) begin
+    if (rst_n && cpn_tb_pkg::slot_armed && cpn_tb_pkg::slot_copy == 0 &&
+        cpn_tb_pkg::cycle >= cpn_tb_pkg::slot_after) begin
+      port = $urandom_range(1);
+      target = cpn_rd_slot_pick::target(cpn_rd.free_map[port], cpn_tb_pkg::slot_case);
+      if (target < 0) begin
+        port = 1 - port;
+        target = cpn_rd_slot_pick::target(cpn_rd.free_map[port], cpn_tb_pkg::slot_case);
+      end
+      if (target >= 0) begin
+        cpn_rd.free_map[port][target] = ~cpn_rd.free_map[port][target];
+        cpn_tb_pkg::slot_armed = 0;
+        cpn_tb_pkg::slot_flips++;
+        cpn_tb_pkg::slot_cycle = cpn_tb_pkg::cycle;
+        $display("[%0d] fault: free slot bit %0d of port %0d set %s in the primary under %m",
+                 cpn_tb_pkg::cycle, target, port,
+                 cpn_tb_pkg::slot_case == 0 ? "free while busy" : "busy while free");
+      end
+    end
+  end
+
+endmodule
+
+module cpn_ls_slot_hook (
+    input logic clk,
+    input logic rst_n
+);
+
+  int port;
+  int target;
+
+  always @(negedge clk) begin
+    if (rst_n && cpn_tb_pkg::slot_armed && cpn_tb_pkg::slot_copy == 1 &&
+        cpn_tb_pkg::cycle >= cpn_tb_pkg::slot_after) begin
+      port = $urandom_range(1);
+      target = cpn_rd_slot_pick::target(cpn_ls_addr.rd_free_map[port], cpn_tb_pkg::slot_case);
+      if (target < 0) begin
+        port = 1 - port;
+        target = cpn_rd_slot_pick::target(cpn_ls_addr.rd_free_map[port], cpn_tb_pkg::slot_case);
+      end
+      if (target >= 0) begin
+        cpn_ls_addr.rd_free_map[port][target] = ~cpn_ls_addr.rd_free_map[port][target];
+        cpn_tb_pkg::slot_armed = 0;
+        cpn_tb_pkg::slot_flips++;
+        cpn_tb_pkg::slot_cycle = cpn_tb_pkg::cycle;
+        $display("[%0d] fault: free slot bit %0d of port %0d set %s in the shadow under %m",
+                 cpn_tb_pkg::cycle, target, port,
+                 cpn_tb_pkg::slot_case == 0 ? "free while busy" : "busy while free");
+      end
+    end
+  end
+
+endmodule
+
+bind cpn_rd cpn_rd_slot_hook u_slot_hook (
+    .clk  (clk),
+    .rst_n(rst_n)
+);
+
+bind cpn_ls_addr cpn_ls_slot_hook u_slot_hook (
+    .clk  (clk),
+    .rst_n(rst_n)
+);
+`endif

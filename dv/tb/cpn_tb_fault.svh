@@ -182,6 +182,20 @@ longint unsigned rdata_after;
 int unsigned rdata_flips;
 longint unsigned rdata_cycle;
 
+// FREE LANDING SLOTS OF THE READ ENGINE
+// cpn_rd_slot_hook flips one bit of the read engine's free slot map in the
+// primary (slot_copy 0) or in the lockstep shadow (1, cpn_ls_slot_hook) at
+// the first falling edge from slot_after on where the case can be met:
+// slot_case 0 frees a busy slot below the lowest free one, 1 marks the
+// lowest free slot busy, so that the next AR of that port would pick
+// another ID in that copy.
+bit slot_armed;
+int slot_copy;
+int slot_case;
+longint unsigned slot_after;
+int unsigned slot_flips;
+longint unsigned slot_cycle;
+
 function automatic int register_lane(string path);
   lane_path.push_back(path);
   return lane_path.size() - 1;

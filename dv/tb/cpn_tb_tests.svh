@@ -113,6 +113,7 @@ class cpn_tests;
 
       // READ ENGINE: PORT DATA REGISTERS, LANDING AND FACTORS
       "port_rdata_upset": port_rdata_upset();
+      "lockstep_slot_free": lockstep_slot_free();
       default: fail($sformatf("no test named '%s'", name));
     endcase
   endtask

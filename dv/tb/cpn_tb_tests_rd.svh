@@ -61,3 +61,67 @@
     env.run_job(job(3, 12, 2, 1, 1, 1));
     env.finish();
   endtask
+
+  // FREE SLOT UPSETS
+  // One bit of a free slot map of the read engine flipped in mid-job, in the
+  // primary (+COPY=0) or in the lockstep shadow (+COPY=1), by +CASE: 0 a busy
+  // slot freed below the lowest free one, 1 the lowest free slot marked busy.
+  // A busy slot freed in the primary is not taken while its burst or rows
+  // are owed, so the job ends OK and exact with a clean record. Every other
+  // upset makes the next AR of that port differ between the copies, and the
+  // job must end OK and exact after one restore from the checkpoint, with
+  // one LOCKSTEP error record. The next job is clean.
+  task lockstep_slot_free();
+    cpn_desc d;
+    cpn_job record;
+    cpn_error_record records[$];
+    string cases[2] = '{"busy slot freed", "free slot marked busy"};
+    string copies[2] = '{"primary", "shadow"};
+    string what;
+    int unsigned flips_before;
+    int unsigned restores;
+    int unsigned restarts;
+    int slot_kind;
+    int copy;
+    bit masked;
+    if (!hooks_ready()) return;
+    slot_kind = plusarg("CASE", 0);
+    copy = plusarg("COPY", 0);
+    if (slot_kind < 0 || slot_kind > 1 || copy < 0 || copy > 1) begin
+      fail($sformatf("+CASE=%0d +COPY=%0d names no free slot upset", slot_kind, copy));
+      return;
+    end
+    what = $sformatf("%s in the %s", cases[slot_kind], copies[copy]);
+    masked = copy == 0 && slot_kind == 0;
+    boot();
+    env.traffic(40, 20, 5, 1);
+    d = job($urandom_range(3), 14, 2, 0, 0, $urandom_range(1));
+    set_watchdog(3 * (env.record_limit(d) + ERROR_CYCLES) + 200_000);
+    restores = ls_restores;
+    restarts = ls_restarts;
+    env.submit(d, 1, record);
+    record.fault = !masked;
+    record.extra_cycles = ERROR_CYCLES;
+    flips_before = slot_flips;
+    slot_case = slot_kind;
+    slot_copy = copy;
+    slot_after = cycle + $urandom_range(1_000, 6_000);
+    slot_armed = 1;
+    while (slot_armed && !env.record_written()) @(posedge env.ctl.clk);
+    slot_armed = 0;
+    if (slot_flips == flips_before) abandon($sformatf("no free slot bit was flipped (%s) while the job ran", what));
+    env.check_next();
+    pop_error_records(records);
+    if (masked) begin
+      expect_counts(record, 0, 0, 16'h0, what);
+      if (records.size() != 0) fail($sformatf("%s: %0d error records, expected none", what, records.size()));
+    end else begin
+      check_lockstep_record(record, 1, records);
+    end
+    if (ls_restores - restores != int'(!masked) || ls_restarts != restarts)
+      fail($sformatf("%s: %0d restores and %0d restarts, expected %0d restores from the checkpoint", what,
+                     ls_restores - restores, ls_restarts - restarts, int'(!masked)));
+    env.expect_idle($sformatf("after a free slot upset (%s)", what));
+    env.run_job(job(3, 13, 2, 1, 0, 1));
+    env.finish();
+  endtask

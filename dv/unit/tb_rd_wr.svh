@@ -173,6 +173,7 @@
       .tap_data(rd_tap_data),
       .const_err(rd_const_err),
       .ecc_corr(rd_ecc_corr),
+      .slot_clear(1'b0),
       .idle(rd_idle),
       .m0_arvalid(m0_arvalid),
       .m0_arready(m0_arready),

@@ -39,6 +39,8 @@ module cpn_rd_sva #(
     input logic [ 3:0] fire_slot1,
     input logic [15:0] free_map0,
     input logic [15:0] free_map1,
+    input logic [31:0] owed_none_a,  // no burst owed on the slot, by each count
+    input logic [31:0] owed_none_b,
     input logic        fl_valid,
     input logic        fl_ready,
     input logic        bl_valid,
@@ -100,8 +102,12 @@ module cpn_rd_sva #(
       (lq_fill |-> fl_ready) and (lq_beat |-> bl_ready));
   land_read_settled :
   assert property (@(posedge clk) disable iff (!rst_n) land_read |-> land_settled[land_port]);
+  // A free slot bit may be upset on purpose, so idle is checked against the owed counts.
   idle_slots_free :
-  assert property (@(posedge clk) disable iff (!rst_n) idle |-> &free_map0 && &free_map1);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idle |-> &({free_map1, free_map0} | (owed_none_a & owed_none_b)));
+  owed_counts_agree :
+  assert property (@(posedge clk) disable iff (!rst_n) owed_none_a == owed_none_b);
 
 endmodule
 
@@ -142,6 +148,8 @@ bind cpn_rd cpn_rd_sva #(
     .fire_slot1(fire_slot[1]),
     .free_map0(free_map[0]),
     .free_map1(free_map[1]),
+    .owed_none_a(owed_none_a),
+    .owed_none_b(owed_none_b),
     .fl_valid(fl_valid),
     .fl_ready(fl_ready),
     .bl_valid(bl_valid),

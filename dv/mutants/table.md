@@ -57,7 +57,7 @@ At most two rows are waived.
 | M25 | wr | rtl/cpn_wr.v | 739 | `~record_busy` | `record_busy` | axi | active |
 | M26 | rd | rtl/cpn_axi_chunk.v | 113 | `1'b0` | `1'b1` | axi | active |
 | M27 | pe | rtl/cpn_pe_lane.v | 353 | `+` | `-` | pe | active |
-| M28 | rd | rtl/cpn_rd.v | 704 | `1'b0` | `1'b1` | axi | active |
+| M28 | rd | rtl/cpn_rd.v | 713 | `1'b0` | `1'b1` | axi | active |
 | M30 | wr | rtl/cpn_wr.v | 505 | `~port_has` | `port_has` | axi | active |
 | M31 | reg | rtl/cpn_reg_fetch.v | 356 | `==` | `!=` | reg | active |
 | M32 | seq | rtl/cpn_seq_tile.v | 166 | `33'd1;` | `33'd2;` | seq | active |
@@ -68,7 +68,7 @@ At most two rows are waived.
 | M37 | cbuf | rtl/cpn_cbuf_xr_pair.v | 44 | `running && half_free[pair_half]` | `running && (half_free[pair_half] \|\| state == PAIR_SECOND)` | xpose | active |
 | M38 | seq | rtl/cpn_seq.v | 866 | `pass_drain_mult;` | `pass_drain_mult & ~pass_xpose;` | seq | active |
 | M39 | seq | rtl/cpn_seq_pass_xpose.v | 124 | `factor_sent & ~(` | `~(` | seq | active |
-| M40 | pe | rtl/cpn_ntt.v | 1210 | `.pe_err_range(pe_err_range)` | `.pe_err_range(16'd0)` | fault_pe_range | active |
+| M40 | pe | rtl/cpn_ntt.v | 1211 | `.pe_err_range(pe_err_range)` | `.pe_err_range(16'd0)` | fault_pe_range | active |
 | M41 | rd | rtl/cpn_rd_dlv.v | 253 | `(fm_take && \|factor_bad)` | `(fm_take && 1'b0)` | fault_held_const:4 | active |
 | M42 | tbuf | rtl/cpn_tbuf.v | 334 | `&& !scrub_here[bank];` | `&& !scrub_here[bank] && !tr_valid;` | smoke | active |
 | M43 | tbuf | rtl/cpn_tbuf.v | 110 | `= drain_held && banks_free;` | `= (drain_held \|\| xr_fire) && banks_free;` | decomp_random | active |
