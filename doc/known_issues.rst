@@ -321,9 +321,11 @@ Weaknesses
   counted twice. The segment context and beat counts are left to the landing
   codes and the tile sums, and the chunk table is not cleared at the end of a
   quiesce. An upset that frees a busy slot in the primary is masked by the
-  owed counts and the rows waiting, but an upset of the row count of a head
-  slot (``hd_rows``) to zero makes the slot free too early, and one to any
-  other value holds the slot until the next quiesce.
+  owed counts and the rows waiting. An upset of the row count of a head slot
+  (``hd_rows``) to a value below the rows still queued sets the slot free
+  while those rows wait, so a new block can take the slot and the rows are
+  then read with its context. An upset to zero or to a higher value holds
+  the slot until the next quiesce.
 - An element whose code fails in the read engine's input registers skips the
   range screen and the tap. If it is also not below p, which takes an upset
   and a software error together, it reaches the lanes, whose range check
