@@ -193,7 +193,7 @@ case (see the tile commit and replay protocol, "Cases for simulation").
        at the port is answered with the shadow's ID, so no other burst's
        slot is freed (see known issues for an upset ID that no burst
        holds).
-     - lockstep_held_id, planned: lockstep_slot_free
+     - lockstep_held_id, lockstep_slot_free (read side)
    * - An AR or AW register upset after its compare leaves the port, and the
        restart from the descriptor can write over the job's source or
        another job's memory.
@@ -253,3 +253,21 @@ case (see the tile commit and replay protocol, "Cases for simulation").
        (buffer, beat and tile slot). A failed beat flags its tile.
      - wbeat_check
      - lockstep_table_valid
+   * - A flip in an R data register ahead of the landing encoder is encoded
+       as if it were right and passes every later check.
+     - high
+     - R data is coded at the pins, and the landing store adds its tag to
+       those check bits instead of coding the data again.
+     - port_rdata_upset (input and beat registers, one bit in seed 1, two
+       bits in seed 2)
+   * - An upset free slot bit of the read engine reuses an outstanding AR ID
+       in both copies, or holds a slot that no response frees, so that every
+       later request mismatches or the engine never goes idle.
+     - high
+     - The shadow keeps its own free slot map, set free by the primary's
+       release events. The primary takes a slot only while nothing is owed on
+       it by two counts and no row of it waits, goes idle by a vote of the
+       free bit and the two counts, and both maps are set free at the end of
+       every quiesce.
+     - lockstep_slot_free (read side: primary and shadow, busy to free and
+       free to busy)

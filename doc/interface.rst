@@ -746,6 +746,10 @@ Errors and outcomes
      - Corrected, counted once and written back into the table, job continues. ``CORRECTED`` grows by one for each upset word, however often the word is read
    * - Two-bit error, stale or misplaced buffer word
      - Tile replayed
+   * - Single-bit error in a registered R beat, data or check bits
+     - Corrected when its landing row is read, counted once in ``CORRECTED``, job continues
+   * - Two-bit error in one 64-bit code of a registered R beat
+     - As a two-bit error of the landing word: tile replayed, a table entry reloaded, or a descriptor beat taken as a fetch error response
    * - Two-bit error in a cached twiddle table word
      - Table cleared and reloaded before the tile is replayed. The replay counts once in ``RETRIES``, and the job ends OK with exact data
    * - Residue, range or sum check failure in a tile
@@ -845,6 +849,17 @@ resync is made again once the resync is over, because the release gate may
 have answered it without reaching memory. The same holds while a job over
 its ``RETRY_LIMIT`` of restores is failed and for a mismatch with no job
 open, which is quiesced like a restore but restores nothing.
+
+The AR ID of a read names its landing slot in the read engine, and both
+copies of the read issue path keep their own map of free slots. A slot is set
+free when its last beat or row is taken, and both maps are set free at the
+end of every quiesce, once no read is owed. An upset that marks a free slot
+busy in either copy, or frees a busy slot in the shadow, gives the two copies
+different AR IDs and is restored like any other mismatch. An upset that frees
+a busy slot in the primary has no effect and is not counted, because the
+primary takes a slot only while no burst or row of it is owed, as two counts
+of its own and its row count show. The slot then becomes free at its usual
+time.
 
 A cached twiddle table word with a single-bit error is written back after
 its first corrected read, and ``CORRECTED`` grows by one for it, with two

@@ -225,9 +225,6 @@ Features not built
   upsets one address in a port issuer and one in the send path. The
   following are not covered.
 
-  - The shadow takes the read engine's free landing slots from the primary.
-    A fault that frees a busy landing slot gives the same AR ID in both
-    copies, and that ID can be reused while its read is outstanding.
   - The segment context that a port issuer hands to the landing rows (head
     row, beat offset, word, entry) is not compared, only the AR itself. A
     fault there is left to the SECDED tags and the tile sums. An upset of
@@ -243,8 +240,10 @@ Features not built
     sent before it is gathered, for example) is not seen. W beats are not
     compared.
   - The issue path copies are reset at the clear of a resync only when the
-    primary's issue paths are idle then. A clear that finds them busy (none
-    is known) leaves an upset of the copies' slot or queue state in place,
+    primary's issue paths are idle then. The read engine's free slot maps
+    are left out of this reset, because both are set free at the end of
+    every quiesce. A clear that finds the copies busy (none is known)
+    leaves an upset of their slot or queue state in place,
     and every later job would mismatch until the next clear. Only one such
     upset is tested (``fault_lockstep`` seed 3, the send-ready input of the
     write copy). Without the reset its first job ends RETRY_LIMIT.
@@ -394,6 +393,27 @@ Weaknesses
   stores: the gathered cbuf row ``u_gather.row_data`` (8,192 flops) and the
   coded halves ``u_buf.upper_q`` and ``u_buf.pe_data_q`` (4,608 each) on their
   way into the burst buffers.
+- Between the R pins and the landing rows, the read engine keeps three kinds
+  of register without a code: the parity bit of each element, the range
+  verdicts and the tap copy of the beat. None can end a job OK with wrong
+  data. An upset parity bit fails a coset or drain factor row with
+  CONST_ERROR, an upset tap register can end a job BAD_INPUT or BAD_TABLE,
+  and an upset verdict register lands a good element as a zero whose code
+  never decodes, so its tile is replayed (a descriptor beat ends as a fetch
+  error). Only the data and check bits are upset by ``port_rdata_upset``.
+- The read engine's slot state outside the free slot maps is not compared or
+  counted twice. The segment context and beat counts are left to the landing
+  codes and the tile sums, and the chunk table is not cleared at the end of a
+  quiesce. An upset that frees a busy slot in the primary is masked by the
+  owed counts and the rows waiting. An upset of the row count of a head slot
+  (``hd_rows``) to a value below the rows still queued sets the slot free
+  while those rows wait, so a new block can take the slot and the rows are
+  then read with its context. An upset to zero or to a higher value holds
+  the slot until the next quiesce.
+- An element whose code fails in the read engine's input registers skips the
+  range screen and the tap. If it is also not below p, which takes an upset
+  and a software error together, it reaches the lanes, whose range check
+  flags the tile, and the job ends BAD_INPUT only on the replay.
 - A double-bit word in a write burst buffer still goes out to memory. Its
   tile is flagged and drained again on replay, so memory holds the wrong
   word until then.

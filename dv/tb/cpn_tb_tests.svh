@@ -119,6 +119,10 @@ class cpn_tests;
       "reg_record_upset": reg_record_upset();
       "order_reverse_t3", "lockstep_t3_factor_owed", "ecc_twiddle_routing", "ecc_stale_twiddle":
       run_order(name);
+
+      // READ ENGINE: PORT DATA REGISTERS, LANDING AND FACTORS
+      "port_rdata_upset": port_rdata_upset();
+      "lockstep_slot_free": lockstep_slot_free();
       default: fail($sformatf("no test named '%s'", name));
     endcase
   endtask
@@ -1926,4 +1930,5 @@ class cpn_tests;
   `include "cpn_tb_tests_restore.svh"
   `include "cpn_tb_tests_reg.svh"
   `include "cpn_tb_tests_order.svh"
+  `include "cpn_tb_tests_rd.svh"
 endclass
