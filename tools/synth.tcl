@@ -49,7 +49,8 @@ set_design_rules -same_polarity
 set_thread_count $threads
 link_design $top
 read_sdc $sdc
-synthesize -effort $effort
+# The stages guide the equivalence check and leave the netlist as it is.
+synthesize -effort $effort -stages $outdir/stages
 
 # RESULTS
 file mkdir $outdir

@@ -21,9 +21,12 @@ SYN_SUMMARY = python3 tools/synth_summary.py
 SYN_VERSION = gatesyn --version
 
 # PLACE AND ROUTE
+# The stock flow runs the router in place of OpenROAD, on the netlist of synthesis.
 PNR = laypnr
+PNR_EXE = $(shell command -v laypnr)
 PNR_VERSION = laypnr -version
 
 # EQUIVALENCE
 EQUIV = eqcheck
+EQUIV_SCRIPT = tools/equiv.sh
 EQUIV_VERSION = eqcheck --version
