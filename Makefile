@@ -40,7 +40,7 @@ FORMAT_FILES = $(wildcard rtl/*.v rtl/include/*.vh rtl/sva/*.sv)
 
 .PHONY: ci lint lint-steps lint-filelists lint-verilator-top lint-slang-top \
 	lint-verilator-sva lint-slang-sva test elab formal model coverage coverage-build \
-	coverage-run coverage-report synth synth-lane synth-report fault-grade format format-check mutants clean
+	coverage-run coverage-report synth synth-lane synth-report pnr pnr-report synth-lane-reduced equiv engine-timing gate fault-grade format format-check mutants clean
 
 # CI
 # make coverage runs outside make ci: it takes about 14 minutes on two cores,
@@ -284,6 +284,7 @@ export SYN_THREADS
 SYN_UNITS := $(LINT_UNITS) cpn_pe_lane cpn_ntt
 SYN_OPTIONS_cpn_pe := --blackbox cpn_pe_lane
 LS_WIDTH = $(shell sed -n 's/^ *localparam integer LS_$(1)_W = \([0-9]*\);.*/\1/p' rtl/cpn_ntt.v)
+SYN_OPTIONS_cpn_cbuf := -G TILE_TAG=1
 SYN_OPTIONS_cpn_ls := -G SHADOW=1 -G IN_W=$(call LS_WIDTH,IN) -G OUT_W=$(call LS_WIDTH,OUT)
 SYN_OPTIONS_cpn_ntt := $(foreach unit,$(LINT_UNITS),--blackbox $(unit))
 
@@ -303,6 +304,117 @@ synth-report:
 synth-lane:
 	@$(SYN_SCRIPT) cpn_pe_lane $(RTL_LIST) syn/cpn_pe_lane.sdc $(BUILD)/synth/lane \
 	    -G WORD_W=256 --effort high $(foreach lib,$(MACRO_LIBS),--lib $(lib))
+
+# ENGINE TIMING
+# Runs outside CI, on the netlists of the last make synth. The unit netlists are stitched
+# under the top level and timed once at the slow corner, so that each path between units
+# sees its real driver and load. The lane is timed once and enters as a model of its ports.
+STA ?= sta
+engine-timing:
+	@mkdir -p $(BUILD)/synth/engine
+	@for step in lane engine; do \
+	    ENGINE_BUILD=$(BUILD)/synth ENGINE_STEP=$$step $(STA) -no_splash -exit syn/engine.tcl \
+	        > $(BUILD)/synth/engine/$$step.log 2>&1 \
+	        || { tail -n 5 $(BUILD)/synth/engine/$$step.log; exit 1; }; \
+	done
+	@$(PYTHON) syn/engine_paths.py $(BUILD)/synth/engine
+
+# LAYOUT
+# Runs outside CI. Every unit is synthesized again and laid out by the stock flow on its own,
+# one layout at a time. cpn_pe and cpn_ntt are left out because their lanes and units are
+# black boxes, and the lane is laid out at the reduced width of PNR_LANE_WIDTH.
+PNR_UNITS ?= cpn_seq cpn_agen cpn_rb cpn_chk cpn_reg cpn_ls cpn_tbuf cpn_cbuf cpn_rd cpn_wr cpn_pe_lane
+PNR_LANE_WIDTH ?= 64
+# PNR_SYNTH=0 lays out the netlists of the last synthesis.
+PNR_SYNTH ?= 1
+PNR_CHECK = $(PYTHON) pnr/check.py
+PNR_NETLIST = $(CURDIR)/$(BUILD)/synth/$(if $(filter cpn_pe_lane,$*),lane$(PNR_LANE_WIDTH),$*)
+PNR_FLOW = $(MAKE) --no-print-directory -C $(BUILD)/pnr/$* -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/pnr/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/pnr/$* PNR_UNIT=$* \
+	PNR_NETLIST=$(PNR_NETLIST)/$*.v OPENROAD_EXE=$(PNR_EXE) $(PNR_SETTINGS_$*)
+
+pnr:
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	    $(MAKE) --no-print-directory pnr-unit-$$unit || status=1; \
+	done; \
+	$(PNR_CHECK) $(BUILD)/pnr/report.md $(PNR_UNITS) || status=1; \
+	exit $$status
+
+pnr-unit-cpn_pe_lane: $(if $(filter 0,$(PNR_SYNTH)),,synth-lane-reduced)
+pnr-unit-%: pnr-synth-%
+	@rm -rf $(BUILD)/pnr/$*
+	@mkdir -p $(BUILD)/pnr/$*
+	@start=$$(date +%s); \
+	$(PNR_FLOW) finish > $(BUILD)/pnr/$*/flow.log 2>&1 \
+	    && $(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/pnr/corners.tcl > $(BUILD)/pnr/$*/corners.log 2>&1; \
+	status=$$?; \
+	echo "$$(( $$(date +%s) - start ))" > $(BUILD)/pnr/$*/seconds.txt; \
+	echo "$*: layout in $(BUILD)/pnr/$*, $$(cat $(BUILD)/pnr/$*/seconds.txt) s"; \
+	[ $$status -eq 0 ] || { tail -n 5 $(BUILD)/pnr/$*/flow.log; exit 1; }
+
+pnr-synth-cpn_pe_lane:
+	@true
+pnr-synth-%:
+	@[ "$(PNR_SYNTH)" = 0 ] || $(MAKE) --no-print-directory synth-unit-$*
+
+synth-lane-reduced:
+	@$(SYN_SCRIPT) cpn_pe_lane $(RTL_LIST) syn/cpn_pe_lane.sdc $(BUILD)/synth/lane$(PNR_LANE_WIDTH) \
+	    -G WORD_W=$(PNR_LANE_WIDTH) $(foreach lib,$(MACRO_LIBS),--lib $(lib))
+
+pnr-report:
+	@$(PNR_CHECK) $(BUILD)/pnr/report.md $(PNR_UNITS)
+
+# EQUIVALENCE
+# Runs outside CI. Each routed netlist of make pnr is proved equal to its RTL, with the RAM
+# macros compared at their pins. Only a proof passes: a difference or no answer fails.
+EQUIV_OPTIONS_cpn_pe_lane := -G WORD_W=$(PNR_LANE_WIDTH)
+EQUIV_OPTIONS_cpn_ls = $(SYN_OPTIONS_cpn_ls)
+
+equiv:
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	    $(MAKE) --no-print-directory equiv-unit-$$unit || status=1; \
+	done; \
+	exit $$status
+
+equiv-unit-%:
+	@$(EQUIV_SCRIPT) $* $(RTL_LIST) $(BUILD)/pnr/$*/results/asap7/$*/base/6_final.v \
+	    $(PNR_NETLIST)/stages $(BUILD)/equiv/$* $(foreach lib,$(MACRO_LIBS),--lib $(lib)) \
+	    $(EQUIV_OPTIONS_$*)
+
+# GATE-LEVEL RUNS
+# Runs outside CI. The netlist of the whole engine is far too large for the simulator, so each
+# routed unit netlist runs smoke under the RTL of the other units, from X and in four states,
+# without the bound checkers and fault hooks, which look inside the units. The interface
+# checkers of the testbench require known AXI and AXI-Lite controls from reset on.
+GATE_UNITS ?= $(filter-out cpn_pe_lane,$(PNR_UNITS))
+GATE_TEST ?= smoke
+GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v)
+GATE_SIM = $(subst {files},$(BUILD)/gate/$*/files.f,$(subst {top},tb,$(subst {seed},1, \
+	$(subst {cache},$(BUILD)/gate/$*/cache,$(SIM_RUN))))) $(GATE_NO_TIMING) +TEST=$(GATE_TEST)
+
+gate:
+	@status=0; \
+	for unit in $(GATE_UNITS); do \
+	    $(MAKE) --no-print-directory gate-unit-$$unit || status=1; \
+	done; \
+	exit $$status
+
+gate-unit-%: vectors
+	@rm -rf $(BUILD)/gate/$*
+	@mkdir -p $(BUILD)/gate/$*
+	@netlist=$(BUILD)/pnr/$*/results/asap7/$*/base/6_final.v; \
+	[ -f $$netlist ] || { echo "gate-level $*: missing $$netlist"; exit 1; }; \
+	{ grep -v -e CPN_FAULT_HOOKS -e cpn_ntt_sva.f -e rtl/cpn_ntt.f dv/tb/files.f; \
+	  grep -v -x rtl/$*.v $(RTL_LIST); \
+	  echo $$netlist; \
+	  for model in $(GATE_CELLS) $(MACRO_MODELS); do echo "-v $$model"; done; \
+	} > $(BUILD)/gate/$*/files.f
+	@start=$$(date +%s); \
+	$(GATE_SIM) > $(BUILD)/gate/$*/sim.log 2>&1; status=$$?; \
+	echo "$* netlist, $(GATE_TEST): exit $$status, $$(( $$(date +%s) - start )) s"; \
+	[ $$status -eq 0 ] || { grep -m 5 -iE 'error|fail' $(BUILD)/gate/$*/sim.log; exit 1; }
 
 # FAULT GRADING
 # Runs outside CI. The full fault list is graded unless FAULT_SAMPLE draws a

@@ -1,0 +1,37 @@
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_UNIT)
+export DESIGN_NICKNAME = $(PNR_UNIT)
+export VERILOG_FILES = $(PNR_NETLIST)
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export SDC_FILE = $(dir $(DESIGN_CONFIG))constraint.sdc
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM MACROS
+# The macros have no layout in the kit, so their GDS cells stay empty.
+PNR_MACROS ?= fakeram7_256x256 fakeram7_256x32
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# FLOORPLAN AND PLACEMENT
+PNR_UTILIZATION ?= 50
+export CORE_UTILIZATION = $(PNR_UTILIZATION)
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY_LB_ADDON = 0.10
+
+# REPAIR
+export TNS_END_PERCENT = 100
+export SETUP_SLACK_MARGIN = 10
+export HOLD_SLACK_MARGIN = 10
+
+export NUM_CORES ?= 6
+
+# Units have thousands of ports, so pins are placed one track apart.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks

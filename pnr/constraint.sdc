@@ -1,0 +1,18 @@
+create_clock -name clk -period 1876 [get_ports clk]
+
+set design_inputs [delete_from_list [all_inputs] [get_ports clk]]
+
+# Every unit is laid out on its own with half the period outside each port, so that a
+# path through the ports of two units fits one cycle. The lane takes its operands through
+# the array's source select and sends its flags through a residue check, so it is given
+# a third of the period on each side, as in its synthesis.
+if {[current_design] eq "cpn_pe_lane"} {
+  set outside 625
+} else {
+  set outside 938
+}
+
+set_input_delay -clock clk -max $outside $design_inputs
+set_input_delay -clock clk -min 50 $design_inputs
+set_output_delay -clock clk -max $outside [all_outputs]
+set_output_delay -clock clk -min 50 [all_outputs]

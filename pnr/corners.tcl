@@ -1,0 +1,34 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+read_spef $::env(RESULTS_DIR)/6_final.spef
+
+set name $::env(REPORTS_DIR)/6_corners.rpt
+set report [open $name w]
+
+# ROUTED NETS
+# A signal net with two or more pins and no wire was left open by the router.
+set open_nets 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] in {POWER GROUND} || [$net isSpecial]} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins > 1 && [$net getWire] eq "NULL"} {
+    incr open_nets
+    puts $report "open net [$net getName]"
+  }
+}
+puts $report "open nets: $open_nets"
+close $report
+
+# SLACK BY CORNER
+foreach corner $::env(CORNERS) {
+  foreach delay {max min} {
+    set report [open $name a]
+    puts $report "slack $corner $delay"
+    close $report
+    report_checks -scenes $corner -path_delay $delay -format slack_only >> $name
+    report_checks -scenes $corner -path_delay $delay -fields {cap slew fanout} \
+      > $::env(REPORTS_DIR)/6_path_${corner}_$delay.rpt
+  }
+}

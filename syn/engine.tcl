@@ -1,0 +1,44 @@
+set build $env(ENGINE_BUILD)
+set out $build/engine
+set units {cpn_reg cpn_seq cpn_agen cpn_rd cpn_wr cpn_cbuf cpn_tbuf cpn_pe cpn_chk cpn_ls cpn_rb}
+
+# LIBRARIES
+set libdir $env(FLOW_HOME)/platforms/asap7/lib/NLDM
+foreach lib [glob $libdir/asap7sc7p5t_*_RVT_SS_nldm_*.lib*] {
+  if {![string match *FAKE* $lib]} {
+    read_liberty $lib
+  }
+}
+foreach macro {fakeram7_256x256 fakeram7_256x32} {
+  read_liberty $libdir/$macro.lib
+}
+
+# LANE MODEL
+# Sixteen flat copies of the lane do not fit the machine, so the lane netlist is timed once
+# under its own constraints, in a run of its own, and stands in the engine as a timing model
+# of its ports.
+if {$env(ENGINE_STEP) eq "lane"} {
+  read_verilog $build/cpn_pe_lane/cpn_pe_lane.v
+  link_design cpn_pe_lane
+  read_sdc syn/cpn_pe_lane.sdc
+  write_timing_model -library_name cpn_pe_lane_model -cell_name cpn_pe_lane $out/cpn_pe_lane.lib
+  exit
+}
+read_liberty $out/cpn_pe_lane.lib
+
+# ENGINE
+foreach unit $units {
+  read_verilog $build/$unit/$unit.v
+}
+read_verilog $build/cpn_ntt/cpn_ntt.v
+link_design cpn_ntt
+read_sdc syn/cpn_ntt.sdc
+
+# PATHS BETWEEN UNITS
+# Every path that leaves or enters a unit passes one of its pins.
+set unit_pins [get_pins u_*/*]
+foreach delay {max min} {
+  report_checks -path_delay $delay -through $unit_pins -group_path_count 2000 \
+    -endpoint_path_count 1 > $out/paths_$delay.rpt
+}
+report_checks -path_delay max -format end -group_path_count 20 > $out/worst_any.rpt
