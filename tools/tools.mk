@@ -30,3 +30,7 @@ PNR_VERSION = laypnr -version
 EQUIV = eqcheck
 EQUIV_SCRIPT = tools/equiv.sh
 EQUIV_VERSION = eqcheck --version
+
+# GATE-LEVEL SIMULATION
+# Netlists run with the kit's cell models, their specify blocks off.
+GATE_NO_TIMING = -nospecify
