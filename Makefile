@@ -40,7 +40,7 @@ FORMAT_FILES = $(wildcard rtl/*.v rtl/include/*.vh rtl/sva/*.sv)
 
 .PHONY: ci lint lint-steps lint-filelists lint-verilator-top lint-slang-top \
 	lint-verilator-sva lint-slang-sva test elab formal model coverage coverage-build \
-	coverage-run coverage-report synth synth-lane synth-report pnr pnr-report synth-lane-reduced equiv engine-timing gate fault-grade format format-check mutants clean
+	coverage-run coverage-report synth synth-lane synth-report pnr pnr-report synth-reduced equiv engine-timing gate fault-grade format format-check mutants clean
 
 # CI
 # make coverage runs outside make ci: it takes about 14 minutes on two cores,
@@ -322,16 +322,20 @@ engine-timing:
 # LAYOUT
 # Runs outside CI. Every unit is synthesized again and laid out by the stock flow on its own,
 # one layout at a time. cpn_pe and cpn_ntt are left out because their lanes and units are
-# black boxes, and the lane is laid out at the reduced width of PNR_LANE_WIDTH.
-PNR_UNITS ?= cpn_seq cpn_agen cpn_rb cpn_chk cpn_reg cpn_ls cpn_tbuf cpn_cbuf cpn_rd cpn_wr cpn_pe_lane
-PNR_LANE_WIDTH ?= 64
+# black boxes. The units of PNR_REDUCED are synthesized and laid out with words of
+# PNR_REDUCED_WIDTH bits, because at full size they hold well over 300,000 cells.
+PNR_UNITS ?= cpn_seq cpn_agen cpn_reg cpn_rd cpn_rb cpn_ls cpn_tbuf cpn_chk cpn_wr cpn_cbuf \
+	cpn_pe_lane
+PNR_REDUCED ?= cpn_cbuf cpn_pe_lane
+PNR_REDUCED_WIDTH ?= 64
 # PNR_SYNTH=0 lays out the netlists of the last synthesis.
 PNR_SYNTH ?= 1
 PNR_CHECK = $(PYTHON) pnr/check.py
-PNR_NETLIST = $(CURDIR)/$(BUILD)/synth/$(if $(filter cpn_pe_lane,$*),lane$(PNR_LANE_WIDTH),$*)
+PNR_NETLIST = $(CURDIR)/$(BUILD)/synth/$*$(if $(filter $*,$(PNR_REDUCED)),_reduced)
 PNR_FLOW = $(MAKE) --no-print-directory -C $(BUILD)/pnr/$* -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/pnr/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/pnr/$* PNR_UNIT=$* \
 	PNR_NETLIST=$(PNR_NETLIST)/$*.v OPENROAD_EXE=$(PNR_EXE) $(PNR_SETTINGS_$*)
+SYN_SDC_cpn_pe_lane := syn/cpn_pe_lane.sdc
 
 pnr:
 	@status=0; \
@@ -341,7 +345,6 @@ pnr:
 	$(PNR_CHECK) $(BUILD)/pnr/report.md $(PNR_UNITS) || status=1; \
 	exit $$status
 
-pnr-unit-cpn_pe_lane: $(if $(filter 0,$(PNR_SYNTH)),,synth-lane-reduced)
 pnr-unit-%: pnr-synth-%
 	@rm -rf $(BUILD)/pnr/$*
 	@mkdir -p $(BUILD)/pnr/$*
@@ -353,14 +356,13 @@ pnr-unit-%: pnr-synth-%
 	echo "$*: layout in $(BUILD)/pnr/$*, $$(cat $(BUILD)/pnr/$*/seconds.txt) s"; \
 	[ $$status -eq 0 ] || { tail -n 5 $(BUILD)/pnr/$*/flow.log; exit 1; }
 
-pnr-synth-cpn_pe_lane:
-	@true
 pnr-synth-%:
-	@[ "$(PNR_SYNTH)" = 0 ] || $(MAKE) --no-print-directory synth-unit-$*
+	@[ "$(PNR_SYNTH)" = 0 ] || $(MAKE) --no-print-directory \
+	    $(if $(filter $*,$(PNR_REDUCED)),synth-reduced-$*,synth-unit-$*)
 
-synth-lane-reduced:
-	@$(SYN_SCRIPT) cpn_pe_lane $(RTL_LIST) syn/cpn_pe_lane.sdc $(BUILD)/synth/lane$(PNR_LANE_WIDTH) \
-	    -G WORD_W=$(PNR_LANE_WIDTH) $(foreach lib,$(MACRO_LIBS),--lib $(lib))
+synth-reduced-%:
+	@$(SYN_SCRIPT) $* $(RTL_LIST) $(or $(SYN_SDC_$*),syn/cpn_unit.sdc) $(BUILD)/synth/$*_reduced \
+	    -G WORD_W=$(PNR_REDUCED_WIDTH) $(foreach lib,$(MACRO_LIBS),--lib $(lib)) $(SYN_OPTIONS_$*)
 
 pnr-report:
 	@$(PNR_CHECK) $(BUILD)/pnr/report.md $(PNR_UNITS)
@@ -368,8 +370,8 @@ pnr-report:
 # EQUIVALENCE
 # Runs outside CI. Each routed netlist of make pnr is proved equal to its RTL, with the RAM
 # macros compared at their pins. Only a proof passes: a difference or no answer fails.
-EQUIV_OPTIONS_cpn_pe_lane := -G WORD_W=$(PNR_LANE_WIDTH)
-EQUIV_OPTIONS_cpn_ls = $(SYN_OPTIONS_cpn_ls)
+EQUIV_OPTIONS = $(if $(filter $*,$(PNR_REDUCED)),-G WORD_W=$(PNR_REDUCED_WIDTH)) \
+	$(SYN_OPTIONS_$*)
 
 equiv:
 	@status=0; \
@@ -381,16 +383,19 @@ equiv:
 equiv-unit-%:
 	@$(EQUIV_SCRIPT) $* $(RTL_LIST) $(BUILD)/pnr/$*/results/asap7/$*/base/6_final.v \
 	    $(PNR_NETLIST)/stages $(BUILD)/equiv/$* $(foreach lib,$(MACRO_LIBS),--lib $(lib)) \
-	    $(EQUIV_OPTIONS_$*)
+	    $(EQUIV_OPTIONS)
 
 # GATE-LEVEL RUNS
 # Runs outside CI. The netlist of the whole engine is far too large for the simulator, so each
-# routed unit netlist runs smoke under the RTL of the other units, from X and in four states,
-# without the bound checkers and fault hooks, which look inside the units. The interface
-# checkers of the testbench require known AXI and AXI-Lite controls from reset on.
-GATE_UNITS ?= $(filter-out cpn_pe_lane,$(PNR_UNITS))
+# synthesized unit netlist runs smoke under the RTL of the other units, from X and in four
+# states, without the bound checkers, fault hooks and idle monitor, which look inside the units. The
+# interface checkers of the testbench require known AXI and AXI-Lite controls from reset on.
+# The copy of the netlist declares the parameters that cpn_ntt gives the unit, which no
+# longer change it.
+GATE_UNITS ?= cpn_reg cpn_seq cpn_agen cpn_rd cpn_wr cpn_cbuf cpn_tbuf cpn_pe cpn_chk cpn_ls cpn_rb
 GATE_TEST ?= smoke
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v)
+GATE_PARAMETERS := LANES WORD_W LOG_TILE TILE_TAG SHADOW REQ IN_W OUT_W
 GATE_SIM = $(subst {files},$(BUILD)/gate/$*/files.f,$(subst {top},tb,$(subst {seed},1, \
 	$(subst {cache},$(BUILD)/gate/$*/cache,$(SIM_RUN))))) $(GATE_NO_TIMING) +TEST=$(GATE_TEST)
 
@@ -404,11 +409,14 @@ gate:
 gate-unit-%: vectors
 	@rm -rf $(BUILD)/gate/$*
 	@mkdir -p $(BUILD)/gate/$*
-	@netlist=$(BUILD)/pnr/$*/results/asap7/$*/base/6_final.v; \
+	@netlist=$(BUILD)/synth/$*/$*.v; \
 	[ -f $$netlist ] || { echo "gate-level $*: missing $$netlist"; exit 1; }; \
-	{ grep -v -e CPN_FAULT_HOOKS -e cpn_ntt_sva.f -e rtl/cpn_ntt.f dv/tb/files.f; \
+	sed '0,/);/s//);\n$(foreach name,$(GATE_PARAMETERS),  parameter $(name) = 0;)/' $$netlist \
+	    > $(BUILD)/gate/$*/$*.v
+	@{ grep -v -e CPN_FAULT_HOOKS -e CPN_RAM_BACKDOOR -e cpn_idle_mon.sv -e cpn_ntt_sva.f \
+	      -e rtl/cpn_ntt.f dv/tb/files.f; \
 	  grep -v -x rtl/$*.v $(RTL_LIST); \
-	  echo $$netlist; \
+	  echo $(BUILD)/gate/$*/$*.v; \
 	  for model in $(GATE_CELLS) $(MACRO_MODELS); do echo "-v $$model"; done; \
 	} > $(BUILD)/gate/$*/files.f
 	@start=$$(date +%s); \
