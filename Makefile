@@ -40,7 +40,8 @@ FORMAT_FILES = $(wildcard rtl/*.v rtl/include/*.vh rtl/sva/*.sv)
 
 .PHONY: ci lint lint-steps lint-filelists lint-verilator-top lint-slang-top \
 	lint-verilator-sva lint-slang-sva test elab formal model coverage coverage-build \
-	coverage-run coverage-report synth synth-lane synth-report pnr pnr-report synth-reduced equiv engine-timing gate fault-grade format format-check mutants clean
+	coverage-run coverage-report synth synth-lane synth-report pnr pnr-report equiv engine-timing \
+	gate signoff fault-grade format format-check mutants clean
 
 # CI
 # make coverage runs outside make ci: it takes about 14 minutes on two cores,
@@ -278,7 +279,7 @@ model:
 # The whole engine took over 11 GB in the first step of one run, so every unit is
 # synthesized on its own, from one script and one SDC. cpn_pe is given as one lane and
 # the rest with the lanes as black boxes, and cpn_ntt as the top level with every unit
-# as a black box. cpn_ls takes the widths that cpn_ntt gives it.
+# as a black box. cpn_ls and cpn_cbuf take the parameters that cpn_ntt gives them.
 SYN_THREADS ?= 2
 export SYN_THREADS
 SYN_UNITS := $(LINT_UNITS) cpn_pe_lane cpn_ntt
@@ -323,11 +324,13 @@ engine-timing:
 # Runs outside CI. Every unit is synthesized again and laid out by the stock flow on its own,
 # one layout at a time. cpn_pe and cpn_ntt are left out because their lanes and units are
 # black boxes. The units of PNR_REDUCED are synthesized and laid out with words of
-# PNR_REDUCED_WIDTH bits, because at full size they hold well over 300,000 cells.
+# PNR_REDUCED_WIDTH bits, because at full size they hold over 200,000 cells each.
 PNR_UNITS ?= cpn_seq cpn_agen cpn_reg cpn_rd cpn_rb cpn_ls cpn_tbuf cpn_chk cpn_wr cpn_cbuf \
 	cpn_pe_lane
-PNR_REDUCED ?= cpn_cbuf cpn_pe_lane
+PNR_REDUCED ?= cpn_rd cpn_wr cpn_tbuf cpn_chk cpn_cbuf cpn_pe_lane
 PNR_REDUCED_WIDTH ?= 64
+# The landing rows of cpn_rd take no word below 128 bits.
+PNR_REDUCED_WIDTH_cpn_rd := 128
 # PNR_SYNTH=0 lays out the netlists of the last synthesis.
 PNR_SYNTH ?= 1
 PNR_CHECK = $(PYTHON) pnr/check.py
@@ -362,7 +365,8 @@ pnr-synth-%:
 
 synth-reduced-%:
 	@$(SYN_SCRIPT) $* $(RTL_LIST) $(or $(SYN_SDC_$*),syn/cpn_unit.sdc) $(BUILD)/synth/$*_reduced \
-	    -G WORD_W=$(PNR_REDUCED_WIDTH) $(foreach lib,$(MACRO_LIBS),--lib $(lib)) $(SYN_OPTIONS_$*)
+	    -G WORD_W=$(or $(PNR_REDUCED_WIDTH_$*),$(PNR_REDUCED_WIDTH)) $(foreach lib,$(MACRO_LIBS),--lib $(lib)) \
+	    $(SYN_OPTIONS_$*)
 
 pnr-report:
 	@$(PNR_CHECK) $(BUILD)/pnr/report.md $(PNR_UNITS)
@@ -370,7 +374,7 @@ pnr-report:
 # EQUIVALENCE
 # Runs outside CI. Each routed netlist of make pnr is proved equal to its RTL, with the RAM
 # macros compared at their pins. Only a proof passes: a difference or no answer fails.
-EQUIV_OPTIONS = $(if $(filter $*,$(PNR_REDUCED)),-G WORD_W=$(PNR_REDUCED_WIDTH)) \
+EQUIV_OPTIONS = $(if $(filter $*,$(PNR_REDUCED)),-G WORD_W=$(or $(PNR_REDUCED_WIDTH_$*),$(PNR_REDUCED_WIDTH))) \
 	$(SYN_OPTIONS_$*)
 
 equiv:
@@ -388,8 +392,8 @@ equiv-unit-%:
 # GATE-LEVEL RUNS
 # Runs outside CI. The netlist of the whole engine is far too large for the simulator, so each
 # synthesized unit netlist runs smoke under the RTL of the other units, from X and in four
-# states, without the bound checkers, fault hooks and idle monitor, which look inside the units. The
-# interface checkers of the testbench require known AXI and AXI-Lite controls from reset on.
+# states. The bound checkers, fault hooks and idle monitor look inside the units and are left
+# out. The checker in syn/ requires every control output to be known once reset is released.
 # The copy of the netlist declares the parameters that cpn_ntt gives the unit, which no
 # longer change it.
 GATE_UNITS ?= cpn_reg cpn_seq cpn_agen cpn_rd cpn_wr cpn_cbuf cpn_tbuf cpn_pe cpn_chk cpn_ls cpn_rb
@@ -417,12 +421,24 @@ gate-unit-%: vectors
 	      -e rtl/cpn_ntt.f dv/tb/files.f; \
 	  grep -v -x rtl/$*.v $(RTL_LIST); \
 	  echo $(BUILD)/gate/$*/$*.v; \
+	  echo syn/cpn_known_outputs.sv; \
 	  for model in $(GATE_CELLS) $(MACRO_MODELS); do echo "-v $$model"; done; \
 	} > $(BUILD)/gate/$*/files.f
 	@start=$$(date +%s); \
 	$(GATE_SIM) > $(BUILD)/gate/$*/sim.log 2>&1; status=$$?; \
 	echo "$* netlist, $(GATE_TEST): exit $$status, $$(( $$(date +%s) - start )) s"; \
 	[ $$status -eq 0 ] || { grep -m 5 -iE 'error|fail' $(BUILD)/gate/$*/sim.log; exit 1; }
+
+# SIGN-OFF
+# Runs outside CI: synthesis, whole-engine timing, layout, equivalence and gate-level runs
+# in one call, each step run even where one before it failed.
+SIGNOFF_STEPS := synth engine-timing pnr equiv gate
+signoff:
+	@status=0; \
+	for step in $(SIGNOFF_STEPS); do \
+	    $(MAKE) --no-print-directory $$step || { status=1; echo "signoff: $$step FAILED"; }; \
+	done; \
+	exit $$status
 
 # FAULT GRADING
 # Runs outside CI. The full fault list is graded unless FAULT_SAMPLE draws a
