@@ -311,8 +311,15 @@ synth-lane:
 # under the top level and timed once at the slow corner, so that each path between units
 # sees its real driver and load. The lane is timed once and enters as a model of its ports.
 STA ?= sta
+ENGINE_UNITS := $(LINT_UNITS) cpn_ntt
+
+# The static timer reads no parameters on instances, which no longer change a netlist.
 engine-timing:
 	@mkdir -p $(BUILD)/synth/engine
+	@for unit in $(ENGINE_UNITS); do \
+	    perl -pe 's/^(\s+\w+) #\(.*?\)\) /$$1 /' $(BUILD)/synth/$$unit/$$unit.v \
+	        > $(BUILD)/synth/engine/$$unit.v || exit 1; \
+	done
 	@for step in lane engine; do \
 	    ENGINE_BUILD=$(BUILD)/synth ENGINE_STEP=$$step $(STA) -no_splash -exit syn/engine.tcl \
 	        > $(BUILD)/synth/engine/$$step.log 2>&1 \

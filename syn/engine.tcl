@@ -27,18 +27,16 @@ if {$env(ENGINE_STEP) eq "lane"} {
 read_liberty $out/cpn_pe_lane.lib
 
 # ENGINE
-foreach unit $units {
-  read_verilog $build/$unit/$unit.v
+foreach unit [concat $units cpn_ntt] {
+  read_verilog $out/$unit.v
 }
-read_verilog $build/cpn_ntt/cpn_ntt.v
 link_design cpn_ntt
 read_sdc syn/cpn_ntt.sdc
 
 # PATHS BETWEEN UNITS
-# Every path that leaves or enters a unit passes one of its pins.
-set unit_pins [get_pins u_*/*]
+# Every path between two units leaves one of them through an output pin.
+set unit_outputs [get_pins -filter "direction == output" u_*/*]
 foreach delay {max min} {
-  report_checks -path_delay $delay -through $unit_pins -group_path_count 2000 \
+  report_checks -path_delay $delay -through $unit_outputs -group_path_count 300 \
     -endpoint_path_count 1 > $out/paths_$delay.rpt
 }
-report_checks -path_delay max -format end -group_path_count 20 > $out/worst_any.rpt

@@ -24,8 +24,8 @@ def paths(report):
 
 
 def unit(point):
-    """The unit instance of a start or end point, or the engine's port."""
-    return point.split("/")[0] if "/" in point else "port"
+    """The unit instance of a start or end point, or the top level."""
+    return point.split("/")[0] if "/" in point else "top"
 
 
 def main():
@@ -47,7 +47,7 @@ def main():
         status |= bool(failing)
         lines += [f"## Worst {delay} paths between units", "",
                   f"{len(failing)} failing of {len(between)} between units among the "
-                  f"{len(found)} worst endpoints.", "",
+                  f"{len(found)} worst endpoints through a unit output.", "",
                   "| Slack (ps) | From | To |", "|---|---|---|"]
         shown = failing if len(failing) > SHOWN else between[:SHOWN]
         lines += [f"| {slack:.1f} | `{start}` | `{end}` |" for start, end, slack in shown]
