@@ -400,7 +400,8 @@ equiv-unit-%:
 # Runs outside CI. The netlist of the whole engine is far too large for the simulator, so each
 # synthesized unit netlist runs smoke under the RTL of the other units, from X and in four
 # states. The bound checkers, fault hooks and idle monitor look inside the units and are left
-# out. The checker in syn/ requires every control output to be known once reset is released.
+# out. The checker in syn/ requires every control output to be known once reset is released,
+# and the RAM macros run on models of our own.
 # The copy of the netlist declares the parameters that cpn_ntt gives the unit, which no
 # longer change it.
 GATE_UNITS ?= cpn_reg cpn_seq cpn_agen cpn_rd cpn_wr cpn_cbuf cpn_tbuf cpn_pe cpn_chk cpn_ls cpn_rb
@@ -429,7 +430,8 @@ gate-unit-%: vectors
 	  grep -v -x rtl/$*.v $(RTL_LIST); \
 	  echo $(BUILD)/gate/$*/$*.v; \
 	  echo syn/cpn_known_outputs.sv; \
-	  for model in $(GATE_CELLS) $(MACRO_MODELS); do echo "-v $$model"; done; \
+	  echo syn/cpn_macro_models.sv; \
+	  for model in $(GATE_CELLS); do echo "-v $$model"; done; \
 	} > $(BUILD)/gate/$*/files.f
 	@start=$$(date +%s); \
 	$(GATE_SIM) > $(BUILD)/gate/$*/sim.log 2>&1; status=$$?; \
