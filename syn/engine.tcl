@@ -34,9 +34,9 @@ link_design cpn_ntt
 read_sdc syn/cpn_ntt.sdc
 
 # PATHS BETWEEN UNITS
-# Every path between two units leaves one of them through an output pin.
-set unit_outputs [get_pins -filter "direction == output" u_*/*]
+# A filter through every unit pin ran out of 11 GB, so the worst endpoints are reported whole
+# and the script that reads them keeps the paths whose start and end lie in different units.
 foreach delay {max min} {
-  report_checks -path_delay $delay -through $unit_outputs -group_path_count 300 \
-    -endpoint_path_count 1 > $out/paths_$delay.rpt
+  report_checks -path_delay $delay -group_path_count 5000 -endpoint_path_count 1 \
+    > $out/paths_$delay.rpt
 }

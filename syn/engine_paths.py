@@ -47,7 +47,7 @@ def main():
         status |= bool(failing)
         lines += [f"## Worst {delay} paths between units", "",
                   f"{len(failing)} failing of {len(between)} between units among the "
-                  f"{len(found)} worst endpoints through a unit output.", "",
+                  f"{len(found)} worst endpoints.", "",
                   "| Slack (ps) | From | To |", "|---|---|---|"]
         shown = failing if len(failing) > SHOWN else between[:SHOWN]
         lines += [f"| {slack:.1f} | `{start}` | `{end}` |" for start, end, slack in shown]
