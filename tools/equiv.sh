@@ -46,18 +46,18 @@ for lib in "$libdir"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_SS_nldm_*.lib.gz "$li
     esac
     libs+=("in/$name")
 done
-boxes=()
+macro_cells=()
 for lib in "${macro_libs[@]}"; do
     cp "$lib" "$outdir/in/"
     libs+=("in/$(basename "$lib")")
-    boxes+=(--blackbox "$(basename "${lib%.lib}")")
+    macro_cells+=(--lib "$outdir/in/$(basename "$lib")")
 done
 cp "$netlist" "$outdir/in/net.v"
 cp -r "$stages" "$outdir/in/stages"
 
 # REFERENCE
 start=$(date +%s)
-gatesyn ref --top "$top" "${boxes[@]}" "${parameters[@]}" --findings "$outdir/in/ref.found" \
+gatesyn ref --top "$top" "${macro_cells[@]}" "${parameters[@]}" --findings "$outdir/in/ref.found" \
     -o "$outdir/in/ref.v" -f "$filelist" >"$outdir/ref.log" 2>&1 || {
     tail -n 5 "$outdir/ref.log"
     echo "equivalence of $top: no reference, see $outdir/ref.log" >&2
