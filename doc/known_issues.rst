@@ -206,6 +206,47 @@ Missed targets
        The figures are in "Continuous integration" of the verification
        notes.
 
+   * - Layout of ``cpn_rb`` at 533 MHz, ``make pnr``
+     - no negative slack at WC or BC
+     - -86 ps of setup at WC, -41 ps at BC
+     - The path from the input ``stage_clean`` to the output ``ckpt_keep``
+       has no time under the unit constraints. It was laid out once.
+   * - Layout of ``cpn_wr`` at 64 bits and 533 MHz, ``make pnr``
+     - no negative slack at WC or BC
+     - -82 ps of setup at WC, -39 ps at BC
+     - The path from the input ``cw_req_valid`` to the output
+       ``ls_record_take`` has no time under the unit constraints. It was
+       laid out once.
+   * - Layout of ``cpn_ls`` at 533 MHz, ``make pnr``
+     - no negative slack at WC or BC
+     - -185 ps of hold at WC, -89 ps at BC
+     - Hold repair stopped at its buffer limit on the ports into the delay
+       line (``pri_out`` to ``out_d1_q``), whose minimum delay of 50 ps is
+       counted from the ideal clock edge while the flops sit 230 ps down the
+       unit's own clock tree. It was laid out once.
+   * - Equivalence of the routed ``cpn_ls``, ``make equiv``
+     - proved
+     - no answer (exit 2)
+     - The checker finds no register of its own in the reference for
+       ``g_units.shadow_rst_n``, which drives the shadow's resets. The same
+       job with the control rule off proves the netlist equal.
+   * - Synthesis estimate of ``cpn_pe_lane``, ``cpn_wr``, ``cpn_rb`` and
+       the lane-free part of ``cpn_pe``, ``make synth``
+     - no negative slack
+     - -190 ps, -35 ps, -52 ps and -91 ps
+     - The lane at the unit run's medium effort, two paths from an input
+       straight to an output, and the port buffers of the estimate.
+   * - Register variables over 4,096 bits, ``make synth``
+     - none
+     - 16
+     - Pipeline vectors of the datapaths of ``cpn_rd``, ``cpn_wr``,
+       ``cpn_cbuf``, ``cpn_tbuf`` and ``cpn_pe_lane``.
+   * - Timing of the paths between units, ``make engine-timing``
+     - no failing path
+     - not measured
+     - The stitched engine of about 2.6 million cells ran out of the 11 GB
+       that the timer was allowed.
+
 Features not built
 ------------------
 
@@ -289,8 +330,17 @@ Features not built
   copy to hold 64 beats a burst instead of 16, with the buffers and the
   factor staging in RAM macros.
 - ``make synth`` of the whole engine in one run did not fit this machine, so
-  it runs unit by unit. ``make pnr``, the equivalence check of a routed
-  netlist and the gate-level test from X were not run.
+  it runs unit by unit.
+- ``make pnr`` was not run on ``cpn_rd``, ``cpn_tbuf``, ``cpn_chk`` and
+  ``cpn_cbuf``, because each would have taken more than the session had left
+  on the loaded machine. ``cpn_pe`` and ``cpn_ntt`` are not laid out, because
+  their synthesis keeps the lanes and the units as black boxes.
+- ``make pnr`` lays out the units of over 200,000 cells with narrower words
+  (``PNR_REDUCED``), so their layouts do not show the timing of the full
+  width.
+- The commit gating proof still assumes that no tile is issued to a retiring
+  slot. The issue logic of ``cpn_seq`` was read but not brought into the
+  proof.
 - ``decomp_sizes`` (2^17 and 2^18) runs outside CI. It was run once, two rounds of
   changes ago: both jobs ended OK and exact, in 262,180 and 495,529 cycles.
 
@@ -539,3 +589,17 @@ Weaknesses
 - The lockstep proof at T = 4 builds ``cpn_seq_tile``, which selects count
   bits above a 2^6 tile, and ``cpn_ls`` declares the agen wires at 16-lane
   widths. Both sit inside the proof's cut and are lowered to warnings there.
+- The gate-level runs put one unit netlist at a time under the RTL of the
+  others, without the bound checkers and fault hooks. The netlist of the
+  whole engine was not simulated, and the run of the ``cpn_cbuf`` netlist
+  was stopped before its end.
+- The whole-engine timing reads the netlists as synthesized, with ideal
+  clocks and no wires, and the lane as a timing model of its ports, so it
+  shows neither wire delay nor clock skew between units.
+- The fast-corner Liberty files of the platform lack the A to Y arcs of
+  ``XOR2x1``, ``XOR2x2`` and ``XNOR2x2``, so the BC figures of ``make pnr``
+  leave paths through those arcs untimed.
+- The unit constraints count the minimum port delay of 50 ps from the ideal
+  clock edge, though every unit hangs on the same clock tree. Units with
+  many ports straight into flops, such as ``cpn_ls``, then need hold
+  buffers that the engine may not need.

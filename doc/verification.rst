@@ -1455,6 +1455,298 @@ delay scheduler, which a block (``--lib-create``) refuses with
 which a hierarchical block hides, and ``fault_pe`` and ``fault_held_const``
 need that hook.
 
+Sign-off runs
+-------------
+
+We ran the sign-off steps on the RTL of commit 942fffa, the tree from which
+the flow changes started. No RTL was changed for them. Every run was held to
+six cores of the shared eight-core machine (``taskset -c 2-7``), which ran at
+a load average of 18 to 28 throughout, so run times are elapsed times under
+that load. ``make signoff`` runs synthesis, the whole-engine timing, the
+layouts, the equivalence checks and the gate-level runs in one call. It was
+not run as one call; each step was run on its own, as listed below.
+
+Layout
+~~~~~~
+
+``make pnr`` synthesizes each unit again and lays it out with the stock
+OpenROAD flow scripts on ASAP7, from one configuration (``pnr/config.mk``)
+and one constraint file (``pnr/constraint.sdc``), one unit at a time. The flow
+times the slow corner WC (SS, 0.63 V, 100 C) and the fast corner BC (FF,
+0.77 V, 25 C) and places the RAM macros with a halo of 2 um. Each port has a
+maximum delay of half the period (a third for the lane) and a minimum delay of
+50 ps, in and out, as in synthesis. After the flow, ``pnr/corners.tcl`` counts
+the signal nets without a wire and writes the worst setup and hold slack of
+each corner, and ``pnr/check.py`` fails a unit on an open net, a router DRC
+violation, a negative slack or a missing report.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 8 8 9 9 9 9 10 10
+
+   * - Unit
+     - Width, cells
+     - Open nets
+     - Router DRC
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - Time
+     - Peak memory
+   * - ``cpn_seq``
+     - full, 10,117
+     - 0
+     - 0
+     - 134.9
+     - 61.2
+     - 562.0
+     - 29.7
+     - 3.8 min
+     - 0.4 GB
+   * - ``cpn_agen``
+     - full, 7,842
+     - 0
+     - 0
+     - 338.1
+     - 55.4
+     - 641.8
+     - 24.3
+     - 5.5 min
+     - 0.4 GB
+   * - ``cpn_reg``
+     - full, 31,042
+     - 0
+     - 0
+     - 356.3
+     - 48.0
+     - 646.9
+     - 27.0
+     - 11.2 min
+     - 0.8 GB
+   * - ``cpn_rb``
+     - full, 2,534
+     - 0
+     - 0
+     - -86.0
+     - 22.3
+     - -41.2
+     - 26.0
+     - 6.2 min
+     - 0.4 GB
+   * - ``cpn_ls``
+     - full, 55,835
+     - 0
+     - 0
+     - 216.7
+     - -185.1
+     - 619.8
+     - -88.6
+     - 14.4 min
+     - 1.3 GB
+   * - ``cpn_pe_lane``
+     - 64 bits, 71,524
+     - 0
+     - 0
+     - 97.6
+     - 41.6
+     - 785.8
+     - 11.7
+     - 19.7 min
+     - 1.2 GB
+   * - ``cpn_wr``
+     - 64 bits, 131,835
+     - 0
+     - 0
+     - -82.1
+     - 60.8
+     - -39.2
+     - 6.7
+     - 33.6 min
+     - 3.4 GB
+
+Units of more than about 200,000 cells are laid out with narrower words
+(``PNR_REDUCED``), because the router took about 11 minutes for 31,000 cells
+on the loaded machine. ``cpn_pe`` and ``cpn_ntt`` are not laid out, because
+their synthesis keeps the lanes and the units as black boxes.
+
+Cells are those of synthesis. Each unit was laid out once, so no unit had
+the second attempt that a miss calls for.
+
+- ``cpn_rb`` misses setup at both corners on the path from the input
+  ``stage_clean`` to the output ``ckpt_keep``, and ``cpn_wr`` on the path
+  from the input ``cw_req_valid`` to the output ``ls_record_take``. The unit
+  constraints leave such a path no time at all, so even the fast corner
+  misses. Only the whole-engine run below can time them where they run.
+- ``cpn_ls`` misses hold at both corners on its 5,749 ports into the delay
+  lines (worst ``pri_out[2429]`` to ``out_d1_q[2429]``). Their minimum delay
+  of 50 ps counts from the ideal clock edge, while the flops sit about
+  230 ps down the unit's own clock tree at WC, and hold repair stopped at
+  its buffer limit after 13,732 buffers. In the engine the driving unit
+  hangs on the same clock tree, so a virtual clock for the ports with the
+  tree's latency as its source latency would describe the ports better.
+  That would change the one constraint file of every unit, so it was not
+  done in this run.
+- At BC the fast-corner Liberty files lack the A to Y arcs of
+  ``XOR2x1``, ``XOR2x2`` and ``XNOR2x2`` (STA-1122), so paths through those
+  arcs go untimed at that corner.
+- ``cpn_rd``, ``cpn_tbuf``, ``cpn_chk`` and ``cpn_cbuf`` were not laid out
+  in this run, because ``cpn_wr`` at 131,835 cells took 34 minutes and the
+  session had no more time. The reduced netlists of ``cpn_chk`` and
+  ``cpn_cbuf`` hold 163,557 and 370,842 cells. ``cpn_rd`` at 128 bits and
+  ``cpn_tbuf`` at 64 bits were not synthesized, and ``cpn_rd`` does not
+  elaborate at 64 bits.
+
+Equivalence
+~~~~~~~~~~~
+
+``make equiv`` proves each routed netlist of ``make pnr`` equal to its RTL,
+with the same parameters, the RAM macros compared at their pins and the
+synthesis stages as hints. Only a proof passes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Unit
+     - Result
+     - Time
+   * - ``cpn_seq``
+     - proved (exit 0)
+     - 37 s
+   * - ``cpn_agen``
+     - proved (exit 0)
+     - 20 s
+   * - ``cpn_reg``
+     - proved (exit 0)
+     - 148 s
+   * - ``cpn_rb``
+     - proved (exit 0)
+     - 16 s
+   * - ``cpn_ls``
+     - no answer (exit 2), a failure
+     - 578 s
+   * - ``cpn_pe_lane`` (64 bits)
+     - proved (exit 0)
+     - 300 s
+   * - ``cpn_wr`` (64 bits)
+     - proved (exit 0), six macros compared at their pins
+     - 80 s
+
+Every job runs in mode ``replace`` with free registers. The reference
+findings of ``cpn_seq``, ``cpn_agen``, ``cpn_reg``, ``cpn_ls`` and ``cpn_wr``
+name an x, so their jobs take ``golden_x: dont_care``; the other two take
+``free``.
+The routed ``cpn_ls`` ends without an answer: the register
+``g_units.shadow_rst_n``, which drives the asynchronous resets of the
+shadow, finds no register of its own in the reference under the control
+rule. The same job with ``control_rule: off`` proved the netlist equal
+(exit 0), but that pass leaves pulses on the shadow's resets unchecked, so
+it is not counted.
+
+Whole-engine timing
+~~~~~~~~~~~~~~~~~~~
+
+``make engine-timing`` links the netlists of the last ``make synth`` under the
+netlist of ``cpn_ntt`` and times the engine once at the slow corner with
+OpenSTA and the top-level constraints (``syn/cpn_ntt.sdc``), so that every
+path between two units is timed with its real driver and load. Sixteen flat
+copies of the lane do not fit the machine, so the lane netlist is timed once
+on its own and stands in the engine as a timing model of its ports
+(``write_timing_model``). The netlists are timed as synthesized, with ideal
+clocks, no wires and no repair, like the slacks before repair of ``make
+synth``. The timer reports the worst path to each of the 5,000 worst
+endpoints, for setup and for hold, and ``syn/engine_paths.py`` keeps those
+whose start and end lie in different units or at the top level, and fails
+on a negative one.
+
+The run did not finish. The stitched engine holds about 2.6 million cells
+beside the lane model (``cpn_cbuf`` alone 1,328,680), and the timer ran out
+of the 11 GB that it was allowed, twice: once with the filter through the
+unit pins and once on the 5,000 worst endpoints. No path between units has
+been timed, so the two paths from an input straight to an output
+(``cpn_rb`` from ``stage_clean`` to ``ckpt_keep``, ``cpn_wr`` from
+``cw_req_valid`` to ``ls_record_take``) remain untimed where they run.
+Timing models of the largest units, made as for the lane, should bring the
+run within the machine.
+
+Gate-level runs
+~~~~~~~~~~~~~~~
+
+The netlist of the whole engine would hold about 9 million cells, sixteen
+lanes of about 413,000 among them, and we did not try to simulate it on this
+machine. ``make gate`` instead runs ``smoke`` once per unit, with that unit's synthesized netlist
+under the RTL of the other units. The netlist starts from X and the run is
+four-state, with the cells' timing checks off. The bound checkers, the fault
+hooks and the idle monitor look inside the units and are left out, and
+``syn/cpn_known_outputs.sv`` asserts that every control output of the engine
+(AXI and AXI-Lite valids and readies, both interrupts, and WLAST with WVALID)
+is known from the release of reset on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 20 55
+
+   * - Netlist
+     - ``smoke``
+     - Note
+   * - ``cpn_reg``
+     - pass, 97 s
+     -
+   * - ``cpn_seq``
+     - pass, 132 s
+     -
+   * - ``cpn_agen``
+     - pass, 118 s
+     -
+   * - ``cpn_rb``
+     - pass, 161 s
+     -
+   * - ``cpn_ls``
+     - pass, 102 s
+     -
+   * - ``cpn_pe`` (lanes as RTL)
+     - pass, 166 s
+     -
+   * - ``cpn_chk``
+     - pass, 167 s
+     -
+   * - ``cpn_rd``
+     - pass, 165 s
+     - macros on our own models
+   * - ``cpn_wr``
+     - pass, 112 s
+     - macros on our own models
+   * - ``cpn_tbuf``
+     - pass, 169 s
+     - macros on our own models
+   * - ``cpn_cbuf``
+     - not run to its end
+     - stopped so that no more than two simulations ran at once
+
+The platform's models of the RAM macros OR each write into the old word,
+which starts unknown, so a netlist with macros never reads known data from
+them. With those models ``cpn_rd`` and ``cpn_tbuf`` ended with ``irq_error``
+unknown soon after reset and ``cpn_wr`` wrote unknown results. The runs
+above use ``syn/cpn_macro_models.sv`` instead, which writes the word and
+starts it at random, like the RAM model of the RTL runs.
+
+Coverage
+~~~~~~~~
+
+``make coverage JOBS=2`` was started once under ``taskset -c 2-7`` at the
+same load, to confirm that it builds and runs on this tree. It built in
+70 minutes at that load, ran the default list (all eight passed, and the
+known failing ``decomp_smoke`` seed 2 ran beside them) and measured
+94.3 % of lines (4,933 of 5,232) and 92.2 % of branches (2,459 of 2,668),
+in 75 minutes of elapsed time, 1,217 s of processor time and 1.38 GB at
+most. Below 90 % stand ``cpn_ls`` (80.5 % of lines, 70.7 % of branches),
+``cpn_seq`` (86.0 %, 86.5 %), ``cpn_reg`` (89.8 %, 86.2 %), the branches of
+``cpn_rb`` (83.0 %) and ``cpn_tbuf`` (89.8 %), ``cpn_drain`` (53.8 %,
+33.3 %) and the functions of ``rtl/include`` (71.4 %, 71.0 %). The
+exclusions and the blocks that no test reaches were not reviewed again for
+this tree.
+
 Settled questions
 -----------------
 

@@ -107,6 +107,11 @@ make coverage    # line and branch coverage of the RTL in Verilator
 make model       # Murphi models of the tile commit protocol (outside CI)
 make synth       # every unit in ASAP7 at 533 MHz, unit by unit (outside CI)
 make synth-lane  # one 256-bit lane in ASAP7 at 533 MHz (outside CI)
+make pnr         # layout of each unit at both corners, one at a time (outside CI)
+make equiv       # each routed netlist proved equal to its RTL (outside CI)
+make engine-timing # the unit netlists stitched and timed as one engine (outside CI)
+make gate        # smoke on each unit netlist under the RTL of the others (outside CI)
+make signoff     # synth, engine-timing, pnr, equiv and gate in one call (outside CI)
 make fault-grade # stuck-at grading of a 64-bit lane, full list (outside CI, 43 minutes with JOBS=2)
 ```
 
@@ -127,31 +132,46 @@ are named only in [tools/](tools/README.rst), which also gives their versions.
 | `model/` | Murphi models |
 | `doc/` | specification (`interface.rst`), architecture, commit protocol, review, verification plan, proofs, fault grading, known issues |
 | `sw/` | C register header |
-| `syn/` | constraints |
-| `tools/` | tool include and synthesis script |
+| `syn/` | constraints, whole-engine timing script, output checker of the gate-level runs |
+| `pnr/` | layout configuration, constraints and report reader for the OpenROAD flow scripts |
+| `tools/` | tool include, synthesis and equivalence scripts |
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| One 256-bit lane, ASAP7 slow corner | 533 MHz (1,876 ps) | met with 7 ps to spare by the synthesis estimate, 412,134 cells (measured before the held constant checks were added) | `make synth-lane` |
-| Each unit, ASAP7 slow corner, unit constraints | 533 MHz (1,876 ps) | met by the layout estimate: `cpn_agen` (7 ps; 25 ps before repair), `cpn_rd` (53 ps; -410 ps before repair), `cpn_ls` (10 ps with the shadow of the AXI issue paths; -219 ps before repair), `cpn_tbuf` (7 ps; -49 ps before repair), `cpn_cbuf` (2 ps; 91 ps before repair), `cpn_reg` (5 ps; -26 ps before repair), `cpn_chk` (4 ps; -13 ps before repair), `cpn_seq` (23 ps; -122 ps before repair), the lane-free part of `cpn_pe` (386 ps); missed: `cpn_pe_lane` -240 ps, `cpn_rb` -52 ps by the layout estimate (-53 ps on the tree before the kept row tile), `cpn_wr` -39 ps by the layout estimate (-116 ps before repair) on the path from `cw_req_valid` straight to the port `ls_record_take` | `make synth-unit-<unit>` (one unit each), `make synth` |
-| Flop arrays over 4,096 bits | none | none reported in `cpn_rd` and `cpn_chk`; `cpn_wr` reports three pipeline registers of its datapath (listed in the known issues) | `make synth-unit-<unit>` |
+| Units that meet 533 MHz by the synthesis estimate of the layout, slow corner, unit constraints | every unit | 9 of 13 (`cpn_reg` 5 ps, `cpn_seq` 23 ps, `cpn_agen` 7 ps, `cpn_rd` 4 ps, `cpn_cbuf` 3 ps, `cpn_tbuf` 7 ps, `cpn_chk` 4 ps, `cpn_ls` 10 ps, `cpn_ntt` 5 ps) | `make synth` |
+| Slack of `cpn_pe_lane`, synthesis estimate | 0 ps or more | -190 ps (missed: the unit run takes medium effort, where `make synth-lane` takes high) | `make synth` |
+| Slack of `cpn_wr`, synthesis estimate | 0 ps or more | -35 ps (missed: from the input `cw_req_valid` straight to the output `ls_record_take`, which the unit constraints leave no time) | `make synth` |
+| Slack of `cpn_rb`, synthesis estimate | 0 ps or more | -52 ps (missed: from the input `stage_clean` straight to the output `ckpt_keep`, as above) | `make synth` |
+| Slack of the lane-free part of `cpn_pe`, synthesis estimate | 0 ps or more | -91 ps (missed, though 386 ps before repair: the estimate counts wires and a buffer at each of its 37,836 port bits, which the figure before repair leaves out) | `make synth` |
+| Register variables over 4,096 bits | none | 16 pipeline vectors in `cpn_rd`, `cpn_wr`, `cpn_cbuf`, `cpn_tbuf` and `cpn_pe_lane` (missed, listed in `build/synth/report.md`) | `make synth` |
+| Units laid out that reach every net routed, no router DRC violation and no negative setup or hold slack at WC and BC, 533 MHz | every unit | 4 of the 7 laid out (`cpn_seq`, `cpn_agen`, `cpn_reg`, `cpn_pe_lane` at 64 bits); missed by `cpn_rb`, `cpn_wr` and `cpn_ls` (rows below); `cpn_rd`, `cpn_tbuf`, `cpn_chk` and `cpn_cbuf` not laid out for lack of time | `make pnr` |
+| Worst setup slack of `cpn_rb` after layout, WC | 0 ps or more | -86 ps (missed: `stage_clean` to `ckpt_keep`, a path from input to output) | `make pnr` |
+| Worst setup slack of `cpn_wr` (64 bits) after layout, WC | 0 ps or more | -82 ps (missed: `cw_req_valid` to `ls_record_take`, a path from input to output) | `make pnr` |
+| Worst hold slack of `cpn_ls` after layout, WC | 0 ps or more | -185 ps (missed: port `pri_out` into `out_d1_q`; hold repair stopped at its buffer limit with 5,749 ports 50 ps after the ideal edge and the flops 230 ps down the clock tree) | `make pnr` |
+| Routed netlists proved equal to their RTL | every one laid out | 6 of the 7 laid out; `cpn_ls` ended without an answer (missed: a register that drives the shadow's resets has no partner under the control rule) | `make equiv` |
+| Failing paths between units, whole engine stitched from the unit netlists, slow corner | none | not measured (missed: the stitched engine of about 2.6 million cells ran out of the 11 GB the timer was allowed) | `make engine-timing` |
+| Unit netlists that pass `smoke` from X under the RTL of the other units, control outputs known after reset | every unit | 10 of 11 (`cpn_cbuf` was stopped before its end); the RAM macros run on models of our own | `make gate` |
 | Array time of one 2^14-point tile | 7,168 cycles | stages run at 512 cycles each, 16,913 cycles from doorbell to record for a lone tile | `make test` (`unit agen`), `make regress` (`perf_tile`) |
 | Eight 2^14-point forward NTTs, latency 200, 10 % backpressure | 63,078 cycles | 68,418 cycles (missed): 57,344 compute, 3,689 waiting for fill chunks, 4,171 draining the last tile, 1,161 waiting for twiddle entries, 1,512 with the read slot held for a fill or drain, 256 held by the read-after-write guard | `make test` (`perf_batch8`) |
 | Step 2 read efficiency, 2^16 forward, latency 200, 10 % backpressure | 85 % | 89.8 % (4,094 KB in 36,496 cycles) | `make test` (`perf_step2`) |
 | Cycles added by one detected error, on-chip job | 14,836 | 8,434 for one read error in `fault_cost`; 4,714 for a DECERR on a late source burst of a one-tile job; 4,952 for a DECERR on R and 11,680 for a forced lane result in `fault_soak` seed 1; 14,166 and 13,082 for a lockstep restore in tile 4 of an 8-tile batch (seeds 1 and 3; seed 2 ends RETRY_LIMIT on this tree, a known issue); 10,194 and 9,715 for a port request upset held at the release gate, late in a 2 x 2^14 job; 12,645 for two restores in a 4 x 2^14 batch (limit 29,672) | `make test` (`fault_cost`, `fault_soak` seed 1), `make regress` (`rollback_cost_late_read`, `lockstep_cost_batch`, `lockstep_held_request`, `lockstep_restore_twice`) |
 | Cycles added by one detected error, decomposed job | 14,836 | 6,749 (S1 cbuf), 9,068 (S3 cbuf), 10,061 (S2 staging), 6,244 (S2 tbuf) and 6,247 (T0 tbuf); lockstep restores: 8,150 late in an S2 drain, 5,556 in S3, 2,840 and 364 in T0, 1,686 and 1,846 in T3; 21,798 for a lockstep mismatch in S1, which now restarts the job (missed, a known issue) | `make regress` (`fault_cost_ntt_pass`, `fault_cost_transpose`, `xpose_replay_overrun`, `xpose_s2_lockstep_reread`, `lockstep_cost_pass`, `lockstep_restore_xpose`) |
 | Residue check coverage of stuck-at faults, 64-bit lane | 99 % | 100.00 % of the full list of 289,468 faults (222,964 classes, 2,048 patterns, both primes), no miss, 43 minutes on two processes | `make fault-grade JOBS=2 FAULT_STOP=2580` (did not stop) |
-| Line and branch coverage of the RTL | 90 % | 95.2 % of lines and 91.7 % of branches on a tree two rounds of RTL changes old (not run again since), with `decomp_smoke` beside seven short tests; outside `make ci` (about 14 minutes on two cores) | `make coverage` |
+| Line and branch coverage of the RTL | 90 % | 94.3 % of lines and 92.2 % of branches on commit 942fffa, with `decomp_smoke` beside seven short tests; outside `make ci` (75 minutes under `taskset -c 2-7` on the loaded shared machine) | `make coverage` |
 | Decomposed pass addresses, 2^15, 2^16, 2^27 and 2^28 | every burst as specified | 225,280 bursts checked | `make test` (`unit addr`) |
 | Tile commit and buffer half models | complete without error | both complete | `make model` |
 
 `make synth` runs unit by unit from one script and one constraint file,
-because the whole engine in one run did not fit this machine. It was not
-placed or routed. Units not listed above were last synthesized before this
-round of changes. The 2^17 and 2^18 jobs of `decomp_sizes` run under
-`make regress`, outside CI.
+because the whole engine in one run did not fit this machine. `make pnr`
+lays out `cpn_rd`, `cpn_wr`, `cpn_tbuf`, `cpn_chk`, `cpn_cbuf` and the lane
+with narrower words (128 bits for `cpn_rd`, 64 for the rest), because at
+full size they hold over 200,000 cells each, and leaves out `cpn_pe` and
+`cpn_ntt`, whose lanes and units are black boxes. The sign-off figures above
+were measured on commit 942fffa; the verification plan gives the runs in
+detail. The 2^17 and 2^18 jobs of `decomp_sizes` run under `make regress`,
+outside CI.
 
 ## Known issues
 
