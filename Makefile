@@ -344,7 +344,7 @@ PNR_CHECK = $(PYTHON) pnr/check.py
 PNR_NETLIST = $(CURDIR)/$(BUILD)/synth/$*$(if $(filter $*,$(PNR_REDUCED)),_reduced)
 PNR_FLOW = $(MAKE) --no-print-directory -C $(BUILD)/pnr/$* -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/pnr/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/pnr/$* PNR_UNIT=$* \
-	PNR_NETLIST=$(PNR_NETLIST)/$*.v OPENROAD_EXE=$(PNR_EXE) $(PNR_SETTINGS_$*)
+	PNR_NETLIST=$(PNR_NETLIST)/$*.v OPENROAD_EXE=$(PNR_EXE)
 SYN_SDC_cpn_pe_lane := syn/cpn_pe_lane.sdc
 
 pnr:

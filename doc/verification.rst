@@ -1475,7 +1475,7 @@ and one constraint file (``pnr/constraint.sdc``), one unit at a time. The flow
 times the slow corner WC (SS, 0.63 V, 100 C) and the fast corner BC (FF,
 0.77 V, 25 C) and places the RAM macros with a halo of 2 um. Each port has a
 maximum delay of half the period (a third for the lane) and a minimum delay of
-50 ps, in and out, as in synthesis. After the flow, ``pnr/corners.tcl`` counts
+50 ps, in and out (0 ps in the lane's synthesis). After the flow, ``pnr/corners.tcl`` counts
 the signal nets without a wire and writes the worst setup and hold slack of
 each corner, and ``pnr/check.py`` fails a unit on an open net, a router DRC
 violation, a negative slack or a missing report.
