@@ -591,8 +591,7 @@ Weaknesses
   widths. Both sit inside the proof's cut and are lowered to warnings there.
 - The gate-level runs put one unit netlist at a time under the RTL of the
   others, without the bound checkers and fault hooks. The netlist of the
-  whole engine was not simulated, and the run of the ``cpn_cbuf`` netlist
-  was stopped before its end.
+  whole engine was not simulated.
 - The whole-engine timing reads the netlists as synthesized, with ideal
   clocks and no wires, and the lane as a timing model of its ports, so it
   shows neither wire delay nor clock skew between units.

@@ -1721,8 +1721,8 @@ is known from the release of reset on.
      - pass, 169 s
      - macros on our own models
    * - ``cpn_cbuf``
-     - not run to its end
-     - stopped so that no more than two simulations ran at once
+     - pass, 135 s
+     - macros on our own models
 
 The platform's models of the RAM macros OR each write into the old word,
 which starts unknown, so a netlist with macros never reads known data from

@@ -152,7 +152,7 @@ are named only in [tools/](tools/README.rst), which also gives their versions.
 | Worst hold slack of `cpn_ls` after layout, WC | 0 ps or more | -185 ps (missed: port `pri_out` into `out_d1_q`; hold repair stopped at its buffer limit with 5,749 ports 50 ps after the ideal edge and the flops 230 ps down the clock tree) | `make pnr` |
 | Routed netlists proved equal to their RTL | every one laid out | 6 of the 7 laid out; `cpn_ls` ended without an answer (missed: a register that drives the shadow's resets has no partner under the control rule) | `make equiv` |
 | Failing paths between units, whole engine stitched from the unit netlists, slow corner | none | not measured (missed: the stitched engine of about 2.6 million cells ran out of the 11 GB the timer was allowed) | `make engine-timing` |
-| Unit netlists that pass `smoke` from X under the RTL of the other units, control outputs known after reset | every unit | 10 of 11 (`cpn_cbuf` was stopped before its end); the RAM macros run on models of our own | `make gate` |
+| Unit netlists that pass `smoke` from X under the RTL of the other units, control outputs known after reset | every unit | 11 of 11, with the RAM macros on models of our own | `make gate` |
 | Array time of one 2^14-point tile | 7,168 cycles | stages run at 512 cycles each, 16,913 cycles from doorbell to record for a lone tile | `make test` (`unit agen`), `make regress` (`perf_tile`) |
 | Eight 2^14-point forward NTTs, latency 200, 10 % backpressure | 63,078 cycles | 68,418 cycles (missed): 57,344 compute, 3,689 waiting for fill chunks, 4,171 draining the last tile, 1,161 waiting for twiddle entries, 1,512 with the read slot held for a fill or drain, 256 held by the read-after-write guard | `make test` (`perf_batch8`) |
 | Step 2 read efficiency, 2^16 forward, latency 200, 10 % backpressure | 85 % | 89.8 % (4,094 KB in 36,496 cycles) | `make test` (`perf_step2`) |
