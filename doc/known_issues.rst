@@ -226,10 +226,11 @@ Missed targets
        unit's own clock tree. It was laid out once.
    * - Equivalence of the routed ``cpn_ls``, ``make equiv``
      - proved
-     - no answer (exit 2)
+     - no answer
      - The checker finds no register of its own in the reference for
        ``g_units.shadow_rst_n``, which drives the shadow's resets. The same
-       job with the control rule off proves the netlist equal.
+       job with the checker's rule on clock and reset controls turned off
+       proves the netlist equal.
    * - Synthesis estimate of ``cpn_pe_lane``, ``cpn_wr``, ``cpn_rb`` and
        the lane-free part of ``cpn_pe``, ``make synth``
      - no negative slack

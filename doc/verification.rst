@@ -1588,7 +1588,7 @@ the second attempt that a miss calls for.
   That would change the one constraint file of every unit, so it was not
   done in this run.
 - At BC the fast-corner Liberty files lack the A to Y arcs of
-  ``XOR2x1``, ``XOR2x2`` and ``XNOR2x2`` (STA-1122), so paths through those
+  ``XOR2x1``, ``XOR2x2`` and ``XNOR2x2``, so paths through those
   arcs go untimed at that corner.
 - ``cpn_rd``, ``cpn_tbuf``, ``cpn_chk`` and ``cpn_cbuf`` were not laid out
   in this run, because ``cpn_wr`` at 131,835 cells took 34 minutes and the
@@ -1612,37 +1612,37 @@ synthesis stages as hints. Only a proof passes.
      - Result
      - Time
    * - ``cpn_seq``
-     - proved (exit 0)
+     - proved
      - 37 s
    * - ``cpn_agen``
-     - proved (exit 0)
+     - proved
      - 20 s
    * - ``cpn_reg``
-     - proved (exit 0)
+     - proved
      - 148 s
    * - ``cpn_rb``
-     - proved (exit 0)
+     - proved
      - 16 s
    * - ``cpn_ls``
-     - no answer (exit 2), a failure
+     - no answer, a failure
      - 578 s
    * - ``cpn_pe_lane`` (64 bits)
-     - proved (exit 0)
+     - proved
      - 300 s
    * - ``cpn_wr`` (64 bits)
-     - proved (exit 0), six macros compared at their pins
+     - proved, six macros compared at their pins
      - 80 s
 
-Every job runs in mode ``replace`` with free registers. The reference
-findings of ``cpn_seq``, ``cpn_agen``, ``cpn_reg``, ``cpn_ls`` and ``cpn_wr``
-name an x, so their jobs take ``golden_x: dont_care``; the other two take
-``free``.
-The routed ``cpn_ls`` ends without an answer: the register
+Every job lets registers be merged or moved and takes the reference to
+power up in any state. Where the reference holds an x (in ``cpn_seq``,
+``cpn_agen``, ``cpn_reg``, ``cpn_ls`` and ``cpn_wr``) the netlist may take
+any value there. The routed ``cpn_ls`` ends without an answer: the register
 ``g_units.shadow_rst_n``, which drives the asynchronous resets of the
-shadow, finds no register of its own in the reference under the control
-rule. The same job with ``control_rule: off`` proved the netlist equal
-(exit 0), but that pass leaves pulses on the shadow's resets unchecked, so
-it is not counted.
+shadow, finds no register of its own in the reference under the checker's
+rule on clock and reset controls. With that rule turned off the same job
+proved the netlist equal, but such a pass leaves pulses on the shadow's
+resets unchecked, so it is not counted. The job settings are given in the
+tools folder.
 
 Whole-engine timing
 ~~~~~~~~~~~~~~~~~~~
