@@ -40,7 +40,8 @@ FORMAT_FILES = $(wildcard rtl/*.v rtl/include/*.vh rtl/sva/*.sv)
 
 .PHONY: ci lint lint-steps lint-filelists lint-verilator-top lint-slang-top \
 	lint-verilator-sva lint-slang-sva test elab formal model coverage coverage-build \
-	coverage-run coverage-report synth synth-lane synth-report fault-grade format format-check mutants clean
+	coverage-run coverage-report synth synth-lane synth-report pnr pnr-report equiv engine-timing \
+	gate signoff fault-grade format format-check mutants clean
 
 # CI
 # make coverage runs outside make ci: it takes about 14 minutes on two cores,
@@ -279,12 +280,13 @@ model:
 # The whole engine took over 11 GB in the first step of one run, so every unit is
 # synthesized on its own, from one script and one SDC. cpn_pe is given as one lane and
 # the rest with the lanes as black boxes, and cpn_ntt as the top level with every unit
-# as a black box. cpn_ls takes the widths that cpn_ntt gives it.
+# as a black box. cpn_ls and cpn_cbuf take the parameters that cpn_ntt gives them.
 SYN_THREADS ?= 2
 export SYN_THREADS
 SYN_UNITS := $(LINT_UNITS) cpn_pe_lane cpn_ntt
 SYN_OPTIONS_cpn_pe := --blackbox cpn_pe_lane
 LS_WIDTH = $(shell sed -n 's/^ *localparam integer LS_$(1)_W = \([0-9]*\);.*/\1/p' rtl/cpn_ntt.v)
+SYN_OPTIONS_cpn_cbuf := -G TILE_TAG=1
 SYN_OPTIONS_cpn_ls := -G SHADOW=1 -G IN_W=$(call LS_WIDTH,IN) -G OUT_W=$(call LS_WIDTH,OUT)
 SYN_OPTIONS_cpn_ntt := $(foreach unit,$(LINT_UNITS),--blackbox $(unit))
 
@@ -304,6 +306,149 @@ synth-report:
 synth-lane:
 	@$(SYN_SCRIPT) cpn_pe_lane $(RTL_LIST) syn/cpn_pe_lane.sdc $(BUILD)/synth/lane \
 	    -G WORD_W=256 --effort high $(foreach lib,$(MACRO_LIBS),--lib $(lib))
+
+# ENGINE TIMING
+# Runs outside CI, on the netlists of the last make synth. The unit netlists are stitched
+# under the top level and timed once at the slow corner, so that each path between units
+# sees its real driver and load. The lane is timed once and enters as a model of its ports.
+STA ?= sta
+ENGINE_UNITS := $(LINT_UNITS) cpn_ntt
+
+# The static timer reads no parameters on instances, which no longer change a netlist.
+engine-timing:
+	@mkdir -p $(BUILD)/synth/engine
+	@for unit in $(ENGINE_UNITS); do \
+	    perl -pe 's/^(\s+\w+) #\(.*?\)\) /$$1 /' $(BUILD)/synth/$$unit/$$unit.v \
+	        > $(BUILD)/synth/engine/$$unit.v || exit 1; \
+	done
+	@for step in lane engine; do \
+	    ENGINE_BUILD=$(BUILD)/synth ENGINE_STEP=$$step $(STA) -no_splash -exit syn/engine.tcl \
+	        > $(BUILD)/synth/engine/$$step.log 2>&1 \
+	        || { tail -n 5 $(BUILD)/synth/engine/$$step.log; exit 1; }; \
+	done
+	@$(PYTHON) syn/engine_paths.py $(BUILD)/synth/engine
+
+# LAYOUT
+# Runs outside CI. Every unit is synthesized again and laid out by the stock flow on its own,
+# one layout at a time. cpn_pe and cpn_ntt are left out because their lanes and units are
+# black boxes. The units of PNR_REDUCED are synthesized and laid out with words of
+# PNR_REDUCED_WIDTH bits, because at full size they hold over 200,000 cells each.
+PNR_UNITS ?= cpn_seq cpn_agen cpn_reg cpn_rd cpn_rb cpn_ls cpn_tbuf cpn_chk cpn_wr cpn_cbuf \
+	cpn_pe_lane
+PNR_REDUCED ?= cpn_rd cpn_wr cpn_tbuf cpn_chk cpn_cbuf cpn_pe_lane
+PNR_REDUCED_WIDTH ?= 64
+# The landing rows of cpn_rd take no word below 128 bits.
+PNR_REDUCED_WIDTH_cpn_rd := 128
+# PNR_SYNTH=0 lays out the netlists of the last synthesis.
+PNR_SYNTH ?= 1
+PNR_CHECK = $(PYTHON) pnr/check.py
+PNR_NETLIST = $(CURDIR)/$(BUILD)/synth/$*$(if $(filter $*,$(PNR_REDUCED)),_reduced)
+PNR_FLOW = $(MAKE) --no-print-directory -C $(BUILD)/pnr/$* -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/pnr/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/pnr/$* PNR_UNIT=$* \
+	PNR_NETLIST=$(PNR_NETLIST)/$*.v OPENROAD_EXE=$(PNR_EXE)
+SYN_SDC_cpn_pe_lane := syn/cpn_pe_lane.sdc
+
+pnr:
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	    $(MAKE) --no-print-directory pnr-unit-$$unit || status=1; \
+	done; \
+	$(PNR_CHECK) $(BUILD)/pnr/report.md $(PNR_UNITS) || status=1; \
+	exit $$status
+
+pnr-unit-%: pnr-synth-%
+	@rm -rf $(BUILD)/pnr/$*
+	@mkdir -p $(BUILD)/pnr/$*
+	@start=$$(date +%s); \
+	$(PNR_FLOW) finish > $(BUILD)/pnr/$*/flow.log 2>&1 \
+	    && $(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/pnr/corners.tcl > $(BUILD)/pnr/$*/corners.log 2>&1; \
+	status=$$?; \
+	echo "$$(( $$(date +%s) - start ))" > $(BUILD)/pnr/$*/seconds.txt; \
+	echo "$*: layout in $(BUILD)/pnr/$*, $$(cat $(BUILD)/pnr/$*/seconds.txt) s"; \
+	[ $$status -eq 0 ] || { tail -n 5 $(BUILD)/pnr/$*/flow.log; exit 1; }
+
+pnr-synth-%:
+	@[ "$(PNR_SYNTH)" = 0 ] || $(MAKE) --no-print-directory \
+	    $(if $(filter $*,$(PNR_REDUCED)),synth-reduced-$*,synth-unit-$*)
+
+synth-reduced-%:
+	@$(SYN_SCRIPT) $* $(RTL_LIST) $(or $(SYN_SDC_$*),syn/cpn_unit.sdc) $(BUILD)/synth/$*_reduced \
+	    -G WORD_W=$(or $(PNR_REDUCED_WIDTH_$*),$(PNR_REDUCED_WIDTH)) $(foreach lib,$(MACRO_LIBS),--lib $(lib)) \
+	    $(SYN_OPTIONS_$*)
+
+pnr-report:
+	@$(PNR_CHECK) $(BUILD)/pnr/report.md $(PNR_UNITS)
+
+# EQUIVALENCE
+# Runs outside CI. Each routed netlist of make pnr is proved equal to its RTL, with the RAM
+# macros compared at their pins. Only a proof passes: a difference or no answer fails.
+EQUIV_OPTIONS = $(if $(filter $*,$(PNR_REDUCED)),-G WORD_W=$(or $(PNR_REDUCED_WIDTH_$*),$(PNR_REDUCED_WIDTH))) \
+	$(SYN_OPTIONS_$*)
+
+equiv:
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	    $(MAKE) --no-print-directory equiv-unit-$$unit || status=1; \
+	done; \
+	exit $$status
+
+equiv-unit-%:
+	@$(EQUIV_SCRIPT) $* $(RTL_LIST) $(BUILD)/pnr/$*/results/asap7/$*/base/6_final.v \
+	    $(PNR_NETLIST)/stages $(BUILD)/equiv/$* $(foreach lib,$(MACRO_LIBS),--lib $(lib)) \
+	    $(EQUIV_OPTIONS)
+
+# GATE-LEVEL RUNS
+# Runs outside CI. The netlist of the whole engine is far too large for the simulator, so each
+# synthesized unit netlist runs smoke under the RTL of the other units, from X and in four
+# states. The bound checkers, fault hooks and idle monitor look inside the units and are left
+# out. The checker in syn/ requires every control output to be known once reset is released,
+# and the RAM macros run on models of our own.
+# The copy of the netlist declares the parameters that cpn_ntt gives the unit, which no
+# longer change it.
+GATE_UNITS ?= cpn_reg cpn_seq cpn_agen cpn_rd cpn_wr cpn_cbuf cpn_tbuf cpn_pe cpn_chk cpn_ls cpn_rb
+GATE_TEST ?= smoke
+GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v)
+GATE_PARAMETERS := LANES WORD_W LOG_TILE TILE_TAG SHADOW REQ IN_W OUT_W
+GATE_SIM = $(subst {files},$(BUILD)/gate/$*/files.f,$(subst {top},tb,$(subst {seed},1, \
+	$(subst {cache},$(BUILD)/gate/$*/cache,$(SIM_RUN))))) $(GATE_NO_TIMING) +TEST=$(GATE_TEST)
+
+gate:
+	@status=0; \
+	for unit in $(GATE_UNITS); do \
+	    $(MAKE) --no-print-directory gate-unit-$$unit || status=1; \
+	done; \
+	exit $$status
+
+gate-unit-%: vectors
+	@rm -rf $(BUILD)/gate/$*
+	@mkdir -p $(BUILD)/gate/$*
+	@netlist=$(BUILD)/synth/$*/$*.v; \
+	[ -f $$netlist ] || { echo "gate-level $*: missing $$netlist"; exit 1; }; \
+	sed '0,/);/s//);\n$(foreach name,$(GATE_PARAMETERS),  parameter $(name) = 0;)/' $$netlist \
+	    > $(BUILD)/gate/$*/$*.v
+	@{ grep -v -e CPN_FAULT_HOOKS -e CPN_RAM_BACKDOOR -e cpn_idle_mon.sv -e cpn_ntt_sva.f \
+	      -e rtl/cpn_ntt.f dv/tb/files.f; \
+	  grep -v -x rtl/$*.v $(RTL_LIST); \
+	  echo $(BUILD)/gate/$*/$*.v; \
+	  echo syn/cpn_known_outputs.sv; \
+	  echo syn/cpn_macro_models.sv; \
+	  for model in $(GATE_CELLS); do echo "-v $$model"; done; \
+	} > $(BUILD)/gate/$*/files.f
+	@start=$$(date +%s); \
+	$(GATE_SIM) > $(BUILD)/gate/$*/sim.log 2>&1; status=$$?; \
+	echo "$* netlist, $(GATE_TEST): exit $$status, $$(( $$(date +%s) - start )) s"; \
+	[ $$status -eq 0 ] || { grep -m 5 -iE 'error|fail' $(BUILD)/gate/$*/sim.log; exit 1; }
+
+# SIGN-OFF
+# Runs outside CI: synthesis, whole-engine timing, layout, equivalence and gate-level runs
+# in one call, each step run even where one before it failed.
+SIGNOFF_STEPS := synth engine-timing pnr equiv gate
+signoff:
+	@status=0; \
+	for step in $(SIGNOFF_STEPS); do \
+	    $(MAKE) --no-print-directory $$step || { status=1; echo "signoff: $$step FAILED"; }; \
+	done; \
+	exit $$status
 
 # FAULT GRADING
 # Runs outside CI. The full fault list is graded unless FAULT_SAMPLE draws a

@@ -21,9 +21,16 @@ SYN_SUMMARY = python3 tools/synth_summary.py
 SYN_VERSION = gatesyn --version
 
 # PLACE AND ROUTE
+# The stock flow runs the router in place of OpenROAD, on the netlist of synthesis.
 PNR = laypnr
+PNR_EXE = $(shell command -v laypnr)
 PNR_VERSION = laypnr -version
 
 # EQUIVALENCE
 EQUIV = eqcheck
+EQUIV_SCRIPT = tools/equiv.sh
 EQUIV_VERSION = eqcheck --version
+
+# GATE-LEVEL SIMULATION
+# Netlists run with the kit's cell models, their specify blocks off.
+GATE_NO_TIMING = -nospecify
