@@ -144,7 +144,7 @@ are named only in [tools/](tools/README.rst), which also gives their versions.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Units that meet 533 MHz by the synthesis estimate of the layout, slow corner, unit constraints | every unit | 9 of 13 (`cpn_reg` 5 ps, `cpn_seq` 23 ps, `cpn_agen` 7 ps, `cpn_rd` 4 ps, `cpn_cbuf` 3 ps, `cpn_tbuf` 7 ps, `cpn_chk` 4 ps, `cpn_ls` 10 ps, `cpn_ntt` 5 ps) | `make synth` |
+| Units that meet 533 MHz by the synthesis estimate of the layout, slow corner, unit constraints | every unit | 9 of 13 on the tree before the changes merged last (`cpn_reg` 5 ps, `cpn_seq` 23 ps, `cpn_agen` 7 ps, `cpn_rd` 4 ps, `cpn_cbuf` 3 ps, `cpn_tbuf` 7 ps, `cpn_chk` 4 ps, `cpn_ls` 10 ps, `cpn_ntt` 5 ps); each unit changed since was synthesized again on its own branch before the merge: `cpn_reg` 5 ps, `cpn_seq` 8 ps, `cpn_rd` 67 ps, `cpn_ls` 12 ps (read slot map) and 6 ps (voted release gate), `cpn_ntt` 6 ps. The merged tree as a whole was not synthesized again | `make synth`, `make synth-unit-<unit>` |
 | Slack of `cpn_pe_lane`, synthesis estimate | 0 ps or more | -190 ps (missed: the unit run takes medium effort, where `make synth-lane` takes high) | `make synth` |
 | Slack of `cpn_wr`, synthesis estimate | 0 ps or more | -35 ps (missed: from the input `cw_req_valid` straight to the output `ls_record_take`, which the unit constraints leave no time) | `make synth` |
 | Slack of `cpn_rb`, synthesis estimate | 0 ps or more | -52 ps (missed: from the input `stage_clean` straight to the output `ckpt_keep`, as above) | `make synth` |
