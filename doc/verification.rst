@@ -1960,8 +1960,11 @@ The platform's models of the RAM macros OR each write into the old word,
 which starts unknown, so a netlist with macros never reads known data from
 them. With those models ``cpn_rd`` and ``cpn_tbuf`` ended with ``irq_error``
 unknown soon after reset and ``cpn_wr`` wrote unknown results. The runs
-above use ``syn/cpn_macro_models.sv`` instead, which writes the word and
-starts it at random, like the RAM model of the RTL runs.
+above used a model in ``syn/cpn_macro_models.sv`` instead, which writes the
+word and starts it at random, like the RAM model of the RTL runs. That file
+now wraps the RTL runs' own RAM model (``dv/models/cpn_ram_sp_model.sv``)
+under the macro names instead of repeating it. The gate-level runs were not
+made again after that change.
 
 Coverage
 ~~~~~~~~
