@@ -418,6 +418,19 @@ tbuf keeps a tile parity for transpose tiles. It flips with the first move
 after a drain read, because a tile is drained before the next one is moved
 in, and drain reads expect the parity of the tile moved last.
 
+Table words in tbuf carry a load generation in the place of the tile parity.
+tbuf flips it when the read engine takes the primary sequencer's command for
+chunk 0 of a table, which comes before every beat of the load, and codes
+every beat with it. A scrub write takes the generation its word was read
+with. Twiddle reads expect the current generation, so a word left at its
+entry by the previous load fails its code and is reported ECC_UNCORR
+(``ecc_stale_twiddle``). The table is then marked damaged, reloaded and the
+tile replayed. The generation changes only when a load begins, so a table
+kept across jobs or through a lockstep restore keeps it. An upset of the
+generation register makes every word of the current table fail, which is
+reported, and never lets a stale word pass alone. A word two loads old
+carries the current generation again and is not caught.
+
 In cbuf the tile parity is bit 1 of the tile's slot. Bit 0 names the half, so
 the parity tells a tile from the one before it in the same half. Every
 writer and reader takes it from the tile it works for:

@@ -34,9 +34,9 @@ case (see the tile commit and replay protocol, "Cases for simulation").
        ecc_stale_tile (a stale cbuf word of the previous tile of its half,
        flagged by its code), ecc_twiddle_routing (a cached twiddle word
        moved to another entry's place with the code of its own entry),
-       ecc_stale_twiddle (a table word of the previous load put back, fails,
-       see known issues), planned: test_fault_tag_routing (a wrong twiddle at the lane inputs,
-       after the tbuf decoder)
+       ecc_stale_twiddle (a table word of the previous load put back,
+       flagged by its load generation), planned: test_fault_tag_routing (a
+       wrong twiddle at the lane inputs, after the tbuf decoder)
    * - An upset burst address sends an S2 write into S1 output not yet read,
        two cycles before the lockstep sees it.
      - high

@@ -743,7 +743,7 @@ Errors and outcomes
      - Corrected, counted once and written back into the table, job continues. ``CORRECTED`` grows by one for each upset word, however often the word is read
    * - Two-bit error, stale or misplaced buffer word
      - Tile replayed
-   * - Two-bit error in a cached twiddle table word
+   * - Two-bit error in a cached twiddle table word, or a word left by the previous table load
      - Table cleared and reloaded before the tile is replayed. The replay counts once in ``RETRIES``, and the job ends OK with exact data
    * - Residue, range or sum check failure in a tile
      - Tile replayed

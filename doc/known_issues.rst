@@ -39,20 +39,16 @@ Failing tests
        at T3 tile 0 (one LOCKSTEP record, ``PASS`` 5) and ends OK and exact,
        but T3 reads 3,003 KB against 2,048 KB in the clean run, and 17,275
        cycles are added against the limit of 14,836.
-   * - ``ecc_stale_twiddle`` seed 1 (``make regress``)
-     - Entry 2 of a 2 x 2^12 forward job's cached table (context 0) is put
-       back in tbuf bank 2, word 0, after a 4 x 2^11 forward job of context
-       1 (tag da0c) has loaded its own entry 2 there. The engine takes the
-       stale word without a flag. The run stops on the tbuf table checker
-       (``a_table_word``, "twiddle read differs from the table word last
-       taken at its entry"). Run on with assertions that do not stop it, the
-       job ends OK with a clean record. The first wrong value is destination
-       element 1, which holds
-       ``8b7a832b012323a8e136a65aee1cee7a7f5afb3d82b9f9b5`` (hex, leading
-       zeros dropped) where the model gives
-       ``130306edac55e975edc3f774f474eccd69d90a0e4ac0d74cc1``, and 4,088 of
-       8,192 elements are wrong. This is a job that completes OK with wrong
-       data.
+   * - ``table_double_batch`` seed 1 (``make regress``)
+     - A two-bit error in a cached table word of an 8 x 2^14 forward batch
+       is flagged, the table is reloaded and the tile replayed, and the job
+       ends OK and exact with one retry. The reload codes the word with the
+       next load generation, so its stored check bits differ from the word
+       before the upset, and the test's check that the word was written
+       back with its clean value (a compare of the whole stored word) fails.
+       The specification asks only that the table be reloaded. The check
+       must compare the data bits, or the word coded with the generation in
+       use, before this test can pass again.
    * - ``lockstep_held_id`` seed 1 (``make regress``)
      - ID bit 0 of the write engine's AW register is flipped in the cycle the
        AW is first offered, so the gate's copy takes the upset ID and holds
@@ -374,11 +370,15 @@ Weaknesses
   specification does not say whether a request field is compared while its
   valid is low. This was seen in a trial draw of the fault soak (seed 1
   before its draws were rearranged) and no kept run reproduces it.
-- A cached twiddle word of an earlier table load at the same entry has the
-  same position and step tag as the current one, so its code cannot tell
-  it from the right word, and ``ecc_stale_twiddle`` shows the job ending OK
-  with wrong data. A write of tbuf that is lost during a table load (an
-  upset write enable or address) leaves such a word.
+- tbuf codes every table word with a load generation that flips when a
+  table load begins, so a word left at its entry by the previous load (a
+  write lost to an upset write enable or address) fails its code, and
+  ``ecc_stale_twiddle`` ends OK and exact with one retry. The generation
+  is one bit, so a word two loads old passes its code and is taken as
+  right. The generation flips with the command for chunk 0 of a table, and
+  a beat of an abandoned load that lands after the next load has begun
+  would be coded with the new generation. We rely on every burst being
+  finished before a load starts again, which no test checks directly.
 - The backstop of a read that left different takes effect in the cycle of
   its compare, because the first R beat may come then, so the shadow's
   request reaches the R signals to the read engine through a 66-bit compare

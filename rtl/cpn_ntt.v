@@ -1130,12 +1130,18 @@ module cpn_ntt (
   );
 
   // TWIDDLE BUFFER
+  // A table load begins with the command for its chunk 0 from the primary sequencer.
+  localparam [2:0] RDK_TABLE = 3'd1;
+  wire tw_load = rd_cmd_valid & rd_cmd_ready & (rd_cmd_kind == RDK_TABLE) & (rd_cmd_chunk == 4'd0);
+
   cpn_tbuf #(
-      .LANES (LANES),
-      .WORD_W(WORD_W)
+      .LANES    (LANES),
+      .WORD_W   (WORD_W),
+      .TABLE_GEN(1)
   ) u_tbuf (
       .clk(clk),
       .rst_n(rst_n),
+      .tw_load(tw_load),
       .tw_valid(tw_valid),
       .tw_ready(tw_ready),
       .tw_entry(tw_entry),

@@ -3,12 +3,14 @@ module cpn_tbuf #(
     parameter integer LANES    = 16,
     parameter integer WORD_W   = 256,
     parameter integer LOG_TILE = 14,
-    parameter integer TQ_DEPTH = 2    // table write queue entries a bank, a power of two
+    parameter integer TQ_DEPTH = 2,   // table write queue entries a bank, a power of two
+    parameter integer TABLE_GEN = 0   // 1: table codes carry the load generation
 ) (
     input wire clk,
     input wire rst_n,
 
     // table load, one beat of two entries, from cpn_rd
+    input  wire                tw_load,    // a table load begins, ahead of its beats
     input  wire                tw_valid,
     output wire                tw_ready,
     input  wire [        13:0] tw_entry,   // even entry index
@@ -189,6 +191,18 @@ module cpn_tbuf #(
 
   assign tw_ready = tw_ready_q;
 
+  // TABLE GENERATION
+  // Every table load flips the bit, which enters the code of each table word
+  // as its tile parity, so a word left by the previous load fails its code.
+  // It is kept while no load begins, also across jobs and restores.
+  reg  table_gen;
+  wire use_gen = (TABLE_GEN != 0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) table_gen <= 1'b0;
+    else if (use_gen && tw_load) table_gen <= !table_gen;
+  end
+
   // A beat never follows a transpose write, whose tile the table would overwrite.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) tw_ready_q <= 1'b0;
@@ -197,7 +211,7 @@ module cpn_tbuf #(
 
   cpn_ecc_enc u_enc_even (
       .data(tw_data[0+:WORD_W]),
-      .tile(1'b0),
+      .tile(table_gen),
       .half(1'b0),
       .pos (tw_entry),
       .step(CPN_STEP_TABLE),
@@ -206,7 +220,7 @@ module cpn_tbuf #(
 
   cpn_ecc_enc u_enc_odd (
       .data(tw_data[WORD_W+:WORD_W]),
-      .tile(1'b0),
+      .tile(table_gen),
       .half(1'b0),
       .pos (tw_entry | 14'd1),
       .step(CPN_STEP_TABLE),
@@ -225,13 +239,14 @@ module cpn_tbuf #(
   reg  [      13:0] scrub_entry;
   reg  [WORD_W-1:0] scrub_data;
   reg  [       1:0] scrub_tail;  // cycles in which old copies may still be decoded
+  reg               scrub_gen;  // generation the word was read with
   wire              scrub_busy = scrub_pending || (scrub_tail != 2'd0);
   wire [ELEM_W-1:0] scrub_code;
   wire              scrub_write = |scrub_here;
 
   cpn_ecc_enc u_enc_scrub (
       .data(scrub_data),
-      .tile(1'b0),
+      .tile(scrub_gen),
       .half(1'b0),
       .pos (scrub_entry),
       .step(CPN_STEP_TABLE),
@@ -454,6 +469,7 @@ module cpn_tbuf #(
   reg                    drain_s3;
   reg                    tile_s1;
   reg                    tile_s2;
+  reg                    tile_s3;
   reg [            15:0] tag_s1;
   reg [            15:0] tag_s2;
   reg [            15:0] tag_s3;
@@ -481,8 +497,9 @@ module cpn_tbuf #(
     entry_s1 <= read_entry_s0;
     entry_s2 <= entry_s1;
     entry_s3 <= entry_s2;
-    tile_s1  <= xr_issue && xpose_tile;
+    tile_s1  <= xr_issue ? xpose_tile : table_gen;
     tile_s2  <= tile_s1;
+    tile_s3  <= tile_s2;
     tag_s1   <= drain_tag;
     tag_s2   <= tag_s1;
     tag_s3   <= tag_s2;
@@ -494,8 +511,9 @@ module cpn_tbuf #(
   end
 
   // SECDED DECODE
-  // Each lane checks its own entry index and the step of the port, so a
-  // wrong bank, a wrong address or a table word read as a tile shows.
+  // Each lane checks its own entry index, the step of the port and the tile
+  // parity or table generation, so a wrong bank, a wrong address, a table
+  // word read as a tile or a word of the previous load shows.
   wire [  CPN_STEP_W-1:0] step_s2 = drain_s2 ? CPN_STEP_XPOSE : CPN_STEP_TABLE;
   wire [LANES*WORD_W-1:0] lane_data_s3;
   wire [       LANES-1:0] lane_corr_s3;
@@ -532,6 +550,7 @@ module cpn_tbuf #(
   reg candidate_valid;
   reg [LOG_BANKS-1:0] candidate_lane;
   reg [13:0] candidate_entry;
+  reg candidate_gen;
   reg [3:0] beat_hist_valid;
   reg [12:0] beat_hist[0:3];  // bank pair entries of the last four beats
 
@@ -593,6 +612,7 @@ module cpn_tbuf #(
   always @(posedge clk) begin
     candidate_lane  <= corr_lane;
     candidate_entry <= corr_entry;
+    candidate_gen   <= tile_s3;
     beat_hist[0]    <= tw_entry[13:1];
     for (hist_age = 1; hist_age < 4; hist_age = hist_age + 1) begin
       beat_hist[hist_age] <= beat_hist[hist_age-1];
@@ -600,6 +620,7 @@ module cpn_tbuf #(
     if (scrub_take) begin
       scrub_entry <= candidate_entry;
       scrub_data  <= lane_data_s4[candidate_lane*WORD_W+:WORD_W];
+      scrub_gen   <= candidate_gen;
     end
   end
 

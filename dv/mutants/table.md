@@ -64,14 +64,14 @@ At most two rows are waived.
 | M33 | wr | rtl/cpn_wr.v | 814 | `&&` | `\|\|` | addr | active |
 | M34 | wr | rtl/cpn_wr_send.v | 340 | `+ {4'd0, wq_push` | `+ {4'd1, wq_push` | axi | active |
 | M35 | agen | rtl/cpn_agen.v | 114 | `if (stage <= MIDDLE_LAST[STAGE_W-1:0])` | `if (!(stage <= MIDDLE_LAST[STAGE_W-1:0]))` | agen | active |
-| M36 | tbuf | rtl/cpn_tbuf.v | 661 | `= lane_data_s4;` | `= ecc_uncorr ? {(LANES * WORD_W) {1'b0}} : lane_data_s4;` | xpose | active |
+| M36 | tbuf | rtl/cpn_tbuf.v | 682 | `= lane_data_s4;` | `= ecc_uncorr ? {(LANES * WORD_W) {1'b0}} : lane_data_s4;` | xpose | active |
 | M37 | cbuf | rtl/cpn_cbuf_xr_pair.v | 44 | `running && half_free[pair_half]` | `running && (half_free[pair_half] \|\| state == PAIR_SECOND)` | xpose | active |
 | M38 | seq | rtl/cpn_seq.v | 866 | `pass_drain_mult;` | `pass_drain_mult & ~pass_xpose;` | seq | active |
 | M39 | seq | rtl/cpn_seq_pass_xpose.v | 124 | `factor_sent & ~(` | `~(` | seq | active |
-| M40 | pe | rtl/cpn_ntt.v | 1210 | `.pe_err_range(pe_err_range)` | `.pe_err_range(16'd0)` | fault_pe_range | active |
+| M40 | pe | rtl/cpn_ntt.v | 1242 | `.pe_err_range(pe_err_range)` | `.pe_err_range(16'd0)` | fault_pe_range | active |
 | M41 | rd | rtl/cpn_rd_dlv.v | 253 | `(fm_take && \|factor_bad)` | `(fm_take && 1'b0)` | fault_held_const:4 | active |
-| M42 | tbuf | rtl/cpn_tbuf.v | 334 | `&& !scrub_here[bank];` | `&& !scrub_here[bank] && !tr_valid;` | smoke | active |
-| M43 | tbuf | rtl/cpn_tbuf.v | 110 | `= drain_held && banks_free;` | `= (drain_held \|\| xr_fire) && banks_free;` | decomp_random | active |
-| M44 | tbuf | rtl/cpn_tbuf.v | 107 | `(drain_count != 2'd0);` | `(drain_count == 2'd2);` | decomp_random | active |
+| M42 | tbuf | rtl/cpn_tbuf.v | 349 | `&& !scrub_here[bank];` | `&& !scrub_here[bank] && !tr_valid;` | smoke | active |
+| M43 | tbuf | rtl/cpn_tbuf.v | 112 | `= drain_held && banks_free;` | `= (drain_held \|\| xr_fire) && banks_free;` | decomp_random | active |
+| M44 | tbuf | rtl/cpn_tbuf.v | 109 | `(drain_count != 2'd0);` | `(drain_count == 2'd2);` | decomp_random | active |
 | M45 | wr | rtl/cpn_wr_mul.v | 155 | `fct_count[2:0] == i[2:0]` | `fct_count[1:0] == i[1:0]` | transforms | active |
 | M46 | ls | rtl/cpn_ls.v | 747 | `out_d2_q[PORT_REQ_W*r+PORT_REQ_W-1] &` | `out_d2_q[PORT_REQ_W*r+PORT_REQ_W-1] \|` | lockstep_issuer_addr | active |
