@@ -750,7 +750,7 @@ Errors and outcomes
      - Corrected when its landing row is read, counted once in ``CORRECTED``, job continues
    * - Two-bit error in one 64-bit code of a registered R beat
      - As a two-bit error of the landing word: tile replayed, a table entry reloaded, or a descriptor beat taken as a fetch error response
-   * - Two-bit error in a cached twiddle table word
+   * - Two-bit error in a cached twiddle table word, or a word left by the previous table load
      - Table cleared and reloaded before the tile is replayed. The replay counts once in ``RETRIES``, and the job ends OK with exact data
    * - Residue, range or sum check failure in a tile
      - Tile replayed
