@@ -145,3 +145,10 @@ case (see the tile commit and replay protocol, "Cases for simulation").
        in tbuf or later repeat just the transpose and drain.
      - make model: tile_commit (RESTAGE_ON_CBUF), decomp_cbuf_double,
        xpose_cbuf_double_restage (T0 and T3)
+   * - A W data register flips after the last SECDED decoder, and the beat
+       goes to memory with B OKAY.
+     - high
+     - W beats keep their code up to the registers that drive the pins and
+       are checked there. A beat that fails still goes out, and its tile is
+       flagged and replayed.
+     - port_wdata_upset

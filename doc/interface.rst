@@ -692,6 +692,8 @@ Errors and outcomes
      - Corrected, counted once and written back into the table, job continues. ``CORRECTED`` grows by one for each upset word, however often the word is read
    * - Two-bit error, stale or misplaced buffer word
      - Tile replayed
+   * - W beat whose code fails its check at the W pins (an upset of a register after the last SECDED decoder)
+     - The beat goes out as it is. Its tile is flagged ECC_UNCORR and replayed. A completion record beat that fails is handled as a completion record write that fails
    * - Two-bit error in a cached twiddle table word
      - Table cleared and reloaded before the tile is replayed. The replay counts once in ``RETRIES``, and the job ends OK with exact data
    * - Residue, range or sum check failure in a tile

@@ -178,6 +178,7 @@ module cpn_wr #(
   localparam integer ROW_W = 32 * WORD_W;
   localparam integer HALF_W = 16 * WORD_W;
   localparam integer BEAT_W = 2 * WORD_W;
+  localparam integer BEAT_CODE_W = BEAT_W + 64;
   localparam integer CW = LOG_TILE - 1;
 
   // buffer states
@@ -647,18 +648,21 @@ module cpn_wr #(
   );
 
   // SEND
-  wire [       1:0] aw_free;
-  wire              send_take;
-  wire [       1:0] beat_read;
-  wire [       1:0] beat_buf    [0:1];
-  wire [       3:0] beat_index  [0:1];
-  wire [BEAT_W-1:0] beat_data   [0:1];
-  wire [       1:0] beat_corr;
-  wire [       1:0] beat_uncorr;
-  wire [       1:0] w_free_buf;
-  wire [       1:0] w_free_index[0:1];
-  wire              send_busy;
-  wire              send_valid;
+  wire [            1:0] aw_free;
+  wire                   send_take;
+  wire [            1:0] beat_read;
+  wire [            1:0] beat_buf       [0:1];
+  wire [            3:0] beat_index     [0:1];
+  wire [BEAT_CODE_W-1:0] beat_code      [0:1];
+  wire [            1:0] pin_bad;
+  wire [            1:0] pin_slot       [0:1];
+  wire                   pin_record_bad;
+  wire [            1:0] beat_corr;
+  wire [            1:0] beat_uncorr;
+  wire [            1:0] w_free_buf;
+  wire [            1:0] w_free_index   [0:1];
+  wire                   send_busy;
+  wire                   send_valid;
 
   assign send_valid = b_state[send_ptr] == BS_READY;
   assign ls_take_new = take_new;
@@ -692,10 +696,16 @@ module cpn_wr #(
       .beat_read(beat_read),
       .beat_buf0(beat_buf[0]),
       .beat_index0(beat_index[0]),
-      .beat_data0(beat_data[0]),
+      .beat_slot0(b_wslot[beat_buf[0]]),
+      .beat_code0(beat_code[0]),
       .beat_buf1(beat_buf[1]),
       .beat_index1(beat_index[1]),
-      .beat_data1(beat_data[1]),
+      .beat_slot1(b_wslot[beat_buf[1]]),
+      .beat_code1(beat_code[1]),
+      .pin_bad(pin_bad),
+      .pin_slot0(pin_slot[0]),
+      .pin_slot1(pin_slot[1]),
+      .pin_record_bad(pin_record_bad),
       .free_valid(w_free_buf),
       .free_buf0(w_free_index[0]),
       .free_buf1(w_free_index[1]),
@@ -730,6 +740,7 @@ module cpn_wr #(
   // COMPLETION RECORD
   // The record goes out only once no data write of the job is left anywhere in the engine.
   reg record_busy;
+  reg record_bad;  // the record beat failed its check at the W pins
   wire        quiet = (&free_map[0]) & (&free_map[1]) & ~re_valid & ~ag_busy & ~st_busy &
       ~ck_busy & ~gather_busy & ~held_valid & (b_state[0] == BS_FREE) &
       (b_state[1] == BS_FREE) & (b_state[2] == BS_FREE) & (b_state[3] == BS_FREE);
@@ -766,6 +777,7 @@ module cpn_wr #(
       send_ptr <= 2'd0;
       prefer <= 1'b0;
       record_busy <= 1'b0;
+      record_bad <= 1'b0;
       cw_rsp_valid_q <= 1'b0;
       cw_rsp_err_q <= 1'b0;
     end else begin
@@ -838,8 +850,10 @@ module cpn_wr #(
 
       // B responses
       cw_rsp_valid_q <= |b_record;
-      cw_rsp_err_q   <= b_record[1] ? ~b_ok[1] : ~b_ok[0];
+      cw_rsp_err_q   <= (b_record[1] ? ~b_ok[1] : ~b_ok[0]) | record_bad | pin_record_bad;
       if (|b_record) record_busy <= 1'b0;
+      if (|b_record) record_bad <= 1'b0;
+      else if (pin_record_bad) record_bad <= 1'b1;
     end
   end
 
@@ -876,8 +890,8 @@ module cpn_wr #(
       .beat_index0(beat_index[0]),
       .beat_buf1(beat_buf[1]),
       .beat_index1(beat_index[1]),
-      .beat_data0(beat_data[0]),
-      .beat_data1(beat_data[1]),
+      .beat_code0(beat_code[0]),
+      .beat_code1(beat_code[1]),
       .beat_corr(beat_corr),
       .beat_uncorr(beat_uncorr)
   );
@@ -919,8 +933,9 @@ module cpn_wr #(
   // A drain word that fails its ECC decode still goes out. Its tile slot is reported to
   // cpn_chk, which flags the tile ECC_UNCORR so that its verdict replays it, and a corrected
   // word is counted there. A beat is judged as it is decoded for its W channel, a multiply
-  // operand half as it issues, so a word read more than once is judged once. Every event of
-  // a burst comes before its B response, and so before its tile is closed.
+  // operand half as it issues, so a word read more than once is judged once. A beat keeps its
+  // code up to the W pins and is checked again there, as it leaves. Every event of a burst
+  // comes before its B response, and so before its tile is closed.
   reg [1:0] beat_read_q;
   reg [1:0] beat_decoded;
   reg [1:0] beat_slot_q[0:1];
@@ -938,6 +953,8 @@ module cpn_wr #(
       if (beat_decoded[1] && beat_uncorr[1] && beat_slot_q2[1] == i[1:0]) uncorr_mark[i] = 1'b1;
       if (beat_fixed[0] && beat_slot_q2[0] == i[1:0]) corr_mark[i] = 1'b1;
       if (beat_fixed[1] && beat_slot_q2[1] == i[1:0]) corr_mark[i] = 1'b1;
+      if (pin_bad[0] && pin_slot[0] == i[1:0]) uncorr_mark[i] = 1'b1;
+      if (pin_bad[1] && pin_slot[1] == i[1:0]) uncorr_mark[i] = 1'b1;
     end
   end
 

@@ -34,16 +34,16 @@ module cpn_wr_buf #(
     output wire                 proc_corr,   // a word of the half was corrected
     output wire                 proc_uncorr,
 
-    // beat reads for the W channels, data two cycles later
-    input  wire [         1:0] beat_read,
-    input  wire [         1:0] beat_buf0,
-    input  wire [         3:0] beat_index0,
-    input  wire [         1:0] beat_buf1,
-    input  wire [         3:0] beat_index1,
-    output wire [2*WORD_W-1:0] beat_data0,
-    output wire [2*WORD_W-1:0] beat_data1,
-    output wire [         1:0] beat_corr,
-    output wire [         1:0] beat_uncorr
+    // beat reads for the W channels, corrected codes two cycles later
+    input  wire [          1:0] beat_read,
+    input  wire [          1:0] beat_buf0,
+    input  wire [          3:0] beat_index0,
+    input  wire [          1:0] beat_buf1,
+    input  wire [          3:0] beat_index1,
+    output wire [2*WORD_W+63:0] beat_code0,
+    output wire [2*WORD_W+63:0] beat_code1,
+    output wire [          1:0] beat_corr,
+    output wire [          1:0] beat_uncorr
 );
 
   localparam integer BUFS = 4;
@@ -228,9 +228,9 @@ module cpn_wr_buf #(
   end
 
   wire [HALF_CODE_W-1:0] proc_code = ram_rdata[proc_buf_q*HALF_CODE_W+:HALF_CODE_W];
-  wire [BEAT_CODE_W-1:0] beat_code0 =
+  wire [BEAT_CODE_W-1:0] beat_raw0 =
       ram_rdata[beat_buf_q[0]*HALF_CODE_W+beat_index_q[0][2:0]*BEAT_CODE_W+:BEAT_CODE_W];
-  wire [BEAT_CODE_W-1:0] beat_code1 =
+  wire [BEAT_CODE_W-1:0] beat_raw1 =
       ram_rdata[beat_buf_q[1]*HALF_CODE_W+beat_index_q[1][2:0]*BEAT_CODE_W+:BEAT_CODE_W];
 
   // DECODERS
@@ -256,29 +256,30 @@ module cpn_wr_buf #(
       );
     end
 
+    // Beats stay coded up to the W pins, where they are checked again.
     for (element = 0; element < 2; element = element + 1) begin : g_beat_dec
       localparam [0:0] POS_LOW = element;
 
-      cpn_ecc_dec u_dec0 (
+      cpn_wr_fix u_fix0 (
           .clk   (clk),
-          .code  (beat_code0[CODE_W*element+:CODE_W]),
+          .code  (beat_raw0[CODE_W*element+:CODE_W]),
           .tile  (1'b0),
           .half  (beat_index_q[0][3]),
           .pos   ({10'd0, beat_index_q[0][2:0], POS_LOW}),
           .step  (5'd0),
-          .data  (beat_data0[WORD_W*element+:WORD_W]),
+          .fixed (beat_code0[CODE_W*element+:CODE_W]),
           .corr  (beat_element_corr[0][element]),
           .uncorr(beat_element_uncorr[0][element])
       );
 
-      cpn_ecc_dec u_dec1 (
+      cpn_wr_fix u_fix1 (
           .clk   (clk),
-          .code  (beat_code1[CODE_W*element+:CODE_W]),
+          .code  (beat_raw1[CODE_W*element+:CODE_W]),
           .tile  (1'b0),
           .half  (beat_index_q[1][3]),
           .pos   ({10'd0, beat_index_q[1][2:0], POS_LOW}),
           .step  (5'd0),
-          .data  (beat_data1[WORD_W*element+:WORD_W]),
+          .fixed (beat_code1[CODE_W*element+:CODE_W]),
           .corr  (beat_element_corr[1][element]),
           .uncorr(beat_element_uncorr[1][element])
       );

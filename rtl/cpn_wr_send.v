@@ -26,14 +26,22 @@ module cpn_wr_send #(
     input  wire [BEAT_W-1:0] rec_data,
     output wire [       1:0] aw_free,
 
-    // beat reads from the buffers, a port each, data two cycles later
-    output wire [       1:0] beat_read,
-    output wire [       1:0] beat_buf0,
-    output wire [       3:0] beat_index0,
-    input  wire [BEAT_W-1:0] beat_data0,
-    output wire [       1:0] beat_buf1,
-    output wire [       3:0] beat_index1,
-    input  wire [BEAT_W-1:0] beat_data1,
+    // beat reads from the buffers, a port each, corrected codes two cycles later
+    output wire [        1:0] beat_read,
+    output wire [        1:0] beat_buf0,
+    output wire [        3:0] beat_index0,
+    input  wire [        1:0] beat_slot0,   // tile slot of the buffer read
+    input  wire [BEAT_W+63:0] beat_code0,
+    output wire [        1:0] beat_buf1,
+    output wire [        3:0] beat_index1,
+    input  wire [        1:0] beat_slot1,
+    input  wire [BEAT_W+63:0] beat_code1,
+
+    // beats that failed their check at the W pins, a cycle after they left
+    output reg [1:0] pin_bad,        // data beats, a port each
+    output reg [1:0] pin_slot0,      // their tile slots
+    output reg [1:0] pin_slot1,
+    output reg       pin_record_bad, // a completion record beat
 
     // buffer sent
     output wire [1:0] free_valid,
@@ -64,15 +72,21 @@ module cpn_wr_send #(
 );
 
   localparam integer WQ_DEPTH = 16;
+  localparam integer ELEMENT_W = BEAT_W / 2;
+  localparam integer CODE_W = ELEMENT_W + 32;
+  localparam integer BEAT_CODE_W = 2 * CODE_W;
 
   integer i;
 
   reg send_step;
-  reg [BEAT_W-1:0] record_data;
-  wire [BEAT_W-1:0] beat_data[0:1];
+  reg [BEAT_CODE_W-1:0] record_code;
+  wire [BEAT_CODE_W-1:0] beat_code[0:1];
+  wire [1:0] beat_slot[0:1];
 
-  assign beat_data[0] = beat_data0;
-  assign beat_data[1] = beat_data1;
+  assign beat_code[0] = beat_code0;
+  assign beat_code[1] = beat_code1;
+  assign beat_slot[0] = beat_slot0;
+  assign beat_slot[1] = beat_slot1;
 
   // RECORD REQUEST
   // A completion record enters the AW register and the W queue a cycle after it is taken, to
@@ -245,44 +259,53 @@ module cpn_wr_send #(
   // A burst's beats start only after its AW has been accepted. A beat is read from its
   // buffer while the W queue of its port has room for it, and lands there two cycles later,
   // after its ECC decode.
-  reg  [       4:0] aw_credit                                                [0:1];
-  reg  [       1:0] w_active;
-  reg  [       1:0] w_record;
-  reg  [       1:0] w_lastbuf;
-  reg  [       1:0] w_cbuf                                                   [0:1];
-  reg  [       3:0] w_beat                                                   [0:1];
-  reg  [       3:0] w_end                                                    [0:1];
-  wire [       1:0] w_ready = {m1_wready, m0_wready};
+  reg  [            4:0] aw_credit                                                [0:1];
+  reg  [            1:0] w_active;
+  reg  [            1:0] w_record;
+  reg  [            1:0] w_lastbuf;
+  reg  [            1:0] w_cbuf                                                   [0:1];
+  reg  [            3:0] w_beat                                                   [0:1];
+  reg  [            3:0] w_end                                                    [0:1];
+  wire [            1:0] w_ready = {m1_wready, m0_wready};
 
-  reg  [       1:0] cur_ok;
-  reg  [       1:0] cur_start;
-  reg  [       1:0] cur_load;
-  reg  [       1:0] cur_record;
-  reg  [       1:0] cur_lastbuf;
-  reg  [       1:0] cur_buf                                                  [0:1];
-  reg  [       3:0] cur_beat                                                 [0:1];
-  reg  [       3:0] cur_end                                                  [0:1];
-  reg  [       4:0] wq_head                                                  [0:1];
-  reg  [       1:0] w_free_buf;
-  reg  [       1:0] w_free_index                                             [0:1];
+  reg  [            1:0] cur_ok;
+  reg  [            1:0] cur_start;
+  reg  [            1:0] cur_load;
+  reg  [            1:0] cur_record;
+  reg  [            1:0] cur_lastbuf;
+  reg  [            1:0] cur_buf                                                  [0:1];
+  reg  [            3:0] cur_beat                                                 [0:1];
+  reg  [            3:0] cur_end                                                  [0:1];
+  reg  [            4:0] wq_head                                                  [0:1];
+  reg  [            1:0] w_free_buf;
+  reg  [            1:0] w_free_index                                             [0:1];
 
   // beat landing and output queue
-  reg  [       1:0] land_valid;
-  reg  [       1:0] land_last;
-  reg  [       1:0] land_record;
-  reg  [       1:0] decode_valid;  // beat in the buffer decoders
-  reg  [       1:0] decode_last;
-  reg  [       1:0] decode_record;
-  reg  [       2:0] out_count                                                [0:1];
-  reg  [       1:0] out_wp                                                   [0:1];
-  reg  [       1:0] out_rp                                                   [0:1];
-  reg  [BEAT_W-1:0] out_data                                                 [0:7];
-  reg  [       7:0] out_last;
-  wire [       1:0] out_valid = {out_count[1] != 3'd0, out_count[0] != 3'd0};
-  wire [       1:0] out_pop = out_valid & w_ready;
-  reg  [       1:0] out_room;
-  reg  [       2:0] out_windex                                               [0:1];
-  reg  [       2:0] out_rindex                                               [0:1];
+  reg  [            1:0] land_valid;
+  reg  [            1:0] land_last;
+  reg  [            1:0] land_record;
+  reg  [            1:0] decode_valid;  // beat in the buffer decoders
+  reg  [            1:0] decode_last;
+  reg  [            1:0] decode_record;
+  reg  [            3:0] decode_beat                                              [0:1];
+  reg  [            1:0] decode_slot                                              [0:1];
+  reg  [            3:0] land_beat                                                [0:1];
+  reg  [            1:0] land_slot                                                [0:1];
+  reg  [            2:0] out_count                                                [0:1];
+  reg  [            1:0] out_wp                                                   [0:1];
+  reg  [            1:0] out_rp                                                   [0:1];
+  // A queue a port, so that neither array passes the size of a RAM macro.
+  reg  [BEAT_CODE_W-1:0] out_code0                                                [0:3];
+  reg  [BEAT_CODE_W-1:0] out_code1                                                [0:3];
+  reg  [            7:0] out_last;
+  reg  [            7:0] out_record;
+  reg  [            3:0] out_beat                                                 [0:7];
+  reg  [            1:0] out_slot                                                 [0:7];
+  wire [            1:0] out_valid = {out_count[1] != 3'd0, out_count[0] != 3'd0};
+  wire [            1:0] out_pop = out_valid & w_ready;
+  reg  [            1:0] out_room;
+  reg  [            2:0] out_windex                                               [0:1];
+  reg  [            2:0] out_rindex                                               [0:1];
 
   always @(*) begin
     for (i = 0; i < 2; i = i + 1) begin
@@ -333,6 +356,12 @@ module cpn_wr_send #(
       land_last     <= decode_last;
       land_record   <= decode_record;
       for (i = 0; i < 2; i = i + 1) begin
+        decode_beat[i] <= cur_beat[i];
+        decode_slot[i] <= beat_slot[i];
+        land_beat[i]   <= decode_beat[i];
+        land_slot[i]   <= decode_slot[i];
+      end
+      for (i = 0; i < 2; i = i + 1) begin
         aw_credit[i] <= aw_credit[i] + {4'd0, aw_valid[i] & aw_ready[i]} -
             {4'd0, cur_load[i] & cur_start[i]};
         if (wq_push[i]) wq_wp[i] <= wq_wp[i] + 4'd1;
@@ -364,17 +393,73 @@ module cpn_wr_send #(
         wq_end[{i[0], wq_wp[i]}] <= wq_push_end;
       end
       if (land_valid[i]) begin
-        out_data[out_windex[i]] <= land_record[i] ? record_data : beat_data[i];
-        out_last[out_windex[i]] <= land_last[i];
+        out_last[out_windex[i]]   <= land_last[i];
+        out_record[out_windex[i]] <= land_record[i];
+        out_beat[out_windex[i]]   <= land_record[i] ? 4'd0 : land_beat[i];
+        out_slot[out_windex[i]]   <= land_slot[i];
       end
+    end
+    if (land_valid[0]) out_code0[out_wp[0]] <= land_record[0] ? record_code : beat_code[0];
+    if (land_valid[1]) out_code1[out_wp[1]] <= land_record[1] ? record_code : beat_code[1];
+  end
+
+  // W PINS
+  // The data bits of the head entry drive the pins, and its check bits are checked there
+  // against the beat it must be. A beat that fails still goes out, because its W handshake
+  // cannot be taken back; its tile is flagged instead, and replayed.
+  wire [BEAT_CODE_W-1:0] head_code       [0:1];
+  wire [     BEAT_W-1:0] head_data       [0:1];
+  wire [            1:0] head_element_bad[0:1];
+
+  assign head_code[0] = out_code0[out_rp[0]];
+  assign head_code[1] = out_code1[out_rp[1]];
+
+  genvar port;
+  genvar element;
+  genvar code_index;
+  generate
+    for (port = 0; port < 2; port = port + 1) begin : g_pin
+      for (element = 0; element < 2; element = element + 1) begin : g_element
+        localparam [0:0] POS_LOW = element;
+
+        for (code_index = 0; code_index < 4; code_index = code_index + 1) begin : g_data
+          assign head_data[port][ELEMENT_W*element+64*code_index+:64] =
+              head_code[port][CODE_W*element+72*code_index+:64];
+        end
+
+        cpn_wr_check u_check (
+            .code(head_code[port][CODE_W*element+:CODE_W]),
+            .tile(out_record[out_rindex[port]]),
+            .half(out_beat[out_rindex[port]][3]),
+            .pos ({10'd0, out_beat[out_rindex[port]][2:0], POS_LOW}),
+            .step(5'd0),
+            .bad (head_element_bad[port][element])
+        );
+      end
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pin_bad        <= 2'b00;
+      pin_slot0      <= 2'd0;
+      pin_slot1      <= 2'd0;
+      pin_record_bad <= 1'b0;
+    end else begin
+      pin_bad[0] <= out_pop[0] & (|head_element_bad[0]) & ~out_record[out_rindex[0]];
+      pin_bad[1] <= out_pop[1] & (|head_element_bad[1]) & ~out_record[out_rindex[1]];
+      pin_slot0 <= out_slot[out_rindex[0]];
+      pin_slot1 <= out_slot[out_rindex[1]];
+      pin_record_bad <= (out_pop[0] & (|head_element_bad[0]) & out_record[out_rindex[0]]) |
+          (out_pop[1] & (|head_element_bad[1]) & out_record[out_rindex[1]]);
     end
   end
 
   assign m0_wvalid = out_valid[0];
-  assign m0_wdata  = out_data[out_rindex[0]];
+  assign m0_wdata  = head_data[0];
   assign m0_wlast  = out_last[out_rindex[0]];
   assign m1_wvalid = out_valid[1];
-  assign m1_wdata  = out_data[out_rindex[1]];
+  assign m1_wdata  = head_data[1];
   assign m1_wlast  = out_last[out_rindex[1]];
 
   // SEGMENT STEP AND RECORD DATA
@@ -383,8 +468,27 @@ module cpn_wr_send #(
     else if (send_ready) send_step <= ~send_end;
   end
 
+  // A completion record is coded as it is taken, with the tile bit of its tag set so that it
+  // never passes for a data beat.
+  wire [BEAT_CODE_W-1:0] rec_code;
+
+  generate
+    for (element = 0; element < 2; element = element + 1) begin : g_rec_enc
+      localparam [13:0] POS = element;
+
+      cpn_ecc_enc u_enc (
+          .data(rec_data[ELEMENT_W*element+:ELEMENT_W]),
+          .tile(1'b1),
+          .half(1'b0),
+          .pos (POS),
+          .step(5'd0),
+          .code(rec_code[CODE_W*element+:CODE_W])
+      );
+    end
+  endgenerate
+
   always @(posedge clk) begin
-    if (rec_take) record_data <= rec_data;
+    if (rec_take) record_code <= rec_code;
   end
 
   assign sd_take = take_burst;

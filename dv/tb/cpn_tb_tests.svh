@@ -110,6 +110,9 @@ class cpn_tests;
       "lockstep_restore_break": lockstep_restore_break();
       "lockstep_record_held_limit": lockstep_record_held_limit();
       "lockstep_keep_drain": lockstep_keep_drain();
+
+      // UPSETS IN THE WRITE ENGINE
+      "port_wdata_upset": port_wdata_upset();
       default: fail($sformatf("no test named '%s'", name));
     endcase
   endtask
@@ -1914,4 +1917,5 @@ class cpn_tests;
   `include "cpn_tb_tests_table_ecc.svh"
   `include "cpn_tb_tests_resync.svh"
   `include "cpn_tb_tests_restore.svh"
+  `include "cpn_tb_tests_wr.svh"
 endclass

@@ -12,5 +12,6 @@ dv/tb/cpn_ram_hook.sv
 dv/tb/cpn_pe_hook.sv
 dv/tb/cpn_rd_hook.sv
 dv/tb/cpn_ls_hook.sv
+dv/tb/cpn_wr_hook.sv
 dv/tb/cpn_idle_mon.sv
 dv/tb/tb.sv

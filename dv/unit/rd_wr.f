@@ -11,6 +11,8 @@ rtl/cpn_rd_issue.v
 rtl/cpn_rd.v
 rtl/cpn_wr_addr.v
 rtl/cpn_wr_buf.v
+rtl/cpn_wr_fix.v
+rtl/cpn_wr_check.v
 rtl/cpn_wr_gather.v
 rtl/cpn_wr_mul.v
 rtl/cpn_wr_sel.v

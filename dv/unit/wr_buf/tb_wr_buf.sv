@@ -45,8 +45,8 @@ module tb_wr_buf;
   logic [         3:0] beat_index0;
   logic [         1:0] beat_buf1;
   logic [         3:0] beat_index1;
-  logic [2*WORD_W-1:0] beat_data0;
-  logic [2*WORD_W-1:0] beat_data1;
+  logic [2*CODE_W-1:0] beat_code0;
+  logic [2*CODE_W-1:0] beat_code1;
   logic [         1:0] beat_corr;
   logic [         1:0] beat_uncorr;
 
@@ -82,8 +82,8 @@ module tb_wr_buf;
       .beat_index0(beat_index0),
       .beat_buf1(beat_buf1),
       .beat_index1(beat_index1),
-      .beat_data0(beat_data0),
-      .beat_data1(beat_data1),
+      .beat_code0(beat_code0),
+      .beat_code1(beat_code1),
       .beat_corr(beat_corr),
       .beat_uncorr(beat_uncorr)
   );
@@ -169,6 +169,13 @@ module tb_wr_buf;
   endtask
 
   // READS
+  // Data bits of a coded beat, four 64-bit codes an element
+  function automatic logic [2*WORD_W-1:0] data_of(logic [2*CODE_W-1:0] code);
+    for (int element = 0; element < 2; element++)
+    for (int index = 0; index < 4; index++)
+    data_of[WORD_W*element+64*index+:64] = code[CODE_W*element+72*index+:64];
+  endfunction
+
   task automatic read_beats(int buffer, int port);
     for (int index = 0; index < 16; index++) begin
       logic [2*WORD_W-1:0] data;
@@ -184,7 +191,7 @@ module tb_wr_buf;
       @(negedge clk);
       beat_read = 2'b00;
       @(negedge clk);
-      data = port == 0 ? beat_data0 : beat_data1;
+      data = data_of(port == 0 ? beat_code0 : beat_code1);
       uncorr = beat_uncorr[port];
       want_uncorr = |lost[buffer][index/8][2*(index%8)+:2];
       want_corr = |fixed[buffer][index/8][2*(index%8)+:2];

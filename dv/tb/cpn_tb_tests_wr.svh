@@ -1,0 +1,59 @@
+  // WRITE ENGINE UPSETS
+  // State of the write engine's fault hook (cpn_wr_hook)
+  static bit wdata_armed;
+  static longint unsigned wdata_after;
+  static int unsigned wdata_flips;
+  static int wdata_slot;
+
+  // Counts the records of one detected error in a tile: one replay, only
+  // ECC_UNCORR in the completion record, and one error record of that kind
+  // that is not final.
+  task expect_one_uncorr(cpn_job record, string what);
+    cpn_error_record records[$];
+    bit [31:0] retries;
+    bit [15:0] flags;
+    int ecc_records;
+    pop_error_records(records);
+    retries = record.record[CPN_C_RETRIES_LSB+:32];
+    flags = record.record[CPN_C_FLAGS_LSB+:16];
+    $display("[%0d] record after %s: retries %0d, flags %h, %0d error records", cycle, what, retries, flags,
+             records.size());
+    if (retries != 1 || flags != (16'h1 << CPN_EF_ECC_UNCORR))
+      fail($sformatf("%s: record retries %0d, flags %h, expected one retry and ECC_UNCORR alone", what, retries,
+                     flags));
+    ecc_records = 0;
+    foreach (records[i]) if (records[i].kind == CPN_EF_ECC_UNCORR && !records[i].final_record) ecc_records++;
+    if (records.size() != 1 || ecc_records != 1)
+      fail($sformatf("%s: %0d error records, %0d of kind %0d and not final, expected exactly one", what,
+                     records.size(), ecc_records, CPN_EF_ECC_UNCORR));
+  endtask
+
+  // One data bit of a W beat flipped in the register that drives the pins,
+  // once its burst has begun, so the wrong beat reaches memory. Its tile is
+  // flagged and replayed, and the job ends OK with exact data.
+  task port_wdata_upset();
+    cpn_desc d;
+    cpn_job record;
+    longint unsigned limit;
+    int unsigned flips_before;
+    if (!hooks_ready()) return;
+    boot();
+    env.traffic(40, 20, 5, 1);
+    d = job($urandom_range(3), 13, 2, $urandom_range(1), $urandom_range(1), $urandom_range(1));
+    set_watchdog(2 * (env.record_limit(d) + ERROR_CYCLES));
+    env.submit(d, 1, record);
+    record.fault = 1;
+    record.extra_cycles = ERROR_CYCLES;
+    limit = cycle + env.record_limit(d);
+    flips_before = wdata_flips;
+    wdata_after = cycle + $urandom_range(100, 4_000);
+    wdata_armed = 1;
+    while (wdata_flips == flips_before && !env.record_written() && cycle < limit) @(posedge env.ctl.clk);
+    wdata_armed = 0;
+    if (wdata_flips == flips_before) fail("no W beat was flipped at the pins before the record");
+    env.check_next();
+    expect_one_uncorr(record, $sformatf("a W data register flipped at the pins (tile slot %0d)", wdata_slot));
+    env.expect_idle("after a W data register upset");
+    env.run_job(job($urandom_range(3), 12, 2, 0, 0, 0));
+    env.finish();
+  endtask

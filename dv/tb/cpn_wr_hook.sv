@@ -1,0 +1,52 @@
+`ifdef CPN_FAULT_HOOKS
+// W DATA REGISTERS OF THE WRITE ENGINE
+// Flips one data bit of the beat that drives the W pins of a port, once
+// its burst has begun, so that the flipped beat is the next to leave. The
+// design checks the code of every beat at the pins.
+module cpn_wr_hook (
+    input logic clk,
+    input logic rst_n
+);
+
+  localparam int CodeW = 288;
+
+  bit in_burst[2];
+  int port;
+  int position;
+
+  // A port is in a data burst from the beat after its first until WLAST.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_burst = '{0, 0};
+    end else begin
+      if (cpn_wr.m0_wvalid && cpn_wr.m0_wready) in_burst[0] = !cpn_wr.m0_wlast;
+      if (cpn_wr.m1_wvalid && cpn_wr.m1_wready) in_burst[1] = !cpn_wr.m1_wlast;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && cpn_tb_pkg::cpn_tests::wdata_armed &&
+        cpn_tb_pkg::cycle >= cpn_tb_pkg::cpn_tests::wdata_after) begin
+      port = $urandom_range(1);
+      if (in_burst[port] && cpn_wr.u_send.out_valid[port] &&
+          !cpn_wr.u_send.out_record[cpn_wr.u_send.out_rindex[port]]) begin
+        // a data bit of one of the four codes of either element
+        position = CodeW * $urandom_range(1) + 72 * $urandom_range(3) + $urandom_range(63);
+        if (port == 0) cpn_wr.u_send.out_code0[cpn_wr.u_send.out_rp[0]][position] ^= 1'b1;
+        else cpn_wr.u_send.out_code1[cpn_wr.u_send.out_rp[1]][position] ^= 1'b1;
+        cpn_tb_pkg::cpn_tests::wdata_armed = 0;
+        cpn_tb_pkg::cpn_tests::wdata_flips++;
+        cpn_tb_pkg::cpn_tests::wdata_slot = cpn_wr.u_send.out_slot[cpn_wr.u_send.out_rindex[port]];
+        $display("[%0d] fault: W data register of port %0d, bit %0d of the beat at the pins flipped under %m",
+                 cpn_tb_pkg::cycle, port, position);
+      end
+    end
+  end
+
+endmodule
+
+bind cpn_wr cpn_wr_hook u_wr_hook (
+    .clk  (clk),
+    .rst_n(rst_n)
+);
+`endif
