@@ -451,8 +451,11 @@ in every pass, so the parity tells tiles apart only within a pass.
 
 The landing rows of the read engine and the burst buffers and factor stores
 of the write engine carry the same (72,64) code. The read engine's tag is the
-row, beat and port, and the write engine's is the RAM half and the element
-position. A single-bit error is corrected, counted in ``CORRECTED`` and
+row, beat and port, and the write engine's is the RAM half, the element
+position, the buffer, its allocation (a bit toggled at every allocation), the
+tile slot and whether the word is a drain multiply operand. A W beat keeps
+its code up to the registers that drive the pins and is checked there
+against the burst that its AW ID names in the slot table. A single-bit error is corrected, counted in ``CORRECTED`` and
 flagged ECC_CORR on its tile. An uncorrectable landing word has its beat
 zeroed and flags its tile slot ECC_UNCORR: in a fill row it replays the tile
 at once through ``cpn_rb``, and in a table or drain factor row it also

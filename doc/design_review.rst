@@ -152,3 +152,14 @@ case (see the tile commit and replay protocol, "Cases for simulation").
        are checked there. A beat that fails still goes out, and its tile is
        flagged and replayed.
      - port_wdata_upset
+   * - The drain sums are taken at the gather, and the burst buffer tags name
+       the half and beat but not the buffer, so a beat read from the wrong
+       buffer, or a burst sent before it is gathered, leaves with B OKAY.
+     - high
+     - Buffer words are tagged with their buffer, its allocation and the
+       tile slot. Every W beat is checked at the pins against the burst that
+       its AW ID names in the slot table, with the beat counted at the pins.
+       A buffer sent early is passed over by the drain multiply, and late
+       writes to it are dropped, so the buffers keep moving.
+     - wbeat_check (+CASE=0 wrong buffer select, +CASE=1 burst sent early),
+       unit wr_buf (stale generation and other tile slot)

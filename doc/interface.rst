@@ -692,7 +692,7 @@ Errors and outcomes
      - Corrected, counted once and written back into the table, job continues. ``CORRECTED`` grows by one for each upset word, however often the word is read
    * - Two-bit error, stale or misplaced buffer word
      - Tile replayed
-   * - W beat whose code fails its check at the W pins (an upset of a register after the last SECDED decoder)
+   * - W beat whose code fails its check at the W pins (an upset of a register after the last SECDED decoder, or a beat from another buffer, another allocation of its buffer or another beat position than the burst its AW named, or a beat whose ``WLAST`` differs from that burst's length)
      - The beat goes out as it is. Its tile is flagged ECC_UNCORR and replayed. A completion record beat that fails is handled as a completion record write that fails
    * - Two-bit error in a cached twiddle table word
      - Table cleared and reloaded before the tile is replayed. The replay counts once in ``RETRIES``, and the job ends OK with exact data

@@ -235,9 +235,13 @@ Features not built
   - The write copy takes from the primary the times at which bursts and
     reissues take a buffer, the buffer at the send pointer is ready and a
     completion record is taken, together with AW ready, the B responses and
-    the preferred port. A fault that only changes when a burst goes (a buffer
-    sent before it is gathered, for example) is not seen. W beats are not
-    compared.
+    the preferred port. A fault that only changes when a burst goes is not
+    seen by the lockstep. Every W beat is checked at the pins against the
+    burst that its AW ID names instead, so a non-multiply burst sent before
+    it is gathered flags its tile (``wbeat_check`` +CASE=1). A drain
+    multiply burst sent early leaves the factors of its store untaken, and
+    the bursts after it may then be multiplied by the wrong factors. No test
+    covers that case.
   - The issue path copies are reset at the clear of a resync only when the
     primary's issue paths are idle then. A clear that finds them busy (none
     is known) leaves an upset of the copies' slot or queue state in place,
@@ -309,10 +313,20 @@ Weaknesses
   over 4,096 bits. They are pipeline registers of the 16-lane datapath, not
   stores: the gathered cbuf row ``u_gather.row_data`` (8,192 flops) and the
   coded halves ``u_buf.upper_q`` and ``u_buf.pe_data_q`` (4,608 each) on their
-  way into the burst buffers.
+  way into the burst buffers. The W output queues hold coded beats and are
+  one array a port (2,304 flops each).
 - A double-bit word in a write burst buffer still goes out to memory. Its
   tile is flagged and drained again on replay, so memory holds the wrong
-  word until then.
+  word until then. The same holds for a W beat that fails its check at the
+  pins.
+- The W beat check at the pins sees a beat from the wrong buffer or beat
+  position, but the W stream registers that choose the beats (the buffer,
+  beat and end of the stream, the W queue entries and the ``WLAST`` bits)
+  also decide how many beats a burst sends and which buffer is freed at its
+  end. An upset there flags the tile but can send a burst of the wrong
+  length, which breaks AXI, or free the wrong buffer, which stops the write
+  engine. Only a one-cycle upset of the buffer select of a beat read is
+  tested (``wbeat_check`` +CASE=0).
 - During a resync, a held read that the lockstep did not agree with is
   answered at the gate with zero data, and a held write is dropped and
   answered OKAY. A descriptor fetch outstanding while a mismatch stands, and

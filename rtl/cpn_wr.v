@@ -340,35 +340,37 @@ module cpn_wr #(
   assign ls_busy = ag_busy;
 
   // BUFFERS
-  reg  [           2:0] b_state        [0:BUFS-1];
+  reg  [           2:0] b_state                                                      [0:BUFS-1];
   reg  [      BUFS-1:0] b_live;
   reg  [      BUFS-1:0] b_reissue;
   reg  [      BUFS-1:0] b_port;
   reg  [      BUFS-1:0] b_split;
   reg  [      BUFS-1:0] b_multiply;
-  reg  [STORE_BITS-1:0] b_store        [0:BUFS-1];
+  reg  [STORE_BITS-1:0] b_store                                                      [0:BUFS-1];
   reg  [      BUFS-1:0] b_first;
+  reg  [      BUFS-1:0] b_gen;  // toggled at every allocation, part of the word tags
+  reg  [      BUFS-1:0] b_proc;  // passed by the drain multiply pointer
   reg  [      BUFS-1:0] b_select;
-  reg  [           1:0] b_mode         [0:BUFS-1];
-  reg  [           1:0] b_wslot        [0:BUFS-1];
-  reg  [           3:0] b_slot0        [0:BUFS-1];
-  reg  [           3:0] b_slot1        [0:BUFS-1];
-  reg  [          47:0] b_addr0        [0:BUFS-1];
-  reg  [          47:0] b_addr1        [0:BUFS-1];
-  reg  [           3:0] b_offset0      [0:BUFS-1];
-  reg  [           4:0] b_beats0       [0:BUFS-1];
+  reg  [           1:0] b_mode                                                       [0:BUFS-1];
+  reg  [           1:0] b_wslot                                                      [0:BUFS-1];
+  reg  [           3:0] b_slot0                                                      [0:BUFS-1];
+  reg  [           3:0] b_slot1                                                      [0:BUFS-1];
+  reg  [          47:0] b_addr0                                                      [0:BUFS-1];
+  reg  [          47:0] b_addr1                                                      [0:BUFS-1];
+  reg  [           3:0] b_offset0                                                    [0:BUFS-1];
+  reg  [           4:0] b_beats0                                                     [0:BUFS-1];
   reg  [           1:0] alloc_ptr;
   reg  [           1:0] proc_ptr;
   reg  [           1:0] send_ptr;
   reg                   prefer;
 
   // SLOT TABLE
-  wire [     SLOTS-1:0] free_map       [     0:1];
+  wire [     SLOTS-1:0] free_map                                                     [     0:1];
   wire                  pick_valid;
   wire [           1:0] pick_one;
   wire [           1:0] pick_two;
-  wire [           3:0] pick_first     [     0:1];
-  wire [           3:0] pick_second    [     0:1];
+  wire [           3:0] pick_first                                                   [     0:1];
+  wire [           3:0] pick_second                                                  [     0:1];
   wire                  re_valid;
   wire [           4:0] re_index;
   wire                  re_multiply;
@@ -390,10 +392,10 @@ module cpn_wr #(
   wire [           1:0] b_answer;
   wire [           1:0] b_fail;
   wire [           1:0] b_retry;
-  wire [           1:0] resp_tslot     [     0:1];
-  wire [           1:0] resp_chunk     [     0:1];
+  wire [           1:0] resp_tslot                                                   [     0:1];
+  wire [           1:0] resp_chunk                                                   [     0:1];
   wire [           1:0] resp_multiply;
-  wire [STORE_BITS-1:0] resp_store     [     0:1];
+  wire [STORE_BITS-1:0] resp_store                                                   [     0:1];
   wire                  take_new;
   wire                  take_reissue;
   wire                  new_port;
@@ -403,6 +405,8 @@ module cpn_wr #(
   wire                  record_port;
   wire [           3:0] record_slot;
   wire                  st_alloc_ok;
+  wire [           3:0] pin_id                                                       [     0:1];
+  wire [          14:0] pin_ctx                                                      [     0:1];
   wire [STORE_BITS-1:0] st_alloc_store;
 
   cpn_wr_slot #(
@@ -439,12 +443,16 @@ module cpn_wr #(
       .take_mode(ag_req_mode),
       .take_select(ag_req_select),
       .take_half(ag_req_half),
+      .take_buf(alloc_ptr),
+      .take_gen(~b_gen[alloc_ptr]),
       .record_take(record_take),
       .record_port(record_port),
       .record_slot(record_slot),
       .re_valid(re_valid),
       .re_index(re_index),
       .re_take(take_reissue),
+      .re_buf(alloc_ptr),
+      .re_gen(~b_gen[alloc_ptr]),
       .re_multiply(re_multiply),
       .re_tslot(re_tslot),
       .re_xpose(re_xpose),
@@ -458,6 +466,10 @@ module cpn_wr #(
       .re_mode(re_mode),
       .re_select(re_select),
       .re_half(re_half),
+      .pin_id0(pin_id[0]),
+      .pin_id1(pin_id[1]),
+      .pin_ctx0(pin_ctx[0]),
+      .pin_ctx1(pin_ctx[1]),
       .b_valid(b_valid),
       .b_ok(b_ok),
       .b_record(b_record),
@@ -593,19 +605,21 @@ module cpn_wr #(
   );
 
   // DRAIN MULTIPLY
-  wire              proc_gathered = b_state[proc_ptr] == BS_GATHERED;
-  wire              proc_done;
-  wire              st_busy;
-  wire              pe_drain = pe_valid & (pe_tag[CPN_PT_DEST_LSB+:2] == CPN_DEST_DRAIN);
-  wire [       1:0] pe_buf = pe_tag[CPN_PT_AUX_LSB+:2];
-  wire              pe_second = pe_tag[CPN_PT_SECOND];
-  wire              proc_read;
-  wire              proc_half;
+  wire proc_gathered = b_state[proc_ptr] == BS_GATHERED;
+  wire proc_passed = ~b_proc[proc_ptr] &
+      ((b_state[proc_ptr] == BS_READY) | (b_state[proc_ptr] == BS_SEND));
+  wire proc_done;
+  wire st_busy;
+  wire pe_drain = pe_valid & (pe_tag[CPN_PT_DEST_LSB+:2] == CPN_DEST_DRAIN);
+  wire [1:0] pe_buf = pe_tag[CPN_PT_AUX_LSB+:2];
+  wire pe_second = pe_tag[CPN_PT_SECOND];
+  wire proc_read;
+  wire proc_half;
   wire [HALF_W-1:0] proc_data;
-  wire              proc_corr;
-  wire              proc_uncorr;
-  wire              proc_bad;
-  wire [       1:0] proc_fixed;
+  wire proc_corr;
+  wire proc_uncorr;
+  wire proc_bad;
+  wire [1:0] proc_fixed;
 
   cpn_wr_mul #(
       .WORD_W(WORD_W),
@@ -696,12 +710,14 @@ module cpn_wr #(
       .beat_read(beat_read),
       .beat_buf0(beat_buf[0]),
       .beat_index0(beat_index[0]),
-      .beat_slot0(b_wslot[beat_buf[0]]),
       .beat_code0(beat_code[0]),
       .beat_buf1(beat_buf[1]),
       .beat_index1(beat_index[1]),
-      .beat_slot1(b_wslot[beat_buf[1]]),
       .beat_code1(beat_code[1]),
+      .pin_id0(pin_id[0]),
+      .pin_id1(pin_id[1]),
+      .pin_ctx0(pin_ctx[0]),
+      .pin_ctx1(pin_ctx[1]),
       .pin_bad(pin_bad),
       .pin_slot0(pin_slot[0]),
       .pin_slot1(pin_slot[1]),
@@ -771,6 +787,8 @@ module cpn_wr #(
       b_split <= {BUFS{1'b0}};
       b_multiply <= {BUFS{1'b0}};
       b_first <= {BUFS{1'b0}};
+      b_gen <= {BUFS{1'b0}};
+      b_proc <= {BUFS{1'b0}};
       b_select <= {BUFS{1'b0}};
       alloc_ptr <= 2'd0;
       proc_ptr <= 2'd0;
@@ -798,6 +816,8 @@ module cpn_wr #(
         b_addr0[alloc_ptr] <= re_addr;
         b_offset0[alloc_ptr] <= re_offset;
         b_beats0[alloc_ptr] <= re_beats;
+        b_gen[alloc_ptr] <= ~b_gen[alloc_ptr];
+        b_proc[alloc_ptr] <= 1'b0;
         alloc_ptr <= alloc_ptr + 2'd1;
       end else if (take_new) begin
         prefer <= ~new_port;
@@ -818,20 +838,31 @@ module cpn_wr #(
         b_addr1[alloc_ptr] <= ag_req_addr_next;
         b_offset0[alloc_ptr] <= 4'd0;
         b_beats0[alloc_ptr] <= ag_req_beats;
+        b_gen[alloc_ptr] <= ~b_gen[alloc_ptr];
+        b_proc[alloc_ptr] <= 1'b0;
         alloc_ptr <= alloc_ptr + 2'd1;
       end
 
       // gather return, multiply and send
-      if (row_done) b_state[row_done_buf] <= BS_GATHERED;
-      if (line_valid && line_second) b_state[line_buf] <= BS_GATHERED;
+      // A buffer that an upset sent early is left where it is by a late gather or product,
+      // and passed over by the drain multiply, so that the buffers keep moving. Its beats
+      // fail their check at the W pins.
+      if (row_done && b_state[row_done_buf] == BS_GATHER) b_state[row_done_buf] <= BS_GATHERED;
+      if (line_valid && line_second && b_state[line_buf] == BS_GATHER)
+        b_state[line_buf] <= BS_GATHERED;
       if (proc_gathered && !b_multiply[proc_ptr]) begin
         b_state[proc_ptr] <= BS_READY;
+        b_proc[proc_ptr] <= 1'b1;
         proc_ptr <= proc_ptr + 2'd1;
       end else if (proc_done) begin
         b_state[proc_ptr] <= BS_PE;
+        b_proc[proc_ptr] <= 1'b1;
+        proc_ptr <= proc_ptr + 2'd1;
+      end else if (proc_passed) begin
+        b_proc[proc_ptr] <= 1'b1;
         proc_ptr <= proc_ptr + 2'd1;
       end
-      if (pe_done) b_state[pe_done_buf] <= BS_READY;
+      if (pe_done && b_state[pe_done_buf] == BS_PE) b_state[pe_done_buf] <= BS_READY;
       if (send_take) begin
         b_state[send_ptr] <= BS_SEND;
         send_ptr <= send_ptr + 2'd1;
@@ -864,6 +895,18 @@ module cpn_wr #(
       .clk(clk),
       .rst_n(rst_n),
       .buf_live(b_live),
+      .buf_gen(b_gen),
+      .buf_wslot({b_wslot[3], b_wslot[2], b_wslot[1], b_wslot[0]}),
+      .buf_operand(b_multiply),
+      .buf_open({
+        b_state[3] == BS_GATHER,
+        b_state[2] == BS_GATHER,
+        b_state[1] == BS_GATHER,
+        b_state[0] == BS_GATHER
+      }),
+      .buf_product({
+        b_state[3] == BS_PE, b_state[2] == BS_PE, b_state[1] == BS_PE, b_state[0] == BS_PE
+      }),
       .row_valid(g_valid),
       .row_buf(g_buf),
       .row_data(g_data),

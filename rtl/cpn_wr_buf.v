@@ -7,6 +7,16 @@ module cpn_wr_buf #(
 
     input wire [3:0] buf_live,  // allocated and not yet sent
 
+    // tag of each buffer's words: generation, tile slot and whether the gathered words are
+    // drain multiply operands
+    input wire [3:0] buf_gen,
+    input wire [7:0] buf_wslot,
+    input wire [3:0] buf_operand,
+
+    // buffers that take gathered words, and those that take products
+    input wire [3:0] buf_open,
+    input wire [3:0] buf_product,
+
     // gathered rows from cbuf
     input  wire                 row_valid,
     input  wire [          1:0] row_buf,
@@ -57,6 +67,9 @@ module cpn_wr_buf #(
   // ENCODERS
   // Every source is encoded ahead of its register or the write mux. The tag carries the
   // half and the element position, so a word read from the wrong place is not corrected.
+  // The buffer, its generation and the tile slot go into the step field of the tag, and the
+  // tile bit marks a multiply operand. Codes are linear in the tag, so that part is added at
+  // each RAM as the code of a zero word.
   wire [HALF_CODE_W-1:0] lower_code;
   wire [HALF_CODE_W-1:0] upper_code;
   wire [HALF_CODE_W-1:0] line_code;
@@ -151,9 +164,33 @@ module cpn_wr_buf #(
   assign pe_done = pe_valid_q & pe_second_q;
   assign pe_done_buf = pe_buf_q;
 
+  // BUFFER TAGS
+  wire [CODE_W-1:0] buf_tag_code[0:BUFS-1];
+  reg [BUFS-1:0] tag_operand;
+  wire [4:0] buf_step[0:BUFS-1];
+
+  genvar buffer;
+  generate
+    for (buffer = 0; buffer < BUFS; buffer = buffer + 1) begin : g_tag
+      localparam [1:0] BUF = buffer;
+
+      assign buf_step[buffer] = {buf_gen[buffer], buf_wslot[2*buffer+:2], BUF};
+
+      cpn_ecc_enc u_tag (
+          .data(256'd0),
+          .tile(tag_operand[buffer]),
+          .half(1'b0),
+          .pos (14'd0),
+          .step(buf_step[buffer]),
+          .code(buf_tag_code[buffer])
+      );
+    end
+  endgenerate
+
   // RAM PORTS
   // Every access belongs to the state the buffer is in, so a buffer never sees two in one
-  // cycle. A RAM is enabled for as long as its buffer is allocated, which keeps the access
+  // cycle. A write is taken only in its own state, so that a late gather or product cannot
+  // meet the beat reads of a buffer that an upset sent early. A RAM is enabled for as long as its buffer is allocated, which keeps the access
   // decode off the macro enables at the cost of idle reads.
   wire [            BUFS-1:0] ram_en = buf_live;
   reg  [            BUFS-1:0] ram_we;
@@ -165,17 +202,19 @@ module cpn_wr_buf #(
     for (b = 0; b < BUFS; b = b + 1) begin
       ram_we[b] = 1'b1;
       ram_half[b] = 1'b0;
+      tag_operand[b] = buf_operand[b];
       ram_wdata[b*HALF_CODE_W+:HALF_CODE_W] = lower_code;
-      if (row_valid && row_buf == b[1:0]) begin
+      if (row_valid && row_buf == b[1:0] && buf_open[b]) begin
         ram_half[b] = 1'b0;
-      end else if (row_done && row_done_buf == b[1:0]) begin
+      end else if (row_done && row_done_buf == b[1:0] && buf_open[b]) begin
         ram_half[b] = 1'b1;
         ram_wdata[b*HALF_CODE_W+:HALF_CODE_W] = upper_q;
-      end else if (line_valid && line_buf == b[1:0]) begin
+      end else if (line_valid && line_buf == b[1:0] && buf_open[b]) begin
         ram_half[b] = line_second;
         ram_wdata[b*HALF_CODE_W+:HALF_CODE_W] = line_code;
-      end else if (pe_valid_q && pe_buf_q == b[1:0]) begin
+      end else if (pe_valid_q && pe_buf_q == b[1:0] && buf_product[b]) begin
         ram_half[b] = pe_second_q;
+        tag_operand[b] = 1'b0;
         ram_wdata[b*HALF_CODE_W+:HALF_CODE_W] = pe_data_q;
       end else begin
         ram_we[b] = 1'b0;
@@ -183,10 +222,11 @@ module cpn_wr_buf #(
         else if (beat_read[0] && beat_buf0 == b[1:0]) ram_half[b] = beat_index0[3];
         else if (beat_read[1] && beat_buf1 == b[1:0]) ram_half[b] = beat_index1[3];
       end
+      ram_wdata[b*HALF_CODE_W+:HALF_CODE_W] = ram_wdata[b*HALF_CODE_W+:HALF_CODE_W] ^
+          {16{buf_tag_code[b]}};
     end
   end
 
-  genvar buffer;
   generate
     for (buffer = 0; buffer < BUFS; buffer = buffer + 1) begin : g_buf
       cpn_ram_sp #(
@@ -246,10 +286,10 @@ module cpn_wr_buf #(
       cpn_ecc_dec u_dec (
           .clk   (clk),
           .code  (proc_code[CODE_W*element+:CODE_W]),
-          .tile  (1'b0),
+          .tile  (1'b1),
           .half  (proc_half_q),
           .pos   (POS),
-          .step  (5'd0),
+          .step  (buf_step[proc_buf_q]),
           .data  (proc_data[WORD_W*element+:WORD_W]),
           .corr  (proc_element_corr[element]),
           .uncorr(proc_element_uncorr[element])
@@ -266,7 +306,7 @@ module cpn_wr_buf #(
           .tile  (1'b0),
           .half  (beat_index_q[0][3]),
           .pos   ({10'd0, beat_index_q[0][2:0], POS_LOW}),
-          .step  (5'd0),
+          .step  (buf_step[beat_buf_q[0]]),
           .fixed (beat_code0[CODE_W*element+:CODE_W]),
           .corr  (beat_element_corr[0][element]),
           .uncorr(beat_element_uncorr[0][element])
@@ -278,7 +318,7 @@ module cpn_wr_buf #(
           .tile  (1'b0),
           .half  (beat_index_q[1][3]),
           .pos   ({10'd0, beat_index_q[1][2:0], POS_LOW}),
-          .step  (5'd0),
+          .step  (buf_step[beat_buf_q[1]]),
           .fixed (beat_code1[CODE_W*element+:CODE_W]),
           .corr  (beat_element_corr[1][element]),
           .uncorr(beat_element_uncorr[1][element])

@@ -30,12 +30,16 @@ module cpn_wr_send #(
     output wire [        1:0] beat_read,
     output wire [        1:0] beat_buf0,
     output wire [        3:0] beat_index0,
-    input  wire [        1:0] beat_slot0,   // tile slot of the buffer read
     input  wire [BEAT_W+63:0] beat_code0,
     output wire [        1:0] beat_buf1,
     output wire [        3:0] beat_index1,
-    input  wire [        1:0] beat_slot1,
     input  wire [BEAT_W+63:0] beat_code1,
+
+    // ID of the burst at the W pins of each port, and its context from the slot table
+    output wire [ 3:0] pin_id0,
+    output wire [ 3:0] pin_id1,
+    input  wire [14:0] pin_ctx0,
+    input  wire [14:0] pin_ctx1,
 
     // beats that failed their check at the W pins, a cycle after they left
     output reg [1:0] pin_bad,        // data beats, a port each
@@ -81,12 +85,9 @@ module cpn_wr_send #(
   reg send_step;
   reg [BEAT_CODE_W-1:0] record_code;
   wire [BEAT_CODE_W-1:0] beat_code[0:1];
-  wire [1:0] beat_slot[0:1];
 
   assign beat_code[0] = beat_code0;
   assign beat_code[1] = beat_code1;
-  assign beat_slot[0] = beat_slot0;
-  assign beat_slot[1] = beat_slot1;
 
   // RECORD REQUEST
   // A completion record enters the AW register and the W queue a cycle after it is taken, to
@@ -122,6 +123,7 @@ module cpn_wr_send #(
   assign aw_free = ~aw_valid;
 
   reg         wq_record                            [0:2*WQ_DEPTH-1];
+  reg  [ 3:0] wq_id                                [0:2*WQ_DEPTH-1];
   reg         wq_last                              [0:2*WQ_DEPTH-1];
   reg  [ 1:0] wq_buf                               [0:2*WQ_DEPTH-1];
   reg  [ 3:0] wq_first                             [0:2*WQ_DEPTH-1];
@@ -287,10 +289,6 @@ module cpn_wr_send #(
   reg  [            1:0] decode_valid;  // beat in the buffer decoders
   reg  [            1:0] decode_last;
   reg  [            1:0] decode_record;
-  reg  [            3:0] decode_beat                                              [0:1];
-  reg  [            1:0] decode_slot                                              [0:1];
-  reg  [            3:0] land_beat                                                [0:1];
-  reg  [            1:0] land_slot                                                [0:1];
   reg  [            2:0] out_count                                                [0:1];
   reg  [            1:0] out_wp                                                   [0:1];
   reg  [            1:0] out_rp                                                   [0:1];
@@ -298,9 +296,6 @@ module cpn_wr_send #(
   reg  [BEAT_CODE_W-1:0] out_code0                                                [0:3];
   reg  [BEAT_CODE_W-1:0] out_code1                                                [0:3];
   reg  [            7:0] out_last;
-  reg  [            7:0] out_record;
-  reg  [            3:0] out_beat                                                 [0:7];
-  reg  [            1:0] out_slot                                                 [0:7];
   wire [            1:0] out_valid = {out_count[1] != 3'd0, out_count[0] != 3'd0};
   wire [            1:0] out_pop = out_valid & w_ready;
   reg  [            1:0] out_room;
@@ -356,12 +351,6 @@ module cpn_wr_send #(
       land_last     <= decode_last;
       land_record   <= decode_record;
       for (i = 0; i < 2; i = i + 1) begin
-        decode_beat[i] <= cur_beat[i];
-        decode_slot[i] <= beat_slot[i];
-        land_beat[i]   <= decode_beat[i];
-        land_slot[i]   <= decode_slot[i];
-      end
-      for (i = 0; i < 2; i = i + 1) begin
         aw_credit[i] <= aw_credit[i] + {4'd0, aw_valid[i] & aw_ready[i]} -
             {4'd0, cur_load[i] & cur_start[i]};
         if (wq_push[i]) wq_wp[i] <= wq_wp[i] + 4'd1;
@@ -391,26 +380,40 @@ module cpn_wr_send #(
         wq_buf[{i[0], wq_wp[i]}] <= wq_push_buf;
         wq_first[{i[0], wq_wp[i]}] <= wq_push_first;
         wq_end[{i[0], wq_wp[i]}] <= wq_push_end;
+        wq_id[{i[0], wq_wp[i]}] <= aw_load_id;
       end
-      if (land_valid[i]) begin
-        out_last[out_windex[i]]   <= land_last[i];
-        out_record[out_windex[i]] <= land_record[i];
-        out_beat[out_windex[i]]   <= land_record[i] ? 4'd0 : land_beat[i];
-        out_slot[out_windex[i]]   <= land_slot[i];
-      end
+      if (land_valid[i]) out_last[out_windex[i]] <= land_last[i];
     end
     if (land_valid[0]) out_code0[out_wp[0]] <= land_record[0] ? record_code : beat_code[0];
     if (land_valid[1]) out_code1[out_wp[1]] <= land_record[1] ? record_code : beat_code[1];
   end
 
   // W PINS
-  // The data bits of the head entry drive the pins, and its check bits are checked there
-  // against the beat it must be. A beat that fails still goes out, because its W handshake
-  // cannot be taken back; its tile is flagged instead, and replayed.
+  // The data bits of the head entry drive the pins, and its code is checked there against
+  // the burst that its AW named: the buffer, its generation and the tile slot from the slot
+  // table entry of the AW's ID, and the beat counted at the pins. A beat from the wrong
+  // buffer or the wrong place, or one sent before its buffer was written, fails that check.
+  // A beat that fails still goes out, because its W handshake cannot be taken back; its tile
+  // is flagged instead, and replayed.
+  //
+  // The W queue entry of a burst is kept for the pins until its last beat has left. Each
+  // entry holds an ID until its B response, so the writes never catch up with it.
+  reg  [            3:0] pin_rp          [0:1];
+  reg  [            3:0] pin_beat        [0:1];
+  wire [           14:0] pin_ctx         [0:1];
   wire [BEAT_CODE_W-1:0] head_code       [0:1];
   wire [     BEAT_W-1:0] head_data       [0:1];
   wire [            1:0] head_element_bad[0:1];
+  wire [            1:0] head_record;
+  wire [            1:0] head_last;
+  wire [            1:0] head_bad;
+  wire [            3:0] head_beat       [0:1];
+  wire [            1:0] head_tslot      [0:1];
 
+  assign pin_ctx[0] = pin_ctx0;
+  assign pin_ctx[1] = pin_ctx1;
+  assign pin_id0 = wq_id[{1'b0, pin_rp[0]}];
+  assign pin_id1 = wq_id[{1'b1, pin_rp[1]}];
   assign head_code[0] = out_code0[out_rp[0]];
   assign head_code[1] = out_code1[out_rp[1]];
 
@@ -419,6 +422,19 @@ module cpn_wr_send #(
   genvar code_index;
   generate
     for (port = 0; port < 2; port = port + 1) begin : g_pin
+      wire       ctx_record = pin_ctx[port][14];
+      wire [1:0] ctx_buf = pin_ctx[port][13:12];
+      wire       ctx_gen = pin_ctx[port][11];
+      wire [3:0] ctx_offset = pin_ctx[port][8:5];
+      wire [4:0] ctx_beats = pin_ctx[port][4:0];
+
+      assign head_tslot[port] = pin_ctx[port][10:9];
+      assign head_record[port] = ctx_record;
+      assign head_beat[port] = ctx_offset + pin_beat[port];
+      assign head_last[port] = ctx_record | ({1'b0, pin_beat[port]} + 5'd1 == ctx_beats);
+      assign head_bad[port] = (|head_element_bad[port]) |
+          (out_last[out_rindex[port]] != head_last[port]);
+
       for (element = 0; element < 2; element = element + 1) begin : g_element
         localparam [0:0] POS_LOW = element;
 
@@ -427,12 +443,13 @@ module cpn_wr_send #(
               head_code[port][CODE_W*element+72*code_index+:64];
         end
 
+        // A record beat carries position bit 13, which no buffer word has.
         cpn_wr_check u_check (
             .code(head_code[port][CODE_W*element+:CODE_W]),
-            .tile(out_record[out_rindex[port]]),
-            .half(out_beat[out_rindex[port]][3]),
-            .pos ({10'd0, out_beat[out_rindex[port]][2:0], POS_LOW}),
-            .step(5'd0),
+            .tile(1'b0),
+            .half(~ctx_record & head_beat[port][3]),
+            .pos (ctx_record ? {1'b1, 12'd0, POS_LOW} : {10'd0, head_beat[port][2:0], POS_LOW}),
+            .step(ctx_record ? 5'd0 : {ctx_gen, head_tslot[port], ctx_buf}),
             .bad (head_element_bad[port][element])
         );
       end
@@ -445,13 +462,23 @@ module cpn_wr_send #(
       pin_slot0      <= 2'd0;
       pin_slot1      <= 2'd0;
       pin_record_bad <= 1'b0;
+      for (i = 0; i < 2; i = i + 1) begin
+        pin_rp[i]   <= 4'd0;
+        pin_beat[i] <= 4'd0;
+      end
     end else begin
-      pin_bad[0] <= out_pop[0] & (|head_element_bad[0]) & ~out_record[out_rindex[0]];
-      pin_bad[1] <= out_pop[1] & (|head_element_bad[1]) & ~out_record[out_rindex[1]];
-      pin_slot0 <= out_slot[out_rindex[0]];
-      pin_slot1 <= out_slot[out_rindex[1]];
-      pin_record_bad <= (out_pop[0] & (|head_element_bad[0]) & out_record[out_rindex[0]]) |
-          (out_pop[1] & (|head_element_bad[1]) & out_record[out_rindex[1]]);
+      pin_bad <= out_pop & head_bad & ~head_record;
+      pin_slot0 <= head_tslot[0];
+      pin_slot1 <= head_tslot[1];
+      pin_record_bad <= |(out_pop & head_bad & head_record);
+      for (i = 0; i < 2; i = i + 1) begin
+        if (out_pop[i] && head_last[i]) begin
+          pin_rp[i]   <= pin_rp[i] + 4'd1;
+          pin_beat[i] <= 4'd0;
+        end else if (out_pop[i]) begin
+          pin_beat[i] <= pin_beat[i] + 4'd1;
+        end
+      end
     end
   end
 
@@ -468,17 +495,17 @@ module cpn_wr_send #(
     else if (send_ready) send_step <= ~send_end;
   end
 
-  // A completion record is coded as it is taken, with the tile bit of its tag set so that it
-  // never passes for a data beat.
+  // A completion record is coded as it is taken.
   wire [BEAT_CODE_W-1:0] rec_code;
 
   generate
     for (element = 0; element < 2; element = element + 1) begin : g_rec_enc
-      localparam [13:0] POS = element;
+      localparam [0:0] POS_LOW = element;
+      localparam [13:0] POS = {1'b1, 12'd0, POS_LOW};
 
       cpn_ecc_enc u_enc (
           .data(rec_data[ELEMENT_W*element+:ELEMENT_W]),
-          .tile(1'b1),
+          .tile(1'b0),
           .half(1'b0),
           .pos (POS),
           .step(5'd0),

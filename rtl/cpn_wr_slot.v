@@ -37,6 +37,8 @@ module cpn_wr_slot #(
     input wire [           1:0] take_mode,
     input wire                  take_select,
     input wire                  take_half,
+    input wire [           1:0] take_buf,        // burst buffer, and its new generation
+    input wire                  take_gen,
 
     // completion record
     input wire       record_take,
@@ -47,6 +49,8 @@ module cpn_wr_slot #(
     output reg                   re_valid,
     output reg  [           4:0] re_index,
     input  wire                  re_take,
+    input  wire [           1:0] re_buf,
+    input  wire                  re_gen,
     output wire                  re_multiply,
     output wire [           1:0] re_tslot,
     output wire                  re_xpose,
@@ -61,6 +65,12 @@ module cpn_wr_slot #(
     output wire                  re_select,
     output wire                  re_half,
 
+    // context of the burst at the W pins of each port, {record, buffer, generation, tile slot,
+    // first beat, beats}
+    input  wire [           3:0] pin_id0,
+    input  wire [           3:0] pin_id1,
+    output wire [          14:0] pin_ctx0,
+    output wire [          14:0] pin_ctx1,
     // B responses, a port each
     output reg  [           1:0] b_valid,
     output reg  [           1:0] b_ok,
@@ -136,6 +146,8 @@ module cpn_wr_slot #(
   reg                  sc_select   [0:2*SLOTS-1];
   reg                  sc_half     [0:2*SLOTS-1];
   reg [STORE_BITS-1:0] sc_store    [0:2*SLOTS-1];  // factor store of a multiply burst
+  reg [           1:0] sc_buf      [0:2*SLOTS-1];  // burst buffer that the W beats come from
+  reg [   2*SLOTS-1:0] sc_gen;
 
   assign free_map0 = free_map[0];
   assign free_map1 = free_map[1];
@@ -183,6 +195,26 @@ module cpn_wr_slot #(
   assign re_mode     = sc_mode[re_index];
   assign re_select   = sc_select[re_index];
   assign re_half     = sc_half[re_index];
+
+  wire [4:0] pin_index0 = {1'b0, pin_id0};
+  wire [4:0] pin_index1 = {1'b1, pin_id1};
+
+  assign pin_ctx0 = {
+    sc_record[pin_index0],
+    sc_buf[pin_index0],
+    sc_gen[pin_index0],
+    sc_tslot[pin_index0],
+    sc_offset[pin_index0],
+    sc_beats[pin_index0]
+  };
+  assign pin_ctx1 = {
+    sc_record[pin_index1],
+    sc_buf[pin_index1],
+    sc_gen[pin_index1],
+    sc_tslot[pin_index1],
+    sc_offset[pin_index1],
+    sc_beats[pin_index1]
+  };
 
   // B CHANNEL INPUT REGISTERS
   reg [1:0] bready_q;
@@ -253,6 +285,8 @@ module cpn_wr_slot #(
   reg [           1:0] ctx_mode;
   reg                  ctx_select;
   reg                  ctx_half;
+  reg [           1:0] ctx_buf;
+  reg                  ctx_gen;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) seg_take <= 2'b00;
@@ -279,6 +313,8 @@ module cpn_wr_slot #(
     ctx_mode      <= take_mode;
     ctx_select    <= take_select;
     ctx_half      <= take_half;
+    ctx_buf       <= take_buf;
+    ctx_gen       <= take_gen;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -290,6 +326,7 @@ module cpn_wr_slot #(
       sc_multiply <= {2 * SLOTS{1'b0}};
       sc_xpose    <= {2 * SLOTS{1'b0}};
       sc_narrow   <= {2 * SLOTS{1'b0}};
+      sc_gen      <= {2 * SLOTS{1'b0}};
       for (i = 0; i < 2 * SLOTS; i = i + 1) begin
         sc_retry[i] <= 2'd0;
         sc_id[i] <= 2'd0;
@@ -303,9 +340,14 @@ module cpn_wr_slot #(
         sc_select[i] <= 1'b0;
         sc_half[i] <= 1'b0;
         sc_store[i] <= {STORE_BITS{1'b0}};
+        sc_buf[i] <= 2'd0;
       end
     end else begin
-      if (re_take) reissue_map[re_index] <= 1'b0;
+      if (re_take) begin
+        reissue_map[re_index] <= 1'b0;
+        sc_buf[re_index] <= re_buf;
+        sc_gen[re_index] <= re_gen;
+      end
 
       // new burst
       if (take) begin
@@ -330,6 +372,8 @@ module cpn_wr_slot #(
           sc_mode[seg_index[i]] <= ctx_mode;
           sc_select[seg_index[i]] <= ctx_select;
           sc_half[seg_index[i]] <= ctx_half;
+          sc_buf[seg_index[i]] <= ctx_buf;
+          sc_gen[seg_index[i]] <= ctx_gen;
         end
       end
 

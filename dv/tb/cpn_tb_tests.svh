@@ -113,6 +113,7 @@ class cpn_tests;
 
       // UPSETS IN THE WRITE ENGINE
       "port_wdata_upset": port_wdata_upset();
+      "wbeat_check": wbeat_check();
       default: fail($sformatf("no test named '%s'", name));
     endcase
   endtask

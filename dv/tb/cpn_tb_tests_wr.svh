@@ -4,6 +4,10 @@
   static longint unsigned wdata_after;
   static int unsigned wdata_flips;
   static int wdata_slot;
+  static bit wbeat_armed;
+  static int wbeat_case;
+  static longint unsigned wbeat_after;
+  static int unsigned wbeat_flips;
 
   // Counts the records of one detected error in a tile: one replay, only
   // ECC_UNCORR in the completion record, and one error record of that kind
@@ -54,6 +58,43 @@
     env.check_next();
     expect_one_uncorr(record, $sformatf("a W data register flipped at the pins (tile slot %0d)", wdata_slot));
     env.expect_idle("after a W data register upset");
+    env.run_job(job($urandom_range(3), 12, 2, 0, 0, 0));
+    env.finish();
+  endtask
+
+  // A W beat from the wrong buffer (+CASE=0) or a burst sent before it was
+  // gathered (+CASE=1, forward jobs, so no drain multiply). The beats fail
+  // their check at the pins against the burst their AW named, the tile is
+  // flagged and replayed, and the job ends OK with exact data.
+  task wbeat_check();
+    cpn_desc d;
+    cpn_job record;
+    longint unsigned limit;
+    int unsigned flips_before;
+    string names[2] = '{"a W beat read from the wrong buffer", "a burst sent before it was gathered"};
+    if (!hooks_ready()) return;
+    wbeat_case = plusarg("CASE", 0);
+    if (wbeat_case < 0 || wbeat_case > 1) begin
+      fail($sformatf("+CASE=%0d names no W beat upset", wbeat_case));
+      return;
+    end
+    boot();
+    env.traffic(40, 20, 5, 1);
+    d = job($urandom_range(3), 13, 2, 0, 0, $urandom_range(1));
+    set_watchdog(2 * (env.record_limit(d) + ERROR_CYCLES));
+    env.submit(d, 1, record);
+    record.fault = 1;
+    record.extra_cycles = ERROR_CYCLES;
+    limit = cycle + env.record_limit(d);
+    flips_before = wbeat_flips;
+    wbeat_after = cycle + $urandom_range(100, 4_000);
+    wbeat_armed = 1;
+    while (wbeat_flips == flips_before && !env.record_written() && cycle < limit) @(posedge env.ctl.clk);
+    wbeat_armed = 0;
+    if (wbeat_flips == flips_before) fail($sformatf("%s was not injected before the record", names[wbeat_case]));
+    env.check_next();
+    expect_one_uncorr(record, names[wbeat_case]);
+    env.expect_idle($sformatf("after %s", names[wbeat_case]));
     env.run_job(job($urandom_range(3), 12, 2, 0, 0, 0));
     env.finish();
   endtask

@@ -1,5 +1,6 @@
 `ifdef CPN_FAULT_HOOKS
-// W DATA REGISTERS OF THE WRITE ENGINE
+// UPSETS IN THE WRITE ENGINE
+// W DATA REGISTERS
 // Flips one data bit of the beat that drives the W pins of a port, once
 // its burst has begun, so that the flipped beat is the next to leave. The
 // design checks the code of every beat at the pins.
@@ -29,16 +30,45 @@ module cpn_wr_hook (
         cpn_tb_pkg::cycle >= cpn_tb_pkg::cpn_tests::wdata_after) begin
       port = $urandom_range(1);
       if (in_burst[port] && cpn_wr.u_send.out_valid[port] &&
-          !cpn_wr.u_send.out_record[cpn_wr.u_send.out_rindex[port]]) begin
+          !cpn_wr.u_send.head_record[port]) begin
         // a data bit of one of the four codes of either element
         position = CodeW * $urandom_range(1) + 72 * $urandom_range(3) + $urandom_range(63);
         if (port == 0) cpn_wr.u_send.out_code0[cpn_wr.u_send.out_rp[0]][position] ^= 1'b1;
         else cpn_wr.u_send.out_code1[cpn_wr.u_send.out_rp[1]][position] ^= 1'b1;
         cpn_tb_pkg::cpn_tests::wdata_armed = 0;
         cpn_tb_pkg::cpn_tests::wdata_flips++;
-        cpn_tb_pkg::cpn_tests::wdata_slot = cpn_wr.u_send.out_slot[cpn_wr.u_send.out_rindex[port]];
+        cpn_tb_pkg::cpn_tests::wdata_slot = cpn_wr.u_send.head_tslot[port];
         $display("[%0d] fault: W data register of port %0d, bit %0d of the beat at the pins flipped under %m",
                  cpn_tb_pkg::cycle, port, position);
+      end
+    end
+  end
+
+  // W BEATS AGAINST THEIR BURSTS
+  // Case 0 flips a bit of the buffer select of a beat read in its decode
+  // cycle, so that one beat of a data burst comes from another buffer. Case 1
+  // sets the buffer at the send pointer ready while its gather is still under
+  // way, so that its burst is sent before it is gathered.
+  always @(negedge clk) begin
+    if (rst_n && cpn_tb_pkg::cpn_tests::wbeat_armed &&
+        cpn_tb_pkg::cycle >= cpn_tb_pkg::cpn_tests::wbeat_after) begin
+      if (cpn_tb_pkg::cpn_tests::wbeat_case == 0) begin
+        port = $urandom_range(1);
+        if (cpn_wr.u_send.decode_valid[port] && !cpn_wr.u_send.decode_record[port]) begin
+          position = $urandom_range(1);
+          cpn_wr.u_buf.beat_buf_q[port][position] ^= 1'b1;
+          cpn_tb_pkg::cpn_tests::wbeat_armed = 0;
+          cpn_tb_pkg::cpn_tests::wbeat_flips++;
+          $display("[%0d] fault: buffer select of a beat read on port %0d, bit %0d flipped under %m",
+                   cpn_tb_pkg::cycle, port, position);
+        end
+      end else if (cpn_wr.b_state[cpn_wr.send_ptr] == 3'd1 && !cpn_wr.u_send.burst_valid &&
+                   !cpn_wr.b_multiply[cpn_wr.send_ptr]) begin
+        cpn_wr.b_state[cpn_wr.send_ptr] = 3'd4;
+        cpn_tb_pkg::cpn_tests::wbeat_armed = 0;
+        cpn_tb_pkg::cpn_tests::wbeat_flips++;
+        $display("[%0d] fault: buffer %0d set ready while it gathers under %m", cpn_tb_pkg::cycle,
+                 cpn_wr.send_ptr);
       end
     end
   end

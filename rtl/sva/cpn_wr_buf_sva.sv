@@ -3,6 +3,8 @@ module cpn_wr_buf_sva (
     input logic       clk,
     input logic       rst_n,
     input logic [3:0] buf_live,
+    input logic [3:0] buf_open,
+    input logic [3:0] buf_product,
     input logic       row_valid,
     input logic [1:0] row_buf,
     input logic       row_done,
@@ -23,10 +25,10 @@ module cpn_wr_buf_sva (
   always_comb begin
     for (int b = 0; b < 4; b++) begin
       wants[b] = {
-        row_valid && row_buf == b[1:0],
-        row_done && row_done_buf == b[1:0],
-        line_valid && line_buf == b[1:0],
-        pe_valid && pe_buf == b[1:0],
+        row_valid && row_buf == b[1:0] && buf_open[b],
+        row_done && row_done_buf == b[1:0] && buf_open[b],
+        line_valid && line_buf == b[1:0] && buf_open[b],
+        pe_valid && pe_buf == b[1:0] && buf_product[b],
         proc_read && proc_buf == b[1:0],
         beat_read[0] && beat_buf0 == b[1:0],
         beat_read[1] && beat_buf1 == b[1:0]
@@ -55,6 +57,8 @@ bind cpn_wr_buf cpn_wr_buf_sva u_cpn_wr_buf_sva (
     .clk(clk),
     .rst_n(rst_n),
     .buf_live(buf_live),
+    .buf_open(buf_open),
+    .buf_product(buf_product),
     .row_valid(row_valid),
     .row_buf(row_buf),
     .row_done(row_done),

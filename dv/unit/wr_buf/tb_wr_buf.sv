@@ -49,6 +49,9 @@ module tb_wr_buf;
   logic [2*CODE_W-1:0] beat_code1;
   logic [         1:0] beat_corr;
   logic [         1:0] beat_uncorr;
+  logic [         3:0] buf_gen;
+  logic [         7:0] buf_wslot;
+  logic [         3:0] buf_operand;
 
   cpn_wr_buf #(
       .WORD_W(WORD_W)
@@ -56,6 +59,11 @@ module tb_wr_buf;
       .clk(clk),
       .rst_n(rst_n),
       .buf_live(4'hF),
+      .buf_gen(buf_gen),
+      .buf_wslot(buf_wslot),
+      .buf_operand(buf_operand),
+      .buf_open(4'hF),
+      .buf_product(4'hF),
       .row_valid(row_valid),
       .row_buf(row_buf),
       .row_data(row_data),
@@ -93,6 +101,7 @@ module tb_wr_buf;
   bit [15:0] lost[4][2];  // elements with a double flip, per buffer and half
   bit [15:0] fixed[4][2];  // elements with a single flip
   bit [15:0] touched[2];
+  bit operand[4];  // the buffer's words were written as drain multiply operands
 
   function automatic logic [HALF_W-1:0] random_half();
     logic [HALF_W-1:0] value;
@@ -176,7 +185,9 @@ module tb_wr_buf;
     data_of[WORD_W*element+64*index+:64] = code[CODE_W*element+72*index+:64];
   endfunction
 
-  task automatic read_beats(int buffer, int port);
+  // Beats expect a word that is not an operand, halves expect an operand, and
+  // both expect the buffer's generation and tile slot: any other word fails.
+  task automatic read_beats(int buffer, int port, bit mismatch);
     for (int index = 0; index < 16; index++) begin
       logic [2*WORD_W-1:0] data;
       bit uncorr;
@@ -193,8 +204,8 @@ module tb_wr_buf;
       @(negedge clk);
       data = data_of(port == 0 ? beat_code0 : beat_code1);
       uncorr = beat_uncorr[port];
-      want_uncorr = |lost[buffer][index/8][2*(index%8)+:2];
-      want_corr = |fixed[buffer][index/8][2*(index%8)+:2];
+      want_uncorr = mismatch || |lost[buffer][index/8][2*(index%8)+:2];
+      want_corr = !mismatch && |fixed[buffer][index/8][2*(index%8)+:2];
       checks++;
       if (beat_corr[port] !== want_corr) begin
         errors++;
@@ -212,9 +223,10 @@ module tb_wr_buf;
     end
   endtask
 
-  task automatic read_halves(int buffer);
+  task automatic read_halves(int buffer, bit mismatch);
     for (int half = 0; half < 2; half++) begin
       bit want_uncorr;
+      bit want_corr;
       @(negedge clk);
       proc_read = 1'b1;
       proc_buf  = 2'(buffer);
@@ -222,12 +234,12 @@ module tb_wr_buf;
       @(negedge clk);
       proc_read = 1'b0;
       @(negedge clk);
-      want_uncorr = |lost[buffer][half];
+      want_uncorr = mismatch || |lost[buffer][half];
+      want_corr = !mismatch && |fixed[buffer][half];
       checks++;
-      if (proc_corr !== |fixed[buffer][half]) begin
+      if (proc_corr !== want_corr) begin
         errors++;
-        $error("buffer %0d half %0d: corr %b, expected %b", buffer, half, proc_corr,
-               |fixed[buffer][half]);
+        $error("buffer %0d half %0d: corr %b, expected %b", buffer, half, proc_corr, want_corr);
       end
       if (proc_uncorr !== want_uncorr) begin
         errors++;
@@ -243,6 +255,9 @@ module tb_wr_buf;
   // SEQUENCE
   initial begin
     idle_inputs();
+    buf_gen = 4'($urandom);
+    buf_wslot = 8'($urandom);
+    buf_operand = 4'd0;
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -256,6 +271,10 @@ module tb_wr_buf;
         fixed[buffer][half] = 16'd0;
         touched[half] = 16'd0;
       end
+      buf_gen[buffer] = ~buf_gen[buffer];
+      buf_wslot[2*buffer+:2] = 2'($urandom);
+      operand[buffer] = round % 3 != 2 && $urandom_range(1) == 1;
+      buf_operand[buffer] = operand[buffer];
       case (round % 3)
         0: write_row(buffer);
         1: begin
@@ -281,8 +300,13 @@ module tb_wr_buf;
         flip(buffer, half, element, $urandom_range(1) == 1);
       end
 
-      read_beats(buffer, round % 2);
-      read_halves(buffer);
+      read_beats(buffer, round % 2, operand[buffer]);
+      read_halves(buffer, !operand[buffer]);
+
+      // a word of the buffer's previous generation, or of another tile slot
+      if (round % 2 == 0) buf_gen[buffer] = ~buf_gen[buffer];
+      else buf_wslot[2*buffer+:2] = buf_wslot[2*buffer+:2] + 2'($urandom_range(1, 3));
+      read_beats(buffer, 1 - round % 2, 1'b1);
     end
 
     if (errors == 0 && checks > 0) $display("PASS: %0d checks", checks);
