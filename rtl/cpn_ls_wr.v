@@ -238,6 +238,7 @@ module cpn_ls_wr #(
       .sd_offset0(b_offset0[send_ptr]),
       .sd_beats0(b_beats0[send_ptr]),
       .sd_take(send_take),
+      .rec_capture(record),
       .rec_take(record),
       .rec_port(record_port),
       .rec_slot(record_slot),

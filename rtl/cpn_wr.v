@@ -402,6 +402,7 @@ module cpn_wr #(
   wire [           3:0] new_slot0;
   wire [           3:0] new_slot1;
   wire                  record_take;
+  reg                   record_go;  // record taken the cycle before
   wire                  record_port;
   wire [           3:0] record_slot;
   wire                  st_alloc_ok;
@@ -445,7 +446,7 @@ module cpn_wr #(
       .take_half(ag_req_half),
       .take_buf(alloc_ptr),
       .take_gen(~b_gen[alloc_ptr]),
-      .record_take(record_take),
+      .record_take(record_go),
       .record_port(record_port),
       .record_slot(record_slot),
       .re_valid(re_valid),
@@ -682,7 +683,7 @@ module cpn_wr #(
   assign ls_take_new = take_new;
   assign ls_take_reissue = take_reissue;
   assign ls_send_valid = send_valid;
-  assign ls_record_take = record_take;
+  assign ls_record_take = record_go;
   assign ls_prefer = prefer;
 
   cpn_wr_send #(
@@ -701,7 +702,8 @@ module cpn_wr #(
       .sd_offset0(b_offset0[send_ptr]),
       .sd_beats0(b_beats0[send_ptr]),
       .sd_take(send_take),
-      .rec_take(record_take),
+      .rec_capture(record_take),
+      .rec_take(record_go),
       .rec_port(record_port),
       .rec_slot(record_slot),
       .rec_addr(cw_req_addr),
@@ -765,6 +767,13 @@ module cpn_wr #(
 
   assign cw_req_ready = ~record_busy & quiet & (|aw_free) & pick_valid;
   assign record_take  = cw_req_valid & cw_req_ready;
+
+  // A record is captured as it is taken and acted on a cycle later, so that no path runs
+  // from the request input to the outputs that the shadow copies.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) record_go <= 1'b0;
+    else record_go <= record_take;
+  end
 
   // ENGINE STATE
   always @(posedge clk or negedge rst_n) begin

@@ -18,7 +18,8 @@ module cpn_wr_send #(
     input  wire [ 4:0] sd_beats0,
     output wire        sd_take,     // burst taken into the send register
 
-    // completion record
+    // completion record, captured at its request and taken a cycle later
+    input  wire              rec_capture,
     input  wire              rec_take,
     input  wire              rec_port,
     input  wire [       3:0] rec_slot,
@@ -108,7 +109,7 @@ module cpn_wr_send #(
       rec_load      <= rec_take;
       rec_load_port <= rec_port;
       rec_load_slot <= rec_slot;
-      rec_load_addr <= rec_addr;
+      if (rec_capture) rec_load_addr <= rec_addr;
     end
   end
 
@@ -515,7 +516,7 @@ module cpn_wr_send #(
   endgenerate
 
   always @(posedge clk) begin
-    if (rec_take) record_code <= rec_code;
+    if (rec_capture) record_code <= rec_code;
   end
 
   assign sd_take = take_burst;
