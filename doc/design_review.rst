@@ -163,3 +163,12 @@ case (see the tile commit and replay protocol, "Cases for simulation").
        writes to it are dropped, so the buffers keep moving.
      - wbeat_check (+CASE=0 wrong buffer select, +CASE=1 burst sent early),
        unit wr_buf (stale generation and other tile slot)
+   * - An upset marks a free write slot busy in the primary. The next AW
+       takes another ID than the shadow's, no B ever frees the slot and the
+       restore does not touch slot state, so every later request mismatches
+       (write side).
+     - high
+     - Write bursts are counted between AW and B apart from the slot table,
+       and both copies' slot and ID state is reset to all free at the clear
+       of a resync when that count is zero.
+     - lockstep_slot_free_wr

@@ -732,6 +732,13 @@ Tiles replayed by a restore count neither in
 ``RETRIES`` and ``TILE_RETRIES`` nor against their ``RETRY_LIMIT``, and push
 no error record of their own.
 
+The write engine counts its bursts between their AW and B handshakes apart
+from its slot table. At the clear of a resync or soft reset, when that count
+is zero and no completion record is in flight, the slot and AXI ID state of
+the write engine and of its lockstep copy is reset to every slot free. An
+upset that marks a free write slot busy therefore costs
+one restore, and the job after it starts clean.
+
 A mismatch whose first difference lies in the AR or AW request of a port
 (valid, ID, address, length, size or burst) restarts the job from its
 descriptor instead when the release gate let that port's request out in the

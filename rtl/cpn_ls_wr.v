@@ -88,6 +88,7 @@ module cpn_ls_wr #(
   ) u_slot (
       .clk(clk),
       .rst_n(rst_n),
+      .clear(1'b0),
       .free_map0(free_map0),
       .free_map1(free_map1),
       .pick_valid(pick_valid),

@@ -907,6 +907,7 @@ module cpn_ntt (
       .clk(clk),
       .rst_n(rst_n),
       .discard(rs_absorb),
+      .slot_clear(ls_clear),
       .cfg_valid(cfg_valid),
       .cfg_batch(cfg_batch),
       .cfg_order(cfg_order),

@@ -11,6 +11,10 @@ module cpn_wr #(
     // the drain multiply throws its staged factors away and stops waiting for them.
     input wire discard,
 
+    // clear of a resync or soft reset: the slot and ID state is reset to all free then, when
+    // no burst is outstanding
+    input wire slot_clear,
+
     // job constants, from cpn_seq
     input wire        cfg_valid,
     input wire [31:0] cfg_batch,
@@ -172,7 +176,6 @@ module cpn_wr #(
   `include "cpn_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer SLOTS = CPN_AXI_SLOTS;
   localparam integer BUFS = 4;
   localparam integer STORE_BITS = 3;  // eight factor stores
   localparam integer ROW_W = 32 * WORD_W;
@@ -340,37 +343,54 @@ module cpn_wr #(
   assign ls_busy = ag_busy;
 
   // BUFFERS
-  reg  [           2:0] b_state                                                      [0:BUFS-1];
+  reg  [           2:0] b_state                                                       [0:BUFS-1];
   reg  [      BUFS-1:0] b_live;
   reg  [      BUFS-1:0] b_reissue;
   reg  [      BUFS-1:0] b_port;
   reg  [      BUFS-1:0] b_split;
   reg  [      BUFS-1:0] b_multiply;
-  reg  [STORE_BITS-1:0] b_store                                                      [0:BUFS-1];
+  reg  [STORE_BITS-1:0] b_store                                                       [0:BUFS-1];
   reg  [      BUFS-1:0] b_first;
   reg  [      BUFS-1:0] b_gen;  // toggled at every allocation, part of the word tags
   reg  [      BUFS-1:0] b_proc;  // passed by the drain multiply pointer
   reg  [      BUFS-1:0] b_select;
-  reg  [           1:0] b_mode                                                       [0:BUFS-1];
-  reg  [           1:0] b_wslot                                                      [0:BUFS-1];
-  reg  [           3:0] b_slot0                                                      [0:BUFS-1];
-  reg  [           3:0] b_slot1                                                      [0:BUFS-1];
-  reg  [          47:0] b_addr0                                                      [0:BUFS-1];
-  reg  [          47:0] b_addr1                                                      [0:BUFS-1];
-  reg  [           3:0] b_offset0                                                    [0:BUFS-1];
-  reg  [           4:0] b_beats0                                                     [0:BUFS-1];
+  reg  [           1:0] b_mode                                                        [0:BUFS-1];
+  reg  [           1:0] b_wslot                                                       [0:BUFS-1];
+  reg  [           3:0] b_slot0                                                       [0:BUFS-1];
+  reg  [           3:0] b_slot1                                                       [0:BUFS-1];
+  reg  [          47:0] b_addr0                                                       [0:BUFS-1];
+  reg  [          47:0] b_addr1                                                       [0:BUFS-1];
+  reg  [           3:0] b_offset0                                                     [0:BUFS-1];
+  reg  [           4:0] b_beats0                                                      [0:BUFS-1];
   reg  [           1:0] alloc_ptr;
   reg  [           1:0] proc_ptr;
   reg  [           1:0] send_ptr;
   reg                   prefer;
 
+  // OUTSTANDING BURSTS
+  // Bursts between their AW and B handshakes are counted apart from the slot table, so that
+  // an upset slot bit cannot keep the engine busy through a quiesce.
+  reg  [           4:0] open_count                                                    [     0:1];
+  wire                  open_none = (open_count[0] == 5'd0) & (open_count[1] == 5'd0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_count[0] <= 5'd0;
+      open_count[1] <= 5'd0;
+    end else begin
+      open_count[0] <= open_count[0] + {4'd0, m0_awvalid & m0_awready} -
+          {4'd0, m0_bvalid & m0_bready};
+      open_count[1] <= open_count[1] + {4'd0, m1_awvalid & m1_awready} -
+          {4'd0, m1_bvalid & m1_bready};
+    end
+  end
+
   // SLOT TABLE
-  wire [     SLOTS-1:0] free_map                                                     [     0:1];
   wire                  pick_valid;
   wire [           1:0] pick_one;
   wire [           1:0] pick_two;
-  wire [           3:0] pick_first                                                   [     0:1];
-  wire [           3:0] pick_second                                                  [     0:1];
+  wire [           3:0] pick_first                                  [0:1];
+  wire [           3:0] pick_second                                 [0:1];
   wire                  re_valid;
   wire [           4:0] re_index;
   wire                  re_multiply;
@@ -392,10 +412,10 @@ module cpn_wr #(
   wire [           1:0] b_answer;
   wire [           1:0] b_fail;
   wire [           1:0] b_retry;
-  wire [           1:0] resp_tslot                                                   [     0:1];
-  wire [           1:0] resp_chunk                                                   [     0:1];
+  wire [           1:0] resp_tslot                                  [0:1];
+  wire [           1:0] resp_chunk                                  [0:1];
   wire [           1:0] resp_multiply;
-  wire [STORE_BITS-1:0] resp_store                                                   [     0:1];
+  wire [STORE_BITS-1:0] resp_store                                  [0:1];
   wire                  take_new;
   wire                  take_reissue;
   wire                  new_port;
@@ -403,11 +423,12 @@ module cpn_wr #(
   wire [           3:0] new_slot1;
   wire                  record_take;
   reg                   record_go;  // record taken the cycle before
+  reg                   record_busy;
   wire                  record_port;
   wire [           3:0] record_slot;
   wire                  st_alloc_ok;
-  wire [           3:0] pin_id                                                       [     0:1];
-  wire [          14:0] pin_ctx                                                      [     0:1];
+  wire [           3:0] pin_id                                      [0:1];
+  wire [          14:0] pin_ctx                                     [0:1];
   wire [STORE_BITS-1:0] st_alloc_store;
 
   cpn_wr_slot #(
@@ -416,8 +437,11 @@ module cpn_wr #(
   ) u_slot (
       .clk(clk),
       .rst_n(rst_n),
-      .free_map0(free_map[0]),
-      .free_map1(free_map[1]),
+      .clear(slot_clear & open_none & ~record_busy & ~take_new & ~take_reissue),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .free_map0(),
+      .free_map1(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .pick_valid(pick_valid),
       .pick_one(pick_one),
       .pick_two(pick_two),
@@ -757,9 +781,8 @@ module cpn_wr #(
 
   // COMPLETION RECORD
   // The record goes out only once no data write of the job is left anywhere in the engine.
-  reg record_busy;
   reg record_bad;  // the record beat failed its check at the W pins
-  wire        quiet = (&free_map[0]) & (&free_map[1]) & ~re_valid & ~ag_busy & ~st_busy &
+  wire        quiet = open_none & ~re_valid & ~ag_busy & ~st_busy &
       ~ck_busy & ~gather_busy & ~held_valid & (b_state[0] == BS_FREE) &
       (b_state[1] == BS_FREE) & (b_state[2] == BS_FREE) & (b_state[3] == BS_FREE);
   assign record_port  = ~aw_free[0];

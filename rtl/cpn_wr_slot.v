@@ -5,6 +5,7 @@ module cpn_wr_slot #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire clear,  // every slot free, at the end of a quiesce with nothing outstanding
 
     // free slots and registered picks of each port
     output wire [15:0] free_map0,
@@ -170,14 +171,14 @@ module cpn_wr_slot #(
       re_valid     <= 1'b0;
       re_index     <= 5'd0;
     end else begin
-      pick_valid   <= ~take & ~record_take;
+      pick_valid   <= ~take & ~record_take & ~clear;
       pick_one     <= {|free_map[1], |free_map[0]};
       pick_two     <= {|free_rest1, |free_rest0};
       pick_first0  <= lowest_set(free_map[0]);
       pick_second0 <= lowest_set(free_rest0);
       pick_first1  <= lowest_set(free_map[1]);
       pick_second1 <= lowest_set(free_rest1);
-      re_valid     <= (|reissue_map) & ~re_take;
+      re_valid     <= (|reissue_map) & ~re_take & ~clear;
       re_index     <= lowest_set32(reissue_map);
     end
   end
@@ -390,6 +391,14 @@ module cpn_wr_slot #(
           sc_retry[b_index[i]] <= sc_retry[b_index[i]] + 2'd1;
           reissue_map[b_index[i]] <= 1'b1;
         end
+      end
+
+      // slot and ID state reset
+      if (clear) begin
+        free_map[0] <= {SLOTS{1'b1}};
+        free_map[1] <= {SLOTS{1'b1}};
+        reissue_map <= {2 * SLOTS{1'b0}};
+        sc_record   <= {2 * SLOTS{1'b0}};
       end
     end
   end

@@ -8,6 +8,9 @@
   static int wbeat_case;
   static longint unsigned wbeat_after;
   static int unsigned wbeat_flips;
+  static bit slot_armed;
+  static longint unsigned slot_after;
+  static int unsigned slot_flips;
 
   // Counts the records of one detected error in a tile: one replay, only
   // ECC_UNCORR in the completion record, and one error record of that kind
@@ -96,5 +99,45 @@
     expect_one_uncorr(record, names[wbeat_case]);
     env.expect_idle($sformatf("after %s", names[wbeat_case]));
     env.run_job(job($urandom_range(3), 12, 2, 0, 0, 0));
+    env.finish();
+  endtask
+
+  // A free write slot marked busy in the primary's slot table in mid-job.
+  // The next burst on that port takes another ID than the shadow's, so the
+  // lockstep restores the job once, and both copies' slot state is all free
+  // after the quiesce. The job ends OK and exact, and the next job is clean.
+  task lockstep_slot_free_wr();
+    cpn_desc d;
+    cpn_job record;
+    cpn_error_record records[$];
+    longint unsigned limit;
+    int unsigned flips_before;
+    int unsigned restores;
+    int unsigned restarts;
+    if (!hooks_ready()) return;
+    boot();
+    env.traffic(40, 20, 5, 1);
+    d = job($urandom_range(3), 14, 2, 0, 0, $urandom_range(1));
+    set_watchdog(3 * env.record_limit(d) + ERROR_CYCLES);
+    restores = ls_restores;
+    restarts = ls_restarts;
+    env.submit(d, 1, record);
+    record.extra_cycles = ERROR_CYCLES;
+    limit = cycle + env.record_limit(d);
+    flips_before = slot_flips;
+    slot_after = cycle + $urandom_range(100, 8_000);
+    slot_armed = 1;
+    while (slot_flips == flips_before && !env.record_written() && cycle < limit) @(posedge env.ctl.clk);
+    slot_armed = 0;
+    if (slot_flips == flips_before) fail("no free write slot was marked busy before the record");
+    record.fault = 1;
+    env.check_next();
+    pop_error_records(records);
+    check_lockstep_record(record, 1, records);
+    if (ls_restores - restores != 1 || ls_restarts != restarts)
+      fail($sformatf("a write slot marked busy: %0d restores and %0d restarts, expected one restore from the checkpoint",
+                     ls_restores - restores, ls_restarts - restarts));
+    env.expect_idle("after a write slot was marked busy");
+    env.run_job(job($urandom_range(3), 13, 2, 0, 0, 0));
     env.finish();
   endtask

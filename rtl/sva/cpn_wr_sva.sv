@@ -34,6 +34,7 @@ module cpn_wr_sva #(
     input logic        record_take,
     input logic        quiet,
     input logic [15:0] free_map0,
+    input logic        slot_clear,
     input logic [15:0] free_map1,
     input logic        record_busy,
     input logic [ 1:0] b_retry,
@@ -100,8 +101,10 @@ module cpn_wr_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) record_take |-> quiet);
   record_single :
   assert property (@(posedge clk) disable iff (!rst_n) record_take |-> !record_busy);
-  idle_slots_free :
-  assert property (@(posedge clk) disable iff (!rst_n) idle |-> &free_map0 && &free_map1);
+  // An upset slot bit may leave a slot busy with nothing outstanding, until the next clear.
+  clear_slots_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idle && slot_clear |=> &free_map0 && &free_map1);
 
 
 endmodule
@@ -137,8 +140,9 @@ bind cpn_wr cpn_wr_sva #(
     .alloc_state(b_state[alloc_ptr]),
     .record_take(record_take),
     .quiet(quiet),
-    .free_map0(free_map[0]),
-    .free_map1(free_map[1]),
+    .free_map0(u_slot.free_map0),
+    .free_map1(u_slot.free_map1),
+    .slot_clear(slot_clear),
     .record_busy(record_busy),
     .b_retry(b_retry),
     .retry_valid(retry_valid),
