@@ -65,11 +65,13 @@ Missed targets
      - Reason
    * - Eight 2^14-point forward NTTs, ``make test`` (``perf_batch8``)
      - 63,078 cycles
-     - 68,418 cycles
+     - 68,419 cycles
      - The lanes wait 3,689 cycles for fill chunks and 1,161 for twiddle
        entries, the last tile drains for 4,171, the read slot is held
        for a fill or drain for 1,512 and the read-after-write guard holds
-       reads for 256. The tree before the compute reads were decided a cycle
+       reads for 256. Registering the completion record take, which keeps
+       the record request off the write engine's outputs, added one cycle
+       (68,418 before). The tree before the compute reads were decided a cycle
        early took 68,372 cycles (fill chunks 3,619, twiddle entries 1,179,
        last drain 4,192, read slot 1,500), so those 46 cycles come from a
        hold acting one read slot later and from stage commands taken on odd
@@ -107,12 +109,14 @@ Missed targets
      - no failing path
      - see the README
      - Missed by ``cpn_pe_lane`` (-240 ps at the unit
-       run's effort, ``make synth-lane`` meets) and ``cpn_wr`` (-116 ps before
-       repair in ``cpn_wr_addr``, -39 ps by the layout estimate on the path
-       from the input ``cw_req_valid`` straight to the output
-       ``ls_record_take``, which the unit constraints leave no time; the
-       tree before the drain multiply wrote its factors into the store gave
-       -288 ps and -41 ps). ``cpn_agen`` now meets
+       run's effort, ``make synth-lane`` meets). ``cpn_wr`` now meets with
+       6 ps by the layout estimate and misses by 66 ps before repair, from
+       ``u_send.aw_valid`` (fanout 37) into the W queue counts, and by 61 ps
+       in ``cpn_wr_addr``. It missed by 39 ps by the layout estimate (-116 ps
+       before repair) on the path from the input ``cw_req_valid`` straight
+       to the output ``ls_record_take``, which is now registered: a
+       completion record is captured as it is taken and acted on a cycle
+       later. ``cpn_agen`` now meets
        with 7 ps by the layout estimate and 25 ps before repair, where it
        missed by 59 ps from the ``hold`` and ``flush`` inputs to the cbuf
        read and transpose move outputs. It decides each compute read in the
@@ -247,7 +251,12 @@ Features not built
     is known) leaves an upset of the copies' slot or queue state in place,
     and every later job would mismatch until the next clear. Only one such
     upset is tested (``fault_lockstep`` seed 3, the send-ready input of the
-    write copy). Without the reset its first job ends RETRY_LIMIT.
+    write copy). Without the reset its first job ends RETRY_LIMIT. The
+    write engine's own slot table is reset at the same clear when no write
+    burst is outstanding by its count of AW and B handshakes, and its idle
+    no longer waits for every slot to read free
+    (``lockstep_slot_free_wr``). A busy slot marked free is not tested, and
+    the count itself has no check.
   - The descriptor fetch and completion record addresses come from
     ``cpn_reg``, which has no shadow, and both copies take them as inputs.
   - The compare is registered, so an upset of an AR or AW register, or of
@@ -319,6 +328,11 @@ Weaknesses
   tile is flagged and drained again on replay, so memory holds the wrong
   word until then. The same holds for a W beat that fails its check at the
   pins.
+- The inverse coset factors of the T3 drain carry no position. An upset of
+  a read pointer of the factor staging or of the factor stores in
+  ``cpn_wr_mul`` multiplies coefficient i by factor i + 1, every multiply is
+  right for its operands, and the job ends OK with wrong data. No test
+  covers it.
 - The W beat check at the pins sees a beat from the wrong buffer or beat
   position, but the W stream registers that choose the beats (the buffer,
   beat and end of the stream, the W queue entries and the ``WLAST`` bits)

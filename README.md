@@ -135,10 +135,10 @@ are named only in [tools/](tools/README.rst), which also gives their versions.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | One 256-bit lane, ASAP7 slow corner | 533 MHz (1,876 ps) | met with 7 ps to spare by the synthesis estimate, 412,134 cells (measured before the held constant checks were added) | `make synth-lane` |
-| Each unit, ASAP7 slow corner, unit constraints | 533 MHz (1,876 ps) | met by the layout estimate: `cpn_agen` (7 ps; 25 ps before repair), `cpn_rd` (53 ps; -410 ps before repair), `cpn_ls` (10 ps with the shadow of the AXI issue paths; -219 ps before repair), `cpn_tbuf` (7 ps; -49 ps before repair), `cpn_cbuf` (2 ps; 91 ps before repair), `cpn_reg` (5 ps; -26 ps before repair), `cpn_chk` (4 ps; -13 ps before repair), `cpn_seq` (23 ps; -122 ps before repair), the lane-free part of `cpn_pe` (386 ps); missed: `cpn_pe_lane` -240 ps, `cpn_rb` -52 ps by the layout estimate (-53 ps on the tree before the kept row tile), `cpn_wr` -39 ps by the layout estimate (-116 ps before repair) on the path from `cw_req_valid` straight to the port `ls_record_take` | `make synth-unit-<unit>` (one unit each), `make synth` |
+| Each unit, ASAP7 slow corner, unit constraints | 533 MHz (1,876 ps) | met by the layout estimate: `cpn_agen` (7 ps; 25 ps before repair), `cpn_rd` (53 ps; -410 ps before repair), `cpn_ls` (10 ps with the shadow of the AXI issue paths; -219 ps before repair), `cpn_tbuf` (7 ps; -49 ps before repair), `cpn_cbuf` (2 ps; 91 ps before repair), `cpn_reg` (5 ps; -26 ps before repair), `cpn_chk` (4 ps; -13 ps before repair), `cpn_seq` (23 ps; -122 ps before repair), the lane-free part of `cpn_pe` (386 ps); `cpn_wr` (6 ps; -66 ps before repair); missed: `cpn_pe_lane` -240 ps, `cpn_rb` -52 ps by the layout estimate (-53 ps on the tree before the kept row tile) | `make synth-unit-<unit>` (one unit each), `make synth` |
 | Flop arrays over 4,096 bits | none | none reported in `cpn_rd` and `cpn_chk`; `cpn_wr` reports three pipeline registers of its datapath (listed in the known issues) | `make synth-unit-<unit>` |
 | Array time of one 2^14-point tile | 7,168 cycles | stages run at 512 cycles each, 16,913 cycles from doorbell to record for a lone tile | `make test` (`unit agen`), `make regress` (`perf_tile`) |
-| Eight 2^14-point forward NTTs, latency 200, 10 % backpressure | 63,078 cycles | 68,418 cycles (missed): 57,344 compute, 3,689 waiting for fill chunks, 4,171 draining the last tile, 1,161 waiting for twiddle entries, 1,512 with the read slot held for a fill or drain, 256 held by the read-after-write guard | `make test` (`perf_batch8`) |
+| Eight 2^14-point forward NTTs, latency 200, 10 % backpressure | 63,078 cycles | 68,419 cycles (missed): 57,344 compute, 3,689 waiting for fill chunks, 4,171 draining the last tile, 1,161 waiting for twiddle entries, 1,512 with the read slot held for a fill or drain, 256 held by the read-after-write guard | `make test` (`perf_batch8`) |
 | Step 2 read efficiency, 2^16 forward, latency 200, 10 % backpressure | 85 % | 89.8 % (4,094 KB in 36,496 cycles) | `make test` (`perf_step2`) |
 | Cycles added by one detected error, on-chip job | 14,836 | 8,434 for one read error in `fault_cost`; 4,714 for a DECERR on a late source burst of a one-tile job; 4,952 for a DECERR on R and 11,680 for a forced lane result in `fault_soak` seed 1; 14,166 and 13,082 for a lockstep restore in tile 4 of an 8-tile batch (seeds 1 and 3; seed 2 ends RETRY_LIMIT on this tree, a known issue); 10,194 and 9,715 for a port request upset held at the release gate, late in a 2 x 2^14 job; 12,645 for two restores in a 4 x 2^14 batch (limit 29,672) | `make test` (`fault_cost`, `fault_soak` seed 1), `make regress` (`rollback_cost_late_read`, `lockstep_cost_batch`, `lockstep_held_request`, `lockstep_restore_twice`) |
 | Cycles added by one detected error, decomposed job | 14,836 | 6,749 (S1 cbuf), 9,068 (S3 cbuf), 10,061 (S2 staging), 6,244 (S2 tbuf) and 6,247 (T0 tbuf); lockstep restores: 8,150 late in an S2 drain, 5,556 in S3, 2,840 and 364 in T0, 1,686 and 1,846 in T3; 21,798 for a lockstep mismatch in S1, which now restarts the job (missed, a known issue) | `make regress` (`fault_cost_ntt_pass`, `fault_cost_transpose`, `xpose_replay_overrun`, `xpose_s2_lockstep_reread`, `lockstep_cost_pass`, `lockstep_restore_xpose`) |
