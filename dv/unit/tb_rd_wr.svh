@@ -213,6 +213,7 @@
       .clk(clk),
       .rst_n(rst_n),
       .discard(1'b0),
+      .slot_clear(1'b0),
       .cfg_valid(cfg_valid),
       .cfg_batch(cfg_batch),
       .cfg_order(cfg_order),
