@@ -341,9 +341,10 @@ Weaknesses
   length, which breaks AXI, or free the wrong buffer, which stops the write
   engine. Only a one-cycle upset of the buffer select of a beat read is
   tested (``wbeat_check`` +CASE=0). The pin side's own W queue pointer and
-  beat count are not checked or realigned either: an upset there fails the
-  check of every later beat of its port until reset, so every job after it
-  ends RETRY_LIMIT.
+  beat count are not checked either. An upset there fails the check of
+  every later beat of its port until the port has no burst left on its W
+  path, where the pin side is realigned with the W queue. The tiles flagged
+  until then are replayed. No test upsets them.
 - During a resync, a held read that the lockstep did not agree with is
   answered at the gate with zero data, and a held write is dropped and
   answered OKAY. A descriptor fetch outstanding while a mismatch stands, and

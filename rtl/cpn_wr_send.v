@@ -411,6 +411,14 @@ module cpn_wr_send #(
   wire [            3:0] head_beat       [0:1];
   wire [            1:0] head_tslot      [0:1];
 
+  // A port with no burst left anywhere on its W path realigns its pin side, so that an
+  // upset of the pin pointer or count fails beats only until the port drains.
+  wire [            1:0] port_drained;
+
+  assign port_drained[0] = (wq_count[0] == 5'd0) & ~w_active[0] & ~decode_valid[0] &
+      ~land_valid[0] & ~out_valid[0] & ~wq_push[0];
+  assign port_drained[1] = (wq_count[1] == 5'd0) & ~w_active[1] & ~decode_valid[1] &
+      ~land_valid[1] & ~out_valid[1] & ~wq_push[1];
   assign pin_ctx[0] = pin_ctx0;
   assign pin_ctx[1] = pin_ctx1;
   assign pin_id0 = wq_id[{1'b0, pin_rp[0]}];
@@ -478,6 +486,9 @@ module cpn_wr_send #(
           pin_beat[i] <= 4'd0;
         end else if (out_pop[i]) begin
           pin_beat[i] <= pin_beat[i] + 4'd1;
+        end else if (port_drained[i]) begin
+          pin_rp[i]   <= wq_wp[i];
+          pin_beat[i] <= 4'd0;
         end
       end
     end
