@@ -110,9 +110,10 @@ Missed targets
      - see the README
      - Missed by ``cpn_pe_lane`` (-240 ps at the unit
        run's effort, ``make synth-lane`` meets). ``cpn_wr`` now meets with
-       6 ps by the layout estimate and misses by 66 ps before repair, from
-       ``u_send.aw_valid`` (fanout 37) into the W queue counts, and by 61 ps
-       in ``cpn_wr_addr``. It missed by 39 ps by the layout estimate (-116 ps
+       20 ps by the layout estimate and misses by 226 ps before repair, with
+       56 failing endpoints, nearly all from ``log_cols_q`` into
+       ``s2_offset`` in ``cpn_wr_addr``, and 87 ps from ``u_send.aw_valid``
+       (fanout 37) into the W queue counts. It missed by 39 ps by the layout estimate (-116 ps
        before repair) on the path from the input ``cw_req_valid`` straight
        to the output ``ls_record_take``, which is now registered: a
        completion record is captured as it is taken and acted on a cycle

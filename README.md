@@ -135,7 +135,7 @@ are named only in [tools/](tools/README.rst), which also gives their versions.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | One 256-bit lane, ASAP7 slow corner | 533 MHz (1,876 ps) | met with 7 ps to spare by the synthesis estimate, 412,134 cells (measured before the held constant checks were added) | `make synth-lane` |
-| Each unit, ASAP7 slow corner, unit constraints | 533 MHz (1,876 ps) | met by the layout estimate: `cpn_agen` (7 ps; 25 ps before repair), `cpn_rd` (53 ps; -410 ps before repair), `cpn_ls` (10 ps with the shadow of the AXI issue paths; -219 ps before repair), `cpn_tbuf` (7 ps; -49 ps before repair), `cpn_cbuf` (2 ps; 91 ps before repair), `cpn_reg` (5 ps; -26 ps before repair), `cpn_chk` (4 ps; -13 ps before repair), `cpn_seq` (23 ps; -122 ps before repair), the lane-free part of `cpn_pe` (386 ps); `cpn_wr` (6 ps; -66 ps before repair); missed: `cpn_pe_lane` -240 ps, `cpn_rb` -52 ps by the layout estimate (-53 ps on the tree before the kept row tile) | `make synth-unit-<unit>` (one unit each), `make synth` |
+| Each unit, ASAP7 slow corner, unit constraints | 533 MHz (1,876 ps) | met by the layout estimate: `cpn_agen` (7 ps; 25 ps before repair), `cpn_rd` (53 ps; -410 ps before repair), `cpn_ls` (10 ps with the shadow of the AXI issue paths; -219 ps before repair), `cpn_tbuf` (7 ps; -49 ps before repair), `cpn_cbuf` (2 ps; 91 ps before repair), `cpn_reg` (5 ps; -26 ps before repair), `cpn_chk` (4 ps; -13 ps before repair), `cpn_seq` (23 ps; -122 ps before repair), the lane-free part of `cpn_pe` (386 ps); `cpn_wr` (20 ps; -226 ps before repair); missed: `cpn_pe_lane` -240 ps, `cpn_rb` -52 ps by the layout estimate (-53 ps on the tree before the kept row tile) | `make synth-unit-<unit>` (one unit each), `make synth` |
 | Flop arrays over 4,096 bits | none | none reported in `cpn_rd` and `cpn_chk`; `cpn_wr` reports three pipeline registers of its datapath (listed in the known issues) | `make synth-unit-<unit>` |
 | Array time of one 2^14-point tile | 7,168 cycles | stages run at 512 cycles each, 16,913 cycles from doorbell to record for a lone tile | `make test` (`unit agen`), `make regress` (`perf_tile`) |
 | Eight 2^14-point forward NTTs, latency 200, 10 % backpressure | 63,078 cycles | 68,419 cycles (missed): 57,344 compute, 3,689 waiting for fill chunks, 4,171 draining the last tile, 1,161 waiting for twiddle entries, 1,512 with the read slot held for a fill or drain, 256 held by the read-after-write guard | `make test` (`perf_batch8`) |
