@@ -193,7 +193,8 @@ case (see the tile commit and replay protocol, "Cases for simulation").
        at the port is answered with the shadow's ID, so no other burst's
        slot is freed (see known issues for an upset ID that no burst
        holds).
-     - lockstep_held_id, lockstep_slot_free (read side)
+     - lockstep_held_id, lockstep_slot_free (read side),
+       lockstep_slot_free_wr (write side)
    * - An AR or AW register upset after its compare leaves the port, and the
        restart from the descriptor can write over the job's source or
        another job's memory.
@@ -246,13 +247,6 @@ case (see the tile commit and replay protocol, "Cases for simulation").
        the fill against the element index that the consumer expects. No
        upset count can hold a slot for good.
      - land_context_upset, land_count_upset
-   * - A W beat from the wrong burst buffer, or a burst sent before it is
-       gathered, passes the drain sums, which are taken at the gather.
-     - high
-     - Every W beat is checked as it leaves against the burst its AW named
-       (buffer, beat and tile slot). A failed beat flags its tile.
-     - wbeat_check
-     - lockstep_table_valid
    * - A flip in an R data register ahead of the landing encoder is encoded
        as if it were right and passes every later check.
      - high
@@ -271,3 +265,30 @@ case (see the tile commit and replay protocol, "Cases for simulation").
        every quiesce.
      - lockstep_slot_free (read side: primary and shadow, busy to free and
        free to busy)
+   * - A W data register flips after the last SECDED decoder, and the beat
+       goes to memory with B OKAY.
+     - high
+     - W beats keep their code up to the registers that drive the pins and
+       are checked there. A beat that fails still goes out, and its tile is
+       flagged and replayed.
+     - port_wdata_upset
+   * - The drain sums are taken at the gather, and the burst buffer tags name
+       the half and beat but not the buffer, so a beat read from the wrong
+       buffer, or a burst sent before it is gathered, leaves with B OKAY.
+     - high
+     - Buffer words are tagged with their buffer, its allocation and the
+       tile slot. Every W beat is checked at the pins against the burst that
+       its AW ID names in the slot table, with the beat counted at the pins.
+       A buffer sent early is passed over by the drain multiply, and late
+       writes to it are dropped, so the buffers keep moving.
+     - wbeat_check (+CASE=0 wrong buffer select, +CASE=1 burst sent early),
+       unit wr_buf (stale generation and other tile slot)
+   * - An upset marks a free write slot busy in the primary. The next AW
+       takes another ID than the shadow's, no B ever frees the slot and the
+       restore does not touch slot state, so every later request mismatches
+       (write side).
+     - high
+     - Write bursts are counted between AW and B apart from the slot table,
+       and both copies' slot and ID state is reset to all free at the clear
+       of a resync when that count is zero.
+     - lockstep_slot_free_wr

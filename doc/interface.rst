@@ -750,6 +750,8 @@ Errors and outcomes
      - Corrected when its landing row is read, counted once in ``CORRECTED``, job continues
    * - Two-bit error in one 64-bit code of a registered R beat
      - As a two-bit error of the landing word: tile replayed, a table entry reloaded, or a descriptor beat taken as a fetch error response
+   * - W beat whose code fails its check at the W pins (an upset of a register after the last SECDED decoder, or a beat from another buffer, another allocation of its buffer or another beat position than the burst its AW named, or a beat whose ``WLAST`` differs from that burst's length)
+     - The beat goes out as it is. Its tile is flagged ECC_UNCORR and replayed. A completion record beat that fails is handled as a completion record write that fails
    * - Two-bit error in a cached twiddle table word, or a word left by the previous table load
      - Table cleared and reloaded before the tile is replayed. The replay counts once in ``RETRIES``, and the job ends OK with exact data
    * - Residue, range or sum check failure in a tile
@@ -802,6 +804,13 @@ kept, and the tile before it only once its compute had ended.
 Tiles replayed by a restore count neither in
 ``RETRIES`` and ``TILE_RETRIES`` nor against their ``RETRY_LIMIT``, and push
 no error record of their own.
+
+The write engine counts its bursts between their AW and B handshakes apart
+from its slot table. At the clear of a resync or soft reset, when that count
+is zero and no completion record is in flight, the slot and AXI ID state of
+the write engine and of its lockstep copy is reset to every slot free. An
+upset that marks a free write slot busy therefore costs
+one restore, and the job after it starts clean.
 
 Every AR and AW passes a release gate before its port. The gate takes a copy
 of the request in the cycle after the engine first offers it and holds it in

@@ -61,8 +61,9 @@ Missed targets
      - Reason
    * - Eight 2^14-point forward NTTs, ``make test`` (``perf_batch8``)
      - 63,078 cycles
-     - 67,700 cycles (68,418 before the second to last tile drained chunk
-       by chunk)
+     - 67,700 cycles on the tree of the drain change (68,418 before the
+       second to last tile drained chunk by chunk). The registered
+       completion record take of the write engine adds one cycle a job.
      - The lanes wait 3,689 cycles for fill chunks and 1,161 for twiddle
        entries, the last tile drains for 3,143, the read slot is held for a
        fill or drain for 1,822 and the read-after-write guard holds reads
@@ -102,12 +103,15 @@ Missed targets
      - no failing path
      - see the README
      - Missed by ``cpn_pe_lane`` (-240 ps at the unit
-       run's effort, ``make synth-lane`` meets) and ``cpn_wr`` (-116 ps before
-       repair in ``cpn_wr_addr``, -39 ps by the layout estimate on the path
-       from the input ``cw_req_valid`` straight to the output
-       ``ls_record_take``, which the unit constraints leave no time; the
-       tree before the drain multiply wrote its factors into the store gave
-       -288 ps and -41 ps). ``cpn_agen`` now meets
+       run's effort, ``make synth-lane`` meets). ``cpn_wr`` now meets with
+       20 ps by the layout estimate and misses by 226 ps before repair, with
+       56 failing endpoints, nearly all from ``log_cols_q`` into
+       ``s2_offset`` in ``cpn_wr_addr``, and 87 ps from ``u_send.aw_valid``
+       (fanout 37) into the W queue counts. It missed by 39 ps by the layout estimate (-116 ps
+       before repair) on the path from the input ``cw_req_valid`` straight
+       to the output ``ls_record_take``, which is now registered: a
+       completion record is captured as it is taken and acted on a cycle
+       later. ``cpn_agen`` now meets
        with 7 ps by the layout estimate and 25 ps before repair, where it
        missed by 59 ps from the ``hold`` and ``flush`` inputs to the cbuf
        read and transpose move outputs. It decides each compute read in the
@@ -274,9 +278,13 @@ Features not built
   - The write copy takes from the primary the times at which bursts and
     reissues take a buffer, the buffer at the send pointer is ready and a
     completion record is taken, together with AW ready, the B responses and
-    the preferred port. A fault that only changes when a burst goes (a buffer
-    sent before it is gathered, for example) is not seen. W beats are not
-    compared.
+    the preferred port. A fault that only changes when a burst goes is not
+    seen by the lockstep. Every W beat is checked at the pins against the
+    burst that its AW ID names instead, so a non-multiply burst sent before
+    it is gathered flags its tile (``wbeat_check`` +CASE=1). A drain
+    multiply burst sent early leaves the factors of its store untaken, and
+    the bursts after it may then be multiplied by the wrong factors. No test
+    covers that case.
   - The issue path copies are reset at the clear of a resync only when the
     primary's issue paths are idle then. The read engine's free slot maps
     are left out of this reset, because both are set free at the end of
@@ -284,7 +292,12 @@ Features not built
     leaves an upset of their slot or queue state in place,
     and every later job would mismatch until the next clear. Only one such
     upset is tested (``fault_lockstep`` seed 3, the send-ready input of the
-    write copy). Without the reset its first job ends RETRY_LIMIT.
+    write copy). Without the reset its first job ends RETRY_LIMIT. The
+    write engine's own slot table is reset at the same clear when no write
+    burst is outstanding by its count of AW and B handshakes, and its idle
+    no longer waits for every slot to read free
+    (``lockstep_slot_free_wr``). A busy slot marked free is not tested, and
+    the count itself has no check.
   - The descriptor fetch and completion record addresses come from
     ``cpn_reg``, which has no shadow, and both copies take them as inputs.
     ``cpn_reg`` holds them, and the ring pointers they are made from, in
@@ -443,7 +456,8 @@ Weaknesses
   over 4,096 bits. They are pipeline registers of the 16-lane datapath, not
   stores: the gathered cbuf row ``u_gather.row_data`` (8,192 flops) and the
   coded halves ``u_buf.upper_q`` and ``u_buf.pe_data_q`` (4,608 each) on their
-  way into the burst buffers.
+  way into the burst buffers. The W output queues hold coded beats and are
+  one array a port (2,304 flops each).
 - Between the R pins and the landing rows, the read engine keeps three kinds
   of register without a code: the parity bit of each element, the range
   verdicts and the tap copy of the beat. None can end a job OK with wrong
@@ -467,7 +481,25 @@ Weaknesses
   flags the tile, and the job ends BAD_INPUT only on the replay.
 - A double-bit word in a write burst buffer still goes out to memory. Its
   tile is flagged and drained again on replay, so memory holds the wrong
-  word until then.
+  word until then. The same holds for a W beat that fails its check at the
+  pins.
+- The inverse coset factors of the T3 drain carry no position. An upset of
+  a read pointer of the factor staging or of the factor stores in
+  ``cpn_wr_mul`` multiplies coefficient i by factor i + 1, every multiply is
+  right for its operands, and the job ends OK with wrong data. No test
+  covers it.
+- The W beat check at the pins sees a beat from the wrong buffer or beat
+  position, but the W stream registers that choose the beats (the buffer,
+  beat and end of the stream, the W queue entries and the ``WLAST`` bits)
+  also decide how many beats a burst sends and which buffer is freed at its
+  end. An upset there flags the tile but can send a burst of the wrong
+  length, which breaks AXI, or free the wrong buffer, which stops the write
+  engine. Only a one-cycle upset of the buffer select of a beat read is
+  tested (``wbeat_check`` +CASE=0). The pin side's own W queue pointer and
+  beat count are not checked either. An upset there fails the check of
+  every later beat of its port until the port has no burst left on its W
+  path, where the pin side is realigned with the W queue. The tiles flagged
+  until then are replayed. No test upsets them.
 - During a resync, a held read that the lockstep did not agree with is
   answered at the gate with zero data, and a held write is dropped and
   answered OKAY. A descriptor fetch outstanding while a mismatch stands, and

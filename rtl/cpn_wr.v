@@ -11,6 +11,10 @@ module cpn_wr #(
     // the drain multiply throws its staged factors away and stops waiting for them.
     input wire discard,
 
+    // clear of a resync or soft reset: the slot and ID state is reset to all free then, when
+    // no burst is outstanding
+    input wire slot_clear,
+
     // job constants, from cpn_seq
     input wire        cfg_valid,
     input wire [31:0] cfg_batch,
@@ -172,12 +176,12 @@ module cpn_wr #(
   `include "cpn_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer SLOTS = CPN_AXI_SLOTS;
   localparam integer BUFS = 4;
   localparam integer STORE_BITS = 3;  // eight factor stores
   localparam integer ROW_W = 32 * WORD_W;
   localparam integer HALF_W = 16 * WORD_W;
   localparam integer BEAT_W = 2 * WORD_W;
+  localparam integer BEAT_CODE_W = BEAT_W + 64;
   localparam integer CW = LOG_TILE - 1;
 
   // buffer states
@@ -339,35 +343,54 @@ module cpn_wr #(
   assign ls_busy = ag_busy;
 
   // BUFFERS
-  reg  [           2:0] b_state        [0:BUFS-1];
+  reg  [           2:0] b_state                                                       [0:BUFS-1];
   reg  [      BUFS-1:0] b_live;
   reg  [      BUFS-1:0] b_reissue;
   reg  [      BUFS-1:0] b_port;
   reg  [      BUFS-1:0] b_split;
   reg  [      BUFS-1:0] b_multiply;
-  reg  [STORE_BITS-1:0] b_store        [0:BUFS-1];
+  reg  [STORE_BITS-1:0] b_store                                                       [0:BUFS-1];
   reg  [      BUFS-1:0] b_first;
+  reg  [      BUFS-1:0] b_gen;  // toggled at every allocation, part of the word tags
+  reg  [      BUFS-1:0] b_proc;  // passed by the drain multiply pointer
   reg  [      BUFS-1:0] b_select;
-  reg  [           1:0] b_mode         [0:BUFS-1];
-  reg  [           1:0] b_wslot        [0:BUFS-1];
-  reg  [           3:0] b_slot0        [0:BUFS-1];
-  reg  [           3:0] b_slot1        [0:BUFS-1];
-  reg  [          47:0] b_addr0        [0:BUFS-1];
-  reg  [          47:0] b_addr1        [0:BUFS-1];
-  reg  [           3:0] b_offset0      [0:BUFS-1];
-  reg  [           4:0] b_beats0       [0:BUFS-1];
+  reg  [           1:0] b_mode                                                        [0:BUFS-1];
+  reg  [           1:0] b_wslot                                                       [0:BUFS-1];
+  reg  [           3:0] b_slot0                                                       [0:BUFS-1];
+  reg  [           3:0] b_slot1                                                       [0:BUFS-1];
+  reg  [          47:0] b_addr0                                                       [0:BUFS-1];
+  reg  [          47:0] b_addr1                                                       [0:BUFS-1];
+  reg  [           3:0] b_offset0                                                     [0:BUFS-1];
+  reg  [           4:0] b_beats0                                                      [0:BUFS-1];
   reg  [           1:0] alloc_ptr;
   reg  [           1:0] proc_ptr;
   reg  [           1:0] send_ptr;
   reg                   prefer;
 
+  // OUTSTANDING BURSTS
+  // Bursts between their AW and B handshakes are counted apart from the slot table, so that
+  // an upset slot bit cannot keep the engine busy through a quiesce.
+  reg  [           4:0] open_count                                                    [     0:1];
+  wire                  open_none = (open_count[0] == 5'd0) & (open_count[1] == 5'd0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_count[0] <= 5'd0;
+      open_count[1] <= 5'd0;
+    end else begin
+      open_count[0] <= open_count[0] + {4'd0, m0_awvalid & m0_awready} -
+          {4'd0, m0_bvalid & m0_bready};
+      open_count[1] <= open_count[1] + {4'd0, m1_awvalid & m1_awready} -
+          {4'd0, m1_bvalid & m1_bready};
+    end
+  end
+
   // SLOT TABLE
-  wire [     SLOTS-1:0] free_map       [     0:1];
   wire                  pick_valid;
   wire [           1:0] pick_one;
   wire [           1:0] pick_two;
-  wire [           3:0] pick_first     [     0:1];
-  wire [           3:0] pick_second    [     0:1];
+  wire [           3:0] pick_first                                  [0:1];
+  wire [           3:0] pick_second                                 [0:1];
   wire                  re_valid;
   wire [           4:0] re_index;
   wire                  re_multiply;
@@ -389,19 +412,23 @@ module cpn_wr #(
   wire [           1:0] b_answer;
   wire [           1:0] b_fail;
   wire [           1:0] b_retry;
-  wire [           1:0] resp_tslot     [     0:1];
-  wire [           1:0] resp_chunk     [     0:1];
+  wire [           1:0] resp_tslot                                  [0:1];
+  wire [           1:0] resp_chunk                                  [0:1];
   wire [           1:0] resp_multiply;
-  wire [STORE_BITS-1:0] resp_store     [     0:1];
+  wire [STORE_BITS-1:0] resp_store                                  [0:1];
   wire                  take_new;
   wire                  take_reissue;
   wire                  new_port;
   wire [           3:0] new_slot0;
   wire [           3:0] new_slot1;
   wire                  record_take;
+  reg                   record_go;  // record taken the cycle before
+  reg                   record_busy;
   wire                  record_port;
   wire [           3:0] record_slot;
   wire                  st_alloc_ok;
+  wire [           3:0] pin_id                                      [0:1];
+  wire [          14:0] pin_ctx                                     [0:1];
   wire [STORE_BITS-1:0] st_alloc_store;
 
   cpn_wr_slot #(
@@ -410,8 +437,11 @@ module cpn_wr #(
   ) u_slot (
       .clk(clk),
       .rst_n(rst_n),
-      .free_map0(free_map[0]),
-      .free_map1(free_map[1]),
+      .clear(slot_clear & open_none & ~record_busy & ~take_new & ~take_reissue),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .free_map0(),
+      .free_map1(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .pick_valid(pick_valid),
       .pick_one(pick_one),
       .pick_two(pick_two),
@@ -438,12 +468,16 @@ module cpn_wr #(
       .take_mode(ag_req_mode),
       .take_select(ag_req_select),
       .take_half(ag_req_half),
-      .record_take(record_take),
+      .take_buf(alloc_ptr),
+      .take_gen(~b_gen[alloc_ptr]),
+      .record_take(record_go),
       .record_port(record_port),
       .record_slot(record_slot),
       .re_valid(re_valid),
       .re_index(re_index),
       .re_take(take_reissue),
+      .re_buf(alloc_ptr),
+      .re_gen(~b_gen[alloc_ptr]),
       .re_multiply(re_multiply),
       .re_tslot(re_tslot),
       .re_xpose(re_xpose),
@@ -457,6 +491,10 @@ module cpn_wr #(
       .re_mode(re_mode),
       .re_select(re_select),
       .re_half(re_half),
+      .pin_id0(pin_id[0]),
+      .pin_id1(pin_id[1]),
+      .pin_ctx0(pin_ctx[0]),
+      .pin_ctx1(pin_ctx[1]),
       .b_valid(b_valid),
       .b_ok(b_ok),
       .b_record(b_record),
@@ -592,19 +630,21 @@ module cpn_wr #(
   );
 
   // DRAIN MULTIPLY
-  wire              proc_gathered = b_state[proc_ptr] == BS_GATHERED;
-  wire              proc_done;
-  wire              st_busy;
-  wire              pe_drain = pe_valid & (pe_tag[CPN_PT_DEST_LSB+:2] == CPN_DEST_DRAIN);
-  wire [       1:0] pe_buf = pe_tag[CPN_PT_AUX_LSB+:2];
-  wire              pe_second = pe_tag[CPN_PT_SECOND];
-  wire              proc_read;
-  wire              proc_half;
+  wire proc_gathered = b_state[proc_ptr] == BS_GATHERED;
+  wire proc_passed = ~b_proc[proc_ptr] &
+      ((b_state[proc_ptr] == BS_READY) | (b_state[proc_ptr] == BS_SEND));
+  wire proc_done;
+  wire st_busy;
+  wire pe_drain = pe_valid & (pe_tag[CPN_PT_DEST_LSB+:2] == CPN_DEST_DRAIN);
+  wire [1:0] pe_buf = pe_tag[CPN_PT_AUX_LSB+:2];
+  wire pe_second = pe_tag[CPN_PT_SECOND];
+  wire proc_read;
+  wire proc_half;
   wire [HALF_W-1:0] proc_data;
-  wire              proc_corr;
-  wire              proc_uncorr;
-  wire              proc_bad;
-  wire [       1:0] proc_fixed;
+  wire proc_corr;
+  wire proc_uncorr;
+  wire proc_bad;
+  wire [1:0] proc_fixed;
 
   cpn_wr_mul #(
       .WORD_W(WORD_W),
@@ -647,24 +687,27 @@ module cpn_wr #(
   );
 
   // SEND
-  wire [       1:0] aw_free;
-  wire              send_take;
-  wire [       1:0] beat_read;
-  wire [       1:0] beat_buf    [0:1];
-  wire [       3:0] beat_index  [0:1];
-  wire [BEAT_W-1:0] beat_data   [0:1];
-  wire [       1:0] beat_corr;
-  wire [       1:0] beat_uncorr;
-  wire [       1:0] w_free_buf;
-  wire [       1:0] w_free_index[0:1];
-  wire              send_busy;
-  wire              send_valid;
+  wire [            1:0] aw_free;
+  wire                   send_take;
+  wire [            1:0] beat_read;
+  wire [            1:0] beat_buf       [0:1];
+  wire [            3:0] beat_index     [0:1];
+  wire [BEAT_CODE_W-1:0] beat_code      [0:1];
+  wire [            1:0] pin_bad;
+  wire [            1:0] pin_slot       [0:1];
+  wire                   pin_record_bad;
+  wire [            1:0] beat_corr;
+  wire [            1:0] beat_uncorr;
+  wire [            1:0] w_free_buf;
+  wire [            1:0] w_free_index   [0:1];
+  wire                   send_busy;
+  wire                   send_valid;
 
   assign send_valid = b_state[send_ptr] == BS_READY;
   assign ls_take_new = take_new;
   assign ls_take_reissue = take_reissue;
   assign ls_send_valid = send_valid;
-  assign ls_record_take = record_take;
+  assign ls_record_take = record_go;
   assign ls_prefer = prefer;
 
   cpn_wr_send #(
@@ -683,7 +726,8 @@ module cpn_wr #(
       .sd_offset0(b_offset0[send_ptr]),
       .sd_beats0(b_beats0[send_ptr]),
       .sd_take(send_take),
-      .rec_take(record_take),
+      .rec_capture(record_take),
+      .rec_take(record_go),
       .rec_port(record_port),
       .rec_slot(record_slot),
       .rec_addr(cw_req_addr),
@@ -692,10 +736,18 @@ module cpn_wr #(
       .beat_read(beat_read),
       .beat_buf0(beat_buf[0]),
       .beat_index0(beat_index[0]),
-      .beat_data0(beat_data[0]),
+      .beat_code0(beat_code[0]),
       .beat_buf1(beat_buf[1]),
       .beat_index1(beat_index[1]),
-      .beat_data1(beat_data[1]),
+      .beat_code1(beat_code[1]),
+      .pin_id0(pin_id[0]),
+      .pin_id1(pin_id[1]),
+      .pin_ctx0(pin_ctx[0]),
+      .pin_ctx1(pin_ctx[1]),
+      .pin_bad(pin_bad),
+      .pin_slot0(pin_slot[0]),
+      .pin_slot1(pin_slot[1]),
+      .pin_record_bad(pin_record_bad),
       .free_valid(w_free_buf),
       .free_buf0(w_free_index[0]),
       .free_buf1(w_free_index[1]),
@@ -729,8 +781,8 @@ module cpn_wr #(
 
   // COMPLETION RECORD
   // The record goes out only once no data write of the job is left anywhere in the engine.
-  reg record_busy;
-  wire        quiet = (&free_map[0]) & (&free_map[1]) & ~re_valid & ~ag_busy & ~st_busy &
+  reg record_bad;  // the record beat failed its check at the W pins
+  wire        quiet = open_none & ~re_valid & ~ag_busy & ~st_busy &
       ~ck_busy & ~gather_busy & ~held_valid & (b_state[0] == BS_FREE) &
       (b_state[1] == BS_FREE) & (b_state[2] == BS_FREE) & (b_state[3] == BS_FREE);
   assign record_port  = ~aw_free[0];
@@ -738,6 +790,13 @@ module cpn_wr #(
 
   assign cw_req_ready = ~record_busy & quiet & (|aw_free) & pick_valid;
   assign record_take  = cw_req_valid & cw_req_ready;
+
+  // A record is captured as it is taken and acted on a cycle later, so that no path runs
+  // from the request input to the outputs that the shadow copies.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) record_go <= 1'b0;
+    else record_go <= record_take;
+  end
 
   // ENGINE STATE
   always @(posedge clk or negedge rst_n) begin
@@ -760,12 +819,15 @@ module cpn_wr #(
       b_split <= {BUFS{1'b0}};
       b_multiply <= {BUFS{1'b0}};
       b_first <= {BUFS{1'b0}};
+      b_gen <= {BUFS{1'b0}};
+      b_proc <= {BUFS{1'b0}};
       b_select <= {BUFS{1'b0}};
       alloc_ptr <= 2'd0;
       proc_ptr <= 2'd0;
       send_ptr <= 2'd0;
       prefer <= 1'b0;
       record_busy <= 1'b0;
+      record_bad <= 1'b0;
       cw_rsp_valid_q <= 1'b0;
       cw_rsp_err_q <= 1'b0;
     end else begin
@@ -786,6 +848,8 @@ module cpn_wr #(
         b_addr0[alloc_ptr] <= re_addr;
         b_offset0[alloc_ptr] <= re_offset;
         b_beats0[alloc_ptr] <= re_beats;
+        b_gen[alloc_ptr] <= ~b_gen[alloc_ptr];
+        b_proc[alloc_ptr] <= 1'b0;
         alloc_ptr <= alloc_ptr + 2'd1;
       end else if (take_new) begin
         prefer <= ~new_port;
@@ -806,20 +870,31 @@ module cpn_wr #(
         b_addr1[alloc_ptr] <= ag_req_addr_next;
         b_offset0[alloc_ptr] <= 4'd0;
         b_beats0[alloc_ptr] <= ag_req_beats;
+        b_gen[alloc_ptr] <= ~b_gen[alloc_ptr];
+        b_proc[alloc_ptr] <= 1'b0;
         alloc_ptr <= alloc_ptr + 2'd1;
       end
 
       // gather return, multiply and send
-      if (row_done) b_state[row_done_buf] <= BS_GATHERED;
-      if (line_valid && line_second) b_state[line_buf] <= BS_GATHERED;
+      // A buffer that an upset sent early is left where it is by a late gather or product,
+      // and passed over by the drain multiply, so that the buffers keep moving. Its beats
+      // fail their check at the W pins.
+      if (row_done && b_state[row_done_buf] == BS_GATHER) b_state[row_done_buf] <= BS_GATHERED;
+      if (line_valid && line_second && b_state[line_buf] == BS_GATHER)
+        b_state[line_buf] <= BS_GATHERED;
       if (proc_gathered && !b_multiply[proc_ptr]) begin
         b_state[proc_ptr] <= BS_READY;
+        b_proc[proc_ptr] <= 1'b1;
         proc_ptr <= proc_ptr + 2'd1;
       end else if (proc_done) begin
         b_state[proc_ptr] <= BS_PE;
+        b_proc[proc_ptr] <= 1'b1;
+        proc_ptr <= proc_ptr + 2'd1;
+      end else if (proc_passed) begin
+        b_proc[proc_ptr] <= 1'b1;
         proc_ptr <= proc_ptr + 2'd1;
       end
-      if (pe_done) b_state[pe_done_buf] <= BS_READY;
+      if (pe_done && b_state[pe_done_buf] == BS_PE) b_state[pe_done_buf] <= BS_READY;
       if (send_take) begin
         b_state[send_ptr] <= BS_SEND;
         send_ptr <= send_ptr + 2'd1;
@@ -838,8 +913,10 @@ module cpn_wr #(
 
       // B responses
       cw_rsp_valid_q <= |b_record;
-      cw_rsp_err_q   <= b_record[1] ? ~b_ok[1] : ~b_ok[0];
+      cw_rsp_err_q   <= (b_record[1] ? ~b_ok[1] : ~b_ok[0]) | record_bad | pin_record_bad;
       if (|b_record) record_busy <= 1'b0;
+      if (|b_record) record_bad <= 1'b0;
+      else if (pin_record_bad) record_bad <= 1'b1;
     end
   end
 
@@ -850,6 +927,18 @@ module cpn_wr #(
       .clk(clk),
       .rst_n(rst_n),
       .buf_live(b_live),
+      .buf_gen(b_gen),
+      .buf_wslot({b_wslot[3], b_wslot[2], b_wslot[1], b_wslot[0]}),
+      .buf_operand(b_multiply),
+      .buf_open({
+        b_state[3] == BS_GATHER,
+        b_state[2] == BS_GATHER,
+        b_state[1] == BS_GATHER,
+        b_state[0] == BS_GATHER
+      }),
+      .buf_product({
+        b_state[3] == BS_PE, b_state[2] == BS_PE, b_state[1] == BS_PE, b_state[0] == BS_PE
+      }),
       .row_valid(g_valid),
       .row_buf(g_buf),
       .row_data(g_data),
@@ -876,8 +965,8 @@ module cpn_wr #(
       .beat_index0(beat_index[0]),
       .beat_buf1(beat_buf[1]),
       .beat_index1(beat_index[1]),
-      .beat_data0(beat_data[0]),
-      .beat_data1(beat_data[1]),
+      .beat_code0(beat_code[0]),
+      .beat_code1(beat_code[1]),
       .beat_corr(beat_corr),
       .beat_uncorr(beat_uncorr)
   );
@@ -919,8 +1008,9 @@ module cpn_wr #(
   // A drain word that fails its ECC decode still goes out. Its tile slot is reported to
   // cpn_chk, which flags the tile ECC_UNCORR so that its verdict replays it, and a corrected
   // word is counted there. A beat is judged as it is decoded for its W channel, a multiply
-  // operand half as it issues, so a word read more than once is judged once. Every event of
-  // a burst comes before its B response, and so before its tile is closed.
+  // operand half as it issues, so a word read more than once is judged once. A beat keeps its
+  // code up to the W pins and is checked again there, as it leaves. Every event of a burst
+  // comes before its B response, and so before its tile is closed.
   reg [1:0] beat_read_q;
   reg [1:0] beat_decoded;
   reg [1:0] beat_slot_q[0:1];
@@ -938,6 +1028,8 @@ module cpn_wr #(
       if (beat_decoded[1] && beat_uncorr[1] && beat_slot_q2[1] == i[1:0]) uncorr_mark[i] = 1'b1;
       if (beat_fixed[0] && beat_slot_q2[0] == i[1:0]) corr_mark[i] = 1'b1;
       if (beat_fixed[1] && beat_slot_q2[1] == i[1:0]) corr_mark[i] = 1'b1;
+      if (pin_bad[0] && pin_slot[0] == i[1:0]) uncorr_mark[i] = 1'b1;
+      if (pin_bad[1] && pin_slot[1] == i[1:0]) uncorr_mark[i] = 1'b1;
     end
   end
 

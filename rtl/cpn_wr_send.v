@@ -18,7 +18,8 @@ module cpn_wr_send #(
     input  wire [ 4:0] sd_beats0,
     output wire        sd_take,     // burst taken into the send register
 
-    // completion record
+    // completion record, captured at its request and taken a cycle later
+    input  wire              rec_capture,
     input  wire              rec_take,
     input  wire              rec_port,
     input  wire [       3:0] rec_slot,
@@ -26,14 +27,26 @@ module cpn_wr_send #(
     input  wire [BEAT_W-1:0] rec_data,
     output wire [       1:0] aw_free,
 
-    // beat reads from the buffers, a port each, data two cycles later
-    output wire [       1:0] beat_read,
-    output wire [       1:0] beat_buf0,
-    output wire [       3:0] beat_index0,
-    input  wire [BEAT_W-1:0] beat_data0,
-    output wire [       1:0] beat_buf1,
-    output wire [       3:0] beat_index1,
-    input  wire [BEAT_W-1:0] beat_data1,
+    // beat reads from the buffers, a port each, corrected codes two cycles later
+    output wire [        1:0] beat_read,
+    output wire [        1:0] beat_buf0,
+    output wire [        3:0] beat_index0,
+    input  wire [BEAT_W+63:0] beat_code0,
+    output wire [        1:0] beat_buf1,
+    output wire [        3:0] beat_index1,
+    input  wire [BEAT_W+63:0] beat_code1,
+
+    // ID of the burst at the W pins of each port, and its context from the slot table
+    output wire [ 3:0] pin_id0,
+    output wire [ 3:0] pin_id1,
+    input  wire [14:0] pin_ctx0,
+    input  wire [14:0] pin_ctx1,
+
+    // beats that failed their check at the W pins, a cycle after they left
+    output reg [1:0] pin_bad,        // data beats, a port each
+    output reg [1:0] pin_slot0,      // their tile slots
+    output reg [1:0] pin_slot1,
+    output reg       pin_record_bad, // a completion record beat
 
     // buffer sent
     output wire [1:0] free_valid,
@@ -64,15 +77,18 @@ module cpn_wr_send #(
 );
 
   localparam integer WQ_DEPTH = 16;
+  localparam integer ELEMENT_W = BEAT_W / 2;
+  localparam integer CODE_W = ELEMENT_W + 32;
+  localparam integer BEAT_CODE_W = 2 * CODE_W;
 
   integer i;
 
   reg send_step;
-  reg [BEAT_W-1:0] record_data;
-  wire [BEAT_W-1:0] beat_data[0:1];
+  reg [BEAT_CODE_W-1:0] record_code;
+  wire [BEAT_CODE_W-1:0] beat_code[0:1];
 
-  assign beat_data[0] = beat_data0;
-  assign beat_data[1] = beat_data1;
+  assign beat_code[0] = beat_code0;
+  assign beat_code[1] = beat_code1;
 
   // RECORD REQUEST
   // A completion record enters the AW register and the W queue a cycle after it is taken, to
@@ -93,7 +109,7 @@ module cpn_wr_send #(
       rec_load      <= rec_take;
       rec_load_port <= rec_port;
       rec_load_slot <= rec_slot;
-      rec_load_addr <= rec_addr;
+      if (rec_capture) rec_load_addr <= rec_addr;
     end
   end
 
@@ -108,6 +124,7 @@ module cpn_wr_send #(
   assign aw_free = ~aw_valid;
 
   reg         wq_record                            [0:2*WQ_DEPTH-1];
+  reg  [ 3:0] wq_id                                [0:2*WQ_DEPTH-1];
   reg         wq_last                              [0:2*WQ_DEPTH-1];
   reg  [ 1:0] wq_buf                               [0:2*WQ_DEPTH-1];
   reg  [ 3:0] wq_first                             [0:2*WQ_DEPTH-1];
@@ -245,44 +262,46 @@ module cpn_wr_send #(
   // A burst's beats start only after its AW has been accepted. A beat is read from its
   // buffer while the W queue of its port has room for it, and lands there two cycles later,
   // after its ECC decode.
-  reg  [       4:0] aw_credit                                                [0:1];
-  reg  [       1:0] w_active;
-  reg  [       1:0] w_record;
-  reg  [       1:0] w_lastbuf;
-  reg  [       1:0] w_cbuf                                                   [0:1];
-  reg  [       3:0] w_beat                                                   [0:1];
-  reg  [       3:0] w_end                                                    [0:1];
-  wire [       1:0] w_ready = {m1_wready, m0_wready};
+  reg  [            4:0] aw_credit                                                [0:1];
+  reg  [            1:0] w_active;
+  reg  [            1:0] w_record;
+  reg  [            1:0] w_lastbuf;
+  reg  [            1:0] w_cbuf                                                   [0:1];
+  reg  [            3:0] w_beat                                                   [0:1];
+  reg  [            3:0] w_end                                                    [0:1];
+  wire [            1:0] w_ready = {m1_wready, m0_wready};
 
-  reg  [       1:0] cur_ok;
-  reg  [       1:0] cur_start;
-  reg  [       1:0] cur_load;
-  reg  [       1:0] cur_record;
-  reg  [       1:0] cur_lastbuf;
-  reg  [       1:0] cur_buf                                                  [0:1];
-  reg  [       3:0] cur_beat                                                 [0:1];
-  reg  [       3:0] cur_end                                                  [0:1];
-  reg  [       4:0] wq_head                                                  [0:1];
-  reg  [       1:0] w_free_buf;
-  reg  [       1:0] w_free_index                                             [0:1];
+  reg  [            1:0] cur_ok;
+  reg  [            1:0] cur_start;
+  reg  [            1:0] cur_load;
+  reg  [            1:0] cur_record;
+  reg  [            1:0] cur_lastbuf;
+  reg  [            1:0] cur_buf                                                  [0:1];
+  reg  [            3:0] cur_beat                                                 [0:1];
+  reg  [            3:0] cur_end                                                  [0:1];
+  reg  [            4:0] wq_head                                                  [0:1];
+  reg  [            1:0] w_free_buf;
+  reg  [            1:0] w_free_index                                             [0:1];
 
   // beat landing and output queue
-  reg  [       1:0] land_valid;
-  reg  [       1:0] land_last;
-  reg  [       1:0] land_record;
-  reg  [       1:0] decode_valid;  // beat in the buffer decoders
-  reg  [       1:0] decode_last;
-  reg  [       1:0] decode_record;
-  reg  [       2:0] out_count                                                [0:1];
-  reg  [       1:0] out_wp                                                   [0:1];
-  reg  [       1:0] out_rp                                                   [0:1];
-  reg  [BEAT_W-1:0] out_data                                                 [0:7];
-  reg  [       7:0] out_last;
-  wire [       1:0] out_valid = {out_count[1] != 3'd0, out_count[0] != 3'd0};
-  wire [       1:0] out_pop = out_valid & w_ready;
-  reg  [       1:0] out_room;
-  reg  [       2:0] out_windex                                               [0:1];
-  reg  [       2:0] out_rindex                                               [0:1];
+  reg  [            1:0] land_valid;
+  reg  [            1:0] land_last;
+  reg  [            1:0] land_record;
+  reg  [            1:0] decode_valid;  // beat in the buffer decoders
+  reg  [            1:0] decode_last;
+  reg  [            1:0] decode_record;
+  reg  [            2:0] out_count                                                [0:1];
+  reg  [            1:0] out_wp                                                   [0:1];
+  reg  [            1:0] out_rp                                                   [0:1];
+  // A queue a port, so that neither array passes the size of a RAM macro.
+  reg  [BEAT_CODE_W-1:0] out_code0                                                [0:3];
+  reg  [BEAT_CODE_W-1:0] out_code1                                                [0:3];
+  reg  [            7:0] out_last;
+  wire [            1:0] out_valid = {out_count[1] != 3'd0, out_count[0] != 3'd0};
+  wire [            1:0] out_pop = out_valid & w_ready;
+  reg  [            1:0] out_room;
+  reg  [            2:0] out_windex                                               [0:1];
+  reg  [            2:0] out_rindex                                               [0:1];
 
   always @(*) begin
     for (i = 0; i < 2; i = i + 1) begin
@@ -362,19 +381,124 @@ module cpn_wr_send #(
         wq_buf[{i[0], wq_wp[i]}] <= wq_push_buf;
         wq_first[{i[0], wq_wp[i]}] <= wq_push_first;
         wq_end[{i[0], wq_wp[i]}] <= wq_push_end;
+        wq_id[{i[0], wq_wp[i]}] <= aw_load_id;
       end
-      if (land_valid[i]) begin
-        out_data[out_windex[i]] <= land_record[i] ? record_data : beat_data[i];
-        out_last[out_windex[i]] <= land_last[i];
+      if (land_valid[i]) out_last[out_windex[i]] <= land_last[i];
+    end
+    if (land_valid[0]) out_code0[out_wp[0]] <= land_record[0] ? record_code : beat_code[0];
+    if (land_valid[1]) out_code1[out_wp[1]] <= land_record[1] ? record_code : beat_code[1];
+  end
+
+  // W PINS
+  // The data bits of the head entry drive the pins, and its code is checked there against
+  // the burst that its AW named: the buffer, its generation and the tile slot from the slot
+  // table entry of the AW's ID, and the beat counted at the pins. A beat from the wrong
+  // buffer or the wrong place, or one sent before its buffer was written, fails that check.
+  // A beat that fails still goes out, because its W handshake cannot be taken back; its tile
+  // is flagged instead, and replayed.
+  //
+  // The W queue entry of a burst is kept for the pins until its last beat has left. Each
+  // entry holds an ID until its B response, so the writes never catch up with it.
+  reg  [            3:0] pin_rp          [0:1];
+  reg  [            3:0] pin_beat        [0:1];
+  wire [           14:0] pin_ctx         [0:1];
+  wire [BEAT_CODE_W-1:0] head_code       [0:1];
+  wire [     BEAT_W-1:0] head_data       [0:1];
+  wire [            1:0] head_element_bad[0:1];
+  wire [            1:0] head_record;
+  wire [            1:0] head_last;
+  wire [            1:0] head_bad;
+  wire [            3:0] head_beat       [0:1];
+  wire [            1:0] head_tslot      [0:1];
+
+  // A port with no burst left anywhere on its W path realigns its pin side, so that an
+  // upset of the pin pointer or count fails beats only until the port drains.
+  wire [            1:0] port_drained;
+
+  assign port_drained[0] = (wq_count[0] == 5'd0) & ~w_active[0] & ~decode_valid[0] &
+      ~land_valid[0] & ~out_valid[0] & ~wq_push[0];
+  assign port_drained[1] = (wq_count[1] == 5'd0) & ~w_active[1] & ~decode_valid[1] &
+      ~land_valid[1] & ~out_valid[1] & ~wq_push[1];
+  assign pin_ctx[0] = pin_ctx0;
+  assign pin_ctx[1] = pin_ctx1;
+  assign pin_id0 = wq_id[{1'b0, pin_rp[0]}];
+  assign pin_id1 = wq_id[{1'b1, pin_rp[1]}];
+  assign head_code[0] = out_code0[out_rp[0]];
+  assign head_code[1] = out_code1[out_rp[1]];
+
+  genvar port;
+  genvar element;
+  genvar code_index;
+  generate
+    for (port = 0; port < 2; port = port + 1) begin : g_pin
+      wire       ctx_record = pin_ctx[port][14];
+      wire [1:0] ctx_buf = pin_ctx[port][13:12];
+      wire       ctx_gen = pin_ctx[port][11];
+      wire [3:0] ctx_offset = pin_ctx[port][8:5];
+      wire [4:0] ctx_beats = pin_ctx[port][4:0];
+
+      assign head_tslot[port] = pin_ctx[port][10:9];
+      assign head_record[port] = ctx_record;
+      assign head_beat[port] = ctx_offset + pin_beat[port];
+      assign head_last[port] = ctx_record | ({1'b0, pin_beat[port]} + 5'd1 == ctx_beats);
+      assign head_bad[port] = (|head_element_bad[port]) |
+          (out_last[out_rindex[port]] != head_last[port]);
+
+      for (element = 0; element < 2; element = element + 1) begin : g_element
+        localparam [0:0] POS_LOW = element;
+
+        for (code_index = 0; code_index < 4; code_index = code_index + 1) begin : g_data
+          assign head_data[port][ELEMENT_W*element+64*code_index+:64] =
+              head_code[port][CODE_W*element+72*code_index+:64];
+        end
+
+        // A record beat carries position bit 13, which no buffer word has.
+        cpn_wr_check u_check (
+            .code(head_code[port][CODE_W*element+:CODE_W]),
+            .tile(1'b0),
+            .half(~ctx_record & head_beat[port][3]),
+            .pos (ctx_record ? {1'b1, 12'd0, POS_LOW} : {10'd0, head_beat[port][2:0], POS_LOW}),
+            .step(ctx_record ? 5'd0 : {ctx_gen, head_tslot[port], ctx_buf}),
+            .bad (head_element_bad[port][element])
+        );
+      end
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pin_bad        <= 2'b00;
+      pin_slot0      <= 2'd0;
+      pin_slot1      <= 2'd0;
+      pin_record_bad <= 1'b0;
+      for (i = 0; i < 2; i = i + 1) begin
+        pin_rp[i]   <= 4'd0;
+        pin_beat[i] <= 4'd0;
+      end
+    end else begin
+      pin_bad <= out_pop & head_bad & ~head_record;
+      pin_slot0 <= head_tslot[0];
+      pin_slot1 <= head_tslot[1];
+      pin_record_bad <= |(out_pop & head_bad & head_record);
+      for (i = 0; i < 2; i = i + 1) begin
+        if (out_pop[i] && head_last[i]) begin
+          pin_rp[i]   <= pin_rp[i] + 4'd1;
+          pin_beat[i] <= 4'd0;
+        end else if (out_pop[i]) begin
+          pin_beat[i] <= pin_beat[i] + 4'd1;
+        end else if (port_drained[i]) begin
+          pin_rp[i]   <= wq_wp[i];
+          pin_beat[i] <= 4'd0;
+        end
       end
     end
   end
 
   assign m0_wvalid = out_valid[0];
-  assign m0_wdata  = out_data[out_rindex[0]];
+  assign m0_wdata  = head_data[0];
   assign m0_wlast  = out_last[out_rindex[0]];
   assign m1_wvalid = out_valid[1];
-  assign m1_wdata  = out_data[out_rindex[1]];
+  assign m1_wdata  = head_data[1];
   assign m1_wlast  = out_last[out_rindex[1]];
 
   // SEGMENT STEP AND RECORD DATA
@@ -383,8 +507,27 @@ module cpn_wr_send #(
     else if (send_ready) send_step <= ~send_end;
   end
 
+  // A completion record is coded as it is taken.
+  wire [BEAT_CODE_W-1:0] rec_code;
+
+  generate
+    for (element = 0; element < 2; element = element + 1) begin : g_rec_enc
+      localparam [0:0] POS_LOW = element;
+      localparam [13:0] POS = {1'b1, 12'd0, POS_LOW};
+
+      cpn_ecc_enc u_enc (
+          .data(rec_data[ELEMENT_W*element+:ELEMENT_W]),
+          .tile(1'b0),
+          .half(1'b0),
+          .pos (POS),
+          .step(5'd0),
+          .code(rec_code[CODE_W*element+:CODE_W])
+      );
+    end
+  endgenerate
+
   always @(posedge clk) begin
-    if (rec_take) record_data <= rec_data;
+    if (rec_capture) record_code <= rec_code;
   end
 
   assign sd_take = take_burst;

@@ -123,6 +123,11 @@ class cpn_tests;
       // READ ENGINE: PORT DATA REGISTERS, LANDING AND FACTORS
       "port_rdata_upset": port_rdata_upset();
       "lockstep_slot_free": lockstep_slot_free();
+
+      // UPSETS IN THE WRITE ENGINE
+      "port_wdata_upset": port_wdata_upset();
+      "wbeat_check": wbeat_check();
+      "lockstep_slot_free_wr": lockstep_slot_free_wr();
       default: fail($sformatf("no test named '%s'", name));
     endcase
   endtask
@@ -1931,4 +1936,5 @@ class cpn_tests;
   `include "cpn_tb_tests_reg.svh"
   `include "cpn_tb_tests_order.svh"
   `include "cpn_tb_tests_rd.svh"
+  `include "cpn_tb_tests_wr.svh"
 endclass
