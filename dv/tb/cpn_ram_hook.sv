@@ -171,6 +171,17 @@ module cpn_ram_hook #(
   // After each write the word is compared with its value before the upset,
   // which tells a write-back of the corrected word from other data.
   logic [WIDTH-1:0] clean_value[int];
+
+  // A word rewritten by a table reload carries the next load's tag in its
+  // check bits, so a reload is compared on the data bits of each (72,64) code.
+  function automatic logic [WIDTH-1:0] data_mask();
+    logic [WIDTH-1:0] mask;
+    mask = '1;
+    if (WIDTH % 72 == 0)
+      for (int code = 0; code < WIDTH / 72; code++) mask[72*code+64+:8] = 8'h00;
+    return mask;
+  endfunction
+  localparam logic [WIDTH-1:0] DATA_MASK = data_mask();
   bit compare_due;
   int compare_word;
 
@@ -185,6 +196,7 @@ module cpn_ram_hook #(
     cpn_tb_pkg::upset_first_read[key] = 0;
     cpn_tb_pkg::upset_first_write[key] = 0;
     cpn_tb_pkg::upset_clean[key] = 0;
+    cpn_tb_pkg::upset_clean_data[key] = 0;
     cpn_tb_pkg::upset_live++;
   endfunction
 
@@ -212,8 +224,11 @@ module cpn_ram_hook #(
       longint key;
       compare_due = 0;
       key = cpn_tb_pkg::ram_key(index, compare_word);
-      if (cpn_tb_pkg::upset_clean.exists(key) && clean_value.exists(compare_word))
+      if (cpn_tb_pkg::upset_clean.exists(key) && clean_value.exists(compare_word)) begin
         cpn_tb_pkg::upset_clean[key] = cpn_ram_sp_model.peek(WordW'(compare_word)) === clean_value[compare_word];
+        cpn_tb_pkg::upset_clean_data[key] = (cpn_ram_sp_model.peek(WordW'(compare_word)) & DATA_MASK) ===
+            (clean_value[compare_word] & DATA_MASK);
+      end
     end
   end
 

@@ -32,6 +32,7 @@ int upset_writes[longint];
 longint unsigned upset_first_read[longint];  // 0 before the first read
 longint unsigned upset_first_write[longint];
 bit upset_clean[longint];
+bit upset_clean_data[longint];  // data bits alone, check bits aside
 int upset_live;
 
 function automatic longint ram_key(int ram, int word);
@@ -56,6 +57,7 @@ function automatic void upset_forget(int ram, int word);
   upset_first_read.delete(key);
   upset_first_write.delete(key);
   upset_clean.delete(key);
+  upset_clean_data.delete(key);
   upset_live--;
 endfunction
 
@@ -66,6 +68,7 @@ function automatic void upset_clear();
   upset_first_read.delete();
   upset_first_write.delete();
   upset_clean.delete();
+  upset_clean_data.delete();
   upset_live = 0;
 endfunction
 

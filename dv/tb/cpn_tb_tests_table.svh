@@ -211,9 +211,9 @@
     if (again != table_lines)
       fail($sformatf("only %0d of the %0d table lines were read again after the two-bit error, so the table was not reloaded",
                      again, table_lines));
-    if (upset_writes[key] == 0 || !upset_clean[key])
+    if (upset_writes[key] == 0 || !upset_clean_data[key])
       fail($sformatf("the upset table word was %s after the error", upset_writes[key] == 0 ?
-                     "never written" : "written, but not with its clean value,"));
+                     "never written" : "written, but not with its clean data,"));
     $display("[%0d] upset word: %0d reads of the upset value, %0d reads in all, %0d writes, clean %0d", cycle,
              upset_reads[key], upset_reads_all[key], upset_writes[key], upset_clean[key]);
     env.expect_idle("after a two-bit error in a cached table word");
