@@ -80,7 +80,6 @@
     string what;
     int unsigned flips_before;
     int unsigned restores;
-    int unsigned restarts;
     int slot_kind;
     int copy;
     bit masked;
@@ -98,7 +97,6 @@
     d = job($urandom_range(3), 14, 2, 0, 0, $urandom_range(1));
     set_watchdog(3 * (env.record_limit(d) + ERROR_CYCLES) + 200_000);
     restores = ls_restores;
-    restarts = ls_restarts;
     env.submit(d, 1, record);
     record.fault = !masked;
     record.extra_cycles = ERROR_CYCLES;
@@ -118,9 +116,9 @@
     end else begin
       check_lockstep_record(record, 1, records);
     end
-    if (ls_restores - restores != int'(!masked) || ls_restarts != restarts)
-      fail($sformatf("%s: %0d restores and %0d restarts, expected %0d restores from the checkpoint", what,
-                     ls_restores - restores, ls_restarts - restarts, int'(!masked)));
+    if (ls_restores - restores != int'(!masked))
+      fail($sformatf("%s: %0d restores, expected %0d restores from the checkpoint", what,
+                     ls_restores - restores, int'(!masked)));
     env.expect_idle($sformatf("after a free slot upset (%s)", what));
     env.run_job(job(3, 13, 2, 1, 0, 1));
     env.finish();

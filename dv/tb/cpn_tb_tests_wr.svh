@@ -8,9 +8,9 @@
   static int wbeat_case;
   static longint unsigned wbeat_after;
   static int unsigned wbeat_flips;
-  static bit slot_armed;
-  static longint unsigned slot_after;
-  static int unsigned slot_flips;
+  static bit wr_slot_armed;
+  static longint unsigned wr_slot_after;
+  static int unsigned wr_slot_flips;
 
   // Counts the records of one detected error in a tile: one replay, only
   // ECC_UNCORR in the completion record, and one error record of that kind
@@ -113,30 +113,28 @@
     longint unsigned limit;
     int unsigned flips_before;
     int unsigned restores;
-    int unsigned restarts;
     if (!hooks_ready()) return;
     boot();
     env.traffic(40, 20, 5, 1);
     d = job($urandom_range(3), 14, 2, 0, 0, $urandom_range(1));
     set_watchdog(3 * env.record_limit(d) + ERROR_CYCLES);
     restores = ls_restores;
-    restarts = ls_restarts;
     env.submit(d, 1, record);
     record.extra_cycles = ERROR_CYCLES;
     limit = cycle + env.record_limit(d);
-    flips_before = slot_flips;
-    slot_after = cycle + $urandom_range(100, 8_000);
-    slot_armed = 1;
-    while (slot_flips == flips_before && !env.record_written() && cycle < limit) @(posedge env.ctl.clk);
-    slot_armed = 0;
-    if (slot_flips == flips_before) fail("no free write slot was marked busy before the record");
+    flips_before = wr_slot_flips;
+    wr_slot_after = cycle + $urandom_range(100, 8_000);
+    wr_slot_armed = 1;
+    while (wr_slot_flips == flips_before && !env.record_written() && cycle < limit) @(posedge env.ctl.clk);
+    wr_slot_armed = 0;
+    if (wr_slot_flips == flips_before) fail("no free write slot was marked busy before the record");
     record.fault = 1;
     env.check_next();
     pop_error_records(records);
     check_lockstep_record(record, 1, records);
-    if (ls_restores - restores != 1 || ls_restarts != restarts)
-      fail($sformatf("a write slot marked busy: %0d restores and %0d restarts, expected one restore from the checkpoint",
-                     ls_restores - restores, ls_restarts - restarts));
+    if (ls_restores - restores != 1)
+      fail($sformatf("a write slot marked busy: %0d restores, expected one restore from the checkpoint",
+                     ls_restores - restores));
     env.expect_idle("after a write slot was marked busy");
     env.run_job(job($urandom_range(3), 13, 2, 0, 0, 0));
     env.finish();

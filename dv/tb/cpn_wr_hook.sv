@@ -77,15 +77,15 @@ module cpn_wr_hook (
   // Marks the lowest free write slot of a port busy in the primary's slot
   // table, so that its next burst takes another ID than the shadow's.
   always @(negedge clk) begin
-    if (rst_n && cpn_tb_pkg::cpn_tests::slot_armed &&
-        cpn_tb_pkg::cycle >= cpn_tb_pkg::cpn_tests::slot_after) begin
+    if (rst_n && cpn_tb_pkg::cpn_tests::wr_slot_armed &&
+        cpn_tb_pkg::cycle >= cpn_tb_pkg::cpn_tests::wr_slot_after) begin
       port = $urandom_range(1);
       position = -1;
       for (int slot = 15; slot >= 0; slot--) if (cpn_wr.u_slot.free_map[port][slot]) position = slot;
       if (position >= 0) begin
         cpn_wr.u_slot.free_map[port][position] = 1'b0;
-        cpn_tb_pkg::cpn_tests::slot_armed = 0;
-        cpn_tb_pkg::cpn_tests::slot_flips++;
+        cpn_tb_pkg::cpn_tests::wr_slot_armed = 0;
+        cpn_tb_pkg::cpn_tests::wr_slot_flips++;
         $display("[%0d] fault: free write slot %0d of port %0d marked busy under %m", cpn_tb_pkg::cycle,
                  position, port);
       end
