@@ -7,6 +7,29 @@ reasoning. Each line gives the reason. The failing top-level tests also stand
 in ``dv/tests/known_issues.txt``, the test runner's copy, which runs them and
 reports them without failing ``make test``.
 
+Single upsets that can still end a job OK with wrong data
+---------------------------------------------------------
+
+The tile sums cannot see a wrong factor or where an element other than
+element 0 sits, so these paths rely on position tags or the lockstep, and
+today they have neither. Each is described in full below.
+
+- The Step 2 twiddles and the forward coset factors of the fill carry no
+  position tag. An upset read pointer of the factor staging in the read
+  engine multiplies coefficient i by factor i + 1 for the rest of a row.
+- The inverse coset factors of the T3 drain carry no position tag either,
+  so an upset read pointer of the factor staging or the factor stores of
+  ``cpn_wr_mul`` does the same on the drain.
+- The segment context that a port issuer hands to the read landing rows
+  (head row, beat offset, word, entry) is not compared, so an upset puts a
+  burst in the wrong place with a code that matches the place. An upset row
+  count of a head slot (``hd_rows``) below the rows still queued frees the
+  slot while they wait, and they are then read with the next block's
+  context.
+- A drain multiply burst that an upset of the write copy's timing inputs
+  sends before it is gathered leaves its factors untaken, so the bursts
+  after it may be multiplied by the wrong factors.
+
 Failing tests
 -------------
 

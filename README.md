@@ -94,11 +94,28 @@ The RTL is Verilog-2005, module prefix `cpn_`, top level `cpn_ntt`.
   checkpoint. A request that leaves different all the same (two upsets) is
   caught by a compare of what the port took: a read is replayed, and a write
   ends the job ESCAPED with its address in the error record.
+- Port data and slot state: R data is coded at the pins, before its first
+  register, and W beats keep their code up to the registers that drive the
+  pins, where each beat is checked against the burst that its AW named
+  (buffer, allocation, beat and tile slot), so a failing beat flags its tile.
+  Both engines' slot and ID state is set free at the end of every quiesce,
+  and the shadow keeps its own map of the read engine's free slots.
+- The cached twiddle table carries its load generation in its code, so a
+  word left by the previous table load fails as a tag mismatch.
+- Job state outside the shadow: the held descriptor carries parity (a
+  failure ends the job DESC_ERROR), the ring pointers and the addresses made
+  from them are held in three voted copies and the ring registers carry
+  parity (a failure stops the engine with ``STATUS.FATAL`` until a reset),
+  error records carry parity (``CORRUPT``) and a completion record that fails
+  its check is written RECORD_ERROR.
 
-A restore replays a draining row tile from its fill once the next tile of its
-half has begun to fill, and the shadow of the AXI issue paths takes some of
-its inputs from the primary. These and every
-other gap are listed in
+Some paths still lack a check that the tile sums cannot stand in for. The
+Step 2 twiddles and the coset factors carry no position tag, so an upset
+read pointer of a factor staging can still end a job OK with wrong data, and
+so can an upset row count of a read landing slot. A restore replays a
+draining row tile from its fill once the next tile of its half has begun to
+fill, and the shadow of the write issue path takes some of its inputs from
+the primary. These and every other gap are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Using it
