@@ -287,6 +287,7 @@ SYN_UNITS := $(LINT_UNITS) cpn_pe_lane cpn_ntt
 SYN_OPTIONS_cpn_pe := --blackbox cpn_pe_lane
 LS_WIDTH = $(shell sed -n 's/^ *localparam integer LS_$(1)_W = \([0-9]*\);.*/\1/p' rtl/cpn_ntt.v)
 SYN_OPTIONS_cpn_cbuf := -G TILE_TAG=1
+SYN_OPTIONS_cpn_tbuf := -G TABLE_GEN=1
 SYN_OPTIONS_cpn_ls := -G SHADOW=1 -G IN_W=$(call LS_WIDTH,IN) -G OUT_W=$(call LS_WIDTH,OUT)
 SYN_OPTIONS_cpn_ntt := $(foreach unit,$(LINT_UNITS),--blackbox $(unit))
 
