@@ -49,16 +49,6 @@ Failing tests
        at T3 tile 0 (one LOCKSTEP record, ``PASS`` 5) and ends OK and exact,
        but T3 reads 3,003 KB against 2,048 KB in the clean run, and 17,275
        cycles are added against the limit of 14,836.
-   * - ``table_double_batch`` seed 1 (``make regress``)
-     - A two-bit error in a cached table word of an 8 x 2^14 forward batch
-       is flagged, the table is reloaded and the tile replayed, and the job
-       ends OK and exact with one retry. The reload codes the word with the
-       next load generation, so its stored check bits differ from the word
-       before the upset, and the test's check that the word was written
-       back with its clean value (a compare of the whole stored word) fails.
-       The specification asks only that the table be reloaded. The check
-       must compare the data bits, or the word coded with the generation in
-       use, before this test can pass again.
    * - ``lockstep_held_id`` seed 1 (``make regress``)
      - ID bit 0 of the write engine's AW register is flipped in the cycle the
        AW is first offered, so the gate's copy takes the upset ID and holds
@@ -84,9 +74,10 @@ Missed targets
      - Reason
    * - Eight 2^14-point forward NTTs, ``make test`` (``perf_batch8``)
      - 63,078 cycles
-     - 67,700 cycles on the tree of the drain change (68,418 before the
-       second to last tile drained chunk by chunk). The registered
-       completion record take of the write engine adds one cycle a job.
+     - 67,623 cycles on the landed tree (67,700 on the tree of the drain
+       change, 68,418 before the second to last tile drained chunk by
+       chunk). The idle causes below were measured on the tree of the drain
+       change.
      - The lanes wait 3,689 cycles for fill chunks and 1,161 for twiddle
        entries, the last tile drains for 3,143, the read slot is held for a
        fill or drain for 1,822 and the read-after-write guard holds reads

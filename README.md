@@ -175,7 +175,7 @@ are named only in [tools/](tools/README.rst), which also gives their versions.
 | Failing paths between units, whole engine stitched from the unit netlists, slow corner | none | not measured (missed: the stitched engine of about 2.6 million cells ran out of the 11 GB the timer was allowed) | `make engine-timing` |
 | Unit netlists that pass `smoke` from X under the RTL of the other units, control outputs known after reset | every unit | 11 of 11, with the RAM macros on models of our own | `make gate` |
 | Array time of one 2^14-point tile | 7,168 cycles | stages run at 512 cycles each, 16,913 cycles from doorbell to record for a lone tile | `make test` (`unit agen`), `make regress` (`perf_tile`) |
-| Eight 2^14-point forward NTTs, latency 200, 10 % backpressure | 63,078 cycles | 67,700 cycles (missed): 57,344 compute, 3,689 waiting for fill chunks, 3,143 draining the last tile, 1,161 waiting for twiddle entries, 1,822 with the read slot held for a fill or drain, 256 held by the read-after-write guard | `make test` (`perf_batch8`) |
+| Eight 2^14-point forward NTTs, latency 200, 10 % backpressure | 63,078 cycles | 67,623 cycles on the landed tree (missed); on the tree of the drain change, 67,700 cycles: 57,344 compute, 3,689 waiting for fill chunks, 3,143 draining the last tile, 1,161 waiting for twiddle entries, 1,822 with the read slot held for a fill or drain, 256 held by the read-after-write guard | `make test` (`perf_batch8`) |
 | Step 2 read efficiency, 2^16 forward, latency 200, 10 % backpressure | 85 % | 89.8 % (4,094 KB in 36,496 cycles) | `make test` (`perf_step2`) |
 | Cycles added by one detected error, on-chip job | 14,836 | 8,434 for one read error in `fault_cost`; 4,714 for a DECERR on a late source burst of a one-tile job; 4,952 for a DECERR on R and 11,680 for a forced lane result in `fault_soak` seed 1; 14,165, 9,494 and 13,083 for a lockstep restore in tile 4 of an 8-tile batch (seeds 1 to 3) and 4,963, 4,758, 5,679 and 5,955 for one at 30, 50, 75 and 88 % of it (seeds 4 to 7); 10,204 and 9,717 for a port request upset held at the release gate, late in a 2 x 2^14 job; 12,670 for two restores in a 4 x 2^14 batch (limit 29,672) | `make test` (`fault_cost`, `fault_soak` seed 1, `lockstep_cost_batch` seed 4), `make regress` (`rollback_cost_late_read`, `lockstep_cost_batch`, `lockstep_held_request`, `lockstep_restore_twice`) |
 | Cycles added by one detected error, decomposed job | 14,836 | 6,749 (S1 cbuf), 9,068 (S3 cbuf), 10,061 (S2 staging), 6,244 (S2 tbuf) and 6,247 (T0 tbuf); lockstep restores: 8,150 late in an S2 drain, 5,556 in S3, 2,840 and 364 in T0, 1,686 and 1,846 in T3; 4,044 for a lockstep mismatch in S1 | `make regress` (`fault_cost_ntt_pass`, `fault_cost_transpose`, `xpose_replay_overrun`, `xpose_s2_lockstep_reread`, `lockstep_cost_pass`, `lockstep_restore_xpose`) |
