@@ -1982,6 +1982,19 @@ most. Below 90 % stand ``cpn_ls`` (80.5 % of lines, 70.7 % of branches),
 exclusions and the blocks that no test reaches were not reviewed again for
 this tree.
 
+On the RTL as landed (commit 3cfa54f), ``make coverage JOBS=6`` under
+``taskset -c 2-7`` built in 436 s and ran the same list (ten runs, all
+passed, 616 s of processor time) beside other simulations. It measured
+93.6 % of lines (5,232 of 5,588) and 90.9 % of branches (2,599 of 2,859).
+Below 90 % stand ``cpn_ls`` (79.8 % of lines, 68.2 % of branches),
+``cpn_seq`` (86.4 %, 86.1 %), ``cpn_reg`` (87.8 %, 83.8 %), the branches of
+``cpn_rb`` (83.0 %), ``cpn_drain`` (53.8 %, 33.3 %) and the functions of
+``rtl/include`` (71.4 %, 71.0 %). Most of the new checks of this tree (the
+upset paths of the register block, the release gate and the write engine)
+are reached only by their fault tests, which the coverage list does not
+run. The exclusions and the uncovered blocks were not reviewed again, and
+the cover points of the test plan were not collected from this run.
+
 Settled questions
 -----------------
 
