@@ -161,9 +161,9 @@ are named only in [tools/](tools/README.rst), which also gives their versions.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Units that meet 533 MHz by the synthesis estimate of the layout, slow corner, unit constraints | every unit | 9 of 13 on the tree before the changes merged last (`cpn_reg` 5 ps, `cpn_seq` 23 ps, `cpn_agen` 7 ps, `cpn_rd` 4 ps, `cpn_cbuf` 3 ps, `cpn_tbuf` 7 ps, `cpn_chk` 4 ps, `cpn_ls` 10 ps, `cpn_ntt` 5 ps); each unit changed since was synthesized again on its own branch before the merge: `cpn_reg` 5 ps, `cpn_seq` 8 ps, `cpn_rd` 67 ps, `cpn_ls` 12 ps (read slot map) and 6 ps (voted release gate), `cpn_ntt` 6 ps. The merged tree as a whole was not synthesized again | `make synth`, `make synth-unit-<unit>` |
+| Units that meet 533 MHz by the synthesis estimate of the layout, slow corner, unit constraints | every unit | on the RTL as landed, every unit changed in it meets: `cpn_ls` 7 ps, `cpn_wr` 20 ps, `cpn_rd` 67 ps, `cpn_reg` 5 ps, `cpn_tbuf` 8 ps, `cpn_seq` 26 ps, `cpn_ntt` 2 ps; the units it left alone were last run on commit 942fffa: `cpn_agen` 7 ps, `cpn_cbuf` 3 ps, `cpn_chk` 4 ps met, and `cpn_rb`, `cpn_pe_lane` and the lane-free part of `cpn_pe` missed (rows below) | `make synth-unit-<unit>`, `make synth` |
 | Slack of `cpn_pe_lane`, synthesis estimate | 0 ps or more | -190 ps (missed: the unit run takes medium effort, where `make synth-lane` takes high) | `make synth` |
-| Slack of `cpn_wr`, synthesis estimate | 0 ps or more | 20 ps by the layout estimate on the write engine branch after `ls_record_take` was registered, -226 ps before repair (`log_cols_q` to `s2_offset` in `cpn_wr_addr`); -35 ps on the tree before, from the input `cw_req_valid` straight to the output `ls_record_take` | `make synth-unit-cpn_wr` |
+| Slack of `cpn_wr`, synthesis estimate | 0 ps or more | 20 ps on the RTL as landed, where `ls_record_take` is a register; -35 ps on commit 942fffa, from the input `cw_req_valid` straight to the output `ls_record_take` | `make synth-unit-cpn_wr` |
 | Slack of `cpn_rb`, synthesis estimate | 0 ps or more | -52 ps (missed: from the input `stage_clean` straight to the output `ckpt_keep`, as above) | `make synth` |
 | Slack of the lane-free part of `cpn_pe`, synthesis estimate | 0 ps or more | -91 ps (missed, though 386 ps before repair: the estimate counts wires and a buffer at each of its 37,836 port bits, which the figure before repair leaves out) | `make synth` |
 | Register variables over 4,096 bits | none | 16 pipeline vectors in `cpn_rd`, `cpn_wr`, `cpn_cbuf`, `cpn_tbuf` and `cpn_pe_lane` (missed, listed in `build/synth/report.md`) | `make synth` |
