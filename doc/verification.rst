@@ -1375,48 +1375,50 @@ so the same shares hold there.
      - 19
    * - lint
      - 200
-     - 154
-     - 172
+     - 93
+     - 174
    * - test
      - 2,600
-     - 1,949
-     - 3,101
+     - 1,736
+     - 3,467
    * - elab
      - 10
-     - 3
+     - 2
      - 2
    * - formal
      - 450
-     - 258
-     - 305
+     - 176
+     - 240
    * - mutants
      - 450
-     - 184
-     - 354
+     - 178
+     - 351
    * - total
      - 3,760 (63 minutes)
-     - 2,568 (43 minutes)
-     - 3,953
+     - 2,205 (37 minutes)
+     - 4,253
 
-The figures are those of one ``.ci/run`` on 2026-12-21, on a clean clone of
-commit 8b3aea0 with an empty ``HOME``, with every process held to CPUs 0 and
-1 (``taskset -c 0,1``), so that ``nproc`` gave 2. It passed in 2,568 s, 32
-minutes inside the limit. The test step ran 94 simulations: 93 passed and
-``perf_batch8`` failed as a listed known issue. Every row of the mutant
-table was killed (41 of 41), with the test step's passes as baselines. Other
-work ran on the remaining six cores, and one lint run among it was not held
-off CPUs 0 and 1, so the top-level runs took 1.27 times their processor time
-on average, and the test step took 1,949 s where its processor time alone
-gives about 1,550 s.
+The figures are those of one ``.ci/run`` on 2026-12-21 on a clean clone of
+commit 3cfa54f, the tree as landed but for documents, with an empty
+``HOME`` and every process held to CPUs 0 and 1 (``taskset -c 0,1``), so
+that ``nproc`` gave 2. It passed in 2,205 s, 38 minutes inside the limit.
+The test step ran 100 simulations: 99 passed and ``perf_batch8`` failed as
+a listed known issue. Every row of the mutant table was killed (41 of 41),
+with the test step's passes as baselines. Coverage, synthesis and a
+regression subset ran on the other six cores at the same time.
+
+An earlier run of the same kind, on commit 8b3aea0 before the tests of this
+tree's new checks joined the list, took 2,568 s (test step 1,949 s for 94
+simulations and 3,101 s of processor time), with one unpinned lint run of
+other work on CPUs 0 and 1.
 
 Up to 15 simulations ran at once on the machine during the run. Sampled
 every 30 s, each of them was running, and none stood waiting, so we found no
 machine-wide limit on concurrent simulations.
 
-The test step's share leaves 650 s for new runs. A top-level run of 100 s of
-processor time adds 50 to 65 s to the step on two cores, so about eight more
-such runs fit in it. Beyond the shares, 12 minutes of the limit stay in
-hand.
+The test step's share leaves about 860 s for new runs. A top-level run of
+100 s of processor time adds 50 to 65 s to the step on two cores. Beyond the
+shares, 12 minutes of the limit stay in hand.
 
 Processor time of a run
 ~~~~~~~~~~~~~~~~~~~~~~~
