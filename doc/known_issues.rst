@@ -199,30 +199,17 @@ Missed targets
        in the same cycles as before.
    * - Line and branch coverage, ``make coverage``
      - 90 % of lines and branches, in CI
-     - 95.2 % of lines and 91.7 % of branches, outside CI, on a tree two rounds
-       of RTL changes old
-     - The build now fits in under 1.3 GB a process, but ``make coverage``
-       takes about 14 minutes on two cores, which the CI budget does not
-       leave, so it runs outside ``make ci``. It was not run again after the last
-       two rounds of RTL changes. Under Verilator ``fault_pe`` seed 2 cannot solve a
-       descriptor constraint, ``decomp_cbuf_double`` and
-       ``xpose_cbuf_double_restage`` seed 1 read no flipped staged word, and
-       ``ecc_axi_store`` seed 1 crashes the model, although all four pass in
-       the simulator.
-   * - CI time on two cores, ``make ci``
-     - 75 minutes, with a third of it in hand (50 minutes)
-     - Missed: the step shares, with their margins, add up to about 56
-       minutes. About 50 minutes are expected on two cores for this tree,
-       but only as an estimate. No complete two-core run of the tree as
-       landed was made (one was stopped when other work on the machine held
-       its simulations back), and the eight-core run took 25 minutes.
-     - ``make test`` is most of it (about 2,100 s on two cores), bound by
-       the simulation of decomposed jobs and fault runs. Each run compiles
-       the testbench again, because the simulator keeps no compiled image
-       for a run from a random start state. The shares can come down to
-       50 minutes once a complete two-core run confirms the estimate.
-       The figures are in "Continuous integration" of the verification
-       notes.
+     - 93.6 % of lines and 90.9 % of branches on the RTL as landed, outside
+       CI
+     - ``make coverage`` was not measured on two cores beside ``make ci``,
+       so it stays outside it. ``cpn_ls``, ``cpn_seq``, ``cpn_reg``,
+       ``cpn_drain_chunk``, the branches of ``cpn_rb`` and the include
+       functions are below 90 % each, because the coverage list runs none of
+       the fault tests that reach their checks. Under Verilator ``fault_pe``
+       seed 2 cannot solve a descriptor constraint, ``decomp_cbuf_double``
+       and ``xpose_cbuf_double_restage`` seed 1 read no flipped staged word,
+       and ``ecc_axi_store`` seed 1 crashes the model, although all four pass
+       in the simulator (seen on an earlier tree, not tried again).
 
    * - Layout of ``cpn_rb`` at 533 MHz, ``make pnr``
      - no negative slack at WC or BC
