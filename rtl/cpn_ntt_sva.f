@@ -22,6 +22,7 @@ rtl/sva/cpn_wr_sva.sv
 rtl/sva/cpn_ntt_sva.sv
 rtl/sva/cpn_rb_sva.sv
 rtl/sva/cpn_ls_sva.sv
+rtl/sva/cpn_ls_addr_sva.sv
 rtl/sva/cpn_ls_req_sva.sv
 rtl/sva/cpn_ls_resync_sva.sv
 rtl/sva/cpn_port_sva.sv
