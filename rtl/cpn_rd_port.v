@@ -5,6 +5,7 @@ module cpn_rd_port #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire issue_clear, // every register back to its reset value
 
     // block from dispatch
     input  wire               load,
@@ -174,6 +175,29 @@ module cpn_rd_port #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      pending <= 1'b0;
+      kind_q <= RK_FILL;
+      mult_q <= MULT_NONE;
+      stage_q <= 1'b0;
+      addr_q <= 48'd0;
+      addr_next_q <= 48'd0;
+      faddr_q <= 48'd0;
+      faddr_next_q <= 48'd0;
+      beats_q <= 7'd0;
+      row_beats_q <= 5'd0;
+      half_q <= 1'b0;
+      word_q <= {WORD_BW{1'b0}};
+      entry_q <= 14'd0;
+      slot_q <= 2'd0;
+      id_q <= 2'd0;
+      step_q <= STEP_D0;
+      fhead_q <= 4'd0;
+      dhead_q <= 4'd0;
+      arvalid <= 1'b0;
+      arid <= 4'd0;
+      araddr <= 48'd0;
+      arlen <= 8'd0;
+    end else if (issue_clear) begin
       pending <= 1'b0;
       kind_q <= RK_FILL;
       mult_q <= MULT_NONE;
