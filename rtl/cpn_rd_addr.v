@@ -4,6 +4,7 @@ module cpn_rd_addr #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire issue_clear, // every register back to its reset value
 
     // job constants
     input wire [31:0] cfg_batch,
@@ -132,6 +133,7 @@ module cpn_rd_addr #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) df_turn <= 1'b0;
+    else if (issue_clear) df_turn <= 1'b0;
     else df_turn <= df_valid & ~cmd_valid & ~take_df;
   end
 
@@ -217,6 +219,34 @@ module cpn_rd_addr #(
       log_rows_q      <= 5'd0;
       tile_row_q      <= 16'd0;
       tile_column_q   <= 16'd0;
+    end else if (issue_clear) begin
+      active          <= 1'b0;
+      kind_q          <= KIND_FILL;
+      stage_q         <= 1'b0;
+      tile_q          <= 16'd0;
+      chunk_q         <= 4'd0;
+      half_q          <= 1'b0;
+      slot_q          <= 2'd0;
+      id_q            <= 2'd0;
+      dfa_q           <= 48'd0;
+      block_q         <= 7'd0;
+      block_last_q    <= 7'd0;
+      table_base_q    <= 14'd0;
+      table_present_q <= 1'b0;
+      log_q           <= 4'd5;
+      nmask_q         <= 14'd0;
+      total_big_q     <= 1'b0;
+      total_q         <= 30'd0;
+      factor_base_q   <= 48'd0;
+      on_chip_q       <= 1'b0;
+      transpose_q     <= 1'b0;
+      reversed_q      <= 1'b0;
+      src_tiled_q     <= 1'b0;
+      dst_mode_q      <= 2'd0;
+      log_cols_q      <= 5'd0;
+      log_rows_q      <= 5'd0;
+      tile_row_q      <= 16'd0;
+      tile_column_q   <= 16'd0;
     end else if (take_cmd | take_df) begin
       active          <= 1'b1;
       kind_q          <= take_cmd ? (cmd_stage ? KIND_FILL : cmd_kind[1:0]) : KIND_DF;
@@ -262,6 +292,15 @@ module cpn_rd_addr #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      s1_valid <= 1'b0;
+      s1_kind  <= KIND_FILL;
+      s1_stage <= 1'b0;
+      s1_block <= 7'd0;
+      s1_last  <= 1'b0;
+      s1_half  <= 1'b0;
+      s1_slot  <= 2'd0;
+      s1_id    <= 2'd0;
+    end else if (issue_clear) begin
       s1_valid <= 1'b0;
       s1_kind  <= KIND_FILL;
       s1_stage <= 1'b0;
@@ -389,6 +428,20 @@ module cpn_rd_addr #(
       s2_foffset <= 35'd0;
       s2_word    <= {(LOG_TILE - 5) {1'b0}};
       s2_entry   <= 14'd0;
+    end else if (issue_clear) begin
+      s2_valid   <= 1'b0;
+      s2_half <= 1'b0;
+      s2_slot <= 2'd0;
+      s2_id <= 2'd0;
+      s2_live    <= 1'b0;
+      s2_last    <= 1'b0;
+      s2_kind    <= KIND_FILL;
+      s2_base    <= 48'd0;
+      s2_offset  <= 35'd0;
+      s2_tile_row <= 1'b0;
+      s2_foffset <= 35'd0;
+      s2_word    <= {(LOG_TILE - 5) {1'b0}};
+      s2_entry   <= 14'd0;
     end else if (advance) begin
       s2_valid   <= s1_valid;
       s2_half <= s1_half;
@@ -428,6 +481,22 @@ module cpn_rd_addr #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      s3_valid        <= 1'b0;
+      s3_half         <= 1'b0;
+      s3_slot         <= 2'd0;
+      s3_id           <= 2'd0;
+      s3_live         <= 1'b0;
+      s3_last         <= 1'b0;
+      s3_kind         <= KIND_FILL;
+      s3_low          <= 33'd0;
+      s3_flow         <= 33'd0;
+      s3_high         <= 16'd0;
+      s3_offset_high  <= 3'd0;
+      s3_tile_row     <= 1'b0;
+      s3_foffset_high <= 3'd0;
+      s3_word         <= {(LOG_TILE - 5) {1'b0}};
+      s3_entry        <= 14'd0;
+    end else if (issue_clear) begin
       s3_valid        <= 1'b0;
       s3_half         <= 1'b0;
       s3_slot         <= 2'd0;
@@ -486,6 +555,23 @@ module cpn_rd_addr #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      req_valid      <= 1'b0;
+      req_live       <= 1'b0;
+      req_last       <= 1'b0;
+      req_kind       <= KIND_FILL;
+      req_stage      <= 1'b0;
+      req_mult       <= CPN_MULT_NONE;
+      req_addr       <= 48'd0;
+      req_addr_next  <= 48'd0;
+      req_faddr      <= 48'd0;
+      req_faddr_next <= 48'd0;
+      req_beats      <= 5'd0;
+      req_half       <= 1'b0;
+      req_word       <= {(LOG_TILE - 5) {1'b0}};
+      req_entry      <= 14'd0;
+      req_slot       <= 2'd0;
+      req_id         <= 2'd0;
+    end else if (issue_clear) begin
       req_valid      <= 1'b0;
       req_live       <= 1'b0;
       req_last       <= 1'b0;
