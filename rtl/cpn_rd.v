@@ -239,6 +239,7 @@ module cpn_rd #(
   ) u_issue (
       .clk(clk),
       .rst_n(rst_n),
+      .issue_clear(1'b0),
       .cfg_batch(cfg_batch),
       .cfg_order(cfg_order),
       .cfg_twd(cfg_twd),

@@ -6,6 +6,7 @@ module cpn_rd_issue #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire issue_clear, // every register back to its reset value
 
     // job constants and pass configuration
     input wire [31:0] cfg_batch,
@@ -134,6 +135,7 @@ module cpn_rd_issue #(
   ) u_addr (
       .clk(clk),
       .rst_n(rst_n),
+      .issue_clear(issue_clear),
       .cfg_batch(cfg_batch),
       .cfg_order(cfg_order),
       .cfg_twd(cfg_twd),
@@ -188,9 +190,10 @@ module cpn_rd_issue #(
   assign ag_req_ready  = ~ag_req_live | can_dispatch;
 
   // The preference returns to port 0 whenever the issue path is idle, so the
-  // lockstep copy, which is reset at a resync, starts the restarted job alike.
+  // lockstep copy, which is cleared at a resync, starts the restarted job alike.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) prefer <= 1'b0;
+    else if (issue_clear) prefer <= 1'b0;
     else if (dispatch) prefer <= ~dispatch_port;
     else if (!busy) prefer <= 1'b0;
   end
@@ -230,6 +233,7 @@ module cpn_rd_issue #(
       ) u_port (
           .clk(clk),
           .rst_n(rst_n),
+          .issue_clear(issue_clear),
           .load(dispatch & (dispatch_port == g)),
           .load_kind(ag_req_kind),
           .load_mult(ag_req_mult),

@@ -57,7 +57,7 @@ At most two rows are waived.
 | M25 | wr | rtl/cpn_wr.v | 791 | `~record_busy` | `record_busy` | axi | active |
 | M26 | rd | rtl/cpn_axi_chunk.v | 113 | `1'b0` | `1'b1` | axi | active |
 | M27 | pe | rtl/cpn_pe_lane.v | 353 | `+` | `-` | pe | active |
-| M28 | rd | rtl/cpn_rd.v | 713 | `1'b0` | `1'b1` | axi | active |
+| M28 | rd | rtl/cpn_rd.v | 714 | `1'b0` | `1'b1` | axi | active |
 | M30 | wr | rtl/cpn_wr.v | 543 | `~port_has` | `port_has` | axi | active |
 | M31 | reg | rtl/cpn_reg_fetch.v | 471 | `==` | `!=` | reg | active |
 | M32 | seq | rtl/cpn_seq_tile.v | 168 | `33'd1;` | `33'd2;` | seq | active |
