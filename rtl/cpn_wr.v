@@ -437,6 +437,7 @@ module cpn_wr #(
   ) u_slot (
       .clk(clk),
       .rst_n(rst_n),
+      .issue_clear(1'b0),
       .clear(slot_clear & open_none & ~record_busy & ~take_new & ~take_reissue),
       /* verilator lint_off PINCONNECTEMPTY */
       .free_map0(),

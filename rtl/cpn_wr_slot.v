@@ -5,6 +5,7 @@ module cpn_wr_slot #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire issue_clear,  // every register back to its reset value
     input wire clear,  // every slot free, at the end of a quiesce with nothing outstanding
 
     // free slots and registered picks of each port
@@ -170,6 +171,16 @@ module cpn_wr_slot #(
       pick_second1 <= 4'd0;
       re_valid     <= 1'b0;
       re_index     <= 5'd0;
+    end else if (issue_clear) begin
+      pick_valid   <= 1'b0;
+      pick_one     <= 2'b00;
+      pick_two     <= 2'b00;
+      pick_first0  <= 4'd0;
+      pick_second0 <= 4'd0;
+      pick_first1  <= 4'd0;
+      pick_second1 <= 4'd0;
+      re_valid     <= 1'b0;
+      re_index     <= 5'd0;
     end else begin
       pick_valid   <= ~take & ~record_take & ~clear;
       pick_one     <= {|free_map[1], |free_map[0]};
@@ -227,6 +238,13 @@ module cpn_wr_slot #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      bready_q <= 2'b00;
+      b_valid  <= 2'b00;
+      for (i = 0; i < 2; i = i + 1) begin
+        b_id[i]   <= 4'd0;
+        b_resp[i] <= CPN_RESP_OKAY;
+      end
+    end else if (issue_clear) begin
       bready_q <= 2'b00;
       b_valid  <= 2'b00;
       for (i = 0; i < 2; i = i + 1) begin
@@ -291,6 +309,7 @@ module cpn_wr_slot #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) seg_take <= 2'b00;
+    else if (issue_clear) seg_take <= 2'b00;
     else seg_take <= {take & take_split, take};
   end
 
@@ -320,6 +339,30 @@ module cpn_wr_slot #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      free_map[0] <= {SLOTS{1'b1}};
+      free_map[1] <= {SLOTS{1'b1}};
+      reissue_map <= {2 * SLOTS{1'b0}};
+      sc_record   <= {2 * SLOTS{1'b0}};
+      sc_multiply <= {2 * SLOTS{1'b0}};
+      sc_xpose    <= {2 * SLOTS{1'b0}};
+      sc_narrow   <= {2 * SLOTS{1'b0}};
+      sc_gen      <= {2 * SLOTS{1'b0}};
+      for (i = 0; i < 2 * SLOTS; i = i + 1) begin
+        sc_retry[i] <= 2'd0;
+        sc_id[i] <= 2'd0;
+        sc_tslot[i] <= 2'd0;
+        sc_addr[i] <= 48'd0;
+        sc_offset[i] <= 4'd0;
+        sc_beats[i] <= 5'd16;
+        sc_word[i] <= {CW{1'b0}};
+        sc_shift[i] <= 4'd0;
+        sc_mode[i] <= 2'd0;
+        sc_select[i] <= 1'b0;
+        sc_half[i] <= 1'b0;
+        sc_store[i] <= {STORE_BITS{1'b0}};
+        sc_buf[i] <= 2'd0;
+      end
+    end else if (issue_clear) begin
       free_map[0] <= {SLOTS{1'b1}};
       free_map[1] <= {SLOTS{1'b1}};
       reissue_map <= {2 * SLOTS{1'b0}};
