@@ -716,6 +716,7 @@ module cpn_wr #(
   ) u_send (
       .clk(clk),
       .rst_n(rst_n),
+      .issue_clear(1'b0),
       .sd_valid(send_valid),
       .sd_port(b_port[send_ptr]),
       .sd_split(b_split[send_ptr]),

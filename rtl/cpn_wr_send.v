@@ -4,6 +4,7 @@ module cpn_wr_send #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire issue_clear, // every register back to its reset value
 
     // burst ready in its buffer
     input  wire        sd_valid,
@@ -105,6 +106,11 @@ module cpn_wr_send #(
       rec_load_port <= 1'b0;
       rec_load_slot <= 4'd0;
       rec_load_addr <= 48'd0;
+    end else if (issue_clear) begin
+      rec_load      <= 1'b0;
+      rec_load_port <= 1'b0;
+      rec_load_slot <= 4'd0;
+      rec_load_addr <= 48'd0;
     end else begin
       rec_load      <= rec_take;
       rec_load_port <= rec_port;
@@ -161,6 +167,17 @@ module cpn_wr_send #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      burst_valid   <= 1'b0;
+      burst_port    <= 1'b0;
+      burst_split   <= 1'b0;
+      burst_buf     <= 2'd0;
+      burst_slot0   <= 4'd0;
+      burst_slot1   <= 4'd0;
+      burst_addr0   <= 48'd0;
+      burst_addr1   <= 48'd0;
+      burst_offset0 <= 4'd0;
+      burst_beats0  <= 5'd16;
+    end else if (issue_clear) begin
       burst_valid   <= 1'b0;
       burst_port    <= 1'b0;
       burst_split   <= 1'b0;
@@ -229,6 +246,13 @@ module cpn_wr_send #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      aw_valid <= 2'b00;
+      for (i = 0; i < 2; i = i + 1) begin
+        aw_id[i]   <= 4'd0;
+        aw_addr[i] <= 48'd0;
+        aw_len[i]  <= 8'd0;
+      end
+    end else if (issue_clear) begin
       aw_valid <= 2'b00;
       for (i = 0; i < 2; i = i + 1) begin
         aw_id[i]   <= 4'd0;
@@ -324,6 +348,28 @@ module cpn_wr_send #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      w_active      <= 2'b00;
+      w_record      <= 2'b00;
+      w_lastbuf     <= 2'b00;
+      decode_valid  <= 2'b00;
+      decode_last   <= 2'b00;
+      decode_record <= 2'b00;
+      land_valid    <= 2'b00;
+      land_last     <= 2'b00;
+      land_record   <= 2'b00;
+      for (i = 0; i < 2; i = i + 1) begin
+        aw_credit[i] <= 5'd0;
+        w_cbuf[i] <= 2'd0;
+        w_beat[i] <= 4'd0;
+        w_end[i] <= 4'd0;
+        wq_wp[i] <= 4'd0;
+        wq_rp[i] <= 4'd0;
+        wq_count[i] <= 5'd0;
+        out_count[i] <= 3'd0;
+        out_wp[i] <= 2'd0;
+        out_rp[i] <= 2'd0;
+      end
+    end else if (issue_clear) begin
       w_active      <= 2'b00;
       w_record      <= 2'b00;
       w_lastbuf     <= 2'b00;
@@ -475,6 +521,15 @@ module cpn_wr_send #(
         pin_rp[i]   <= 4'd0;
         pin_beat[i] <= 4'd0;
       end
+    end else if (issue_clear) begin
+      pin_bad        <= 2'b00;
+      pin_slot0      <= 2'd0;
+      pin_slot1      <= 2'd0;
+      pin_record_bad <= 1'b0;
+      for (i = 0; i < 2; i = i + 1) begin
+        pin_rp[i]   <= 4'd0;
+        pin_beat[i] <= 4'd0;
+      end
     end else begin
       pin_bad <= out_pop & head_bad & ~head_record;
       pin_slot0 <= head_tslot[0];
@@ -504,6 +559,7 @@ module cpn_wr_send #(
   // SEGMENT STEP AND RECORD DATA
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) send_step <= 1'b0;
+    else if (issue_clear) send_step <= 1'b0;
     else if (send_ready) send_step <= ~send_end;
   end
 
