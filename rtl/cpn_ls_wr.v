@@ -4,6 +4,7 @@ module cpn_ls_wr #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire issue_clear, // every register back to its reset value
 
     // burst from the shadow burst generator
     input wire        req_valid,
@@ -88,6 +89,7 @@ module cpn_ls_wr #(
   ) u_slot (
       .clk(clk),
       .rst_n(rst_n),
+      .issue_clear(issue_clear),
       .clear(1'b0),
       .free_map0(free_map0),
       .free_map1(free_map1),
@@ -196,6 +198,19 @@ module cpn_ls_wr #(
       end
       alloc_ptr <= 2'd0;
       send_ptr  <= 2'd0;
+    end else if (issue_clear) begin
+      b_port  <= {BUFS{1'b0}};
+      b_split <= {BUFS{1'b0}};
+      for (i = 0; i < BUFS; i = i + 1) begin
+        b_slot0[i]   <= 4'd0;
+        b_slot1[i]   <= 4'd0;
+        b_addr0[i]   <= 48'd0;
+        b_addr1[i]   <= 48'd0;
+        b_offset0[i] <= 4'd0;
+        b_beats0[i]  <= 5'd16;
+      end
+      alloc_ptr <= 2'd0;
+      send_ptr  <= 2'd0;
     end else begin
       if (reissue) begin
         b_port[alloc_ptr] <= re_index[4];
@@ -228,6 +243,7 @@ module cpn_ls_wr #(
   ) u_send (
       .clk(clk),
       .rst_n(rst_n),
+      .issue_clear(issue_clear),
       .sd_valid(send_valid),
       .sd_port(b_port[send_ptr]),
       .sd_split(b_split[send_ptr]),
