@@ -149,17 +149,17 @@ module cpn_ls_addr #(
       unused_quiet
   } = pri_in;
 
-  // ISSUE PATH RESET
-  // The issue path copies keep slot and queue state across jobs. They are
-  // reset with the clear of a resync or soft reset, in the cycle that sees
-  // the primary at that clear, so that an upset of that state in the shadow
-  // alone does not outlive the restart. The primary's issue paths must be
-  // idle then, or the copies would lose their requests.
-  reg issue_rst_n;
+  // ISSUE PATH CLEAR
+  // The issue path copies keep slot and queue state across jobs. A synchronous
+  // clear returns them to their reset state at the clear of a resync or soft
+  // reset, so that an upset of that state in the shadow alone does not
+  // outlive the restart. The primary's issue paths must be idle then, or the
+  // copies would lose their requests.
+  reg issue_clear;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) issue_rst_n <= 1'b0;
-    else issue_rst_n <= ~(clear_next & quiet_next);
+    if (!rst_n) issue_clear <= 1'b0;
+    else issue_clear <= clear_next & quiet_next;
   end
 
   // READ ISSUE PATH
@@ -213,7 +213,8 @@ module cpn_ls_addr #(
       .LS_REQ_W(RD_REQ_W)
   ) u_rd_issue (
       .clk(clk),
-      .rst_n(issue_rst_n),
+      .rst_n(rst_n),
+      .issue_clear(issue_clear),
       .cfg_batch(rd_cfg_batch),
       .cfg_order(rd_cfg_order),
       .cfg_twd(rd_cfg_twd),
@@ -391,7 +392,8 @@ module cpn_ls_addr #(
       .LOG_TILE(LOG_TILE)
   ) u_wr_issue (
       .clk(clk),
-      .rst_n(issue_rst_n),
+      .rst_n(rst_n),
+      .issue_clear(issue_clear),
       .req_valid(wr_req_valid),
       .req_live(wr_req_live),
       .req_split(wr_req_split),
