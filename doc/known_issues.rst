@@ -694,9 +694,10 @@ Weaknesses
   the fault that a seed of ``lockstep_cost_pass`` and the other hook tests
   injects changes when a process is added to the testbench. A figure from
   one tree and the same seed on another may come from different faults.
-- The shadow's issue paths are reset by a register output (``issue_rst_n`` in
-  ``cpn_ls_addr``), as the shadow itself is (``shadow_rst_n``). Both need
-  recovery and removal timing and a test-mode override.
+- The shadow's units are reset by a register output (``shadow_rst_n`` in
+  ``cpn_ls``), which falls with ``rst_n`` and rises two cycles after it. Its
+  release needs recovery and removal timing, and scan needs a test-mode
+  override of it.
 - With a table queue depth of 1 (``TQ_DEPTH``), ``cpn_tbuf`` takes a table
   beat only every other cycle. ``tb_cbuf`` expects a beat every cycle and
   fails at that depth. The engine builds 2 and no list builds 1. With the
