@@ -437,6 +437,7 @@ module cpn_wr #(
   ) u_slot (
       .clk(clk),
       .rst_n(rst_n),
+      .issue_clear(1'b0),
       .clear(slot_clear & open_none & ~record_busy & ~take_new & ~take_reissue),
       /* verilator lint_off PINCONNECTEMPTY */
       .free_map0(),
@@ -715,6 +716,7 @@ module cpn_wr #(
   ) u_send (
       .clk(clk),
       .rst_n(rst_n),
+      .issue_clear(1'b0),
       .sd_valid(send_valid),
       .sd_port(b_port[send_ptr]),
       .sd_split(b_split[send_ptr]),
