@@ -227,6 +227,7 @@ module cpn_ls_gate (
   /* verilator lint_on UNUSEDSIGNAL */
   wire aw_escape;
   reg [5:0] w_owed_q;  // bursts let out whose last beat has not been sent
+  reg aw_counted_q;  // the AW at the port is in w_owed_q
   reg drop_w_q;  // beats of a dropped burst are being taken
   reg drop_b_q;  // the dropped burst's response is owed
   reg [3:0] drop_id_q;
@@ -235,6 +236,9 @@ module cpn_ls_gate (
   wire aw_ok = aw_match & agree & ~absorb;
   wire drop_take = aw_waiting & aw_ripe & absorb & (w_owed_q == 6'd0) & ~drop_w_q & ~drop_b_q;
   wire aw_sent_now = port_awvalid & port_awready;
+  // A burst is owed from its first cycle at the port, because the write engine
+  // sends its beats from then on, ahead of AWREADY if the port waits for them.
+  wire aw_owed_now = port_awvalid & ~aw_counted_q;
   wire w_sent = port_wvalid & port_wready & eng_wlast;
   wire w_dropped = drop_w_q & eng_wvalid & eng_wlast;
   wire b_gap = ~port_bvalid & eng_bready;
@@ -284,6 +288,7 @@ module cpn_ls_gate (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       w_owed_q     <= 6'd0;
+      aw_counted_q <= 1'b0;
       drop_w_q     <= 1'b0;
       drop_b_q     <= 1'b0;
       drop_id_q    <= 4'd0;
@@ -292,7 +297,8 @@ module cpn_ls_gate (
       remap_from_q <= 4'd0;
       remap_to_q   <= 4'd0;
     end else begin
-      w_owed_q <= w_owed_q + {5'd0, aw_sent_now} - {5'd0, w_sent};
+      w_owed_q <= w_owed_q + {5'd0, aw_owed_now} - {5'd0, w_sent};
+      aw_counted_q <= port_awvalid & ~port_awready;
       aw_out_q <= (aw_out_q & ~aw_out_clear) | aw_out_set;
 
       // dropped burst

@@ -265,6 +265,7 @@ module cpn_ls_wr #(
       .free_buf0(),
       .free_buf1(),
       .busy(),
+      .aw_posted(2'b00),
       .m0_awvalid(m0_awvalid),
       .m0_awready(awready[0]),
       .m0_awid(m0_awid),

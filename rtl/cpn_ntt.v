@@ -1023,6 +1023,7 @@ module cpn_ntt (
       .ls_send_valid(ls_wr_send_valid),
       .ls_record_take(ls_wr_record_take),
       .ls_prefer(ls_wr_prefer),
+      .aw_posted({m1_awvalid, m0_awvalid}),
       .m0_awvalid(wr_m0_awvalid),
       .m0_awready(wr_m0_awready),
       .m0_awid(wr_m0_awid),

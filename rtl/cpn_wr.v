@@ -133,6 +133,8 @@ module cpn_wr #(
     output wire                ls_record_take,
     output wire                ls_prefer,
 
+    input wire [1:0] aw_posted,  // AWVALID stands at the port, a port each
+
     // AXI4 write channels, port 0
     output wire         m0_awvalid,
     input  wire         m0_awready,
@@ -752,6 +754,7 @@ module cpn_wr #(
       .free_buf0(w_free_index[0]),
       .free_buf1(w_free_index[1]),
       .busy(send_busy),
+      .aw_posted(aw_posted),
       .m0_awvalid(m0_awvalid),
       .m0_awready(m0_awready),
       .m0_awid(m0_awid),

@@ -55,6 +55,8 @@ module cpn_wr_send #(
 
     output wire busy,
 
+    input wire [1:0] aw_posted,  // AWVALID of the AW register stands at the port, a port each
+
     // AXI4 AW and W channels
     output wire         m0_awvalid,
     input  wire         m0_awready,
@@ -259,7 +261,9 @@ module cpn_wr_send #(
   assign m1_awlen = aw_len[1];
 
   // W STREAMS
-  // A burst's beats start only after its AW has been accepted. A beat is read from its
+  // A burst's beats start once its AW stands at the port, where it stays until taken, or
+  // once the AW is taken. They must not start earlier, because the release gate may drop a
+  // held AW, and its beats would then reach the port with no AW. A beat is read from its
   // buffer while the W queue of its port has room for it, and lands there two cycles later,
   // after its ECC decode.
   reg  [            4:0] aw_credit                                                [0:1];
@@ -303,6 +307,12 @@ module cpn_wr_send #(
   reg  [            2:0] out_windex                                               [0:1];
   reg  [            2:0] out_rindex                                               [0:1];
 
+  // AW credit, once for each AW, at the port or at its handshake
+  reg  [            1:0] aw_counted;
+  wire [            1:0] aw_credit_add;
+
+  assign aw_credit_add = aw_valid & ~aw_counted & (aw_posted | aw_ready);
+
   always @(*) begin
     for (i = 0; i < 2; i = i + 1) begin
       wq_head[i] = {i[0], wq_rp[i]};
@@ -333,6 +343,7 @@ module cpn_wr_send #(
       land_valid    <= 2'b00;
       land_last     <= 2'b00;
       land_record   <= 2'b00;
+      aw_counted    <= 2'b00;
       for (i = 0; i < 2; i = i + 1) begin
         aw_credit[i] <= 5'd0;
         w_cbuf[i] <= 2'd0;
@@ -351,8 +362,9 @@ module cpn_wr_send #(
       land_valid    <= decode_valid;
       land_last     <= decode_last;
       land_record   <= decode_record;
+      aw_counted    <= aw_valid & ~aw_ready & (aw_counted | aw_posted);
       for (i = 0; i < 2; i = i + 1) begin
-        aw_credit[i] <= aw_credit[i] + {4'd0, aw_valid[i] & aw_ready[i]} -
+        aw_credit[i] <= aw_credit[i] + {4'd0, aw_credit_add[i]} -
             {4'd0, cur_load[i] & cur_start[i]};
         if (wq_push[i]) wq_wp[i] <= wq_wp[i] + 4'd1;
         if (cur_load[i] && cur_start[i]) wq_rp[i] <= wq_rp[i] + 4'd1;

@@ -282,6 +282,7 @@
       .tap_xpose(wr_tap_xpose),
       .tap_data(wr_tap_data),
       .idle(wr_idle),
+      .aw_posted({m1_awvalid, m0_awvalid}),
       .m0_awvalid(m0_awvalid),
       .m0_awready(m0_awready),
       .m0_awid(m0_awid),

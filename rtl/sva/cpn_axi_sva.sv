@@ -60,13 +60,15 @@ module cpn_axi_sva #(
 
   // OUTSTANDING BURSTS PER ID
   // The engines use one slot per ID, so at most one burst is outstanding on each ID.
+  // W beats may lead their AW, and a whole burst of them may be sent before it is taken.
   logic [1:0] ar_out[IDS];
   logic [8:0] r_left[IDS];
   logic [1:0] aw_out[IDS];
   logic [IDS-1:0] w_done;
-  logic [ID_W-1:0] wq_id[$];
+  logic [ID_W-1:0] wq_id[$];  // AWs taken whose last beat has not been sent
   logic [7:0] wq_len[$];
-  logic [8:0] w_count;
+  logic [8:0] lead_beats[$];  // whole bursts of beats sent ahead of their AW
+  logic [8:0] w_count;  // beats of the burst now at the W channel
   int total_read;
   int total_write;
 
@@ -81,6 +83,7 @@ module cpn_axi_sva #(
       w_count <= '0;
       wq_id.delete();
       wq_len.delete();
+      lead_beats.delete();
       total_read  <= 0;
       total_write <= 0;
     end else begin
@@ -96,21 +99,27 @@ module cpn_axi_sva #(
         total_read <= total_read + int'(ar_take) - int'(r_take && rlast);
       end
       if (WRITE) begin
+        // an AW first takes the oldest burst of beats that went ahead of it
         if (aw_take) begin
           aw_out[awid] <= aw_out[awid] + 2'd1;
-          w_done[awid] <= 1'b0;
-          wq_id.push_back(awid);
-          wq_len.push_back(awlen);
+          if (lead_beats.size() != 0) begin
+            w_done[awid] <= 1'b1;
+            void'(lead_beats.pop_front());
+          end else begin
+            w_done[awid] <= 1'b0;
+            wq_id.push_back(awid);
+            wq_len.push_back(awlen);
+          end
         end
-        if (w_take && wq_id.size() != 0) begin
-          if (wlast) begin
+        if (w_take) begin
+          if (wlast && wq_id.size() != 0) begin
             w_done[wq_id[0]] <= 1'b1;
             void'(wq_id.pop_front());
             void'(wq_len.pop_front());
-            w_count <= '0;
-          end else begin
-            w_count <= w_count + 9'd1;
+          end else if (wlast) begin
+            lead_beats.push_back(w_count + 9'd1);
           end
+          w_count <= wlast ? 9'd0 : w_count + 9'd1;
         end
         if (b_take && !(aw_take && awid == bid)) aw_out[bid] <= aw_out[bid] - 2'd1;
         total_write <= total_write + int'(aw_take) - int'(b_take);
@@ -168,11 +177,27 @@ module cpn_axi_sva #(
     assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> &wstrb);
     aw_one_per_id :
     assert property (@(posedge clk) disable iff (!rst_n) aw_take |-> aw_out[awid] == 2'd0);
-    w_after_aw :
-    assert property (@(posedge clk) disable iff (!rst_n) w_take |-> wq_id.size() != 0);
+    // A beat belongs to an AW taken earlier, or to one taken in the same cycle
+    // when no whole burst went ahead of it. Any other beat leads its AW, which
+    // must then be offered, so a write that never reaches the port sends no
+    // beat and at most one burst leads.
+    w_ahead_offered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        w_take && wq_id.size() == 0 && !(aw_take && lead_beats.size() == 0) |->
+        awvalid && lead_beats.size() == 0);
     w_last_beat :
     assert property (@(posedge clk) disable iff (!rst_n)
         w_take && wq_id.size() != 0 |-> wlast == (w_count == {1'b0, wq_len[0]}));
+    w_last_beat_now :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        w_take && wq_id.size() == 0 && aw_take && lead_beats.size() == 0 |->
+        wlast == (w_count == {1'b0, awlen}));
+    aw_lead_length :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        aw_take && lead_beats.size() != 0 |-> lead_beats[0] == {1'b0, awlen} + 9'd1);
+    aw_lead_part :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        aw_take && lead_beats.size() == 0 && wq_id.size() == 0 |-> w_count <= {1'b0, awlen});
     b_requested :
     assert property (@(posedge clk) disable iff (!rst_n)
         b_take |-> aw_out[bid] != 2'd0 && w_done[bid]);
@@ -181,7 +206,8 @@ module cpn_axi_sva #(
   // EVERY REQUEST ANSWERED BY IDLE
   idle_answered :
   assert property (@(posedge clk) disable iff (!rst_n)
-      idle |-> total_read == 0 && total_write == 0 && wq_id.size() == 0);
+      idle |-> total_read == 0 && total_write == 0 && wq_id.size() == 0 && lead_beats.size() == 0 &&
+      w_count == 9'd0);
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
