@@ -61,6 +61,8 @@ module tb_axi_mem #(
   burst_t rq[$];
   write_t wq[$];
   resp_t bq[$];
+  bit [511:0] lead_data[$];  // W beats ahead of their AW
+  bit lead_last[$];
   longint cycle = 0;
   int last_rid = -1;
   bit b_record;
@@ -79,7 +81,37 @@ module tb_axi_mem #(
     endfunction
   endclass
 
-  assign empty = (rq.size() == 0) && (wq.size() == 0) && (bq.size() == 0) && !rvalid && !bvalid;
+  assign empty = (rq.size() == 0) && (wq.size() == 0) && (bq.size() == 0) &&
+      (lead_data.size() == 0) && !rvalid && !bvalid;
+
+  // A W beat into the oldest write that still owes beats, which is answered after its last.
+  // Returns 0 when no write owes a beat.
+  function automatic bit take_beat(bit [511:0] data, bit last);
+    automatic int slot = -1;
+    for (int i = 0; i < wq.size(); i++) if (slot < 0 && wq[i].got <= wq[i].len) slot = i;
+    if (slot < 0) return 0;
+    wq[slot].data[wq[slot].got] = data;
+    if (last != (wq[slot].got == wq[slot].len))
+      fail($sformatf("port %0d: WLAST wrong on beat %0d of %0d", PORT, wq[slot].got, wq[slot].len));
+    wq[slot].got++;
+    if (wq[slot].got > wq[slot].len) begin
+      automatic resp_t b;
+      automatic bit fail = ($urandom_range(99) < b_err_pct);
+      for (int k = 0; k <= wq[slot].len; k++)
+      mem[(wq[slot].addr>>6)+k] = fail ? ~wq[slot].data[k] : wq[slot].data[k];
+      if (fail) begin
+        if (b_err_count.exists(wq[slot].addr)) b_err_count[wq[slot].addr]++;
+        else b_err_count[wq[slot].addr] = 1;
+      end
+      b.id = wq[slot].id;
+      b.resp = fail ? 2'b10 : 2'b00;
+      b.record = (wq[slot].addr == record_addr);
+      b.ready = cycle + $urandom_range(latency_max, 2);
+      bq.push_back(b);
+      wq.delete(slot);
+    end
+    return 1;
+  endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -116,36 +148,18 @@ module tb_axi_mem #(
         end else begin
           data_writes_open++;
         end
+        while (lead_data.size() != 0 && take_beat(lead_data[0], lead_last[0])) begin
+          void'(lead_data.pop_front());
+          void'(lead_last.pop_front());
+        end
       end
 
-      // write data, in AW order
+      // write data, in AW order, possibly ahead of the AW
       if (wvalid && wready) begin
-        automatic int slot = -1;
-        for (int i = 0; i < wq.size(); i++) if (slot < 0 && wq[i].got <= wq[i].len) slot = i;
-        if (slot < 0) begin
-          fail($sformatf("port %0d: W beat with no AW", PORT));
-        end else begin
-          wq[slot].data[wq[slot].got] = wdata;
-          if (wlast != (wq[slot].got == wq[slot].len))
-            fail($sformatf(
-                 "port %0d: WLAST wrong on beat %0d of %0d", PORT, wq[slot].got, wq[slot].len));
-          wq[slot].got++;
-          if (wq[slot].got > wq[slot].len) begin
-            automatic resp_t b;
-            automatic bit fail = ($urandom_range(99) < b_err_pct);
-            for (int k = 0; k <= wq[slot].len; k++)
-            mem[(wq[slot].addr>>6)+k] = fail ? ~wq[slot].data[k] : wq[slot].data[k];
-            if (fail) begin
-              if (b_err_count.exists(wq[slot].addr)) b_err_count[wq[slot].addr]++;
-              else b_err_count[wq[slot].addr] = 1;
-            end
-            b.id = wq[slot].id;
-            b.resp = fail ? 2'b10 : 2'b00;
-            b.record = (wq[slot].addr == record_addr);
-            b.ready = cycle + $urandom_range(latency_max, 2);
-            bq.push_back(b);
-            wq.delete(slot);
-          end
+        if (lead_data.size() != 0 || !take_beat(wdata, wlast)) begin
+          lead_data.push_back(wdata);
+          lead_last.push_back(wlast);
+          w_lead_count[PORT]++;
         end
       end
 
@@ -190,7 +204,8 @@ module tb_axi_mem #(
       end
 
       arready <= ($urandom_range(99) < ready_pct);
-      awready <= ($urandom_range(99) < ready_pct);
+      // In the W-first order an AW is taken only after a beat of its burst has come.
+      awready <= ($urandom_range(99) < ready_pct) && (!aw_after_w || lead_data.size() != 0);
       wready  <= ($urandom_range(99) < ready_pct);
     end
   end

@@ -30,6 +30,7 @@ package tb_axi_pkg;
   int b_err_pct = 0;
   int ready_pct = 90;
   int latency_max = 40;
+  bit aw_after_w = 0;  // the memory takes an AW only after a W beat of its burst
   int b_err_count[longint unsigned];  // by AW address
   longint unsigned record_addr = '1;
   int data_writes_open = 0;
@@ -37,6 +38,7 @@ package tb_axi_pkg;
   int r_last_count[2];
   int aw_count[2];
   int b_count[2];
+  int w_lead_count[2];  // W beats that came ahead of their AW
   int r_interleaved = 0;
   int out_of_order = 0;
 

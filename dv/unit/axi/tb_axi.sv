@@ -754,6 +754,9 @@ module tb_axi;
     // A quarter of the seeds answer slowly enough to fill all 16 slots of a port.
     if ($urandom_range(3, 0) == 0) latency_max = 600;
     $display("memory latency up to %0d cycles", latency_max);
+    // A third of the seeds have memories that take an AW only after a W beat of its burst.
+    aw_after_w = ($urandom_range(2, 0) == 0);
+    if (aw_after_w) $display("AW taken only after a W beat of its burst");
     repeat (10) @(posedge clk);
     rst_n = 1'b1;
     repeat (5) @(posedge clk);
@@ -774,6 +777,9 @@ module tb_axi;
     if (rd_dones.size() != 0 || wr_dones.size() != 0) fail($sformatf("unexpected done reports"));
     $display("reads %0d + %0d, writes %0d + %0d, interleaved beats %0d, out-of-order picks %0d",
              ar_count[0], ar_count[1], aw_count[0], aw_count[1], r_interleaved, out_of_order);
+    $display("W beats ahead of their AW %0d + %0d", w_lead_count[0], w_lead_count[1]);
+    if (aw_after_w && (w_lead_count[0] == 0 || w_lead_count[1] == 0))
+      fail($sformatf("W-first memories took no W beat ahead of its AW"));
     foreach (b_err_count[a]) reissues += b_err_count[a];
     $display("read chunks with errors %0d, drain chunks with errors %0d", rd_err_dones,
              wr_err_dones);
