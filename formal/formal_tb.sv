@@ -390,7 +390,7 @@ module tb_lockstep;
       .eng_awvalid (eng_awvalid),
       .eng_aw      (eng_aw),
       .port_awready(port_bits[1]),
-      .eng_wvalid  (port_bits[2]),
+      .eng_wvalid  (port_bits[2] && u_gate_harness.w_open != 6'd0),
       .eng_wlast   (port_bits[3]),
       .port_wready (port_bits[4]),
       .port_bvalid (port_bits[5]),

@@ -154,6 +154,26 @@ module formal_ls_gate (
   u_aw_held :
   assume property (@(posedge clk) !rst_n || !aw_wait_h1 || (eng_awvalid && eng_aw == aw_h1));
 
+  // The write engine may send the beats of a burst from the first cycle that
+  // its AW stands at the port, or from its handshake with the gate, and sends
+  // them in AW order.
+  logic aw_released;  // the AW the engine offers has released its beats
+  logic [5:0] w_open;  // bursts released whose last beat the engine has not sent
+  wire w_release = eng_awvalid && !aw_released && (port_awvalid || eng_awready);
+  wire w_finish = eng_wvalid && eng_wready && eng_wlast;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_released <= 1'b0;
+      w_open <= 6'd0;
+    end else begin
+      aw_released <= eng_awvalid && !eng_awready && (aw_released || port_awvalid);
+      w_open <= w_open + 6'(w_release) - 6'(w_finish);
+    end
+  end
+  u_w_released :
+  assume property (@(posedge clk) !rst_n || !eng_wvalid || w_open != 6'd0);
+
   // REFERENCE RECORD
   // Cycles the current request has waited, and whether it was agreed with
   // once it had waited two. During a quiesce a read may also leave if the
@@ -211,6 +231,13 @@ module formal_ls_gate (
   assert property (@(posedge clk) !rst_n || !u_gate.drop_take || absorb);
   a_gate_drop_quiet :
   assert property (@(posedge clk) !rst_n || !u_gate.drop_w_q || !port_wvalid);
+  // The gate's own count of owed bursts, with the burst it drops, is the
+  // engine's, also when beats lead their AW.
+  a_gate_w_owed :
+  assert property (@(posedge clk) !rst_n || w_open == u_gate.w_owed_q + 6'(u_gate.drop_w_q));
+  a_gate_w_posted :
+  assert property (@(posedge clk) !rst_n || (aw_released == u_gate.aw_counted_q &&
+      (!u_gate.aw_counted_q || port_awvalid)));
   a_gate_drop_r_pass :
   assert property (@(posedge clk) !rst_n || !port_rvalid || u_gate.bad_hit ||
       (eng_rvalid && eng_rid == port_rid && eng_rresp == port_rresp && eng_rlast == port_rlast));
