@@ -59,6 +59,25 @@ Failing tests
        ends, so the job gets no completion record. The gate cannot tell this
        from an upset of the shadow's ID without the write engine's own slot
        of the burst (see "Features not built").
+   * - ``w_before_aw``, and ``smoke``, ``write_errors`` and ``sizes_small``
+       seed 11 with ``+AW_AFTER_W=1``
+     - Both write ports take an AW only in a cycle after a W beat of its
+       burst, which AXI4 allows a subordinate. The engine offers AWVALID for
+       the first destination burst and holds WVALID low until AWREADY, so
+       nothing moves and the job gets no record. AXI4 does not let a manager
+       wait for AWREADY before it asserts WVALID.
+   * - ``write_retry_limit``
+     - Every write of one destination burst of a 2^5 to 2^10 job is answered
+       SLVERR or DECERR. The burst is written four times at ``RETRY_LIMIT`` 0
+       and at 2, instead of once and three times, and at 0 the record counts
+       no retry for the three reissues.
+   * - ``enable_stop_fetch``
+     - Three descriptors are posted at once, and ``CTRL.ENABLE`` is cleared
+       in the cycle after the second job's first data read, when two
+       descriptors have been read. The third is still read, 304 cycles after
+       the write was answered, and runs to an OK record with ``ENABLE`` at 0,
+       so ``STATUS.FETCH_STOPPED`` reads 0 and ``DRING_HEAD`` 3 once the
+       second job has ended.
 
 
 Missed targets

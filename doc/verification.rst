@@ -115,6 +115,12 @@ the order reached the case it aims at. When a test waits in vain for a
 record, the model lists the last handshake of each channel and every open
 burst with its beats.
 
+With ``+AW_AFTER_W=1`` or the port's ``aw_after_w`` field, a write port
+raises AWREADY only in a cycle after it has seen a W beat of the burst whose
+AW waits, which AXI4 allows a subordinate. An engine that holds its W beats
+until AWREADY then hangs. A few tests run in this mode from the lists, with
+seed 11 in ``make test`` and seed 31 in ``make regress``.
+
 In a fabric reset (``rst_n`` low) the model drops every open burst and clears
 its counts, because the specification lets ``rst_n`` assert only together with
 the fabric's reset. A soft reset leaves the model running, so every burst
@@ -131,6 +137,9 @@ The interfaces carry concurrent assertions, written without ``or``,
 - no unknown valid or ready, and no unknown address or length with a valid;
 - every size is 64 bytes, every burst INCR, every address line aligned, every
   length at most 64 beats, no burst crosses 4 KB and ``wstrb`` is all ones;
+- W bursts are paired with AW in order, beats ahead of their AW included,
+  ``wlast`` sits on the last beat of the paired AW's length, and a B is only
+  given for an ID whose AW and last W beat have been seen;
 - on the register port a B or R is only given for an accepted request;
 - while ``rst_n`` is low, every ready and valid output of the engine is low.
   This check starts after the first edge in reset, because a random start
@@ -301,6 +310,26 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        RETRY_LIMIT after two retries, with RRESP alone and failing tile 0,
        error records carrying the tag and a final record with the ring index;
        then exact jobs
+   * - ``write_retry_limit``
+     - Every write of one destination burst of a 2^5 to 2^10 job answered
+       SLVERR or DECERR, at ``RETRY_LIMIT`` 0 and then 2. The burst must go
+       out ``RETRY_LIMIT`` + 1 times, and the job ends RETRY_LIMIT with
+       ``RETRIES`` and ``TILE_RETRIES`` equal to the limit, BRESP alone and
+       failing tile 0. One BRESP error record for each reissue, whose
+       ``RETRY`` counts it (1 first), and then the final BRESP record with
+       ``RETRY`` at the limit. Every burst answered, then exact jobs
+   * - ``w_before_aw``
+     - A forward 2^5 job at latency 10 to 40 with both write ports taking an
+       AW only after a W beat of its burst, OK and exact
+   * - ``enable_stop_fetch``
+     - Three descriptors posted at once (2^10, 2^10 and 2^5) at latency 60,
+       and ``CTRL.ENABLE`` cleared in the cycle after the second job's first
+       data read, while two descriptors have been read. ``STATUS`` shows
+       ``BUSY`` and not ``FETCH_STOPPED`` while the second job runs, and
+       ``FETCH_STOPPED`` without ``BUSY`` once it has ended. No descriptor is
+       read in the 2,000 cycles after that, and ``DRING_HEAD`` stays at 2.
+       Once ``ENABLE`` is set again the third job is read and ends OK and
+       exact
    * - ``abort``
      - ``CTRL.ABORT`` during a 2^14 batch of two. The expected status comes
        from what reached memory: OK if the job's record was written before the

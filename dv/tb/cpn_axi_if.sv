@@ -157,4 +157,69 @@ interface cpn_axi_if (
     $error("%m: partial write strobe");
   end
 
+  // W BURSTS AGAINST AW ORDER
+  // W beats may lead their AW. The n-th W burst belongs to the n-th AW, so
+  // lengths are matched in order, and a B needs both its AW and its last beat.
+  int unsigned aw_open_len[$];  // AWs whose W burst has not ended, in order
+  logic [3:0] aw_open_id[$];
+  int unsigned w_early_len[$];  // W bursts ended ahead of their AW
+  int unsigned w_beats;  // beats of the W burst under way
+  int unsigned b_owed[16];  // bursts per ID with AW and last beat seen and no B
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_open_len.delete();
+      aw_open_id.delete();
+      w_early_len.delete();
+      w_beats = 0;
+      foreach (b_owed[i]) b_owed[i] = 0;
+    end else begin
+      if (awvalid && awready) begin
+        if (w_early_len.size() > 0) begin
+          if (w_early_len[0] != awlen + 1) begin
+            failures++;
+            $error("%m: AW of %0d beats (ID %0d) met a W burst of %0d beats sent ahead of it", awlen + 1, awid,
+                   w_early_len[0]);
+          end
+          void'(w_early_len.pop_front());
+          b_owed[awid]++;
+        end else begin
+          aw_open_len.push_back(awlen + 1);
+          aw_open_id.push_back(awid);
+        end
+      end
+
+      if (wvalid && wready) begin
+        w_beats++;
+        if (aw_open_len.size() > 0) begin
+          if (wlast != (w_beats == aw_open_len[0])) begin
+            failures++;
+            $error("%m: WLAST %0d on beat %0d of a %0d-beat burst (ID %0d)", wlast, w_beats, aw_open_len[0],
+                   aw_open_id[0]);
+          end
+          if (wlast || w_beats == aw_open_len[0]) begin
+            b_owed[aw_open_id[0]]++;
+            void'(aw_open_len.pop_front());
+            void'(aw_open_id.pop_front());
+            w_beats = 0;
+          end
+        end else if (wlast) begin
+          w_early_len.push_back(w_beats);
+          w_beats = 0;
+        end else if (w_beats >= 64) begin
+          failures++;
+          $error("%m: %0d W beats without WLAST ahead of their AW", w_beats);
+          w_beats = 0;
+        end
+      end
+
+      if (bvalid && bready) begin
+        if (b_owed[bid] == 0) begin
+          failures++;
+          $error("%m: B on ID %0d before its AW and last W beat", bid);
+        end else b_owed[bid]--;
+      end
+    end
+  end
+
 endinterface

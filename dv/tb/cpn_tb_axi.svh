@@ -60,6 +60,7 @@ class cpn_axi_port;
   int stall_pct = 0;  // ready low and response bubbles, percent of cycles
   bit reorder = 1;  // answer across IDs in any order and interleave read data
   bit reverse;  // rounds of due bursts, newest first, each read burst whole, over reorder (+MEM_ORDER=reverse)
+  bit aw_after_w;  // AW taken only in a cycle after a W beat of its burst was seen (+AW_AFTER_W=1)
   cpn_err_rule rules[$];
   cpn_pass_monitor monitor;
 
@@ -76,6 +77,7 @@ class cpn_axi_port;
   cpn_burst b_round[$];
   bit r_on;
   bit b_on;
+  bit w_ahead;  // the next AW's burst has offered a W beat
 
   int unsigned ar_count;
   int unsigned r_done_count;
@@ -91,6 +93,7 @@ class cpn_axi_port;
   longint unsigned last_aw;
   longint unsigned last_w;
   longint unsigned last_b;
+  longint unsigned aw_wait_start;  // first cycle of the AWVALID now waiting, 0 for none
 
   // Read bursts started ahead of an older open one, while note_ahead is set
   bit note_ahead;
@@ -99,6 +102,7 @@ class cpn_axi_port;
 
   function new(string name, virtual cpn_axi_if vif, cpn_mem mem);
     string order;
+    int aw_order;
     this.name = name;
     this.vif = vif;
     this.mem = mem;
@@ -106,6 +110,7 @@ class cpn_axi_port;
       if (order == "reverse") reverse = 1;
       else fail($sformatf("+MEM_ORDER=%s is not a return order (reverse)", order));
     end
+    if ($value$plusargs("AW_AFTER_W=%d", aw_order)) aw_after_w = aw_order != 0;
     clear();
   endfunction
 
@@ -123,6 +128,8 @@ class cpn_axi_port;
     b_round.delete();
     r_on = 0;
     b_on = 0;
+    w_ahead = 0;
+    aw_wait_start = 0;
   endfunction
 
   function void clear_ahead();
@@ -165,6 +172,10 @@ class cpn_axi_port;
     foreach (answers[i])
       $display("[%0d] %s: write ID %0d at %h waits for its B", cycle, name, answers[i].id, answers[i].address);
     if (w_data.size() > 0) $display("[%0d] %s: %0d W beats without an AW", cycle, name, w_data.size());
+    if (aw_after_w) $display("[%0d] %s: AW taken only after a W beat of its burst, beat seen %0d", cycle, name, w_ahead);
+    if (vif.awvalid && aw_wait_start != 0)
+      $display("[%0d] %s: AW ID %0d at %h, %0d beats, offered since cycle %0d", cycle, name, vif.awid, vif.awaddr,
+               vif.awlen + 1, aw_wait_start);
   endfunction
 
   task run();
@@ -244,8 +255,10 @@ class cpn_axi_port;
       if (reads.size() > CPN_AXI_SLOTS) fail($sformatf("%s: more than 16 reads outstanding", name));
     end
 
+    if (vif.awvalid && !vif.awready && aw_wait_start == 0) aw_wait_start = cycle;
     if (vif.awvalid && vif.awready) begin
       last_aw = cycle;
+      aw_wait_start = 0;
       burst = new();
       burst.id = vif.awid;
       burst.address = vif.awaddr;
@@ -293,6 +306,10 @@ class cpn_axi_port;
         answers.push_back(burst);
       end
     end
+
+    // Beats left over belong to bursts whose AW has not been taken, and so
+    // does a beat offered but not taken once every taken AW has its beats.
+    w_ahead = w_data.size() > 0 || (vif.wvalid && !vif.wready && writes.size() == 0);
   endfunction
 
   // The rule's own beat, else the middle beat of the burst if the rule covers
@@ -341,7 +358,7 @@ class cpn_axi_port;
 
   task drive_ready();
     vif.arready <= !stall();
-    vif.awready <= !stall();
+    vif.awready <= !stall() && (!aw_after_w || w_ahead);
     vif.wready <= !stall();
   endtask
 

@@ -498,6 +498,7 @@ class cpn_env;
       $display("[%0d] %s: AR %0d, R bursts %0d, AW %0d, B %0d, open %0d, engine line writes %0d", cycle,
                ports[i].name, ports[i].ar_count, ports[i].r_done_count, ports[i].aw_count, ports[i].b_count,
                ports[i].open_bursts(), mem.engine_writes);
+    foreach (ports[i]) ports[i].show_open();
   endtask
 
   // Oldest error records, popped

@@ -36,6 +36,9 @@ class cpn_tests;
       "bresp_refill": bresp_refill();
       "retry_limit": retry_limit();
       "abort": abort_job();
+      "w_before_aw": w_before_aw();
+      "write_retry_limit": write_retry_limit();
+      "enable_stop_fetch": enable_stop_fetch();
       "reset_hard": reset_hard();
       "reset_soft": reset_soft();
       "ring_wrap": ring_wrap();
@@ -1937,4 +1940,5 @@ class cpn_tests;
   `include "cpn_tb_tests_order.svh"
   `include "cpn_tb_tests_rd.svh"
   `include "cpn_tb_tests_wr.svh"
+  `include "cpn_tb_tests_port.svh"
 endclass
