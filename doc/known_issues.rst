@@ -66,6 +66,12 @@ Failing tests
        the first destination burst and holds WVALID low until AWREADY, so
        nothing moves and the job gets no record. AXI4 does not let a manager
        wait for AWREADY before it asserts WVALID.
+   * - ``batches``, ``random_jobs``, ``abort``, ``reset_soft``,
+       ``bresp_refill``, ``decomp_smoke``, ``lockstep_w_order`` and
+       ``fault_soak`` seed 31 with ``+AW_AFTER_W=1`` (``make regress``)
+     - Each hangs at its first write burst as ``w_before_aw`` does, with
+       AWVALID offered and WVALID held low. In ``abort`` that burst is the
+       one-beat write of the ABORTED record.
    * - ``write_retry_limit``
      - Every write of one destination burst of a 2^5 to 2^10 job is answered
        SLVERR or DECERR. The burst is written four times at ``RETRY_LIMIT`` 0

@@ -41,6 +41,8 @@
       answer = $urandom_range(1) ? CPN_RESP_SLVERR : CPN_RESP_DECERR;
       rule = env.add_error(1, line_address, line_address + LINE_BYTES, answer, 0, -1);
       env.lite.read(CPN_R_TILE_RETRIES, retries_before);
+      env.mem.clear_requests();
+      env.mem.record_on = 1;
       env.submit(d, 1, record);
       record.fault = 1;
       record.status = CPN_ST_RETRY_LIMIT;
@@ -48,6 +50,13 @@
       env.check_next();
       env.expect_idle($sformatf("after a persistent write error at RETRY_LIMIT %0d", limit));
       env.clear_rules();
+      env.mem.record_on = 0;
+      foreach (env.mem.requested_address[i])
+        if (env.mem.requested_write[i] && line_address >= env.mem.requested_address[i] &&
+            line_address < env.mem.requested_address[i] + LINE_BYTES * longint'(env.mem.requested_beats[i]))
+          $display("[%0d] write of the failing burst: AW at %h, %0d beats, port %0d, cycle %0d", cycle,
+                   env.mem.requested_address[i], env.mem.requested_beats[i], env.mem.requested_port[i],
+                   env.mem.requested_cycle[i]);
       env.lite.read(CPN_R_TILE_RETRIES, retries_after);
       pop_error_records(records);
 
@@ -136,7 +145,7 @@
     data_seen = 0;
     while (!data_seen && cycle < limit) begin
       @(negedge env.ctl.clk);
-      for (; next_request < env.mem.requested_address.size(); next_request++) begin
+      for (; next_request < env.mem.requested_address.size() && !data_seen; next_request++) begin
         if (is_fetch(next_request, ring_lo, ring_hi)) fetches++;
         else if (reads_job(next_request, descs[1])) data_seen = 1;
       end
@@ -146,14 +155,15 @@
       abandon("the case needs the second job under way");
     end
     fetches_at_clear = fetches;
+    $display("[%0d] second job's first data read at %h, cycle %0d", cycle, env.mem.requested_address[next_request-1],
+             env.mem.requested_cycle[next_request-1]);
     env.lite.write(CPN_R_CTRL, 32'd0);
     cleared_cycle = cycle;
-    $display("[%0d] ENABLE cleared after the second job's first data read, %0d descriptors read", cycle,
-             fetches_at_clear);
+    $display("[%0d] write of CTRL with ENABLE 0 answered, %0d descriptors read before it", cycle, fetches_at_clear);
     for (; next_request < env.mem.requested_address.size(); next_request++)
       if (is_fetch(next_request, ring_lo, ring_hi)) fetches++;
     if (fetches != 2)
-      fail($sformatf("%0d descriptors read when the ENABLE clear was accepted, so the case needs two", fetches));
+      fail($sformatf("%0d descriptors read when the ENABLE clear was answered, so the case needs two", fetches));
 
     // Second job runs with ENABLE 0
     env.check_next();
@@ -176,9 +186,9 @@
       if (is_fetch(next_request, ring_lo, ring_hi)) begin
         fetches++;
         if (fetches == 3)
-          fail($sformatf("descriptor %0d read at cycle %0d, %0d cycles after the ENABLE clear was accepted",
-                         descs[2].ring_index, env.mem.requested_cycle[next_request],
-                         env.mem.requested_cycle[next_request] - cleared_cycle));
+          fail($sformatf("descriptor %0d read on port %0d at cycle %0d, %0d cycles after the ENABLE clear was answered",
+                         descs[2].ring_index, env.mem.requested_port[next_request],
+                         env.mem.requested_cycle[next_request], env.mem.requested_cycle[next_request] - cleared_cycle));
       end
 
     // Third job after ENABLE is set again
