@@ -59,19 +59,6 @@ Failing tests
        ends, so the job gets no completion record. The gate cannot tell this
        from an upset of the shadow's ID without the write engine's own slot
        of the burst (see "Features not built").
-   * - ``w_before_aw``, and ``smoke``, ``write_errors`` and ``sizes_small``
-       seed 11 with ``+AW_AFTER_W=1``
-     - Both write ports take an AW only in a cycle after a W beat of its
-       burst, which AXI4 allows a subordinate. The engine offers AWVALID for
-       the first destination burst and holds WVALID low until AWREADY, so
-       nothing moves and the job gets no record. AXI4 does not let a manager
-       wait for AWREADY before it asserts WVALID.
-   * - ``batches``, ``random_jobs``, ``abort``, ``reset_soft``,
-       ``bresp_refill``, ``decomp_smoke``, ``lockstep_w_order`` and
-       ``fault_soak`` seed 31 with ``+AW_AFTER_W=1`` (``make regress``)
-     - Each hangs at its first write burst as ``w_before_aw`` does, with
-       AWVALID offered and WVALID held low. In ``abort`` that burst is the
-       one-beat write of the ABORTED record.
    * - ``write_retry_limit``
      - Every write of one destination burst of a 2^5 to 2^10 job is answered
        SLVERR or DECERR. The burst is written four times at ``RETRY_LIMIT`` 0
