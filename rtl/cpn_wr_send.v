@@ -390,6 +390,7 @@ module cpn_wr_send #(
       land_valid    <= 2'b00;
       land_last     <= 2'b00;
       land_record   <= 2'b00;
+      aw_counted    <= 2'b00;
       for (i = 0; i < 2; i = i + 1) begin
         aw_credit[i] <= 5'd0;
         w_cbuf[i] <= 2'd0;
