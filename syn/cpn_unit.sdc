@@ -1,5 +1,13 @@
 create_clock -name clk -period 1876 [get_ports clk]
 
+# CLOCK
+# Setup carries 30 ps of PLL period jitter and hold 10 ps of clock noise, since hold
+# compares one edge with itself. Both add 50 ps for the skew of the tree still to be
+# built. The ideal edge takes 50 ps, as a BUFx4 gives at SS into about 16 clock pins.
+set_clock_uncertainty -setup 80 [get_clocks clk]
+set_clock_uncertainty -hold 60 [get_clocks clk]
+set_clock_transition 50 [get_clocks clk]
+
 set unit_inputs [delete_from_list [all_inputs] [get_ports clk]]
 
 # A unit is synthesized on its own with half the period outside each port, so that a
@@ -8,3 +16,9 @@ set_input_delay -clock clk -max 938 $unit_inputs
 set_input_delay -clock clk -min 50 $unit_inputs
 set_output_delay -clock clk -max 938 [all_outputs]
 set_output_delay -clock clk -min 50 [all_outputs]
+
+# PORT DRIVE AND LOAD
+# Inputs are driven as by the platform's smallest usable buffer, and each output sees
+# 4 fF, about four gate inputs and their wire.
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $unit_inputs
+set_load 4 [all_outputs]
