@@ -309,23 +309,28 @@ synth-lane:
 	    -G WORD_W=256 --effort high $(foreach lib,$(MACRO_LIBS),--lib $(lib))
 
 # ENGINE TIMING
-# Runs outside CI, on the netlists of the last make synth. The unit netlists are stitched
-# under the top level and timed once at the slow corner, so that each path between units
-# sees its real driver and load. The lane is timed once and enters as a model of its ports.
+# Runs outside CI, on the netlists of the last make synth. The stitched engine of about
+# 2.6 million cells does not fit the timer, so each unit netlist is first cut down to the
+# logic between its ports and its first and last flops. The cut netlists are then timed as
+# one engine, at the slow corner for setup and hold and at the fast corner for hold.
 STA ?= sta
-ENGINE_UNITS := $(LINT_UNITS) cpn_ntt
+ENGINE_UNITS := $(LINT_UNITS) cpn_pe_lane
+ENGINE_TIME = /usr/bin/time -f '%e s, %M KB'
 
 # The static timer reads no parameters on instances, which no longer change a netlist.
 engine-timing:
-	@mkdir -p $(BUILD)/synth/engine
-	@for unit in $(ENGINE_UNITS); do \
+	@mkdir -p $(BUILD)/synth/engine/cut
+	@for unit in $(ENGINE_UNITS) cpn_ntt; do \
 	    perl -pe 's/^(\s+\w+) #\(.*?\)\) /$$1 /' $(BUILD)/synth/$$unit/$$unit.v \
 	        > $(BUILD)/synth/engine/$$unit.v || exit 1; \
 	done
-	@for step in lane engine; do \
-	    ENGINE_BUILD=$(BUILD)/synth ENGINE_STEP=$$step $(STA) -no_splash -exit syn/engine.tcl \
-	        > $(BUILD)/synth/engine/$$step.log 2>&1 \
-	        || { tail -n 5 $(BUILD)/synth/engine/$$step.log; exit 1; }; \
+	@for step in $(addprefix cut:,$(ENGINE_UNITS)) engine:slow engine:fast; do \
+	    log=$(BUILD)/synth/engine/$${step/:/_}.log; \
+	    echo "engine timing: $${step/:/ }"; \
+	    ENGINE_BUILD=$(BUILD)/synth ENGINE_STEP=$${step%%:*} ENGINE_UNIT=$${step#*:} \
+	        ENGINE_CORNER=$${step#*:} $(ENGINE_TIME) $(STA) -no_splash -exit syn/engine.tcl > $$log 2>&1 \
+	        || { tail -n 5 $$log; exit 1; }; \
+	    grep -h 'cells kept' $$log; tail -n 1 $$log; \
 	done
 	@$(PYTHON) syn/engine_paths.py $(BUILD)/synth/engine
 

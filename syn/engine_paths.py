@@ -4,55 +4,87 @@ import re
 import sys
 from pathlib import Path
 
-START = re.compile(r"^Startpoint: (\S+)")
-END = re.compile(r"^Endpoint: (\S+)")
-SLACK = re.compile(r"^\s*(-?[\d.]+)\s+slack \((MET|VIOLATED)\)")
+CHECKS = (("slow_max", "setup, slow corner"), ("slow_min", "hold, slow corner"),
+          ("fast_min", "hold, fast corner"))
+UNITS = ("cpn_reg", "cpn_seq", "cpn_agen", "cpn_rd", "cpn_wr", "cpn_cbuf", "cpn_tbuf", "cpn_pe",
+         "cpn_chk", "cpn_ls", "cpn_rb")
+LANE = re.compile(r"^g_lane\[\d+\]\.u_lane$")
+PATH = re.compile(r"^(\S+) \(([^)]*)\)\s+(\S+) \(([^)]*)\)\s+(-?[\d.]+)$")
+HEADER = re.compile(r"^$|^-+$|^No paths found\.$|^Startpoint\s+Endpoint\s+Slack$")
 SHOWN = 20
 
 
 def paths(report):
-    """Start, end and slack of every path of a full report_checks report."""
-    start = end = None
+    """Start, end and slack of each line of a summary report; a line not understood fails."""
+    found = []
     for line in report.read_text().splitlines():
-        if match := START.match(line):
-            start = match.group(1)
-        elif match := END.match(line):
-            end = match.group(1)
-        elif (match := SLACK.match(line)) and start and end:
-            yield start, end, float(match.group(1))
-            start = end = None
+        if match := PATH.match(line.strip()):
+            found.append((match.group(1), match.group(3), float(match.group(5))))
+        elif not HEADER.match(line.strip()):
+            raise ValueError(f"unparsed line in {report}: {line}")
+    return found
 
 
-def unit(point):
-    """The unit instance of a start or end point, or the top level."""
-    return point.split("/")[0] if "/" in point else "top"
+def place(point):
+    """The unit instance of a pin and the module that it holds, or the top level."""
+    parts = point.split("/")
+    instances = {f"u_{unit[4:]}": unit for unit in UNITS}
+    if len(parts) > 2 and parts[0] in instances:
+        if len(parts) > 3 and LANE.match(parts[1]):
+            return "/".join(parts[:2]), "cpn_pe_lane", "/".join(parts[2:-1])
+        return parts[0], instances[parts[0]], "/".join(parts[1:-1])
+    return "top", "cpn_ntt", None
 
 
 def main():
     folder = Path(sys.argv[1])
     status = 0
-    lines = []
-    for delay, name in (("setup", "paths_max.rpt"), ("hold", "paths_min.rpt")):
-        report = folder / name
-        if not report.is_file():
-            print(f"engine timing: missing {report}")
+    loads = {}
+    try:
+        for unit in UNITS + ("cpn_pe_lane",):
+            loads[unit] = set((folder / "cut" / f"{unit}.loads").read_text().split())
+        reports = {check: (paths(folder / f"failing_{check}.rpt"),
+                           paths(folder / f"worst_{check}.rpt")) for check, _ in CHECKS}
+    except (OSError, ValueError) as error:
+        print(f"engine timing: {error}")
+        return 1
+
+    lines = ["# Paths between units", "",
+             "| Check | Failing between units | Undecided | Failing inside a unit "
+             "| Worst between units (ps) |", "|---|---|---|---|---|"]
+    listed = []
+    for check, title in CHECKS:
+        failing, worst = reports[check]
+        if not worst:
+            print(f"engine timing: no path in worst_{check}.rpt")
             return 1
-        found = list(paths(report))
-        if not found:
-            print(f"engine timing: no path in {report}")
-            return 1
-        between = sorted((path for path in found if unit(path[0]) != unit(path[1])),
-                         key=lambda path: path[2])
-        failing = [path for path in between if path[2] < 0]
-        status |= bool(failing)
-        lines += [f"## Worst {delay} paths between units", "",
-                  f"{len(failing)} failing of {len(between)} between units among the "
-                  f"{len(found)} worst endpoints.", "",
-                  "| Slack (ps) | From | To |", "|---|---|---|"]
-        shown = failing if len(failing) > SHOWN else between[:SHOWN]
-        lines += [f"| {slack:.1f} | `{start}` | `{end}` |" for start, end, slack in shown]
-        lines.append("")
-    text = "\n".join(lines)
+        between, undecided, inside = [], [], 0
+        for start, end, slack in failing:
+            start_unit = place(start)[0]
+            end_unit, module, cell = place(end)
+            if start_unit != end_unit:
+                between.append((slack, start, end))
+            elif cell is None or cell in loads[module]:
+                inside += 1
+            else:
+                undecided.append((slack, start, end))
+        margin = [slack for start, end, slack in worst if place(start)[0] != place(end)[0]]
+        lines.append(f"| {title} | {len(between)} | {len(undecided)} | {inside} "
+                     f"| {f'{min(margin):.1f}' if margin else 'none among the 5,000 worst'} |")
+        listed += [(title, "between units", *path) for path in sorted(between)[:SHOWN]]
+        listed += [(title, "undecided", *path) for path in sorted(undecided)[:SHOWN]]
+        status |= bool(between or undecided)
+
+    lines += ["", "An undecided endpoint lies inside a unit but past its ports, and its worst path "
+              "starts in the same unit, so a failing path between units to it could be hidden.",
+              "", "## Failing endpoints", ""]
+    if listed:
+        lines += ["| Check | Kind | Slack (ps) | Startpoint | Endpoint |", "|---|---|---|---|---|"]
+        lines += [f"| {title} | {kind} | {slack:.1f} | `{start}` | `{end}` |"
+                  for title, kind, slack, start, end in listed]
+    else:
+        lines.append("None.")
+    text = "\n".join(lines) + "\n"
     (folder / "report.md").write_text(text)
     print(text)
     return status
