@@ -113,90 +113,55 @@ Missed targets
        ``cpn_chk`` and the write engine, and was not built. Holding the next
        fill until the commit would cost the batch about 1,600 cycles a tile
        at the present write rate.
-   * - Timing at 533 MHz, ``make synth-unit-<unit>``
+   * - Timing at 533 MHz, ``make synth-unit-<unit>``, ``make synth-lane``
      - no failing path
-     - see the README
-     - Missed by ``cpn_pe_lane`` (-240 ps at the unit
-       run's effort, ``make synth-lane`` meets). ``cpn_wr`` now meets with
-       20 ps by the layout estimate and misses by 226 ps before repair, with
-       56 failing endpoints, nearly all from ``log_cols_q`` into
-       ``s2_offset`` in ``cpn_wr_addr``, and 87 ps from ``u_send.aw_valid``
-       (fanout 37) into the W queue counts. It missed by 39 ps by the layout estimate (-116 ps
-       before repair) on the path from the input ``cw_req_valid`` straight
-       to the output ``ls_record_take``, which is now registered: a
-       completion record is captured as it is taken and acted on a cycle
-       later. ``cpn_agen`` now meets
-       with 7 ps by the layout estimate and 25 ps before repair, where it
-       missed by 59 ps from the ``hold`` and ``flush`` inputs to the cbuf
-       read and transpose move outputs. It decides each compute read in the
+     - By the estimate of the layout, ``cpn_pe`` -110 ps, ``cpn_rb``
+       -53 ps, ``cpn_pe_lane`` -263 ps at the unit run's medium effort and
+       -8 ps at high effort (``make synth-lane``). Before repair, every unit
+       but ``cpn_tbuf``, ``cpn_pe`` and ``cpn_ntt``, down to -358 ps
+       (``cpn_wr``). Measured on commit 52557f5, unit by unit in the
+       verification plan, "Synthesis".
+     - The constraints hold 80 ps of setup uncertainty for jitter and the
+       skew of the clock tree still to be built, a 50 ps clock slew, inputs
+       driven by ``BUFx2_ASAP7_75t_R`` and 4 fF on every output. No unit was
+       changed for them. ``cpn_rb`` misses on the path from the input
+       ``stage_clean`` straight to the output ``ckpt_keep``, which the unit
+       constraints leave no time, and the estimate of ``cpn_pe`` counts a
+       buffer at each of its 37,836 port bits. The lane misses in its
+       multipliers at either effort.
+
+       These choices were made for timing. ``cpn_wr`` registers
+       ``ls_record_take``: a completion record is captured as it is taken and
+       acted on a cycle later. ``cpn_agen`` decides each compute read in the
        cycle before the read slot and sends it from registers, together with
        ``done``, and the transpose scheduler stops on the flush of the cycle
        before. A hold or flush therefore acts on the read slot that follows
        the cycle it is seen in, a stage command offered during a flush is
-       taken and dropped, a command taken on an odd cycle while the
-       generator is idle starts two cycles later than before, and
-       ``xm_done`` comes a cycle after the last tbuf write, so a move now
-       takes 1,035 cycles from ``xm_start`` to ``xm_done``. The tightest ``cpn_agen`` path is now the live mask of
-       the next read. ``cpn_rd`` now meets with 53 ps by the layout
-       estimate (-29 ps before) and misses by 410 ps before repair (-347 ps
-       before), from the R IDs through the beat placement into the row
-       queue counts. Its block generator takes the pass configuration and
-       the tile row and column into registers with each command, the head of
-       the drain factor order is registered, and the lockstep valids of the
-       chunk command and the descriptor fetch are formed outside the unit,
-       none of which changes a cycle. ``cpn_ls`` with both changes meets with
-       15 ps by the layout estimate and misses by 209 ps before repair, in
-       its copy of the sequencer. ``cpn_rb`` misses by 52 ps by the layout
-       estimate and before repair (53 ps on the tree before the kept row
-       tile), from the ``stage_clean``
-       input to the ``ckpt_keep`` output, which the unit constraints give half
-       a period each. ``cpn_tbuf`` meets with
-       7 ps by the layout estimate and misses by 49 ps before repair (it met
-       with 0.4 ps before the count of corrected words), from the queue
-       forward of a bank into a decoder. ``cpn_chk`` meets with 4 ps by the layout
-       estimate and misses by 13 ps before repair, where it missed by 256 ps.
-       Its two changes of this round gave 33 ps and 24 ps each on its own
-       tree, so its margin is now thin. These two units were synthesized
-       again on the merged tree, and the other figures here come from the
-       tree of the change that last touched each unit.
-       ``cpn_cbuf`` (91 ps to spare, 2 ps by the layout estimate, from a
-       transpose read position into a decoder) now meets, where it missed by
-       277 ps. ``cpn_reg`` meets with 5 ps by the layout estimate
-       (``make synth-unit-cpn_reg``), from the soft reset clear to the busy
-       cycle count, and misses by 25 ps before repair, from the error record
-       input to the error FIFO, as it did (5 ps and 26 ps) before the checks
-       of its job state. The check bits of an error record are taken ahead
-       of the choice between the three record sources, off that late input
-       path, and the fetch address is added in a cycle after the masked ring
-       index. Intermediate trees of this change gave 3 to 44 ps by the layout
-       estimate. In cbuf the transpose move
-       is registered before the pairing and the bank commands of a read phase
-       once more, so a move takes 1,034 cycles instead of 1,032
-       (``CPN_CB_XMOVE_LAT``); ``sw_ready`` is a register that takes a burst
-       refused in the cycle before once its own half is free, and a new burst
-       only when both halves are free, which held 2,798 of the 4,096 bursts
-       of ``perf_batch8`` for a cycle; the bank commands of a
-       compute read are worked out in its second port stage and those of a
-       gather in a cycle of its own (``CPN_CB_SR_LAT`` 7 to 8). The cpn_reg
-       miss was ``rst_n`` straight to the AXI4-Lite readies. They now come
-       from a register that rises at the first edge after the release, so an
-       access offered in the first cycle after the release is taken at the
-       second edge. ``cpn_seq`` now meets with 23 ps by the layout estimate
-       (it missed by 182 ps, and met with 30 ps before the kept row tile) and
-       misses by 122 ps before repair, from the input ``chk_corr_inc`` to
-       the corrected count. Its tightest path by the layout estimate runs
-       from ``replay_tile`` through the kept stage of a rewind to
-       ``ag_flush``. ``cpn_ls``, which holds a copy of it, meets with 10 ps
-       and misses by 219 ps before repair, from the row length of the tile
-       walk to the fill chunks of the stage walk. Its lane arbiter registers the
-       issue of the next cycle, with ``cpn_agen`` offering its compute a
-       cycle ahead, and its job handshake, stream hold and end record come
-       from registers. In ``cpn_chk`` no add runs
-       over more than 16 bits in a cycle: the reduction takes its operands
-       from registers set with the step and adds 16-bit chunks, the trees and
-       the tile sums add limb halves and take their carries a cycle later, and
-       the transpose checksums resolve residues in halves. The verdicts come
-       in the same cycles as before.
+       taken and dropped, and a command taken on an odd cycle while the
+       generator is idle starts two cycles later. The block generator of
+       ``cpn_rd`` takes the pass configuration and the tile row and column
+       into registers with each command, the head of the drain factor order
+       is registered, and the lockstep valids of the chunk command and the
+       descriptor fetch are formed outside the unit. In cbuf ``sw_ready`` is
+       a register that takes a burst refused in the cycle before once its
+       own half is free, and a new burst only when both halves are free,
+       which held 2,798 of the 4,096 bursts of ``perf_batch8`` for a cycle.
+       The bank commands of a compute read are worked out in its second port
+       stage and those of a gather in a cycle of their own
+       (``CPN_CB_SR_LAT`` 7 to 8). In ``cpn_reg`` the check bits of an error
+       record are taken ahead of the choice between the three record
+       sources, the fetch address is added in a cycle after the masked ring
+       index, and the AXI4-Lite readies come from a register that rises at
+       the first edge after the release, so an access offered in the first
+       cycle after the release is taken at the second edge. The lane arbiter
+       of ``cpn_ls`` registers the issue of the next cycle, with
+       ``cpn_agen`` offering its compute a cycle ahead, and its job
+       handshake, stream hold and end record come from registers. In
+       ``cpn_chk`` no add runs over more than 16 bits in a cycle: the
+       reduction takes its operands from registers set with the step and
+       adds 16-bit chunks, the trees and the tile sums add limb halves and
+       take their carries a cycle later, and the transpose checksums resolve
+       residues in halves.
    * - Line and branch coverage, ``make coverage``
      - 90 % of lines and branches, in CI
      - 93.6 % of lines and 90.9 % of branches on the RTL as landed, outside
@@ -236,12 +201,6 @@ Missed targets
        ``g_units.shadow_rst_n``, which drives the shadow's resets. The same
        job with the checker's rule on clock and reset controls turned off
        proves the netlist equal.
-   * - Synthesis estimate of ``cpn_pe_lane``, ``cpn_wr``, ``cpn_rb`` and
-       the lane-free part of ``cpn_pe``, ``make synth``
-     - no negative slack
-     - -190 ps, -35 ps, -52 ps and -91 ps
-     - The lane at the unit run's medium effort, two paths from an input
-       straight to an output, and the port buffers of the estimate.
    * - Register variables over 4,096 bits, ``make synth``
      - none
      - 16
@@ -249,9 +208,16 @@ Missed targets
        ``cpn_cbuf``, ``cpn_tbuf`` and ``cpn_pe_lane``.
    * - Timing of the paths between units, ``make engine-timing``
      - no failing path
-     - not measured
-     - The stitched engine of about 2.6 million cells ran out of the 11 GB
-       that the timer was allowed.
+     - Setup meets with 9.5 ps to spare. Hold fails at 654 endpoints at the
+       slow corner (-27.0 ps) and at 41,173 at the fast corner (-30.7 ps),
+       where 111,522 endpoints inside units are also undecided. Measured on
+       commit 56b8779.
+     - Before layout, hold carries 60 ps of uncertainty, 50 ps of it for
+       the skew of the clock tree still to be built. An engine input that
+       goes straight to a flop, with its minimum delay of 50 ps, misses at
+       both corners, and at the fast corner every flop that feeds another
+       with no gate between misses, because its clock to output delay is
+       shorter. The layout's hold repair must add that delay.
 
 Features not built
 ------------------
@@ -620,11 +586,6 @@ Weaknesses
   fault in the operand select of ``cpn_pe`` changes an operand and its
   residue alike, so only the tile checks can catch it. The sum identities
   only catch an intermediate error in the first block of a row.
-- ``cpn_tbuf`` misses 533 MHz by 49 ps before repair. Its longest paths run
-  from the table beat inputs through the SECDED encoders into the write
-  queues, and from the bank outputs through the queue select into the
-  decoders. A port register for the beat would give the first path a cycle,
-  but the queue select of the twiddle reads would then have to cover it too.
 - The CORRECTED count of a record counts every read of an upset cbuf word
   or transposed tbuf word, because those are not written back. A cached
   twiddle table word is written back and counted once, except in the two
@@ -744,9 +705,10 @@ Weaknesses
 - The gate-level runs put one unit netlist at a time under the RTL of the
   others, without the bound checkers and fault hooks. The netlist of the
   whole engine was not simulated.
-- The whole-engine timing reads the netlists as synthesized, with ideal
-  clocks and no wires, and the lane as a timing model of its ports, so it
-  shows neither wire delay nor clock skew between units.
+- The whole-engine timing reads the netlists as synthesized and cut down to
+  the logic at their ports, with ideal clocks and no wires, so it shows
+  neither wire delay nor clock skew between units beyond the uncertainty,
+  and it leaves the set and clear arcs of the flops untimed.
 - The fast-corner Liberty files of the platform lack the A to Y arcs of
   ``XOR2x1``, ``XOR2x2`` and ``XNOR2x2``, so the BC figures of ``make pnr``
   leave paths through those arcs untimed.

@@ -1692,13 +1692,178 @@ need that hook.
 Sign-off runs
 -------------
 
-We ran the sign-off steps on the RTL of commit 942fffa, the tree from which
-the flow changes started. No RTL was changed for them. Every run was held to
+We ran the layout, equivalence and gate-level steps on the RTL of commit
+942fffa, under the constraints of that commit, which set no clock
+uncertainty, clock slew, port drive or output load. No RTL was changed for
+them. Those runs were held to
 six cores of the shared eight-core machine (``taskset -c 2-7``), which ran at
 a load average of 18 to 28 throughout, so run times are elapsed times under
 that load. ``make signoff`` runs synthesis, the whole-engine timing, the
 layouts, the equivalence checks and the gate-level runs in one call. It was
 not run as one call; each step was run on its own, as listed below.
+
+Synthesis
+~~~~~~~~~
+
+Synthesis was run again on commit 52557f5, which holds the RTL of commit
+c5a5135 and the constraints below, and the whole-engine timing on its
+netlists. The constraint files give these settings:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 14 50
+
+   * - Setting
+     - Synthesis, engine timing
+     - Layout
+     - Reason
+   * - Setup uncertainty
+     - 80 ps
+     - 30 ps
+     - 30 ps of period jitter of the clock source, and before the clock tree
+       is built 50 ps for its skew
+   * - Hold uncertainty
+     - 60 ps
+     - 10 ps
+     - 10 ps of clock noise, because hold compares an edge with itself, and
+       the same 50 ps of skew before the tree is built
+   * - Clock transition
+     - 50 ps
+     - as built
+     - ``BUFx4_ASAP7_75t_R`` at SS into 11.5 fF, about 16 clock pins and
+       their wire
+   * - Input drive
+     - ``BUFx2_ASAP7_75t_R``
+     - the same
+     - the platform's smallest buffer in use
+   * - Output load
+     - 4 fF
+     - the same
+     - about four gate inputs of 0.5 fF and their wire
+
+``make synth`` (``SYN_THREADS=2``, one unit at a time) took 7 minutes for
+all 13 runs. ``cpn_cbuf`` took 162 s and 6.5 GB. Synthesis counts the
+uncertainty in its estimate of the layout, and the slack before repair is
+timed on the netlist with ideal clocks and wires by fan-out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 17 17 14 20
+
+   * - Unit
+     - Cells
+     - Estimate of the layout (ps)
+     - Before repair (ps)
+     - Failing endpoints
+     - Make target
+   * - ``cpn_cbuf``
+     - 1,325,195
+     - 4
+     - -173.3
+     - 141
+     - ``make synth-unit-cpn_cbuf``
+   * - ``cpn_reg``
+     - 37,822
+     - 21
+     - -56.0
+     - 1,877
+     - ``make synth-unit-cpn_reg``
+   * - ``cpn_seq``
+     - 10,399
+     - 11
+     - -136.2
+     - 127
+     - ``make synth-unit-cpn_seq``
+   * - ``cpn_agen``
+     - 7,763
+     - 1
+     - -25.9
+     - 3
+     - ``make synth-unit-cpn_agen``
+   * - ``cpn_rd``
+     - 255,371
+     - 64
+     - -282.1
+     - 2,819
+     - ``make synth-unit-cpn_rd``
+   * - ``cpn_wr``
+     - 350,045
+     - 5
+     - -358.2
+     - 263
+     - ``make synth-unit-cpn_wr``
+   * - ``cpn_tbuf``
+     - 216,674
+     - 40
+     - 27.5
+     - 0
+     - ``make synth-unit-cpn_tbuf``
+   * - ``cpn_pe`` without lanes
+     - 48,016
+     - -110
+     - 359.0
+     - 0
+     - ``make synth-unit-cpn_pe``
+   * - ``cpn_chk``
+     - 268,983
+     - 13
+     - -166.7
+     - 239
+     - ``make synth-unit-cpn_chk``
+   * - ``cpn_ls``
+     - 56,216
+     - 2
+     - -190.3
+     - 274
+     - ``make synth-unit-cpn_ls``
+   * - ``cpn_rb``
+     - 2,516
+     - -53
+     - -150.8
+     - 125
+     - ``make synth-unit-cpn_rb``
+   * - ``cpn_pe_lane``, medium effort
+     - 414,829
+     - -263
+     - -258.0
+     - 2,036
+     - ``make synth-unit-cpn_pe_lane``
+   * - ``cpn_pe_lane``, high effort
+     - 408,508
+     - -8
+     - -236.7
+     - 2,342
+     - ``make synth-lane``
+   * - ``cpn_ntt`` without units
+     - 11,839
+     - 10
+     - 185.6
+     - 0
+     - ``make synth-unit-cpn_ntt``
+
+Every figure was measured on commit 52557f5 (``make synth-lane`` with
+``SYN_THREADS=1``, in 742 s and 3.6 GB). By the estimate of the layout,
+``cpn_pe`` misses at its 37,836 port bits, ``cpn_rb`` on the path from the
+input ``stage_clean`` straight to the output ``ckpt_keep``, and the lane in
+its multipliers at either effort. Before repair, all but ``cpn_tbuf``,
+``cpn_pe`` and ``cpn_ntt`` miss. The worst paths are these:
+
+- ``cpn_wr``: ``u_send.aw_valid`` to the W queue counts ``u_send.wq_count``.
+- ``cpn_rd``: the R ID ``u_beat.r_id1`` to the row queue counts and stores
+  of ``u_order``.
+- ``cpn_pe_lane``: the partial products of the Barrett and field multipliers
+  (``mul_da_s1``, ``mul_db_s1``) into ``mul_mid_s2``.
+- ``cpn_ls``: the job size ``job_log_n`` of its sequencer copy to the stage
+  walk.
+- ``cpn_cbuf``: the input ``sw_valid`` to the transpose pairing
+  ``u_xr.u_pair``.
+- ``cpn_chk``: the input ``tap_drain_first`` to the drain checksum index.
+- ``cpn_seq``: the input ``chk_corr_inc`` to the corrected count, and
+  ``u_pass.kind_q`` to ``u_tile.tile_total`` (-69.6 ps) between registers.
+- ``cpn_reg``: the input ``end_valid`` to the record parity
+  ``u_cpl.rec_par_q``, and the busy cycle count (-12.9 ps) between
+  registers.
+- ``cpn_agen``: ``cur_shift`` to ``cur_active``.
 
 Layout
 ~~~~~~
@@ -1881,28 +2046,83 @@ tools folder.
 Whole-engine timing
 ~~~~~~~~~~~~~~~~~~~
 
-``make engine-timing`` links the netlists of the last ``make synth`` under the
-netlist of ``cpn_ntt`` and times the engine once at the slow corner with
-OpenSTA and the top-level constraints (``syn/cpn_ntt.sdc``), so that every
-path between two units is timed with its real driver and load. Sixteen flat
-copies of the lane do not fit the machine, so the lane netlist is timed once
-on its own and stands in the engine as a timing model of its ports
-(``write_timing_model``). The netlists are timed as synthesized, with ideal
-clocks, no wires and no repair, like the slacks before repair of ``make
-synth``. The timer reports the worst path to each of the 5,000 worst
-endpoints, for setup and for hold, and ``syn/engine_paths.py`` keeps those
-whose start and end lie in different units or at the top level, and fails
-on a negative one.
+``make engine-timing`` times the paths between units on the netlists of the
+last ``make synth``, with OpenSTA and the top-level constraints
+(``syn/cpn_ntt.sdc``). The stitched engine of about 2.6 million cells ran
+out of the 11 GB that the timer was allowed, so each unit netlist is first
+cut down on its own. A cut netlist keeps the cells on paths from the unit's
+inputs to its first flops and from its last flops to its outputs, those
+flops and RAM macros, and as plain loads the cells that they drive, so
+every net at the boundary keeps its load. In ``cpn_pe`` the lane pins count
+as ports, and each of the sixteen lanes is the cut lane netlist. The cut
+netlists are linked under ``cpn_ntt`` and timed once at the slow corner for
+setup and hold, and once at the fast corner for hold.
 
-The run did not finish. The stitched engine holds about 2.6 million cells
-beside the lane model (``cpn_cbuf`` alone 1,328,680), and the timer ran out
-of the 11 GB that it was allowed, twice: once with the filter through the
-unit pins and once on the 5,000 worst endpoints. No path between units has
-been timed, so the two paths from an input straight to an output
-(``cpn_rb`` from ``stage_clean`` to ``ckpt_keep``, ``cpn_wr`` from
-``cw_req_valid`` to ``ls_record_take``) remain untimed where they run.
-Timing models of the largest units, made as for the lane, should bring the
-run within the machine.
+Every path that leaves a flop of one unit, a top-level flop or an engine
+input and ends in another unit, at a top-level flop or at an engine output
+is timed whole, through the logic of the units and of the top level, with
+its real drivers and loads. Like the slacks before repair of ``make
+synth``, it is timed with ideal clocks, no wires and no repair. Paths inside
+a unit are cut and left to ``make synth``. The set and clear arcs of the
+flops and their recovery and removal checks are not timed, because resets
+are unbuffered before placement. The RAM macros have one Liberty file for
+both corners.
+
+Every failing endpoint is written with the start of its worst path, and
+``syn/engine_paths.py`` fails on one whose path runs between units. An
+endpoint inside a unit whose worst path starts in the same unit could hide
+a failing path between units, so it fails too, as undecided. One that is
+only a load reaches no port and is counted apart.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 14 16 16 16
+
+   * - Check
+     - Failing between units
+     - Undecided
+     - Worst between units (ps)
+     - Time
+     - Peak memory
+   * - Setup, slow corner
+     - 0
+     - 0
+     - 9.5
+     - 135 s, with hold
+     - 5.9 GB
+   * - Hold, slow corner
+     - 654
+     - 0
+     - -27.0
+     - (same run)
+     -
+   * - Hold, fast corner
+     - 41,173
+     - 111,522
+     - -30.7
+     - 129 s
+     - 6.0 GB
+
+These figures were measured on commit 56b8779 (the netlists of ``make
+synth`` on commit 52557f5), 9 minutes in all. The cut netlists hold 1.1
+million cells with the sixteen lanes. Cutting took 256 s for all units, and
+``cpn_cbuf`` alone 90 s and 8.3 GB, from 1,325,195 cells to 187,893.
+
+- Setup meets between every pair of units. The tightest path runs from
+  ``er_valid_q`` in ``cpn_rb`` to the error FIFO of ``cpn_reg``, with 9.5 ps
+  to spare. The paths from an input straight to an output of ``cpn_rb``
+  (``stage_clean`` to ``ckpt_keep``) meet here.
+- At the slow corner every hold failure starts at an engine input, whose
+  minimum delay of 50 ps falls short of the 60 ps hold uncertainty where the
+  input goes straight to a flop (worst ``s_axil_rready`` into ``cpn_reg``,
+  -27.0 ps).
+- At the fast corner a flop's clock to output delay is below the 60 ps hold
+  uncertainty, so a flop that feeds another with no gate between fails hold,
+  between units (worst ``pe_tag_pipe`` of ``cpn_pe`` into ``cpn_wr``,
+  -30.7 ps) and inside them alike. The undecided endpoints are such flops
+  inside units (``rec_pipe`` of ``cpn_agen``, -27.1 ps). Hold at this stage
+  carries the skew term of a clock tree that is not yet built, and the
+  layout's hold repair is what must close it.
 
 Gate-level runs
 ~~~~~~~~~~~~~~~
