@@ -1976,7 +1976,9 @@ the second attempt that a miss calls for.
   ``stage_clean`` to the output ``ckpt_keep``, and ``cpn_wr`` on the path
   from the input ``cw_req_valid`` to the output ``ls_record_take``. The unit
   constraints leave such a path no time at all, so even the fast corner
-  misses. Only the whole-engine run below can time them where they run.
+  misses. In the whole-engine timing below, on the RTL of commit c5a5135,
+  the ``cpn_rb`` path meets where it runs, and ``ls_record_take`` comes
+  from a register.
 - ``cpn_ls`` misses hold at both corners on its 5,749 ports into the delay
   lines (worst ``pri_out[2429]`` to ``out_d1_q[2429]``). Their minimum delay
   of 50 ps counts from the ideal clock edge, while the flops sit about
