@@ -71,7 +71,7 @@ Failing tests
        ``fault_soak`` seed 31 with ``+AW_AFTER_W=1`` (``make regress``)
      - Each hangs at its first write burst as ``w_before_aw`` does, with
        AWVALID offered and WVALID held low. In ``abort`` that burst is the
-       one-beat write of the ABORTED record.
+       one-beat completion record write of the aborted job.
    * - ``write_retry_limit``
      - Every write of one destination burst of a 2^5 to 2^10 job is answered
        SLVERR or DECERR. The burst is written four times at ``RETRY_LIMIT`` 0
