@@ -1002,6 +1002,18 @@ known issues. ``decomp_sizes`` passed at 2^17 and 2^18 (169.6 s and
        soft reset during a resync of ``lockstep_soft_reset`` and the aborts
        and resets during a tile replay of ``rollback_abort``,
        ``rollback_soft_reset`` and ``rollback_rst``.
+   * - ``batches``, ``random_jobs``, ``abort``, ``reset_soft``,
+       ``bresp_refill``, ``decomp_smoke``, ``lockstep_w_order`` and
+       ``fault_soak`` seed 31 with ``+AW_AFTER_W=1``
+     - Write ports that take an AW only after a W beat of its burst, for
+       batches, random jobs, an abort, a soft reset, a delayed BRESP error,
+       a decomposed job, a divergence with W beats owed and the soak. CI
+       runs the mode in ``w_before_aw`` and in ``smoke``, ``write_errors``
+       and ``sizes_small`` seed 11.
+   * - ``write_retry_limit`` 2 and 3, ``enable_stop_fetch`` 2 and 3
+     - Further sizes, directions and error responses of the write reissue
+       limit, and further seeds of the fetch stop. Seed 1 of each stays in
+       CI.
 
 Fault injection
 ---------------
