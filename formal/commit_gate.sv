@@ -49,6 +49,7 @@ module formal_commit_gate (
   wire         er_valid;
   wire [127:0] er_record;
   wire         retry_inc;
+  wire [ 15:0] wr_retry_left;
   wire         ckpt_valid;
   wire [  3:0] ckpt_pass;
   wire [ 31:0] ckpt_tile;
@@ -89,6 +90,7 @@ module formal_commit_gate (
       .sw_err_flags   (sw_err_flags),
       .wr_retry_valid (wr_retry_valid),
       .wr_retry_slot  (wr_retry_slot),
+      .wr_retry_left  (wr_retry_left),
       .stage_clean    (stage_clean),
       .commit_valid   (commit_valid),
       .commit_slot    (commit_slot),
@@ -318,6 +320,10 @@ module formal_commit_gate (
     for (genvar g = 0; g < 4; g = g + 1) begin : g_charges
       a_charge_limit :
       assert property (@(posedge clk) !live || stopped || !issued[g] || charges[g] <= 5'(retry_limit));
+      // The write engine is never told of more retries than the tile has left.
+      a_left_limit :
+      assert property (@(posedge clk) !live || stopped || !issued[g] ||
+                       5'(wr_retry_left[4*g+:4]) + charges[g] <= 5'(retry_limit));
     end
   endgenerate
   a_fail_once :

@@ -6,7 +6,7 @@
 // request compare of the release gates against the same history of the port
 // requests at the bottom of the primary outputs.
 module formal_lockstep #(
-    parameter integer IN_W     = 2644,
+    parameter integer IN_W     = 2646,
     parameter integer OUT_W    = 3105,
     parameter integer SHADOW   = 1,
     parameter integer REQ      = 1,

@@ -30,7 +30,7 @@ module cpn_ls #(
 
   localparam integer CHUNKS = (OUT_W + 31) / 32;
   localparam integer SETTLE = 3;  // compares after a clear that still see old state
-  localparam integer ADDR_IN_W = 505;  // read and write issue path inputs, ending with quiet
+  localparam integer ADDR_IN_W = 507;  // read and write issue path inputs, ending with quiet
   localparam integer ADDR_OUT_W = 609 + 2 * LOG_TILE;
   // AR of port 0, AR of port 1, AW of port 0 and AW of port 1, from bit 0 up,
   // each valid, ID, address, length, size and burst, with the fields zero

@@ -1,7 +1,7 @@
 // Lockstep shadow copies of the read and write issue paths, block generators to AR and AW.
 module cpn_ls_addr #(
     parameter integer LOG_TILE = 14,
-    parameter integer IN_W     = 505,
+    parameter integer IN_W     = 507,
     parameter integer OUT_W    = 637
 ) (
     input wire clk,
@@ -90,6 +90,7 @@ module cpn_ls_addr #(
   wire [1:0] wr_bresp0;
   wire [3:0] wr_bid1;
   wire [1:0] wr_bresp1;
+  wire [1:0] wr_ballow;  // B errors that the primary reissues
   wire wr_prefer;
   wire unused_quiet;  // taken one cycle earlier as quiet_next
 
@@ -145,6 +146,7 @@ module cpn_ls_addr #(
       wr_bresp0,
       wr_bid1,
       wr_bresp1,
+      wr_ballow,
       wr_prefer,
       unused_quiet
   } = pri_in;
@@ -410,6 +412,7 @@ module cpn_ls_addr #(
       .bresp0(wr_bresp0),
       .bid1(wr_bid1),
       .bresp1(wr_bresp1),
+      .ballow(wr_ballow),
       .m0_awvalid(aw_valid[0]),
       .m0_awid(aw_id[0]),
       .m0_awaddr(aw_addr[0]),

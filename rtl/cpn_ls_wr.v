@@ -26,6 +26,7 @@ module cpn_ls_wr #(
     input wire [ 1:0] bresp0,
     input wire [ 3:0] bid1,
     input wire [ 1:0] bresp1,
+    input wire [ 1:0] ballow,        // B errors that the primary reissued
 
     // AW channels as the shadow makes them
     output wire        m0_awvalid,
@@ -146,6 +147,8 @@ module cpn_ls_wr #(
       .pin_ctx1(),
       .b_valid(),
       .b_ok(),
+      .b_error(),
+      .b_allow(ballow),
       .b_record(),
       .b_answer(),
       .b_fail(),

@@ -493,6 +493,7 @@ module cpn_ntt (
   wire rb_retry_inc;
   wire wr_retry_valid;
   wire [1:0] wr_retry_slot;
+  wire [15:0] wr_retry_left;
   wire ls_mismatch;
   wire ls_clear;
 
@@ -812,6 +813,7 @@ module cpn_ntt (
   wire ls_wr_send_valid;
   wire ls_wr_record_take;
   wire ls_wr_prefer;
+  wire [1:0] ls_wr_b_allow;
 
   // READ ENGINE
   cpn_rd #(
@@ -996,6 +998,7 @@ module cpn_ntt (
       .cw_rsp_err(cw_rsp_err),
       .retry_valid(wr_retry_valid),
       .retry_slot(wr_retry_slot),
+      .retry_left(wr_retry_left),
       .tap_valid(wr_tap_valid),
       .tap_slot(wr_tap_slot),
       .tap_emask(wr_tap_emask),
@@ -1023,6 +1026,7 @@ module cpn_ntt (
       .ls_send_valid(ls_wr_send_valid),
       .ls_record_take(ls_wr_record_take),
       .ls_prefer(ls_wr_prefer),
+      .ls_b_allow(ls_wr_b_allow),
       .m0_awvalid(wr_m0_awvalid),
       .m0_awready(wr_m0_awready),
       .m0_awid(wr_m0_awid),
@@ -1316,6 +1320,7 @@ module cpn_ntt (
       .sw_err_flags(job_err_flags),
       .wr_retry_valid(wr_retry_valid),
       .wr_retry_slot(wr_retry_slot),
+      .wr_retry_left(wr_retry_left),
       .stage_clean(chk_stage_clean),
       .commit_valid(rb_commit_valid),
       .commit_slot(rb_commit_slot),
@@ -1341,7 +1346,7 @@ module cpn_ntt (
   // follow the units' port order, so a port change there must be repeated here.
   // The AR and AW requests of both ports, as they stand at the ports, come
   // last in the outputs, for the release gates.
-  localparam integer LS_IN_W = 2644;
+  localparam integer LS_IN_W = 2646;
   localparam integer LS_OUT_W = 3105;
   localparam integer LS_REQ_W = 66;
   wire [   LS_IN_W-1:0] ls_pri_in;
@@ -1514,6 +1519,7 @@ module cpn_ntt (
     wr_m0_bresp,
     wr_m1_bid,
     wr_m1_bresp,
+    ls_wr_b_allow,
     ls_wr_prefer,
     ls_issue_quiet
   };

@@ -43,6 +43,9 @@ module cpn_rb (
     input wire [ 1:0] wr_retry_slot,
     input wire [ 3:0] stage_clean,     // per slot, no staging-side flag since the open
 
+    // retries each tile slot has left, four bits each, to the write engine
+    output wire [15:0] wr_retry_left,
+
     // decisions, to cpn_seq
     output wire        commit_valid,
     output wire [ 1:0] commit_slot,
@@ -187,8 +190,20 @@ module cpn_rb (
   wire [1:0] any_slot = do_replay ? res_slot : early_slot;
 
   // BRESP REISSUES
-  // A reissued write counts against the retries of its tile like a replay does. Its error
-  // record waits for a cycle without a result or input record.
+  // The write engine reissues a burst only while its tile has a retry left, and reports it
+  // here afterwards. A reissued write counts against the retries of its tile like a replay
+  // does. A replay decided before the report may still have spent that retry, which fails
+  // the job. Every report counts in RETRIES. Its error record waits for a cycle without a
+  // result or input record.
+  reg [15:0] left;
+  integer l;
+  always @* begin
+    for (l = 0; l < SLOTS; l = l + 1) begin
+      left[4*l+:4] = (failed_q || spent || tries_q[l] >= retry_limit) ? 4'd0 :
+          retry_limit - tries_q[l];
+    end
+  end
+
   wire wr_take = wr_retry_valid & ~failed_q & ~sw_take;
   wire wr_with_replay = any_replay & (any_slot == wr_retry_slot);
   wire [3:0] wr_tries = tries_q[wr_retry_slot] + {3'd0, wr_with_replay};
@@ -198,6 +213,7 @@ module cpn_rb (
   wire [15:0] wr_flag = wr_take ? (16'd1 << CPN_EF_BRESP) : 16'd0;
 
   reg [4:0] wr_pend_q[0:SLOTS-1];  // BRESP records not yet pushed
+  reg [4:0] wr_last_q[0:SLOTS-1];  // retries of the tile at its newest report
   reg [SLOTS-1:0] wr_final_q;
   reg [SLOTS-1:0] wr_waiting;
   reg [1:0] wr_pick;
@@ -243,9 +259,10 @@ module cpn_rb (
       record[CPN_E_TILE_LSB+:32] = tile_q[early_slot];
       record[CPN_E_FINAL] = early_fail;
     end else if (!res_bad) begin
+      // The oldest waiting record of the tile, and every report after it took one retry.
       record[CPN_E_KIND_LSB+:4] = CPN_EF_BRESP[3:0];
       record[CPN_E_PASS_LSB+:4] = pass_q[wr_pick];
-      record[CPN_E_RETRY_LSB+:8] = {4'd0, tries_q[wr_pick]};
+      record[CPN_E_RETRY_LSB+:8] = {3'd0, wr_last_q[wr_pick] - wr_pend_q[wr_pick] + 5'd1};
       record[CPN_E_TILE_LSB+:32] = tile_q[wr_pick];
       record[CPN_E_FINAL] = wr_final_q[wr_pick];
     end else begin
@@ -295,6 +312,7 @@ module cpn_rb (
         tries_q[s] <= 4'd0;
         order_q[s] <= 2'd0;
         wr_pend_q[s] <= 5'd0;
+        wr_last_q[s] <= 5'd0;
       end
       wr_final_q <= {SLOTS{1'b0}};
       retry_pend_q <= 3'd0;
@@ -403,12 +421,12 @@ module cpn_rb (
       if (wr_replay) tries_q[wr_retry_slot] <= wr_tries + 4'd1;
       replay_valid_q <= any_replay;
       replay_slot_q <= any_slot;
-      retries_q <= retries_q + {31'd0, any_replay} + {31'd0, wr_replay};
+      retries_q <= retries_q + {31'd0, any_replay} + {31'd0, wr_retry_valid};
 
       // The retry counter takes one increment a cycle.
-      retry_inc_q <= (retry_pend_q != 3'd0) | any_replay | wr_replay;
-      retry_pend_q <= retry_pend_q + {2'd0, any_replay} + {2'd0, wr_replay} -
-          {2'd0, (retry_pend_q != 3'd0) | any_replay | wr_replay};
+      retry_inc_q <= (retry_pend_q != 3'd0) | any_replay | wr_retry_valid;
+      retry_pend_q <= retry_pend_q + {2'd0, any_replay} + {2'd0, wr_retry_valid} -
+          {2'd0, (retry_pend_q != 3'd0) | any_replay | wr_retry_valid};
 
       // early errors wait here for a cycle without a result decision
       if (any_replay || early_fail || rewind_wait) begin
@@ -435,6 +453,7 @@ module cpn_rb (
         wr_pend_q[s] <= wr_pend_q[s] + {4'd0, wr_take & (wr_retry_slot == s[1:0])} -
             {4'd0, wr_emit & (wr_pick == s[1:0])};
       end
+      if (wr_take) wr_last_q[wr_retry_slot] <= {1'b0, wr_tries} + 5'd1;
       if (wr_fail) wr_final_q[wr_retry_slot] <= 1'b1;
       er_valid_q <= sw_take | res_bad | early_take | wr_emit;
       if (sw_take || res_bad || early_take || wr_emit) er_record_q <= record;
@@ -454,6 +473,7 @@ module cpn_rb (
   assign er_valid = er_valid_q;
   assign er_record = er_record_q;
   assign retry_inc = retry_inc_q;
+  assign wr_retry_left = left;
   // CHECKPOINT
   // The oldest tile in the window is the oldest uncommitted one. With none
   // issued, the tile after the last commit is, which may lie at the end of its

@@ -96,6 +96,9 @@ module cpn_wr #(
     output wire       retry_valid,
     output wire [1:0] retry_slot,
 
+    // retries each tile slot has left, from cpn_rb
+    input wire [15:0] retry_left,
+
     // outputs as drained, before any drain multiply, to cpn_chk
     output wire                 tap_valid,
     output wire [          1:0] tap_slot,
@@ -132,6 +135,7 @@ module cpn_wr #(
     output wire                ls_send_valid,
     output wire                ls_record_take,
     output wire                ls_prefer,
+    output wire [         1:0] ls_b_allow,       // retry decisions on the B responses
 
     // AXI4 write channels, port 0
     output wire         m0_awvalid,
@@ -408,6 +412,8 @@ module cpn_wr #(
   wire                  re_half;
   wire [           1:0] b_valid;
   wire [           1:0] b_ok;
+  wire [           1:0] b_error;
+  wire [           1:0] b_allow;
   wire [           1:0] b_record;
   wire [           1:0] b_answer;
   wire [           1:0] b_fail;
@@ -497,6 +503,8 @@ module cpn_wr #(
       .pin_ctx1(pin_ctx[1]),
       .b_valid(b_valid),
       .b_ok(b_ok),
+      .b_error(b_error),
+      .b_allow(b_allow),
       .b_record(b_record),
       .b_answer(b_answer),
       .b_fail(b_fail),
@@ -522,6 +530,11 @@ module cpn_wr #(
   cpn_wr_retry u_retry (
       .clk(clk),
       .rst_n(rst_n),
+      .error(b_error),
+      .error_slot0(resp_tslot[0]),
+      .error_slot1(resp_tslot[1]),
+      .left(retry_left),
+      .allow(b_allow),
       .reissue(b_retry),
       .reissue_slot0(resp_tslot[0]),
       .reissue_slot1(resp_tslot[1]),
@@ -709,6 +722,7 @@ module cpn_wr #(
   assign ls_send_valid = send_valid;
   assign ls_record_take = record_go;
   assign ls_prefer = prefer;
+  assign ls_b_allow = b_allow;
 
   cpn_wr_send #(
       .BEAT_W(BEAT_W)

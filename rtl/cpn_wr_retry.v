@@ -3,6 +3,13 @@ module cpn_wr_retry (
     input wire clk,
     input wire rst_n,
 
+    // retry decisions for the B responses of this cycle
+    input  wire [ 1:0] error,        // a data burst answered with an error, a port each
+    input  wire [ 1:0] error_slot0,
+    input  wire [ 1:0] error_slot1,
+    input  wire [15:0] left,         // reissues each tile slot may still make, four bits each
+    output wire [ 1:0] allow,
+
     input wire [1:0] reissue,  // a port each
     input wire [1:0] reissue_slot0,
     input wire [1:0] reissue_slot1,
@@ -29,6 +36,26 @@ module cpn_wr_retry (
     end
     for (i = 3; i >= 0; i = i - 1) if (waiting[i]) pick = i[1:0];
   end
+
+  // RETRY ALLOWANCE
+  // cpn_rb counts a reissue only when its report arrives, so the reports still waiting here
+  // and the one it takes this cycle are charged against its count of retries left.
+  reg [6:0] owed[0:3];
+  reg [3:0] room_one;  // one more reissue fits
+  reg [3:0] room_two;  // two more fit
+
+  always @(*) begin
+    for (i = 0; i < 4; i = i + 1) begin
+      owed[i] = {1'b0, pending[i]} + {6'd0, retry_valid & (retry_slot == i[1:0])};
+      room_one[i] = {3'd0, left[4*i+:4]} > owed[i];
+      room_two[i] = {3'd0, left[4*i+:4]} > owed[i] + 7'd1;
+    end
+  end
+
+  wire allow0 = error[0] & room_one[error_slot0];
+  wire allow1 = error[1] & ((allow0 && error_slot0 == error_slot1) ? room_two[error_slot1] :
+      room_one[error_slot1]);
+  assign allow = {allow1, allow0};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -75,6 +75,8 @@ module cpn_wr_slot #(
     // B responses, a port each
     output reg  [           1:0] b_valid,
     output reg  [           1:0] b_ok,
+    output reg  [           1:0] b_error,     // a data burst answered SLVERR or DECERR
+    input  wire [           1:0] b_allow,     // the tile of that burst has a retry left
     output reg  [           1:0] b_record,    // answer to the completion record
     output reg  [           1:0] b_answer,    // final answer to a data burst
     output reg  [           1:0] b_fail,
@@ -105,7 +107,6 @@ module cpn_wr_slot #(
 
   localparam integer SLOTS = CPN_AXI_SLOTS;
   localparam integer CW = LOG_TILE - 1;
-  localparam [1:0] RETRY_MAX = 2'd3;
 
   integer i;
 
@@ -128,13 +129,13 @@ module cpn_wr_slot #(
   endfunction
 
   // SLOT CONTEXT, INDEXED BY {PORT, SLOT}
-  // A slot keeps what a reissue needs until its B response is OKAY or the retries run out.
+  // A slot keeps what a reissue needs until its B response is OKAY or its tile has no retry
+  // left.
   reg [     SLOTS-1:0] free_map    [        0:1];
   reg [   2*SLOTS-1:0] reissue_map;
   reg [   2*SLOTS-1:0] sc_record;
   reg [   2*SLOTS-1:0] sc_multiply;
   reg [   2*SLOTS-1:0] sc_xpose;
-  reg [           1:0] sc_retry    [0:2*SLOTS-1];
   reg [           1:0] sc_id       [0:2*SLOTS-1];
   reg [           1:0] sc_tslot    [0:2*SLOTS-1];  // tile slot of the burst
   reg [          47:0] sc_addr     [0:2*SLOTS-1];
@@ -244,17 +245,22 @@ module cpn_wr_slot #(
   end
 
   // B RESPONSES
+  // The retry decision comes back from outside, on the tile slot of the burst, so the
+  // index is kept apart from it.
   reg [4:0] b_index[0:1];
 
   always @(*) begin
+    for (i = 0; i < 2; i = i + 1) b_index[i] = {i[0], b_id[i]};
+  end
+
+  always @(*) begin
     for (i = 0; i < 2; i = i + 1) begin
-      b_index[i] = {i[0], b_id[i]};
       b_ok[i] = b_resp[i] == CPN_RESP_OKAY;
       b_record[i] = b_valid[i] & sc_record[b_index[i]];
-      b_fail[i] = b_valid[i] & ~sc_record[b_index[i]] & ~b_ok[i] &
-          (sc_retry[b_index[i]] == RETRY_MAX);
+      b_error[i] = b_valid[i] & ~sc_record[b_index[i]] & ~b_ok[i];
+      b_fail[i] = b_error[i] & ~b_allow[i];
       b_answer[i] = b_valid[i] & ~sc_record[b_index[i]] & (b_ok[i] | b_fail[i]);
-      b_retry[i] = b_valid[i] & ~sc_record[b_index[i]] & ~b_ok[i] & ~b_fail[i];
+      b_retry[i] = b_error[i] & b_allow[i];
     end
   end
 
@@ -329,7 +335,6 @@ module cpn_wr_slot #(
       sc_narrow   <= {2 * SLOTS{1'b0}};
       sc_gen      <= {2 * SLOTS{1'b0}};
       for (i = 0; i < 2 * SLOTS; i = i + 1) begin
-        sc_retry[i] <= 2'd0;
         sc_id[i] <= 2'd0;
         sc_tslot[i] <= 2'd0;
         sc_addr[i] <= 48'd0;
@@ -361,7 +366,6 @@ module cpn_wr_slot #(
           sc_multiply[seg_index[i]] <= ctx_multiply;
           sc_xpose[seg_index[i]] <= ctx_xpose;
           sc_store[seg_index[i]] <= ctx_store;
-          sc_retry[seg_index[i]] <= 2'd0;
           sc_id[seg_index[i]] <= ctx_id;
           sc_tslot[seg_index[i]] <= ctx_tslot;
           sc_addr[seg_index[i]] <= seg_addr[i];
@@ -387,10 +391,7 @@ module cpn_wr_slot #(
       // B responses
       for (i = 0; i < 2; i = i + 1) begin
         if (b_record[i] || b_answer[i]) free_map[i][b_id[i]] <= 1'b1;
-        if (b_retry[i]) begin
-          sc_retry[b_index[i]] <= sc_retry[b_index[i]] + 2'd1;
-          reissue_map[b_index[i]] <= 1'b1;
-        end
+        if (b_retry[i]) reissue_map[b_index[i]] <= 1'b1;
       end
 
       // slot and ID state reset

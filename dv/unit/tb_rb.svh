@@ -41,6 +41,7 @@
       .sw_err_flags(16'd0),
       .wr_retry_valid(1'b0),
       .wr_retry_slot(2'd0),
+      .wr_retry_left(),
       .stage_clean(4'd0),
       .commit_valid(commit_valid),
       .commit_slot(commit_slot),

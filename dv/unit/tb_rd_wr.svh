@@ -275,6 +275,7 @@
       .cw_rsp_err(cw_rsp_err),
       .retry_valid(wr_retry_valid),
       .retry_slot(wr_retry_slot),
+      .retry_left(16'h3333),  // the reset RETRY_LIMIT in every tile slot
       .tap_valid(wr_tap_valid),
       .tap_slot(wr_tap_slot),
       .tap_emask(wr_tap_emask),

@@ -24,6 +24,7 @@ module cpn_rb_sva (
     input logic [15:0] res_flags,
     input logic        sw_err_valid,
     input logic        wr_retry_valid,
+    input logic [15:0] wr_retry_left,
     input logic        commit_valid,
     input logic [ 1:0] commit_slot,
     input logic        replay_valid,
@@ -169,6 +170,8 @@ module cpn_rb_sva (
   a_bresp_flagged :
   assert property (wr_retry_valid && !failed && !fail_valid && !sw_seen |=>
                    fail_flags[CPN_EF_BRESP]);
+  a_no_reissue_after_fail :
+  assert property (failed || fail_valid |-> wr_retry_left == 16'd0);
 
   // CHECKPOINT
   // The oldest tile of the window, or with none the tile after the last
@@ -228,6 +231,7 @@ bind cpn_rb cpn_rb_sva u_rb_sva (
     .res_flags(res_flags),
     .sw_err_valid(sw_err_valid),
     .wr_retry_valid(wr_retry_valid),
+    .wr_retry_left(wr_retry_left),
     .commit_valid(commit_valid),
     .commit_slot(commit_slot),
     .replay_valid(replay_valid),

@@ -4,6 +4,7 @@ module cpn_wr_slot_sva (
     input logic        rst_n,
     input logic [15:0] free_map0,
     input logic [15:0] free_map1,
+    input logic [31:0] reissue_map,
     input logic        take,
     input logic        take_port,
     input logic [ 3:0] take_slot0,
@@ -29,6 +30,9 @@ module cpn_wr_slot_sva (
   b_on_busy_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       (b_valid[0] |-> !free_map0[b_id0]) and (b_valid[1] |-> !free_map1[b_id1]));
+  // A burst left to reissue keeps its slot until its reissue is answered.
+  reissue_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) (reissue_map & {free_map1, free_map0}) == '0);
 
 endmodule
 
@@ -37,6 +41,7 @@ bind cpn_wr_slot cpn_wr_slot_sva u_cpn_wr_slot_sva (
     .rst_n(rst_n),
     .free_map0(free_map[0]),
     .free_map1(free_map[1]),
+    .reissue_map(reissue_map),
     .take(take),
     .take_port(take_port),
     .take_slot0(take_slot0),
