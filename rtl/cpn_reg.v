@@ -447,6 +447,7 @@ module cpn_reg (
   wire [15:0] dring_head;
 
   wire fetch_holding;
+  wire fetch_idle;
   wire fetch_end_valid;
   wire fetch_end_ready;
   wire [7:0] fetch_end_status;
@@ -473,6 +474,7 @@ module cpn_reg (
       .holding(fetch_holding),
       .decided(fetch_decided),
       .quiet(fetch_quiet),
+      .idle(fetch_idle),
       .ptr_err(fetch_ptr_err),
       .desc_upset(fetch_desc_upset),
       .df_req_valid(df_req_valid),
@@ -774,7 +776,7 @@ module cpn_reg (
   assign status_word[CPN_STAT_ERR_PENDING] = (er_level != 5'd0);
   assign status_word[CPN_STAT_ERR_OVERFLOW] = er_overflow;
   assign status_word[CPN_STAT_CRING_FULL] = cring_full;
-  assign status_word[CPN_STAT_FETCH_STOPPED] = ~enable_q & ~job_running;
+  assign status_word[CPN_STAT_FETCH_STOPPED] = ~enable_q & fetch_idle & ~job_running;
   assign status_word[CPN_STAT_FATAL] = fatal_q;
   assign status_word[31:7] = 25'd0;
 

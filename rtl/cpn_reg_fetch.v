@@ -16,6 +16,7 @@ module cpn_reg_fetch (
     output wire holding,    // a validated or failed descriptor waits here
     output wire decided,    // one cycle, the descriptor has been judged
     output wire quiet,      // no fetch burst owed
+    output wire idle,       // no fetch under way and none held
     output wire ptr_err,    // the ring pointer copies disagree
     output wire desc_upset, // one cycle, the descriptor just handed over failed its check
 
@@ -326,11 +327,16 @@ module cpn_reg_fetch (
         // The request waits a cycle, so that every check of the state its
         // address was made from has been seen before it is offered.
         S_VERIFY: begin
-          state_q <= (halt || ptr_err) ? S_IDLE : S_REQ;
+          state_q <= (halt || ptr_err || !enable) ? S_IDLE : S_REQ;
         end
 
+        // A request that the read engine has not taken is withdrawn when
+        // ENABLE is cleared or the engine halts, because that engine may be
+        // busy with the running job for a long time. The same ring entry is
+        // fetched later.
         S_REQ: begin
           if (df_req_ready) state_q <= S_RSP;
+          else if (!enable || halt) state_q <= S_IDLE;
         end
 
         S_RSP: begin
@@ -467,6 +473,7 @@ module cpn_reg_fetch (
   assign holding = (state_q == S_JOB) || (state_q == S_PUSH) || (state_q == S_END);
   assign decided = decided_q;
   assign quiet = (state_q != S_REQ) && (state_q != S_RSP);
+  assign idle = (state_q == S_IDLE);
 
   assign df_req_valid = (state_q == S_REQ);
   assign df_req_addr = addr_vote;

@@ -58,9 +58,10 @@ module cpn_rd_sva #(
       cmd_valid && !cmd_ready |=> cmd_valid && $stable(
       cmd_payload
   ));
+  // A descriptor fetch not yet taken may be withdrawn, but never moves.
   df_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      df_req_valid && !df_req_ready |=> df_req_valid && $stable(
+      df_req_valid && !df_req_ready |=> !df_req_valid || $stable(
       df_req_addr
   ));
 

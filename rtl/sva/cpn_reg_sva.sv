@@ -16,6 +16,10 @@ module cpn_reg_sva (
     input logic eng_halt,
     input logic eng_clear,
     input logic eng_idle,
+    input logic stop_now,
+    input logic enable_q,
+    input logic fetch_stopped,
+    input logic fetch_quiet,
 
     input logic          df_req_valid,
     input logic          df_req_ready,
@@ -52,8 +56,14 @@ module cpn_reg_sva (
   assert property (eng_clear |-> !s_awready && !s_wready && !s_arready);
 
   // REQUESTS HOLD UNTIL TAKEN
+  // A fetch not yet taken is withdrawn when ENABLE is cleared or the engine halts.
   a_df_hold :
-  assert property (df_req_valid && !df_req_ready |=> df_req_valid && $stable(df_req_addr));
+  assert property (df_req_valid && !df_req_ready && enable_q && !stop_now |=>
+                   df_req_valid && $stable(
+      df_req_addr
+  ));
+  a_df_withdrawn :
+  assert property (df_req_valid && !df_req_ready && !enable_q |=> !df_req_valid);
   a_cw_hold :
   assert property (cw_req_valid && !cw_req_ready |=> cw_req_valid && $stable(
       cw_req_addr
@@ -74,6 +84,10 @@ module cpn_reg_sva (
   // NO NEW WORK WHILE HALTED
   a_df_halt :
   assert property ($rose(df_req_valid) |-> !eng_halt);
+  a_df_enabled :
+  assert property ($rose(df_req_valid) |-> $past(enable_q));
+  a_stopped_no_fetch :
+  assert property (fetch_stopped |-> !df_req_valid && fetch_quiet);
   a_cw_halt :
   assert property ($rose(cw_req_valid) |-> !eng_halt);
   a_job_halt :
@@ -120,6 +134,10 @@ bind cpn_reg cpn_reg_sva u_reg_sva (
     .eng_halt(eng_halt),
     .eng_clear(eng_clear),
     .eng_idle(eng_idle),
+    .stop_now(stop_now),
+    .enable_q(enable_q),
+    .fetch_stopped(status_word[CPN_STAT_FETCH_STOPPED]),
+    .fetch_quiet(fetch_quiet),
     .df_req_valid(df_req_valid),
     .df_req_ready(df_req_ready),
     .df_req_addr(df_req_addr),
