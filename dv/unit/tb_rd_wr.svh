@@ -64,6 +64,20 @@
   wire             cw_rsp_err;
   wire             wr_retry_valid;
   wire  [     1:0] wr_retry_slot;
+
+  // Reissues of each tile slot, counted against a retry limit as cpn_rb does. A limit
+  // below zero allows every reissue.
+  int              wr_retry_limit = -1;
+  int              wr_reports[4];
+  logic [    15:0] wr_retry_left;
+
+  always_comb begin
+    for (int s = 0; s < 4; s++)
+    wr_retry_left[4*s+:4] = (wr_retry_limit < 0) ? 4'd15 :
+        (wr_reports[s] < wr_retry_limit) ? 4'(wr_retry_limit - wr_reports[s]) : 4'd0;
+  end
+
+  always @(posedge clk) if (wr_retry_valid) wr_reports[wr_retry_slot]++;
   wire             wr_tap_valid;
   wire  [     1:0] wr_tap_slot;
   wire  [    31:0] wr_tap_emask;
@@ -275,7 +289,7 @@
       .cw_rsp_err(cw_rsp_err),
       .retry_valid(wr_retry_valid),
       .retry_slot(wr_retry_slot),
-      .retry_left(16'h3333),  // the reset RETRY_LIMIT in every tile slot
+      .retry_left(wr_retry_left),
       .tap_valid(wr_tap_valid),
       .tap_slot(wr_tap_slot),
       .tap_emask(wr_tap_emask),

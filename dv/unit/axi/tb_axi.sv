@@ -592,12 +592,19 @@ module tb_axi;
     return bursts;
   endfunction
 
-  task automatic phase_drain(int tile, chunk_list_t chunks, bit multiply, int err_limit);
+  // The tile's reissues are counted against retry_limit, none when it is below zero. A
+  // drain whose errors pass it fails its last chunks, so only a drain of one chunk may
+  // pass it.
+  task automatic phase_drain(int tile, chunk_list_t chunks, bit multiply, int retry_limit);
     int h = tile & 1;
     int n = n_points();
     longint start = cycle;
     burst_list_t bursts[16];
+    int tile_errors;
+    repeat (8) @(posedge clk);
     b_err_count.delete();
+    wr_retry_limit = retry_limit;
+    foreach (wr_reports[s]) wr_reports[s] = 0;
     tap_tile = tile;
     tap_half = h;
     for (int p = 0; p < TILE; p++) cbuf[h][p] = {mix(p), mix(p + 1), mix(cycle), mix(tile)};
@@ -625,19 +632,17 @@ module tb_axi;
     join
     wait_wr_dones(chunks.size());
     if (multiply) wait_rd_dones(chunks.size());
+    tile_errors = 0;
+    foreach (b_err_count[a]) tile_errors += b_err_count[a];
+    if (retry_limit >= 0 && tile_errors > retry_limit && chunks.size() > 1)
+      fail($sformatf("%0d write errors over the limit of %0d in a drain of several chunks", tile_errors,
+                     retry_limit));
     foreach (chunks[k]) begin
       int c = chunks[k];
       burst_list_t starts = bursts[c];
       done_t d = wr_dones.pop_front();
-      bit expect_err = 0;
+      bit expect_err = retry_limit >= 0 && tile_errors > retry_limit;
       if (d.tile != tile || d.chunk != c || d.slot != h) fail($sformatf("drain done fields"));
-      foreach (starts[b]) begin
-        longint unsigned addr = cfg_dst + 32 * (longint'(tile) * TILE + starts[b]);
-        longint unsigned next = ((addr >> 12) + 1) << 12;
-        if (b_err_count.exists(addr) && b_err_count[addr] >= err_limit) expect_err = 1;
-        if (next < addr + 1024 && b_err_count.exists(next) && b_err_count[next] >= err_limit)
-          expect_err = 1;
-      end
       if (d.err != expect_err) fail($sformatf("drain chunk %0d error flag %0d", c, d.err));
       if (multiply) begin
         done_t f = rd_dones.pop_front();
@@ -713,23 +718,23 @@ module tb_axi;
 
     // drains with write errors, reissued
     b_err_pct = 3;
-    for (int t = 0; t < tiles; t++) phase_drain(t, drain_chunks(t), 1'b0, 4);
-    phase_drain(0, drain_chunks(0), 1'b1, 4);
+    for (int t = 0; t < tiles; t++) phase_drain(t, drain_chunks(t), 1'b0, -1);
+    phase_drain(0, drain_chunks(0), 1'b1, -1);
     cfg_order = ~cfg_order;
     list = drain_chunks(tiles - 1);
-    phase_drain(tiles - 1, slice(list, 0, (list.size() - 1) / 2), 1'b0, 4);
+    phase_drain(tiles - 1, slice(list, 0, (list.size() - 1) / 2), 1'b0, -1);
 
     // retries run out
     b_err_pct = 100;
     list = drain_chunks(0);
-    phase_drain(0, slice(list, 0, 0), 1'b0, 4);
-    phase_drain(0, slice(list, 0, 0), 1'b1, 4);
+    phase_drain(0, slice(list, 0, 0), 1'b0, 3);
+    phase_drain(0, slice(list, 0, 0), 1'b1, 3);
     phase_record(1'b1);
     b_err_pct = 0;
 
     // record right behind a drain
     fork
-      phase_drain(0, slice(list, (list.size() > 1) ? 1 : 0, 2), 1'b0, 4);
+      phase_drain(0, slice(list, (list.size() > 1) ? 1 : 0, 2), 1'b0, -1);
       begin
         repeat (20) @(posedge clk);
         phase_record(1'b0);
