@@ -72,18 +72,6 @@ Failing tests
      - Each hangs at its first write burst as ``w_before_aw`` does, with
        AWVALID offered and WVALID held low. In ``abort`` that burst is the
        one-beat completion record write of the aborted job.
-   * - ``write_retry_limit``
-     - Every write of one destination burst of a 2^5 to 2^10 job is answered
-       SLVERR or DECERR. The burst is written four times at ``RETRY_LIMIT`` 0
-       and at 2, instead of once and three times, and at 0 the record counts
-       no retry for the three reissues.
-   * - ``enable_stop_fetch``
-     - Three descriptors are posted at once, and ``CTRL.ENABLE`` is cleared
-       in the cycle after the second job's first data read, when two
-       descriptors have been read. The third is still read, 304 cycles after
-       the write was answered, and runs to an OK record with ``ENABLE`` at 0,
-       so ``STATUS.FETCH_STOPPED`` reads 0 and ``DRING_HEAD`` 3 once the
-       second job has ended.
 
 
 Missed targets
