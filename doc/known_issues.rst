@@ -291,9 +291,11 @@ Features not built
     covers the upsets that the compare flags.
   - The write copy takes from the primary the times at which bursts and
     reissues take a buffer, the buffer at the send pointer is ready and a
-    completion record is taken, together with AW ready, the B responses and
-    the preferred port. A fault that only changes when a burst goes is not
-    seen by the lockstep. Every W beat is checked at the pins against the
+    completion record is taken, together with AW ready, the B responses,
+    which failed B responses are reissued and the preferred port. A fault
+    that only changes when a burst goes, or whether a failed burst is
+    reissued, is not seen by the lockstep. Every W beat is checked at the
+    pins against the
     burst that its AW ID names instead, so a non-multiply burst sent before
     it is gathered flags its tile (``wbeat_check`` +CASE=1). A drain
     multiply burst sent early leaves the factors of its store untaken, and
