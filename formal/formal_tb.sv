@@ -314,7 +314,7 @@ endmodule
 module tb_lockstep;
 
   localparam integer CYCLES = 20000;
-  localparam integer IN_W = 2584;
+  localparam integer IN_W = 2586;
   localparam integer OUT_W = 2465;
 
   logic clk = 1'b0;
