@@ -377,7 +377,6 @@ module cpn_wr_slot #(
       sc_narrow   <= {2 * SLOTS{1'b0}};
       sc_gen      <= {2 * SLOTS{1'b0}};
       for (i = 0; i < 2 * SLOTS; i = i + 1) begin
-        sc_retry[i] <= 2'd0;
         sc_id[i] <= 2'd0;
         sc_tslot[i] <= 2'd0;
         sc_addr[i] <= 48'd0;
