@@ -78,7 +78,7 @@ The engine has one clock and one reset. Every port is synchronous to ``clk``.
    * - ``mX_bresp``, ``mX_rresp``
      - in
      - 2
-     - OKAY, EXOKAY (taken as OKAY), SLVERR or DECERR
+     - OKAY, SLVERR or DECERR. EXOKAY is taken as an error, because the engine makes no exclusive access
    * - ``irq_done``
      - out
      - 1
@@ -102,8 +102,9 @@ AXI4 manager behaviour
   earlier burst has been answered, so responses may come back in any order
   across IDs and read data of different IDs may interleave.
 - A burst never crosses a 4 KB boundary. Fills and drains of on-chip jobs use
-  1 KB bursts. Descriptor fetches are two beats and completion records one
-  beat.
+  1 KB bursts. A descriptor fetch is one burst of two beats, or two one-beat
+  bursts where the slot crosses a 4 KB boundary (a ring base that is a
+  multiple of 64 but not of 128). A completion record is one beat.
 - In the transpose passes T0, S2 and T3 every read of elements or factors
   takes one whole tile row of 128 elements (4 KB) in one burst, or in two
   where the row crosses a 4 KB boundary. The NTT passes S1 and S3 read in
@@ -134,10 +135,11 @@ A soft reset (``CTRL.SOFT_RESET``) clears the engine without disturbing the
 fabric. It proceeds as follows:
 
 1. ``STATUS.RESETTING`` is set. The engine fetches no further descriptor and
-   issues no further burst. A running job stops and writes no completion
-   record.
-2. Every accepted burst is finished: owed W beats are sent, and every R beat
-   and B response is taken and discarded.
+   makes no new request. A request that it made before the write was taken
+   may still be offered at its port until the port takes it. A running job
+   stops and writes no completion record.
+2. Every burst already requested is finished: owed W beats are sent, and
+   every R beat and B response is taken and discarded.
 3. When nothing is outstanding, the engine state is cleared in one cycle and
    ``STATUS.RESETTING`` returns to 0.
 
@@ -149,18 +151,22 @@ ring bases and sizes and the four field contexts. The AXI4-Lite port keeps
 answering during a soft reset. Writes to the four ring pointers while
 ``STATUS.RESETTING`` is 1 are ignored, and every other write takes effect.
 
-Abort (``CTRL.ABORT``) stops the running job. The engine issues no further
-burst for it, finishes every accepted burst as above, writes the job's
-completion record with status ABORTED and goes on with the next descriptor.
-The destination contents of an aborted job are undefined. An abort while no
-job runs has no effect.
+Abort (``CTRL.ABORT``) stops the running job in the same way. The engine
+makes no new request for it, finishes every burst already requested, writes
+the job's completion record with status ABORTED and goes on with the next
+descriptor. The destination contents of an aborted job are undefined. An
+abort acts on a job from its handoff to the sequencer, shortly after its
+validation, until its last burst has been answered. At any other time it has
+no effect, also while a fetched job waits for the job before it and while a
+finished job's record waits for ring room.
 
 Registers
 ---------
 
 Registers are 32 bits wide at 4-byte aligned offsets. Partial writes (``wstrb``
 not all ones) write only the enabled bytes. Reads and writes of offsets not
-listed here answer OKAY, reads return 0 and writes are ignored. ``awprot`` and
+listed here answer OKAY, reads return 0 and writes are ignored. Bits that
+are not listed read as 0 and ignore writes. ``awprot`` and
 ``arprot`` are ignored. The engine accepts one write and one read at a time
 and takes AW and W in either order.
 
@@ -186,8 +192,8 @@ and takes AW and W in either order.
    * - 0x008
      - ``STATUS``
      - RO
-     - 0
-     - Bit 0 ``BUSY`` (a job runs, 0 while ``FATAL`` is set), bit 1 ``RESETTING``, bit 2 ``ERR_PENDING`` (FIFO not empty), bit 3 ``ERR_OVERFLOW`` (sticky until soft reset), bit 4 ``CRING_FULL``, bit 5 ``FETCH_STOPPED`` (``ENABLE`` is 0 and no job runs), bit 6 ``FATAL`` (the ring state failed its check, sticky until soft reset, see Ring state errors)
+     - 0x20
+     - Bit 0 ``BUSY`` (from the end of a descriptor's validation until its completion record has been answered, 0 while ``FATAL`` is set), bit 1 ``RESETTING``, bit 2 ``ERR_PENDING`` (FIFO not empty), bit 3 ``ERR_OVERFLOW`` (sticky until soft reset), bit 4 ``CRING_FULL`` (the completion ring is full, whether or not a record waits), bit 5 ``FETCH_STOPPED`` (``ENABLE`` is 0 and no job runs), bit 6 ``FATAL`` (the ring state failed its check, sticky until soft reset, see Ring state errors)
    * - 0x00C
      - ``RETRY_LIMIT``
      - RW
@@ -222,7 +228,7 @@ and takes AW and W in either order.
      - ``DRING_TAIL``
      - RW
      - 0
-     - Doorbell: index of the next free descriptor slot
+     - Bits 15:0, doorbell: index of the next free descriptor slot
    * - 0x030
      - ``DRING_HEAD``
      - RO
@@ -242,12 +248,12 @@ and takes AW and W in either order.
      - ``CRING_LOG_SIZE``
      - RW
      - 1
-     - Bits 4:0, ring of 2^s records, s from 1 to 16
+     - Bits 4:0, ring of 2^s records, s from 1 to 16 (other values read back clamped)
    * - 0x04C
      - ``CRING_HEAD``
      - RW
      - 0
-     - Index of the next record software will consume
+     - Bits 15:0, index of the next record software will consume
    * - 0x050
      - ``CRING_TAIL``
      - RO
@@ -282,7 +288,7 @@ and takes AW and W in either order.
      - ``BUSY_CYCLES_HI``
      - RO
      - 0
-     - Bits 63:32
+     - Bits 63:32, as latched by the last read of ``BUSY_CYCLES_LO``
    * - 0x080
      - ``ERR_LEVEL``
      - RO
@@ -317,7 +323,7 @@ and takes AW and W in either order.
      - ``CTX_VALID``
      - RW
      - 0
-     - Bit 0, set by software after loading p and mu, cleared by any write to ``CTX_P`` or ``CTX_MU``
+     - Bit 0, set by software after loading p and mu, cleared by any write to ``CTX_P`` or ``CTX_MU`` that enables at least one byte
 
 ``CTX_K`` follows a write of ``CTX_P`` within 8 cycles. Software never needs
 to wait for it, because a descriptor that uses the context is validated long
@@ -334,7 +340,7 @@ stored with a check bit, which is compared when a descriptor that uses the
 context is validated. A failed compare ends that job with CONST_ERROR, and
 because the context keeps the upset word, every later job on it ends the same
 way until software writes the context again. A job copies its context when its descriptor is validated, and a
-later write to the context does not affect that job. Because any write to
+later write to the context does not affect that job. Because a write to
 ``CTX_P`` or ``CTX_MU`` clears ``CTX_VALID``, a job never sees half of a
 rewrite: it sees the old values, the new ones, or an invalid context.
 
@@ -347,8 +353,9 @@ descriptors. Software writes descriptors into free slots and then writes
 ``DRING_TAIL``. While ``CTRL.ENABLE`` is 1, the engine fetches the descriptor
 at ``DRING_HEAD``, advances ``DRING_HEAD`` and runs it. Jobs run one at a time,
 in ring order. The engine does not write the descriptor ring. A tail written
-while the engine is busy is taken at its next fetch, and clearing
-``CTRL.ENABLE`` lets the running job finish and stops further fetches.
+while the engine is busy is taken at its next fetch. Clearing
+``CTRL.ENABLE`` stops further fetches, and the running job and a descriptor
+already fetched still run.
 
 Descriptor format
 ~~~~~~~~~~~~~~~~~
@@ -438,9 +445,9 @@ Completion ring and record
 The completion ring holds 2^s slots of 64 bytes at ``CRING_BASE``. For every
 descriptor the engine writes one record at ``CRING_TAIL`` and then advances
 ``CRING_TAIL``. The ring is full when advancing ``CRING_TAIL`` would make it
-equal to ``CRING_HEAD``. The engine then waits, with ``STATUS.CRING_FULL`` set,
-until software advances ``CRING_HEAD``. Records are written in descriptor
-order.
+equal to ``CRING_HEAD``. A record that finds the ring full waits until
+software advances ``CRING_HEAD``. The next job may run meanwhile, and its own
+record waits behind this one. Records are written in descriptor order.
 
 The status, flags, tag, index, retries, corrected count and failing tile of
 a record carry check bits from where the engine takes them to where the
@@ -480,7 +487,7 @@ OK.
      - Single-bit errors corrected in this job
    * - 191:128
      - ``CYCLES``
-     - Cycles from the job's validation to the record write
+     - Cycles from the end of the job's validation until its record is issued, a wait for ring room included
    * - 207:192
      - ``FLAGS``
      - Error kinds seen in this job, one bit each (see the flag table)
@@ -568,7 +575,7 @@ been written outside them.
      - The shadow sequencer disagreed with the primary
    * - 7
      - RRESP
-     - A read returned SLVERR or DECERR
+     - A read returned SLVERR or DECERR (a descriptor fetch sets DESC instead)
    * - 8
      - BRESP
      - A write returned SLVERR or DECERR
@@ -620,7 +627,7 @@ the next soft reset carries ``CORRUPT``.
      - 0 on-chip job, 1 T0, 2 S1, 3 S2, 4 S3, 5 T3
    * - 31:24
      - ``RETRY``
-     - Replays of this tile so far
+     - Replays of this tile so far. A BRESP record counts the reissue that it reports, so the first is 1
    * - 63:32
      - ``TILE``
      - Tile index within the pass
@@ -759,7 +766,7 @@ Errors and outcomes
    * - RRESP SLVERR or DECERR on data
      - Tile replayed
    * - RRESP SLVERR or DECERR on the twiddle table
-     - Table reloaded, and every tile that used the failed entries replayed. The entries of a failed beat are stored with a code that never decodes, so a tile that reads one also reports ECC_UNCORR
+     - RRESP set in the record's ``FLAGS``, no error record of its own. The reload starts at once, and a stage that needs a failed entry holds until the reload has written it again. The entries of a failed beat are stored with a code that never decodes, so a tile that reads one reports ECC_UNCORR, and its replay counts like any other
    * - BRESP SLVERR or DECERR
      - The burst is written again from the buffer
    * - Lockstep mismatch
@@ -896,6 +903,9 @@ later write of the same element replaces before the record is written.
 Ordering
 --------
 
+The cycle in which a register write takes effect against an engine event is
+free. Only the outcome of each order below is fixed.
+
 .. list-table::
    :header-rows: 1
    :widths: 36 64
@@ -915,7 +925,7 @@ Ordering
    * - ``DRING_TAIL`` write while busy
      - Taken at the next fetch, no effect on the running job
    * - ``CTRL.ENABLE`` cleared while busy
-     - The running job finishes; no further fetch
+     - The running job and a descriptor already fetched run, and no further descriptor is fetched
    * - ``CTRL.ABORT`` and the job's last write in the same cycle
      - Order free: the record says OK or ABORTED, and OK only with exact data
    * - ``ERR_POP`` and a push in the same cycle
