@@ -42,7 +42,12 @@ Commit gating
 * The completion record is issued only after every data burst of the job has
   been answered. An OK record needs every tile committed and every data write
   answered OKAY. No request of the job is outstanding when the record is
-  issued, and the next descriptor starts only after the record's own B.
+  issued.
+* The next job is handed to cpn_seq once every burst of this job has been
+  answered and the record writer has taken its record. One job can
+  therefore run while the record before it waits for its B or for ring
+  room, and a job never starts before the record of the job two before it
+  has been answered.
 
 Replay of a flagged tile
 ------------------------
@@ -244,8 +249,9 @@ never retried. An abort is written by software at any time.
 * cpn_seq stops issuing. Every accepted burst is completed: owed W beats are
   sent and every R and B is taken. B errors in this state are not reissued.
 * When the outstanding counts of both ports reach zero, the completion record
-  is written with the failed or aborted status, an error record is pushed and
-  the next descriptor runs.
+  is written with the failed or aborted status and the next descriptor runs.
+  A failed job pushes its final error record, and an aborted job pushes
+  none.
 * A BRESP error on the completion record is not reissued. The ring tail
   still advances, a final error record of kind BRESP is pushed and the error
   interrupt is raised, so software learns that the record in memory is not
