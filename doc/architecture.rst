@@ -370,9 +370,8 @@ are corrected and counted but not written back.
 
 An uncorrectable table word marks the cached table damaged in the
 sequencer until the next load begins. It is not marked valid when a load
-that was under way finishes, so the replay reloads it like a table read
-error (``table_loading`` at the rewind), and a later job with ``KEEP``
-reloads it as well.
+that was under way finishes, so the replay reloads it (``table_loading`` at
+the rewind), and a later job with ``KEEP`` reloads it as well.
 
 Transpose move
 --------------
@@ -567,7 +566,7 @@ Checks and rollback
      - Job fails with CONST_ERROR
    * - RRESP not OKAY
      - Read data, twiddle table
-     - Tile flagged, table poisoned and reloaded
+     - Tile flagged, or the table entries poisoned and reloaded at once
    * - BRESP not OKAY
      - Writes
      - Burst written again from the buffer
