@@ -40,7 +40,7 @@
 #define CPN_CTX_P 0x00u     /* eight words, little-endian */
 #define CPN_CTX_MU 0x20u    /* nine words, bit 256 in the ninth */
 #define CPN_CTX_K 0x44u     /* read-only, bit length of p */
-#define CPN_CTX_VALID 0x48u /* a write of P or MU clears it */
+#define CPN_CTX_VALID 0x48u /* a byte written to P or MU clears it */
 #define CPN_REG_CTX(ctx, field) (CPN_REG_CTX_BASE + (ctx) * CPN_REG_CTX_STRIDE + (field))
 
 #define CPN_ID_VALUE 0x43504E01u
