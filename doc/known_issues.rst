@@ -198,18 +198,28 @@ Missed targets
        the transpose checksums resolve residues in halves. The verdicts come
        in the same cycles as before.
    * - Line and branch coverage, ``make coverage``
-     - 90 % of lines and branches, in CI
+     - 90 % of lines and branches and the test plan's cover points, in CI
      - 93.6 % of lines and 90.9 % of branches on the RTL as landed, outside
-       CI
-     - ``make coverage`` was not measured on two cores beside ``make ci``,
-       so it stays outside it. ``cpn_ls``, ``cpn_seq``, ``cpn_reg``,
-       ``cpn_drain_chunk``, the branches of ``cpn_rb`` and the include
+       CI. The default list reaches only part of the cover points.
+     - ``make coverage`` is not a step of ``make ci`` (see the next row).
+       The other cover points need the tests of the wider list (verification
+       plan, "Cover points in the coverage lists"). ``cpn_ls``, ``cpn_seq``,
+       ``cpn_reg``, ``cpn_drain_chunk``, the branches of ``cpn_rb`` and the include
        functions are below 90 % each, because the coverage list runs none of
        the fault tests that reach their checks. Under Verilator ``fault_pe``
        seed 2 cannot solve a descriptor constraint, ``decomp_cbuf_double``
        and ``xpose_cbuf_double_restage`` seed 1 read no flipped staged word,
        and ``ecc_axi_store`` seed 1 crashes the model, although all four pass
        in the simulator (seen on an earlier tree, not tried again).
+   * - CI time, ``make ci`` on two cores, with line and branch coverage in it
+     - 30 minutes for lint, test, elab, coverage, formal and mutants
+     - 37 minutes (2,205 s) without coverage, on two cores, on commit
+       3cfa54f (vectors 20 s, lint 93 s, test 1,736 s, elab 2 s, formal
+       176 s and mutants 178 s). ``make coverage`` took about 7 minutes of
+       build and 6 of runs outside CI, on six loaded cores.
+     - The test step alone takes about 29 minutes on two cores, bound by the
+       simulation of decomposed jobs and fault runs. Coverage stays outside
+       ``make ci`` because it was not measured on two cores beside it.
 
    * - Layout of ``cpn_rb`` at 533 MHz, ``make pnr``
      - no negative slack at WC or BC
