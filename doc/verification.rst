@@ -1353,13 +1353,15 @@ the step started), then the totals and the closing line of ``make test``. A
 step that fails or that runs past its share fails ``make ci``, and the
 other steps still run.
 
-CI stops a run at 120 minutes, and a machine may have only two cores. On two
-cores ``make ci`` must end within 75 minutes. The shares are the
-``CI_SHARE_*`` variables of the Makefile, in seconds on two cores. They add up
-to 3,760 s (63 minutes), so that a sixth of the limit stays outside them for
-the tests still to come, and the test share leaves room for new runs as
-well. A machine with more cores finishes each step sooner,
-so the same shares hold there.
+The customer aims CI at half an hour with coverage in it. ``make ci`` leaves
+coverage out and still misses that aim on two cores (run below, and the
+known issues). CI stops a run at 120 minutes, and a machine may have only
+two cores. Our own hard limit is 75 minutes for ``make ci`` on two cores.
+The shares are the ``CI_SHARE_*`` variables of the Makefile, in seconds on
+two cores. They add up to 3,760 s (63 minutes), so that a sixth of the
+limit stays outside them for the tests still to come, and the test share
+leaves room for new runs as well. A machine with more cores finishes each
+step sooner, so the same shares hold there.
 
 .. list-table::
    :header-rows: 1
@@ -1401,7 +1403,7 @@ so the same shares hold there.
 The figures are those of one ``.ci/run`` on 2026-12-21 on a clean clone of
 commit 3cfa54f, the tree as landed but for documents, with an empty
 ``HOME`` and every process held to CPUs 0 and 1 (``taskset -c 0,1``), so
-that ``nproc`` gave 2. It passed in 2,205 s, 38 minutes inside the limit.
+that ``nproc`` gave 2. It passed in 2,205 s, 38 minutes inside the hard limit.
 The test step ran 100 simulations: 99 passed and ``perf_batch8`` failed as
 a listed known issue. Every row of the mutant table was killed (41 of 41),
 with the test step's passes as baselines. Coverage, synthesis and a
