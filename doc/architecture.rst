@@ -641,11 +641,17 @@ the primary instead of working it out is listed in the known issues.
 
 The issue path copies keep slot and queue state from one job to the next.
 So that an upset of that state in the shadow alone does not outlive a
-resync, they are reset with the clear of a resync or a soft reset, in the
-cycle that sees the primary at the clear, when neither issue path of the
-primary has a request under way or about to start. The read dispatch prefers
-port 0 again whenever the read issue path is idle, so both copies start the
-restored job alike.
+resync, they are cleared with the clear of a resync or a soft reset, when
+neither issue path of the primary has a request under way or about to
+start. The clear is synchronous (``issue_clear``, registered in
+``cpn_ls_addr``). It returns every register of the copies that ``rst_n``
+resets to its reset value in the next cycle, ahead of any other update, and
+the copies keep ``rst_n`` on their reset pins. The primary's issue paths tie
+``issue_clear`` off. The write engine's slot table frees every slot with
+``clear`` at the end of a quiesce, and its shadow copy ties ``clear`` off and
+takes ``issue_clear`` instead, which also resets the slot contexts, the picks
+and the B input registers. The read dispatch prefers port 0 again whenever
+the read issue path is idle, so both copies start the restored job alike.
 
 The same clear zeroes the fields of the stage command that the sequencer
 offers to ``cpn_agen``, not only its valid. ``cpn_agen`` takes and drops a
