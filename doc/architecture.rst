@@ -680,6 +680,14 @@ register after the copy was taken changes nothing at the port, and the
 lockstep restores it like any other mismatch. W beats and B responses of
 bursts already let out pass unchanged.
 
+The write engine sends the W beats of a burst from the first cycle in which
+the gate offers its AW at the port. An offered AW is never withdrawn, so a
+port that waits for WVALID before it raises AWREADY is served. The beats of
+a held write are released only when the gate drops the write, and the gate
+takes them. The gate counts a burst as owed from its first cycle at the
+port, and drops a held write only when no beat of an offered burst is still
+owed.
+
 As a backstop the gate captures the request that the port takes, again in
 three copies, and compares it in the next cycle with the shadow's request,
 which is still offered then. A difference that the request compare of

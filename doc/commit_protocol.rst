@@ -136,7 +136,9 @@ path, so the request compared is the one at the port. Both verdicts are
 registered in cpn_ls before they reach the gates, which is why the hold is
 three cycles. A request that has been offered at the port stays there until
 it is taken. W beats of bursts already let out keep flowing, and after a
-divergence they may carry wrong or reordered data.
+divergence they may carry wrong or reordered data. A burst counts as let
+out from its first cycle at the port, so its beats may go before the port
+takes its AW.
 
 We restore both copies from the checkpoint of cpn_rb on a mismatch:
 
