@@ -569,7 +569,7 @@ Checks and rollback
      - Tile flagged, or the table entries poisoned and reloaded at once
    * - BRESP not OKAY
      - Writes
-     - Burst written again from the buffer
+     - Burst written again from the buffer while the tile has a retry left
    * - Input or twiddle not below p, bad descriptor
      - Software errors
      - Job fails, no retry
@@ -627,8 +627,9 @@ requests at the ports:
   and a copy of the send path (``cpn_wr_send``) with its AW registers. The
   primary tells it only when a burst or reissue takes a buffer, when the
   buffer at the send pointer is ready, when a completion record is taken (and
-  its address, from ``cpn_reg``), the AW ready, the B responses and the port
-  it prefers for a new burst, which is free because both ports are correct.
+  its address, from ``cpn_reg``), the AW ready, the B responses, which
+  failed B responses it reissues, and the port it prefers for a new burst,
+  which is free because both ports are correct.
   ID, address and length of every AW and the port that a full port turns a
   burst away from are worked out by the shadow.
 

@@ -99,7 +99,10 @@ its drain.
   younger tile is then issued again and staged from its first chunk.
 * A BRESP that is not OKAY reissues that burst from the buffer and counts
   once against the tile's retry counter, so a persistent write error fails
-  the job instead of looping.
+  the job instead of looping. The write engine reissues only while the
+  counter is below the limit. cpn_rb gives the retries left per tile slot,
+  and the write engine charges the reissues it has not yet reported against
+  them.
 
 Chunk handoff inside a half
 ---------------------------

@@ -193,7 +193,7 @@ and takes AW and W in either order.
      - ``STATUS``
      - RO
      - 0x20
-     - Bit 0 ``BUSY`` (from the end of a descriptor's validation until its completion record has been answered, 0 while ``FATAL`` is set), bit 1 ``RESETTING``, bit 2 ``ERR_PENDING`` (FIFO not empty), bit 3 ``ERR_OVERFLOW`` (sticky until soft reset), bit 4 ``CRING_FULL`` (the completion ring is full, whether or not a record waits), bit 5 ``FETCH_STOPPED`` (``ENABLE`` is 0 and no job runs), bit 6 ``FATAL`` (the ring state failed its check, sticky until soft reset, see Ring state errors)
+     - Bit 0 ``BUSY`` (from the end of a descriptor's validation until its completion record has been answered, 0 while ``FATAL`` is set), bit 1 ``RESETTING``, bit 2 ``ERR_PENDING`` (FIFO not empty), bit 3 ``ERR_OVERFLOW`` (sticky until soft reset), bit 4 ``CRING_FULL`` (the completion ring is full, whether or not a record waits), bit 5 ``FETCH_STOPPED`` (``ENABLE`` is 0, no descriptor fetch is under way and no job runs), bit 6 ``FATAL`` (the ring state failed its check, sticky until soft reset, see Ring state errors)
    * - 0x00C
      - ``RETRY_LIMIT``
      - RW
@@ -354,8 +354,10 @@ descriptors. Software writes descriptors into free slots and then writes
 at ``DRING_HEAD``, advances ``DRING_HEAD`` and runs it. Jobs run one at a time,
 in ring order. The engine does not write the descriptor ring. A tail written
 while the engine is busy is taken at its next fetch. Clearing
-``CTRL.ENABLE`` stops further fetches, and the running job and a descriptor
-already fetched still run.
+``CTRL.ENABLE`` stops further fetches, and the running job still runs. A
+descriptor read that the engine has not yet issued is withdrawn, and the same
+ring slot is read once ``ENABLE`` is set again. A read already issued
+completes, and its descriptor runs.
 
 Descriptor format
 ~~~~~~~~~~~~~~~~~
@@ -768,7 +770,7 @@ Errors and outcomes
    * - RRESP SLVERR or DECERR on the twiddle table
      - RRESP set in the record's ``FLAGS``, no error record of its own. The reload starts at once, and a stage that needs a failed entry holds until the reload has written it again. The entries of a failed beat are stored with a code that never decodes, so a tile that reads one reports ECC_UNCORR, and its replay counts like any other
    * - BRESP SLVERR or DECERR
-     - The burst is written again from the buffer
+     - The burst is written again from the buffer while its tile has a retry left, so a burst that always fails is written ``RETRY_LIMIT`` + 1 times and the job ends RETRY_LIMIT
    * - Lockstep mismatch
      - Bursts finished, both sequencer copies cleared and restored from the last checkpoint with every uncommitted tile replayed or kept (see below), one LOCKSTEP error record whose ``PASS`` and ``TILE`` name the tile the job resumes at and whose ``RETRY`` counts the restores of the job
    * - A read leaves a port different from the shadow's request, seen only by the backstop of the release gate
@@ -925,7 +927,7 @@ free. Only the outcome of each order below is fixed.
    * - ``DRING_TAIL`` write while busy
      - Taken at the next fetch, no effect on the running job
    * - ``CTRL.ENABLE`` cleared while busy
-     - The running job and a descriptor already fetched run, and no further descriptor is fetched
+     - The running job and a descriptor whose read was already issued run, and no further descriptor is fetched (see Descriptor ring)
    * - ``CTRL.ABORT`` and the job's last write in the same cycle
      - Order free: the record says OK or ABORTED, and OK only with exact data
    * - ``ERR_POP`` and a push in the same cycle
