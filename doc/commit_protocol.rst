@@ -83,7 +83,9 @@ its drain.
   and keeps its retry counter and its place in commit order, and cpn_chk
   clears its sums and drops any verdict of the old attempt that is still being
   reduced or waiting in the close line. The window therefore never grows on a
-  replay.
+  replay. In an NTT pass cpn_rb takes no verdict of a tile younger than the
+  replayed one until that tile has been issued again, because its verdict
+  belongs to the abandoned attempt.
 * An NTT tile always replays from the fill. A transpose tile restages when
   the flag came from the staging stream or from a cbuf read, and repeats only
   the transpose and the drain when the flag came from tbuf or later (the
@@ -289,8 +291,13 @@ Twiddle table validity and poisoned beats
   deliberately uncorrectable code and is not marked present. Every tile that
   reads such an entry is flagged, and a stage that needs it holds until the
   reload has written it again.
-* A table error starts the reload at once. Each error counts against a
-  per-job table error counter with the retry limit.
+* A table error starts the reload at once. The reload reads every chunk of
+  the table again and keeps the load generation, so the chunks already
+  present stay in use. Only a chunk answered with an error is taken out of
+  use until its repeat is answered without one. The load is complete once
+  every chunk is present and every chunk read is answered.
+* Each table error counts against a per-job table error counter with the
+  retry limit.
 
 Field registers (p, mu, k and N^-1) are protected by their own check bits and
 are outside this protocol.

@@ -521,7 +521,7 @@ OK.
      - A twiddle entry is not below p
    * - 4
      - RETRY_LIMIT
-     - A tile failed its checks more than ``RETRY_LIMIT`` times
+     - A tile failed its checks, or the job had lockstep restores or table read errors, more than ``RETRY_LIMIT`` times
    * - 5
      - ABORTED
      - Stopped by ``CTRL.ABORT``
@@ -652,6 +652,14 @@ the next soft reset carries ``CORRUPT``.
      - ``ADDR_HI``
      - Bits 47:32 of the escaped write's address, 0 in other records
 
+A source element, coset factor or Step 2 factor that is not below p is
+reported against the tile it was read for, in ``PASS``, ``TILE`` and the
+completion record's ``FAIL_TILE``. A twiddle entry not below p, a held
+constant that fails its check and a table read error that ends the job are
+reported against the oldest open tile of the pass, or the tile after the
+last commit when none is open. ``RETRY`` of such a record is that tile's
+replay count.
+
 Interrupts
 ~~~~~~~~~~
 
@@ -768,7 +776,7 @@ Errors and outcomes
    * - RRESP SLVERR or DECERR on data
      - Tile replayed
    * - RRESP SLVERR or DECERR on the twiddle table
-     - RRESP set in the record's ``FLAGS``, no error record of its own. The reload starts at once, and a stage that needs a failed entry holds until the reload has written it again. The entries of a failed beat are stored with a code that never decodes, so a tile that reads one reports ECC_UNCORR, and its replay counts like any other
+     - RRESP set in the record's ``FLAGS``, and no error record unless the error ends the job. The table is read again in full at once, and a stage that needs a failed entry holds until the reload has written it again. The entries of a failed beat are stored with a code that never decodes, so a tile that reads one reports ECC_UNCORR, and its replay counts like any other. The job allows ``RETRY_LIMIT`` table read errors, and one more ends it with RETRY_LIMIT and a final error record of kind RRESP
    * - BRESP SLVERR or DECERR
      - The burst is written again from the buffer while its tile has a retry left, so a burst that always fails is written ``RETRY_LIMIT`` + 1 times and the job ends RETRY_LIMIT
    * - Lockstep mismatch
