@@ -370,9 +370,8 @@ are corrected and counted but not written back.
 
 An uncorrectable table word marks the cached table damaged in the
 sequencer until the next load begins. It is not marked valid when a load
-that was under way finishes, so the replay reloads it like a table read
-error (``table_loading`` at the rewind), and a later job with ``KEEP``
-reloads it as well.
+that was under way finishes, so the replay reloads it (``table_loading`` at
+the rewind), and a later job with ``KEEP`` reloads it as well.
 
 Transpose move
 --------------
@@ -567,10 +566,10 @@ Checks and rollback
      - Job fails with CONST_ERROR
    * - RRESP not OKAY
      - Read data, twiddle table
-     - Tile flagged, table poisoned and reloaded
+     - Tile flagged, or the table entries poisoned and reloaded at once
    * - BRESP not OKAY
      - Writes
-     - Burst written again from the buffer
+     - Burst written again from the buffer while the tile has a retry left
    * - Input or twiddle not below p, bad descriptor
      - Software errors
      - Job fails, no retry
@@ -628,8 +627,9 @@ requests at the ports:
   and a copy of the send path (``cpn_wr_send``) with its AW registers. The
   primary tells it only when a burst or reissue takes a buffer, when the
   buffer at the send pointer is ready, when a completion record is taken (and
-  its address, from ``cpn_reg``), the AW ready, the B responses and the port
-  it prefers for a new burst, which is free because both ports are correct.
+  its address, from ``cpn_reg``), the AW ready, the B responses, which
+  failed B responses it reissues, and the port it prefers for a new burst,
+  which is free because both ports are correct.
   ID, address and length of every AW and the port that a full port turns a
   burst away from are worked out by the shadow.
 
@@ -642,11 +642,17 @@ the primary instead of working it out is listed in the known issues.
 
 The issue path copies keep slot and queue state from one job to the next.
 So that an upset of that state in the shadow alone does not outlive a
-resync, they are reset with the clear of a resync or a soft reset, in the
-cycle that sees the primary at the clear, when neither issue path of the
-primary has a request under way or about to start. The read dispatch prefers
-port 0 again whenever the read issue path is idle, so both copies start the
-restored job alike.
+resync, they are cleared with the clear of a resync or a soft reset, when
+neither issue path of the primary has a request under way or about to
+start. The clear is synchronous (``issue_clear``, registered in
+``cpn_ls_addr``). It returns every register of the copies that ``rst_n``
+resets to its reset value in the next cycle, ahead of any other update, and
+the copies keep ``rst_n`` on their reset pins. The primary's issue paths tie
+``issue_clear`` off. The write engine's slot table frees every slot with
+``clear`` at the end of a quiesce, and its shadow copy ties ``clear`` off and
+takes ``issue_clear`` instead, which also resets the slot contexts, the picks
+and the B input registers. The read dispatch prefers port 0 again whenever
+the read issue path is idle, so both copies start the restored job alike.
 
 The same clear zeroes the fields of the stage command that the sequencer
 offers to ``cpn_agen``, not only its valid. ``cpn_agen`` takes and drops a
@@ -674,6 +680,14 @@ and written over in the next cycle. An upset of the engine's own AR or AW
 register after the copy was taken changes nothing at the port, and the
 lockstep restores it like any other mismatch. W beats and B responses of
 bursts already let out pass unchanged.
+
+The write engine sends the W beats of a burst from the first cycle in which
+the gate offers its AW at the port. An offered AW is never withdrawn, so a
+port that waits for WVALID before it raises AWREADY is served. The beats of
+a held write are released only when the gate drops the write, and the gate
+takes them. The gate counts a burst as owed from its first cycle at the
+port, and drops a held write only when no beat of an offered burst is still
+owed.
 
 As a backstop the gate captures the request that the port takes, again in
 three copies, and compares it in the next cycle with the shadow's request,

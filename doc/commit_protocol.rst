@@ -42,7 +42,12 @@ Commit gating
 * The completion record is issued only after every data burst of the job has
   been answered. An OK record needs every tile committed and every data write
   answered OKAY. No request of the job is outstanding when the record is
-  issued, and the next descriptor starts only after the record's own B.
+  issued.
+* The next job is handed to cpn_seq once every burst of this job has been
+  answered and the record writer has taken its record. One job can
+  therefore run while the record before it waits for its B or for ring
+  room, and a job never starts before the record of the job two before it
+  has been answered.
 
 Replay of a flagged tile
 ------------------------
@@ -78,7 +83,9 @@ its drain.
   and keeps its retry counter and its place in commit order, and cpn_chk
   clears its sums and drops any verdict of the old attempt that is still being
   reduced or waiting in the close line. The window therefore never grows on a
-  replay.
+  replay. In an NTT pass cpn_rb takes no verdict of a tile younger than the
+  replayed one until that tile has been issued again, because its verdict
+  belongs to the abandoned attempt.
 * An NTT tile always replays from the fill. A transpose tile restages when
   the flag came from the staging stream or from a cbuf read, and repeats only
   the transpose and the drain when the flag came from tbuf or later (the
@@ -94,7 +101,10 @@ its drain.
   younger tile is then issued again and staged from its first chunk.
 * A BRESP that is not OKAY reissues that burst from the buffer and counts
   once against the tile's retry counter, so a persistent write error fails
-  the job instead of looping.
+  the job instead of looping. The write engine reissues only while the
+  counter is below the limit. cpn_rb gives the retries left per tile slot,
+  and the write engine charges the reissues it has not yet reported against
+  them.
 
 Chunk handoff inside a half
 ---------------------------
@@ -131,7 +141,9 @@ path, so the request compared is the one at the port. Both verdicts are
 registered in cpn_ls before they reach the gates, which is why the hold is
 three cycles. A request that has been offered at the port stays there until
 it is taken. W beats of bursts already let out keep flowing, and after a
-divergence they may carry wrong or reordered data.
+divergence they may carry wrong or reordered data. A burst counts as let
+out from its first cycle at the port, so its beats may go before the port
+takes its AW.
 
 We restore both copies from the checkpoint of cpn_rb on a mismatch:
 
@@ -244,8 +256,9 @@ never retried. An abort is written by software at any time.
 * cpn_seq stops issuing. Every accepted burst is completed: owed W beats are
   sent and every R and B is taken. B errors in this state are not reissued.
 * When the outstanding counts of both ports reach zero, the completion record
-  is written with the failed or aborted status, an error record is pushed and
-  the next descriptor runs.
+  is written with the failed or aborted status and the next descriptor runs.
+  A failed job pushes its final error record, and an aborted job pushes
+  none.
 * A BRESP error on the completion record is not reissued. The ring tail
   still advances, a final error record of kind BRESP is pushed and the error
   interrupt is raised, so software learns that the record in memory is not
@@ -278,8 +291,13 @@ Twiddle table validity and poisoned beats
   deliberately uncorrectable code and is not marked present. Every tile that
   reads such an entry is flagged, and a stage that needs it holds until the
   reload has written it again.
-* A table error starts the reload at once. Each error counts against a
-  per-job table error counter with the retry limit.
+* A table error starts the reload at once. The reload reads every chunk of
+  the table again and keeps the load generation, so the chunks already
+  present stay in use. Only a chunk answered with an error is taken out of
+  use until its repeat is answered without one. The load is complete once
+  every chunk is present and every chunk read is answered.
+* Each table error counts against a per-job table error counter with the
+  retry limit.
 
 Field registers (p, mu, k and N^-1) are protected by their own check bits and
 are outside this protocol.
