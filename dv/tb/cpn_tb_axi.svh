@@ -10,6 +10,8 @@ class cpn_err_rule;
   int beats = 0;  // only bursts of this length, 0 for any
   int delay = 0;  // extra cycles before a write burst's B
   int hits;
+  longint unsigned hit_address;  // of the last burst taken
+  longint unsigned hit_cycle;
 
   function new(bit write, longint unsigned lo, longint unsigned hi, bit [1:0] resp, int skip, int count);
     this.write = write;
@@ -32,6 +34,8 @@ class cpn_err_rule;
     end
     if (count > 0) count--;
     hits++;
+    hit_address = address;
+    hit_cycle = cycle;
     return 1;
   endfunction
 endclass

@@ -48,6 +48,10 @@ class cpn_tests;
       "fault_lockstep": fault_lockstep();
       "fault_slverr_mid": fault_slverr_mid();
       "fault_cost": fault_cost();
+      "table_rresp_batch": table_rresp_batch();
+      "table_rresp_cost": table_rresp_cost();
+      "bad_input_tile": bad_input_tile();
+      "bad_step2_tile": bad_step2_tile();
       "perf_tile": perf(1, 0);
       "perf_batch8": perf(8, 63_078);
       "decomp_random": decomp_random();
@@ -1928,6 +1932,7 @@ class cpn_tests;
   endtask
 
   `include "cpn_tb_tests_decomp.svh"
+  `include "cpn_tb_tests_recover.svh"
   `include "cpn_tb_tests_fault.svh"
   `include "cpn_tb_tests_table.svh"
   `include "cpn_tb_tests_table_ecc.svh"
