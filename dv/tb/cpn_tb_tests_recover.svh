@@ -182,6 +182,7 @@
     burst = plusarg("BURST", $urandom_range(int'(d.twd_bytes / 1024) - 1));
     beat = plusarg("BEAT", $urandom_range(15));
     rule = table_burst_error(d, CPN_RESP_DECERR, burst, beat);
+    $display("[%0d] fault: DECERR on beat %0d of table burst %0d in AR order", cycle, beat, burst);
     lines = start_line_reads(d.src, d.twd + d.twd_bytes);
     set_watchdog(env.record_limit(d) + ERROR_CYCLES);
     env.mem.clear_requests();
