@@ -59,14 +59,17 @@ Failing tests
        ends, so the job gets no completion record. The gate cannot tell this
        from an upset of the shadow's ID without the write engine's own slot
        of the burst (see "Features not built").
-   * - ``table_rresp_batch`` (other bursts and batch sizes under ``make
-       regress``)
-     - DECERR on one beat of the first 1 KB twiddle table burst of a forward
-       2^12 BN254 job of five rows (latency 40, no backpressure), whose tile
-       1 holds only row 4, hangs the engine. Both tiles compute with the
+   * - ``table_rresp_batch`` seeds 1 to 5 (2 to 5 under ``make regress``)
+     - DECERR on one beat of a 1 KB twiddle table burst of a forward 2^12
+       BN254 job of five rows (latency 40, no backpressure), whose tile 1
+       holds only row 4, hangs the engine. Both tiles compute with the
        failed entries and are replayed, the table is loaded twice and tile 1
        fills again, and then no request is made and no record is written.
-       The specification asks for an OK record with exact data.
+       The specification asks for an OK record with exact data. The five
+       seeds put the error on the first, sixth, ninth, 41st and last of the
+       64 table bursts. The first eight are read ahead of the first fill.
+       Seeds 6 to 9, batches of 1, 2, 4 and 8 rows with the error on the
+       first burst, end OK and exact.
    * - ``table_rresp_cost``
      - SLVERR on beat 0 of the seventh 1 KB twiddle table burst of a forward
        2 x 2^14 BLS12-381 batch (latency 200, no backpressure), read ahead of

@@ -298,19 +298,40 @@
   task bad_step2_tile();
     cpn_desc d;
     cpn_job record;
+    longint unsigned factor;
     int row;
     int column;
     int tile;
+    int reading;
     boot_wide();
     env.traffic(30, 20, 5, 1);
     d = job(0, 15, 1, 0, 0, 0);
     row = plusarg("ROW", 128 + $urandom_range(127));
     column = $urandom_range((1 << log_columns(15)) - 1);
     tile = int'(tiled_offset(row, column, 1 << log_columns(15)) >> CPN_LOG_TILE);
-    env.mem.put(env.step2_address(d, row, column), env.ctx_field[0].p);
+    factor = env.step2_address(d, row, column);
+    env.mem.put(factor, env.ctx_field[0].p);
     set_watchdog(env.record_limit(d));
+    env.mem.clear_requests();
+    env.mem.record_on = 1;
     env.submit(d, 1, record);
     env.check_next();
+    env.mem.record_on = 0;
+
+    // S2 reads the S1 output in the scratch area
+    reading = -1;
+    foreach (env.mem.requested_address[i]) begin
+      longint unsigned address;
+      address = env.mem.requested_address[i];
+      if (env.mem.requested_write[i]) continue;
+      if (address >= d.scr && address < d.scr + (ELEM_BYTES << d.log_n))
+        reading = int'((address - d.scr) >> (CPN_LOG_TILE + 5));
+      if (factor >= address && factor < address + LINE_BYTES * longint'(env.mem.requested_beats[i])) begin
+        $display("[%0d] the factor at %h was first read at cycle %0d, after S2 reads of tile %0d", cycle, factor,
+                 env.mem.requested_cycle[i], reading);
+        break;
+      end
+    end
     expect_software_error(record, CPN_EF_TABLE, 3, tile, $sformatf("Step 2 factor (%0d, %0d) equal to p", row,
                                                                    column));
     env.finish();
