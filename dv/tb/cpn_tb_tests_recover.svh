@@ -84,8 +84,8 @@
              cycle, rule.hit_address, failed, rule.hit_cycle, ahead, first_source);
   endfunction
 
-  // A job that gives no record is shown with its last request before
-  // check_next fails it
+  // A job with no record by its limit is shown with its last request and
+  // its open bursts, ahead of the watchdog
   task wait_or_show_hang(cpn_job record);
     longint unsigned limit;
     int last;
@@ -107,7 +107,6 @@
     cpn_error_record records[$];
     cpn_desc d;
     bit named[int];
-    bit [15:0] flags;
     bit [31:0] retries;
     longint unsigned row_bytes;
     longint unsigned tile_lo;
@@ -122,7 +121,6 @@
       return;
     end
     retries = record.record[CPN_C_RETRIES_LSB+:32];
-    flags = record.record[CPN_C_FLAGS_LSB+:16];
     if (retries == 0) expect_counts(record, 0, 0, 16'h1 << CPN_EF_RRESP, what);
     else
       expect_counts(record, retries, 0, 16'h1 << CPN_EF_RRESP | 16'h1 << CPN_EF_ECC_UNCORR, what, TILE_CHECK_FLAGS);
