@@ -73,8 +73,8 @@ Failing tests
    * - ``table_rresp_cost``
      - SLVERR on beat 0 of the seventh 1 KB twiddle table burst of a forward
        2 x 2^14 BLS12-381 batch (latency 200, no backpressure), read ahead of
-       the first fill, adds 17,513 cycles to the job against the limit of
-       14,836 for one detected error. Tile 0 computes and drains with the
+       the first fill, adds 17,513 cycles to the job (17,504 on seed 2)
+       against the limit of 14,836 for one detected error. Tile 0 computes and drains with the
        failed entries and is replayed from its fill at its verdict, instead
        of its stages holding until the reload has written the entries again.
    * - ``bad_input_tile``

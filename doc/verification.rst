@@ -390,6 +390,38 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        read, and flipped back if it is untouched). The second run must end
        with one retry and ECC_UNCORR, and may take at most
        2 x 7,168 + 500 = 14,836 cycles longer (``PERF`` line)
+   * - ``table_rresp_batch``
+     - A forward 2^12 job of ``+BATCH`` rows (5 by default, so that tile 1
+       holds only row 4) over the BN254 scalar field, at 40-cycle latency
+       without jitter or backpressure, with DECERR on one beat (``+BEAT``)
+       of the ``+BURST``-th 1 KB table burst in AR order. The table is
+       placed on a 4 KB boundary, so every table burst holds 32 entries.
+       The job must end OK and exact with every burst answered, and the
+       whole table must be read again after the error. RETRIES must equal
+       the error records, one for each replayed tile (kind ECC_UNCORR, pass
+       0, retry 0, not final), and each such tile's source must be read
+       again. FLAGS is RRESP, with ECC_UNCORR and at most the tile check
+       kinds when a tile was replayed. A job without a record is shown with
+       its last request and open bursts, and the watchdog ends the run
+   * - ``table_rresp_cost``
+     - A forward 2 x 2^14 batch over the BLS12-381 scalar field at
+       200-cycle latency without jitter or backpressure, run clean and then
+       on the same buffers with SLVERR on beat 0 of the seventh 1 KB table
+       burst, which must be read ahead of the first source read. The second
+       run has the outcome of ``table_rresp_batch``, and its record
+       ``CYCLES`` may exceed the clean run's by at most 14,836 (``PERF``
+       line)
+   * - ``bad_input_tile``
+     - A source element equal to p in tile 1 of a forward job of 256 rows of
+       2^7. BAD_INPUT, ``FAIL_TILE`` 1 and exactly one error record, final,
+       of kind INPUT, pass 0, retry 0 and tile 1
+   * - ``bad_step2_tile``
+     - A Step 2 factor equal to p in a forward 2^15 job, in row ``+ROW`` of
+       the factor matrix (128 to 255 by default, tile 1). BAD_TABLE,
+       ``FAIL_TILE`` equal to the factor's tile in the tiled layout and
+       exactly one error record, final, of kind TABLE, pass 3 (S2), retry 0
+       and that tile. The S2 tile whose reads precede the factor's first
+       read at the ports is printed
    * - ``perf_tile``
      - One 2^14 forward job with 200-cycle latency and 10 % backpressure,
        cycles printed on a ``PERF`` line
@@ -846,6 +878,13 @@ known issues. ``decomp_sizes`` passed at 2^17 and 2^18 (169.6 s and
        2 and 4, 2^15 and 2^16) run only here.
    * - ``decomp_smoke``
      - A forward 2^15 job written for the coverage run.
+   * - ``table_rresp_batch`` 2 to 9, ``table_rresp_cost`` 2,
+       ``bad_input_tile`` 2, ``bad_step2_tile`` 2
+     - Further cases of tests that CI runs once. ``table_rresp_batch`` seeds
+       2 to 5 put the error on table bursts 5, 8, 40 and 63 of 64 (the first
+       eight are read ahead of the first fill), and seeds 6 to 9 on burst 0
+       of batches of 1, 2, 4 and 8 rows. ``bad_step2_tile`` seed 2 puts the
+       factor in S2 tile 0.
    * - ``xpose_t3_inverse_coset_order`` 1 and 2
      - A long run of the T3 case of the design review. ``decomp_inverse_coset``
        checks the same factor order in CI.
