@@ -1132,9 +1132,11 @@ module cpn_ntt (
   );
 
   // TWIDDLE BUFFER
-  // A table load begins with the command for its chunk 0 from the primary sequencer.
+  // A table load begins with the command for its chunk 0 from the primary sequencer. A
+  // chunk that is read again after an error response has tile 1 and keeps the generation.
   localparam [2:0] RDK_TABLE = 3'd1;
-  wire tw_load = rd_cmd_valid & rd_cmd_ready & (rd_cmd_kind == RDK_TABLE) & (rd_cmd_chunk == 4'd0);
+  wire tw_load = rd_cmd_valid & rd_cmd_ready & (rd_cmd_kind == RDK_TABLE) &
+      (rd_cmd_chunk == 4'd0) & ~rd_cmd_tile[0];
 
   cpn_tbuf #(
       .LANES    (LANES),

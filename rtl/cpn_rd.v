@@ -897,8 +897,9 @@ module cpn_rd #(
   // the tile through ev_uncorr, so that the record names the ECC error and not the response.
   // Table and factor beats still answer with both, because a poisoned table entry is
   // reloaded through the chunk's error. A table row names no tile of its own (slot 0), so its
-  // uncorrectable word is left to the poison that the tile reading the entry meets.
+  // response and uncorrectable word flag no tile, and the chunk's error reloads the entries.
   wire lq_tile = lq_fill | (lq_beat & (lq_kind != BK_DF));
+  wire lq_table = lq_beat & (lq_kind == BK_TABLE);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -912,9 +913,9 @@ module cpn_rd #(
       ecc_corr  <= (lq_fill | lq_beat) & (|(land_corr & row_beats));
       ev_slot   <= lq_slot;
       ev_fill   <= lq_fill;
-      ev_resp   <= lq_tile & (|(lq_err & row_beats));
+      ev_resp   <= lq_tile & ~lq_table & (|(lq_err & row_beats));
       ev_corr   <= lq_tile & (|(land_corr & row_beats));
-      ev_uncorr <= lq_tile & ~(lq_beat & (lq_kind == BK_TABLE)) & (|(land_uncorr & row_beats));
+      ev_uncorr <= lq_tile & ~lq_table & (|(land_uncorr & row_beats));
     end
   end
 

@@ -653,8 +653,9 @@ module cpn_seq #(
 
       // Table validity. An uncorrectable tbuf word marks the table damaged
       // until the next load begins, so that a load finishing later does not
-      // make it valid: the replay then reloads it like a table read error,
-      // and a later job with KEEP does not take it.
+      // make it valid. The replay of the flagged tile then reloads it, and a
+      // later job with KEEP does not take it. A chunk answered with an error
+      // is read again by the tile walker, so the load goes on.
       if (state == ST_RUN && table_loading && table_ok && !tile_start && !tile_rewind) begin
         table_loading <= 1'b0;
         table_valid   <= ~table_stale & ~table_damaged;
@@ -663,8 +664,7 @@ module cpn_seq #(
         table_loading <= 1'b0;
       end
       if (table_err || tb_ecc_uncorr) begin
-        table_loading <= table_loading & ~table_err;
-        table_valid   <= 1'b0;
+        table_valid <= 1'b0;
       end
       if (tb_ecc_uncorr) begin
         table_damaged <= 1'b1;

@@ -22,7 +22,7 @@ module cpn_seq_tile #(
     output wire        finished,     // every tile committed
     output wire        quiet,        // no command waiting and no write-back in flight
     output wire        table_ok,     // every table chunk present without error
-    output wire        table_err,    // a table chunk had an error response
+    output wire        table_err,    // a table chunk had an error response, one cycle a chunk
     output wire [31:0] oldest_tile,  // first tile not committed
 
     // read commands, to cpn_rd
@@ -97,6 +97,7 @@ module cpn_seq_tile #(
   localparam [1:0] KIND_FACTOR = 2'd2;
   localparam integer SETTLE = CPN_PE_LAT + 8;  // fill products still in the lanes
   localparam [LOG_TILE:0] FULL = 1 << LOG_TILE;
+  localparam [15:0] TABLE_REPEAT = 16'd1;  // tile field of a table chunk read again
 
   // GEOMETRY
   // Chunks of a tile: 8 of 2,048 positions for rows of 2^11 and more,
@@ -196,16 +197,28 @@ module cpn_seq_tile #(
   endfunction
 
   // TABLE LOAD
+  // A chunk answered with an error is not marked present, and every chunk of
+  // the table is read again at once, so a stage that needs the failed one
+  // holds until the reload has written it. The chunks read again carry
+  // TABLE_REPEAT in their tile field, so that tbuf keeps the load generation
+  // and the chunks already present stay in use. The first load still runs to
+  // its end, so a chunk it had not yet requested is read twice.
   reg        table_active;
   reg  [2:0] table_next;  // next chunk to request
   reg  [5:0] table_present;
+  reg  [5:0] table_again;  // chunks to read again after an error response
+  reg  [3:0] table_wait;  // chunks requested and not yet answered
   reg        table_bad;
   reg        first_fill_sent;
   wire [2:0] table_prefix;  // chunks present from chunk 0 on
+  wire [2:0] again_chunk;
 
   assign table_prefix = table_present[0] ? (table_present[1] ? (table_present[2] ?
       (table_present[3] ? (table_present[4] ? (table_present[5] ? 3'd6 : 3'd5) : 3'd4) : 3'd3) :
       3'd2) : 3'd1) : 3'd0;
+
+  assign again_chunk = table_again[0] ? 3'd0 : table_again[1] ? 3'd1 : table_again[2] ? 3'd2 :
+      table_again[3] ? 3'd3 : table_again[4] ? 3'd4 : 3'd5;
 
   // HALF SCOREBOARDS
   reg [15:0] drain_wait[0:1];  // drain chunks of the owner not yet answered
@@ -284,7 +297,8 @@ module cpn_seq_tile #(
   wire rd_free = ~rd_valid_q | rd_cmd_ready;
   reg clear_q;  // the clear was in the cycle before
 
-  wire table_first = table_active & (table_next == 3'd0) & (table_next < table_total);
+  wire table_first = table_active & (((table_next == 3'd0) & (table_next < table_total)) |
+      (table_again != 6'd0));
   wire factor_want = drain_active & drain_go & job_drain_mul & ~factor_sent;
   wire table_rest = table_active & (table_next != 3'd0) & (table_next < table_total) &
       first_fill_sent;
@@ -388,6 +402,8 @@ module cpn_seq_tile #(
       table_active    <= 1'b0;
       table_next      <= 3'd0;
       table_present   <= 6'd0;
+      table_again     <= 6'd0;
+      table_wait      <= 4'd0;
       table_bad       <= 1'b0;
       first_fill_sent <= 1'b0;
       settle_count    <= 6'd0;
@@ -439,6 +455,8 @@ module cpn_seq_tile #(
       table_active    <= 1'b0;
       table_next      <= 3'd0;
       table_present   <= 6'd0;
+      table_again     <= 6'd0;
+      table_wait      <= 4'd0;
       table_bad       <= 1'b0;
       first_fill_sent <= 1'b0;
       settle_count    <= 6'd0;
@@ -468,6 +486,7 @@ module cpn_seq_tile #(
       close_q      <= 1'b0;
       keep_pending <= start & start_keep;
       clear_q      <= 1'b0;
+      table_bad    <= done_table & rd_done_err;
 
       // The command fields are zeroed a cycle after a clear, because the
       // lockstep compare sees them while no command is offered. A command
@@ -497,7 +516,8 @@ module cpn_seq_tile #(
         table_active    <= table_load;
         table_next      <= 3'd0;
         table_present   <= 6'd0;
-        table_bad       <= 1'b0;
+        table_again     <= 6'd0;
+        table_wait      <= 4'd0;
         first_fill_sent <= 1'b0;
         fill_tile       <= start_tile;
         comp_tile       <= start_tile;
@@ -531,7 +551,8 @@ module cpn_seq_tile #(
         table_active  <= table_load;
         table_next    <= 3'd0;
         table_present <= 6'd0;
-        table_bad     <= 1'b0;
+        table_again   <= 6'd0;
+        table_wait    <= 4'd0;
         if (comp_rewound) begin
           comp_tile    <= rewind_tile;
           comp_started <= rewind_tile;
@@ -569,7 +590,14 @@ module cpn_seq_tile #(
       end
       if (rd_load && !rewind) begin
         rd_valid_q <= 1'b1;
-        if (pick_table) begin
+        if (pick_table && table_again != 6'd0) begin
+          rd_kind_q                <= KIND_TABLE;
+          rd_tile_q                <= TABLE_REPEAT;
+          rd_chunk_q               <= {1'b0, again_chunk};
+          rd_half_q                <= 1'b0;
+          rd_slot_q                <= 2'd0;
+          table_again[again_chunk] <= 1'b0;
+        end else if (pick_table) begin
           rd_kind_q  <= KIND_TABLE;
           rd_tile_q  <= 16'd0;
           rd_chunk_q <= {1'b0, table_next};
@@ -599,11 +627,19 @@ module cpn_seq_tile #(
       end
 
       // table chunks arrive
-      if (done_table) begin
+      if (done_table && rd_done_err) begin
+        table_present[rd_done_chunk[2:0]] <= 1'b0;
+        if (table_active && !rewind) table_again <= ~(6'h3F << table_total);
+      end else if (done_table) begin
         table_present[rd_done_chunk[2:0]] <= 1'b1;
-        if (rd_done_err) table_bad <= 1'b1;
       end
-      if (table_active && table_prefix == table_total && !done_table) begin
+      if (rd_load && pick_table && !rewind && !done_table) begin
+        table_wait <= table_wait + 4'd1;
+      end else if (done_table && table_wait != 4'd0 && !(rd_load && pick_table && !rewind)) begin
+        table_wait <= table_wait - 4'd1;
+      end
+      if (table_active && table_prefix == table_total && table_next == table_total &&
+          table_again == 6'd0 && table_wait == 4'd0 && !done_table) begin
         table_active <= 1'b0;
       end
 
@@ -744,7 +780,7 @@ module cpn_seq_tile #(
   // only after that, so that no table read is left behind it.
   assign finished        = (tile_total != 32'd0) & (commit_tile == tile_total) & ~table_active;
   assign quiet           = ~rd_valid_q & ~wr_valid_q & ~write_owed & (ag_wb_busy == 2'b00);
-  assign table_ok        = ~table_active & ~table_bad;
+  assign table_ok        = ~table_active;
   assign table_err       = table_bad;
   assign oldest_tile     = commit_tile;
 

@@ -762,9 +762,9 @@ class cpn_tests;
     env.submit(d, 1, record);
     record.fault = 1;
     env.check_next();
-    // Every stage of a 2^10 row reads the failed entries before the reload
-    expect_flags(record, (16'h1 << CPN_EF_RRESP) | (16'h1 << CPN_EF_ECC_UNCORR),
-                 "DECERR on a table read and SLVERR on a coset read");
+    // The stages hold until the reload has written the failed entries, so only the coset
+    // read error flags a tile
+    expect_flags(record, 16'h1 << CPN_EF_RRESP, "DECERR on a table read and SLVERR on a coset read");
     env.clear_rules();
     env.run_job(job(2, 9, 1, 0, 0, 1));
     env.finish();

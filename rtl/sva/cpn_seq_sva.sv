@@ -28,6 +28,7 @@ module cpn_seq_sva #(
     input logic [ 1:0] rd_done_kind,
     input logic        rd_done_half,
     input logic [ 3:0] rd_done_chunk,
+    input logic        rd_done_err,
 
     input logic        wr_cmd_valid,
     input logic        wr_cmd_ready,
@@ -391,6 +392,8 @@ module cpn_seq_sva #(
   ));
 
   // TABLE BEFORE STAGE
+  // A chunk answered with an error is not there until a repeat of it is
+  // answered without one, so a stage that needs it must hold.
   logic       table_requested;
   logic [5:0] table_done;
 
@@ -402,11 +405,12 @@ module cpn_seq_sva #(
       table_requested <= 1'b0;
       table_done      <= '0;
     end else begin
-      if (rd_cmd_valid && rd_cmd_ready && rd_cmd_kind == 2'd1 && rd_cmd_chunk == 4'd0) begin
+      if (rd_cmd_valid && rd_cmd_ready && rd_cmd_kind == 2'd1 && rd_cmd_chunk == 4'd0 &&
+          rd_cmd_tile == 16'd0) begin
         table_requested <= 1'b1;
         table_done      <= '0;
       end
-      if (rd_done_valid && rd_done_kind == 2'd1) table_done[rd_done_chunk[2:0]] <= 1'b1;
+      if (rd_done_valid && rd_done_kind == 2'd1) table_done[rd_done_chunk[2:0]] <= !rd_done_err;
     end
   end
 
@@ -454,6 +458,7 @@ bind cpn_seq cpn_seq_sva #(
     .rd_done_kind(rd_done_kind[1:0]),
     .rd_done_half(rd_done_tile[0]),
     .rd_done_chunk(rd_done_chunk),
+    .rd_done_err(rd_done_err),
     .wr_cmd_valid(ntt_wr_valid),
     .wr_cmd_ready(wr_cmd_ready),
     .wr_cmd_tile(ntt_wr_tile),
