@@ -24,6 +24,8 @@ module formal_commit_gate (
     input logic [15:0] res_flags,
     input logic        sw_err_valid,
     input logic [15:0] sw_err_flags,
+    input logic        sw_err_tiled,
+    input logic [ 1:0] sw_err_slot,
     input logic        wr_retry_valid,
     input logic [ 1:0] wr_retry_slot,
     input logic [ 3:0] stage_clean,
@@ -87,6 +89,8 @@ module formal_commit_gate (
       .res_flags      (res_flags),
       .sw_err_valid   (sw_err_valid),
       .sw_err_flags   (sw_err_flags),
+      .sw_err_tiled   (sw_err_tiled),
+      .sw_err_slot    (sw_err_slot),
       .wr_retry_valid (wr_retry_valid),
       .wr_retry_slot  (wr_retry_slot),
       .stage_clean    (stage_clean),
@@ -138,17 +142,27 @@ module formal_commit_gate (
   // The failure decision is visible in the cycle that fail_valid is asserted.
   wire stopped = failed || fail_valid;
   // A result that meets an issue of its own slot belongs to the old attempt.
+  // Every tile here is a row tile, so a replay rewinds the younger tiles of the
+  // window with the replayed one, and each of them waits for its re-issue.
   logic [3:0] rewinding = 4'd0;
+  logic [3:0] rewound_with;
+  always @(*) begin
+    for (int s = 0; s < 4; s++) begin
+      rewound_with[s] = replay_valid && issued[s] &&
+          (2'(2'(s) - head_slot) > 2'(replay_slot - head_slot));
+    end
+  end
   always @(posedge clk) begin
     if (!rst_n || job_start) rewinding <= 4'd0;
     else begin
+      rewinding <= rewinding | rewound_with;
       if (replay_valid) rewinding[replay_slot] <= 1'b1;
       if (tile_valid) rewinding[tile_slot] <= 1'b0;
     end
   end
   wire taken = res_valid && !hold && issued[res_slot] && !passed[res_slot] && !stopped &&
       !(tile_valid && tile_slot == res_slot) && !rewinding[res_slot] &&
-      !(replay_valid && replay_slot == res_slot);
+      !(replay_valid && replay_slot == res_slot) && !rewound_with[res_slot];
   wire head_passed = (count != 3'd0) && passed[head_slot] && !stopped;
   wire write_charge = wr_retry_valid && !stopped && !sw_seen;
 

@@ -637,6 +637,8 @@ module tb_commit_gate;
       .res_flags      (res_flags),
       .sw_err_valid   (sw_err_valid),
       .sw_err_flags   (sw_err_flags),
+      .sw_err_tiled   (1'($urandom)),
+      .sw_err_slot    (2'($urandom)),
       .wr_retry_valid (wr_retry_valid),
       .wr_retry_slot  (wr_retry_slot),
       .job_resume     (job_resume),

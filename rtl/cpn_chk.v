@@ -92,6 +92,8 @@ module cpn_chk #(
     // software errors that fail the job without retry
     output wire        sw_err_valid,
     output wire [15:0] sw_err_flags,
+    output wire        sw_err_tiled,  // read for the tile in sw_err_slot
+    output wire [ 1:0] sw_err_slot,
 
     // one corrected SECDED error
     output wire corr_inc
@@ -735,6 +737,7 @@ module cpn_chk #(
   reg [4*CHUNKS-1:0] beat_eq_q;
   reg [3:0] beat_input_q;
   reg [3:0] beat_table_q;
+  reg [3:0] beat_tiled_q;  // the beat was read for a tile, not for the twiddle table
   reg [7:0] beat_slot_q;
   wire factor_table = (pass_kind == CPN_PASS_S2);
 
@@ -746,10 +749,12 @@ module cpn_chk #(
       beat_eq_q <= {4 * CHUNKS{1'b0}};
       beat_input_q <= 4'd0;
       beat_table_q <= 4'd0;
+      beat_tiled_q <= 4'd0;
       beat_slot_q <= 8'd0;
     end else begin
       for (be = 0; be < 4; be = be + 1) begin
         beat_slot_q[2*be+:2] <= tap_beat_slot[2*(be/2)+:2];
+        beat_tiled_q[be] <= tap_beat_kind[2*(be/2)+:2] != 2'd1;
         beat_input_q[be] <= cfg_valid && tap_beat_valid[be/2] &&
             ((tap_beat_kind[2*(be/2)+:2] == 2'd0) ||
              (tap_beat_kind[2*(be/2)+:2] == 2'd2 && !factor_table));
@@ -792,8 +797,21 @@ module cpn_chk #(
 
   reg sw_err_valid_q;
   reg [15:0] sw_err_flags_q;
+  reg sw_err_tiled_q;
+  reg [1:0] sw_err_slot_q;
   wire bad_input = |(beat_input_q & ~below_p);
   wire bad_table = |(beat_table_q & ~below_p);
+  wire [3:0] bad_tiled = (beat_input_q | beat_table_q) & beat_tiled_q & ~below_p;
+
+  // slot of the first failed beat that names a tile
+  reg [1:0] bad_slot;
+  integer bt;
+  always @* begin
+    bad_slot = 2'd0;
+    for (bt = 3; bt >= 0; bt = bt - 1) begin
+      if (bad_tiled[bt]) bad_slot = beat_slot_q[2*bt+:2];
+    end
+  end
 
   // A held job constant that failed its check fails the job as well, because
   // a replay would use the same copy.
@@ -801,10 +819,14 @@ module cpn_chk #(
     if (!rst_n) begin
       sw_err_valid_q <= 1'b0;
       sw_err_flags_q <= 16'd0;
+      sw_err_tiled_q <= 1'b0;
+      sw_err_slot_q  <= 2'd0;
     end else begin
       sw_err_valid_q <= bad_input | bad_table | pe_err_const;
       sw_err_flags_q <= ({15'd0, bad_input} << CPN_EF_INPUT) | ({15'd0, bad_table} << CPN_EF_TABLE) |
           ({15'd0, pe_err_const} << CPN_EF_CONST);
+      sw_err_tiled_q <= |bad_tiled;
+      sw_err_slot_q <= bad_slot;
     end
   end
 
@@ -873,6 +895,8 @@ module cpn_chk #(
   assign res_restage = res_restage_q;
   assign sw_err_valid = sw_err_valid_q;
   assign sw_err_flags = sw_err_flags_q;
+  assign sw_err_tiled = sw_err_tiled_q;
+  assign sw_err_slot = sw_err_slot_q;
   assign corr_inc = corr_inc_q;
 
 endmodule

@@ -455,6 +455,8 @@ module cpn_ntt (
   wire [15:0] res_flags;
   wire sw_err_valid;
   wire [15:0] sw_err_flags;
+  wire sw_err_tiled;
+  wire [1:0] sw_err_slot;
 
   // SECDED EVENTS OF THE AXI ENGINE STORES
   // The landing rows name the tile slot of each row, and the write engine the tile slots
@@ -1279,6 +1281,8 @@ module cpn_ntt (
       .stage_clean(chk_stage_clean),
       .sw_err_valid(sw_err_valid),
       .sw_err_flags(sw_err_flags),
+      .sw_err_tiled(sw_err_tiled),
+      .sw_err_slot(sw_err_slot),
       .corr_inc(chk_corr_inc)
   );
 
@@ -1316,6 +1320,8 @@ module cpn_ntt (
       .res_flags(res_flags),
       .sw_err_valid(job_err_valid),
       .sw_err_flags(job_err_flags),
+      .sw_err_tiled(sw_err_tiled),
+      .sw_err_slot(sw_err_slot),
       .wr_retry_valid(wr_retry_valid),
       .wr_retry_slot(wr_retry_slot),
       .stage_clean(chk_stage_clean),

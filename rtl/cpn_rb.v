@@ -39,6 +39,8 @@ module cpn_rb (
     input wire [15:0] res_flags,
     input wire        sw_err_valid,
     input wire [15:0] sw_err_flags,
+    input wire        sw_err_tiled,    // the failed value was read for the tile in sw_err_slot
+    input wire [ 1:0] sw_err_slot,
     input wire        wr_retry_valid,  // a drain burst reissued after a BRESP error
     input wire [ 1:0] wr_retry_slot,
     input wire [ 3:0] stage_clean,     // per slot, no staging-side flag since the open
@@ -74,6 +76,7 @@ module cpn_rb (
   localparam integer SLOTS = 4;
   localparam [15:0] FAIL_MASK = ~(16'd1 << CPN_EF_ECC_CORR);
   localparam [2:0] RDK_FILL = 3'd0;
+  localparam [2:0] RDK_TABLE = 3'd1;
   localparam [3:0] STAGE_CHUNKS = 4'd8;
 
   // WINDOW STATE
@@ -97,6 +100,8 @@ module cpn_rb (
   reg [SLOTS-1:0] computed_q;  // a drain command was taken since the issue
   reg [SLOTS-1:0] refill_q;  // a fill command was taken since the first issue
   reg sw_held_q;  // a software error came during a hold
+  reg [3:0] table_errs_q;  // table read errors of the job
+  reg table_final_q;  // the record of a table error over the limit is owed
 
   wire [1:0] head_slot = order_q[head_q];
   wire head_open = busy_q[head_slot];
@@ -186,6 +191,39 @@ module cpn_rb (
   wire any_replay = do_replay | early_replay;
   wire [1:0] any_slot = do_replay ? res_slot : early_slot;
 
+  // A replay rewinds every younger tile of a row pass with it, so a verdict of an
+  // abandoned attempt of a younger tile is not taken before that tile is issued
+  // again. A transpose tile that only repeats its move leaves the younger tile
+  // open, and that tile gets no verdict before the older one has committed.
+  reg [SLOTS-1:0] rewind_younger;
+  reg [1:0] any_age;
+  integer y;
+  always @* begin
+    any_age = any_slot - head_slot;
+    for (y = 0; y < SLOTS; y = y + 1) begin
+      rewind_younger[y] = any_replay & row_tile[any_slot] &
+          (busy_q[y] | (issue & (tile_slot == y[1:0]))) & ((y[1:0] - head_slot) > any_age);
+    end
+  end
+
+  // TABLE READ ERRORS
+  // The tile walker reads a failed table chunk again at once and holds every
+  // stage that needs it, so no tile is flagged. Each error counts against the
+  // job's limit, and one over it fails the job.
+  wire table_err = rd_done_valid & rd_done_err & (rd_done_kind == RDK_TABLE) & ~hold & ~failed_q;
+  wire table_fail = table_err & (table_errs_q >= retry_limit) & ~sw_take;
+  wire [15:0] table_flag = table_err ? (16'd1 << CPN_EF_RRESP) : 16'd0;
+
+  // SOFTWARE ERROR TILE
+  // A source element or Step 2 factor names the tile it was read for. A table
+  // entry or a held constant names the oldest open tile of the pass, or the one
+  // after the last commit.
+  wire sw_tiled = sw_err_tiled & busy_q[sw_err_slot];
+  wire [31:0] pass_tile = head_open ? tile_q[head_slot] :
+      (ckpt_valid_q && ckpt_pass_q == tile_pass) ? ckpt_tile_q : 32'd0;
+  wire [31:0] sw_tile = sw_tiled ? tile_q[sw_err_slot] : pass_tile;
+  wire [3:0] sw_tries = sw_tiled ? tries_q[sw_err_slot] : 4'd0;
+
   // BRESP REISSUES
   // A reissued write counts against the retries of its tile like a replay does. Its error
   // record waits for a cycle without a result or input record.
@@ -207,7 +245,7 @@ module cpn_rb (
     for (w = 0; w < SLOTS; w = w + 1) wr_waiting[w] = wr_pend_q[w] != 5'd0;
     for (w = SLOTS - 1; w >= 0; w = w - 1) if (wr_waiting[w]) wr_pick = w[1:0];
   end
-  wire wr_emit = (|wr_waiting) & ~sw_take & ~res_bad & ~early_take;
+  wire wr_emit = (|wr_waiting) & ~sw_take & ~res_bad & ~early_take & ~table_final_q;
 
   // lowest flag that fails the tile, for the record kind
   reg [3:0] res_kind;
@@ -235,6 +273,9 @@ module cpn_rb (
     record[CPN_E_INDEX_LSB+:32] = job_index;
     if (sw_take) begin
       record[CPN_E_KIND_LSB+:4] = sw_kind;
+      record[CPN_E_PASS_LSB+:4] = tile_pass;
+      record[CPN_E_RETRY_LSB+:8] = {4'd0, sw_tries};
+      record[CPN_E_TILE_LSB+:32] = sw_tile;
       record[CPN_E_FINAL] = 1'b1;
     end else if (early_take) begin
       record[CPN_E_KIND_LSB+:4] = ecc_q[early_slot] ? CPN_EF_ECC_UNCORR[3:0] : CPN_EF_RRESP[3:0];
@@ -242,6 +283,12 @@ module cpn_rb (
       record[CPN_E_RETRY_LSB+:8] = {4'd0, tries_q[early_slot]};
       record[CPN_E_TILE_LSB+:32] = tile_q[early_slot];
       record[CPN_E_FINAL] = early_fail;
+    end else if (table_final_q) begin
+      record[CPN_E_KIND_LSB+:4] = CPN_EF_RRESP[3:0];
+      record[CPN_E_PASS_LSB+:4] = tile_pass;
+      record[CPN_E_RETRY_LSB+:8] = {4'd0, table_errs_q};
+      record[CPN_E_TILE_LSB+:32] = pass_tile;
+      record[CPN_E_FINAL] = 1'b1;
     end else if (!res_bad) begin
       record[CPN_E_KIND_LSB+:4] = CPN_EF_BRESP[3:0];
       record[CPN_E_PASS_LSB+:4] = pass_q[wr_pick];
@@ -302,6 +349,8 @@ module cpn_rb (
       ckpt_pass_q <= 4'd0;
       ckpt_tile_q <= 32'd0;
       sw_held_q <= 1'b0;
+      table_errs_q <= 4'd0;
+      table_final_q <= 1'b0;
       commit_valid_q <= 1'b0;
       commit_slot_q <= 2'd0;
       replay_valid_q <= 1'b0;
@@ -338,6 +387,8 @@ module cpn_rb (
       for (s = 0; s < SLOTS; s = s + 1) wr_pend_q[s] <= 5'd0;
       if (!job_resume) ckpt_valid_q <= 1'b0;
       sw_held_q <= 1'b0;
+      table_errs_q <= 4'd0;
+      table_final_q <= 1'b0;
     end else begin
       // commit the oldest tile once it has passed
       commit_valid_q <= head_commit;
@@ -400,6 +451,10 @@ module cpn_rb (
         tries_q[any_slot] <= tries_q[any_slot] + 4'd1;
         rewinding_q[any_slot] <= 1'b1;
       end
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        if (rewind_younger[s]) rewinding_q[s] <= 1'b1;
+      end
+      if (table_err && !table_fail) table_errs_q <= table_errs_q + 4'd1;
       if (wr_replay) tries_q[wr_retry_slot] <= wr_tries + 4'd1;
       replay_valid_q <= any_replay;
       replay_slot_q <= any_slot;
@@ -421,13 +476,13 @@ module cpn_rb (
 
       // job failure
       job_flags_q <= job_flags_q | wr_flag | (res_take ? res_flags : 16'd0) |
-          (sw_take ? sw_err_flags : 16'd0) | (early_take ? early_flags : 16'd0);
-      fail_valid_q <= sw_take | do_fail_retry | early_fail | wr_fail;
-      if (sw_take || do_fail_retry || early_fail || wr_fail) begin
+          (sw_take ? sw_err_flags : 16'd0) | (early_take ? early_flags : 16'd0) | table_flag;
+      fail_valid_q <= sw_take | do_fail_retry | early_fail | wr_fail | table_fail;
+      if (sw_take || do_fail_retry || early_fail || wr_fail || table_fail) begin
         failed_q <= 1'b1;
         fail_status_q <= sw_take ? sw_status : CPN_ST_RETRY_LIMIT;
-        fail_tile_q <= sw_take ? 32'd0 : do_fail_retry ? tile_q[res_slot] :
-            early_fail ? tile_q[early_slot] : tile_q[wr_retry_slot];
+        fail_tile_q <= sw_take ? sw_tile : do_fail_retry ? tile_q[res_slot] :
+            early_fail ? tile_q[early_slot] : wr_fail ? tile_q[wr_retry_slot] : pass_tile;
       end
 
       // error records
@@ -436,8 +491,9 @@ module cpn_rb (
             {4'd0, wr_emit & (wr_pick == s[1:0])};
       end
       if (wr_fail) wr_final_q[wr_retry_slot] <= 1'b1;
-      er_valid_q <= sw_take | res_bad | early_take | wr_emit;
-      if (sw_take || res_bad || early_take || wr_emit) er_record_q <= record;
+      table_final_q <= table_fail & ~do_fail_retry & ~early_fail & ~wr_fail;
+      er_valid_q <= sw_take | res_bad | early_take | wr_emit | table_final_q;
+      if (sw_take || res_bad || early_take || wr_emit || table_final_q) er_record_q <= record;
     end
   end
 

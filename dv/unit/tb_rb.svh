@@ -39,6 +39,8 @@
       .res_flags(res_flags),
       .sw_err_valid(1'b0),
       .sw_err_flags(16'd0),
+      .sw_err_tiled(1'b0),
+      .sw_err_slot(2'd0),
       .wr_retry_valid(1'b0),
       .wr_retry_slot(2'd0),
       .stage_clean(4'd0),

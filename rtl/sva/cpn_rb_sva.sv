@@ -9,6 +9,7 @@ module cpn_rb_sva (
     input logic        tile_valid,
     input logic [ 1:0] tile_slot,
     input logic [31:0] tile_index,
+    input logic [ 3:0] tile_pass,
     input logic        tile_half,
     input logic        rd_done_valid,
     input logic [ 2:0] rd_done_kind,
@@ -53,6 +54,7 @@ module cpn_rb_sva (
   logic rewound;  // a replay was decided in this job
   logic [3:0] rewinding;  // replayed, not issued again
   logic [3:0] half;
+  logic [3:0] row;  // a tile of an on-chip, S1 or S3 pass
   logic [3:0] early_seen;  // fill read or landing ECC error, or cbuf ECC error on the half, since issue
   logic commit_h1;
   logic [1:0] commit_slot_h1;
@@ -72,9 +74,26 @@ module cpn_rb_sva (
   // A result of a tile replayed before its verdict belongs to the old attempt.
   // A lockstep hold takes no verdict and no software error.
   wire sw_seen = sw_err_valid && !hold;
+
+  // A replay in a row pass rewinds every younger tile of the window with the
+  // replayed one, and each of them waits for its re-issue.
+  function automatic logic younger(logic [1:0] slot, logic [1:0] than);
+    logic [1:0] slot_age;
+    logic [1:0] than_age;
+    slot_age = slot - order[head];
+    than_age = than - order[head];
+    return slot_age > than_age;
+  endfunction
+  wire [3:0] rewound_with;
+  for (genvar g = 0; g < 4; g++) begin : g_with
+    assign rewound_with[g] = replay_valid && row[replay_slot] && issued[g] && younger(
+        2'(g), replay_slot
+    );
+  end
+
   wire taken = res_valid && !hold && issued[res_slot] && !passed[res_slot] && !failed && !fail_valid &&
       !(issue && tile_slot == res_slot) && !rewinding[res_slot] &&
-      !(replay_valid && replay_slot == res_slot);
+      !(replay_valid && replay_slot == res_slot) && !rewound_with[res_slot];
   wire fill_err = rd_done_valid && rd_done_err && rd_done_kind == 3'd0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -97,7 +116,7 @@ module cpn_rb_sva (
             (ecc_uncorr && ecc_uncorr_half == half[s]))
           early_seen[s] <= 1'b1;
       end
-      if (replay_valid) rewinding[replay_slot] <= 1'b1;
+      rewinding <= rewinding | rewound_with | (replay_valid ? 4'(1) << replay_slot : 4'd0);
       if (commit_valid) begin
         head <= head + 2'd1;
         issued[commit_slot] <= 1'b0;
@@ -106,6 +125,8 @@ module cpn_rb_sva (
       if (issue) begin
         passed[tile_slot] <= 1'b0;
         half[tile_slot] <= tile_half;
+        row[tile_slot] <= tile_pass == CPN_PASS_NTT || tile_pass == CPN_PASS_S1 ||
+            tile_pass == CPN_PASS_S3;
         rewinding[tile_slot] <= 1'b0;
         early_seen[tile_slot] <= 1'b0;
       end
@@ -213,6 +234,7 @@ bind cpn_rb cpn_rb_sva u_rb_sva (
     .tile_valid(tile_valid),
     .tile_slot(tile_slot),
     .tile_index(tile_index),
+    .tile_pass(tile_pass),
     .tile_half(tile_half),
     .rd_done_valid(rd_done_valid),
     .rd_done_kind(rd_done_kind),
