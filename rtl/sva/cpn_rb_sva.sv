@@ -24,6 +24,8 @@ module cpn_rb_sva (
     input logic        res_pass,
     input logic [15:0] res_flags,
     input logic        sw_err_valid,
+    input logic        sw_err_tiled,
+    input logic [ 1:0] sw_err_slot,
     input logic        wr_retry_valid,
     input logic        commit_valid,
     input logic [ 1:0] commit_slot,
@@ -31,6 +33,7 @@ module cpn_rb_sva (
     input logic [ 1:0] replay_slot,
     input logic        fail_valid,
     input logic [15:0] fail_flags,
+    input logic [31:0] fail_tile,
     input logic        er_valid,
     input logic        retry_inc,
     input logic        ckpt_valid,
@@ -169,6 +172,15 @@ module cpn_rb_sva (
   a_fail_once :
   assert property (fail_valid |-> !failed);
 
+  // A software error read for an open tile fails the job with that tile.
+  wire [31:0] sw_index = index[sw_err_slot];
+  a_sw_tile :
+  assert property (sw_seen && !failed && !fail_valid && sw_err_tiled && issued[sw_err_slot] &&
+                   !(commit_valid && commit_slot == sw_err_slot) |=>
+                   fail_valid && fail_tile == $past(
+      sw_index
+  ));
+
   // ONE-EXPRESSION FORMS FOR THE PROOF
   f_commit_in_order :
   assert property (@(posedge clk) !rst_n || job_start || !commit_valid ||
@@ -249,6 +261,8 @@ bind cpn_rb cpn_rb_sva u_rb_sva (
     .res_pass(res_pass),
     .res_flags(res_flags),
     .sw_err_valid(sw_err_valid),
+    .sw_err_tiled(sw_err_tiled),
+    .sw_err_slot(sw_err_slot),
     .wr_retry_valid(wr_retry_valid),
     .commit_valid(commit_valid),
     .commit_slot(commit_slot),
@@ -256,6 +270,7 @@ bind cpn_rb cpn_rb_sva u_rb_sva (
     .replay_slot(replay_slot),
     .fail_valid(fail_valid),
     .fail_flags(fail_flags),
+    .fail_tile(fail_tile),
     .er_valid(er_valid),
     .retry_inc(retry_inc),
     .ckpt_valid(ckpt_valid),
