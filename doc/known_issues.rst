@@ -59,33 +59,6 @@ Failing tests
        ends, so the job gets no completion record. The gate cannot tell this
        from an upset of the shadow's ID without the write engine's own slot
        of the burst (see "Features not built").
-   * - ``table_rresp_batch`` seeds 1 to 5 (2 to 5 under ``make regress``)
-     - DECERR on one beat of a 1 KB twiddle table burst of a forward 2^12
-       BN254 job of five rows (latency 40, no backpressure), whose tile 1
-       holds only row 4, hangs the engine. ECC_UNCORR error records are
-       pushed for tiles 0 and 1, and after the last read at about cycle
-       20,000 no request is made and no record is written. The
-       specification asks for an OK record with exact data. The five
-       seeds put the error on the first, sixth, ninth, 41st and last of the
-       64 table bursts. The first eight are read ahead of the first fill.
-       Seeds 6 to 9, batches of 1, 2, 4 and 8 rows with the error on the
-       first burst, end OK and exact.
-   * - ``table_rresp_cost``
-     - SLVERR on beat 0 of the seventh 1 KB twiddle table burst of a forward
-       2 x 2^14 BLS12-381 batch (latency 200, no backpressure), read ahead of
-       the first fill, adds 17,513 cycles to the job (17,504 on seed 2)
-       against the limit of 14,836 for one detected error. Tile 0 reads the
-       failed entries and is replayed from its fill (RETRIES 1,
-       ECC_UNCORR), where the commit protocol holds a stage that needs a
-       failed entry until the reload has written it again.
-   * - ``bad_input_tile``
-     - A source element equal to p in tile 1 of a forward job of 256 rows of
-       2^7 ends BAD_INPUT with ``FAIL_TILE`` 0 and a final INPUT error record
-       with ``TILE`` 0, where both must name tile 1.
-   * - ``bad_step2_tile``
-     - A Step 2 factor equal to p in the second S2 tile of a forward 2^15 job
-       ends BAD_TABLE with ``FAIL_TILE`` 0 and a final TABLE error record with
-       ``PASS`` 0 and ``TILE`` 0, where they must be 3 and 1.
 
 
 Missed targets
