@@ -455,6 +455,8 @@ module cpn_ntt (
   wire [15:0] res_flags;
   wire sw_err_valid;
   wire [15:0] sw_err_flags;
+  wire sw_err_tiled;
+  wire [1:0] sw_err_slot;
 
   // SECDED EVENTS OF THE AXI ENGINE STORES
   // The landing rows name the tile slot of each row, and the write engine the tile slots
@@ -1137,9 +1139,11 @@ module cpn_ntt (
   );
 
   // TWIDDLE BUFFER
-  // A table load begins with the command for its chunk 0 from the primary sequencer.
+  // A table load begins with the command for its chunk 0 from the primary sequencer. A
+  // chunk that is read again after an error response has tile 1 and keeps the generation.
   localparam [2:0] RDK_TABLE = 3'd1;
-  wire tw_load = rd_cmd_valid & rd_cmd_ready & (rd_cmd_kind == RDK_TABLE) & (rd_cmd_chunk == 4'd0);
+  wire tw_load = rd_cmd_valid & rd_cmd_ready & (rd_cmd_kind == RDK_TABLE) &
+      (rd_cmd_chunk == 4'd0) & ~rd_cmd_tile[0];
 
   cpn_tbuf #(
       .LANES    (LANES),
@@ -1282,6 +1286,8 @@ module cpn_ntt (
       .stage_clean(chk_stage_clean),
       .sw_err_valid(sw_err_valid),
       .sw_err_flags(sw_err_flags),
+      .sw_err_tiled(sw_err_tiled),
+      .sw_err_slot(sw_err_slot),
       .corr_inc(chk_corr_inc)
   );
 
@@ -1319,6 +1325,8 @@ module cpn_ntt (
       .res_flags(res_flags),
       .sw_err_valid(job_err_valid),
       .sw_err_flags(job_err_flags),
+      .sw_err_tiled(sw_err_tiled),
+      .sw_err_slot(sw_err_slot),
       .wr_retry_valid(wr_retry_valid),
       .wr_retry_slot(wr_retry_slot),
       .wr_retry_left(wr_retry_left),

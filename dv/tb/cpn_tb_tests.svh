@@ -51,6 +51,10 @@ class cpn_tests;
       "fault_lockstep": fault_lockstep();
       "fault_slverr_mid": fault_slverr_mid();
       "fault_cost": fault_cost();
+      "table_rresp_batch": table_rresp_batch();
+      "table_rresp_cost": table_rresp_cost();
+      "bad_input_tile": bad_input_tile();
+      "bad_step2_tile": bad_step2_tile();
       "perf_tile": perf(1, 0);
       "perf_batch8": perf(8, 63_078);
       "decomp_random": decomp_random();
@@ -761,9 +765,9 @@ class cpn_tests;
     env.submit(d, 1, record);
     record.fault = 1;
     env.check_next();
-    // Every stage of a 2^10 row reads the failed entries before the reload
-    expect_flags(record, (16'h1 << CPN_EF_RRESP) | (16'h1 << CPN_EF_ECC_UNCORR),
-                 "DECERR on a table read and SLVERR on a coset read");
+    // The stages hold until the reload has written the failed entries, so only the coset
+    // read error flags a tile
+    expect_flags(record, 16'h1 << CPN_EF_RRESP, "DECERR on a table read and SLVERR on a coset read");
     env.clear_rules();
     env.run_job(job(2, 9, 1, 0, 0, 1));
     env.finish();
@@ -1931,6 +1935,7 @@ class cpn_tests;
   endtask
 
   `include "cpn_tb_tests_decomp.svh"
+  `include "cpn_tb_tests_recover.svh"
   `include "cpn_tb_tests_fault.svh"
   `include "cpn_tb_tests_table.svh"
   `include "cpn_tb_tests_table_ecc.svh"
