@@ -350,6 +350,40 @@ Features not built
 Weaknesses
 ----------
 
+- The write engine marks an AW that has been given its W beats
+  (``aw_counted`` of ``cpn_wr_send``) in one register that the lockstep
+  does not compare, as it does not compare the credit count. An upset can
+  release the beats of the next burst before the gate offers its AW. If the
+  gate then drops that held write, its beats reach the port with no AW.
+- A read replay decided between the write engine's check of a tile's
+  retries and its report of the reissue can spend the retry first. The job
+  then ends RETRY_LIMIT with one reissue more than the limit, and RETRIES
+  counts it. A BRESP error record takes its ``RETRY`` from the tile's newest
+  report, so it is one off when a replay of the same tile falls between two
+  reports whose records both wait. No test aims at either timing.
+- A write reissued after a BRESP error of an abandoned attempt of a rewound
+  tile counts against that tile's retries.
+- ``cpn_rb`` rewinds every younger row tile at a replay and relies on
+  ``cpn_seq`` issuing each again. No assertion checks that a rewinding slot
+  is issued again.
+- A table read error costs no replay, but an uncorrectable word of the
+  cached table (a two-bit upset) still flags the tile that reads it, and
+  the tile is replayed only at its verdict, so such an error can add more
+  than 14,836 cycles. ``table_double_batch`` checks the outcome, not the
+  cost. A second table read error during the reload can reach a chunk that
+  is already in use, and the tile that reads it is then replayed.
+- ``table_rresp_batch`` and ``table_rresp_cost`` cannot see at the ports
+  which tiles read a failed entry. They require RETRIES to equal the number
+  of tile error records, each for a distinct tile whose source is read
+  again, so a needless replay of a tile would pass.
+- The record check that most top-level tests share accepts RETRIES at or
+  above ``RETRY_LIMIT`` in a RETRY_LIMIT record. Only
+  ``write_retry_limit`` checks the exact count.
+- The bound checker of the synchronous issue path clear
+  (``cpn_ls_addr_sva``) covers the two instances of ``cpn_ls_addr`` only,
+  not every reset pin of the RTL.
+- ``BUSY_CYCLES`` counts while ``STATUS.FATAL`` is set, although
+  ``STATUS.BUSY`` reads 0 then.
 - The cycle count of a completion record is not checked: the cycle stamps
   of the job's validation and the differences taken from them are single
   registers, so an upset gives a wrong ``CYCLES`` in an otherwise good
@@ -408,7 +442,8 @@ Weaknesses
   write lost to an upset write enable or address) fails its code, and
   ``ecc_stale_twiddle`` ends OK and exact with one retry. The generation
   is one bit, so a word two loads old passes its code and is taken as
-  right. The generation flips with the command for chunk 0 of a table, and
+  right. The generation flips with the command for chunk 0 of a table (a
+  chunk read again after a table read error keeps it), and
   a beat of an abandoned load that lands after the next load has begun
   would be coded with the new generation. We rely on every burst being
   finished before a load starts again, which no test checks directly.
