@@ -353,8 +353,8 @@ Weaknesses
 - The write engine marks an AW that has been given its W beats
   (``aw_counted`` of ``cpn_wr_send``) in one register that the lockstep
   does not compare, as it does not compare the credit count. An upset can
-  release the beats of the next burst before the gate offers its AW. If the
-  gate then drops that held write, its beats reach the port with no AW.
+  release the beats of the next burst before the gate offers its AW, which
+  the gate's count of owed beats does not expect. No test upsets it.
 - A read replay decided between the write engine's check of a tile's
   retries and its report of the reissue can spend the retry first. The job
   then ends RETRY_LIMIT with one reissue more than the limit, and RETRIES
