@@ -54,6 +54,8 @@ The RTL is Verilog-2005, module prefix `cpn_`, top level `cpn_ntt`.
 - Two AXI4 managers with 16 outstanding bursts per port and direction,
   out-of-order responses and interleaved read data. Transpose passes read
   one 4 KB tile row per request and, like every pass, write in 1 KB bursts.
+  The W beats of a burst go out from the first cycle its AW is offered, so a
+  subordinate that waits for WVALID before AWREADY is served.
 - Error detection: SECDED (72,64) with a non-stored tag of position, step,
   buffer half and tile parity in both buffers (a tag mismatch is never
   corrected), SECDED on the landing rows of the read engine and on
@@ -72,7 +74,15 @@ The RTL is Verilog-2005, module prefix `cpn_`, top level `cpn_ntt`.
   read error or an uncorrectable cbuf word replays its NTT tile at once
   instead of after its drain, and an uncorrectable cbuf word that a
   transpose move reads stages its tile again at once. A
-  context write clears the cached twiddle table.
+  context write clears the cached twiddle table. A write burst answered
+  SLVERR or DECERR is reissued only while its tile has a retry left, and
+  each reissue counts against the same limit. A software error (an input,
+  twiddle or Step 2 factor not below p) names its tile and pass in the
+  completion and error records.
+- Twiddle table read errors: a table burst answered with an error is read
+  again at once, and a stage that needs its entries holds until they are
+  written again, so no tile is replayed for it. Each such error counts
+  against `RETRY_LIMIT` for the job.
 - Cached twiddle table upsets: a corrected table word is written back and
   counted once, and a two-bit table word clears the table, which is reloaded
   before the tile is replayed. Corrections and uncorrectable words in the
@@ -177,7 +187,7 @@ are named only in [tools/](tools/README.rst), which also gives their versions.
 | Array time of one 2^14-point tile | 7,168 cycles | stages run at 512 cycles each, 16,913 cycles from doorbell to record for a lone tile | `make test` (`unit agen`), `make regress` (`perf_tile`) |
 | Eight 2^14-point forward NTTs, latency 200, 10 % backpressure | 63,078 cycles | 67,623 cycles on the landed tree (missed); on the tree of the drain change, 67,700 cycles: 57,344 compute, 3,689 waiting for fill chunks, 3,143 draining the last tile, 1,161 waiting for twiddle entries, 1,822 with the read slot held for a fill or drain, 256 held by the read-after-write guard | `make test` (`perf_batch8`) |
 | Step 2 read efficiency, 2^16 forward, latency 200, 10 % backpressure | 85 % | 89.8 % (4,094 KB in 36,496 cycles) | `make test` (`perf_step2`) |
-| Cycles added by one detected error, on-chip job | 14,836 | 8,434 for one read error in `fault_cost`; 4,714 for a DECERR on a late source burst of a one-tile job; 4,952 for a DECERR on R and 11,680 for a forced lane result in `fault_soak` seed 1; 14,165, 9,494 and 13,083 for a lockstep restore in tile 4 of an 8-tile batch (seeds 1 to 3) and 4,963, 4,758, 5,679 and 5,955 for one at 30, 50, 75 and 88 % of it (seeds 4 to 7); 10,204 and 9,717 for a port request upset held at the release gate, late in a 2 x 2^14 job; 12,670 for two restores in a 4 x 2^14 batch (limit 29,672) | `make test` (`fault_cost`, `fault_soak` seed 1, `lockstep_cost_batch` seed 4), `make regress` (`rollback_cost_late_read`, `lockstep_cost_batch`, `lockstep_held_request`, `lockstep_restore_twice`) |
+| Cycles added by one detected error, on-chip job | 14,836 | 8,434 for one read error in `fault_cost`; 3,555 for an SLVERR on a twiddle table burst read ahead of the first fill of a 2 x 2^14 job in `table_rresp_cost`; 4,714 for a DECERR on a late source burst of a one-tile job; 4,952 for a DECERR on R and 11,680 for a forced lane result in `fault_soak` seed 1; 14,165, 9,494 and 13,083 for a lockstep restore in tile 4 of an 8-tile batch (seeds 1 to 3) and 4,963, 4,758, 5,679 and 5,955 for one at 30, 50, 75 and 88 % of it (seeds 4 to 7); 10,204 and 9,717 for a port request upset held at the release gate, late in a 2 x 2^14 job; 12,670 for two restores in a 4 x 2^14 batch (limit 29,672) | `make test` (`fault_cost`, `table_rresp_cost`, `fault_soak` seed 1, `lockstep_cost_batch` seed 4), `make regress` (`rollback_cost_late_read`, `lockstep_cost_batch`, `lockstep_held_request`, `lockstep_restore_twice`) |
 | Cycles added by one detected error, decomposed job | 14,836 | 6,749 (S1 cbuf), 9,068 (S3 cbuf), 10,061 (S2 staging), 6,244 (S2 tbuf) and 6,247 (T0 tbuf); lockstep restores: 8,150 late in an S2 drain, 5,556 in S3, 2,840 and 364 in T0, 1,686 and 1,846 in T3; 4,044 for a lockstep mismatch in S1 | `make regress` (`fault_cost_ntt_pass`, `fault_cost_transpose`, `xpose_replay_overrun`, `xpose_s2_lockstep_reread`, `lockstep_cost_pass`, `lockstep_restore_xpose`) |
 | Residue check coverage of stuck-at faults, 64-bit lane | 99 % | 100.00 % of the full list of 289,468 faults (222,964 classes, 2,048 patterns, both primes), no miss, 43 minutes on two processes | `make fault-grade JOBS=2 FAULT_STOP=2580` (did not stop) |
 | Line and branch coverage of the RTL, in CI | 90 % | 93.6 % of lines and 90.9 % of branches on the RTL as landed (commit 3cfa54f), with `decomp_smoke` beside seven short tests; below 90 % by unit: `cpn_ls` (79.8 % and 68.2 %), `cpn_seq` (86.4 % and 86.1 %), `cpn_reg` (87.8 % and 83.8 %), `cpn_rb` branches (83.0 %), `cpn_drain_chunk` (53.8 % and 33.3 %) and the include functions; outside `make ci`, so missed (7 minutes of build and about 6 of runs on six loaded cores) | `make coverage` |
