@@ -1358,8 +1358,9 @@ class cpn_tests;
     if (read_rule.hits != 1 || write_rule.hits != 1)
       fail($sformatf("table read rule hit %0d bursts and write rule %0d, not one each", read_rule.hits,
                      write_rule.hits));
-    // The tiles read the poisoned entries of the failed table beat before the reload
-    expected = 16'h1 << CPN_EF_RRESP | 16'h1 << CPN_EF_BRESP | 16'h1 << CPN_EF_ECC_UNCORR;
+    // Stages that need the entries of the failed table beat hold until the reload has
+    // written them, so no tile reads a poisoned entry.
+    expected = 16'h1 << CPN_EF_RRESP | 16'h1 << CPN_EF_BRESP;
     if (flags != expected || record.record[CPN_C_CORRECTED_LSB+:32] != 0)
       fail($sformatf("SLVERR on a table beat and DECERR on a B, record flags %h, corrected %0d, expected flags %h and no correction",
                      flags, record.record[CPN_C_CORRECTED_LSB+:32], expected));
