@@ -53,12 +53,13 @@ Failing tests
      - ID bit 0 of the write engine's AW register is flipped in the cycle the
        AW is first offered, so the gate's copy takes the upset ID and holds
        the write, which the gate answers during the quiesce. The upset ID is
-       held by no burst at the port, so the gate answers with it: the write
-       engine's slot of that ID is free (``b_on_busy_slot`` of its slot
-       checker fails), the burst's own slot stays busy and the quiesce never
-       ends, so the job gets no completion record. The gate cannot tell this
-       from an upset of the shadow's ID without the write engine's own slot
-       of the burst (see "Features not built").
+       held by no burst at the port, so the gate answers with it, and the
+       write engine takes that answer on a free slot (``b_on_busy_slot`` of
+       its slot checker fails). The clear at the end of the quiesce frees
+       every slot, so the job is restored and both jobs end exact, but the
+       answer to a free slot is outside the slot table's rules. The gate
+       cannot tell this from an upset of the shadow's ID without the write
+       engine's own slot of the burst (see "Features not built").
 
 
 Missed targets
