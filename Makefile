@@ -414,7 +414,7 @@ equiv-unit-%:
 GATE_UNITS ?= cpn_reg cpn_seq cpn_agen cpn_rd cpn_wr cpn_cbuf cpn_tbuf cpn_pe cpn_chk cpn_ls cpn_rb
 GATE_TEST ?= smoke
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v)
-GATE_PARAMETERS := LANES WORD_W LOG_TILE TILE_TAG SHADOW REQ IN_W OUT_W
+GATE_PARAMETERS := LANES WORD_W LOG_TILE TILE_TAG TABLE_GEN SHADOW REQ IN_W OUT_W
 GATE_SIM = $(subst {files},$(BUILD)/gate/$*/files.f,$(subst {top},tb,$(subst {seed},1, \
 	$(subst {cache},$(BUILD)/gate/$*/cache,$(SIM_RUN))))) $(GATE_NO_TIMING) +TEST=$(GATE_TEST)
 
