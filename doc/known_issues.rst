@@ -59,18 +59,6 @@ Failing tests
        ends, so the job gets no completion record. The gate cannot tell this
        from an upset of the shadow's ID without the write engine's own slot
        of the burst (see "Features not built").
-   * - ``write_retry_limit``
-     - Every write of one destination burst of a 2^5 to 2^10 job is answered
-       SLVERR or DECERR. The burst is written four times at ``RETRY_LIMIT`` 0
-       and at 2, instead of once and three times, and at 0 the record counts
-       no retry for the three reissues.
-   * - ``enable_stop_fetch``
-     - Three descriptors are posted at once, and ``CTRL.ENABLE`` is cleared
-       in the cycle after the second job's first data read, when two
-       descriptors have been read. The third is still read, 304 cycles after
-       the write was answered, and runs to an OK record with ``ENABLE`` at 0,
-       so ``STATUS.FETCH_STOPPED`` reads 0 and ``DRING_HEAD`` 3 once the
-       second job has ended.
 
 
 Missed targets
@@ -175,18 +163,28 @@ Missed targets
        take their carries a cycle later, and the transpose checksums resolve
        residues in halves.
    * - Line and branch coverage, ``make coverage``
-     - 90 % of lines and branches, in CI
+     - 90 % of lines and branches and the test plan's cover points, in CI
      - 93.6 % of lines and 90.9 % of branches on the RTL as landed, outside
-       CI
-     - ``make coverage`` was not measured on two cores beside ``make ci``,
-       so it stays outside it. ``cpn_ls``, ``cpn_seq``, ``cpn_reg``,
-       ``cpn_drain_chunk``, the branches of ``cpn_rb`` and the include
+       CI. The default list reaches only part of the cover points.
+     - ``make coverage`` is not a step of ``make ci`` (see the next row).
+       The other cover points need the tests of the wider list (verification
+       plan, "Cover points in the coverage lists"). ``cpn_ls``, ``cpn_seq``,
+       ``cpn_reg``, ``cpn_drain_chunk``, the branches of ``cpn_rb`` and the include
        functions are below 90 % each, because the coverage list runs none of
        the fault tests that reach their checks. Under Verilator ``fault_pe``
        seed 2 cannot solve a descriptor constraint, ``decomp_cbuf_double``
        and ``xpose_cbuf_double_restage`` seed 1 read no flipped staged word,
        and ``ecc_axi_store`` seed 1 crashes the model, although all four pass
        in the simulator (seen on an earlier tree, not tried again).
+   * - CI time, ``make ci`` on two cores, with line and branch coverage in it
+     - 30 minutes for lint, test, elab, coverage, formal and mutants
+     - 37 minutes (2,205 s) without coverage, on two cores, on commit
+       3cfa54f (vectors 20 s, lint 93 s, test 1,736 s, elab 2 s, formal
+       176 s and mutants 178 s). ``make coverage`` took about 7 minutes of
+       build and 6 of runs outside CI, on six loaded cores.
+     - The test step alone takes about 29 minutes on two cores, bound by the
+       simulation of decomposed jobs and fault runs. Coverage stays outside
+       ``make ci`` because it was not measured on two cores beside it.
 
    * - Layout of ``cpn_rb`` at 533 MHz, ``make pnr``
      - no negative slack at WC or BC
@@ -256,9 +254,11 @@ Features not built
     covers the upsets that the compare flags.
   - The write copy takes from the primary the times at which bursts and
     reissues take a buffer, the buffer at the send pointer is ready and a
-    completion record is taken, together with AW ready, the B responses and
-    the preferred port. A fault that only changes when a burst goes is not
-    seen by the lockstep. Every W beat is checked at the pins against the
+    completion record is taken, together with AW ready, the B responses,
+    which failed B responses are reissued and the preferred port. A fault
+    that only changes when a burst goes, or whether a failed burst is
+    reissued, is not seen by the lockstep. Every W beat is checked at the
+    pins against the
     burst that its AW ID names instead, so a non-multiply burst sent before
     it is gathered flags its tile (``wbeat_check`` +CASE=1). A drain
     multiply burst sent early leaves the factors of its store untaken, and

@@ -24,6 +24,8 @@ module formal_commit_gate (
     input logic [15:0] res_flags,
     input logic        sw_err_valid,
     input logic [15:0] sw_err_flags,
+    input logic        sw_err_tiled,
+    input logic [ 1:0] sw_err_slot,
     input logic        wr_retry_valid,
     input logic [ 1:0] wr_retry_slot,
     input logic [ 3:0] stage_clean,
@@ -49,6 +51,7 @@ module formal_commit_gate (
   wire         er_valid;
   wire [127:0] er_record;
   wire         retry_inc;
+  wire [ 15:0] wr_retry_left;
   wire         ckpt_valid;
   wire [  3:0] ckpt_pass;
   wire [ 31:0] ckpt_tile;
@@ -87,8 +90,11 @@ module formal_commit_gate (
       .res_flags      (res_flags),
       .sw_err_valid   (sw_err_valid),
       .sw_err_flags   (sw_err_flags),
+      .sw_err_tiled   (sw_err_tiled),
+      .sw_err_slot    (sw_err_slot),
       .wr_retry_valid (wr_retry_valid),
       .wr_retry_slot  (wr_retry_slot),
+      .wr_retry_left  (wr_retry_left),
       .stage_clean    (stage_clean),
       .commit_valid   (commit_valid),
       .commit_slot    (commit_slot),
@@ -138,17 +144,27 @@ module formal_commit_gate (
   // The failure decision is visible in the cycle that fail_valid is asserted.
   wire stopped = failed || fail_valid;
   // A result that meets an issue of its own slot belongs to the old attempt.
+  // Every tile here is a row tile, so a replay rewinds the younger tiles of the
+  // window with the replayed one, and each of them waits for its re-issue.
   logic [3:0] rewinding = 4'd0;
+  logic [3:0] rewound_with;
+  always @(*) begin
+    for (int s = 0; s < 4; s++) begin
+      rewound_with[s] = replay_valid && issued[s] &&
+          (2'(2'(s) - head_slot) > 2'(replay_slot - head_slot));
+    end
+  end
   always @(posedge clk) begin
     if (!rst_n || job_start) rewinding <= 4'd0;
     else begin
+      rewinding <= rewinding | rewound_with;
       if (replay_valid) rewinding[replay_slot] <= 1'b1;
       if (tile_valid) rewinding[tile_slot] <= 1'b0;
     end
   end
   wire taken = res_valid && !hold && issued[res_slot] && !passed[res_slot] && !stopped &&
       !(tile_valid && tile_slot == res_slot) && !rewinding[res_slot] &&
-      !(replay_valid && replay_slot == res_slot);
+      !(replay_valid && replay_slot == res_slot) && !rewound_with[res_slot];
   wire head_passed = (count != 3'd0) && passed[head_slot] && !stopped;
   wire write_charge = wr_retry_valid && !stopped && !sw_seen;
 
@@ -318,6 +334,10 @@ module formal_commit_gate (
     for (genvar g = 0; g < 4; g = g + 1) begin : g_charges
       a_charge_limit :
       assert property (@(posedge clk) !live || stopped || !issued[g] || charges[g] <= 5'(retry_limit));
+      // The write engine is never told of more retries than the tile has left.
+      a_left_limit :
+      assert property (@(posedge clk) !live || stopped || !issued[g] ||
+                       5'(wr_retry_left[4*g+:4]) + charges[g] <= 5'(retry_limit));
     end
   endgenerate
   a_fail_once :

@@ -314,7 +314,7 @@ endmodule
 module tb_lockstep;
 
   localparam integer CYCLES = 20000;
-  localparam integer IN_W = 2584;
+  localparam integer IN_W = 2586;
   localparam integer OUT_W = 2465;
 
   logic clk = 1'b0;
@@ -637,6 +637,8 @@ module tb_commit_gate;
       .res_flags      (res_flags),
       .sw_err_valid   (sw_err_valid),
       .sw_err_flags   (sw_err_flags),
+      .sw_err_tiled   (1'($urandom)),
+      .sw_err_slot    (2'($urandom)),
       .wr_retry_valid (wr_retry_valid),
       .wr_retry_slot  (wr_retry_slot),
       .job_resume     (job_resume),

@@ -455,6 +455,8 @@ module cpn_ntt (
   wire [15:0] res_flags;
   wire sw_err_valid;
   wire [15:0] sw_err_flags;
+  wire sw_err_tiled;
+  wire [1:0] sw_err_slot;
 
   // SECDED EVENTS OF THE AXI ENGINE STORES
   // The landing rows name the tile slot of each row, and the write engine the tile slots
@@ -493,6 +495,7 @@ module cpn_ntt (
   wire rb_retry_inc;
   wire wr_retry_valid;
   wire [1:0] wr_retry_slot;
+  wire [15:0] wr_retry_left;
   wire ls_mismatch;
   wire ls_clear;
 
@@ -812,6 +815,7 @@ module cpn_ntt (
   wire ls_wr_send_valid;
   wire ls_wr_record_take;
   wire ls_wr_prefer;
+  wire [1:0] ls_wr_b_allow;
 
   // READ ENGINE
   cpn_rd #(
@@ -996,6 +1000,7 @@ module cpn_ntt (
       .cw_rsp_err(cw_rsp_err),
       .retry_valid(wr_retry_valid),
       .retry_slot(wr_retry_slot),
+      .retry_left(wr_retry_left),
       .tap_valid(wr_tap_valid),
       .tap_slot(wr_tap_slot),
       .tap_emask(wr_tap_emask),
@@ -1023,6 +1028,7 @@ module cpn_ntt (
       .ls_send_valid(ls_wr_send_valid),
       .ls_record_take(ls_wr_record_take),
       .ls_prefer(ls_wr_prefer),
+      .ls_b_allow(ls_wr_b_allow),
       .aw_posted({m1_awvalid, m0_awvalid}),
       .m0_awvalid(wr_m0_awvalid),
       .m0_awready(wr_m0_awready),
@@ -1133,9 +1139,11 @@ module cpn_ntt (
   );
 
   // TWIDDLE BUFFER
-  // A table load begins with the command for its chunk 0 from the primary sequencer.
+  // A table load begins with the command for its chunk 0 from the primary sequencer. A
+  // chunk that is read again after an error response has tile 1 and keeps the generation.
   localparam [2:0] RDK_TABLE = 3'd1;
-  wire tw_load = rd_cmd_valid & rd_cmd_ready & (rd_cmd_kind == RDK_TABLE) & (rd_cmd_chunk == 4'd0);
+  wire tw_load = rd_cmd_valid & rd_cmd_ready & (rd_cmd_kind == RDK_TABLE) &
+      (rd_cmd_chunk == 4'd0) & ~rd_cmd_tile[0];
 
   cpn_tbuf #(
       .LANES    (LANES),
@@ -1278,6 +1286,8 @@ module cpn_ntt (
       .stage_clean(chk_stage_clean),
       .sw_err_valid(sw_err_valid),
       .sw_err_flags(sw_err_flags),
+      .sw_err_tiled(sw_err_tiled),
+      .sw_err_slot(sw_err_slot),
       .corr_inc(chk_corr_inc)
   );
 
@@ -1315,8 +1325,11 @@ module cpn_ntt (
       .res_flags(res_flags),
       .sw_err_valid(job_err_valid),
       .sw_err_flags(job_err_flags),
+      .sw_err_tiled(sw_err_tiled),
+      .sw_err_slot(sw_err_slot),
       .wr_retry_valid(wr_retry_valid),
       .wr_retry_slot(wr_retry_slot),
+      .wr_retry_left(wr_retry_left),
       .stage_clean(chk_stage_clean),
       .commit_valid(rb_commit_valid),
       .commit_slot(rb_commit_slot),
@@ -1342,7 +1355,7 @@ module cpn_ntt (
   // follow the units' port order, so a port change there must be repeated here.
   // The AR and AW requests of both ports, as they stand at the ports, come
   // last in the outputs, for the release gates.
-  localparam integer LS_IN_W = 2644;
+  localparam integer LS_IN_W = 2646;
   localparam integer LS_OUT_W = 3105;
   localparam integer LS_REQ_W = 66;
   wire [   LS_IN_W-1:0] ls_pri_in;
@@ -1515,6 +1528,7 @@ module cpn_ntt (
     wr_m0_bresp,
     wr_m1_bid,
     wr_m1_bresp,
+    ls_wr_b_allow,
     ls_wr_prefer,
     ls_issue_quiet
   };

@@ -39,9 +39,14 @@ module cpn_rb (
     input wire [15:0] res_flags,
     input wire        sw_err_valid,
     input wire [15:0] sw_err_flags,
+    input wire        sw_err_tiled,    // the failed value was read for the tile in sw_err_slot
+    input wire [ 1:0] sw_err_slot,
     input wire        wr_retry_valid,  // a drain burst reissued after a BRESP error
     input wire [ 1:0] wr_retry_slot,
     input wire [ 3:0] stage_clean,     // per slot, no staging-side flag since the open
+
+    // retries each tile slot has left, four bits each, to the write engine
+    output wire [15:0] wr_retry_left,
 
     // decisions, to cpn_seq
     output wire        commit_valid,
@@ -74,6 +79,7 @@ module cpn_rb (
   localparam integer SLOTS = 4;
   localparam [15:0] FAIL_MASK = ~(16'd1 << CPN_EF_ECC_CORR);
   localparam [2:0] RDK_FILL = 3'd0;
+  localparam [2:0] RDK_TABLE = 3'd1;
   localparam [3:0] STAGE_CHUNKS = 4'd8;
 
   // WINDOW STATE
@@ -97,6 +103,8 @@ module cpn_rb (
   reg [SLOTS-1:0] computed_q;  // a drain command was taken since the issue
   reg [SLOTS-1:0] refill_q;  // a fill command was taken since the first issue
   reg sw_held_q;  // a software error came during a hold
+  reg [3:0] table_errs_q;  // table read errors of the job
+  reg table_final_q;  // the record of a table error over the limit is owed
 
   wire [1:0] head_slot = order_q[head_q];
   wire head_open = busy_q[head_slot];
@@ -186,9 +194,54 @@ module cpn_rb (
   wire any_replay = do_replay | early_replay;
   wire [1:0] any_slot = do_replay ? res_slot : early_slot;
 
+  // A replay rewinds every younger tile of a row pass with it, so a verdict of an
+  // abandoned attempt of a younger tile is not taken before that tile is issued
+  // again. A transpose tile that only repeats its move leaves the younger tile
+  // open, and that tile gets no verdict before the older one has committed.
+  reg [SLOTS-1:0] rewind_younger;
+  reg [1:0] any_age;
+  integer y;
+  always @* begin
+    any_age = any_slot - head_slot;
+    for (y = 0; y < SLOTS; y = y + 1) begin
+      rewind_younger[y] = any_replay & row_tile[any_slot] &
+          (busy_q[y] | (issue & (tile_slot == y[1:0]))) & ((y[1:0] - head_slot) > any_age);
+    end
+  end
+
+  // TABLE READ ERRORS
+  // The tile walker reads a failed table chunk again at once and holds every
+  // stage that needs it, so no tile is flagged. Each error counts against the
+  // job's limit, and one over it fails the job.
+  wire table_err = rd_done_valid & rd_done_err & (rd_done_kind == RDK_TABLE) & ~hold & ~failed_q;
+  wire table_fail = table_err & (table_errs_q >= retry_limit) & ~sw_take;
+  wire [15:0] table_flag = table_err ? (16'd1 << CPN_EF_RRESP) : 16'd0;
+
+  // SOFTWARE ERROR TILE
+  // A source element or Step 2 factor names the tile it was read for. A table
+  // entry or a held constant names the oldest open tile of the pass, or the one
+  // after the last commit.
+  wire sw_tiled = sw_err_tiled & busy_q[sw_err_slot];
+  wire [31:0] pass_tile = head_open ? tile_q[head_slot] :
+      (ckpt_valid_q && ckpt_pass_q == tile_pass) ? ckpt_tile_q : 32'd0;
+  wire [31:0] sw_tile = sw_tiled ? tile_q[sw_err_slot] : pass_tile;
+  wire [3:0] sw_tries = sw_tiled ? tries_q[sw_err_slot] : 4'd0;
+
   // BRESP REISSUES
-  // A reissued write counts against the retries of its tile like a replay does. Its error
-  // record waits for a cycle without a result or input record.
+  // The write engine reissues a burst only while its tile has a retry left, and reports it
+  // here afterwards. A reissued write counts against the retries of its tile like a replay
+  // does. A replay decided before the report may still have spent that retry, which fails
+  // the job. Every report counts in RETRIES. Its error record waits for a cycle without a
+  // result or input record.
+  reg [15:0] left;
+  integer l;
+  always @* begin
+    for (l = 0; l < SLOTS; l = l + 1) begin
+      left[4*l+:4] = (failed_q || spent || tries_q[l] >= retry_limit) ? 4'd0 :
+          retry_limit - tries_q[l];
+    end
+  end
+
   wire wr_take = wr_retry_valid & ~failed_q & ~sw_take;
   wire wr_with_replay = any_replay & (any_slot == wr_retry_slot);
   wire [3:0] wr_tries = tries_q[wr_retry_slot] + {3'd0, wr_with_replay};
@@ -198,6 +251,7 @@ module cpn_rb (
   wire [15:0] wr_flag = wr_take ? (16'd1 << CPN_EF_BRESP) : 16'd0;
 
   reg [4:0] wr_pend_q[0:SLOTS-1];  // BRESP records not yet pushed
+  reg [4:0] wr_last_q[0:SLOTS-1];  // retries of the tile at its newest report
   reg [SLOTS-1:0] wr_final_q;
   reg [SLOTS-1:0] wr_waiting;
   reg [1:0] wr_pick;
@@ -207,7 +261,7 @@ module cpn_rb (
     for (w = 0; w < SLOTS; w = w + 1) wr_waiting[w] = wr_pend_q[w] != 5'd0;
     for (w = SLOTS - 1; w >= 0; w = w - 1) if (wr_waiting[w]) wr_pick = w[1:0];
   end
-  wire wr_emit = (|wr_waiting) & ~sw_take & ~res_bad & ~early_take;
+  wire wr_emit = (|wr_waiting) & ~sw_take & ~res_bad & ~early_take & ~table_final_q;
 
   // lowest flag that fails the tile, for the record kind
   reg [3:0] res_kind;
@@ -235,6 +289,9 @@ module cpn_rb (
     record[CPN_E_INDEX_LSB+:32] = job_index;
     if (sw_take) begin
       record[CPN_E_KIND_LSB+:4] = sw_kind;
+      record[CPN_E_PASS_LSB+:4] = tile_pass;
+      record[CPN_E_RETRY_LSB+:8] = {4'd0, sw_tries};
+      record[CPN_E_TILE_LSB+:32] = sw_tile;
       record[CPN_E_FINAL] = 1'b1;
     end else if (early_take) begin
       record[CPN_E_KIND_LSB+:4] = ecc_q[early_slot] ? CPN_EF_ECC_UNCORR[3:0] : CPN_EF_RRESP[3:0];
@@ -242,10 +299,17 @@ module cpn_rb (
       record[CPN_E_RETRY_LSB+:8] = {4'd0, tries_q[early_slot]};
       record[CPN_E_TILE_LSB+:32] = tile_q[early_slot];
       record[CPN_E_FINAL] = early_fail;
+    end else if (table_final_q) begin
+      record[CPN_E_KIND_LSB+:4] = CPN_EF_RRESP[3:0];
+      record[CPN_E_PASS_LSB+:4] = tile_pass;
+      record[CPN_E_RETRY_LSB+:8] = {4'd0, table_errs_q};
+      record[CPN_E_TILE_LSB+:32] = pass_tile;
+      record[CPN_E_FINAL] = 1'b1;
     end else if (!res_bad) begin
+      // The oldest waiting record of the tile, and every report after it took one retry.
       record[CPN_E_KIND_LSB+:4] = CPN_EF_BRESP[3:0];
       record[CPN_E_PASS_LSB+:4] = pass_q[wr_pick];
-      record[CPN_E_RETRY_LSB+:8] = {4'd0, tries_q[wr_pick]};
+      record[CPN_E_RETRY_LSB+:8] = {3'd0, wr_last_q[wr_pick] - wr_pend_q[wr_pick] + 5'd1};
       record[CPN_E_TILE_LSB+:32] = tile_q[wr_pick];
       record[CPN_E_FINAL] = wr_final_q[wr_pick];
     end else begin
@@ -295,6 +359,7 @@ module cpn_rb (
         tries_q[s] <= 4'd0;
         order_q[s] <= 2'd0;
         wr_pend_q[s] <= 5'd0;
+        wr_last_q[s] <= 5'd0;
       end
       wr_final_q <= {SLOTS{1'b0}};
       retry_pend_q <= 3'd0;
@@ -302,6 +367,8 @@ module cpn_rb (
       ckpt_pass_q <= 4'd0;
       ckpt_tile_q <= 32'd0;
       sw_held_q <= 1'b0;
+      table_errs_q <= 4'd0;
+      table_final_q <= 1'b0;
       commit_valid_q <= 1'b0;
       commit_slot_q <= 2'd0;
       replay_valid_q <= 1'b0;
@@ -338,6 +405,8 @@ module cpn_rb (
       for (s = 0; s < SLOTS; s = s + 1) wr_pend_q[s] <= 5'd0;
       if (!job_resume) ckpt_valid_q <= 1'b0;
       sw_held_q <= 1'b0;
+      table_errs_q <= 4'd0;
+      table_final_q <= 1'b0;
     end else begin
       // commit the oldest tile once it has passed
       commit_valid_q <= head_commit;
@@ -400,15 +469,19 @@ module cpn_rb (
         tries_q[any_slot] <= tries_q[any_slot] + 4'd1;
         rewinding_q[any_slot] <= 1'b1;
       end
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        if (rewind_younger[s]) rewinding_q[s] <= 1'b1;
+      end
+      if (table_err && !table_fail) table_errs_q <= table_errs_q + 4'd1;
       if (wr_replay) tries_q[wr_retry_slot] <= wr_tries + 4'd1;
       replay_valid_q <= any_replay;
       replay_slot_q <= any_slot;
-      retries_q <= retries_q + {31'd0, any_replay} + {31'd0, wr_replay};
+      retries_q <= retries_q + {31'd0, any_replay} + {31'd0, wr_retry_valid};
 
       // The retry counter takes one increment a cycle.
-      retry_inc_q <= (retry_pend_q != 3'd0) | any_replay | wr_replay;
-      retry_pend_q <= retry_pend_q + {2'd0, any_replay} + {2'd0, wr_replay} -
-          {2'd0, (retry_pend_q != 3'd0) | any_replay | wr_replay};
+      retry_inc_q <= (retry_pend_q != 3'd0) | any_replay | wr_retry_valid;
+      retry_pend_q <= retry_pend_q + {2'd0, any_replay} + {2'd0, wr_retry_valid} -
+          {2'd0, (retry_pend_q != 3'd0) | any_replay | wr_retry_valid};
 
       // early errors wait here for a cycle without a result decision
       if (any_replay || early_fail || rewind_wait) begin
@@ -421,13 +494,13 @@ module cpn_rb (
 
       // job failure
       job_flags_q <= job_flags_q | wr_flag | (res_take ? res_flags : 16'd0) |
-          (sw_take ? sw_err_flags : 16'd0) | (early_take ? early_flags : 16'd0);
-      fail_valid_q <= sw_take | do_fail_retry | early_fail | wr_fail;
-      if (sw_take || do_fail_retry || early_fail || wr_fail) begin
+          (sw_take ? sw_err_flags : 16'd0) | (early_take ? early_flags : 16'd0) | table_flag;
+      fail_valid_q <= sw_take | do_fail_retry | early_fail | wr_fail | table_fail;
+      if (sw_take || do_fail_retry || early_fail || wr_fail || table_fail) begin
         failed_q <= 1'b1;
         fail_status_q <= sw_take ? sw_status : CPN_ST_RETRY_LIMIT;
-        fail_tile_q <= sw_take ? 32'd0 : do_fail_retry ? tile_q[res_slot] :
-            early_fail ? tile_q[early_slot] : tile_q[wr_retry_slot];
+        fail_tile_q <= sw_take ? sw_tile : do_fail_retry ? tile_q[res_slot] :
+            early_fail ? tile_q[early_slot] : wr_fail ? tile_q[wr_retry_slot] : pass_tile;
       end
 
       // error records
@@ -435,9 +508,11 @@ module cpn_rb (
         wr_pend_q[s] <= wr_pend_q[s] + {4'd0, wr_take & (wr_retry_slot == s[1:0])} -
             {4'd0, wr_emit & (wr_pick == s[1:0])};
       end
+      if (wr_take) wr_last_q[wr_retry_slot] <= {1'b0, wr_tries} + 5'd1;
       if (wr_fail) wr_final_q[wr_retry_slot] <= 1'b1;
-      er_valid_q <= sw_take | res_bad | early_take | wr_emit;
-      if (sw_take || res_bad || early_take || wr_emit) er_record_q <= record;
+      table_final_q <= table_fail & ~do_fail_retry & ~early_fail & ~wr_fail;
+      er_valid_q <= sw_take | res_bad | early_take | wr_emit | table_final_q;
+      if (sw_take || res_bad || early_take || wr_emit || table_final_q) er_record_q <= record;
     end
   end
 
@@ -454,6 +529,7 @@ module cpn_rb (
   assign er_valid = er_valid_q;
   assign er_record = er_record_q;
   assign retry_inc = retry_inc_q;
+  assign wr_retry_left = left;
   // CHECKPOINT
   // The oldest tile in the window is the oldest uncommitted one. With none
   // issued, the tile after the last commit is, which may lie at the end of its

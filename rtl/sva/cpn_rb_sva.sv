@@ -9,6 +9,7 @@ module cpn_rb_sva (
     input logic        tile_valid,
     input logic [ 1:0] tile_slot,
     input logic [31:0] tile_index,
+    input logic [ 3:0] tile_pass,
     input logic        tile_half,
     input logic        rd_done_valid,
     input logic [ 2:0] rd_done_kind,
@@ -23,13 +24,17 @@ module cpn_rb_sva (
     input logic        res_pass,
     input logic [15:0] res_flags,
     input logic        sw_err_valid,
+    input logic        sw_err_tiled,
+    input logic [ 1:0] sw_err_slot,
     input logic        wr_retry_valid,
+    input logic [15:0] wr_retry_left,
     input logic        commit_valid,
     input logic [ 1:0] commit_slot,
     input logic        replay_valid,
     input logic [ 1:0] replay_slot,
     input logic        fail_valid,
     input logic [15:0] fail_flags,
+    input logic [31:0] fail_tile,
     input logic        er_valid,
     input logic        retry_inc,
     input logic        ckpt_valid,
@@ -53,6 +58,7 @@ module cpn_rb_sva (
   logic rewound;  // a replay was decided in this job
   logic [3:0] rewinding;  // replayed, not issued again
   logic [3:0] half;
+  logic [3:0] row;  // a tile of an on-chip, S1 or S3 pass
   logic [3:0] early_seen;  // fill read or landing ECC error, or cbuf ECC error on the half, since issue
   logic commit_h1;
   logic [1:0] commit_slot_h1;
@@ -72,9 +78,26 @@ module cpn_rb_sva (
   // A result of a tile replayed before its verdict belongs to the old attempt.
   // A lockstep hold takes no verdict and no software error.
   wire sw_seen = sw_err_valid && !hold;
+
+  // A replay in a row pass rewinds every younger tile of the window with the
+  // replayed one, and each of them waits for its re-issue.
+  function automatic logic younger(logic [1:0] slot, logic [1:0] than);
+    logic [1:0] slot_age;
+    logic [1:0] than_age;
+    slot_age = slot - order[head];
+    than_age = than - order[head];
+    return slot_age > than_age;
+  endfunction
+  wire [3:0] rewound_with;
+  for (genvar g = 0; g < 4; g++) begin : g_with
+    assign rewound_with[g] = replay_valid && row[replay_slot] && issued[g] && younger(
+        2'(g), replay_slot
+    );
+  end
+
   wire taken = res_valid && !hold && issued[res_slot] && !passed[res_slot] && !failed && !fail_valid &&
       !(issue && tile_slot == res_slot) && !rewinding[res_slot] &&
-      !(replay_valid && replay_slot == res_slot);
+      !(replay_valid && replay_slot == res_slot) && !rewound_with[res_slot];
   wire fill_err = rd_done_valid && rd_done_err && rd_done_kind == 3'd0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -97,7 +120,7 @@ module cpn_rb_sva (
             (ecc_uncorr && ecc_uncorr_half == half[s]))
           early_seen[s] <= 1'b1;
       end
-      if (replay_valid) rewinding[replay_slot] <= 1'b1;
+      rewinding <= rewinding | rewound_with | (replay_valid ? 4'(1) << replay_slot : 4'd0);
       if (commit_valid) begin
         head <= head + 2'd1;
         issued[commit_slot] <= 1'b0;
@@ -106,6 +129,8 @@ module cpn_rb_sva (
       if (issue) begin
         passed[tile_slot] <= 1'b0;
         half[tile_slot] <= tile_half;
+        row[tile_slot] <= tile_pass == CPN_PASS_NTT || tile_pass == CPN_PASS_S1 ||
+            tile_pass == CPN_PASS_S3;
         rewinding[tile_slot] <= 1'b0;
         early_seen[tile_slot] <= 1'b0;
       end
@@ -148,6 +173,15 @@ module cpn_rb_sva (
   a_fail_once :
   assert property (fail_valid |-> !failed);
 
+  // A software error read for an open tile fails the job with that tile.
+  wire [31:0] sw_index = index[sw_err_slot];
+  a_sw_tile :
+  assert property (sw_seen && !failed && !fail_valid && sw_err_tiled && issued[sw_err_slot] &&
+                   !(commit_valid && commit_slot == sw_err_slot) |=>
+                   fail_valid && fail_tile == $past(
+      sw_index
+  ));
+
   // ONE-EXPRESSION FORMS FOR THE PROOF
   f_commit_in_order :
   assert property (@(posedge clk) !rst_n || job_start || !commit_valid ||
@@ -169,6 +203,8 @@ module cpn_rb_sva (
   a_bresp_flagged :
   assert property (wr_retry_valid && !failed && !fail_valid && !sw_seen |=>
                    fail_flags[CPN_EF_BRESP]);
+  a_no_reissue_after_fail :
+  assert property (failed || fail_valid |-> wr_retry_left == 16'd0);
 
   // CHECKPOINT
   // The oldest tile of the window, or with none the tile after the last
@@ -213,6 +249,7 @@ bind cpn_rb cpn_rb_sva u_rb_sva (
     .tile_valid(tile_valid),
     .tile_slot(tile_slot),
     .tile_index(tile_index),
+    .tile_pass(tile_pass),
     .tile_half(tile_half),
     .rd_done_valid(rd_done_valid),
     .rd_done_kind(rd_done_kind),
@@ -227,13 +264,17 @@ bind cpn_rb cpn_rb_sva u_rb_sva (
     .res_pass(res_pass),
     .res_flags(res_flags),
     .sw_err_valid(sw_err_valid),
+    .sw_err_tiled(sw_err_tiled),
+    .sw_err_slot(sw_err_slot),
     .wr_retry_valid(wr_retry_valid),
+    .wr_retry_left(wr_retry_left),
     .commit_valid(commit_valid),
     .commit_slot(commit_slot),
     .replay_valid(replay_valid),
     .replay_slot(replay_slot),
     .fail_valid(fail_valid),
     .fail_flags(fail_flags),
+    .fail_tile(fail_tile),
     .er_valid(er_valid),
     .retry_inc(retry_inc),
     .ckpt_valid(ckpt_valid),
