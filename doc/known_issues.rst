@@ -115,18 +115,22 @@ Missed targets
        at the present write rate.
    * - Timing at 533 MHz, ``make synth-unit-<unit>``, ``make synth-lane``
      - no failing path
-     - By the estimate of the layout, ``cpn_pe`` -110 ps, ``cpn_rb``
-       -53 ps, ``cpn_pe_lane`` -263 ps at the unit run's medium effort and
-       -8 ps at high effort (``make synth-lane``). Before repair, every unit
-       but ``cpn_tbuf``, ``cpn_pe`` and ``cpn_ntt``, down to -358 ps
-       (``cpn_wr``). Measured on commit 52557f5, unit by unit in the
-       verification plan, "Synthesis".
+     - By the estimate of the layout, ``cpn_wr`` -223 ps, ``cpn_rb``
+       -147 ps, ``cpn_pe`` -110 ps, ``cpn_pe_lane`` -263 ps at the unit
+       run's medium effort and -8 ps at high effort (``make synth-lane``, on
+       commit 52557f5). Before repair, every unit but ``cpn_tbuf``,
+       ``cpn_pe`` and ``cpn_ntt``, down to -350.6 ps (``cpn_wr``). Measured
+       on commit 44d0de4, unit by unit in the verification plan,
+       "Synthesis".
      - The constraints hold 80 ps of setup uncertainty for jitter and the
        skew of the clock tree still to be built, a 50 ps clock slew, inputs
-       driven by ``BUFx2_ASAP7_75t_R`` and 4 fF on every output. No unit was
-       changed for them. ``cpn_rb`` misses on the path from the input
-       ``stage_clean`` straight to the output ``ckpt_keep``, which the unit
-       constraints leave no time, and the estimate of ``cpn_pe`` counts a
+       driven by ``BUFx2_ASAP7_75t_R`` and 4 fF on every output. ``cpn_rb``
+       misses on the path from the input ``retry_limit`` straight to the
+       output ``wr_retry_left``, and ``cpn_wr`` on the path from the input
+       ``retry_left`` straight to the output ``ls_b_allow``. The unit
+       constraints leave such a path no time, and in the engine the two
+       form one path in a cycle from ``cpn_reg`` through ``cpn_rb`` and
+       ``cpn_wr`` into ``cpn_ls``. The estimate of ``cpn_pe`` counts a
        buffer at each of its 37,836 port bits. The lane misses in its
        multipliers at either effort.
 
@@ -186,31 +190,74 @@ Missed targets
        simulation of decomposed jobs and fault runs. Coverage stays outside
        ``make ci`` because it was not measured on two cores beside it.
 
-   * - Layout of ``cpn_rb`` at 533 MHz, ``make pnr``
+   * - Layout of ``cpn_rb`` at 533 MHz, ``make pnr-unit-cpn_rb``
      - no negative slack at WC or BC
-     - -86 ps of setup at WC, -41 ps at BC
-     - The path from the input ``stage_clean`` to the output ``ckpt_keep``
-       has no time under the unit constraints. It was laid out once.
-   * - Layout of ``cpn_wr`` at 64 bits and 533 MHz, ``make pnr``
+     - -242.0 ps of setup at WC, -133.8 ps at BC, commit 44d0de4
+     - The path from the input ``retry_limit`` to the output
+       ``wr_retry_left`` has no time under the unit constraints. It was laid
+       out once.
+   * - Layout of ``cpn_ls`` at 533 MHz, ``make pnr-unit-cpn_ls``
      - no negative slack at WC or BC
-     - -82 ps of setup at WC, -39 ps at BC
-     - The path from the input ``cw_req_valid`` to the output
-       ``ls_record_take`` has no time under the unit constraints. It was
-       laid out once.
-   * - Layout of ``cpn_ls`` at 533 MHz, ``make pnr``
-     - no negative slack at WC or BC
-     - -185 ps of hold at WC, -89 ps at BC
+     - -166.7 ps of hold at WC, -87.2 ps at BC, commit 44d0de4
      - Hold repair stopped at its buffer limit on the ports into the delay
-       line (``pri_out`` to ``out_d1_q``), whose minimum delay of 50 ps is
-       counted from the ideal clock edge while the flops sit 230 ps down the
-       unit's own clock tree. It was laid out once.
-   * - Equivalence of the routed ``cpn_ls``, ``make equiv``
+       lines (``pri_in[1296]`` to ``g_units.in_d1_q[1296]`` at WC,
+       ``pri_out[986]`` to ``out_d1_q[986]`` at BC), whose minimum delay of
+       50 ps is counted from the ideal clock edge while the flops sit down
+       the unit's own clock tree. It was laid out once.
+   * - Layout of ``cpn_tbuf`` at full width and 533 MHz, ``make
+       pnr-unit-cpn_tbuf`` with ``cpn_tbuf`` left out of ``PNR_REDUCED``
+     - no negative slack at WC or BC
+     - -228.0 ps of setup and -381.9 ps of hold at WC, -252.0 ps of hold at
+       BC, commit e32325e
+     - Hold fails on the transpose inputs (``xw_data[4024]`` to
+       ``xw_code_q[4520]``) for the reason given for ``cpn_ls``: the clock
+       tree reaches the flops about 610 ps after the edge, and hold repair
+       stopped at its limit of 78,263 buffers. The buffers it put on the
+       inputs cost setup: ``tw_data[421]`` to ``g_bank[5].queue_code[1][213]``
+       misses at WC, and ``rst_n`` misses its recovery check at
+       ``drain_count[0]`` by 87 ps. It was laid out once.
+   * - Layout of ``cpn_rd`` at 128 bits and 533 MHz, ``make
+       pnr-unit-cpn_rd``
+     - no negative slack at WC or BC
+     - -120.3 ps of setup at WC, commit 44d0de4
+     - Hold repair met hold with 44,679 buffers, many of them on inputs, and
+       those cost setup at WC: ``m1_rdata[85]`` to ``u_beat.in_check1[9]``
+       passes 34 hold buffers. ``rst_n`` misses its recovery check at
+       ``rq_index[6]`` by 5.2 ps. It was laid out once.
+   * - Layout of ``cpn_chk`` at 64 bits and 533 MHz, ``make
+       pnr-unit-cpn_chk``
+     - no negative slack at WC or BC
+     - -39.6 ps of setup at WC, commit 44d0de4
+     - Hold buffers on the drain tap inputs cost setup, as in ``cpn_rd``:
+       ``tap_drain_data[864]`` to ``u_drain_tree.s1_low_q[6][25]`` passes
+       20 of them. Hold met at both corners. It was laid out once.
+   * - Layout of ``cpn_wr``, ``make pnr-unit-cpn_wr``
+     - laid out at 64 bits
+     - not laid out
+     - At 64 bits, the width that ``PNR_REDUCED`` gives it, the W pin path
+       of ``cpn_wr_send`` copies four 64-bit codes per element whatever the
+       width, so synthesis stops on two drivers of
+       ``head_data[port][127:64]``. The full width (356,817 cells) was not
+       tried for lack of time.
+   * - Layout of ``cpn_tbuf`` at 64 bits, ``make pnr-unit-cpn_tbuf``
+     - laid out at 64 bits
+     - not laid out at that width
+     - The SECDED decoders of ``cpn_tbuf`` (``cpn_ecc_dec``) are fixed at 256
+       bits. At 64 bits they read a zero-extended code and find every
+       element uncorrectable, so synthesis keeps 2,946 cells without the
+       RAM, and the flow stops at pin placement.
+   * - Layout of ``cpn_cbuf``, ``make pnr-unit-cpn_cbuf``
+     - laid out at 64 bits
+     - not laid out
+     - Not run in this round, because at 370,842 cells it was estimated at
+       90 minutes and 8 GB or more.
+   * - Equivalence of the routed ``cpn_ls``, ``make equiv-unit-cpn_ls``
      - proved
-     - no answer
+     - no answer, commit 44d0de4
      - The checker finds no register of its own in the reference for
-       ``g_units.shadow_rst_n``, which drives the shadow's resets. The same
-       job with the checker's rule on clock and reset controls turned off
-       proves the netlist equal.
+       ``g_units.shadow_rst_n``, which drives the shadow's resets. A job with
+       the checker's rule on clock and reset controls turned off would leave
+       pulses on those resets unchecked, so it was not run.
    * - Register variables over 4,096 bits, ``make synth``
      - none
      - 16
@@ -334,13 +381,13 @@ Features not built
   kept table below.
 - ``make synth`` of the whole engine in one run did not fit this machine, so
   it runs unit by unit.
-- ``make pnr`` was not run on ``cpn_rd``, ``cpn_tbuf``, ``cpn_chk`` and
-  ``cpn_cbuf``, because each would have taken more than the session had left
-  on the loaded machine. ``cpn_pe`` and ``cpn_ntt`` are not laid out, because
-  their synthesis keeps the lanes and the units as black boxes.
+- ``make pnr`` was not run on ``cpn_wr`` and ``cpn_cbuf`` in this round
+  (see "Missed targets"). ``cpn_pe`` and ``cpn_ntt`` are not laid out,
+  because their synthesis keeps the lanes and the units as black boxes.
 - ``make pnr`` lays out the units of over 200,000 cells with narrower words
   (``PNR_REDUCED``), so their layouts do not show the timing of the full
-  width.
+  width. ``cpn_tbuf`` and ``cpn_wr`` do not build at 64 bits, because parts
+  of their SECDED paths are fixed at 256-bit elements.
 - The commit gating proof still assumes that no tile is issued to a retiring
   slot. The issue logic of ``cpn_seq`` was read but not brought into the
   proof.

@@ -1774,22 +1774,23 @@ need that hook.
 Sign-off runs
 -------------
 
-We ran the layout, equivalence and gate-level steps on the RTL of commit
-942fffa, under the constraints of that commit, which set no clock
-uncertainty, clock slew, port drive or output load. No RTL was changed for
-them. Those runs were held to
-six cores of the shared eight-core machine (``taskset -c 2-7``), which ran at
-a load average of 18 to 28 throughout, so run times are elapsed times under
-that load. ``make signoff`` runs synthesis, the whole-engine timing, the
-layouts, the equivalence checks and the gate-level runs in one call. It was
-not run as one call; each step was run on its own, as listed below.
+We ran the sign-off steps on the merged RTL of commit d2dffbb, under the
+constraints below, which carry clock uncertainty, clock slew, port drive and
+output loads. Synthesis, the layouts of the units whose RTL changed, their
+equivalence checks and every gate-level run were made on commit 44d0de4,
+which holds that RTL. The layouts of ``cpn_agen`` and ``cpn_pe_lane`` were
+made on commit 8555375 and that of ``cpn_tbuf`` on commit e32325e. The RTL
+of those three units is the same on 44d0de4. Every step was held to two
+threads (``NUM_CORES=2``, ``SYN_THREADS=2``) on the shared eight-core
+machine, at a load average of 5 to 7, so times are elapsed times at that
+load. ``make signoff`` runs synthesis, the whole-engine timing, the layouts,
+the equivalence checks and the gate-level runs in one call. It was not run
+as one call; each step was run on its own, as listed below.
 
 Synthesis
 ~~~~~~~~~
 
-Synthesis was run again on commit 52557f5, which holds the RTL of commit
-c5a5135 and the constraints below, and the whole-engine timing on its
-netlists. The constraint files give these settings:
+The constraint files give these settings:
 
 .. list-table::
    :header-rows: 1
@@ -1823,10 +1824,11 @@ netlists. The constraint files give these settings:
      - the same
      - about four gate inputs of 0.5 fF and their wire
 
-``make synth`` (``SYN_THREADS=2``, one unit at a time) took 7 minutes for
-all 13 runs. ``cpn_cbuf`` took 162 s and 6.5 GB. Synthesis counts the
-uncertainty in its estimate of the layout, and the slack before repair is
-timed on the netlist with ideal clocks and wires by fan-out.
+``make synth`` (``SYN_THREADS=2``, one unit at a time) took 12.5 minutes for
+all 13 runs on commit 44d0de4, beside the layout of ``cpn_tbuf``.
+``cpn_cbuf`` took 295 s and 6.3 GB. Synthesis counts the uncertainty in its
+estimate of the layout, and the slack before repair is timed on the netlist
+with ideal clocks and wires by fan-out.
 
 .. list-table::
    :header-rows: 1
@@ -1845,16 +1847,16 @@ timed on the netlist with ideal clocks and wires by fan-out.
      - 141
      - ``make synth-unit-cpn_cbuf``
    * - ``cpn_reg``
-     - 37,822
-     - 21
-     - -56.0
-     - 1,877
+     - 37,882
+     - 11
+     - -42.0
+     - 1
      - ``make synth-unit-cpn_reg``
    * - ``cpn_seq``
-     - 10,399
-     - 11
-     - -136.2
-     - 127
+     - 10,388
+     - 17
+     - -175.5
+     - 92
      - ``make synth-unit-cpn_seq``
    * - ``cpn_agen``
      - 7,763
@@ -1863,16 +1865,16 @@ timed on the netlist with ideal clocks and wires by fan-out.
      - 3
      - ``make synth-unit-cpn_agen``
    * - ``cpn_rd``
-     - 255,371
-     - 64
-     - -282.1
-     - 2,819
+     - 255,446
+     - 49
+     - -278.7
+     - 1,839
      - ``make synth-unit-cpn_rd``
    * - ``cpn_wr``
-     - 350,045
-     - 5
-     - -358.2
-     - 263
+     - 356,817
+     - -223
+     - -350.6
+     - 245
      - ``make synth-unit-cpn_wr``
    * - ``cpn_tbuf``
      - 216,674
@@ -1887,22 +1889,22 @@ timed on the netlist with ideal clocks and wires by fan-out.
      - 0
      - ``make synth-unit-cpn_pe``
    * - ``cpn_chk``
-     - 268,983
-     - 13
-     - -166.7
-     - 239
+     - 266,656
+     - 33
+     - -135.7
+     - 18
      - ``make synth-unit-cpn_chk``
    * - ``cpn_ls``
-     - 56,216
-     - 2
-     - -190.3
-     - 274
+     - 56,121
+     - 7
+     - -66.2
+     - 122
      - ``make synth-unit-cpn_ls``
    * - ``cpn_rb``
-     - 2,516
-     - -53
-     - -150.8
-     - 125
+     - 3,002
+     - -147
+     - -274.1
+     - 185
      - ``make synth-unit-cpn_rb``
    * - ``cpn_pe_lane``, medium effort
      - 414,829
@@ -1917,34 +1919,47 @@ timed on the netlist with ideal clocks and wires by fan-out.
      - 2,342
      - ``make synth-lane``
    * - ``cpn_ntt`` without units
-     - 11,839
-     - 10
-     - 185.6
+     - 11,836
+     - 1
+     - 256.5
      - 0
      - ``make synth-unit-cpn_ntt``
 
-Every figure was measured on commit 52557f5 (``make synth-lane`` with
-``SYN_THREADS=1``, in 742 s and 3.6 GB). By the estimate of the layout,
-``cpn_pe`` misses at its 37,836 port bits, ``cpn_rb`` on the path from the
-input ``stage_clean`` straight to the output ``ckpt_keep``, and the lane in
-its multipliers at either effort. Before repair, all but ``cpn_tbuf``,
-``cpn_pe`` and ``cpn_ntt`` miss. The worst paths are these:
+Every figure but one was measured on commit 44d0de4. The high-effort lane
+(``make synth-lane``, ``SYN_THREADS=1``, 742 s and 3.6 GB) was measured on
+commit 52557f5, and the lane's RTL has not changed since. By the estimate of
+the layout, four runs miss:
 
-- ``cpn_wr``: ``u_send.aw_valid`` to the W queue counts ``u_send.wq_count``.
-- ``cpn_rd``: the R ID ``u_beat.r_id1`` to the row queue counts and stores
-  of ``u_order``.
-- ``cpn_pe_lane``: the partial products of the Barrett and field multipliers
-  (``mul_da_s1``, ``mul_db_s1``) into ``mul_mid_s2``.
-- ``cpn_ls``: the job size ``job_log_n`` of its sequencer copy to the stage
-  walk.
+- ``cpn_wr`` from the input ``retry_left`` straight to the output
+  ``ls_b_allow``.
+- ``cpn_rb`` from the input ``retry_limit`` straight to the output
+  ``wr_retry_left``.
+- ``cpn_pe`` at its 37,836 port bits (``cmp_u`` to the lane pin
+  ``lane_ru``).
+- The lane in its multipliers, at either effort.
+
+In the engine these two port paths form one path in a cycle, from the
+register behind ``retry_limit`` in ``cpn_reg`` through ``cpn_rb`` and
+``cpn_wr`` to ``cpn_ls``. Before repair, all but ``cpn_tbuf``, ``cpn_pe``
+and ``cpn_ntt`` miss. The worst paths are these:
+
+- ``cpn_wr``: ``retry_left`` to ``ls_b_allow``, and between registers
+  ``u_mul.fct_row`` to the address of the factor store macro (-295.6 ps).
+- ``cpn_rd``: the input ``m0_arready`` to ``u_order.head_row``, and between
+  registers ``u_order.rf_rp`` to the same (-204.1 ps).
+- ``cpn_rb``: ``retry_limit`` to ``wr_retry_left``, and between registers
+  ``head_q`` to ``ckpt_tile_q`` (-9.0 ps).
+- ``cpn_pe_lane``: the partial products of the Barrett multiplier
+  (``u_barrett.u_mul_qp.mul_da_s1``) into ``mul_mid_s2``.
+- ``cpn_seq``: the input ``chk_corr_inc`` to the corrected count, and
+  ``u_tile.job_log_n`` to ``u_tile.fill_chunks`` (-31.2 ps) between
+  registers.
 - ``cpn_cbuf``: the input ``sw_valid`` to the transpose pairing
   ``u_xr.u_pair``.
 - ``cpn_chk``: the input ``tap_drain_first`` to the drain checksum index.
-- ``cpn_seq``: the input ``chk_corr_inc`` to the corrected count, and
-  ``u_pass.kind_q`` to ``u_tile.tile_total`` (-69.6 ps) between registers.
-- ``cpn_reg``: the input ``end_valid`` to the record parity
-  ``u_cpl.rec_par_q``, and the busy cycle count (-12.9 ps) between
-  registers.
+- ``cpn_ls``: the job size ``job_log_n`` of its sequencer copy to the stage
+  walk.
+- ``cpn_reg``: the fetch state ``u_fetch.state_q`` to the busy cycle count.
 - ``cpn_agen``: ``cur_shift`` to ``cur_active``.
 
 Layout
@@ -1959,11 +1974,16 @@ maximum delay of half the period (a third for the lane) and a minimum delay of
 50 ps, in and out (0 ps in the lane's synthesis). After the flow, ``pnr/corners.tcl`` counts
 the signal nets without a wire and writes the worst setup and hold slack of
 each corner, and ``pnr/check.py`` fails a unit on an open net, a router DRC
-violation, a negative slack or a missing report.
+violation, a negative slack or a missing report. A slack below is the worst
+of the clock and of the reset's recovery and removal checks.
+
+Each unit was laid out once with ``make pnr-unit-<unit> NUM_CORES=2
+SYN_THREADS=2``. Cells are those of synthesis and those placed, fill cells
+left out, so the second figure holds the taps and every buffer of repair.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 12 8 8 9 9 9 9 10 10
+   :widths: 14 14 7 7 8 8 8 8 8 8 10
 
    * - Unit
      - Width, cells
@@ -1975,157 +1995,232 @@ violation, a negative slack or a missing report.
      - BC hold (ps)
      - Time
      - Peak memory
-   * - ``cpn_seq``
-     - full, 10,117
-     - 0
-     - 0
-     - 134.9
-     - 61.2
-     - 562.0
-     - 29.7
-     - 3.8 min
-     - 0.4 GB
-   * - ``cpn_agen``
-     - full, 7,842
-     - 0
-     - 0
-     - 338.1
-     - 55.4
-     - 641.8
-     - 24.3
-     - 5.5 min
-     - 0.4 GB
-   * - ``cpn_reg``
-     - full, 31,042
-     - 0
-     - 0
-     - 356.3
-     - 48.0
-     - 646.9
-     - 27.0
-     - 11.2 min
-     - 0.8 GB
+     - Commit
    * - ``cpn_rb``
-     - full, 2,534
+     - full, 3,002, placed 4,140
      - 0
      - 0
-     - -86.0
-     - 22.3
-     - -41.2
-     - 26.0
-     - 6.2 min
+     - -242.0
+     - 24.6
+     - -133.8
+     - 22.2
+     - 34 s
      - 0.4 GB
+     - 44d0de4
+   * - ``cpn_agen``
+     - full, 7,763, placed 9,593
+     - 0
+     - 0
+     - 336.1
+     - 44.8
+     - 618.1
+     - 13.1
+     - 47 s
+     - 0.4 GB
+     - 8555375
+   * - ``cpn_seq``
+     - full, 10,388, placed 20,045
+     - 0
+     - 0
+     - 123.0
+     - 39.8
+     - 534.4
+     - 18.0
+     - 47 s
+     - 0.4 GB
+     - 44d0de4
+   * - ``cpn_reg``
+     - full, 37,882, placed 52,116
+     - 0
+     - 0
+     - 216.8
+     - 71.2
+     - 591.5
+     - 27.6
+     - 88 s
+     - 0.9 GB
+     - 44d0de4
    * - ``cpn_ls``
-     - full, 55,835
+     - full, 56,121, placed 99,941
      - 0
      - 0
-     - 216.7
-     - -185.1
-     - 619.8
-     - -88.6
-     - 14.4 min
+     - 166.2
+     - -166.7
+     - 523.2
+     - -87.2
+     - 119 s
      - 1.3 GB
+     - 44d0de4
    * - ``cpn_pe_lane``
-     - 64 bits, 71,524
+     - 64 bits, 72,147, placed 85,730
      - 0
      - 0
-     - 97.6
-     - 41.6
-     - 785.8
-     - 11.7
-     - 19.7 min
+     - 167.4
+     - 34.6
+     - 791.3
+     - 8.8
+     - 104 s
      - 1.2 GB
-   * - ``cpn_wr``
-     - 64 bits, 131,835
+     - 8555375
+   * - ``cpn_rd``
+     - 128 bits, 142,314, placed 256,526
      - 0
      - 0
-     - -82.1
-     - 60.8
-     - -39.2
-     - 6.7
-     - 33.6 min
-     - 3.4 GB
+     - -120.3
+     - 51.2
+     - 405.2
+     - 13.4
+     - 10.0 min
+     - 4.4 GB
+     - 44d0de4
+   * - ``cpn_chk``
+     - 64 bits, 163,504, placed 245,190
+     - 0
+     - 0
+     - -39.6
+     - 44.9
+     - 492.0
+     - 12.5
+     - 9.1 min
+     - 2.8 GB
+     - 44d0de4
+   * - ``cpn_tbuf``
+     - full, 216,674, placed 564,154
+     - 0
+     - 0
+     - -228.0
+     - -381.9
+     - 312.5
+     - -252.0
+     - 30.6 min
+     - 7.8 GB
+     - e32325e
 
-Units of more than about 200,000 cells are laid out with narrower words
-(``PNR_REDUCED``), because the router took about 11 minutes for 31,000 cells
-on the loaded machine. ``cpn_pe`` and ``cpn_ntt`` are not laid out, because
-their synthesis keeps the lanes and the units as black boxes.
-
-Cells are those of synthesis. Each unit was laid out once, so no unit had
-the second attempt that a miss calls for.
+Every unit laid out reached every net routed and no router DRC violation.
+``cpn_agen``, ``cpn_seq``, ``cpn_reg`` and the lane at 64 bits also meet
+setup and hold at both corners. The misses are these:
 
 - ``cpn_rb`` misses setup at both corners on the path from the input
-  ``stage_clean`` to the output ``ckpt_keep``, and ``cpn_wr`` on the path
-  from the input ``cw_req_valid`` to the output ``ls_record_take``. The unit
-  constraints leave such a path no time at all, so even the fast corner
-  misses. In the whole-engine timing below, on the RTL of commit c5a5135,
-  the ``cpn_rb`` path meets where it runs, and ``ls_record_take`` comes
-  from a register.
-- ``cpn_ls`` misses hold at both corners on its 5,749 ports into the delay
-  lines (worst ``pri_out[2429]`` to ``out_d1_q[2429]``). Their minimum delay
-  of 50 ps counts from the ideal clock edge, while the flops sit about
-  230 ps down the unit's own clock tree at WC, and hold repair stopped at
-  its buffer limit after 13,732 buffers. In the engine the driving unit
-  hangs on the same clock tree, so a virtual clock for the ports with the
-  tree's latency as its source latency would describe the ports better.
-  That would change the one constraint file of every unit, so it was not
-  done in this run.
-- At BC the fast-corner Liberty files lack the A to Y arcs of
-  ``XOR2x1``, ``XOR2x2`` and ``XNOR2x2``, so paths through those
-  arcs go untimed at that corner.
-- ``cpn_rd``, ``cpn_tbuf``, ``cpn_chk`` and ``cpn_cbuf`` were not laid out
-  in this run, because ``cpn_wr`` at 131,835 cells took 34 minutes and the
-  session had no more time. The reduced netlists of ``cpn_chk`` and
-  ``cpn_cbuf`` hold 163,557 and 370,842 cells. ``cpn_rd`` at 128 bits and
-  ``cpn_tbuf`` at 64 bits were not synthesized, and ``cpn_rd`` does not
-  elaborate at 64 bits.
+  ``retry_limit`` straight to the output ``wr_retry_left`` (17 endpoints at
+  WC). The unit constraints leave such a path no time at all.
+- ``cpn_ls`` misses hold at both corners on its ports into the delay lines
+  (worst ``pri_in[1296]`` to ``g_units.in_d1_q[1296]`` at WC and
+  ``pri_out[986]`` to ``out_d1_q[986]`` at BC, 1,224 endpoints). Their
+  minimum delay of 50 ps counts from the ideal clock edge, while the flops
+  sit down the unit's own clock tree, and hold repair stopped at its buffer
+  limit (13,876 buffers, and 16,656 after global routing).
+- ``cpn_tbuf`` misses hold at both corners for the same reason, on the
+  transpose inputs (worst ``xw_data[4024]`` to ``xw_code_q[4520]``, 1,530
+  endpoints at the end). Its clock tree reaches the flops about 610 ps after
+  the edge at WC, and hold repair stopped at its limit of 78,263 buffers.
+  The buffers that it did insert on the inputs cost setup at WC: the table
+  load input ``tw_data[421]`` to ``g_bank[5].queue_code[1][213]`` misses
+  by 228 ps (2,129 endpoints), and the reset input ``rst_n`` misses its
+  recovery check at ``drain_count[0]`` by 87 ps.
+- ``cpn_rd`` at 128 bits misses setup at WC on inputs behind hold buffers in
+  the same way: ``m1_rdata[85]`` passes 11 hold buffers, two adders and 23
+  more hold buffers on its way to ``u_beat.in_check1[9]`` (-120.3 ps, 373
+  endpoints), and ``rst_n`` misses recovery at ``rq_index[6]`` by
+  5.2 ps. Hold repair added 44,679 buffers there and met hold at both
+  corners.
+- ``cpn_chk`` at 64 bits misses setup at WC in the same way, from the
+  drain tap input ``tap_drain_data[864]`` through 20 hold buffers to
+  ``u_drain_tree.s1_low_q[6][25]`` (-39.6 ps, 147 endpoints). Hold repair
+  added about 61,000 buffers and met hold at both corners.
+- At BC the fast-corner Liberty files lack the A to Y arcs of ``XOR2x1``,
+  ``XOR2x2``, ``XNOR2x1`` and ``XNOR2x2``, so paths through those arcs go
+  untimed at that corner.
+
+Units of more than about 200,000 cells are laid out with narrower words
+(``PNR_REDUCED``). ``cpn_tbuf`` was laid out at its full width. At 64 bits, the width that
+``PNR_REDUCED`` gives it, its SECDED decoders (``cpn_ecc_dec``, fixed at 256
+bits) read a zero-extended code, so synthesis found every element
+uncorrectable and every read word constant, and removed the RAM and all but
+2,946 cells. The flow then stopped at pin placement (3,739 pins on a die of
+110 um perimeter). The full width was laid out with ``make pnr-unit-cpn_tbuf
+PNR_REDUCED="cpn_rd cpn_wr cpn_chk cpn_cbuf cpn_pe_lane" NUM_CORES=2
+SYN_THREADS=2``, so the configuration and constraints are those of every
+other unit.
+
+Two units were not laid out in this round:
+
+- ``cpn_wr`` does not synthesize at 64 bits: the W pin path of
+  ``cpn_wr_send`` copies four 64-bit codes per element whatever the width,
+  so two of them drive ``head_data[port][127:64]`` at once. At full width
+  it holds 356,817 cells, which is more than the remaining time allowed.
+- ``cpn_cbuf``, of 370,842 cells at 64 bits, because by the estimate it was
+  given it needed about 90 minutes and 8 GB or more. The runs above took far
+  less than that estimate (``cpn_tbuf``, 564,154 placed cells in 31 minutes
+  and 7.8 GB), so it can be tried next round.
+
+``cpn_pe`` and ``cpn_ntt`` are not laid out, because their synthesis keeps
+the lanes and the units as black boxes.
 
 Equivalence
 ~~~~~~~~~~~
 
 ``make equiv`` proves each routed netlist of ``make pnr`` equal to its RTL,
 with the same parameters, the RAM macros compared at their pins and the
-synthesis stages as hints. Only a proof passes.
+synthesis stages as hints. Only a proof passes. Each unit below was run with
+``make equiv-unit-<unit>`` on the layout of the table above, at its commit.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 45 25
+   :widths: 26 40 14 20
 
    * - Unit
      - Result
      - Time
-   * - ``cpn_seq``
-     - proved
-     - 37 s
-   * - ``cpn_agen``
-     - proved
-     - 20 s
-   * - ``cpn_reg``
-     - proved
-     - 148 s
+     - Commit
    * - ``cpn_rb``
      - proved
-     - 16 s
+     - 2 s
+     - 44d0de4
+   * - ``cpn_agen``
+     - proved
+     - 2 s
+     - 8555375
+   * - ``cpn_seq``
+     - proved
+     - 3 s
+     - 44d0de4
+   * - ``cpn_reg``
+     - proved
+     - 12 s
+     - 44d0de4
    * - ``cpn_ls``
      - no answer, a failure
-     - 578 s
+     - 34 s
+     - 44d0de4
    * - ``cpn_pe_lane`` (64 bits)
      - proved
-     - 300 s
-   * - ``cpn_wr`` (64 bits)
-     - proved, six macros compared at their pins
-     - 80 s
+     - 32 s
+     - 8555375
+   * - ``cpn_rd`` (128 bits)
+     - proved, 64 macros compared at their pins
+     - 96 s
+     - 44d0de4
+   * - ``cpn_chk`` (64 bits)
+     - proved
+     - 99 s
+     - 44d0de4
+   * - ``cpn_tbuf`` (full width)
+     - proved, 128 macros compared at their pins
+     - 115 s
+     - 44d0de4, on the layout of e32325e
+
+``cpn_tbuf`` took the same ``PNR_REDUCED`` as its layout. ``cpn_wr`` and
+``cpn_cbuf`` have no layout in this round, so they were not checked.
 
 Every job lets registers be merged or moved and takes the reference to
 power up in any state. Where the reference holds an x (in ``cpn_seq``,
-``cpn_agen``, ``cpn_reg``, ``cpn_ls`` and ``cpn_wr``) the netlist may take
+``cpn_agen``, ``cpn_reg``, ``cpn_rd`` and ``cpn_chk``) the netlist may take
 any value there. The routed ``cpn_ls`` ends without an answer: the register
 ``g_units.shadow_rst_n``, which drives the asynchronous resets of the
 shadow, finds no register of its own in the reference under the checker's
-rule on clock and reset controls. With that rule turned off the same job
-proved the netlist equal, but such a pass leaves pulses on the shadow's
-resets unchecked, so it is not counted. The job settings are given in the
-tools folder.
+rule on clock and reset controls. A job with that rule turned off would
+leave pulses on the shadow's resets unchecked, so it was not run. The job
+settings are given in the tools folder.
 
 Whole-engine timing
 ~~~~~~~~~~~~~~~~~~~
@@ -2219,58 +2314,60 @@ four-state, with the cells' timing checks off. The bound checkers, the fault
 hooks and the idle monitor look inside the units and are left out, and
 ``syn/cpn_known_outputs.sv`` asserts that every control output of the engine
 (AXI and AXI-Lite valids and readies, both interrupts, and WLAST with WVALID)
-is known from the release of reset on.
+is known from the release of reset on. The RAM macros run on
+``syn/cpn_macro_models.sv``, which wraps the RTL runs' own RAM model under
+the macro names, because the platform's models OR each write into an old
+word that starts unknown and so never read known data.
+
+Each unit was run with ``make gate-unit-<unit>`` on the netlists of ``make
+synth`` at commit 44d0de4 (full width). Every run passed: both jobs of
+``smoke`` ended OK and exact in 3,434 cycles, and no control output was
+unknown after reset.
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 20 55
+   :widths: 30 20 50
 
    * - Netlist
      - ``smoke``
      - Note
    * - ``cpn_reg``
-     - pass, 97 s
+     - pass, 10 s
      -
    * - ``cpn_seq``
-     - pass, 132 s
+     - pass, 10 s
      -
    * - ``cpn_agen``
-     - pass, 118 s
+     - pass, 10 s
      -
    * - ``cpn_rb``
-     - pass, 161 s
+     - pass, 7 s
      -
    * - ``cpn_ls``
-     - pass, 102 s
+     - pass, 10 s
      -
    * - ``cpn_pe`` (lanes as RTL)
-     - pass, 166 s
+     - pass, 13 s
      -
    * - ``cpn_chk``
-     - pass, 167 s
+     - pass, 8 s
      -
    * - ``cpn_rd``
-     - pass, 165 s
+     - pass, 67 s
      - macros on our own models
    * - ``cpn_wr``
-     - pass, 112 s
+     - pass, 34 s
      - macros on our own models
    * - ``cpn_tbuf``
-     - pass, 169 s
+     - pass, 20 s
      - macros on our own models
    * - ``cpn_cbuf``
-     - pass, 135 s
+     - pass, 75 s
      - macros on our own models
 
-The platform's models of the RAM macros OR each write into the old word,
-which starts unknown, so a netlist with macros never reads known data from
-them. With those models ``cpn_rd`` and ``cpn_tbuf`` ended with ``irq_error``
-unknown soon after reset and ``cpn_wr`` wrote unknown results. The runs
-above used a model in ``syn/cpn_macro_models.sv`` instead, which writes the
-word and starts it at random, like the RAM model of the RTL runs. That file
-now wraps the RTL runs' own RAM model (``dv/models/cpn_ram_sp_model.sv``)
-under the macro names instead of repeating it. The gate-level runs were not
-made again after that change.
+The lane's own netlist does not run here: ``gate-unit-cpn_pe`` simulates the
+lane-free part of ``cpn_pe`` with its sixteen lanes as RTL, and sixteen
+copies of the 414,829-cell lane netlist were not tried.
 
 Coverage
 ~~~~~~~~
