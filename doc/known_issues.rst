@@ -265,10 +265,11 @@ Missed targets
        ``cpn_cbuf``, ``cpn_tbuf`` and ``cpn_pe_lane``.
    * - Timing of the paths between units, ``make engine-timing``
      - no failing path
-     - Setup meets with 9.5 ps to spare. Hold fails at 654 endpoints at the
-       slow corner (-27.0 ps) and at 41,173 at the fast corner (-30.7 ps),
-       where 111,522 endpoints inside units are also undecided. Measured on
-       commit 56b8779.
+     - Setup meets with 16.5 ps to spare. Hold fails at 643 endpoints at the
+       slow corner (-27.2 ps, ``s_axil_bready`` into ``cpn_reg``) and at
+       40,487 at the fast corner (-30.7 ps, ``pe_tag_pipe`` of ``cpn_pe``
+       into ``u_buf.pe_buf_q`` of ``cpn_wr``), where 112,368 endpoints inside
+       units are also undecided. Measured on commit 44d0de4.
      - Before layout, hold carries 60 ps of uncertainty, 50 ps of it for
        the skew of the clock tree still to be built. An engine input that
        goes straight to a flop, with its minimum delay of 50 ps, misses at

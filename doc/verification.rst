@@ -2038,7 +2038,7 @@ left out, so the second figure holds the taps and every buffer of repair.
      - 591.5
      - 27.6
      - 88 s
-     - 0.9 GB
+     - 0.8 GB
      - 44d0de4
    * - ``cpn_ls``
      - full, 56,121, placed 99,941
@@ -2097,6 +2097,8 @@ left out, so the second figure holds the taps and every buffer of repair.
      - e32325e
 
 Every unit laid out reached every net routed and no router DRC violation.
+``make pnr-report`` gives the same rows and fails, on the misses and on the
+two units without a layout.
 ``cpn_agen``, ``cpn_seq``, ``cpn_reg`` and the lane at 64 bits also meet
 setup and hold at both corners. The misses are these:
 
@@ -2266,42 +2268,46 @@ only a load reaches no port and is counted apart.
    * - Setup, slow corner
      - 0
      - 0
-     - 9.5
-     - 135 s, with hold
-     - 5.9 GB
+     - 16.5
+     - 168 s, with hold
+     - 6.0 GB
    * - Hold, slow corner
-     - 654
+     - 643
      - 0
-     - -27.0
+     - -27.2
      - (same run)
      -
    * - Hold, fast corner
-     - 41,173
-     - 111,522
+     - 40,487
+     - 112,368
      - -30.7
-     - 129 s
-     - 6.0 GB
+     - 134 s
+     - 6.1 GB
 
-These figures were measured on commit 56b8779 (the netlists of ``make
-synth`` on commit 52557f5), 9 minutes in all. The cut netlists hold 1.1
-million cells with the sixteen lanes. Cutting took 256 s for all units, and
-``cpn_cbuf`` alone 90 s and 8.3 GB, from 1,325,195 cells to 187,893.
+These figures were measured with ``make engine-timing`` on commit 44d0de4,
+on the netlists of ``make synth`` of the same commit, 10.5 minutes in all.
+The cut netlists hold 1.1 million cells with the sixteen lanes. Cutting took
+318 s for all units, and ``cpn_cbuf`` alone 124 s and 8.3 GB, from
+1,325,195 cells to 187,893. The run exits 1 on the hold failures below.
 
-- Setup meets between every pair of units. The tightest path runs from
-  ``er_valid_q`` in ``cpn_rb`` to the error FIFO of ``cpn_reg``, with 9.5 ps
-  to spare. The paths from an input straight to an output of ``cpn_rb``
-  (``stage_clean`` to ``ckpt_keep``) meet here.
+- Setup meets between every pair of units. The tightest path runs from the
+  engine input ``m1_arready`` to ``hd_partner`` in ``cpn_rd``, with 16.5 ps
+  to spare. The paths from ``retry_limit`` in ``cpn_reg`` through
+  ``cpn_rb`` and ``cpn_wr`` into ``cpn_ls``, which miss as port paths in
+  the unit runs, end at none of the 5,000 worst endpoints listed, the last
+  of which has 337.8 ps, so they meet here.
 - At the slow corner every hold failure starts at an engine input, whose
   minimum delay of 50 ps falls short of the 60 ps hold uncertainty where the
-  input goes straight to a flop (worst ``s_axil_rready`` into ``cpn_reg``,
-  -27.0 ps).
+  input goes straight to a flop (worst ``s_axil_bready`` and
+  ``s_axil_rready`` into ``cpn_reg``, -27.2 ps).
 - At the fast corner a flop's clock to output delay is below the 60 ps hold
   uncertainty, so a flop that feeds another with no gate between fails hold,
-  between units (worst ``pe_tag_pipe`` of ``cpn_pe`` into ``cpn_wr``,
-  -30.7 ps) and inside them alike. The undecided endpoints are such flops
-  inside units (``rec_pipe`` of ``cpn_agen``, -27.1 ps). Hold at this stage
-  carries the skew term of a clock tree that is not yet built, and the
-  layout's hold repair is what must close it.
+  between units (worst ``pe_tag_pipe`` of ``cpn_pe`` into ``u_buf.pe_buf_q``
+  of ``cpn_wr``, -30.7 ps) and inside them alike. The undecided endpoints
+  are such flops inside units (``phase`` of ``cpn_agen``, -31.1 ps, and its
+  ``rec_pipe``, -27.1 ps). Hold at this stage carries the skew term of a
+  clock tree that is not yet built, and the layout's hold repair is what
+  must close it.
 
 Gate-level runs
 ~~~~~~~~~~~~~~~
