@@ -213,22 +213,22 @@ Missed targets
        ``xw_code_q[4520]``) for the reason given for ``cpn_ls``: the clock
        tree reaches the flops about 610 ps after the edge, and hold repair
        stopped at its limit of 78,263 buffers. The buffers it put on the
-       inputs cost setup: ``tw_data[421]`` to ``g_bank[5].queue_code[1][213]``
-       misses at WC, and ``rst_n`` misses its recovery check at
-       ``drain_count[0]`` by 87 ps. It was laid out once.
+       inputs cost setup at WC, on ``tw_data[421]`` to
+       ``g_bank[5].queue_code[1][213]`` and on the recovery check of
+       ``rst_n`` at ``drain_count[0]`` (-87 ps). It was laid out once.
    * - Layout of ``cpn_rd`` at 128 bits and 533 MHz, ``make
        pnr-unit-cpn_rd``
      - no negative slack at WC or BC
      - -120.3 ps of setup at WC, commit 44d0de4
      - Hold repair met hold with 44,679 buffers, many of them on inputs, and
-       those cost setup at WC: ``m1_rdata[85]`` to ``u_beat.in_check1[9]``
-       passes 34 hold buffers. ``rst_n`` misses its recovery check at
+       those cost setup at WC (``m1_rdata[85]`` to ``u_beat.in_check1[9]``
+       passes 34 of them). ``rst_n`` misses its recovery check at
        ``rq_index[6]`` by 5.2 ps. It was laid out once.
    * - Layout of ``cpn_chk`` at 64 bits and 533 MHz, ``make
        pnr-unit-cpn_chk``
      - no negative slack at WC or BC
      - -39.6 ps of setup at WC, commit 44d0de4
-     - Hold buffers on the drain tap inputs cost setup, as in ``cpn_rd``:
+     - Hold buffers on the drain tap inputs cost setup, as in ``cpn_rd``, and
        ``tap_drain_data[864]`` to ``u_drain_tree.s1_low_q[6][25]`` passes
        20 of them. Hold met at both corners. It was laid out once.
    * - Layout of ``cpn_wr``, ``make pnr-unit-cpn_wr``

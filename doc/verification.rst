@@ -2096,11 +2096,11 @@ left out, so the second figure holds the taps and every buffer of repair.
      - 7.8 GB
      - e32325e
 
-Every unit laid out reached every net routed and no router DRC violation.
-``make pnr-report`` gives the same rows and fails, on the misses and on the
-two units without a layout.
-``cpn_agen``, ``cpn_seq``, ``cpn_reg`` and the lane at 64 bits also meet
-setup and hold at both corners. The misses are these:
+Every unit laid out reached every net routed and no router DRC violation,
+and ``cpn_agen``, ``cpn_seq``, ``cpn_reg`` and the lane at 64 bits also meet
+setup and hold at both corners. ``make pnr-report`` gives the same rows and
+fails, on the misses and on the two units without a layout. The misses are
+these:
 
 - ``cpn_rb`` misses setup at both corners on the path from the input
   ``retry_limit`` straight to the output ``wr_retry_left`` (17 endpoints at
@@ -2115,12 +2115,12 @@ setup and hold at both corners. The misses are these:
   transpose inputs (worst ``xw_data[4024]`` to ``xw_code_q[4520]``, 1,530
   endpoints at the end). Its clock tree reaches the flops about 610 ps after
   the edge at WC, and hold repair stopped at its limit of 78,263 buffers.
-  The buffers that it did insert on the inputs cost setup at WC: the table
-  load input ``tw_data[421]`` to ``g_bank[5].queue_code[1][213]`` misses
-  by 228 ps (2,129 endpoints), and the reset input ``rst_n`` misses its
+  The buffers that it did insert on the inputs cost setup at WC, so the
+  table load input ``tw_data[421]`` to ``g_bank[5].queue_code[1][213]``
+  misses by 228 ps (2,129 endpoints), and the reset input ``rst_n`` misses its
   recovery check at ``drain_count[0]`` by 87 ps.
 - ``cpn_rd`` at 128 bits misses setup at WC on inputs behind hold buffers in
-  the same way: ``m1_rdata[85]`` passes 11 hold buffers, two adders and 23
+  the same way. ``m1_rdata[85]`` passes 11 hold buffers, two adders and 23
   more hold buffers on its way to ``u_beat.in_check1[9]`` (-120.3 ps, 373
   endpoints), and ``rst_n`` misses recovery at ``rq_index[6]`` by
   5.2 ps. Hold repair added 44,679 buffers there and met hold at both
@@ -2134,8 +2134,8 @@ setup and hold at both corners. The misses are these:
   untimed at that corner.
 
 Units of more than about 200,000 cells are laid out with narrower words
-(``PNR_REDUCED``). ``cpn_tbuf`` was laid out at its full width. At 64 bits, the width that
-``PNR_REDUCED`` gives it, its SECDED decoders (``cpn_ecc_dec``, fixed at 256
+(``PNR_REDUCED``), but ``cpn_tbuf`` was laid out at its full width. At 64
+bits, the width that ``PNR_REDUCED`` gives it, its SECDED decoders (``cpn_ecc_dec``, fixed at 256
 bits) read a zero-extended code, so synthesis found every element
 uncorrectable and every read word constant, and removed the RAM and all but
 2,946 cells. The flow then stopped at pin placement (3,739 pins on a die of
@@ -2146,14 +2146,14 @@ other unit.
 
 Two units were not laid out in this round:
 
-- ``cpn_wr`` does not synthesize at 64 bits: the W pin path of
+- ``cpn_wr`` does not synthesize at 64 bits, because the W pin path of
   ``cpn_wr_send`` copies four 64-bit codes per element whatever the width,
   so two of them drive ``head_data[port][127:64]`` at once. At full width
-  it holds 356,817 cells, which is more than the remaining time allowed.
-- ``cpn_cbuf``, of 370,842 cells at 64 bits, because by the estimate it was
-  given it needed about 90 minutes and 8 GB or more. The runs above took far
-  less than that estimate (``cpn_tbuf``, 564,154 placed cells in 31 minutes
-  and 7.8 GB), so it can be tried next round.
+  it holds 356,817 cells, and no time was left to lay it out whole.
+- ``cpn_cbuf`` (370,842 cells at 64 bits) was left out, because it was
+  estimated at about 90 minutes and 8 GB or more. The layouts above took
+  far less than such estimates (``cpn_tbuf``, 564,154 placed cells, in
+  31 minutes and 7.8 GB).
 
 ``cpn_pe`` and ``cpn_ntt`` are not laid out, because their synthesis keeps
 the lanes and the units as black boxes.
