@@ -233,12 +233,29 @@ module cpn_rb (
   // does. A replay decided before the report may still have spent that retry, which fails
   // the job. Every report counts in RETRIES. Its error record waits for a cycle without a
   // result or input record.
+
+  // The limit and the restore verdict are registered here, so that the retries left leave
+  // the unit from registers of its own. A change of either reaches the write engine a
+  // cycle late.
+  reg [3:0] left_limit_q;
+  reg left_spent_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      left_limit_q <= 4'd0;
+      left_spent_q <= 1'b0;
+    end else begin
+      left_limit_q <= retry_limit;
+      left_spent_q <= spent;
+    end
+  end
+
   reg [15:0] left;
   integer l;
   always @* begin
     for (l = 0; l < SLOTS; l = l + 1) begin
-      left[4*l+:4] = (failed_q || spent || tries_q[l] >= retry_limit) ? 4'd0 :
-          retry_limit - tries_q[l];
+      left[4*l+:4] = (failed_q || left_spent_q || tries_q[l] >= left_limit_q) ? 4'd0 :
+          left_limit_q - tries_q[l];
     end
   end
 
