@@ -341,7 +341,7 @@ engine-timing:
 # PNR_REDUCED_WIDTH bits, because at full size they hold over 200,000 cells each.
 PNR_UNITS ?= cpn_seq cpn_agen cpn_reg cpn_rd cpn_rb cpn_ls cpn_tbuf cpn_chk cpn_wr cpn_cbuf \
 	cpn_pe_lane
-PNR_REDUCED ?= cpn_rd cpn_wr cpn_tbuf cpn_chk cpn_cbuf cpn_pe_lane
+PNR_REDUCED ?= cpn_rd cpn_wr cpn_chk cpn_cbuf cpn_pe_lane
 PNR_REDUCED_WIDTH ?= 64
 # The landing rows of cpn_rd take no word below 128 bits.
 PNR_REDUCED_WIDTH_cpn_rd := 128

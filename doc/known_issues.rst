@@ -126,12 +126,14 @@ Missed targets
      - The constraints hold 80 ps of setup uncertainty for jitter and the
        skew of the clock tree still to be built, a 50 ps clock slew, inputs
        driven by ``BUFx2_ASAP7_75t_R`` and 4 fF on every output. ``cpn_rb``
-       misses on the path from the input ``retry_limit`` straight to the
-       output ``wr_retry_left``, and ``cpn_wr`` on the path from the input
-       ``retry_left`` straight to the output ``ls_b_allow``. The unit
-       constraints leave such a path no time, and in the engine the two
-       form one path in a cycle from ``cpn_reg`` through ``cpn_rb`` and
-       ``cpn_wr`` into ``cpn_ls``. The estimate of ``cpn_pe`` counts a
+       missed on the path from the input ``retry_limit`` straight to the
+       output ``wr_retry_left``. Commit d2ab3a4 registers the inputs of that
+       output, and ``make synth-unit-cpn_rb`` then gives -52 ps, on the
+       path from the input ``stage_clean`` straight to the output
+       ``ckpt_keep``, which meets in the engine. ``cpn_wr`` misses on the
+       path from the input ``retry_left`` straight to the output
+       ``ls_b_allow``. The unit constraints leave such a path no time, and
+       in the engine it meets (``make engine-timing``). The estimate of ``cpn_pe`` counts a
        buffer at each of its 37,836 port bits. The lane misses in its
        multipliers at either effort.
 
@@ -195,8 +197,9 @@ Missed targets
      - no negative slack at WC or BC
      - -242.0 ps of setup at WC, -133.8 ps at BC, commit 44d0de4
      - The path from the input ``retry_limit`` to the output
-       ``wr_retry_left`` has no time under the unit constraints. It was laid
-       out once.
+       ``wr_retry_left`` has no time under the unit constraints. Commit
+       d2ab3a4 registers the inputs of that output. It was not laid out
+       again.
    * - Layout of ``cpn_ls`` at 533 MHz, ``make pnr-unit-cpn_ls``
      - no negative slack at WC or BC
      - -166.7 ps of hold at WC, -87.2 ps at BC, commit 44d0de4

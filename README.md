@@ -140,7 +140,7 @@ make synth       # every unit in ASAP7 at 533 MHz, unit by unit (outside CI)
 make synth-lane  # one 256-bit lane in ASAP7 at 533 MHz (outside CI)
 make pnr         # layout of each unit at both corners, one at a time (outside CI)
 make equiv       # each routed netlist proved equal to its RTL (outside CI)
-make engine-timing # the unit netlists stitched and timed as one engine (outside CI)
+make engine-timing # the unit netlists cut to their port logic and timed as one engine, both corners (outside CI)
 make gate        # smoke on each unit netlist under the RTL of the others (outside CI)
 make signoff     # synth, engine-timing, pnr, equiv and gate in one call (outside CI)
 make fault-grade # stuck-at grading of a 64-bit lane, full list (outside CI, 43 minutes with JOBS=2)
@@ -171,19 +171,23 @@ are named only in [tools/](tools/README.rst), which also gives their versions.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Units that meet 533 MHz by the synthesis estimate of the layout, slow corner, unit constraints | every unit | on the RTL as landed, every unit changed in it meets: `cpn_ls` 7 ps, `cpn_wr` 20 ps, `cpn_rd` 67 ps, `cpn_reg` 5 ps, `cpn_tbuf` 8 ps, `cpn_seq` 26 ps, `cpn_ntt` 2 ps; the units it left alone were last run on commit 942fffa: `cpn_agen` 7 ps, `cpn_cbuf` 3 ps, `cpn_chk` 4 ps met, and `cpn_rb`, `cpn_pe_lane` and the lane-free part of `cpn_pe` missed (rows below) | `make synth-unit-<unit>`, `make synth` |
-| Slack of `cpn_pe_lane`, synthesis estimate | 0 ps or more | -190 ps (missed: the unit run takes medium effort, where `make synth-lane` takes high) | `make synth` |
-| Slack of `cpn_wr`, synthesis estimate | 0 ps or more | 20 ps on the RTL as landed, where `ls_record_take` is a register; -35 ps on commit 942fffa, from the input `cw_req_valid` straight to the output `ls_record_take` | `make synth-unit-cpn_wr` |
-| Slack of `cpn_rb`, synthesis estimate | 0 ps or more | -52 ps (missed: from the input `stage_clean` straight to the output `ckpt_keep`, as above) | `make synth` |
-| Slack of the lane-free part of `cpn_pe`, synthesis estimate | 0 ps or more | -91 ps (missed, though 386 ps before repair: the estimate counts wires and a buffer at each of its 37,836 port bits, which the figure before repair leaves out) | `make synth` |
+| Units that meet 533 MHz by the synthesis estimate of the layout, slow corner, unit constraints with 80 ps setup uncertainty, 50 ps clock slew, BUFx2 drive and 4 fF loads | every unit | 9 of 13 runs on commit 44d0de4: `cpn_cbuf` 4 ps, `cpn_reg` 11 ps, `cpn_seq` 17 ps, `cpn_agen` 1 ps, `cpn_rd` 49 ps, `cpn_tbuf` 40 ps, `cpn_chk` 33 ps, `cpn_ls` 7 ps, `cpn_ntt` 1 ps; missed by `cpn_wr`, `cpn_rb`, `cpn_pe_lane` and the lane-free part of `cpn_pe` (rows below) | `make synth-unit-<unit>`, `make synth` |
+| Units that meet 533 MHz before repair (ideal clocks, wires by fan-out), same constraints | every unit | 3 of 13 (`cpn_tbuf` 27.5 ps, `cpn_pe` 359.0 ps, `cpn_ntt` 256.5 ps); missed by the rest, worst `cpn_wr` -350.6 ps, `cpn_rd` -278.7 ps, `cpn_rb` -274.1 ps, `cpn_pe_lane` -258.0 ps, `cpn_seq` -175.5 ps, `cpn_cbuf` -173.3 ps, `cpn_chk` -135.7 ps, `cpn_ls` -66.2 ps, `cpn_reg` -42.0 ps, `cpn_agen` -25.9 ps | `make synth` |
+| Slack of `cpn_wr`, synthesis estimate | 0 ps or more | -223 ps (missed: from the input `retry_left` straight to the output `ls_b_allow`) | `make synth-unit-cpn_wr` |
+| Slack of `cpn_rb`, synthesis estimate | 0 ps or more | -52 ps on commit d2ab3a4 (missed: from the input `stage_clean` straight to the output `ckpt_keep`, which meets in the engine); -147 ps on 44d0de4, from the input `retry_limit` to the output `wr_retry_left`, before d2ab3a4 registered the inputs of that output | `make synth-unit-cpn_rb` |
+| Slack of `cpn_pe_lane`, synthesis estimate | 0 ps or more | -8 ps at high effort (`make synth-lane`, commit 52557f5, lane RTL unchanged since), -263 ps at the unit run's medium effort (missed, in the multipliers) | `make synth-lane`, `make synth` |
+| Slack of the lane-free part of `cpn_pe`, synthesis estimate | 0 ps or more | -110 ps (missed, though 359 ps before repair: the estimate counts a buffer at each of its 37,836 port bits) | `make synth-unit-cpn_pe` |
 | Register variables over 4,096 bits | none | 16 pipeline vectors in `cpn_rd`, `cpn_wr`, `cpn_cbuf`, `cpn_tbuf` and `cpn_pe_lane` (missed, listed in `build/synth/report.md`) | `make synth` |
-| Units laid out that reach every net routed, no router DRC violation and no negative setup or hold slack at WC and BC, 533 MHz | every unit | 4 of the 7 laid out (`cpn_seq`, `cpn_agen`, `cpn_reg`, `cpn_pe_lane` at 64 bits); missed by `cpn_rb`, `cpn_wr` and `cpn_ls` (rows below); `cpn_rd`, `cpn_tbuf`, `cpn_chk` and `cpn_cbuf` not laid out for lack of time | `make pnr` |
-| Worst setup slack of `cpn_rb` after layout, WC | 0 ps or more | -86 ps (missed: `stage_clean` to `ckpt_keep`, a path from input to output) | `make pnr` |
-| Worst setup slack of `cpn_wr` (64 bits) after layout, WC | 0 ps or more | -82 ps (missed: `cw_req_valid` to `ls_record_take`, a path from input to output) | `make pnr` |
-| Worst hold slack of `cpn_ls` after layout, WC | 0 ps or more | -185 ps (missed: port `pri_out` into `out_d1_q`; hold repair stopped at its buffer limit with 5,749 ports 50 ps after the ideal edge and the flops 230 ps down the clock tree) | `make pnr` |
-| Routed netlists proved equal to their RTL | every one laid out | 6 of the 7 laid out; `cpn_ls` ended without an answer (missed: a register that drives the shadow's resets has no partner under the control rule) | `make equiv` |
-| Failing paths between units, whole engine stitched from the unit netlists, slow corner | none | not measured (missed: the stitched engine of about 2.6 million cells ran out of the 11 GB the timer was allowed) | `make engine-timing` |
-| Unit netlists that pass `smoke` from X under the RTL of the other units, control outputs known after reset | every unit | 11 of 11, with the RAM macros on models of our own | `make gate` |
+| Units laid out that reach every net routed, no router DRC violation and no negative setup or hold slack at WC and BC, 533 MHz | every unit | 4 of the 9 laid out (`cpn_agen`, `cpn_seq`, `cpn_reg`, `cpn_pe_lane` at 64 bits); missed by `cpn_rb`, `cpn_ls`, `cpn_rd` at 128 bits, `cpn_chk` at 64 bits and `cpn_tbuf` at full width (rows below); every layout routed every net with no router DRC violation; `cpn_wr` (does not synthesize at 64 bits) and `cpn_cbuf` not laid out in this round | `make pnr-unit-<unit>` |
+| Worst setup slack of `cpn_rb` after layout, WC | 0 ps or more | -242.0 ps, -133.8 ps at BC on commit 44d0de4 (missed: `retry_limit` to `wr_retry_left`, a path from input to output, registered since in d2ab3a4, which was not laid out) | `make pnr-unit-cpn_rb` |
+| Worst hold slack of `cpn_ls` after layout, WC | 0 ps or more | -166.7 ps, -87.2 ps at BC (missed: ports `pri_in` and `pri_out` into the delay lines; hold repair stopped at its buffer limit with the minimum port delay counted from the ideal edge) | `make pnr-unit-cpn_ls` |
+| Worst slack of `cpn_tbuf` (full width) after layout | 0 ps or more | hold -381.9 ps at WC and -252.0 ps at BC (`xw_data` into `xw_code_q`), setup -228.0 ps at WC (`tw_data[421]` to `g_bank[5].queue_code`, through hold buffers) (missed; hold repair stopped at its limit of 78,263 buffers) | `make pnr-unit-cpn_tbuf` |
+| Worst setup slack of `cpn_rd` (128 bits) after layout, WC | 0 ps or more | -120.3 ps (missed: `m1_rdata[85]` to `u_beat.in_check1[9]`, through 34 hold buffers); hold met at both corners | `make pnr-unit-cpn_rd` |
+| Worst setup slack of `cpn_chk` (64 bits) after layout, WC | 0 ps or more | -39.6 ps (missed: `tap_drain_data[864]` to `u_drain_tree.s1_low_q[6][25]`, through 20 hold buffers); hold met at both corners | `make pnr-unit-cpn_chk` |
+| Routed netlists proved equal to their RTL | every one laid out | 8 of the 9 laid out; `cpn_ls` ended without an answer (missed: the register `g_units.shadow_rst_n` that drives the shadow's resets has no partner under the control rule) | `make equiv-unit-<unit>` |
+| Failing paths between units, whole engine from unit netlists cut to their port logic, setup at the slow corner | none | none; 16.5 ps to spare (engine input `m1_arready` to `hd_partner` in `cpn_rd`); the paths from `retry_limit` through `cpn_rb` and `cpn_wr` into `cpn_ls` meet | `make engine-timing` |
+| Failing hold paths between units before layout, slow and fast corner | none | 643 endpoints at the slow corner (-27.2 ps, engine inputs `s_axil_bready` and `s_axil_rready` straight into flops of `cpn_reg`) and 40,487 at the fast corner (-30.7 ps, `pe_tag_pipe` of `cpn_pe` into `u_buf.pe_buf_q` of `cpn_wr`), with 112,368 undecided inside units (missed: 60 ps of hold uncertainty before the clock tree; left to the layout's hold repair) | `make engine-timing` |
+| Unit netlists that pass `smoke` from X under the RTL of the other units, control outputs known after reset | every unit | 11 of 11 on commit 44d0de4, with the RAM macros on models of our own | `make gate-unit-<unit>`, `make gate` |
 | Array time of one 2^14-point tile | 7,168 cycles | stages run at 512 cycles each, 16,913 cycles from doorbell to record for a lone tile | `make test` (`unit agen`), `make regress` (`perf_tile`) |
 | Eight 2^14-point forward NTTs, latency 200, 10 % backpressure | 63,078 cycles | 67,623 cycles on the landed tree (missed); on the tree of the drain change, 67,700 cycles: 57,344 compute, 3,689 waiting for fill chunks, 3,143 draining the last tile, 1,161 waiting for twiddle entries, 1,822 with the read slot held for a fill or drain, 256 held by the read-after-write guard | `make test` (`perf_batch8`) |
 | Step 2 read efficiency, 2^16 forward, latency 200, 10 % backpressure | 85 % | 89.8 % (4,094 KB in 36,496 cycles) | `make test` (`perf_step2`) |
@@ -197,11 +201,19 @@ are named only in [tools/](tools/README.rst), which also gives their versions.
 
 `make synth` runs unit by unit from one script and one constraint file,
 because the whole engine in one run did not fit this machine. `make pnr`
-lays out `cpn_rd`, `cpn_wr`, `cpn_tbuf`, `cpn_chk`, `cpn_cbuf` and the lane
-with narrower words (128 bits for `cpn_rd`, 64 for the rest), because at
-full size they hold over 200,000 cells each, and leaves out `cpn_pe` and
-`cpn_ntt`, whose lanes and units are black boxes. The sign-off figures above
-were measured on commit 942fffa; the verification plan gives the runs in
+lays out `cpn_rd`, `cpn_wr`, `cpn_chk`, `cpn_cbuf` and the lane with
+narrower words (128 bits for `cpn_rd`, 64 for the rest), because at full
+size they hold over 200,000 cells each, and leaves out `cpn_pe` and
+`cpn_ntt`, whose lanes and units are black boxes. `cpn_tbuf` is laid out at
+full width, because its SECDED paths are fixed at 256-bit elements and it
+does not build at 64 bits. `cpn_wr` does not build at 64 bits either (two
+drivers on part of `head_data` in `cpn_wr_send`), so it was not laid out in
+this round. The synthesis, equivalence and gate-level figures above were
+measured on commit 44d0de4, as were the layouts of the units whose RTL
+changed; those of `cpn_agen` and the lane on commit 8555375 and of
+`cpn_tbuf` on commit e32325e, with the same RTL. `cpn_rb` registers the
+inputs behind its retries left since (commit d2ab3a4), which the `cpn_rb`
+rows give where they say so. The verification plan gives the runs in
 detail. The 2^17 and 2^18 jobs of `decomp_sizes` run under `make regress`,
 outside CI.
 
