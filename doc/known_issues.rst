@@ -185,11 +185,12 @@ Missed targets
        in the simulator (seen on an earlier tree, not tried again).
    * - CI time, ``make ci`` on two cores, with line and branch coverage in it
      - 30 minutes for lint, test, elab, coverage, formal and mutants
-     - 37 minutes (2,205 s) without coverage, on two cores, on commit
-       3cfa54f (vectors 20 s, lint 93 s, test 1,736 s, elab 2 s, formal
-       176 s and mutants 178 s). ``make coverage`` took about 7 minutes of
-       build and 6 of runs outside CI, on six loaded cores.
-     - The test step alone takes about 29 minutes on two cores, bound by the
+     - 43 minutes (2,559 s) without coverage, on two cores, on commit
+       94aed08 (vectors 21 s, lint 86 s, test 2,082 s, elab 3 s, formal
+       115 s and mutants 252 s). ``make coverage`` took about 7 minutes of
+       build and 6 of runs outside CI, on six loaded cores, on an earlier
+       tree.
+     - The test step alone takes about 35 minutes on two cores, bound by the
        simulation of decomposed jobs and fault runs. Coverage stays outside
        ``make ci`` because it was not measured on two cores beside it.
 

@@ -878,14 +878,18 @@ left it for ``dv/tests/regress.txt`` to keep ``make ci`` within its time on
 two cores. Known issues among them are reported by ``make regress``, and
 ``make test`` names them in its summary.
 
-The last ``make regress`` ran on the tree as landed, on six cores beside
-other work, and took 13,837 s of processor time for its 83 runs. 80 passed,
-``decomp_smoke`` seed 2 failed as a listed known issue, and
-``lockstep_cost_batch`` seed 2 and ``lockstep_cost_pass`` seed 1 failed.
-Both of those passed on the branches that built the kept row tile and the
-new restart rule, and fail on the merged tree, so they are listed in the
-known issues. ``decomp_sizes`` passed at 2^17 and 2^18 (169.6 s and
-368.0 s of processor time).
+The last regression run was a subset of ``make regress`` on commit
+94aed08, on four cores beside other work: every seed of the 36 tests that
+this round's changes touch (table read errors, the tile of software
+errors, write reissues and their limit, the fetch stop, W beats ahead of
+their AW, resets, aborts, lockstep restores and the fault soak), 88 runs.
+87 passed and ``lockstep_held_id`` seed 1 failed as a listed known issue.
+The other runs of the list (decomposed jobs past 2^16, the decomposed
+fault and cost runs, the other lockstep and register upset runs) were not
+run on this tree. They last ran on commit 3cfa54f, where 47 of a subset of
+49 passed and the two that failed were listed known issues, and the whole
+list last ran before that, where ``decomp_sizes`` passed at 2^17 and 2^18
+(169.6 s and 368.0 s of processor time).
 
 .. list-table::
    :header-rows: 1
@@ -1453,46 +1457,46 @@ step sooner, so the same shares hold there.
      - Processor (s)
    * - vectors
      - 50
+     - 21
      - 20
-     - 19
    * - lint
      - 200
-     - 93
-     - 174
+     - 86
+     - 158
    * - test
      - 2,600
-     - 1,736
-     - 3,467
+     - 2,082
+     - 4,151
    * - elab
      - 10
-     - 2
+     - 3
      - 2
    * - formal
      - 450
+     - 115
      - 176
-     - 240
    * - mutants
      - 450
-     - 178
-     - 351
+     - 252
+     - 446
    * - total
      - 3,760 (63 minutes)
-     - 2,205 (37 minutes)
-     - 4,253
+     - 2,559 (43 minutes)
+     - 4,953
 
-The figures are those of one ``.ci/run`` on 2026-12-21 on a clean clone of
-commit 3cfa54f, the tree as landed but for documents, with an empty
-``HOME`` and every process held to CPUs 0 and 1 (``taskset -c 0,1``), so
-that ``nproc`` gave 2. It passed in 2,205 s, 38 minutes inside the hard limit.
-The test step ran 100 simulations: 99 passed and ``perf_batch8`` failed as
-a listed known issue. Every row of the mutant table was killed (41 of 41),
-with the test step's passes as baselines. Coverage, synthesis and a
-regression subset ran on the other six cores at the same time.
+The figures are those of one ``.ci/run`` on 2026-12-22 on a clean clone of
+commit 94aed08, with an empty ``HOME`` and every process held to CPUs 0 and
+1 (``taskset -c 0,1``), so that ``nproc`` gave 2. It passed in 2,559 s,
+32 minutes inside the hard limit. The test step ran 110 simulations: 109
+passed and ``perf_batch8`` failed as a listed known issue. Every row of the
+mutant table was killed (41 of 41), with the test step's passes as
+baselines. A regression subset, layouts and the whole-engine timing ran on
+the other six cores at the same time. The commits after 94aed08 change
+documents, the list of known issues, the layout width of ``cpn_tbuf`` and
+one register stage of ``cpn_rb`` (d2ab3a4), and leave the test lists alone.
 
-An earlier run of the same kind, on commit 8b3aea0 before the tests of this
-tree's new checks joined the list, took 2,568 s (test step 1,949 s for 94
-simulations and 3,101 s of processor time), with one unpinned lint run of
-other work on CPUs 0 and 1.
+The run before it, on commit 3cfa54f with 100 simulations, took 2,205 s
+(test step 1,736 s and 3,467 s of processor time).
 
 Up to 15 simulations ran at once on the machine during the run. Sampled
 every 30 s, each of them was running, and none stood waiting, so we found no
