@@ -85,7 +85,7 @@
   endfunction
 
   // A job with no record by its limit is shown with its last request and
-  // its open bursts, ahead of the watchdog
+  // its open bursts, and the watchdog then ends the run
   task wait_or_show_hang(cpn_job record);
     longint unsigned limit;
     int last;
@@ -98,6 +98,7 @@
                env.mem.requested_write[last] ? "write" : "read", env.mem.requested_beats[last],
                env.mem.requested_address[last], env.mem.requested_cycle[last]);
     foreach (env.ports[i]) env.ports[i].show_open();
+    watchdog_cycles = cycle;
   endtask
 
   // Outcome of one table read error in an on-chip job: OK and exact (checked
