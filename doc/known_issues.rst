@@ -12,23 +12,31 @@ Single upsets that can still end a job OK with wrong data
 
 The tile sums cannot see a wrong factor or where an element other than
 element 0 sits, so these paths rely on position tags or the lockstep, and
-today they have neither. Each is described in full below.
+they have neither.
 
 - The Step 2 twiddles and the forward coset factors of the fill carry no
   position tag. An upset read pointer of the factor staging in the read
   engine multiplies coefficient i by factor i + 1 for the rest of a row.
 - The inverse coset factors of the T3 drain carry no position tag either,
   so an upset read pointer of the factor staging or the factor stores of
-  ``cpn_wr_mul`` does the same on the drain.
+  ``cpn_wr_mul`` does the same on the drain. Every multiply is right for its
+  operands. No test covers this case.
 - The segment context that a port issuer hands to the read landing rows
-  (head row, beat offset, word, entry) is not compared, so an upset puts a
-  burst in the wrong place with a code that matches the place. An upset row
-  count of a head slot (``hd_rows``) below the rows still queued frees the
-  slot while they wait, and they are then read with the next block's
-  context.
+  (head row, beat offset, word, entry) is not compared, only the AR itself,
+  so an upset puts a burst in the wrong place with a code that matches the
+  place. It is left to the SECDED tags and the tile sums.
+- An upset row count of a head slot (``hd_rows``) below the rows still
+  queued frees the slot while they wait, so a new block can take the slot
+  and the rows are then read with its context. An upset to zero or to a
+  higher value holds the slot until the next quiesce. An upset of the row
+  beat count in the landing rows themselves is not seen at all, and a count
+  above 16 holds its landing slot for good, so the resync that follows never
+  finds the read engine idle. The port issuer takes a count outside 1 to 16
+  from the block generator as 16 for that reason, which covers the upsets
+  that the compare flags.
 - A drain multiply burst that an upset of the write copy's timing inputs
   sends before it is gathered leaves its factors untaken, so the bursts
-  after it may be multiplied by the wrong factors.
+  after it may be multiplied by the wrong factors. No test covers this case.
 
 Failing tests
 -------------
@@ -75,45 +83,29 @@ Missed targets
      - Reason
    * - Eight 2^14-point forward NTTs, ``make test`` (``perf_batch8``)
      - 63,078 cycles
-     - 67,623 cycles on the landed tree (67,700 on the tree of the drain
-       change, 68,418 before the second to last tile drained chunk by
-       chunk). The idle causes below were measured on the tree of the drain
-       change.
-     - The lanes wait 3,689 cycles for fill chunks and 1,161 for twiddle
-       entries, the last tile drains for 3,143, the read slot is held for a
-       fill or drain for 1,822 and the read-after-write guard holds reads
-       for 256 (budgets and trace in the verification plan, "Batch cycle
-       budget"). The remaining causes lie in the AXI engines. The table's
-       rows pass the read engine's beat stage at about 54 bytes a cycle, and
-       their ARs go ahead of the next fill chunk's, so the second tile's fill
-       starts about 4,000 cycles after the first tile's. The write ports
-       often hold 16 open writes each and then offer no W beat in 40 % of
-       the cycles, so a drain chunk takes 650 to 950 cycles instead of 570,
-       and the last tile's drain cannot keep pace with its stages. Fill
-       chunks take about 630 cycles instead of 570. Each AR and AW also
-       waits three cycles at the release gate.
+     - 67,623 cycles on commit 3cfa54f
+     - The lanes wait for fill chunks and twiddle entries, and the last
+       tile's drain cannot keep pace with its stages. The causes lie in the
+       AXI engines. The table's rows pass the read engine's beat stage at
+       about 54 bytes a cycle and their ARs go ahead of the next fill
+       chunk's, so the second tile's fill starts late. The write ports often
+       hold 16 open writes each and offer no W beat. Each AR and AW also
+       waits three cycles at the release gate. The verification plan gives
+       the idle causes by count and the port trace under "Batch cycle
+       budget".
    * - One lockstep mismatch late in a drain of an NTT pass, ``make
        regress`` (``lockstep_cost_pass``)
      - 14,836 cycles
      - 2^15 late in a drain of S1: 14,497, of S3: 14,926, measured with
-       the lockstep hook of ``fault_lockstep`` at 10 % backpressure before
-       the restore kept the twiddle table and a computed tile, and not
-       measured again. ``lockstep_cost_pass`` seed 2, whose flip falls 1,000
-       to 5,000 cycles into S3 and not necessarily late in a drain, adds
-       5,556, and seed 1, a flip in S1, 4,044. In an
-       8 x 2^14 batch without backpressure
-       (``lockstep_cost_batch`` seeds 4 to 7) a mismatch at 30, 50, 75 and
-       88 % adds 4,963, 4,758, 5,679 and 5,955 cycles. The earlier figures
-       of 15,160, 12,995 and 17,210 at 30, 50 and 75 % were taken with 10 %
-       backpressure, before the kept tile.
-     - A restore keeps a draining row tile only until the next tile of its
-       half sends its first fill, so a mismatch late in a drain can still
-       replay the draining tile from its fill and lose its whole life (see
-       "Features not built"). Keeping the drain sums of the answered chunks
-       and writing only the bursts not yet answered needs the tile sums of
-       ``cpn_chk`` and the write engine, and was not built. Holding the next
-       fill until the commit would cost the batch about 1,600 cycles a tile
-       at the present write rate.
+       the lockstep hook of ``fault_lockstep`` at 10 % backpressure on
+       commit 7242e0a, the last run of that case. ``lockstep_cost_pass``
+       seed 2, whose flip falls 1,000 to 5,000 cycles into S3 and not
+       necessarily late in a drain, adds 5,556, and seed 1, a flip in S1,
+       4,044. In an 8 x 2^14 batch without backpressure
+       (``lockstep_cost_batch`` seeds 4 to 7, commit b22f9b3) a mismatch at
+       30, 50, 75 and 88 % adds 4,963, 4,758, 5,679 and 5,955 cycles.
+     - A mismatch late in a drain can replay the draining tile from its
+       fill, so the tile's whole life is lost (see "Features not built").
    * - Timing at 533 MHz, ``make synth-unit-<unit>``, ``make synth-lane``
      - no failing path
      - By the estimate of the layout, ``cpn_wr`` -223 ps, ``cpn_rb``
@@ -171,7 +163,7 @@ Missed targets
        residues in halves.
    * - Line and branch coverage, ``make coverage``
      - 90 % of lines and branches and the test plan's cover points, in CI
-     - 93.6 % of lines and 90.9 % of branches on the RTL as landed, outside
+     - 93.6 % of lines and 90.9 % of branches on commit 3cfa54f, outside
        CI. The default list reaches only part of the cover points.
      - ``make coverage`` is not a step of ``make ci`` (see the next row).
        The other cover points need the tests of the wider list (verification
@@ -182,7 +174,8 @@ Missed targets
        seed 2 cannot solve a descriptor constraint, ``decomp_cbuf_double``
        and ``xpose_cbuf_double_restage`` seed 1 read no flipped staged word,
        and ``ecc_axi_store`` seed 1 crashes the model, although all four pass
-       in the simulator (seen on an earlier tree, not tried again).
+       in the simulator. These four were not tried under Verilator on the
+       tree of the coverage figure.
    * - CI time, ``make ci`` on two cores, with line and branch coverage in it
      - 30 minutes for lint, test, elab, coverage, formal and mutants
      - 43 minutes (2,559 s) without coverage, on two cores, on commit
@@ -297,26 +290,19 @@ Features not built
   upsets one address in a port issuer and one in the send path. The
   following are not covered.
 
-  - The segment context that a port issuer hands to the landing rows (head
-    row, beat offset, word, entry) is not compared, only the AR itself. A
-    fault there is left to the SECDED tags and the tile sums. An upset of
-    the row beat count in the landing rows themselves is not seen at all,
-    and a count above 16 holds its landing slot for good, so the resync that
-    follows never finds the read engine idle. The port issuer takes a count
-    outside 1 to 16 from the block generator as 16 for that reason, which
-    covers the upsets that the compare flags.
+  - The segment context that a port issuer hands to the landing rows and
+    the row counts of the landing slots (see "Single upsets that can still
+    end a job OK with wrong data").
   - The write copy takes from the primary the times at which bursts and
     reissues take a buffer, the buffer at the send pointer is ready and a
     completion record is taken, together with AW ready, the B responses,
     which failed B responses are reissued and the preferred port. A fault
     that only changes when a burst goes, or whether a failed burst is
     reissued, is not seen by the lockstep. Every W beat is checked at the
-    pins against the
-    burst that its AW ID names instead, so a non-multiply burst sent before
-    it is gathered flags its tile (``wbeat_check`` +CASE=1). A drain
-    multiply burst sent early leaves the factors of its store untaken, and
-    the bursts after it may then be multiplied by the wrong factors. No test
-    covers that case.
+    pins against the burst that its AW ID names instead, so a non-multiply
+    burst sent before it is gathered flags its tile (``wbeat_check``
+    +CASE=1). A drain multiply burst sent early is listed under "Single
+    upsets that can still end a job OK with wrong data".
   - The issue path copies are reset at the clear of a resync only when the
     primary's issue paths are idle then. The read engine's free slot maps
     are left out of this reset, because both are set free at the end of
@@ -327,8 +313,7 @@ Features not built
     write copy). Without the reset its first job ends RETRY_LIMIT. The
     write engine's own slot table is reset at the same clear when no write
     burst is outstanding by its count of AW and B handshakes, and its idle
-    no longer waits for every slot to read free
-    (``lockstep_slot_free_wr``). A busy slot marked free is not tested, and
+    does not wait for every slot to read free (``lockstep_slot_free_wr``). A busy slot marked free is not tested, and
     the count itself has no check.
   - The descriptor fetch and completion record addresses come from
     ``cpn_reg``, which has no shadow, and both copies take them as inputs.
@@ -350,13 +335,13 @@ Features not built
     (``lockstep_gate_backstop``).
   - A held write that the gate answers during a quiesce is answered with the
     ID of its copy at the gate, or with the shadow's ID when its own is that
-    of a burst still outstanding at the port (``lockstep_held_id``). An ID
-    upset in the write engine's AW register in the cycle the AW is first
-    offered, to an ID that no burst holds at the port, is answered with the
-    upset ID: the slot that the write engine gave the burst then stays busy
-    and the quiesce never ends. Telling the two copies apart there needs the
-    write engine's own slot of the burst. A held read that the gate answers
-    is answered with the held ID only.
+    of a burst still outstanding at the port. An ID upset in the write
+    engine's AW register in the cycle the AW is first offered, to an ID that
+    no burst holds at the port, is answered with the upset ID, which the
+    write engine takes on a free slot (``lockstep_held_id``, under "Failing
+    tests"). Telling the two copies apart there needs the write engine's own
+    slot of the burst. A held read that the gate answers is answered with
+    the held ID only.
 - A lockstep restore keeps a draining row tile (on-chip, S1 and S3) only
   while its half is intact, that is until the next tile of the same half
   sends its first fill command. In an 8 x 2^14 batch at latency 200 that
@@ -364,9 +349,10 @@ Features not built
   because the fill waits only for the drain chunks it overwrites. A later
   mismatch replays the tile from its fill, which costs its whole fill,
   compute and drain again (see "Missed targets"). Keeping it then would need
-  the answered chunks' drain sums kept and only the unanswered bursts
-  written again, or the next fill held until the commit, which would slow
-  every batch.
+  the drain sums of the answered chunks kept in ``cpn_chk`` and only the
+  unanswered bursts written again by the write engine. Holding the next fill
+  until the commit instead would cost a batch about 1,600 cycles a tile at
+  the present write rate.
 - A row tile kept through a restore keeps every flag of its slot except
   LOCKSTEP, also the drain-side flags of the cleared run (a BRESP error or a
   burst buffer ECC error, for example), so such a tile is drained and then
@@ -384,7 +370,7 @@ Features not built
   ``cpn_seq_tile``), because that tile drains while it computes and may be
   kept only after its compute. Each copy keeps its own bit, so an upset of
   it in one copy shows only as a mismatch after the restore, as for the
-  kept table below.
+  kept table above.
 - ``make synth`` of the whole engine in one run did not fit this machine, so
   it runs unit by unit.
 - ``make pnr`` was not run on ``cpn_wr`` and ``cpn_cbuf`` in this round
@@ -397,8 +383,8 @@ Features not built
 - The commit gating proof still assumes that no tile is issued to a retiring
   slot. The issue logic of ``cpn_seq`` was read but not brought into the
   proof.
-- ``decomp_sizes`` (2^17 and 2^18) runs outside CI. It was run once, two rounds of
-  changes ago: both jobs ended OK and exact, in 262,180 and 495,529 cycles.
+- ``decomp_sizes`` (2^17 and 2^18) runs outside CI, under ``make regress``.
+  Its last run, on commit 27c5b49, passed at both sizes.
 
 Weaknesses
 ----------
@@ -488,8 +474,8 @@ Weaknesses
   ended OK and exact with a clean record. The fault soak and the lockstep
   hook expect a mismatch from every flip of the compared outputs, and the
   specification does not say whether a request field is compared while its
-  valid is low. This was seen in a trial draw of the fault soak (seed 1
-  before its draws were rearranged) and no kept run reproduces it.
+  valid is low. This was seen in one draw of the fault soak that no
+  present seed makes, and no kept run reproduces it.
 - tbuf codes every table word with a load generation that flips when a
   table load begins, so a word left at its entry by the previous load (a
   write lost to an upset write enable or address) fails its code, and
@@ -534,14 +520,11 @@ Weaknesses
   never decodes, so its tile is replayed (a descriptor beat ends as a fetch
   error). Only the data and check bits are upset by ``port_rdata_upset``.
 - The read engine's slot state outside the free slot maps is not compared or
-  counted twice. The segment context and beat counts are left to the landing
-  codes and the tile sums, and the chunk table is not cleared at the end of a
-  quiesce. An upset that frees a busy slot in the primary is masked by the
-  owed counts and the rows waiting. An upset of the row count of a head slot
-  (``hd_rows``) to a value below the rows still queued sets the slot free
-  while those rows wait, so a new block can take the slot and the rows are
-  then read with its context. An upset to zero or to a higher value holds
-  the slot until the next quiesce.
+  counted twice, and the chunk table is not cleared at the end of a quiesce.
+  An upset that frees a busy slot in the primary is masked by the owed
+  counts and the rows waiting. Upsets of the segment context and the row
+  counts are listed under "Single upsets that can still end a job OK with
+  wrong data".
 - An element whose code fails in the read engine's input registers skips the
   range screen and the tap. If it is also not below p, which takes an upset
   and a software error together, it reaches the lanes, whose range check
@@ -550,11 +533,6 @@ Weaknesses
   tile is flagged and drained again on replay, so memory holds the wrong
   word until then. The same holds for a W beat that fails its check at the
   pins.
-- The inverse coset factors of the T3 drain carry no position. An upset of
-  a read pointer of the factor staging or of the factor stores in
-  ``cpn_wr_mul`` multiplies coefficient i by factor i + 1, every multiply is
-  right for its operands, and the job ends OK with wrong data. No test
-  covers it.
 - The W beat check at the pins sees a beat from the wrong buffer or beat
   position, but the W stream registers that choose the beats (the buffer,
   beat and end of the stream, the W queue entries and the ``WLAST`` bits)
@@ -590,22 +568,20 @@ Weaknesses
 - The burst shape check tells passes apart by area only. Reads of the
   twiddle table and of forward coset factors, for which the specification
   gives no shape, are checked only for page crossing.
-- The 4 KB drain factor reads made T3 of an inverse coset job slower: 29,824
-  instead of 28,420 cycles at the ports at 2^15 (``decomp_inverse_coset``
-  seed 1) and 54,024 instead of 52,886 at 2^16
-  (``xpose_t3_inverse_coset_order`` seed 1). The drain multiply takes the
-  factor rows in order, and we think the cause is that the memory model
-  interleaves the beats of every open read, so the last 1 KB row of a 4 KB
-  read lands long after its first. On the present tree T3 takes 29,955
-  and 55,477 cycles at the ports. Writing the factors into the store as they
-  arrive, which lets the factors of up to four bursts be taken ahead of the
-  multiply, saved 123 and 593 cycles of that pass, and 504 in
-  ``xpose_t3_inverse_coset_order`` seed 2 (29,137 cycles). It cost 454 in
-  the 2^16 inverse coset job of ``decomp_random`` seed 1 (58,677 instead of
-  58,223 cycles), which was not looked into. A burst that waits for its
-  factors now asks for the lanes four cycles after its last factor beat is
-  taken instead of one, factor beats are taken only for a burst that holds a
-  buffer, and a staged half waits for a cycle without a store read.
+- The drain multiply takes the factor rows of a 4 KB drain factor read in
+  order, while the memory model interleaves the beats of every open read, so
+  the last 1 KB row of a read lands long after its first. We think this is
+  why T3 of an inverse coset job takes 29,955 cycles at the ports at 2^15
+  (``decomp_inverse_coset`` seed 1) and 55,477 at 2^16
+  (``xpose_t3_inverse_coset_order`` seed 1) on commit be69734, over 1,000
+  more than with 1 KB factor reads. The factors are written into the store
+  as they arrive, so the factors of up to four bursts can be taken ahead of
+  the multiply. A burst that waits for its factors asks for the lanes four
+  cycles after its last factor beat is taken, factor beats are taken only
+  for a burst that holds a buffer, and a staged half waits for a cycle
+  without a store read. Against a factor register of one burst, this store
+  costs 454 cycles in the 2^16 inverse coset job of ``decomp_random`` seed 1
+  (58,677 cycles), which was not looked into.
 - From a mismatch until the restore, ``cpn_rb`` takes no verdict and no
   software error. A bad input, table entry or held constant reported in that
   time is found again only because the replay reads it again. A transpose
@@ -797,7 +773,7 @@ Weaknesses
   four-state run of ``smoke`` an unknown register value reads as 0 and
   passes. Only the random-start runs find a data register that reset leaves
   alone (see the verification plan, "Random start state and resets").
-- The runs that left CI for its time on two cores (``table_double_batch``,
+- The runs kept out of CI for its time on two cores (``table_double_batch``,
   ``ecc_axi_store`` seed 2, ``decomp_faults`` seed 7, ``rollback_factor_read``
   seed 1 and ``fault_held_const`` seed 5) are the only directed runs of a
   two-bit upset of a cached table word, two-bit upsets of the AXI engines'
