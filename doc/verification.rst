@@ -878,18 +878,33 @@ left it for ``dv/tests/regress.txt`` to keep ``make ci`` within its time on
 two cores. Known issues among them are reported by ``make regress``, and
 ``make test`` names them in its summary.
 
-The last regression run was a subset of ``make regress`` on commit
-94aed08, on four cores beside other work: every seed of the 36 tests that
-this round's changes touch (table read errors, the tile of software
-errors, write reissues and their limit, the fetch stop, W beats ahead of
-their AW, resets, aborts, lockstep restores and the fault soak), 88 runs.
-87 passed and ``lockstep_held_id`` seed 1 failed as a listed known issue.
-The other runs of the list (decomposed jobs past 2^16, the decomposed
-fault and cost runs, the other lockstep and register upset runs) were not
-run on this tree. They last ran on commit 3cfa54f, where 47 of a subset of
-49 passed and the two that failed were listed known issues, and the whole
-list last ran before that, where ``decomp_sizes`` passed at 2^17 and 2^18
-(169.6 s and 368.0 s of processor time).
+The regression runs so far are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 52 34
+
+   * - Commit
+     - Runs
+     - Result
+   * - 94aed08
+     - Every seed of the 36 tests of table read errors, the tile of
+       software errors, write reissues and their limit, the fetch stop, W
+       beats ahead of their AW, resets, aborts, lockstep restores and the
+       fault soak (88 runs, four cores beside other work)
+     - 87 passed, ``lockstep_held_id`` seed 1 failed as a listed known
+       issue
+   * - 3cfa54f
+     - A subset of 49 runs, among them the decomposed fault and cost runs
+       and the other lockstep and register upset runs
+     - 47 passed, the two that failed are listed known issues
+   * - 27c5b49
+     - The whole list
+     - ``decomp_sizes`` passed at 2^17 and 2^18 (169.6 s and 368.0 s of
+       processor time)
+
+The runs past 2^16, the decomposed fault and cost runs and the other
+lockstep and register upset runs were not run on 94aed08.
 
 .. list-table::
    :header-rows: 1
@@ -956,13 +971,13 @@ list last ran before that, where ``decomp_sizes`` passed at 2^17 and 2^18
        CI keeps ``lockstep_soft_reset``, whose soft reset also meets a
        resync.
    * - ``max_modulus``, ``rollback_cost_late_read``
-     - 95 s and 70 s of processor time, taken out when the test step passed
-       its share on two cores. CI keeps the largest modulus in
+     - 95 s and 70 s of processor time, more than the test step's share on
+       two cores leaves. CI keeps the largest modulus in
        ``decomp_max_modulus`` and measures on-chip error costs in
        ``fault_cost`` and ``fault_soak`` seed 1.
    * - ``perf_tile``, ``rollback_slverr_tile1``
-     - 53 s and 73 s of processor time, taken out to bring ``make ci``
-       towards 50 minutes on two cores. ``perf_tile`` prints the cycles of
+     - 53 s and 73 s of processor time, which the test step's share on two
+       cores does not leave. ``perf_tile`` prints the cycles of
        one 2^14 job and has no limit, and CI keeps the limit of
        ``perf_batch8``. ``fault_slverr_mid`` replays a tile whose source
        burst had an SLVERR to an exact result, and the other rollback tests
@@ -1006,23 +1021,22 @@ list last ran before that, where ``decomp_sizes`` passed at 2^17 and 2^18
        ``ecc_twiddle_routing`` seed 1.
    * - ``table_ecc``, ``decomp_back_to_back``, ``rollback_factor_read`` 2
        and 3, ``lockstep_addr_gate`` 2, ``fault_held_const`` 2 and 3
-     - Further cases of features that CI runs once, taken out to keep the
-       test step within its share on two cores: table upsets
+     - Further cases of features that CI runs once, kept out for the test
+       step's share on two cores: table upsets
        (``table_single_many``), table reuse across jobs (``table_reuse``),
        address flips (``lockstep_addr_pass``) and held constant flips (p and
        N^-1 stay in CI).
    * - ``table_double_batch``, ``ecc_axi_store`` 2, ``decomp_faults`` 7,
        ``rollback_factor_read`` 1, ``fault_held_const`` 5
-     - Taken out to bring the test step within its share on two cores. On
-       the last measurement before they left (two CPUs, every run on a CPU
-       of its own) each passed, in 190.6 s, 159.0 s, 104.7 s, 95.6 s and
-       35.3 s of processor time. CI keeps a one-bit upset of a cached table
+     - Kept out of CI for the test step's share on two cores. Each passed
+       in its last run, with two CPUs and every run on a CPU of its own, in
+       190.6 s, 159.0 s, 104.7 s, 95.6 s and 35.3 s of processor time. CI keeps a one-bit upset of a cached table
        word (``table_single_many``), two-bit upsets in the coefficient
        buffer (``ecc_double``, ``ecc_stale_tile``,
        ``xpose_cbuf_double_restage``) and the one-bit store upsets of
        ``ecc_axi_store`` seed 1. Drain factor read errors, the forced
-       product of a decomposed pass and a staged factor row flip now run
-       only here.
+       product of a decomposed pass and a staged factor row flip run only
+       here.
    * - ``fault_lockstep`` 3, ``ecc_double`` 2, ``table_ecc_pass`` 1 and 2
      - Further seeds of lockstep and cbuf upsets, and two-bit table upsets in
        S1 and S3 of a 2^15 job, each a few minutes.
@@ -1224,9 +1238,11 @@ limit fails the test. The budgets add up to 5,400 cycles.
      - 44
      -
 
-The measured column is ``perf_batch8`` seed 1 in ``make test`` on the
-present tree, 67,700 cycles in all. A trace of the first and last tiles with
-the ports counted over windows of 500 cycles gave these causes:
+The measured column is ``perf_batch8`` seed 1 in ``make test`` on commit
+b22f9b3, 67,700 cycles in all. The causes were not counted on commit
+3cfa54f, where the batch takes 67,623 cycles. A trace of the first and last
+tiles on b22f9b3, with the ports counted over windows of 500 cycles, gave
+these causes:
 
 - Fill reads run at 87 to 91 % of the ports in most windows and drop to
   about 60 % in some, with 16 reads open on each port throughout. Each 64 KB
@@ -1243,10 +1259,8 @@ the ports counted over windows of 500 cycles gave these causes:
   500-cycle windows both ports hold 16 writes open and offer no W beat in
   40 % of the cycles. In the others fewer than 16 are open and W moves in
   84 % of the cycles.
-- The second to last tile used to drain only after its compute, which kept
-  the write ports busy until the last tile's drain was due. It now drains
-  chunk by chunk too, which saved 1,028 cycles of the last drain and cost
-  310 cycles of held read slots.
+- The second to last tile drains chunk by chunk while it computes, so the
+  write ports are free when the last tile's first chunk is ready.
 
 Decomposed jobs at the ports
 ----------------------------
@@ -1371,24 +1385,21 @@ Checks that must be able to fail
 
 A check that restates the RTL it watches cannot fail. The bound checkers of
 ``rtl/sva/`` and the unit testbenches compare the design with the ports,
-with another unit's outputs or with a model of their own. The checks below
-replaced ones that restated the RTL:
+with another unit's outputs or with a model of their own. These are the
+checks most at risk of restating the RTL, and what each compares against:
 
 - ``a_table_word`` of ``cpn_tbuf_table_sva`` keeps its own copy of every
   table entry from the beats taken at the tw port, forgets an entry that a
   transpose write overwrites, and compares every twiddle read with it, lane
   by lane. A word that fails its code goes out as zero with ``ecc_uncorr``,
   which it accepts only for a poisoned beat or a word that a fault injector
-  upset (``note_upset``). It replaced ``a_move_no_table`` of
-  ``cpn_tbuf_sva``, which checked ``tw_ready`` against the very term that
-  drives it: a beat lost beside a transpose write now shows as a wrong
-  twiddle, wherever the loss comes from. ``tb_xpose`` offers table beats
-  while a tile is moved in, so that they meet the moves.
+  upset (``note_upset``). A beat lost beside a transpose write shows as a
+  wrong twiddle, wherever the loss comes from. ``tb_xpose`` offers table
+  beats while a tile is moved in, so that they meet the moves.
 - ``a_xc_alone`` of ``cpn_cbuf_sva`` checks that a transpose read phase, as
   ``cpn_cbuf_xr`` issues it, never meets a compute read, gather, write-back
-  or stream write on the bank commands of its half. It replaced
-  ``a_half_free`` of ``cpn_cbuf_xr_sva``, which compared the issue with the
-  ``half_free`` input that gates it; the new check also sees a wrong
+  or stream write on the bank commands of its half. It does not use the
+  ``half_free`` input that gates the issue, so it also sees a wrong
   ``half_free`` from the parent.
 - The sequencer unit testbench derives the drain multiply from the job it
   submitted (an inverse coset job multiplies in its last pass only) rather
@@ -1405,22 +1416,19 @@ replaced ones that restated the RTL:
   the tw port and writes one in each bank cycle that no read, move or scrub
   takes, and checks that ``tw_ready`` says whether every bank had room. A
   queue that writes a taken bank drains early, and one that misses a free
-  cycle drains late, so both show at ``tw_ready``. These replaced
-  ``a_drain_wait``, ``a_drain_free``, ``a_write_free``, ``a_write_one`` and
-  ``a_queue_first_free``, which were written with the unit's own schedule
-  terms.
+  cycle drains late, so both show at ``tw_ready``. None of these checks
+  uses the unit's own schedule terms.
 - ``a_factor_staged`` of ``cpn_wr_mul_sva`` keeps the beats taken at the
   factor port itself, drops them at a discard and moves past sixteen of them
   when a new burst's second half issues. Each new burst outside a discard
   must find sixteen beats and carry exactly the next sixteen as its B
-  operands, except in a half whose store read was uncorrectable. ``a_store_order`` checks that a new burst issues from the
-  oldest store allocated to a new burst. They replaced ``new_burst_staged``
-  and ``discard_empty``, which restated the staging count.
+  operands, except in a half whose store read was uncorrectable.
+  ``a_store_order`` checks that a new burst issues from the oldest store
+  allocated to a new burst. Neither reads the unit's staging count.
 - ``a_req_match`` of ``cpn_ls_req_sva`` compares every AR and AW let out at
   an AXI port, in its first cycle there, with the request the shadow made in
-  the cycle before. It replaced the check of ``cpn_ls_sva`` that restated
-  the compare register, and also sees a gate that lets a request out
-  without the verdict.
+  the cycle before, without the compare register, so it also sees a gate
+  that lets a request out without the verdict.
 
 Rows M36 and up of ``dv/mutants/table.md`` are one-line faults chosen by
 hand to show that these checks can fail. M36 to M41 are caught by their
@@ -1510,28 +1518,19 @@ Processor time of a run
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 On two cores the test step takes about half of its processor time, so that
-figure is the one to budget. The two-core run before these changes took
-9,125 s of processor time for 97 passing runs of the test step, and each
-top-level run took 1.5 to 3.8 times the seconds of an earlier run on a larger
-machine. Three changes brought it down:
+figure is the one to budget. Three settings keep it down:
 
 - The random start state uses the simulator's fast form, which draws the same
   start state without a second compile of the design (see the tools README).
 - Where the runs fill every CPU, each run keeps to a CPU of its own. A run
   otherwise spreads over every CPU that it may use, and on two cores the
-  two runs took processor time from each other without ending sooner.
-- Five runs left the CI list for the regression list, and ``fault_pe`` seed 1
-  runs three of its twelve rounds (39 s in place of 71 s) and
-  ``fault_lockstep`` seed 1 two of its eight (53 s in place of 89 s).
+  two runs take processor time from each other without ending sooner.
+- ``fault_pe`` seed 1 runs three of its twelve rounds (39 s of processor
+  time) and ``fault_lockstep`` seed 1 two of its eight (53 s), and the
+  longer runs stand in the regression list.
 
-With the first two changes, the list before the third took 3,696 s of
-processor time for 95 runs, measured in two halves at two runs each, one
-half on CPUs 0 and 1 and the other on CPUs 2 and 3 beside other work. The
-load of the machine differed between the two measurements, so the share of
-each change in the saving is not known.
-
-We looked at two more ways to save time and took neither. The simulator's batch
-command cost more than separate runs (see the tools README). Several short
+Two more ways to save time are not used. The simulator's batch command costs
+more than separate runs (see the tools README). Several short
 cases in one simulation would save the compile and start of a run, a few
 seconds each. ``registers`` takes 3 to 6 s of processor time in all, so by
 that estimate the twenty shortest top-level runs together would save about a
@@ -1562,13 +1561,12 @@ the CI list and the unit tests:
 - M09 and M11 are killed by the ``seq`` unit test in about 2 s, where
   ``smoke`` took 49 s and 12 s.
 - M41 names ``fault_held_const`` seed 4, the staged N^-1 case it was chosen
-  for, so seed 1 no longer passes ahead of it.
+  for, and not seed 1, which does not kill it.
 - M45 is killed by the ``axi`` unit test in 9 s, where ``transforms`` took
   34 s, and fails first on ``a_factor_staged`` there too.
-- The watchdog of the ``axi`` unit testbench was cut from 3,000,000 to
-  1,000,000 cycles (its longest seed passes in about 180,000), so the hung
-  runs of M08 and M25 end three times sooner, and M23 ends at its assertion
-  in the first cycles.
+- The watchdog of the ``axi`` unit testbench is 1,000,000 cycles (its
+  longest seed passes in about 180,000), which ends the hung runs of M08
+  and M25, and M23 ends at its assertion in the first cycles.
 - M43 and M44 stay with ``decomp_random``: the ``xpose`` unit test kills
   both within 4 s, but its own drain checks fail before the
   ``a_drain_free`` and ``a_drain_wait`` checks that the rows were chosen
@@ -1604,18 +1602,31 @@ factors. More tests are added with ``COV_EXTRA``.
      - Lines
      - Branches
      - Run
-   * - The seven short tests
+   * - The default list (the seven and ``decomp_smoke``), commit 3cfa54f
+     - 93.6 %
+     - 90.9 %
+     - ``make coverage``
+   * - The seven short tests, commit ace1329
      - 91.0 %
      - 82.6 %
      - ``make coverage COV_TESTS="..."``
-   * - The default list (the seven and ``decomp_smoke``)
-     - 95.2 %
-     - 91.7 %
-     - ``make coverage``
-   * - 53 runs of 51 tests (below)
+   * - 53 runs of 51 tests (below), commit ace1329
      - 98.2 %
      - 96.6 %
      - ``make coverage COV_EXTRA="..."``
+
+On commit 3cfa54f, ``make coverage JOBS=6`` under ``taskset -c 2-7`` built
+in 436 s and ran the default list (ten runs, all passed, 616 s of processor
+time) beside other simulations, with 5,232 of 5,588 lines and 2,599 of
+2,859 branches covered. Below 90 % stand ``cpn_ls`` (79.8 % of lines,
+68.2 % of branches), ``cpn_seq`` (86.4 %, 86.1 %), ``cpn_reg`` (87.8 %,
+83.8 %), the branches of ``cpn_rb`` (83.0 %), ``cpn_drain`` (53.8 %,
+33.3 %) and the functions of ``rtl/include`` (71.4 %, 71.0 %). Most checks
+of the register block's upset paths, the release gate and the write engine
+are reached only by their fault tests, which the default list does not run.
+The exclusions and the blocks below were read on commit ace1329 and not
+again, and the cover points of the test plan were not collected on
+3cfa54f.
 
 The wider list adds ``reset_soft`` 1, ``reset_hard`` 1, ``abort``,
 ``ring_wrap``, ``bad_input``, ``read_errors``, ``bresp_refill``,
@@ -1723,8 +1734,8 @@ them in the simulator.
 Build and run time
 ~~~~~~~~~~~~~~~~~~
 
-Measured on the shared eight-core machine, with the build and the runs held
-to two cores (``taskset -c 0,1 make coverage JOBS=2``):
+Measured on commit ace1329 on the shared eight-core machine, with the build
+and the runs held to two cores (``taskset -c 0,1 make coverage JOBS=2``):
 
 .. list-table::
    :header-rows: 1
@@ -1749,22 +1760,21 @@ to two cores (``taskset -c 0,1 make coverage JOBS=2``):
      - 14 min, 1,223 s of CPU
      - 1.26 GB
 
-The model runs about 250 cycles a CPU second. The earlier build of the same
-testbench needed one compiler of over 11 GB, and ran ``decomp_smoke`` in 36
-CPU minutes at -O0. Three settings made the difference:
+The model runs about 250 cycles a CPU second. Three settings keep the build
+within this machine and the runs short:
 
-- ``-fno-dfg``. Verilator's DFG pass rewrote the syndrome compares of every
+- ``-fno-dfg``. Verilator's DFG pass rewrites the syndrome compares of every
   SECDED decoder as one-hot table lookups joined in OR chains nested 119
-  deep. The file that held most of the decoders took one g++ past 8 GB even
-  at -O0; without the pass no compile needs more than 0.7 GB.
+  deep, and the file that holds most of the decoders then takes one g++ past
+  8 GB even at -O0. Without the pass no compile needs more than 0.7 GB.
 - Hot code at -O1, cold code at -O0. Wide operations stay calls into the
-  runtime (``-fno-expand``), and at -O0 those calls took most of the time: the
-  model ran 45 cycles a second. At -O1 it runs 250; -O2 gave no more.
-  Letting Verilator expand wide operations instead doubles the C++ (234 MB)
-  and runs ``decomp_smoke`` in 207 s, but the build takes longer by as much,
-  so the default list finishes in the same time.
-- ``dv/tb/coverage.vlt`` and ``--output-split-cfuncs 2000``, which took the C++
-  from 187 MB to 135 MB.
+  runtime (``-fno-expand``), and at -O0 those calls take most of the time
+  (45 cycles a second). -O2 gives no more than -O1. Letting Verilator expand
+  wide operations instead doubles the C++ (234 MB) and runs
+  ``decomp_smoke`` in 207 s, but the build takes longer by as much, so the
+  default list finishes in the same time.
+- ``dv/tb/coverage.vlt`` and ``--output-split-cfuncs 2000``, which keep the
+  C++ at 135 MB (187 MB without them).
 
 The lane (``cpn_pe_lane``) is not built as a hierarchical block, though its
 code is a third of the C++ (Verilator specializes its functions for each of
@@ -2379,41 +2389,12 @@ The lane's own netlist does not run here: ``gate-unit-cpn_pe`` simulates the
 lane-free part of ``cpn_pe`` with its sixteen lanes as RTL, and sixteen
 copies of the 414,829-cell lane netlist were not tried.
 
-Coverage
-~~~~~~~~
-
-``make coverage JOBS=2`` was started once under ``taskset -c 2-7`` at the
-same load, to confirm that it builds and runs on this tree. It built in
-70 minutes at that load, ran the default list (all eight passed, and the
-known failing ``decomp_smoke`` seed 2 ran beside them) and measured
-94.3 % of lines (4,933 of 5,232) and 92.2 % of branches (2,459 of 2,668),
-in 75 minutes of elapsed time, 1,217 s of processor time and 1.38 GB at
-most. Below 90 % stand ``cpn_ls`` (80.5 % of lines, 70.7 % of branches),
-``cpn_seq`` (86.0 %, 86.5 %), ``cpn_reg`` (89.8 %, 86.2 %), the branches of
-``cpn_rb`` (83.0 %) and ``cpn_tbuf`` (89.8 %), ``cpn_drain`` (53.8 %,
-33.3 %) and the functions of ``rtl/include`` (71.4 %, 71.0 %). The
-exclusions and the blocks that no test reaches were not reviewed again for
-this tree.
-
-On the RTL as landed (commit 3cfa54f), ``make coverage JOBS=6`` under
-``taskset -c 2-7`` built in 436 s and ran the same list (ten runs, all
-passed, 616 s of processor time) beside other simulations. It measured
-93.6 % of lines (5,232 of 5,588) and 90.9 % of branches (2,599 of 2,859).
-Below 90 % stand ``cpn_ls`` (79.8 % of lines, 68.2 % of branches),
-``cpn_seq`` (86.4 %, 86.1 %), ``cpn_reg`` (87.8 %, 83.8 %), the branches of
-``cpn_rb`` (83.0 %), ``cpn_drain`` (53.8 %, 33.3 %) and the functions of
-``rtl/include`` (71.4 %, 71.0 %). Most of the new checks of this tree (the
-upset paths of the register block, the release gate and the write engine)
-are reached only by their fault tests, which the coverage list does not
-run. The exclusions and the uncovered blocks were not reviewed again, and
-the cover points of the test plan were not collected from this run.
-
 Settled questions
 -----------------
 
 - An inverse coset job multiplies destination element j by factor j, in the
-  destination's order, whatever the output order. The specification now says
-  so in both places, and the model follows it.
+  destination's order, whatever the output order. The specification says so,
+  and the model follows it.
 - A coset factor at or above p ends the job with BAD_INPUT.
 - A job with both a bad input and a bad twiddle ends with either status, and
   the order is free.
