@@ -154,11 +154,10 @@ answering during a soft reset. Writes to the four ring pointers while
 Abort (``CTRL.ABORT``) stops the running job in the same way. The engine
 makes no new request for it, finishes every burst already requested, writes
 the job's completion record with status ABORTED and goes on with the next
-descriptor. The destination contents of an aborted job are undefined. An
-abort acts on a job from its handoff to the sequencer, shortly after its
-validation, until its last burst has been answered. At any other time it has
-no effect, also while a fetched job waits for the job before it and while a
-finished job's record waits for ring room.
+descriptor. An abort acts on a job from its handoff to the sequencer,
+shortly after its validation, until its last burst has been answered. At any
+other time it has no effect, also while a fetched job waits for the job
+before it and while a finished job's record waits for ring room.
 
 Registers
 ---------
@@ -458,9 +457,7 @@ is written. A job that the engine ends before the sequencer takes it
 (BAD_DESC, FETCH_ERROR, CONST_ERROR or DESC_ERROR) is never written OK. A record whose fields fail their check is written with status
 RECORD_ERROR, its phase and its cycle count, and every other field 0, and no
 error record is pushed for it. Because records are written in descriptor
-order, its slot tells software which descriptor it answers. The job's
-destination is undefined after such a record, as after any other status but
-OK.
+order, its slot tells software which descriptor it answers.
 
 .. list-table::
    :header-rows: 1
@@ -734,9 +731,8 @@ row-major inside a tile. Element (r, c) of a matrix with C columns sits at
 The Step 2 factors form an n1 x n2 matrix in this layout at
 ``TWIDDLE + 256 KB``. Factor (j1, k2), for j1 below n1 and k2 below n2, is
 ``w^(j1 k2)``, where w is the job's root of order N (the inverse root for an
-inverse job), and every factor must be below p like a twiddle entry. Between passes
-the contents of the scratch area are undefined to software, and the
-destination holds its final contents only when the record says OK.
+inverse job), and every factor must be below p like a twiddle entry. Between
+passes the contents of the scratch area are undefined to software.
 
 Errors and outcomes
 -------------------
@@ -903,8 +899,8 @@ exceptions:
   written back at its first corrected read after that time.
 
 A job never ends with status OK unless its destination holds the exact
-result. One detected error may add at most two tile times plus 500 cycles to a
-job, where a tile time is 7,168 cycles.
+result. The cycles that one detected error may add are bounded under
+Performance.
 
 Retried writes and replays can write a destination element more than once.
 Every write of an element carries either its final value or a value that a
@@ -970,4 +966,4 @@ which make target.
    * - Step 2 of a 2^16-point job
      - At least 85 % of the two ports' read bandwidth (128 bytes a cycle)
    * - One detected error
-     - At most 2 x 7,168 + 500 cycles added
+     - At most two tile times plus 500 cycles added to a job, 2 x 7,168 + 500 = 14,836 cycles
