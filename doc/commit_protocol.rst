@@ -132,14 +132,12 @@ the state of every drain chunk (not read, answered, OKAY, to reissue).
 Lockstep mismatch, quiesce and resync
 -------------------------------------
 
-Every new AR and AW is held at the release gate of its port for three
-cycles (four when a port issues back to back) and let out only when the
-lockstep compare has agreed up to the cycle in which the request was first
-offered and the shadow made the same request (ID, address, length, size and
-burst) in that cycle. The shadow copies the port issuers and the write send
-path, so the request compared is the one at the port. Both verdicts are
-registered in cpn_ls before they reach the gates, which is why the hold is
-three cycles. A request that has been offered at the port stays there until
+Every new AR and AW waits at the release gate of its port until the
+lockstep compare has agreed and the shadow has made the same request (ID,
+address, length, size and burst). The shadow copies the port issuers and the
+write send path, so the request compared is the one at the port. The
+microarchitecture gives the gate and its three-cycle hold ("Checks and
+rollback"). A request that has been offered at the port stays there until
 it is taken. W beats of bursts already let out keep flowing, and after a
 divergence they may carry wrong or reordered data. A burst counts as let
 out from its first cycle at the port, so its beats may go before the port
@@ -151,10 +149,15 @@ We restore both copies from the checkpoint of cpn_rb on a mismatch:
   beats of every burst already let out.
 * A read held at the gate is let out only if the lockstep agreed with it
   when it was two cycles old and the shadow made the same request. Any other
-  held read is answered at the gate with zero data and OKAY, so that the read
-  engine goes idle and no wrong address reaches memory.
-* Writes held at the gate never reach the port. The gate takes each of them,
-  drops its W beats and answers it OKAY, so that the write engine goes idle.
+  held read is answered at the gate with zero data and OKAY, in the gaps
+  between the port's own R beats, so that the read engine goes idle and no
+  wrong address reaches memory.
+* Writes held at the gate never reach the port. The gate takes each of them
+  once the shadow's copy has been offered, drops its W beats and answers it
+  OKAY, so that the write engine goes idle. When the ID of a held write is
+  that of a burst still outstanding at the port, the ID was upset, because
+  the write engine never gives an ID in use to a new burst, so the shadow's
+  ID is answered instead and no other burst's slot is freed.
   For as long as writes are dropped, the write engine's drain multiply takes
   and drops every factor beat, empties its staging and issues its bursts with
   zero factors instead of waiting. A factor read that diverged may bring more
@@ -219,15 +222,15 @@ We restore both copies from the checkpoint of cpn_rb on a mismatch:
   writes no record (``lockstep_soft_reset``). No test covers an abort during
   a resync.
 
-Difference from the planned resync
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Resync in the models and in the RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The protocol models and the design review assumed a resync that restores
-both copies from the last committed tile and keeps a draining tile. The
-restore is built, and a draining row tile (on-chip, S1 or S3) is kept only
-while the next tile of its half has sent no fill. After that it is replayed
-from its fill, because that fill overwrites the chunks whose drain was
-answered. Keeping it then as well would add these rules:
+The protocol models and the design review take a resync that restores both
+copies from the last committed tile and keeps a draining tile. The RTL keeps
+a draining row tile (on-chip, S1 or S3) only while the next tile of its half
+has sent no fill. After that the tile is replayed from its fill, because that
+fill overwrites the chunks whose drain was answered. Keeping it then as well
+would add these rules:
 
 * every write burst that sent a W beat at or after the diverging cycle, and
   every burst with beats owed at the mismatch, is reissued from the buffer
@@ -392,7 +395,8 @@ Decisions
 ---------
 
 We had to settle the following while writing the models. Each is a rule
-above.
+above, and the resent bursts are a rule of the models only (see "Resync in
+the models and in the RTL").
 
 * Chunks pass from a tile to the next tile of its half only, never to any
   free taker, and a replaying tile squashes the younger tile to get them back.
