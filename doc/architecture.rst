@@ -318,11 +318,10 @@ after it. The lanes wait only at the two edges.
   ports are free for the last tile when its first drain chunk is ready.
   Earlier tiles drain whole after their compute, because a drain on the
   computing half takes one read slot in eight from the compute.
-- A restore keeps the second to last tile only once its compute has ended,
-  because its drain begins before that, and never keeps the last tile. A
-  tile that is not kept is filled and computed again. Each sequencer copy
-  keeps the end of that compute in a bit that the resync clear leaves as it
-  is, because the restored job needs it.
+- Because the second to last tile drains before its compute has ended, a
+  restore may keep it only after that end (interface specification, "Errors
+  and outcomes"). Each sequencer copy keeps the end of that compute in a bit
+  that the resync clear leaves as it is, because the restored job needs it.
 
 The cycles spent at the edges are budgeted by cause in the verification
 plan ("Batch cycle budget").
@@ -704,30 +703,9 @@ cycles have passed, so that results still in the lanes are gone. It then
 clears both sequencer copies and hands the job over again from the
 descriptor and constants it kept at the handoff, together with the
 checkpoint of ``cpn_rb``: the pass and tile of the oldest uncommitted tile.
-Both copies resume there, so committed tiles and finished passes are not run
-again. A transpose tile at the checkpoint whose staging was answered whole
-and clean before the mismatch keeps its staged half and is only moved and
-drained again, and a row tile whose drain had begun keeps its computed half
-and is only drained again while the next tile of its half has sent no fill.
-``cpn_rb`` takes no verdict from the mismatch until the
-restore, so the tiles flagged by the mismatch are neither replayed nor
-counted. While the resync waits, the gates treat held requests as follows:
-
-- a held read is let out only if the compare agreed up to the cycle before
-  it was first offered and the shadow made the same request. Any other held
-  read is taken at the gate and answered with zero data and OKAY in the gaps
-  between the port's own R beats, so the read engine goes idle without a
-  wrong address reaching memory;
-- a held write is taken at the gate once the shadow's copy has been
-  offered, its W beats are dropped and it is answered OKAY, so the write
-  engine goes idle. When its ID is that of a burst still outstanding at the
-  port, the ID was upset, because the write engine never gives an ID in use
-  to a new burst, and the shadow's ID is answered instead, so no other
-  burst's slot is freed. The restored job writes
-  every uncommitted tile again. While writes are dropped (the gates' absorb), the drain
-  multiply of ``cpn_wr`` discards its staged factors and issues without
-  them, because a diverged factor read can bring more rows than any burst
-  uses, and no staged row of the cleared run is left for the restore.
+The tiles that a restore keeps, the treatment of held requests while the
+resync waits, its records and its limit are given in the commit protocol,
+"Lockstep mismatch, quiesce and resync".
 
 Each sequencer copy decides from its own table validity whether the restored
 job keeps the twiddle table. ``cpn_ls`` compares the two validity bits on
@@ -735,10 +713,6 @@ their own, and when they differed since the last clear, the resync's clear
 drops the table in both copies (through their context-write input), so the
 restored job loads it again.
 
-Each resync pushes one LOCKSTEP error record and sets LOCKSTEP in the job's
-flags. A job may be restored up to ``RETRY_LIMIT`` times. After that the mismatch
-stays asserted, its tiles are flagged until the job fails, writes held at
-the gate are still dropped, and a job that would end OK ends RETRY_LIMIT.
 The properties of both units are stated in the proof tasks ``ls_gate`` and
 ``ls_resync``.
 
