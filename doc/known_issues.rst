@@ -622,13 +622,11 @@ Weaknesses
   fields of the window events (open and close slot, half and tile index).
 - Every AR and AW waits three cycles at the release gate, and four when
   requests come back to back.
-- A fill read error or an uncorrectable cbuf word replays an NTT tile at
-  once, and so does an uncorrectable cbuf word that the move of a transpose
-  tile reads, which stages the tile again. Other flags, the other errors of
-  transpose tiles and errors that arrive while a replay waits for its
-  reissue act at the verdict after the drain. A cbuf ECC error
-  replays the oldest tile of its half without a verdict, so it can rewind a
-  draining older tile together with the computing one.
+- Only a fill read error and an uncorrectable cbuf word replay a tile at
+  once (commit protocol, "Replay of a flagged tile"). Every other flag acts
+  at the tile's verdict after its drain, so it costs the tile's whole life.
+  A cbuf ECC error replays the oldest tile of its half without a verdict, so
+  it can rewind a draining older tile together with the computing one.
 - The job handshake of ``cpn_seq`` is a register, so a descriptor offered in
   the first cycle of a halt (a soft reset or a resync) is still taken. It is
   stopped before its first command. No test aims at that cycle.
@@ -651,13 +649,11 @@ Weaknesses
 - The transpose read of cbuf is proved conflict-free at T = 4 only. At
   T = 16 k-induction was undecided and PDR ran 15 minutes without an answer,
   so it is covered by simulation of 12 tiles in ``tb_bank_access``.
-- The residue check coverage of 99 % is met on the full list of the 64-bit
-  lane: ``make fault-grade JOBS=2 FAULT_STOP=2580`` graded all 289,468
-  stem stuck-at faults (222,964 classes, 115,938 of them simulated, 2,048
-  patterns, both primes) in 43 minutes and flagged all 128,145 that change
-  an output, with no miss. 17 of them still leave some later wrong results
-  unflagged (slips), which are not listed by net. Fanout-branch faults, the
-  256-bit lane and the netlist of the ASAP7 synthesis were not graded.
+- The residue check coverage is graded on the stem stuck-at faults of the
+  64-bit lane only. Fanout-branch faults, the 256-bit lane and the netlist
+  of the ASAP7 synthesis were not graded, and the 17 faults that are flagged
+  but leave some later wrong results unflagged (slips) are not listed by net
+  (Fault grading of the butterfly checks, "Results" and "Not done").
 - Residue checks mod 2^64 - 1 miss errors that are multiples of 2^64 - 1. A
   fault in the operand select of ``cpn_pe`` changes an operand and its
   residue alike, so only the tile checks can catch it. The sum identities
