@@ -878,7 +878,7 @@ left it for ``dv/tests/regress.txt`` to keep ``make ci`` within its time on
 two cores. Known issues among them are reported by ``make regress``, and
 ``make test`` names them in its summary.
 
-The regression runs so far are these:
+The last regression runs, newest first, were these:
 
 .. list-table::
    :header-rows: 1
@@ -899,9 +899,12 @@ The regression runs so far are these:
        and the other lockstep and register upset runs
      - 47 passed, the two that failed are listed known issues
    * - 27c5b49
-     - The whole list
-     - ``decomp_sizes`` passed at 2^17 and 2^18 (169.6 s and 368.0 s of
-       processor time)
+     - The whole list, 83 runs (13,837 s of processor time on six cores
+       beside other work)
+     - 80 passed, among them ``decomp_sizes`` at 2^17 and 2^18 (169.6 s and
+       368.0 s of processor time). ``decomp_smoke`` seed 2 failed as a listed
+       known issue, and ``lockstep_cost_batch`` seed 2 and
+       ``lockstep_cost_pass`` seed 1 failed and were listed
 
 The runs past 2^16, the decomposed fault and cost runs and the other
 lockstep and register upset runs were not run on 94aed08.
