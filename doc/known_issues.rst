@@ -89,8 +89,8 @@ Missed targets
        AXI engines. The table's rows pass the read engine's beat stage at
        about 54 bytes a cycle and their ARs go ahead of the next fill
        chunk's, so the second tile's fill starts late. The write ports often
-       hold 16 open writes each and offer no W beat. Each AR and AW also
-       waits three cycles at the release gate. The verification plan gives
+       hold 16 open writes each and offer no W beat. The release gate also
+       holds every AR and AW (see "Weaknesses"). The verification plan gives
        the idle causes by count and the port trace under "Batch cycle
        budget".
    * - One lockstep mismatch late in a drain of an NTT pass, ``make
@@ -380,9 +380,6 @@ Features not built
   (``PNR_REDUCED``), so their layouts do not show the timing of the full
   width. ``cpn_tbuf`` and ``cpn_wr`` do not build at 64 bits, because parts
   of their SECDED paths are fixed at 256-bit elements.
-- The commit gating proof still assumes that no tile is issued to a retiring
-  slot. The issue logic of ``cpn_seq`` was read but not brought into the
-  proof.
 - ``decomp_sizes`` (2^17 and 2^18) runs outside CI, under ``make regress``.
   Its last run, on commit 27c5b49, passed at both sizes.
 
@@ -639,7 +636,8 @@ Weaknesses
 - The commit gating proof ties the early error inputs of ``cpn_rb`` to zero,
   so early replays are checked only by ``cpn_rb_sva`` in simulation. It
   assumes that no tile is issued to a slot in the cycle of its commit or the
-  next one, which ``cpn_rb_sva`` asserts in simulation.
+  next one, which ``cpn_rb_sva`` asserts in simulation. The issue logic of
+  ``cpn_seq`` was read but not brought into the proof.
 - The count of fill products in flight drops when a product leaves the
   lanes, a few cycles before it is written into cbuf. A replayed fill needs a
   whole read round trip first, so the gap is not reached in cbuf. The last
