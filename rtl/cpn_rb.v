@@ -120,6 +120,15 @@ module cpn_rb (
   wire reissue = issue & busy_q[tile_slot];
   wire head_commit = head_ready & ~(reissue & (tile_slot == head_slot));
 
+  // REISSUE REPORTS
+  // A report arrives after its reissue has gone out, so it takes its retry ahead of a replay
+  // of the same tile decided in that cycle.
+  wire sw_take = sw_err_valid & ~hold & ~failed_q;
+  wire wr_take = wr_retry_valid & ~failed_q & ~sw_take;
+  wire wr_can_retry = tries_q[wr_retry_slot] < retry_limit;
+  wire wr_replay = wr_take & wr_can_retry;
+  wire [SLOTS-1:0] wr_spend = {3'd0, wr_replay} << wr_retry_slot;
+
   // RESULT DECISION
   // A result that meets a re-issue of its own slot belongs to the old attempt, and so
   // does the result of a tile replayed before its verdict.
@@ -127,8 +136,8 @@ module cpn_rb (
       ~rewinding_q[res_slot] & ~(issue & (tile_slot == res_slot));
   wire res_ok = res_take & res_pass & ~|(res_flags & FAIL_MASK);
   wire res_bad = res_take & ~res_ok;
-  wire can_retry = (tries_q[res_slot] < retry_limit) & ~spent;
-  wire sw_take = sw_err_valid & ~hold & ~failed_q;
+  wire [4:0] res_tries = {1'b0, tries_q[res_slot]} + {4'd0, wr_spend[res_slot]};
+  wire can_retry = (res_tries < {1'b0, retry_limit}) & ~spent;
   wire do_replay = res_bad & can_retry & ~sw_take;
   wire do_fail_retry = res_bad & ~can_retry & ~sw_take;
 
@@ -185,7 +194,8 @@ module cpn_rb (
   end
 
   wire early_take = early_any & ~hold & ~rewind_wait & ~failed_q & ~sw_take & ~res_bad;
-  wire early_retry = (tries_q[early_slot] < retry_limit) & ~spent;
+  wire [4:0] early_tries = {1'b0, tries_q[early_slot]} + {4'd0, wr_spend[early_slot]};
+  wire early_retry = (early_tries < {1'b0, retry_limit}) & ~spent;
   wire early_replay = early_take & early_retry;
   wire early_fail = early_take & ~early_retry;
   wire [15:0] early_flags = ({15'd0, ecc_q[early_slot]} << CPN_EF_ECC_UNCORR) |
@@ -230,9 +240,10 @@ module cpn_rb (
   // BRESP REISSUES
   // The write engine reissues a burst only while its tile has a retry left, and reports it
   // here afterwards. A reissued write counts against the retries of its tile like a replay
-  // does. A replay decided before the report may still have spent that retry, which fails
-  // the job. Every report counts in RETRIES. Its error record waits for a cycle without a
-  // result or input record.
+  // does. Every report counts in RETRIES. Its error record waits for a cycle without a
+  // result or input record. A tile that waits for its replay has no retries left for the
+  // write engine, because the bursts of its abandoned attempt are written again by the
+  // replay.
 
   // The limit and the restore verdict are registered here, so that the retries left leave
   // the unit from registers of its own. A change of either reaches the write engine a
@@ -254,29 +265,31 @@ module cpn_rb (
   integer l;
   always @* begin
     for (l = 0; l < SLOTS; l = l + 1) begin
-      left[4*l+:4] = (failed_q || left_spent_q || tries_q[l] >= left_limit_q) ? 4'd0 :
+      left[4*l+:4] = (failed_q || left_spent_q || rewinding_q[l] || tries_q[l] >= left_limit_q) ?
+          4'd0 :
           left_limit_q - tries_q[l];
     end
   end
 
-  wire wr_take = wr_retry_valid & ~failed_q & ~sw_take;
-  wire wr_with_replay = any_replay & (any_slot == wr_retry_slot);
-  wire [3:0] wr_tries = tries_q[wr_retry_slot] + {3'd0, wr_with_replay};
-  wire wr_can_retry = wr_tries < retry_limit;
-  wire wr_replay = wr_take & wr_can_retry;
   wire wr_fail = wr_take & ~wr_can_retry & ~do_fail_retry & ~early_fail;
   wire [15:0] wr_flag = wr_take ? (16'd1 << CPN_EF_BRESP) : 16'd0;
 
-  reg [4:0] wr_pend_q[0:SLOTS-1];  // BRESP records not yet pushed
-  reg [4:0] wr_last_q[0:SLOTS-1];  // retries of the tile at its newest report
+  // Bit k of a slot marks a waiting BRESP record with RETRY k + 1. The records of one tile
+  // leave in RETRY order, and a replay between two reports leaves a gap.
+  reg [15:0] wr_wait_q[0:SLOTS-1];
   reg [SLOTS-1:0] wr_final_q;
   reg [SLOTS-1:0] wr_waiting;
   reg [1:0] wr_pick;
+  reg [3:0] wr_first;  // RETRY - 1 of the oldest record of the picked slot
+  reg [15:0] wr_rest;
   integer w;
   always @* begin
-    wr_pick = 2'd0;
-    for (w = 0; w < SLOTS; w = w + 1) wr_waiting[w] = wr_pend_q[w] != 5'd0;
+    wr_pick  = 2'd0;
+    wr_first = 4'd0;
+    for (w = 0; w < SLOTS; w = w + 1) wr_waiting[w] = wr_wait_q[w] != 16'd0;
     for (w = SLOTS - 1; w >= 0; w = w - 1) if (wr_waiting[w]) wr_pick = w[1:0];
+    for (w = 15; w >= 0; w = w - 1) if (wr_wait_q[wr_pick][w]) wr_first = w[3:0];
+    wr_rest = wr_wait_q[wr_pick] & ~(16'd1 << wr_first);
   end
   wire wr_emit = (|wr_waiting) & ~sw_take & ~res_bad & ~early_take & ~table_final_q;
 
@@ -313,7 +326,7 @@ module cpn_rb (
     end else if (early_take) begin
       record[CPN_E_KIND_LSB+:4] = ecc_q[early_slot] ? CPN_EF_ECC_UNCORR[3:0] : CPN_EF_RRESP[3:0];
       record[CPN_E_PASS_LSB+:4] = pass_q[early_slot];
-      record[CPN_E_RETRY_LSB+:8] = {4'd0, tries_q[early_slot]};
+      record[CPN_E_RETRY_LSB+:8] = {3'd0, early_tries};
       record[CPN_E_TILE_LSB+:32] = tile_q[early_slot];
       record[CPN_E_FINAL] = early_fail;
     end else if (table_final_q) begin
@@ -323,16 +336,15 @@ module cpn_rb (
       record[CPN_E_TILE_LSB+:32] = pass_tile;
       record[CPN_E_FINAL] = 1'b1;
     end else if (!res_bad) begin
-      // The oldest waiting record of the tile, and every report after it took one retry.
       record[CPN_E_KIND_LSB+:4] = CPN_EF_BRESP[3:0];
       record[CPN_E_PASS_LSB+:4] = pass_q[wr_pick];
-      record[CPN_E_RETRY_LSB+:8] = {3'd0, wr_last_q[wr_pick] - wr_pend_q[wr_pick] + 5'd1};
+      record[CPN_E_RETRY_LSB+:8] = {4'd0, wr_first} + 8'd1;
       record[CPN_E_TILE_LSB+:32] = tile_q[wr_pick];
-      record[CPN_E_FINAL] = wr_final_q[wr_pick];
+      record[CPN_E_FINAL] = wr_final_q[wr_pick] & (wr_rest == 16'd0);
     end else begin
       record[CPN_E_KIND_LSB+:4] = res_kind;
       record[CPN_E_PASS_LSB+:4] = pass_q[res_slot];
-      record[CPN_E_RETRY_LSB+:8] = {4'd0, tries_q[res_slot]};
+      record[CPN_E_RETRY_LSB+:8] = {3'd0, res_tries};
       record[CPN_E_TILE_LSB+:32] = tile_q[res_slot];
       record[CPN_E_FINAL] = do_fail_retry;
     end
@@ -375,8 +387,7 @@ module cpn_rb (
         staged_q[s] <= 4'd0;
         tries_q[s] <= 4'd0;
         order_q[s] <= 2'd0;
-        wr_pend_q[s] <= 5'd0;
-        wr_last_q[s] <= 5'd0;
+        wr_wait_q[s] <= 16'd0;
       end
       wr_final_q <= {SLOTS{1'b0}};
       retry_pend_q <= 3'd0;
@@ -419,7 +430,7 @@ module cpn_rb (
       ecc_q <= {SLOTS{1'b0}};
       computed_q <= {SLOTS{1'b0}};
       refill_q <= {SLOTS{1'b0}};
-      for (s = 0; s < SLOTS; s = s + 1) wr_pend_q[s] <= 5'd0;
+      for (s = 0; s < SLOTS; s = s + 1) wr_wait_q[s] <= 16'd0;
       if (!job_resume) ckpt_valid_q <= 1'b0;
       sw_held_q <= 1'b0;
       table_errs_q <= 4'd0;
@@ -483,14 +494,16 @@ module cpn_rb (
       // results
       if (res_ok) passed_q[res_slot] <= 1'b1;
       if (any_replay) begin
-        tries_q[any_slot] <= tries_q[any_slot] + 4'd1;
+        tries_q[any_slot] <= tries_q[any_slot] + 4'd1 + {3'd0, wr_spend[any_slot]};
         rewinding_q[any_slot] <= 1'b1;
       end
       for (s = 0; s < SLOTS; s = s + 1) begin
         if (rewind_younger[s]) rewinding_q[s] <= 1'b1;
       end
       if (table_err && !table_fail) table_errs_q <= table_errs_q + 4'd1;
-      if (wr_replay) tries_q[wr_retry_slot] <= wr_tries + 4'd1;
+      if (wr_replay && !(any_replay && any_slot == wr_retry_slot)) begin
+        tries_q[wr_retry_slot] <= tries_q[wr_retry_slot] + 4'd1;
+      end
       replay_valid_q <= any_replay;
       replay_slot_q <= any_slot;
       retries_q <= retries_q + {31'd0, any_replay} + {31'd0, wr_retry_valid};
@@ -522,10 +535,10 @@ module cpn_rb (
 
       // error records
       for (s = 0; s < SLOTS; s = s + 1) begin
-        wr_pend_q[s] <= wr_pend_q[s] + {4'd0, wr_take & (wr_retry_slot == s[1:0])} -
-            {4'd0, wr_emit & (wr_pick == s[1:0])};
+        wr_wait_q[s] <= (wr_wait_q[s] &
+            ~((wr_emit && wr_pick == s[1:0]) ? 16'd1 << wr_first : 16'd0)) |
+            ((wr_take && wr_retry_slot == s[1:0]) ? 16'd1 << tries_q[s] : 16'd0);
       end
-      if (wr_take) wr_last_q[wr_retry_slot] <= {1'b0, wr_tries} + 5'd1;
       if (wr_fail) wr_final_q[wr_retry_slot] <= 1'b1;
       table_final_q <= table_fail & ~do_fail_retry & ~early_fail & ~wr_fail;
       er_valid_q <= sw_take | res_bad | early_take | wr_emit | table_final_q;

@@ -21,10 +21,12 @@ module cpn_wr_retry (
   integer i;
 
   // Both ports can reissue in one cycle and a report carries one, so every tile slot
-  // counts the reports it still has to send.
+  // counts the reports it still has to send. With none waiting, a reissue is reported in
+  // the next cycle, to keep the time short in which cpn_rb can replay its tile unaware.
   reg [5:0] pending[0:3];
   reg [1:0] added[0:3];
   reg [3:0] waiting;
+  reg [3:0] sent;
   reg [1:0] pick;
 
   always @(*) begin
@@ -34,7 +36,13 @@ module cpn_wr_retry (
           {1'b0, reissue[1] & (reissue_slot1 == i[1:0])};
       waiting[i] = pending[i] != 6'd0;
     end
-    for (i = 3; i >= 0; i = i - 1) if (waiting[i]) pick = i[1:0];
+    if (|waiting) begin
+      for (i = 3; i >= 0; i = i - 1) if (waiting[i]) pick = i[1:0];
+    end else begin
+      if (reissue[1]) pick = reissue_slot1;
+      if (reissue[0]) pick = reissue_slot0;
+    end
+    for (i = 0; i < 4; i = i + 1) sent[i] = ((|waiting) | (|reissue)) & (pick == i[1:0]);
   end
 
   // RETRY ALLOWANCE
@@ -63,10 +71,10 @@ module cpn_wr_retry (
       retry_slot  <= 2'd0;
       for (i = 0; i < 4; i = i + 1) pending[i] <= 6'd0;
     end else begin
-      retry_valid <= |waiting;
+      retry_valid <= (|waiting) | (|reissue);
       retry_slot  <= pick;
       for (i = 0; i < 4; i = i + 1) begin
-        pending[i] <= pending[i] + {4'd0, added[i]} - {5'd0, waiting[i] & (pick == i[1:0])};
+        pending[i] <= pending[i] + {4'd0, added[i]} - {5'd0, sent[i]};
       end
     end
   end

@@ -206,6 +206,14 @@ module cpn_rb_sva (
   a_no_reissue_after_fail :
   assert property (failed || fail_valid |-> wr_retry_left == 16'd0);
 
+  // A tile that waits for its replay offers the write engine no retry.
+  logic [3:0] left_any;
+  always_comb begin
+    for (int s = 0; s < 4; s++) left_any[s] = wr_retry_left[4*s+:4] != 4'd0;
+  end
+  a_no_reissue_rewinding :
+  assert property ((rewinding & left_any) == 4'd0);
+
   // CHECKPOINT
   // The oldest tile of the window, or with none the tile after the last
   // commit, which a restored job keeps. The checkpoint moves a cycle before
