@@ -38,6 +38,7 @@ class cpn_tests;
       "abort": abort_job();
       "w_before_aw": w_before_aw();
       "write_retry_limit": write_retry_limit();
+      "bresp_abandoned": bresp_abandoned();
       "enable_stop_fetch": enable_stop_fetch();
       "reset_hard": reset_hard();
       "reset_soft": reset_soft();

@@ -84,6 +84,67 @@
     env.finish();
   endtask
 
+  // WRITE ERROR OF AN ABANDONED ATTEMPT
+  // The first drain burst of the only tile to be answered SLVERR waits 20,000
+  // cycles for it. Two-bit upsets of cbuf taken once that burst has gone out
+  // make the drain read an uncorrectable word, which replays the tile at once.
+  // The replay writes the burst again, so the error of the abandoned attempt
+  // is neither reissued nor counted: two writes of the burst, RETRIES 1, one
+  // ECC_UNCORR record, and the job ends OK and exact at RETRY_LIMIT 2.
+  task bresp_abandoned();
+    cpn_desc d;
+    cpn_job record;
+    cpn_err_rule rule;
+    cpn_error_record records[$];
+    longint unsigned limit;
+    longint unsigned line_address;
+    int read;
+    int reads;
+    int writes;
+`ifndef CPN_RAM_BACKDOOR
+    fail("built without the RAM backdoor (CPN_RAM_BACKDOOR), so no bit can be flipped");
+    return;
+`endif
+    boot();
+    env.traffic(20, 10, 5, 1);
+    env.set_retry_limit(2);
+    d = job(0, 14, 1, $urandom_range(1), 0, 0);
+    upset_clear();
+    rule = env.add_error(1, d.dst, d.dst + d.dst_bytes, CPN_RESP_SLVERR, 0, 1);
+    rule.delay = 20_000;
+    env.mem.clear_requests();
+    env.mem.record_on = 1;
+    env.submit(d, 1, record);
+    record.fault = 1;
+    record.extra_cycles = ERROR_CYCLES + 20_000;
+    limit = cycle + env.record_limit(d);
+    while (rule.hits == 0 && cycle < limit) @(posedge env.ctl.clk);
+    env.fault.upset("cbuf", 64, 1);
+    env.check_next();
+    env.clear_rules();
+    env.mem.record_on = 0;
+    line_address = rule.hit_address;
+    writes = 0;
+    foreach (env.mem.requested_address[i])
+      if (env.mem.requested_write[i] && line_address >= env.mem.requested_address[i] &&
+          line_address < env.mem.requested_address[i] + LINE_BYTES * longint'(env.mem.requested_beats[i]))
+        writes++;
+    read = upset_words_read("cbuf", reads);
+    pop_error_records(records);
+    $display("[%0d] burst at %h: %0d writes, %0d error hits, upset words read %0d, record retries %0d, flags %h",
+             cycle, line_address, writes, rule.hits, read, record.record[CPN_C_RETRIES_LSB+:32],
+             record.record[CPN_C_FLAGS_LSB+:16]);
+    if (read == 0) fail("no upset cbuf word was read, so the tile was not replayed during its drain");
+    if (rule.hits != 1 || writes != 2)
+      fail($sformatf("the burst at %h was written %0d times with %0d errors, expected 2 and 1", line_address, writes,
+                     rule.hits));
+    expect_counts(record, 1, 0, 16'h1 << CPN_EF_ECC_UNCORR, "a SLVERR of the attempt that an uncorrectable word ended",
+                  TILE_CHECK_FLAGS);
+    expect_one_tile_record(records, d, CPN_EF_ECC_UNCORR, 0, 0, "a SLVERR of an abandoned attempt");
+    env.run_job(job(1, 9, 1, 0, 0, 0));
+    env.finish();
+  endtask
+
   // One BRESP record for each reissue, whose RETRY counts that reissue, then
   // the record of the error with no reissue left, which ends the job.
   function void check_reissue_records(cpn_error_record records[$], cpn_desc d, int limit);
