@@ -6,6 +6,11 @@ class cpn_job;
   bit fault;  // a fault was injected, so counters may move
   bit may_mask;  // the fault may have been masked, so a record without a trace is accepted
   longint unsigned extra_cycles;  // allowed for injected errors on top of the job's own limit
+  int retries = -1;  // RETRIES of the record, -1 where the test cannot know it
+  int flags = -1;  // FLAGS of the record, -1 where the test cannot know it
+  int fail_tile = -1;  // FAIL_TILE of a failed job, -1 where the test cannot know it
+  bit records_known;  // the job's error records are exactly those in records
+  cpn_error_record records[$];
   elem_t expected[];
   longint unsigned submit_cycle;
   longint unsigned done_cycle;
@@ -357,7 +362,50 @@ class cpn_env;
     job.done_cycle = mem.written_cycle.exists(ring.record_address(index) / LINE_BYTES) ?
         mem.written_cycle[ring.record_address(index)/LINE_BYTES] : cycle;
     compare(job, record, phase);
+    if (job.records_known) check_error_records(job);
   endtask
+
+  task check_error_records(cpn_job job);
+    cpn_error_record records[$];
+    pop_records(records);
+    compare_records(job, records);
+  endtask
+
+  // Every record in the error FIFO, oldest first
+  task pop_records(output cpn_error_record records[$]);
+    bit [31:0] level;
+    bit [31:0] words[4];
+    cpn_error_record entry;
+    records.delete();
+    lite.read(CPN_R_ERR_LEVEL, level);
+    repeat (level) begin
+      lite.read(CPN_R_ERR_W0, words[0]);
+      lite.read(CPN_R_ERR_W1, words[1]);
+      lite.read(CPN_R_ERR_W2, words[2]);
+      lite.read(CPN_R_ERR_W3, words[3]);
+      lite.write(CPN_R_ERR_POP, 32'd1);
+      entry = new(words);
+      records.push_back(entry);
+      $display("[%0d] error record: %s", cycle, entry.show());
+    end
+  endtask
+
+  // The records, in order, against the job's list. Tag and index come from the job.
+  function void compare_records(cpn_job job, cpn_error_record records[$]);
+    cpn_error_record want;
+    if (records.size() != job.records.size())
+      fail($sformatf("%0d error records, expected %0d for %s", records.size(), job.records.size(), job.d.show()));
+    foreach (records[i]) begin
+      if (i >= job.records.size()) break;
+      want = job.records[i];
+      if (records[i].tag != job.d.tag || records[i].index != 32'(job.d.ring_index) || records[i].kind != want.kind ||
+          records[i].pass != want.pass || records[i].retry != want.retry || records[i].tile != want.tile ||
+          records[i].final_record != want.final_record)
+        fail($sformatf("error record %0d (%s), expected tag %h kind %0d pass %0d retry %0d tile %0d index %0d final %0d",
+                       i, records[i].show(), job.d.tag, want.kind, want.pass, want.retry, want.tile,
+                       job.d.ring_index, want.final_record));
+    end
+  endfunction
 
   task check_all();
     while (pending.size() > 0) check_next();
@@ -423,11 +471,24 @@ class cpn_env;
       CPN_ST_ABORTED:
       if (!job.fault && (retries != 0 || corrected != 0 || flags != 0))
         fail($sformatf("clean aborted job reports retries %0d, corrected %0d, flags %h for %s", retries, corrected, flags, d.show()));
-      // Restores of the job do not count in RETRIES.
+      // A test with faults on several tiles (fault_soak) cannot know RETRIES, but the
+      // failing tile alone has spent RETRY_LIMIT. Restores and table read errors
+      // count apart, so a job ended by them has no floor.
       CPN_ST_RETRY_LIMIT:
-      if (!flags[CPN_EF_LOCKSTEP] && retries < retry_limit) fail($sformatf("RETRY_LIMIT record after %0d retries, limit %0d", retries, retry_limit));
+      if (job.retries < 0 && !flags[CPN_EF_LOCKSTEP] && retries < retry_limit)
+        fail($sformatf("RETRY_LIMIT record after %0d retries, limit %0d", retries, retry_limit));
       default: ;
     endcase
+
+    // Counts the test knows
+    if (job.retries >= 0 && retries != 32'(job.retries))
+      fail($sformatf("record retries %0d, expected %0d (status %0d, RETRY_LIMIT %0d) for %s", retries, job.retries,
+                     status, retry_limit, d.show()));
+    if (job.flags >= 0 && flags != 16'(job.flags))
+      fail($sformatf("record flags %h, expected %h (status %0d) for %s", flags, 16'(job.flags), status, d.show()));
+    if (job.fail_tile >= 0 && status != CPN_ST_OK && fail_tile != 32'(job.fail_tile))
+      fail($sformatf("record failing tile %0d, expected %0d (status %0d) for %s", fail_tile, job.fail_tile, status,
+                     d.show()));
     $display("[%0d] job %0d %s: status %0d, %0d cycles (record %0d), retries %0d, corrected %0d, flags %h",
              cycle, index, d.show(), status, job.done_cycle - job.submit_cycle, cycles, retries, corrected, flags);
   endfunction

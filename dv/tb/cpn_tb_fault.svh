@@ -578,6 +578,16 @@ class cpn_error_record;
     return $sformatf("tag %h kind %0d pass %0d retry %0d tile %0d index %0d final %0d", tag, kind, pass, retry, tile,
                      index, final_record);
   endfunction
+
+  // An expected record; tag and index are the job's
+  static function cpn_error_record build(int kind, int pass, int retry, int tile, bit final_record);
+    bit [31:0] words[4];
+    words[0] = {8'(retry), 4'(pass), 4'(kind), 16'd0};
+    words[1] = 32'(tile);
+    words[2] = 32'd0;
+    words[3] = {31'd0, final_record};
+    build = new(words);
+  endfunction
 endclass
 
 // WRITE ANSWERS

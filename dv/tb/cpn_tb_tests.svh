@@ -38,6 +38,8 @@ class cpn_tests;
       "abort": abort_job();
       "w_before_aw": w_before_aw();
       "write_retry_limit": write_retry_limit();
+      "write_retry_race": write_retry_race();
+      "write_retry_abandoned": write_retry_abandoned();
       "enable_stop_fetch": enable_stop_fetch();
       "reset_hard": reset_hard();
       "reset_soft": reset_soft();
@@ -841,12 +843,13 @@ class cpn_tests;
     env.inject(0, d.src, d.src + ELEM_BYTES * 1024, CPN_RESP_SLVERR, 0, -1);
     env.submit(d, 1, record);
     record.status = CPN_ST_RETRY_LIMIT;
+    record.retries = 2;
+    record.flags = 16'h1 << CPN_EF_RRESP;
+    record.fail_tile = 0;
     record.expected.delete();
     env.check_next();
     env.clear_rules();
     expect_counts(record, 2, 0, 16'h1 << CPN_EF_RRESP, "a read error on every attempt with RETRY_LIMIT 2");
-    if (record.record[CPN_C_FAIL_TILE_LSB+:32] != 0)
-      fail($sformatf("RETRY_LIMIT record names tile %0d, expected 0", record.record[CPN_C_FAIL_TILE_LSB+:32]));
 
     final_seen = 0;
     env.lite.read(CPN_R_ERR_LEVEL, level);

@@ -221,25 +221,23 @@
     cpn_desc d;
     cpn_job record;
     cpn_err_rule rule;
-    cpn_error_record records[$];
     int limit;
     bit seen;
     limit = $urandom_range(1, 2);
     rollback_start(-1, limit, d, record, rule, seen);
     record.status = CPN_ST_RETRY_LIMIT;
+    record.retries = limit;
+    record.flags = 16'h1 << CPN_EF_RRESP;
+    record.fail_tile = 1;
+    record.records_known = 1;
+    for (int retry = 0; retry <= limit; retry++)
+      record.records.push_back(cpn_error_record::build(CPN_EF_RRESP, 0, retry, 1, retry == limit));
     env.check_next();
     env.clear_rules();
     if (rule.hits != limit + 1)
       fail($sformatf("the read error rule hit %0d bursts, expected one in each of the %0d attempts", rule.hits,
                      limit + 1));
-    if (record.record[CPN_C_FAIL_TILE_LSB+:32] != 1)
-      fail($sformatf("RETRY_LIMIT record names tile %0d, expected 1", record.record[CPN_C_FAIL_TILE_LSB+:32]));
-    if (record.record[CPN_C_RETRIES_LSB+:32] != limit)
-      fail($sformatf("RETRY_LIMIT record counts %0d retries, expected %0d", record.record[CPN_C_RETRIES_LSB+:32],
-                     limit));
     expect_counts(record, limit, 0, 16'h1 << CPN_EF_RRESP, "SLVERR on every attempt of tile 1");
-    pop_error_records(records);
-    check_records(records, d, 1, limit + 1, 1);
     env.expect_idle("after retry exhaustion");
     env.set_retry_limit(CPN_RETRY_LIMIT_RESET);
     run_next_jobs();

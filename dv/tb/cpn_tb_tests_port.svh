@@ -23,13 +23,11 @@
     cpn_desc d;
     cpn_job record;
     cpn_err_rule rule;
-    cpn_error_record records[$];
     longint unsigned line_address;
     bit [1:0] answer;
     bit [31:0] retries_before;
     bit [31:0] retries_after;
     bit [31:0] retries;
-    bit [15:0] flags;
     int limit;
     boot();
     env.traffic(20, 10, 5, 1);
@@ -46,7 +44,11 @@
       env.submit(d, 1, record);
       record.fault = 1;
       record.status = CPN_ST_RETRY_LIMIT;
+      record.retries = limit;
+      record.flags = 16'h1 << CPN_EF_BRESP;
+      record.fail_tile = 0;
       record.expected.delete();
+      expect_reissue_records(record, limit);
       env.check_next();
       env.expect_idle($sformatf("after a persistent write error at RETRY_LIMIT %0d", limit));
       env.clear_rules();
@@ -58,24 +60,19 @@
                    env.mem.requested_address[i], env.mem.requested_beats[i], env.mem.requested_port[i],
                    env.mem.requested_cycle[i]);
       env.lite.read(CPN_R_TILE_RETRIES, retries_after);
-      pop_error_records(records);
 
       retries = record.record[CPN_C_RETRIES_LSB+:32];
-      flags = record.record[CPN_C_FLAGS_LSB+:16];
       $display("[%0d] RETRY_LIMIT %0d, response %0d on line %h: %0d writes of the burst, record retries %0d", cycle,
                limit, answer, line_address, rule.hits, retries);
       if (rule.hits != limit + 1)
         fail($sformatf("the burst with line %h was written %0d times at RETRY_LIMIT %0d, expected %0d",
                        line_address, rule.hits, limit, limit + 1));
-      if (retries != 32'(limit) || flags != (16'h1 << CPN_EF_BRESP) ||
-          record.record[CPN_C_CORRECTED_LSB+:32] != 0 || record.record[CPN_C_FAIL_TILE_LSB+:32] != 0)
-        fail($sformatf("RETRY_LIMIT %0d: record retries %0d, flags %h, corrected %0d, tile %0d, expected %0d, BRESP alone, 0 and 0",
-                       limit, retries, flags, record.record[CPN_C_CORRECTED_LSB+:32],
-                       record.record[CPN_C_FAIL_TILE_LSB+:32], limit));
+      if (record.record[CPN_C_CORRECTED_LSB+:32] != 0)
+        fail($sformatf("RETRY_LIMIT %0d: record corrected %0d, expected 0", limit,
+                       record.record[CPN_C_CORRECTED_LSB+:32]));
       if (retries_after - retries_before != 32'(limit))
         fail($sformatf("TILE_RETRIES moved by %0d at RETRY_LIMIT %0d, expected %0d", retries_after - retries_before,
                        limit, limit));
-      check_reissue_records(records, d, limit);
     end
 
     env.set_retry_limit(3);
@@ -86,21 +83,210 @@
 
   // One BRESP record for each reissue, whose RETRY counts that reissue, then
   // the record of the error with no reissue left, which ends the job.
-  function void check_reissue_records(cpn_error_record records[$], cpn_desc d, int limit);
-    bit final_record;
-    int retry;
-    if (records.size() != limit + 1) begin
-      fail($sformatf("%0d error records at RETRY_LIMIT %0d, expected %0d", records.size(), limit, limit + 1));
-      return;
+  function void expect_reissue_records(cpn_job record, int limit);
+    record.records_known = 1;
+    for (int retry = 1; retry <= limit; retry++)
+      record.records.push_back(cpn_error_record::build(CPN_EF_BRESP, 0, retry, 0, 0));
+    record.records.push_back(cpn_error_record::build(CPN_EF_BRESP, 0, limit, 0, 1));
+  endfunction
+
+  // WRITE REISSUES MET BY A REPLAY
+  bit race_watch;
+  longint unsigned race_b_cycle;  // first B answered with an error, 0 for none
+  longint unsigned race_r_cycle;  // first R beat with an error, 0 for none
+  int race_beats_before_b;  // W beats sent before that B
+
+  task watch_race();
+    int beats;
+    beats = 0;
+    race_b_cycle = 0;
+    race_r_cycle = 0;
+    race_beats_before_b = 0;
+    while (race_watch) begin
+      @(posedge env.ctl.clk);
+      foreach (env.ports[i]) begin
+        if (race_r_cycle == 0 && env.ports[i].vif.rvalid && env.ports[i].vif.rready &&
+            env.ports[i].vif.rresp != CPN_RESP_OKAY)
+          race_r_cycle = cycle;
+        if (race_b_cycle == 0 && env.ports[i].vif.bvalid && env.ports[i].vif.bready &&
+            env.ports[i].vif.bresp != CPN_RESP_OKAY) begin
+          race_b_cycle = cycle;
+          race_beats_before_b = beats;
+        end
+        if (env.ports[i].vif.wvalid && env.ports[i].vif.wready) beats++;
+      end
     end
-    foreach (records[i]) begin
-      final_record = i == limit;
-      retry = final_record ? limit : i + 1;
-      if (records[i].tag != d.tag || records[i].index != 32'(d.ring_index) || records[i].kind != CPN_EF_BRESP ||
-          records[i].pass != 0 || records[i].tile != 0 || records[i].retry != 8'(retry) ||
-          records[i].final_record != final_record)
-        fail($sformatf("error record %0d (%s), expected tag %h kind %0d pass 0 retry %0d tile 0 index %0d final %0d",
-                       i, records[i].show(), d.tag, CPN_EF_BRESP, retry, d.ring_index, final_record));
+  endtask
+
+  // Inverse coset jobs of one tile, at RETRY_LIMIT 0, 1 and 2. The drain
+  // multiply reads the coset factors while the destination bursts go out, so
+  // a factor read error (a replay) and a write error on a destination burst
+  // (a reissue) meet in the same tile. The factors are read about a drain
+  // ahead, so the read error lands after the failed B when it takes one of
+  // the last factor bursts and the write error one of the first destination
+  // bursts, and before it the other way round. Each round draws one side.
+  task write_retry_race();
+    int limits[3] = '{0, 1, 2};
+    boot();
+    env.traffic(20, 10, 5, 1);
+    foreach (limits[round]) retry_race_round(limits[round], round, 0);
+    env.set_retry_limit(3);
+    env.run_job(job(3, 9, 2, 1, 1, 1));
+    env.finish();
+  endtask
+
+  // A write error on a burst of the tile's first attempt whose B is held
+  // until the whole drain has been sent, so the factor read error has
+  // replayed the tile at its verdict and the B comes back while the replay
+  // waits for that attempt's bursts. It still counts against the tile. The interface specification (Errors and outcomes,
+  // BRESP row) writes a failed burst again while its tile has a retry left
+  // and counts every reissue in RETRIES, and the commit protocol (Replay of
+  // a flagged tile) exempts only a squash of a younger tile and a restore,
+  // not the abandoned attempt of the replayed tile itself.
+  task write_retry_abandoned();
+    int limits[3] = '{0, 1, 2};
+    boot();
+    env.traffic(20, 10, 5, 1);
+    foreach (limits[round]) retry_race_round(limits[round], round, 1);
+    env.set_retry_limit(3);
+    env.run_job(job(3, 9, 2, 1, 1, 1));
+    env.finish();
+  endtask
+
+  task retry_race_round(int limit, int ctx, bit abandoned);
+    cpn_desc d;
+    cpn_job record;
+    cpn_err_rule read_rule;
+    cpn_err_rule write_rule;
+    cpn_error_record records[$];
+    int order[$];
+    int writes[longint unsigned];
+    longint unsigned write_line;
+    longint unsigned read_line;
+    bit [31:0] retries_before;
+    bit [31:0] retries_after;
+    bit [15:0] flags;
+    int bursts;
+    int write_burst;
+    int read_burst;
+    int most;
+    int lines;
+    bit late_read;
+
+    // Errors on one destination line and one factor line
+    env.set_retry_limit(limit);
+    d = job(ctx, $urandom_range(8, 10), 1, 1, 1, 0);
+    bursts = int'(d.dst_bytes / 1024);
+    late_read = abandoned || $urandom_range(1);
+    if (late_read) begin
+      write_burst = abandoned ? 0 : $urandom_range(2);
+      read_burst = bursts - 1 - $urandom_range(2);
+    end else begin
+      write_burst = bursts - 1 - $urandom_range(2);
+      read_burst = $urandom_range(2);
+    end
+    write_line = d.dst + 1024 * longint'(write_burst) + LINE_BYTES * longint'($urandom_range(15));
+    read_line = d.cst + 1024 * longint'(read_burst) + LINE_BYTES * longint'($urandom_range(15));
+    write_rule = env.add_error(1, write_line, write_line + LINE_BYTES,
+                               $urandom_range(1) ? CPN_RESP_SLVERR : CPN_RESP_DECERR, 0, 1);
+    if (abandoned) write_rule.delay = 4_000;
+    read_rule = env.add_error(0, read_line, read_line + LINE_BYTES, CPN_RESP_SLVERR, 0, 1);
+    set_watchdog(3 * (env.record_limit(d) + ERROR_CYCLES));
+    env.lite.read(CPN_R_TILE_RETRIES, retries_before);
+    env.mem.clear_requests();
+    env.mem.record_on = 1;
+    race_watch = 1;
+    fork
+      watch_race();
+    join_none
+
+    // Status and RETRIES do not depend on the order of the two errors.
+    env.submit(d, 1, record);
+    record.fault = 1;
+    record.extra_cycles = 2 * ERROR_CYCLES + longint'(write_rule.delay);
+    record.retries = limit < 2 ? limit : 2;
+    record.fail_tile = 0;
+    if (limit < 2) begin
+      record.status = CPN_ST_RETRY_LIMIT;
+      record.expected.delete();
+    end
+    if (limit > 0) record.flags = (16'h1 << CPN_EF_RRESP) | (16'h1 << CPN_EF_BRESP);
+    env.check_next();
+    env.expect_idle($sformatf("after a replay and a reissue of one tile at RETRY_LIMIT %0d", limit));
+    env.clear_rules();
+    env.mem.record_on = 0;
+    race_watch = 0;
+    env.lite.read(CPN_R_TILE_RETRIES, retries_after);
+    env.pop_records(records);
+    lines = int'(d.dst_bytes / LINE_BYTES);
+    $display("[%0d] RETRY_LIMIT %0d: factor burst %0d answered with an error at cycle %0d, destination burst %0d at cycle %0d after %0d of %0d W beats (R error %0d cycles after the B error)",
+             cycle, limit, read_burst, race_r_cycle, write_burst, race_b_cycle, race_beats_before_b, lines,
+             longint'(race_r_cycle) - longint'(race_b_cycle));
+    if (abandoned && write_rule.hits > 0 && race_beats_before_b < lines)
+      fail($sformatf("the held B came back after %0d of the drain's %0d W beats, so the case was not reached",
+                     race_beats_before_b, lines));
+
+    // Both errors reach the tile unless the first one ended the job.
+    if (read_rule.hits > 1 || write_rule.hits > 1 || read_rule.hits + write_rule.hits == 0 ||
+        (limit > 0 && (read_rule.hits != 1 || write_rule.hits != 1)))
+      fail($sformatf("RETRY_LIMIT %0d: the read error hit %0d bursts and the write error %0d", limit, read_rule.hits,
+                     write_rule.hits));
+    if (limit == 0) begin
+      flags = '0;
+      if (read_rule.hits > 0) flags[CPN_EF_RRESP] = 1'b1;
+      if (write_rule.hits > 0) flags[CPN_EF_BRESP] = 1'b1;
+      if (record.record[CPN_C_FLAGS_LSB+:16] != flags)
+        fail($sformatf("RETRY_LIMIT 0: record flags %h, expected %h", record.record[CPN_C_FLAGS_LSB+:16], flags));
+    end
+    if (retries_after - retries_before != 32'(record.retries))
+      fail($sformatf("TILE_RETRIES moved by %0d at RETRY_LIMIT %0d, expected %0d", retries_after - retries_before,
+                     limit, record.retries));
+
+    // The verdict comes with the last drain read, ahead of that read's W
+    // beat, so a B that fails after the whole drain has been sent meets a
+    // tile that is already replaying. An earlier B may meet the tile on
+    // either side of its verdict, so the FIFO gives the order then.
+    if (write_rule.hits > 0 && race_beats_before_b >= lines) order = '{CPN_EF_RRESP, CPN_EF_BRESP};
+    else if (records.size() > 0 && records[0].kind == CPN_EF_BRESP) order = '{CPN_EF_BRESP, CPN_EF_RRESP};
+    else order = '{CPN_EF_RRESP, CPN_EF_BRESP};
+    if (limit == 0 && read_rule.hits == 0) order = '{CPN_EF_BRESP};
+    if (limit == 0 && write_rule.hits == 0) order = '{CPN_EF_RRESP};
+    race_records(record, limit, order);
+    env.compare_records(record, records);
+
+    // No destination burst goes out more than RETRY_LIMIT + 1 times
+    foreach (env.mem.requested_address[i])
+    if (env.mem.requested_write[i] && env.mem.requested_address[i] >= d.dst &&
+        env.mem.requested_address[i] < d.dst + d.dst_bytes) begin
+      if (writes.exists(env.mem.requested_address[i])) writes[env.mem.requested_address[i]]++;
+      else writes[env.mem.requested_address[i]] = 1;
+    end
+    most = 0;
+    foreach (writes[address]) begin
+      if (writes[address] > most) most = writes[address];
+      if (writes[address] > limit + 1)
+        fail($sformatf("destination burst at %h written %0d times at RETRY_LIMIT %0d", address, writes[address],
+                       limit));
+    end
+    $display("[%0d] RETRY_LIMIT %0d: %0d destination bursts, the most writes of one is %0d", cycle, limit,
+             writes.num(), most);
+  endtask
+
+  // Each error takes a retry while the tile has one left, and the first one
+  // without a retry ends the job with its own record. A replay record gives
+  // the count before its replay, a BRESP record the count with its reissue.
+  function void race_records(cpn_job record, int limit, int order[$]);
+    int used;
+    used = 0;
+    record.records.delete();
+    foreach (order[i]) begin
+      if (used == limit) begin
+        record.records.push_back(cpn_error_record::build(order[i], 0, used, 0, 1));
+        return;
+      end
+      if (order[i] == CPN_EF_BRESP) used++;
+      record.records.push_back(cpn_error_record::build(order[i], 0, used, 0, 0));
+      if (order[i] != CPN_EF_BRESP) used++;
     end
   endfunction
 
