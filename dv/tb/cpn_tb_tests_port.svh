@@ -121,10 +121,11 @@
   // Inverse coset jobs of one tile, at RETRY_LIMIT 0, 1 and 2. The drain
   // multiply reads the coset factors while the destination bursts go out, so
   // a factor read error (a replay) and a write error on a destination burst
-  // (a reissue) meet in the same tile. The factors are read about a drain
-  // ahead, so the read error lands after the failed B when it takes one of
-  // the last factor bursts and the write error one of the first destination
-  // bursts, and before it the other way round. Each round draws one side.
+  // (a reissue) meet in the same tile. The factors are read about a row
+  // ahead of its drain, so a read error lands after the failed B when it
+  // takes the second row's read of a factor line and the write error the
+  // first row's start, and before it when it takes the first row's factors
+  // and the write error that row's end. Each round draws one side.
   task write_retry_race();
     int limits[3] = '{0, 1, 2};
     boot();
@@ -138,11 +139,13 @@
   // A write error on a burst of the tile's first attempt whose B is held
   // until the whole drain has been sent, so the factor read error has
   // replayed the tile at its verdict and the B comes back while the replay
-  // waits for that attempt's bursts. It still counts against the tile. The interface specification (Errors and outcomes,
-  // BRESP row) writes a failed burst again while its tile has a retry left
-  // and counts every reissue in RETRIES, and the commit protocol (Replay of
-  // a flagged tile) exempts only a squash of a younger tile and a restore,
-  // not the abandoned attempt of the replayed tile itself.
+  // waits for that attempt's bursts. That B still counts against the tile.
+  // The interface specification (Errors and outcomes, BRESP row) writes a
+  // failed burst again while its tile has a retry left and counts every
+  // reissue in RETRIES. Only a squash of a younger tile (commit protocol,
+  // Replay of a flagged tile) and a lockstep restore (interface
+  // specification, Errors and outcomes) are exempt, not the abandoned
+  // attempt of the replayed tile itself.
   task write_retry_abandoned();
     int limits[3] = '{0, 1, 2};
     boot();
@@ -175,12 +178,15 @@
 
     // Errors on one destination line and one factor line
     env.set_retry_limit(limit);
-    d = job(ctx, $urandom_range(8, 10), 1, 1, 1, 0);
-    bursts = int'(d.dst_bytes / 1024);
-    late_read = abandoned || $urandom_range(1);
-    if (late_read) begin
-      write_burst = abandoned ? 0 : $urandom_range(2);
+    late_read = !abandoned && $urandom_range(1);
+    d = job(ctx, $urandom_range(8, 10), late_read ? 2 : 1, 1, 1, 0);
+    bursts = int'(d.cst_bytes / 1024);
+    if (abandoned) begin
+      write_burst = 0;
       read_burst = bursts - 1 - $urandom_range(2);
+    end else if (late_read) begin
+      write_burst = $urandom_range(2);
+      read_burst = $urandom_range(2);
     end else begin
       write_burst = bursts - 1 - $urandom_range(2);
       read_burst = $urandom_range(2);
@@ -190,7 +196,7 @@
     write_rule = env.add_error(1, write_line, write_line + LINE_BYTES,
                                $urandom_range(1) ? CPN_RESP_SLVERR : CPN_RESP_DECERR, 0, 1);
     if (abandoned) write_rule.delay = 4_000;
-    read_rule = env.add_error(0, read_line, read_line + LINE_BYTES, CPN_RESP_SLVERR, 0, 1);
+    read_rule = env.add_error(0, read_line, read_line + LINE_BYTES, CPN_RESP_SLVERR, late_read, 1);
     set_watchdog(3 * (env.record_limit(d) + ERROR_CYCLES));
     env.lite.read(CPN_R_TILE_RETRIES, retries_before);
     env.mem.clear_requests();
