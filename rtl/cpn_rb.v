@@ -123,11 +123,22 @@ module cpn_rb (
   // REISSUE REPORTS
   // A report arrives after its reissue has gone out, so it takes its retry ahead of a replay
   // of the same tile decided in that cycle.
+  reg [SLOTS-1:0] room_one;  // one more retry fits
+  reg [SLOTS-1:0] room_two;
+  integer r;
+  always @* begin
+    for (r = 0; r < SLOTS; r = r + 1) begin
+      room_one[r] = tries_q[r] < retry_limit;
+      room_two[r] = {1'b0, tries_q[r]} + 5'd1 < {1'b0, retry_limit};
+    end
+  end
+
   wire sw_take = sw_err_valid & ~hold & ~failed_q;
   wire wr_take = wr_retry_valid & ~failed_q & ~sw_take;
-  wire wr_can_retry = tries_q[wr_retry_slot] < retry_limit;
+  wire wr_can_retry = room_one[wr_retry_slot];
   wire wr_replay = wr_take & wr_can_retry;
   wire [SLOTS-1:0] wr_spend = {3'd0, wr_replay} << wr_retry_slot;
+  wire [SLOTS-1:0] replay_room = (room_two & wr_spend) | (room_one & ~wr_spend);
 
   // RESULT DECISION
   // A result that meets a re-issue of its own slot belongs to the old attempt, and so
@@ -137,7 +148,7 @@ module cpn_rb (
   wire res_ok = res_take & res_pass & ~|(res_flags & FAIL_MASK);
   wire res_bad = res_take & ~res_ok;
   wire [4:0] res_tries = {1'b0, tries_q[res_slot]} + {4'd0, wr_spend[res_slot]};
-  wire can_retry = (res_tries < {1'b0, retry_limit}) & ~spent;
+  wire can_retry = replay_room[res_slot] & ~spent;
   wire do_replay = res_bad & can_retry & ~sw_take;
   wire do_fail_retry = res_bad & ~can_retry & ~sw_take;
 
@@ -195,7 +206,7 @@ module cpn_rb (
 
   wire early_take = early_any & ~hold & ~rewind_wait & ~failed_q & ~sw_take & ~res_bad;
   wire [4:0] early_tries = {1'b0, tries_q[early_slot]} + {4'd0, wr_spend[early_slot]};
-  wire early_retry = (early_tries < {1'b0, retry_limit}) & ~spent;
+  wire early_retry = replay_room[early_slot] & ~spent;
   wire early_replay = early_take & early_retry;
   wire early_fail = early_take & ~early_retry;
   wire [15:0] early_flags = ({15'd0, ecc_q[early_slot]} << CPN_EF_ECC_UNCORR) |
@@ -364,6 +375,10 @@ module cpn_rb (
   reg retry_inc_q;
   reg [2:0] retry_pend_q;  // counter increments still to be sent
 
+  // The sums are formed ahead of the late replay decision.
+  wire [31:0] retries_one = retries_q + 32'd1;
+  wire [31:0] retries_two = retries_q + 32'd2;
+
   integer s;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -493,20 +508,18 @@ module cpn_rb (
 
       // results
       if (res_ok) passed_q[res_slot] <= 1'b1;
-      if (any_replay) begin
-        tries_q[any_slot] <= tries_q[any_slot] + 4'd1 + {3'd0, wr_spend[any_slot]};
-        rewinding_q[any_slot] <= 1'b1;
-      end
+      if (any_replay) rewinding_q[any_slot] <= 1'b1;
       for (s = 0; s < SLOTS; s = s + 1) begin
         if (rewind_younger[s]) rewinding_q[s] <= 1'b1;
+        if ((any_replay && any_slot == s[1:0]) || wr_spend[s]) begin
+          tries_q[s] <= tries_q[s] + {3'd0, any_replay && any_slot == s[1:0]} + {3'd0, wr_spend[s]};
+        end
       end
       if (table_err && !table_fail) table_errs_q <= table_errs_q + 4'd1;
-      if (wr_replay && !(any_replay && any_slot == wr_retry_slot)) begin
-        tries_q[wr_retry_slot] <= tries_q[wr_retry_slot] + 4'd1;
-      end
       replay_valid_q <= any_replay;
-      replay_slot_q <= any_slot;
-      retries_q <= retries_q + {31'd0, any_replay} + {31'd0, wr_retry_valid};
+      replay_slot_q  <= any_slot;
+      if (any_replay && wr_retry_valid) retries_q <= retries_two;
+      else if (any_replay || wr_retry_valid) retries_q <= retries_one;
 
       // The retry counter takes one increment a cycle.
       retry_inc_q <= (retry_pend_q != 3'd0) | any_replay | wr_retry_valid;
