@@ -102,9 +102,14 @@ its drain.
 * A BRESP that is not OKAY reissues that burst from the buffer and counts
   once against the tile's retry counter, so a persistent write error fails
   the job instead of looping. The write engine reissues only while the
-  counter is below the limit. cpn_rb gives the retries left per tile slot,
+  counter is below the limit and the tile is not waiting for a replay.
+  cpn_rb gives the retries left per tile slot, none for a rewinding tile,
   and the write engine charges the reissues it has not yet reported against
   them.
+* The write engine reports a reissue to cpn_rb in the cycle after its
+  decision, or later when reports of other tiles wait. A report that reaches
+  cpn_rb in the cycle of a replay decision of the same tile takes its retry
+  first.
 
 Chunk handoff inside a half
 ---------------------------
@@ -126,8 +131,9 @@ the state of every drain chunk (not read, answered, OKAY, to reissue).
 * A drain chunk of the last two tiles of a pass of whole 2^14-point rows is
   read once stages 8 to 13 have written it back. Other tiles drain after
   their whole compute.
-* The drain sums give their verdict with the last drain read of the tile,
-  within a fixed latency that is shorter than any B response.
+* A tile's drain sums close once every drain burst of the tile has been
+  answered, and the verdict follows within a fixed latency. A failed B
+  response therefore reaches cpn_rb before the verdict of its own tile.
 
 Lockstep mismatch, quiesce and resync
 -------------------------------------
@@ -402,8 +408,9 @@ the models and in the RTL").
   free taker, and a replaying tile squashes the younger tile to get them back.
 * tbuf goes only to the oldest uncommitted transpose tile. Granting it to the
   first staged tile deadlocks when an older tile restages.
-* The drain verdict comes with the last drain read, before any B response can
-  free the last chunk.
+* The models give the drain verdict with the last drain read, before any B
+  response can free the last chunk. The RTL gives it after the tile's last B
+  response, an order that the models do not cover.
 * B responses, verdicts, commits and replay decisions wait for the lockstep
   latency.
 * Bursts with W beats at or after the diverging cycle are resent, whatever

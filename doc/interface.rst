@@ -626,7 +626,7 @@ the next soft reset carries ``CORRUPT``.
      - 0 on-chip job, 1 T0, 2 S1, 3 S2, 4 S3, 5 T3
    * - 31:24
      - ``RETRY``
-     - Replays of this tile so far. A BRESP record counts the reissue that it reports, so the first is 1
+     - Replays and reissues of this tile so far. A BRESP record counts the reissue that it reports, so the first is 1, and a record of a replay also counts a reissue reported in the same cycle
    * - 63:32
      - ``TILE``
      - Tile index within the pass
@@ -774,7 +774,7 @@ Errors and outcomes
    * - RRESP SLVERR or DECERR on the twiddle table
      - RRESP set in the record's ``FLAGS``, and no error record unless the error ends the job. The table is read again in full at once, and a stage that needs a failed entry holds until the reload has written it again. The entries of a failed beat are stored with a code that never decodes, so a tile that reads one reports ECC_UNCORR, and its replay counts like any other. The job allows ``RETRY_LIMIT`` table read errors, and one more ends it with RETRY_LIMIT and a final error record of kind RRESP
    * - BRESP SLVERR or DECERR
-     - The burst is written again from the buffer while its tile has a retry left, so a burst that always fails is written ``RETRY_LIMIT`` + 1 times and the job ends RETRY_LIMIT
+     - The burst is written again from the buffer while its tile has a retry left, so a burst that always fails is written ``RETRY_LIMIT`` + 1 times and the job ends RETRY_LIMIT. A BRESP error of a burst whose tile waits for a replay is neither reissued nor counted and pushes no error record, because the replay writes the burst again
    * - Lockstep mismatch
      - Bursts finished, both sequencer copies cleared and restored from the last checkpoint with every uncommitted tile replayed or kept (see below), one LOCKSTEP error record whose ``PASS`` and ``TILE`` name the tile the job resumes at and whose ``RETRY`` counts the restores of the job
    * - A read leaves a port different from the shadow's request, seen only by the backstop of the release gate

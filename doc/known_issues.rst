@@ -391,14 +391,22 @@ Weaknesses
   does not compare, as it does not compare the credit count. An upset can
   release the beats of the next burst before the gate offers its AW, which
   the gate's count of owed beats does not expect. No test upsets it.
-- A read replay decided between the write engine's check of a tile's
-  retries and its report of the reissue can spend the retry first. The job
-  then ends RETRY_LIMIT with one reissue more than the limit, and RETRIES
-  counts it. A BRESP error record takes its ``RETRY`` from the tile's newest
-  report, so it is one off when a replay of the same tile falls between two
-  reports whose records both wait. No test aims at either timing.
-- A write reissued after a BRESP error of an abandoned attempt of a rewound
-  tile counts against that tile's retries.
+- A replay decided in the same cycle as the write engine's reissue decision
+  for that tile, or while the report of that reissue waits behind reports of
+  other tiles, can still spend the last retry as well. Both then take place,
+  the job ends RETRY_LIMIT and RETRIES is one over the limit, and the
+  replay's final error record is pushed ahead of the report's BRESP record.
+  The report is the only signal from the write engine to cpn_rb, and it
+  comes after the decision. A verdict follows the tile's last B response, so
+  only an early replay (fill read error or uncorrectable cbuf word) can meet
+  a reissue this way. No top-level test aims at this timing; the unit
+  testbench of cpn_rb drives a report and a replay in one cycle.
+- The BRESP records of a tile slot wait in a mask indexed by their
+  ``RETRY``. A new tile that takes the slot while records of the old tile
+  still wait could collide with them. No test aims at this.
+- The commit models give the drain verdict before any B response, while the
+  RTL gives it after the tile's last B response, so the models do not cover
+  the RTL's order.
 - ``cpn_rb`` rewinds every younger row tile at a replay and relies on
   ``cpn_seq`` issuing each again. No assertion checks that a rewinding slot
   is issued again.
