@@ -331,10 +331,23 @@ module cpn_wr_send #(
   reg  [            2:0] out_windex                                               [0:1];
   reg  [            2:0] out_rindex                                               [0:1];
 
-  // AW credit, once for each AW, at the port or at its handshake
-  reg  [            1:0] aw_counted;
+  // AW CREDIT MARK
+  // The mark is held in three copies and voted where it is read, because the lockstep does
+  // not compare it and one upset bit would give an AW its credit twice or never. The copies
+  // carry dont_touch so that synthesis keeps them apart, since equal registers are joined.
+  (* dont_touch = "true" *)
+  reg  [            1:0] aw_counted_copy0;
+  (* dont_touch = "true" *)
+  reg  [            1:0] aw_counted_copy1;
+  (* dont_touch = "true" *)
+  reg  [            1:0] aw_counted_copy2;
+  wire [            1:0] aw_counted;
+  wire [            1:0] aw_counted_next;
   wire [            1:0] aw_credit_add;
 
+  assign aw_counted = (aw_counted_copy0 & aw_counted_copy1) |
+      (aw_counted_copy1 & aw_counted_copy2) | (aw_counted_copy0 & aw_counted_copy2);
+  assign aw_counted_next = aw_valid & ~aw_ready & (aw_counted | aw_posted);
   assign aw_credit_add = aw_valid & ~aw_counted & (aw_posted | aw_ready);
 
   always @(*) begin
@@ -358,16 +371,18 @@ module cpn_wr_send #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      w_active      <= 2'b00;
-      w_record      <= 2'b00;
-      w_lastbuf     <= 2'b00;
-      decode_valid  <= 2'b00;
-      decode_last   <= 2'b00;
-      decode_record <= 2'b00;
-      land_valid    <= 2'b00;
-      land_last     <= 2'b00;
-      land_record   <= 2'b00;
-      aw_counted    <= 2'b00;
+      w_active         <= 2'b00;
+      w_record         <= 2'b00;
+      w_lastbuf        <= 2'b00;
+      decode_valid     <= 2'b00;
+      decode_last      <= 2'b00;
+      decode_record    <= 2'b00;
+      land_valid       <= 2'b00;
+      land_last        <= 2'b00;
+      land_record      <= 2'b00;
+      aw_counted_copy0 <= 2'b00;
+      aw_counted_copy1 <= 2'b00;
+      aw_counted_copy2 <= 2'b00;
       for (i = 0; i < 2; i = i + 1) begin
         aw_credit[i] <= 5'd0;
         w_cbuf[i] <= 2'd0;
@@ -381,16 +396,18 @@ module cpn_wr_send #(
         out_rp[i] <= 2'd0;
       end
     end else if (issue_clear) begin
-      w_active      <= 2'b00;
-      w_record      <= 2'b00;
-      w_lastbuf     <= 2'b00;
-      decode_valid  <= 2'b00;
-      decode_last   <= 2'b00;
-      decode_record <= 2'b00;
-      land_valid    <= 2'b00;
-      land_last     <= 2'b00;
-      land_record   <= 2'b00;
-      aw_counted    <= 2'b00;
+      w_active         <= 2'b00;
+      w_record         <= 2'b00;
+      w_lastbuf        <= 2'b00;
+      decode_valid     <= 2'b00;
+      decode_last      <= 2'b00;
+      decode_record    <= 2'b00;
+      land_valid       <= 2'b00;
+      land_last        <= 2'b00;
+      land_record      <= 2'b00;
+      aw_counted_copy0 <= 2'b00;
+      aw_counted_copy1 <= 2'b00;
+      aw_counted_copy2 <= 2'b00;
       for (i = 0; i < 2; i = i + 1) begin
         aw_credit[i] <= 5'd0;
         w_cbuf[i] <= 2'd0;
@@ -404,12 +421,14 @@ module cpn_wr_send #(
         out_rp[i] <= 2'd0;
       end
     end else begin
-      decode_valid  <= cur_load;
-      decode_record <= cur_record;
-      land_valid    <= decode_valid;
-      land_last     <= decode_last;
-      land_record   <= decode_record;
-      aw_counted    <= aw_valid & ~aw_ready & (aw_counted | aw_posted);
+      decode_valid     <= cur_load;
+      decode_record    <= cur_record;
+      land_valid       <= decode_valid;
+      land_last        <= decode_last;
+      land_record      <= decode_record;
+      aw_counted_copy0 <= aw_counted_next;
+      aw_counted_copy1 <= aw_counted_next;
+      aw_counted_copy2 <= aw_counted_next;
       for (i = 0; i < 2; i = i + 1) begin
         aw_credit[i] <= aw_credit[i] + {4'd0, aw_credit_add[i]} -
             {4'd0, cur_load[i] & cur_start[i]};

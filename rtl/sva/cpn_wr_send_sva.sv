@@ -12,6 +12,9 @@ module cpn_wr_send_sva (
     input logic [1:0] aw_ready,
     input logic [1:0] aw_posted,
     input logic [1:0] aw_counted,
+    input logic [1:0] aw_counted_copy0,
+    input logic [1:0] aw_counted_copy1,
+    input logic [1:0] aw_counted_copy2,
     input logic [1:0] credit_add,
     input logic       sd_take,
     input logic       rec_take
@@ -43,6 +46,11 @@ module cpn_wr_send_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       (aw_counted[0] |-> aw_valid[0] && !credit_add[0]) and
       (aw_counted[1] |-> aw_valid[1] && !credit_add[1]));
+  // An upset copy of the mark is written over at the next edge.
+  mark_copies_heal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_counted_copy0 != aw_counted_copy1 || aw_counted_copy1 != aw_counted_copy2 |=>
+      aw_counted_copy0 == aw_counted_copy1 && aw_counted_copy1 == aw_counted_copy2);
   send_or_record :
   assert property (@(posedge clk) disable iff (!rst_n) !(sd_take && rec_take));
 
@@ -61,6 +69,9 @@ bind cpn_wr_send cpn_wr_send_sva u_cpn_wr_send_sva (
     .aw_ready(aw_ready),
     .aw_posted(aw_posted),
     .aw_counted(aw_counted),
+    .aw_counted_copy0(aw_counted_copy0),
+    .aw_counted_copy1(aw_counted_copy1),
+    .aw_counted_copy2(aw_counted_copy2),
     .credit_add(aw_credit_add),
     .sd_take(send_ready),
     .rec_take(rec_load)
