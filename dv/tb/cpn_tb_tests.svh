@@ -137,6 +137,7 @@ class cpn_tests;
       // UPSETS IN THE WRITE ENGINE
       "port_wdata_upset": port_wdata_upset();
       "wbeat_check": wbeat_check();
+      "w_credit_upset": w_credit_upset();
       "lockstep_slot_free_wr": lockstep_slot_free_wr();
       default: fail($sformatf("no test named '%s'", name));
     endcase

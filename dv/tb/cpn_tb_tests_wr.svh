@@ -11,6 +11,9 @@
   static bit wr_slot_armed;
   static longint unsigned wr_slot_after;
   static int unsigned wr_slot_flips;
+  static bit credit_armed;
+  static longint unsigned credit_after;
+  static int unsigned credit_flips;
 
   // Counts the records of one detected error in a tile: one replay, only
   // ECC_UNCORR in the completion record, and one error record of that kind
@@ -99,6 +102,34 @@
     expect_one_uncorr(record, names[wbeat_case]);
     env.expect_idle($sformatf("after %s", names[wbeat_case]));
     env.run_job(job($urandom_range(3), 12, 2, 0, 0, 0));
+    env.finish();
+  endtask
+
+  // The W credit mark of an AW that waits at the port cleared for one edge.
+  // Ports hold AWREADY back at random, so AWs wait there often. The upset
+  // must stay inside the write engine, and the job ends OK and exact with no
+  // replay.
+  task w_credit_upset();
+    cpn_desc d;
+    cpn_job record;
+    longint unsigned limit;
+    int unsigned flips_before;
+    if (!hooks_ready()) return;
+    boot();
+    env.traffic(40, 20, 30, 1);
+    d = job($urandom_range(3), 12, 2, 0, 0, $urandom_range(1));
+    set_watchdog(2 * env.record_limit(d));
+    env.submit(d, 1, record);
+    limit = cycle + env.record_limit(d);
+    flips_before = credit_flips;
+    credit_after = cycle + $urandom_range(100, 2_000);
+    credit_armed = 1;
+    while (credit_flips == flips_before && !env.record_written() && cycle < limit) @(posedge env.ctl.clk);
+    credit_armed = 0;
+    if (credit_flips == flips_before) fail("no W credit mark was upset before the record");
+    env.check_next();
+    env.expect_idle("after a W credit mark upset");
+    env.run_job(job($urandom_range(3), 10, 2, 0, 0, 0));
     env.finish();
   endtask
 

@@ -92,6 +92,29 @@ module cpn_wr_hook (
     end
   end
 
+  // AW CREDIT MARK
+  // Clears one copy of the mark of an AW that stands at the port and has had
+  // its credit, for one edge. Without the vote the credit would come twice.
+  always @(negedge clk) begin
+    if (rst_n && cpn_tb_pkg::cpn_tests::credit_armed &&
+        cpn_tb_pkg::cycle >= cpn_tb_pkg::cpn_tests::credit_after) begin
+      port = $urandom_range(1);
+      if (cpn_wr.u_send.aw_valid[port] && cpn_wr.u_send.aw_posted[port] &&
+          cpn_wr.u_send.aw_counted[port] && !cpn_wr.u_send.aw_ready[port]) begin
+        position = $urandom_range(2);
+        case (position)
+          0: cpn_wr.u_send.aw_counted_copy0[port] = 1'b0;
+          1: cpn_wr.u_send.aw_counted_copy1[port] = 1'b0;
+          default: cpn_wr.u_send.aw_counted_copy2[port] = 1'b0;
+        endcase
+        cpn_tb_pkg::cpn_tests::credit_armed = 0;
+        cpn_tb_pkg::cpn_tests::credit_flips++;
+        $display("[%0d] fault: W credit mark copy %0d of port %0d cleared while its AW waits under %m",
+                 cpn_tb_pkg::cycle, position, port);
+      end
+    end
+  end
+
 endmodule
 
 bind cpn_wr cpn_wr_hook u_wr_hook (
