@@ -12,6 +12,7 @@
   static longint unsigned wr_slot_after;
   static int unsigned wr_slot_flips;
   static bit credit_armed;
+  static int credit_case;
   static longint unsigned credit_after;
   static int unsigned credit_flips;
 
@@ -105,16 +106,21 @@
     env.finish();
   endtask
 
-  // The W credit mark of an AW that waits at the port cleared for one edge.
-  // Ports hold AWREADY back at random, so AWs wait there often. The upset
-  // must stay inside the write engine, and the job ends OK and exact with no
-  // replay.
+  // One copy of the W credit mark of a waiting AW flipped for one edge:
+  // cleared once the AW stands at the port (+CASE=0), or set while the
+  // release gate holds it (+CASE=1). Ports hold AWREADY back at random, so
+  // AWs wait there often. The job ends OK and exact with no replay.
   task w_credit_upset();
     cpn_desc d;
     cpn_job record;
     longint unsigned limit;
     int unsigned flips_before;
     if (!hooks_ready()) return;
+    credit_case = plusarg("CASE", 0);
+    if (credit_case < 0 || credit_case > 1) begin
+      fail($sformatf("+CASE=%0d names no W credit mark upset", credit_case));
+      return;
+    end
     boot();
     env.traffic(40, 20, 30, 1);
     d = job($urandom_range(3), 12, 2, 0, 0, $urandom_range(1));

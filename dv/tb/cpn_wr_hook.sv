@@ -93,24 +93,27 @@ module cpn_wr_hook (
   end
 
   // AW CREDIT MARK
-  // Clears one copy of the mark of an AW that stands at the port and has had
-  // its credit, for one edge. Without the vote the credit would come twice.
+  // Case 0 clears one copy of the mark of an AW that stands at the port and
+  // has had its credit, for one edge, so that a single mark would give the
+  // credit twice. Case 1 sets one copy while the release gate still holds
+  // the AW, so that a single mark would never give it.
   always @(negedge clk) begin
     if (rst_n && cpn_tb_pkg::cpn_tests::credit_armed &&
         cpn_tb_pkg::cycle >= cpn_tb_pkg::cpn_tests::credit_after) begin
       port = $urandom_range(1);
-      if (cpn_wr.u_send.aw_valid[port] && cpn_wr.u_send.aw_posted[port] &&
-          cpn_wr.u_send.aw_counted[port] && !cpn_wr.u_send.aw_ready[port]) begin
+      if (cpn_wr.u_send.aw_valid[port] && !cpn_wr.u_send.aw_ready[port] &&
+          cpn_wr.u_send.aw_posted[port] == (cpn_tb_pkg::cpn_tests::credit_case == 0) &&
+          cpn_wr.u_send.aw_counted[port] == (cpn_tb_pkg::cpn_tests::credit_case == 0)) begin
         position = $urandom_range(2);
         case (position)
-          0: cpn_wr.u_send.aw_counted_copy0[port] = 1'b0;
-          1: cpn_wr.u_send.aw_counted_copy1[port] = 1'b0;
-          default: cpn_wr.u_send.aw_counted_copy2[port] = 1'b0;
+          0: cpn_wr.u_send.aw_counted_copy0[port] ^= 1'b1;
+          1: cpn_wr.u_send.aw_counted_copy1[port] ^= 1'b1;
+          default: cpn_wr.u_send.aw_counted_copy2[port] ^= 1'b1;
         endcase
         cpn_tb_pkg::cpn_tests::credit_armed = 0;
         cpn_tb_pkg::cpn_tests::credit_flips++;
-        $display("[%0d] fault: W credit mark copy %0d of port %0d cleared while its AW waits under %m",
-                 cpn_tb_pkg::cycle, position, port);
+        $display("[%0d] fault: W credit mark copy %0d of port %0d flipped to %0d while its AW waits under %m",
+                 cpn_tb_pkg::cycle, position, port, cpn_tb_pkg::cpn_tests::credit_case);
       end
     end
   end
