@@ -40,10 +40,10 @@ module cpn_ls_hold #(
   // REQUEST COPIES
   // All three copies take the same next state, which is made from the voted
   // state, so an upset copy is outvoted at once and written over in the next
-  // cycle.
-  reg [STATE_W-1:0] copy0_q;
-  reg [STATE_W-1:0] copy1_q;
-  reg [STATE_W-1:0] copy2_q;
+  // cycle. Synthesis joins equal registers, so the copies carry keep.
+  (* keep *) reg [STATE_W-1:0] copy0_q;
+  (* keep *) reg [STATE_W-1:0] copy1_q;
+  (* keep *) reg [STATE_W-1:0] copy2_q;
   wire [STATE_W-1:0] voted = (copy0_q & copy1_q) | (copy1_q & copy2_q) | (copy0_q & copy2_q);
 
   wire v_held = voted[HELD];
@@ -104,9 +104,9 @@ module cpn_ls_hold #(
   // also shows is an upset of either copy of the sequencer, which the
   // lockstep restores. Only a difference in the voted request itself is
   // reported here.
-  reg  [SENT_W-1:0] sent0_q;
-  reg  [SENT_W-1:0] sent1_q;
-  reg  [SENT_W-1:0] sent2_q;
+  (* keep *)reg  [SENT_W-1:0] sent0_q;
+  (* keep *)reg  [SENT_W-1:0] sent1_q;
+  (* keep *)reg  [SENT_W-1:0] sent2_q;
   wire [SENT_W-1:0] sent = (sent0_q & sent1_q) | (sent1_q & sent2_q) | (sent0_q & sent2_q);
   wire [SENT_W-1:0] sent_next = {handshake, handshake ? v_fields : sent[FIELDS_W-1:0]};
 
