@@ -67,7 +67,17 @@ module cpn_seq_sva #(
     input logic end_valid,
     input logic end_ready,
     input logic [7:0] end_status,
-    input logic busy
+    input logic busy,
+
+    input logic        job_running,
+    input logic        pass_xpose,
+    input logic        rb_tile_valid,
+    input logic [ 1:0] rb_tile_slot,
+    input logic [31:0] rb_tile_index,
+    input logic        rb_commit_valid,
+    input logic [ 1:0] rb_commit_slot,
+    input logic        rb_replay_valid,
+    input logic [ 1:0] rb_replay_slot
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -429,6 +439,48 @@ module cpn_seq_sva #(
       ag_cmd_stage, cfg_log_n
   ));
 
+  // REWOUND TILES ISSUED AGAIN
+  // A replay rewinds the replayed tile and, in a row pass, every open tile younger than
+  // it. Each must be issued again while the job runs. The wait covers the bursts in
+  // flight and the drain of the tile two ahead of a rewound one, which the testbench's
+  // backpressure can stretch to a few times the cycles one error may add.
+  localparam int REWIND_CYCLES = 1 << 16;
+  logic [ 3:0] tile_open;
+  logic [31:0] tile_number  [4];
+  logic [ 3:0] reissue_owed;
+  logic [16:0] owed_cycles  [4];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tile_open <= 4'd0;
+      reissue_owed <= 4'd0;
+      for (int s = 0; s < 4; s++) owed_cycles[s] <= '0;
+    end else if (eng_clear || rb_job_start) begin
+      tile_open <= 4'd0;
+      reissue_owed <= 4'd0;
+      for (int s = 0; s < 4; s++) owed_cycles[s] <= '0;
+    end else begin
+      if (rb_commit_valid) tile_open[rb_commit_slot] <= 1'b0;
+      if (rb_tile_valid) begin
+        tile_open[rb_tile_slot] <= 1'b1;
+        tile_number[rb_tile_slot] <= rb_tile_index;
+        reissue_owed[rb_tile_slot] <= 1'b0;
+      end
+      for (int s = 0; s < 4; s++) begin
+        if (rb_replay_valid && tile_open[s] && (2'(s) == rb_replay_slot ||
+            (!pass_xpose && tile_number[s] > tile_number[rb_replay_slot])))
+          reissue_owed[s] <= 1'b1;
+        if (!reissue_owed[s]) owed_cycles[s] <= '0;
+        else if (job_running) owed_cycles[s] <= owed_cycles[s] + 17'd1;
+      end
+    end
+  end
+
+  for (genvar g = 0; g < 4; g++) begin : g_rewound
+    a_rewound_issued :
+    assert property (@(posedge clk) disable iff (!rst_n) owed_cycles[g] < 17'(REWIND_CYCLES));
+  end
+
 endmodule
 
 bind cpn_seq cpn_seq_sva #(
@@ -493,5 +545,14 @@ bind cpn_seq cpn_seq_sva #(
     .end_valid(end_valid),
     .end_ready(end_ready),
     .end_status(end_status),
-    .busy(busy)
+    .busy(busy),
+    .job_running(state == ST_RUN || state == ST_REWIND),
+    .pass_xpose(pass_xpose),
+    .rb_tile_valid(rb_tile_valid),
+    .rb_tile_slot(rb_tile_slot),
+    .rb_tile_index(rb_tile_index),
+    .rb_commit_valid(rb_commit_valid),
+    .rb_commit_slot(rb_commit_slot),
+    .rb_replay_valid(rb_replay_valid),
+    .rb_replay_slot(rb_replay_slot)
 );
