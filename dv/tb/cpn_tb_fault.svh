@@ -540,6 +540,16 @@ class cpn_line_reads;
   endtask
 
   // Lines read more than once, the last time after the given cycle
+  // Lines of the range whose last read came after the cycle
+  function int read_after(longint unsigned low, longint unsigned high, longint unsigned after);
+    int count;
+    count = 0;
+    for (longint unsigned address = low; address < high; address += LINE_BYTES) begin
+      if (reads.exists(address) && last_cycle[address] > after) count++;
+    end
+    return count;
+  endfunction
+
   function int read_again_after(longint unsigned low, longint unsigned high, longint unsigned after,
                                 output int total);
     int count;

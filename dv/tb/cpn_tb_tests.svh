@@ -105,6 +105,7 @@ class cpn_tests;
       // UPSETS OF THE CACHED TWIDDLE TABLE
       "table_double_batch": table_double_batch();
       "table_double_s3": table_double_s3();
+      "table_double_cost": table_double_cost();
       "table_single_many": table_single_many();
 
       // LOCKSTEP RECOVERY COST AND RESYNC CORNERS

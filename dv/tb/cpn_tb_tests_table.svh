@@ -296,6 +296,99 @@
     env.finish();
   endtask
 
+  // Cost of one two-bit error in a cached table word: a forward 2 x 2^14
+  // batch at latency 200, clean and then with the upset read while tile 0
+  // computes, so that its verdict would come a whole tile life later
+  task table_double_cost();
+    cpn_desc clean;
+    cpn_desc d;
+    cpn_job first;
+    cpn_job second;
+    cpn_error_record records[$];
+    cpn_line_reads lines;
+    bit [31:0] corrected_before;
+    bit [31:0] retries_before;
+    longint unsigned clean_cycles;
+    longint unsigned fault_cycles;
+    longint unsigned busy_start;
+    longint unsigned first_read;
+    longint signed added;
+    longint key;
+    int ram;
+    int word;
+    int rows;
+    int tile;
+    int again;
+    int after;
+    int total;
+    int table_lines;
+    bit hit;
+    if (!hooks_ready()) return;
+    boot();
+    env.set_retry_limit(3);
+    env.traffic(200, 0, 0, 0);
+    clean = job(0, 14, 2, 0, 0, 0);
+    set_watchdog(2 * env.record_limit(clean) + ERROR_CYCLES);
+    env.submit(clean, 1, first);
+    env.check_next();
+    clean_cycles = first.record[CPN_C_CYCLES_LSB+:64];
+
+    // Same buffers and shape, so only the upset differs
+    d = new clean;
+    d.tag = ~clean.tag;
+    lines = start_line_reads(d.src, d.twd + d.twd_bytes);
+    upset_clear();
+    read_counters(corrected_before, retries_before);
+    busy_start = lane_busy_cycles;
+    env.submit(d, 1, second);
+    second.fault = 1;
+    second.extra_cycles = ERROR_CYCLES;
+    wait_lane_busy(second, busy_start, $urandom_range(1_000, 4_000));
+    $display("[%0d] lane 0 busy for %0d cycles since the doorbell", cycle, lane_busy_cycles - busy_start);
+    table_upset(second, 1, 0, 64, ram, word, hit);
+    key = ram_key(ram, word);
+    first_read = hit ? upset_first_read[key] : cycle;
+    wait_or_show_hang(second);
+    env.check_next();
+    lines.on = 0;
+    pop_error_records(records);
+    if (!hit) begin
+      env.finish();
+      return;
+    end
+    expect_counts(second, 1, 0, 16'h1 << CPN_EF_ECC_UNCORR, "two-bit error in a cached table word");
+    expect_counters(second, corrected_before, retries_before);
+
+    // Replayed tile and table reload
+    tile = replayed_row(lines, d, first_read, rows);
+    if (tile < 0) fail($sformatf("no source line was read again after the error at cycle %0d, so no tile was replayed",
+                                 first_read));
+    else expect_one_tile_record(records, d, CPN_EF_ECC_UNCORR, 0, tile, "two-bit error in a cached table word");
+    // The upset can come while the first load is still on its way, so every
+    // line must be read after it, and those read before it read again.
+    table_lines = int'(d.twd_bytes / LINE_BYTES);
+    again = lines.read_again_after(d.twd, d.twd + d.twd_bytes, first_read, total);
+    after = lines.read_after(d.twd, d.twd + d.twd_bytes, first_read);
+    $display("[%0d] table: %0d of %0d lines read, %0d read after cycle %0d, %0d of them read again", cycle, total,
+             table_lines, after, first_read, again);
+    if (after != table_lines)
+      fail($sformatf("only %0d of the %0d table lines were read after the two-bit error, so the table was not reloaded",
+                     after, table_lines));
+    if (upset_writes[key] == 0 || !upset_clean_data[key])
+      fail($sformatf("the upset table word was %s after the error", upset_writes[key] == 0 ?
+                     "never written" : "written, but not with its clean data,"));
+
+    fault_cycles = second.record[CPN_C_CYCLES_LSB+:64];
+    added = longint'(fault_cycles) - longint'(clean_cycles);
+    $display("PERF one two-bit error in a cached table word of a 2 x 2^14 forward batch, latency 200: CYCLES %0d clean, %0d with the error, %0d added, limit %0d",
+             clean_cycles, fault_cycles, added, ERROR_CYCLES);
+    if (added > longint'(ERROR_CYCLES))
+      fail($sformatf("one two-bit error in a cached table word added %0d cycles, over the limit of %0d", added,
+                     ERROR_CYCLES));
+    env.expect_idle("after a two-bit error in a cached table word");
+    env.finish();
+  endtask
+
   // One-bit error in the table word that tile 0 of a 4 x 2^14 batch reads
   // most often (entry 0 or one like it), placed as tile 1 begins
   task table_single_many();
