@@ -407,15 +407,18 @@ Weaknesses
 - The commit models give the drain verdict before any B response, while the
   RTL gives it after the tile's last B response, so the models do not cover
   the RTL's order.
-- ``cpn_rb`` rewinds every younger row tile at a replay and relies on
-  ``cpn_seq`` issuing each again. No assertion checks that a rewinding slot
-  is issued again.
-- A table read error costs no replay, but an uncorrectable word of the
-  cached table (a two-bit upset) still flags the tile that reads it, and
-  the tile is replayed only at its verdict, so such an error can add more
-  than 14,836 cycles. ``table_double_batch`` checks the outcome, not the
-  cost. A second table read error during the reload can reach a chunk that
-  is already in use, and the tile that reads it is then replayed.
+- A table read error costs no replay. A second table read error during the
+  reload can reach a chunk that is already in use, and the tile that reads
+  it is then replayed.
+- An uncorrectable cached table word read by the lanes replays the oldest
+  open row tile at once, because cpn_chk flags every open tile for such a
+  read. When that tile is draining good data while the next one computes,
+  its drain is repeated.
+- An uncorrectable cached table word seen while an earlier replay waits for
+  its re-issue is left to the verdict, as every early error is, and can then
+  add more than 14,836 cycles. No test aims at that timing.
+- The re-issue check of ``cpn_seq_sva`` allows 65,536 cycles, so it catches
+  a lost re-issue of a rewound tile, not a slow one.
 - ``table_rresp_batch`` and ``table_rresp_cost`` cannot see at the ports
   which tiles read a failed entry. They require RETRIES to equal the number
   of tile error records, each for a distinct tile whose source is read
@@ -763,11 +766,10 @@ Weaknesses
   (``a_move_no_queue``), so this is not reached.
 - The parallel prefix of group carries is written twice, in ``cpn_chk_eac``
   and ``cpn_chk_reduce``, instead of once in a module of its own.
-- ``cpn_ls_wr`` repeats the slot table, port choice and send register logic
-  of ``cpn_wr`` and ``cpn_wr_send`` as a copy of its own instead of a second
-  instance of the same modules, and the ``port_request`` function stands in
-  both ``cpn_ntt`` and ``cpn_ls_addr``. A fix to one copy must be made in the
-  other by hand.
+- ``cpn_ls_wr`` instantiates ``cpn_wr_slot`` and ``cpn_wr_send``, but
+  repeats the choice of port and slots for a new burst of ``cpn_wr`` as logic
+  of its own, and the ``port_request`` function stands in both ``cpn_ntt``
+  and ``cpn_ls_addr``. A fix to one copy must be made in the other by hand.
 - The lockstep proof at T = 4 builds ``cpn_seq_tile``, which selects count
   bits above a 2^6 tile, and ``cpn_ls`` declares the agen wires at 16-lane
   widths. Both sit inside the proof's cut and are lowered to warnings there.
