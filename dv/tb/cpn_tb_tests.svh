@@ -691,6 +691,7 @@ class cpn_tests;
     env.finish();
   endtask
 
+  // Each bad job has one tile, so the failure and its one final record name tile 0.
   task bad_input();
     cpn_desc d;
     cpn_field field;
@@ -702,21 +703,32 @@ class cpn_tests;
       d = job(c, 9, 2, c[0], 0, 0);
       where = $urandom_range(2 * 512 - 1);
       env.mem.put(d.src + ELEM_BYTES * longint'(where), random_not_below(field.p));
-      env.run_job(d);
+      run_software_error(d, CPN_EF_INPUT);
 
       d = job(c, 8, 1, c[0], 1, 1);
       where = $urandom_range(255);
       env.mem.put(d.cst + ELEM_BYTES * longint'(where), random_not_below(field.p));
-      env.run_job(d);
+      run_software_error(d, CPN_EF_INPUT);
 
       d = job(c, 10, 1, c[0], 0, 0);
       where = $urandom_range(511);
       env.mem.put(d.twd + ELEM_BYTES * longint'(where), random_not_below(field.p));
-      env.run_job(d);
+      run_software_error(d, CPN_EF_TABLE);
 
       env.run_job(job(c, 8, 1, c[1], 0, 0));
     end
     env.finish();
+  endtask
+
+  task run_software_error(cpn_desc d, int kind);
+    cpn_job record;
+    env.submit(d, 1, record);
+    record.retries = 0;
+    record.flags = 16'h1 << kind;
+    record.fail_tile = 0;
+    record.records_known = 1;
+    record.records.push_back(cpn_error_record::build(kind, 0, 0, 0, 1));
+    env.check_next();
   endtask
 
   task fetch_error();
