@@ -582,11 +582,13 @@ class cpn_error_record;
   // An expected record; tag and index are the job's
   static function cpn_error_record build(int kind, int pass, int retry, int tile, bit final_record);
     bit [31:0] words[4];
+    cpn_error_record entry;
     words[0] = {8'(retry), 4'(pass), 4'(kind), 16'd0};
     words[1] = 32'(tile);
     words[2] = 32'd0;
     words[3] = {31'd0, final_record};
-    build = new(words);
+    entry = new(words);
+    return entry;
   endfunction
 endclass
 
