@@ -461,6 +461,7 @@ class cpn_env;
         else check_destination(job);
         if (!job.fault && (retries != 0 || corrected != 0 || flags != 0))
           fail($sformatf("clean job reports retries %0d, corrected %0d, flags %h for %s", retries, corrected, flags, d.show()));
+        // A faulty job whose test gives no counts (a random fault) only has to leave a trace.
         if (job.fault && !job.may_mask && retries == 0 && corrected == 0 && flags == 0)
           fail($sformatf("injected fault left no trace in the record for %s", d.show()));
         if (fail_tile != 0) fail($sformatf("OK record with failing tile %0d", fail_tile));

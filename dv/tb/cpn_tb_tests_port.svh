@@ -174,7 +174,9 @@
     int read_burst;
     int most;
     int lines;
+    int write_count;
     bit late_read;
+    bit reissued;
 
     // Errors on one destination line and one factor line
     env.set_retry_limit(limit);
@@ -248,17 +250,27 @@
       fail($sformatf("TILE_RETRIES moved by %0d at RETRY_LIMIT %0d, expected %0d", retries_after - retries_before,
                      limit, record.retries));
 
-    // The verdict comes with the last drain read, ahead of that read's W
-    // beat, so a B that fails after the whole drain has been sent meets a
-    // tile that is already replaying. An earlier B may meet the tile on
-    // either side of its verdict, so the FIFO gives the order then.
+    // The verdict follows the last drain read sooner than any B can follow
+    // the last W beat, so a B that fails after the whole drain has been sent
+    // meets a tile that is already replaying. An earlier B may meet the tile
+    // on either side of its verdict, so the FIFO gives the order then.
     if (write_rule.hits > 0 && race_beats_before_b >= lines) order = '{CPN_EF_RRESP, CPN_EF_BRESP};
     else if (records.size() > 0 && records[0].kind == CPN_EF_BRESP) order = '{CPN_EF_BRESP, CPN_EF_RRESP};
     else order = '{CPN_EF_RRESP, CPN_EF_BRESP};
     if (limit == 0 && read_rule.hits == 0) order = '{CPN_EF_BRESP};
     if (limit == 0 && write_rule.hits == 0) order = '{CPN_EF_RRESP};
-    race_records(record, limit, order);
+    race_records(record, limit, order, reissued);
     env.compare_records(record, records);
+
+    // The failing burst goes out once, again for its reissue and once more in the replay of an OK job
+    write_count = 0;
+    foreach (env.mem.requested_address[i])
+      if (env.mem.requested_write[i] && write_line >= env.mem.requested_address[i] &&
+          write_line < env.mem.requested_address[i] + LINE_BYTES * longint'(env.mem.requested_beats[i]))
+        write_count++;
+    if (write_rule.hits > 0 && write_count != 1 + int'(reissued) + int'(limit >= 2))
+      fail($sformatf("RETRY_LIMIT %0d: the burst with line %h was written %0d times, expected %0d", limit, write_line,
+                     write_count, 1 + int'(reissued) + int'(limit >= 2)));
 
     // No destination burst goes out more than RETRY_LIMIT + 1 times
     foreach (env.mem.requested_address[i])
@@ -281,16 +293,20 @@
   // Each error takes a retry while the tile has one left, and the first one
   // without a retry ends the job with its own record. A replay record gives
   // the count before its replay, a BRESP record the count with its reissue.
-  function void race_records(cpn_job record, int limit, int order[$]);
+  function void race_records(cpn_job record, int limit, int order[$], output bit reissued);
     int used;
     used = 0;
+    reissued = 0;
     record.records.delete();
     foreach (order[i]) begin
       if (used == limit) begin
         record.records.push_back(cpn_error_record::build(order[i], 0, used, 0, 1));
         return;
       end
-      if (order[i] == CPN_EF_BRESP) used++;
+      if (order[i] == CPN_EF_BRESP) begin
+        used++;
+        reissued = 1;
+      end
       record.records.push_back(cpn_error_record::build(order[i], 0, used, 0, 0));
       if (order[i] != CPN_EF_BRESP) used++;
     end
