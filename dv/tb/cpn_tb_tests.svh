@@ -797,6 +797,7 @@ class cpn_tests;
     rule = env.add_error(1, d.dst, d.dst + ELEM_BYTES * (longint'(2) << 12), CPN_RESP_SLVERR, 2, 3);
     env.submit(d, 1, record);
     record.fault = 1;
+    expect_bresp_records(record, 0, 3);
     env.check_next();
     expect_counts(record, rule.hits, 0, 16'h1 << CPN_EF_BRESP, $sformatf("%0d SLVERR on drain B", rule.hits));
     env.clear_rules();
@@ -804,12 +805,23 @@ class cpn_tests;
     rule = env.add_error(1, d.dst, d.dst + ELEM_BYTES * (longint'(4) << 7), CPN_RESP_DECERR, 0, 1);
     env.submit(d, 1, record);
     record.fault = 1;
+    expect_bresp_records(record, 0, 1);
     env.check_next();
     expect_counts(record, rule.hits, 0, 16'h1 << CPN_EF_BRESP, "one DECERR on a drain B");
     env.clear_rules();
     env.run_job(job(2, 9, 1, 0, 0, 1));
     env.finish();
   endtask
+
+  // One tile with reissues that each succeed: one BRESP record per reissue,
+  // RETRY counting up from 1
+  function void expect_bresp_records(cpn_job record, int tile, int reissues);
+    record.retries = reissues;
+    record.flags = 16'h1 << CPN_EF_BRESP;
+    record.records_known = 1;
+    for (int retry = 1; retry <= reissues; retry++)
+      record.records.push_back(cpn_error_record::build(CPN_EF_BRESP, 0, retry, tile, 0));
+  endfunction
 
   // SLVERR on a drain burst of tile 0, answered only after tile 2 has begun to
   // fill the same half. Elements 224 to 255 sit at positions with bits 8 to 6
@@ -829,6 +841,7 @@ class cpn_tests;
     rule.delay = 8_000;
     env.submit(d, 1, record);
     record.fault = 1;
+    expect_bresp_records(record, 0, 1);
     env.check_next();
     env.clear_rules();
     flags = record.record[CPN_C_FLAGS_LSB+:16];
@@ -1323,10 +1336,7 @@ class cpn_tests;
     cpn_job record;
     cpn_err_rule read_rule;
     cpn_err_rule write_rule;
-    int records;
-    bit [15:0] kinds;
-    bit [15:0] flags;
-    bit [15:0] expected;
+    cpn_error_record records[$];
     tally = new("fault_slverr_mid");
     boot();
     env.traffic(30, 20, 5, 1);
@@ -1339,11 +1349,12 @@ class cpn_tests;
     env.submit(d, 1, record);
     record.fault = 1;
     env.check_next();
-    env.drain_error_records(records, kinds);
-    tally.note(record, read_rule.hits, env.count_wrong(record), records);
-    flags = record.record[CPN_C_FLAGS_LSB+:16];
+    env.pop_records(records);
+    tally.note(record, read_rule.hits, env.count_wrong(record), records.size());
     if (read_rule.hits != 1) fail($sformatf("the read error rule hit %0d bursts, not one", read_rule.hits));
     expect_counts(record, 1, 0, 16'h1 << CPN_EF_RRESP, "SLVERR on a source beat");
+    record.records.push_back(cpn_error_record::build(CPN_EF_RRESP, 0, 0, tile_of(d.src, read_rule.hit_address), 0));
+    env.compare_records(record, records);
     env.clear_rules();
 
     // Destination burst
@@ -1352,11 +1363,12 @@ class cpn_tests;
     env.submit(d, 1, record);
     record.fault = 1;
     env.check_next();
-    env.drain_error_records(records, kinds);
-    tally.note(record, write_rule.hits, env.count_wrong(record), records);
-    flags = record.record[CPN_C_FLAGS_LSB+:16];
+    env.pop_records(records);
+    tally.note(record, write_rule.hits, env.count_wrong(record), records.size());
     if (write_rule.hits != 1) fail($sformatf("the write error rule hit %0d bursts, not one", write_rule.hits));
     expect_counts(record, 1, 0, 16'h1 << CPN_EF_BRESP, "SLVERR on a drain B");
+    record.records.push_back(cpn_error_record::build(CPN_EF_BRESP, 0, 1, tile_of(d.dst, write_rule.hit_address), 0));
+    env.compare_records(record, records);
     env.clear_rules();
 
     // Both in one job, the read on a table burst and the write answered DECERR
@@ -1367,24 +1379,30 @@ class cpn_tests;
     env.submit(d, 1, record);
     record.fault = 1;
     env.check_next();
-    env.drain_error_records(records, kinds);
-    tally.note(record, read_rule.hits + write_rule.hits, env.count_wrong(record), records);
-    flags = record.record[CPN_C_FLAGS_LSB+:16];
+    env.pop_records(records);
+    tally.note(record, read_rule.hits + write_rule.hits, env.count_wrong(record), records.size());
     if (read_rule.hits != 1 || write_rule.hits != 1)
       fail($sformatf("table read rule hit %0d bursts and write rule %0d, not one each", read_rule.hits,
                      write_rule.hits));
-    // Stages that need the entries of the failed table beat hold until the reload has
-    // written them, so no tile reads a poisoned entry.
-    expected = 16'h1 << CPN_EF_RRESP | 16'h1 << CPN_EF_BRESP;
-    if (flags != expected || record.record[CPN_C_CORRECTED_LSB+:32] != 0)
-      fail($sformatf("SLVERR on a table beat and DECERR on a B, record flags %h, corrected %0d, expected flags %h and no correction",
-                     flags, record.record[CPN_C_CORRECTED_LSB+:32], expected));
+
+    // Stages that need the entries of the failed table beat hold until the
+    // reload has written them, so no tile reads a poisoned entry, and the
+    // table error pushes no record of its own.
+    expect_counts(record, 1, 0, 16'h1 << CPN_EF_RRESP | 16'h1 << CPN_EF_BRESP,
+                  "SLVERR on a table beat and DECERR on a B");
+    record.records.push_back(cpn_error_record::build(CPN_EF_BRESP, 0, 1, tile_of(d.dst, write_rule.hit_address), 0));
+    env.compare_records(record, records);
     env.clear_rules();
 
     run_clean(tally, job(3, 11, 1, 1, 1, 1));
     tally.report();
     env.finish();
   endtask
+
+  // On-chip tile of a burst's start address, tiles of 2^14 elements from base
+  function int tile_of(longint unsigned base, longint unsigned address);
+    return int'((address - base) / (ELEM_BYTES << CPN_LOG_TILE));
+  endfunction
 
   // Cost of one detected error: the same 2^14 batch of two, clean and then
   // with a double-bit flip in tile 0's cbuf half during its compute
