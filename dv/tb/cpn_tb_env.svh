@@ -473,8 +473,9 @@ class cpn_env;
       if (!job.fault && (retries != 0 || corrected != 0 || flags != 0))
         fail($sformatf("clean aborted job reports retries %0d, corrected %0d, flags %h for %s", retries, corrected, flags, d.show()));
       // A test with faults on several tiles (fault_soak) cannot know RETRIES, but the
-      // failing tile alone has spent RETRY_LIMIT. Restores and table read errors
-      // count apart, so a job ended by them has no floor.
+      // failing tile alone has spent RETRY_LIMIT. Restores count apart, so a job
+      // ended by them has no floor. A job ended by its table read errors has none
+      // either, and a test of one must give its count.
       CPN_ST_RETRY_LIMIT:
       if (job.retries < 0 && !flags[CPN_EF_LOCKSTEP] && retries < retry_limit)
         fail($sformatf("RETRY_LIMIT record after %0d retries, limit %0d", retries, retry_limit));
