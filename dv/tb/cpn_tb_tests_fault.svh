@@ -32,23 +32,8 @@
     join_none
   endtask
 
-  // Every record in the error FIFO, oldest first
   task pop_error_records(output cpn_error_record records[$]);
-    bit [31:0] level;
-    bit [31:0] words[4];
-    cpn_error_record entry;
-    records.delete();
-    env.lite.read(CPN_R_ERR_LEVEL, level);
-    repeat (level) begin
-      env.lite.read(CPN_R_ERR_W0, words[0]);
-      env.lite.read(CPN_R_ERR_W1, words[1]);
-      env.lite.read(CPN_R_ERR_W2, words[2]);
-      env.lite.read(CPN_R_ERR_W3, words[3]);
-      env.lite.write(CPN_R_ERR_POP, 32'd1);
-      entry = new(words);
-      records.push_back(entry);
-      $display("[%0d] error record: %s", cycle, entry.show());
-    end
+    env.pop_records(records);
   endtask
 
   // One record for each flag of the tile, RETRY counting up from 0, and
