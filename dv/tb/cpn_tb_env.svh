@@ -461,6 +461,7 @@ class cpn_env;
         else check_destination(job);
         if (!job.fault && (retries != 0 || corrected != 0 || flags != 0))
           fail($sformatf("clean job reports retries %0d, corrected %0d, flags %h for %s", retries, corrected, flags, d.show()));
+        // A faulty job whose test gives no counts (a random fault) only has to leave a trace.
         if (job.fault && !job.may_mask && retries == 0 && corrected == 0 && flags == 0)
           fail($sformatf("injected fault left no trace in the record for %s", d.show()));
         if (fail_tile != 0) fail($sformatf("OK record with failing tile %0d", fail_tile));
@@ -472,8 +473,9 @@ class cpn_env;
       if (!job.fault && (retries != 0 || corrected != 0 || flags != 0))
         fail($sformatf("clean aborted job reports retries %0d, corrected %0d, flags %h for %s", retries, corrected, flags, d.show()));
       // A test with faults on several tiles (fault_soak) cannot know RETRIES, but the
-      // failing tile alone has spent RETRY_LIMIT. Restores and table read errors
-      // count apart, so a job ended by them has no floor.
+      // failing tile alone has spent RETRY_LIMIT. Restores count apart, so a job
+      // ended by them has no floor. A job ended by its table read errors has none
+      // either, and a test of one must give its count.
       CPN_ST_RETRY_LIMIT:
       if (job.retries < 0 && !flags[CPN_EF_LOCKSTEP] && retries < retry_limit)
         fail($sformatf("RETRY_LIMIT record after %0d retries, limit %0d", retries, retry_limit));
