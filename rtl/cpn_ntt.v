@@ -1319,6 +1319,8 @@ module cpn_ntt (
       .rd_ecc_slot(rd_ev_slot),
       .ecc_uncorr(cb_ecc_uncorr | xc_ecc_uncorr),
       .ecc_uncorr_half(xc_ecc_uncorr ? xc_ecc_half : cb_ecc_uncorr_half),
+      .tb_ecc_uncorr(tb_ecc_uncorr),
+      .tb_ecc_drain(xr_rvalid),
       .res_valid(res_valid),
       .res_slot(res_slot),
       .res_pass(res_pass),

@@ -27,10 +27,12 @@ module cpn_rb (
     input wire [2:0] rd_done_kind,
     input wire [1:0] rd_done_slot,
     input wire       rd_done_err,
-    input wire       rd_ecc_uncorr,   // an uncorrectable landing word of a fill row
+    input wire       rd_ecc_uncorr,    // an uncorrectable landing word of a fill row
     input wire [1:0] rd_ecc_slot,
     input wire       ecc_uncorr,
     input wire       ecc_uncorr_half,
+    input wire       tb_ecc_uncorr,    // an uncorrectable cached table word
+    input wire       tb_ecc_drain,     // read for a transposed drain, not by the lanes
 
     // tile result, from cpn_chk
     input wire        res_valid,
@@ -159,11 +161,17 @@ module cpn_rb (
   // rewinds both. A transpose tile takes only the cbuf word, which its move reads and
   // which makes it stage again. Every error seen while a replay waits for its re-issue
   // is left to the verdict.
+  // An uncorrectable table word read by the lanes flags every open tile in cpn_chk, so
+  // it marks every live tile here too. Only row passes compute, and the oldest tile is
+  // replayed, which rewinds the reader with it and leaves no flagged verdict behind.
+  // The rewind reloads the table. A word read for a transposed drain is left to the
+  // verdict, which repeats only the move and the drain.
   reg [SLOTS-1:0] row_tile;
   reg [SLOTS-1:0] early_live;
   reg [SLOTS-1:0] rresp_hit;
   reg [SLOTS-1:0] ecc_hit;
   reg [SLOTS-1:0] rd_ecc_hit;  // a landing word names its tile slot
+  reg [SLOTS-1:0] table_hit;
   reg [SLOTS-1:0] rresp_q;
   reg [SLOTS-1:0] ecc_q;
   reg [1:0] age;
@@ -171,6 +179,7 @@ module cpn_rb (
   reg [1:0] early_age;
   reg [1:0] early_slot;
   reg early_any;
+  reg table_lanes_q;  // registered to keep the flag short between units
   wire rewind_wait = |rewinding_q;
   wire fill_err = rd_done_valid & rd_done_err & (rd_done_kind == RDK_FILL);
   wire stage_done = rd_done_valid & ~rd_done_err & ~hold & (rd_done_kind == CPN_RDK_STAGE) &
@@ -188,6 +197,7 @@ module cpn_rb (
       early_live[e] = busy_q[e] & ~passed_q[e] & ~(issue & (tile_slot == e[1:0]));
       rresp_hit[e] = fill_err & (rd_done_slot == e[1:0]) & early_live[e] & row_tile[e];
       rd_ecc_hit[e] = rd_ecc_uncorr & (rd_ecc_slot == e[1:0]) & early_live[e] & row_tile[e];
+      table_hit[e] = table_lanes_q & early_live[e];
     end
     for (e = 0; e < SLOTS; e = e + 1) begin
       age = e[1:0] - head_slot;
@@ -394,6 +404,7 @@ module cpn_rb (
       retiring_q[1] <= {SLOTS{1'b0}};
       rresp_q <= {SLOTS{1'b0}};
       ecc_q <= {SLOTS{1'b0}};
+      table_lanes_q <= 1'b0;
       computed_q <= {SLOTS{1'b0}};
       refill_q <= {SLOTS{1'b0}};
       for (s = 0; s < SLOTS; s = s + 1) begin
@@ -443,6 +454,7 @@ module cpn_rb (
       retiring_q[1] <= {SLOTS{1'b0}};
       rresp_q <= {SLOTS{1'b0}};
       ecc_q <= {SLOTS{1'b0}};
+      table_lanes_q <= 1'b0;
       computed_q <= {SLOTS{1'b0}};
       refill_q <= {SLOTS{1'b0}};
       for (s = 0; s < SLOTS; s = s + 1) wr_wait_q[s] <= 16'd0;
@@ -527,12 +539,13 @@ module cpn_rb (
           {2'd0, (retry_pend_q != 3'd0) | any_replay | wr_retry_valid};
 
       // early errors wait here for a cycle without a result decision
+      table_lanes_q <= tb_ecc_uncorr & ~tb_ecc_drain;
       if (any_replay || early_fail || rewind_wait) begin
         rresp_q <= {SLOTS{1'b0}};
         ecc_q   <= {SLOTS{1'b0}};
       end else begin
         rresp_q <= (rresp_q | rresp_hit) & early_live;
-        ecc_q   <= (ecc_q | ecc_hit | rd_ecc_hit) & early_live;
+        ecc_q   <= (ecc_q | ecc_hit | rd_ecc_hit | table_hit) & early_live;
       end
 
       // job failure

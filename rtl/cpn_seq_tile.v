@@ -639,7 +639,7 @@ module cpn_seq_tile #(
         table_wait <= table_wait - 4'd1;
       end
       if (table_active && table_prefix == table_total && table_next == table_total &&
-          table_again == 6'd0 && table_wait == 4'd0 && !done_table) begin
+          table_again == 6'd0 && table_wait == 4'd0 && !done_table && !rewind) begin
         table_active <= 1'b0;
       end
 

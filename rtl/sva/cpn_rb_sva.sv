@@ -19,6 +19,8 @@ module cpn_rb_sva (
     input logic [ 1:0] rd_ecc_slot,
     input logic        ecc_uncorr,
     input logic        ecc_uncorr_half,
+    input logic        tb_ecc_uncorr,
+    input logic        tb_ecc_drain,
     input logic        res_valid,
     input logic [ 1:0] res_slot,
     input logic        res_pass,
@@ -59,7 +61,8 @@ module cpn_rb_sva (
   logic [3:0] rewinding;  // replayed, not issued again
   logic [3:0] half;
   logic [3:0] row;  // a tile of an on-chip, S1 or S3 pass
-  logic [3:0] early_seen;  // fill read or landing ECC error, or cbuf ECC error on the half, since issue
+  logic [3:0] early_seen;  // fill read, landing, cbuf or table ECC error of the tile, since issue
+  logic [3:0] table_seen;  // table ECC error of a lanes read a cycle ago, which the unit registers
   logic commit_h1;
   logic [1:0] commit_slot_h1;
 
@@ -111,6 +114,7 @@ module cpn_rb_sva (
       rewound <= 1'b0;
       rewinding <= 4'd0;
       early_seen <= 4'd0;
+      table_seen <= 4'd0;
       commit_h1 <= 1'b0;
     end else begin
       commit_h1 <= commit_valid;
@@ -119,6 +123,8 @@ module cpn_rb_sva (
         if ((fill_err && rd_done_slot == 2'(s)) || (rd_ecc_uncorr && rd_ecc_slot == 2'(s)) ||
             (ecc_uncorr && ecc_uncorr_half == half[s]))
           early_seen[s] <= 1'b1;
+        table_seen[s] <= tb_ecc_uncorr && !tb_ecc_drain;
+        if (table_seen[s]) early_seen[s] <= 1'b1;
       end
       rewinding <= rewinding | rewound_with | (replay_valid ? 4'(1) << replay_slot : 4'd0);
       if (commit_valid) begin
@@ -285,6 +291,8 @@ bind cpn_rb cpn_rb_sva u_rb_sva (
     .rd_ecc_slot(rd_ecc_slot),
     .ecc_uncorr(ecc_uncorr),
     .ecc_uncorr_half(ecc_uncorr_half),
+    .tb_ecc_uncorr(tb_ecc_uncorr),
+    .tb_ecc_drain(tb_ecc_drain),
     .res_valid(res_valid),
     .res_slot(res_slot),
     .res_pass(res_pass),
