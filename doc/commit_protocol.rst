@@ -52,12 +52,16 @@ Commit gating
 Replay of a flagged tile
 ------------------------
 
-A fill read error or an uncorrectable cbuf word of a tile in an NTT pass
-(on-chip, S1 or S3) stops the tile at once: cpn_rb asks for its replay as soon
+A fill read error, an uncorrectable cbuf word or an uncorrectable cached
+table word read by the lanes of a tile in an NTT pass (on-chip, S1 or S3)
+stops the tile at once: cpn_rb asks for its replay as soon
 as the error is seen, and the tile issues no further fill or drain bursts and
 no further compute on the PE array. An ECC error names only its cbuf half, so
 the oldest tile of that half without a verdict is replayed, and any younger
-tile is rewound with it. An uncorrectable cbuf word that the move of a
+tile is rewound with it. A table word read by the lanes flags every open
+tile in cpn_chk, so the oldest open tile without a verdict is replayed and
+the tile that read the word is rewound with it. The rewind reloads the
+table, because the error has cleared its validity. An uncorrectable cbuf word that the move of a
 transpose tile reads stops that tile at once in the same way, and the tile is
 staged again. Other flags, the other errors of transpose tiles and errors that
 arrive while a replay waits for its reissue act at the tile's verdict after

@@ -766,7 +766,7 @@ Errors and outcomes
    * - W beat whose code fails its check at the W pins (an upset of a register after the last SECDED decoder, or a beat from another buffer, another allocation of its buffer or another beat position than the burst its AW named, or a beat whose ``WLAST`` differs from that burst's length)
      - The beat goes out as it is. Its tile is flagged ECC_UNCORR and replayed. A completion record beat that fails is handled as a completion record write that fails
    * - Two-bit error in a cached twiddle table word, or a word left by the previous table load
-     - Table cleared and reloaded before the tile is replayed. The replay counts once in ``RETRIES``, and the job ends OK with exact data
+     - The tile is replayed at once, as for a read error on its fill, and the table is cleared and reloaded when the replay rewinds the sequencer. A word read by the lanes replays the oldest open tile of the pass, which rewinds the tile that read it. A word read for a transposed drain acts at the tile's verdict. The replay counts once in ``RETRIES``, and the job ends OK with exact data
    * - Residue, range or sum check failure in a tile
      - Tile replayed
    * - RRESP SLVERR or DECERR on data
