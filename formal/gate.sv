@@ -234,10 +234,10 @@ module formal_ls_gate (
   // The gate's own count of owed bursts, with the burst it drops, is the
   // engine's, also when beats lead their AW.
   a_gate_w_owed :
-  assert property (@(posedge clk) !rst_n || w_open == u_gate.w_owed_q + 6'(u_gate.drop_w_q));
+  assert property (@(posedge clk) !rst_n || w_open == u_gate.w_owed + 6'(u_gate.drop_w_q));
   a_gate_w_posted :
-  assert property (@(posedge clk) !rst_n || (aw_released == u_gate.aw_counted_q &&
-      (!u_gate.aw_counted_q || port_awvalid)));
+  assert property (@(posedge clk) !rst_n || (aw_released == u_gate.aw_counted &&
+      (!u_gate.aw_counted || port_awvalid)));
   a_gate_drop_r_pass :
   assert property (@(posedge clk) !rst_n || !port_rvalid || u_gate.bad_hit ||
       (eng_rvalid && eng_rid == port_rid && eng_rresp == port_rresp && eng_rlast == port_rlast));
@@ -249,6 +249,11 @@ module formal_ls_gate (
   assert property (@(posedge clk) !rst_n || (u_gate.u_ar.copy0_q == u_gate.u_ar.copy1_q &&
       u_gate.u_ar.copy1_q == u_gate.u_ar.copy2_q && u_gate.u_aw.copy0_q == u_gate.u_aw.copy1_q &&
       u_gate.u_aw.copy1_q == u_gate.u_aw.copy2_q));
+  a_gate_owed_copies :
+  assert property (@(posedge clk) !rst_n || (u_gate.w_owed_copy0_q == u_gate.w_owed_copy1_q &&
+      u_gate.w_owed_copy1_q == u_gate.w_owed_copy2_q &&
+      u_gate.aw_counted_copy0_q == u_gate.aw_counted_copy1_q &&
+      u_gate.aw_counted_copy1_q == u_gate.aw_counted_copy2_q));
   a_gate_ar_held :
   assert property (@(posedge clk) !rst_n || (u_gate.u_ar.v_held ?
       (eng_arvalid && u_gate.u_ar.v_fields == eng_ar && u_gate.u_ar.v_age == ar_age &&

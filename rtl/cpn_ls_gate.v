@@ -226,19 +226,19 @@ module cpn_ls_gate (
   wire [FIELDS_W-1:0] aw_sent;  // the ID and the address are used
   /* verilator lint_on UNUSEDSIGNAL */
   wire aw_escape;
-  reg [5:0] w_owed_q;  // bursts let out whose last beat has not been sent
-  reg aw_counted_q;  // the AW at the port is in w_owed_q
+  wire [5:0] w_owed;  // bursts let out whose last beat has not been sent
+  wire aw_counted;  // the AW at the port is in w_owed
   reg drop_w_q;  // beats of a dropped burst are being taken
   reg drop_b_q;  // the dropped burst's response is owed
   reg [3:0] drop_id_q;
   reg [15:0] aw_out_q;  // IDs let out at the port and not yet answered
 
   wire aw_ok = aw_match & agree & ~absorb;
-  wire drop_take = aw_waiting & aw_ripe & absorb & (w_owed_q == 6'd0) & ~drop_w_q & ~drop_b_q;
+  wire drop_take = aw_waiting & aw_ripe & absorb & (w_owed == 6'd0) & ~drop_w_q & ~drop_b_q;
   wire aw_sent_now = port_awvalid & port_awready;
   // A burst is owed from its first cycle at the port, because the write engine
   // sends its beats from then on, ahead of AWREADY if the port waits for them.
-  wire aw_owed_now = port_awvalid & ~aw_counted_q;
+  wire aw_owed_now = port_awvalid & ~aw_counted;
   wire w_sent = port_wvalid & port_wready & eng_wlast;
   wire w_dropped = drop_w_q & eng_wvalid & eng_wlast;
   wire b_gap = ~port_bvalid & eng_bready;
@@ -247,6 +247,44 @@ module cpn_ls_gate (
   wire drop_shadow_id = shadow_aw[FIELDS_W] & (shadow_awid != port_awid) & aw_out_q[port_awid];
   wire [15:0] aw_out_set = {15'd0, aw_sent_now} << port_awid;
   wire [15:0] aw_out_clear = {15'd0, port_bvalid & port_bready} << port_bid;
+
+  // OWED BEAT COUNT
+  // The owed count and its mark are held in three copies and voted where they are read,
+  // because the lockstep compares neither and one upset would leave the count off until
+  // reset, so a later quiesce would never drop a held write. Every copy loads the next value
+  // made from the vote. The copies carry keep so that synthesis does not join them.
+  (* keep *) reg [5:0] w_owed_copy0_q;
+  (* keep *) reg [5:0] w_owed_copy1_q;
+  (* keep *) reg [5:0] w_owed_copy2_q;
+  (* keep *) reg aw_counted_copy0_q;
+  (* keep *) reg aw_counted_copy1_q;
+  (* keep *) reg aw_counted_copy2_q;
+
+  assign w_owed = (w_owed_copy0_q & w_owed_copy1_q) | (w_owed_copy1_q & w_owed_copy2_q) |
+      (w_owed_copy0_q & w_owed_copy2_q);
+  assign aw_counted = (aw_counted_copy0_q & aw_counted_copy1_q) |
+      (aw_counted_copy1_q & aw_counted_copy2_q) | (aw_counted_copy0_q & aw_counted_copy2_q);
+
+  wire [5:0] w_owed_next = w_owed + {5'd0, aw_owed_now} - {5'd0, w_sent};
+  wire aw_counted_next = port_awvalid & ~port_awready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_owed_copy0_q     <= 6'd0;
+      w_owed_copy1_q     <= 6'd0;
+      w_owed_copy2_q     <= 6'd0;
+      aw_counted_copy0_q <= 1'b0;
+      aw_counted_copy1_q <= 1'b0;
+      aw_counted_copy2_q <= 1'b0;
+    end else begin
+      w_owed_copy0_q     <= w_owed_next;
+      w_owed_copy1_q     <= w_owed_next;
+      w_owed_copy2_q     <= w_owed_next;
+      aw_counted_copy0_q <= aw_counted_next;
+      aw_counted_copy1_q <= aw_counted_next;
+      aw_counted_copy2_q <= aw_counted_next;
+    end
+  end
 
   cpn_ls_hold #(
       .FIELDS_W(FIELDS_W)
@@ -287,8 +325,6 @@ module cpn_ls_gate (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      w_owed_q     <= 6'd0;
-      aw_counted_q <= 1'b0;
       drop_w_q     <= 1'b0;
       drop_b_q     <= 1'b0;
       drop_id_q    <= 4'd0;
@@ -297,8 +333,6 @@ module cpn_ls_gate (
       remap_from_q <= 4'd0;
       remap_to_q   <= 4'd0;
     end else begin
-      w_owed_q <= w_owed_q + {5'd0, aw_owed_now} - {5'd0, w_sent};
-      aw_counted_q <= port_awvalid & ~port_awready;
       aw_out_q <= (aw_out_q & ~aw_out_clear) | aw_out_set;
 
       // dropped burst

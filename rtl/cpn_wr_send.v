@@ -290,7 +290,6 @@ module cpn_wr_send #(
   // held AW, and its beats would then reach the port with no AW. A beat is read from its
   // buffer while the W queue of its port has room for it, and lands there two cycles later,
   // after its ECC decode.
-  reg  [            4:0] aw_credit                                                [0:1];
   reg  [            1:0] w_active;
   reg  [            1:0] w_record;
   reg  [            1:0] w_lastbuf;
@@ -331,24 +330,46 @@ module cpn_wr_send #(
   reg  [            2:0] out_windex                                               [0:1];
   reg  [            2:0] out_rindex                                               [0:1];
 
-  // AW CREDIT MARK
-  // The mark is held in three copies and voted where it is read, because the lockstep does
-  // not compare it and one upset bit would give an AW its credit twice or never. The copies
-  // carry dont_touch so that synthesis keeps them apart, since equal registers are joined.
-  (* dont_touch = "true" *)
+  // AW CREDIT MARK AND COUNT
+  // The mark and the credit count are held in three copies and voted where they are read,
+  // because the lockstep compares neither and one upset bit would give an AW its credit twice
+  // or never, or release beats early. Every copy loads the next value made from the vote. The
+  // copies carry keep so that synthesis does not join them, since they are equal from reset.
+  (* keep *)
   reg  [            1:0] aw_counted_copy0;
-  (* dont_touch = "true" *)
+  (* keep *)
   reg  [            1:0] aw_counted_copy1;
-  (* dont_touch = "true" *)
+  (* keep *)
   reg  [            1:0] aw_counted_copy2;
   wire [            1:0] aw_counted;
   wire [            1:0] aw_counted_next;
   wire [            1:0] aw_credit_add;
+  (* keep *)
+  reg  [            4:0] aw_credit_copy0                                          [0:1];
+  (* keep *)
+  reg  [            4:0] aw_credit_copy1                                          [0:1];
+  (* keep *)
+  reg  [            4:0] aw_credit_copy2                                          [0:1];
+  wire [            4:0] aw_credit                                                [0:1];
+  wire [            4:0] aw_credit_next                                           [0:1];
 
   assign aw_counted = (aw_counted_copy0 & aw_counted_copy1) |
       (aw_counted_copy1 & aw_counted_copy2) | (aw_counted_copy0 & aw_counted_copy2);
   assign aw_counted_next = aw_valid & ~aw_ready & (aw_counted | aw_posted);
   assign aw_credit_add = aw_valid & ~aw_counted & (aw_posted | aw_ready);
+
+  genvar credit_port;
+  generate
+    for (credit_port = 0; credit_port < 2; credit_port = credit_port + 1) begin : g_credit
+      assign aw_credit[credit_port] =
+          (aw_credit_copy0[credit_port] & aw_credit_copy1[credit_port]) |
+          (aw_credit_copy1[credit_port] & aw_credit_copy2[credit_port]) |
+          (aw_credit_copy0[credit_port] & aw_credit_copy2[credit_port]);
+      assign aw_credit_next[credit_port] = aw_credit[credit_port] +
+          {4'd0, aw_credit_add[credit_port]} -
+          {4'd0, cur_load[credit_port] & cur_start[credit_port]};
+    end
+  endgenerate
 
   always @(*) begin
     for (i = 0; i < 2; i = i + 1) begin
@@ -384,7 +405,9 @@ module cpn_wr_send #(
       aw_counted_copy1 <= 2'b00;
       aw_counted_copy2 <= 2'b00;
       for (i = 0; i < 2; i = i + 1) begin
-        aw_credit[i] <= 5'd0;
+        aw_credit_copy0[i] <= 5'd0;
+        aw_credit_copy1[i] <= 5'd0;
+        aw_credit_copy2[i] <= 5'd0;
         w_cbuf[i] <= 2'd0;
         w_beat[i] <= 4'd0;
         w_end[i] <= 4'd0;
@@ -409,7 +432,9 @@ module cpn_wr_send #(
       aw_counted_copy1 <= 2'b00;
       aw_counted_copy2 <= 2'b00;
       for (i = 0; i < 2; i = i + 1) begin
-        aw_credit[i] <= 5'd0;
+        aw_credit_copy0[i] <= 5'd0;
+        aw_credit_copy1[i] <= 5'd0;
+        aw_credit_copy2[i] <= 5'd0;
         w_cbuf[i] <= 2'd0;
         w_beat[i] <= 4'd0;
         w_end[i] <= 4'd0;
@@ -430,8 +455,9 @@ module cpn_wr_send #(
       aw_counted_copy1 <= aw_counted_next;
       aw_counted_copy2 <= aw_counted_next;
       for (i = 0; i < 2; i = i + 1) begin
-        aw_credit[i] <= aw_credit[i] + {4'd0, aw_credit_add[i]} -
-            {4'd0, cur_load[i] & cur_start[i]};
+        aw_credit_copy0[i] <= aw_credit_next[i];
+        aw_credit_copy1[i] <= aw_credit_next[i];
+        aw_credit_copy2[i] <= aw_credit_next[i];
         if (wq_push[i]) wq_wp[i] <= wq_wp[i] + 4'd1;
         if (cur_load[i] && cur_start[i]) wq_rp[i] <= wq_rp[i] + 4'd1;
         wq_count[i] <= wq_count[i] + {4'd0, wq_push[i]} - {4'd0, cur_load[i] & cur_start[i]};

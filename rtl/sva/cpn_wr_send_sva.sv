@@ -16,6 +16,12 @@ module cpn_wr_send_sva (
     input logic [1:0] aw_counted_copy1,
     input logic [1:0] aw_counted_copy2,
     input logic [1:0] credit_add,
+    input logic [4:0] aw_credit_copy0_port0,
+    input logic [4:0] aw_credit_copy1_port0,
+    input logic [4:0] aw_credit_copy2_port0,
+    input logic [4:0] aw_credit_copy0_port1,
+    input logic [4:0] aw_credit_copy1_port1,
+    input logic [4:0] aw_credit_copy2_port1,
     input logic       sd_take,
     input logic       rec_take
 );
@@ -46,11 +52,21 @@ module cpn_wr_send_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       (aw_counted[0] |-> aw_valid[0] && !credit_add[0]) and
       (aw_counted[1] |-> aw_valid[1] && !credit_add[1]));
-  // An upset copy of the mark is written over at the next edge.
+  // An upset copy of the mark or the count is written over at the next edge.
   mark_copies_heal :
   assert property (@(posedge clk) disable iff (!rst_n)
       aw_counted_copy0 != aw_counted_copy1 || aw_counted_copy1 != aw_counted_copy2 |=>
       aw_counted_copy0 == aw_counted_copy1 && aw_counted_copy1 == aw_counted_copy2);
+  credit_copies_heal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_credit_copy0_port0 != aw_credit_copy1_port0 ||
+      aw_credit_copy1_port0 != aw_credit_copy2_port0 ||
+      aw_credit_copy0_port1 != aw_credit_copy1_port1 ||
+      aw_credit_copy1_port1 != aw_credit_copy2_port1 |=>
+      aw_credit_copy0_port0 == aw_credit_copy1_port0 &&
+      aw_credit_copy1_port0 == aw_credit_copy2_port0 &&
+      aw_credit_copy0_port1 == aw_credit_copy1_port1 &&
+      aw_credit_copy1_port1 == aw_credit_copy2_port1);
   send_or_record :
   assert property (@(posedge clk) disable iff (!rst_n) !(sd_take && rec_take));
 
@@ -73,6 +89,12 @@ bind cpn_wr_send cpn_wr_send_sva u_cpn_wr_send_sva (
     .aw_counted_copy1(aw_counted_copy1),
     .aw_counted_copy2(aw_counted_copy2),
     .credit_add(aw_credit_add),
+    .aw_credit_copy0_port0(aw_credit_copy0[0]),
+    .aw_credit_copy1_port0(aw_credit_copy1[0]),
+    .aw_credit_copy2_port0(aw_credit_copy2[0]),
+    .aw_credit_copy0_port1(aw_credit_copy0[1]),
+    .aw_credit_copy1_port1(aw_credit_copy1[1]),
+    .aw_credit_copy2_port1(aw_credit_copy2[1]),
     .sd_take(send_ready),
     .rec_take(rec_load)
 );
