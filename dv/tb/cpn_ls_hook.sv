@@ -448,6 +448,40 @@ module cpn_ls_gate_hook (
     end
   end
 
+  // OWED BEAT COUNT
+  // Case 3 of w_credit_upset flips one copy of the gate's AW mark or the low
+  // bit of one copy of its owed count while an AW waits at the port, so that
+  // a single register would leave the count off by one until reset.
+  always @(negedge clk) begin
+    cpn_tb_pkg::cpn_tests::gate_owed = {cpn_ntt.u_gate1.w_owed, cpn_ntt.u_gate0.w_owed};
+    if (rst_n && cpn_tb_pkg::cpn_tests::credit_armed && cpn_tb_pkg::cpn_tests::credit_case == 3 &&
+        cpn_tb_pkg::cycle >= cpn_tb_pkg::cpn_tests::credit_after) begin
+      slot = $urandom_range(1);
+      if (slot == 0 ? cpn_ntt.u_gate0.port_awvalid && !cpn_ntt.u_gate0.port_awready :
+          cpn_ntt.u_gate1.port_awvalid && !cpn_ntt.u_gate1.port_awready) begin
+        flip = $urandom_range(5);
+        case ({slot[0], flip[2:0]})
+          4'b0_000: cpn_ntt.u_gate0.aw_counted_copy0_q ^= 1'b1;
+          4'b0_001: cpn_ntt.u_gate0.aw_counted_copy1_q ^= 1'b1;
+          4'b0_010: cpn_ntt.u_gate0.aw_counted_copy2_q ^= 1'b1;
+          4'b0_011: cpn_ntt.u_gate0.w_owed_copy0_q[0] ^= 1'b1;
+          4'b0_100: cpn_ntt.u_gate0.w_owed_copy1_q[0] ^= 1'b1;
+          4'b0_101: cpn_ntt.u_gate0.w_owed_copy2_q[0] ^= 1'b1;
+          4'b1_000: cpn_ntt.u_gate1.aw_counted_copy0_q ^= 1'b1;
+          4'b1_001: cpn_ntt.u_gate1.aw_counted_copy1_q ^= 1'b1;
+          4'b1_010: cpn_ntt.u_gate1.aw_counted_copy2_q ^= 1'b1;
+          4'b1_011: cpn_ntt.u_gate1.w_owed_copy0_q[0] ^= 1'b1;
+          4'b1_100: cpn_ntt.u_gate1.w_owed_copy1_q[0] ^= 1'b1;
+          default:  cpn_ntt.u_gate1.w_owed_copy2_q[0] ^= 1'b1;
+        endcase
+        cpn_tb_pkg::cpn_tests::credit_armed = 0;
+        cpn_tb_pkg::cpn_tests::credit_flips++;
+        $display("[%0d] fault: release gate of port %0d, %s copy %0d flipped while its AW waits", cpn_tb_pkg::cycle,
+                 slot, flip < 3 ? "AW mark" : "owed count", flip % 3);
+      end
+    end
+  end
+
 endmodule
 
 bind cpn_ntt cpn_ls_gate_hook u_gate_hook (

@@ -15,6 +15,7 @@
   static int credit_case;
   static longint unsigned credit_after;
   static int unsigned credit_flips;
+  static bit [11:0] gate_owed;  // owed count of each release gate, port 1 on top
 
   // Counts the records of one detected error in a tile: one replay, only
   // ECC_UNCORR in the completion record, and one error record of that kind
@@ -106,10 +107,13 @@
     env.finish();
   endtask
 
-  // One copy of the W credit mark of a waiting AW flipped for one edge:
-  // cleared once the AW stands at the port (+CASE=0), or set while the
-  // release gate holds it (+CASE=1). Ports hold AWREADY back at random, so
-  // AWs wait there often. The job ends OK and exact with no replay.
+  // One copy of a W credit register flipped for one edge: the mark of a
+  // waiting AW cleared once the AW stands at the port (+CASE=0) or set while
+  // the release gate holds it (+CASE=1), the credit count of a port with a
+  // burst queued (+CASE=2), or the release gate's AW mark or owed count while
+  // an AW waits at the port (+CASE=3). Ports hold AWREADY back at random, so
+  // AWs wait there often. The job ends OK and exact with no replay, and the
+  // gates owe no beats once the engine is idle.
   task w_credit_upset();
     cpn_desc d;
     cpn_job record;
@@ -117,8 +121,8 @@
     int unsigned flips_before;
     if (!hooks_ready()) return;
     credit_case = plusarg("CASE", 0);
-    if (credit_case < 0 || credit_case > 1) begin
-      fail($sformatf("+CASE=%0d names no W credit mark upset", credit_case));
+    if (credit_case < 0 || credit_case > 3) begin
+      fail($sformatf("+CASE=%0d names no W credit upset", credit_case));
       return;
     end
     boot();
@@ -132,11 +136,13 @@
     credit_armed = 1;
     while (credit_flips == flips_before && !env.record_written() && cycle < limit) @(posedge env.ctl.clk);
     credit_armed = 0;
-    if (credit_flips == flips_before) fail("no W credit mark was upset before the record");
+    if (credit_flips == flips_before) fail("no W credit register was upset before the record");
     env.check_next();
-    env.expect_idle("after a W credit mark upset");
+    env.expect_idle("after a W credit upset");
+    if (gate_owed != 0) fail($sformatf("release gates owe W beats at idle (%h)", gate_owed));
     env.run_job(job($urandom_range(3), 10, 2, 0, 0, 0));
     env.finish();
+    if (gate_owed != 0) fail($sformatf("release gates owe W beats at the end (%h)", gate_owed));
   endtask
 
   // A free write slot marked busy in the primary's slot table in mid-job.

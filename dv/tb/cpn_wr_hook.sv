@@ -98,7 +98,7 @@ module cpn_wr_hook (
   // credit twice. Case 1 sets one copy while the release gate still holds
   // the AW, so that a single mark would never give it.
   always @(negedge clk) begin
-    if (rst_n && cpn_tb_pkg::cpn_tests::credit_armed &&
+    if (rst_n && cpn_tb_pkg::cpn_tests::credit_armed && cpn_tb_pkg::cpn_tests::credit_case < 2 &&
         cpn_tb_pkg::cycle >= cpn_tb_pkg::cpn_tests::credit_after) begin
       port = $urandom_range(1);
       if (cpn_wr.u_send.aw_valid[port] && !cpn_wr.u_send.aw_ready[port] &&
@@ -114,6 +114,30 @@ module cpn_wr_hook (
         cpn_tb_pkg::cpn_tests::credit_flips++;
         $display("[%0d] fault: W credit mark copy %0d of port %0d flipped to %0d while its AW waits under %m",
                  cpn_tb_pkg::cycle, position, port, cpn_tb_pkg::cpn_tests::credit_case);
+      end
+    end
+  end
+
+  // AW CREDIT COUNT
+  // Case 2 flips the low bit of one copy of the credit count of a port with
+  // a burst queued, so that a single count would release one burst's beats
+  // early or hold them for good.
+  always @(negedge clk) begin
+    if (rst_n && cpn_tb_pkg::cpn_tests::credit_armed && cpn_tb_pkg::cpn_tests::credit_case == 2 &&
+        cpn_tb_pkg::cycle >= cpn_tb_pkg::cpn_tests::credit_after) begin
+      port = $urandom_range(1);
+      if (cpn_wr.u_send.wq_count[port] != 5'd0) begin
+        position = $urandom_range(2);
+        case (position)
+          0: cpn_wr.u_send.aw_credit_copy0[port][0] ^= 1'b1;
+          1: cpn_wr.u_send.aw_credit_copy1[port][0] ^= 1'b1;
+          default: cpn_wr.u_send.aw_credit_copy2[port][0] ^= 1'b1;
+        endcase
+        cpn_tb_pkg::cpn_tests::credit_armed = 0;
+        cpn_tb_pkg::cpn_tests::credit_flips++;
+        $display("[%0d] fault: W credit count copy %0d of port %0d flipped from %0d with %0d bursts queued under %m",
+                 cpn_tb_pkg::cycle, position, port, cpn_wr.u_send.aw_credit[port],
+                 cpn_wr.u_send.wq_count[port]);
       end
     end
   end
