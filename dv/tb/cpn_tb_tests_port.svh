@@ -197,16 +197,11 @@
     env.finish();
   endtask
 
-  // A write error on a burst of the tile's first attempt whose B is held
-  // until the whole drain has been sent, so the factor read error has
-  // replayed the tile at its verdict and the B comes back while the replay
-  // waits for that attempt's bursts. That B still counts against the tile.
-  // The interface specification (Errors and outcomes, BRESP row) writes a
-  // failed burst again while its tile has a retry left and counts every
-  // reissue in RETRIES. Only a squash of a younger tile (commit protocol,
-  // Replay of a flagged tile) and a lockstep restore (interface
-  // specification, Errors and outcomes) are exempt, not the abandoned
-  // attempt of the replayed tile itself.
+  // The B of the write error on the first destination burst is held until
+  // the whole drain has been sent. The tile's drain sums close only once
+  // that B is back, so the tile is not yet waiting for its replay and the
+  // outcome is that of the race. A B of an attempt that a replay has already
+  // abandoned needs a replay at once, which bresp_abandoned gives.
   task write_retry_abandoned();
     int limits[3] = '{0, 1, 2};
     boot();
@@ -223,21 +218,19 @@
     cpn_err_rule read_rule;
     cpn_err_rule write_rule;
     cpn_error_record records[$];
-    int order[$];
     int writes[longint unsigned];
     longint unsigned write_line;
     longint unsigned read_line;
     bit [31:0] retries_before;
     bit [31:0] retries_after;
-    bit [15:0] flags;
     int bursts;
     int write_burst;
     int read_burst;
     int most;
     int lines;
     int write_count;
+    int expected_writes;
     bit late_read;
-    bit reissued;
 
     // Errors on one destination line and one factor line
     env.set_retry_limit(limit);
@@ -269,17 +262,17 @@
       watch_race();
     join_none
 
-    // Status and RETRIES do not depend on the order of the two errors.
+    // Outcome at RETRY_LIMIT 0, 1 and 2
     env.submit(d, 1, record);
     record.fault = 1;
     record.extra_cycles = 2 * ERROR_CYCLES + longint'(write_rule.delay);
     record.retries = limit < 2 ? limit : 2;
+    record.flags = (16'h1 << CPN_EF_RRESP) | (16'h1 << CPN_EF_BRESP);
     record.fail_tile = 0;
     if (limit < 2) begin
       record.status = CPN_ST_RETRY_LIMIT;
       record.expected.delete();
     end
-    if (limit > 0) record.flags = (16'h1 << CPN_EF_RRESP) | (16'h1 << CPN_EF_BRESP);
     env.check_next();
     env.expect_idle($sformatf("after a replay and a reissue of one tile at RETRY_LIMIT %0d", limit));
     env.clear_rules();
@@ -295,43 +288,26 @@
       fail($sformatf("the held B came back after %0d of the drain's %0d W beats, so the case was not reached",
                      race_beats_before_b, lines));
 
-    // Both errors reach the tile unless the first one ended the job.
-    if (read_rule.hits > 1 || write_rule.hits > 1 || read_rule.hits + write_rule.hits == 0 ||
-        (limit > 0 && (read_rule.hits != 1 || write_rule.hits != 1)))
-      fail($sformatf("RETRY_LIMIT %0d: the read error hit %0d bursts and the write error %0d", limit, read_rule.hits,
-                     write_rule.hits));
-    if (limit == 0) begin
-      flags = '0;
-      if (read_rule.hits > 0) flags[CPN_EF_RRESP] = 1'b1;
-      if (write_rule.hits > 0) flags[CPN_EF_BRESP] = 1'b1;
-      if (record.record[CPN_C_FLAGS_LSB+:16] != flags)
-        fail($sformatf("RETRY_LIMIT 0: record flags %h, expected %h", record.record[CPN_C_FLAGS_LSB+:16], flags));
-    end
+    // Neither error stops the drain, so both reach the tile at every limit.
+    if (read_rule.hits != 1 || write_rule.hits != 1)
+      fail($sformatf("RETRY_LIMIT %0d: the read error hit %0d bursts and the write error %0d, expected 1 and 1", limit,
+                     read_rule.hits, write_rule.hits));
     if (retries_after - retries_before != 32'(record.retries))
       fail($sformatf("TILE_RETRIES moved by %0d at RETRY_LIMIT %0d, expected %0d", retries_after - retries_before,
                      limit, record.retries));
-
-    // The verdict follows the last drain read sooner than any B can follow
-    // the last W beat, so a B that fails after the whole drain has been sent
-    // meets a tile that is already replaying. An earlier B may meet the tile
-    // on either side of its verdict, so the FIFO gives the order then.
-    if (write_rule.hits > 0 && race_beats_before_b >= lines) order = '{CPN_EF_RRESP, CPN_EF_BRESP};
-    else if (records.size() > 0 && records[0].kind == CPN_EF_BRESP) order = '{CPN_EF_BRESP, CPN_EF_RRESP};
-    else order = '{CPN_EF_RRESP, CPN_EF_BRESP};
-    if (limit == 0 && read_rule.hits == 0) order = '{CPN_EF_BRESP};
-    if (limit == 0 && write_rule.hits == 0) order = '{CPN_EF_RRESP};
-    race_records(record, limit, order, reissued);
+    race_records(record, limit);
     env.compare_records(record, records);
 
     // The failing burst goes out once, again for its reissue and once more in the replay of an OK job
+    expected_writes = 1 + int'(limit >= 1) + int'(limit >= 2);
     write_count = 0;
     foreach (env.mem.requested_address[i])
       if (env.mem.requested_write[i] && write_line >= env.mem.requested_address[i] &&
           write_line < env.mem.requested_address[i] + LINE_BYTES * longint'(env.mem.requested_beats[i]))
         write_count++;
-    if (write_rule.hits > 0 && write_count != 1 + int'(reissued) + int'(limit >= 2))
+    if (write_count != expected_writes)
       fail($sformatf("RETRY_LIMIT %0d: the burst with line %h was written %0d times, expected %0d", limit, write_line,
-                     write_count, 1 + int'(reissued) + int'(limit >= 2)));
+                     write_count, expected_writes));
 
     // No destination burst goes out more than RETRY_LIMIT + 1 times
     foreach (env.mem.requested_address[i])
@@ -351,26 +327,18 @@
              writes.num(), most);
   endtask
 
-  // Each error takes a retry while the tile has one left, and the first one
-  // without a retry ends the job with its own record. A replay record gives
-  // the count before its replay, a BRESP record the count with its reissue.
-  function void race_records(cpn_job record, int limit, int order[$], output bit reissued);
-    int used;
-    used = 0;
-    reissued = 0;
+  // The failed B reaches cpn_rb before the tile's verdict, so it takes the
+  // first retry as a reissue and the factor error acts at the verdict. At
+  // RETRY_LIMIT 0 neither has a retry and both flags meet at the verdict, so
+  // the one record takes the lower kind, RRESP.
+  function void race_records(cpn_job record, int limit);
     record.records.delete();
-    foreach (order[i]) begin
-      if (used == limit) begin
-        record.records.push_back(cpn_error_record::build(order[i], 0, used, 0, 1));
-        return;
-      end
-      if (order[i] == CPN_EF_BRESP) begin
-        used++;
-        reissued = 1;
-      end
-      record.records.push_back(cpn_error_record::build(order[i], 0, used, 0, 0));
-      if (order[i] != CPN_EF_BRESP) used++;
+    if (limit == 0) begin
+      record.records.push_back(cpn_error_record::build(CPN_EF_RRESP, 0, 0, 0, 1));
+      return;
     end
+    record.records.push_back(cpn_error_record::build(CPN_EF_BRESP, 0, 1, 0, 0));
+    record.records.push_back(cpn_error_record::build(CPN_EF_RRESP, 0, 1, 0, limit == 1));
   endfunction
 
   // FETCH STOP BY CTRL.ENABLE
