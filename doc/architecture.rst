@@ -688,6 +688,16 @@ takes them. The gate counts a burst as owed from its first cycle at the
 port, and drops a held write only when no beat of an offered burst is still
 owed.
 
+The lockstep compares neither the write engine's W credit count
+(``aw_credit``) and its mark of an AW that has had its credit
+(``aw_counted``), nor the gate's count of owed bursts (``w_owed``) and its
+mark of the AW at the port. Each is therefore held in three copies, voted
+where it is read, and all three load the next value made from the vote, so
+an upset copy is outvoted at once and written over at the next edge. The
+copies carry the ``keep`` attribute, because synthesis joins registers that
+are equal from reset. The request copies of the gate carry it for the same
+reason.
+
 As a backstop the gate captures the request that the port takes, again in
 three copies, and compares it in the next cycle with the shadow's request,
 which is still offered then. A difference that the request compare of

@@ -283,6 +283,17 @@ case (see the tile commit and replay protocol, "Cases for simulation").
        writes to it are dropped, so the buffers keep moving.
      - wbeat_check (+CASE=0 wrong buffer select, +CASE=1 burst sent early),
        unit wr_buf (stale generation and other tile slot)
+   * - An upset of the write engine's W credit count or of its mark of a
+       credited AW releases the beats of a burst before its AW is at the
+       port, or holds the beats of a burst whose AW has been taken, which
+       hangs the job. An upset of the release gate's owed count or its AW
+       mark leaves the count off until reset, so a later quiesce never drops
+       a held write.
+     - high
+     - Each of these registers is held in three copies that synthesis keeps
+       apart, voted where it is read and written over from the vote at every
+       edge.
+     - w_credit_upset (+CASE=0 and 1 mark, 2 count, 3 gate)
    * - An upset marks a free write slot busy in the primary. The next AW
        takes another ID than the shadow's, no B ever frees the slot and the
        restore does not touch slot state, so every later request mismatches

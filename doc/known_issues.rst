@@ -386,11 +386,6 @@ Features not built
 Weaknesses
 ----------
 
-- The write engine marks an AW that has been given its W beats
-  (``aw_counted`` of ``cpn_wr_send``) in one register that the lockstep
-  does not compare, as it does not compare the credit count. An upset can
-  release the beats of the next burst before the gate offers its AW, which
-  the gate's count of owed beats does not expect. No test upsets it.
 - A replay decided in the same cycle as the write engine's reissue decision
   for that tile, or while the report of that reissue waits behind reports of
   other tiles, can still spend the last retry as well. Both then take place,
@@ -404,6 +399,22 @@ Weaknesses
 - The BRESP records of a tile slot wait in a mask indexed by their
   ``RETRY``. A new tile that takes the slot while records of the old tile
   still wait could collide with them. No test aims at this.
+- ``write_retry_abandoned`` cannot reach a B of an abandoned attempt,
+  because a replay decided at the verdict cannot come before the tile's last
+  B response. Only ``bresp_abandoned`` covers the rule that such a B is
+  neither reissued nor counted, with one seed, a replay for an
+  uncorrectable cbuf word and ``RETRY_LIMIT`` 2.
+- The replay and reissue race tests cannot see the verdict at the ports and
+  rely on the FIFO order of the error records. At ``RETRY_LIMIT`` 0 a BRESP
+  error without a retry acts as a flag at the tile's verdict, like the other
+  flags, so the final record takes the lowest flag's kind (RRESP). The
+  specification does not state this for BRESP in so many words.
+- The voted copies of the release gate's requests, the W credit mark and
+  count of the write engine and the gate's owed count are kept apart in
+  synthesis by the ``keep`` attribute, one per register. A flat synthesis of
+  the whole engine could also join a register of the primary with one of the
+  shadow's delay lines where both take the same input every cycle. The flow
+  synthesizes unit by unit, where they sit in different units.
 - The commit models give the drain verdict before any B response, while the
   RTL gives it after the tile's last B response, so the models do not cover
   the RTL's order.
@@ -423,9 +434,11 @@ Weaknesses
   which tiles read a failed entry. They require RETRIES to equal the number
   of tile error records, each for a distinct tile whose source is read
   again, so a needless replay of a tile would pass.
-- The record check that most top-level tests share accepts RETRIES at or
-  above ``RETRY_LIMIT`` in a RETRY_LIMIT record. Only
-  ``write_retry_limit`` checks the exact count.
+- The shared record check requires only ``RETRIES`` of at least
+  ``RETRY_LIMIT`` in a RETRY_LIMIT record of a test that injects faults at
+  random (``fault_soak``, ``fault_pe`` and the like), because such a test
+  cannot know the count. ``retry_limit`` and ``read_errors`` give no list of
+  error records for the same reason.
 - The bound checker of the synchronous issue path clear
   (``cpn_ls_addr_sva``) covers the two instances of ``cpn_ls_addr`` only,
   not every reset pin of the RTL.

@@ -66,6 +66,17 @@ a fault). The first wrong element is reported with its index, row, expected and
 actual value, the descriptor and the seed, followed by the count of wrong
 elements.
 
+A job also carries the outcome its test expects beyond status and
+destination. A test can give the record's ``RETRIES``, ``FLAGS`` and
+``FAIL_TILE`` and the list of its error records, and the shared record check
+compares each exactly, the error records in FIFO order and field by field
+(``KIND``, ``PASS``, ``RETRY``, ``TILE``, ``FINAL``, with the tag and ring
+index of the job). A test that injects faults at random, such as
+``fault_soak``, cannot know ``RETRIES``, so for a RETRY_LIMIT record of such
+a test the check only requires ``RETRIES`` of at least ``RETRY_LIMIT``. Jobs
+ended by lockstep restores have no such floor, since restores do not count
+in ``RETRIES``.
+
 At the end of every test that runs the engine, both ports must have been idle
 for 64 cycles, ``STATUS.BUSY`` must be clear, every AR must have had exactly one
 complete R burst and every AW exactly one B, and ``JOBS_OK``, ``JOBS_FAILED``,
@@ -321,6 +332,40 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
    * - ``w_before_aw``
      - A forward 2^5 job at latency 10 to 40 with both write ports taking an
        AW only after a W beat of its burst, OK and exact
+   * - ``write_retry_race``
+     - Inverse coset jobs of one tile (2^8 to 2^10 points, one row or two) at
+       ``RETRY_LIMIT`` 0, 1 and 2. One coset factor burst is answered SLVERR
+       once, which flags the tile, and one destination burst is answered
+       SLVERR or DECERR once, either at the start or at the end of the drain.
+       The failed B reaches the tile before its verdict, so at limit 0 the
+       job ends RETRY_LIMIT with ``RETRIES`` 0 and one final RRESP record
+       with ``RETRY`` 0 (both flags meet at the verdict and the lower kind is
+       recorded), at limit 1 RETRY_LIMIT with ``RETRIES`` 1 and the records
+       BRESP 1 and RRESP 1 final, and at limit 2 OK and exact with
+       ``RETRIES`` 2 and the records BRESP 1 and RRESP 1. The failing burst
+       is written once, twice and three times. Every record names tile 0,
+       ``FLAGS`` holds RRESP and BRESP and ``TILE_RETRIES`` moves by
+       ``RETRIES``
+   * - ``write_retry_abandoned``
+     - The rounds of ``write_retry_race`` with the write error on the first
+       destination burst and its B held 4,000 cycles. The verdict waits for
+       that B, so the outcome is that of the race
+   * - ``bresp_abandoned``
+     - The B of the first drain burst of a one-tile job is answered SLVERR
+       20,000 cycles late while two-bit cbuf upsets replay the tile during
+       its drain, at ``RETRY_LIMIT`` 2. The B of the abandoned attempt is
+       neither reissued nor counted, so the job ends OK and exact with the
+       burst written twice, ``RETRIES`` 1, ECC_UNCORR alone and one
+       ECC_UNCORR error record with ``RETRY`` 0
+   * - ``w_credit_upset``
+     - One copy of a voted W credit register is upset for one edge while an
+       AW waits: the write engine's mark cleared at the port (case 0) or set
+       while the gate holds the AW (case 1), the low bit of its credit count
+       (case 2), and the release gate's AW mark or owed count (case 3). The
+       job ends OK and exact with no replay and no error record, both gates
+       owe no W beat once the engine is idle, and the next job is clean.
+       Each case runs at two seeds, one with write ports that take an AW
+       only after a W beat
    * - ``enable_stop_fetch``
      - Three descriptors posted at once (2^10, 2^10 and 2^5) at latency 60,
        and ``CTRL.ENABLE`` cleared in the cycle after the second job's first
@@ -432,6 +477,14 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        again. FLAGS is RRESP, with ECC_UNCORR and at most the tile check
        kinds when a tile was replayed. A job without a record is shown with
        its last request and open bursts, and the watchdog ends the run
+   * - ``table_double_cost``
+     - A forward 2 x 2^14 batch at 200-cycle latency, clean and then with a
+       two-bit upset of a cached table word that tile 0 reads while it
+       computes. The second job ends OK and exact with ``RETRIES`` 1,
+       ``CORRECTED`` 0, ``FLAGS`` ECC_UNCORR and one ECC_UNCORR error record
+       of pass 0 with ``RETRY`` 0, every table line is read again after the
+       upset, the upset word is written back clean, and its ``CYCLES`` exceed
+       the clean job's by at most 14,836
    * - ``table_rresp_cost``
      - A forward 2 x 2^14 batch over the BLS12-381 scalar field at
        200-cycle latency without jitter or backpressure, run clean and then
@@ -1074,6 +1127,10 @@ lockstep and register upset runs were not run on 94aed08.
      - Further sizes, directions and error responses of the write reissue
        limit, and further seeds of the fetch stop. Seed 1 of each stays in
        CI.
+   * - ``write_retry_race`` 3 to 8, seed 31 with ``+AW_AFTER_W=1``,
+       ``write_retry_abandoned`` 2 and 3
+     - Further rounds of the replay and reissue race. CI runs
+       ``write_retry_race`` 1 and 2 and ``write_retry_abandoned`` 1.
 
 Fault injection
 ---------------
