@@ -71,12 +71,15 @@ The RTL is Verilog-2005, module prefix `cpn_`, top level `cpn_ntt`.
   tile is staged again from the pass's source, or only moved and drained
   again when its staged copy is intact), then a failed job with its
   completion record and error records, and the next descriptor runs. A fill
-  read error or an uncorrectable cbuf word replays its NTT tile at once,
-  without waiting for its drain, and an uncorrectable cbuf word that a
+  read error, an uncorrectable cbuf word or an uncorrectable cached table
+  word read by the lanes replays its NTT tile at once, without waiting for
+  its drain, and an uncorrectable cbuf word that a
   transpose move reads stages its tile again at once. A
   context write clears the cached twiddle table. A write burst answered
   SLVERR or DECERR is reissued only while its tile has a retry left, and
-  each reissue counts against the same limit. A software error (an input,
+  each reissue counts against the same limit. A BRESP error of a tile that
+  waits for its replay is not reissued, because the replay writes the burst
+  again. A software error (an input,
   twiddle or Step 2 factor not below p) names its tile and pass in the
   completion and error records.
 - Twiddle table read errors: a table burst answered with an error is read
@@ -84,8 +87,8 @@ The RTL is Verilog-2005, module prefix `cpn_`, top level `cpn_ntt`.
   written again, so no tile is replayed for it. Each such error counts
   against `RETRY_LIMIT` for the job.
 - Cached twiddle table upsets: a corrected table word is written back and
-  counted once, and a two-bit table word clears the table, which is reloaded
-  before the tile is replayed. Corrections and uncorrectable words in the
+  counted once, and a two-bit table word replays its tile at once and the
+  replay reloads the table. Corrections and uncorrectable words in the
   AXI engines' stores are counted and reported as ECC errors in the record.
 - Lockstep resync: after a mismatch the engine quiesces, clears both copies
   of the sequencer and restores them from the rollback checkpoint, so the job
@@ -100,7 +103,8 @@ The RTL is Verilog-2005, module prefix `cpn_`, top level `cpn_ntt`.
   before it was first offered and the shadow has made the same request (ID,
   address, length, size, burst). The release gate then offers its own copy
   of the request, held in three registers voted at the port, so an upset
-  after the compare never leaves, and every mismatch is restored from the
+  after the compare never leaves, and the W credit of each burst is counted
+  in three voted copies in the write engine and at the gate, and every mismatch is restored from the
   checkpoint. A request that leaves different all the same (two upsets) is
   caught by a compare of what the port took: a read is replayed, and a write
   ends the job ESCAPED with its address in the error record.
