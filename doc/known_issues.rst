@@ -430,6 +430,14 @@ Weaknesses
   add more than 14,836 cycles. No test aims at that timing.
 - The re-issue check of ``cpn_seq_sva`` allows 65,536 cycles, so it catches
   a lost re-issue of a rewound tile, not a slow one.
+- A younger row tile rewound by a replay keeps a pass verdict that it had
+  already taken in ``cpn_rb``, which relies on ``cpn_seq`` issuing it again
+  before it reaches the head of the window. ``cpn_seq_sva`` checks that the
+  oldest rewound tile is issued again first and that no rewound tile
+  commits, on the top-level tests. The random driver of the commit gating
+  harness, which may issue the rewound tiles in any order or not at all,
+  commits such a tile, so these checks stand in ``cpn_seq_sva`` and not in
+  ``cpn_rb_sva``.
 - ``table_rresp_batch`` and ``table_rresp_cost`` cannot see at the ports
   which tiles read a failed entry. They require RETRIES to equal the number
   of tile error records, each for a distinct tile whose source is read

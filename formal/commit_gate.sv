@@ -84,6 +84,8 @@ module formal_commit_gate (
       .rd_ecc_slot    (2'd0),
       .ecc_uncorr     (1'b0),
       .ecc_uncorr_half(1'b0),
+      .tb_ecc_uncorr  (1'b0),
+      .tb_ecc_drain   (1'b0),
       .res_valid      (res_valid),
       .res_slot       (res_slot),
       .res_pass       (res_pass),

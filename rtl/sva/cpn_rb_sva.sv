@@ -246,24 +246,6 @@ module cpn_rb_sva (
   a_hold_no_replay :
   assert property (hold |=> !replay_valid);
 
-  // REWOUND TILES
-  // A rewound tile is issued again before any younger one, and never commits while it waits.
-  // The window state is passed in, so that the assertion samples it.
-  function automatic logic oldest_rewinding(logic [1:0] slot, logic [3:0] waiting,
-                                            logic [1:0] first);
-    for (int r = 0; r < 4; r++) begin
-      if (waiting[r] && 2'(r) - first < slot - first) return 1'b0;
-    end
-    return waiting[slot];
-  endfunction
-
-  a_rewound_issued_first :
-  assert property (issue && rewinding != 4'd0 |-> oldest_rewinding(
-      tile_slot, rewinding, order[head]
-  ));
-  a_rewound_no_commit :
-  assert property (commit_valid |-> !rewinding[commit_slot]);
-
   // EVENTS
   a_retry_counted :
   assert property (replay_valid |-> retry_inc && er_valid);

@@ -481,6 +481,25 @@ module cpn_seq_sva #(
     assert property (@(posedge clk) disable iff (!rst_n) owed_cycles[g] < 17'(REWIND_CYCLES));
   end
 
+  // The oldest rewound tile is issued again first.
+  logic issue_oldest_owed;
+  always_comb begin
+    issue_oldest_owed = reissue_owed[rb_tile_slot];
+    for (int s = 0; s < 4; s++) begin
+      if (reissue_owed[s] && tile_number[s] < tile_number[rb_tile_slot]) issue_oldest_owed = 1'b0;
+    end
+  end
+
+  // A rewound tile that had passed keeps its verdict in cpn_rb, so it must be issued
+  // again before it reaches the head of the window.
+  a_rewound_no_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rb_commit_valid && !eng_clear && !rb_job_start |-> !reissue_owed[rb_commit_slot]);
+
+  a_rewound_issued_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rb_tile_valid && reissue_owed != 4'd0 && !eng_clear && !rb_job_start |-> issue_oldest_owed);
+
 endmodule
 
 bind cpn_seq cpn_seq_sva #(
