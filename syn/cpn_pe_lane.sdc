@@ -14,9 +14,11 @@ set lane_inputs [delete_from_list [all_inputs] [get_ports clk]]
 # leave through a combinational residue check, so a third of the period is left outside on each
 # side.
 set_input_delay -clock clk -max 625 $lane_inputs
-set_input_delay -clock clk -min 0 $lane_inputs
 set_output_delay -clock clk -max 625 [all_outputs]
-set_output_delay -clock clk -min 0 [all_outputs]
+
+# The hold budget of every unit: inputs change 20 ps after the clock and outputs hold as long.
+set_input_delay -clock clk -min 20 $lane_inputs
+set_output_delay -clock clk -min -20 [all_outputs]
 
 # PORT DRIVE AND LOAD
 # Inputs are driven as by the platform's smallest usable buffer, and each output sees

@@ -13,9 +13,13 @@ set unit_inputs [delete_from_list [all_inputs] [get_ports clk]]
 # A unit is synthesized on its own with half the period outside each port, so that a
 # combinational path through the ports of two units still fits one cycle.
 set_input_delay -clock clk -max 938 $unit_inputs
-set_input_delay -clock clk -min 50 $unit_inputs
 set_output_delay -clock clk -max 938 [all_outputs]
-set_output_delay -clock clk -min 50 [all_outputs]
+
+# An input may change 20 ps after the clock, and an output must hold for as long. A flop
+# that drives an output is never faster than that, because the quickest clock to output in
+# the platform's fast corner is 32 ps (DFFHQNx1), which covers the 20 ps and 10 ps of noise.
+set_input_delay -clock clk -min 20 $unit_inputs
+set_output_delay -clock clk -min -20 [all_outputs]
 
 # PORT DRIVE AND LOAD
 # Inputs are driven as by the platform's smallest usable buffer, and each output sees
