@@ -8,6 +8,7 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 SLACK = re.compile(r"^(\S+)\s+(-?[\d.]+)$")
 PEAK = re.compile(r"Peak memory: (\d+)KB")
+FAILING = re.compile(r"^failing endpoints (\S+) (\S+): (\d+)$")
 
 
 def read_unit(folder, unit):
@@ -24,6 +25,8 @@ def read_unit(folder, unit):
     for line in corners.read_text().splitlines():
         if line.startswith("open nets:"):
             figures["open"] = int(line.split(":")[1])
+        elif match := FAILING.match(line):
+            figures[("failing",) + match.group(1, 2)] = int(match.group(3))
         elif line.startswith("slack "):
             heading = tuple(line.split()[1:3])
         elif heading and (match := SLACK.match(line)):
@@ -35,6 +38,7 @@ def read_unit(folder, unit):
     seconds = base / "seconds.txt"
     figures["time"] = f"{int(seconds.read_text()) / 60:.1f} min" if seconds.is_file() else "?"
     wanted = ["drc", "open"] + [(corner, delay) for corner in CORNERS for delay in ("max", "min")]
+    wanted += [("failing", corner, delay) for corner in CORNERS for delay in ("max", "min")]
     missing = [str(key) for key in wanted if figures.get(key) is None]
     if missing:
         return None, f"no figure for {', '.join(missing)} in {corners} or {route}"
@@ -44,7 +48,8 @@ def read_unit(folder, unit):
 def main():
     out = Path(sys.argv[1])
     folder = out.parent
-    rows = ["| Unit | Open nets | Router DRC | WC setup | WC hold | BC setup | BC hold | Time | "
+    rows = ["| Unit | Open nets | Router DRC | WC setup (failing) | WC hold (failing) | BC setup (failing) | "
+            "BC hold (failing) | Time | "
             "Peak memory | Result |",
             "|---|---|---|---|---|---|---|---|---|---|"]
     status = 0
@@ -54,10 +59,12 @@ def main():
             status = 1
             rows.append(f"| {unit} | | | | | | | | | {problem} |")
             continue
-        slacks = [figures[(corner, delay)] for corner in CORNERS for delay in ("max", "min")]
-        met = figures["open"] == 0 and figures["drc"] == 0 and min(slacks) >= 0
+        checks = [(corner, delay) for corner in CORNERS for delay in ("max", "min")]
+        slacks = [figures[check] for check in checks]
+        failing = [figures[("failing",) + check] for check in checks]
+        met = figures["open"] == 0 and figures["drc"] == 0 and min(slacks) >= 0 and not any(failing)
         status |= not met
-        cells = " | ".join(f"{slack:.1f}" for slack in slacks)
+        cells = " | ".join(f"{slack:.1f} ({count:,})" for slack, count in zip(slacks, failing))
         rows.append(f"| {unit} | {figures['open']} | {figures['drc']} | {cells} | {figures['time']} | "
                     f"{figures['memory']} | {'met' if met else 'missed'} |")
     text = "\n".join(rows) + "\n"

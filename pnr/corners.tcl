@@ -30,5 +30,16 @@ foreach corner $::env(CORNERS) {
     report_checks -scenes $corner -path_delay $delay -format slack_only >> $name
     report_checks -scenes $corner -path_delay $delay -fields {cap slew fanout} \
       > $::env(REPORTS_DIR)/6_path_${corner}_$delay.rpt
+
+    # Failing endpoints
+    set failing $::env(REPORTS_DIR)/6_failing_${corner}_$delay.rpt
+    report_checks -scenes $corner -path_delay $delay -slack_max 0 -format end \
+      -group_path_count 1000000 -endpoint_path_count 1 > $failing
+    set handle [open $failing]
+    set count [regexp -all -line {\(VIOLATED\)$} [read $handle]]
+    close $handle
+    set report [open $name a]
+    puts $report "failing endpoints $corner $delay: $count"
+    close $report
   }
 }
