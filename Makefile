@@ -339,9 +339,13 @@ engine-timing:
 # one layout at a time. cpn_pe and cpn_ntt are left out because their lanes and units are
 # black boxes. The units of PNR_REDUCED are synthesized and laid out with words of
 # PNR_REDUCED_WIDTH bits, because at full size they hold over 200,000 cells each.
+# cpn_tbuf and cpn_wr are laid out at full width, because a narrower word removes the RAMs
+# of cpn_tbuf and does not build the W path of cpn_wr. The SECDED decoders of cpn_cbuf are
+# also fixed at 256 bits, so at 64 bits they read zero-extended codes and lose part of their
+# logic, but its full width holds 1.3 million cells.
 PNR_UNITS ?= cpn_seq cpn_agen cpn_reg cpn_rd cpn_rb cpn_ls cpn_tbuf cpn_chk cpn_wr cpn_cbuf \
 	cpn_pe_lane
-PNR_REDUCED ?= cpn_rd cpn_wr cpn_chk cpn_cbuf cpn_pe_lane
+PNR_REDUCED ?= cpn_rd cpn_chk cpn_cbuf cpn_pe_lane
 PNR_REDUCED_WIDTH ?= 64
 # The landing rows of cpn_rd take no word below 128 bits.
 PNR_REDUCED_WIDTH_cpn_rd := 128
