@@ -20,6 +20,13 @@ export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 # FLOORPLAN AND PLACEMENT
+# At 50% cpn_cbuf left 830,000 tracks short in global routing, most of them in its transpose
+# network, so it is placed at 30%. Its timing-driven placement took 31 minutes on one thread,
+# so that is turned off for it and setup is left to the repair after the clock tree.
+ifeq ($(PNR_UNIT),cpn_cbuf)
+PNR_UTILIZATION ?= 30
+export GPL_TIMING_DRIVEN = 0
+endif
 PNR_UTILIZATION ?= 50
 export CORE_UTILIZATION = $(PNR_UTILIZATION)
 export CORE_ASPECT_RATIO = 1
