@@ -154,11 +154,10 @@ answering during a soft reset. Writes to the four ring pointers while
 Abort (``CTRL.ABORT``) stops the running job in the same way. The engine
 makes no new request for it, finishes every burst already requested, writes
 the job's completion record with status ABORTED and goes on with the next
-descriptor. The destination contents of an aborted job are undefined. An
-abort acts on a job from its handoff to the sequencer, shortly after its
-validation, until its last burst has been answered. At any other time it has
-no effect, also while a fetched job waits for the job before it and while a
-finished job's record waits for ring room.
+descriptor. An abort acts on a job from its handoff to the sequencer,
+shortly after its validation, until its last burst has been answered. At any
+other time it has no effect, also while a fetched job waits for the job
+before it and while a finished job's record waits for ring room.
 
 Registers
 ---------
@@ -458,9 +457,7 @@ is written. A job that the engine ends before the sequencer takes it
 (BAD_DESC, FETCH_ERROR, CONST_ERROR or DESC_ERROR) is never written OK. A record whose fields fail their check is written with status
 RECORD_ERROR, its phase and its cycle count, and every other field 0, and no
 error record is pushed for it. Because records are written in descriptor
-order, its slot tells software which descriptor it answers. The job's
-destination is undefined after such a record, as after any other status but
-OK.
+order, its slot tells software which descriptor it answers.
 
 .. list-table::
    :header-rows: 1
@@ -629,7 +626,7 @@ the next soft reset carries ``CORRUPT``.
      - 0 on-chip job, 1 T0, 2 S1, 3 S2, 4 S3, 5 T3
    * - 31:24
      - ``RETRY``
-     - Replays of this tile so far. A BRESP record counts the reissue that it reports, so the first is 1
+     - Replays and reissues of this tile so far. A BRESP record counts the reissue that it reports, so the first is 1, and a record of a replay also counts a reissue reported in the same cycle
    * - 63:32
      - ``TILE``
      - Tile index within the pass
@@ -734,9 +731,8 @@ row-major inside a tile. Element (r, c) of a matrix with C columns sits at
 The Step 2 factors form an n1 x n2 matrix in this layout at
 ``TWIDDLE + 256 KB``. Factor (j1, k2), for j1 below n1 and k2 below n2, is
 ``w^(j1 k2)``, where w is the job's root of order N (the inverse root for an
-inverse job), and every factor must be below p like a twiddle entry. Between passes
-the contents of the scratch area are undefined to software, and the
-destination holds its final contents only when the record says OK.
+inverse job), and every factor must be below p like a twiddle entry. Between
+passes the contents of the scratch area are undefined to software.
 
 Errors and outcomes
 -------------------
@@ -770,7 +766,7 @@ Errors and outcomes
    * - W beat whose code fails its check at the W pins (an upset of a register after the last SECDED decoder, or a beat from another buffer, another allocation of its buffer or another beat position than the burst its AW named, or a beat whose ``WLAST`` differs from that burst's length)
      - The beat goes out as it is. Its tile is flagged ECC_UNCORR and replayed. A completion record beat that fails is handled as a completion record write that fails
    * - Two-bit error in a cached twiddle table word, or a word left by the previous table load
-     - Table cleared and reloaded before the tile is replayed. The replay counts once in ``RETRIES``, and the job ends OK with exact data
+     - The tile is replayed at once, as for a read error on its fill, and the table is cleared and reloaded when the replay rewinds the sequencer. A word read by the lanes replays the oldest open tile of the pass, which rewinds the tile that read it. A word read for a transposed drain acts at the tile's verdict. The replay counts once in ``RETRIES``, and the job ends OK with exact data
    * - Residue, range or sum check failure in a tile
      - Tile replayed
    * - RRESP SLVERR or DECERR on data
@@ -778,7 +774,7 @@ Errors and outcomes
    * - RRESP SLVERR or DECERR on the twiddle table
      - RRESP set in the record's ``FLAGS``, and no error record unless the error ends the job. The table is read again in full at once, and a stage that needs a failed entry holds until the reload has written it again. The entries of a failed beat are stored with a code that never decodes, so a tile that reads one reports ECC_UNCORR, and its replay counts like any other. The job allows ``RETRY_LIMIT`` table read errors, and one more ends it with RETRY_LIMIT and a final error record of kind RRESP
    * - BRESP SLVERR or DECERR
-     - The burst is written again from the buffer while its tile has a retry left, so a burst that always fails is written ``RETRY_LIMIT`` + 1 times and the job ends RETRY_LIMIT
+     - The burst is written again from the buffer while its tile has a retry left, so a burst that always fails is written ``RETRY_LIMIT`` + 1 times and the job ends RETRY_LIMIT. A BRESP error of a burst whose tile waits for a replay is neither reissued nor counted and pushes no error record, because the replay writes the burst again
    * - Lockstep mismatch
      - Bursts finished, both sequencer copies cleared and restored from the last checkpoint with every uncommitted tile replayed or kept (see below), one LOCKSTEP error record whose ``PASS`` and ``TILE`` name the tile the job resumes at and whose ``RETRY`` counts the restores of the job
    * - A read leaves a port different from the shadow's request, seen only by the backstop of the release gate
@@ -903,8 +899,8 @@ exceptions:
   written back at its first corrected read after that time.
 
 A job never ends with status OK unless its destination holds the exact
-result. One detected error may add at most two tile times plus 500 cycles to a
-job, where a tile time is 7,168 cycles.
+result. The cycles that one detected error may add are bounded under
+Performance.
 
 Retried writes and replays can write a destination element more than once.
 Every write of an element carries either its final value or a value that a
@@ -970,4 +966,4 @@ which make target.
    * - Step 2 of a 2^16-point job
      - At least 85 % of the two ports' read bandwidth (128 bytes a cycle)
    * - One detected error
-     - At most 2 x 7,168 + 500 cycles added
+     - At most two tile times plus 500 cycles added to a job, 2 x 7,168 + 500 = 14,836 cycles

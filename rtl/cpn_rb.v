@@ -27,10 +27,12 @@ module cpn_rb (
     input wire [2:0] rd_done_kind,
     input wire [1:0] rd_done_slot,
     input wire       rd_done_err,
-    input wire       rd_ecc_uncorr,   // an uncorrectable landing word of a fill row
+    input wire       rd_ecc_uncorr,    // an uncorrectable landing word of a fill row
     input wire [1:0] rd_ecc_slot,
     input wire       ecc_uncorr,
     input wire       ecc_uncorr_half,
+    input wire       tb_ecc_uncorr,    // an uncorrectable cached table word
+    input wire       tb_ecc_drain,     // read for a transposed drain, not by the lanes
 
     // tile result, from cpn_chk
     input wire        res_valid,
@@ -120,6 +122,26 @@ module cpn_rb (
   wire reissue = issue & busy_q[tile_slot];
   wire head_commit = head_ready & ~(reissue & (tile_slot == head_slot));
 
+  // REISSUE REPORTS
+  // A report arrives after its reissue has gone out, so it takes its retry ahead of a replay
+  // of the same tile decided in that cycle.
+  reg [SLOTS-1:0] room_one;  // one more retry fits
+  reg [SLOTS-1:0] room_two;
+  integer r;
+  always @* begin
+    for (r = 0; r < SLOTS; r = r + 1) begin
+      room_one[r] = tries_q[r] < retry_limit;
+      room_two[r] = {1'b0, tries_q[r]} + 5'd1 < {1'b0, retry_limit};
+    end
+  end
+
+  wire sw_take = sw_err_valid & ~hold & ~failed_q;
+  wire wr_take = wr_retry_valid & ~failed_q & ~sw_take;
+  wire wr_can_retry = room_one[wr_retry_slot];
+  wire wr_replay = wr_take & wr_can_retry;
+  wire [SLOTS-1:0] wr_spend = {3'd0, wr_replay} << wr_retry_slot;
+  wire [SLOTS-1:0] replay_room = (room_two & wr_spend) | (room_one & ~wr_spend);
+
   // RESULT DECISION
   // A result that meets a re-issue of its own slot belongs to the old attempt, and so
   // does the result of a tile replayed before its verdict.
@@ -127,8 +149,8 @@ module cpn_rb (
       ~rewinding_q[res_slot] & ~(issue & (tile_slot == res_slot));
   wire res_ok = res_take & res_pass & ~|(res_flags & FAIL_MASK);
   wire res_bad = res_take & ~res_ok;
-  wire can_retry = (tries_q[res_slot] < retry_limit) & ~spent;
-  wire sw_take = sw_err_valid & ~hold & ~failed_q;
+  wire [4:0] res_tries = {1'b0, tries_q[res_slot]} + {4'd0, wr_spend[res_slot]};
+  wire can_retry = replay_room[res_slot] & ~spent;
   wire do_replay = res_bad & can_retry & ~sw_take;
   wire do_fail_retry = res_bad & ~can_retry & ~sw_take;
 
@@ -139,11 +161,17 @@ module cpn_rb (
   // rewinds both. A transpose tile takes only the cbuf word, which its move reads and
   // which makes it stage again. Every error seen while a replay waits for its re-issue
   // is left to the verdict.
+  // An uncorrectable table word read by the lanes flags every open tile in cpn_chk, so
+  // it marks every live tile here too. Only row passes compute, and the oldest tile is
+  // replayed, which rewinds the reader with it and leaves no flagged verdict behind.
+  // The rewind reloads the table. A word read for a transposed drain is left to the
+  // verdict, which repeats only the move and the drain.
   reg [SLOTS-1:0] row_tile;
   reg [SLOTS-1:0] early_live;
   reg [SLOTS-1:0] rresp_hit;
   reg [SLOTS-1:0] ecc_hit;
   reg [SLOTS-1:0] rd_ecc_hit;  // a landing word names its tile slot
+  reg [SLOTS-1:0] table_hit;
   reg [SLOTS-1:0] rresp_q;
   reg [SLOTS-1:0] ecc_q;
   reg [1:0] age;
@@ -151,6 +179,7 @@ module cpn_rb (
   reg [1:0] early_age;
   reg [1:0] early_slot;
   reg early_any;
+  reg table_lanes_q;  // registered to keep the flag short between units
   wire rewind_wait = |rewinding_q;
   wire fill_err = rd_done_valid & rd_done_err & (rd_done_kind == RDK_FILL);
   wire stage_done = rd_done_valid & ~rd_done_err & ~hold & (rd_done_kind == CPN_RDK_STAGE) &
@@ -168,6 +197,7 @@ module cpn_rb (
       early_live[e] = busy_q[e] & ~passed_q[e] & ~(issue & (tile_slot == e[1:0]));
       rresp_hit[e] = fill_err & (rd_done_slot == e[1:0]) & early_live[e] & row_tile[e];
       rd_ecc_hit[e] = rd_ecc_uncorr & (rd_ecc_slot == e[1:0]) & early_live[e] & row_tile[e];
+      table_hit[e] = table_lanes_q & early_live[e];
     end
     for (e = 0; e < SLOTS; e = e + 1) begin
       age = e[1:0] - head_slot;
@@ -185,7 +215,8 @@ module cpn_rb (
   end
 
   wire early_take = early_any & ~hold & ~rewind_wait & ~failed_q & ~sw_take & ~res_bad;
-  wire early_retry = (tries_q[early_slot] < retry_limit) & ~spent;
+  wire [4:0] early_tries = {1'b0, tries_q[early_slot]} + {4'd0, wr_spend[early_slot]};
+  wire early_retry = replay_room[early_slot] & ~spent;
   wire early_replay = early_take & early_retry;
   wire early_fail = early_take & ~early_retry;
   wire [15:0] early_flags = ({15'd0, ecc_q[early_slot]} << CPN_EF_ECC_UNCORR) |
@@ -230,9 +261,10 @@ module cpn_rb (
   // BRESP REISSUES
   // The write engine reissues a burst only while its tile has a retry left, and reports it
   // here afterwards. A reissued write counts against the retries of its tile like a replay
-  // does. A replay decided before the report may still have spent that retry, which fails
-  // the job. Every report counts in RETRIES. Its error record waits for a cycle without a
-  // result or input record.
+  // does. Every report counts in RETRIES. Its error record waits for a cycle without a
+  // result or input record. A tile that waits for its replay has no retries left for the
+  // write engine, because the bursts of its abandoned attempt are written again by the
+  // replay.
 
   // The limit and the restore verdict are registered here, so that the retries left leave
   // the unit from registers of its own. A change of either reaches the write engine a
@@ -254,29 +286,31 @@ module cpn_rb (
   integer l;
   always @* begin
     for (l = 0; l < SLOTS; l = l + 1) begin
-      left[4*l+:4] = (failed_q || left_spent_q || tries_q[l] >= left_limit_q) ? 4'd0 :
+      left[4*l+:4] = (failed_q || left_spent_q || rewinding_q[l] || tries_q[l] >= left_limit_q) ?
+          4'd0 :
           left_limit_q - tries_q[l];
     end
   end
 
-  wire wr_take = wr_retry_valid & ~failed_q & ~sw_take;
-  wire wr_with_replay = any_replay & (any_slot == wr_retry_slot);
-  wire [3:0] wr_tries = tries_q[wr_retry_slot] + {3'd0, wr_with_replay};
-  wire wr_can_retry = wr_tries < retry_limit;
-  wire wr_replay = wr_take & wr_can_retry;
   wire wr_fail = wr_take & ~wr_can_retry & ~do_fail_retry & ~early_fail;
   wire [15:0] wr_flag = wr_take ? (16'd1 << CPN_EF_BRESP) : 16'd0;
 
-  reg [4:0] wr_pend_q[0:SLOTS-1];  // BRESP records not yet pushed
-  reg [4:0] wr_last_q[0:SLOTS-1];  // retries of the tile at its newest report
+  // Bit k of a slot marks a waiting BRESP record with RETRY k + 1. The records of one tile
+  // leave in RETRY order, and a replay between two reports leaves a gap.
+  reg [15:0] wr_wait_q[0:SLOTS-1];
   reg [SLOTS-1:0] wr_final_q;
   reg [SLOTS-1:0] wr_waiting;
   reg [1:0] wr_pick;
+  reg [3:0] wr_first;  // RETRY - 1 of the oldest record of the picked slot
+  reg [15:0] wr_rest;
   integer w;
   always @* begin
-    wr_pick = 2'd0;
-    for (w = 0; w < SLOTS; w = w + 1) wr_waiting[w] = wr_pend_q[w] != 5'd0;
+    wr_pick  = 2'd0;
+    wr_first = 4'd0;
+    for (w = 0; w < SLOTS; w = w + 1) wr_waiting[w] = wr_wait_q[w] != 16'd0;
     for (w = SLOTS - 1; w >= 0; w = w - 1) if (wr_waiting[w]) wr_pick = w[1:0];
+    for (w = 15; w >= 0; w = w - 1) if (wr_wait_q[wr_pick][w]) wr_first = w[3:0];
+    wr_rest = wr_wait_q[wr_pick] & ~(16'd1 << wr_first);
   end
   wire wr_emit = (|wr_waiting) & ~sw_take & ~res_bad & ~early_take & ~table_final_q;
 
@@ -313,7 +347,7 @@ module cpn_rb (
     end else if (early_take) begin
       record[CPN_E_KIND_LSB+:4] = ecc_q[early_slot] ? CPN_EF_ECC_UNCORR[3:0] : CPN_EF_RRESP[3:0];
       record[CPN_E_PASS_LSB+:4] = pass_q[early_slot];
-      record[CPN_E_RETRY_LSB+:8] = {4'd0, tries_q[early_slot]};
+      record[CPN_E_RETRY_LSB+:8] = {3'd0, early_tries};
       record[CPN_E_TILE_LSB+:32] = tile_q[early_slot];
       record[CPN_E_FINAL] = early_fail;
     end else if (table_final_q) begin
@@ -323,16 +357,15 @@ module cpn_rb (
       record[CPN_E_TILE_LSB+:32] = pass_tile;
       record[CPN_E_FINAL] = 1'b1;
     end else if (!res_bad) begin
-      // The oldest waiting record of the tile, and every report after it took one retry.
       record[CPN_E_KIND_LSB+:4] = CPN_EF_BRESP[3:0];
       record[CPN_E_PASS_LSB+:4] = pass_q[wr_pick];
-      record[CPN_E_RETRY_LSB+:8] = {3'd0, wr_last_q[wr_pick] - wr_pend_q[wr_pick] + 5'd1};
+      record[CPN_E_RETRY_LSB+:8] = {4'd0, wr_first} + 8'd1;
       record[CPN_E_TILE_LSB+:32] = tile_q[wr_pick];
-      record[CPN_E_FINAL] = wr_final_q[wr_pick];
+      record[CPN_E_FINAL] = wr_final_q[wr_pick] & (wr_rest == 16'd0);
     end else begin
       record[CPN_E_KIND_LSB+:4] = res_kind;
       record[CPN_E_PASS_LSB+:4] = pass_q[res_slot];
-      record[CPN_E_RETRY_LSB+:8] = {4'd0, tries_q[res_slot]};
+      record[CPN_E_RETRY_LSB+:8] = {3'd0, res_tries};
       record[CPN_E_TILE_LSB+:32] = tile_q[res_slot];
       record[CPN_E_FINAL] = do_fail_retry;
     end
@@ -352,6 +385,10 @@ module cpn_rb (
   reg retry_inc_q;
   reg [2:0] retry_pend_q;  // counter increments still to be sent
 
+  // The sums are formed ahead of the late replay decision.
+  wire [31:0] retries_one = retries_q + 32'd1;
+  wire [31:0] retries_two = retries_q + 32'd2;
+
   integer s;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -367,6 +404,7 @@ module cpn_rb (
       retiring_q[1] <= {SLOTS{1'b0}};
       rresp_q <= {SLOTS{1'b0}};
       ecc_q <= {SLOTS{1'b0}};
+      table_lanes_q <= 1'b0;
       computed_q <= {SLOTS{1'b0}};
       refill_q <= {SLOTS{1'b0}};
       for (s = 0; s < SLOTS; s = s + 1) begin
@@ -375,8 +413,7 @@ module cpn_rb (
         staged_q[s] <= 4'd0;
         tries_q[s] <= 4'd0;
         order_q[s] <= 2'd0;
-        wr_pend_q[s] <= 5'd0;
-        wr_last_q[s] <= 5'd0;
+        wr_wait_q[s] <= 16'd0;
       end
       wr_final_q <= {SLOTS{1'b0}};
       retry_pend_q <= 3'd0;
@@ -417,9 +454,10 @@ module cpn_rb (
       retiring_q[1] <= {SLOTS{1'b0}};
       rresp_q <= {SLOTS{1'b0}};
       ecc_q <= {SLOTS{1'b0}};
+      table_lanes_q <= 1'b0;
       computed_q <= {SLOTS{1'b0}};
       refill_q <= {SLOTS{1'b0}};
-      for (s = 0; s < SLOTS; s = s + 1) wr_pend_q[s] <= 5'd0;
+      for (s = 0; s < SLOTS; s = s + 1) wr_wait_q[s] <= 16'd0;
       if (!job_resume) ckpt_valid_q <= 1'b0;
       sw_held_q <= 1'b0;
       table_errs_q <= 4'd0;
@@ -482,18 +520,18 @@ module cpn_rb (
 
       // results
       if (res_ok) passed_q[res_slot] <= 1'b1;
-      if (any_replay) begin
-        tries_q[any_slot] <= tries_q[any_slot] + 4'd1;
-        rewinding_q[any_slot] <= 1'b1;
-      end
+      if (any_replay) rewinding_q[any_slot] <= 1'b1;
       for (s = 0; s < SLOTS; s = s + 1) begin
         if (rewind_younger[s]) rewinding_q[s] <= 1'b1;
+        if ((any_replay && any_slot == s[1:0]) || wr_spend[s]) begin
+          tries_q[s] <= tries_q[s] + {3'd0, any_replay && any_slot == s[1:0]} + {3'd0, wr_spend[s]};
+        end
       end
       if (table_err && !table_fail) table_errs_q <= table_errs_q + 4'd1;
-      if (wr_replay) tries_q[wr_retry_slot] <= wr_tries + 4'd1;
       replay_valid_q <= any_replay;
-      replay_slot_q <= any_slot;
-      retries_q <= retries_q + {31'd0, any_replay} + {31'd0, wr_retry_valid};
+      replay_slot_q  <= any_slot;
+      if (any_replay && wr_retry_valid) retries_q <= retries_two;
+      else if (any_replay || wr_retry_valid) retries_q <= retries_one;
 
       // The retry counter takes one increment a cycle.
       retry_inc_q <= (retry_pend_q != 3'd0) | any_replay | wr_retry_valid;
@@ -501,12 +539,13 @@ module cpn_rb (
           {2'd0, (retry_pend_q != 3'd0) | any_replay | wr_retry_valid};
 
       // early errors wait here for a cycle without a result decision
+      table_lanes_q <= tb_ecc_uncorr & ~tb_ecc_drain;
       if (any_replay || early_fail || rewind_wait) begin
         rresp_q <= {SLOTS{1'b0}};
         ecc_q   <= {SLOTS{1'b0}};
       end else begin
         rresp_q <= (rresp_q | rresp_hit) & early_live;
-        ecc_q   <= (ecc_q | ecc_hit | rd_ecc_hit) & early_live;
+        ecc_q   <= (ecc_q | ecc_hit | rd_ecc_hit | table_hit) & early_live;
       end
 
       // job failure
@@ -522,10 +561,10 @@ module cpn_rb (
 
       // error records
       for (s = 0; s < SLOTS; s = s + 1) begin
-        wr_pend_q[s] <= wr_pend_q[s] + {4'd0, wr_take & (wr_retry_slot == s[1:0])} -
-            {4'd0, wr_emit & (wr_pick == s[1:0])};
+        wr_wait_q[s] <= (wr_wait_q[s] &
+            ~((wr_emit && wr_pick == s[1:0]) ? 16'd1 << wr_first : 16'd0)) |
+            ((wr_take && wr_retry_slot == s[1:0]) ? 16'd1 << tries_q[s] : 16'd0);
       end
-      if (wr_take) wr_last_q[wr_retry_slot] <= {1'b0, wr_tries} + 5'd1;
       if (wr_fail) wr_final_q[wr_retry_slot] <= 1'b1;
       table_final_q <= table_fail & ~do_fail_retry & ~early_fail & ~wr_fail;
       er_valid_q <= sw_take | res_bad | early_take | wr_emit | table_final_q;

@@ -540,6 +540,16 @@ class cpn_line_reads;
   endtask
 
   // Lines read more than once, the last time after the given cycle
+  // Lines of the range whose last read came after the cycle
+  function int read_after(longint unsigned low, longint unsigned high, longint unsigned after);
+    int count;
+    count = 0;
+    for (longint unsigned address = low; address < high; address += LINE_BYTES) begin
+      if (reads.exists(address) && last_cycle[address] > after) count++;
+    end
+    return count;
+  endfunction
+
   function int read_again_after(longint unsigned low, longint unsigned high, longint unsigned after,
                                 output int total);
     int count;
@@ -577,6 +587,18 @@ class cpn_error_record;
   function string show();
     return $sformatf("tag %h kind %0d pass %0d retry %0d tile %0d index %0d final %0d", tag, kind, pass, retry, tile,
                      index, final_record);
+  endfunction
+
+  // An expected record; tag and index are the job's
+  static function cpn_error_record build(int kind, int pass, int retry, int tile, bit final_record);
+    bit [31:0] words[4];
+    cpn_error_record entry;
+    words[0] = {8'(retry), 4'(pass), 4'(kind), 16'd0};
+    words[1] = 32'(tile);
+    words[2] = 32'd0;
+    words[3] = {31'd0, final_record};
+    entry = new(words);
+    return entry;
   endfunction
 endclass
 

@@ -38,6 +38,9 @@ class cpn_tests;
       "abort": abort_job();
       "w_before_aw": w_before_aw();
       "write_retry_limit": write_retry_limit();
+      "bresp_abandoned": bresp_abandoned();
+      "write_retry_race": write_retry_race();
+      "write_retry_abandoned": write_retry_abandoned();
       "enable_stop_fetch": enable_stop_fetch();
       "reset_hard": reset_hard();
       "reset_soft": reset_soft();
@@ -105,6 +108,7 @@ class cpn_tests;
       // UPSETS OF THE CACHED TWIDDLE TABLE
       "table_double_batch": table_double_batch();
       "table_double_s3": table_double_s3();
+      "table_double_cost": table_double_cost();
       "table_single_many": table_single_many();
 
       // LOCKSTEP RECOVERY COST AND RESYNC CORNERS
@@ -134,6 +138,7 @@ class cpn_tests;
       // UPSETS IN THE WRITE ENGINE
       "port_wdata_upset": port_wdata_upset();
       "wbeat_check": wbeat_check();
+      "w_credit_upset": w_credit_upset();
       "lockstep_slot_free_wr": lockstep_slot_free_wr();
       default: fail($sformatf("no test named '%s'", name));
     endcase
@@ -689,6 +694,7 @@ class cpn_tests;
     env.finish();
   endtask
 
+  // Each bad job has one tile, so the failure and its one final record name tile 0.
   task bad_input();
     cpn_desc d;
     cpn_field field;
@@ -700,21 +706,32 @@ class cpn_tests;
       d = job(c, 9, 2, c[0], 0, 0);
       where = $urandom_range(2 * 512 - 1);
       env.mem.put(d.src + ELEM_BYTES * longint'(where), random_not_below(field.p));
-      env.run_job(d);
+      run_software_error(d, CPN_EF_INPUT);
 
       d = job(c, 8, 1, c[0], 1, 1);
       where = $urandom_range(255);
       env.mem.put(d.cst + ELEM_BYTES * longint'(where), random_not_below(field.p));
-      env.run_job(d);
+      run_software_error(d, CPN_EF_INPUT);
 
       d = job(c, 10, 1, c[0], 0, 0);
       where = $urandom_range(511);
       env.mem.put(d.twd + ELEM_BYTES * longint'(where), random_not_below(field.p));
-      env.run_job(d);
+      run_software_error(d, CPN_EF_TABLE);
 
       env.run_job(job(c, 8, 1, c[1], 0, 0));
     end
     env.finish();
+  endtask
+
+  task run_software_error(cpn_desc d, int kind);
+    cpn_job record;
+    env.submit(d, 1, record);
+    record.retries = 0;
+    record.flags = 16'h1 << kind;
+    record.fail_tile = 0;
+    record.records_known = 1;
+    record.records.push_back(cpn_error_record::build(kind, 0, 0, 0, 1));
+    env.check_next();
   endtask
 
   task fetch_error();
@@ -783,6 +800,7 @@ class cpn_tests;
     rule = env.add_error(1, d.dst, d.dst + ELEM_BYTES * (longint'(2) << 12), CPN_RESP_SLVERR, 2, 3);
     env.submit(d, 1, record);
     record.fault = 1;
+    expect_bresp_records(record, 0, 3);
     env.check_next();
     expect_counts(record, rule.hits, 0, 16'h1 << CPN_EF_BRESP, $sformatf("%0d SLVERR on drain B", rule.hits));
     env.clear_rules();
@@ -790,12 +808,23 @@ class cpn_tests;
     rule = env.add_error(1, d.dst, d.dst + ELEM_BYTES * (longint'(4) << 7), CPN_RESP_DECERR, 0, 1);
     env.submit(d, 1, record);
     record.fault = 1;
+    expect_bresp_records(record, 0, 1);
     env.check_next();
     expect_counts(record, rule.hits, 0, 16'h1 << CPN_EF_BRESP, "one DECERR on a drain B");
     env.clear_rules();
     env.run_job(job(2, 9, 1, 0, 0, 1));
     env.finish();
   endtask
+
+  // One tile with reissues that each succeed: one BRESP record per reissue,
+  // RETRY counting up from 1
+  function void expect_bresp_records(cpn_job record, int tile, int reissues);
+    record.retries = reissues;
+    record.flags = 16'h1 << CPN_EF_BRESP;
+    record.records_known = 1;
+    for (int retry = 1; retry <= reissues; retry++)
+      record.records.push_back(cpn_error_record::build(CPN_EF_BRESP, 0, retry, tile, 0));
+  endfunction
 
   // SLVERR on a drain burst of tile 0, answered only after tile 2 has begun to
   // fill the same half. Elements 224 to 255 sit at positions with bits 8 to 6
@@ -815,6 +844,7 @@ class cpn_tests;
     rule.delay = 8_000;
     env.submit(d, 1, record);
     record.fault = 1;
+    expect_bresp_records(record, 0, 1);
     env.check_next();
     env.clear_rules();
     flags = record.record[CPN_C_FLAGS_LSB+:16];
@@ -841,12 +871,13 @@ class cpn_tests;
     env.inject(0, d.src, d.src + ELEM_BYTES * 1024, CPN_RESP_SLVERR, 0, -1);
     env.submit(d, 1, record);
     record.status = CPN_ST_RETRY_LIMIT;
+    record.retries = 2;
+    record.flags = 16'h1 << CPN_EF_RRESP;
+    record.fail_tile = 0;
     record.expected.delete();
     env.check_next();
     env.clear_rules();
     expect_counts(record, 2, 0, 16'h1 << CPN_EF_RRESP, "a read error on every attempt with RETRY_LIMIT 2");
-    if (record.record[CPN_C_FAIL_TILE_LSB+:32] != 0)
-      fail($sformatf("RETRY_LIMIT record names tile %0d, expected 0", record.record[CPN_C_FAIL_TILE_LSB+:32]));
 
     final_seen = 0;
     env.lite.read(CPN_R_ERR_LEVEL, level);
@@ -1308,10 +1339,7 @@ class cpn_tests;
     cpn_job record;
     cpn_err_rule read_rule;
     cpn_err_rule write_rule;
-    int records;
-    bit [15:0] kinds;
-    bit [15:0] flags;
-    bit [15:0] expected;
+    cpn_error_record records[$];
     tally = new("fault_slverr_mid");
     boot();
     env.traffic(30, 20, 5, 1);
@@ -1324,11 +1352,12 @@ class cpn_tests;
     env.submit(d, 1, record);
     record.fault = 1;
     env.check_next();
-    env.drain_error_records(records, kinds);
-    tally.note(record, read_rule.hits, env.count_wrong(record), records);
-    flags = record.record[CPN_C_FLAGS_LSB+:16];
+    env.pop_records(records);
+    tally.note(record, read_rule.hits, env.count_wrong(record), records.size());
     if (read_rule.hits != 1) fail($sformatf("the read error rule hit %0d bursts, not one", read_rule.hits));
     expect_counts(record, 1, 0, 16'h1 << CPN_EF_RRESP, "SLVERR on a source beat");
+    record.records.push_back(cpn_error_record::build(CPN_EF_RRESP, 0, 0, tile_of(d.src, read_rule.hit_address), 0));
+    env.compare_records(record, records);
     env.clear_rules();
 
     // Destination burst
@@ -1337,11 +1366,12 @@ class cpn_tests;
     env.submit(d, 1, record);
     record.fault = 1;
     env.check_next();
-    env.drain_error_records(records, kinds);
-    tally.note(record, write_rule.hits, env.count_wrong(record), records);
-    flags = record.record[CPN_C_FLAGS_LSB+:16];
+    env.pop_records(records);
+    tally.note(record, write_rule.hits, env.count_wrong(record), records.size());
     if (write_rule.hits != 1) fail($sformatf("the write error rule hit %0d bursts, not one", write_rule.hits));
     expect_counts(record, 1, 0, 16'h1 << CPN_EF_BRESP, "SLVERR on a drain B");
+    record.records.push_back(cpn_error_record::build(CPN_EF_BRESP, 0, 1, tile_of(d.dst, write_rule.hit_address), 0));
+    env.compare_records(record, records);
     env.clear_rules();
 
     // Both in one job, the read on a table burst and the write answered DECERR
@@ -1352,24 +1382,30 @@ class cpn_tests;
     env.submit(d, 1, record);
     record.fault = 1;
     env.check_next();
-    env.drain_error_records(records, kinds);
-    tally.note(record, read_rule.hits + write_rule.hits, env.count_wrong(record), records);
-    flags = record.record[CPN_C_FLAGS_LSB+:16];
+    env.pop_records(records);
+    tally.note(record, read_rule.hits + write_rule.hits, env.count_wrong(record), records.size());
     if (read_rule.hits != 1 || write_rule.hits != 1)
       fail($sformatf("table read rule hit %0d bursts and write rule %0d, not one each", read_rule.hits,
                      write_rule.hits));
-    // Stages that need the entries of the failed table beat hold until the reload has
-    // written them, so no tile reads a poisoned entry.
-    expected = 16'h1 << CPN_EF_RRESP | 16'h1 << CPN_EF_BRESP;
-    if (flags != expected || record.record[CPN_C_CORRECTED_LSB+:32] != 0)
-      fail($sformatf("SLVERR on a table beat and DECERR on a B, record flags %h, corrected %0d, expected flags %h and no correction",
-                     flags, record.record[CPN_C_CORRECTED_LSB+:32], expected));
+
+    // Stages that need the entries of the failed table beat hold until the
+    // reload has written them, so no tile reads a poisoned entry, and the
+    // table error pushes no record of its own.
+    expect_counts(record, 1, 0, 16'h1 << CPN_EF_RRESP | 16'h1 << CPN_EF_BRESP,
+                  "SLVERR on a table beat and DECERR on a B");
+    record.records.push_back(cpn_error_record::build(CPN_EF_BRESP, 0, 1, tile_of(d.dst, write_rule.hit_address), 0));
+    env.compare_records(record, records);
     env.clear_rules();
 
     run_clean(tally, job(3, 11, 1, 1, 1, 1));
     tally.report();
     env.finish();
   endtask
+
+  // On-chip tile of a burst's start address, tiles of 2^14 elements from base
+  function int tile_of(longint unsigned base, longint unsigned address);
+    return int'((address - base) / (ELEM_BYTES << CPN_LOG_TILE));
+  endfunction
 
   // Cost of one detected error: the same 2^14 batch of two, clean and then
   // with a double-bit flip in tile 0's cbuf half during its compute

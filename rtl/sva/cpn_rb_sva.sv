@@ -19,6 +19,8 @@ module cpn_rb_sva (
     input logic [ 1:0] rd_ecc_slot,
     input logic        ecc_uncorr,
     input logic        ecc_uncorr_half,
+    input logic        tb_ecc_uncorr,
+    input logic        tb_ecc_drain,
     input logic        res_valid,
     input logic [ 1:0] res_slot,
     input logic        res_pass,
@@ -59,7 +61,8 @@ module cpn_rb_sva (
   logic [3:0] rewinding;  // replayed, not issued again
   logic [3:0] half;
   logic [3:0] row;  // a tile of an on-chip, S1 or S3 pass
-  logic [3:0] early_seen;  // fill read or landing ECC error, or cbuf ECC error on the half, since issue
+  logic [3:0] early_seen;  // fill read, landing, cbuf or table ECC error of the tile, since issue
+  logic [3:0] table_seen;  // table ECC error of a lanes read a cycle ago, which the unit registers
   logic commit_h1;
   logic [1:0] commit_slot_h1;
 
@@ -111,6 +114,7 @@ module cpn_rb_sva (
       rewound <= 1'b0;
       rewinding <= 4'd0;
       early_seen <= 4'd0;
+      table_seen <= 4'd0;
       commit_h1 <= 1'b0;
     end else begin
       commit_h1 <= commit_valid;
@@ -119,6 +123,8 @@ module cpn_rb_sva (
         if ((fill_err && rd_done_slot == 2'(s)) || (rd_ecc_uncorr && rd_ecc_slot == 2'(s)) ||
             (ecc_uncorr && ecc_uncorr_half == half[s]))
           early_seen[s] <= 1'b1;
+        table_seen[s] <= tb_ecc_uncorr && !tb_ecc_drain;
+        if (table_seen[s]) early_seen[s] <= 1'b1;
       end
       rewinding <= rewinding | rewound_with | (replay_valid ? 4'(1) << replay_slot : 4'd0);
       if (commit_valid) begin
@@ -206,6 +212,14 @@ module cpn_rb_sva (
   a_no_reissue_after_fail :
   assert property (failed || fail_valid |-> wr_retry_left == 16'd0);
 
+  // A tile that waits for its replay offers the write engine no retry.
+  logic [3:0] left_any;
+  always_comb begin
+    for (int s = 0; s < 4; s++) left_any[s] = wr_retry_left[4*s+:4] != 4'd0;
+  end
+  a_no_reissue_rewinding :
+  assert property ((rewinding & left_any) == 4'd0);
+
   // CHECKPOINT
   // The oldest tile of the window, or with none the tile after the last
   // commit, which a restored job keeps. The checkpoint moves a cycle before
@@ -231,6 +245,24 @@ module cpn_rb_sva (
                    ckpt_valid == ckpt_seen && (!ckpt_seen || ckpt_tile == ckpt_next));
   a_hold_no_replay :
   assert property (hold |=> !replay_valid);
+
+  // REWOUND TILES
+  // A rewound tile is issued again before any younger one, and never commits while it waits.
+  // The window state is passed in, so that the assertion samples it.
+  function automatic logic oldest_rewinding(logic [1:0] slot, logic [3:0] waiting,
+                                            logic [1:0] first);
+    for (int r = 0; r < 4; r++) begin
+      if (waiting[r] && 2'(r) - first < slot - first) return 1'b0;
+    end
+    return waiting[slot];
+  endfunction
+
+  a_rewound_issued_first :
+  assert property (issue && rewinding != 4'd0 |-> oldest_rewinding(
+      tile_slot, rewinding, order[head]
+  ));
+  a_rewound_no_commit :
+  assert property (commit_valid |-> !rewinding[commit_slot]);
 
   // EVENTS
   a_retry_counted :
@@ -259,6 +291,8 @@ bind cpn_rb cpn_rb_sva u_rb_sva (
     .rd_ecc_slot(rd_ecc_slot),
     .ecc_uncorr(ecc_uncorr),
     .ecc_uncorr_half(ecc_uncorr_half),
+    .tb_ecc_uncorr(tb_ecc_uncorr),
+    .tb_ecc_drain(tb_ecc_drain),
     .res_valid(res_valid),
     .res_slot(res_slot),
     .res_pass(res_pass),
