@@ -2,7 +2,8 @@
 set -euo pipefail
 
 if [ $# -lt 5 ]; then
-    echo "usage: $0 TOP FILELIST NETLIST STAGES OUTDIR [-G NAME=VALUE]... [--lib MACRO.lib]..." >&2
+    echo "usage: $0 TOP FILELIST NETLIST STAGES OUTDIR [-G NAME=VALUE]... [--lib MACRO.lib]..." \
+        "[--reset-register NAME]..." >&2
     exit 2
 fi
 top=$1
@@ -22,10 +23,12 @@ done
 
 parameters=()
 macro_libs=()
+reset_registers=()
 while [ $# -gt 0 ]; do
     case $1 in
         -G) parameters+=(-G "$2"); shift 2 ;;
         --lib) macro_libs+=("$2"); shift 2 ;;
+        --reset-register) reset_registers+=("$2"); shift 2 ;;
         *) echo "equivalence: unknown option $1" >&2; exit 2 ;;
     esac
 done
@@ -70,6 +73,21 @@ golden_x=free
 if grep -qE '^(x|undriven|full_case|parallel_case)\b' "$outdir/in/ref.found"; then
     golden_x=dont_care
 fi
+
+# eqcheck's control rule finds no partner for a register that drives clears (control-hazard),
+# under any of its keys. Such a unit is proved with the rule off and with controls: plain,
+# which still refuses a clear that does not come from rst_n or from the last stage of a
+# reset synchronizer through buffers, inverters and tied gates.
+controls=""
+for register in "${reset_registers[@]}"; do
+    if ! grep -qF "\\$register\$" "$outdir/in/net.v"; then
+        echo "equivalence of $top: no register $register in $netlist" >&2
+        exit 1
+    fi
+done
+if [ ${#reset_registers[@]} -gt 0 ]; then
+    controls=$'control_rule: off\ncontrols: plain'
+fi
 quoted=$(printf "'%s', " "${libs[@]}")
 cat >"$outdir/job.yaml" <<JOB
 input_paths:
@@ -88,6 +106,7 @@ log_file: 'eqcheck.log'
 budget_wall_s: ${EQUIV_WALL_S:-1800}
 threads: ${EQUIV_THREADS:-2}
 JOB
+[ -z "$controls" ] || echo "$controls" >>"$outdir/job.yaml"
 
 # PROOF
 status=0
