@@ -321,7 +321,7 @@ ENGINE_TIME = /usr/bin/time -f '%e s, %M KB'
 engine-timing:
 	@mkdir -p $(BUILD)/synth/engine/cut
 	@for unit in $(ENGINE_UNITS) cpn_ntt; do \
-	    perl -pe 's/^(\s+\w+) #\(.*?\)\) /$$1 /' $(BUILD)/synth/$$unit/$$unit.v \
+	    perl -pe 's/^(\s+\w+) #\(.*?\)\) /$$1 /' $(RESULTS)/synth/$$unit/$$unit.v \
 	        > $(BUILD)/synth/engine/$$unit.v || exit 1; \
 	done
 	@for step in $(addprefix cut:,$(ENGINE_UNITS)) engine:slow engine:fast; do \
@@ -388,8 +388,19 @@ pnr-report:
 # EQUIVALENCE
 # Runs outside CI. Each routed netlist of make pnr is proved equal to its RTL, with the RAM
 # macros compared at their pins. Only a proof passes: a difference or no answer fails.
+# RESULTS names the build folder whose synthesis and layouts the equivalence checks, the
+# gate-level runs and the whole-engine timing read.
+RESULTS ?= $(BUILD)
+ROUTED_NETLIST = $(RESULTS)/pnr/$*/results/asap7/$*/base/6_final.v
 EQUIV_OPTIONS = $(if $(filter $*,$(PNR_REDUCED)),-G WORD_W=$(or $(PNR_REDUCED_WIDTH_$*),$(PNR_REDUCED_WIDTH))) \
 	$(SYN_OPTIONS_$*)
+
+# The shadow of cpn_ls leaves reset through a two-stage synchronizer, whose last register
+# drives the clears of the shadow units. The checker's rule on clock and reset nets cannot
+# pair that register, so the rule is turned off for this unit, and syn/control_nets.tcl
+# shows instead that every clock, clear and preset pin of the routed netlist is driven from
+# clk, rst_n, that register or a tie through buffers and inverters alone.
+EQUIV_RESET_REGISTERS_cpn_ls := g_units.shadow_rst_n
 
 equiv:
 	@status=0; \
@@ -399,9 +410,15 @@ equiv:
 	exit $$status
 
 equiv-unit-%:
-	@$(EQUIV_SCRIPT) $* $(RTL_LIST) $(BUILD)/pnr/$*/results/asap7/$*/base/6_final.v \
-	    $(PNR_NETLIST)/stages $(BUILD)/equiv/$* $(foreach lib,$(MACRO_LIBS),--lib $(lib)) \
-	    $(EQUIV_OPTIONS)
+	@$(EQUIV_SCRIPT) $* $(RTL_LIST) $(ROUTED_NETLIST) \
+	    $(RESULTS)/synth/$*$(if $(filter $*,$(PNR_REDUCED)),_reduced)/stages $(BUILD)/equiv/$* \
+	    $(foreach lib,$(MACRO_LIBS),--lib $(lib)) $(EQUIV_OPTIONS) \
+	    $(foreach register,$(EQUIV_RESET_REGISTERS_$*),--reset-register $(register))
+	@[ -z "$(EQUIV_RESET_REGISTERS_$*)" ] || { \
+	    log=$(BUILD)/equiv/$*/control_nets.log; \
+	    CONTROL_NETLIST=$(ROUTED_NETLIST) CONTROL_TOP=$* CONTROL_REGISTERS="$(EQUIV_RESET_REGISTERS_$*)" \
+	        $(STA) -no_splash -exit syn/control_nets.tcl > $$log 2>&1; status=$$?; \
+	    grep -v '^Warning' $$log | tail -n 25; exit $$status; }
 
 # GATE-LEVEL RUNS
 # Runs outside CI. The netlist of the whole engine is far too large for the simulator, so each
@@ -411,7 +428,15 @@ equiv-unit-%:
 # and the RAM macros run on models of our own.
 # The copy of the netlist declares the parameters that cpn_ntt gives the unit, which no
 # longer change it.
+# GATE_ROUTED=1 runs the routed netlist of make pnr in place of the synthesized one for each
+# unit laid out at full width. A unit laid out at reduced width does not fit the engine and
+# keeps its synthesized netlist, and so does cpn_pe, which has no layout of its own. Fill
+# and tap cells carry no logic and are read as the platform's empty modules.
 GATE_UNITS ?= cpn_reg cpn_seq cpn_agen cpn_rd cpn_wr cpn_cbuf cpn_tbuf cpn_pe cpn_chk cpn_ls cpn_rb
+GATE_ROUTED ?= 0
+GATE_FROM_LAYOUT = $(and $(filter 1,$(GATE_ROUTED)),$(filter $*,$(PNR_UNITS)),$(if $(filter $*,$(PNR_REDUCED)),,1))
+GATE_NETLIST = $(if $(GATE_FROM_LAYOUT),$(ROUTED_NETLIST),$(RESULTS)/synth/$*/$*.v)
+GATE_EMPTY_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATE_TEST ?= smoke
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v)
 GATE_PARAMETERS := LANES WORD_W LOG_TILE TILE_TAG TABLE_GEN SHADOW REQ IN_W OUT_W
@@ -428,7 +453,7 @@ gate:
 gate-unit-%: vectors
 	@rm -rf $(BUILD)/gate/$*
 	@mkdir -p $(BUILD)/gate/$*
-	@netlist=$(BUILD)/synth/$*/$*.v; \
+	@netlist=$(GATE_NETLIST); \
 	[ -f $$netlist ] || { echo "gate-level $*: missing $$netlist"; exit 1; }; \
 	sed '0,/);/s//);\n$(foreach name,$(GATE_PARAMETERS),  parameter $(name) = 0;)/' $$netlist \
 	    > $(BUILD)/gate/$*/$*.v
@@ -438,11 +463,13 @@ gate-unit-%: vectors
 	  echo $(BUILD)/gate/$*/$*.v; \
 	  echo syn/cpn_known_outputs.sv; \
 	  echo syn/cpn_macro_models.sv; \
-	  for model in $(GATE_CELLS); do echo "-v $$model"; done; \
+	  for model in $(GATE_CELLS) $(if $(GATE_FROM_LAYOUT),$(GATE_EMPTY_CELLS)); do echo "-v $$model"; done; \
 	} > $(BUILD)/gate/$*/files.f
 	@start=$$(date +%s); \
 	$(GATE_SIM) > $(BUILD)/gate/$*/sim.log 2>&1; status=$$?; \
-	echo "$* netlist, $(GATE_TEST): exit $$status, $$(( $$(date +%s) - start )) s"; \
+	echo "$* $(if $(GATE_FROM_LAYOUT),routed,synthesized) netlist$(if $(filter 1,$(GATE_ROUTED)),$(if \
+	    $(GATE_FROM_LAYOUT),, (no full-width layout))), $(GATE_TEST): exit $$status," \
+	    "$$(( $$(date +%s) - start )) s"; \
 	[ $$status -eq 0 ] || { grep -m 5 -iE 'error|fail' $(BUILD)/gate/$*/sim.log; exit 1; }
 
 # SIGN-OFF
