@@ -474,12 +474,13 @@ gate-unit-%: vectors
 
 # SIGN-OFF
 # Runs outside CI: synthesis, whole-engine timing, layout, equivalence and gate-level runs
-# in one call, each step run even where one before it failed.
+# in one call, each step run even where one before it failed. The gate-level runs take the
+# routed netlists of the layouts made before them.
 SIGNOFF_STEPS := synth engine-timing pnr equiv gate
 signoff:
 	@status=0; \
 	for step in $(SIGNOFF_STEPS); do \
-	    $(MAKE) --no-print-directory $$step || { status=1; echo "signoff: $$step FAILED"; }; \
+	    $(MAKE) --no-print-directory $$step GATE_ROUTED=1 || { status=1; echo "signoff: $$step FAILED"; }; \
 	done; \
 	exit $$status
 

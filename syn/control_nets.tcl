@@ -67,29 +67,24 @@ proc named_register {name} {
 # the named reset registers or from a tie, each through buffers and inverters alone.
 set counts [dict create]
 set failures 0
-foreach cell [get_cells -filter "ref_name =~ DFF*" *] {
-  foreach pin [get_pins -quiet -of_objects $cell -filter "direction == input"] {
-    set pin_name [get_property $pin lib_pin_name]
-    if {$pin_name ni {CLK RESETN SETN}} {
-      continue
+foreach pin [get_pins -quiet {*/CLK */clk */RESETN */SETN}] {
+  set pin_name [string toupper [get_property $pin lib_pin_name]]
+  lassign [source_of [get_nets -of_objects $pin]] kind name inversions problem
+  if {$pin_name eq "CLK"} {
+    set allowed [expr {$kind eq "port" && $name eq "clk"}]
+  } else {
+    set held_off [expr {($name eq "high") == ($inversions % 2 == 0)}]
+    set allowed [expr {($kind eq "port" && $name eq "rst_n") || ($kind eq "tie" && $held_off)
+      || ($kind eq "register" && [named_register $name])}]
+  }
+  if {$problem ne "" || !$allowed} {
+    incr failures
+    if {$failures <= 20} {
+      puts "control pin [get_full_name $pin]: $kind $name $problem"
     }
-    lassign [source_of [get_nets -of_objects $pin]] kind name inversions problem
-    if {$pin_name eq "CLK"} {
-      set allowed [expr {$kind eq "port" && $name eq "clk"}]
-    } else {
-      set held_off [expr {($name eq "high") == ($inversions % 2 == 0)}]
-      set allowed [expr {($kind eq "port" && $name eq "rst_n") || ($kind eq "tie" && $held_off)
-        || ($kind eq "register" && [named_register $name])}]
-    }
-    if {$problem ne "" || !$allowed} {
-      incr failures
-      if {$failures <= 20} {
-        puts "control pin [get_full_name $pin]: $kind $name $problem"
-      }
-    } else {
-      set polarity [expr {$inversions % 2 ? "inverted" : "as is"}]
-      dict incr counts "$pin_name from $kind $name, $polarity"
-    }
+  } else {
+    set polarity [expr {$inversions % 2 ? "inverted" : "as is"}]
+    dict incr counts "$pin_name from $kind $name, $polarity"
   }
 }
 
