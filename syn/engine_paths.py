@@ -12,6 +12,7 @@ LANE = re.compile(r"^g_lane\[\d+\]\.u_lane$")
 PATH = re.compile(r"^(\S+) \(([^)]*)\)\s+(\S+) \(([^)]*)\)\s+(-?[\d.]+)$")
 HEADER = re.compile(r"^$|^-+$|^No paths found\.$|^Startpoint\s+Endpoint\s+Slack$")
 SHOWN = 20
+FAILING_LIMIT = 1000000
 
 
 def paths(report):
@@ -44,7 +45,8 @@ def main():
         for unit in UNITS + ("cpn_pe_lane",):
             loads[unit] = set((folder / "cut" / f"{unit}.loads").read_text().split())
         reports = {check: (paths(folder / f"failing_{check}.rpt"),
-                           paths(folder / f"worst_{check}.rpt")) for check, _ in CHECKS}
+                           paths(folder / f"worst_{check}.rpt"),
+                           paths(folder / f"between_{check}.rpt")) for check, _ in CHECKS}
     except (OSError, ValueError) as error:
         print(f"engine timing: {error}")
         return 1
@@ -54,9 +56,12 @@ def main():
              "| Worst between units (ps) |", "|---|---|---|---|---|"]
     listed = []
     for check, title in CHECKS:
-        failing, worst = reports[check]
+        failing, worst, through_units = reports[check]
         if not worst:
             print(f"engine timing: no path in worst_{check}.rpt")
+            return 1
+        if len(failing) >= FAILING_LIMIT:
+            print(f"engine timing: failing_{check}.rpt stops at its limit of {FAILING_LIMIT} endpoints")
             return 1
         between, undecided, inside = [], [], 0
         for start, end, slack in failing:
@@ -68,9 +73,15 @@ def main():
                 inside += 1
             else:
                 undecided.append((slack, start, end))
-        margin = [slack for start, end, slack in worst if place(start)[0] != place(end)[0]]
-        lines.append(f"| {title} | {len(between)} | {len(undecided)} | {inside} "
-                     f"| {f'{min(margin):.1f}' if margin else 'none among the 5,000 worst'} |")
+        margin = [slack for start, end, slack in through_units if place(start)[0] != place(end)[0]]
+        if not margin:
+            print(f"engine timing: no path between units in between_{check}.rpt")
+            return 1
+        if min(margin) < 0 and not between:
+            print(f"engine timing: between_{check}.rpt has a failing path between units "
+                  f"that failing_{check}.rpt lacks")
+            return 1
+        lines.append(f"| {title} | {len(between)} | {len(undecided)} | {inside} | {min(margin):.1f} |")
         listed += [(title, "between units", *path) for path in sorted(between)[:SHOWN]]
         listed += [(title, "undecided", *path) for path in sorted(undecided)[:SHOWN]]
         status |= bool(between or undecided)
