@@ -77,10 +77,11 @@ read_verilog $out/cpn_ntt.v
 link_design cpn_ntt
 read_sdc syn/cpn_ntt.sdc
 
-# Every failing endpoint is written with the start of its worst path. The worst endpoints
-# are also written when none fails, and the worst paths through the pins of the units and
-# lanes, so that the margin between units shows however many paths inside units are worse.
-# Setup is timed at the slow corner only.
+# Every failing endpoint is written with the start of its worst path, and again with the
+# start of its worst path through the pins of the units and lanes, so that a failing path
+# between units shows however many worse paths inside units end at the same flop. The worst
+# endpoints of both kinds are also written when none fails, to show the margin. Setup is
+# timed at the slow corner only.
 set unit_pins [get_pins -quiet [concat [lmap unit $units {string cat u_[string range $unit 4 end] /*}] \
   u_pe/g_lane*/*]]
 if {[llength $unit_pins] == 0} {
@@ -92,6 +93,8 @@ foreach delay [expr {$corner eq "slow" ? "max min" : "min"}] {
     -endpoint_path_count 1 -format summary > $out/failing_${corner}_$delay.rpt
   report_checks -path_delay $delay -group_path_count 5000 \
     -endpoint_path_count 1 -format summary > $out/worst_${corner}_$delay.rpt
+  report_checks -path_delay $delay -through $unit_pins -slack_max 0 -group_path_count 1000000 \
+    -endpoint_path_count 1 -format summary > $out/crossing_${corner}_$delay.rpt
   report_checks -path_delay $delay -through $unit_pins -group_path_count 5000 \
     -endpoint_path_count 1 -format summary > $out/between_${corner}_$delay.rpt
 }

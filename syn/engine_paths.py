@@ -40,13 +40,10 @@ def place(point):
 def main():
     folder = Path(sys.argv[1])
     status = 0
-    loads = {}
     try:
-        for unit in UNITS + ("cpn_pe_lane",):
-            loads[unit] = set((folder / "cut" / f"{unit}.loads").read_text().split())
-        reports = {check: (paths(folder / f"failing_{check}.rpt"),
-                           paths(folder / f"worst_{check}.rpt"),
-                           paths(folder / f"between_{check}.rpt")) for check, _ in CHECKS}
+        reports = {check: [paths(folder / f"{kind}_{check}.rpt")
+                           for kind in ("failing", "worst", "crossing", "between")]
+                   for check, _ in CHECKS}
     except (OSError, ValueError) as error:
         print(f"engine timing: {error}")
         return 1
@@ -56,38 +53,39 @@ def main():
              "| Worst between units (ps) |", "|---|---|---|---|---|"]
     listed = []
     for check, title in CHECKS:
-        failing, worst, through_units = reports[check]
-        if not worst:
-            print(f"engine timing: no path in worst_{check}.rpt")
+        failing, worst, crossing, through_units = reports[check]
+        if not worst or not through_units:
+            print(f"engine timing: no path in worst_{check}.rpt or between_{check}.rpt")
             return 1
-        if len(failing) >= FAILING_LIMIT:
-            print(f"engine timing: failing_{check}.rpt stops at its limit of {FAILING_LIMIT} endpoints")
+        for name, found in (("failing", failing), ("crossing", crossing)):
+            if len(found) >= FAILING_LIMIT:
+                print(f"engine timing: {name}_{check}.rpt stops at its limit of {FAILING_LIMIT}")
+                return 1
+        failing_ends = {end for start, end, slack in failing}
+        crossing_ends = {end for start, end, slack in crossing}
+        if not crossing_ends <= failing_ends:
+            print(f"engine timing: crossing_{check}.rpt names endpoints that failing_{check}.rpt lacks")
             return 1
-        between, undecided, inside = [], [], 0
-        for start, end, slack in failing:
-            start_unit = place(start)[0]
-            end_unit, module, cell = place(end)
-            if start_unit != end_unit:
-                between.append((slack, start, end))
-            elif cell is None or cell in loads[module]:
-                inside += 1
-            else:
-                undecided.append((slack, start, end))
-        margin = [slack for start, end, slack in through_units if place(start)[0] != place(end)[0]]
+
+        # A failing path through unit pins that starts and ends in one unit leaves it and comes
+        # back, and can hide a failing path between units to the same endpoint.
+        between, undecided = [], []
+        for start, end, slack in crossing:
+            kind = between if place(start)[0] != place(end)[0] else undecided
+            kind.append((slack, start, end))
+        inside = len(failing_ends - crossing_ends)
+        margin = [slack for start, end, slack in crossing + through_units
+                  if place(start)[0] != place(end)[0]]
         if not margin:
             print(f"engine timing: no path between units in between_{check}.rpt")
-            return 1
-        if min(margin) < 0 and not between:
-            print(f"engine timing: between_{check}.rpt has a failing path between units "
-                  f"that failing_{check}.rpt lacks")
             return 1
         lines.append(f"| {title} | {len(between)} | {len(undecided)} | {inside} | {min(margin):.1f} |")
         listed += [(title, "between units", *path) for path in sorted(between)[:SHOWN]]
         listed += [(title, "undecided", *path) for path in sorted(undecided)[:SHOWN]]
         status |= bool(between or undecided)
 
-    lines += ["", "An undecided endpoint lies inside a unit but past its ports, and its worst path "
-              "starts in the same unit, so a failing path between units to it could be hidden.",
+    lines += ["", "A failing endpoint inside a unit is one with no failing path through the pins of "
+              "the units. An undecided endpoint has one, but it leaves and enters the same unit.",
               "", "## Failing endpoints", ""]
     if listed:
         lines += ["| Check | Kind | Slack (ps) | Startpoint | Endpoint |", "|---|---|---|---|---|"]
