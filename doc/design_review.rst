@@ -212,15 +212,17 @@ case (see the tile commit and replay protocol, "Cases for simulation").
      - The copies' validity bits are compared, and a resync clear after they
        differed drops the table in both copies, so the restored job loads
        it again.
+     - lockstep_table_valid
    * - An upset read pointer of a factor staging multiplies coefficient i by
        factor i + 1 for the rest of the row. Every multiply and both tile
        identities hold, so the job ends OK and wrong.
      - high
-     - Every factor is tagged with its element index from the AR that was
-       issued and checked at the multiply against the index that the
-       coefficient's control expects.
-     - factor_pointer with +PASS= S2, T0 (forward coset fill) and T3
-       (inverse coset drain)
+     - Not built yet, so the case stands in the known issues. The plan tags
+       every factor with its element index from the AR that was issued and
+       checks it at the multiply against the index that the coefficient's
+       control expects.
+     - planned: factor_pointer with +PASS= S2, T0 (forward coset fill) and
+       T3 (inverse coset drain)
    * - A flip in the R data register ahead of the landing encoder is encoded
        as good data, and a flip in a W data register after the last decoder
        is written with B OKAY.

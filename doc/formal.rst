@@ -271,7 +271,6 @@ registers only because Yosys samples clocked assertions through a flop.
      - T = 4, n = 2^6 (8 x 8 tile), reorder depth two moves
      - abc pdr
      - full
-     - 10 s
      - pass
    * - ``lockstep ls_selftest``
      - self-test build, 8 inputs, 9 outputs

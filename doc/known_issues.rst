@@ -108,24 +108,21 @@ Missed targets
        fill, so the tile's whole life is lost (see "Features not built").
    * - Timing at 533 MHz, ``make synth-unit-<unit>``, ``make synth-lane``
      - no failing path
-     - By the estimate of the layout, ``cpn_wr`` -223 ps, ``cpn_rb``
-       -147 ps, ``cpn_pe`` -110 ps, ``cpn_pe_lane`` -263 ps at the unit
+     - By the estimate of the layout, ``cpn_wr`` -242 ps and ``cpn_rb``
+       -51 ps on the RTL of commit 56a2de1, ``cpn_pe`` -110 ps on commit
+       44d0de4 (RTL unchanged since), ``cpn_pe_lane`` -263 ps at the unit
        run's medium effort and -8 ps at high effort (``make synth-lane``, on
        commit 52557f5). Before repair, every unit but ``cpn_tbuf``,
-       ``cpn_pe`` and ``cpn_ntt``, down to -350.6 ps (``cpn_wr``). Measured
-       on commit 44d0de4, unit by unit in the verification plan,
-       "Synthesis".
+       ``cpn_pe`` and ``cpn_ntt``, down to -393.4 ps (``cpn_wr``). Unit by
+       unit in the verification plan, "Synthesis".
      - The constraints hold 80 ps of setup uncertainty for jitter and the
        skew of the clock tree still to be built, a 50 ps clock slew, inputs
        driven by ``BUFx2_ASAP7_75t_R`` and 4 fF on every output. ``cpn_rb``
-       missed on the path from the input ``retry_limit`` straight to the
-       output ``wr_retry_left``. Commit d2ab3a4 registers the inputs of that
-       output, and ``make synth-unit-cpn_rb`` then gives -52 ps, on the
-       path from the input ``stage_clean`` straight to the output
-       ``ckpt_keep``, which meets in the engine. ``cpn_wr`` misses on the
-       path from the input ``retry_left`` straight to the output
-       ``ls_b_allow``. The unit constraints leave such a path no time, and
-       in the engine it meets (``make engine-timing``). The estimate of ``cpn_pe`` counts a
+       misses on the path from the input ``stage_clean`` straight to the
+       output ``ckpt_keep``, and ``cpn_wr`` on the path from the input
+       ``retry_left`` straight to the output ``ls_b_allow``. The unit
+       constraints leave such a path no time, and in the engine both meet
+       (``make engine-timing``). The estimate of ``cpn_pe`` counts a
        buffer at each of its 37,836 port bits. The lane misses in its
        multipliers at either effort.
 
@@ -189,73 +186,41 @@ Missed targets
 
    * - Layout of ``cpn_rb`` at 533 MHz, ``make pnr-unit-cpn_rb``
      - no negative slack at WC or BC
-     - -242.0 ps of setup at WC, -133.8 ps at BC, commit 44d0de4
-     - The path from the input ``retry_limit`` to the output
-       ``wr_retry_left`` has no time under the unit constraints. Commit
-       d2ab3a4 registers the inputs of that output. It was not laid out
-       again.
-   * - Layout of ``cpn_ls`` at 533 MHz, ``make pnr-unit-cpn_ls``
+     - -141.7 ps of setup at WC and -84.1 ps at BC, one endpoint each, on
+       the RTL of commit 56a2de1. Hold met.
+     - The path runs from the input ``stage_clean`` straight to the output
+       ``ckpt_keep``. The unit constraints give each side half the period,
+       so a path from input to output has no time.
+   * - Layout of ``cpn_wr`` at full width, ``make pnr-unit-cpn_wr``
+     - every net routed, no negative slack at WC or BC
+     - not routed, RTL of commit 56a2de1
+     - At 50 % utilization global routing was 8.4 million tracks short at
+       first and still 6.5 million after further iterations, and setup after
+       the clock tree missed by 812 ps at 31,115 endpoints
+       (``u_gather.row_data``). The run was stopped. A lower utilization, as
+       ``cpn_cbuf`` needed, was not tried for lack of time. At 64 bits the W
+       pin path of ``cpn_wr_send`` copies four 64-bit codes per element
+       whatever the width, so synthesis stops on two drivers of
+       ``head_data[port][127:64]``.
+   * - Layout of ``cpn_cbuf`` at 64 bits, ``make pnr-unit-cpn_cbuf``
      - no negative slack at WC or BC
-     - -166.7 ps of hold at WC, -87.2 ps at BC, commit 44d0de4
-     - Hold repair stopped at its buffer limit on the ports into the delay
-       lines (``pri_in[1296]`` to ``g_units.in_d1_q[1296]`` at WC,
-       ``pri_out[986]`` to ``out_d1_q[986]`` at BC), whose minimum delay of
-       50 ps is counted from the ideal clock edge while the flops sit down
-       the unit's own clock tree. It was laid out once.
-   * - Layout of ``cpn_tbuf`` at full width and 533 MHz, ``make
-       pnr-unit-cpn_tbuf`` with ``cpn_tbuf`` left out of ``PNR_REDUCED``
-     - no negative slack at WC or BC
-     - -228.0 ps of setup and -381.9 ps of hold at WC, -252.0 ps of hold at
-       BC, commit e32325e
-     - Hold fails on the transpose inputs (``xw_data[4024]`` to
-       ``xw_code_q[4520]``) for the reason given for ``cpn_ls``: the clock
-       tree reaches the flops about 610 ps after the edge, and hold repair
-       stopped at its limit of 78,263 buffers. The buffers it put on the
-       inputs cost setup at WC, on ``tw_data[421]`` to
-       ``g_bank[5].queue_code[1][213]`` and on the recovery check of
-       ``rst_n`` at ``drain_count[0]`` (-87 ps). It was laid out once.
-   * - Layout of ``cpn_rd`` at 128 bits and 533 MHz, ``make
-       pnr-unit-cpn_rd``
-     - no negative slack at WC or BC
-     - -120.3 ps of setup at WC, commit 44d0de4
-     - Hold repair met hold with 44,679 buffers, many of them on inputs, and
-       those cost setup at WC (``m1_rdata[85]`` to ``u_beat.in_check1[9]``
-       passes 34 of them). ``rst_n`` misses its recovery check at
-       ``rq_index[6]`` by 5.2 ps. It was laid out once.
-   * - Layout of ``cpn_chk`` at 64 bits and 533 MHz, ``make
-       pnr-unit-cpn_chk``
-     - no negative slack at WC or BC
-     - -39.6 ps of setup at WC, commit 44d0de4
-     - Hold buffers on the drain tap inputs cost setup, as in ``cpn_rd``, and
-       ``tap_drain_data[864]`` to ``u_drain_tree.s1_low_q[6][25]`` passes
-       20 of them. Hold met at both corners. It was laid out once.
-   * - Layout of ``cpn_wr``, ``make pnr-unit-cpn_wr``
-     - laid out at 64 bits
-     - not laid out
-     - At 64 bits, the width that ``PNR_REDUCED`` gives it, the W pin path
-       of ``cpn_wr_send`` copies four 64-bit codes per element whatever the
-       width, so synthesis stops on two drivers of
-       ``head_data[port][127:64]``. The full width (356,817 cells) was not
-       tried for lack of time.
+     - -44.6 ps of setup at WC (13 endpoints), -3.6 ps of hold at WC (3) and
+       -14.6 ps at BC (1,054), on 30 % utilization
+     - At 50 % global routing was 830,000 tracks short. At 30 % it routes,
+       but hold repair finds no room in the rows beside the RAM macros for
+       the buffers on their write data (``cmd_wdata`` to the macros'
+       ``wd_in``). Setup misses from the input ``sw_half`` to
+       ``u_xr.entry_c``. At 64 bits the SECDED decoders, fixed at 256-bit
+       elements, read zero-extended codes and synthesis removes 15,490
+       register bits, so the layout is that of a narrowed data path, not of
+       a working 64-bit unit.
    * - Layout of ``cpn_tbuf`` at 64 bits, ``make pnr-unit-cpn_tbuf``
      - laid out at 64 bits
-     - not laid out at that width
+     - laid out at full width instead
      - The SECDED decoders of ``cpn_tbuf`` (``cpn_ecc_dec``) are fixed at 256
        bits. At 64 bits they read a zero-extended code and find every
        element uncorrectable, so synthesis keeps 2,946 cells without the
        RAM, and the flow stops at pin placement.
-   * - Layout of ``cpn_cbuf``, ``make pnr-unit-cpn_cbuf``
-     - laid out at 64 bits
-     - not laid out
-     - Not run in this round, because at 370,842 cells it was estimated at
-       90 minutes and 8 GB or more.
-   * - Equivalence of the routed ``cpn_ls``, ``make equiv-unit-cpn_ls``
-     - proved
-     - no answer, commit 44d0de4
-     - The checker finds no register of its own in the reference for
-       ``g_units.shadow_rst_n``, which drives the shadow's resets. A job with
-       the checker's rule on clock and reset controls turned off would leave
-       pulses on those resets unchecked, so it was not run.
    * - Register variables over 4,096 bits, ``make synth``
      - none
      - 16
@@ -263,17 +228,20 @@ Missed targets
        ``cpn_cbuf``, ``cpn_tbuf`` and ``cpn_pe_lane``.
    * - Timing of the paths between units, ``make engine-timing``
      - no failing path
-     - Setup meets with 16.5 ps to spare. Hold fails at 643 endpoints at the
+     - Setup meets with 22.2 ps to spare. Hold fails at 644 endpoints at the
        slow corner (-27.2 ps, ``s_axil_bready`` into ``cpn_reg``) and at
-       40,487 at the fast corner (-30.7 ps, ``pe_tag_pipe`` of ``cpn_pe``
-       into ``u_buf.pe_buf_q`` of ``cpn_wr``), where 112,368 endpoints inside
-       units are also undecided. Measured on commit 44d0de4.
-     - Before layout, hold carries 60 ps of uncertainty, 50 ps of it for
-       the skew of the clock tree still to be built. An engine input that
-       goes straight to a flop, with its minimum delay of 50 ps, misses at
-       both corners, and at the fast corner every flop that feeds another
-       with no gate between misses, because its clock to output delay is
-       shorter. The layout's hold repair must add that delay.
+       42,305 at the fast corner (-30.7 ps, ``pe_tag_pipe`` of ``cpn_pe``
+       into ``u_buf.pe_buf_q`` of ``cpn_wr``), with one endpoint undecided
+       (``table_split_q`` of ``cpn_ls`` back into its own delay line through
+       the top level, -5.6 ps). Netlists of the RTL of commit 56a2de1.
+     - The netlists are those of synthesis, before hold repair, and hold
+       carries 60 ps of uncertainty, 50 ps of it for the skew of the clock
+       tree still to be built. An engine input that goes straight to a flop,
+       with its minimum delay of 50 ps, misses at both corners, and at the
+       fast corner every flop that feeds another with no gate between
+       misses, because its clock to output delay is shorter. The unit
+       layouts repair hold against port budgets of 20 ps instead, and the
+       laid out netlists are not timed as one engine.
 
 Features not built
 ------------------
@@ -814,7 +782,18 @@ Weaknesses
 - The fast-corner Liberty files of the platform lack the A to Y arcs of
   ``XOR2x1``, ``XOR2x2`` and ``XNOR2x2``, so the BC figures of ``make pnr``
   leave paths through those arcs untimed.
-- The unit constraints count the minimum port delay of 50 ps from the ideal
-  clock edge, though every unit hangs on the same clock tree. Units with
-  many ports straight into flops, such as ``cpn_ls``, then need hold
-  buffers that the engine may not need.
+- The unit constraints time the ports from the clock pin of one flop of the
+  unit (the first by name), so they count that flop's insertion delay for
+  the far side of every port. On ``cpn_tbuf`` it sees 605 ps at WC, where
+  the unit's flops see 580 to 642 ps. The input hold check launches on the
+  reference pin's early clock path and captures on the late one with no
+  credit for the shared part of the tree, which makes port hold slacks
+  pessimistic by about 18 ps at WC. The engine's own ports
+  (``syn/cpn_ntt.sdc``) keep a minimum delay of 50 ps from the ideal edge.
+- The equivalence check of ``cpn_ls`` runs with the checker's rule on clock
+  and reset controls off, with plain controls, because that rule finds no
+  partner for ``g_units.shadow_rst_n``, the last stage of the shadow's reset
+  synchronizer. ``syn/control_nets.tcl`` checks apart that every clock,
+  clear and preset pin of the routed netlist is driven from ``clk``,
+  ``rst_n``, that register or a tie through buffers and inverters only.
+  The crossing and wired port parts of the rule are not checked there.

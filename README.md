@@ -174,17 +174,15 @@ are named only in [tools/](tools/README.rst), which also gives their versions.
 |---|---|---|---|
 | Units that meet 533 MHz by the synthesis estimate of the layout, slow corner, unit constraints with 80 ps setup uncertainty, 50 ps clock slew, BUFx2 drive and 4 fF loads | every unit | 9 of 13 runs on commit 44d0de4: `cpn_cbuf` 4 ps, `cpn_reg` 11 ps, `cpn_seq` 17 ps, `cpn_agen` 1 ps, `cpn_rd` 49 ps, `cpn_tbuf` 40 ps, `cpn_chk` 33 ps, `cpn_ls` 7 ps, `cpn_ntt` 1 ps; missed by `cpn_wr`, `cpn_rb`, `cpn_pe_lane` and the lane-free part of `cpn_pe` (rows below) | `make synth-unit-<unit>`, `make synth` |
 | Units that meet 533 MHz before repair (ideal clocks, wires by fan-out), same constraints | every unit | 3 of 13 (`cpn_tbuf` 27.5 ps, `cpn_pe` 359.0 ps, `cpn_ntt` 256.5 ps); missed by the rest, worst `cpn_wr` -350.6 ps, `cpn_rd` -278.7 ps, `cpn_rb` -274.1 ps, `cpn_pe_lane` -258.0 ps, `cpn_seq` -175.5 ps, `cpn_cbuf` -173.3 ps, `cpn_chk` -135.7 ps, `cpn_ls` -66.2 ps, `cpn_reg` -42.0 ps, `cpn_agen` -25.9 ps | `make synth` |
-| Slack of `cpn_wr`, synthesis estimate | 0 ps or more | -223 ps (missed: from the input `retry_left` straight to the output `ls_b_allow`) | `make synth-unit-cpn_wr` |
-| Slack of `cpn_rb`, synthesis estimate | 0 ps or more | -52 ps on commit d2ab3a4 (missed: from the input `stage_clean` straight to the output `ckpt_keep`, which meets in the engine); -147 ps on 44d0de4, from the input `retry_limit` to the output `wr_retry_left`, before d2ab3a4 registered the inputs of that output | `make synth-unit-cpn_rb` |
+| Slack of `cpn_wr`, synthesis estimate | 0 ps or more | -242 ps on commit 56a2de1 (missed: from the input `retry_left` straight to the output `ls_b_allow`) | `make synth-unit-cpn_wr` |
+| Slack of `cpn_rb`, synthesis estimate | 0 ps or more | -51 ps on commit 56a2de1 (missed: from the input `stage_clean` straight to the output `ckpt_keep`) | `make synth-unit-cpn_rb` |
 | Slack of `cpn_pe_lane`, synthesis estimate | 0 ps or more | -8 ps at high effort (`make synth-lane`, commit 52557f5, lane RTL unchanged since), -263 ps at the unit run's medium effort (missed, in the multipliers) | `make synth-lane`, `make synth` |
 | Slack of the lane-free part of `cpn_pe`, synthesis estimate | 0 ps or more | -110 ps (missed, though 359 ps before repair: the estimate counts a buffer at each of its 37,836 port bits) | `make synth-unit-cpn_pe` |
 | Register variables over 4,096 bits | none | 16 pipeline vectors in `cpn_rd`, `cpn_wr`, `cpn_cbuf`, `cpn_tbuf` and `cpn_pe_lane` (missed, listed in `build/synth/report.md`) | `make synth` |
-| Units laid out that reach every net routed, no router DRC violation and no negative setup or hold slack at WC and BC, 533 MHz | every unit | 4 of the 9 laid out (`cpn_agen`, `cpn_seq`, `cpn_reg`, `cpn_pe_lane` at 64 bits); missed by `cpn_rb`, `cpn_ls`, `cpn_rd` at 128 bits, `cpn_chk` at 64 bits and `cpn_tbuf` at full width (rows below); every layout routed every net with no router DRC violation; `cpn_wr` (does not synthesize at 64 bits) and `cpn_cbuf` not laid out in this round | `make pnr-unit-<unit>` |
-| Worst setup slack of `cpn_rb` after layout, WC | 0 ps or more | -242.0 ps, -133.8 ps at BC on commit 44d0de4 (missed: `retry_limit` to `wr_retry_left`, a path from input to output, registered since in d2ab3a4, which was not laid out) | `make pnr-unit-cpn_rb` |
-| Worst hold slack of `cpn_ls` after layout, WC | 0 ps or more | -166.7 ps, -87.2 ps at BC (missed: ports `pri_in` and `pri_out` into the delay lines; hold repair stopped at its buffer limit with the minimum port delay counted from the ideal edge) | `make pnr-unit-cpn_ls` |
-| Worst slack of `cpn_tbuf` (full width) after layout | 0 ps or more | hold -381.9 ps at WC and -252.0 ps at BC (`xw_data` into `xw_code_q`), setup -228.0 ps at WC (`tw_data[421]` to `g_bank[5].queue_code`, through hold buffers) (missed; hold repair stopped at its limit of 78,263 buffers) | `make pnr-unit-cpn_tbuf` |
-| Worst setup slack of `cpn_rd` (128 bits) after layout, WC | 0 ps or more | -120.3 ps (missed: `m1_rdata[85]` to `u_beat.in_check1[9]`, through 34 hold buffers); hold met at both corners | `make pnr-unit-cpn_rd` |
-| Worst setup slack of `cpn_chk` (64 bits) after layout, WC | 0 ps or more | -39.6 ps (missed: `tap_drain_data[864]` to `u_drain_tree.s1_low_q[6][25]`, through 20 hold buffers); hold met at both corners | `make pnr-unit-cpn_chk` |
+| Units laid out that reach every net routed, no router DRC violation and no negative setup or hold slack at WC and BC, 533 MHz | every unit | 8 of the 11: `cpn_tbuf` (full width), `cpn_agen`, `cpn_seq`, `cpn_reg`, `cpn_ls`, `cpn_rd` at 128 bits, `cpn_chk` and the lane at 64 bits; missed by `cpn_rb` and `cpn_cbuf` at 64 bits (routed, rows below) and `cpn_wr` at full width (not routed, row below). Layouts of the RTL of commit 56a2de1, worst WC setup 20.6 ps (`cpn_tbuf`), worst BC hold 4.5 ps (`cpn_rd`) among the units that meet | `make pnr-unit-<unit>`, `make pnr-report` |
+| Worst setup slack of `cpn_rb` after layout, WC | 0 ps or more | -141.7 ps, -84.1 ps at BC, one endpoint each, on the RTL of 56a2de1 (missed: the input `stage_clean` straight to the output `ckpt_keep`, a path that the unit budgets leave no time); hold met | `make pnr-unit-cpn_rb` |
+| Worst slack of `cpn_cbuf` (64 bits, 30 % utilization) after layout | 0 ps or more | setup -44.6 ps at WC (13 endpoints, input `sw_half` to `u_xr.entry_c`), hold -3.6 ps at WC and -14.6 ps at BC (1,054 endpoints, into the RAM macros' write data, where hold repair found no room beside the macros) (missed) | `make pnr-unit-cpn_cbuf` |
+| Layout of `cpn_wr` at full width | routed, no negative slack | not routed: at 50 % utilization global routing stayed 6.5 million tracks short and setup after the clock tree missed by 812 ps, so the run was stopped (missed) | `make pnr-unit-cpn_wr` |
 | Routed netlists proved equal to their RTL | every one laid out | 8 of the 9 laid out; `cpn_ls` ended without an answer (missed: the register `g_units.shadow_rst_n` that drives the shadow's resets has no partner under the control rule) | `make equiv-unit-<unit>` |
 | Failing paths between units, whole engine from unit netlists cut to their port logic, setup at the slow corner | none | none; 16.5 ps to spare (engine input `m1_arready` to `hd_partner` in `cpn_rd`); the paths from `retry_limit` through `cpn_rb` and `cpn_wr` into `cpn_ls` meet | `make engine-timing` |
 | Failing hold paths between units before layout, slow and fast corner | none | 643 endpoints at the slow corner (-27.2 ps, engine inputs `s_axil_bready` and `s_axil_rready` straight into flops of `cpn_reg`) and 40,487 at the fast corner (-30.7 ps, `pe_tag_pipe` of `cpn_pe` into `u_buf.pe_buf_q` of `cpn_wr`), with 112,368 undecided inside units (missed: 60 ps of hold uncertainty before the clock tree; left to the layout's hold repair) | `make engine-timing` |
