@@ -2043,194 +2043,186 @@ Layout
 OpenROAD flow scripts on ASAP7, from one configuration (``pnr/config.mk``)
 and one constraint file (``pnr/constraint.sdc``), one unit at a time. The flow
 times the slow corner WC (SS, 0.63 V, 100 C) and the fast corner BC (FF,
-0.77 V, 25 C) and places the RAM macros with a halo of 2 um. Each port has a
-maximum delay of half the period (a third for the lane) and a minimum delay of
-50 ps, in and out (0 ps in the lane's synthesis). After the flow, ``pnr/corners.tcl`` counts
-the signal nets without a wire and writes the worst setup and hold slack of
-each corner, and ``pnr/check.py`` fails a unit on an open net, a router DRC
-violation, a negative slack or a missing report. A slack below is the worst
-of the clock and of the reset's recovery and removal checks.
+0.77 V, 25 C) and places the RAM macros with a halo of 2 um. After the flow,
+``pnr/corners.tcl`` counts the signal nets without a wire and writes the worst
+setup and hold slack of each corner with its count of failing endpoints, and
+``pnr/check.py`` fails a unit on an open net, a router DRC violation, a
+negative slack, a failing endpoint or a missing report. A slack below is the
+worst of the clock and of the reset's recovery and removal checks.
 
-Each unit was laid out once with ``make pnr-unit-<unit> NUM_CORES=2
-SYN_THREADS=2``. Cells are those of synthesis and those placed, fill cells
-left out, so the second figure holds the taps and every buffer of repair.
+Each port has a maximum delay of half the period (a third for the lane). In
+the engine the flops on the far side of a port hang on the same clock tree,
+balanced at the top, so the port delays count from the clock as it reaches
+one flop of the unit (``-reference_pin``, the clock pin of the first flop by
+name), not from the ideal edge. An input may change 20 ps after that clock
+and an output must hold for 20 ps, which a flop driving an output meets
+without a buffer, because the fastest clock to output delay of the
+platform's flops at BC is 32 ps (``DFFHQNx1``) and the hold uncertainty is
+10 ps. On ``cpn_agen`` every stage constraint file the flow writes keeps the
+reference, and a port path at the end launches at that pin's propagated
+clock (87.6 ps at WC).
+
+Every unit was synthesized with ``SYN_THREADS=2`` and laid out with ``make
+pnr-unit-<unit> NUM_CORES=3 PNR_SYNTH=0``, two layouts at a time. The RTL is
+that of commit 56a2de1 for every unit: ``cpn_rb``, ``cpn_ls``, ``cpn_seq`` and
+``cpn_wr`` were laid out from it, and the RTL of the other units is the same
+at the commits given. Cells are those of synthesis and those placed, fill
+cells left out, so the second figure holds the taps and every buffer of
+repair. Failing endpoints are in parentheses.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 14 7 7 8 8 8 8 8 8 10
+   :widths: 12 16 9 9 9 9 9 8 8 11
 
    * - Unit
      - Width, cells
-     - Open nets
-     - Router DRC
      - WC setup (ps)
      - WC hold (ps)
      - BC setup (ps)
      - BC hold (ps)
+     - Hold buffers
      - Time
      - Peak memory
      - Commit
-   * - ``cpn_rb``
-     - full, 3,002, placed 4,140
-     - 0
-     - 0
-     - -242.0
-     - 24.6
-     - -133.8
-     - 22.2
-     - 34 s
-     - 0.4 GB
-     - 44d0de4
    * - ``cpn_agen``
-     - full, 7,763, placed 9,593
-     - 0
-     - 0
-     - 336.1
-     - 44.8
-     - 618.1
-     - 13.1
-     - 47 s
+     - full, 7,763, placed 9,326
+     - 418.1
+     - 25.1
+     - 672.2
+     - 13.0
+     - 48
+     - 0.7 min
      - 0.4 GB
-     - 8555375
+     - 6e976d5
    * - ``cpn_seq``
-     - full, 10,388, placed 20,045
-     - 0
-     - 0
-     - 123.0
-     - 39.8
-     - 534.4
-     - 18.0
-     - 47 s
+     - full, 10,423, placed 14,927
+     - 87.8
+     - 21.3
+     - 515.1
+     - 9.6
+     - 99
+     - 0.7 min
      - 0.4 GB
-     - 44d0de4
+     - 641f342
+   * - ``cpn_rb``
+     - full, 3,369, placed 4,334
+     - -141.7 (1)
+     - 14.4
+     - -84.1 (1)
+     - 12.0
+     - 0
+     - 0.6 min
+     - 0.4 GB
+     - 641f342
    * - ``cpn_reg``
-     - full, 37,882, placed 52,116
-     - 0
-     - 0
-     - 216.8
-     - 71.2
-     - 591.5
-     - 27.6
-     - 88 s
+     - full, 37,882, placed 46,100
+     - 293.1
+     - 21.7
+     - 607.5
+     - 10.2
+     - 462
+     - 1.4 min
      - 0.8 GB
-     - 44d0de4
+     - e0dd768
    * - ``cpn_ls``
-     - full, 56,121, placed 99,941
-     - 0
-     - 0
-     - 166.2
-     - -166.7
-     - 523.2
-     - -87.2
-     - 119 s
-     - 1.3 GB
-     - 44d0de4
-   * - ``cpn_pe_lane``
-     - 64 bits, 72,147, placed 85,730
-     - 0
-     - 0
-     - 167.4
-     - 34.6
-     - 791.3
-     - 8.8
-     - 104 s
+     - full, 58,140, placed 76,932
+     - 214.6
+     - 12.0
+     - 582.2
+     - 7.0
+     - 7,624
+     - 1.7 min
      - 1.2 GB
-     - 8555375
+     - 641f342
+   * - ``cpn_pe_lane``
+     - 64 bits, 72,147, placed 79,641
+     - 168.5
+     - 17.3
+     - 901.1
+     - 10.9
+     - 1,768
+     - 5.7 min
+     - 1.1 GB
+     - e0dd768
    * - ``cpn_rd``
-     - 128 bits, 142,314, placed 256,526
-     - 0
-     - 0
-     - -120.3
-     - 51.2
-     - 405.2
-     - 13.4
-     - 10.0 min
-     - 4.4 GB
-     - 44d0de4
+     - 128 bits, 142,314, placed 225,860
+     - 46.9
+     - 6.4
+     - 449.3
+     - 4.5
+     - 3,714
+     - 10.6 min
+     - 4.2 GB
+     - 2e42202
    * - ``cpn_chk``
-     - 64 bits, 163,504, placed 245,190
-     - 0
-     - 0
-     - -39.6
-     - 44.9
-     - 492.0
-     - 12.5
-     - 9.1 min
-     - 2.8 GB
-     - 44d0de4
+     - 64 bits, 163,504, placed 186,536
+     - 248.2
+     - 25.7
+     - 582.4
+     - 13.4
+     - 2,426
+     - 10.1 min
+     - 2.5 GB
+     - 2e42202
    * - ``cpn_tbuf``
-     - full, 216,674, placed 564,154
-     - 0
-     - 0
-     - -228.0
-     - -381.9
-     - 312.5
-     - -252.0
-     - 30.6 min
-     - 7.8 GB
-     - e32325e
+     - full, 216,674, placed 393,666
+     - 20.6
+     - 8.6
+     - 422.8
+     - 4.7
+     - 8,843
+     - 38.8 min
+     - 7.3 GB
+     - 6e976d5
+   * - ``cpn_cbuf``
+     - 64 bits, 370,261, placed 574,562, 30 % utilization
+     - -44.6 (13)
+     - -3.6 (3)
+     - 459.7
+     - -14.6 (1,054)
+     - 30,622
+     - 44.5 min
+     - 12.9 GB
+     - e0dd768
+   * - ``cpn_wr``
+     - full, 350,850, not routed
+     - -812.0 (31,115) after the clock tree
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - stopped at 30 min
+     - 6.2 GB
+     - 641f342
 
-Every unit laid out reached every net routed and no router DRC violation,
-and ``cpn_agen``, ``cpn_seq``, ``cpn_reg`` and the lane at 64 bits also meet
-setup and hold at both corners. ``make pnr-report`` gives the same rows and
-fails, on the misses and on the two units without a layout. The misses are
-these:
+Every layout that finished has every net routed and no router DRC
+violation, and eight units meet setup and hold at both corners. ``make
+pnr-report`` over all eleven exits 1, on these misses:
 
-- ``cpn_rb`` misses setup at both corners on the path from the input
-  ``retry_limit`` straight to the output ``wr_retry_left`` (17 endpoints at
-  WC). The unit constraints leave such a path no time at all.
-- ``cpn_ls`` misses hold at both corners on its ports into the delay lines
-  (worst ``pri_in[1296]`` to ``g_units.in_d1_q[1296]`` at WC and
-  ``pri_out[986]`` to ``out_d1_q[986]`` at BC, 1,224 endpoints). Their
-  minimum delay of 50 ps counts from the ideal clock edge, while the flops
-  sit down the unit's own clock tree, and hold repair stopped at its buffer
-  limit (13,876 buffers, and 16,656 after global routing).
-- ``cpn_tbuf`` misses hold at both corners for the same reason, on the
-  transpose inputs (worst ``xw_data[4024]`` to ``xw_code_q[4520]``, 1,530
-  endpoints at the end). Its clock tree reaches the flops about 610 ps after
-  the edge at WC, and hold repair stopped at its limit of 78,263 buffers.
-  The buffers that it did insert on the inputs cost setup at WC, so the
-  table load input ``tw_data[421]`` to ``g_bank[5].queue_code[1][213]``
-  misses by 228 ps (2,129 endpoints), and the reset input ``rst_n`` misses its
-  recovery check at ``drain_count[0]`` by 87 ps.
-- ``cpn_rd`` at 128 bits misses setup at WC on inputs behind hold buffers in
-  the same way. ``m1_rdata[85]`` passes 11 hold buffers, two adders and 23
-  more hold buffers on its way to ``u_beat.in_check1[9]`` (-120.3 ps, 373
-  endpoints), and ``rst_n`` misses recovery at ``rq_index[6]`` by
-  5.2 ps. Hold repair added 44,679 buffers there and met hold at both
-  corners.
-- ``cpn_chk`` at 64 bits misses setup at WC in the same way, from the
-  drain tap input ``tap_drain_data[864]`` through 20 hold buffers to
-  ``u_drain_tree.s1_low_q[6][25]`` (-39.6 ps, 147 endpoints). Hold repair
-  added about 61,000 buffers and met hold at both corners.
+- ``cpn_rb`` misses setup on the path from the input ``stage_clean[1]``
+  straight to the output ``ckpt_keep``. The half period on either side
+  leaves a path from input to output no time. In the engine it is part of a
+  path from ``cpn_reg`` through ``cpn_rb`` and ``cpn_wr`` into ``cpn_ls``,
+  which ``make engine-timing`` times whole.
+- ``cpn_cbuf`` did not route at 50 % utilization (830,000 tracks short) and
+  was placed at 30 % without timing-driven placement. Hold at BC then misses
+  into the write data of the RAM macros, because hold repair found no room
+  in the rows beside them, and setup at WC misses from the input
+  ``sw_half`` to ``u_xr.entry_c``. At 64 bits its SECDED decoders, fixed at
+  256-bit elements, read zero-extended codes and synthesis removes 15,490
+  register bits, so the layout is that of a narrowed data path.
+- ``cpn_wr`` at full width was still 6.5 million tracks short in global
+  routing at 50 % utilization, and setup after the clock tree missed by
+  812 ps (``u_gather.row_data``), so the run was stopped. At 64 bits it does
+  not synthesize (two drivers on part of ``head_data`` in ``cpn_wr_send``).
 - At BC the fast-corner Liberty files lack the A to Y arcs of ``XOR2x1``,
   ``XOR2x2``, ``XNOR2x1`` and ``XNOR2x2``, so paths through those arcs go
   untimed at that corner.
 
 Units of more than about 200,000 cells are laid out with narrower words
-(``PNR_REDUCED``), but ``cpn_tbuf`` was laid out at its full width. At 64
-bits, the width that ``PNR_REDUCED`` gives it, its SECDED decoders (``cpn_ecc_dec``, fixed at 256
-bits) read a zero-extended code, so synthesis found every element
-uncorrectable and every read word constant, and removed the RAM and all but
-2,946 cells. The flow then stopped at pin placement (3,739 pins on a die of
-110 um perimeter). The full width was laid out with ``make pnr-unit-cpn_tbuf
-PNR_REDUCED="cpn_rd cpn_wr cpn_chk cpn_cbuf cpn_pe_lane" NUM_CORES=2
-SYN_THREADS=2``, so the configuration and constraints are those of every
-other unit.
-
-Two units were not laid out in this round:
-
-- ``cpn_wr`` does not synthesize at 64 bits, because the W pin path of
-  ``cpn_wr_send`` copies four 64-bit codes per element whatever the width,
-  so two of them drive ``head_data[port][127:64]`` at once. At full width
-  it holds 356,817 cells, and no time was left to lay it out whole.
-- ``cpn_cbuf`` (370,842 cells at 64 bits) was left out, because it was
-  estimated at about 90 minutes and 8 GB or more. The layouts above took
-  far less than such estimates (``cpn_tbuf``, 564,154 placed cells, in
-  31 minutes and 7.8 GB).
-
-``cpn_pe`` and ``cpn_ntt`` are not laid out, because their synthesis keeps
-the lanes and the units as black boxes.
+(``PNR_REDUCED``), except ``cpn_tbuf`` and ``cpn_wr``, whose SECDED paths are
+fixed at 256-bit elements. ``cpn_pe`` and ``cpn_ntt`` are not laid out,
+because their synthesis keeps the lanes and the units as black boxes.
 
 Equivalence
 ~~~~~~~~~~~
