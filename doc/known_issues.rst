@@ -160,14 +160,15 @@ Missed targets
        residues in halves.
    * - Line and branch coverage, ``make coverage``
      - 90 % of lines and branches and the test plan's cover points, in CI
-     - 93.6 % of lines and 90.9 % of branches on commit 3cfa54f, outside
-       CI. The default list reaches only part of the cover points.
-     - ``make coverage`` is not a step of ``make ci`` (see the next row).
-       The other cover points need the tests of the wider list (verification
-       plan, "Cover points in the coverage lists"). ``cpn_ls``, ``cpn_seq``,
-       ``cpn_reg``, ``cpn_drain_chunk``, the branches of ``cpn_rb`` and the include
-       functions are below 90 % each, because the coverage list runs none of
-       the fault tests that reach their checks. Under Verilator ``fault_pe``
+     - 90.2 % of lines and 87.4 % of branches on the RTL of commit 56a2de1,
+       outside CI. The default list reaches only part of the cover points.
+     - ``make coverage`` is not a step of ``make ci`` (see the next row), and
+       it fails on the branch figure. The other cover points need the tests
+       of the wider list (verification plan, "Cover points in the coverage
+       lists"). ``cpn_ls``, ``cpn_seq``, ``cpn_reg``, ``cpn_drain_chunk``,
+       the lines of ``cpn_rd``, the branches of ``cpn_rb`` and ``cpn_wr`` and
+       the include functions are below 90 % each, because the coverage list
+       runs none of the fault tests that reach their checks. Under Verilator ``fault_pe``
        seed 2 cannot solve a descriptor constraint, ``decomp_cbuf_double``
        and ``xpose_cbuf_double_restage`` seed 1 read no flipped staged word,
        and ``ecc_axi_store`` seed 1 crashes the model, although all four pass

@@ -1662,9 +1662,10 @@ factors. More tests are added with ``COV_EXTRA``.
      - Lines
      - Branches
      - Run
-   * - The default list (the seven and ``decomp_smoke``), commit 3cfa54f
-     - 93.6 %
-     - 90.9 %
+   * - The default list (the seven and ``decomp_smoke``), RTL of commit
+       56a2de1
+     - 90.2 %
+     - 87.4 %
      - ``make coverage``
    * - The seven short tests, commit ace1329
      - 91.0 %
@@ -1675,18 +1676,20 @@ factors. More tests are added with ``COV_EXTRA``.
      - 96.6 %
      - ``make coverage COV_EXTRA="..."``
 
-On commit 3cfa54f, ``make coverage JOBS=6`` under ``taskset -c 2-7`` built
-in 436 s and ran the default list (ten runs, all passed, 616 s of processor
-time) beside other simulations, with 5,232 of 5,588 lines and 2,599 of
-2,859 branches covered. Below 90 % stand ``cpn_ls`` (79.8 % of lines,
-68.2 % of branches), ``cpn_seq`` (86.4 %, 86.1 %), ``cpn_reg`` (87.8 %,
-83.8 %), the branches of ``cpn_rb`` (83.0 %), ``cpn_drain`` (53.8 %,
+On the RTL of commit 56a2de1 (tree 31023b6), ``make coverage JOBS=4`` under
+``taskset -c 4-7`` built in 226 s and ran the default list (13 runs, all
+passed, 822 s of processor time) beside other simulations, with 5,336 of
+5,918 lines and 2,633 of 3,011 branches covered, so the branch figure misses
+the target and ``make coverage`` fails. Below 90 % stand ``cpn_ls`` (78.1 %
+of lines, 67.1 % of branches), ``cpn_seq`` (85.7 %, 85.0 %), ``cpn_reg``
+(87.8 %, 83.4 %), the lines of ``cpn_rd`` (87.9 %), the branches of
+``cpn_rb`` (82.3 %) and ``cpn_wr`` (83.4 %), ``cpn_drain`` (53.8 %,
 33.3 %) and the functions of ``rtl/include`` (71.4 %, 71.0 %). Most checks
-of the register block's upset paths, the release gate and the write engine
-are reached only by their fault tests, which the default list does not run.
-The exclusions and the blocks below were read on commit ace1329 and not
-again, and the cover points of the test plan were not collected on
-3cfa54f.
+of the register block's upset paths, the release gate, the retry accounting
+and the write engine's reissues are reached only by their fault tests, which
+the default list does not run. The exclusions and the blocks below were read
+on commit ace1329 and not again, and the cover points of the test plan were
+not collected on this tree.
 
 The wider list adds ``reset_soft`` 1, ``reset_hard`` 1, ``abort``,
 ``ring_wrap``, ``bad_input``, ``read_errors``, ``bresp_refill``,

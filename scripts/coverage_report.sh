@@ -101,10 +101,16 @@ for unit in $units total; do
 done
 
 # TARGET
+status=0
 for kind in lines branches; do
     figure=$(sed -n "s/^ *$kind\.*: \([0-9.]*\)%.*/\1/p" <<< "$summary")
-    if awk -v figure="$figure" -v target="$target" 'BEGIN { exit !(figure < target) }'; then
+    if [ -z "$figure" ]; then
+        echo "coverage: no $kind figure in the summary"
+        status=1
+    elif awk -v figure="$figure" -v target="$target" 'BEGIN { exit !(figure < target) }'; then
         echo "coverage: $kind at $figure %, below the target of $target %"
+        status=1
     fi
 done
 echo "coverage: annotated source in $dir/annotated"
+exit $status

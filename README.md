@@ -193,7 +193,7 @@ are named only in [tools/](tools/README.rst), which also gives their versions.
 | Cycles added by one detected error, on-chip job | 14,836 | 8,434 for one read error in `fault_cost` (commit 0778350); 3,555 for an SLVERR on a twiddle table burst read ahead of the first fill of a 2 x 2^14 job in `table_rresp_cost` (2485807); 4,714 for a DECERR on a late source burst of a one-tile job (27c5b49); 4,952 for a DECERR on R and 11,680 for a forced lane result in `fault_soak` seed 1 (2e0aa05); 14,165, 9,494 and 13,083 for a lockstep restore in tile 4 of an 8-tile batch (seeds 1 to 3) and 4,963, 4,758, 5,679 and 5,955 for one at 30, 50, 75 and 88 % of it (seeds 4 to 7, both b22f9b3); 10,204 and 9,717 for a port request upset held at the release gate, late in a 2 x 2^14 job (e132be9); 12,670 for two restores in a 4 x 2^14 batch (limit 29,672, b22f9b3) | `make test` (`fault_cost`, `table_rresp_cost`, `fault_soak` seed 1, `lockstep_cost_batch` seed 4), `make regress` (`rollback_cost_late_read`, `lockstep_cost_batch`, `lockstep_held_request`, `lockstep_restore_twice`) |
 | Cycles added by one detected error, decomposed job | 14,836 | 6,749 (S1 cbuf), 9,068 (S3 cbuf), 10,061 (S2 staging), 6,244 (S2 tbuf) and 6,247 (T0 tbuf); lockstep restores: 8,150 late in an S2 drain, 5,556 in S3, 2,840 and 364 in T0, 1,686 and 1,846 in T3 (all on commit 27c5b49); 4,044 for a lockstep mismatch in S1 (c75fad8) | `make regress` (`fault_cost_ntt_pass`, `fault_cost_transpose`, `xpose_replay_overrun`, `xpose_s2_lockstep_reread`, `lockstep_cost_pass`, `lockstep_restore_xpose`) |
 | Residue check coverage of stuck-at faults, 64-bit lane | 99 % | 100.00 % of the full list of 289,468 faults (222,964 classes, 2,048 patterns, both primes), no miss, 43 minutes on two processes | `make fault-grade JOBS=2 FAULT_STOP=2580` (did not stop) |
-| Line and branch coverage of the RTL, in CI | 90 % | 93.6 % of lines and 90.9 % of branches on commit 3cfa54f, with `decomp_smoke` beside seven short tests; below 90 % by unit: `cpn_ls` (79.8 % and 68.2 %), `cpn_seq` (86.4 % and 86.1 %), `cpn_reg` (87.8 % and 83.8 %), `cpn_rb` branches (83.0 %), `cpn_drain_chunk` (53.8 % and 33.3 %) and the include functions; outside `make ci`, so missed (7 minutes of build and about 6 of runs on six loaded cores) | `make coverage` |
+| Line and branch coverage of the RTL, in CI | 90 % | 90.2 % of lines and 87.4 % of branches on the RTL of commit 56a2de1 (tree 31023b6), with `decomp_smoke` beside seven short tests; below 90 % by unit: `cpn_ls` (78.1 % and 67.1 %), `cpn_seq` (85.7 % and 85.0 %), `cpn_reg` (87.8 % and 83.4 %), `cpn_rd` lines (87.9 %), `cpn_rb` and `cpn_wr` branches (82.3 % and 83.4 %), `cpn_drain_chunk` (53.8 % and 33.3 %) and the include functions; branches missed, and outside `make ci`, so missed (226 s of build and 13 runs on four loaded cores) | `make coverage` |
 | CI time on two cores, coverage included | 30 minutes | 43 minutes (2,559 s) without coverage on commit 94aed08 (missed) | `make ci` |
 | Decomposed pass addresses, 2^15, 2^16, 2^27 and 2^28 | every burst as specified | 225,280 bursts checked | `make test` (`unit addr`) |
 | Tile commit and buffer half models | complete without error | both complete | `make model` |
