@@ -2296,8 +2296,8 @@ settings are given in the tools folder.
 Whole-engine timing
 ~~~~~~~~~~~~~~~~~~~
 
-``make engine-timing`` times the paths between units on the netlists of the
-last ``make synth``, with OpenSTA and the top-level constraints
+``make engine-timing`` times the paths between units on the netlists of
+synthesis, with OpenSTA and the top-level constraints
 (``syn/cpn_ntt.sdc``). The stitched engine of about 2.6 million cells ran
 out of the 11 GB that the timer was allowed, so each unit netlist is first
 cut down on its own. A cut netlist keeps the cells on paths from the unit's
@@ -2318,65 +2318,76 @@ flops and their recovery and removal checks are not timed, because resets
 are unbuffered before placement. The RAM macros have one Liberty file for
 both corners.
 
-Every failing endpoint is written with the start of its worst path, and
-``syn/engine_paths.py`` fails on one whose path runs between units. An
-endpoint inside a unit whose worst path starts in the same unit could hide
-a failing path between units, so it fails too, as undecided. One that is
-only a load reaches no port and is counted apart.
+Every failing endpoint is written with its worst path through the pins of
+the units and lanes (``crossing_*.rpt``), and the 5,000 worst such paths are
+listed apart (``between_*.rpt``). An endpoint fails between units if that
+path runs between two units, is undecided if it leaves and re-enters one
+unit through the top level, and counts as inside a unit if no failing path
+crosses a unit pin. ``syn/engine_paths.py`` fails on an endpoint between
+units, on an undecided one and on a failing list that reaches its limit of
+1,000,000 endpoints. The margin between units comes from the paths through
+the unit pins, not from the worst endpoints overall.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 16 14 16 16 16
+   :widths: 20 14 12 12 18 12 12
 
    * - Check
      - Failing between units
      - Undecided
+     - Inside a unit
      - Worst between units (ps)
      - Time
      - Peak memory
    * - Setup, slow corner
      - 0
      - 0
-     - 16.5
-     - 168 s, with hold
-     - 6.0 GB
-   * - Hold, slow corner
-     - 643
      - 0
+     - 22.2
+     - 338 s, with hold
+     - 6.6 GB
+   * - Hold, slow corner
+     - 644
+     - 0
+     - 3
      - -27.2
      - (same run)
      -
    * - Hold, fast corner
-     - 40,487
-     - 112,368
+     - 42,305
+     - 1
+     - 114,477
      - -30.7
-     - 134 s
-     - 6.1 GB
+     - 232 s
+     - 6.7 GB
 
-These figures were measured with ``make engine-timing`` on commit 44d0de4,
-on the netlists of ``make synth`` of the same commit, 10.5 minutes in all.
-The cut netlists hold 1.1 million cells with the sixteen lanes. Cutting took
-318 s for all units, and ``cpn_cbuf`` alone 124 s and 8.3 GB, from
-1,325,195 cells to 187,893. The run exits 1 on the hold failures below.
+These figures were measured with ``make engine-timing`` on the synthesized
+netlists of the RTL of commit 56a2de1: ``cpn_ls``, ``cpn_rb``, ``cpn_wr``,
+``cpn_seq`` and ``cpn_ntt`` synthesized from it, the other units from
+commits whose RTL and constraints are the same (``cpn_rd``, ``cpn_chk``,
+``cpn_cbuf``, ``cpn_pe`` and the lane at full width). Cutting took 224 s for
+all units, ``cpn_cbuf`` alone 90 s and 8.3 GB, from 1,325,195 cells to
+187,893, and the whole target 830 s. The run exits 1 on the hold failures
+below.
 
 - Setup meets between every pair of units. The tightest path runs from the
-  engine input ``m1_arready`` to ``hd_partner`` in ``cpn_rd``, with 16.5 ps
-  to spare. The paths from ``retry_limit`` in ``cpn_reg`` through
+  engine input ``m0_arready`` to ``u_order.head_queued`` in ``cpn_rd``, with
+  22.2 ps to spare. The paths from ``retry_limit`` in ``cpn_reg`` through
   ``cpn_rb`` and ``cpn_wr`` into ``cpn_ls``, which miss as port paths in
-  the unit runs, end at none of the 5,000 worst endpoints listed, the last
-  of which has 337.8 ps, so they meet here.
+  the unit runs, meet.
 - At the slow corner every hold failure starts at an engine input, whose
   minimum delay of 50 ps falls short of the 60 ps hold uncertainty where the
-  input goes straight to a flop (worst ``s_axil_bready`` and
-  ``s_axil_rready`` into ``cpn_reg``, -27.2 ps).
+  input goes straight to a flop (worst ``s_axil_bready`` into
+  ``u_axil.b_valid_q`` of ``cpn_reg``, -27.2 ps).
 - At the fast corner a flop's clock to output delay is below the 60 ps hold
   uncertainty, so a flop that feeds another with no gate between fails hold,
   between units (worst ``pe_tag_pipe`` of ``cpn_pe`` into ``u_buf.pe_buf_q``
-  of ``cpn_wr``, -30.7 ps) and inside them alike. The undecided endpoints
-  are such flops inside units (``phase`` of ``cpn_agen``, -31.1 ps, and its
-  ``rec_pipe``, -27.1 ps). Hold at this stage carries the skew term of a
-  clock tree that is not yet built, and the layout's hold repair is what
-  must close it.
+  of ``cpn_wr``, -30.7 ps) and inside them alike. The one undecided
+  endpoint is ``table_split_q`` of ``cpn_ls`` back into its own delay line
+  through the top level (-5.6 ps). Hold at this stage carries the skew term
+  of a clock tree that is not yet built, and the hold repair of the unit
+  layouts, against port budgets of 20 ps, is what must close it. The laid
+  out netlists are not timed as one engine.
 
 Gate-level runs
 ~~~~~~~~~~~~~~~
