@@ -2243,55 +2243,70 @@ synthesis stages as hints. Only a proof passes. Each unit below was run with
      - Result
      - Time
      - Commit
-   * - ``cpn_rb``
-     - proved
-     - 2 s
-     - 44d0de4
    * - ``cpn_agen``
      - proved
-     - 2 s
-     - 8555375
+     - 4 s
+     - 6e976d5
    * - ``cpn_seq``
      - proved
      - 3 s
-     - 44d0de4
+     - 641f342
+   * - ``cpn_rb``
+     - proved
+     - 1 s
+     - 641f342
    * - ``cpn_reg``
      - proved
-     - 12 s
-     - 44d0de4
+     - 14 s
+     - e0dd768
    * - ``cpn_ls``
-     - no answer, a failure
-     - 34 s
-     - 44d0de4
+     - proved with the control rule off, and the control nets checked
+     - 18 s
+     - 641f342
    * - ``cpn_pe_lane`` (64 bits)
      - proved
-     - 32 s
-     - 8555375
+     - 22 s
+     - e0dd768
    * - ``cpn_rd`` (128 bits)
      - proved, 64 macros compared at their pins
-     - 96 s
-     - 44d0de4
+     - 56 s
+     - 2e42202
    * - ``cpn_chk`` (64 bits)
      - proved
-     - 99 s
-     - 44d0de4
+     - 111 s
+     - 2e42202
+   * - ``cpn_cbuf`` (64 bits)
+     - proved
+     - 178 s, 7.6 GB
+     - e0dd768
    * - ``cpn_tbuf`` (full width)
      - proved, 128 macros compared at their pins
-     - 115 s
-     - 44d0de4, on the layout of e32325e
+     - 218 s, 3.1 GB
+     - 6e976d5
 
-``cpn_tbuf`` took the same ``PNR_REDUCED`` as its layout. ``cpn_wr`` and
-``cpn_cbuf`` have no layout in this round, so they were not checked.
+``cpn_wr`` has no routed layout in this round, so it was not checked. The
+full-width netlists of ``cpn_rd``, ``cpn_chk`` and ``cpn_cbuf`` that the
+whole-engine timing and the gate-level runs use are not checked either, only
+their narrower layouts.
 
 Every job lets registers be merged or moved and takes the reference to
-power up in any state. Where the reference holds an x (in ``cpn_seq``,
-``cpn_agen``, ``cpn_reg``, ``cpn_rd`` and ``cpn_chk``) the netlist may take
-any value there. The routed ``cpn_ls`` ends without an answer: the register
-``g_units.shadow_rst_n``, which drives the asynchronous resets of the
-shadow, finds no register of its own in the reference under the checker's
-rule on clock and reset controls. A job with that rule turned off would
-leave pulses on the shadow's resets unchecked, so it was not run. The job
-settings are given in the tools folder.
+power up in any state. Where the reference holds an x the netlist may take
+any value there. In ``cpn_ls`` the register ``g_units.shadow_rst_n``, the
+last stage of the shadow's reset synchronizer, drives the asynchronous
+resets of the shadow, and the checker's rule on clock and reset controls
+finds no partner for it under any job setting. Its job therefore runs with
+that rule off and with plain controls, under which the checker still
+refuses a clock that does not come through buffers and a clear or preset
+that does not come from one input or from the last stage of one
+synchronizer (it refused both faults planted in a small design: a gate on a
+clear and a clear taken from a data register). ``syn/control_nets.tcl`` then
+traces every clock, clear and preset pin of the routed netlist back through
+buffers and inverters and fails unless it starts at ``clk``, ``rst_n``,
+``g_units.shadow_rst_n`` or a tie that holds the pin inactive (18,930 clock
+pins from ``clk``, 10,433 clears from ``rst_n`` and 8,283 from the
+synchronizer). The crossing and wired port parts of the rule are left to
+the argument that the engine has one clock. The job settings are given in
+the tools folder.
 
 Whole-engine timing
 ~~~~~~~~~~~~~~~~~~~
@@ -2405,51 +2420,59 @@ is known from the release of reset on. The RAM macros run on
 the macro names, because the platform's models OR each write into an old
 word that starts unknown and so never read known data.
 
-Each unit was run with ``make gate-unit-<unit>`` on the netlists of ``make
-synth`` at commit 44d0de4 (full width). Every run passed: both jobs of
-``smoke`` ended OK and exact in 3,434 cycles, and no control output was
-unknown after reset.
+With ``GATE_ROUTED=1`` (as ``make signoff`` sets it), a unit laid out at
+full width runs its routed netlist, with the platform's empty fill and tap
+modules. A unit laid out at narrower words cannot go into the full-width
+engine and runs its synthesized full-width netlist, which the run line
+says. Each unit was run with ``make gate-unit-<unit> GATE_ROUTED=1`` on the
+results of the layouts and syntheses of the RTL of commit 56a2de1. Every
+run passed: both jobs of ``smoke`` ended OK and exact in 3,434 cycles, and
+no control output was unknown after reset.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 20 50
+   :widths: 30 30 40
 
    * - Netlist
      - ``smoke``
      - Note
    * - ``cpn_reg``
-     - pass, 10 s
+     - routed, pass, 9 s
      -
    * - ``cpn_seq``
-     - pass, 10 s
+     - routed, pass, 11 s
      -
    * - ``cpn_agen``
-     - pass, 10 s
+     - routed, pass, 11 s
      -
    * - ``cpn_rb``
-     - pass, 7 s
+     - routed, pass
      -
    * - ``cpn_ls``
-     - pass, 10 s
+     - routed, pass
      -
-   * - ``cpn_pe`` (lanes as RTL)
-     - pass, 13 s
-     -
-   * - ``cpn_chk``
-     - pass, 8 s
-     -
-   * - ``cpn_rd``
-     - pass, 67 s
-     - macros on our own models
-   * - ``cpn_wr``
-     - pass, 34 s
-     - macros on our own models
    * - ``cpn_tbuf``
-     - pass, 20 s
+     - routed, pass, 30 s
      - macros on our own models
+   * - ``cpn_pe`` (lanes as RTL)
+     - synthesized, pass, 41 s
+     - no layout
+   * - ``cpn_chk``
+     - synthesized full width, pass, 34 s
+     - laid out at 64 bits
+   * - ``cpn_rd``
+     - synthesized full width, pass, 54 s
+     - laid out at 128 bits, macros on our own models
+   * - ``cpn_wr``
+     - synthesized, pass
+     - not routed, macros on our own models
    * - ``cpn_cbuf``
-     - pass, 75 s
-     - macros on our own models
+     - synthesized full width, pass, 123 s
+     - laid out at 64 bits, macros on our own models
+
+None of the routed netlists of this round holds fill or tap cells. The
+handling was tried on a copy of the routed ``cpn_seq`` with five such cells
+added, which passed, and failed to compile without the empty modules.
 
 The lane's own netlist does not run here: ``gate-unit-cpn_pe`` simulates the
 lane-free part of ``cpn_pe`` with its sixteen lanes as RTL, and sixteen

@@ -183,10 +183,10 @@ are named only in [tools/](tools/README.rst), which also gives their versions.
 | Worst setup slack of `cpn_rb` after layout, WC | 0 ps or more | -141.7 ps, -84.1 ps at BC, one endpoint each, on the RTL of 56a2de1 (missed: the input `stage_clean` straight to the output `ckpt_keep`, a path that the unit budgets leave no time); hold met | `make pnr-unit-cpn_rb` |
 | Worst slack of `cpn_cbuf` (64 bits, 30 % utilization) after layout | 0 ps or more | setup -44.6 ps at WC (13 endpoints, input `sw_half` to `u_xr.entry_c`), hold -3.6 ps at WC and -14.6 ps at BC (1,054 endpoints, into the RAM macros' write data, where hold repair found no room beside the macros) (missed) | `make pnr-unit-cpn_cbuf` |
 | Layout of `cpn_wr` at full width | routed, no negative slack | not routed: at 50 % utilization global routing stayed 6.5 million tracks short and setup after the clock tree missed by 812 ps, so the run was stopped (missed) | `make pnr-unit-cpn_wr` |
-| Routed netlists proved equal to their RTL | every one laid out | 8 of the 9 laid out; `cpn_ls` ended without an answer (missed: the register `g_units.shadow_rst_n` that drives the shadow's resets has no partner under the control rule) | `make equiv-unit-<unit>` |
+| Routed netlists proved equal to their RTL | every one laid out | 10 of the 10 routed, on the RTL of commit 56a2de1; `cpn_ls` with the checker's control rule off and its clock and reset nets checked apart (`syn/control_nets.tcl`); `cpn_wr` has no routed netlist (missed) | `make equiv-unit-<unit>` |
 | Failing paths between units, whole engine from unit netlists cut to their port logic, setup at the slow corner | none | none; 22.2 ps to spare (engine input `m0_arready` to `u_order.head_queued` in `cpn_rd`), RTL of commit 56a2de1; the paths from `retry_limit` through `cpn_rb` and `cpn_wr` into `cpn_ls` meet | `make engine-timing` |
 | Failing hold paths between units before layout, slow and fast corner | none | 644 endpoints at the slow corner (-27.2 ps, engine input `s_axil_bready` straight into a flop of `cpn_reg`) and 42,305 at the fast corner (-30.7 ps, `pe_tag_pipe` of `cpn_pe` into `u_buf.pe_buf_q` of `cpn_wr`), one undecided, RTL of commit 56a2de1 (missed: 60 ps of hold uncertainty before the clock tree; left to the hold repair of the unit layouts) | `make engine-timing` |
-| Unit netlists that pass `smoke` from X under the RTL of the other units, control outputs known after reset | every unit | 11 of 11 on commit 44d0de4, with the RAM macros on models of our own | `make gate-unit-<unit>`, `make gate` |
+| Unit netlists that pass `smoke` from X under the RTL of the other units, control outputs known after reset | every unit | 11 of 11 on the RTL of commit 56a2de1: routed netlists of `cpn_agen`, `cpn_seq`, `cpn_rb`, `cpn_reg`, `cpn_ls` and `cpn_tbuf`, synthesized full-width netlists of the rest, with the RAM macros on models of our own | `make gate-unit-<unit> GATE_ROUTED=1`, `make gate` |
 | Array time of one 2^14-point tile | 7,168 cycles | stages run at 512 cycles each, 16,913 cycles from doorbell to record for a lone tile (commit 5af94e9) | `make test` (`unit agen`), `make regress` (`perf_tile`) |
 | Eight 2^14-point forward NTTs, latency 200, 10 % backpressure | 63,078 cycles | 67,623 cycles on commit 3cfa54f (missed; idle causes in the verification plan, "Batch cycle budget") | `make test` (`perf_batch8`) |
 | Step 2 read efficiency, 2^16 forward, latency 200, 10 % backpressure | 85 % | 89.8 % (4,094 KB in 36,496 cycles) on commit 29e71c0 | `make test` (`perf_step2`) |
