@@ -775,7 +775,11 @@ Weaknesses
   a staged factor row flip. They run under ``make regress`` only.
 - The gate-level runs put one unit netlist at a time under the RTL of the
   others, without the bound checkers and fault hooks. The netlist of the
-  whole engine was not simulated.
+  whole engine was not simulated. They run ``smoke`` seed 1 only, with cell timing
+  off. The lane's netlist is not simulated, and the full-width netlists of
+  ``cpn_rd``, ``cpn_chk`` and ``cpn_cbuf`` that these runs and the
+  whole-engine timing use have no equivalence check, only their narrower
+  layouts.
 - The whole-engine timing reads the netlists as synthesized and cut down to
   the logic at their ports, with ideal clocks and no wires, so it shows
   neither wire delay nor clock skew between units beyond the uncertainty,

@@ -200,21 +200,19 @@ are named only in [tools/](tools/README.rst), which also gives their versions.
 
 `make synth` runs unit by unit from one script and one constraint file,
 because the whole engine in one run did not fit this machine. `make pnr`
-lays out `cpn_rd`, `cpn_wr`, `cpn_chk`, `cpn_cbuf` and the lane with
-narrower words (128 bits for `cpn_rd`, 64 for the rest), because at full
-size they hold over 200,000 cells each, and leaves out `cpn_pe` and
-`cpn_ntt`, whose lanes and units are black boxes. `cpn_tbuf` is laid out at
-full width, because its SECDED paths are fixed at 256-bit elements and it
-does not build at 64 bits. `cpn_wr` does not build at 64 bits either (two
-drivers on part of `head_data` in `cpn_wr_send`), so it was not laid out in
-this round. The synthesis, equivalence and gate-level figures above were
-measured on commit 44d0de4, as were the layouts of the units whose RTL
-changed; those of `cpn_agen` and the lane on commit 8555375 and of
-`cpn_tbuf` on commit e32325e, with the same RTL. `cpn_rb` registers the
-inputs behind its retries left since (commit d2ab3a4), which the `cpn_rb`
-rows give where they say so. The verification plan gives the runs in
-detail. The 2^17 and 2^18 jobs of `decomp_sizes` run under `make regress`,
-outside CI.
+lays out `cpn_rd`, `cpn_chk`, `cpn_cbuf` and the lane with narrower words
+(128 bits for `cpn_rd`, 64 for the rest), because at full size they hold
+over 200,000 cells each, and leaves out `cpn_pe` and `cpn_ntt`, whose lanes
+and units are black boxes. `cpn_tbuf` and `cpn_wr` are laid out at full
+width, because their SECDED paths are fixed at 256-bit elements and they do
+not build at 64 bits. The unit ports are timed from the clock at one of the
+unit's flops, with maximum budgets of half the period and minimum budgets of
+20 ps. Every layout, equivalence, gate-level and whole-engine timing figure
+above is of the RTL of commit 56a2de1, and the verification plan gives the
+commit of each run. The synthesis rows without a commit are of commit
+44d0de4, whose RTL differs in `cpn_rb`, `cpn_wr`, `cpn_ls`, `cpn_seq` and
+the top level. The 2^17 and 2^18 jobs of `decomp_sizes` run under `make
+regress`, outside CI.
 
 ## Known issues
 
