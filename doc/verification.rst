@@ -940,6 +940,13 @@ The last regression runs, newest first, were these:
    * - Commit
      - Runs
      - Result
+   * - 31023b6 (RTL of 56a2de1)
+     - Every seed of the 20 tests of write reissues and their races, table
+       read errors and cached table upsets, W beat checks and W data upsets,
+       lockstep W order and held requests, and the fault soak (58 runs, six
+       cores beside other work, 3,539 s of processor time)
+     - 57 passed, ``lockstep_held_id`` seed 1 failed as a listed known
+       issue
    * - 94aed08
      - Every seed of the 36 tests of table read errors, the tile of
        software errors, write reissues and their limit, the fetch stop, W
@@ -959,8 +966,9 @@ The last regression runs, newest first, were these:
        known issue, and ``lockstep_cost_batch`` seed 2 and
        ``lockstep_cost_pass`` seed 1 failed and were listed
 
-The runs past 2^16, the decomposed fault and cost runs and the other
-lockstep and register upset runs were not run on 94aed08.
+The runs past 2^16, the decomposed fault and cost runs, the resets and
+aborts and the other lockstep and register upset runs were not run on the
+RTL of 56a2de1.
 
 .. list-table::
    :header-rows: 1
