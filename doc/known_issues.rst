@@ -176,11 +176,10 @@ Missed targets
        tree of the coverage figure.
    * - CI time, ``make ci`` on two cores, with line and branch coverage in it
      - 30 minutes for lint, test, elab, coverage, formal and mutants
-     - 43 minutes (2,559 s) without coverage, on two cores, on commit
-       94aed08 (vectors 21 s, lint 86 s, test 2,082 s, elab 3 s, formal
-       115 s and mutants 252 s). ``make coverage`` took about 7 minutes of
-       build and 6 of runs outside CI, on six loaded cores, on an earlier
-       tree.
+     - 42 minutes (2,537 s) without coverage, on two cores, on commit
+       31023b6 (vectors 18 s, lint 76 s, test 2,073 s, elab 3 s, formal
+       109 s and mutants 258 s). ``make coverage`` took 226 s of build and
+       13 runs outside CI, on four loaded cores, on the same RTL.
      - The test step alone takes about 35 minutes on two cores, bound by the
        simulation of decomposed jobs and fault runs. Coverage stays outside
        ``make ci`` because it was not measured on two cores beside it.

@@ -1533,46 +1533,43 @@ step sooner, so the same shares hold there.
      - Processor (s)
    * - vectors
      - 50
-     - 21
-     - 20
+     - 18
+     - 18
    * - lint
      - 200
-     - 86
-     - 158
+     - 76
+     - 138
    * - test
      - 2,600
-     - 2,082
-     - 4,151
+     - 2,073
+     - 4,140
    * - elab
      - 10
      - 3
      - 2
    * - formal
      - 450
-     - 115
-     - 176
+     - 109
+     - 175
    * - mutants
      - 450
-     - 252
-     - 446
+     - 258
+     - 456
    * - total
      - 3,760 (63 minutes)
-     - 2,559 (43 minutes)
-     - 4,953
+     - 2,537 (42 minutes)
+     - 4,929
 
-The figures are those of one ``.ci/run`` on 2026-12-22 on a clean clone of
-commit 94aed08, with an empty ``HOME`` and every process held to CPUs 0 and
-1 (``taskset -c 0,1``), so that ``nproc`` gave 2. It passed in 2,559 s,
-32 minutes inside the hard limit. The test step ran 110 simulations: 109
+The figures are those of one ``.ci/run`` on 2026-12-23 on a clean clone of
+commit 31023b6, with an empty ``HOME`` and every process held to CPUs 0 and
+1 (``taskset -c 0,1``), so that ``nproc`` gave 2. It passed in 2,542 s,
+33 minutes inside the hard limit. The test step ran 124 simulations: 123
 passed and ``perf_batch8`` failed as a listed known issue. Every row of the
 mutant table was killed (41 of 41), with the test step's passes as
-baselines. A regression subset, layouts and the whole-engine timing ran on
-the other six cores at the same time. The commits after 94aed08 change
-documents, the list of known issues, the layout width of ``cpn_tbuf`` and
-one register stage of ``cpn_rb`` (d2ab3a4), and leave the test lists alone.
-
-The run before it, on commit 3cfa54f with 100 simulations, took 2,205 s
-(test step 1,736 s and 3,467 s of processor time).
+baselines. Layouts, equivalence runs, a regression subset and the coverage
+run used the other six cores at the same time. The commits after 31023b6
+change documents and the exit status of ``scripts/coverage_report.sh``,
+which ``make ci`` does not run.
 
 Up to 15 simulations ran at once on the machine during the run. Sampled
 every 30 s, each of them was running, and none stood waiting, so we found no

@@ -194,7 +194,7 @@ are named only in [tools/](tools/README.rst), which also gives their versions.
 | Cycles added by one detected error, decomposed job | 14,836 | 6,749 (S1 cbuf), 9,068 (S3 cbuf), 10,061 (S2 staging), 6,244 (S2 tbuf) and 6,247 (T0 tbuf); lockstep restores: 8,150 late in an S2 drain, 5,556 in S3, 2,840 and 364 in T0, 1,686 and 1,846 in T3 (all on commit 27c5b49); 4,044 for a lockstep mismatch in S1 (c75fad8) | `make regress` (`fault_cost_ntt_pass`, `fault_cost_transpose`, `xpose_replay_overrun`, `xpose_s2_lockstep_reread`, `lockstep_cost_pass`, `lockstep_restore_xpose`) |
 | Residue check coverage of stuck-at faults, 64-bit lane | 99 % | 100.00 % of the full list of 289,468 faults (222,964 classes, 2,048 patterns, both primes), no miss, 43 minutes on two processes | `make fault-grade JOBS=2 FAULT_STOP=2580` (did not stop) |
 | Line and branch coverage of the RTL, in CI | 90 % | 90.2 % of lines and 87.4 % of branches on the RTL of commit 56a2de1 (tree 31023b6), with `decomp_smoke` beside seven short tests; below 90 % by unit: `cpn_ls` (78.1 % and 67.1 %), `cpn_seq` (85.7 % and 85.0 %), `cpn_reg` (87.8 % and 83.4 %), `cpn_rd` lines (87.9 %), `cpn_rb` and `cpn_wr` branches (82.3 % and 83.4 %), `cpn_drain_chunk` (53.8 % and 33.3 %) and the include functions; branches missed, and outside `make ci`, so missed (226 s of build and 13 runs on four loaded cores) | `make coverage` |
-| CI time on two cores, coverage included | 30 minutes | 43 minutes (2,559 s) without coverage on commit 94aed08 (missed) | `make ci` |
+| CI time on two cores, coverage included | 30 minutes | 42 minutes (2,537 s) without coverage on commit 31023b6 (missed) | `make ci` |
 | Decomposed pass addresses, 2^15, 2^16, 2^27 and 2^28 | every burst as specified | 225,280 bursts checked | `make test` (`unit addr`) |
 | Tile commit and buffer half models | complete without error | both complete | `make model` |
 
