@@ -94,6 +94,8 @@ module formal_commit_gate (
       .sw_err_flags   (sw_err_flags),
       .sw_err_tiled   (sw_err_tiled),
       .sw_err_slot    (sw_err_slot),
+      .rd_resp_err    (1'b0),
+      .wr_resp_err    (1'b0),
       .wr_retry_valid (wr_retry_valid),
       .wr_retry_slot  (wr_retry_slot),
       .wr_retry_left  (wr_retry_left),

@@ -495,6 +495,8 @@ module cpn_ntt (
   wire rb_retry_inc;
   wire wr_retry_valid;
   wire [1:0] wr_retry_slot;
+  wire rd_resp_err;
+  wire wr_resp_err;
   wire [15:0] wr_retry_left;
   wire ls_mismatch;
   wire ls_clear;
@@ -891,6 +893,7 @@ module cpn_ntt (
       .ev_resp(rd_ev_resp),
       .ev_corr(rd_ev_corr),
       .ev_uncorr(rd_ev_uncorr),
+      .resp_err(rd_resp_err),
       .slot_clear(rs_clear),
       .idle(rd_idle),
       .ls_cmd_room(ls_rd_cmd_room),
@@ -1001,6 +1004,7 @@ module cpn_ntt (
       .retry_valid(wr_retry_valid),
       .retry_slot(wr_retry_slot),
       .retry_left(wr_retry_left),
+      .resp_err(wr_resp_err),
       .tap_valid(wr_tap_valid),
       .tap_slot(wr_tap_slot),
       .tap_emask(wr_tap_emask),
@@ -1329,6 +1333,8 @@ module cpn_ntt (
       .sw_err_flags(job_err_flags),
       .sw_err_tiled(sw_err_tiled),
       .sw_err_slot(sw_err_slot),
+      .rd_resp_err(rd_resp_err),
+      .wr_resp_err(wr_resp_err),
       .wr_retry_valid(wr_retry_valid),
       .wr_retry_slot(wr_retry_slot),
       .wr_retry_left(wr_retry_left),

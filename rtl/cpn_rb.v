@@ -43,6 +43,8 @@ module cpn_rb (
     input wire [15:0] sw_err_flags,
     input wire        sw_err_tiled,    // the failed value was read for the tile in sw_err_slot
     input wire [ 1:0] sw_err_slot,
+    input wire        rd_resp_err,     // an R beat of the job's reads was not OKAY
+    input wire        wr_resp_err,     // a B response of the job's writes was not OKAY
     input wire        wr_retry_valid,  // a drain burst reissued after a BRESP error
     input wire [ 1:0] wr_retry_slot,
     input wire [ 3:0] stage_clean,     // per slot, no staging-side flag since the open
@@ -549,8 +551,11 @@ module cpn_rb (
       end
 
       // job failure
+      // An error response sets its kind whatever becomes of its attempt, also while a
+      // replay waits, during a hold and after the job has failed.
       job_flags_q <= job_flags_q | wr_flag | (res_take ? res_flags : 16'd0) |
-          (sw_take ? sw_err_flags : 16'd0) | (early_take ? early_flags : 16'd0) | table_flag;
+          (sw_take ? sw_err_flags : 16'd0) | (early_take ? early_flags : 16'd0) | table_flag |
+          ({15'd0, rd_resp_err} << CPN_EF_RRESP) | ({15'd0, wr_resp_err} << CPN_EF_BRESP);
       fail_valid_q <= sw_take | do_fail_retry | early_fail | wr_fail | table_fail;
       if (sw_take || do_fail_retry || early_fail || wr_fail || table_fail) begin
         failed_q <= 1'b1;

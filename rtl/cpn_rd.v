@@ -100,6 +100,9 @@ module cpn_rd #(
     output reg       ev_corr,   // a landing word of the row was corrected
     output reg       ev_uncorr, // a landing word of the row was uncorrectable
 
+    // a data beat answered SLVERR or DECERR, whatever its row becomes, to cpn_rb
+    output reg resp_err,
+
     // end of a quiesce: every landing slot is set free if nothing is owed
     input wire slot_clear,
 
@@ -1022,11 +1025,27 @@ module cpn_rd #(
       .busy(ck_busy)
   );
 
+  // ERROR RESPONSES
+  // Every error beat of a job's reads reaches the job's flags, also one of an attempt that
+  // was abandoned before its row landed. Descriptor beats go to cpn_reg instead.
+  reg [1:0] r_bad;
+
+  always @(*) begin
+    for (i = 0; i < 2; i = i + 1) begin
+      r_bad[i] = r_valid[i] & (hd_kind[r_head[i]] != RK_DF) & (r_resp[i] != CPN_RESP_OKAY);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) resp_err <= 1'b0;
+    else resp_err <= |r_bad;
+  end
+
   // IDLE
   // Landed rows wait in the row queues or for a partner row whose burst is owed, so the owed
   // slots and the queues cover every row not yet read.
   assign idle = ~(|slot_busy) & ~(|fill_queued) & ~(|table_queued) & ~fct_queued &
       ~df_pending & ~issue_busy & ~ck_busy & ~dlv_busy & ~pair_pending & ~df_busy &
-      ~(|r_valid) & ~rq_fill & ~rq_beat & ~lq_fill & ~lq_beat & (&land_settled);
+      ~(|r_valid) & ~resp_err & ~rq_fill & ~rq_beat & ~lq_fill & ~lq_beat & (&land_settled);
 
 endmodule

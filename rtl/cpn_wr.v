@@ -99,6 +99,9 @@ module cpn_wr #(
     // retries each tile slot has left, from cpn_rb
     input wire [15:0] retry_left,
 
+    // a data burst answered SLVERR or DECERR, reissued or not, to cpn_rb
+    output reg resp_err,
+
     // outputs as drained, before any drain multiply, to cpn_chk
     output wire                 tap_valid,
     output wire [          1:0] tap_slot,
@@ -1079,7 +1082,13 @@ module cpn_wr #(
 
   assign done_err = ck_done_err;
 
+  // ERROR RESPONSES
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) resp_err <= 1'b0;
+    else resp_err <= |b_error;
+  end
+
   // IDLE
-  assign idle = quiet & ~record_busy & ~send_busy & ~(|b_valid);
+  assign idle = quiet & ~record_busy & ~send_busy & ~(|b_valid) & ~resp_err;
 
 endmodule

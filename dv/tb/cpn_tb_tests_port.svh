@@ -87,7 +87,8 @@
   // make the drain read an uncorrectable word, which replays the tile at once.
   // The replay writes the burst again, so the error of the abandoned attempt
   // is neither reissued nor counted: two writes of the burst, RETRIES 1, one
-  // ECC_UNCORR record, and the job ends OK and exact at RETRY_LIMIT 2.
+  // ECC_UNCORR record, FLAGS ECC_UNCORR and BRESP, and the job ends OK and
+  // exact at RETRY_LIMIT 2.
   task bresp_abandoned();
     cpn_desc d;
     cpn_job record;
@@ -135,8 +136,8 @@
     if (rule.hits != 1 || writes != 2)
       fail($sformatf("the burst at %h was written %0d times with %0d errors, expected 2 and 1", line_address, writes,
                      rule.hits));
-    expect_counts(record, 1, 0, 16'h1 << CPN_EF_ECC_UNCORR, "a SLVERR of the attempt that an uncorrectable word ended",
-                  TILE_CHECK_FLAGS);
+    expect_counts(record, 1, 0, (16'h1 << CPN_EF_ECC_UNCORR) | (16'h1 << CPN_EF_BRESP),
+                  "a SLVERR of the attempt that an uncorrectable word ended", TILE_CHECK_FLAGS);
     expect_one_tile_record(records, d, CPN_EF_ECC_UNCORR, 0, 0, "a SLVERR of an abandoned attempt");
     env.run_job(job(1, 9, 1, 0, 0, 0));
     env.finish();

@@ -66,6 +66,8 @@ module tb_rb;
       .sw_err_flags(16'd0),
       .sw_err_tiled(1'b0),
       .sw_err_slot(2'd0),
+      .rd_resp_err(1'b0),
+      .wr_resp_err(1'b0),
       .wr_retry_valid(wr_retry_valid),
       .wr_retry_slot(wr_retry_slot),
       .wr_retry_left(wr_retry_left),
