@@ -607,6 +607,13 @@ source, recomputed and redrained, while the other tiles go on, up to the
 programmable retry limit. The detailed commit, replay, quiesce and resync rules
 are in the tile commit protocol notes.
 
+``cpn_rd`` and ``cpn_wr`` each report to ``cpn_rb``, from a register, every R
+beat or B response of a data burst that is not OKAY. Descriptor beats and
+completion record bursts are left out. ``cpn_rb`` sets RRESP or BRESP in the
+job's flags from that report, also during a hold, while a replay waits and
+after the job has failed. Each engine stays busy until its report has gone
+out, so the flags are complete when the job ends or a resync takes them.
+
 ``cpn_ls`` runs a second copy of ``cpn_seq`` and ``cpn_agen``, the transpose
 move scheduler included, two cycles behind the primary and compares their
 outputs every cycle. The AR and AW issue paths of ``cpn_rd`` and ``cpn_wr``

@@ -183,7 +183,8 @@ We restore both copies from the checkpoint of cpn_rb on a mismatch:
   If the engine turns busy again in that time, the wait starts over.
 * From the mismatch until the copies are restored, cpn_rb takes no verdict,
   early error or software error, so no tile passes or is replayed and no
-  retry is counted. Tiles that passed before it still commit.
+  retry is counted. Tiles that passed before it still commit, and error
+  responses still set their kinds in the job's flags.
 * Both sequencer copies are cleared, and the job is handed to cpn_seq again
   from the descriptor, ring index and constants kept at its first handoff.
   The fetch may already hold the next descriptor and the context may have
@@ -218,9 +219,9 @@ We restore both copies from the checkpoint of cpn_rb on a mismatch:
   no completion record.
 * Each resync pushes one error record of kind LOCKSTEP (``RETRY`` counts the
   resyncs of the job) and sets LOCKSTEP in the job's completion flags, because
-  the restored job clears the window's own records and flags. The replays
-  and corrections of every cleared run are kept and added to the completion
-  record. The restore itself is not counted as a replay.
+  the restored job clears the window's own records and flags. The replays,
+  corrections and error kinds of every cleared run are kept and added to the
+  completion record. The restore itself is not counted as a replay.
 * Resyncs are counted per job against ``RETRY_LIMIT``. Past the limit no
   resync is started. The mismatch stays asserted, so the job's tiles are
   flagged until it fails on its tile flags, writes held at the gate are still

@@ -591,6 +591,13 @@ been written outside them.
      - DESC
      - The descriptor was invalid, could not be fetched or failed its check
 
+Every R beat and B response of the job's reads and writes that is not OKAY
+sets RRESP or BRESP in the job's ``FLAGS``, whatever becomes of the attempt
+it belongs to. This includes a reissued burst, an attempt that a replay has
+abandoned, a lockstep quiesce and the time after the job has failed.
+Descriptor reads and completion record writes are not the job's and never
+set these flags.
+
 Error record FIFO
 ~~~~~~~~~~~~~~~~~
 
@@ -770,11 +777,11 @@ Errors and outcomes
    * - Residue, range or sum check failure in a tile
      - Tile replayed
    * - RRESP SLVERR or DECERR on data
-     - Tile replayed
+     - Tile replayed. An error beat of an attempt that a replay has already abandoned replays nothing, is not counted and pushes no error record, because the replay reads the data again. It still sets RRESP in ``FLAGS``
    * - RRESP SLVERR or DECERR on the twiddle table
      - RRESP set in the record's ``FLAGS``, and no error record unless the error ends the job. The table is read again in full at once, and a stage that needs a failed entry holds until the reload has written it again. The entries of a failed beat are stored with a code that never decodes, so a tile that reads one reports ECC_UNCORR, and its replay counts like any other. The job allows ``RETRY_LIMIT`` table read errors, and one more ends it with RETRY_LIMIT and a final error record of kind RRESP
    * - BRESP SLVERR or DECERR
-     - The burst is written again from the buffer while its tile has a retry left, so a burst that always fails is written ``RETRY_LIMIT`` + 1 times and the job ends RETRY_LIMIT. A BRESP error of a burst whose tile waits for a replay is neither reissued nor counted and pushes no error record, because the replay writes the burst again
+     - The burst is written again from the buffer while its tile has a retry left, so a burst that always fails is written ``RETRY_LIMIT`` + 1 times and the job ends RETRY_LIMIT. A BRESP error of a burst whose tile waits for a replay is neither reissued nor counted and pushes no error record, because the replay writes the burst again. It still sets BRESP in ``FLAGS``
    * - Lockstep mismatch
      - Bursts finished, both sequencer copies cleared and restored from the last checkpoint with every uncommitted tile replayed or kept (see below), one LOCKSTEP error record whose ``PASS`` and ``TILE`` name the tile the job resumes at and whose ``RETRY`` counts the restores of the job
    * - A read leaves a port different from the shadow's request, seen only by the backstop of the release gate

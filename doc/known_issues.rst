@@ -372,6 +372,10 @@ Weaknesses
   B response. Only ``bresp_abandoned`` covers the rule that such a B is
   neither reissued nor counted, with one seed, a replay for an
   uncorrectable cbuf word and ``RETRY_LIMIT`` 2.
+- The report of error responses from the AXI engines, which sets RRESP and
+  BRESP in the job's flags, is checked only by top-level tests. The commit
+  gating proof and the unit testbench of ``cpn_rb`` tie both report inputs
+  to 0, and no assertion ties an error response at a port to its flag.
 - The replay and reissue race tests cannot see the verdict at the ports and
   rely on the FIFO order of the error records. At ``RETRY_LIMIT`` 0 a BRESP
   error without a retry acts as a flag at the tile's verdict, like the other

@@ -355,8 +355,8 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        20,000 cycles late while two-bit cbuf upsets replay the tile during
        its drain, at ``RETRY_LIMIT`` 2. The B of the abandoned attempt is
        neither reissued nor counted, so the job ends OK and exact with the
-       burst written twice, ``RETRIES`` 1, ECC_UNCORR alone and one
-       ECC_UNCORR error record with ``RETRY`` 0
+       burst written twice, ``RETRIES`` 1, ``FLAGS`` ECC_UNCORR and BRESP
+       and one ECC_UNCORR error record with ``RETRY`` 0
    * - ``w_credit_upset``
      - One copy of a voted W credit register is upset for one edge while an
        AW waits: the write engine's mark cleared at the port (case 0) or set

@@ -79,8 +79,8 @@ The RTL is Verilog-2005, module prefix `cpn_`, top level `cpn_ntt`.
   SLVERR or DECERR is reissued only while its tile has a retry left, and
   each reissue counts against the same limit. A BRESP error of a tile that
   waits for its replay is not reissued, because the replay writes the burst
-  again. A software error (an input,
-  twiddle or Step 2 factor not below p) names its tile and pass in the
+  again, and it still sets BRESP in the record's flags. A software error (an
+  input, twiddle or Step 2 factor not below p) names its tile and pass in the
   completion and error records.
 - Twiddle table read errors: a table burst answered with an error is read
   again at once, and a stage that needs its entries holds until they are
