@@ -1498,9 +1498,11 @@ checks most at risk of restating the RTL, and what each compares against:
   the cycle before, without the compare register, so it also sees a gate
   that lets a request out without the verdict.
 
-Rows M36 and up of ``dv/mutants/table.md`` are one-line faults chosen by
+Rows M36 to M46 of ``dv/mutants/table.md`` are one-line faults chosen by
 hand to show that these checks can fail. M36 to M41 are caught by their
-check alone, and M42 to M46 by their check first.
+check alone, and M42 to M46 by their check first. M47 is chosen by hand as
+well, for the report of B errors that sets BRESP in the job's flags, and is
+caught by the ``FLAGS`` check of ``bresp_abandoned``.
 
 Continuous integration
 ----------------------

@@ -23,6 +23,11 @@ that check, where the mutant run ends: M42 on `a_beat_ready` of
 `cpn_ls_req_sva`. A run of the same test that goes on past its first error
 fails later too (a wrong result, or the upset read of M46 seen at the port).
 
+Row M47 was chosen by hand for the report of B errors that sets BRESP in the
+job's flags. In `bresp_abandoned` the error belongs to an abandoned attempt
+and reaches the flags by no other path, so the test fails on its `FLAGS`
+check.
+
 A row is run once its status is `active`, which it becomes when the tests of
 its unit first pass. The test cell names the runs of a row in the order they
 are tried, the cheapest run known to kill the row first: a test name stands
@@ -75,3 +80,4 @@ At most two rows are waived.
 | M44 | tbuf | rtl/cpn_tbuf.v | 109 | `(drain_count != 2'd0);` | `(drain_count == 2'd2);` | decomp_random | active |
 | M45 | wr | rtl/cpn_wr_mul.v | 155 | `fct_count[2:0] == i[2:0]` | `fct_count[1:0] == i[1:0]` | transforms | active |
 | M46 | ls | rtl/cpn_ls.v | 776 | `out_d2_q[PORT_REQ_W*r+PORT_REQ_W-1] &` | `out_d2_q[PORT_REQ_W*r+PORT_REQ_W-1] \|` | lockstep_issuer_addr | active |
+| M47 | rb | rtl/cpn_rb.v | 558 | `{15'd0, wr_resp_err}` | `16'd0` | bresp_abandoned | active |
