@@ -355,8 +355,8 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        20,000 cycles late while two-bit cbuf upsets replay the tile during
        its drain, at ``RETRY_LIMIT`` 2. The B of the abandoned attempt is
        neither reissued nor counted, so the job ends OK and exact with the
-       burst written twice, ``RETRIES`` 1, ECC_UNCORR alone and one
-       ECC_UNCORR error record with ``RETRY`` 0
+       burst written twice, ``RETRIES`` 1, ``FLAGS`` ECC_UNCORR and BRESP
+       and one ECC_UNCORR error record with ``RETRY`` 0
    * - ``w_credit_upset``
      - One copy of a voted W credit register is upset for one edge while an
        AW waits: the write engine's mark cleared at the port (case 0) or set
@@ -1498,9 +1498,11 @@ checks most at risk of restating the RTL, and what each compares against:
   the cycle before, without the compare register, so it also sees a gate
   that lets a request out without the verdict.
 
-Rows M36 and up of ``dv/mutants/table.md`` are one-line faults chosen by
+Rows M36 to M46 of ``dv/mutants/table.md`` are one-line faults chosen by
 hand to show that these checks can fail. M36 to M41 are caught by their
-check alone, and M42 to M46 by their check first.
+check alone, and M42 to M46 by their check first. M47 is chosen by hand as
+well, for the report of B errors that sets BRESP in the job's flags, and is
+caught by the ``FLAGS`` check of ``bresp_abandoned``.
 
 Continuous integration
 ----------------------
