@@ -19,6 +19,8 @@ module tb_rb;
   logic [15:0] res_flags = 0;
   logic wr_retry_valid = 0;
   logic [1:0] wr_retry_slot = 0;
+  logic rd_resp_err = 0;
+  logic wr_resp_err = 0;
 
   // OUTPUTS
   wire commit_valid, replay_valid, fail_valid, er_valid, retry_inc, ckpt_valid, ckpt_keep;
@@ -66,8 +68,8 @@ module tb_rb;
       .sw_err_flags(16'd0),
       .sw_err_tiled(1'b0),
       .sw_err_slot(2'd0),
-      .rd_resp_err(1'b0),
-      .wr_resp_err(1'b0),
+      .rd_resp_err(rd_resp_err),
+      .wr_resp_err(wr_resp_err),
       .wr_retry_valid(wr_retry_valid),
       .wr_retry_slot(wr_retry_slot),
       .wr_retry_left(wr_retry_left),
@@ -199,6 +201,35 @@ module tb_rb;
     issue(0, 30, CPN_PASS_NTT);
     @(negedge clk);
     if (wr_retry_left[3:0] != 4'd2) fail($sformatf("retries left %0d after the replay, expected 2", wr_retry_left[3:0]));
+
+    // ERROR RESPONSES OF AN ABANDONED ATTEMPT
+    // Reports of a tile that waits for its replay, and of a failed job, set
+    // their kinds in the flags and add no retry and no record.
+    start_job(3);
+    issue(0, 40, CPN_PASS_NTT);
+    step(0, -1);
+    rd_resp_err = 1;
+    wr_resp_err = 1;
+    @(negedge clk);
+    rd_resp_err = 0;
+    wr_resp_err = 0;
+    repeat (4) @(negedge clk);
+    if (fail_flags != ((16'd1 << CPN_EF_RESIDUE) | (16'd1 << CPN_EF_RRESP) | (16'd1 << CPN_EF_BRESP)) ||
+        retries != 1 || records.size() != 1 || failed)
+      fail($sformatf("reports while rewinding: flags %h retries %0d records %0d failed %0d, expected %h 1 1 0",
+                     fail_flags, retries, records.size(), failed,
+                     (16'd1 << CPN_EF_RESIDUE) | (16'd1 << CPN_EF_RRESP) | (16'd1 << CPN_EF_BRESP)));
+    start_job(0);
+    issue(0, 50, CPN_PASS_NTT);
+    step(0, -1);
+    repeat (2) @(negedge clk);
+    wr_resp_err = 1;
+    @(negedge clk);
+    wr_resp_err = 0;
+    repeat (4) @(negedge clk);
+    if (!failed || fail_flags != ((16'd1 << CPN_EF_RESIDUE) | (16'd1 << CPN_EF_BRESP)) || records.size() != 1)
+      fail($sformatf("report after the failure: failed %0d flags %h records %0d, expected 1 %h 1", failed, fail_flags,
+                     records.size(), (16'd1 << CPN_EF_RESIDUE) | (16'd1 << CPN_EF_BRESP)));
 
     repeat (5) @(negedge clk);
     if (errors == 0) $display("PASS");
