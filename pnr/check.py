@@ -9,6 +9,7 @@ CORNERS = ("WC", "BC")
 SLACK = re.compile(r"^(\S+)\s+(-?[\d.]+)$")
 PEAK = re.compile(r"Peak memory: (\d+)KB")
 FAILING = re.compile(r"^failing endpoints (\S+) (\S+): (\d+)$")
+IGNORED = re.compile(r"^(Group\s+Slack|-+|\s*)$")  # table head and blank lines
 
 
 def read_unit(folder, unit):
@@ -32,6 +33,8 @@ def read_unit(folder, unit):
         elif heading and (match := SLACK.match(line)):
             slack = float(match.group(2))
             figures[heading] = min(slack, figures.get(heading, slack))
+        elif heading and not (IGNORED.match(line) or line.startswith("[WARNING ")):
+            return None, f"unread line in {corners}: {line}"
     logs = (base / "logs/asap7" / unit / "base").glob("*.log")
     peaks = [int(kb) for log in logs for kb in PEAK.findall(log.read_text(errors="replace"))]
     figures["memory"] = f"{max(peaks) / 2**20:.1f} GB" if peaks else "?"
