@@ -140,6 +140,12 @@ class cpn_tests;
       "wbeat_check": wbeat_check();
       "w_credit_upset": w_credit_upset();
       "lockstep_slot_free_wr": lockstep_slot_free_wr();
+
+      // READ ERRORS OF ABANDONED ATTEMPTS
+      "rresp_flags_rewound": rresp_flags_rewound();
+      "rresp_flags_quiesce": rresp_flags_quiesce();
+      "rresp_flags_failed": rresp_flags_failed();
+      "rresp_flags_xpose": rresp_flags_xpose();
       default: fail($sformatf("no test named '%s'", name));
     endcase
   endtask
@@ -1983,4 +1989,5 @@ class cpn_tests;
   `include "cpn_tb_tests_rd.svh"
   `include "cpn_tb_tests_wr.svh"
   `include "cpn_tb_tests_port.svh"
+  `include "cpn_tb_tests_flags_read.svh"
 endclass
