@@ -84,12 +84,12 @@
 
   // FILL READ OF A REWOUND TILE
   // A 2 x 2^14 job. The R beats of a fill burst of tile 1 are held back,
-  // and a two-bit upset of a cbuf word of half 0 that tile 0 reads replays
-  // tile 0 at once, which rewinds tile 1. Once tile 0's error record is in
-  // the FIFO the held burst is answered with an error on one beat. The job
-  // must end OK and exact with RRESP and ECC_UNCORR in FLAGS, and one
-  // ECC_UNCORR record for tile 0 with RETRY 0, after which tile 0's source is
-  // read again. Whether that read error also replays tile 1 is not given for
+  // and two bits of the next cbuf word of half 0 that tile 0 reads are
+  // flipped just before that read, which replays tile 0 at once and rewinds
+  // tile 1. Once tile 0's error record is in the FIFO the held burst is
+  // answered with an error on one beat. The job must end OK and exact with
+  // RRESP and ECC_UNCORR in FLAGS, and one ECC_UNCORR record for tile 0 with
+  // RETRY 0, after which tile 0's source is read again. Whether that read error also replays tile 1 is not given for
   // a read, so RETRIES and the records of tile 1 are shown, and only the
   // counters are held to them.
   task rresp_flags_rewound();
@@ -101,6 +101,7 @@
     bit [31:0] retries_before;
     longint unsigned tile_bytes;
     longint unsigned flagged;
+    longint unsigned limit;
     bit [15:0] flags;
     bit [31:0] retries;
     int again;
@@ -129,8 +130,13 @@
     // Tile 1 held at its fill, tile 0 flagged in its compute
     hold_read(d.src + tile_bytes, d.src + 2 * tile_bytes, 0, env.record_limit(d), held);
     if (!held) abandon("no fill read of tile 1 was seen before the record");
-    wait_lanes(1_000, env.record_limit(d));
-    flip_until_read(COST_HALF, 1, hit);
+    flip_outcome = 0;
+    if (env.fault.arm_read_flip(COST_HALF, 1) == 0) fail($sformatf("no RAM model under a path with '%s'", COST_HALF));
+    limit = cycle + ERROR_CYCLES;
+    while (read_flip_on && cycle < limit) @(posedge env.ctl.clk);
+    read_flip_on = 0;
+    while (flip_outcome == 0 && cycle < limit) @(posedge env.ctl.clk);
+    hit = flip_outcome == 1;
     flagged = cycle;
     if (!hit) begin
       fail("no upset word of cbuf half 0 was read, so tile 0 was not replayed");
