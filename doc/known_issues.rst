@@ -372,6 +372,24 @@ Weaknesses
   B response. Only ``bresp_abandoned`` covers the rule that such a B is
   neither reissued nor counted, with one seed, a replay for an
   uncorrectable cbuf word and ``RETRY_LIMIT`` 2.
+- The specification does not say whether a read error of an attempt that
+  a replay has already abandoned replays its tile again, counts in
+  ``RETRIES`` or pushes an error record. The BRESP row of "Errors and
+  outcomes" exempts only writes, and the commit protocol says that errors
+  arriving while a replay waits for its reissue act at the tile's verdict.
+  ``rresp_flags_rewound`` and ``rresp_flags_xpose`` therefore judge only
+  ``FLAGS``, tile 0's record and the counters. The engine counts no retry and
+  pushes no record for such a read error.
+- While one fill burst of tile 1 of a 2 x 2^14 job is held back, tile 0
+  stops short of its end. Two first versions of ``rresp_flags_rewound``
+  showed it. At seed 1 the replay of tile 0 filled nothing in 29,672 cycles
+  and began once the burst was answered. At seed 3 eight random words of
+  cbuf half 0, flipped in turn from 1,600 cycles after the hold, were not
+  accessed in 4,000 cycles each. The replay rule names only the bursts of
+  the tile's own earlier attempt, so a slow read of the younger tile adds its
+  whole delay to the cost of one error. The test now flips a word of half 0
+  just before its next read and answers the burst once tile 0's error record
+  is in the FIFO.
 - The replay and reissue race tests cannot see the verdict at the ports and
   rely on the FIFO order of the error records. At ``RETRY_LIMIT`` 0 a BRESP
   error without a retry acts as a flag at the tile's verdict, like the other

@@ -357,6 +357,33 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        neither reissued nor counted, so the job ends OK and exact with the
        burst written twice, ``RETRIES`` 1, ECC_UNCORR alone and one
        ECC_UNCORR error record with ``RETRY`` 0
+   * - ``rresp_flags_rewound``
+     - A 2 x 2^14 job whose fill burst of tile 1 is held back while two bits
+       of a cbuf word of half 0, flipped just before its read, replay tile 0,
+       which rewinds tile 1. Once tile
+       0's error record is in the FIFO the held burst is answered with an
+       error on one beat. The job must end OK and exact with ECC_UNCORR and
+       RRESP in ``FLAGS`` and one ECC_UNCORR record of tile 0 with ``RETRY``
+       0, and tile 0's source is read again. ``TILE_RETRIES`` must move by
+       ``RETRIES``, which is not otherwise judged (see the known issues)
+   * - ``rresp_flags_quiesce``
+     - The held fill burst of tile 1 is answered with an error while a
+       lockstep mismatch in tile 0's compute quiesces the engine. The job
+       must end OK and exact with ``RETRIES`` 0, LOCKSTEP and RRESP in
+       ``FLAGS`` and one LOCKSTEP record resuming at tile 0 with ``RETRY`` 1
+   * - ``rresp_flags_failed``
+     - At ``RETRY_LIMIT`` 0 a write error on tile 0's first drain burst fails
+       the job, and the held fill burst of tile 1 is answered with an error
+       once the final record is in the FIFO. The job must end RETRY_LIMIT at
+       tile 0 with ``RETRIES`` 0, BRESP and RRESP in ``FLAGS`` and the one
+       final BRESP record
+   * - ``rresp_flags_xpose``
+     - In T0 of a 2^15 job the first staging read of tile 1 is held back,
+       and a two-bit upset placed after a staging write of tile 0 is read by
+       its move, so tile 0 is staged again and tile 1 issued again. The held
+       read is then answered with an error. The job must end OK and exact
+       with ECC_UNCORR and RRESP in ``FLAGS`` and one ECC_UNCORR record of
+       T0 tile 0 with ``RETRY`` 0
    * - ``w_credit_upset``
      - One copy of a voted W credit register is upset for one edge while an
        AW waits: the write engine's mark cleared at the port (case 0) or set
@@ -1139,6 +1166,11 @@ RTL of 56a2de1.
        ``write_retry_abandoned`` 2 and 3
      - Further rounds of the replay and reissue race. CI runs
        ``write_retry_race`` 1 and 2 and ``write_retry_abandoned`` 1.
+   * - ``rresp_flags_rewound``, ``rresp_flags_quiesce`` and
+       ``rresp_flags_failed`` 2 and 3, ``rresp_flags_xpose`` 1 and 2
+     - Further seeds of the read errors of abandoned attempts, and the
+       transpose case, 40 to 105 s of processor time a seed. CI runs seed 1
+       of the three on-chip cases.
 
 Fault injection
 ---------------
