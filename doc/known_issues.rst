@@ -373,9 +373,17 @@ Weaknesses
   neither reissued nor counted, with one seed, a replay for an
   uncorrectable cbuf word and ``RETRY_LIMIT`` 2.
 - The report of error responses from the AXI engines, which sets RRESP and
-  BRESP in the job's flags, is checked only by top-level tests. The commit
-  gating proof and the unit testbench of ``cpn_rb`` tie both report inputs
+  BRESP in the job's flags, is checked by top-level tests and the unit
+  testbench of ``cpn_rb``. The commit gating proof ties both report inputs
   to 0, and no assertion ties an error response at a port to its flag.
+- While the memory holds back one fill burst of tile 1 of a 2 x 2^14 job,
+  tile 0 stops short of its end as well, and a replay of tile 0 fills
+  nothing until that burst is answered (``rresp_flags_rewound`` seed 1, no
+  fill in 29,672 cycles). The replay rule names only the bursts of the
+  tile's own earlier attempt, so a slow read of the younger tile adds its
+  whole delay to the cost of one error. ``rresp_flags_rewound`` therefore
+  upsets a word of half 0 just before its next read and answers the held
+  burst once tile 0's error record is in the FIFO.
 - The replay and reissue race tests cannot see the verdict at the ports and
   rely on the FIFO order of the error records. At ``RETRY_LIMIT`` 0 a BRESP
   error without a retry acts as a flag at the tile's verdict, like the other
