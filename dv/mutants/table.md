@@ -26,7 +26,9 @@ fails later too (a wrong result, or the upset read of M46 seen at the port).
 Row M47 was chosen by hand for the report of B errors that sets BRESP in the
 job's flags. In `bresp_abandoned` the error belongs to an abandoned attempt
 and reaches the flags by no other path, so the test fails on its `FLAGS`
-check.
+check. Row M48 does the same for the report of R errors in `cpn_rd`: in
+`rresp_flags_failed` the read error comes after the job has failed, where no
+other path sets RRESP.
 
 A row is run once its status is `active`, which it becomes when the tests of
 its unit first pass. The test cell names the runs of a row in the order they
@@ -59,21 +61,21 @@ At most two rows are waived.
 | M22 | pe | rtl/cpn_pe_lane.v | 497 | `~(` | `(` | pe | active |
 | M23 | rd | rtl/cpn_rd_port.v | 112 | `~arvalid` | `arvalid` | axi | active |
 | M24 | rd | rtl/cpn_rd_addr.v | 371 | `5'd0` | `5'd1` | axi | active |
-| M25 | wr | rtl/cpn_wr.v | 810 | `~record_busy` | `record_busy` | axi | active |
+| M25 | wr | rtl/cpn_wr.v | 813 | `~record_busy` | `record_busy` | axi | active |
 | M26 | rd | rtl/cpn_axi_chunk.v | 113 | `1'b0` | `1'b1` | axi | active |
 | M27 | pe | rtl/cpn_pe_lane.v | 353 | `+` | `-` | pe | active |
-| M28 | rd | rtl/cpn_rd.v | 714 | `1'b0` | `1'b1` | axi | active |
-| M30 | wr | rtl/cpn_wr.v | 559 | `~port_has` | `port_has` | axi | active |
+| M28 | rd | rtl/cpn_rd.v | 717 | `1'b0` | `1'b1` | axi | active |
+| M30 | wr | rtl/cpn_wr.v | 562 | `~port_has` | `port_has` | axi | active |
 | M31 | reg | rtl/cpn_reg_fetch.v | 478 | `==` | `!=` | reg | active |
 | M32 | seq | rtl/cpn_seq_tile.v | 169 | `33'd1;` | `33'd2;` | seq | active |
-| M33 | wr | rtl/cpn_wr.v | 902 | `&&` | `\|\|` | addr | active |
+| M33 | wr | rtl/cpn_wr.v | 905 | `&&` | `\|\|` | addr | active |
 | M34 | wr | rtl/cpn_wr_send.v | 463 | `+ {4'd0, wq_push` | `+ {4'd1, wq_push` | axi | active |
 | M35 | agen | rtl/cpn_agen.v | 114 | `if (stage <= MIDDLE_LAST[STAGE_W-1:0])` | `if (!(stage <= MIDDLE_LAST[STAGE_W-1:0]))` | agen | active |
 | M36 | tbuf | rtl/cpn_tbuf.v | 682 | `= lane_data_s4;` | `= ecc_uncorr ? {(LANES * WORD_W) {1'b0}} : lane_data_s4;` | xpose | active |
 | M37 | cbuf | rtl/cpn_cbuf_xr_pair.v | 44 | `running && half_free[pair_half]` | `running && (half_free[pair_half] \|\| state == PAIR_SECOND)` | xpose | active |
 | M38 | seq | rtl/cpn_seq.v | 867 | `pass_drain_mult;` | `pass_drain_mult & ~pass_xpose;` | seq | active |
 | M39 | seq | rtl/cpn_seq_pass_xpose.v | 124 | `factor_sent & ~(` | `~(` | seq | active |
-| M40 | pe | rtl/cpn_ntt.v | 1253 | `.pe_err_range(pe_err_range)` | `.pe_err_range(16'd0)` | fault_pe_range | active |
+| M40 | pe | rtl/cpn_ntt.v | 1257 | `.pe_err_range(pe_err_range)` | `.pe_err_range(16'd0)` | fault_pe_range | active |
 | M41 | rd | rtl/cpn_rd_dlv.v | 253 | `(fm_take && \|factor_bad)` | `(fm_take && 1'b0)` | fault_held_const:4 | active |
 | M42 | tbuf | rtl/cpn_tbuf.v | 349 | `&& !scrub_here[bank];` | `&& !scrub_here[bank] && !tr_valid;` | smoke | active |
 | M43 | tbuf | rtl/cpn_tbuf.v | 112 | `= drain_held && banks_free;` | `= (drain_held \|\| xr_fire) && banks_free;` | decomp_random | active |
@@ -81,3 +83,4 @@ At most two rows are waived.
 | M45 | wr | rtl/cpn_wr_mul.v | 155 | `fct_count[2:0] == i[2:0]` | `fct_count[1:0] == i[1:0]` | transforms | active |
 | M46 | ls | rtl/cpn_ls.v | 776 | `out_d2_q[PORT_REQ_W*r+PORT_REQ_W-1] &` | `out_d2_q[PORT_REQ_W*r+PORT_REQ_W-1] \|` | lockstep_issuer_addr | active |
 | M47 | rb | rtl/cpn_rb.v | 558 | `{15'd0, wr_resp_err}` | `16'd0` | bresp_abandoned | active |
+| M48 | rd | rtl/cpn_rd.v | 1041 | `resp_err <= \|r_bad;` | `resp_err <= 1'b0;` | rresp_flags_failed | active |
