@@ -107,7 +107,9 @@ engine against it as it serves each request:
   unchanged and the engine must write the burst again;
 - an injected read error lands on the middle beat of the burst, or on the
   beat the rule names, with random data on that beat. A rule can be limited to
-  bursts of one length.
+  bursts of one length;
+- a rule can hold the R or B of the bursts it takes until the test releases
+  it, so that a test can answer a burst after an event of the engine.
 
 Due bursts are answered across IDs in random order with read data
 interleaved, or in issue order. A third return order, set by

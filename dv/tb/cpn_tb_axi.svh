@@ -9,6 +9,7 @@ class cpn_err_rule;
   int beat = -1;  // read beat given resp, -1 for the middle of the burst
   int beats = 0;  // only bursts of this length, 0 for any
   int delay = 0;  // extra cycles before a write burst's B
+  bit hold;  // responses of the bursts taken held while set
   int hits;
   longint unsigned hit_address;  // of the last burst taken
   longint unsigned hit_cycle;
@@ -51,6 +52,7 @@ class cpn_burst;
   line_t data[$];
   bit [1:0] resp;
   int delay;
+  cpn_err_rule rule;  // last rule that took the burst
 endclass
 
 // AXI4 SUBORDINATE MODEL OF ONE PORT
@@ -168,13 +170,15 @@ class cpn_axi_port;
              cycle, name, last_ar, last_r, last_aw, last_w, last_b, vif.rvalid, vif.rready, vif.arvalid, vif.awvalid,
              vif.wvalid);
     foreach (reads[i])
-      $display("[%0d] %s: read ID %0d at %h, %0d of %0d beats taken, due %0d%s", cycle, name, reads[i].id,
-               reads[i].address, reads[i].beat, reads[i].len + 1, reads[i].due, reads[i] == r_current ? ", on R" : "");
+      $display("[%0d] %s: read ID %0d at %h, %0d of %0d beats taken, due %0d%s%s", cycle, name, reads[i].id,
+               reads[i].address, reads[i].beat, reads[i].len + 1, reads[i].due, reads[i] == r_current ? ", on R" : "",
+               held(reads[i]) ? ", held by its rule" : "");
     foreach (writes[i])
       $display("[%0d] %s: write ID %0d at %h, %0d of %0d W beats", cycle, name, writes[i].id, writes[i].address,
                writes[i].beat, writes[i].len + 1);
     foreach (answers[i])
-      $display("[%0d] %s: write ID %0d at %h waits for its B", cycle, name, answers[i].id, answers[i].address);
+      $display("[%0d] %s: write ID %0d at %h waits for its B%s", cycle, name, answers[i].id, answers[i].address,
+               held(answers[i]) ? ", held by its rule" : "");
     if (w_data.size() > 0) $display("[%0d] %s: %0d W beats without an AW", cycle, name, w_data.size());
     if (aw_after_w) $display("[%0d] %s: AW taken only after a W beat of its burst, beat seen %0d", cycle, name, w_ahead);
     if (vif.awvalid && aw_wait_start != 0)
@@ -223,6 +227,14 @@ class cpn_axi_port;
     return stall_pct > 0 && $urandom_range(99) < stall_pct;
   endfunction
 
+  function bit held(cpn_burst burst);
+    return burst.rule != null && burst.rule.hold;
+  endfunction
+
+  function bit answer_due(cpn_burst burst);
+    return burst.due <= cycle && !held(burst);
+  endfunction
+
   function longint unsigned due_time();
     return cycle + longint'(latency) + longint'(jitter > 0 ? $urandom_range(jitter) : 0);
   endfunction
@@ -247,6 +259,7 @@ class cpn_axi_port;
       if (burst.err_beat < 0 && rules[i].take(0, burst.address, burst.len + 1)) begin
         burst.err_beat = error_beat(burst, rules[i]);
         burst.err_resp = rules[i].resp;
+        burst.rule = rules[i];
       end
       mem.check_read(name, burst.address, burst.len + 1);
       mem.note_request(port_index(), 0, burst.address, burst.len + 1);
@@ -274,6 +287,7 @@ class cpn_axi_port;
       if (burst.resp == CPN_RESP_OKAY && rules[i].take(1, burst.address, burst.len + 1)) begin
         burst.resp = rules[i].resp;
         burst.delay = rules[i].delay;
+        burst.rule = rules[i];
       end
       mem.note_request(port_index(), 1, burst.address, burst.len + 1);
       if (monitor != null) monitor.note_burst(port_index(), 1, burst.address, burst.len + 1);
@@ -375,7 +389,7 @@ class cpn_axi_port;
     bit older_same_id;
     round.delete();
     for (int i = bursts.size() - 1; i >= 0; i--) begin
-      if (bursts[i].due > cycle) continue;
+      if (!answer_due(bursts[i])) continue;
       older_same_id = 0;
       for (int j = 0; j < i; j++) if (bursts[j].id == bursts[i].id) older_same_id = 1;
       if (!older_same_id) round.push_back(bursts[i]);
@@ -402,7 +416,7 @@ class cpn_axi_port;
       end
       if (r_round.size() > 0 && choice == r_round[0]) void'(r_round.pop_front());
     end else begin
-      foreach (reads[i]) if (reads[i].due <= cycle) candidates.push_back(i);
+      foreach (reads[i]) if (answer_due(reads[i])) candidates.push_back(i);
       if (candidates.size() == 0 || stall()) begin
         vif.rvalid <= 1'b0;
         return;
@@ -449,7 +463,7 @@ class cpn_axi_port;
       end
       void'(b_round.pop_front());
     end else begin
-      foreach (answers[i]) if (answers[i].due <= cycle) candidates.push_back(i);
+      foreach (answers[i]) if (answer_due(answers[i])) candidates.push_back(i);
       if (candidates.size() == 0 || stall()) begin
         vif.bvalid <= 1'b0;
         return;
