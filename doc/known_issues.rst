@@ -371,7 +371,8 @@ Weaknesses
   because a replay decided at the verdict cannot come before the tile's last
   B response. Only ``bresp_abandoned`` covers the rule that such a B is
   neither reissued nor counted, with one seed, a replay for an
-  uncorrectable cbuf word and ``RETRY_LIMIT`` 2.
+  uncorrectable cbuf word and ``RETRY_LIMIT`` 2, and ``bresp_flags_rewound``
+  covers it for a B of a younger tile that the replay rewinds.
 - The replay and reissue race tests cannot see the verdict at the ports and
   rely on the FIFO order of the error records. At ``RETRY_LIMIT`` 0 a BRESP
   error without a retry acts as a flag at the tile's verdict, like the other

@@ -359,6 +359,30 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        neither reissued nor counted, so the job ends OK and exact with the
        burst written twice, ``RETRIES`` 1, ECC_UNCORR alone and one
        ECC_UNCORR error record with ``RETRY`` 0
+   * - ``bresp_flags_rewound``
+     - An inverse coset job of two tiles (seed 1: L = 7, ``BATCH`` 222,
+       natural output) at latency 30 and ``RETRY_LIMIT`` 3. The first coset
+       factor read is answered SLVERR on one beat, and the B of a tile 0
+       burst in the last 64 KB of its destination is held until tile 1's
+       first write burst has gone out. Tile 0's verdict then replays it and
+       rewinds tile 1, and the B of tile 1's burst is answered SLVERR once
+       tile 1 has sent no write for 2,000 cycles, or once tile 0 is read
+       again (on seeds 1 to 8 its refill began only after that B). The job
+       must end OK and exact with ``RETRIES`` 1, RRESP and BRESP in
+       ``FLAGS``, one RRESP error record of tile 0 with ``RETRY`` 0, and
+       each held burst written twice
+   * - ``bresp_flags_failed``
+     - A forward job of two tiles at latency 30 and ``RETRY_LIMIT`` 0. Tile
+       1's first fill read, with a SLVERR beat, is held until tile 0's first
+       write burst has gone out, and that B is held until the error
+       interrupt has been raised and no other burst is open. It is then
+       answered SLVERR (DECERR on some seeds). The job must end RETRY_LIMIT
+       with failing tile 1, ``RETRIES`` 0, RRESP and BRESP in ``FLAGS``, the
+       held burst written once and the record written after its B. The
+       first error record must be the final RRESP record of tile 1 with
+       ``RETRY`` 0. The specification gives no record for a write error
+       that reaches a failed job, so further records are shown and not
+       judged
    * - ``w_credit_upset``
      - One copy of a voted W credit register is upset for one edge while an
        AW waits: the write engine's mark cleared at the port (case 0) or set
@@ -1141,6 +1165,10 @@ RTL of 56a2de1.
        ``write_retry_abandoned`` 2 and 3
      - Further rounds of the replay and reissue race. CI runs
        ``write_retry_race`` 1 and 2 and ``write_retry_abandoned`` 1.
+   * - ``bresp_flags_rewound`` and ``bresp_flags_failed`` 2 to 8
+     - L = 8, a full second tile and bit-reversed output of the rewound
+       tile, and L = 8, bit-reversed output and DECERR of the failed job.
+       Seed 1 of each stays in CI.
 
 Fault injection
 ---------------

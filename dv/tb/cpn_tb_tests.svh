@@ -140,6 +140,10 @@ class cpn_tests;
       "wbeat_check": wbeat_check();
       "w_credit_upset": w_credit_upset();
       "lockstep_slot_free_wr": lockstep_slot_free_wr();
+
+      // ERROR KINDS OF RESPONSES NO ATTEMPT TAKES
+      "bresp_flags_rewound": bresp_flags_rewound();
+      "bresp_flags_failed": bresp_flags_failed();
       default: fail($sformatf("no test named '%s'", name));
     endcase
   endtask
@@ -1983,4 +1987,5 @@ class cpn_tests;
   `include "cpn_tb_tests_rd.svh"
   `include "cpn_tb_tests_wr.svh"
   `include "cpn_tb_tests_port.svh"
+  `include "cpn_tb_tests_flags.svh"
 endclass
