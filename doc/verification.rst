@@ -357,8 +357,8 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        20,000 cycles late while two-bit cbuf upsets replay the tile during
        its drain, at ``RETRY_LIMIT`` 2. The B of the abandoned attempt is
        neither reissued nor counted, so the job ends OK and exact with the
-       burst written twice, ``RETRIES`` 1, ECC_UNCORR alone and one
-       ECC_UNCORR error record with ``RETRY`` 0
+       burst written twice, ``RETRIES`` 1, ECC_UNCORR and BRESP in ``FLAGS``
+       and one ECC_UNCORR error record with ``RETRY`` 0
    * - ``bresp_flags_rewound``
      - An inverse coset job of two tiles (seed 1: L = 7, ``BATCH`` 222,
        natural output) at latency 30 and ``RETRY_LIMIT`` 3. The first coset
