@@ -596,7 +596,8 @@ sets RRESP or BRESP in the job's ``FLAGS``, whatever becomes of the attempt
 it belongs to. This includes a reissued burst, an attempt that a replay has
 abandoned, a lockstep quiesce and the time after the job has failed.
 Descriptor reads and completion record writes are not the job's and never
-set these flags.
+set these flags. An error response that reaches a job after it has failed
+is not counted and pushes no error record.
 
 Error record FIFO
 ~~~~~~~~~~~~~~~~~

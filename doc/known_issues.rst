@@ -371,7 +371,8 @@ Weaknesses
   because a replay decided at the verdict cannot come before the tile's last
   B response. Only ``bresp_abandoned`` covers the rule that such a B is
   neither reissued nor counted, with one seed, a replay for an
-  uncorrectable cbuf word and ``RETRY_LIMIT`` 2.
+  uncorrectable cbuf word and ``RETRY_LIMIT`` 2, and ``bresp_flags_rewound``
+  covers it for a B of a younger tile that the replay rewinds.
 - The report of error responses from the AXI engines, which sets RRESP and
   BRESP in the job's flags, is checked by top-level tests and the unit
   testbench of ``cpn_rb``. The commit gating proof ties both report inputs

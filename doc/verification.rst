@@ -107,7 +107,9 @@ engine against it as it serves each request:
   unchanged and the engine must write the burst again;
 - an injected read error lands on the middle beat of the burst, or on the
   beat the rule names, with random data on that beat. A rule can be limited to
-  bursts of one length.
+  bursts of one length;
+- a rule can hold the R or B of the bursts it takes until the test releases
+  it, so that a test can answer a burst after an event of the engine.
 
 Due bursts are answered across IDs in random order with read data
 interleaved, or in issue order. A third return order, set by
@@ -383,6 +385,29 @@ lines inside a 4 KB page, so bursts must be split at page boundaries.
        read is then answered with an error. The job must end OK and exact
        with ECC_UNCORR and RRESP in ``FLAGS``, ``RETRIES`` 1 and one
        ECC_UNCORR record of T0 tile 0 with ``RETRY`` 0 as the only record
+   * - ``bresp_flags_rewound``
+     - An inverse coset job of two tiles (seed 1: L = 7, ``BATCH`` 222,
+       natural output) at latency 30 and ``RETRY_LIMIT`` 3. The first coset
+       factor read is answered SLVERR on one beat, and the B of a tile 0
+       burst in the last 64 KB of its destination is held until tile 1's
+       first write burst has gone out. Tile 0's verdict then replays it and
+       rewinds tile 1, and the B of tile 1's burst is answered SLVERR once
+       tile 1 has sent no write for 2,000 cycles, or once tile 0 is read
+       again (on seeds 1 to 8 its refill began only after that B). The job
+       must end OK and exact with ``RETRIES`` 1, RRESP and BRESP in
+       ``FLAGS``, one RRESP error record of tile 0 with ``RETRY`` 0, and
+       each held burst written twice
+   * - ``bresp_flags_failed``
+     - A forward job of two tiles at latency 30 and ``RETRY_LIMIT`` 0. Tile
+       1's first fill read, with a SLVERR beat, is held until tile 0's first
+       write burst has gone out, and that B is held until the error
+       interrupt has been raised and no other burst is open. It is then
+       answered SLVERR (DECERR on some seeds). The job must end RETRY_LIMIT
+       with failing tile 1, ``RETRIES`` 0, RRESP and BRESP in ``FLAGS``, the
+       held burst written once and the record written after its B. The
+       first error record must be the final RRESP record of tile 1 with
+       ``RETRY`` 0, and no other record, because an error that reaches a
+       failed job pushes none
    * - ``w_credit_upset``
      - One copy of a voted W credit register is upset for one edge while an
        AW waits: the write engine's mark cleared at the port (case 0) or set
@@ -1170,6 +1195,10 @@ RTL of 56a2de1.
      - Further seeds of the read errors of abandoned attempts, and the
        transpose case, 40 to 105 s of processor time a seed. CI runs seed 1
        of the three on-chip cases.
+   * - ``bresp_flags_rewound`` and ``bresp_flags_failed`` 2 to 8
+     - L = 8, a full second tile and bit-reversed output of the rewound
+       tile, and L = 8, bit-reversed output and DECERR of the failed job.
+       Seed 1 of each stays in CI.
 
 Fault injection
 ---------------

@@ -146,6 +146,10 @@ class cpn_tests;
       "rresp_flags_quiesce": rresp_flags_quiesce();
       "rresp_flags_failed": rresp_flags_failed();
       "rresp_flags_xpose": rresp_flags_xpose();
+
+      // ERROR KINDS OF RESPONSES NO ATTEMPT TAKES
+      "bresp_flags_rewound": bresp_flags_rewound();
+      "bresp_flags_failed": bresp_flags_failed();
       default: fail($sformatf("no test named '%s'", name));
     endcase
   endtask
@@ -1990,4 +1994,5 @@ class cpn_tests;
   `include "cpn_tb_tests_wr.svh"
   `include "cpn_tb_tests_port.svh"
   `include "cpn_tb_tests_flags_read.svh"
+  `include "cpn_tb_tests_flags.svh"
 endclass
