@@ -382,7 +382,10 @@ Weaknesses
   nothing until that burst is answered (``rresp_flags_rewound`` seed 1, no
   fill in 29,672 cycles). The replay rule names only the bursts of the
   tile's own earlier attempt, so a slow read of the younger tile adds its
-  whole delay to the cost of one error. ``rresp_flags_rewound`` therefore
+  whole delay to the cost of one error. A held B response of tile 1 does
+  the same: in ``bresp_flags_rewound`` tile 0's source is read again 20
+  cycles after tile 1's B and about 3,950 cycles after tile 0's own last B,
+  on seeds 1 to 8. ``rresp_flags_rewound`` therefore
   upsets a word of half 0 just before its next read and answers the held
   burst once tile 0's error record is in the FIFO.
 - The replay and reissue race tests cannot see the verdict at the ports and
