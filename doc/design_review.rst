@@ -104,13 +104,13 @@ case (see the tile commit and replay protocol, "Cases for simulation").
      - The staged cbuf half is kept until commit, and a clean staging repeats
        only the transpose and drain.
      - xpose_replay_overrun, fault_cost_transpose seed 1 (staged cbuf word
-       of the last S2 tile, fails, see known issues) and seed 2 (tbuf word)
+       of the last S2 tile) and seed 2 (tbuf word)
    * - A lockstep mismatch in S2 replays both the draining and the staging
        tile.
      - medium
      - Only the staging tile replays. The draining tile reissues its
        unanswered bursts.
-     - xpose_s2_lockstep_reread (fails, see known issues)
+     - xpose_s2_lockstep_reread
    * - Lockstep recovery keeps W data that the diverged primary sent out of
        order and that was answered OKAY.
      - high

@@ -55,7 +55,7 @@ Failing tests
        natural output (context 3, latency 200, no backpressure), while a
        factor burst is open. The quiesce does not hang, the job is restored
        at T3 tile 0 (one LOCKSTEP record, ``PASS`` 5) and ends OK and exact,
-       but T3 reads 3,003 KB against 2,048 KB in the clean run, and 17,275
+       but T3 reads 3,000 KB against 2,048 KB in the clean run, and 17,327
        cycles are added against the limit of 14,836.
    * - ``lockstep_held_id`` seed 1 (``make regress``)
      - ID bit 0 of the write engine's AW register is flipped in the cycle the

@@ -1066,8 +1066,7 @@ RTL of 56a2de1.
        four minutes. These are the only tests of the transpose replay case of
        the design review.
    * - ``xpose_s2_lockstep_reread``
-     - The S2 lockstep case of the design review, a known issue, about
-       three minutes.
+     - The S2 lockstep case of the design review, about three minutes.
    * - ``lockstep_cost_batch`` 1 to 3 and 5 to 7, ``lockstep_cost_pass`` 1
        and 2, ``lockstep_addr_pass_end``
      - Each runs a batch of eight tiles or a 2^15 job clean and again with a
