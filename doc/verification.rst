@@ -991,6 +991,18 @@ The last regression runs, newest first, were these:
    * - Commit
      - Runs
      - Result
+   * - 7dccf52
+     - Every entry of the list whose test deals with error responses,
+       retries, replays, lockstep restores, the release gate, return order,
+       port data upsets or W beat checks (105 entries), and the CI seeds of
+       the write reissue and read and write error tests: 122 runs, two
+       cores beside other work, 9,683 s of processor time. The new tests of
+       error kinds in ``FLAGS`` ran on the same RTL apart: ``bresp_flags_*``
+       seeds 1 to 8 and ``rresp_flags_*`` seeds 1 to 3 (1 and 2 for
+       ``rresp_flags_xpose``)
+     - 120 passed, ``lockstep_held_id`` seed 1 and
+       ``lockstep_t3_factor_owed`` seed 1 failed as listed known issues. The
+       new tests all passed
    * - 31023b6 (RTL of 56a2de1)
      - Every seed of the 20 tests of write reissues and their races, table
        read errors and cached table upsets, W beat checks and W data upsets,
@@ -1017,9 +1029,9 @@ The last regression runs, newest first, were these:
        known issue, and ``lockstep_cost_batch`` seed 2 and
        ``lockstep_cost_pass`` seed 1 failed and were listed
 
-The runs past 2^16, the decomposed fault and cost runs, the resets and
-aborts and the other lockstep and register upset runs were not run on the
-RTL of 56a2de1.
+The runs past 2^16, the other decomposed runs, the resets and aborts, the
+cached table and register upset runs and the other ``+AW_AFTER_W=1`` runs
+were not run on the RTL of 7dccf52.
 
 .. list-table::
    :header-rows: 1
