@@ -376,7 +376,10 @@ Weaknesses
 - The report of error responses from the AXI engines, which sets RRESP and
   BRESP in the job's flags, is checked by top-level tests and the unit
   testbench of ``cpn_rb``. The commit gating proof ties both report inputs
-  to 0, and no assertion ties an error response at a port to its flag.
+  to 0, and no assertion ties an error response at a port to its flag. The
+  two report registers carry no check and lie outside the lockstep compare,
+  so an upset of one can set RRESP or BRESP in a record with no error
+  response behind it. The job's data are not affected.
 - While the memory holds back one fill burst of tile 1 of a 2 x 2^14 job,
   tile 0 stops short of its end as well, and a replay of tile 0 fills
   nothing until that burst is answered (``rresp_flags_rewound`` seed 1, no
