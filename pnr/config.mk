@@ -27,6 +27,12 @@ ifeq ($(PNR_UNIT),cpn_cbuf)
 PNR_UTILIZATION ?= 30
 export GPL_TIMING_DRIVEN = 0
 endif
+# At 50% cpn_wr stayed 6.5 million tracks short in global routing, so it is placed at 30%,
+# where it routes. Timing-driven placement is left off to save run time, as for cpn_cbuf.
+ifeq ($(PNR_UNIT),cpn_wr)
+PNR_UTILIZATION ?= 30
+export GPL_TIMING_DRIVEN = 0
+endif
 PNR_UTILIZATION ?= 50
 export CORE_UTILIZATION = $(PNR_UTILIZATION)
 export CORE_ASPECT_RATIO = 1
