@@ -35,6 +35,15 @@ if {[current_design] eq "cpn_pe_lane"} {
 set_input_delay -clock clk -max $outside -reference_pin $reference_pin $design_inputs
 set_output_delay -clock clk -max $outside -reference_pin $reference_pin [all_outputs]
 
+# stage_clean runs from the restage flops of cpn_chk through two gates of cpn_rb on to
+# cpn_seq, so cpn_chk must deliver it within a third of the period and cpn_rb takes it there.
+# The two sides of that boundary still add up to one period.
+if {[current_design] eq "cpn_chk"} {
+  set_output_delay -clock clk -max 1251 -reference_pin $reference_pin [get_ports stage_clean*]
+} elseif {[current_design] eq "cpn_rb"} {
+  set_input_delay -clock clk -max 625 -reference_pin $reference_pin [get_ports stage_clean*]
+}
+
 # An input may change 20 ps after the clock, and an output must hold for as long. A flop
 # that drives an output is never faster than that, because the quickest clock to output in
 # the platform's fast corner is 32 ps (DFFHQNx1), which covers the 20 ps and 10 ps of noise.
