@@ -1741,9 +1741,9 @@ factors. More tests are added with ``COV_EXTRA``.
      - Branches
      - Run
    * - The default list (the seven and ``decomp_smoke``), RTL of commit
-       56a2de1
+       7dccf52
      - 90.2 %
-     - 87.4 %
+     - 87.5 %
      - ``make coverage``
    * - The seven short tests, commit ace1329
      - 91.0 %
@@ -1754,20 +1754,21 @@ factors. More tests are added with ``COV_EXTRA``.
      - 96.6 %
      - ``make coverage COV_EXTRA="..."``
 
-On the RTL of commit 56a2de1 (tree 31023b6), ``make coverage JOBS=4`` under
-``taskset -c 4-7`` built in 226 s and ran the default list (13 runs, all
-passed, 822 s of processor time) beside other simulations, with 5,336 of
-5,918 lines and 2,633 of 3,011 branches covered, so the branch figure misses
-the target and ``make coverage`` fails. Below 90 % stand ``cpn_ls`` (78.1 %
-of lines, 67.1 % of branches), ``cpn_seq`` (85.7 %, 85.0 %), ``cpn_reg``
-(87.8 %, 83.4 %), the lines of ``cpn_rd`` (87.9 %), the branches of
-``cpn_rb`` (82.3 %) and ``cpn_wr`` (83.4 %), ``cpn_drain`` (53.8 %,
-33.3 %) and the functions of ``rtl/include`` (71.4 %, 71.0 %). Most checks
-of the register block's upset paths, the release gate, the retry accounting
-and the write engine's reissues are reached only by their fault tests, which
-the default list does not run. The exclusions and the blocks below were read
-on commit ace1329 and not again, and the cover points of the test plan were
-not collected on this tree.
+On the RTL of commit 7dccf52, ``make coverage JOBS=2`` built in 817 s and
+ran the default list (13 runs, all passed, 947 s of processor time) in
+29 minutes on two cores beside other simulations. It covered 5,345 of 5,927
+lines and 2,639 of 3,017 branches, so the branch figure misses the target
+and ``make coverage`` fails. Below 90 % stand ``cpn_ls`` (78.1 % of lines,
+67.1 % of branches), ``cpn_seq`` (85.7 %, 85.0 %), ``cpn_reg`` (87.8 %,
+83.4 %), the lines of ``cpn_rd`` (88.0 %), the branches of ``cpn_rb`` (82.3 %)
+and ``cpn_wr`` (83.5 %), ``cpn_drain`` (53.8 %, 33.3 %) and the functions of
+``rtl/include`` (71.4 %, 71.0 %). The error report registers of ``cpn_rd``
+and ``cpn_wr`` count as covered lines, which does not show that either was
+ever set. Most checks of the register block's upset paths, the release gate,
+the retry accounting and the write engine's reissues are reached only by
+their fault tests, which the default list does not run. The exclusions and
+the blocks below were read on commit ace1329 and not again, and the cover
+points of the test plan were not collected on this tree.
 
 The wider list adds ``reset_soft`` 1, ``reset_hard`` 1, ``abort``,
 ``ring_wrap``, ``bad_input``, ``read_errors``, ``bresp_refill``,
@@ -1929,18 +1930,31 @@ need that hook.
 Sign-off runs
 -------------
 
-We ran the sign-off steps on the merged RTL of commit d2dffbb, under the
-constraints below, which carry clock uncertainty, clock slew, port drive and
-output loads. Synthesis, the layouts of the units whose RTL changed, their
-equivalence checks and every gate-level run were made on commit 44d0de4,
-which holds that RTL. The layouts of ``cpn_agen`` and ``cpn_pe_lane`` were
-made on commit 8555375 and that of ``cpn_tbuf`` on commit e32325e. The RTL
-of those three units is the same on 44d0de4. Every step was held to two
-threads (``NUM_CORES=2``, ``SYN_THREADS=2``) on the shared eight-core
-machine, at a load average of 5 to 7, so times are elapsed times at that
-load. ``make signoff`` runs synthesis, the whole-engine timing, the layouts,
-the equivalence checks and the gate-level runs in one call. It was not run
-as one call; each step was run on its own, as listed below.
+We ran the sign-off steps under the constraints below, which carry clock
+uncertainty, clock slew, port drive and output loads. In this round commit
+7dccf52 added a registered report of error responses from ``cpn_rd`` and
+``cpn_wr`` into the job flags of ``cpn_rb``, commit d0af0a5 budgeted the
+``stage_clean`` boundary between ``cpn_chk`` and ``cpn_rb`` (see "Layout")
+and commit 1c47cb7 placed ``cpn_wr`` at 30 % utilization without
+timing-driven placement.
+
+- Synthesis, the whole-engine timing and the gate-level runs of synthesized
+  netlists were run for every unit on the RTL of commit 7dccf52, and
+  ``cpn_rb`` and ``cpn_chk`` were synthesized again under the budget.
+- ``cpn_rd`` and ``cpn_wr`` were laid out again on that RTL, ``cpn_wr`` with
+  the setting of 1c47cb7, and ``cpn_rb`` and ``cpn_chk`` on that RTL with
+  the budget of d0af0a5. Their equivalence checks and routed gate-level runs
+  used these layouts.
+- The other units keep the layouts, equivalence checks and routed gate-level
+  runs of the RTL of commit 56a2de1, made at the commits given in each
+  table. Their RTL and constraints are the same on 7dccf52.
+
+Every step was held to two or three threads on the shared eight-core
+machine, beside other runs at a load average of 9 to 25, so times are
+elapsed times at that load. ``make signoff`` runs synthesis, the
+whole-engine timing, the layouts, the equivalence checks and the gate-level
+runs in one call. It was not run as one call. Each step was run on its own,
+as listed below.
 
 Synthesis
 ~~~~~~~~~
@@ -1979,9 +1993,9 @@ The constraint files give these settings:
      - the same
      - about four gate inputs of 0.5 fF and their wire
 
-``make synth`` (``SYN_THREADS=2``, one unit at a time) took 12.5 minutes for
-all 13 runs on commit 44d0de4, beside the layout of ``cpn_tbuf``.
-``cpn_cbuf`` took 295 s and 6.3 GB. Synthesis counts the uncertainty in its
+``make synth SYN_THREADS=2`` (one unit at a time) took 12.4 minutes for all
+13 runs on the RTL of commit 7dccf52. ``cpn_cbuf`` took 240 s and 6.3 GB.
+No memory was cut to one word. Synthesis counts the uncertainty in its
 estimate of the layout, and the slack before repair is timed on the netlist
 with ideal clocks and wires by fan-out.
 
@@ -2008,10 +2022,10 @@ with ideal clocks and wires by fan-out.
      - 1
      - ``make synth-unit-cpn_reg``
    * - ``cpn_seq``
-     - 10,388
-     - 17
-     - -175.5
-     - 92
+     - 10,423
+     - 6
+     - -157.7
+     - 161
      - ``make synth-unit-cpn_seq``
    * - ``cpn_agen``
      - 7,763
@@ -2020,16 +2034,16 @@ with ideal clocks and wires by fan-out.
      - 3
      - ``make synth-unit-cpn_agen``
    * - ``cpn_rd``
-     - 255,446
-     - 49
-     - -278.7
-     - 1,839
+     - 257,365
+     - 69
+     - -308.3
+     - 2,118
      - ``make synth-unit-cpn_rd``
    * - ``cpn_wr``
-     - 356,817
-     - -223
-     - -350.6
-     - 245
+     - 350,949
+     - -202
+     - -336.7
+     - 343
      - ``make synth-unit-cpn_wr``
    * - ``cpn_tbuf``
      - 216,674
@@ -2044,22 +2058,22 @@ with ideal clocks and wires by fan-out.
      - 0
      - ``make synth-unit-cpn_pe``
    * - ``cpn_chk``
-     - 266,656
-     - 33
-     - -135.7
-     - 18
+     - 266,791
+     - 39
+     - -83.9
+     - 2
      - ``make synth-unit-cpn_chk``
    * - ``cpn_ls``
-     - 56,121
-     - 7
-     - -66.2
-     - 122
+     - 58,140
+     - 1
+     - -167.5
+     - 184
      - ``make synth-unit-cpn_ls``
    * - ``cpn_rb``
-     - 3,002
-     - -147
-     - -274.1
-     - 185
+     - 3,388
+     - 8
+     - -92.8
+     - 101
      - ``make synth-unit-cpn_rb``
    * - ``cpn_pe_lane``, medium effort
      - 414,829
@@ -2074,46 +2088,46 @@ with ideal clocks and wires by fan-out.
      - 2,342
      - ``make synth-lane``
    * - ``cpn_ntt`` without units
-     - 11,836
-     - 1
-     - 256.5
+     - 15,261
+     - 4
+     - 163.7
      - 0
      - ``make synth-unit-cpn_ntt``
 
-Every figure but one was measured on commit 44d0de4. The high-effort lane
-(``make synth-lane``, ``SYN_THREADS=1``, 742 s and 3.6 GB) was measured on
-commit 52557f5, and the lane's RTL has not changed since. By the estimate of
-the layout, four runs miss:
+Every figure was measured on the RTL of commit 7dccf52 with ``make
+synth``, except three. ``cpn_rb`` and ``cpn_chk`` were synthesized again
+under the budget of commit d0af0a5 (see "Layout"), with the make targets
+given. The high-effort lane (``make synth-lane``, ``SYN_THREADS=1``, 742 s
+and 3.6 GB) was measured on commit 52557f5, and the lane's RTL has not
+changed since. By the estimate of the layout, three runs miss:
 
 - ``cpn_wr`` from the input ``retry_left`` straight to the output
   ``ls_b_allow``.
-- ``cpn_rb`` from the input ``retry_limit`` straight to the output
-  ``wr_retry_left``.
 - ``cpn_pe`` at its 37,836 port bits (``cmp_u`` to the lane pin
   ``lane_ru``).
 - The lane in its multipliers, at either effort.
 
-In the engine these two port paths form one path in a cycle, from the
+In the engine the port path of ``cpn_wr`` is part of a path from the
 register behind ``retry_limit`` in ``cpn_reg`` through ``cpn_rb`` and
-``cpn_wr`` to ``cpn_ls``. Before repair, all but ``cpn_tbuf``, ``cpn_pe``
-and ``cpn_ntt`` miss. The worst paths are these:
+``cpn_wr`` to ``cpn_ls``, which ``make engine-timing`` times whole. Before
+repair, all but ``cpn_tbuf``, ``cpn_pe`` and ``cpn_ntt`` miss. The worst
+paths are these:
 
 - ``cpn_wr``: ``retry_left`` to ``ls_b_allow``, and between registers
-  ``u_mul.fct_row`` to the address of the factor store macro (-295.6 ps).
-- ``cpn_rd``: the input ``m0_arready`` to ``u_order.head_row``, and between
-  registers ``u_order.rf_rp`` to the same (-204.1 ps).
-- ``cpn_rb``: ``retry_limit`` to ``wr_retry_left``, and between registers
-  ``head_q`` to ``ckpt_tile_q`` (-9.0 ps).
+  ``u_addr.log_cols_q`` to ``u_addr.s2_offset`` (-219.2 ps).
+- ``cpn_rd``: the input ``m1_arready`` to ``u_order.fq_count``, and between
+  registers ``u_beat.r_id1`` to ``u_order.rf_count`` (-190.1 ps).
+- ``cpn_rb``: the input ``retry_limit`` to the retry count ``retries_q``.
+  ``ckpt_keep`` is not among its failing endpoints.
 - ``cpn_pe_lane``: the partial products of the Barrett multiplier
   (``u_barrett.u_mul_qp.mul_da_s1``) into ``mul_mid_s2``.
 - ``cpn_seq``: the input ``chk_corr_inc`` to the corrected count, and
-  ``u_tile.job_log_n`` to ``u_tile.fill_chunks`` (-31.2 ps) between
-  registers.
+  ``job_log_n`` to ``u_tile.tile_total`` (-34.8 ps) between registers.
 - ``cpn_cbuf``: the input ``sw_valid`` to the transpose pairing
   ``u_xr.u_pair``.
 - ``cpn_chk``: the input ``tap_drain_first`` to the drain checksum index.
-- ``cpn_ls``: the job size ``job_log_n`` of its sequencer copy to the stage
-  walk.
+- ``cpn_ls``: the job size ``job_log_n`` of its sequencer copy to the tile
+  state ``u_tile.present``.
 - ``cpn_reg``: the fetch state ``u_fetch.state_q`` to the busy cycle count.
 - ``cpn_agen``: ``cur_shift`` to ``cur_active``.
 
@@ -2143,13 +2157,36 @@ platform's flops at BC is 32 ps (``DFFHQNx1``) and the hold uncertainty is
 reference, and a port path at the end launches at that pin's propagated
 clock (87.6 ps at WC).
 
-Every unit was synthesized with ``SYN_THREADS=2`` and laid out with ``make
-pnr-unit-<unit> NUM_CORES=3 PNR_SYNTH=0``, two layouts at a time. The RTL is
-that of commit 56a2de1 for every unit: ``cpn_rb``, ``cpn_ls``, ``cpn_seq`` and
-``cpn_wr`` were laid out from it, and the RTL of the other units is the same
-at the commits given. Cells are those of synthesis and those placed, fill
-cells left out, so the second figure holds the taps and every buffer of
-repair. Failing endpoints are in parentheses.
+The ``stage_clean`` boundary between ``cpn_chk`` and ``cpn_rb`` is budgeted
+apart, in the synthesis and the layout constraints alike (commit d0af0a5).
+``cpn_chk`` must deliver ``stage_clean`` within a third of the period (an
+output delay of 1,251 ps) and ``cpn_rb`` takes it there (an input delay of
+625 ps), so the two sides still add up to one period. The signal leaves the
+restage flops of ``cpn_chk`` and passes a few gates of ``cpn_rb`` to
+``ckpt_keep``, which goes on to ``cpn_seq`` under the usual half period.
+With half the period on each side, that path through ``cpn_rb`` had no time.
+On the RTL of 7dccf52 under those budgets, ``cpn_rb`` missed setup at one
+endpoint, from ``stage_clean[1]`` to ``ckpt_keep``, by 141.4 ps at WC and
+83.8 ps at BC (``make pnr-unit-cpn_rb``), because its input buffer, two gates
+and output buffer (about 100 ps) and the 30 ps of uncertainty had to fit in
+a budget of zero. We did not set the port path false in the unit instead,
+because the whole-engine timing runs before layout, with ideal clocks and no
+wires, and the path would then have no check after layout. Under the budget
+the path is still the worst of ``cpn_rb`` at both corners and meets, and
+``stage_clean`` sets the BC setup figure of ``cpn_chk`` (a flop and an
+output buffer).
+
+The units kept from the RTL of 56a2de1 were synthesized with
+``SYN_THREADS=2`` and laid out with ``make pnr-unit-<unit> NUM_CORES=3
+PNR_SYNTH=0``, two layouts at a time, and their RTL is the same at the
+commits given. In this round ``cpn_rd``, ``cpn_rb`` and ``cpn_chk`` were
+synthesized and laid out with ``make pnr-unit-<unit> NUM_CORES=2
+SYN_THREADS=2``, and ``cpn_wr`` with ``make synth-unit-cpn_wr
+SYN_THREADS=2`` and then ``make pnr-unit-cpn_wr NUM_CORES=3 PNR_SYNTH=0``.
+The layouts of ``cpn_rb`` and ``cpn_chk`` were made under constraint files
+that differ from those of d0af0a5 only in comments. Cells are those of
+synthesis and those placed, fill cells left out, so the second figure holds
+the taps and every buffer of repair. Failing endpoints are in parentheses.
 
 .. list-table::
    :header-rows: 1
@@ -2186,15 +2223,15 @@ repair. Failing endpoints are in parentheses.
      - 0.4 GB
      - 641f342
    * - ``cpn_rb``
-     - full, 3,369, placed 4,334
-     - -141.7 (1)
-     - 14.4
-     - -84.1 (1)
-     - 12.0
-     - 0
+     - full, 3,388, placed 4,263
+     - 89.9
+     - 22.6
+     - 190.8
+     - 13.6
+     - 3
      - 0.6 min
      - 0.4 GB
-     - 641f342
+     - d0af0a5
    * - ``cpn_reg``
      - full, 37,882, placed 46,100
      - 293.1
@@ -2226,25 +2263,25 @@ repair. Failing endpoints are in parentheses.
      - 1.1 GB
      - e0dd768
    * - ``cpn_rd``
-     - 128 bits, 142,314, placed 225,860
-     - 46.9
-     - 6.4
-     - 449.3
-     - 4.5
-     - 3,714
-     - 10.6 min
+     - 128 bits, 144,074, placed 223,573
+     - 71.5
+     - 12.5
+     - 449.1
+     - 9.6
+     - 1,605
+     - 14.5 min
      - 4.2 GB
-     - 2e42202
+     - 7dccf52
    * - ``cpn_chk``
-     - 64 bits, 163,504, placed 186,536
-     - 248.2
-     - 25.7
-     - 582.4
-     - 13.4
-     - 2,426
-     - 10.1 min
+     - 64 bits, 163,544, placed 187,790
+     - 239.1
+     - 17.8
+     - 522.4
+     - 9.8
+     - 3,079
+     - 4.3 min
      - 2.5 GB
-     - 2e42202
+     - d0af0a5
    * - ``cpn_tbuf``
      - full, 216,674, placed 393,666
      - 20.6
@@ -2266,25 +2303,25 @@ repair. Failing endpoints are in parentheses.
      - 12.9 GB
      - e0dd768
    * - ``cpn_wr``
-     - full, 350,850, not routed
-     - -812.0 (31,115) after the clock tree
-     - not reached
-     - not reached
-     - not reached
-     - not reached
-     - stopped at 30 min
-     - 6.2 GB
-     - 641f342
+     - full, 350,949, placed 669,889 and 108,099 taps, 30 % utilization
+     - -1,339.5 (44,693)
+     - 17.3
+     - -424.8 (12,749)
+     - -4.2 (1)
+     - 71,274
+     - 74.9 min
+     - 15.4 GB
+     - 1c47cb7
 
-Every layout that finished has every net routed and no router DRC
-violation, and eight units meet setup and hold at both corners. ``make
-pnr-report`` over all eleven exits 1, on these misses:
+Every layout has every net routed and no router DRC violation, and nine
+units meet setup and hold at both corners. In this round ``make pnr-report``
+passed ``cpn_rd``, ``cpn_rb`` and ``cpn_chk`` and failed ``cpn_wr``. It was
+not run over all eleven units at once. The misses are these:
 
-- ``cpn_rb`` misses setup on the path from the input ``stage_clean[1]``
-  straight to the output ``ckpt_keep``. The half period on either side
-  leaves a path from input to output no time. In the engine it is part of a
-  path from ``cpn_reg`` through ``cpn_rb`` and ``cpn_wr`` into ``cpn_ls``,
-  which ``make engine-timing`` times whole.
+- ``cpn_wr`` misses setup by far at both corners, and hold at BC at one
+  endpoint, from the input ``xr_data[2970]`` to
+  ``u_gather.u_xget.line_data[2970]``. WC hold meets. Its failing WC setup
+  endpoints are listed below by place.
 - ``cpn_cbuf`` did not route at 50 % utilization (830,000 tracks short) and
   was placed at 30 % without timing-driven placement. Hold at BC then misses
   into the write data of the RAM macros, because hold repair found no room
@@ -2292,13 +2329,78 @@ pnr-report`` over all eleven exits 1, on these misses:
   ``sw_half`` to ``u_xr.entry_c``. At 64 bits its SECDED decoders, fixed at
   256-bit elements, read zero-extended codes and synthesis removes 15,490
   register bits, so the layout is that of a narrowed data path.
-- ``cpn_wr`` at full width was still 6.5 million tracks short in global
-  routing at 50 % utilization, and setup after the clock tree missed by
-  812 ps (``u_gather.row_data``), so the run was stopped. At 64 bits it does
-  not synthesize (two drivers on part of ``head_data`` in ``cpn_wr_send``).
 - At BC the fast-corner Liberty files lack the A to Y arcs of ``XOR2x1``,
-  ``XOR2x2``, ``XNOR2x1`` and ``XNOR2x2``, so paths through those arcs go
-  untimed at that corner.
+  ``XOR2x2`` and ``XNOR2x2``, so paths through those arcs go untimed at
+  that corner.
+
+``cpn_wr`` did not route at 50 % utilization (6.5 million tracks short in
+global routing) and is placed at 30 % without timing-driven placement, as
+``cpn_cbuf`` is. Detailed routing ran out of memory at 14.4 GB beside other
+runs, and because ``make pnr-unit-cpn_wr`` removes its folder, the flow was
+resumed by hand from the result of global routing, with the make call of the
+flow and then the corner step as the Makefile gives them. The time above
+counts the steps that finished. The 7.9 minutes of the router that was
+stopped are left out. The failing WC setup endpoints of the routed layout lie
+here (the groups overlap where clears are counted, and a few small groups are
+left out):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Endpoints
+     - Failing
+     - Worst (ps)
+   * - Write data, address and enables of the RAM macros of ``u_buf``
+     - 15,518
+     - -1,287.7
+   * - ``u_gather.row_data``, loaded from the input ``sr_data`` under
+       ``sr_rtag``
+     - 8,192
+     - -1,319.8
+   * - The output ``tap_data``, chosen from ``row_data`` and ``xt_data`` by
+       ``xt_valid``
+     - 8,192
+     - -1,302.8
+   * - The outputs ``drain_a`` and ``drain_b``
+     - 3,683 and 1,766
+     - -799.9 and -364.8
+   * - ``u_gather.u_xget``
+     - 3,324
+     - -1,328.2
+   * - ``u_buf.pe_data_q``
+     - 2,594
+     - -1,232.6
+   * - The outputs ``m0_wdata`` and ``m1_wdata``
+     - 472 and 380
+     - -490.2 and -623.6
+   * - SECDED syndromes ``u_buf.g_proc_dec`` and ``u_buf.g_beat_dec``
+     - 202 and 127
+     - -513.8 and -440.1
+   * - ``u_send``, mostly ``record_code``
+     - 182
+     - -1,339.5
+   * - Recovery at clears, every place
+     - 25
+     - -1,324.5
+
+- The worst path runs between registers of ``u_send``, from ``pin_rp`` to
+  ``pin_record_bad``, through 45 cells, with slews of 100 to 140 ps where
+  small cells drive long wires.
+- The worst recovery path runs from the input ``rst_n`` to the clears of
+  ``u_gather.u_xget.line_block``. The reset net crosses the 1 mm die through
+  about 85 buffers (2.2 ns), and like every input it is given half the
+  period outside the unit. Whether the reset input should keep that budget
+  is open.
+- The worst BC setup path runs from ``u_gather.u_xget.line_buf`` to the
+  output ``tap_data``.
+- The repair after the clock tree took the worst slack from -3,836 ps to
+  -1,923 ps, and the repair after global routing stopped at -1,516 ps. The
+  wide gather and tap buses run from thousands of ports at the edge of the
+  die through selects whose control comes from one input or one flop, and
+  the macro placer warned of about 572 more wires between the macros than
+  fit. These causes are read from the reports. No layout with
+  timing-driven placement at 30 % was tried.
 
 Units of more than about 200,000 cells are laid out with narrower words
 (``PNR_REDUCED``), except ``cpn_tbuf`` and ``cpn_wr``, whose SECDED paths are
@@ -2332,7 +2434,7 @@ synthesis stages as hints. Only a proof passes. Each unit below was run with
    * - ``cpn_rb``
      - proved
      - 1 s
-     - 641f342
+     - d0af0a5
    * - ``cpn_reg``
      - proved
      - 14 s
@@ -2347,12 +2449,12 @@ synthesis stages as hints. Only a proof passes. Each unit below was run with
      - e0dd768
    * - ``cpn_rd`` (128 bits)
      - proved, 64 macros compared at their pins
-     - 56 s
-     - 2e42202
+     - 127 s, 3.9 GB
+     - 7dccf52
    * - ``cpn_chk`` (64 bits)
      - proved
-     - 111 s
-     - 2e42202
+     - 69 s, 5.7 GB
+     - d0af0a5
    * - ``cpn_cbuf`` (64 bits)
      - proved
      - 178 s, 7.6 GB
@@ -2361,11 +2463,14 @@ synthesis stages as hints. Only a proof passes. Each unit below was run with
      - proved, 128 macros compared at their pins
      - 218 s, 3.1 GB
      - 6e976d5
+   * - ``cpn_wr`` (full width)
+     - proved, 90 macros compared at their pins
+     - 872 s, 9.1 GB
+     - 1c47cb7
 
-``cpn_wr`` has no routed layout in this round, so it was not checked. The
-full-width netlists of ``cpn_rd``, ``cpn_chk`` and ``cpn_cbuf`` that the
-whole-engine timing and the gate-level runs use are not checked either, only
-their narrower layouts.
+The full-width netlists of ``cpn_rd``, ``cpn_chk`` and ``cpn_cbuf`` that the
+whole-engine timing and the gate-level runs use are not checked, only their
+narrower layouts.
 
 Every job lets registers be merged or moved and takes the reference to
 power up in any state. Where the reference holds an x the netlist may take
@@ -2436,42 +2541,51 @@ the unit pins, not from the worst endpoints overall.
      - 0
      - 0
      - 0
-     - 22.2
-     - 338 s, with hold
+     - 13.0
+     - 369 s, with hold
      - 6.6 GB
    * - Hold, slow corner
-     - 644
+     - 641
      - 0
-     - 3
+     - 12
      - -27.2
      - (same run)
      -
    * - Hold, fast corner
-     - 42,305
+     - 42,727
      - 1
-     - 114,477
+     - 114,437
      - -30.7
-     - 232 s
+     - 231 s
      - 6.7 GB
 
-These figures were measured with ``make engine-timing`` on the synthesized
-netlists of the RTL of commit 56a2de1: ``cpn_ls``, ``cpn_rb``, ``cpn_wr``,
-``cpn_seq`` and ``cpn_ntt`` synthesized from it, the other units from
-commits whose RTL and constraints are the same (``cpn_rd``, ``cpn_chk``,
-``cpn_cbuf``, ``cpn_pe`` and the lane at full width). Cutting took 224 s for
-all units, ``cpn_cbuf`` alone 90 s and 8.3 GB, from 1,325,195 cells to
-187,893, and the whole target 830 s. The run exits 1 on the hold failures
-below.
+These figures were measured with ``make engine-timing`` on the netlists of
+``make synth`` on the RTL of commit 7dccf52, before the budget of d0af0a5
+(``cpn_rd``, ``cpn_chk``, ``cpn_cbuf``, ``cpn_pe`` and the lane at full
+width). Cutting took 294 s for all units, ``cpn_cbuf`` alone 114 s and
+8.3 GB, from 1,325,195 cells to 187,893, and the whole target 900 s. The
+run exits 1 on the hold failures below. It was not run on the netlists of
+``cpn_rb`` and ``cpn_chk`` under the budget of d0af0a5. That of ``cpn_rb``
+has more gates between ``stage_clean`` and ``ckpt_keep`` than the one timed
+here, so the path from ``cpn_chk`` through ``cpn_rb`` into ``cpn_seq`` has
+not been timed whole on the present netlists.
 
 - Setup meets between every pair of units. The tightest path runs from the
-  engine input ``m0_arready`` to ``u_order.head_queued`` in ``cpn_rd``, with
-  22.2 ps to spare. The paths from ``retry_limit`` in ``cpn_reg`` through
-  ``cpn_rb`` and ``cpn_wr`` into ``cpn_ls``, which miss as port paths in
-  the unit runs, meet.
-- At the slow corner every hold failure starts at an engine input, whose
-  minimum delay of 50 ps falls short of the 60 ps hold uncertainty where the
-  input goes straight to a flop (worst ``s_axil_bready`` into
-  ``u_axil.b_valid_q`` of ``cpn_reg``, -27.2 ps).
+  engine input ``m1_arready`` to ``u_order.fq_count`` in ``cpn_rd``, with
+  13.0 ps to spare. The port paths that miss in the unit runs meet as parts
+  of whole paths: ``retry_left`` to ``ls_b_allow`` of ``cpn_wr`` on the way
+  from ``retry_limit`` in ``cpn_reg`` into ``cpn_ls``, and ``stage_clean``
+  to ``ckpt_keep`` of ``cpn_rb`` on the way from ``cpn_chk`` into
+  ``cpn_seq``.
+- At the slow corner every hold failure between units starts at an engine
+  input, whose minimum delay of 50 ps falls short of the 60 ps hold
+  uncertainty where the input goes straight to a flop (575 endpoints in
+  ``cpn_rd``, 58 in ``cpn_reg``, 4 in ``cpn_ls`` and 4 in ``cpn_wr``,
+  worst ``s_axil_bready`` into ``u_axil.b_valid_q`` of ``cpn_reg``,
+  -27.2 ps). The 12 endpoints counted inside a unit are not in a unit. They
+  are top-level flops of the AXI gates of ``cpn_ntt``, fed straight from the
+  engine inputs ``m0_arready``, ``m1_arready`` and ``m1_awready`` (-5.2 to
+  -13.8 ps). Their paths cross no unit pin, so the count puts them there.
 - At the fast corner a flop's clock to output delay is below the 60 ps hold
   uncertainty, so a flop that feeds another with no gate between fails hold,
   between units (worst ``pe_tag_pipe`` of ``cpn_pe`` into ``u_buf.pe_buf_q``
@@ -2481,6 +2595,30 @@ below.
   of a clock tree that is not yet built, and the hold repair of the unit
   layouts, against port budgets of 20 ps, is what must close it. The laid
   out netlists are not timed as one engine.
+
+``make engine-timing`` names no path that meets, so the two report paths of
+7dccf52 into ``cpn_rb`` were timed apart, through the pins ``resp_err`` of
+``u_rd`` and ``u_wr``, on the same cut netlists, libraries and constraints,
+with a script of OpenSTA commands that is not part of the project and has no
+make target. Each path is a flop and an inverter in the sending engine and
+two or three gates in ``cpn_rb``, and every check meets:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Path
+     - Setup, slow (ps)
+     - Hold, slow (ps)
+     - Hold, fast (ps)
+   * - ``u_rd/resp_err`` to ``u_rb/job_flags_q[7]``
+     - 1,559.7
+     - 113.7
+     - 20.5
+   * - ``u_wr/resp_err`` to ``u_rb/job_flags_q[8]``
+     - 1,592.5
+     - 84.3
+     - 7.2
 
 Gate-level runs
 ~~~~~~~~~~~~~~~
@@ -2503,54 +2641,98 @@ full width runs its routed netlist, with the platform's empty fill and tap
 modules. A unit laid out at narrower words cannot go into the full-width
 engine and runs its synthesized full-width netlist, which the run line
 says. Each unit was run with ``make gate-unit-<unit> GATE_ROUTED=1`` on the
-results of the layouts and syntheses of the RTL of commit 56a2de1. Every
-run passed: both jobs of ``smoke`` ended OK and exact in 3,434 cycles, and
-no control output was unknown after reset.
+results of its layout and synthesis, at the commit below. Every run passed:
+both jobs of ``smoke`` ended OK and exact in 3,434 cycles, and no control
+output was unknown after reset.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 30 40
+   :widths: 24 28 32 16
 
    * - Netlist
      - ``smoke``
      - Note
+     - Commit
    * - ``cpn_reg``
      - routed, pass, 9 s
      -
+     - e0dd768
    * - ``cpn_seq``
      - routed, pass, 11 s
      -
+     - 641f342
    * - ``cpn_agen``
      - routed, pass, 11 s
      -
+     - 6e976d5
    * - ``cpn_rb``
-     - routed, pass
+     - routed, pass, 7 s
      -
+     - d0af0a5
    * - ``cpn_ls``
      - routed, pass
      -
+     - 641f342
    * - ``cpn_tbuf``
      - routed, pass, 30 s
      - macros on our own models
+     - 6e976d5
+   * - ``cpn_wr``
+     - routed, pass, 151 s, 2.1 GB
+     - macros on our own models
+     - 1c47cb7
    * - ``cpn_pe`` (lanes as RTL)
      - synthesized, pass, 41 s
      - no layout
+     - 56a2de1
    * - ``cpn_chk``
-     - synthesized full width, pass, 34 s
+     - synthesized full width, pass, 9 s
      - laid out at 64 bits
+     - d0af0a5
    * - ``cpn_rd``
-     - synthesized full width, pass, 54 s
+     - synthesized full width, pass, 23 s
      - laid out at 128 bits, macros on our own models
-   * - ``cpn_wr``
-     - synthesized, pass
-     - not routed, macros on our own models
+     - 7dccf52
    * - ``cpn_cbuf``
      - synthesized full width, pass, 123 s
      - laid out at 64 bits, macros on our own models
+     - 56a2de1
 
-None of the routed netlists of this round holds fill or tap cells. The
-handling was tried on a copy of the routed ``cpn_seq`` with five such cells
-added, which passed, and failed to compile without the empty modules.
+On the RTL of 7dccf52, ``make gate GATE_ROUTED=0 JOBS=2`` also ran
+``smoke`` on the synthesized netlist of every unit (245 s in all), and every
+run passed in 3,434 cycles.
+
+``smoke`` has no error response, so it never raises the report of 7dccf52.
+The units that 7dccf52 changed also ran two tests with error responses,
+with ``make gate-unit-<unit> GATE_TEST=<test>``. ``fault_slverr_mid`` ends its four jobs
+with RRESP, BRESP, both and neither in ``FLAGS`` (88,981 cycles), and
+``bresp_refill`` ends job 0 with BRESP (45,640 cycles). Every run below
+passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Netlist
+     - ``fault_slverr_mid``
+     - ``bresp_refill``
+   * - ``cpn_rd``, synthesized full width, 7dccf52
+     - pass, 157 s
+     - not run
+   * - ``cpn_wr``, synthesized, 7dccf52
+     - not run
+     - pass, 138 s
+   * - ``cpn_rb``, routed, d0af0a5
+     - pass, 54 s
+     - pass, 31 s
+
+``bresp_abandoned``, the test that 7dccf52 changed, flips a RAM bit through
+the backdoor, which the gate-level file list leaves out, so it cannot run at
+gate level. The routed netlist of ``cpn_wr`` ran ``smoke`` only.
+
+The routed netlists hold no fill or tap cells. The handling was tried on a
+copy of the routed ``cpn_seq`` with five such cells added, which passed, and
+failed to compile without the empty modules.
 
 The lane's own netlist does not run here: ``gate-unit-cpn_pe`` simulates the
 lane-free part of ``cpn_pe`` with its sixteen lanes as RTL, and sixteen
