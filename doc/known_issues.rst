@@ -108,23 +108,20 @@ Missed targets
        fill, so the tile's whole life is lost (see "Features not built").
    * - Timing at 533 MHz, ``make synth-unit-<unit>``, ``make synth-lane``
      - no failing path
-     - By the estimate of the layout, ``cpn_wr`` -242 ps and ``cpn_rb``
-       -51 ps on the RTL of commit 56a2de1, ``cpn_pe`` -110 ps on commit
-       44d0de4 (RTL unchanged since), ``cpn_pe_lane`` -263 ps at the unit
-       run's medium effort and -8 ps at high effort (``make synth-lane``, on
-       commit 52557f5). Before repair, every unit but ``cpn_tbuf``,
-       ``cpn_pe`` and ``cpn_ntt``, down to -393.4 ps (``cpn_wr``). Unit by
-       unit in the verification plan, "Synthesis".
+     - By the estimate of the layout, ``cpn_wr`` -202 ps, ``cpn_pe``
+       -110 ps and ``cpn_pe_lane`` -263 ps at the unit run's medium effort,
+       on the RTL of commit 7dccf52, and the lane -8 ps at high effort
+       (``make synth-lane``, on commit 52557f5). Before repair, every unit but
+       ``cpn_tbuf``, ``cpn_pe`` and ``cpn_ntt``, down to -336.7 ps
+       (``cpn_wr``). Unit by unit in the verification plan, "Synthesis".
      - The constraints hold 80 ps of setup uncertainty for jitter and the
        skew of the clock tree still to be built, a 50 ps clock slew, inputs
-       driven by ``BUFx2_ASAP7_75t_R`` and 4 fF on every output. ``cpn_rb``
-       misses on the path from the input ``stage_clean`` straight to the
-       output ``ckpt_keep``, and ``cpn_wr`` on the path from the input
-       ``retry_left`` straight to the output ``ls_b_allow``. The unit
-       constraints leave such a path no time, and in the engine both meet
-       (``make engine-timing``). The estimate of ``cpn_pe`` counts a
-       buffer at each of its 37,836 port bits. The lane misses in its
-       multipliers at either effort.
+       driven by ``BUFx2_ASAP7_75t_R`` and 4 fF on every output. ``cpn_wr``
+       misses on the path from the input ``retry_left`` straight to the
+       output ``ls_b_allow``. The unit constraints leave such a path no
+       time, and in the engine it meets (``make engine-timing``). The
+       estimate of ``cpn_pe`` counts a buffer at each of its 37,836 port
+       bits. The lane misses in its multipliers at either effort.
 
        These choices were made for timing. ``cpn_wr`` registers
        ``ls_record_take``: a completion record is captured as it is taken and
@@ -160,7 +157,7 @@ Missed targets
        residues in halves.
    * - Line and branch coverage, ``make coverage``
      - 90 % of lines and branches and the test plan's cover points, in CI
-     - 90.2 % of lines and 87.4 % of branches on the RTL of commit 56a2de1,
+     - 90.2 % of lines and 87.5 % of branches on the RTL of commit 7dccf52,
        outside CI. The default list reaches only part of the cover points.
      - ``make coverage`` is not a step of ``make ci`` (see the next row), and
        it fails on the branch figure. The other cover points need the tests
@@ -184,23 +181,26 @@ Missed targets
        simulation of decomposed jobs and fault runs. Coverage stays outside
        ``make ci`` because it was not measured on two cores beside it.
 
-   * - Layout of ``cpn_rb`` at 533 MHz, ``make pnr-unit-cpn_rb``
-     - no negative slack at WC or BC
-     - -141.7 ps of setup at WC and -84.1 ps at BC, one endpoint each, on
-       the RTL of commit 56a2de1. Hold met.
-     - The path runs from the input ``stage_clean`` straight to the output
-       ``ckpt_keep``. The unit constraints give each side half the period,
-       so a path from input to output has no time.
    * - Layout of ``cpn_wr`` at full width, ``make pnr-unit-cpn_wr``
      - every net routed, no negative slack at WC or BC
-     - not routed, RTL of commit 56a2de1
-     - At 50 % utilization global routing was 8.4 million tracks short at
-       first and still 6.5 million after further iterations, and setup after
-       the clock tree missed by 812 ps at 31,115 endpoints
-       (``u_gather.row_data``). The run was stopped. A lower utilization, as
-       ``cpn_cbuf`` needed, was not tried for lack of time. At 64 bits the W
-       pin path of ``cpn_wr_send`` copies four 64-bit codes per element
-       whatever the width, so synthesis stops on two drivers of
+     - Every net routed and no router DRC violation, at 30 % utilization.
+       Setup -1,339.5 ps at WC (44,693 endpoints) and -424.8 ps at BC
+       (12,749), hold -4.2 ps at BC (one endpoint), hold at WC met. RTL of
+       commit 7dccf52 with the layout setting of commit 1c47cb7.
+     - At 50 % utilization global routing stayed 6.5 million tracks short,
+       so the unit is placed at 30 % without timing-driven placement. Setup
+       fails on the 8,192-bit gather and tap paths (``u_gather.row_data``,
+       ``u_gather.u_xget`` and the output ``tap_data``), into the RAM macros
+       and ``u_buf.pe_data_q`` and at the drain and W data outputs. The worst
+       path runs between registers of ``u_send`` (``pin_rp`` to
+       ``pin_record_bad``). The input ``rst_n`` reaches the clears of
+       ``u_gather.u_xget.line_block`` through about 85 buffers across the
+       1 mm die, in the half period that every input is given, and misses
+       recovery by 1,324.5 ps. BC hold misses from the input
+       ``xr_data[2970]`` to ``u_gather.u_xget.line_data[2970]``.
+       Timing-driven placement at 30 % was not tried. At 64 bits the W pin
+       path of ``cpn_wr_send`` copies four 64-bit codes per element whatever
+       the width, so synthesis stops on two drivers of
        ``head_data[port][127:64]``.
    * - Layout of ``cpn_cbuf`` at 64 bits, ``make pnr-unit-cpn_cbuf``
      - no negative slack at WC or BC
@@ -228,12 +228,14 @@ Missed targets
        ``cpn_cbuf``, ``cpn_tbuf`` and ``cpn_pe_lane``.
    * - Timing of the paths between units, ``make engine-timing``
      - no failing path
-     - Setup meets with 22.2 ps to spare. Hold fails at 644 endpoints at the
+     - Setup meets with 13.0 ps to spare. Hold fails at 641 endpoints at the
        slow corner (-27.2 ps, ``s_axil_bready`` into ``cpn_reg``) and at
-       42,305 at the fast corner (-30.7 ps, ``pe_tag_pipe`` of ``cpn_pe``
+       42,727 at the fast corner (-30.7 ps, ``pe_tag_pipe`` of ``cpn_pe``
        into ``u_buf.pe_buf_q`` of ``cpn_wr``), with one endpoint undecided
        (``table_split_q`` of ``cpn_ls`` back into its own delay line through
-       the top level, -5.6 ps). Netlists of the RTL of commit 56a2de1.
+       the top level, -5.6 ps). Netlists of the RTL of commit 7dccf52,
+       before the budget of ``stage_clean`` (commit d0af0a5). The netlists
+       of ``cpn_rb`` and ``cpn_chk`` under that budget were not timed.
      - The netlists are those of synthesis, before hold repair, and hold
        carries 60 ps of uncertainty, 50 ps of it for the skew of the clock
        tree still to be built. An engine input that goes straight to a flop,
@@ -341,9 +343,8 @@ Features not built
   kept table above.
 - ``make synth`` of the whole engine in one run did not fit this machine, so
   it runs unit by unit.
-- ``make pnr`` was not run on ``cpn_wr`` and ``cpn_cbuf`` in this round
-  (see "Missed targets"). ``cpn_pe`` and ``cpn_ntt`` are not laid out,
-  because their synthesis keeps the lanes and the units as black boxes.
+- ``cpn_pe`` and ``cpn_ntt`` are not laid out, because their synthesis keeps
+  the lanes and the units as black boxes.
 - ``make pnr`` lays out the units of over 200,000 cells with narrower words
   (``PNR_REDUCED``), so their layouts do not show the timing of the full
   width. ``cpn_tbuf`` and ``cpn_wr`` do not build at 64 bits, because parts
@@ -793,15 +794,29 @@ Weaknesses
   a staged factor row flip. They run under ``make regress`` only.
 - The gate-level runs put one unit netlist at a time under the RTL of the
   others, without the bound checkers and fault hooks. The netlist of the
-  whole engine was not simulated. They run ``smoke`` seed 1 only, with cell timing
-  off. The lane's netlist is not simulated, and the full-width netlists of
-  ``cpn_rd``, ``cpn_chk`` and ``cpn_cbuf`` that these runs and the
-  whole-engine timing use have no equivalence check, only their narrower
-  layouts.
+  whole engine was not simulated. They run ``smoke`` seed 1, with cell
+  timing off, and ``smoke`` has no error response. Only the netlists of
+  ``cpn_rd``, ``cpn_wr`` and ``cpn_rb`` also ran ``fault_slverr_mid`` or
+  ``bresp_refill``, and ``bresp_abandoned`` cannot run at gate level,
+  because it needs the RAM backdoor. The lane's netlist is not simulated,
+  and the full-width netlists of ``cpn_rd``, ``cpn_chk`` and ``cpn_cbuf``
+  that these runs and the whole-engine timing use have no equivalence
+  check, only their narrower layouts.
 - The whole-engine timing reads the netlists as synthesized and cut down to
   the logic at their ports, with ideal clocks and no wires, so it shows
   neither wire delay nor clock skew between units beyond the uncertainty,
-  and it leaves the set and clear arcs of the flops untimed.
+  and it leaves the set and clear arcs of the flops untimed. Its count of
+  failing endpoints inside a unit also holds top-level flops fed straight
+  from engine inputs (12 at the slow corner), because their paths cross no
+  unit pin. A path that meets is not named, and the report path from
+  ``cpn_wr`` into the job flags of ``cpn_rb`` meets fast hold by 7.2 ps
+  only, timed apart outside the make targets (verification plan,
+  "Whole-engine timing").
+- The constraints give ``stage_clean`` its own budget in ``cpn_chk`` and
+  ``cpn_rb`` under a test of the design name. A test that matches no design
+  leaves the half period in place without a message, so a renamed unit
+  would be synthesized or laid out under the wrong budget, and only the
+  path reports would show it.
 - The fast-corner Liberty files of the platform lack the A to Y arcs of
   ``XOR2x1``, ``XOR2x2`` and ``XNOR2x2``, so the BC figures of ``make pnr``
   leave paths through those arcs untimed.
