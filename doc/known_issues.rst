@@ -233,9 +233,10 @@ Missed targets
        42,727 at the fast corner (-30.7 ps, ``pe_tag_pipe`` of ``cpn_pe``
        into ``u_buf.pe_buf_q`` of ``cpn_wr``), with one endpoint undecided
        (``table_split_q`` of ``cpn_ls`` back into its own delay line through
-       the top level, -5.6 ps). Netlists of the RTL of commit 7dccf52,
-       before the budget of ``stage_clean`` (commit d0af0a5). The netlists
-       of ``cpn_rb`` and ``cpn_chk`` under that budget were not timed.
+       the top level, -5.6 ps). Netlists of the RTL of commit 7dccf52;
+       with ``cpn_rb`` and ``cpn_chk`` synthesized under the budget of
+       ``stage_clean`` (commit d0af0a5) setup meets the same and the fast
+       corner fails at 42,721 endpoints.
      - The netlists are those of synthesis, before hold repair, and hold
        carries 60 ps of uncertainty, 50 ps of it for the skew of the clock
        tree still to be built. An engine input that goes straight to a flop,

@@ -2564,11 +2564,13 @@ These figures were measured with ``make engine-timing`` on the netlists of
 (``cpn_rd``, ``cpn_chk``, ``cpn_cbuf``, ``cpn_pe`` and the lane at full
 width). Cutting took 294 s for all units, ``cpn_cbuf`` alone 114 s and
 8.3 GB, from 1,325,195 cells to 187,893, and the whole target 900 s. The
-run exits 1 on the hold failures below. It was not run on the netlists of
-``cpn_rb`` and ``cpn_chk`` under the budget of d0af0a5. That of ``cpn_rb``
-has more gates between ``stage_clean`` and ``ckpt_keep`` than the one timed
-here, so the path from ``cpn_chk`` through ``cpn_rb`` into ``cpn_seq`` has
-not been timed whole on the present netlists.
+run exits 1 on the hold failures below. We ran it again with the netlists
+of ``cpn_rb`` and ``cpn_chk`` synthesized under the budget of d0af0a5 in
+place of the earlier ones. Setup met with the same 13.0 ps to spare, so the
+path from ``cpn_chk`` through ``cpn_rb`` into ``cpn_seq`` meets on the
+present netlists. Hold failed at 641 endpoints at the slow corner and at
+42,721 at the fast corner, with the same worst paths and the same undecided
+endpoint.
 
 - Setup meets between every pair of units. The tightest path runs from the
   engine input ``m1_arready`` to ``u_order.fq_count`` in ``cpn_rd``, with

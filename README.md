@@ -172,29 +172,27 @@ are named only in [tools/](tools/README.rst), which also gives their versions.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Units that meet 533 MHz by the synthesis estimate of the layout, slow corner, unit constraints with 80 ps setup uncertainty, 50 ps clock slew, BUFx2 drive and 4 fF loads | every unit | 9 of 13 runs on commit 44d0de4: `cpn_cbuf` 4 ps, `cpn_reg` 11 ps, `cpn_seq` 17 ps, `cpn_agen` 1 ps, `cpn_rd` 49 ps, `cpn_tbuf` 40 ps, `cpn_chk` 33 ps, `cpn_ls` 7 ps, `cpn_ntt` 1 ps; missed by `cpn_wr`, `cpn_rb`, `cpn_pe_lane` and the lane-free part of `cpn_pe` (rows below) | `make synth-unit-<unit>`, `make synth` |
-| Units that meet 533 MHz before repair (ideal clocks, wires by fan-out), same constraints | every unit | 3 of 13 (`cpn_tbuf` 27.5 ps, `cpn_pe` 359.0 ps, `cpn_ntt` 256.5 ps); missed by the rest, worst `cpn_wr` -350.6 ps, `cpn_rd` -278.7 ps, `cpn_rb` -274.1 ps, `cpn_pe_lane` -258.0 ps, `cpn_seq` -175.5 ps, `cpn_cbuf` -173.3 ps, `cpn_chk` -135.7 ps, `cpn_ls` -66.2 ps, `cpn_reg` -42.0 ps, `cpn_agen` -25.9 ps | `make synth` |
-| Slack of `cpn_wr`, synthesis estimate | 0 ps or more | -242 ps on commit 56a2de1 (missed: from the input `retry_left` straight to the output `ls_b_allow`) | `make synth-unit-cpn_wr` |
-| Slack of `cpn_rb`, synthesis estimate | 0 ps or more | -51 ps on commit 56a2de1 (missed: from the input `stage_clean` straight to the output `ckpt_keep`) | `make synth-unit-cpn_rb` |
+| Units that meet 533 MHz by the synthesis estimate of the layout, slow corner, unit constraints with 80 ps setup uncertainty, 50 ps clock slew, BUFx2 drive and 4 fF loads | every unit | 10 of 13 runs on the RTL of commit 7dccf52: `cpn_cbuf` 4 ps, `cpn_reg` 11 ps, `cpn_seq` 6 ps, `cpn_agen` 1 ps, `cpn_rd` 69 ps, `cpn_tbuf` 40 ps, `cpn_chk` 39 ps, `cpn_ls` 1 ps, `cpn_rb` 8 ps, `cpn_ntt` 4 ps (`cpn_chk` and `cpn_rb` under the `stage_clean` budget of d0af0a5); missed by `cpn_wr`, `cpn_pe_lane` and the lane-free part of `cpn_pe` (rows below) | `make synth-unit-<unit>`, `make synth` |
+| Units that meet 533 MHz before repair (ideal clocks, wires by fan-out), same constraints | every unit | 3 of 13 on the RTL of 7dccf52 (`cpn_tbuf` 27.5 ps, `cpn_pe` 359.0 ps, `cpn_ntt` 163.7 ps); missed by the rest, worst `cpn_wr` -336.7 ps, `cpn_rd` -308.3 ps, `cpn_pe_lane` -258.0 ps, `cpn_cbuf` -173.3 ps, `cpn_ls` -167.5 ps, `cpn_seq` -157.7 ps, `cpn_rb` -92.8 ps, `cpn_chk` -83.9 ps, `cpn_reg` -42.0 ps, `cpn_agen` -25.9 ps | `make synth` |
+| Slack of `cpn_wr`, synthesis estimate | 0 ps or more | -202 ps on the RTL of 7dccf52 (missed: from the input `retry_left` straight to the output `ls_b_allow`) | `make synth-unit-cpn_wr` |
 | Slack of `cpn_pe_lane`, synthesis estimate | 0 ps or more | -8 ps at high effort (`make synth-lane`, commit 52557f5, lane RTL unchanged since), -263 ps at the unit run's medium effort (missed, in the multipliers) | `make synth-lane`, `make synth` |
 | Slack of the lane-free part of `cpn_pe`, synthesis estimate | 0 ps or more | -110 ps (missed, though 359 ps before repair: the estimate counts a buffer at each of its 37,836 port bits) | `make synth-unit-cpn_pe` |
 | Register variables over 4,096 bits | none | 16 pipeline vectors in `cpn_rd`, `cpn_wr`, `cpn_cbuf`, `cpn_tbuf` and `cpn_pe_lane` (missed, listed in `build/synth/report.md`) | `make synth` |
-| Units laid out that reach every net routed, no router DRC violation and no negative setup or hold slack at WC and BC, 533 MHz | every unit | 8 of the 11: `cpn_tbuf` (full width), `cpn_agen`, `cpn_seq`, `cpn_reg`, `cpn_ls`, `cpn_rd` at 128 bits, `cpn_chk` and the lane at 64 bits; missed by `cpn_rb` and `cpn_cbuf` at 64 bits (routed, rows below) and `cpn_wr` at full width (not routed, row below). Layouts of the RTL of commit 56a2de1, worst WC setup 20.6 ps (`cpn_tbuf`), worst BC hold 4.5 ps (`cpn_rd`) among the units that meet | `make pnr-unit-<unit>`, `make pnr-report` |
-| Worst setup slack of `cpn_rb` after layout, WC | 0 ps or more | -141.7 ps, -84.1 ps at BC, one endpoint each, on the RTL of 56a2de1 (missed: the input `stage_clean` straight to the output `ckpt_keep`, a path that the unit budgets leave no time); hold met | `make pnr-unit-cpn_rb` |
+| Units laid out that reach every net routed, no router DRC violation and no negative setup or hold slack at WC and BC, 533 MHz | every unit | 9 of the 11: `cpn_rb`, `cpn_rd` at 128 bits and `cpn_chk` at 64 bits on the RTL of 7dccf52 (`cpn_rb` and `cpn_chk` under the constraints of d0af0a5), `cpn_tbuf` (full width), `cpn_agen`, `cpn_seq`, `cpn_reg`, `cpn_ls` and the lane at 64 bits on the RTL of 56a2de1, which is the same for them; missed by `cpn_wr` at full width and `cpn_cbuf` at 64 bits (rows below). Worst WC setup among those that meet 20.6 ps (`cpn_tbuf`), worst BC hold 4.5 ps (`cpn_rd` on 56a2de1; 9.6 ps on 7dccf52) | `make pnr-unit-<unit>`, `make pnr-report` |
 | Worst slack of `cpn_cbuf` (64 bits, 30 % utilization) after layout | 0 ps or more | setup -44.6 ps at WC (13 endpoints, input `sw_half` to `u_xr.entry_c`), hold -3.6 ps at WC and -14.6 ps at BC (1,054 endpoints, into the RAM macros' write data, where hold repair found no room beside the macros) (missed) | `make pnr-unit-cpn_cbuf` |
-| Layout of `cpn_wr` at full width | routed, no negative slack | not routed: at 50 % utilization global routing stayed 6.5 million tracks short and setup after the clock tree missed by 812 ps, so the run was stopped (missed) | `make pnr-unit-cpn_wr` |
-| Routed netlists proved equal to their RTL | every one laid out | 10 of the 10 routed, on the RTL of commit 56a2de1; `cpn_ls` with the checker's control rule off and its clock and reset nets checked apart (`syn/control_nets.tcl`); `cpn_wr` has no routed netlist (missed) | `make equiv-unit-<unit>` |
-| Failing paths between units, whole engine from unit netlists cut to their port logic, setup at the slow corner | none | none; 22.2 ps to spare (engine input `m0_arready` to `u_order.head_queued` in `cpn_rd`), RTL of commit 56a2de1; the paths from `retry_limit` through `cpn_rb` and `cpn_wr` into `cpn_ls` meet | `make engine-timing` |
-| Failing hold paths between units before layout, slow and fast corner | none | 644 endpoints at the slow corner (-27.2 ps, engine input `s_axil_bready` straight into a flop of `cpn_reg`) and 42,305 at the fast corner (-30.7 ps, `pe_tag_pipe` of `cpn_pe` into `u_buf.pe_buf_q` of `cpn_wr`), one undecided, RTL of commit 56a2de1 (missed: 60 ps of hold uncertainty before the clock tree; left to the hold repair of the unit layouts) | `make engine-timing` |
-| Unit netlists that pass `smoke` from X under the RTL of the other units, control outputs known after reset | every unit | 11 of 11 on the RTL of commit 56a2de1: routed netlists of `cpn_agen`, `cpn_seq`, `cpn_rb`, `cpn_reg`, `cpn_ls` and `cpn_tbuf`, synthesized full-width netlists of the rest, with the RAM macros on models of our own | `make gate-unit-<unit> GATE_ROUTED=1`, `make gate` |
+| Layout of `cpn_wr` at full width | routed, no negative slack | every net routed and no router DRC at 30 % utilization, RTL of 7dccf52, but setup -1,339.5 ps at WC (44,693 endpoints, among them RAM macro write data, the gather rows, the `tap_data` outputs and the `rst_n` recovery) and -424.8 ps at BC (12,749), hold -4.2 ps at BC (one endpoint) (missed) | `make pnr-unit-cpn_wr` |
+| Routed netlists proved equal to their RTL | every one laid out | 11 of the 11 routed: `cpn_rb`, `cpn_rd`, `cpn_chk` and `cpn_wr` on the RTL of 7dccf52, the rest on 56a2de1; `cpn_ls` with the checker's control rule off and its clock and reset nets checked apart (`syn/control_nets.tcl`) | `make equiv-unit-<unit>` |
+| Failing paths between units, whole engine from unit netlists cut to their port logic, setup at the slow corner | none | none; 13.0 ps to spare (engine input `m1_arready` to `u_order.fq_count` in `cpn_rd`), synthesized netlists of the RTL of 7dccf52 with `cpn_rb` and `cpn_chk` under the budget of d0af0a5; the path from `cpn_chk` through `cpn_rb` into `cpn_seq` and the error reports into `cpn_rb` meet | `make engine-timing` |
+| Failing hold paths between units before layout, slow and fast corner | none | 641 endpoints at the slow corner (-27.2 ps, engine input `s_axil_bready` straight into a flop of `cpn_reg`) and 42,721 at the fast corner (-30.7 ps, `pe_tag_pipe` of `cpn_pe` into `u_buf.pe_buf_q` of `cpn_wr`), one undecided, same netlists (missed: 60 ps of hold uncertainty before the clock tree; left to the hold repair of the unit layouts) | `make engine-timing` |
+| Unit netlists that pass `smoke` from X under the RTL of the other units, control outputs known after reset | every unit | 11 of 11 synthesized full-width netlists on the RTL of 7dccf52; routed netlists of `cpn_rb` and `cpn_wr` on 7dccf52 and of `cpn_agen`, `cpn_seq`, `cpn_reg`, `cpn_ls` and `cpn_tbuf` on 56a2de1; with the RAM macros on models of our own. `fault_slverr_mid` and `bresp_refill`, which reach the error report, pass on the netlists of `cpn_rb` (routed), `cpn_rd` and `cpn_wr` | `make gate-unit-<unit> GATE_ROUTED=1`, `make gate` |
 | Array time of one 2^14-point tile | 7,168 cycles | stages run at 512 cycles each, 16,913 cycles from doorbell to record for a lone tile (commit 5af94e9) | `make test` (`unit agen`), `make regress` (`perf_tile`) |
 | Eight 2^14-point forward NTTs, latency 200, 10 % backpressure | 63,078 cycles | 67,623 cycles on commit 3cfa54f (missed; idle causes in the verification plan, "Batch cycle budget") | `make test` (`perf_batch8`) |
 | Step 2 read efficiency, 2^16 forward, latency 200, 10 % backpressure | 85 % | 89.8 % (4,094 KB in 36,496 cycles) on commit 29e71c0 | `make test` (`perf_step2`) |
 | Cycles added by one detected error, on-chip job | 14,836 | 8,434 for one read error in `fault_cost` (commit 0778350); 3,555 for an SLVERR on a twiddle table burst read ahead of the first fill of a 2 x 2^14 job in `table_rresp_cost` (2485807); 4,714 for a DECERR on a late source burst of a one-tile job (27c5b49); 4,952 for a DECERR on R and 11,680 for a forced lane result in `fault_soak` seed 1 (2e0aa05); 14,165, 9,494 and 13,083 for a lockstep restore in tile 4 of an 8-tile batch (seeds 1 to 3) and 4,963, 4,758, 5,679 and 5,955 for one at 30, 50, 75 and 88 % of it (seeds 4 to 7, both b22f9b3); 10,204 and 9,717 for a port request upset held at the release gate, late in a 2 x 2^14 job (e132be9); 12,670 for two restores in a 4 x 2^14 batch (limit 29,672, b22f9b3) | `make test` (`fault_cost`, `table_rresp_cost`, `fault_soak` seed 1, `lockstep_cost_batch` seed 4), `make regress` (`rollback_cost_late_read`, `lockstep_cost_batch`, `lockstep_held_request`, `lockstep_restore_twice`) |
 | Cycles added by one detected error, decomposed job | 14,836 | 6,749 (S1 cbuf), 9,068 (S3 cbuf), 10,061 (S2 staging), 6,244 (S2 tbuf) and 6,247 (T0 tbuf); lockstep restores: 8,150 late in an S2 drain, 5,556 in S3, 2,840 and 364 in T0, 1,686 and 1,846 in T3 (all on commit 27c5b49); 4,044 for a lockstep mismatch in S1 (c75fad8) | `make regress` (`fault_cost_ntt_pass`, `fault_cost_transpose`, `xpose_replay_overrun`, `xpose_s2_lockstep_reread`, `lockstep_cost_pass`, `lockstep_restore_xpose`) |
 | Residue check coverage of stuck-at faults, 64-bit lane | 99 % | 100.00 % of the full list of 289,468 faults (222,964 classes, 2,048 patterns, both primes), no miss, 43 minutes on two processes | `make fault-grade JOBS=2 FAULT_STOP=2580` (did not stop) |
-| Line and branch coverage of the RTL, in CI | 90 % | 90.2 % of lines and 87.4 % of branches on the RTL of commit 56a2de1 (tree 31023b6), with `decomp_smoke` beside seven short tests; below 90 % by unit: `cpn_ls` (78.1 % and 67.1 %), `cpn_seq` (85.7 % and 85.0 %), `cpn_reg` (87.8 % and 83.4 %), `cpn_rd` lines (87.9 %), `cpn_rb` and `cpn_wr` branches (82.3 % and 83.4 %), `cpn_drain_chunk` (53.8 % and 33.3 %) and the include functions; branches missed, and outside `make ci`, so missed (226 s of build and 13 runs on four loaded cores) | `make coverage` |
-| CI time on two cores, coverage included | 30 minutes | 42 minutes (2,537 s) without coverage on commit 31023b6 (missed) | `make ci` |
+| Line and branch coverage of the RTL, in CI | 90 % | 90.2 % of lines and 87.5 % of branches on the RTL of commit 7dccf52, with `decomp_smoke` beside seven short tests; below 90 % by unit: `cpn_ls`, `cpn_seq`, `cpn_reg`, `cpn_drain_chunk` and the include functions, `cpn_rd` lines, `cpn_rb` and `cpn_wr` branches (the verification plan gives each); branches missed, and outside `make ci`, so missed | `make coverage` |
+| CI time on two cores, coverage included | 30 minutes | 47 minutes (2,788 s) without coverage on commit f6332a2 (missed) | `make ci` |
 | Decomposed pass addresses, 2^15, 2^16, 2^27 and 2^28 | every burst as specified | 225,280 bursts checked | `make test` (`unit addr`) |
 | Tile commit and buffer half models | complete without error | both complete | `make model` |
 
@@ -207,11 +205,13 @@ and units are black boxes. `cpn_tbuf` and `cpn_wr` are laid out at full
 width, because their SECDED paths are fixed at 256-bit elements and they do
 not build at 64 bits. The unit ports are timed from the clock at one of the
 unit's flops, with maximum budgets of half the period and minimum budgets of
-20 ps. Every layout, equivalence, gate-level and whole-engine timing figure
-above is of the RTL of commit 56a2de1, and the verification plan gives the
-commit of each run. The synthesis rows without a commit are of commit
-44d0de4, whose RTL differs in `cpn_rb`, `cpn_wr`, `cpn_ls`, `cpn_seq` and
-the top level. The 2^17 and 2^18 jobs of `decomp_sizes` run under `make
+20 ps, except the `stage_clean` boundary between `cpn_chk` and `cpn_rb`,
+which passes through two units on its way to `cpn_seq` and is given 625 ps
+on the `cpn_rb` side and 1,251 ps on the `cpn_chk` side. The units whose RTL
+or constraints changed last (`cpn_rb`, `cpn_rd`, `cpn_wr`, `cpn_chk` and the
+top level) have figures of the RTL of commit 7dccf52, the others keep those
+of 56a2de1, whose RTL is the same for them, and the verification plan gives
+the commit of each run. The 2^17 and 2^18 jobs of `decomp_sizes` run under `make
 regress`, outside CI.
 
 ## Known issues
