@@ -1606,49 +1606,49 @@ step sooner, so the same shares hold there.
      - Processor (s)
    * - vectors
      - 50
-     - 18
-     - 18
+     - 24
+     - 24
    * - lint
      - 200
-     - 76
-     - 138
+     - 115
+     - 203
    * - test
      - 2,600
-     - 2,073
-     - 4,140
+     - 2,184
+     - 4,334
    * - elab
      - 10
-     - 3
-     - 2
+     - 4
+     - 4
    * - formal
      - 450
-     - 109
-     - 175
+     - 116
+     - 198
    * - mutants
      - 450
-     - 258
-     - 456
+     - 330
+     - 597
    * - total
      - 3,760 (63 minutes)
-     - 2,537 (42 minutes)
-     - 4,929
+     - 2,773 (46 minutes)
+     - 5,360
 
 The figures are those of one ``.ci/run`` on 2026-12-23 on a clean clone of
-commit 31023b6, with an empty ``HOME`` and every process held to CPUs 0 and
-1 (``taskset -c 0,1``), so that ``nproc`` gave 2. It passed in 2,542 s,
-33 minutes inside the hard limit. The test step ran 124 simulations: 123
+commit f6332a2, with an empty ``HOME`` and every process held to CPUs 0 and
+1 (``taskset -c 0,1``), so that ``nproc`` gave 2. It passed in 2,788 s,
+29 minutes inside the hard limit. The test step ran 129 simulations: 128
 passed and ``perf_batch8`` failed as a listed known issue. Every row of the
-mutant table was killed (41 of 41), with the test step's passes as
-baselines. Layouts, equivalence runs, a regression subset and the coverage
-run used the other six cores at the same time. The commits after 31023b6
-change documents and the exit status of ``scripts/coverage_report.sh``,
-which ``make ci`` does not run.
+mutant table was killed (43 of 43), with the test step's passes as
+baselines. Layouts, equivalence runs and regression runs used the other six
+cores at the same time, held off CPUs 0 and 1. The commits after f6332a2
+change documents, the layout check, the layout settings and the unit
+constraints, which ``make ci`` does not run.
 
 Up to 15 simulations ran at once on the machine during the run. Sampled
 every 30 s, each of them was running, and none stood waiting, so we found no
 machine-wide limit on concurrent simulations.
 
-The test step's share leaves about 860 s for new runs. A top-level run of
+The test step's share leaves about 400 s for new runs. A top-level run of
 100 s of processor time adds 50 to 65 s to the step on two cores. Beyond the
 shares, 12 minutes of the limit stay in hand.
 
